@@ -1,0 +1,18 @@
+rtl/common/itb_pkg.sv
+rtl/common/itb_fifo.sv
+rtl/common/itb_skid.sv
+rtl/common/itb_ram_1p.sv
+rtl/common/itb_ram_1r1w.sv
+rtl/units/itb_regs.sv
+rtl/units/itb_desc.sv
+rtl/units/itb_sched.sv
+rtl/units/itb_walk.sv
+rtl/units/itb_rdma.sv
+rtl/units/itb_unpack.sv
+rtl/units/itb_unpack_mask.sv
+rtl/units/itb_scale.sv
+rtl/units/itb_rot.sv
+rtl/units/itb_comp.sv
+rtl/units/itb_pack.sv
+rtl/units/itb_wdma.sv
+rtl/itb_top.sv
