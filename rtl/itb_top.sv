@@ -5,14 +5,14 @@ module itb_top
 #(
     parameter int unsigned SID_W = 16
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // AXI4-Lite subordinate
     input  logic                   i_axil_awvalid,
     output logic                   o_axil_awready,
     input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
-    input  logic [ PROT_W-1:0]     i_axil_awprot,
+    input  logic [     PROT_W-1:0] i_axil_awprot,
     input  logic                   i_axil_wvalid,
     output logic                   o_axil_wready,
     input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
@@ -23,143 +23,143 @@ module itb_top
     input  logic                   i_axil_arvalid,
     output logic                   o_axil_arready,
     input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
-    input  logic [ PROT_W-1:0]     i_axil_arprot,
+    input  logic [     PROT_W-1:0] i_axil_arprot,
     output logic                   o_axil_rvalid,
     input  logic                   i_axil_rready,
     output logic [AXIL_DATA_W-1:0] o_axil_rdata,
     output logic [            1:0] o_axil_rresp,
 
     // AXI4 read manager
-    output logic                   o_rd_arvalid,
-    input  logic                   i_rd_arready,
-    output logic [   AXI_ID_W-1:0] o_rd_arid,
-    output logic [     ADDR_W-1:0] o_rd_araddr,
-    output logic [            7:0] o_rd_arlen,
-    output logic [            2:0] o_rd_arsize,
-    output logic [            1:0] o_rd_arburst,
-    output logic [     PROT_W-1:0] o_rd_arprot,
-    output logic [            3:0] o_rd_arcache,
-    output logic [      SID_W-1:0] o_rd_aruser,
-    input  logic                   i_rd_rvalid,
-    output logic                   o_rd_rready,
-    input  logic [   AXI_ID_W-1:0] i_rd_rid,
-    input  logic [     BEAT_W-1:0] i_rd_rdata,
-    input  logic [            1:0] i_rd_rresp,
-    input  logic                   i_rd_rlast,
+    output logic                o_rd_arvalid,
+    input  logic                i_rd_arready,
+    output logic [AXI_ID_W-1:0] o_rd_arid,
+    output logic [  ADDR_W-1:0] o_rd_araddr,
+    output logic [         7:0] o_rd_arlen,
+    output logic [         2:0] o_rd_arsize,
+    output logic [         1:0] o_rd_arburst,
+    output logic [  PROT_W-1:0] o_rd_arprot,
+    output logic [         3:0] o_rd_arcache,
+    output logic [   SID_W-1:0] o_rd_aruser,
+    input  logic                i_rd_rvalid,
+    output logic                o_rd_rready,
+    input  logic [AXI_ID_W-1:0] i_rd_rid,
+    input  logic [  BEAT_W-1:0] i_rd_rdata,
+    input  logic [         1:0] i_rd_rresp,
+    input  logic                i_rd_rlast,
 
     // AXI4 write manager
-    output logic                   o_wr_awvalid,
-    input  logic                   i_wr_awready,
-    output logic [   AXI_ID_W-1:0] o_wr_awid,
-    output logic [     ADDR_W-1:0] o_wr_awaddr,
-    output logic [            7:0] o_wr_awlen,
-    output logic [            2:0] o_wr_awsize,
-    output logic [            1:0] o_wr_awburst,
-    output logic [     PROT_W-1:0] o_wr_awprot,
-    output logic [            3:0] o_wr_awcache,
-    output logic [      SID_W-1:0] o_wr_awuser,
-    output logic                   o_wr_wvalid,
-    input  logic                   i_wr_wready,
-    output logic [     BEAT_W-1:0] o_wr_wdata,
-    output logic [ BEAT_BYTES-1:0] o_wr_wstrb,
-    output logic                   o_wr_wlast,
-    input  logic                   i_wr_bvalid,
-    output logic                   o_wr_bready,
-    input  logic [   AXI_ID_W-1:0] i_wr_bid,
-    input  logic [            1:0] i_wr_bresp,
+    output logic                  o_wr_awvalid,
+    input  logic                  i_wr_awready,
+    output logic [  AXI_ID_W-1:0] o_wr_awid,
+    output logic [    ADDR_W-1:0] o_wr_awaddr,
+    output logic [           7:0] o_wr_awlen,
+    output logic [           2:0] o_wr_awsize,
+    output logic [           1:0] o_wr_awburst,
+    output logic [    PROT_W-1:0] o_wr_awprot,
+    output logic [           3:0] o_wr_awcache,
+    output logic [     SID_W-1:0] o_wr_awuser,
+    output logic                  o_wr_wvalid,
+    input  logic                  i_wr_wready,
+    output logic [    BEAT_W-1:0] o_wr_wdata,
+    output logic [BEAT_BYTES-1:0] o_wr_wstrb,
+    output logic                  o_wr_wlast,
+    input  logic                  i_wr_bvalid,
+    output logic                  o_wr_bready,
+    input  logic [  AXI_ID_W-1:0] i_wr_bid,
+    input  logic [           1:0] i_wr_bresp,
 
     // Interrupts
-    output logic [     QUEUES-1:0] o_irq
+    output logic [QUEUES-1:0] o_irq
 );
 
   // Queue configuration and status
-  itb_qcfg_t   [QUEUES-1:0] qcfg;
-  itb_qstat_t  [QUEUES-1:0] qstat;
-  logic        [QUEUES-1:0] sw_abort;
-  logic        [QUEUES-1:0] sw_resume;
-  logic        [QUEUES-1:0] job_done;
-  logic                     fault_valid;
-  itb_fault_t               fault;
-  logic                     rd_bytes_valid;
-  itb_bytes_t               rd_bytes;
-  logic                     wr_bytes_valid;
-  itb_bytes_t               wr_bytes;
+  itb_qcfg_t    [QUEUES-1:0] qcfg;
+  itb_qstat_t   [QUEUES-1:0] qstat;
+  logic         [QUEUES-1:0] sw_abort;
+  logic         [QUEUES-1:0] sw_resume;
+  logic         [QUEUES-1:0] job_done;
+  logic                      fault_valid;
+  itb_fault_t                fault;
+  logic                      rd_bytes_valid;
+  itb_bytes_t                rd_bytes;
+  logic                      wr_bytes_valid;
+  itb_bytes_t                wr_bytes;
 
   // Descriptor and table reads
-  logic                     dreq_valid;
-  logic                     dreq_ready;
-  itb_dreq_t                dreq;
-  logic                     dbeat_valid;
-  itb_dbeat_t               dbeat;
+  logic                      dreq_valid;
+  logic                      dreq_ready;
+  itb_dreq_t                 dreq;
+  logic                      dbeat_valid;
+  itb_dbeat_t                dbeat;
 
   // Jobs, aborts and retirement
-  logic                     job_valid;
-  logic                     job_ready;
-  itb_job_t                 job;
-  logic                     walk_done_valid;
-  itb_tag_t                 walk_done_tag;
-  logic        [  TAGS-1:0] aborted;
-  logic                     rd_err_valid;
-  itb_buserr_t              rd_err;
-  logic                     wr_err_valid;
-  itb_buserr_t              wr_err;
-  logic                     retire_valid;
-  itb_retire_t              retire;
+  logic                      job_valid;
+  logic                      job_ready;
+  itb_job_t                  job;
+  logic                      walk_done_valid;
+  itb_tag_t                  walk_done_tag;
+  logic         [  TAGS-1:0] aborted;
+  logic                      rd_err_valid;
+  itb_buserr_t               rd_err;
+  logic                      wr_err_valid;
+  itb_buserr_t               wr_err;
+  logic                      retire_valid;
+  itb_retire_t               retire;
 
   // Scheduling
-  logic        [QUEUES-1:0] backlog;
-  logic        [QUEUES-1:0] eligible;
-  logic                     grant_valid;
-  logic                     grant_ready;
-  itb_queue_t               grant_queue;
-  logic                     charge_valid;
-  itb_charge_t              charge;
-  logic        [ PIPES-1:0] tile_done;
+  logic         [QUEUES-1:0] backlog;
+  logic         [QUEUES-1:0] eligible;
+  logic                      grant_valid;
+  logic                      grant_ready;
+  itb_queue_t                grant_queue;
+  logic                      charge_valid;
+  itb_charge_t               charge;
+  logic         [ PIPES-1:0] tile_done;
 
   // Walker commands
-  logic                     rdseg_valid;
-  logic                     rdseg_ready;
-  itb_rdseg_t               rdseg;
-  logic        [ PIPES-1:0] uprow_valid;
-  logic        [ PIPES-1:0] uprow_ready;
-  itb_uprow_t  [ PIPES-1:0] uprow;
-  logic        [       1:0] sccmd_valid;
-  logic        [       1:0] sccmd_ready;
-  itb_sccmd_t  [       1:0] sccmd;
-  logic        [       1:0] rotcmd_valid;
-  logic        [       1:0] rotcmd_ready;
-  itb_rotcmd_t [       1:0] rotcmd;
-  logic                     compcmd_valid;
-  logic                     compcmd_ready;
-  itb_compcmd_t             compcmd;
-  logic                     packcmd_valid;
-  logic                     packcmd_ready;
-  itb_packcmd_t             packcmd;
+  logic                      rdseg_valid;
+  logic                      rdseg_ready;
+  itb_rdseg_t                rdseg;
+  logic         [ PIPES-1:0] uprow_valid;
+  logic         [ PIPES-1:0] uprow_ready;
+  itb_uprow_t   [ PIPES-1:0] uprow;
+  logic         [       1:0] sccmd_valid;
+  logic         [       1:0] sccmd_ready;
+  itb_sccmd_t   [       1:0] sccmd;
+  logic         [       1:0] rotcmd_valid;
+  logic         [       1:0] rotcmd_ready;
+  itb_rotcmd_t  [       1:0] rotcmd;
+  logic                      compcmd_valid;
+  logic                      compcmd_ready;
+  itb_compcmd_t              compcmd;
+  logic                      packcmd_valid;
+  logic                      packcmd_ready;
+  itb_packcmd_t              packcmd;
 
   // Read buffers to the pipes; index is stream number minus one
-  logic        [       4:0] rbeat_valid;
-  logic        [       4:0] rbeat_ready;
-  itb_rbeat_t  [       4:0] rbeat;
+  logic         [       4:0] rbeat_valid;
+  logic         [       4:0] rbeat_ready;
+  itb_rbeat_t   [       4:0] rbeat;
 
   // Pixel streams
-  logic        [       1:0] up_valid;
-  logic        [       1:0] up_ready;
-  itb_px8_t    [       1:0] up_px;
-  logic        [       1:0] sc_valid;
-  logic        [       1:0] sc_ready;
-  itb_px4_t    [       1:0] sc_px;
-  logic        [       1:0] rot_valid;
-  logic        [       1:0] rot_ready;
-  itb_px4_t    [       1:0] rot_px;
-  logic                     mask_valid;
-  logic                     mask_ready;
-  itb_px4_t                 mask_px;
-  logic                     comp_valid;
-  logic                     comp_ready;
-  itb_px4_t                 comp_px;
-  logic                     wbeat_valid;
-  logic                     wbeat_ready;
-  itb_wbeat_t               wbeat;
+  logic         [       1:0] up_valid;
+  logic         [       1:0] up_ready;
+  itb_px8_t     [       1:0] up_px;
+  logic         [       1:0] sc_valid;
+  logic         [       1:0] sc_ready;
+  itb_px4_t     [       1:0] sc_px;
+  logic         [       1:0] rot_valid;
+  logic         [       1:0] rot_ready;
+  itb_px4_t     [       1:0] rot_px;
+  logic                      mask_valid;
+  logic                      mask_ready;
+  itb_px4_t                  mask_px;
+  logic                      comp_valid;
+  logic                      comp_ready;
+  itb_px4_t                  comp_px;
+  logic                      wbeat_valid;
+  logic                      wbeat_ready;
+  itb_wbeat_t                wbeat;
 
   // Registers
   itb_regs u_regs (
@@ -323,18 +323,18 @@ module itb_top
   // Source pipes
   for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipe
     itb_unpack u_unpack (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_row_valid  (uprow_valid[pipe]),
-        .o_row_ready  (uprow_ready[pipe]),
-        .i_row        (uprow[pipe]),
-        .i_beat_valid (rbeat_valid[2*pipe+:2]),
-        .o_beat_ready (rbeat_ready[2*pipe+:2]),
-        .i_beat       (rbeat[2*pipe+:2]),
-        .o_px_valid   (up_valid[pipe]),
-        .i_px_ready   (up_ready[pipe]),
-        .o_px         (up_px[pipe]),
-        .o_tile_done  (tile_done[pipe])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_row_valid (uprow_valid[pipe]),
+        .o_row_ready (uprow_ready[pipe]),
+        .i_row       (uprow[pipe]),
+        .i_beat_valid(rbeat_valid[2*pipe+:2]),
+        .o_beat_ready(rbeat_ready[2*pipe+:2]),
+        .i_beat      (rbeat[2*pipe+:2]),
+        .o_px_valid  (up_valid[pipe]),
+        .i_px_ready  (up_ready[pipe]),
+        .o_px        (up_px[pipe]),
+        .o_tile_done (tile_done[pipe])
     );
 
     itb_scale u_scale (

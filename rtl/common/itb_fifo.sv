@@ -17,7 +17,7 @@ module itb_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T                   mem_r  [DEPTH];
+  T                   mem_r    [DEPTH];
   logic [  PTR_W-1:0] rd_ptr_r;
   logic [  PTR_W-1:0] wr_ptr_r;
   logic [COUNT_W-1:0] count_r;
@@ -58,7 +58,9 @@ module itb_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
   a_valid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data));
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule

@@ -1,4 +1,8 @@
 // Shared types, widths and register offsets of the Itabuna-G2D engine
+// Not every unit uses every shared constant
+// verilator lint_off UNUSEDPARAM
+// The field name queue is also a C++ library name; Verilator renames it safely
+// verilator lint_off SYMRSVDWORD
 package itb_pkg;
 
   // Sizes
@@ -63,33 +67,33 @@ package itb_pkg;
 
   // Pixel formats
   typedef enum logic [4:0] {
-    FMT_ARGB8888 = 5'd0,
-    FMT_RGB888   = 5'd1,
-    FMT_RGB565   = 5'd2,
-    FMT_ARGB1555 = 5'd3,
-    FMT_ARGB4444 = 5'd4,
-    FMT_A8       = 5'd5,
-    FMT_A1       = 5'd6,
-    FMT_MONO1    = 5'd7,
-    FMT_MONO2    = 5'd8,
-    FMT_MONO4    = 5'd9,
-    FMT_MONO8    = 5'd10,
-    FMT_CLUT8    = 5'd11,
-    FMT_YUV444   = 5'd12,
-    FMT_YUV422   = 5'd13,
+    FMT_ARGB8888  = 5'd0,
+    FMT_RGB888    = 5'd1,
+    FMT_RGB565    = 5'd2,
+    FMT_ARGB1555  = 5'd3,
+    FMT_ARGB4444  = 5'd4,
+    FMT_A8        = 5'd5,
+    FMT_A1        = 5'd6,
+    FMT_MONO1     = 5'd7,
+    FMT_MONO2     = 5'd8,
+    FMT_MONO4     = 5'd9,
+    FMT_MONO8     = 5'd10,
+    FMT_CLUT8     = 5'd11,
+    FMT_YUV444    = 5'd12,
+    FMT_YUV422    = 5'd13,
     FMT_YUV420_2P = 5'd14
   } itb_fmt_e;
 
   // Rotate and mirror modes
   typedef enum logic [2:0] {
-    MODE_IDENTITY  = 3'd0,
-    MODE_ROT90     = 3'd1,
-    MODE_ROT180    = 3'd2,
-    MODE_ROT270    = 3'd3,
-    MODE_VFLIP     = 3'd4,
-    MODE_HMIRROR   = 3'd5,
-    MODE_ROT90_MX  = 3'd6,
-    MODE_ROT90_MY  = 3'd7
+    MODE_IDENTITY = 3'd0,
+    MODE_ROT90    = 3'd1,
+    MODE_ROT180   = 3'd2,
+    MODE_ROT270   = 3'd3,
+    MODE_VFLIP    = 3'd4,
+    MODE_HMIRROR  = 3'd5,
+    MODE_ROT90_MX = 3'd6,
+    MODE_ROT90_MY = 3'd7
   } itb_mode_e;
 
   // Operation kinds
@@ -130,12 +134,12 @@ package itb_pkg;
 
   // Read streams; the value is also the AXI read ID
   typedef enum logic [2:0] {
-    STR_DESC  = 3'd0,
-    STR_P1_Y  = 3'd1,
-    STR_P1_C  = 3'd2,
-    STR_P2_Y  = 3'd3,
-    STR_P2_C  = 3'd4,
-    STR_MASK  = 3'd5
+    STR_DESC = 3'd0,
+    STR_P1_Y = 3'd1,
+    STR_P1_C = 3'd2,
+    STR_P2_Y = 3'd3,
+    STR_P2_C = 3'd4,
+    STR_MASK = 3'd5
   } itb_stream_e;
 
   // Fault syndromes
@@ -174,21 +178,21 @@ package itb_pkg;
 
   // Surface as decoded from the descriptor
   typedef struct packed {
-    itb_addr_t              base;
-    itb_fmt_e               fmt;
-    logic [7:0]             swizzle;
-    logic                   premult;
-    logic                   solid;
-    itb_argb_t              color;
-    logic [STRIDE_W-1:0]    stride;
-    logic [STRIDE_W-1:0]    stride1;
-    itb_coord_t             surf_w;
-    itb_coord_t             surf_h;
-    itb_coord_t             x;
-    itb_coord_t             y;
-    itb_coord_t             w;
-    itb_coord_t             h;
-    itb_addr_t              base1;
+    itb_addr_t           base;
+    itb_fmt_e            fmt;
+    logic [7:0]          swizzle;
+    logic                premult;
+    logic                solid;
+    itb_argb_t           color;
+    logic [STRIDE_W-1:0] stride;
+    logic [STRIDE_W-1:0] stride1;
+    itb_coord_t          surf_w;
+    itb_coord_t          surf_h;
+    itb_coord_t          x;
+    itb_coord_t          y;
+    itb_coord_t          w;
+    itb_coord_t          h;
+    itb_addr_t           base1;
   } itb_surf_t;
 
   // Rectangle with exclusive right and bottom edges
@@ -208,94 +212,94 @@ package itb_pkg;
 
   // Validated job, handed from itb_desc to itb_walk
   typedef struct packed {
-    itb_tag_t               tag;
-    itb_index_t             index;
-    itb_addr_t              rec_addr;
-    itb_sid_t               sid;
-    itb_prot_t              prot;
-    itb_surf_t              src1;
-    itb_surf_t              src2;
-    itb_surf_t              mask;
-    itb_surf_t              dst;
-    itb_opkind_e            opkind;
-    itb_pd_e                pd;
-    logic [7:0]             rop3;
-    itb_mode_e              mode;
-    logic                   src1_en;
-    logic                   src2_en;
-    logic                   src2_is_dst;
-    logic                   mask_en;
-    logic                   repeat_en;
-    logic                   dither;
-    logic                   overlap;
-    itb_argb_t              fill;
-    logic [CHAN_W-1:0]      galpha;
-    itb_csc_e               csc1;
-    itb_csc_e               csc2;
-    itb_csc_e               cscd;
-    logic [3:0]             clip_en;
-    itb_rect_t [3:0]        clip;
-    itb_argb_t              brush_fg;
-    itb_argb_t              brush_bg;
-    logic [63:0]            brush;
-    logic [2:0]             brush_org_x;
-    logic [2:0]             brush_org_y;
-    itb_axis_step_t         s1_h;
-    itb_axis_step_t         s1_v;
-    itb_axis_step_t         s2_h;
-    itb_axis_step_t         s2_v;
-    logic [LOADNO_W-1:0]    load_no;
+    itb_tag_t            tag;
+    itb_index_t          index;
+    itb_addr_t           rec_addr;
+    itb_sid_t            sid;
+    itb_prot_t           prot;
+    itb_surf_t           src1;
+    itb_surf_t           src2;
+    itb_surf_t           mask;
+    itb_surf_t           dst;
+    itb_opkind_e         opkind;
+    itb_pd_e             pd;
+    logic [7:0]          rop3;
+    itb_mode_e           mode;
+    logic                src1_en;
+    logic                src2_en;
+    logic                src2_is_dst;
+    logic                mask_en;
+    logic                repeat_en;
+    logic                dither;
+    logic                overlap;
+    itb_argb_t           fill;
+    logic [CHAN_W-1:0]   galpha;
+    itb_csc_e            csc1;
+    itb_csc_e            csc2;
+    itb_csc_e            cscd;
+    logic [3:0]          clip_en;
+    itb_rect_t [3:0]     clip;
+    itb_argb_t           brush_fg;
+    itb_argb_t           brush_bg;
+    logic [63:0]         brush;
+    logic [2:0]          brush_org_x;
+    logic [2:0]          brush_org_y;
+    itb_axis_step_t      s1_h;
+    itb_axis_step_t      s1_v;
+    itb_axis_step_t      s2_h;
+    itb_axis_step_t      s2_v;
+    logic [LOADNO_W-1:0] load_no;
   } itb_job_t;
 
   // Per-queue configuration from the queue pages and the secure page
   typedef struct packed {
-    itb_addr_t                ring_base;
-    logic [RING_LOG2_W-1:0]   ring_log2;
-    itb_index_t               tail;
-    logic                     enable;
-    logic [WEIGHT_W-1:0]      weight;
-    logic                     rt;
-    itb_sid_t                 sid;
-    itb_prot_t                prot;
-    logic [TOKEN_W-1:0]       tok_rate;
-    logic [TOKEN_W-1:0]       tok_depth;
-    logic [RDCAP_W-1:0]       rd_cap;
+    itb_addr_t              ring_base;
+    logic [RING_LOG2_W-1:0] ring_log2;
+    itb_index_t             tail;
+    logic                   enable;
+    logic [WEIGHT_W-1:0]    weight;
+    logic                   rt;
+    itb_sid_t               sid;
+    itb_prot_t              prot;
+    logic [TOKEN_W-1:0]     tok_rate;
+    logic [TOKEN_W-1:0]     tok_depth;
+    logic [RDCAP_W-1:0]     rd_cap;
   } itb_qcfg_t;
 
   // Per-queue state reported to the queue page
   typedef struct packed {
-    itb_index_t   head;
-    itb_jstate_e  state;
+    itb_index_t  head;
+    itb_jstate_e state;
   } itb_qstat_t;
 
   // Fault report of one queue
   typedef struct packed {
-    itb_queue_t   queue;
-    itb_syn_e     syndrome;
-    itb_addr_t    addr;
-    itb_index_t   index;
+    itb_queue_t queue;
+    itb_syn_e   syndrome;
+    itb_addr_t  addr;
+    itb_index_t index;
   } itb_fault_t;
 
   // Bus error seen by a DMA unit
   typedef struct packed {
-    itb_tag_t     tag;
-    logic [1:0]   resp;
-    itb_addr_t    addr;
+    itb_tag_t   tag;
+    logic [1:0] resp;
+    itb_addr_t  addr;
   } itb_buserr_t;
 
   // Byte counter increment
   typedef struct packed {
-    itb_queue_t   queue;
-    logic [5:0]   bytes;
+    itb_queue_t queue;
+    logic [5:0] bytes;
   } itb_bytes_t;
 
   // Descriptor and table read request (stream 0), one burst
   typedef struct packed {
-    itb_queue_t   queue;
-    itb_addr_t    addr;
-    logic [1:0]   len;
-    itb_sid_t     sid;
-    itb_prot_t    prot;
+    itb_queue_t queue;
+    itb_addr_t  addr;
+    logic [1:0] len;
+    itb_sid_t   sid;
+    itb_prot_t  prot;
   } itb_dreq_t;
 
   // Descriptor and table read data (stream 0)
@@ -307,12 +311,12 @@ package itb_pkg;
 
   // Read segment: one source row (or part) of one stream
   typedef struct packed {
-    itb_stream_e              stream;
-    itb_tag_t                 tag;
-    itb_addr_t                addr;
-    logic [ROWBYTES_W-1:0]    bytes;
-    itb_sid_t                 sid;
-    itb_prot_t                prot;
+    itb_stream_e           stream;
+    itb_tag_t              tag;
+    itb_addr_t             addr;
+    logic [ROWBYTES_W-1:0] bytes;
+    itb_sid_t              sid;
+    itb_prot_t             prot;
   } itb_rdseg_t;
 
   // Beat of one pipe stream from the read buffer
@@ -323,21 +327,21 @@ package itb_pkg;
 
   // Unpack row command: one source row of a tile
   typedef struct packed {
-    itb_tag_t               tag;
-    itb_fmt_e               fmt;
-    logic [7:0]             swizzle;
-    logic                   premult;
-    logic                   solid;
-    itb_argb_t              color;
-    itb_argb_t              fg;
-    itb_argb_t              bg;
-    logic [4:0]             offset;
-    logic [2:0]             bitoff;
-    logic [ROWPX_W-1:0]     px;
-    logic [3:0]             rep_l;
-    logic [ROWPX_W-1:0]     rep_r;
-    logic                   first;
-    logic                   last;
+    itb_tag_t           tag;
+    itb_fmt_e           fmt;
+    logic [7:0]         swizzle;
+    logic               premult;
+    logic               solid;
+    itb_argb_t          color;
+    itb_argb_t          fg;
+    itb_argb_t          bg;
+    logic [4:0]         offset;
+    logic [2:0]         bitoff;
+    logic [ROWPX_W-1:0] px;
+    logic [3:0]         rep_l;
+    logic [ROWPX_W-1:0] rep_r;
+    logic               first;
+    logic               last;
   } itb_uprow_t;
 
   // Eight pixels, unpack to scale
@@ -358,99 +362,99 @@ package itb_pkg;
 
   // Scaler tile command
   typedef struct packed {
-    itb_tag_t               tag;
-    logic [TILEDIM_W-1:0]   in_w;
-    logic [TILEDIM_W-1:0]   in_h;
-    logic [TILEDIM_W-1:0]   out_w;
-    logic [TILEDIM_W-1:0]   out_h;
-    itb_axis_step_t         h;
-    itb_axis_step_t         v;
-    logic [FRAC_W-1:0]      h_phase;
-    logic [FRAC_W-1:0]      v_phase;
-    logic                   h_bypass;
-    logic                   v_bypass;
+    itb_tag_t             tag;
+    logic [TILEDIM_W-1:0] in_w;
+    logic [TILEDIM_W-1:0] in_h;
+    logic [TILEDIM_W-1:0] out_w;
+    logic [TILEDIM_W-1:0] out_h;
+    itb_axis_step_t       h;
+    itb_axis_step_t       v;
+    logic [FRAC_W-1:0]    h_phase;
+    logic [FRAC_W-1:0]    v_phase;
+    logic                 h_bypass;
+    logic                 v_bypass;
   } itb_sccmd_t;
 
   // Rotation buffer tile command
   typedef struct packed {
-    itb_tag_t               tag;
-    itb_mode_e              mode;
-    logic                   pass;
-    logic [TILEDIM_W-1:0]   w;
-    logic [TILEDIM_W-1:0]   h;
+    itb_tag_t             tag;
+    itb_mode_e            mode;
+    logic                 pass;
+    logic [TILEDIM_W-1:0] w;
+    logic [TILEDIM_W-1:0] h;
   } itb_rotcmd_t;
 
   // Compositor tile command
   typedef struct packed {
-    itb_tag_t               tag;
-    logic                   eoj;
-    itb_opkind_e            opkind;
-    itb_pd_e                pd;
-    logic [7:0]             rop3;
-    logic                   s_en;
-    logic                   s_pipe;
-    logic                   d_en;
-    logic                   m_en;
-    logic                   s_premult;
-    logic                   d_premult;
-    logic                   o_premult;
-    itb_argb_t              fill;
-    logic [CHAN_W-1:0]      galpha;
-    itb_argb_t              brush_fg;
-    itb_argb_t              brush_bg;
-    logic [63:0]            brush;
-    logic [2:0]             brush_x;
-    logic [2:0]             brush_y;
-    logic [TILEDIM_W-1:0]   w;
-    logic [TILEDIM_W-1:0]   h;
+    itb_tag_t             tag;
+    logic                 eoj;
+    itb_opkind_e          opkind;
+    itb_pd_e              pd;
+    logic [7:0]           rop3;
+    logic                 s_en;
+    logic                 s_pipe;
+    logic                 d_en;
+    logic                 m_en;
+    logic                 s_premult;
+    logic                 d_premult;
+    logic                 o_premult;
+    itb_argb_t            fill;
+    logic [CHAN_W-1:0]    galpha;
+    itb_argb_t            brush_fg;
+    itb_argb_t            brush_bg;
+    logic [63:0]          brush;
+    logic [2:0]           brush_x;
+    logic [2:0]           brush_y;
+    logic [TILEDIM_W-1:0] w;
+    logic [TILEDIM_W-1:0] h;
   } itb_compcmd_t;
 
   // Packer tile command
   typedef struct packed {
-    itb_tag_t               tag;
-    logic                   eoj;
-    itb_fmt_e               fmt;
-    logic [7:0]             swizzle;
-    logic                   dither;
-    itb_csc_e               csc;
-    itb_sid_t               sid;
-    itb_prot_t              prot;
-    itb_addr_t              addr;
-    logic [STRIDE_W-1:0]    stride;
-    logic                   yrev;
-    itb_coord_t             x0;
-    itb_coord_t             y0;
-    logic [TILEDIM_W-1:0]   w;
-    logic [TILEDIM_W-1:0]   h;
-    itb_rect_t              win;
-    logic [3:0]             clip_en;
-    itb_rect_t [3:0]        clip;
-    itb_index_t             index;
+    itb_tag_t             tag;
+    logic                 eoj;
+    itb_fmt_e             fmt;
+    logic [7:0]           swizzle;
+    logic                 dither;
+    itb_csc_e             csc;
+    itb_sid_t             sid;
+    itb_prot_t            prot;
+    itb_addr_t            addr;
+    logic [STRIDE_W-1:0]  stride;
+    logic                 yrev;
+    itb_coord_t           x0;
+    itb_coord_t           y0;
+    logic [TILEDIM_W-1:0] w;
+    logic [TILEDIM_W-1:0] h;
+    itb_rect_t            win;
+    logic [3:0]           clip_en;
+    itb_rect_t [3:0]      clip;
+    itb_index_t           index;
   } itb_packcmd_t;
 
   // Write beat, pack to wdma; an end-of-job marker carries the record address and index
   typedef struct packed {
-    itb_tag_t               tag;
-    logic                   eoj;
-    logic                   last;
-    itb_addr_t              addr;
-    logic [BEAT_W-1:0]      data;
-    logic [BEAT_BYTES-1:0]  strb;
-    itb_sid_t               sid;
-    itb_prot_t              prot;
-    itb_index_t             index;
+    itb_tag_t              tag;
+    logic                  eoj;
+    logic                  last;
+    itb_addr_t             addr;
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_BYTES-1:0] strb;
+    itb_sid_t              sid;
+    itb_prot_t             prot;
+    itb_index_t            index;
   } itb_wbeat_t;
 
   // Tile charge, walker to scheduler
   typedef struct packed {
-    itb_queue_t               queue;
-    logic [TILE_BYTES_W:0]    bytes;
+    itb_queue_t            queue;
+    logic [TILE_BYTES_W:0] bytes;
   } itb_charge_t;
 
   // Job retirement, wdma to desc
   typedef struct packed {
-    itb_tag_t   tag;
-    logic       ok;
+    itb_tag_t tag;
+    logic     ok;
   } itb_retire_t;
 
   // AXI responses
@@ -466,36 +470,36 @@ package itb_pkg;
   // Register map: queue page offsets
   localparam logic [11:0] QR_RING_BASE_LO = 12'h000;
   localparam logic [11:0] QR_RING_BASE_HI = 12'h004;
-  localparam logic [11:0] QR_RING_SIZE    = 12'h008;
-  localparam logic [11:0] QR_HEAD         = 12'h00C;
-  localparam logic [11:0] QR_TAIL         = 12'h010;
-  localparam logic [11:0] QR_WEIGHT       = 12'h014;
-  localparam logic [11:0] QR_CLASS        = 12'h018;
-  localparam logic [11:0] QR_CTRL         = 12'h01C;
-  localparam logic [11:0] QR_STATUS       = 12'h020;
-  localparam logic [11:0] QR_IRQ_STATUS   = 12'h024;
-  localparam logic [11:0] QR_IRQ_ENABLE   = 12'h028;
-  localparam logic [11:0] QR_FAULT_SYN    = 12'h02C;
+  localparam logic [11:0] QR_RING_SIZE = 12'h008;
+  localparam logic [11:0] QR_HEAD = 12'h00C;
+  localparam logic [11:0] QR_TAIL = 12'h010;
+  localparam logic [11:0] QR_WEIGHT = 12'h014;
+  localparam logic [11:0] QR_CLASS = 12'h018;
+  localparam logic [11:0] QR_CTRL = 12'h01C;
+  localparam logic [11:0] QR_STATUS = 12'h020;
+  localparam logic [11:0] QR_IRQ_STATUS = 12'h024;
+  localparam logic [11:0] QR_IRQ_ENABLE = 12'h028;
+  localparam logic [11:0] QR_FAULT_SYN = 12'h02C;
   localparam logic [11:0] QR_FAULT_ADDR_LO = 12'h030;
   localparam logic [11:0] QR_FAULT_ADDR_HI = 12'h034;
-  localparam logic [11:0] QR_FAULT_INDEX  = 12'h038;
-  localparam logic [11:0] QR_RD_BYTES_LO  = 12'h040;
-  localparam logic [11:0] QR_RD_BYTES_HI  = 12'h044;
-  localparam logic [11:0] QR_WR_BYTES_LO  = 12'h048;
-  localparam logic [11:0] QR_WR_BYTES_HI  = 12'h04C;
+  localparam logic [11:0] QR_FAULT_INDEX = 12'h038;
+  localparam logic [11:0] QR_RD_BYTES_LO = 12'h040;
+  localparam logic [11:0] QR_RD_BYTES_HI = 12'h044;
+  localparam logic [11:0] QR_WR_BYTES_LO = 12'h048;
+  localparam logic [11:0] QR_WR_BYTES_HI = 12'h04C;
 
   // Register map: secure page, 32 bytes per queue
   localparam int unsigned SR_STRIDE = 32;
   localparam logic [4:0] SR_STREAM_ID = 5'h00;
-  localparam logic [4:0] SR_PROT      = 5'h04;
-  localparam logic [4:0] SR_TOK_RATE  = 5'h08;
+  localparam logic [4:0] SR_PROT = 5'h04;
+  localparam logic [4:0] SR_TOK_RATE = 5'h08;
   localparam logic [4:0] SR_TOK_DEPTH = 5'h0C;
-  localparam logic [4:0] SR_RD_CAP    = 5'h10;
+  localparam logic [4:0] SR_RD_CAP = 5'h10;
 
   // Register map: info page
-  localparam logic [11:0] IR_ID      = 12'h000;
+  localparam logic [11:0] IR_ID = 12'h000;
   localparam logic [11:0] IR_VERSION = 12'h004;
-  localparam logic [11:0] IR_CONFIG  = 12'h008;
+  localparam logic [11:0] IR_CONFIG = 12'h008;
   localparam logic [31:0] INFO_ID = 32'h4732_4442;
   localparam logic [31:0] INFO_VERSION = 32'h0001_0000;
 
@@ -525,3 +529,5 @@ package itb_pkg;
   endfunction
 
 endpackage
+// verilator lint_on UNUSEDPARAM
+// verilator lint_on SYMRSVDWORD

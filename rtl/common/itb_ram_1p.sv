@@ -1,8 +1,8 @@
 // Single-port RAM with one cycle read latency and no write mask. Arrays above
 // 4,096 bits are built from fakeram7 macros, smaller ones from flops.
 module itb_ram_1p #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 256,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,

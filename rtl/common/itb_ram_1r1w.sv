@@ -2,8 +2,8 @@
 // are built from fakeregfile macros, smaller ones from flops. A read of the
 // address written in the same cycle returns the old data.
 module itb_ram_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,

@@ -45,7 +45,9 @@ module itb_skid #(
 `ifndef SYNTHESIS
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data));
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
   a_skid_needs_main :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> main_valid_r);
 `endif

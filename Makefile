@@ -1,0 +1,47 @@
+# Itabuna-G2D build and check targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+RTL_F := rtl/itb.f
+MACRO_F := rtl/itb_macros.f
+RTL_SRC := $(shell cat $(RTL_F))
+MACRO_SRC := $(shell cat $(MACRO_F))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab perf clean
+
+all: lint elab test
+
+# Lint: Verilator -Wall and slang on the shipped design
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MACRO_F) --top-module itb_top
+
+lint-slang:
+	$(SLANG) --lint-only -Weverything -Wno-unused-but-set-net --top itb_top $(RTL_SRC) $(MACRO_SRC)
+
+# Elaboration: no latch, combinational loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# Tests: unit benches and top-level tests
+test:
+	bash dv/run_tests.sh all
+
+test-unit:
+	bash dv/run_tests.sh unit
+
+test-top:
+	bash dv/run_tests.sh top
+
+perf:
+	bash dv/run_tests.sh perf
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,94 @@
+#!/usr/bin/env bash
+# Builds and runs the unit benches and the top-level tests, one line per test and a closing count.
+set -u
+mode=${1:-all}
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+build=build/test
+mkdir -p "$build"
+jobs=${JOBS:-$(nproc)}
+timeout_s=${TEST_TIMEOUT:-900}
+vflags=(--binary --assert --timing -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique)
+known=$(grep -v '^#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
+results=$build/results.txt
+: >"$results"
+
+is_known() { grep -qx "$1" <<<"$known"; }
+
+# Run one binary; pass needs exit 0, "TEST PASSED" and no "TEST FAILED"
+run_one() {
+  local name=$1 log=$2
+  shift 2
+  if timeout "$timeout_s" "$@" >"$log" 2>&1 && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+    echo "PASS $name" >>"$results"
+  else
+    echo "FAIL $name" >>"$results"
+  fi
+  grep -h "^PERF " "$log" >>"$build/perf.txt" 2>/dev/null || true
+}
+
+pool() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+}
+
+: >"$build/perf.txt"
+
+# Unit benches
+if [ "$mode" = all ] || [ "$mode" = unit ]; then
+  for list in dv/unit/*/files.f; do
+    [ -e "$list" ] || continue
+    unit=$(basename "$(dirname "$list")")
+    dir=$build/unit_$unit
+    if verilator "${vflags[@]}" -f "$list" --top-module "tb_itb_$unit" -Mdir "$dir" >"$build/unit_$unit.build.log" 2>&1; then
+      pool
+      run_one "unit_$unit" "$build/unit_$unit.log" "$dir/Vtb_itb_$unit" +verilator+rand+reset+2 +verilator+seed+1 &
+    else
+      echo "FAIL unit_$unit (build)" >>"$results"
+    fi
+  done
+  wait
+fi
+
+# Top-level tests
+if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
+  list=dv/tests.list
+  [ "$mode" = perf ] && list=dv/perf.list
+  dir=$build/top
+  if verilator "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top \
+    -Mdir "$dir" >"$build/top.build.log" 2>&1; then
+    while read -r name seed args; do
+      [ -z "${name:-}" ] && continue
+      case "$name" in \#*) continue ;; esac
+      pool
+      # shellcheck disable=SC2086
+      run_one "$name" "$build/$name.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+        +TEST="$name" +SEED="$seed" $args &
+    done <"$list"
+    wait
+  else
+    echo "FAIL top (build)" >>"$results"
+    tail -30 "$build/top.build.log"
+  fi
+fi
+
+# Summary
+passed=0
+failed=0
+known_failed=0
+while read -r verdict name rest; do
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    is_known "$name" && echo "NOTE $name passes but is listed as a known failure"
+  elif is_known "$name"; then
+    known_failed=$((known_failed + 1))
+    echo "KNOWN-FAIL $name ${rest:-}"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name ${rest:-}"
+  fi
+done < <(sort -k2 "$results")
+grep PASS "$results" | sort -k2 | sed 's/^/  /'
+cat "$build/perf.txt"
+echo "known failures (listed in README known issues, not counted below): $known_failed"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
