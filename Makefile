@@ -45,3 +45,18 @@ perf:
 
 clean:
 	rm -rf $(BUILD)
+
+# Implementation on ASAP7 (outside CI): UNIT selects one block, default the whole engine
+UNIT ?= itb_top
+FLOW_HOME ?= /opt/orfs/flow
+ORFS = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  ITB_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/orfs/$(UNIT) \
+  FLOW_VARIANT=base NUM_CORES=$(JOBS)
+
+.PHONY: synth pnr
+
+synth:
+	TMPDIR=/tmp $(ORFS) synth
+
+pnr:
+	TMPDIR=/tmp $(ORFS)
