@@ -1,0 +1,649 @@
+==============================
+Itabuna-G2D external interface
+==============================
+
+Itabuna-G2D takes jobs from 16 descriptor rings in memory, one per queue, and
+composes up to two source surfaces and an alpha mask into one destination
+surface. Software talks to it through an AXI4-Lite register port. The engine
+reads on one AXI4 manager port and writes on another, both 256 bits wide, and
+raises one level interrupt per queue. Everything below is what can be seen at
+those ports, so a testbench and a reference model can be written from this
+document alone.
+
+Conventions
+===========
+
+All numbers are unsigned unless stated. Hexadecimal is written ``0x1F`` and bit
+ranges ``[hi:lo]``. Memory is little-endian. ``div255(x)`` is the 1/255
+estimate of the 2D Composition Engine slides (section "Porter-Duff Compositing
+Engine"), used wherever this document divides by 255::
+
+    div255(x) = ((x << 8) + x + 256) >> 16
+
+``clamp(v)`` limits ``v`` to 0..255. Right shifts of signed values are
+arithmetic, so they round toward minus infinity.
+
+Ports
+=====
+
+The engine has one clock and one synchronous active-low reset. The stream ID
+width ``SID_W`` is a parameter of ``itb_top`` (default 16, at most 16).
+
+=================  ====  =========  ===============================================
+Port               Dir   Width      Description
+=================  ====  =========  ===============================================
+i_clk              in    1          Clock for the whole engine and all three bus ports
+i_rst_n            in    1          Synchronous reset, active low
+i_axil_awvalid     in    1          AXI4-Lite write address valid
+o_axil_awready     out   1          AXI4-Lite write address ready
+i_axil_awaddr      in    17         Byte address
+i_axil_awprot      in    3          AWPROT; bit 1 set means a non-secure access
+i_axil_wvalid      in    1          Write data valid
+o_axil_wready      out   1          Write data ready
+i_axil_wdata       in    32         Write data
+i_axil_wstrb       in    4          Byte strobes
+o_axil_bvalid      out   1          Write response valid
+i_axil_bready      in    1          Write response ready
+o_axil_bresp       out   2          OKAY, SLVERR or DECERR
+i_axil_arvalid     in    1          Read address valid
+o_axil_arready     out   1          Read address ready
+i_axil_araddr      in    17         Byte address
+i_axil_arprot      in    3          ARPROT
+o_axil_rvalid      out   1          Read data valid
+i_axil_rready      in    1          Read data ready
+o_axil_rdata       out   32         Read data
+o_axil_rresp       out   2          OKAY, SLVERR or DECERR
+o_rd_arvalid       out   1          AXI4 read address valid
+i_rd_arready       in    1          Read address ready
+o_rd_arid          out   4          Read stream (see `Read port`_)
+o_rd_araddr        out   40         Byte address, 32-byte aligned
+o_rd_arlen         out   8          Beats minus one, 0 to 3
+o_rd_arsize        out   3          Always 5 (32 bytes)
+o_rd_arburst       out   2          Always INCR (1)
+o_rd_arprot        out   3          AxPROT of the queue
+o_rd_arcache       out   4          Always 0b0011
+o_rd_aruser        out   SID_W      Stream ID of the queue
+i_rd_rvalid        in    1          Read data valid
+o_rd_rready        out   1          Read data ready, high outside reset
+i_rd_rid           in    4          Read ID
+i_rd_rdata         in    256        Read data
+i_rd_rresp         in    2          Read response
+i_rd_rlast         in    1          Last beat of a burst
+o_wr_awvalid       out   1          AXI4 write address valid
+i_wr_awready       in    1          Write address ready
+o_wr_awid          out   4          Queue number
+o_wr_awaddr        out   40         Byte address, 32-byte aligned
+o_wr_awlen         out   8          Beats minus one, 0 to 3
+o_wr_awsize        out   3          Always 5 (32 bytes)
+o_wr_awburst       out   2          Always INCR (1)
+o_wr_awprot        out   3          AxPROT of the queue
+o_wr_awcache       out   4          Always 0b0011
+o_wr_awuser        out   SID_W      Stream ID of the queue
+o_wr_wvalid        out   1          Write data valid
+i_wr_wready        in    1          Write data ready
+o_wr_wdata         out   256        Write data
+o_wr_wstrb         out   32         Byte strobes
+o_wr_wlast         out   1          Last beat of a burst
+i_wr_bvalid        in    1          Write response valid
+o_wr_bready        out   1          Write response ready, high outside reset
+i_wr_bid           in    4          Write response ID
+i_wr_bresp         in    2          Write response
+o_irq              out   16         Level interrupt, one bit per queue
+=================  ====  =========  ===============================================
+
+Reset
+=====
+
+While ``i_rst_n`` is low, every valid and ready output is low
+(``o_axil_awready``, ``o_axil_wready``, ``o_axil_bvalid``, ``o_axil_arready``,
+``o_axil_rvalid``, ``o_rd_arvalid``, ``o_rd_rready``, ``o_wr_awvalid``,
+``o_wr_wvalid``, ``o_wr_bready``) and ``o_irq`` is zero, so no port accepts or
+starts a transfer. Every register takes its reset value from the table in
+`Register map`_.
+
+In the first cycle after ``i_rst_n`` rises, every port works normally. An
+AXI4-Lite access presented in that cycle is accepted and answered as at any
+later time, and ``o_rd_rready`` and ``o_wr_bready`` are high from that cycle on.
+
+A reset in the middle of traffic abandons every outstanding AXI transaction.
+The engine does not wait for responses, and a response that arrives after the
+reset is not expected, so the interconnect and the memory must be reset
+together with the engine. A reset also abandons every job. No completion record
+or interrupt is produced for it, and a destination may be left partly written.
+
+Read port
+=========
+
+Every read is an INCR burst of one to four 32-byte beats (``ARSIZE`` = 5,
+``ARLEN`` 0 to 3). ``ARADDR`` is 32-byte aligned and a burst never crosses a
+128-byte line, so it never crosses a 4 KB page either. ``ARCACHE`` is
+``0b0011`` (normal, non-cacheable, bufferable).
+
+ARID names the read stream, not the queue. Reads of one stream come from any
+queue in turn.
+
+====  ===============================================================
+ARID  Stream
+====  ===============================================================
+0     Descriptors and table blocks (CLUT, filter coefficients, CSC)
+1     Source 1, plane 0
+2     Source 1, plane 1 (chroma of two-plane 4:2:0)
+3     Source 2 or destination read back, plane 0
+4     Source 2 or destination read back, plane 1
+5     Mask
+====  ===============================================================
+
+The memory must return the data of one ID in request order. Data of
+different IDs may be interleaved and reordered freely. ``RREADY`` is high in
+every cycle outside reset because space for every burst is reserved inside the
+engine before its address is issued. At most 96 read bursts are outstanding,
+of which at most 92 carry surface data (IDs 1 to 5). A queue has at most
+``RD_CAP`` bursts of surface data outstanding (see `Secure page`_).
+
+``ARUSER`` carries the queue's stream ID and ``ARPROT`` its AxPROT. For
+surface and table reads they are the values latched when the job entered
+LOAD. A descriptor read carries the values in the secure page when the read is
+issued. No descriptor field can change either of them.
+
+The engine reads a byte only if its 32-byte beat also holds a byte of one of
+these: the descriptor slot being fetched, the table block of a job that loads
+tables, or a pixel inside the surface (width by height, at the given stride) of
+a source, mask or destination read back that the job uses.
+
+An SLVERR or DECERR on any beat ends the job that issued the burst (see
+`Faults`_). Every beat is still accepted.
+
+Write port
+==========
+
+Every write is an INCR burst of one to four 32-byte beats (``AWSIZE`` = 5,
+``AWLEN`` 0 to 3) whose ``AWADDR`` is 32-byte aligned and which never crosses
+a 128-byte line. ``AWCACHE`` is ``0b0011``. ``AWID`` is the queue number, so
+the writes of a queue complete in order. ``AWUSER`` and ``AWPROT`` are the
+values latched when the job entered LOAD.
+
+The data of a burst is complete inside the engine before its AW is issued.
+W beats follow the order of their AW transfers and never lead them, and the
+engine may issue further AW transfers before the W beats of earlier ones. Every
+W beat has at least one strobe bit set, and ``WSTRB`` marks exactly the bytes
+written. At most 32 write bursts are outstanding. ``BREADY`` is high in every
+cycle outside reset.
+
+The only writes are destination pixels and 32-byte completion records.
+
+Interrupts
+==========
+
+``o_irq[q]`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` of queue ``q``. It is a
+level and stays asserted until software clears the status bit or the enable.
+
+Register map
+============
+
+The register port decodes a 17-bit byte address into 18 pages of 4 KB.
+
+==================  ======================  ==================================
+Address             Page                    Access
+==================  ======================  ==================================
+0x00000 + q*0x1000  Queue page of queue q   Secure and non-secure
+0x10000             Secure page             Secure only
+0x11000             Info page               Secure and non-secure, read-only
+0x12000 to 0x1FFFF  None                    DECERR, no effect
+==================  ======================  ==================================
+
+Every register is 32 bits wide. Address bits [1:0] are ignored. The access
+rules are these:
+
+* An address inside a page but not listed below reads 0 and ignores writes,
+  with OKAY.
+* A write to a read-only register is ignored with OKAY.
+* Writes are byte-granular: only bytes whose WSTRB bit is set are written, and
+  a clamp is applied to the merged value. TAIL, CTRL and IRQ_STATUS are the
+  exception. They are written only when all four strobe bits are set, and a
+  write with any other strobe is ignored with OKAY.
+* Any access to the secure page with AxPROT[1] = 1 answers SLVERR and has no
+  effect. A read returns 0.
+* Any access at 0x12000 or above answers DECERR and has no effect. A read
+  returns 0.
+
+Write address and write data may arrive in either order or together, and the
+response is given once both have arrived. A read issued after the B handshake
+of a write returns the written value. When a read and a write are pending at
+the same time, the order in which they are performed is free.
+
+Queue page
+----------
+
+Offsets are relative to the page base ``q * 0x1000``.
+
+======  =============  ======  ========  ===========================================================
+Offset  Name           Access  Reset     Fields
+======  =============  ======  ========  ===========================================================
+0x000   RING_BASE_LO   RW      0         [31:8] ring base address bits [31:8]; [7:0] read 0
+0x004   RING_BASE_HI   RW      0         [7:0] ring base address bits [39:32]
+0x008   RING_SIZE      RW      0         [3:0] log2 of the number of descriptor slots; writes above 12 store 12
+0x00C   HEAD           RO      0         [11:0] index of the oldest descriptor not yet completed
+0x010   TAIL           RW      0         [11:0] doorbell; stored masked to the ring size
+0x014   WEIGHT         RW      1         [4:0] DWRR weight 1 to 16; 0 stores 1, above 16 stores 16
+0x018   CLASS          RW      0         [0] 1 real-time, 0 best-effort
+0x01C   CTRL           RW      0         [0] ENABLE; [1] ABORT, write 1 to abort, reads 0; [2] RESUME, write 1 to resume, reads 0
+0x020   STATUS         RO      0         [3:0] job state; [8] HALTED; [9] BUSY
+0x024   IRQ_STATUS     W1C     0         [0] DONE; [1] FAULT
+0x028   IRQ_ENABLE     RW      0         [1:0] enables for DONE and FAULT
+0x02C   FAULT_SYN      RO      0         [7:0] syndrome of the last fault
+0x030   FAULT_ADDR_LO  RO      0         [31:0] failing bus address bits [31:0]
+0x034   FAULT_ADDR_HI  RO      0         [7:0] failing bus address bits [39:32]
+0x038   FAULT_INDEX    RO      0         [11:0] ring index of the failing descriptor
+0x040   RD_BYTES_LO    RO      0         [31:0] bytes read for the queue, bits [31:0]
+0x044   RD_BYTES_HI    RO      0         [31:0] bytes read for the queue, bits [63:32]
+0x048   WR_BYTES_LO    RO      0         [31:0] bytes written for the queue, bits [31:0]
+0x04C   WR_BYTES_HI    RO      0         [31:0] bytes written for the queue, bits [63:32]
+======  =============  ======  ========  ===========================================================
+
+Unlisted bits read 0. Notes on individual registers:
+
+RING_BASE_LO, RING_BASE_HI, RING_SIZE
+    The ring holds ``2**RING_SIZE`` slots of 256 bytes at ``RING_BASE + index *
+    256``. A write to any of the three is ignored (with OKAY) while
+    CTRL.ENABLE is 1. RING_SIZE 0 gives a one-slot ring, which can never hold a
+    job because a full ring holds ``2**RING_SIZE - 1`` jobs.
+
+HEAD
+    Advances by one, modulo the ring size, when a job's completion record has
+    its write response, and moves past failed and completed jobs on RESUME.
+    HEAD is never written by software and keeps its value when the ring
+    registers change. It always reads masked to the current ring size.
+
+TAIL
+    Software queues the jobs in slots HEAD to TAIL - 1 (modulo the ring size)
+    by writing TAIL. HEAD equal to TAIL means the ring is empty. Software must
+    only move TAIL forward and must not change a slot between HEAD and TAIL,
+    because the engine may fetch the descriptor after HEAD while the job at
+    HEAD runs.
+
+CTRL
+    While ENABLE is 1 the queue fetches and runs jobs. Writing ENABLE to 0
+    stops it taking new jobs, and the jobs already past FETCH finish. A write
+    with ABORT set aborts the queue's jobs in flight (see `Abort`_). A write with
+    RESUME set restarts a halted queue (see `Resume`_). ABORT and RESUME act only
+    on a write with all four strobes and are judged against the state before
+    the write.
+
+STATUS
+    The job state is that of the oldest job of the queue in flight: IDLE 0,
+    FETCH 1, VALIDATE 2, LOAD 3, READY 4, RUN 5, DRAIN 6, RECORD 7, HALT 8.
+    HALTED is 1 in HALT. BUSY is 1 in any state other than IDLE and HALT.
+
+IRQ_STATUS
+    DONE is set when a job with the interrupt-on-completion bit completes.
+    FAULT is set when the queue halts. Writing 1 to a bit clears it, with all
+    four strobes. If hardware sets a bit in the cycle software clears it, the
+    bit stays set.
+
+FAULT_SYN, FAULT_ADDR, FAULT_INDEX
+    Written at every fault (see `Faults`_). FAULT_ADDR is the AXI address of
+    the failing burst and 0 for validation faults and aborts. They keep their
+    values until the next fault.
+
+RD_BYTES, WR_BYTES
+    64-bit counts that only grow and wrap at 2**64. RD_BYTES adds 32 for every
+    read beat received for the queue, including descriptor and table beats and
+    beats with an error response. WR_BYTES adds the number of strobe bits set
+    in every W beat of the queue, completion records included. The halves are
+    not latched together, so software reads HI, LO and HI again and repeats if
+    HI changed.
+
+Secure page
+-----------
+
+The secure page holds a 32-byte block per queue at ``0x10000 + q * 0x20``.
+Addresses from ``0x10200`` to ``0x10FFF`` are unmapped.
+
+======  =========  ======  ==========  =========================================================
+Offset  Name       Access  Reset       Fields
+======  =========  ======  ==========  =========================================================
+0x00    STREAM_ID  RW      q           [SID_W-1:0] value driven on ARUSER and AWUSER for the queue
+0x04    PROT       RW      0b010       [2:0] value driven on ARPROT and AWPROT for the queue
+0x08    TOK_RATE   RW      0x2000      [31:0] bytes added to the token bucket every 256 cycles
+0x0C    TOK_DEPTH  RW      0x100000    [31:0] bucket capacity in bytes
+0x10    RD_CAP     RW      88          [6:0] outstanding read bursts of the queue, 1 to 88; 0 stores 1, above 88 stores 88
+======  =========  ======  ==========  =========================================================
+
+STREAM_ID and PROT are latched for a job when it enters LOAD, so a write
+during a job takes effect from the next job. TOK_RATE, TOK_DEPTH and RD_CAP
+take effect at once. Lowering RD_CAP below the number of bursts outstanding
+cancels nothing, but no further burst of the queue is issued until its count
+drops below the new cap. The bucket starts full after reset.
+
+Info page
+---------
+
+======  =======  ======  ==========  ====================================================
+Offset  Name     Access  Value       Fields
+======  =======  ======  ==========  ====================================================
+0x000   ID       RO      0x47324442  the characters "G2DB", most significant byte first
+0x004   VERSION  RO      0x00010000  [31:16] major 1, [15:0] minor 0
+0x008   CONFIG   RO      0x60200010  [31:24] read entries 96, [23:16] write entries 32, [7:0] queues 16
+======  =======  ======  ==========  ====================================================
+
+Descriptor
+==========
+
+A descriptor is 256 bytes of little-endian 32-bit words in its ring slot at
+``RING_BASE + index * 256``. The engine reads the whole slot in two bursts on
+ARID 0 and never writes it, except for the completion record in its last 32
+bytes. Reserved bits are ignored and should be written as 0.
+
+======  =================  ===============================================================
+Offset  Word               Contents
+======  =================  ===============================================================
+0x00    SRC1 block         Source 1 surface, 32 bytes (see `Surface block`_)
+0x20    SRC2 block         Source 2 surface, 32 bytes
+0x40    MASK block         Mask surface, 32 bytes
+0x60    DST block          Destination surface, 32 bytes
+0x80    CTRL               Operation and job flags (see `Control words`_)
+0x84    FILL               Fill color, ARGB (A in [31:24], R [23:16], G [15:8], B [7:0])
+0x88    PARAM              Global alpha, CSC selections, clip enables, filters, brush origin x
+0x8C    BRUSH_FG           Brush and color-expansion foreground, ARGB
+0x90    BRUSH_BG           Brush and color-expansion background, ARGB
+0x94    BRUSH_LO           Brush bits 31 to 0
+0x98    BRUSH_HI           Brush bits 63 to 32
+0x9C    TABLES             [31:0] table block address bits [39:8]; the block is 256-byte aligned
+0xA0    CLIP0_TL           Clip rect 0: [13:0] x0, [29:16] y0
+0xA4    CLIP0_BR           Clip rect 0: [13:0] x1, [29:16] y1, both exclusive
+0xA8    CLIP1_TL, CLIP1_BR Clip rect 1, as rect 0 (0xA8 and 0xAC)
+0xB0    CLIP2_TL, CLIP2_BR Clip rect 2 (0xB0 and 0xB4)
+0xB8    CLIP3_TL, CLIP3_BR Clip rect 3 (0xB8 and 0xBC)
+0xC0    S1_HSTEP           [28:0] source 1 horizontal step, 5.24
+0xC4    S1_VSTEP           [28:0] source 1 vertical step, 5.24
+0xC8    S2_HSTEP           [28:0] source 2 horizontal step, 5.24
+0xCC    S2_VSTEP           [28:0] source 2 vertical step, 5.24
+0xD0    S1_HINV            [31:0] source 1 horizontal inverse step, 8.24
+0xD4    S1_VINV            [31:0] source 1 vertical inverse step, 8.24
+0xD8    S2_HINV            [31:0] source 2 horizontal inverse step, 8.24
+0xDC    S2_VINV            [31:0] source 2 vertical inverse step, 8.24
+0xE0    RECORD             Completion record, 32 bytes, written by the engine
+======  =================  ===============================================================
+
+A step is the number of source pixels per destination pixel along one source
+axis, so 0x1000000 (1.0) is an unscaled copy, 0x2000000 a 2:1 downscale and
+0x100000 a 16x upscale. Software writes each inverse as ``round(2**48 /
+step)``. The engine takes the inverse as written and never checks it against
+the step. Clip coordinates are destination surface coordinates.
+
+Surface block
+-------------
+
+======  ===========  ===============================================================
+Offset  Bits         Contents
+======  ===========  ===============================================================
++0x00   [31:0]       Plane 0 base address bits [31:0]; the solid color (ARGB) when SOLID is set
++0x04   [7:0]        Plane 0 base address bits [39:32]
++0x04   [12:8]       Format (see `Pixel formats`_)
++0x04   [13]         PREMULT: 1 premultiplied alpha, 0 straight alpha
++0x04   [14]         SOLID: the surface is the constant color in word +0x00 and is never read
++0x04   [23:16]      Swizzle (see `Pixel formats`_)
++0x08   [15:0]       Plane 0 stride in bytes
++0x08   [31:16]      Plane 1 stride in bytes
++0x0C   [13:0]       Surface width in pixels
++0x0C   [29:16]      Surface height in pixels
++0x10   [13:0]       Rect x
++0x10   [29:16]      Rect y
++0x14   [13:0]       Rect width
++0x14   [29:16]      Rect height
++0x18   [31:0]       Plane 1 base address bits [31:0]
++0x1C   [7:0]        Plane 1 base address bits [39:32]
+======  ===========  ===============================================================
+
+Pixel ``(x, y)`` of plane 0 starts at byte ``base + y * stride + x * bpp``
+for byte formats and at bit ``8 * (base + y * stride) + x * N`` for N-bit
+formats (see `Pixel formats`_). Plane 1 is used only by the two-plane 4:2:0
+format. Of a solid surface only word +0x00 and PREMULT are used. A solid
+source or mask fills any rect, so its geometry, format, swizzle and steps are
+ignored, and a solid mask takes its alpha from bits [31:24] of the color.
+
+Control words
+-------------
+
+CTRL at 0x80:
+
+=======  ===========  ==============================================================
+Bits     Name         Meaning
+=======  ===========  ==============================================================
+[1:0]    OPKIND       0 FILL, 1 BLEND, 2 ROP; 3 is illegal
+[7:4]    PDRULE       Porter-Duff rule for BLEND, 0x0 to 0xC
+[15:8]   ROP3         ROP3 code for ROP
+[18:16]  MODE         Rotate and mirror mode 0 to 7
+[19]     SRC2_IS_DST  Source 2 is the destination read back
+[20]     SRC1_EN      Source 1 enable
+[21]     SRC2_EN      Source 2 enable (also needed when SRC2_IS_DST is set)
+[22]     MASK_EN      Mask enable
+[23]     REPEAT       Source coordinates wrap instead of clamping
+[24]     FENCE_WAIVE  The job need not wait for the previous job's writes
+[25]     IRQ_DONE     Set IRQ_STATUS.DONE when the job completes
+[26]     DITHER       Ordered dither when the destination has fewer than 8 bits per component
+[27]     LOAD_CLUT    Load the CLUT from the table block
+[28]     LOAD_COEF    Load the filter coefficients and the custom CSC from the table block
+[31:29]  BRUSH_ORG_Y  Brush origin y
+=======  ===========  ==============================================================
+
+PARAM at 0x88:
+
+=======  ===========  ==============================================================
+Bits     Name         Meaning
+=======  ===========  ==============================================================
+[7:0]    GALPHA       Global alpha applied to source 1 in BLEND
+[11:8]   CSC1         Color conversion of source 1 (see `Color space conversion`_)
+[15:12]  CSC2         Color conversion of source 2 or of the read-back destination
+[19:16]  CSCD         Color conversion of the destination
+[23:20]  CLIP_EN      One enable per clip rect, bit 20 for rect 0
+[24]     S1_HPOLY     Source 1 horizontal filter: 0 area, 1 polyphase
+[25]     S1_VPOLY     Source 1 vertical filter
+[26]     S2_HPOLY     Source 2 horizontal filter
+[27]     S2_VPOLY     Source 2 vertical filter
+[30:28]  BRUSH_ORG_X  Brush origin x
+=======  ===========  ==============================================================
+
+Completion record
+-----------------
+
+When a job completes, the engine writes one 32-byte beat with all strobes set
+to ``slot + 0xE0`` on its queue's AWID.
+
+======  =========================================================
+Offset  Contents
+======  =========================================================
++0x00   0x00000001 (DONE)
++0x04   Ring index of the descriptor
++0x08   Destination bytes written by the job (strobe bits set, the record not counted)
++0x0C   0
++0x10   0
++0x14   0
++0x18   0
++0x1C   0
+======  =========================================================
+
+A job that faults or is aborted writes no record.
+
+Table block
+-----------
+
+A job with LOAD_CLUT or LOAD_COEF reads its tables from the table block at
+the TABLES address on ARID 0 before its first surface read.
+
+======  ======  ========  ==================================================================
+Offset  Bytes   Loaded    Contents
+======  ======  ========  ==================================================================
+0x000   1024    CLUT      256 CLUT entries, entry i at 4*i, 32-bit ARGB (0xAARRGGBB)
+0x400   1024    COEF      Horizontal filter: 64 phases x 8 taps, tap k of phase p at 0x400 + 16*p + 2*k
+0x800   512     COEF      Vertical filter: 64 phases x 4 taps, tap k of phase p at 0x800 + 8*p + 2*k
+0xA00   18      COEF      Custom CSC matrix: M00 M01 M02 M10 M11 M12 M20 M21 M22, 16-bit each
+0xA12   6       COEF      Custom CSC input offsets P0 P1 P2, 16-bit signed integers
+0xA18   6       COEF      Custom CSC output offsets Q0 Q1 Q2, 16-bit signed integers
+======  ======  ========  ==================================================================
+
+Filter taps are 16-bit little-endian halfwords of which bits [9:0] are a
+two's-complement value with 8 fraction bits (256 is 1.0, range -2.0 to
+1.996). Bits [15:10] are ignored. Matrix entries Mij are signed s2.13 (8192 is
+1.0). With LOAD_CLUT the engine reads 0x000 to 0x3FF, and with LOAD_COEF it
+reads 0x400 to 0xA1F.
+
+Loaded tables belong to the queue and stay in force for its later jobs until
+the next load. A job that uses the CLUT, polyphase filtering or CSC_CUSTOM
+without any earlier load of that table by its queue since reset still writes
+exactly its destination pixels, but their values are undefined.
+
+Pixel formats
+=============
+
+Inside the engine every pixel is ARGB with 8 bits per component. The table
+gives the format codes, the bytes per pixel (bpp, used for alignment and
+addressing) and whether the format can be a destination.
+
+====  ==============  =====  ===========  ==============================================
+Code  Name            bpp    Destination  Memory layout
+====  ==============  =====  ===========  ==============================================
+0     ARGB8888        4      yes          32-bit word, component bytes placed by the swizzle
+1     RGB888          3      yes          Bytes B, G, R at increasing addresses
+2     RGB565          2      yes          16-bit word: R [15:11], G [10:5], B [4:0]
+3     ARGB1555        2      yes          16-bit word: A [15], R [14:10], G [9:5], B [4:0]
+4     ARGB4444        2      yes          16-bit word: A [15:12], R [11:8], G [7:4], B [3:0]
+5     A8              1      yes          One alpha byte
+6     A1              1/8    no           One alpha bit
+7     MONO1           1/8    no           1-bit expansion weight
+8     MONO2           1/4    no           2-bit expansion weight
+9     MONO4           1/2    no           4-bit expansion weight
+10    MONO8           1      yes          8-bit expansion weight (gray as a destination)
+11    CLUT8           1      no           8-bit index into the CLUT
+12    YUV444          4      yes          32-bit word, A, Y, U, V bytes placed by the swizzle
+13    YUV422          2      yes          32-bit word per pixel pair, Y0, U, Y1, V bytes placed by the swizzle
+14    YUV420_2P       1      yes          Plane 0 Y bytes, plane 1 interleaved U, V byte pairs
+====  ==============  =====  ===========  ==============================================
+
+Codes 15 to 31 are illegal. Sixteen-bit words are little-endian. The formats
+below 8 bits per pixel are sub-byte formats.
+
+Swizzle
+-------
+
+The swizzle byte gives the byte position (0 to 3, 0 being the lowest address)
+of four components in a little-endian 32-bit word. It must be a permutation of
+0, 1, 2 and 3 on every surface of format ARGB8888, YUV444 or YUV422 that the
+job uses, and it is ignored for other formats.
+
+========  ===========  ===========  ===========
+Bits      ARGB8888     YUV444       YUV422
+========  ===========  ===========  ===========
+[7:6]     A            A            Y0
+[5:4]     R            Y            U
+[3:2]     G            U            Y1
+[1:0]     B            V            V
+========  ===========  ===========  ===========
+
+For example, swizzle 0xE4 places A in byte 3, R in byte 2, G in byte 1 and B in
+byte 0 (the word 0xAARRGGBB), and 0x1B places R, G, B, A at increasing
+addresses. For YUV422 the common YUYV order (Y0, U, Y1, V at increasing
+addresses) is 0x1B and UYVY is 0x4E. Y0 belongs to the even pixel of the pair.
+
+Decoding
+--------
+
+A source pixel is decoded to ARGB as follows.
+
+* Missing components: RGB888, RGB565, YUV422 and YUV420_2P have A = 255.
+* Narrow components are widened by bit replication: a 5-bit value ``v``
+  becomes ``(v << 3) | (v >> 2)``, a 6-bit value ``(v << 2) | (v >> 4)``, a
+  4-bit value ``(v << 4) | v`` and a 1-bit alpha 0 or 255.
+* A8 gives (A, R, G, B) = (v, 0, 0, 0) and A1 gives (0 or 255, 0, 0, 0).
+* CLUT8 gives the CLUT entry of the index, as stored.
+* MONOn (n = 1, 2, 4, 8) widens its value ``v`` to an 8-bit weight ``w`` by bit
+  replication (``v * 255 / (2**n - 1)``, so 0 and 255 for MONO1) and mixes the
+  brush colors per component, alpha included:
+  ``c = div255(fg_c * w + bg_c * (255 - w))``. Value ``2**n - 1`` gives
+  exactly the foreground color and 0 the background color.
+* The YUV formats give Y, U and V, which the source's CSC selection converts to
+  R, G, B (see `Color space conversion`_).
+
+The PREMULT flag of the surface says whether the decoded R, G, B are already
+multiplied by A. It is applied to the decoded pixel, so a CLUT8 or MONO source
+is premultiplied exactly when its flag says so.
+
+Sub-byte formats
+----------------
+
+In A1 and the MONO1, MONO2 and MONO4 formats the first pixel of a byte is in
+its most significant bits. Pixel ``x`` of a row takes the n bits starting at
+bit ``x * n`` counted from the most significant bit of the row's first byte,
+so a rect whose x is not a multiple of ``8 / n`` starts inside a byte. For
+MONO1, pixel 3 of a row whose first byte is 0b10110000 has value 1 and pixel 4
+has value 0.
+
+Chroma subsampling
+------------------
+
+YUV422 pixel ``x`` of row ``y`` lies in the 32-bit pair word at
+``base + y * stride + 4 * (x >> 1)``. Chroma is co-sited with the even pixel
+of each pair horizontally.
+
+YUV420_2P keeps luma in plane 0, one byte per pixel, and chroma in plane 1.
+Chroma row ``j`` at ``base1 + j * stride1`` serves luma rows ``2j`` and
+``2j + 1`` and is centred between them vertically. Its pair ``k`` at byte
+offset ``2k`` serves pixels ``2k`` and ``2k + 1`` and is co-sited with pixel
+``2k``. Swizzle bit 0 clear means U is the first byte of the pair (NV12) and
+set means V first (NV21). The other swizzle bits are ignored for this format.
+
+Chroma is upsampled to 4:4:4 before the CSC, using only chroma samples that
+belong to the source rect. A neighbour outside the rect is replaced by the
+nearest chroma sample inside it (edge replication). For 4:2:0 the vertical
+step comes first. For luma row ``y`` the near chroma row is ``y >> 1`` and the
+far one is ``(y >> 1) - 1`` for even ``y`` and ``(y >> 1) + 1`` for odd ``y``::
+
+    c = (3 * near + far + 2) >> 2
+
+Then each row is upsampled horizontally. An even pixel ``x`` takes chroma
+sample ``x >> 1`` as is, and an odd pixel takes
+``(c[(x - 1) >> 1] + c[(x + 1) >> 1] + 1) >> 1``.
+
+Destination packing
+-------------------
+
+A computed ARGB pixel is packed into the destination format as follows.
+
+* ARGB8888 and YUV444 place the components by the swizzle.
+* RGB888 drops A. A8 keeps only A.
+* RGB565, ARGB1555 and ARGB4444 drop low bits (after dithering when DITHER is
+  set, see `Dither`_). Alpha is truncated and never dithered.
+* MONO8 stores gray ``(2449 * R + 4809 * G + 934 * B + 4096) >> 13``.
+* YUV destinations are converted by the CSCD selection and then subsampled.
+
+Subsampling works on the window of the job (the destination rect intersected
+with the surface, see `Destination writes`_), whose edges are even for these
+formats. Horizontally, every even pixel ``x`` of a row gets the chroma of its
+pair::
+
+    c_pair = (c[x - 1] + 2 * c[x] + c[x + 1] + 2) >> 2
+
+where ``c[x - 1]`` is replaced by ``c[x]`` at the left edge of the window.
+Pixels outside the clip still count as neighbours, because every pixel of the
+window is computed. For 4:2:0 the chroma of rows ``2j`` and ``2j + 1`` is then
+averaged as ``(top + bottom + 1) >> 1``. The alpha of YUV422 and YUV420_2P
+destinations is dropped.
+
+Dither
+------
+
+With DITHER set and an RGB565, ARGB1555 or ARGB4444 destination, each R, G and
+B value ``c`` that loses ``k`` low bits (k = 2, 3 or 4) is first raised by a
+threshold from the 4x4 ordered matrix, indexed by destination surface
+coordinates. The first index of ``D`` is the row::
+
+    D = {  0,  8,  2, 10 }
+        { 12,  4, 14,  6 }
+        {  3, 11,  1,  9 }
+        { 15,  7, 13,  5 }
+
+    d      = D[y & 3][x & 3]
+    c'     = min(255, c + (d >> (4 - k)))
+    stored = c' >> k
+
+DITHER has no effect on other formats.
