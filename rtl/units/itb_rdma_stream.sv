@@ -1,0 +1,311 @@
+// Read DMA buffer of one pipe stream: segment queue, burst splitter, ring and prefetch.
+// Segments are cut into bursts at 128-byte lines, and a burst is offered to the arbiter
+// only with its ring room known. Beats are reserved in the ring at grant, written in
+// arrival order (one ID returns in order) and read ahead into a small FIFO so the pipe
+// sees one beat per clock with stable data under back-pressure.
+module itb_rdma_stream
+  import itb_pkg::*;
+#(
+    parameter int unsigned CAP_BEATS = 512,
+    parameter int unsigned SEG_DEPTH = 4,
+    localparam int unsigned POS_W = $clog2(CAP_BEATS),
+    localparam int unsigned ROOM_W = $clog2(CAP_BEATS + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Segments
+    input  logic       i_seg_valid,
+    output logic       o_seg_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The stream field was decoded by the caller.
+    input  itb_rdseg_t i_seg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Next burst
+    output logic                  o_burst_valid,
+    output logic                  o_burst_room,
+    output itb_addr_t             o_burst_addr,
+    output logic      [      1:0] o_burst_len,
+    output itb_tag_t              o_burst_tag,
+    output itb_sid_t              o_burst_sid,
+    output itb_prot_t             o_burst_prot,
+    output logic      [POS_W-1:0] o_burst_pos,
+    input  logic                  i_burst_grant,
+
+    // Read data into the ring
+    input  logic              i_fill_valid,
+    input  logic [BEAT_W-1:0] i_fill_data,
+    input  logic              i_fill_err,
+    output logic [ POS_W-1:0] o_fill_pos,
+
+    // Beats to the pipe
+    output logic       o_beat_valid,
+    input  logic       i_beat_ready,
+    output itb_rbeat_t o_beat
+);
+
+  localparam int unsigned LINE_LSB = $clog2(BURST_BYTES);
+  localparam int unsigned BEAT_LSB = $clog2(BEAT_BYTES);
+  localparam int unsigned SEG_BEATS_W = ROWBYTES_W - BEAT_LSB + 1;
+  localparam int unsigned LINE_W = ADDR_W - LINE_LSB;
+  localparam int unsigned PREFETCH_DEPTH = 3;
+  localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+
+  typedef struct packed {
+    logic [LINE_W-1:0]      line;
+    logic [1:0]             beat;
+    logic [SEG_BEATS_W-1:0] beats;
+    itb_tag_t               tag;
+    itb_sid_t               sid;
+    itb_prot_t              prot;
+  } seg_entry_t;
+
+  // Segment queue
+  seg_entry_t                   seg_in;
+  seg_entry_t                   seg_head;
+  logic                         seg_in_ready;
+  logic                         seg_head_valid;
+  logic                         seg_pop;
+  logic       [SEG_BEATS_W-1:0] seg_in_beats;
+
+  assign seg_in_beats = SEG_BEATS_W'(((ROWBYTES_W + 1)'(i_seg.addr[BEAT_LSB-1:0]) +
+                                      (ROWBYTES_W + 1)'(i_seg.bytes) +
+                                      (ROWBYTES_W + 1)'(BEAT_BYTES - 1)) >> BEAT_LSB);
+
+  always_comb begin
+    seg_in.line  = i_seg.addr[ADDR_W-1:LINE_LSB];
+    seg_in.beat  = i_seg.addr[LINE_LSB-1:BEAT_LSB];
+    seg_in.beats = seg_in_beats;
+    seg_in.tag   = i_seg.tag;
+    seg_in.sid   = i_seg.sid;
+    seg_in.prot  = i_seg.prot;
+  end
+
+  // An empty segment has no beats and is dropped at the door.
+  assign o_seg_ready = seg_in_ready;
+
+  itb_fifo #(
+      .T    (seg_entry_t),
+      .DEPTH(SEG_DEPTH)
+  ) u_seg_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_seg_valid && (seg_in_beats != '0)),
+      .o_ready(seg_in_ready),
+      .i_data (seg_in),
+      .o_valid(seg_head_valid),
+      .i_ready(seg_pop),
+      .o_data (seg_head),
+      // verilator lint_off PINCONNECTEMPTY
+      // The segment queue depth is not needed outside.
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Burst splitter
+  logic                        walk_valid_r;
+  logic      [     LINE_W-1:0] walk_line_r;
+  logic      [            1:0] walk_beat_r;
+  logic      [SEG_BEATS_W-1:0] walk_left_r;
+  itb_tag_t                    walk_tag_r;
+  itb_sid_t                    walk_sid_r;
+  itb_prot_t                   walk_prot_r;
+  logic      [            2:0] to_line_end;
+  logic                        walk_last;
+  logic      [            2:0] walk_beats;
+  logic                        walk_step;
+
+  logic                        cand_valid_r;
+  itb_addr_t                   cand_addr_r;
+  logic      [            1:0] cand_len_r;
+  itb_tag_t                    cand_tag_r;
+  itb_sid_t                    cand_sid_r;
+  itb_prot_t                   cand_prot_r;
+  logic                        cand_load;
+
+  assign to_line_end = 3'(BURST_BEATS) - {1'b0, walk_beat_r};
+  assign walk_last = walk_left_r <= SEG_BEATS_W'(to_line_end);
+  assign walk_beats = walk_last ? walk_left_r[2:0] : to_line_end;
+  assign cand_load = !cand_valid_r || i_burst_grant;
+  assign walk_step = cand_load && walk_valid_r;
+  assign seg_pop = seg_head_valid && (!walk_valid_r || (walk_step && walk_last));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_valid_r <= 1'b0;
+    end else if (seg_pop) begin
+      walk_valid_r <= 1'b1;
+    end else if (walk_step && walk_last) begin
+      walk_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seg_pop) begin
+      walk_line_r <= seg_head.line;
+      walk_beat_r <= seg_head.beat;
+      walk_left_r <= seg_head.beats;
+      walk_tag_r  <= seg_head.tag;
+      walk_sid_r  <= seg_head.sid;
+      walk_prot_r <= seg_head.prot;
+    end else if (walk_step) begin
+      walk_line_r <= walk_line_r + 1'b1;
+      walk_beat_r <= '0;
+      walk_left_r <= walk_left_r - SEG_BEATS_W'(walk_beats);
+    end
+  end
+
+  // Candidate burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+    end else if (cand_load) begin
+      cand_valid_r <= walk_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_step) begin
+      cand_addr_r <= {walk_line_r, walk_beat_r, BEAT_LSB'(0)};
+      cand_len_r  <= 2'(walk_beats - 3'd1);
+      cand_tag_r  <= walk_tag_r;
+      cand_sid_r  <= walk_sid_r;
+      cand_prot_r <= walk_prot_r;
+    end
+  end
+
+  // Ring accounting
+  logic [           POS_W-1:0] reserve_pos_r;
+  logic [          ROOM_W-1:0] room_r;
+  logic [           POS_W-1:0] fill_pos_r;
+  logic [          ROOM_W-1:0] avail_r;
+  logic [           POS_W-1:0] read_pos_r;
+  logic                        inflight_r;
+  logic                        ram_ren;
+  logic [                 2:0] grant_beats;
+  logic [PREFETCH_COUNT_W-1:0] prefetch_count;
+
+  assign grant_beats = i_burst_grant ? {1'b0, cand_len_r} + 3'd1 : 3'd0;
+  assign ram_ren = (avail_r != '0) && ((3'(prefetch_count) + 3'(inflight_r)) < 3'(PREFETCH_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_pos_r <= '0;
+      room_r        <= ROOM_W'(CAP_BEATS);
+      fill_pos_r    <= '0;
+      avail_r       <= '0;
+      read_pos_r    <= '0;
+      inflight_r    <= 1'b0;
+    end else begin
+      reserve_pos_r <= reserve_pos_r + POS_W'(grant_beats);
+      room_r        <= room_r - ROOM_W'(grant_beats) + ROOM_W'(ram_ren);
+      if (i_fill_valid) fill_pos_r <= fill_pos_r + 1'b1;
+      avail_r <= avail_r + ROOM_W'(i_fill_valid) - ROOM_W'(ram_ren);
+      if (ram_ren) read_pos_r <= read_pos_r + 1'b1;
+      inflight_r <= ram_ren;
+    end
+  end
+
+  assign o_burst_valid = cand_valid_r;
+  assign o_burst_room = room_r >= (ROOM_W'(cand_len_r) + 1'b1);
+  assign o_burst_addr = cand_addr_r;
+  assign o_burst_len = cand_len_r;
+  assign o_burst_tag = cand_tag_r;
+  assign o_burst_sid = cand_sid_r;
+  assign o_burst_prot = cand_prot_r;
+  assign o_burst_pos = reserve_pos_r;
+  assign o_fill_pos = fill_pos_r;
+
+  // Ring storage
+  logic       [BEAT_W-1:0] ram_data;
+  logic                    ram_err;
+  itb_rbeat_t              prefetch_in;
+  logic                    prefetch_ready;
+
+  itb_ram_1r1w #(
+      .DEPTH(CAP_BEATS),
+      .WIDTH(BEAT_W)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_wen  (i_fill_valid),
+      .i_waddr(fill_pos_r),
+      .i_wdata(i_fill_data),
+      .i_ren  (ram_ren),
+      .i_raddr(read_pos_r),
+      .o_rdata(ram_data)
+  );
+
+  itb_ram_1r1w #(
+      .DEPTH(CAP_BEATS),
+      .WIDTH(1)
+  ) u_ring_err (
+      .i_clk  (i_clk),
+      .i_wen  (i_fill_valid),
+      .i_waddr(fill_pos_r),
+      .i_wdata(i_fill_err),
+      .i_ren  (ram_ren),
+      .i_raddr(read_pos_r),
+      .o_rdata(ram_err)
+  );
+
+  // Prefetch
+  assign prefetch_in.data = ram_data;
+  assign prefetch_in.err  = ram_err;
+
+  itb_fifo #(
+      .T    (itb_rbeat_t),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_prefetch (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(inflight_r),
+      .o_ready(prefetch_ready),
+      .i_data (prefetch_in),
+      .o_valid(o_beat_valid),
+      .i_ready(i_beat_ready),
+      .o_data (o_beat),
+      .o_count(prefetch_count)
+  );
+
+`ifndef SYNTHESIS
+  // Beats reserved but not yet written
+  logic [ROOM_W-1:0] pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= pending_r + ROOM_W'(grant_beats) - ROOM_W'(i_fill_valid);
+    end
+  end
+
+  a_room_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r <= ROOM_W'(CAP_BEATS));
+  a_ring_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ROOM_W + 1)'(room_r) + (ROOM_W + 1)'(avail_r) + (ROOM_W + 1)'(pending_r) ==
+      (ROOM_W + 1)'(CAP_BEATS));
+  a_fill_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid |-> pending_r != '0);
+  a_grant_needs_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_burst_grant |-> o_burst_valid && o_burst_room);
+  a_burst_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_burst_valid |-> 3'(o_burst_addr[LINE_LSB-1:BEAT_LSB]) + 3'(o_burst_len) < 3'(BURST_BEATS));
+  a_prefetch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r |-> prefetch_ready);
+  a_prefetch_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      3'(prefetch_count) + 3'(inflight_r) <= 3'(PREFETCH_DEPTH));
+  a_seg_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_valid |-> i_seg.bytes != '0);
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
+      o_beat
+  ));
+`endif
+
+endmodule
