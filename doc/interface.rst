@@ -351,9 +351,12 @@ Offset  Word               Contents
 0x9C    TABLES             [31:0] table block address bits [39:8]; the block is 256-byte aligned
 0xA0    CLIP0_TL           Clip rect 0: [13:0] x0, [29:16] y0
 0xA4    CLIP0_BR           Clip rect 0: [13:0] x1, [29:16] y1, both exclusive
-0xA8    CLIP1_TL, CLIP1_BR Clip rect 1, as rect 0 (0xA8 and 0xAC)
-0xB0    CLIP2_TL, CLIP2_BR Clip rect 2 (0xB0 and 0xB4)
-0xB8    CLIP3_TL, CLIP3_BR Clip rect 3 (0xB8 and 0xBC)
+0xA8    CLIP1_TL           Clip rect 1, as rect 0
+0xAC    CLIP1_BR           Clip rect 1, as rect 0
+0xB0    CLIP2_TL           Clip rect 2, as rect 0
+0xB4    CLIP2_BR           Clip rect 2, as rect 0
+0xB8    CLIP3_TL           Clip rect 3, as rect 0
+0xBC    CLIP3_BR           Clip rect 3, as rect 0
 0xC0    S1_HSTEP           [28:0] source 1 horizontal step, 5.24
 0xC4    S1_VSTEP           [28:0] source 1 vertical step, 5.24
 0xC8    S2_HSTEP           [28:0] source 2 horizontal step, 5.24
@@ -647,3 +650,269 @@ coordinates. The first index of ``D`` is the row::
     stored = c' >> k
 
 DITHER has no effect on other formats.
+
+Color space conversion
+======================
+
+The CSC fields select a conversion per source (CSC1, CSC2) and for the
+destination (CSCD).
+
+====  ===========  =========================================
+Code  Name         Conversion
+====  ===========  =========================================
+0     NONE         Components pass unchanged
+1     BT601_FULL   BT.601, full range
+2     BT601_LIMIT  BT.601, limited range
+3     BT709_FULL   BT.709, full range
+4     BT709_LIMIT  BT.709, limited range
+5     BT2020_FULL  BT.2020, full range
+6     BT2020_LIMIT BT.2020, limited range
+7     CUSTOM       The matrix loaded from the table block
+====  ===========  =========================================
+
+Codes 8 to 15 are illegal. A source selection applies only to a source of a
+YUV format and converts Y, U, V to R, G, B. The destination selection applies
+only to a YUV destination and converts R, G, B to Y, U, V. For RGB formats the
+fields are ignored. With NONE the components map directly (Y to G, U to B, V to
+R, and back), which allows YUV-to-YUV copies. Alpha is never converted.
+
+Every conversion, presets included, is a 3x3 matrix ``M`` of signed s2.13
+values with an input offset ``P`` and an output offset ``Q``. For output
+component ``i``::
+
+    out_i = clamp(((M_i0 * (in_0 - P_0) + M_i1 * (in_1 - P_1) + M_i2 * (in_2 - P_2)
+                   + 4096) >> 13) + Q_i)
+
+The inputs are (Y, U, V) and the outputs (R, G, B) for a source, and the other
+way round for the destination. The presets below come from the standard Kr and
+Kb constants (BT.601 0.299 and 0.114, BT.709 0.2126 and 0.0722, BT.2020 0.2627
+and 0.0593), scaled by 8192 and rounded to nearest. Limited range scales luma
+by 255/219 and chroma by 255/224 (or the inverse) and uses the offset 16 for Y
+and 128 for U and V. Full range uses 0 for Y and 128 for U and V.
+
+YUV to RGB (sources), ``P`` = (0, 128, 128) full or (16, 128, 128) limited,
+``Q`` = (0, 0, 0):
+
+============  =====  ======  =====  =====  ======  ======  =====  ======  =====
+Preset        M00    M01     M02    M10    M11     M12     M20    M21     M22
+============  =====  ======  =====  =====  ======  ======  =====  ======  =====
+BT601_FULL    8192   0       11485  8192   -2819   -5850   8192   14516   0
+BT601_LIMIT   9539   0       13075  9539   -3209   -6660   9539   16525   0
+BT709_FULL    8192   0       12901  8192   -1535   -3835   8192   15201   0
+BT709_LIMIT   9539   0       14686  9539   -1747   -4366   9539   17305   0
+BT2020_FULL   8192   0       12080  8192   -1348   -4681   8192   15412   0
+BT2020_LIMIT  9539   0       13752  9539   -1535   -5328   9539   17545   0
+============  =====  ======  =====  =====  ======  ======  =====  ======  =====
+
+RGB to YUV (destination), ``P`` = (0, 0, 0), ``Q`` = (0, 128, 128) full or
+(16, 128, 128) limited:
+
+============  =====  =====  ====  =====  =====  ====  ====  =====  ====
+Preset        M00    M01    M02   M10    M11    M12   M20   M21    M22
+============  =====  =====  ====  =====  =====  ====  ====  =====  ====
+BT601_FULL    2449   4809   934   -1382  -2714  4096  4096  -3430  -666
+BT601_LIMIT   2104   4130   802   -1214  -2384  3598  3598  -3013  -585
+BT709_FULL    1742   5859   591   -939   -3157  4096  4096  -3720  -376
+BT709_LIMIT   1496   5032   508   -824   -2774  3598  3598  -3268  -330
+BT2020_FULL   2152   5554   486   -1144  -2952  4096  4096  -3767  -329
+BT2020_LIMIT  1848   4770   417   -1005  -2593  3598  3598  -3309  -289
+============  =====  =====  ====  =====  =====  ====  ====  =====  ====
+
+CUSTOM uses ``M``, ``P`` and ``Q`` from the table block for whichever of the
+three selections names it, in the direction of that selection.
+
+Geometry
+========
+
+A job computes a ``W x H`` image, where W and H are the width and height of
+the destination rect, and writes part of it to the destination (see
+`Destination writes`_). Pixel ``(x, y)`` of the image goes to destination
+surface pixel ``(dst.x + x, dst.y + y)``. Each source is processed in source
+orientation first:
+
+1. The source rect (``w x h`` pixels at ``rx, ry``) is decoded into a source
+   image ``S(i, j)``, 0 <= i < w and 0 <= j < h.
+2. The source image is scaled to an intermediate image of ``W' x H'`` pixels,
+   where ``(W', H')`` is ``(W, H)`` for modes 0, 2, 4 and 5 and ``(H, W)`` for
+   modes 1, 3, 6 and 7.
+3. The mode maps the intermediate image to the ``W x H`` image.
+
+Sampling
+--------
+
+The scalers read ``S`` at integer indexes that may fall outside the rect.
+Without REPEAT an index is clamped into the rect (``0`` to ``w - 1``, edge
+replication). With REPEAT it wraps (``i mod w``, always 0 to ``w - 1``), so a
+small source rect tiles the destination as a pattern. The same holds for ``j``
+and ``h``. The rect of a source therefore bounds what is read, and the steps,
+not the rect size, set the scale. For example, a 16x16 source rect with REPEAT
+and step 1.0 under a 100x50 destination rect gives the pattern repeated every
+16 pixels, and without REPEAT its last column and row stretched to the right
+and bottom.
+
+Scaling
+-------
+
+The horizontal pass runs first and turns every row of ``S`` into ``W'``
+pixels. The vertical pass then turns every column of that result into ``H'``
+pixels. Each pass handles A, R, G and B alike and rounds to 8 bits. On an axis
+whose step is exactly 1.0 (0x1000000) the pass is a plain copy (output ``u``
+takes index ``u``) whatever the filter selection. Otherwise the filter bit of
+the axis selects area or polyphase filtering. In the formulas ``s`` is the
+step and ``v`` the inverse step of the axis, and ``p_k`` is the sample at index
+``k``.
+
+The area filter follows the fragment-accumulating scaler of the 2D Composition
+Engine slides (section "Scaler (Vertical Scaler)"), with a 5.24 fragment phase
+and the inverse factor truncated to 8.13. Output pixel ``u`` covers the source
+interval from ``a = u * s`` to ``b = (u + 1) * s`` in units of 2**-24 pixel::
+
+    frag_k = min(b, (k + 1) << 24) - max(a, k << 24)    for every k that meets [a, b)
+    c_k    = (p_k * frag_k) >> 20                       8.4, truncated
+    acc    = sum of c_k                                 12.4
+    out    = min(255, (acc * (v >> 11) + 2**16) >> 17)
+
+For example, at step 2.0 (inverse 0x800000) samples 10 and 13 give
+``acc`` = 160 + 208 = 368, ``v >> 11`` = 4096 and ``out`` = (1507328 + 65536)
+>> 17 = 12.
+
+The polyphase filter has 64 phases, 8 horizontal taps and 4 vertical taps
+from the table block, and is legal for steps up to 2.0. The centre of output
+pixel ``u`` lies at source position ``pos = u * s + (s >> 1) - 2**23``
+(signed, 2**-24 units)::
+
+    i     = pos >> 24
+    phase = (pos >> 18) & 63
+    sum   = sum over k of C[phase][k] * p_(i - T + k)
+    out   = clamp((sum + 128) >> 8)
+
+Horizontally ``k`` runs 0 to 7 with ``T = 3``, vertically 0 to 3 with
+``T = 1``, so at step 1.0 tap 3 (or 1) would weigh sample ``u`` itself.
+
+Modes
+-----
+
+The mode maps the intermediate image ``I`` (``W' x H'``) to the image ``O``
+(``W x H``).
+
+====  ===============================  ===========================
+Mode  Name                             O(x, y)
+====  ===============================  ===========================
+0     Identity                         I(x, y)
+1     Rotate 90 clockwise              I(y, H' - 1 - x)
+2     Rotate 180                       I(W' - 1 - x, H' - 1 - y)
+3     Rotate 270 clockwise             I(W' - 1 - y, x)
+4     Vertical flip                    I(x, H' - 1 - y)
+5     Horizontal mirror                I(W' - 1 - x, y)
+6     Rotate 90 and mirror x           I(W' - 1 - y, H' - 1 - x)
+7     Rotate 90 and mirror y           I(y, x)
+====  ===============================  ===========================
+
+For example, a 3x2 intermediate image with rows ``a b c`` and ``d e f``
+becomes, in mode 1, a 2x3 image with rows ``d a``, ``e b`` and ``f c``, and
+in mode 7 rows ``a d``, ``b e`` and ``c f``.
+
+Source 2 uses the same mode as source 1. The destination read back (source 2
+with SRC2_IS_DST) is never scaled or rotated: its image pixel ``(x, y)`` is the
+destination surface pixel ``(dst.x + x, dst.y + y)`` as it was before the job,
+decoded with the destination format, swizzle and PREMULT and the CSC2
+selection.
+
+The mask is in destination coordinates and is never scaled or rotated. Its
+value for image pixel ``(x, y)`` is the mask rect pixel ``(min(x, mw - 1),
+min(y, mh - 1))``, which is A8 as is, A1 as 0 or 255, or for a solid mask the
+alpha of its color. REPEAT does not apply to the mask.
+
+Operations
+==========
+
+The operation produces an ARGB value ``out`` for every image pixel that is
+written.
+
+FILL
+    ``out`` is the FILL color as is. No surface is read, whatever the enable
+    bits say.
+
+BLEND
+    ``S`` is the source 1 pixel and ``D`` the source 2 pixel (or the read-back
+    destination). The steps below run in order on 8-bit values, all four
+    components alike unless stated.
+
+    1. A straight operand (PREMULT 0 on its surface) is premultiplied:
+       ``c = div255(c * a)`` for R, G and B, alpha kept.
+    2. Global alpha: ``S = div255(S * GALPHA)``.
+    3. Mask, when MASK_EN is set: ``S = div255(S * m)``.
+    4. Porter-Duff with ``as`` and ``ad`` the alphas after steps 2 and 3:
+       ``out = min(255, div255(S * Fs) + div255(D * Fd))``, with the factors in
+       the table below.
+    5. If the destination PREMULT is 0, ``out`` is un-premultiplied: with
+       ``a = out.A``, each of R, G and B becomes 0 when ``a`` is 0 and
+       otherwise ``min(255, (c * RECIP[a] + 2**15) >> 16)``, where
+       ``RECIP[a] = (255 * 65536 + (a >> 1)) / a`` in integer division.
+
+ROP
+    ``out`` is computed bit by bit over the 32-bit ARGB words of the brush
+    pixel ``P``, the source 1 pixel ``S`` and the source 2 (or read-back)
+    pixel ``D``: bit ``n`` of ``out`` is bit ``(P_n << 2) | (S_n << 1) | D_n``
+    of ROP3. ``S`` and ``D`` are the decoded pixels, never premultiplied,
+    and GALPHA and the mask do not apply. A ROP2 code ``r`` on S and D is
+    written as the ROP3 code ``(r << 4) | r``. For example 0xCC copies S, 0xAA
+    keeps D, 0x66 is S xor D and 0xF0 copies the brush.
+
+The brush is an 8x8 bit pattern anchored to destination surface coordinates.
+At destination pixel ``(x, y)`` its bit is number
+``((y + BRUSH_ORG_Y) & 7) * 8 + ((x + BRUSH_ORG_X) & 7)`` of the 64 bits in
+BRUSH_HI:BRUSH_LO, and ``P`` is BRUSH_FG where the bit is 1 and BRUSH_BG where
+it is 0.
+
+Porter-Duff rules, with 255 standing for 1.0:
+
+====  ==========  ==========  ==========
+Code  Rule        Fs          Fd
+====  ==========  ==========  ==========
+0x0   CLEAR       0           0
+0x1   SRC         255         0
+0x2   DST         0           255
+0x3   SRC_OVER    255         255 - as
+0x4   DST_OVER    255 - ad    255
+0x5   SRC_IN      ad          0
+0x6   DST_IN      0           as
+0x7   SRC_OUT     255 - ad    0
+0x8   DST_OUT     0           255 - as
+0x9   SRC_ATOP    ad          255 - as
+0xA   DST_ATOP    255 - ad    as
+0xB   XOR         255 - ad    255 - as
+0xC   PLUS        255         255
+====  ==========  ==========  ==========
+
+For example, SRC_OVER of a straight source (A, R, G, B) = (128, 200, 0, 0)
+with GALPHA 255 onto a premultiplied opaque blue destination (255, 0, 0, 255),
+written premultiplied: step 1 gives S = (128, 100, 0, 0), Fd = 127, and
+``out`` = (128 + 127, 100 + 0, 0, 0 + 127) = (255, 100, 0, 127).
+
+Sources used
+------------
+
+A source is read when the operation uses it and it is enabled and not solid.
+BLEND uses S for every rule except CLEAR and DST, and D for every rule except
+CLEAR and SRC. ROP uses S when the result depends on S, that is when
+``((ROP3 >> 2) & 0x33) != (ROP3 & 0x33)``, and D when
+``((ROP3 >> 1) & 0x55) != (ROP3 & 0x55)``. The mask is used only by BLEND with
+MASK_EN set. An enabled source that the operation does not use is ignored and
+not read. A used source that is not enabled is an illegal descriptor.
+
+Destination writes
+==================
+
+The window of a job is its destination rect intersected with the destination
+surface: ``dst.x <= x < min(dst.x + dst.w, surf_w)`` and the same for y.
+Destination pixel ``(x, y)`` is written exactly when it lies in the window and,
+if any CLIP_EN bit is set, inside at least one enabled clip rect
+(``x0 <= x < x1`` and ``y0 <= y < y1``). A clip rect with ``x0 >= x1`` or
+``y0 >= y1`` contains nothing. Every such pixel is written exactly once and no
+other byte is written. A job whose window or clip leaves nothing to write still
+completes and writes its record, with 0 bytes.
+
+For YUV422 a pair word is written when its pixels are, and for YUV420_2P a
+chroma byte pair is written when its four luma pixels are. The even edges
+required for these formats make the pixels of a pair or quad agree.
