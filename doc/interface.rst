@@ -657,18 +657,18 @@ Color space conversion
 The CSC fields select a conversion per source (CSC1, CSC2) and for the
 destination (CSCD).
 
-====  ===========  =========================================
-Code  Name         Conversion
-====  ===========  =========================================
-0     NONE         Components pass unchanged
-1     BT601_FULL   BT.601, full range
-2     BT601_LIMIT  BT.601, limited range
-3     BT709_FULL   BT.709, full range
-4     BT709_LIMIT  BT.709, limited range
-5     BT2020_FULL  BT.2020, full range
-6     BT2020_LIMIT BT.2020, limited range
-7     CUSTOM       The matrix loaded from the table block
-====  ===========  =========================================
+====  ============  =========================================
+Code  Name          Conversion
+====  ============  =========================================
+0     NONE          Components pass unchanged
+1     BT601_FULL    BT.601, full range
+2     BT601_LIMIT   BT.601, limited range
+3     BT709_FULL    BT.709, full range
+4     BT709_LIMIT   BT.709, limited range
+5     BT2020_FULL   BT.2020, full range
+6     BT2020_LIMIT  BT.2020, limited range
+7     CUSTOM        The matrix loaded from the table block
+====  ============  =========================================
 
 Codes 8 to 15 are illegal. A source selection applies only to a source of a
 YUV format and converts Y, U, V to R, G, B. The destination selection applies
