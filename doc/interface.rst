@@ -916,3 +916,221 @@ completes and writes its record, with 0 bytes.
 For YUV422 a pair word is written when its pixels are, and for YUV420_2P a
 chroma byte pair is written when its four luma pixels are. The even edges
 required for these formats make the pixels of a pair or quad agree.
+
+Jobs
+====
+
+Lifecycle
+---------
+
+Each queue runs its jobs in ring order. A job passes through these states,
+which STATUS shows for the oldest job of the queue:
+
+=======  ==========  =========================================================
+Value    State       Activity
+=======  ==========  =========================================================
+0        IDLE        No job; the queue waits for ENABLE and TAIL != HEAD
+1        FETCH       The 256-byte descriptor is read in two bursts on ARID 0
+2        VALIDATE    The descriptor is checked without any memory access
+3        LOAD        Fence wait, table loads, stream ID and AxPROT latched
+4        READY       Waiting for its first tile to be scheduled
+5        RUN         Tiles are being issued
+6        DRAIN       The last tile is issued, waiting for its reads and writes
+7        RECORD      Every write has its response, the record is being written
+8        HALT        Stopped after a fault, until RESUME
+=======  ==========  =========================================================
+
+When the record's write response returns, HEAD advances by one and, if the
+descriptor has IRQ_DONE set, IRQ_STATUS.DONE is set in the same cycle. The
+queue then takes the next job or goes back to IDLE. While a job runs, the
+engine may fetch and validate the next descriptor of the queue.
+
+Fence
+-----
+
+A job's first surface or table read waits until every write of the previous
+job of its queue has its response. With FENCE_WAIVE set the job may read and
+compute at once, and two jobs of the queue are then in flight. The younger
+job's writes are not held back. They use the same AWID as the older job's, so
+they complete after them. Its completion record is written after the older
+job's record, so records, HEAD and DONE interrupts always follow ring order.
+Software must waive the fence only when the younger job does not read what the
+older one writes.
+
+If the older job faults, the younger job still runs to completion and writes
+its record, but HEAD stays at the older job's index until RESUME, which then
+moves HEAD past both. If the younger job faults too, only the older fault is
+reported, and RESUME restarts the queue at the younger job, which runs again
+from the start. If only the younger job faults, the older job completes
+normally and the queue halts with the younger job's fault.
+
+Faults
+------
+
+A fault ends one job of one queue and never affects another queue. The faults
+are a read or write beat with SLVERR or DECERR, an illegal descriptor and a
+software abort. For a bus fault the engine issues no further write bursts for
+the job, counting from 16 cycles after the failing response, and a burst
+whose AW was issued before then completes with its W beats. For a read error
+on a descriptor fetch the syndrome is the read syndrome and FAULT_ADDR the
+descriptor burst address. For a write error on the completion record the job
+gets no record and HEAD does not move.
+
+After the fault the engine waits until every read and write burst of the job
+has its response. The queue then enters HALT, FAULT_SYN, FAULT_ADDR and
+FAULT_INDEX are written and IRQ_STATUS.FAULT is set, all in the same cycle. The
+first fault of a job is the one recorded.
+
+=====  =================  =========================================================
+Code   Syndrome           Cause
+=====  =================  =========================================================
+0x00   NONE               No fault since reset
+0x01   RD_SLVERR          A read beat of the job returned SLVERR
+0x02   RD_DECERR          A read beat of the job returned DECERR
+0x03   WR_SLVERR          A write burst of the job returned SLVERR
+0x04   WR_DECERR          A write burst of the job returned DECERR
+0x05   ABORT              Software abort
+0x06   PRIOR_FAULT        Reserved, never reported
+0x10   BAD_FORMAT         Illegal or unbuilt format code on a used surface, or a CSC code above 7
+0x11   BAD_DST_FMT        Destination of a sub-byte or CLUT8 format, or a solid destination
+0x12   BAD_OP             OPKIND 3, or PDRULE above 0xC in BLEND
+0x13   BAD_STEP           A step of a read source below 0x100000 or above 0x10000000
+0x14   BAD_POLYPHASE      Polyphase filtering on an axis whose step is above 0x2000000
+0x15   ODD_EDGE           Odd edge on a subsampled destination (see below)
+0x16   BAD_GEOMETRY       Empty, misplaced or misaligned rect or surface (see below)
+0x17   BAD_SWIZZLE        Swizzle not a permutation on a used ARGB8888, YUV444 or YUV422 surface
+0x18   BAD_SOURCES        A source the operation uses is not enabled
+0x19   BAD_MASK           A used mask whose format is not A1 or A8
+=====  =================  =========================================================
+
+Validation
+----------
+
+VALIDATE checks only the surfaces the job uses (see `Sources used`_) and
+always the destination. When several checks fail, the lowest code is
+reported. No table or surface is read for a rejected job.
+
+ODD_EDGE applies to YUV422 and YUV420_2P destinations. The destination rect x
+and width, the surface width and the x0 and x1 of every enabled clip rect must
+be even. For YUV420_2P the rect y and height, the surface height and the y0 and
+y1 of every enabled clip rect must be even too.
+
+BAD_GEOMETRY covers these cases:
+
+* A zero surface width or height, or a zero rect width or height, on any used
+  surface or the destination.
+* A source or mask rect that is not inside its surface
+  (``x + w <= surf_w`` and ``y + h <= surf_h``).
+* A destination rect whose origin is outside the surface. The destination rect
+  may extend past the surface, and the part outside is not written.
+* A plane base or stride that is not a multiple of the pixel size: 4 bytes for
+  ARGB8888 and YUV444, 2 bytes for RGB565, ARGB1555, ARGB4444 and YUV422 and
+  for the chroma plane of YUV420_2P.
+* A destination plane stride smaller than the bytes of one surface row.
+
+The present RTL builds the ARGB8888 format for sources and the destination and
+A8 for the mask, and rejects every other format with BAD_FORMAT (0x10).
+
+Abort
+-----
+
+A CTRL write with ABORT set (and all four strobes) aborts every job of the
+queue between FETCH and DRAIN. A job already in RECORD completes. The
+aborted jobs issue no write burst later than 16 cycles after the B handshake
+of the CTRL write, their outstanding bursts drain, and the queue halts with
+syndrome ABORT (0x05), FAULT_ADDR 0 and FAULT_INDEX of the oldest aborted job.
+ABORT of a queue that is IDLE or in HALT has no effect. ABORT works whether or
+not ENABLE is set.
+
+Resume
+------
+
+A CTRL write with RESUME set (and all four strobes) while the queue is in
+HALT moves HEAD past the failed job and past a younger job that completed
+after it, clears HALTED and lets the queue continue if ENABLE is 1 and TAIL is
+not HEAD. With ENABLE 0 the queue goes to IDLE. RESUME in any other state has
+no effect. FAULT_SYN, FAULT_ADDR and FAULT_INDEX keep their values.
+
+Overlapping surfaces
+====================
+
+VALIDATE flags a job when the bytes of a read plane (source 1, source 2 or the
+mask, from the first byte of the rect's first row to the last byte of its last
+row) meet the bytes of a destination plane (the same span over the window).
+The destination read back never counts. How a flagged job runs follows the
+scan-order decision of the 2D Composition Engine slides (section "Scan Order
+Determination FlowChart").
+
+A flagged job is a translation when exactly one read plane overlaps, that
+plane is plane 0 of a source with mode 0, both steps 1.0 and REPEAT clear, and
+it has the same base, stride and bytes per pixel as the destination plane 0.
+A translation runs right to left when ``dst.x > src.x`` and bottom up when
+``dst.y > src.y``, and otherwise left to right and top down. Its result is the
+same as if the whole source had been read before the first write.
+
+Every other flagged job is serialized. Its window is cut into square tiles of
+``TS x TS`` destination pixels on the grid of multiples of TS in destination
+surface coordinates, where TS depends on the largest step ``S`` among the
+steps of the read sources:
+
+=====================  ====
+S                      TS
+=====================  ====
+up to 1.0              32
+above 1.0 up to 2.0    16
+above 2.0 up to 4.0    8
+above 4.0 up to 8.0    4
+above 8.0              2
+=====================  ====
+
+The tiles are taken row of tiles by row of tiles. The directions follow the
+translation rule when the overlapping plane has the same base and stride as
+the destination plane (comparing its rect origin with the destination rect
+origin), and are left to right and top down otherwise. All reads of a tile
+return before its first write is issued, and the reads of a tile are issued
+only after every write of the earlier tiles has its response. The result is
+therefore defined as the tiles executed one after another, each reading
+memory as the earlier tiles left it. For example, a 64x64 rect rotated by 90
+degrees onto itself one pixel to the right runs as four 32x32 tiles from the
+right column to the left column, top row first.
+
+Scheduling
+==========
+
+Every tile is charged the bytes it moves: its read beats times 32 plus its
+destination pixels times the destination bytes per pixel. A real-time queue
+(CLASS 1) whose token bucket is not negative wins over best-effort queues. Its
+bucket gains TOK_RATE bytes every 256 cycles, up to TOK_DEPTH, and is charged
+every tile. A real-time queue whose bucket is negative competes as
+best-effort. Within each class, queues with work share by deficit-weighted
+round robin in bytes with a quantum of WEIGHT x 1024 bytes, so backlogged
+queues of one class get bytes in proportion to their weights. The engine may
+switch queues at any tile boundary.
+
+Concurrent requests
+===================
+
+The table lists every place where two requests can meet on one register or
+resource, and the outcome.
+
+======================================  ==================================================================
+Case                                    Outcome
+======================================  ==================================================================
+TAIL write in the cycle HEAD advances   Both take effect; the order is free and no doorbell is lost
+TAIL written while jobs run             New jobs are taken after the current ones
+WEIGHT or CLASS written while running   Used from the next scheduling decision; no tile is cut
+Ring registers written, ENABLE 1        Ignored with OKAY
+Ring registers written, ENABLE 0, BUSY  Accepted; the running job still writes its record to the slot it came from
+ENABLE cleared while a job runs         The jobs past FETCH finish; no new job starts
+STREAM_ID or PROT written mid-job       The job keeps its latched values; the next job to enter LOAD takes the new ones
+TOK_RATE, TOK_DEPTH, RD_CAP written     Take effect at once; a bucket above a lowered depth is cut to it
+IRQ_STATUS cleared as hardware sets     The bit stays set
+ABORT while IDLE or HALT                No effect
+ABORT while the last job is in RECORD   No effect on that job; it completes
+ABORT and RESUME in one write           Judged against the state before the write, so at most one acts
+RESUME while not halted                 No effect
+Fault of a second queue while halted    Recorded in its own page only
+Bus error and ABORT on one job          The first one to reach the queue is recorded
+AXI-Lite read and write pending         The order is free
+Reset                                   Every job and outstanding transaction is abandoned (see `Reset`_)
+======================================  ==================================================================
