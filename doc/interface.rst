@@ -1090,9 +1090,9 @@ origin), and are left to right and top down otherwise. All reads of a tile
 return before its first write is issued, and the reads of a tile are issued
 only after every write of the earlier tiles has its response. The result is
 therefore defined as the tiles executed one after another, each reading
-memory as the earlier tiles left it. For example, a 64x64 rect rotated by 90
-degrees onto itself one pixel to the right runs as four 32x32 tiles from the
-right column to the left column, top row first.
+memory as the earlier tiles left it. For example, an unscaled 64x64 rotation by 90
+degrees from a rect at (31, 0) to a rect at (32, 0) of the same surface runs as
+four 32x32 tiles, top row first and right tile before left tile within a row.
 
 Scheduling
 ==========
