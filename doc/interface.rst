@@ -544,7 +544,7 @@ Bits      ARGB8888     YUV444       YUV422
 ========  ===========  ===========  ===========
 
 For example, swizzle 0xE4 places A in byte 3, R in byte 2, G in byte 1 and B in
-byte 0 (the word 0xAARRGGBB), and 0x1B places R, G, B, A at increasing
+byte 0 (the word 0xAARRGGBB), and 0xC6 places R, G, B, A at increasing
 addresses. For YUV422 the common YUYV order (Y0, U, Y1, V at increasing
 addresses) is 0x1B and UYVY is 0x4E. Y0 belongs to the even pixel of the pair.
 
