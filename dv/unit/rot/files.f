@@ -1,0 +1,8 @@
+rtl/common/itb_pkg.sv
+rtl/common/itb_fifo.sv
+rtl/common/itb_ram_1r1w.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/units/itb_rot.sv
+dv/unit/rot/tb_itb_rot.sv
