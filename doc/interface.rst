@@ -1027,6 +1027,8 @@ BAD_GEOMETRY covers these cases:
   ARGB8888 and YUV444, 2 bytes for RGB565, ARGB1555, ARGB4444 and YUV422 and
   for the chroma plane of YUV420_2P.
 * A destination plane stride smaller than the bytes of one surface row.
+* A used mask whose bytes meet those of a destination plane (see
+  `Overlapping surfaces`_).
 
 The present RTL builds the ARGB8888 format for sources and the destination and
 A8 for the mask, and rejects every other format with BAD_FORMAT (0x10).
@@ -1054,14 +1056,15 @@ no effect. FAULT_SYN, FAULT_ADDR and FAULT_INDEX keep their values.
 Overlapping surfaces
 ====================
 
-VALIDATE flags a job when the bytes of a read plane (source 1, source 2 or the
-mask, from the first byte of the rect's first row to the last byte of its last
-row) meet the bytes of a destination plane (the same span over the window).
-The destination read back never counts. How a flagged job runs follows the
+VALIDATE flags a job when the bytes of a source plane (source 1 or source 2,
+from the first byte of the rect's first row to the last byte of its last row)
+meet the bytes of a destination plane (the same span over the window). The
+destination read back never counts, and a mask that meets the destination is
+rejected with BAD_GEOMETRY. How a flagged job runs follows the
 scan-order decision of the 2D Composition Engine slides (section "Scan Order
 Determination FlowChart").
 
-A flagged job is a translation when exactly one read plane overlaps, that
+A flagged job is a translation when exactly one source plane overlaps, that
 plane is plane 0 of a source with mode 0, both steps 1.0 and REPEAT clear, and
 it has the same base, stride and bytes per pixel as the destination plane 0.
 A translation runs right to left when ``dst.x > src.x`` and bottom up when
