@@ -1,0 +1,324 @@
+========================
+Itabuna-G2D architecture
+========================
+
+Itabuna-G2D is one clock domain built around a tile pipeline. The scheduler
+picks a queue for every tile, the walker cuts that queue's current job into
+its next tile, and the tile flows through two source pipes, the compositor and
+the packer to the write port. Every tile stands alone, so consecutive tiles
+can belong to different queues and nothing drains at a queue switch. Each unit
+gets a command per tile from the walker and carries the tile's job tag with
+its data, so no unit ever looks up another queue's state. What software and
+the buses see is specified in the Itabuna-G2D external interface document.
+This document explains how we build it.
+
+Dataflow
+========
+
+::
+
+                 +-----------+      +-----------+
+   AXI4-Lite --->| itb_regs  |<---->| itb_desc  |<---- descriptors, tables (ARID 0)
+                 +-----------+      +-----------+
+                       |  queue config    |  ready jobs
+                 +-----------+      +-----------+  read segments  +-----------+
+                 | itb_sched |----->| itb_walk  |---------------->| itb_rdma  |<===> AXI4 read
+                 +-----------+grant +-----------+                 +-----------+
+                                      | tile commands                  | stream buffers
+      +-------------------------------+--------------------------------+
+      |                                                                |
+      |  pipe 1: itb_unpack --> itb_scale --> itb_rot --+              |
+      |  pipe 2: itb_unpack --> itb_scale --> itb_rot --+--> itb_comp --> itb_pack --> itb_wdma ===> AXI4 write
+      |  mask:   itb_unpack_mask -----------------------+                                |
+      +----------------------------------------------------------------------------------+
+                                        retire, write errors back to itb_desc
+
+The walker sends each unit its own command stream in dispatch order: read
+segments to itb_rdma, row commands to the two unpacks and the mask expander,
+scale and rotate commands to each pipe, and compositor and packer commands.
+The pixel streams between units are plain valid/ready channels of 8 pixels
+(unpack to scale) or 4 pixels (everything after), with end-of-row and
+end-of-tile flags.
+
+Units
+=====
+
+================  ============================================================================  =====================================
+Unit              Job                                                                           Rate
+================  ============================================================================  =====================================
+itb_regs          Queue pages, secure page, doorbells, fault registers, byte counters, IRQs     One AXI4-Lite access at a time
+itb_desc          Job lifecycle per queue, ring prefetch, validation, table loads, fence        One descriptor fetch in flight per queue
+itb_sched         Class priority, token buckets, DWRR in bytes                                  One queue decision per tile
+itb_walk          Walk contexts, slices and tiles, scan order, clips, source mapping, sizing    One tile header per 16 cycles, one row segment per cycle
+itb_rdma          Stream buffers with reservation, 96-entry tracker, burst split, caps, errors  One AR per cycle, R always accepted
+itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8)
+itb_unpack_mask   A1 and A8 extraction                                                          4 pixels per clock
+itb_scale         Horizontal then vertical scaler, area or polyphase per axis                   Area 8 in and 4 out, polyphase 2 out per clock
+itb_rot           32x32 tile buffer, or pass-through in slice mode                              4 pixels per clock in and out
+itb_comp          Porter-Duff, ROP2 and ROP3 with brush, fill, global and mask alpha            4 pixels per clock
+itb_pack          RGB to YUV, chroma downsampling, dither, packing, clip strobes                4 pixels per clock, 256-bit beats
+itb_wdma          Write bursts, 32-entry tracker, completion fence, records, write faults       One AW and one W beat per clock
+================  ============================================================================  =====================================
+
+Shared types, FIFOs, skid buffers and the RAM wrappers live in ``rtl/common``.
+Every RAM is reached through ``itb_ram_1p`` or ``itb_ram_1r1w``, which map
+arrays above 4,096 bits onto the ASAP7 fakeram (one port, no write mask) and
+fakeregfile (1R1W) macros and smaller ones onto flops. A 1R1W buffer built on
+one-port macros uses double width and alternates read and write cycles.
+
+Jobs and the job tag
+====================
+
+itb_desc owns the lifecycle of every queue. It fetches the descriptor at HEAD,
+validates it without touching any surface, waits for the fence, loads the
+tables the job asks for into that queue's slot of the table store and latches
+the queue's stream ID and AxPROT. Only then is the job handed to the walker as
+one ``itb_job_t``. A real-time queue's fetches go ahead of best-effort ones,
+and the next descriptor of a queue is fetched and validated while its current
+job runs.
+
+The job tag is the queue number plus one parity bit that toggles for every job
+of the queue. Two jobs of one queue can therefore be in flight, the finishing
+one and a fence-waived younger one, and every unit keeps them apart by tag.
+``o_aborted`` from itb_desc is a level per tag, set from the cycle a job faults
+or is aborted until it retires. The walker stops issuing that job's tiles and
+itb_wdma drops its write beats, but both still pass the job's end-of-job
+marker.
+
+When the fence is waived we do not hold the younger job's writes. Both jobs
+write with AWID equal to the queue number, so the interconnect completes the
+younger writes after the older ones, and only the younger job's record waits
+for the older job's record. If the older job faults, the younger one runs to
+completion and is skipped by RESUME. Holding the younger writes instead would
+block the shared output path behind one queue.
+
+Tables are tagged by load, not by job. Every table load takes a new 4-bit load
+number, and the pipes keep two local banks tagged with queue and load number,
+copied from the table store at tile start when the tag differs. Because the
+load number wraps after 16 loads, a table reload of a queue also clears the
+match-valid bit of that queue's banks in both pipes. A tile that is already
+running keeps its bank until it ends.
+
+Scheduling
+==========
+
+itb_sched sees per queue whether the walker has tiles left (``backlog``) and
+whether the pipes that the next tile needs have room (``eligible``), together
+with the class, weight and token bucket from the registers. Real-time queues
+with a non-negative bucket win by strict priority and share among themselves
+by DWRR. Best-effort queues, and real-time queues whose bucket is negative,
+share by DWRR. The deficit is in bytes, each round grants WEIGHT x 1 KB, and a
+tile's bytes (read beats x 32 plus destination pixels x destination bytes per
+pixel) are charged at dispatch. When no backlogged queue of a class has a
+positive deficit, all of them are refilled in the same cycle, so there is no
+search loop.
+
+A pipe takes a new tile while fewer than two tiles sit between dispatch and
+the end of unpack. That is how tiles from two queues are in flight at once:
+the next tile's reads are issued while the current tile computes, so a switch
+costs nothing.
+
+Walker, slices and tiles
+========================
+
+The walker keeps one walk context per queue and resumes any queue at its next
+tile. It runs a job in one of these ways, following the slice and tile modes
+of the 2D Composition Engine slides (sections "Vslice Mode" and "Tile Mode
+(Rotation Modes)"):
+
+=========================================================  ==================================================  ========================
+Job                                                        Mode                                                Pipes
+=========================================================  ==================================================  ========================
+Mode 0 or vertical flip, except a scaled single source     Slice: up to 512 pixels wide, 32 rows               One pipe per source
+Rotations, mirror, self-overlapping row, scaled single     Tile: 32x32 destination tiles through itb_rot       One pipe per source
+A single-source job in tile mode                           Tile, paired                                        Both pipes take turns
+Fill                                                       Slice                                               None
+Any serialized overlapped job                              Tile, each tile fully buffered in itb_rot           One pipe per source
+=========================================================  ==================================================  ========================
+
+For each tile the walker computes the destination rectangle and intersects it
+with the window (destination rect and surface) and the bounding box of the
+enabled clips. It walks only the grid tiles that meet that intersection, so a
+job clipped down to a few tiles does not occupy the walker for the rest. It
+maps the rectangle back into each source through the mode and the steps (one
+multiply per stage), adds filter support and chroma over-fetch so the tile
+stands alone (section "Chroma Expansion" of the slides), clamps to the source
+rect and wraps it when REPEAT is set, and sizes the tile. A tile reads at most
+16 KB in total and at most 4,096 source pixels per stream, so no tile holds a
+pipe for more than about 1,024 unpack cycles. For REPEAT jobs the tile shape
+is also limited by the source width, counting every wrapped segment of a row
+in whole 32-byte beats, because a narrow pattern otherwise turns one row into
+many short reads. Tile shapes come from a per-job table indexed by the step
+exponents and the format's bytes per pixel, never from a divide.
+
+The tile grid is anchored to the destination's 128-byte grid, so interior rows
+of a tile are whole write bursts. For YUV422 and YUV420_2P destinations tiles
+and slices start and end at even coordinates, and every tile except the first
+of a row carries one extra pixel column on its left. itb_pack uses that column
+only as the left neighbour of the chroma filter and never writes it, so it
+keeps no state from one tile to the next.
+
+After a job's last tile the walker always sends an end-of-job marker with no
+pixels through itb_comp and itb_pack to itb_wdma. A job whose tiles were all
+clipped away therefore still completes, and itb_wdma never needs to know which
+tile was last.
+
+Scan order and overlap
+----------------------
+
+Scan order follows the 2D Composition Engine slides (section "Scan Order
+Determination FlowChart"). VALIDATE flags a job whose source and destination
+planes meet. An unscaled mode-0 translation of one plane runs its slices or
+tile columns right to left when the destination lies to the right and its rows
+bottom up when it lies below. A row that overlaps itself goes through tile
+mode, where itb_rot holds the whole tile before any of it is written. Because
+reads of one stream return in order and a tile's writes follow its own reads,
+no earlier tile then writes what a later tile reads.
+
+Every other flagged job is serialized. It always runs in tile mode with every
+tile fully buffered in itb_rot, so a tile is completely read before its first
+write, even for a vertical flip that slice mode would otherwise overwrite in
+rows not yet read. Its next tile is dispatched only after every write of its
+earlier tiles has its response. Until then the queue is neither backlogged nor
+eligible, so other queues keep the pipes busy instead of waiting behind it.
+The tile side shrinks with the largest step so that the whole source footprint
+of a tile fits the rotation buffer.
+
+Read path
+=========
+
+itb_rdma owns the read buffers. Each source pipe has a fixed 16 KB ring for
+plane 0 and a fixed 4 KB ring for plane 1, the mask has 4 KB, and descriptor
+and table data go straight to itb_desc. A switch between one-plane and
+two-plane tiles therefore needs no drain. A burst is issued only after its
+bytes are reserved in the ring it lands in, so RREADY stays high. The unpack
+frees space as it pops beats.
+
+The read ID is the stream number, and data of one ID returns in order, so each
+ring fills in order and the tracker is a set of per-stream FIFOs over 96
+shared entries. Each entry keeps the job tag and burst address for error
+capture. Four entries are reserved for ID 0 and each queue is capped at its
+RD_CAP (88 by default), so other queues always keep some entries.
+
+An SLVERR or DECERR marks the burst. The first error of a job goes to itb_desc,
+which records the fault and raises ``o_aborted`` for the tag. The errored data
+and the rest of the job's tiles in flight still flow through the pipes, so
+every buffer stays in step, and itb_wdma drops all of that job's writes.
+
+Pixel pipes
+===========
+
+Inside the pipes every pixel is ARGB with 8 bits per component. itb_unpack
+extracts pixels from unaligned and sub-byte positions, decodes the format and
+swizzle, expands mono through the brush colors, looks up the CLUT, upsamples
+chroma from 4:2:0 to 4:2:2 to 4:4:4 (keeping one chroma row) and applies the
+3x3 CSC with its offsets.
+
+itb_scale runs the horizontal pass first and the vertical pass second, so the
+vertical line buffers hold at most 512 output pixels. Area mode is the
+fragment-accumulating scaler of the slides (section "Scaler (Vertical
+Scaler)") with the 1.24 inverse factor and 5.24 fragment phase. Polyphase mode
+uses 64 phases with 8 horizontal and 4 vertical taps and is legal for steps up
+to 2.
+
+itb_rot serves back-to-back tiles from one 32x32 buffer, written and read in
+alternating orders as in the slides (section "Rotation Engine"). It keeps the
+buffer's current address map as one of the eight rotate and mirror maps. The
+next tile is written through the map the previous tile was read with and read
+through that map combined with its own mode, and a slot is written only after
+it was read. The buffer has four banks skewed so that any four pixels of a row
+or of a column fall in different banks.
+
+itb_comp takes S from pipe 1 (or pipe 2 in paired mode), D from pipe 2 and the
+mask, and applies global and mask alpha, the 13 Porter-Duff rules with the
+1/255 estimate of the slides (section "Porter-Duff Compositing Engine"), ROP2,
+ROP3 with the brush, or fill. Division by alpha for straight output is a
+reciprocal table and a multiply. itb_pack converts RGB to YUV, downsamples
+chroma (keeping one chroma row for 4:2:0), reduces color with the 4x4 ordered
+dither, builds 256-bit beats and sets strobes only for pixels inside the
+window and the clip. Every stage holds at most one multiply, and adder trees
+are split across stages.
+
+Write path
+==========
+
+itb_wdma gathers beats into bursts of at most 128 bytes and issues AW only when
+the burst's data is in its buffer, so W never waits. The 32-entry tracker keeps
+the tag and address of every burst. On a job's end-of-job marker it waits
+until every write of that tag has its response and then writes the record, and
+on the record's response it retires the job to itb_desc, which advances HEAD
+and raises DONE. An aborted job retires without a record once its responses
+are drained.
+
+Internal commands
+=================
+
+Every command and pixel channel is valid/ready: data moves when both are high,
+valid never depends on ready, and valid and data hold until accepted.
+
+=====================  ====================  ==================  ============================================================
+From, to               Type                  Per                 Contents and rules
+=====================  ====================  ==================  ============================================================
+itb_desc, itb_rdma     itb_dreq_t            Burst               Queue, address, length, stream ID, AxPROT; beats return without back-pressure, so desc must have room for every beat it asks for
+itb_desc, itb_walk     itb_job_t             Job                 The validated descriptor with tag, ring index, record address, stream ID, AxPROT and load number
+itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued; desc moves the job to DRAIN
+itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left; the pipes the next tile needs have fewer than two tiles in flight
+itb_sched, itb_walk    grant                 Tile                A queue; it may change until accepted, and a grant for a queue no longer eligible is accepted and ignored
+itb_walk, itb_sched    itb_charge_t          Tile                Bytes moved by the dispatched tile
+itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address, 1 to 4,096 bytes; rdma delivers ceil((addr % 32 + bytes) / 32) beats, rows of one tile interleaved across its streams
+itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag, in order per stream; space is freed when the pipe pops the beat
+itb_walk, unpacks      itb_uprow_t           Source row          Format, offset, bit offset, fetched pixels, left and right replication counts, first and last row of the tile
+unpack, itb_scale      itb_px8_t             8 pixels            Valid count, end of row, end of tile
+itb_walk, itb_scale    itb_sccmd_t           Tile                Input and output sizes, steps, start phases, bypass per axis
+itb_walk, itb_rot      itb_rotcmd_t          Tile                Mode, pass-through, input size
+itb_walk, itb_comp     itb_compcmd_t         Tile or marker      Operation, operand sources, premultiplied flags, fill, alpha, brush, output size
+itb_walk, itb_pack     itb_packcmd_t         Tile or marker      Format, swizzle, dither, CSC, address, stride, scan direction, window, clips
+itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes, last beat of a burst; a marker carries the record address and index
+itb_wdma, itb_desc     itb_retire_t          Job                 Job finished: ok with the record written, or aborted and drained
+rdma, wdma to desc     itb_buserr_t          Error               Tag, response and burst address; the first error of a job sets its fault
+=====================  ====================  ==================  ============================================================
+
+The pipes report back only ``tile_done``, a pulse per pipe when the last row
+of a tile has been consumed from its buffer, which the two-tile rule of the
+walker counts. For serialized jobs itb_wdma also tells the walker, per tag,
+when no write of the tag is buffered or outstanding.
+
+Memories
+========
+
+=================  ======  =================================================  ===================================  =========
+RAM                Unit    Size per instance                                  Ports                                Instances
+=================  ======  =================================================  ===================================  =========
+Pipe read buffer   rdma    16 KB plane 0 and 4 KB plane 1                     1R1W, 256 b                          2
+Mask read buffer   rdma    4 KB                                               1R1W, 256 b                          1
+Descriptor store   desc    32 x 256 B                                         1 port                               1
+Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
+CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
+Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
+Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
+V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
+Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
+Pack chroma row    pack    64 x 64 b                                          1R1W                                 1
+Write buffer       wdma    8 bursts x 128 B                                   1R1W                                 1
+=================  ======  =================================================  ===================================  =========
+
+Budgets
+=======
+
+Read latency cover: 96 bursts of 128 bytes are 12 KB outstanding, which is 384
+cycles at 32 bytes per clock, more than the 200-cycle latency of the
+throughput tests. Each throughput figure below is output pixels divided by the
+cycles from the doorbell write to the completion interrupt of a 1280x720 job.
+
+==================================================  ============================================================  ==============================================================
+Target                                              What limits it                                                Plan
+==================================================  ============================================================  ==============================================================
+ARGB8888 copy or fill, 3.6 pixels per clock         16 B per clock read and written, 4 pixels per clock pipe       Slice mode without bubbles at tile or row edges; 25 reads and 25 writes in flight at 200 cycles
+SRC_OVER of two sources, 3.4 pixels per clock       27.2 B per clock of the 32 B read port                        Both pipes in slice mode, 43 reads in flight
+Rotation by 90 with 2:1 down from 4:2:0, 2.8        64-byte luma rows and line-crossing chroma rows: 97 to 130    Paired tile mode at 16 input pixels per clock, cap 88, destination tiles on the 128-byte grid; about 3.3 expected
+                                                    bursts per 1,024 output pixels, so 56 to 75 reads in flight
+Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings; about 1,800 expected
+                                                    at most about 1,024, first data of the queued tile about 250
+Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one quantum (about 17 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved
+                                                    the weight-1 share; needs about 16 B per clock moved
+==================================================  ============================================================  ==============================================================
