@@ -1,0 +1,184 @@
+=========================
+Itabuna-G2D design review
+=========================
+
+The plan was reviewed before design work by working concrete cases through
+it: operations meeting on the same state, full queues, errors and resets in
+mid-operation, and the budgets recomputed. Every finding below has been fixed
+in the architecture. Rows R1 to R12 come from that review and rows S1 to S6
+from a second reading of the fixed plan. The last column names the test that
+covers the finding, or the planned test where none has been written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 10 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Three CLUT8 jobs with different palettes on one queue get tags 3/0,
+       3/1, 3/0, so the third finds a pipe bank tagged 3/0 and uses the first
+       job's palette. Scaler coefficients fail the same way.
+     - Data corruption
+     - Pipe banks are tagged with queue and a 4-bit load number that moves on
+       every table load, never with the job tag.
+     - Not yet written (planned: three or more back-to-back CLUT8 and
+       polyphase jobs on one queue with distinct tables, alone and
+       interleaved with another queue)
+   * - R2
+     - Pipe 1 takes queue A's 90-degree tile and then queue B's mirror tile.
+       A buffer that simply alternates its order reads B transposed or
+       overwrites A's pixels before they are read.
+     - Data corruption
+     - itb_rot keeps its current address map as one of the eight maps. The
+       next tile is written through the previous read map and read through
+       that map combined with its own mode, and a slot is written only after
+       it was read.
+     - ``dv/unit/rot/tb_itb_rot.sv`` (every ordered pair of modes back to
+       back, full and partial tiles). Planned: top-level test interleaving
+       two queues with different modes
+   * - R3
+     - A real-time doorbell lands while other queues run 1/16 downscales of
+       CLUT8 or mono sources. A 16 KB tile of CLUT8 is 4,096 unpack cycles,
+       so the first read comes after about 4,600 cycles.
+     - Missed target
+     - A tile also reads at most 4,096 source pixels per stream, about 1,024
+       unpack cycles, and real-time fetches go first.
+     - Not yet written (planned: real-time latency test with CLUT8, A8,
+       mono-1 and ARGB8888 background downscales, worst figure reported)
+   * - R4
+     - A 4:2:0 video queue and an ARGB8888 queue alternate. A pipe ring
+       split into two halves only for 4:2:0 drains the pipe at every switch
+       and loses a full read latency.
+     - Missed target
+     - Fixed 16 KB plane-0 and 4 KB plane-1 rings per pipe.
+     - Not yet written (planned: throughput test alternating the two
+       queues, with the gap at each switch measured)
+   * - R5
+     - A 1280x720 copy clipped to its left half skips slice 2 entirely. The
+       last tile sent was never marked last, so no record is written and the
+       queue hangs. A job clipped away completely hangs too.
+     - Hang
+     - The walker ends every job with an end-of-job marker that flows
+       through itb_comp and itb_pack to itb_wdma.
+     - Not yet written (planned: clips that remove trailing slices or every
+       tile, and a zero-area window)
+   * - R6
+     - Fence waived with jobs A and B of one queue in flight: B's read fails,
+       then A's write fails. One syndrome slot, HEAD and resume disagree, and
+       a discarded B that already blended would blend twice.
+     - Data corruption, lost error
+     - Faults, records and HEAD follow ring order. The younger job runs to
+       completion when the older faults and RESUME skips it. Software waives
+       the fence only for jobs that do not read what the older job writes.
+       See S6 for the write path.
+     - Not yet written (planned: waived fence with a read error on the
+       younger job, a write error on the older job, and an abort; records,
+       HEAD, syndrome and re-run result checked)
+   * - R7
+     - A 64x64 region rotated 90 degrees onto itself one pixel to the right:
+       a later tile's reads can pass an earlier tile's writes, so the result
+       depends on memory latency. A vertical flip or a scaled copy onto an
+       overlapping region fails alike.
+     - Data corruption
+     - VALIDATE flags overlap. Unscaled mode-0 translations use the scan
+       order of the flowchart. Every other flagged job is serialized with
+       each tile's reads waiting for all earlier writes, and its result is
+       defined as the tiles run one after another.
+     - Not yet written (planned: same-surface copies offset by one pixel in
+       all eight directions, with rotation, flips and scaling, on several
+       seeds of random latency)
+   * - R8
+     - A 4:2:0 destination with an odd y0: a tile boundary splits a chroma
+       row pair and another queue's tile overwrites the kept chroma row. A
+       4:2:2 slice edge at an odd x writes a YUYV pair twice.
+     - Isolation breach, data corruption
+     - Tiles and slices of subsampled destinations cut at even coordinates,
+       itb_pack keeps no state across tiles, and VALIDATE rejects odd edges.
+     - Not yet written (planned: 4:2:0 and 4:2:2 destinations interleaved
+       with another queue, slice edges at 512, odd-edge descriptors)
+   * - R9
+     - A 32 Kbit rotation buffer in one 1R1W macro gives one pixel per clock
+       in column order, so rotation runs at 1 to 1.6 pixels per clock.
+     - Missed target
+     - Four banks of 256 x 32 b, skewed so four pixels of a row or a column
+       hit four banks.
+     - ``dv/unit/rot/tb_itb_rot.sv`` (rate of every mode, at least 3.9
+       pixels per clock in and out). Planned: rotation target at top level
+   * - R10
+     - Vertical line buffers of 512 x 32 b and one H coefficient RAM give one
+       pixel or phase per clock. A 512 x 16 b chroma row and a single CLUT
+       bank give one pair or one lookup per clock.
+     - Missed target
+     - Line buffers hold four pixels per word, H coefficients are duplicated
+       or in flops, the chroma row holds four pairs per word, and each CLUT
+       bank has four copies.
+     - Not yet written (planned: itb_scale unit bench measuring area and
+       polyphase rates; unpack rate in the 4:2:0 and CLUT8 throughput runs)
+   * - R11
+     - Rotation by 90 with 2:1 down from 4:2:0 needs 97 to 130 bursts per
+       tile, so a cap of 64 gives 2.4 pixels per clock. Unaligned destination
+       tiles split every 128-byte row into two write bursts.
+     - Missed target
+     - Per-queue read cap 88 of 96 (four reserved for descriptors),
+       destination tile grid on the 128-byte grid, budget counted in bursts.
+     - Not yet written (planned: rotation throughput test, aligned and at an
+       unaligned x, both figures reported)
+   * - R12
+     - The secure page's stream ID is read at issue time, so a hypervisor
+       write during a job sends the rest of the job under another stream ID.
+     - Isolation breach
+     - Stream ID and AxPROT are latched per job at LOAD.
+     - Not yet written (planned: stream ID changed mid-job; every
+       transaction of the job carries the old ID, the next job the new one)
+   * - S1
+     - The 4-bit load number wraps after 16 loads, so a pipe bank tagged
+       with queue and load number can match a stale bank of the same queue.
+     - Data corruption
+     - A table reload of a queue clears the match-valid bit of that queue's
+       banks in both pipes. A running tile keeps its bank until it ends.
+     - Not yet written (planned: 17 or more table loads on one queue while
+       the bank of another queue stays resident)
+   * - S2
+     - An overlapped vertical flip in slice mode overwrites rows that its own
+       tile has not read yet.
+     - Data corruption
+     - Every overlapped job that needs serialization runs in tile mode with
+       the whole tile buffered.
+     - Not yet written (planned: part of the R7 overlap tests)
+   * - S3
+     - A job whose tiles are almost all clipped away keeps the walker busy
+       on empty tiles and starves other queues.
+     - Missed target
+     - The walker walks only grid tiles that meet the destination rect
+       intersected with the surface and the bounding box of the clips.
+     - Not yet written (planned: a large job clipped to a few pixels beside
+       a real-time queue, latency measured)
+   * - S4
+     - A serialized overlapped job waits for write responses between its
+       tiles while holding its grant, which stalls every other queue.
+     - Missed target
+     - The next tile is dispatched only after the earlier write responses
+       return, and until then the queue is neither eligible nor backlogged.
+     - Not yet written (planned: serialized job beside a throughput job,
+       the other queue's rate checked)
+   * - S5
+     - Pattern repeat of a narrow source turns each row into many wrapped
+       segments and breaks the 16 KB tile cap.
+     - Missed target
+     - For repeat jobs the tile shape is also limited by the source width,
+       counting every wrapped segment in whole 32-byte beats.
+     - Not yet written (planned: repeat of 1, 3 and 9 pixel wide sources with
+       the bytes per tile checked)
+   * - S6
+     - Holding the first write of a fence-waived younger job until the older
+       job's responses return blocks the shared output path for all queues.
+     - Missed target
+     - The younger job's writes are not held, because one AWID per queue
+       keeps them in order. Only its record waits. If the older job faults,
+       the younger job completes and is not run again.
+     - Not yet written (planned: waived fence with a slow older job beside
+       another queue, and with the older job faulting)
