@@ -1,0 +1,93 @@
+=====================
+Itabuna-G2D test plan
+=====================
+
+We verify the engine at the top level against a transaction-level reference
+model written from the Itabuna-G2D external interface document, by people who
+do not read the RTL. Where the model and the RTL disagree, that document
+decides which one is fixed. Only the hardest units get a bench of their own:
+itb_scale, itb_rot, itb_comp, itb_rdma and itb_sched.
+
+Environment
+===========
+
+The top-level testbench (``dv/tb``) instantiates ``itb_top`` with these
+models:
+
+=====================  ===============================================================
+Model                  Behaviour
+=====================  ===============================================================
+AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written
+Host models            One per virtual machine, owning its queues' pages and rings; writes descriptors, rings the doorbell, collects records, faults and interrupts
+Hypervisor model       Writes the secure page (stream ID, AxPROT, token bucket, read cap) with secure accesses
+Reference model        Computes every job's expected destination bytes bit-exactly from the descriptor and the memory image before the job
+Scoreboard             Compares memory after each completion record, including every byte outside the window and the clip, and checks every transaction's ID, AxUSER, AxPROT, burst shape and strobes
+=====================  ===============================================================
+
+Assertions in the RTL stay on in every run. Every test runs on fixed seeds and
+from random initial state of the flops (Verilator ``--x-initial unique``).
+Python with NumPy recomputes composition (within 1 LSB), CSC and scaling
+(within 2 LSB) in double precision from dumped jobs, and ffmpeg checks
+rotation and flips exactly and YUV conversion within 2 codes.
+
+Tests
+=====
+
+================================  =====================================================================  ============================================================================
+Feature                           Tests                                                                  Cover points
+================================  =====================================================================  ============================================================================
+Registers                         Reset values, byte strobes, clamps, W1C, ignored writes, SLVERR,       Every register read and written; every strobe pattern on TAIL and CTRL; access in the first cycle after reset
+                                  DECERR, access in the first cycle after reset
+Reset                             Reset alone, in mid-traffic on both ports, then an access at once      Reset during FETCH, RUN and DRAIN; outstanding reads and writes at reset
+Fill and copy                     ARGB8888 fill and copy, aligned and unaligned, one pixel to 1280x720   Rect x modulo 8; widths 1, 31, 32, 33, 512, 513; window cut by the surface
+Clipping                          One to four clips, clips removing slices or every tile                 Each clip enable pattern; empty clip; zero-byte job
+Modes                             All eight modes, with and without scaling                              Each mode with tile widths 1 and 32; partial edge tiles
+Overlap                           Same-surface copies offset by one pixel in eight directions,           Translation in each direction; serialized job for each tile side TS
+                                  with rotation, flips and scaling, several latency seeds
+Scaling                           Area and polyphase, 16x and 1/16x, one-pixel and one-line surfaces     Steps at both limits; phases on tile and slice edges; REPEAT with narrow sources
+Formats                           Every source and destination format, swizzles, premultiplied flags     Each format as source and destination; sub-byte bit offsets; odd 4:2:0 offsets across a slice
+Color                             CSC presets both ways, custom matrix, chroma filters, dither           Each preset; dither on each reduced format; edge replication of chroma
+Composition                       The 13 Porter-Duff rules, global and mask alpha, straight output,      Each rule with alpha 0, 255 and between; each ROP3 source dependence
+                                  ROP2, ROP3 with brush origin, fill
+Tables                            CLUT and coefficient loads on one and several queues                   More than 16 loads on a queue; two queues with different tables interleaved
+Jobs                              Ring wrap, full ring, fence and waiver, IRQ enable, ENABLE cleared     Each job state seen in STATUS; waived fence with either job faulting
+Faults                            Read and write errors on each stream, descriptor and record faults,    Each syndrome code; abort in each state; resume with ENABLE 0 and 1
+                                  every validation code, abort, resume
+Isolation                         Stream ID changed mid-job, a fault on one queue while others run       Every transaction's stream ID and AxPROT; no other queue stalls
+Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4:2:1 shares,             Each target of the specification, reported with the bytes moved
+                                  real-time latency under 1/16 downscales
+================================  =====================================================================  ============================================================================
+
+The unit benches in ``dv/unit`` cover itb_rot (every ordered pair of modes
+back to back and the rate of every mode), itb_rdma (burst split, reordering,
+reservation and caps against a reordering memory) and itb_sched (priority,
+token buckets and DWRR shares against a rule model).
+
+Running
+=======
+
+``make test`` builds and runs every unit bench and every top-level test listed
+in ``dv/tests.list`` and prints one line per test and a count. ``make
+test-unit`` and ``make test-top`` run one half, and ``make perf`` runs the
+performance tests of ``dv/perf.list``. A test passes when it exits cleanly,
+prints ``TEST PASSED`` and no ``TEST FAILED``. Failing tests that are known
+stay in the suite and are listed with a reason in the README.
+
+Planned work
+============
+
+Coverage will be collected with Verilator line, branch and user coverage and
+must reach 90% of lines and branches, with every exclusion given a reason, and
+every cover point above.
+
+For formal checks SymbiYosys will prove at small sizes the properties that
+simulation misses most easily: in-order completion records per queue, that no
+write of one tag is issued under another tag's stream ID, that no read entry
+is lost or duplicated in the itb_rdma tracker, and progress of a granted queue
+within a stated bound. Each property will also be written as concurrent SVA
+and run in Verilator, and a bounded proof will state its depth.
+
+For mutation testing a script will draw 30 single-line RTL faults with
+``shuf`` across the units, half in control logic, from a fixed list of
+operators, and a table will keep the old text, the new text and the test that
+catches each one. The table is committed before any run.
