@@ -404,6 +404,7 @@ formats (see `Pixel formats`_). Plane 1 is used only by the two-plane 4:2:0
 format. Of a solid surface only word +0x00 and PREMULT are used. A solid
 source or mask fills any rect, so its geometry, format, swizzle and steps are
 ignored, and a solid mask takes its alpha from bits [31:24] of the color.
+SOLID is ignored on the destination.
 
 Control words
 -------------
@@ -419,7 +420,7 @@ Bits     Name         Meaning
 [18:16]  MODE         Rotate and mirror mode 0 to 7
 [19]     SRC2_IS_DST  Source 2 is the destination read back
 [20]     SRC1_EN      Source 1 enable
-[21]     SRC2_EN      Source 2 enable (also needed when SRC2_IS_DST is set)
+[21]     SRC2_EN      Source 2 enable, also needed for the destination read back
 [22]     MASK_EN      Mask enable
 [23]     REPEAT       Source coordinates wrap instead of clamping
 [24]     FENCE_WAIVE  The job need not wait for the previous job's writes
@@ -670,10 +671,10 @@ Code  Name          Conversion
 7     CUSTOM        The matrix loaded from the table block
 ====  ============  =========================================
 
-Codes 8 to 15 are illegal. A source selection applies only to a source of a
-YUV format and converts Y, U, V to R, G, B. The destination selection applies
-only to a YUV destination and converts R, G, B to Y, U, V. For RGB formats the
-fields are ignored. With NONE the components map directly (Y to G, U to B, V to
+A source selection applies only to a source of a YUV format and converts Y,
+U, V to R, G, B. The destination selection applies only to a YUV destination
+and converts R, G, B to Y, U, V. For other formats the field is ignored, and
+where it applies codes 8 to 15 are illegal. With NONE the components map directly (Y to G, U to B, V to
 R, and back), which allows YUV-to-YUV copies. Alpha is never converted.
 
 Every conversion, presets included, is a 3x3 matrix ``M`` of signed s2.13
@@ -893,13 +894,21 @@ written premultiplied: step 1 gives S = (128, 100, 0, 0), Fd = 127, and
 Sources used
 ------------
 
-A source is read when the operation uses it and it is enabled and not solid.
-BLEND uses S for every rule except CLEAR and DST, and D for every rule except
-CLEAR and SRC. ROP uses S when the result depends on S, that is when
-``((ROP3 >> 2) & 0x33) != (ROP3 & 0x33)``, and D when
-``((ROP3 >> 1) & 0x55) != (ROP3 & 0x55)``. The mask is used only by BLEND with
-MASK_EN set. An enabled source that the operation does not use is ignored and
-not read. A used source that is not enabled is an illegal descriptor.
+Source 1, source 2 and the mask are present when their enable bits are set.
+The destination read back needs both SRC2_EN and SRC2_IS_DST. FILL reads
+nothing. BLEND and ROP read every present surface that is not solid, even one
+the rule does not need, and the mask has an effect only in BLEND.
+
+The operation decides which surfaces must be present:
+
+* BLEND needs source 1 for every rule, and source 2 (or the read back) for
+  every rule except CLEAR and SRC.
+* ROP needs source 1 when the result depends on S, that is when
+  ``((ROP3 >> 2) & 0x33) != (ROP3 & 0x33)``, and source 2 (or the read back)
+  when it depends on D, that is when ``((ROP3 >> 1) & 0x55) != (ROP3 & 0x55)``.
+* FILL needs none.
+
+A needed surface that is not present is an illegal descriptor (BAD_SOURCES).
 
 Destination writes
 ==================
@@ -991,24 +1000,25 @@ Code   Syndrome           Cause
 0x04   WR_DECERR          A write burst of the job returned DECERR
 0x05   ABORT              Software abort
 0x06   PRIOR_FAULT        Reserved, never reported
-0x10   BAD_FORMAT         Illegal or unbuilt format code on a used surface, or a CSC code above 7
-0x11   BAD_DST_FMT        Destination of a sub-byte or CLUT8 format, or a solid destination
+0x10   BAD_FORMAT         Illegal or unbuilt format code on a checked surface, or a CSC code above 7 that applies
+0x11   BAD_DST_FMT        Destination of a sub-byte format (A1, MONO1, MONO2, MONO4) or CLUT8
 0x12   BAD_OP             OPKIND 3, or PDRULE above 0xC in BLEND
-0x13   BAD_STEP           A step of a read source below 0x100000 or above 0x10000000
-0x14   BAD_POLYPHASE      Polyphase filtering on an axis whose step is above 0x2000000
+0x13   BAD_STEP           A step of a checked source below 0x100000 or above 0x10000000
+0x14   BAD_POLYPHASE      Polyphase filtering on an axis of a checked source whose step is above 0x2000000
 0x15   ODD_EDGE           Odd edge on a subsampled destination (see below)
-0x16   BAD_GEOMETRY       Empty, misplaced or misaligned rect or surface (see below)
-0x17   BAD_SWIZZLE        Swizzle not a permutation on a used ARGB8888, YUV444 or YUV422 surface
-0x18   BAD_SOURCES        A source the operation uses is not enabled
-0x19   BAD_MASK           A used mask whose format is not A1 or A8
+0x16   BAD_GEOMETRY       Empty, misplaced or misaligned source or mask, misaligned destination (see below)
+0x17   BAD_SWIZZLE        Swizzle not a permutation on a checked ARGB8888, YUV444 or YUV422 surface
+0x18   BAD_SOURCES        A surface the operation needs is not present
+0x19   BAD_MASK           A checked mask whose format is not A1 or A8
 =====  =================  =========================================================
 
 Validation
 ----------
 
-VALIDATE checks only the surfaces the job uses (see `Sources used`_) and
-always the destination. When several checks fail, the lowest code is
-reported. No table or surface is read for a rejected job.
+VALIDATE checks the destination and every present surface that is not solid
+(see `Sources used`_), whatever the operation, and ignores the fields of the
+others. When several checks fail, the lowest code is reported. No table or
+surface is read for a rejected job.
 
 ODD_EDGE applies to YUV422 and YUV420_2P destinations. The destination rect x
 and width, the surface width and the x0 and x1 of every enabled clip rect must
@@ -1017,21 +1027,24 @@ y1 of every enabled clip rect must be even too.
 
 BAD_GEOMETRY covers these cases:
 
-* A zero surface width or height, or a zero rect width or height, on any used
-  surface or the destination.
-* A source or mask rect that is not inside its surface
-  (``x + w <= surf_w`` and ``y + h <= surf_h``).
-* A destination rect whose origin is outside the surface. The destination rect
-  may extend past the surface, and the part outside is not written.
-* A plane base or stride that is not a multiple of the pixel size: 4 bytes for
-  ARGB8888 and YUV444, 2 bytes for RGB565, ARGB1555, ARGB4444 and YUV422 and
-  for the chroma plane of YUV420_2P.
-* A destination plane stride smaller than the bytes of one surface row.
-* A used mask whose bytes meet those of a destination plane (see
+* A source or mask rect that is empty or not inside its surface. It must
+  have ``w > 0``, ``h > 0``, ``x + w <= surf_w`` and ``y + h <= surf_h``.
+* A plane base or stride of a checked surface or the destination that is not a
+  multiple of the pixel size: 4 bytes for ARGB8888 and YUV444, 2 bytes for
+  RGB565, ARGB1555, ARGB4444 and YUV422 and for the chroma plane of
+  YUV420_2P.
+* A mask whose bytes meet those of a destination plane (see
   `Overlapping surfaces`_).
 
+The destination rect is not checked. It may be empty, or extend past the
+surface or lie wholly outside it, and only its window is written. A job with an
+empty window completes normally. A destination stride smaller than one row of
+the surface makes rows share bytes, and the value of such bytes is then
+undefined.
+
 The present RTL builds the ARGB8888 format for sources and the destination and
-A8 for the mask, and rejects every other format with BAD_FORMAT (0x10).
+A8 for the mask, and rejects every other format with BAD_FORMAT (0x10) and
+polyphase filtering with BAD_POLYPHASE (0x14).
 
 Abort
 -----
