@@ -596,9 +596,9 @@ offset ``2k`` serves pixels ``2k`` and ``2k + 1`` and is co-sited with pixel
 ``2k``. Swizzle bit 0 clear means U is the first byte of the pair (NV12) and
 set means V first (NV21). The other swizzle bits are ignored for this format.
 
-Chroma is upsampled to 4:4:4 before the CSC, using only chroma samples that
-belong to the source rect. A neighbour outside the rect is replaced by the
-nearest chroma sample inside it (edge replication). For 4:2:0 the vertical
+Chroma is upsampled to 4:4:4 before the CSC, using only the chroma samples
+that serve at least one pixel of the source rect. A neighbour beyond them is
+replaced by the nearest of them (edge replication). For 4:2:0 the vertical
 step comes first. For luma row ``y`` the near chroma row is ``y >> 1`` and the
 far one is ``(y >> 1) - 1`` for even ``y`` and ``(y >> 1) + 1`` for odd ``y``::
 
@@ -949,8 +949,9 @@ Value    State       Activity
 8        HALT        Stopped after a fault, until RESUME
 =======  ==========  =========================================================
 
-When the record's write response returns, HEAD advances by one and, if the
-descriptor has IRQ_DONE set, IRQ_STATUS.DONE is set in the same cycle. The
+When the record's write response returns, HEAD advances by one. If the
+descriptor has IRQ_DONE set, IRQ_STATUS.DONE is set at the same time or one
+cycle later, never before HEAD has moved. The
 queue then takes the next job or goes back to IDLE. While a job runs, the
 engine may fetch and validate the next descriptor of the queue.
 
