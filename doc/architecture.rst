@@ -259,23 +259,23 @@ valid never depends on ready, and valid and data hold until accepted.
 =====================  ====================  ==================  ============================================================
 From, to               Type                  Per                 Contents and rules
 =====================  ====================  ==================  ============================================================
-itb_desc, itb_rdma     itb_dreq_t            Burst               Queue, address, length, stream ID, AxPROT; beats return without back-pressure, so desc must have room for every beat it asks for
+itb_desc, itb_rdma     itb_dreq_t            Burst               Queue, address, length, stream ID and AxPROT. Beats come back without back-pressure, so desc must have room for every beat it asks for
 itb_desc, itb_walk     itb_job_t             Job                 The validated descriptor with tag, ring index, record address, stream ID, AxPROT and load number
-itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued; desc moves the job to DRAIN
-itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left; the pipes the next tile needs have fewer than two tiles in flight
-itb_sched, itb_walk    grant                 Tile                A queue; it may change until accepted, and a grant for a queue no longer eligible is accepted and ignored
+itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
+itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
+itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. A grant for a queue no longer eligible is accepted and ignored
 itb_walk, itb_sched    itb_charge_t          Tile                Bytes moved by the dispatched tile
-itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address, 1 to 4,096 bytes; rdma delivers ceil((addr % 32 + bytes) / 32) beats, rows of one tile interleaved across its streams
-itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag, in order per stream; space is freed when the pipe pops the beat
+itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
+itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag in order per stream, with the space freed when the pipe pops the beat
 itb_walk, unpacks      itb_uprow_t           Source row          Format, offset, bit offset, fetched pixels, left and right replication counts, first and last row of the tile
 unpack, itb_scale      itb_px8_t             8 pixels            Valid count, end of row, end of tile
 itb_walk, itb_scale    itb_sccmd_t           Tile                Input and output sizes, steps, start phases, bypass per axis
 itb_walk, itb_rot      itb_rotcmd_t          Tile                Mode, pass-through, input size
 itb_walk, itb_comp     itb_compcmd_t         Tile or marker      Operation, operand sources, premultiplied flags, fill, alpha, brush, output size
 itb_walk, itb_pack     itb_packcmd_t         Tile or marker      Format, swizzle, dither, CSC, address, stride, scan direction, window, clips
-itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes, last beat of a burst; a marker carries the record address and index
+itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes and last beat of a burst. A marker carries the record address and index
 itb_wdma, itb_desc     itb_retire_t          Job                 Job finished: ok with the record written, or aborted and drained
-rdma, wdma to desc     itb_buserr_t          Error               Tag, response and burst address; the first error of a job sets its fault
+rdma, wdma to desc     itb_buserr_t          Error               Tag, response and burst address. The first error of a job sets its fault
 =====================  ====================  ==================  ============================================================
 
 The pipes report back only ``tile_done``, a pulse per pipe when the last row
@@ -313,12 +313,12 @@ cycles from the doorbell write to the completion interrupt of a 1280x720 job.
 ==================================================  ============================================================  ==============================================================
 Target                                              What limits it                                                Plan
 ==================================================  ============================================================  ==============================================================
-ARGB8888 copy or fill, 3.6 pixels per clock         16 B per clock read and written, 4 pixels per clock pipe       Slice mode without bubbles at tile or row edges; 25 reads and 25 writes in flight at 200 cycles
+ARGB8888 copy or fill, 3.6 pixels per clock         16 B per clock read and written, 4 pixels per clock pipe       Slice mode without bubbles at tile or row edges, 25 reads and 25 writes in flight at 200 cycles
 SRC_OVER of two sources, 3.4 pixels per clock       27.2 B per clock of the 32 B read port                        Both pipes in slice mode, 43 reads in flight
-Rotation by 90 with 2:1 down from 4:2:0, 2.8        64-byte luma rows and line-crossing chroma rows: 97 to 130    Paired tile mode at 16 input pixels per clock, cap 88, destination tiles on the 128-byte grid; about 3.3 expected
+Rotation by 90 with 2:1 down from 4:2:0, 2.8        Luma rows of 64 B and line-crossing chroma give 97 to 130     Paired tile mode at 16 input pixels per clock, cap 88, destination tiles on the 128-byte grid, about 3.3 expected
                                                     bursts per 1,024 output pixels, so 56 to 75 reads in flight
-Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings; about 1,800 expected
+Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings, about 1,800 expected
                                                     at most about 1,024, first data of the queued tile about 250
 Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one quantum (about 17 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved
-                                                    the weight-1 share; needs about 16 B per clock moved
+                                                    the weight-1 share, needs about 16 B per clock moved
 ==================================================  ============================================================  ==============================================================

@@ -76,8 +76,8 @@ covers the finding, or the planned test where none has been written yet.
        the fence only for jobs that do not read what the older job writes.
        See S6 for the write path.
      - Not yet written (planned: waived fence with a read error on the
-       younger job, a write error on the older job, and an abort; records,
-       HEAD, syndrome and re-run result checked)
+       younger job, a write error on the older job, and an abort, checking
+       records, HEAD, syndrome and the re-run result)
    * - R7
      - A 64x64 region rotated 90 degrees onto itself one pixel to the right:
        a later tile's reads can pass an earlier tile's writes, so the result
@@ -117,7 +117,8 @@ covers the finding, or the planned test where none has been written yet.
        or in flops, the chroma row holds four pairs per word, and each CLUT
        bank has four copies.
      - Not yet written (planned: itb_scale unit bench measuring area and
-       polyphase rates; unpack rate in the 4:2:0 and CLUT8 throughput runs)
+       polyphase rates, and the unpack rate in the 4:2:0 and CLUT8 throughput
+       runs)
    * - R11
      - Rotation by 90 with 2:1 down from 4:2:0 needs 97 to 130 bursts per
        tile, so a cap of 64 gives 2.4 pixels per clock. Unaligned destination
@@ -132,8 +133,8 @@ covers the finding, or the planned test where none has been written yet.
        write during a job sends the rest of the job under another stream ID.
      - Isolation breach
      - Stream ID and AxPROT are latched per job at LOAD.
-     - Not yet written (planned: stream ID changed mid-job; every
-       transaction of the job carries the old ID, the next job the new one)
+     - Not yet written (planned: stream ID changed mid-job, where every
+       transaction of the job carries the old ID and the next job the new one)
    * - S1
      - The 4-bit load number wraps after 16 loads, so a pipe bank tagged
        with queue and load number can match a stale bank of the same queue.

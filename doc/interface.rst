@@ -37,7 +37,7 @@ i_rst_n            in    1          Synchronous reset, active low
 i_axil_awvalid     in    1          AXI4-Lite write address valid
 o_axil_awready     out   1          AXI4-Lite write address ready
 i_axil_awaddr      in    17         Byte address
-i_axil_awprot      in    3          AWPROT; bit 1 set means a non-secure access
+i_axil_awprot      in    3          AWPROT (bit 1 set means non-secure)
 i_axil_wvalid      in    1          Write data valid
 o_axil_wready      out   1          Write data ready
 i_axil_wdata       in    32         Write data
@@ -219,16 +219,16 @@ Offsets are relative to the page base ``q * 0x1000``.
 ======  =============  ======  ========  ===========================================================
 Offset  Name           Access  Reset     Fields
 ======  =============  ======  ========  ===========================================================
-0x000   RING_BASE_LO   RW      0         [31:8] ring base address bits [31:8]; [7:0] read 0
+0x000   RING_BASE_LO   RW      0         [31:8] ring base address bits [31:8], [7:0] read 0
 0x004   RING_BASE_HI   RW      0         [7:0] ring base address bits [39:32]
-0x008   RING_SIZE      RW      0         [3:0] log2 of the number of descriptor slots; writes above 12 store 12
+0x008   RING_SIZE      RW      0         [3:0] log2 of the slot count, writes above 12 store 12
 0x00C   HEAD           RO      0         [11:0] index of the oldest descriptor not yet completed
-0x010   TAIL           RW      0         [11:0] doorbell; stored masked to the ring size
-0x014   WEIGHT         RW      1         [4:0] DWRR weight 1 to 16; 0 stores 1, above 16 stores 16
+0x010   TAIL           RW      0         [11:0] doorbell, stored masked to the ring size
+0x014   WEIGHT         RW      1         [4:0] DWRR weight 1 to 16, 0 stores 1, above 16 stores 16
 0x018   CLASS          RW      0         [0] 1 real-time, 0 best-effort
-0x01C   CTRL           RW      0         [0] ENABLE; [1] ABORT, write 1 to abort, reads 0; [2] RESUME, write 1 to resume, reads 0
-0x020   STATUS         RO      0         [3:0] job state; [8] HALTED; [9] BUSY
-0x024   IRQ_STATUS     W1C     0         [0] DONE; [1] FAULT
+0x01C   CTRL           RW      0         [0] ENABLE, [1] ABORT (write 1, reads 0), [2] RESUME (write 1, reads 0)
+0x020   STATUS         RO      0         [3:0] job state, [8] HALTED, [9] BUSY
+0x024   IRQ_STATUS     W1C     0         [0] DONE, [1] FAULT
 0x028   IRQ_ENABLE     RW      0         [1:0] enables for DONE and FAULT
 0x02C   FAULT_SYN      RO      0         [7:0] syndrome of the last fault
 0x030   FAULT_ADDR_LO  RO      0         [31:0] failing bus address bits [31:0]
@@ -306,7 +306,7 @@ Offset  Name       Access  Reset       Fields
 0x04    PROT       RW      0b010       [2:0] value driven on ARPROT and AWPROT for the queue
 0x08    TOK_RATE   RW      0x2000      [31:0] bytes added to the token bucket every 256 cycles
 0x0C    TOK_DEPTH  RW      0x100000    [31:0] bucket capacity in bytes
-0x10    RD_CAP     RW      88          [6:0] outstanding read bursts of the queue, 1 to 88; 0 stores 1, above 88 stores 88
+0x10    RD_CAP     RW      88          [6:0] outstanding read bursts of the queue (1 to 88), 0 stores 1, above 88 stores 88
 ======  =========  ======  ==========  =========================================================
 
 STREAM_ID and PROT are latched for a job when it enters LOAD, so a write
@@ -348,7 +348,7 @@ Offset  Word               Contents
 0x90    BRUSH_BG           Brush and color-expansion background, ARGB
 0x94    BRUSH_LO           Brush bits 31 to 0
 0x98    BRUSH_HI           Brush bits 63 to 32
-0x9C    TABLES             [31:0] table block address bits [39:8]; the block is 256-byte aligned
+0x9C    TABLES             [31:0] table block address bits [39:8] (256-byte aligned)
 0xA0    CLIP0_TL           Clip rect 0: [13:0] x0, [29:16] y0
 0xA4    CLIP0_BR           Clip rect 0: [13:0] x1, [29:16] y1, both exclusive
 0xA8    CLIP1_TL           Clip rect 1, as rect 0
@@ -380,7 +380,7 @@ Surface block
 ======  ===========  ===============================================================
 Offset  Bits         Contents
 ======  ===========  ===============================================================
-+0x00   [31:0]       Plane 0 base address bits [31:0]; the solid color (ARGB) when SOLID is set
++0x00   [31:0]       Plane 0 base address bits [31:0], or the solid color (ARGB) when SOLID is set
 +0x04   [7:0]        Plane 0 base address bits [39:32]
 +0x04   [12:8]       Format (see `Pixel formats`_)
 +0x04   [13]         PREMULT: 1 premultiplied alpha, 0 straight alpha
@@ -414,7 +414,7 @@ CTRL at 0x80:
 =======  ===========  ==============================================================
 Bits     Name         Meaning
 =======  ===========  ==============================================================
-[1:0]    OPKIND       0 FILL, 1 BLEND, 2 ROP; 3 is illegal
+[1:0]    OPKIND       0 FILL, 1 BLEND, 2 ROP (3 is illegal)
 [7:4]    PDRULE       Porter-Duff rule for BLEND, 0x0 to 0xC
 [15:8]   ROP3         ROP3 code for ROP
 [18:16]  MODE         Rotate and mirror mode 0 to 7
@@ -938,7 +938,7 @@ which STATUS shows for the oldest job of the queue:
 =======  ==========  =========================================================
 Value    State       Activity
 =======  ==========  =========================================================
-0        IDLE        No job; the queue waits for ENABLE and TAIL != HEAD
+0        IDLE        No job, waiting for ENABLE and TAIL != HEAD
 1        FETCH       The 256-byte descriptor is read in two bursts on ARID 0
 2        VALIDATE    The descriptor is checked without any memory access
 3        LOAD        Fence wait, table loads, stream ID and AxPROT latched
@@ -1133,17 +1133,17 @@ resource, and the outcome.
 ======================================  ==================================================================
 Case                                    Outcome
 ======================================  ==================================================================
-TAIL write in the cycle HEAD advances   Both take effect; the order is free and no doorbell is lost
+TAIL write in the cycle HEAD advances   Both take effect in either order and no doorbell is lost
 TAIL written while jobs run             New jobs are taken after the current ones
-WEIGHT or CLASS written while running   Used from the next scheduling decision; no tile is cut
+WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile
 Ring registers written, ENABLE 1        Ignored with OKAY
-Ring registers written, ENABLE 0, BUSY  Accepted; the running job still writes its record to the slot it came from
-ENABLE cleared while a job runs         The jobs past FETCH finish; no new job starts
-STREAM_ID or PROT written mid-job       The job keeps its latched values; the next job to enter LOAD takes the new ones
-TOK_RATE, TOK_DEPTH, RD_CAP written     Take effect at once; a bucket above a lowered depth is cut to it
+Ring registers written, ENABLE 0, BUSY  Accepted, and the running job still writes its record to its own slot
+ENABLE cleared while a job runs         The jobs past FETCH finish and no new job starts
+STREAM_ID or PROT written mid-job       The job keeps its latched values and the next job to enter LOAD takes the new ones
+TOK_RATE, TOK_DEPTH, RD_CAP written     Take effect at once, and a bucket above a lowered depth is cut to it
 IRQ_STATUS cleared as hardware sets     The bit stays set
 ABORT while IDLE or HALT                No effect
-ABORT while the last job is in RECORD   No effect on that job; it completes
+ABORT while the last job is in RECORD   That job completes normally
 ABORT and RESUME in one write           Judged against the state before the write, so at most one acts
 RESUME while not halted                 No effect
 Fault of a second queue while halted    Recorded in its own page only

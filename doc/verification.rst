@@ -18,7 +18,7 @@ models:
 Model                  Behaviour
 =====================  ===============================================================
 AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written
-Host models            One per virtual machine, owning its queues' pages and rings; writes descriptors, rings the doorbell, collects records, faults and interrupts
+Host models            One per virtual machine, owning its queues' pages and rings. It writes descriptors, rings the doorbell and collects records, faults and interrupts
 Hypervisor model       Writes the secure page (stream ID, AxPROT, token bucket, read cap) with secure accesses
 Reference model        Computes every job's expected destination bytes bit-exactly from the descriptor and the memory image before the job
 Scoreboard             Compares memory after each completion record, including every byte outside the window and the clip, and checks every transaction's ID, AxUSER, AxPROT, burst shape and strobes
@@ -36,24 +36,24 @@ Tests
 ================================  =====================================================================  ============================================================================
 Feature                           Tests                                                                  Cover points
 ================================  =====================================================================  ============================================================================
-Registers                         Reset values, byte strobes, clamps, W1C, ignored writes, SLVERR,       Every register read and written; every strobe pattern on TAIL and CTRL; access in the first cycle after reset
+Registers                         Reset values, byte strobes, clamps, W1C, ignored writes, SLVERR,       Every register read and written, every strobe pattern on TAIL and CTRL, access in the first cycle after reset
                                   DECERR, access in the first cycle after reset
-Reset                             Reset alone, in mid-traffic on both ports, then an access at once      Reset during FETCH, RUN and DRAIN; outstanding reads and writes at reset
-Fill and copy                     ARGB8888 fill and copy, aligned and unaligned, one pixel to 1280x720   Rect x modulo 8; widths 1, 31, 32, 33, 512, 513; window cut by the surface
-Clipping                          One to four clips, clips removing slices or every tile                 Each clip enable pattern; empty clip; zero-byte job
-Modes                             All eight modes, with and without scaling                              Each mode with tile widths 1 and 32; partial edge tiles
-Overlap                           Same-surface copies offset by one pixel in eight directions,           Translation in each direction; serialized job for each tile side TS
+Reset                             Reset alone, in mid-traffic on both ports, then an access at once      Reset during FETCH, RUN and DRAIN, with reads and writes outstanding
+Fill and copy                     ARGB8888 fill and copy, aligned and unaligned, one pixel to 1280x720   Rect x modulo 8, widths 1, 31, 32, 33, 512 and 513, window cut by the surface
+Clipping                          One to four clips, clips removing slices or every tile                 Each clip enable pattern, an empty clip, a zero-byte job
+Modes                             All eight modes, with and without scaling                              Each mode with tile widths 1 and 32 and partial edge tiles
+Overlap                           Same-surface copies offset by one pixel in eight directions,           Translation in each direction, a serialized job for each tile side TS
                                   with rotation, flips and scaling, several latency seeds
-Scaling                           Area and polyphase, 16x and 1/16x, one-pixel and one-line surfaces     Steps at both limits; phases on tile and slice edges; REPEAT with narrow sources
-Formats                           Every source and destination format, swizzles, premultiplied flags     Each format as source and destination; sub-byte bit offsets; odd 4:2:0 offsets across a slice
-Color                             CSC presets both ways, custom matrix, chroma filters, dither           Each preset; dither on each reduced format; edge replication of chroma
-Composition                       The 13 Porter-Duff rules, global and mask alpha, straight output,      Each rule with alpha 0, 255 and between; each ROP3 source dependence
+Scaling                           Area and polyphase, 16x and 1/16x, one-pixel and one-line surfaces     Steps at both limits, phases on tile and slice edges and REPEAT with narrow sources
+Formats                           Every source and destination format, swizzles, premultiplied flags     Each format as source and destination, sub-byte bit offsets and odd 4:2:0 offsets across a slice
+Color                             CSC presets both ways, custom matrix, chroma filters, dither           Each preset, dither on each reduced format and edge replication of chroma
+Composition                       The 13 Porter-Duff rules, global and mask alpha, straight output,      Each rule with alpha 0, 255 and between, and each ROP3 source dependence
                                   ROP2, ROP3 with brush origin, fill
-Tables                            CLUT and coefficient loads on one and several queues                   More than 16 loads on a queue; two queues with different tables interleaved
-Jobs                              Ring wrap, full ring, fence and waiver, IRQ enable, ENABLE cleared     Each job state seen in STATUS; waived fence with either job faulting
-Faults                            Read and write errors on each stream, descriptor and record faults,    Each syndrome code; abort in each state; resume with ENABLE 0 and 1
+Tables                            CLUT and coefficient loads on one and several queues                   More than 16 loads on a queue and two queues with different tables interleaved
+Jobs                              Ring wrap, full ring, fence and waiver, IRQ enable, ENABLE cleared     Each job state seen in STATUS, a waived fence with either job faulting
+Faults                            Read and write errors on each stream, descriptor and record faults,    Each syndrome code, abort in each state and resume with ENABLE 0 and 1
                                   every validation code, abort, resume
-Isolation                         Stream ID changed mid-job, a fault on one queue while others run       Every transaction's stream ID and AxPROT; no other queue stalls
+Isolation                         Stream ID changed mid-job, a fault on one queue while others run       Every transaction's stream ID and AxPROT, no stall of other queues
 Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4:2:1 shares,             Each target of the specification, reported with the bytes moved
                                   real-time latency under 1/16 downscales
 ================================  =====================================================================  ============================================================================
