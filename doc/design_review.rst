@@ -8,6 +8,7 @@ mid-operation, and the budgets recomputed. Every finding below has been fixed
 in the architecture. Rows R1 to R12 come from that review and rows S1 to S6
 from a second reading of the fixed plan. The last column names the test that
 covers the finding, or the planned test where none has been written yet.
+Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -38,8 +39,8 @@ covers the finding, or the planned test where none has been written yet.
        that map combined with its own mode, and a slot is written only after
        it was read.
      - ``dv/unit/rot/tb_itb_rot.sv`` (every ordered pair of modes back to
-       back, full and partial tiles). Planned: top-level test interleaving
-       two queues with different modes
+       back, full and partial tiles) and top-level test ``modes_interleave``
+       (two queues with different modes)
    * - R3
      - A real-time doorbell lands while other queues run 1/16 downscales of
        CLUT8 or mono sources. A 16 KB tile of CLUT8 is 4,096 unpack cycles,
@@ -64,8 +65,9 @@ covers the finding, or the planned test where none has been written yet.
      - Hang
      - The walker ends every job with an end-of-job marker that flows
        through itb_comp and itb_pack to itb_wdma.
-     - Not yet written (planned: clips that remove trailing slices or every
-       tile, and a zero-area window)
+     - Top-level test ``clip_empty`` (clips that remove trailing slices,
+       leading and trailing slices, or every tile). Planned: a zero-area
+       window
    * - R6
      - Fence waived with jobs A and B of one queue in flight: B's read fails,
        then A's write fails. One syndrome slot, HEAD and resume disagree, and
@@ -133,8 +135,8 @@ covers the finding, or the planned test where none has been written yet.
        write during a job sends the rest of the job under another stream ID.
      - Isolation breach
      - Stream ID and AxPROT are latched per job at LOAD.
-     - Not yet written (planned: stream ID changed mid-job, where every
-       transaction of the job carries the old ID and the next job the new one)
+     - Top-level test ``stream_id_change`` (stream ID changed while the first
+       job runs, checked on every transaction of both jobs)
    * - S1
      - The 4-bit load number wraps after 16 loads, so a pipe bank tagged
        with queue and load number can match a stale bank of the same queue.
