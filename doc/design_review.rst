@@ -136,7 +136,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Isolation breach
      - Stream ID and AxPROT are latched per job at LOAD.
      - Top-level test ``stream_id_change`` (stream ID changed while the first
-       job runs, checked on every transaction of both jobs)
+       job runs)
    * - S1
      - The 4-bit load number wraps after 16 loads, so a pipe bank tagged
        with queue and load number can match a stale bank of the same queue.
