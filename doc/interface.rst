@@ -967,9 +967,9 @@ job's record, so records, HEAD and DONE interrupts always follow ring order.
 Software must waive the fence only when the younger job does not read what the
 older one writes.
 
-If the older job faults, the younger job still runs to completion and writes
-its record, but HEAD stays at the older job's index until RESUME, which then
-moves HEAD past both. If the younger job faults too, only the older fault is
+If the older job faults, the younger job still runs to completion, writes its
+record and sets DONE if asked to, while STATUS already shows HALT. HEAD stays
+at the older job's index until RESUME, which then moves HEAD past both. If the younger job faults too, only the older fault is
 reported, and RESUME restarts the queue at the younger job, which runs again
 from the start. If only the younger job faults, the older job completes
 normally and the queue halts with the younger job's fault.
