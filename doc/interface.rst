@@ -987,9 +987,10 @@ descriptor burst address. For a write error on the completion record the job
 gets no record and HEAD does not move.
 
 After the fault the engine waits until every read and write burst of the job
-has its response. The queue then enters HALT, FAULT_SYN, FAULT_ADDR and
-FAULT_INDEX are written and IRQ_STATUS.FAULT is set, all in the same cycle. The
-first fault of a job is the one recorded.
+has its response. The queue then enters HALT. FAULT_SYN, FAULT_ADDR and
+FAULT_INDEX are written in the same cycle as IRQ_STATUS.FAULT is set, at most
+one cycle away from STATUS showing HALT. The first fault of a job is the one
+recorded.
 
 =====  =================  =========================================================
 Code   Syndrome           Cause
@@ -1107,9 +1108,10 @@ origin), and are left to right and top down otherwise. All reads of a tile
 return before its first write is issued, and the reads of a tile are issued
 only after every write of the earlier tiles has its response. The result is
 therefore defined as the tiles executed one after another, each reading
-memory as the earlier tiles left it. For example, an unscaled 64x64 rotation by 90
-degrees from a rect at (31, 0) to a rect at (32, 0) of the same surface runs as
-four 32x32 tiles, top row first and right tile before left tile within a row.
+memory as the earlier tiles left it. For example, an unscaled 64x64 rotation
+by 90 degrees from a rect at (31, 0) to a rect at (32, 0) of the same surface
+runs as four 32x32 tiles, top row first and right tile before left tile within
+a row.
 
 Scheduling
 ==========
