@@ -1,0 +1,383 @@
+// Unit testbench of the tile scheduler against a walker model and a rule model
+module tb_itb_sched;
+  import itb_pkg::*;
+
+  localparam int unsigned FAIR_CYCLES = 300_000;
+  localparam int unsigned PRIORITY_CYCLES = 200_000;
+  localparam int unsigned RANDOM_CYCLES = 150_000;
+  localparam int unsigned TILE_MIN = 4096;
+  localparam int unsigned TILE_MAX = 16384;
+  localparam int unsigned STEADY = 8;
+  localparam int unsigned STUCK_LIMIT = 24;
+  localparam int unsigned STARVE_LIMIT = 4000;
+  localparam int unsigned CHARGE_TIMEOUT = 16;
+  localparam longint TOKEN_PERIOD = 256;
+  localparam real FAIR_TOLERANCE = 0.05;
+  localparam real DEMOTED_TOLERANCE = 0.10;
+
+  typedef enum int {
+    PH_FAIR,
+    PH_PRIORITY,
+    PH_RANDOM
+  } phase_e;
+
+  typedef struct {
+    longint      due;
+    itb_charge_t charge;
+  } charge_event_t;
+
+  logic                     clk;
+  logic                     rst_n;
+  itb_qcfg_t   [QUEUES-1:0] qcfg;
+  logic        [QUEUES-1:0] backlog;
+  logic        [QUEUES-1:0] base_backlog;
+  logic        [QUEUES-1:0] eligible;
+  logic                     grant_valid;
+  logic                     grant_ready;
+  itb_queue_t               grant_queue;
+  logic                     charge_valid;
+  itb_charge_t              charge;
+
+  itb_sched u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_qcfg        (qcfg),
+      .i_backlog     (backlog),
+      .i_eligible    (eligible),
+      .o_grant_valid (grant_valid),
+      .i_grant_ready (grant_ready),
+      .o_grant_queue (grant_queue),
+      .i_charge_valid(charge_valid),
+      .i_charge      (charge)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Bench state
+  phase_e        phase;
+  longint        cycle;
+  longint        phase_start;
+  int            errors;
+  int            busy;
+  bit            fast_walker;
+  charge_event_t charges           [     $];
+  bit            outstanding       [QUEUES];
+  longint        no_charge_until   [QUEUES];
+  longint        tokens            [QUEUES];
+  int            rt_ready_count    [QUEUES];
+  int            stuck_count;
+  int            starve_count;
+  longint        bytes             [QUEUES];
+  longint        demoted_bytes     [QUEUES];
+  longint        grants;
+  longint        be_grants_demoted;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Token bucket classification with a margin of one top-up, because the rules do
+  // not fix where inside the 256-cycle period a queue's top-up lands.
+  function automatic bit surely_rt(int q);
+    return qcfg[q].rt && (tokens[q] - longint'(qcfg[q].tok_rate) >= 0);
+  endfunction
+
+  function automatic bit surely_be(int q);
+    return !qcfg[q].rt || (tokens[q] + longint'(qcfg[q].tok_rate) < 0);
+  endfunction
+
+  function automatic void set_queue(int q, bit rt, int weight, int rate, int depth);
+    qcfg[q].rt        = rt;
+    qcfg[q].weight    = WEIGHT_W'(weight);
+    qcfg[q].tok_rate  = TOKEN_W'(rate);
+    qcfg[q].tok_depth = TOKEN_W'(depth);
+  endfunction
+
+  function automatic void clear_stats();
+    for (int q = 0; q < QUEUES; q++) begin
+      bytes[q] = 0;
+      demoted_bytes[q] = 0;
+    end
+    grants = 0;
+    be_grants_demoted = 0;
+  endfunction
+
+  // Walker model, rule model and checks
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (!rst_n) begin
+      if (grant_valid) fail("grant valid during reset");
+      busy = 0;
+      charges.delete();
+      stuck_count  = 0;
+      starve_count = 0;
+      for (int q = 0; q < QUEUES; q++) begin
+        outstanding[q] = 1'b0;
+        no_charge_until[q] = 0;
+        tokens[q] = longint'(qcfg[q].tok_depth);
+        rt_ready_count[q] = 0;
+      end
+      grant_ready  <= 1'b0;
+      charge_valid <= 1'b0;
+    end else begin
+      bit accept;
+      int granted;
+
+      accept  = grant_valid && grant_ready;
+      granted = int'(grant_queue);
+
+      // Presented grants
+      if (grant_valid && !eligible[grant_queue])
+        fail($sformatf("grant to non-eligible queue %0d", grant_queue));
+      if (grant_valid && !backlog[grant_queue])
+        fail($sformatf("grant to idle queue %0d", grant_queue));
+
+      // Token model
+      if (charge_valid && qcfg[charge.queue].rt) tokens[charge.queue] -= longint'(charge.bytes);
+      if (((cycle - phase_start) % TOKEN_PERIOD) == TOKEN_PERIOD - 1) begin
+        for (int q = 0; q < QUEUES; q++) begin
+          tokens[q] += longint'(qcfg[q].tok_rate);
+          if (tokens[q] > longint'(qcfg[q].tok_depth)) tokens[q] = longint'(qcfg[q].tok_depth);
+        end
+      end
+
+      // Accepted grant
+      if (accept) begin
+        int tile;
+        int delay;
+        grants++;
+        starve_count = 0;
+        stuck_count  = 0;
+        if (outstanding[granted]) fail($sformatf("queue %0d granted before its charge", granted));
+        if (cycle < no_charge_until[granted]) begin
+          fail($sformatf("queue %0d granted inside its charge wait", granted));
+        end
+
+        // Strict priority: nothing that is surely best-effort may pass a real-time
+        // queue that has been ready for a while.
+        if (surely_be(granted)) begin
+          for (int q = 0; q < QUEUES; q++) begin
+            if (rt_ready_count[q] >= STEADY) begin
+              fail($sformatf("best-effort queue %0d granted over real-time queue %0d", granted, q));
+            end
+          end
+        end
+
+        tile = $urandom_range(TILE_MAX, TILE_MIN);
+        if (phase == PH_RANDOM && $urandom_range(9, 0) == 0) tile = 0;
+        bytes[granted] += longint'(tile);
+        if (phase == PH_PRIORITY && !backlog[9] && surely_be(5)) begin
+          demoted_bytes[granted] += longint'(tile);
+        end
+
+        delay = fast_walker ? $urandom_range(8, 1) : $urandom_range(4, 1);
+        if (phase == PH_RANDOM && $urandom_range(19, 0) == 0) begin
+          no_charge_until[granted] = cycle + longint'(CHARGE_TIMEOUT);
+        end else begin
+          charge_event_t event_new;
+          event_new.due = cycle + longint'(delay);
+          event_new.charge.queue = itb_queue_t'(granted);
+          event_new.charge.bytes = (TILE_BYTES_W + 1)'(tile);
+          charges.push_back(event_new);
+          outstanding[granted] = 1'b1;
+        end
+        busy = fast_walker ? $urandom_range(6, 1) : (tile / 32) + 1;
+      end else if (busy > 0) begin
+        busy--;
+      end
+
+      // Charges go out one per cycle in grant order
+      charge_valid <= 1'b0;
+      if (charges.size() > 0 && charges[0].due <= cycle) begin
+        charge_event_t event_out;
+        event_out = charges.pop_front();
+        charge_valid <= 1'b1;
+        charge <= event_out.charge;
+        outstanding[event_out.charge.queue] = 1'b0;
+      end
+
+      grant_ready <= (busy == 0) && !(accept && busy != 0);
+      if (accept) grant_ready <= 1'b0;
+
+      // Real-time readiness for the priority check
+      for (int q = 0; q < QUEUES; q++) begin
+        if (eligible[q] && backlog[q] && !outstanding[q] && surely_rt(q)) begin
+          rt_ready_count[q]++;
+        end else begin
+          rt_ready_count[q] = 0;
+        end
+      end
+
+      // Progress: with every backlogged queue eligible a grant must come soon,
+      // and in the random phase no eligible queue may wait forever.
+      if (grant_ready && !accept && (|(eligible & ~outstanding_vector()))) begin
+        stuck_count++;
+        starve_count++;
+      end
+      if (phase != PH_RANDOM && stuck_count > STUCK_LIMIT) begin
+        fail("no grant while an eligible queue waits");
+        stuck_count = 0;
+      end
+      if (starve_count > STARVE_LIMIT) begin
+        fail("scheduler starved every eligible queue");
+        starve_count = 0;
+      end
+    end
+  end
+
+  function automatic logic [QUEUES-1:0] outstanding_vector();
+    logic [QUEUES-1:0] vector;
+    for (int q = 0; q < QUEUES; q++) vector[q] = outstanding[q];
+    return vector;
+  endfunction
+
+  // Traffic of each phase
+  always @(posedge clk) begin
+    if (phase == PH_PRIORITY) begin
+      longint local_cycle;
+      bit     burst;
+      local_cycle = cycle - phase_start;
+      burst = base_backlog[9] && ((local_cycle % 20000) >= 15000);
+      backlog  <= base_backlog & ~16'h0200 | (16'(burst) << 9);
+      eligible <= base_backlog & ~16'h0200 | (16'(burst) << 9);
+    end else if (phase == PH_RANDOM) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        bit next_backlog;
+        next_backlog = backlog[q];
+        if ($urandom_range(299, 0) == 0) next_backlog = !backlog[q];
+        backlog[q] <= next_backlog;
+        if (qcfg[q].rt) begin
+          eligible[q] <= next_backlog;
+        end else if ($urandom_range(3, 0) == 0) begin
+          eligible[q] <= next_backlog && ($urandom_range(3, 0) != 0);
+        end else begin
+          eligible[q] <= eligible[q] && next_backlog;
+        end
+      end
+    end else begin
+      backlog  <= base_backlog;
+      eligible <= base_backlog;
+    end
+  end
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    phase_start = cycle + 1;
+  endtask
+
+  task automatic report_shares(string title, int first, int last, longint count[QUEUES]);
+    longint total;
+    total = 0;
+    for (int q = first; q <= last; q++) total += count[q];
+    $display("%s: %0d bytes moved", title, total);
+    for (int q = first; q <= last; q++) begin
+      if (count[q] != 0 || qcfg[q].weight != 0) begin
+        $display("  queue %2d weight %2d: %9d bytes, share %6.3f%%", q, qcfg[q].weight, count[q],
+                 100.0 * real'(count[q]) / real'(total));
+      end
+    end
+  endtask
+
+  // Fair share check of a set of continuously backlogged queues
+  task automatic check_shares(string title, int queues[], longint count[QUEUES], real tolerance);
+    longint total;
+    int weight_sum;
+    total = 0;
+    weight_sum = 0;
+    foreach (queues[i]) begin
+      total += count[queues[i]];
+      weight_sum += int'(qcfg[queues[i]].weight);
+    end
+    foreach (queues[i]) begin
+      real expected;
+      real measured;
+      expected = real'(qcfg[queues[i]].weight) / real'(weight_sum);
+      measured = real'(count[queues[i]]) / real'(total);
+      $display("  %s queue %0d: expected %6.3f%%, measured %6.3f%%, error %6.2f%%", title,
+               queues[i], 100.0 * expected, 100.0 * measured, 100.0 * (measured / expected - 1.0));
+      if (measured < expected * (1.0 - tolerance) || measured > expected * (1.0 + tolerance)) begin
+        fail($sformatf("%s share of queue %0d out of tolerance", title, queues[i]));
+      end
+    end
+  endtask
+
+  initial begin
+    static int fair_queues[] = '{0, 1, 2, 3};
+    static int demoted_queues[] = '{5, 6, 7};
+
+    cycle = 0;
+    errors = 0;
+    rst_n = 1'b0;
+    grant_ready = 1'b0;
+    charge_valid = 1'b0;
+    charge = '0;
+    base_backlog = '0;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+
+    // Four best-effort queues weighted 8:4:2:1 with mixed tiles
+    phase = PH_FAIR;
+    fast_walker = 1'b0;
+    set_queue(0, 1'b0, 8, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 4, 32'h2000, 32'h10_0000);
+    set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h000f;
+    repeat (FAIR_CYCLES) @(posedge clk);
+    report_shares("Fairness over 300,000 cycles", 0, 3, bytes);
+    check_shares("8:4:2:1", fair_queues, bytes, FAIR_TOLERANCE);
+
+    // Reset in mid-traffic, then real-time priority and demotion. Queue 9 runs in
+    // bursts with a bucket it never empties, queue 5 has a small rate and runs out.
+    phase = PH_PRIORITY;
+    qcfg  = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(5, 1'b1, 2, 32'h100, 32'h4_0000);
+    set_queue(6, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(7, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(9, 1'b1, 4, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h02e0;
+    repeat (PRIORITY_CYCLES) @(posedge clk);
+    report_shares("Priority phase", 0, QUEUES - 1, bytes);
+    $display("  queue 5 bucket at the end: %0d bytes", tokens[5]);
+    if (!surely_be(5)) fail("queue 5 was never demoted");
+    if (bytes[6] == 0 || bytes[7] == 0) fail("best-effort queues starved by a demoted queue");
+    report_shares("Demoted queue 5 against best-effort 6 and 7", 5, 7, demoted_bytes);
+    check_shares("demoted", demoted_queues, demoted_bytes, DEMOTED_TOLERANCE);
+
+    // Random classes, weights, backlog and eligibility with a fast walker that
+    // sometimes sends no charge
+    phase = PH_RANDOM;
+    fast_walker = 1'b1;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) begin
+      set_queue(q, ($urandom_range(9, 0) < 3), $urandom_range(16, 1), $urandom_range(
+                32'h4000, 32'h40), $urandom_range(32'h10_0000, 32'h4000));
+    end
+    base_backlog = '0;
+    apply_reset();
+    clear_stats();
+    repeat (RANDOM_CYCLES) @(posedge clk);
+    $display("Random phase: %0d grants", grants);
+    if (grants < 1000) fail("too few grants in the random phase");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1, "itb_sched unit test failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,286 @@
+// Tile scheduler. Real-time queues whose token bucket is not negative win over
+// best-effort ones by strict priority, and inside each class the queues share by
+// deficit round robin in bytes. We pick from registered state every cycle and show
+// the pick one cycle later, masked by the live eligible bits, so a grant drops as
+// soon as its queue stops being eligible. A class whose backlogged queues all have
+// a spent deficit is refilled as a whole, in parallel.
+module itb_sched
+  import itb_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only class, weight and the token fields are used here.
+    input  itb_qcfg_t   [QUEUES-1:0] i_qcfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [QUEUES-1:0] i_backlog,
+    input  logic        [QUEUES-1:0] i_eligible,
+    output logic                     o_grant_valid,
+    input  logic                     i_grant_ready,
+    output itb_queue_t               o_grant_queue,
+    input  logic                     i_charge_valid,
+    input  itb_charge_t              i_charge
+);
+
+  localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
+  localparam int unsigned DEFICIT_W = TILE_BYTES_W + 4;
+  localparam int unsigned QUANTUM_SHIFT = 10;
+  localparam int unsigned BUCKET_W = TOKEN_W + 2;
+  localparam int unsigned TICK_W = 8;
+  localparam int unsigned WAIT_W = 4;
+  localparam logic [WAIT_W-1:0] CHARGE_WAIT = 4'd15;
+
+  // Top-up steps inside each queue's 16-cycle slot of the 256-cycle period
+  localparam logic [3:0] STEP_HEADROOM = 4'd0;
+  localparam logic [3:0] STEP_CLAMP = 4'd1;
+  localparam logic [3:0] STEP_ADD = 4'd2;
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  typedef logic signed [BUCKET_W-1:0] bucket_t;
+
+  deficit_t   [QUEUES-1:0] deficit_r;
+  deficit_t   [QUEUES-1:0] deficit_nxt;
+  bucket_t    [QUEUES-1:0] bucket_r;
+  bucket_t    [QUEUES-1:0] bucket_nxt;
+  logic       [QUEUES-1:0] pending_r;
+  logic       [QUEUES-1:0] pending_nxt;
+  logic       [WAIT_W-1:0] wait_r         [QUEUES];
+  logic       [WAIT_W-1:0] wait_nxt       [QUEUES];
+  logic       [QUEUES-1:0] refill_r;
+  logic       [QUEUES-1:0] refill_nxt;
+  logic                    refill_rt_r;
+  logic                    refill_be_r;
+
+  logic       [TICK_W-1:0] tick_r;
+  bucket_t                 topup_r;
+  bucket_t                 topup_nxt;
+  itb_queue_t              tick_queue;
+  logic       [       3:0] tick_step;
+
+  logic                    pick_valid_r;
+  itb_queue_t              pick_queue_r;
+  logic                    pick_rt_r;
+  logic                    pick_valid_nxt;
+  itb_queue_t              pick_queue_nxt;
+  logic                    pick_rt_nxt;
+  itb_queue_t              rt_pointer_r;
+  itb_queue_t              be_pointer_r;
+
+  logic       [QUEUES-1:0] rt_class;
+  logic       [QUEUES-1:0] positive;
+  logic       [QUEUES-1:0] accept_now;
+  logic       [QUEUES-1:0] charge_now;
+  logic       [QUEUES-1:0] candidate;
+  logic       [QUEUES-1:0] rt_candidate;
+  logic       [QUEUES-1:0] be_candidate;
+  logic       [QUEUES-1:0] rt_backlog;
+  logic       [QUEUES-1:0] be_backlog;
+  logic       [QUEUES-1:0] rt_waiting;
+  logic                    need_rt;
+  logic                    need_be;
+  logic                    rt_hold;
+  logic                    accept;
+
+  // Round-robin pick: the first set bit at or after the pointer, wrapping
+  function automatic itb_queue_t first_set(logic [QUEUES-1:0] vector);
+    itb_queue_t index;
+    index = '0;
+    for (int q = QUEUES - 1; q >= 0; q--) begin
+      if (vector[q]) index = itb_queue_t'(q);
+    end
+    return index;
+  endfunction
+
+  function automatic itb_queue_t rr_pick(logic [QUEUES-1:0] request, itb_queue_t pointer);
+    logic [QUEUES-1:0] upper;
+    upper = request & ~((QUEUES'(1) << pointer) - QUEUES'(1));
+    return (|upper) ? first_set(upper) : first_set(request);
+  endfunction
+
+  // Per-queue view of the registered state
+  assign accept = o_grant_valid && i_grant_ready;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      rt_class[q]   = i_qcfg[q].rt && !bucket_r[q][BUCKET_W-1];
+      positive[q]   = !deficit_r[q][DEFICIT_W-1] && (|deficit_r[q]);
+      accept_now[q] = accept && (o_grant_queue == itb_queue_t'(q));
+      charge_now[q] = i_charge_valid && (i_charge.queue == itb_queue_t'(q));
+    end
+  end
+
+  assign candidate    = i_eligible & i_backlog & positive & ~pending_r & ~accept_now;
+  assign rt_candidate = candidate & rt_class;
+  assign be_candidate = candidate & ~rt_class;
+  assign rt_backlog   = i_backlog & rt_class;
+  assign be_backlog   = i_backlog & ~rt_class;
+
+  // Class refill. The decision is registered and applied a cycle later, so we
+  // skip the cycle after a refill to avoid adding the quantum twice.
+  assign need_rt = (|rt_backlog) && !(|(rt_backlog & positive)) && !refill_rt_r;
+  assign need_be = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      refill_nxt[q] = i_backlog[q] && (rt_class[q] ? need_rt : need_be);
+    end
+  end
+
+  // An eligible real-time queue that waits for its charge or for a refill still
+  // holds off the best-effort class, which would otherwise slip in between tiles.
+  assign rt_waiting = i_eligible & rt_backlog;
+  assign rt_hold = (|(rt_waiting & (pending_r | accept_now)))
+      || ((need_rt || refill_rt_r) && (|rt_waiting));
+
+  // Pick
+  always_comb begin
+    pick_valid_nxt = 1'b0;
+    pick_queue_nxt = '0;
+    pick_rt_nxt    = 1'b0;
+    if (|rt_candidate) begin
+      pick_valid_nxt = 1'b1;
+      pick_queue_nxt = rr_pick(rt_candidate, rt_pointer_r);
+      pick_rt_nxt    = 1'b1;
+    end else if (!rt_hold && (|be_candidate)) begin
+      pick_valid_nxt = 1'b1;
+      pick_queue_nxt = rr_pick(be_candidate, be_pointer_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_queue_r <= '0;
+      pick_rt_r    <= 1'b0;
+      rt_pointer_r <= '0;
+      be_pointer_r <= '0;
+    end else begin
+      pick_valid_r <= pick_valid_nxt;
+      pick_queue_r <= pick_queue_nxt;
+      pick_rt_r    <= pick_rt_nxt;
+      if (accept && pick_rt_r) rt_pointer_r <= o_grant_queue + 1'b1;
+      if (accept && !pick_rt_r) be_pointer_r <= o_grant_queue + 1'b1;
+    end
+  end
+
+  assign o_grant_valid = i_rst_n && pick_valid_r && i_eligible[pick_queue_r]
+      && !pending_r[pick_queue_r] && positive[pick_queue_r];
+  assign o_grant_queue = pick_queue_r;
+
+  // Outstanding charge. A grant the walker turns into nothing brings no charge,
+  // so the block times out after CHARGE_WAIT cycles.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      pending_nxt[q] = pending_r[q];
+      wait_nxt[q]    = wait_r[q];
+      if (accept_now[q]) begin
+        pending_nxt[q] = 1'b1;
+        wait_nxt[q]    = CHARGE_WAIT;
+      end else if (pending_r[q]) begin
+        if (charge_now[q] || (wait_r[q] == '0)) pending_nxt[q] = 1'b0;
+        wait_nxt[q] = wait_r[q] - 1'b1;
+      end
+    end
+  end
+
+  // Deficits. An idle queue starts its next busy period from zero.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      deficit_t charge;
+      deficit_t quantum;
+      charge = charge_now[q] ? deficit_t'(i_charge.bytes) : '0;
+      quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
+      deficit_nxt[q] = i_backlog[q] ? deficit_r[q] - charge + quantum : '0;
+    end
+  end
+
+  // Token top-up, one queue per 16-cycle slot: headroom, clamp to the rate, add.
+  // Charges between the steps only lower the bucket, so it never passes its depth,
+  // and a depth lowered by software pulls the bucket down at the next top-up.
+  assign tick_queue = tick_r[TICK_W-1-:QUEUE_W];
+  assign tick_step  = tick_r[3:0];
+
+  always_comb begin
+    topup_nxt = topup_r;
+    case (tick_step)
+      STEP_HEADROOM: topup_nxt = bucket_t'(i_qcfg[tick_queue].tok_depth) - bucket_r[tick_queue];
+      STEP_CLAMP:
+      if (topup_r > bucket_t'(i_qcfg[tick_queue].tok_rate)) begin
+        topup_nxt = bucket_t'(i_qcfg[tick_queue].tok_rate);
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      bucket_t add;
+      bucket_t charge;
+      add = ((tick_step == STEP_ADD) && (tick_queue == itb_queue_t'(q))) ? topup_r : '0;
+      charge = (charge_now[q] && i_qcfg[q].rt) ? bucket_t'(i_charge.bytes) : '0;
+      bucket_nxt[q] = bucket_r[q] + add - charge;
+    end
+  end
+
+  // State
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_r      <= '0;
+      topup_r     <= '0;
+      refill_r    <= '0;
+      refill_rt_r <= 1'b0;
+      refill_be_r <= 1'b0;
+      pending_r   <= '0;
+      for (int q = 0; q < QUEUES; q++) begin
+        deficit_r[q] <= '0;
+        bucket_r[q]  <= bucket_t'(i_qcfg[q].tok_depth);
+        wait_r[q]    <= '0;
+      end
+    end else begin
+      tick_r      <= tick_r + 1'b1;
+      topup_r     <= topup_nxt;
+      refill_r    <= refill_nxt;
+      refill_rt_r <= need_rt;
+      refill_be_r <= need_be;
+      pending_r   <= pending_nxt;
+      deficit_r   <= deficit_nxt;
+      bucket_r    <= bucket_nxt;
+      wait_r      <= wait_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [QUEUES-1:0] deficit_low;
+  logic [QUEUES-1:0] weight_set;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      weight_set[q]  = |i_qcfg[q].weight;
+      deficit_low[q] = deficit_r[q] < -deficit_t'(3 << CHARGE_W);
+    end
+  end
+
+  a_grant_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid |-> i_eligible[o_grant_queue] && i_backlog[o_grant_queue]);
+  a_grant_uncharged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid |-> !pending_r[o_grant_queue]);
+  a_grant_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid |-> positive[o_grant_queue]);
+  a_rt_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_nxt && !pick_rt_nxt |-> !(|rt_candidate));
+  a_refill_spent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|refill_nxt) |-> !(|(refill_nxt & positive)));
+  a_deficit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_low == '0);
+  a_weight_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_backlog & ~weight_set) == '0);
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_grant_valid);
+`endif
+
+endmodule
