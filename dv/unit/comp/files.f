@@ -1,0 +1,4 @@
+rtl/common/itb_pkg.sv
+rtl/common/itb_fifo.sv
+rtl/units/itb_comp.sv
+dv/unit/comp/tb_itb_comp.sv

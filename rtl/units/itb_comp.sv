@@ -1,0 +1,533 @@
+// Compositor. Each tile command pops one beat from every enabled input per output beat and
+// sends four pixels through a fixed pipeline of multiply and divide-by-255 stages: premultiply,
+// global alpha, mask alpha, Porter-Duff factors, saturating sum and an optional reciprocal
+// multiply for straight destinations. FILL and ROP3 use the same pipeline with unit factors and
+// the SRC rule, so every operation has the same latency. Beats are issued only against free
+// output queue entries, so the pipeline itself never stalls.
+module itb_comp
+  import itb_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_cmd_valid,
+    output logic         o_cmd_ready,
+    input  itb_compcmd_t i_cmd,
+    input  logic         i_p1_valid,
+    output logic         o_p1_ready,
+    input  itb_px4_t     i_p1,
+    input  logic         i_p2_valid,
+    output logic         o_p2_ready,
+    input  itb_px4_t     i_p2,
+    input  logic         i_mask_valid,
+    output logic         o_mask_ready,
+    input  itb_px4_t     i_mask,
+    output logic         o_px_valid,
+    input  logic         i_px_ready,
+    output itb_px4_t     o_px
+);
+
+  localparam int unsigned LANES = 4;
+  localparam int unsigned CHANS = 4;
+  localparam int unsigned ALPHA = 3;
+  localparam int unsigned PROD_W = 2 * CHAN_W;
+  localparam int unsigned RECIP_W = 24;
+  localparam int unsigned RECIP_PROD_W = CHAN_W + RECIP_W;
+  localparam int unsigned RECIP_SHIFT = 16;
+  localparam int unsigned STAGES = 12;
+  localparam int unsigned OUT_DEPTH = 16;
+  localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam logic [CHAN_W-1:0] OPAQUE = 8'hFF;
+
+  typedef logic [CHAN_W-1:0] chan_t;
+  typedef logic [PROD_W-1:0] prod_t;
+  typedef chan_t [CHANS-1:0] pixel_t;
+  typedef prod_t [CHANS-1:0] pixel_prod_t;
+  typedef logic [RECIP_W-1:0] recip_t;
+  typedef logic [255:0][RECIP_W-1:0] recip_table_t;
+
+  // Per-beat control that travels with the data
+  typedef struct packed {
+    logic       blend;
+    logic       rop;
+    logic       straight_out;
+    itb_pd_e    rule;
+    chan_t      galpha;
+    logic [2:0] n;
+    logic       eol;
+    logic       eot;
+  } ctl_t;
+
+  // Reciprocals for un-premultiplying, computed at elaboration
+  function automatic recip_table_t make_recip();
+    recip_table_t table_value;
+    table_value[0] = '0;
+    for (int alpha = 1; alpha < 256; alpha++) begin
+      table_value[alpha] = RECIP_W'((255 * 65536 + alpha / 2) / alpha);
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_table_t RECIP = make_recip();
+
+  function automatic chan_t div255(prod_t value);
+    logic [PROD_W+CHAN_W-1:0] sum;
+    sum = ({CHAN_W'(0), value} << CHAN_W) + (PROD_W + CHAN_W)'(value) + (PROD_W + CHAN_W)'(256);
+    return CHAN_W'(sum >> PROD_W);
+  endfunction
+
+  function automatic pixel_prod_t scale_pixel(pixel_t value, pixel_t factor);
+    pixel_prod_t result;
+    for (int chan = 0; chan < CHANS; chan++) result[chan] = value[chan] * factor[chan];
+    return result;
+  endfunction
+
+  function automatic pixel_t div255_pixel(pixel_prod_t value);
+    pixel_t result;
+    for (int chan = 0; chan < CHANS; chan++) result[chan] = div255(value[chan]);
+    return result;
+  endfunction
+
+  // Premultiply factor: own alpha on the colors of a straight pixel, else one
+  function automatic pixel_t premult_factor(pixel_t value, logic straight);
+    pixel_t result;
+    for (int chan = 0; chan < CHANS; chan++) begin
+      result[chan] = (straight && chan != ALPHA) ? value[ALPHA] : OPAQUE;
+    end
+    return result;
+  endfunction
+
+  // Porter-Duff factors of source and destination
+  function automatic logic [1:0][CHAN_W-1:0] pd_factors(itb_pd_e rule, chan_t src_alpha,
+                                                        chan_t dst_alpha);
+    chan_t src_factor;
+    chan_t dst_factor;
+    case (rule)
+      PD_SRC: begin
+        src_factor = OPAQUE;
+        dst_factor = '0;
+      end
+      PD_DST: begin
+        src_factor = '0;
+        dst_factor = OPAQUE;
+      end
+      PD_SRC_OVER: begin
+        src_factor = OPAQUE;
+        dst_factor = ~src_alpha;
+      end
+      PD_DST_OVER: begin
+        src_factor = ~dst_alpha;
+        dst_factor = OPAQUE;
+      end
+      PD_SRC_IN: begin
+        src_factor = dst_alpha;
+        dst_factor = '0;
+      end
+      PD_DST_IN: begin
+        src_factor = '0;
+        dst_factor = src_alpha;
+      end
+      PD_SRC_OUT: begin
+        src_factor = ~dst_alpha;
+        dst_factor = '0;
+      end
+      PD_DST_OUT: begin
+        src_factor = '0;
+        dst_factor = ~src_alpha;
+      end
+      PD_SRC_ATOP: begin
+        src_factor = dst_alpha;
+        dst_factor = ~src_alpha;
+      end
+      PD_DST_ATOP: begin
+        src_factor = ~dst_alpha;
+        dst_factor = src_alpha;
+      end
+      PD_XOR: begin
+        src_factor = ~dst_alpha;
+        dst_factor = ~src_alpha;
+      end
+      PD_PLUS: begin
+        src_factor = OPAQUE;
+        dst_factor = OPAQUE;
+      end
+      default: begin
+        src_factor = '0;
+        dst_factor = '0;
+      end
+    endcase
+    return {dst_factor, src_factor};
+  endfunction
+
+  // Command queue and the tile in progress
+  logic                         cmd_valid;
+  logic                         cmd_take;
+  itb_compcmd_t                 cmd;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tag and the end-of-job flag are used from the queue head only.
+  itb_compcmd_t                 tile_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         active_r;
+  logic         [TILEDIM_W-1:0] x_r;
+  logic         [TILEDIM_W-1:0] y_r;
+
+  itb_fifo #(
+      .T    (itb_compcmd_t),
+      .DEPTH(2)
+  ) u_cmd_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cmd_valid),
+      .o_ready(o_cmd_ready),
+      .i_data (i_cmd),
+      .o_valid(cmd_valid),
+      .i_ready(cmd_take),
+      .o_data (cmd),
+      // verilator lint_off PINCONNECTEMPTY
+      // The queue depth is not needed outside.
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Beat issue: every enabled input together, and only against a free output entry
+  logic [ CREDIT_W-1:0] credit_r;
+  logic                 out_fire;
+  logic                 need_p1;
+  logic                 need_p2;
+  logic                 need_mask;
+  logic                 issue;
+  logic [TILEDIM_W-1:0] left;
+  logic                 row_end;
+  logic                 tile_end;
+
+  assign need_p1 = tile_r.s_en && !tile_r.s_pipe;
+  assign need_p2 = (tile_r.s_en && tile_r.s_pipe) || tile_r.d_en;
+  assign need_mask = tile_r.m_en;
+  assign issue = active_r && (credit_r < CREDIT_W'(OUT_DEPTH)) && (!need_p1 || i_p1_valid) &&
+      (!need_p2 || i_p2_valid) && (!need_mask || i_mask_valid);
+  assign o_p1_ready = issue && need_p1;
+  assign o_p2_ready = issue && need_p2;
+  assign o_mask_ready = issue && need_mask;
+
+  assign left = tile_r.w - x_r;
+  assign row_end = left <= TILEDIM_W'(LANES);
+  assign tile_end = row_end && (y_r == tile_r.h - 1'b1);
+  assign cmd_take = cmd_valid && (!active_r || (issue && tile_end));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      x_r      <= '0;
+      y_r      <= '0;
+    end else begin
+      if (cmd_take) begin
+        active_r <= !cmd.eoj;
+        x_r      <= '0;
+        y_r      <= '0;
+      end else if (issue) begin
+        if (tile_end) begin
+          active_r <= 1'b0;
+        end else if (row_end) begin
+          x_r <= '0;
+          y_r <= y_r + 1'b1;
+        end else begin
+          x_r <= x_r + TILEDIM_W'(LANES);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd_take) tile_r <= cmd;
+  end
+
+  // Operands of the beat
+  pixel_t [LANES-1:0] issue_src;
+  pixel_t [LANES-1:0] issue_dst;
+  pixel_t [LANES-1:0] issue_brush;
+  chan_t  [LANES-1:0] issue_mask;
+  ctl_t               issue_ctl;
+
+  always_comb begin
+    logic [2:0] brush_row;
+    logic [2:0] brush_col;
+    brush_row = tile_r.brush_y + 3'(y_r);
+    for (int lane = 0; lane < LANES; lane++) begin
+      brush_col = tile_r.brush_x + 3'(x_r) + 3'(lane);
+      issue_brush[lane] = tile_r.brush[{brush_row, brush_col}] ? tile_r.brush_fg : tile_r.brush_bg;
+      if (tile_r.opkind == OP_FILL) issue_src[lane] = tile_r.fill;
+      else if (!tile_r.s_en) issue_src[lane] = '0;
+      else if (tile_r.s_pipe) issue_src[lane] = i_p2.px[lane];
+      else issue_src[lane] = i_p1.px[lane];
+      issue_dst[lane]  = tile_r.d_en ? i_p2.px[lane] : '0;
+      issue_mask[lane] = tile_r.m_en ? i_mask.px[lane][PX_W-1-:CHAN_W] : OPAQUE;
+    end
+    issue_ctl.blend = tile_r.opkind == OP_BLEND;
+    issue_ctl.rop = tile_r.opkind == OP_ROP;
+    issue_ctl.straight_out = (tile_r.opkind == OP_BLEND) && !tile_r.o_premult;
+    issue_ctl.rule = (tile_r.opkind == OP_BLEND) ? tile_r.pd : PD_SRC;
+    issue_ctl.galpha = (tile_r.opkind == OP_BLEND) ? tile_r.galpha : OPAQUE;
+    issue_ctl.n = row_end ? 3'(left) : 3'(LANES);
+    issue_ctl.eol = row_end;
+    issue_ctl.eot = tile_end;
+  end
+
+  // Control pipeline
+  logic [STAGES:0] valid_r;
+  ctl_t [STAGES:0] ctl_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-1:0], issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctl_r <= {ctl_r[STAGES-1:0], issue_ctl};
+  end
+
+  // Stage 0: operands
+  pixel_t [LANES-1:0] src0_r;
+  pixel_t [LANES-1:0] dst0_r;
+  pixel_t [LANES-1:0] brush0_r;
+  chan_t  [LANES-1:0] mask0_r;
+  logic               src_straight0_r;
+  logic               dst_straight0_r;
+  logic   [      7:0] rop3_0_r;
+
+  always_ff @(posedge i_clk) begin
+    src0_r          <= issue_src;
+    dst0_r          <= issue_dst;
+    brush0_r        <= issue_brush;
+    mask0_r         <= issue_mask;
+    src_straight0_r <= (tile_r.opkind == OP_BLEND) && !tile_r.s_premult;
+    dst_straight0_r <= (tile_r.opkind == OP_BLEND) && !tile_r.d_premult;
+    rop3_0_r        <= tile_r.rop3;
+  end
+
+  // Stages 1 and 2: premultiply straight operands, ROP3 beside it
+  pixel_prod_t [LANES-1:0] src_prod1_r;
+  pixel_prod_t [LANES-1:0] dst_prod1_r;
+  pixel_t      [LANES-1:0] rop1_r;
+  chan_t       [LANES-1:0] mask1_r;
+  pixel_t      [LANES-1:0] src2_r;
+  pixel_t      [LANES-1:0] dst2_r;
+  chan_t       [LANES-1:0] mask2_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      src_prod1_r[lane] <= scale_pixel(src0_r[lane], premult_factor(src0_r[lane], src_straight0_r));
+      dst_prod1_r[lane] <= scale_pixel(dst0_r[lane], premult_factor(dst0_r[lane], dst_straight0_r));
+      for (int bit_index = 0; bit_index < PX_W; bit_index++) begin
+        rop1_r[lane][bit_index/CHAN_W][bit_index%CHAN_W] <= rop3_0_r[{
+          brush0_r[lane][bit_index/CHAN_W][bit_index%CHAN_W],
+          src0_r[lane][bit_index/CHAN_W][bit_index%CHAN_W],
+          dst0_r[lane][bit_index/CHAN_W][bit_index%CHAN_W]
+        }];
+      end
+    end
+    mask1_r <= mask0_r;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      src2_r[lane] <= ctl_r[1].rop ? rop1_r[lane] : div255_pixel(src_prod1_r[lane]);
+      dst2_r[lane] <= div255_pixel(dst_prod1_r[lane]);
+    end
+    mask2_r <= mask1_r;
+  end
+
+  // Stages 3 and 4: global alpha on every source channel
+  pixel_prod_t [LANES-1:0] src_prod3_r;
+  pixel_t      [LANES-1:0] dst3_r;
+  chan_t       [LANES-1:0] mask3_r;
+  pixel_t      [LANES-1:0] src4_r;
+  pixel_t      [LANES-1:0] dst4_r;
+  chan_t       [LANES-1:0] mask4_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      src_prod3_r[lane] <= scale_pixel(src2_r[lane], {CHANS{ctl_r[2].galpha}});
+      src4_r[lane]      <= div255_pixel(src_prod3_r[lane]);
+    end
+    dst3_r  <= dst2_r;
+    mask3_r <= mask2_r;
+    dst4_r  <= dst3_r;
+    mask4_r <= mask3_r;
+  end
+
+  // Stages 5 and 6: mask alpha on every source channel
+  pixel_prod_t [LANES-1:0] src_prod5_r;
+  pixel_t      [LANES-1:0] dst5_r;
+  pixel_t      [LANES-1:0] src6_r;
+  pixel_t      [LANES-1:0] dst6_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      src_prod5_r[lane] <= scale_pixel(src4_r[lane], {CHANS{mask4_r[lane]}});
+      src6_r[lane]      <= div255_pixel(src_prod5_r[lane]);
+    end
+    dst5_r <= dst4_r;
+    dst6_r <= dst5_r;
+  end
+
+  // Stage 7: Porter-Duff factors from the modulated alphas
+  pixel_t [LANES-1:0] src7_r;
+  pixel_t [LANES-1:0] dst7_r;
+  chan_t  [LANES-1:0] src_factor7_r;
+  chan_t  [LANES-1:0] dst_factor7_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      {dst_factor7_r[lane], src_factor7_r[lane]} <=
+          pd_factors(ctl_r[6].rule, src6_r[lane][ALPHA], dst6_r[lane][ALPHA]);
+    end
+    src7_r <= src6_r;
+    dst7_r <= dst6_r;
+  end
+
+  // Stages 8, 9 and 10: weighted operands and their saturating sum
+  pixel_prod_t [LANES-1:0] src_prod8_r;
+  pixel_prod_t [LANES-1:0] dst_prod8_r;
+  pixel_t      [LANES-1:0] src9_r;
+  pixel_t      [LANES-1:0] dst9_r;
+  pixel_t      [LANES-1:0] sum10_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      src_prod8_r[lane] <= scale_pixel(src7_r[lane], {CHANS{src_factor7_r[lane]}});
+      dst_prod8_r[lane] <= scale_pixel(dst7_r[lane], {CHANS{dst_factor7_r[lane]}});
+      src9_r[lane]      <= div255_pixel(src_prod8_r[lane]);
+      dst9_r[lane]      <= div255_pixel(dst_prod8_r[lane]);
+      for (int chan = 0; chan < CHANS; chan++) begin
+        logic [CHAN_W:0] sum;
+        sum = {1'b0, src9_r[lane][chan]} + {1'b0, dst9_r[lane][chan]};
+        sum10_r[lane][chan] <= sum[CHAN_W] ? OPAQUE : sum[CHAN_W-1:0];
+      end
+    end
+  end
+
+  // Stages 11 to 13: un-premultiply for a straight destination
+  pixel_t [LANES-1:0] sum11_r;
+  recip_t [LANES-1:0] recip11_r;
+  pixel_t [LANES-1:0] sum12_r;
+  logic [LANES-1:0][CHANS-1:0][RECIP_PROD_W-1:0] recip_prod12_r;
+  itb_px4_t out_px;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      recip11_r[lane] <= RECIP[sum10_r[lane][ALPHA]];
+      for (int chan = 0; chan < CHANS; chan++) begin
+        recip_prod12_r[lane][chan] <= sum11_r[lane][chan] * recip11_r[lane];
+      end
+    end
+    sum11_r <= sum10_r;
+    sum12_r <= sum11_r;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int chan = 0; chan < CHANS; chan++) begin
+        logic [RECIP_PROD_W:0] rounded;
+        logic [RECIP_PROD_W-RECIP_SHIFT:0] quotient;
+        rounded  = {1'b0, recip_prod12_r[lane][chan]} + (RECIP_PROD_W + 1)'(1 << (RECIP_SHIFT - 1));
+        quotient = (RECIP_PROD_W - RECIP_SHIFT + 1)'(rounded >> RECIP_SHIFT);
+        if (!ctl_r[12].straight_out || chan == ALPHA) begin
+          out_px.px[lane][chan*CHAN_W+:CHAN_W] = sum12_r[lane][chan];
+        end else if (sum12_r[lane][ALPHA] == '0) begin
+          out_px.px[lane][chan*CHAN_W+:CHAN_W] = '0;
+        end else if (quotient > (RECIP_PROD_W + 1 - RECIP_SHIFT)'(OPAQUE)) begin
+          out_px.px[lane][chan*CHAN_W+:CHAN_W] = OPAQUE;
+        end else begin
+          out_px.px[lane][chan*CHAN_W+:CHAN_W] = quotient[CHAN_W-1:0];
+        end
+      end
+    end
+    out_px.n   = ctl_r[12].n;
+    out_px.eol = ctl_r[12].eol;
+    out_px.eot = ctl_r[12].eot;
+  end
+
+  // Output queue sized to the credits
+  logic out_ready;
+
+  itb_fifo #(
+      .T    (itb_px4_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_r[12]),
+      .o_ready(out_ready),
+      .i_data (out_px),
+      .o_valid(o_px_valid),
+      .i_ready(i_px_ready),
+      .o_data (o_px),
+      // verilator lint_off PINCONNECTEMPTY
+      // The credits already count the queue.
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign out_fire = o_px_valid && i_px_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      credit_r <= credit_r + CREDIT_W'(issue) - CREDIT_W'(out_fire);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[12] |-> out_ready);
+  a_pop_together_p1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p1_ready |-> i_p1_valid && (!need_p2 || i_p2_valid) && (!need_mask || i_mask_valid));
+  a_pop_together_p2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p2_ready |-> i_p2_valid && (!need_p1 || i_p1_valid) && (!need_mask || i_mask_valid));
+  a_pop_together_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mask_ready |-> i_mask_valid && (!need_p1 || i_p1_valid) && (!need_p2 || i_p2_valid));
+  a_p1_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p1_ready |-> i_p1.n == issue_ctl.n && i_p1.eol == issue_ctl.eol && i_p1.eot == issue_ctl.eot);
+  a_p2_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p2_ready |-> i_p2.n == issue_ctl.n && i_p2.eol == issue_ctl.eol && i_p2.eot == issue_ctl.eot);
+  a_mask_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mask_ready |-> i_mask.n == issue_ctl.n && i_mask.eol == issue_ctl.eol &&
+      i_mask.eot == issue_ctl.eot);
+  a_tile_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_take && !cmd.eoj |-> cmd.w != '0 && cmd.h != '0);
+  a_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ));
+  a_p1_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p1_valid && !o_p1_ready |=> i_p1_valid && $stable(
+      i_p1
+  ));
+  a_p2_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p2_valid && !o_p2_ready |=> i_p2_valid && $stable(
+      i_p2
+  ));
+  a_mask_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mask_valid && !o_mask_ready |=> i_mask_valid && $stable(
+      i_mask
+  ));
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_px_valid && !i_px_ready |=> o_px_valid && $stable(
+      o_px
+  ));
+`endif
+
+endmodule
