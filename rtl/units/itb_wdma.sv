@@ -1,0 +1,550 @@
+// Write DMA. Beats from the packer gather in eight 128-byte burst slots, and a
+// burst's AW is issued only once all of its data sits in the buffer, so W never
+// waits. Bursts of aborted jobs are dropped before AW. End-of-job markers park
+// per tag until the job's writes have all responded, and the completion record
+// then goes out as a one-beat burst through the same slots.
+module itb_wdma
+  import itb_pkg::*;
+#(
+    parameter int unsigned SID_W = 16
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_beat_valid,
+    output logic                         o_beat_ready,
+    input  itb_wbeat_t                   i_beat,
+    input  logic        [      TAGS-1:0] i_aborted,
+    output logic                         o_retire_valid,
+    output itb_retire_t                  o_retire,
+    output logic                         o_wr_err_valid,
+    output itb_buserr_t                  o_wr_err,
+    output logic                         o_wr_bytes_valid,
+    output itb_bytes_t                   o_wr_bytes,
+    output logic                         o_wr_awvalid,
+    input  logic                         i_wr_awready,
+    output logic        [  AXI_ID_W-1:0] o_wr_awid,
+    output logic        [    ADDR_W-1:0] o_wr_awaddr,
+    output logic        [           7:0] o_wr_awlen,
+    output logic        [           2:0] o_wr_awsize,
+    output logic        [           1:0] o_wr_awburst,
+    output logic        [    PROT_W-1:0] o_wr_awprot,
+    output logic        [           3:0] o_wr_awcache,
+    output logic        [     SID_W-1:0] o_wr_awuser,
+    output logic                         o_wr_wvalid,
+    input  logic                         i_wr_wready,
+    output logic        [    BEAT_W-1:0] o_wr_wdata,
+    output logic        [BEAT_BYTES-1:0] o_wr_wstrb,
+    output logic                         o_wr_wlast,
+    input  logic                         i_wr_bvalid,
+    output logic                         o_wr_bready,
+    input  logic        [  AXI_ID_W-1:0] i_wr_bid,
+    input  logic        [           1:0] i_wr_bresp
+);
+
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned BEAT_IDX_W = $clog2(BURST_BEATS);
+  localparam int unsigned BUF_DEPTH = SLOTS * BURST_BEATS;
+  localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned BUF_W = BEAT_BYTES + BEAT_W;
+  localparam int unsigned WOUT_DEPTH = 4;
+  localparam int unsigned WOUT_COUNT_W = $clog2(WOUT_DEPTH + 1);
+  localparam int unsigned BURSTS_W = $clog2(SLOTS + WR_ENTRIES + 1);
+  localparam int unsigned BYTES_W = $clog2(BEAT_BYTES + 1);
+  localparam int unsigned RECORD_BYTES_W = 32;
+  localparam logic [2:0] AW_SIZE_32B = 3'd5;
+  localparam logic [1:0] AW_BURST_INCR = 2'b01;
+  localparam logic [3:0] AW_CACHE_BUFFERABLE = 4'b0011;
+  localparam logic [31:0] RECORD_DONE = 32'd1;
+
+  typedef logic [SLOT_W:0] slot_ptr_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
+  typedef logic [BURSTS_W-1:0] bursts_t;
+
+  typedef struct packed {
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_BYTES-1:0] strb;
+    logic                  last;
+    itb_tag_t              tag;
+    logic                  record;
+  } wout_t;
+
+  // Burst slots
+  slot_ptr_t                        fill_ptr_r;
+  slot_ptr_t                        aw_ptr_r;
+  slot_ptr_t                        w_ptr_r;
+  beat_idx_t                        fill_beat_r;
+  logic                             fill_drop_r;
+  itb_addr_t                        slot_addr_r    [SLOTS];
+  itb_tag_t                         slot_tag_r     [SLOTS];
+  logic        [         SID_W-1:0] slot_sid_r     [SLOTS];
+  itb_prot_t                        slot_prot_r    [SLOTS];
+  beat_idx_t                        slot_len_r     [SLOTS];
+  logic        [         SLOTS-1:0] slot_record_r;
+  logic        [         SLOTS-1:0] slot_skip_r;
+  logic        [         SLOTS-1:0] slot_sent_r;
+
+  // Input
+  logic                             slot_free;
+  logic                             beat_fire;
+  logic                             data_fire;
+  logic                             eoj_fire;
+  logic                             burst_drop;
+  logic                             commit;
+  slot_t                            fill_slot;
+
+  // Completion record
+  logic                             rec_valid;
+  logic                             rec_ready;
+  itb_tag_t                         rec_tag;
+  itb_addr_t                        rec_addr;
+  itb_index_t                       rec_index;
+  logic        [RECORD_BYTES_W-1:0] rec_bytes;
+  logic        [         SID_W-1:0] rec_sid;
+  itb_prot_t                        rec_prot;
+  logic        [        BEAT_W-1:0] rec_data;
+  logic                             inject;
+
+  // Buffer
+  logic                             buf_wen;
+  logic        [    BUF_ADDR_W-1:0] buf_waddr;
+  logic        [         BUF_W-1:0] buf_wdata;
+  logic                             buf_ren;
+  logic        [    BUF_ADDR_W-1:0] buf_raddr;
+  logic        [         BUF_W-1:0] buf_rdata;
+
+  // AW
+  slot_t                            aw_slot;
+  logic                             aw_pending;
+  logic                             aw_skip;
+  logic                             aw_load;
+  logic                             aw_fire;
+  logic                             aw_valid_r;
+  slot_t                            aw_slot_r;
+  itb_addr_t                        aw_addr_r;
+  itb_queue_t                       aw_queue_r;
+  beat_idx_t                        aw_len_r;
+  itb_prot_t                        aw_prot_r;
+  logic        [         SID_W-1:0] aw_user_r;
+  logic                             track_ready;
+
+  // W
+  slot_t                            w_slot;
+  beat_idx_t                        w_beat_r;
+  logic                             w_free;
+  logic                             w_read;
+  logic                             rd_valid_r;
+  logic                             rd_last_r;
+  itb_tag_t                         rd_tag_r;
+  logic                             rd_record_r;
+  wout_t                            wout_in;
+  wout_t                            wout;
+  logic                             wout_valid;
+  logic                             wout_ready;
+  logic        [  WOUT_COUNT_W-1:0] wout_count;
+  logic                             w_fire;
+
+  // Responses and counts
+  logic                             resp_valid;
+  itb_tag_t                         resp_tag;
+  logic        [               1:0] resp_resp;
+  itb_addr_t                        resp_addr;
+  logic                             resp_record;
+  bursts_t     [          TAGS-1:0] bursts_r;
+  logic        [          TAGS-1:0] idle;
+  logic                             drop_valid;
+  logic                             drop_ready;
+  itb_tag_t                         drop_tag;
+  logic                             bytes_valid_r;
+  itb_tag_t                         bytes_tag_r;
+  logic                             bytes_record_r;
+  logic        [       BYTES_W-1:0] bytes_count_r;
+  logic                             retire_valid_r;
+  itb_retire_t                      retire_r;
+  logic                             err_valid_r;
+  itb_buserr_t                      err_r;
+
+  function automatic logic [BYTES_W-1:0] count_ones(logic [BEAT_BYTES-1:0] strb);
+    logic [BYTES_W-1:0] total;
+    total = '0;
+    for (int b = 0; b < BEAT_BYTES; b++) total += BYTES_W'(strb[b]);
+    return total;
+  endfunction
+
+  // Input. A record takes the buffer's write port only between bursts, and the
+  // packer sees ready low for that cycle.
+  assign fill_slot    = fill_ptr_r[SLOT_W-1:0];
+  assign slot_free    = (fill_ptr_r - w_ptr_r) != slot_ptr_t'(SLOTS);
+  assign inject       = rec_valid && slot_free && (fill_beat_r == '0);
+  assign rec_ready    = inject;
+  assign o_beat_ready = i_rst_n && slot_free && !(rec_valid && (fill_beat_r == '0));
+  assign beat_fire    = i_beat_valid && o_beat_ready;
+  assign data_fire    = beat_fire && !i_beat.eoj;
+  assign eoj_fire     = beat_fire && i_beat.eoj;
+  assign burst_drop   = ((fill_beat_r != '0) && fill_drop_r) || i_aborted[tag_index(i_beat.tag)];
+  assign commit       = data_fire && i_beat.last && !burst_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_ptr_r  <= '0;
+      fill_beat_r <= '0;
+      fill_drop_r <= 1'b0;
+    end else begin
+      if (data_fire) begin
+        fill_beat_r <= i_beat.last ? '0 : fill_beat_r + 1'b1;
+        fill_drop_r <= burst_drop;
+      end
+      if (commit || inject) fill_ptr_r <= fill_ptr_r + 1'b1;
+    end
+  end
+
+  // Slot fields are written while the slot fills, before it is committed
+  always_ff @(posedge i_clk) begin
+    if (inject) begin
+      slot_addr_r[fill_slot] <= rec_addr;
+      slot_tag_r[fill_slot]  <= rec_tag;
+      slot_sid_r[fill_slot]  <= rec_sid;
+      slot_prot_r[fill_slot] <= rec_prot;
+      slot_len_r[fill_slot]  <= '0;
+    end else if (data_fire) begin
+      if (fill_beat_r == '0) begin
+        slot_addr_r[fill_slot] <= i_beat.addr;
+        slot_tag_r[fill_slot]  <= i_beat.tag;
+        slot_sid_r[fill_slot]  <= i_beat.sid[SID_W-1:0];
+        slot_prot_r[fill_slot] <= i_beat.prot;
+      end
+      slot_len_r[fill_slot] <= fill_beat_r;
+    end
+  end
+
+  // Record beat: DONE, descriptor index and the job's byte count
+  always_comb begin
+    rec_data = '0;
+    rec_data[31:0] = RECORD_DONE;
+    rec_data[32+:INDEX_W] = rec_index;
+    rec_data[64+:RECORD_BYTES_W] = rec_bytes;
+  end
+
+  // Write buffer
+  assign buf_wen   = data_fire || inject;
+  assign buf_waddr = {fill_slot, inject ? beat_idx_t'(0) : fill_beat_r};
+  assign buf_wdata = inject ? {{BEAT_BYTES{1'b1}}, rec_data} : {i_beat.strb, i_beat.data};
+
+  itb_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(BUF_W)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_wen  (buf_wen),
+      .i_waddr(buf_waddr),
+      .i_wdata(buf_wdata),
+      .i_ren  (buf_ren),
+      .i_raddr(buf_raddr),
+      .o_rdata(buf_rdata)
+  );
+
+  // AW. Bursts of a job aborted after they were buffered are skipped here.
+  assign aw_slot = aw_ptr_r[SLOT_W-1:0];
+  assign aw_pending = aw_ptr_r != fill_ptr_r;
+  assign aw_skip = aw_pending && !slot_record_r[aw_slot] && i_aborted[tag_index(
+      slot_tag_r[aw_slot]
+  )];
+  assign aw_fire = aw_valid_r && i_wr_awready;
+  assign aw_load = aw_pending && !aw_skip && (!aw_valid_r || i_wr_awready) && track_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_ptr_r   <= '0;
+      aw_valid_r <= 1'b0;
+      aw_slot_r  <= '0;
+    end else begin
+      if (aw_load || aw_skip) aw_ptr_r <= aw_ptr_r + 1'b1;
+      if (aw_load) begin
+        aw_valid_r <= 1'b1;
+        aw_slot_r  <= aw_slot;
+      end else if (aw_fire) begin
+        aw_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_load) begin
+      aw_addr_r  <= slot_addr_r[aw_slot];
+      aw_queue_r <= slot_tag_r[aw_slot].queue;
+      aw_len_r   <= slot_len_r[aw_slot];
+      aw_prot_r  <= slot_prot_r[aw_slot];
+      aw_user_r  <= slot_sid_r[aw_slot];
+    end
+  end
+
+  assign o_wr_awvalid = i_rst_n && aw_valid_r;
+  assign o_wr_awid    = aw_queue_r;
+  assign o_wr_awaddr  = aw_addr_r;
+  assign o_wr_awlen   = 8'(aw_len_r);
+  assign o_wr_awsize  = AW_SIZE_32B;
+  assign o_wr_awburst = AW_BURST_INCR;
+  assign o_wr_awprot  = aw_prot_r;
+  assign o_wr_awcache = AW_CACHE_BUFFERABLE;
+  assign o_wr_awuser  = aw_user_r;
+
+  // Slot flags: record on commit, skipped at AW, AW sent, all cleared when freed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_record_r <= '0;
+      slot_skip_r   <= '0;
+      slot_sent_r   <= '0;
+    end else begin
+      if (w_free || (w_read && (w_beat_r == slot_len_r[w_slot]))) begin
+        slot_skip_r[w_slot] <= 1'b0;
+        slot_sent_r[w_slot] <= 1'b0;
+      end
+      if (commit || inject) slot_record_r[fill_slot] <= inject;
+      if (aw_skip) slot_skip_r[aw_slot] <= 1'b1;
+      if (aw_fire) slot_sent_r[aw_slot_r] <= 1'b1;
+    end
+  end
+
+  // W. Beats are read only after their AW was accepted, and only while the
+  // output FIFO has room for them, counting the read in flight.
+  assign w_slot = w_ptr_r[SLOT_W-1:0];
+  assign w_free = (w_ptr_r != aw_ptr_r) && slot_skip_r[w_slot];
+  assign w_read = (w_ptr_r != aw_ptr_r) && slot_sent_r[w_slot]
+      && ((32'(wout_count) + 32'(rd_valid_r)) < WOUT_DEPTH);
+  assign buf_ren = w_read;
+  assign buf_raddr = {w_slot, w_beat_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_ptr_r     <= '0;
+      w_beat_r    <= '0;
+      rd_valid_r  <= 1'b0;
+      rd_last_r   <= 1'b0;
+      rd_tag_r    <= '0;
+      rd_record_r <= 1'b0;
+    end else begin
+      rd_valid_r <= w_read;
+      if (w_read) begin
+        rd_last_r   <= w_beat_r == slot_len_r[w_slot];
+        rd_tag_r    <= slot_tag_r[w_slot];
+        rd_record_r <= slot_record_r[w_slot];
+      end
+      if (w_free) begin
+        w_ptr_r <= w_ptr_r + 1'b1;
+      end else if (w_read) begin
+        if (w_beat_r == slot_len_r[w_slot]) begin
+          w_ptr_r  <= w_ptr_r + 1'b1;
+          w_beat_r <= '0;
+        end else begin
+          w_beat_r <= w_beat_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wout_in = '{
+          data: buf_rdata[BEAT_W-1:0],
+          strb: buf_rdata[BUF_W-1-:BEAT_BYTES],
+          last: rd_last_r,
+          tag: rd_tag_r,
+          record: rd_record_r
+      };
+
+  itb_fifo #(
+      .T    (wout_t),
+      .DEPTH(WOUT_DEPTH)
+  ) u_wout (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rd_valid_r),
+      .o_ready(wout_ready),
+      .i_data (wout_in),
+      .o_valid(wout_valid),
+      .i_ready(i_wr_wready),
+      .o_data (wout),
+      .o_count(wout_count)
+  );
+
+  assign o_wr_wvalid = i_rst_n && wout_valid;
+  assign o_wr_wdata  = wout.data;
+  assign o_wr_wstrb  = wout.strb;
+  assign o_wr_wlast  = wout.last;
+  assign w_fire      = o_wr_wvalid && i_wr_wready;
+
+  // Byte counts per W beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bytes_valid_r  <= 1'b0;
+      bytes_tag_r    <= '0;
+      bytes_record_r <= 1'b0;
+      bytes_count_r  <= '0;
+    end else begin
+      bytes_valid_r <= w_fire;
+      if (w_fire) begin
+        bytes_tag_r    <= wout.tag;
+        bytes_record_r <= wout.record;
+        bytes_count_r  <= count_ones(wout.strb);
+      end
+    end
+  end
+
+  assign o_wr_bytes_valid = bytes_valid_r;
+  assign o_wr_bytes       = '{queue: bytes_tag_r.queue, bytes: bytes_count_r};
+
+  // Tracker
+  itb_wdma_track u_track (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (aw_load),
+      .o_push_ready (track_ready),
+      .i_push_tag   (slot_tag_r[aw_slot]),
+      .i_push_addr  (slot_addr_r[aw_slot]),
+      .i_push_record(slot_record_r[aw_slot]),
+      .i_bvalid     (i_wr_bvalid && o_wr_bready),
+      .i_bid        (i_wr_bid),
+      .i_bresp      (i_wr_bresp),
+      .o_resp_valid (resp_valid),
+      .o_resp_tag   (resp_tag),
+      .o_resp_resp  (resp_resp),
+      .o_resp_addr  (resp_addr),
+      .o_resp_record(resp_record)
+  );
+
+  assign o_wr_bready = i_rst_n;
+
+  // Bursts per tag, from commit until response or skip
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bursts_r <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        logic add;
+        logic sub_resp;
+        logic sub_skip;
+        add = commit && (tag_index(i_beat.tag) == TAG_W'(t));
+        sub_resp = resp_valid && !resp_record && (tag_index(resp_tag) == TAG_W'(t));
+        sub_skip = aw_skip && (tag_index(slot_tag_r[aw_slot]) == TAG_W'(t));
+        bursts_r[t] <= bursts_r[t] + bursts_t'(add) - bursts_t'(sub_resp) - bursts_t'(sub_skip);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) idle[t] = bursts_r[t] == '0;
+  end
+
+  // Completion
+  itb_wdma_eoj #(
+      .SID_W(SID_W)
+  ) u_eoj (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_park_valid   (eoj_fire),
+      .i_park_tag     (i_beat.tag),
+      .i_park_addr    (i_beat.addr),
+      .i_park_index   (i_beat.index),
+      .i_park_sid     (i_beat.sid[SID_W-1:0]),
+      .i_park_prot    (i_beat.prot),
+      .i_idle         (idle),
+      .i_aborted      (i_aborted),
+      .i_bytes_valid  (bytes_valid_r && !bytes_record_r),
+      .i_bytes_tag    (bytes_tag_r),
+      .i_bytes        (bytes_count_r),
+      .i_retired_valid(resp_valid && resp_record),
+      .i_retired_tag  (resp_tag),
+      .o_rec_valid    (rec_valid),
+      .i_rec_ready    (rec_ready),
+      .o_rec_tag      (rec_tag),
+      .o_rec_addr     (rec_addr),
+      .o_rec_index    (rec_index),
+      .o_rec_bytes    (rec_bytes),
+      .o_rec_sid      (rec_sid),
+      .o_rec_prot     (rec_prot),
+      .o_drop_valid   (drop_valid),
+      .i_drop_ready   (drop_ready),
+      .o_drop_tag     (drop_tag)
+  );
+
+  // Retirement and write errors. A record response wins the retire port and an
+  // aborted job's retirement waits a cycle.
+  assign drop_ready = !(resp_valid && resp_record);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_valid_r <= 1'b0;
+      retire_r       <= '0;
+      err_valid_r    <= 1'b0;
+      err_r          <= '0;
+    end else begin
+      retire_valid_r <= (resp_valid && resp_record) || drop_valid;
+      if (resp_valid && resp_record) begin
+        retire_r <= '{tag: resp_tag, ok: resp_resp == RESP_OKAY};
+      end else if (drop_valid) begin
+        retire_r <= '{tag: drop_tag, ok: 1'b0};
+      end
+      err_valid_r <= resp_valid && resp_resp[1];
+      if (resp_valid) err_r <= '{tag: resp_tag, resp: resp_resp, addr: resp_addr};
+    end
+  end
+
+  assign o_retire_valid = retire_valid_r;
+  assign o_retire       = retire_r;
+  assign o_wr_err_valid = err_valid_r;
+  assign o_wr_err       = err_r;
+
+`ifndef SYNTHESIS
+  logic [7:0] aw_ahead_r;
+
+  // AW handshakes not yet matched by a last W beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) aw_ahead_r <= '0;
+    else aw_ahead_r <= aw_ahead_r + 8'(aw_fire) - 8'(w_fire && o_wr_wlast);
+  end
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_awvalid && !i_wr_awready |=> o_wr_awvalid && $stable(
+      {o_wr_awid, o_wr_awaddr, o_wr_awlen, o_wr_awprot, o_wr_awuser}
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_wvalid && !i_wr_wready |=> o_wr_wvalid && $stable(
+      {o_wr_wdata, o_wr_wstrb, o_wr_wlast}
+  ));
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_wvalid |-> aw_ahead_r != '0);
+  a_wout_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> wout_ready);
+  a_bursts_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resp_valid && !resp_record |-> bursts_r[tag_index(
+      resp_tag
+  )] != '0);
+  a_skip_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_skip |-> bursts_r[tag_index(
+      slot_tag_r[aw_slot]
+  )] != '0);
+  a_retire_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid |-> bursts_r[tag_index(
+      o_retire.tag
+  )] == '0);
+  a_eoj_between_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eoj_fire |-> fill_beat_r == '0);
+  a_beat_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_fire |-> i_beat.addr[$clog2(
+      BEAT_BYTES
+  )-1:0] == '0);
+  a_burst_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_fire && (fill_beat_r != '0) |-> i_beat.addr == slot_addr_r[fill_slot]
+      + ADDR_W'(32'(fill_beat_r) * BEAT_BYTES));
+  a_burst_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_fire && (fill_beat_r == beat_idx_t'(BURST_BEATS - 1)) |-> i_beat.last);
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_wr_awvalid && !o_wr_wvalid && !o_beat_ready
+      && !o_wr_bready);
+`endif
+
+endmodule
