@@ -1,0 +1,1036 @@
+// Tile walker. We keep one walk context per queue and cut that queue's job
+// into the next slice tile or rotation tile whenever the scheduler grants it.
+// A front end works out the tile's destination rectangle and unit commands,
+// itb_walk_map maps each stream back into its source, and itb_walk_emit sends
+// the commands and read rows downstream in dispatch order.
+module itb_walk
+  import itb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Jobs from itb_desc
+    input  logic                i_job_valid,
+    output logic                o_job_ready,
+    input  itb_job_t            i_job,
+    output logic                o_walk_done_valid,
+    output itb_tag_t            o_walk_done_tag,
+    input  logic     [TAGS-1:0] i_aborted,
+
+    // Scheduler
+    output logic        [QUEUES-1:0] o_backlog,
+    output logic        [QUEUES-1:0] o_eligible,
+    input  logic                     i_grant_valid,
+    output logic                     o_grant_ready,
+    input  itb_queue_t               i_grant_queue,
+    output logic                     o_charge_valid,
+    output itb_charge_t              o_charge,
+    input  logic        [ PIPES-1:0] i_tile_done,
+
+    // Read segments and row commands
+    output logic                   o_rdseg_valid,
+    input  logic                   i_rdseg_ready,
+    output itb_rdseg_t             o_rdseg,
+    output logic       [PIPES-1:0] o_uprow_valid,
+    input  logic       [PIPES-1:0] i_uprow_ready,
+    output itb_uprow_t [PIPES-1:0] o_uprow,
+
+    // Tile commands
+    output logic         [1:0] o_sccmd_valid,
+    input  logic         [1:0] i_sccmd_ready,
+    output itb_sccmd_t   [1:0] o_sccmd,
+    output logic         [1:0] o_rotcmd_valid,
+    input  logic         [1:0] i_rotcmd_ready,
+    output itb_rotcmd_t  [1:0] o_rotcmd,
+    output logic               o_compcmd_valid,
+    input  logic               i_compcmd_ready,
+    output itb_compcmd_t       o_compcmd,
+    output logic               o_packcmd_valid,
+    input  logic               i_packcmd_ready,
+    output itb_packcmd_t       o_packcmd
+);
+
+  localparam int unsigned JOB_W = $bits(itb_job_t);
+  localparam int unsigned GRID_W = 9;
+  localparam int unsigned TW_LOG2_W = 4;
+  localparam int unsigned TH_W = 6;
+  localparam int unsigned SLICE_LOG2 = $clog2(SLICE_MAX_W);
+  localparam int unsigned TILE_LOG2 = $clog2(TILE_DIM);
+  localparam int unsigned SPAN_W = COORD_W + 1;
+  localparam int unsigned PACKOFF_W = COORD_W + STRIDE_W + 1;
+  localparam int unsigned ADDR_LO_W = 24;
+  localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
+  localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
+  localparam int unsigned INFLIGHT_MAX = 2;
+  localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(1) << FRAC_W;
+  localparam logic [INV_W-1:0] INV_ONE = {{(INV_W - FRAC_W - 1) {1'b0}}, 1'b1, {FRAC_W{1'b0}}};
+  localparam itb_axis_step_t UNIT_STEP = '{step: STEP_ONE, inv: INV_ONE, poly: 1'b0};
+
+  // Job constants worked out at intake
+  typedef struct packed {
+    itb_rect_t            win;
+    logic                 slice;
+    logic                 paired;
+    logic                 down;
+    logic                 use1;
+    logic                 use2;
+    logic                 usem;
+    logic [TW_LOG2_W-1:0] tw_log2;
+    logic [TH_W-1:0]      th;
+    logic [GRID_W-1:0]    grid;
+    itb_coord_t           wprime;
+    itb_coord_t           hprime;
+  } walk_info_t;
+
+  localparam int unsigned INFO_W = $bits(walk_info_t);
+
+  // Source of each slot
+  typedef enum logic [2:0] {
+    SEL_NONE,
+    SEL_SRC1,
+    SEL_SRC2,
+    SEL_DST,
+    SEL_MASK
+  } slot_sel_e;
+
+  typedef enum logic [1:0] {
+    IN_IDLE,
+    IN_BOX,
+    IN_WIN,
+    IN_WRITE
+  } intake_state_e;
+
+  typedef enum logic [2:0] {
+    FE_IDLE,
+    FE_RAM,
+    FE_GRID,
+    FE_CLIP,
+    FE_MAP,
+    FE_FEED0,
+    FE_FEED1,
+    FE_FEED2
+  } front_state_e;
+
+  // Step exponent: ceil(log2(step)) for steps above one, else zero
+  function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
+    logic [STEP_W-1:0] below;
+    below = step - 1'b1;
+    if (step <= STEP_ONE) return 3'd0;
+    if (below[FRAC_W+4]) return 3'd5;
+    if (below[FRAC_W+3]) return 3'd4;
+    if (below[FRAC_W+2]) return 3'd3;
+    if (below[FRAC_W+1]) return 3'd2;
+    return 3'd1;
+  endfunction
+
+  // Column grid phase: the destination's pixel index within its 128-byte line group
+  function automatic logic [GRID_W-1:0] dst_grid(itb_fmt_e fmt, logic [GRID_W+1:0] base);
+    case (fmt_bpp(
+        fmt
+    ))
+      3'd4: return base[GRID_W+1:2];
+      3'd2: return base[GRID_W:1];
+      3'd1: return base[GRID_W-1:0];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] max3(logic [2:0] a, logic [2:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic itb_coord_t min_coord(itb_coord_t a, itb_coord_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic itb_coord_t max_coord(itb_coord_t a, itb_coord_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job intake
+  // ---------------------------------------------------------------------------
+
+  intake_state_e              in_state_r;
+  itb_tag_t                   in_tag_r;
+  itb_rect_t                  in_dst_r;
+  itb_coord_t                 in_surf_w_r;
+  itb_coord_t                 in_surf_h_r;
+  logic          [GRID_W-1:0] in_grid_r;
+  logic          [       3:0] in_clip_en_r;
+  itb_rect_t     [       3:0] in_clip_r;
+  itb_mode_e                  in_mode_r;
+  logic                       in_use1_r;
+  logic                       in_use2_r;
+  logic                       in_usem_r;
+  logic                       in_overlap_r;
+  logic                       in_read1_r;
+  logic                       in_read2_r;
+  logic          [       2:0] in_bpp1_r;
+  logic          [       2:0] in_bpp2_r;
+  logic          [       2:0] in_bppm_r;
+  logic                       in_scale1_r;
+  logic                       in_scale2_r;
+  logic          [STEP_W-1:0] in_s1_h_r;
+  logic          [STEP_W-1:0] in_s1_v_r;
+  logic          [STEP_W-1:0] in_s2_h_r;
+  logic          [STEP_W-1:0] in_s2_v_r;
+  logic                       job_fire;
+
+  assign o_job_ready = (in_state_r == IN_IDLE);
+  assign job_fire    = i_job_valid && o_job_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_state_r <= IN_IDLE;
+    end else begin
+      case (in_state_r)
+        IN_IDLE: if (job_fire) in_state_r <= IN_BOX;
+        IN_BOX:  in_state_r <= IN_WIN;
+        IN_WIN:  in_state_r <= IN_WRITE;
+        default: in_state_r <= IN_IDLE;
+      endcase
+    end
+  end
+
+  // Fields the intake needs; the whole job goes to the context RAM at once
+  always_ff @(posedge i_clk) begin
+    if (job_fire) begin
+      in_tag_r     <= i_job.tag;
+      in_dst_r     <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
+      in_surf_w_r  <= i_job.dst.surf_w;
+      in_surf_h_r  <= i_job.dst.surf_h;
+      in_grid_r    <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
+      in_clip_en_r <= i_job.clip_en;
+      in_clip_r    <= i_job.clip;
+      in_mode_r    <= i_job.mode;
+      in_use1_r    <= i_job.opkind != OP_FILL && i_job.src1_en;
+      in_use2_r    <= i_job.opkind != OP_FILL && i_job.src2_en;
+      in_usem_r    <= i_job.opkind != OP_FILL && i_job.mask_en;
+      in_overlap_r <= i_job.overlap;
+      in_read1_r   <= !i_job.src1.solid;
+      in_read2_r   <= i_job.src2_is_dst || !i_job.src2.solid;
+      in_bpp1_r    <= fmt_bpp(i_job.src1.fmt);
+      in_bpp2_r    <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
+      in_bppm_r    <= fmt_bpp(i_job.mask.fmt);
+      in_scale1_r  <= !i_job.src1.solid;
+      in_scale2_r  <= !i_job.src2_is_dst && !i_job.src2.solid;
+      in_s1_h_r    <= i_job.s1_h.step;
+      in_s1_v_r    <= i_job.s1_v.step;
+      in_s2_h_r    <= i_job.s2_h.step;
+      in_s2_v_r    <= i_job.s2_v.step;
+    end
+  end
+
+  // Clip bounding box, destination extent, scaling and read load
+  itb_rect_t        box_clip_r;
+  itb_coord_t       box_dst_x1_r;
+  itb_coord_t       box_dst_y1_r;
+  logic             box_unscaled_r;
+  logic       [2:0] box_exp_h_r;
+  logic       [2:0] box_exp_v_r;
+  logic       [4:0] box_load_r;
+
+  always_ff @(posedge i_clk) begin
+    itb_rect_t              clip_box;
+    logic      [SPAN_W-1:0] dst_x1;
+    logic      [SPAN_W-1:0] dst_y1;
+    logic                   scaled1;
+    logic                   scaled2;
+    logic      [       2:0] mask_bpp;
+
+    mask_bpp = (in_bppm_r == 3'd0) ? 3'd1 : in_bppm_r;
+    clip_box = '{x0: '1, y0: '1, x1: '0, y1: '0};
+    for (int unsigned rect = 0; rect < 4; rect++) begin
+      if (in_clip_en_r[rect]) begin
+        clip_box.x0 = min_coord(clip_box.x0, in_clip_r[rect].x0);
+        clip_box.y0 = min_coord(clip_box.y0, in_clip_r[rect].y0);
+        clip_box.x1 = max_coord(clip_box.x1, in_clip_r[rect].x1);
+        clip_box.y1 = max_coord(clip_box.y1, in_clip_r[rect].y1);
+      end
+    end
+    if (in_clip_en_r == '0) clip_box = '{x0: '0, y0: '0, x1: '1, y1: '1};
+    box_clip_r <= clip_box;
+
+    dst_x1 = {1'b0, in_dst_r.x0} + {1'b0, in_dst_r.x1};
+    dst_y1 = {1'b0, in_dst_r.y0} + {1'b0, in_dst_r.y1};
+    box_dst_x1_r <= (dst_x1 > SPAN_W'(in_surf_w_r)) ? in_surf_w_r : COORD_W'(dst_x1);
+    box_dst_y1_r <= (dst_y1 > SPAN_W'(in_surf_h_r)) ? in_surf_h_r : COORD_W'(dst_y1);
+
+    scaled1 = in_use1_r && in_scale1_r && (in_s1_h_r != STEP_ONE || in_s1_v_r != STEP_ONE);
+    scaled2 = in_use2_r && in_scale2_r && (in_s2_h_r != STEP_ONE || in_s2_v_r != STEP_ONE);
+    box_unscaled_r <= !scaled1 && !scaled2;
+
+    box_exp_h_r <= max3(
+        in_use1_r && in_scale1_r ? step_exp(
+            in_s1_h_r
+        ) : 3'd0,
+        in_use2_r && in_scale2_r ? step_exp(
+            in_s2_h_r) : 3'd0
+    );
+    box_exp_v_r <= max3(
+        in_use1_r && in_scale1_r ? step_exp(
+            in_s1_v_r
+        ) : 3'd0,
+        in_use2_r && in_scale2_r ? step_exp(
+            in_s2_v_r) : 3'd0
+    );
+
+    // Mask formats below a byte count as one byte per pixel
+    box_load_r <= 5'(in_use1_r && in_read1_r ? in_bpp1_r : 3'd0) +
+        5'(in_use2_r && in_read2_r ? in_bpp2_r : 3'd0) +
+        5'(in_usem_r ? mask_bpp : 3'd0);
+  end
+
+  // Window, walk mode and tile shape
+  walk_info_t win_info_r;
+  logic       win_empty_r;
+
+  always_ff @(posedge i_clk) begin
+    walk_info_t       info;
+    logic             transposed;
+    logic             slice;
+    logic       [2:0] exp_w;
+    logic       [2:0] exp_h;
+
+    info.win.x0 = max_coord(in_dst_r.x0, box_clip_r.x0);
+    info.win.y0 = max_coord(in_dst_r.y0, box_clip_r.y0);
+    info.win.x1 = min_coord(box_dst_x1_r, box_clip_r.x1);
+    info.win.y1 = min_coord(box_dst_y1_r, box_clip_r.y1);
+
+    transposed = in_mode_r inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
+    slice = (!in_use1_r && !in_use2_r) ||
+        (box_unscaled_r && !in_overlap_r && in_mode_r inside {MODE_IDENTITY, MODE_VFLIP});
+    info.slice = slice;
+    info.paired = !slice && in_use1_r && !in_use2_r;
+    info.down = slice && in_mode_r == MODE_VFLIP;
+    info.use1 = in_use1_r;
+    info.use2 = in_use2_r;
+    info.usem = in_usem_r;
+
+    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
+    exp_w = transposed ? box_exp_v_r : box_exp_h_r;
+    exp_h = transposed ? box_exp_h_r : box_exp_v_r;
+    if (slice) begin
+      info.tw_log2 = TW_LOG2_W'(SLICE_LOG2);
+      if (box_load_r <= 5'd4) info.th = TH_W'(8);
+      else if (box_load_r <= 5'd8) info.th = TH_W'(4);
+      else info.th = TH_W'(2);
+    end else begin
+      info.tw_log2 = TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_w);
+      info.th = TH_W'(TILE_DIM) >> exp_h;
+    end
+
+    info.grid   = in_grid_r;
+    info.wprime = transposed ? in_dst_r.y1 : in_dst_r.x1;
+    info.hprime = transposed ? in_dst_r.x1 : in_dst_r.y1;
+
+    win_info_r  <= info;
+    win_empty_r <= (info.win.x0 >= info.win.x1) || (info.win.y0 >= info.win.y1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context RAMs and per-queue progress
+  // ---------------------------------------------------------------------------
+
+  logic       ram_ren;
+  itb_queue_t ram_raddr;
+  // verilator lint_off UNUSEDSIGNAL
+  // The context keeps the whole job; table load numbers, source CSC and repeat are not walker fields.
+  itb_job_t   job_rd;
+  // verilator lint_on UNUSEDSIGNAL
+  walk_info_t info_rd;
+  logic       info_wen;
+
+  assign info_wen = (in_state_r == IN_WRITE);
+
+  itb_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(JOB_W)
+  ) u_job_ram (
+      .i_clk  (i_clk),
+      .i_wen  (job_fire),
+      .i_waddr(i_job.tag.queue),
+      .i_wdata(i_job),
+      .i_ren  (ram_ren),
+      .i_raddr(ram_raddr),
+      .o_rdata(job_rd)
+  );
+
+  itb_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(INFO_W)
+  ) u_info_ram (
+      .i_clk  (i_clk),
+      .i_wen  (info_wen),
+      .i_waddr(in_tag_r.queue),
+      .i_wdata(win_info_r),
+      .i_ren  (ram_ren),
+      .i_raddr(ram_raddr),
+      .o_rdata(info_rd)
+  );
+
+  logic       [QUEUES-1:0]            busy_r;
+  logic       [QUEUES-1:0]            live_r;
+  logic       [QUEUES-1:0]            last_r;
+  logic       [QUEUES-1:0]            parity_r;
+  logic       [QUEUES-1:0]            toggle_r;
+  logic       [QUEUES-1:0]            paired_r;
+  logic       [QUEUES-1:0][PIPES-1:0] pipes_r;
+  itb_coord_t [QUEUES-1:0]            pos_x_r;
+  itb_coord_t [QUEUES-1:0]            pos_y_r;
+  logic       [ PIPES-1:0][      1:0] inflight_r;
+
+  // Eligibility
+  logic       [QUEUES-1:0]            eoj_next;
+  logic       [QUEUES-1:0][PIPES-1:0] needs;
+  logic       [ PIPES-1:0]            pipe_full;
+  logic                               grant_fire;
+  logic                               act;
+
+  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_full
+    assign pipe_full[pipe] = inflight_r[pipe] >= 2'(INFLIGHT_MAX);
+  end
+
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
+    assign eoj_next[queue] = last_r[queue] || i_aborted[{QUEUE_W'(queue), parity_r[queue]}];
+    assign needs[queue] = eoj_next[queue] ? '0 :
+        pipes_r[queue] | (paired_r[queue] ? (toggle_r[queue] ? 3'b010 : 3'b001) : 3'b000);
+    assign o_eligible[queue] = live_r[queue] && ((needs[queue] & pipe_full) == '0);
+  end
+
+  assign o_backlog = live_r;
+
+  // ---------------------------------------------------------------------------
+  // Tile front end
+  // ---------------------------------------------------------------------------
+
+  front_state_e fe_state_r;
+  itb_queue_t   fe_queue_r;
+  itb_coord_t   fe_x0_r;
+  itb_coord_t   fe_y0_r;
+  logic         fe_toggle_r;
+  logic         fe_eoj_r;
+  logic         emit_room;
+  logic         emit_entry;
+
+  assign o_grant_ready = (fe_state_r == FE_IDLE) && emit_room;
+  assign grant_fire    = i_grant_valid && o_grant_ready;
+  assign act           = grant_fire && o_eligible[i_grant_queue];
+  assign ram_ren       = act;
+  assign ram_raddr     = i_grant_queue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_state_r <= FE_IDLE;
+    end else begin
+      case (fe_state_r)
+        FE_IDLE:  if (act) fe_state_r <= FE_RAM;
+        FE_RAM:   fe_state_r <= FE_GRID;
+        FE_GRID:  fe_state_r <= FE_CLIP;
+        FE_CLIP:  fe_state_r <= FE_MAP;
+        FE_MAP:   fe_state_r <= FE_FEED0;
+        FE_FEED0: fe_state_r <= FE_FEED1;
+        FE_FEED1: fe_state_r <= FE_FEED2;
+        default:  fe_state_r <= FE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act) begin
+      fe_queue_r  <= i_grant_queue;
+      fe_x0_r     <= pos_x_r[i_grant_queue];
+      fe_y0_r     <= pos_y_r[i_grant_queue];
+      fe_toggle_r <= toggle_r[i_grant_queue];
+      fe_eoj_r    <= eoj_next[i_grant_queue];
+    end
+  end
+
+  // Tile edges: next grid column boundary and the window
+  logic       [   SPAN_W-1:0] lim_x_r;
+  logic       [   SPAN_W-1:0] lim_y_r;
+  itb_coord_t                 x1_r;
+  itb_coord_t                 y1_r;
+  logic       [PACKOFF_W-1:0] rowoff_r;
+  logic       [  COORD_W+2:0] coloff_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [  GRID_W:0] tile_w;
+    logic [GRID_W-1:0] grid_off;
+    tile_w   = {{GRID_W{1'b0}}, 1'b1} << info_rd.tw_log2;
+    grid_off = (info_rd.grid + fe_x0_r[GRID_W-1:0]) & GRID_W'(tile_w - 1'b1);
+    if (fe_state_r == FE_RAM) begin
+      lim_x_r <= {1'b0, fe_x0_r} + SPAN_W'(tile_w) - SPAN_W'(grid_off);
+      lim_y_r <= {1'b0, fe_y0_r} + SPAN_W'(info_rd.th);
+    end
+    if (fe_state_r == FE_GRID) begin
+      x1_r     <= (lim_x_r < SPAN_W'(info_rd.win.x1)) ? COORD_W'(lim_x_r) : info_rd.win.x1;
+      y1_r     <= (lim_y_r < SPAN_W'(info_rd.win.y1)) ? COORD_W'(lim_y_r) : info_rd.win.y1;
+      rowoff_r <= PACKOFF_W'(fe_y0_r) * PACKOFF_W'(job_rd.dst.stride);
+      case (fmt_bpp(
+          job_rd.dst.fmt
+      ))
+        3'd4: coloff_r <= (COORD_W + 3)'(fe_x0_r) << 2;
+        3'd3: coloff_r <= ((COORD_W + 3)'(fe_x0_r) << 1) + (COORD_W + 3)'(fe_x0_r);
+        3'd2: coloff_r <= (COORD_W + 3)'(fe_x0_r) << 1;
+        default: coloff_r <= (COORD_W + 3)'(fe_x0_r);
+      endcase
+    end
+  end
+
+  // Tile size, offsets in the destination rectangle, pack offset
+  logic       [TILEDIM_W-1:0] tw_r;
+  logic       [TILEDIM_W-1:0] th_r;
+  itb_coord_t                 dx0_r;
+  itb_coord_t                 dy0_r;
+  logic       [PACKOFF_W-1:0] packoff_r;
+
+  always_ff @(posedge i_clk) begin
+    if (fe_state_r == FE_CLIP) begin
+      tw_r      <= TILEDIM_W'(x1_r - fe_x0_r);
+      th_r      <= TILEDIM_W'(y1_r - fe_y0_r);
+      dx0_r     <= fe_x0_r - job_rd.dst.x;
+      dy0_r     <= fe_y0_r - job_rd.dst.y;
+      packoff_r <= rowoff_r + PACKOFF_W'(coloff_r);
+    end
+  end
+
+  // Intermediate tile through the mode, pack address low half, charge
+  logic                       mode_t;
+  logic                       mode_mu;
+  logic                       mode_mv;
+  logic       [TILEDIM_W-1:0] iw_r;
+  logic       [TILEDIM_W-1:0] ih_r;
+  itb_coord_t                 u0_r;
+  itb_coord_t                 v0_r;
+  logic       [  ADDR_LO_W:0] pack_lo_r;
+  logic       [ CHARGE_W-1:0] pixels_r;
+  logic       [          2:0] brush_x_r;
+  logic       [          2:0] brush_y_r;
+
+  assign mode_t  = job_rd.mode inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
+  assign mode_mu = job_rd.mode inside {MODE_ROT180, MODE_ROT270, MODE_HMIRROR, MODE_ROT90_MX};
+  assign mode_mv = job_rd.mode inside {MODE_ROT90, MODE_ROT180, MODE_VFLIP, MODE_ROT90_MX};
+
+  always_ff @(posedge i_clk) begin
+    logic       [TILEDIM_W-1:0] iw;
+    logic       [TILEDIM_W-1:0] ih;
+    itb_coord_t                 a0;
+    itb_coord_t                 b0;
+    iw = mode_t ? th_r : tw_r;
+    ih = mode_t ? tw_r : th_r;
+    a0 = mode_t ? dy0_r : dx0_r;
+    b0 = mode_t ? dx0_r : dy0_r;
+    if (fe_state_r == FE_MAP) begin
+      iw_r      <= iw;
+      ih_r      <= ih;
+      u0_r      <= mode_mu ? info_rd.wprime - a0 - COORD_W'(iw) : a0;
+      v0_r      <= mode_mv ? info_rd.hprime - b0 - COORD_W'(ih) : b0;
+      pack_lo_r <= {1'b0, job_rd.dst.base[ADDR_LO_W-1:0]} + (ADDR_LO_W + 1)'(packoff_r);
+      pixels_r  <= CHARGE_W'(tw_r) * CHARGE_W'(th_r);
+      brush_x_r <= fe_x0_r[2:0] + job_rd.brush_org_x;
+      brush_y_r <= fe_y0_r[2:0] + job_rd.brush_org_y;
+    end
+  end
+
+  // Slot sources
+  slot_sel_e [PIPES-1:0] sel;
+  logic                  on_pipe2;
+
+  assign on_pipe2 = info_rd.paired && fe_toggle_r;
+
+  always_comb begin
+    sel[0] = (info_rd.use1 && !on_pipe2) ? SEL_SRC1 : SEL_NONE;
+    if (info_rd.use2) sel[1] = job_rd.src2_is_dst ? SEL_DST : SEL_SRC2;
+    else sel[1] = on_pipe2 ? SEL_SRC1 : SEL_NONE;
+    sel[2] = info_rd.usem ? SEL_MASK : SEL_NONE;
+    if (fe_eoj_r) begin
+      for (int unsigned slot = 0; slot < PIPES; slot++) sel[slot] = SEL_NONE;
+    end
+  end
+
+  // Per-slot surface, steps and intermediate tile
+  itb_surf_t      [PIPES-1:0]                slot_surf;
+  logic           [PIPES-1:0]                slot_read;
+  logic           [PIPES-1:0]                slot_solid;
+  itb_axis_step_t [PIPES-1:0]                slot_h;
+  itb_axis_step_t [PIPES-1:0]                slot_v;
+  itb_coord_t     [PIPES-1:0]                slot_u0;
+  itb_coord_t     [PIPES-1:0]                slot_v0;
+  logic           [PIPES-1:0][TILEDIM_W-1:0] slot_iw;
+  logic           [PIPES-1:0][TILEDIM_W-1:0] slot_ih;
+  logic           [PIPES-1:0]                slot_down;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PIPES; slot++) begin
+      slot_surf[slot]  = job_rd.src1;
+      slot_h[slot]     = job_rd.s1_h;
+      slot_v[slot]     = job_rd.s1_v;
+      slot_u0[slot]    = u0_r;
+      slot_v0[slot]    = v0_r;
+      slot_iw[slot]    = iw_r;
+      slot_ih[slot]    = ih_r;
+      slot_down[slot]  = info_rd.down;
+      slot_solid[slot] = 1'b0;
+      case (sel[slot])
+        SEL_SRC1: slot_solid[slot] = job_rd.src1.solid;
+        SEL_SRC2: begin
+          slot_surf[slot]  = job_rd.src2;
+          slot_h[slot]     = job_rd.s2_h;
+          slot_v[slot]     = job_rd.s2_v;
+          slot_solid[slot] = job_rd.src2.solid;
+        end
+        SEL_DST, SEL_MASK: begin
+          slot_surf[slot] = (sel[slot] == SEL_DST) ? job_rd.dst : job_rd.mask;
+          slot_h[slot]    = UNIT_STEP;
+          slot_v[slot]    = UNIT_STEP;
+          slot_u0[slot]   = dx0_r;
+          slot_v0[slot]   = dy0_r;
+          slot_iw[slot]   = tw_r;
+          slot_ih[slot]   = th_r;
+          slot_down[slot] = 1'b0;
+        end
+        default: begin
+          slot_u0[slot] = '0;
+          slot_v0[slot] = '0;
+          slot_iw[slot] = TILEDIM_W'(1);
+          slot_ih[slot] = TILEDIM_W'(1);
+        end
+      endcase
+      slot_read[slot] = sel[slot] != SEL_NONE && !slot_solid[slot];
+      if (slot_solid[slot]) begin
+        slot_h[slot] = UNIT_STEP;
+        slot_v[slot] = UNIT_STEP;
+      end
+    end
+  end
+
+  // Tile plan
+  logic                                      tile_valid;
+  logic         [CHARGE_W-1:0]               tile_bytes;
+  logic         [         1:0]               tile_sc_en;
+  itb_sccmd_t   [         1:0]               tile_sccmd;
+  itb_rotcmd_t  [         1:0]               tile_rotcmd;
+  itb_compcmd_t                              tile_comp;
+  itb_packcmd_t                              tile_pack;
+  logic         [   PIPES-1:0]               tile_row_en;
+  itb_uprow_t   [   PIPES-1:0]               tile_uprow;
+  itb_rdseg_t   [   PIPES-1:0]               tile_rdseg;
+  logic         [   PIPES-1:0][STRIDE_W-1:0] tile_stride;
+  logic         [   PIPES-1:0]               tile_down;
+  itb_addr_t                                 pack_addr;
+
+  assign tile_valid = (fe_state_r == FE_FEED0);
+  assign pack_addr = {
+    job_rd.dst.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff_r[PACKOFF_W-1:ADDR_LO_W]) +
+        ADDR_HI_W'(pack_lo_r[ADDR_LO_W]),
+    pack_lo_r[ADDR_LO_W-1:0]
+  };
+
+  always_comb begin
+    case (fmt_bpp(
+        job_rd.dst.fmt
+    ))
+      3'd4: tile_bytes = pixels_r << 2;
+      3'd3: tile_bytes = (pixels_r << 1) + pixels_r;
+      3'd2: tile_bytes = pixels_r << 1;
+      default: tile_bytes = pixels_r;
+    endcase
+    if (fe_eoj_r) tile_bytes = '0;
+
+    for (int unsigned slot = 0; slot < PIPES; slot++) begin
+      tile_row_en[slot] = sel[slot] != SEL_NONE;
+      tile_stride[slot] = slot_surf[slot].stride;
+      tile_down[slot] = slot_down[slot];
+      tile_uprow[slot] = '{
+          tag: job_rd.tag,
+          fmt: slot_surf[slot].fmt,
+          swizzle: slot_surf[slot].swizzle,
+          premult: slot_surf[slot].premult,
+          solid: slot_solid[slot],
+          color: slot_surf[slot].color,
+          fg: job_rd.brush_fg,
+          bg: job_rd.brush_bg,
+          default: '0
+      };
+      tile_rdseg[slot] = '{
+          stream: (slot == 0) ? STR_P1_Y : (slot == 1) ? STR_P2_Y : STR_MASK,
+          tag: job_rd.tag,
+          sid: job_rd.sid,
+          prot: job_rd.prot,
+          default: '0
+      };
+    end
+
+    for (int unsigned pipe = 0; pipe < 2; pipe++) begin
+      tile_sc_en[pipe] = sel[pipe] != SEL_NONE;
+      tile_sccmd[pipe] = '{
+          tag: job_rd.tag,
+          out_w: slot_iw[pipe],
+          out_h: slot_ih[pipe],
+          h: slot_h[pipe],
+          v: slot_v[pipe],
+          h_bypass: slot_h[pipe].step == STEP_ONE,
+          v_bypass: slot_v[pipe].step == STEP_ONE,
+          default: '0
+      };
+      tile_rotcmd[pipe] = '{
+          tag: job_rd.tag,
+          mode: (sel[pipe] == SEL_DST) ? MODE_IDENTITY : job_rd.mode,
+          pass: info_rd.slice,
+          w: slot_iw[pipe],
+          h: slot_ih[pipe]
+      };
+    end
+
+    tile_comp = '{
+        tag: job_rd.tag,
+        eoj: fe_eoj_r,
+        opkind: job_rd.opkind,
+        pd: job_rd.pd,
+        rop3: job_rd.rop3,
+        s_en: info_rd.use1,
+        s_pipe: on_pipe2,
+        d_en: info_rd.use2,
+        m_en: info_rd.usem,
+        s_premult: job_rd.src1.premult,
+        d_premult: job_rd.src2_is_dst ? job_rd.dst.premult : job_rd.src2.premult,
+        o_premult: job_rd.dst.premult,
+        fill: job_rd.fill,
+        galpha: job_rd.galpha,
+        brush_fg: job_rd.brush_fg,
+        brush_bg: job_rd.brush_bg,
+        brush: job_rd.brush,
+        brush_x: brush_x_r,
+        brush_y: brush_y_r,
+        w: fe_eoj_r ? '0 : tw_r,
+        h: fe_eoj_r ? '0 : th_r
+    };
+
+    tile_pack = '{
+        tag: job_rd.tag,
+        eoj: fe_eoj_r,
+        fmt: job_rd.dst.fmt,
+        swizzle: job_rd.dst.swizzle,
+        dither: job_rd.dither,
+        csc: job_rd.cscd,
+        sid: job_rd.sid,
+        prot: job_rd.prot,
+        addr: fe_eoj_r ? job_rd.rec_addr : pack_addr,
+        stride: job_rd.dst.stride,
+        yrev: 1'b0,
+        x0: fe_x0_r,
+        y0: fe_y0_r,
+        w: fe_eoj_r ? '0 : tw_r,
+        h: fe_eoj_r ? '0 : th_r,
+        win: info_rd.win,
+        clip_en: job_rd.clip_en,
+        clip: job_rd.clip,
+        index: job_rd.index
+    };
+  end
+
+  // Mapping feed, one slot per cycle
+  logic            map_in_valid;
+  logic      [1:0] map_in_slot;
+  logic            map_entry_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the geometry of the selected surface feeds the mapping pipe.
+  itb_surf_t       map_surf;
+  // verilator lint_on UNUSEDSIGNAL
+  itb_rect_t       map_rect;
+
+  always_comb begin
+    case (fe_state_r)
+      FE_FEED1: map_in_slot = 2'd1;
+      FE_FEED2: map_in_slot = 2'd2;
+      default:  map_in_slot = 2'd0;
+    endcase
+  end
+
+  assign map_in_valid = fe_state_r inside {FE_FEED0, FE_FEED1, FE_FEED2};
+  assign map_surf     = slot_surf[map_in_slot];
+
+  // Slots that read nothing map a one-pixel tile onto a one-pixel rectangle
+  always_comb begin
+    if (slot_read[map_in_slot]) begin
+      map_rect = '{x0: map_surf.x, y0: map_surf.y, x1: map_surf.w, y1: map_surf.h};
+    end else begin
+      map_rect = '{x0: '0, y0: '0, x1: COORD_W'(1), y1: COORD_W'(1)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tile_valid) map_entry_r <= emit_entry;
+  end
+
+  logic                       map_valid;
+  logic      [           1:0] map_slot;
+  logic                       map_entry;
+  itb_addr_t                  map_addr;
+  logic      [ROWBYTES_W-1:0] map_bytes;
+  logic      [   ROWPX_W-1:0] map_px;
+  logic      [   ROWPX_W-1:0] map_rep_r;
+  logic      [ TILEDIM_W-1:0] map_in_w;
+  logic      [ TILEDIM_W-1:0] map_in_h;
+  logic      [    FRAC_W-1:0] map_h_phase;
+  logic      [    FRAC_W-1:0] map_v_phase;
+  logic      [ TILEDIM_W-1:0] map_hold;
+  logic      [ TILEDIM_W-1:0] map_adv;
+
+  itb_walk_map u_map (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (map_in_valid),
+      .i_slot   (map_in_slot),
+      .i_entry  (tile_valid ? emit_entry : map_entry_r),
+      .i_u0     (slot_u0[map_in_slot]),
+      .i_v0     (slot_v0[map_in_slot]),
+      .i_iw     (slot_iw[map_in_slot]),
+      .i_ih     (slot_ih[map_in_slot]),
+      .i_step_h (slot_h[map_in_slot].step),
+      .i_step_v (slot_v[map_in_slot].step),
+      .i_rect_x (map_rect.x0),
+      .i_rect_y (map_rect.y0),
+      .i_rect_w (map_rect.x1),
+      .i_rect_h (map_rect.y1),
+      .i_base   (slot_read[map_in_slot] ? map_surf.base : '0),
+      .i_stride (map_surf.stride),
+      .i_bpp    (fmt_bpp(map_surf.fmt)),
+      .i_down   (slot_down[map_in_slot]),
+      .o_valid  (map_valid),
+      .o_slot   (map_slot),
+      .o_entry  (map_entry),
+      .o_addr   (map_addr),
+      .o_bytes  (map_bytes),
+      .o_px     (map_px),
+      .o_rep_r  (map_rep_r),
+      .o_in_w   (map_in_w),
+      .o_in_h   (map_in_h),
+      .o_h_phase(map_h_phase),
+      .o_v_phase(map_v_phase),
+      .o_hold   (map_hold),
+      .o_adv    (map_adv)
+  );
+
+  itb_walk_emit u_emit (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tile_valid     (tile_valid),
+      .o_tile_room      (emit_room),
+      .o_tile_entry     (emit_entry),
+      .i_tile_eoj       (fe_eoj_r),
+      .i_tile_queue     (fe_queue_r),
+      .i_tile_slice     (info_rd.slice),
+      .i_tile_bytes     (tile_bytes),
+      .i_tile_sc_en     (tile_sc_en),
+      .i_tile_sccmd     (tile_sccmd),
+      .i_tile_rotcmd    (tile_rotcmd),
+      .i_tile_compcmd   (tile_comp),
+      .i_tile_packcmd   (tile_pack),
+      .i_tile_row_en    (tile_row_en),
+      .i_tile_uprow     (tile_uprow),
+      .i_tile_rdseg     (tile_rdseg),
+      .i_tile_stride    (tile_stride),
+      .i_tile_down      (tile_down),
+      .i_map_valid      (map_valid),
+      .i_map_slot       (map_slot),
+      .i_map_entry      (map_entry),
+      .i_map_addr       (map_addr),
+      .i_map_bytes      (map_bytes),
+      .i_map_px         (map_px),
+      .i_map_rep_r      (map_rep_r),
+      .i_map_in_w       (map_in_w),
+      .i_map_in_h       (map_in_h),
+      .i_map_h_phase    (map_h_phase),
+      .i_map_v_phase    (map_v_phase),
+      .i_map_hold       (map_hold),
+      .i_map_adv        (map_adv),
+      .o_walk_done_valid(o_walk_done_valid),
+      .o_walk_done_tag  (o_walk_done_tag),
+      .o_charge_valid   (o_charge_valid),
+      .o_charge         (o_charge),
+      .o_rdseg_valid    (o_rdseg_valid),
+      .i_rdseg_ready    (i_rdseg_ready),
+      .o_rdseg          (o_rdseg),
+      .o_uprow_valid    (o_uprow_valid),
+      .i_uprow_ready    (i_uprow_ready),
+      .o_uprow          (o_uprow),
+      .o_sccmd_valid    (o_sccmd_valid),
+      .i_sccmd_ready    (i_sccmd_ready),
+      .o_sccmd          (o_sccmd),
+      .o_rotcmd_valid   (o_rotcmd_valid),
+      .i_rotcmd_ready   (i_rotcmd_ready),
+      .o_rotcmd         (o_rotcmd),
+      .o_compcmd_valid  (o_compcmd_valid),
+      .i_compcmd_ready  (i_compcmd_ready),
+      .o_compcmd        (o_compcmd),
+      .o_packcmd_valid  (o_packcmd_valid),
+      .i_packcmd_ready  (i_packcmd_ready),
+      .o_packcmd        (o_packcmd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Progress and tiles in flight
+  // ---------------------------------------------------------------------------
+
+  logic progress_step;
+  assign progress_step = (fe_state_r == FE_CLIP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r     <= '0;
+      live_r     <= '0;
+      last_r     <= '0;
+      inflight_r <= '0;
+    end else begin
+      // New job
+      if (info_wen) begin
+        busy_r[in_tag_r.queue] <= 1'b1;
+        live_r[in_tag_r.queue] <= 1'b1;
+        last_r[in_tag_r.queue] <= win_empty_r;
+      end
+
+      // Column-major walk: down the slice or tile column, then the next column
+      if (progress_step) begin
+        if (fe_eoj_r) begin
+          live_r[fe_queue_r] <= 1'b0;
+        end else if (y1_r == info_rd.win.y1 && x1_r == info_rd.win.x1) begin
+          last_r[fe_queue_r] <= 1'b1;
+        end
+      end
+
+      if (o_walk_done_valid) busy_r[o_walk_done_tag.queue] <= 1'b0;
+
+      for (int unsigned pipe = 0; pipe < PIPES; pipe++) begin
+        inflight_r[pipe] <= inflight_r[pipe] + 2'(act && needs[i_grant_queue][pipe]) -
+            2'(i_tile_done[pipe]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      toggle_r <= '0;
+    end else begin
+      if (info_wen) toggle_r[in_tag_r.queue] <= 1'b0;
+      if (progress_step && !fe_eoj_r && info_rd.paired) begin
+        toggle_r[fe_queue_r] <= !toggle_r[fe_queue_r];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (info_wen) begin
+      parity_r[in_tag_r.queue] <= in_tag_r.parity;
+      paired_r[in_tag_r.queue] <= win_info_r.paired;
+      pipes_r[in_tag_r.queue] <= {
+        win_info_r.usem, win_info_r.use2, win_info_r.use1 && !win_info_r.paired
+      };
+      pos_x_r[in_tag_r.queue] <= win_info_r.win.x0;
+      pos_y_r[in_tag_r.queue] <= win_info_r.win.y0;
+    end
+    if (progress_step && !fe_eoj_r) begin
+      if (y1_r == info_rd.win.y1) begin
+        pos_x_r[fe_queue_r] <= x1_r;
+        pos_y_r[fe_queue_r] <= info_rd.win.y0;
+      end else begin
+        pos_y_r[fe_queue_r] <= y1_r;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Output handshakes hold until taken
+  a_rdseg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rdseg_valid && !i_rdseg_ready |=> o_rdseg_valid && $stable(
+      o_rdseg
+  ));
+  a_compcmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_compcmd_valid && !i_compcmd_ready |=> o_compcmd_valid && $stable(
+      o_compcmd
+  ));
+  a_packcmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_packcmd_valid && !i_packcmd_ready |=> o_packcmd_valid && $stable(
+      o_packcmd
+  ));
+
+  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe_checks
+    a_uprow_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_uprow_valid[pipe] && !i_uprow_ready[pipe] |=> o_uprow_valid[pipe] && $stable(
+        o_uprow[pipe]
+    ));
+    a_inflight_at_dispatch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        act && needs[i_grant_queue][pipe] |-> inflight_r[pipe] < 2'(INFLIGHT_MAX));
+    a_tile_done_has_tile :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_tile_done[pipe] |-> inflight_r[pipe] != '0);
+    a_inflight_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r[pipe] <= 2'(INFLIGHT_MAX));
+  end
+
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_cmd_checks
+    a_sccmd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_sccmd_valid[pipe] && !i_sccmd_ready[pipe] |=> o_sccmd_valid[pipe] && $stable(
+        o_sccmd[pipe]
+    ));
+    a_rotcmd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rotcmd_valid[pipe] && !i_rotcmd_ready[pipe] |=> o_rotcmd_valid[pipe] && $stable(
+        o_rotcmd[pipe]
+    ));
+  end
+
+  // Grants act only on backlogged queues, one tile at a time
+  a_grant_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> live_r[i_grant_queue]);
+  a_front_end_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> fe_state_r == FE_IDLE);
+
+  // One end-of-job marker per job
+  a_eoj_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      progress_step && fe_eoj_r |-> live_r[fe_queue_r] && busy_r[fe_queue_r]);
+  a_walk_done_after_eoj :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_done_valid |-> busy_r[o_walk_done_tag.queue] && !live_r[o_walk_done_tag.queue] &&
+          o_walk_done_tag.parity == parity_r[o_walk_done_tag.queue]);
+  a_tile_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      progress_step && !fe_eoj_r |-> !last_r[fe_queue_r]);
+
+  // Context RAMs: a job lands only in a free context, and a context is read only while live
+  a_job_to_free_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> !busy_r[i_job.tag.queue]);
+  a_job_ram_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_fire && ram_ren |-> i_job.tag.queue != ram_raddr);
+  a_info_ram_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      info_wen && ram_ren |-> in_tag_r.queue != ram_raddr);
+  a_read_live_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_ren |-> busy_r[ram_raddr]);
+  a_intake_no_progress_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      info_wen && progress_step |-> in_tag_r.queue != fe_queue_r);
+
+  // Tiles stay inside the window and within the read limits
+  a_tile_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fe_state_r == FE_MAP && !fe_eoj_r |->
+          fe_x0_r >= info_rd.win.x0 && x1_r <= info_rd.win.x1 && x1_r > fe_x0_r &&
+          fe_y0_r >= info_rd.win.y0 && y1_r <= info_rd.win.y1 && y1_r > fe_y0_r);
+  a_tile_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fe_state_r == FE_MAP && !fe_eoj_r && !info_rd.slice |->
+          tw_r <= TILEDIM_W'(TILE_DIM) && th_r <= TILEDIM_W'(TILE_DIM));
+`endif
+
+endmodule
