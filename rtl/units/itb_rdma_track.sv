@@ -143,15 +143,17 @@ module itb_rdma_track
     issue_entry.pos  = i_issue_pos;
   end
 
+  // The enables are held off in reset because the entry pointers are not yet
+  // reset in its first cycle and may point past the last entry.
   itb_ram_1r1w #(
       .DEPTH(ENTRIES),
       .WIDTH($bits(entry_t))
   ) u_entries (
       .i_clk  (i_clk),
-      .i_wen  (i_issue_valid),
+      .i_wen  (i_rst_n && i_issue_valid),
       .i_waddr(alloc_entry),
       .i_wdata(issue_entry),
-      .i_ren  (i_beat_valid),
+      .i_ren  (i_rst_n && i_beat_valid),
       .i_raddr(head_r[i_beat_id]),
       .o_rdata(beat_entry)
   );
