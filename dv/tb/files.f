@@ -1,0 +1,8 @@
+dv/tb/tb_itb_pkg.sv
+dv/tb/tb_itb_ref_pkg.sv
+dv/tb/tb_ctl_if.sv
+dv/tb/tb_itb_env_pkg.sv
+dv/tb/tb_itb_tests_pkg.sv
+dv/tb/tb_axi_mem.sv
+dv/tb/tb_itb_top.sv
+dv/tb/itb_regs_dpi.c

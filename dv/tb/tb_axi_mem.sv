@@ -1,0 +1,239 @@
+// AXI4 memory behind the read and write manager ports
+module tb_axi_mem
+  import tb_itb_pkg::*;
+  import tb_itb_env_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  longint unsigned       i_cycle,
+
+    // Read port
+    input  logic                  i_arvalid,
+    output logic                  o_arready,
+    input  logic [      ID_W-1:0] i_arid,
+    input  logic [    ADDR_W-1:0] i_araddr,
+    input  logic [           7:0] i_arlen,
+    input  logic [           2:0] i_arsize,
+    input  logic [           1:0] i_arburst,
+    input  logic [    PROT_W-1:0] i_arprot,
+    input  logic [           3:0] i_arcache,
+    input  logic [     SID_W-1:0] i_aruser,
+    output logic                  o_rvalid,
+    input  logic                  i_rready,
+    output logic [      ID_W-1:0] o_rid,
+    output logic [    BEAT_W-1:0] o_rdata,
+    output logic [           1:0] o_rresp,
+    output logic                  o_rlast,
+
+    // Write port
+    input  logic                  i_awvalid,
+    output logic                  o_awready,
+    input  logic [      ID_W-1:0] i_awid,
+    input  logic [    ADDR_W-1:0] i_awaddr,
+    input  logic [           7:0] i_awlen,
+    input  logic [           2:0] i_awsize,
+    input  logic [           1:0] i_awburst,
+    input  logic [    PROT_W-1:0] i_awprot,
+    input  logic [           3:0] i_awcache,
+    input  logic [     SID_W-1:0] i_awuser,
+    input  logic                  i_wvalid,
+    output logic                  o_wready,
+    input  logic [    BEAT_W-1:0] i_wdata,
+    input  logic [BEAT_BYTES-1:0] i_wstrb,
+    input  logic                  i_wlast,
+    output logic                  o_bvalid,
+    input  logic                  i_bready,
+    output logic [      ID_W-1:0] o_bid,
+    output logic [           1:0] o_bresp
+);
+
+  typedef struct {
+    longint unsigned addr;
+    int              beats;
+    int              id;
+    longint unsigned due;
+    bit [1:0]        resp;
+    bit [SID_W-1:0]  user;
+    bit [2:0]        prot;
+  } burst_t;
+
+  localparam int IDS = 1 << ID_W;
+
+  burst_t          read_queue     [IDS][$];
+  burst_t          aw_queue       [$];
+  burst_t          b_queue        [IDS][$];
+  burst_t          read_active;
+  burst_t          b_active;
+  bit              read_busy;
+  int              read_beat;
+  int              write_beat;
+  bit              reset_seen_high;
+  longint unsigned outstanding_reads;
+  longint unsigned outstanding_writes;
+
+  function automatic void check_burst(string channel, int id, longint unsigned addr, int len,
+                                      int size, int burst, int cache, int max_id);
+    if (len > 3) tb_run::fail($sformatf("%s 0x%010h: length %0d beats", channel, addr, len + 1));
+    if (size != 5) tb_run::fail($sformatf("%s 0x%010h: size %0d", channel, addr, size));
+    if (burst != BURST_INCR) tb_run::fail($sformatf("%s 0x%010h: burst type %0d", channel, addr, burst));
+    if (addr % 32 != 0) tb_run::fail($sformatf("%s 0x%010h: not 32-byte aligned", channel, addr));
+    if ((addr % 128) + 64'((len + 1) * 32) > 128)
+      tb_run::fail($sformatf("%s 0x%010h: %0d beats cross a 128-byte line", channel, addr, len + 1));
+    if (id > max_id) tb_run::fail($sformatf("%s 0x%010h: ID %0d out of range", channel, addr, id));
+    if (cache != AXCACHE) tb_run::fail($sformatf("%s 0x%010h: cache %b", channel, addr, cache));
+  endfunction
+
+  // Reset: every queue is abandoned and no manager output may be valid after
+  // the first reset edge
+  logic in_reset;
+
+  always @(posedge i_clk) begin
+    in_reset <= !i_rst_n;
+    if (!i_rst_n) begin
+      if (in_reset && (i_arvalid || i_awvalid || i_wvalid || i_rready || i_bready))
+        tb_run::fail("a manager port drives valid or ready during reset");
+      for (int i = 0; i < IDS; i++) begin
+        read_queue[i].delete();
+        b_queue[i].delete();
+      end
+      aw_queue.delete();
+      read_busy = 0;
+      read_beat = 0;
+      write_beat = 0;
+      o_arready <= 0;
+      o_rvalid <= 0;
+      o_awready <= 0;
+      o_wready <= 0;
+      o_bvalid <= 0;
+      reset_seen_high <= 0;
+      outstanding_reads = 0;
+      outstanding_writes = 0;
+    end else begin
+      reset_seen_high <= 1;
+      if (reset_seen_high && !i_rready) tb_run::fail("RREADY low outside reset");
+      if (reset_seen_high && !i_bready) tb_run::fail("BREADY low outside reset");
+      serve_read();
+      serve_write();
+      o_arready <= tb_mem_cfg::ready();
+      o_awready <= tb_mem_cfg::ready();
+      o_wready <= tb_mem_cfg::ready();
+    end
+  end
+
+  task automatic serve_read();
+    burst_t b;
+    int candidates[$];
+    int pick;
+
+    // Address
+    if (i_arvalid && o_arready) begin
+      check_burst("AR", int'(i_arid), 64'(i_araddr), int'(i_arlen), int'(i_arsize),
+                  int'(i_arburst), int'(i_arcache), READ_STREAMS - 1);
+      b.addr = 64'(i_araddr);
+      b.beats = int'(i_arlen) + 1;
+      b.id = int'(i_arid);
+      b.due = i_cycle + 64'(tb_mem_cfg::latency());
+      b.resp = tb_memory::error_for(b.addr, b.beats * 32, 0);
+      b.user = i_aruser;
+      b.prot = i_arprot;
+      tb_sb::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
+      read_queue[b.id].push_back(b);
+      outstanding_reads++;
+    end
+
+    // Data: one burst at a time, any ID whose oldest burst is due
+    if (o_rvalid && i_rready) begin
+      if (o_rresp != RESP_OKAY) tb_sb::on_read_error(read_active.addr, read_active.beats, i_cycle);
+      read_beat++;
+      if (read_beat == read_active.beats) begin
+        read_busy = 0;
+        read_beat = 0;
+        outstanding_reads--;
+      end
+    end
+    if (o_rvalid && !i_rready) return;
+    if (!read_busy) begin
+      for (int i = 0; i < IDS; i++)
+        if (read_queue[i].size() > 0 && read_queue[i][0].due <= i_cycle) candidates.push_back(i);
+      if (candidates.size() > 0) begin
+        pick = candidates[tb_rng::range(0, candidates.size() - 1)];
+        read_active = read_queue[pick].pop_front();
+        read_busy = 1;
+      end
+    end
+    if (read_busy && !tb_mem_cfg::gap()) begin
+      o_rvalid <= 1;
+      o_rid <= ID_W'(read_active.id);
+      o_rdata <= tb_memory::get_line((read_active.addr >> 5) + 64'(read_beat));
+      o_rresp <= read_active.resp;
+      o_rlast <= (read_beat + 1 == read_active.beats);
+    end else begin
+      o_rvalid <= 0;
+    end
+  endtask
+
+  task automatic serve_write();
+    burst_t b;
+    burst_t head;
+    int candidates[$];
+    int pick;
+
+    // Data never leads its address
+    if (i_wvalid && aw_queue.size() == 0) tb_run::fail("W beat presented before its AW");
+
+    if (i_wvalid && o_wready && aw_queue.size() > 0) begin
+      head = aw_queue[0];
+      if (i_wlast != (write_beat + 1 == head.beats))
+        tb_run::fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst to 0x%010h", i_wlast,
+                               write_beat, head.beats, head.addr));
+      tb_sb::on_write(head.id, head.addr + 64'(write_beat * 32), i_wdata, i_wstrb, head.user,
+                      head.prot, i_cycle);
+      if (head.resp == RESP_OKAY)
+        tb_memory::put_line((head.addr >> 5) + 64'(write_beat), i_wdata, i_wstrb);
+      if (write_beat + 1 == head.beats) begin
+        head.due = i_cycle + 64'(tb_mem_cfg::latency());
+        b_queue[head.id].push_back(head);
+        void'(aw_queue.pop_front());
+        write_beat = 0;
+      end else begin
+        write_beat++;
+      end
+    end
+
+    // Address
+    if (i_awvalid && o_awready) begin
+      check_burst("AW", int'(i_awid), 64'(i_awaddr), int'(i_awlen), int'(i_awsize),
+                  int'(i_awburst), int'(i_awcache), QUEUES - 1);
+      b.addr = 64'(i_awaddr);
+      b.beats = int'(i_awlen) + 1;
+      b.id = int'(i_awid);
+      b.resp = tb_memory::error_for(b.addr, b.beats * 32, 1);
+      b.user = i_awuser;
+      b.prot = i_awprot;
+      tb_sb::on_aw(b.id, b.addr, b.beats, i_cycle);
+      aw_queue.push_back(b);
+      outstanding_writes++;
+    end
+
+    // Response
+    if (o_bvalid && i_bready) begin
+      if (o_bresp != RESP_OKAY) tb_sb::on_write_error(int'(o_bid), b_active.addr, b_active.beats, i_cycle);
+      o_bvalid <= 0;
+      outstanding_writes--;
+    end else if (o_bvalid) begin
+      return;
+    end
+    if (tb_mem_cfg::gap()) return;
+    for (int i = 0; i < IDS; i++)
+      if (b_queue[i].size() > 0 && b_queue[i][0].due <= i_cycle) candidates.push_back(i);
+    if (candidates.size() > 0) begin
+      pick = candidates[tb_rng::range(0, candidates.size() - 1)];
+      head = b_queue[pick].pop_front();
+      b_active = head;
+      o_bvalid <= 1;
+      o_bid <= ID_W'(head.id);
+      o_bresp <= head.resp;
+    end
+  endtask
+
+endmodule

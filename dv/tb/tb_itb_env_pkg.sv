@@ -1,0 +1,761 @@
+// Scoreboard, register driver, host and hypervisor models
+package tb_itb_env_pkg;
+  import tb_itb_pkg::*;
+  import tb_itb_ref_pkg::*;
+
+  // Test identity and the first failure
+  class tb_run;
+    static string test_name = "";
+    static int unsigned seed = 0;
+    static int errors = 0;
+    static string first_error = "";
+    static int verbose = 0;
+
+    static function void fail(string msg);
+      errors++;
+      if (errors <= 20) $display("ERROR [%0t] %s", $time, msg);
+      if (first_error == "") first_error = msg;
+    endfunction
+
+    static function void note(string msg);
+      $display("[%0t] %s: %s", $time, test_name, msg);
+    endfunction
+  endclass
+
+  // Memory model timing, set by plusargs or by a test
+  class tb_mem_cfg;
+    static int fixed_latency = 0;
+    static int min_latency = 50;
+    static int max_latency = 400;
+    static int ready_percent = 75;
+    static int gap_percent = 20;
+
+    static function void from_plusargs();
+      int value;
+      if ($value$plusargs("MEM_LATENCY=%d", value)) fixed_latency = value;
+      if ($test$plusargs("MEM_NO_BACKPRESSURE")) begin
+        ready_percent = 100;
+        gap_percent = 0;
+      end
+    endfunction
+
+    static function void no_backpressure(int latency);
+      fixed_latency = latency;
+      ready_percent = 100;
+      gap_percent = 0;
+    endfunction
+
+    static function int latency();
+      if (fixed_latency > 0) return fixed_latency;
+      return int'(tb_rng::range(min_latency, max_latency));
+    endfunction
+
+    static function bit ready();
+      return tb_rng::chance(ready_percent);
+    endfunction
+
+    static function bit gap();
+      return gap_percent > 0 && tb_rng::chance(gap_percent);
+    endfunction
+  endclass
+
+  // One submitted job and what the scoreboard knows about it
+  class tb_job;
+    static int next_serial = 0;
+    int              serial;
+    int              queue;
+    int              index;
+    longint unsigned slot;
+    tb_desc          d;
+    bit [SID_W-1:0]  sid;
+    bit [2:0]        prot;
+    bit [31:0]       exp[];
+    bit              check_data;
+    longint unsigned snap_lo;
+    bit [7:0]        snap[];
+    bit [31:0]       written[longint unsigned];
+    longint unsigned bytes_written;
+    longint unsigned window_bytes;
+    bit              record_seen;
+    bit [255:0]      record;
+    bit              expect_fault;
+    bit              rejected;
+    longint unsigned stop_cycle;
+    bit              reads_surfaces;
+    bit              first_mismatch_seen;
+    string           mismatch;
+    longint unsigned submit_cycle;
+    longint unsigned first_read_cycle;
+    longint unsigned record_cycle;
+
+    function new();
+      serial = next_serial++;
+      check_data = 1;
+      reads_surfaces = 1;
+    endfunction
+
+    function string name();
+      return $sformatf("job %0d (queue %0d index %0d)", serial, queue, index);
+    endfunction
+
+    function bit in_dst_surface(longint unsigned addr, output int x, output int y);
+      longint unsigned off;
+      if (addr < d.dst.base) return 0;
+      off = addr - d.dst.base;
+      y = int'(off / 64'(d.dst.stride));
+      x = int'((off % 64'(d.dst.stride)) / 4);
+      return y < d.dst.height && x < d.dst.width;
+    endfunction
+
+    function bit in_window(longint unsigned addr, output int x, output int y);
+      if (rejected || !in_dst_surface(addr, x, y)) return 0;
+      return tb_ref::in_window(d, x, y);
+    endfunction
+
+    function bit [7:0] expected_byte(longint unsigned addr, int x, int y);
+      longint unsigned off;
+      off = addr - d.dst.base;
+      return exp[(y - d.dst.y) * d.dst.w + (x - d.dst.x)][(off%4)*8+:8];
+    endfunction
+
+    function bit in_record(longint unsigned addr);
+      return !rejected && addr >= slot + RECORD_OFFSET && addr < slot + DESC_BYTES;
+    endfunction
+
+    // Some byte of [lo, hi) is in the window
+    function bit window_meets(longint unsigned lo, longint unsigned hi);
+      int x;
+      int y;
+      if (rejected) return 0;
+      for (longint unsigned a = lo; a < hi; a += 4)
+        if (in_window(a, x, y)) return 1;
+      return 0;
+    endfunction
+
+    function void stop_writes(longint unsigned cycle);
+      if (stop_cycle == 0) stop_cycle = cycle;
+    endfunction
+
+    // Every beat of [lo, hi) holds a pixel byte of the surface
+    static function bit surf_has(tb_surf_t s, longint unsigned lo, longint unsigned hi);
+      longint unsigned row;
+      longint unsigned row_bytes;
+      longint unsigned y_first;
+      longint unsigned y_last;
+      bit hit;
+      if (s.solid || s.height == 0 || s.width == 0 || s.stride == 0) return 0;
+      row_bytes = (bytes_per_pixel(s.fmt) != 0) ? 64'(s.width * bytes_per_pixel(s.fmt))
+                                                : (64'(s.width) + 7) / 8;
+      for (longint unsigned b = lo; b < hi; b += 32) begin
+        if (b + 32 <= s.base) return 0;
+        y_first = (b > s.base) ? (b - s.base) / 64'(s.stride) : 0;
+        y_last = (b + 31 - s.base) / 64'(s.stride);
+        if (y_last >= 64'(s.height)) y_last = 64'(s.height) - 1;
+        hit = 0;
+        for (longint unsigned y = y_first; y <= y_last && !hit; y++) begin
+          row = s.base + y * 64'(s.stride);
+          if (row < b + 32 && row + row_bytes > b) hit = 1;
+        end
+        if (!hit) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Bytes [lo, hi) are something this job may read
+    function bit may_read(longint unsigned lo, longint unsigned hi);
+      if (lo >= (slot & ~64'h1F) && hi <= slot + DESC_BYTES) return 1;
+      if (!reads_surfaces || rejected || d.op == OP_FILL) return 0;
+      if (d.src1_en && tb_ref::uses_s(d) && surf_has(d.src1, lo, hi)) return 1;
+      if (d.src2_en && !d.src2_is_dst && tb_ref::uses_d(d) && surf_has(d.src2, lo, hi)) return 1;
+      if (d.src2_en && d.src2_is_dst && tb_ref::uses_d(d) && surf_has(d.dst, lo, hi)) return 1;
+      if (tb_ref::uses_mask(d) && surf_has(d.mask, lo, hi)) return 1;
+      if (d.load_clut && lo >= d.table_addr && hi <= d.table_addr + 64'h400) return 1;
+      if (d.load_coef && lo >= d.table_addr + 64'h400 && hi <= d.table_addr + 64'hA20) return 1;
+      return 0;
+    endfunction
+  endclass
+
+  // Scoreboard over the memory model's traffic and each job's result
+  class tb_sb;
+    static tb_job jobs[$];
+    static tb_job history[$];
+    static bit [SID_W-1:0] live_sid[QUEUES];
+    static bit [2:0] live_prot[QUEUES];
+    static longint unsigned reads[QUEUES];
+    static longint unsigned read_bursts;
+    static longint unsigned write_bursts;
+    static int max_snapshot = 1 << 20;
+
+    static function void reset_live();
+      for (int q = 0; q < QUEUES; q++) begin
+        live_sid[q] = SID_W'(q);
+        live_prot[q] = PROT_RESET;
+      end
+    endfunction
+
+    // Compute the expected result and take a snapshot around the destination
+    static function void add(tb_job job);
+      longint unsigned lo;
+      longint unsigned hi;
+      tb_ref::not_modelled = "";
+      if (job.check_data) begin
+        tb_ref::compute(job.d, job.exp);
+        if (tb_ref::not_modelled != "")
+          tb_run::fail($sformatf("%s uses a feature the reference model does not cover: %s",
+                                 job.name(), tb_ref::not_modelled));
+      end
+      job.window_bytes = 0;
+      for (int y = job.d.dst.y; y < job.d.dst.y + job.d.dst.h; y++)
+        for (int x = job.d.dst.x; x < job.d.dst.x + job.d.dst.w; x++)
+          if (tb_ref::in_window(job.d, x, y)) job.window_bytes += 4;
+      if (job.d.dst.height > 0) begin
+        lo = (job.d.dst.base >= 64) ? job.d.dst.base - 64 : 0;
+        hi = job.d.dst.base + 64'(job.d.dst.stride) * 64'(job.d.dst.height) + 64;
+        if (hi - lo <= 64'(max_snapshot)) begin
+          job.snap_lo = lo;
+          job.snap = new[hi - lo];
+          foreach (job.snap[i]) job.snap[i] = tb_memory::rd8(lo + 64'(i));
+        end
+      end
+      jobs.push_back(job);
+      history.push_back(job);
+    endfunction
+
+    // Another job of the test wrote this byte
+    static function bit written_by_other(tb_job job, longint unsigned addr);
+      foreach (history[i])
+        if (history[i] != job && history[i].written.exists(addr >> 5) &&
+            history[i].written[addr>>5][addr%32])
+          return 1;
+      return 0;
+    endfunction
+
+    static function void remove(tb_job job);
+      foreach (jobs[i])
+        if (jobs[i] == job) begin
+          jobs.delete(i);
+          return;
+        end
+    endfunction
+
+    // Read burst check: some job in flight may read it under this stream ID and PROT
+    static function void on_read(int id, longint unsigned addr, int beats, bit [SID_W-1:0] user,
+                                 bit [2:0] prot, longint unsigned cycle);
+      longint unsigned hi;
+      bit addr_ok;
+      hi = addr + 64'(beats * 32);
+      read_bursts++;
+      addr_ok = 0;
+      foreach (jobs[i]) begin
+        if (!jobs[i].may_read(addr, hi)) continue;
+        addr_ok = 1;
+        if (jobs[i].first_read_cycle == 0 && id != 0) jobs[i].first_read_cycle = cycle;
+        if (user == jobs[i].sid && prot == jobs[i].prot) return;
+        if (addr >= jobs[i].slot && hi <= jobs[i].slot + DESC_BYTES &&
+            user == live_sid[jobs[i].queue] && prot == live_prot[jobs[i].queue])
+          return;
+      end
+      if (!addr_ok)
+        tb_run::fail($sformatf("read of 0x%010h (%0d beats, ID %0d) belongs to no job in flight",
+                               addr, beats, id));
+      else
+        tb_run::fail($sformatf("read of 0x%010h (ID %0d) carries ARUSER 0x%0h ARPROT %0d, not its job's",
+                               addr, id, user, prot));
+    endfunction
+
+    // An error response stops the writes of the job that owns the burst
+    static function void on_read_error(longint unsigned addr, int beats, longint unsigned cycle);
+      foreach (jobs[i])
+        if (jobs[i].may_read(addr, addr + 64'(beats * 32))) jobs[i].stop_writes(cycle);
+    endfunction
+
+    static function void on_write_error(int queue, longint unsigned addr, int beats,
+                                        longint unsigned cycle);
+      foreach (jobs[i])
+        if (jobs[i].queue == queue && jobs[i].window_meets(addr, addr + 64'(beats * 32)))
+          jobs[i].stop_writes(cycle);
+    endfunction
+
+    // No write burst of a stopped job more than WRITE_STOP_CYCLES after the event
+    static function void on_aw(int queue, longint unsigned addr, int beats, longint unsigned cycle);
+      write_bursts++;
+      foreach (jobs[i])
+        if (jobs[i].queue == queue && jobs[i].stop_cycle != 0 &&
+            cycle > jobs[i].stop_cycle + WRITE_STOP_CYCLES &&
+            jobs[i].window_meets(addr, addr + 64'(beats * 32)))
+          tb_run::fail($sformatf("%s: write burst to 0x%010h at cycle %0d, %0d cycles after its fault or abort",
+                                 jobs[i].name(), addr, cycle, cycle - jobs[i].stop_cycle));
+    endfunction
+
+    // Write beat check: every strobed byte belongs to an open job of the queue named by AWID
+    static function void on_write(int queue, longint unsigned addr, bit [255:0] data,
+                                  bit [31:0] strb, bit [SID_W-1:0] user, bit [2:0] prot,
+                                  longint unsigned cycle);
+      longint unsigned a;
+      int x;
+      int y;
+      tb_job owner;
+      bit [7:0] expected;
+      for (int b = 0; b < 32; b++) begin
+        if (!strb[b]) continue;
+        a = addr + 64'(b);
+        owner = null;
+        foreach (jobs[i]) begin
+          if (jobs[i].queue != queue || jobs[i].record_seen) continue;
+          if (jobs[i].in_record(a)) begin
+            owner = jobs[i];
+            break;
+          end
+          if (jobs[i].in_window(a, x, y) && !(jobs[i].written.exists(a >> 5) &&
+                                               jobs[i].written[a>>5][a%32])) begin
+            owner = jobs[i];
+            break;
+          end
+        end
+        if (owner == null) begin
+          foreach (jobs[i])
+            if (jobs[i].queue == queue && !jobs[i].record_seen && jobs[i].in_window(a, x, y)) begin
+              tb_run::fail($sformatf("%s: byte 0x%010h pixel (%0d,%0d) written twice",
+                                     jobs[i].name(), a, x, y));
+              return;
+            end
+          tb_run::fail($sformatf("write to 0x%010h by queue %0d is outside every window of its jobs",
+                                 a, queue));
+          return;
+        end
+        if (user != owner.sid || prot != owner.prot) begin
+          tb_run::fail($sformatf("%s: write to 0x%010h carries AWUSER 0x%0h AWPROT %0d, expected 0x%0h %0d",
+                                 owner.name(), a, user, prot, owner.sid, owner.prot));
+          return;
+        end
+        if (owner.in_record(a)) begin
+          owner.record[(a-owner.slot-RECORD_OFFSET)*8+:8] = data[b*8+:8];
+          if (a == owner.slot + DESC_BYTES - 1) begin
+            owner.record_seen = 1;
+            owner.record_cycle = cycle;
+          end
+          continue;
+        end
+        if (!owner.written.exists(a >> 5)) owner.written[a>>5] = 0;
+        owner.written[a>>5][a%32] = 1'b1;
+        owner.bytes_written++;
+        if (owner.check_data && !owner.first_mismatch_seen) begin
+          expected = owner.expected_byte(a, x, y);
+          if (expected != data[b*8+:8]) begin
+            owner.first_mismatch_seen = 1;
+            owner.mismatch = $sformatf(
+                "test %s seed %0d %s: first wrong byte 0x%010h pixel (%0d,%0d) expected 0x%02h actual 0x%02h (pixel expected 0x%08h)",
+                tb_run::test_name, tb_run::seed, owner.name(), a, x, y, expected, data[b*8+:8],
+                owner.exp[(y-owner.d.dst.y)*owner.d.dst.w+(x-owner.d.dst.x)]);
+            tb_run::fail(owner.mismatch);
+          end
+        end
+      end
+    endfunction
+
+    // Final check of a completed job: record, every window byte once, memory around it
+    static function bit check_complete(tb_job job);
+      bit [7:0] actual;
+      bit [7:0] expected;
+      longint unsigned a;
+      int x;
+      int y;
+      bit ok;
+      ok = 1;
+      if (!job.record_seen) begin
+        tb_run::fail($sformatf("%s: HEAD passed the job but no completion record was written", job.name()));
+        ok = 0;
+      end else begin
+        if (job.record[31:0] != RECORD_DONE || job.record[63:32] != 32'(job.index) ||
+            job.record[95:64] != 32'(job.window_bytes) || job.record[255:96] != 0) begin
+          tb_run::fail($sformatf("%s: record %h, expected DONE, index %0d, %0d bytes",
+                                 job.name(), job.record, job.index, job.window_bytes));
+          ok = 0;
+        end
+      end
+      if (job.bytes_written != job.window_bytes) begin
+        tb_run::fail($sformatf("%s: %0d bytes written, %0d expected (%s)", job.name(),
+                               job.bytes_written, job.window_bytes, job.d.describe()));
+        ok = 0;
+      end
+      if (job.snap.size() > 0) begin
+        foreach (job.snap[i]) begin
+          a = job.snap_lo + 64'(i);
+          actual = tb_memory::rd8(a);
+          if (job.check_data && job.in_window(a, x, y)) expected = job.expected_byte(a, x, y);
+          else if (job.in_window(a, x, y)) expected = actual;
+          else expected = job.snap[i];
+          if (actual != expected && !written_by_other(job, a)) begin
+            void'(job.in_dst_surface(a, x, y));
+            tb_run::fail($sformatf(
+                "test %s seed %0d %s: first wrong byte 0x%010h pixel (%0d,%0d) expected 0x%02h actual 0x%02h",
+                tb_run::test_name, tb_run::seed, job.name(), a, x, y, expected, actual));
+            ok = 0;
+            break;
+          end
+        end
+      end
+      return ok;
+    endfunction
+
+    // Aborted or faulted job: only window bytes, each at most once, and no record
+    static function bit check_faulted(tb_job job);
+      bit [7:0] actual;
+      longint unsigned a;
+      int x;
+      int y;
+      if (job.record_seen) begin
+        tb_run::fail($sformatf("%s faulted but wrote a completion record", job.name()));
+        return 0;
+      end
+      foreach (job.snap[i]) begin
+        a = job.snap_lo + 64'(i);
+        if (job.in_window(a, x, y)) continue;
+        actual = tb_memory::rd8(a);
+        if (actual != job.snap[i] && !written_by_other(job, a)) begin
+          tb_run::fail($sformatf("%s: byte 0x%010h outside the window changed", job.name(), a));
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // AXI4-Lite driver shared by every host; one access at a time
+  class tb_axil;
+    virtual tb_ctl_if vif;
+    semaphore lock;
+    int max_wait = 20000;
+    bit random_delays = 1;
+
+    function new(virtual tb_ctl_if vif);
+      this.vif = vif;
+      lock = new(1);
+    endfunction
+
+    task automatic idle();
+      vif.awvalid = 0;
+      vif.wvalid = 0;
+      vif.bready = 0;
+      vif.arvalid = 0;
+      vif.rready = 0;
+      vif.awaddr = 0;
+      vif.araddr = 0;
+      vif.wdata = 0;
+      vif.wstrb = 0;
+      vif.awprot = 0;
+      vif.arprot = 0;
+    endtask
+
+    task automatic write(int addr, bit [31:0] data, bit [3:0] strb, bit [2:0] prot,
+                         output bit [1:0] resp);
+      bit aw_done;
+      bit w_done;
+      int w_delay;
+      int waited;
+      lock.get();
+      @(negedge vif.clk);
+      w_delay = random_delays ? int'(tb_rng::range(0, 2)) : 0;
+      vif.awvalid = 1;
+      vif.awaddr = AXIL_ADDR_W'(addr);
+      vif.awprot = prot;
+      vif.wdata = data;
+      vif.wstrb = strb;
+      vif.wvalid = (w_delay == 0);
+      aw_done = 0;
+      w_done = 0;
+      waited = 0;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        if (vif.awvalid && vif.awready) aw_done = 1;
+        if (vif.wvalid && vif.wready) w_done = 1;
+        @(negedge vif.clk);
+        if (aw_done) vif.awvalid = 0;
+        if (w_done) vif.wvalid = 0;
+        else if (waited + 1 >= w_delay) vif.wvalid = 1;
+        if (++waited > max_wait) begin
+          tb_run::fail($sformatf("AXI4-Lite write to 0x%05h not accepted", addr));
+          break;
+        end
+      end
+      vif.bready = 1;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        if (++waited > max_wait) begin
+          tb_run::fail($sformatf("AXI4-Lite write to 0x%05h gets no response", addr));
+          break;
+        end
+      end while (!vif.bvalid);
+      resp = vif.bresp;
+      @(negedge vif.clk);
+      vif.bready = 0;
+      lock.put();
+    endtask
+
+    task automatic read(int addr, bit [2:0] prot, output bit [31:0] data, output bit [1:0] resp);
+      int waited;
+      lock.get();
+      @(negedge vif.clk);
+      vif.arvalid = 1;
+      vif.araddr = AXIL_ADDR_W'(addr);
+      vif.arprot = prot;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        if (++waited > max_wait) begin
+          tb_run::fail($sformatf("AXI4-Lite read of 0x%05h not accepted", addr));
+          break;
+        end
+      end while (!vif.arready);
+      @(negedge vif.clk);
+      vif.arvalid = 0;
+      if (random_delays) repeat (tb_rng::range(0, 2)) @(negedge vif.clk);
+      vif.rready = 1;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        if (++waited > max_wait) begin
+          tb_run::fail($sformatf("AXI4-Lite read of 0x%05h gets no data", addr));
+          break;
+        end
+      end while (!vif.rvalid);
+      data = vif.rdata;
+      resp = vif.rresp;
+      @(negedge vif.clk);
+      vif.rready = 0;
+      lock.put();
+    endtask
+  endclass
+
+  // Software view of one queue
+  class tb_queue;
+    int              q;
+    longint unsigned ring_base;
+    int              ring_log2;
+    int              head;
+    int              tail;
+    tb_job           open[$];
+    int              completed;
+
+    function int ring_size();
+      return 1 << ring_log2;
+    endfunction
+
+    function longint unsigned slot(int index);
+      return ring_base + 64'(index) * DESC_BYTES;
+    endfunction
+  endclass
+
+  // One virtual machine: its queues, their pages and rings
+  class tb_host;
+    string            name;
+    tb_axil           bus;
+    virtual tb_ctl_if vif;
+    tb_queue          queues[int];
+    bit [2:0]         prot;
+
+    function new(string name, tb_axil bus, virtual tb_ctl_if vif);
+      this.name = name;
+      this.bus = bus;
+      this.vif = vif;
+      prot = 3'b010;
+    endfunction
+
+    task automatic wr(int q, int offset, bit [31:0] data);
+      bit [1:0] resp;
+      bus.write(q * QUEUE_PAGE + offset, data, 4'hF, prot, resp);
+      if (resp != RESP_OKAY)
+        tb_run::fail($sformatf("%s: write of queue %0d register 0x%03h answered %0d", name, q, offset,
+                               resp));
+    endtask
+
+    task automatic rd(int q, int offset, output bit [31:0] data);
+      bit [1:0] resp;
+      bus.read(q * QUEUE_PAGE + offset, prot, data, resp);
+      if (resp != RESP_OKAY)
+        tb_run::fail($sformatf("%s: read of queue %0d register 0x%03h answered %0d", name, q, offset,
+                               resp));
+    endtask
+
+    task automatic setup_queue(int q, longint unsigned ring_base, int ring_log2, int weight = 1,
+                               bit rt = 0);
+      tb_queue s;
+      s = new();
+      s.q = q;
+      s.ring_base = ring_base;
+      s.ring_log2 = ring_log2;
+      queues[q] = s;
+      wr(q, REG_CTRL, 0);
+      wr(q, REG_RING_BASE_LO, ring_base[31:0]);
+      wr(q, REG_RING_BASE_HI, {24'h0, ring_base[39:32]});
+      wr(q, REG_RING_SIZE, ring_log2);
+      wr(q, REG_WEIGHT, weight);
+      wr(q, REG_CLASS, {31'h0, rt});
+      wr(q, REG_IRQ_ENABLE, IRQ_DONE | IRQ_FAULT);
+      rd(q, REG_HEAD, s.head);
+      s.tail = s.head;
+      wr(q, REG_TAIL, s.tail);
+      wr(q, REG_CTRL, CTRL_ENABLE);
+    endtask
+
+    // Place a descriptor at TAIL and register the job; the doorbell is separate
+    function tb_job submit(int q, tb_desc d, bit expect_fault = 0, bit rejected = 0);
+      tb_queue s;
+      tb_job job;
+      bit [31:0] words[DESC_WORDS];
+      s = queues[q];
+      if (((s.tail + 1) % s.ring_size()) == s.head % s.ring_size())
+        tb_run::fail($sformatf("%s: queue %0d ring is full in the testbench", name, q));
+      job = new();
+      job.queue = q;
+      job.index = s.tail;
+      job.slot = s.slot(s.tail);
+      job.d = d;
+      job.sid = tb_sb::live_sid[q];
+      job.prot = tb_sb::live_prot[q];
+      job.expect_fault = expect_fault || rejected;
+      job.rejected = rejected;
+      job.reads_surfaces = !rejected;
+      job.check_data = !rejected;
+      job.submit_cycle = vif.cycle;
+      d.pack(words);
+      for (int i = 0; i < DESC_WORDS; i++) tb_memory::wr32(job.slot + 64'(i * 4), words[i]);
+      tb_sb::add(job);
+      s.open.push_back(job);
+      s.tail = (s.tail + 1) % s.ring_size();
+      return job;
+    endfunction
+
+    task automatic doorbell(int q);
+      wr(q, REG_TAIL, queues[q].tail);
+    endtask
+
+    // Check every job that HEAD has moved past
+    task automatic collect(int q);
+      tb_queue s;
+      bit [31:0] head;
+      tb_job job;
+      s = queues[q];
+      rd(q, REG_HEAD, head);
+      while (s.head != int'(head) && s.open.size() > 0) begin
+        job = s.open.pop_front();
+        if (job.expect_fault) tb_run::fail($sformatf("%s completed but was expected to fault", job.name()));
+        void'(tb_sb::check_complete(job));
+        tb_sb::remove(job);
+        s.head = (s.head + 1) % s.ring_size();
+        s.completed++;
+      end
+    endtask
+
+    // Wait until every open job of the queue has completed, serving interrupts
+    task automatic wait_idle(int q, int max_cycles = 2000000);
+      tb_queue s;
+      bit [31:0] status;
+      bit [31:0] word;
+      int waited;
+      s = queues[q];
+      waited = 0;
+      while (s.open.size() > 0) begin
+        while (!vif.irq[q]) begin
+          @(posedge vif.clk);
+          if (++waited > max_cycles) begin
+            rd(q, REG_STATUS, status);
+            tb_run::fail($sformatf("%s: queue %0d has %0d open jobs and no interrupt after %0d cycles (STATUS 0x%0h)",
+                                   name, q, s.open.size(), max_cycles, status));
+            return;
+          end
+        end
+        rd(q, REG_IRQ_STATUS, status);
+        wr(q, REG_IRQ_STATUS, status);
+        if (status & IRQ_FAULT) begin
+          rd(q, REG_FAULT_SYN, word);
+          tb_run::fail($sformatf("%s: queue %0d faulted unexpectedly with syndrome 0x%02h", name, q,
+                                 word[7:0]));
+          return;
+        end
+        collect(q);
+        waited = 0;
+        if (tb_run::errors > 0) return;
+      end
+    endtask
+
+    // Wait for the queue to halt; return the fault registers
+    task automatic wait_fault(int q, output int syn, output longint unsigned addr, output int index,
+                              input int max_cycles = 2000000);
+      bit [31:0] status;
+      bit [31:0] lo;
+      bit [31:0] hi;
+      bit [31:0] word;
+      int waited;
+      waited = 0;
+      syn = -1;
+      addr = 0;
+      index = -1;
+      forever begin
+        while (!vif.irq[q]) begin
+          @(posedge vif.clk);
+          if (++waited > max_cycles) begin
+            tb_run::fail($sformatf("%s: queue %0d never halted", name, q));
+            return;
+          end
+        end
+        rd(q, REG_IRQ_STATUS, status);
+        wr(q, REG_IRQ_STATUS, status);
+        if (status & IRQ_DONE) collect(q);
+        if (status & IRQ_FAULT) break;
+      end
+      rd(q, REG_STATUS, status);
+      if (status[3:0] != ST_HALT || !status[STATUS_HALTED_BIT])
+        tb_run::fail($sformatf("%s: queue %0d raised FAULT but STATUS is 0x%0h", name, q, status));
+      rd(q, REG_FAULT_SYN, word);
+      syn = word[7:0];
+      rd(q, REG_FAULT_ADDR_LO, lo);
+      rd(q, REG_FAULT_ADDR_HI, hi);
+      addr = {hi[7:0], lo};
+      rd(q, REG_FAULT_INDEX, word);
+      index = word[11:0];
+      collect(q);
+    endtask
+
+    // Take the failed job off the software ring after RESUME
+    function tb_job drop_failed(int q);
+      tb_queue s;
+      tb_job job;
+      s = queues[q];
+      job = s.open.pop_front();
+      void'(tb_sb::check_faulted(job));
+      tb_sb::remove(job);
+      s.head = (s.head + 1) % s.ring_size();
+      return job;
+    endfunction
+  endclass
+
+  // The hypervisor owns the secure page
+  class tb_hypervisor;
+    tb_axil bus;
+    bit [2:0] prot;
+
+    function new(tb_axil bus);
+      this.bus = bus;
+      prot = 3'b000;
+    endfunction
+
+    task automatic set_stream(int q, bit [SID_W-1:0] sid, bit [2:0] axprot);
+      bit [1:0] resp;
+      bus.write(SECURE_PAGE + q * SECURE_STRIDE + SEC_STREAM_ID, 32'(sid), 4'hF, prot, resp);
+      if (resp != RESP_OKAY) tb_run::fail($sformatf("secure STREAM_ID write of queue %0d answered %0d", q, resp));
+      bus.write(SECURE_PAGE + q * SECURE_STRIDE + SEC_PROT, 32'(axprot), 4'hF, prot, resp);
+      if (resp != RESP_OKAY) tb_run::fail($sformatf("secure PROT write of queue %0d answered %0d", q, resp));
+      tb_sb::live_sid[q] = sid;
+      tb_sb::live_prot[q] = axprot;
+    endtask
+
+    task automatic write(int offset, bit [31:0] data);
+      bit [1:0] resp;
+      bus.write(SECURE_PAGE + offset, data, 4'hF, prot, resp);
+      if (resp != RESP_OKAY) tb_run::fail($sformatf("secure write of 0x%0h answered %0d", offset, resp));
+    endtask
+  endclass
+
+endpackage

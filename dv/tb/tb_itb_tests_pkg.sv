@@ -1,0 +1,1256 @@
+// Top-level tests
+package tb_itb_tests_pkg;
+  import tb_itb_pkg::*;
+  import tb_itb_ref_pkg::*;
+  import tb_itb_env_pkg::*;
+
+  import "DPI-C" function int itb_regs_header_present();
+  import "DPI-C" function int itb_regs_header_value(input string name);
+
+  typedef struct {
+    string name;
+    int    value;
+  } tb_named_t;
+
+  class tb_tests;
+    virtual tb_ctl_if vif;
+    tb_axil           bus;
+    tb_host           cluster;
+    tb_host           infotainment;
+    tb_host           passenger;
+    tb_hypervisor     hyp;
+    longint unsigned  next_addr;
+    bit [7:0]         swizzles[4];
+
+    function new(virtual tb_ctl_if vif);
+      this.vif = vif;
+      bus = new(vif);
+      cluster = new("cluster", bus, vif);
+      infotainment = new("infotainment", bus, vif);
+      passenger = new("passenger", bus, vif);
+      hyp = new(bus);
+      next_addr = 64'h20_0000_0000;
+      swizzles = '{SWZ_ARGB, SWZ_ABGR, SWZ_RGBA, SWZ_BGRA};
+    endfunction
+
+    // Queues 0-4 belong to the cluster, 5-10 to infotainment, 11-15 to the passenger display
+    function tb_host host_of(int q);
+      if (q < 5) return cluster;
+      if (q < 11) return infotainment;
+      return passenger;
+    endfunction
+
+    function longint unsigned ring_base(int q);
+      return 64'h10_0000_0000 + 64'(q) * 64'h10_0000;
+    endfunction
+
+    // Surfaces sit on 256-byte boundaries with a random gap between them
+    function longint unsigned alloc(longint unsigned bytes);
+      longint unsigned addr;
+      addr = next_addr + 64'(tb_rng::range(1, 4)) * 256;
+      next_addr = (addr + bytes + 255) & ~64'hFF;
+      return addr;
+    endfunction
+
+    function bit [7:0] any_swizzle();
+      return swizzles[tb_rng::range(0, 3)];
+    endfunction
+
+    function tb_surf_t surface(int w, int h, bit [7:0] swz = SWZ_ARGB, int pad = -1,
+                               int fmt = FMT_ARGB8888);
+      tb_surf_t s;
+      int bpp;
+      bpp = bytes_per_pixel(fmt);
+      if (pad < 0) pad = int'(tb_rng::range(0, 16)) * bpp;
+      s = make_surf(0, fmt, w, h, w * bpp + pad);
+      s.base = alloc(64'(s.stride) * 64'(h) + 64);
+      s.swz = swz;
+      if (64'(s.stride) * 64'(h) <= 64'h40000) tb_memory::randomize_region(s.base, 64'(s.stride) * 64'(h));
+      return s;
+    endfunction
+
+    function tb_surf_t with_rect(tb_surf_t s, int x, int y, int w, int h);
+      s.x = x;
+      s.y = y;
+      s.w = w;
+      s.h = h;
+      return s;
+    endfunction
+
+    // Job builders
+    function tb_desc fill_job(tb_surf_t dst, bit [31:0] color);
+      tb_desc d;
+      d = new();
+      d.op = OP_FILL;
+      d.dst = dst;
+      d.fill = color;
+      return d;
+    endfunction
+
+    // Source rect size for a destination rect under a mode
+    function void source_size(int mode, int w, int h, output int sw, output int sh);
+      if (mode == 1 || mode == 3 || mode == 6 || mode == 7) begin
+        sw = h;
+        sh = w;
+      end else begin
+        sw = w;
+        sh = h;
+      end
+    endfunction
+
+    function tb_desc copy_job(tb_surf_t src, tb_surf_t dst, int mode = 0);
+      tb_desc d;
+      d = new();
+      d.op = OP_BLEND;
+      d.rule = PD_SRC;
+      d.src1 = src;
+      d.src1_en = 1;
+      d.dst = dst;
+      d.mode = mode;
+      return d;
+    endfunction
+
+    function tb_desc blend_job(tb_surf_t src1, tb_surf_t src2, tb_surf_t dst, int rule,
+                               int mode = 0);
+      tb_desc d;
+      d = copy_job(src1, dst, mode);
+      d.rule = rule;
+      d.src2 = src2;
+      d.src2_en = 1;
+      return d;
+    endfunction
+
+    // A source surface with a rect that fits a destination rect under a mode
+    function tb_surf_t source_for(int mode, int w, int h, bit [7:0] swz = SWZ_ARGB);
+      tb_surf_t s;
+      int sw;
+      int sh;
+      int ox;
+      int oy;
+      source_size(mode, w, h, sw, sh);
+      ox = int'(tb_rng::range(0, 5));
+      oy = int'(tb_rng::range(0, 3));
+      s = surface(sw + ox + int'(tb_rng::range(0, 4)), sh + oy + int'(tb_rng::range(0, 2)), swz);
+      return with_rect(s, ox, oy, sw, sh);
+    endfunction
+
+    function tb_desc random_job(int max_size = 64);
+      tb_desc d;
+      tb_surf_t dst;
+      int w;
+      int h;
+      int kind;
+      w = int'(tb_rng::range(1, max_size));
+      h = int'(tb_rng::range(1, max_size));
+      dst = surface(w + int'(tb_rng::range(0, 8)), h + int'(tb_rng::range(0, 4)), any_swizzle());
+      dst = with_rect(dst, int'(tb_rng::range(0, dst.width - w)), int'(tb_rng::range(0, dst.height - h)), w, h);
+      kind = int'(tb_rng::range(0, 3));
+      case (kind)
+        0: d = fill_job(dst, tb_rng::word());
+        1: d = copy_job(source_for(0, w, h, any_swizzle()), dst);
+        2: begin
+          d = blend_job(source_for(0, w, h, any_swizzle()), source_for(0, w, h, any_swizzle()), dst,
+                        PD_SRC_OVER);
+          d.src1.premul = tb_rng::chance(50);
+          d.galpha = 8'(tb_rng::range(0, 255));
+        end
+        default: begin
+          d = copy_job(source_for(0, w, h), dst, int'(tb_rng::range(0, 7)));
+          source_size(d.mode, w, h, d.src1.w, d.src1.h);
+        end
+      endcase
+      return d;
+    endfunction
+
+    task automatic setup(int q, int ring_log2 = 4, int weight = 1, bit rt = 0);
+      host_of(q).setup_queue(q, ring_base(q), ring_log2, weight, rt);
+    endtask
+
+    task automatic run_jobs(int q, tb_desc list[$]);
+      tb_host h;
+      h = host_of(q);
+      while (list.size() > 0) begin
+        while (list.size() > 0 && (h.queues[q].tail + 1) % h.queues[q].ring_size() !=
+               h.queues[q].head)
+          void'(h.submit(q, list.pop_front()));
+        h.doorbell(q);
+        h.wait_idle(q);
+        if (tb_run::errors > 0) return;
+      end
+    endtask
+
+    task automatic run_one(int q, tb_desc d);
+      tb_desc list[$];
+      list.push_back(d);
+      run_jobs(q, list);
+    endtask
+
+    // Fill and copy
+
+    task automatic test_fill_basic();
+      tb_desc list[$];
+      tb_surf_t s;
+      setup(0);
+      s = surface(100, 40, SWZ_ABGR, 32);
+      list.push_back(fill_job(with_rect(s, 3, 5, 61, 17), tb_rng::word()));
+      s = surface(1, 50, SWZ_RGBA, 0);
+      list.push_back(fill_job(s, tb_rng::word()));
+      s = surface(300, 1, SWZ_BGRA);
+      list.push_back(fill_job(with_rect(s, 7, 0, 250, 1), tb_rng::word()));
+      s = surface(37, 9);
+      list.push_back(fill_job(with_rect(s, 30, 2, 20, 10), tb_rng::word()));
+      s = surface(64, 64, SWZ_ARGB, 0);
+      list.push_back(fill_job(s, tb_rng::word()));
+      s = surface(600, 3, SWZ_ABGR, 4);
+      list.push_back(fill_job(with_rect(s, 5, 1, 590, 2), tb_rng::word()));
+      repeat (6) begin
+        tb_desc d;
+        d = random_job();
+        d.op = OP_FILL;
+        list.push_back(d);
+      end
+      run_jobs(0, list);
+    endtask
+
+    task automatic test_copy_basic();
+      tb_desc list[$];
+      tb_desc d;
+      int w;
+      int h;
+      setup(1);
+      foreach (swizzles[i]) begin
+        w = int'(tb_rng::range(20, 90));
+        h = int'(tb_rng::range(5, 40));
+        list.push_back(copy_job(source_for(0, w, h, swizzles[i]),
+                                with_rect(surface(w + 5, h + 3, swizzles[(i+1)%4]), 3, 1, w, h)));
+      end
+      list.push_back(copy_job(source_for(0, 1, 47), with_rect(surface(1, 47, SWZ_ARGB, 0), 0, 0, 1, 47)));
+      list.push_back(copy_job(source_for(0, 333, 1), with_rect(surface(340, 1), 7, 0, 333, 1)));
+      list.push_back(copy_job(source_for(0, 1, 1), with_rect(surface(9, 9), 8, 8, 1, 1)));
+      list.push_back(copy_job(source_for(0, 700, 5), with_rect(surface(710, 6), 9, 1, 700, 5)));
+      d = copy_job(source_for(0, 33, 31), with_rect(surface(40, 40), 5, 7, 33, 31));
+      d.src1.premul = 0;
+      d.dst.premul = 0;
+      list.push_back(d);
+      d = copy_job(source_for(0, 30, 20), with_rect(surface(60, 30), 20, 5, 30, 20));
+      d.dst.x = 45;
+      list.push_back(d);
+      repeat (4) list.push_back(copy_job(source_for(0, 17, 9, any_swizzle()),
+                                         with_rect(surface(17, 9, any_swizzle()), 0, 0, 17, 9)));
+      run_jobs(1, list);
+    endtask
+
+    // Clips
+
+    task automatic test_clip_basic();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t dst;
+      setup(2);
+      dst = with_rect(surface(200, 100), 5, 3, 190, 90);
+      d = fill_job(dst, tb_rng::word());
+      d.set_clip(0, 10, 7, 45, 70);
+      d.set_clip(1, 40, 33, 190, 41);
+      list.push_back(d);
+      d = copy_job(source_for(0, 190, 90), dst);
+      d.set_clip(0, 31, 0, 33, 100);
+      d.set_clip(2, 0, 31, 200, 34);
+      d.set_clip(3, 60, 60, 50, 80);
+      list.push_back(d);
+      d = copy_job(source_for(0, 190, 90), dst);
+      d.set_clip(1, 63, 20, 97, 95);
+      d.clip_en = 4'b1010;
+      d.set_clip(3, 150, 0, 250, 10);
+      list.push_back(d);
+      d = blend_job(source_for(0, 120, 60), source_for(0, 120, 60), with_rect(surface(130, 70), 4, 6, 120, 60),
+                    PD_SRC_OVER);
+      d.set_clip(0, 0, 0, 37, 70);
+      d.set_clip(1, 90, 40, 130, 70);
+      list.push_back(d);
+      run_jobs(2, list);
+    endtask
+
+    task automatic test_clip_empty();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t dst;
+      setup(3);
+
+      // Trailing slices removed, then leading and trailing slices removed
+      dst = surface(1400, 6);
+      d = copy_job(source_for(0, 1400, 6), dst);
+      d.set_clip(0, 0, 0, 300, 6);
+      list.push_back(d);
+      d = copy_job(source_for(0, 1400, 6), dst);
+      d.set_clip(0, 600, 1, 700, 5);
+      list.push_back(d);
+      d = fill_job(with_rect(dst, 0, 0, 1400, 6), tb_rng::word());
+      d.set_clip(0, 1030, 0, 1040, 6);
+      list.push_back(d);
+
+      // Every tile removed
+      dst = surface(64, 64);
+      d = copy_job(source_for(0, 64, 64), dst);
+      d.set_clip(0, 500, 500, 600, 600);
+      list.push_back(d);
+      d = fill_job(dst, tb_rng::word());
+      d.set_clip(0, 10, 10, 10, 40);
+      d.set_clip(1, 20, 30, 40, 20);
+      list.push_back(d);
+      d = copy_job(source_for(3, 64, 64), dst, 3);
+      d.set_clip(2, 64, 0, 100, 64);
+      list.push_back(d);
+      run_jobs(3, list);
+      if (tb_run::errors > 0) return;
+
+      // A zero-area destination rect is rejected as BAD_GEOMETRY
+      d = fill_job(with_rect(surface(32, 32), 4, 4, 0, 10), tb_rng::word());
+      expect_rejected(3, d, SYN_BAD_GEOMETRY);
+      d = copy_job(source_for(0, 10, 1), with_rect(surface(32, 32), 4, 4, 10, 0));
+      expect_rejected(3, d, SYN_BAD_GEOMETRY);
+    endtask
+
+    // Submit one job that must halt the queue with a syndrome, then resume
+    task automatic expect_rejected(int q, tb_desc d, int syn_expected);
+      tb_host h;
+      tb_job job;
+      int syn;
+      longint unsigned addr;
+      int index;
+      h = host_of(q);
+      job = h.submit(q, d, 1, 1);
+      h.doorbell(q);
+      h.wait_fault(q, syn, addr, index);
+      if (syn != syn_expected || addr != 0 || index != job.index)
+        tb_run::fail($sformatf("%s (%s): fault syndrome 0x%02h address 0x%0h index %0d, expected 0x%02h, 0, %0d",
+                               job.name(), d.describe(), syn, addr, index, syn_expected, job.index));
+      resume(q);
+    endtask
+
+    task automatic resume(int q);
+      tb_host h;
+      bit [31:0] head;
+      h = host_of(q);
+      h.wr(q, REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+      void'(h.drop_failed(q));
+      repeat (4) @(posedge vif.clk);
+      h.collect(q);
+    endtask
+
+    // Modes
+
+    task automatic test_modes_paired();
+      tb_desc list[$];
+      int w;
+      int h;
+      setup(4);
+      for (int mode = 0; mode < 8; mode++) begin
+        w = (mode % 2 == 0) ? 40 : 70;
+        h = (mode % 2 == 0) ? 24 : 45;
+        list.push_back(copy_job(source_for(mode, w, h, any_swizzle()),
+                                with_rect(surface(w + 3, h + 2, any_swizzle()), 2, 1, w, h), mode));
+      end
+      for (int mode = 0; mode < 8; mode++)
+        list.push_back(copy_job(source_for(mode, 33, 65), with_rect(surface(40, 70), 7, 5, 33, 65), mode));
+      run_jobs(4, list);
+    endtask
+
+    task automatic test_modes_two_src();
+      tb_desc list[$];
+      tb_desc d;
+      setup(5);
+      for (int mode = 0; mode < 8; mode++) begin
+        d = blend_job(source_for(mode, 45, 37, any_swizzle()), source_for(mode, 45, 37, any_swizzle()),
+                      with_rect(surface(50, 40, any_swizzle()), 3, 2, 45, 37), PD_SRC_OVER, mode);
+        d.src1.premul = mode[0];
+        list.push_back(d);
+      end
+      run_jobs(5, list);
+    endtask
+
+    task automatic test_modes_interleave();
+      tb_desc first[$];
+      tb_desc second[$];
+      setup(6);
+      setup(12);
+      for (int mode = 0; mode < 8; mode++) begin
+        first.push_back(copy_job(source_for(mode, 64, 40), with_rect(surface(70, 40), 6, 0, 64, 40), mode));
+        second.push_back(copy_job(source_for(7 - mode, 40, 64), with_rect(surface(40, 70), 0, 5, 40, 64),
+                                  7 - mode));
+      end
+      fork
+        run_jobs(6, first);
+        run_jobs(12, second);
+      join
+    endtask
+
+    // Composition
+
+    task automatic test_blend_rules();
+      tb_desc first[$];
+      tb_desc second[$];
+      tb_desc d;
+      setup(7);
+      setup(8);
+      for (int rule = 0; rule < PD_RULES; rule++) begin
+        for (int straight = 0; straight < 2; straight++) begin
+          d = blend_job(source_for(0, 37, 23), source_for(0, 37, 23), with_rect(surface(40, 25), 1, 2, 37, 23),
+                        rule);
+          d.src1.premul = !straight;
+          d.src2.premul = !straight;
+          d.dst.premul = !straight;
+          if (tb_rng::chance(50)) d.galpha = 8'(tb_rng::range(0, 255));
+          if (straight) first.push_back(d);
+          else second.push_back(d);
+        end
+      end
+
+      // Mask and global alpha together, and the destination read back
+      d = blend_job(source_for(0, 50, 30), source_for(0, 50, 30), with_rect(surface(52, 31), 2, 1, 50, 30),
+                    PD_SRC_OVER);
+      d.mask = with_rect(surface(60, 34, SWZ_ARGB, 3, FMT_A8), 5, 2, 50, 30);
+      d.mask_en = 1;
+      d.galpha = 8'd200;
+      first.push_back(d);
+      d = blend_job(source_for(0, 50, 30), source_for(0, 50, 30), with_rect(surface(52, 31), 2, 1, 50, 30),
+                    PD_SRC_ATOP);
+      d.mask = with_rect(surface(20, 10, SWZ_ARGB, 0, FMT_A8), 0, 0, 20, 10);
+      d.mask_en = 1;
+      second.push_back(d);
+      for (int rule = 0; rule < PD_RULES; rule += 3) begin
+        d = copy_job(source_for(0, 36, 20), with_rect(surface(40, 22), 2, 1, 36, 20));
+        d.rule = rule;
+        d.src2_en = 1;
+        d.src2_is_dst = 1;
+        d.dst.premul = rule[0];
+        d.galpha = 8'(tb_rng::range(0, 255));
+        if (rule > 6) begin
+          d.mask = solid_surf(tb_rng::word(), 1, 1);
+          d.mask_en = 1;
+        end
+        second.push_back(d);
+      end
+      d = blend_job(solid_surf(32'h80FF_4020, 1, 1), source_for(0, 30, 30), with_rect(surface(30, 30), 0, 0, 30, 30),
+                    PD_SRC_OVER);
+      d.src1.premul = 0;
+      first.push_back(d);
+      fork
+        run_jobs(7, first);
+        run_jobs(8, second);
+      join
+    endtask
+
+    task automatic test_rop3();
+      tb_desc list[$];
+      tb_desc d;
+      bit [7:0] codes[$];
+      setup(9);
+      codes = '{8'hCC, 8'hAA, 8'h66, 8'hF0, 8'h5A, 8'h96, 8'hB8, 8'hE2, 8'h00, 8'hFF, 8'h33, 8'h88};
+      repeat (4) codes.push_back(8'(tb_rng::range(0, 255)));
+      foreach (codes[i]) begin
+        d = new();
+        d.op = OP_ROP;
+        d.rop = codes[i];
+        d.dst = with_rect(surface(45, 21, any_swizzle()), 3, 1, 41, 19);
+        d.src1 = source_for(0, 41, 19, any_swizzle());
+        d.src1_en = 1;
+        d.src2_en = 1;
+        if (i % 2 == 0) d.src2_is_dst = 1;
+        else d.src2 = source_for(0, 41, 19, any_swizzle());
+        d.brush = {tb_rng::word(), tb_rng::word()};
+        d.brush_fg = tb_rng::word();
+        d.brush_bg = tb_rng::word();
+        d.brush_ox = int'(tb_rng::range(0, 7));
+        d.brush_oy = int'(tb_rng::range(0, 7));
+        d.mode = (i >= 12) ? int'(tb_rng::range(0, 7)) : 0;
+        source_size(d.mode, 41, 19, d.src1.w, d.src1.h);
+        if (!d.src2_is_dst) source_size(d.mode, 41, 19, d.src2.w, d.src2.h);
+        list.push_back(d);
+      end
+      run_jobs(9, list);
+    endtask
+
+    // Area scaling: source rect sw x sh onto a destination rect w x h
+    function tb_desc scaled_copy(int sw, int sh, int w, int h, bit [31:0] hstep, bit [31:0] vstep,
+                                 int mode = 0);
+      tb_desc d;
+      tb_surf_t src;
+      src = surface(sw + 3, sh + 2, any_swizzle());
+      src = with_rect(src, 2, 1, sw, sh);
+      d = copy_job(src, with_rect(surface(w + 4, h + 2, any_swizzle()), 1, 1, w, h), mode);
+      d.hstep1 = hstep;
+      d.vstep1 = vstep;
+      d.fix_inverses();
+      return d;
+    endfunction
+
+    task automatic test_scale_down();
+      tb_desc list[$];
+      tb_desc d;
+      setup(10);
+      list.push_back(scaled_copy(64, 48, 32, 24, 32'h0200_0000, 32'h0200_0000));
+      list.push_back(scaled_copy(74, 37, 20, 10, 32'h03B3_3333, 32'h03B3_3333));
+      list.push_back(scaled_copy(256, 64, 16, 4, 32'h1000_0000, 32'h1000_0000));
+      list.push_back(scaled_copy(512, 1, 32, 1, 32'h1000_0000, STEP_ONE));
+      list.push_back(scaled_copy(1, 128, 1, 8, STEP_ONE, 32'h1000_0000));
+      list.push_back(scaled_copy(128, 1, 64, 1, 32'h0200_0000, STEP_ONE));
+      list.push_back(scaled_copy(1, 37, 1, 10, STEP_ONE, 32'h03B3_3333));
+      list.push_back(scaled_copy(100, 60, 50, 16, 32'h0200_0000, 32'h03B3_3333));
+      list.push_back(scaled_copy(1100, 8, 550, 4, 32'h0200_0000, 32'h0200_0000));
+      list.push_back(scaled_copy(48, 64, 32, 24, 32'h0200_0000, 32'h0200_0000, 1));
+      d = scaled_copy(64, 64, 32, 32, 32'h0200_0000, 32'h0200_0000);
+      d.op = OP_BLEND;
+      d.rule = PD_SRC_OVER;
+      d.src2 = source_for(0, 32, 32);
+      d.src2_en = 1;
+      d.src1.premul = 0;
+      list.push_back(d);
+      run_jobs(10, list);
+    endtask
+
+    task automatic test_scale_up();
+      tb_desc list[$];
+      setup(11);
+      list.push_back(scaled_copy(16, 12, 32, 24, 32'h0080_0000, 32'h0080_0000));
+      list.push_back(scaled_copy(20, 1, 40, 2, 32'h0080_0000, 32'h0080_0000));
+      list.push_back(scaled_copy(1, 10, 2, 20, 32'h0080_0000, 32'h0080_0000));
+      list.push_back(scaled_copy(1, 4, 16, 64, 32'h0010_0000, 32'h0010_0000));
+      list.push_back(scaled_copy(4, 1, 64, 16, 32'h0010_0000, 32'h0010_0000));
+      list.push_back(scaled_copy(300, 10, 600, 20, 32'h0080_0000, 32'h0080_0000));
+      list.push_back(scaled_copy(20, 30, 60, 40, 32'h0080_0000, 32'h0080_0000, 3));
+      list.push_back(scaled_copy(23, 17, 40, 30, 32'h0093_3333, 32'h0091_0000));
+      run_jobs(11, list);
+    endtask
+
+    // Sixteen queues on three hosts
+
+    task automatic run_queue_random(int q, int jobs);
+      tb_desc list[$];
+      repeat (jobs) list.push_back(random_job(48));
+      run_jobs(q, list);
+    endtask
+
+    task automatic test_multi_queue();
+      for (int q = 0; q < QUEUES; q++)
+        setup(q, (q % 3 == 0) ? 2 : 3, int'(tb_rng::range(1, 16)), q < 2 || q == 11);
+      for (int q = 0; q < QUEUES; q++) begin
+        automatic int qq = q;
+        fork
+          run_queue_random(qq, (qq % 3 == 0) ? 9 : 6);
+        join_none
+      end
+      wait fork;
+    endtask
+
+    // Registers
+
+    task automatic expect_read(int addr, bit [2:0] prot, bit [31:0] value, bit [1:0] resp_expected,
+                               string what);
+      bit [31:0] data;
+      bit [1:0] resp;
+      bus.read(addr, prot, data, resp);
+      if (data !== value || resp !== resp_expected)
+        tb_run::fail($sformatf("%s: read of 0x%05h gave 0x%08h resp %0d, expected 0x%08h resp %0d",
+                               what, addr, data, resp, value, resp_expected));
+    endtask
+
+    task automatic expect_write(int addr, bit [31:0] data, bit [3:0] strb, bit [2:0] prot,
+                                bit [1:0] resp_expected, string what);
+      bit [1:0] resp;
+      bus.write(addr, data, strb, prot, resp);
+      if (resp !== resp_expected)
+        tb_run::fail($sformatf("%s: write of 0x%05h answered %0d, expected %0d", what, addr, resp,
+                               resp_expected));
+    endtask
+
+    task automatic test_regs_reset();
+      int base;
+      bit [2:0] ns;
+      ns = 3'b010;
+      for (int q = 0; q < QUEUES; q++) begin
+        base = q * QUEUE_PAGE;
+        expect_read(base + REG_RING_BASE_LO, ns, 0, RESP_OKAY, "RING_BASE_LO reset");
+        expect_read(base + REG_RING_BASE_HI, ns, 0, RESP_OKAY, "RING_BASE_HI reset");
+        expect_read(base + REG_RING_SIZE, ns, 0, RESP_OKAY, "RING_SIZE reset");
+        expect_read(base + REG_HEAD, ns, 0, RESP_OKAY, "HEAD reset");
+        expect_read(base + REG_TAIL, ns, 0, RESP_OKAY, "TAIL reset");
+        expect_read(base + REG_WEIGHT, ns, 1, RESP_OKAY, "WEIGHT reset");
+        expect_read(base + REG_CLASS, ns, 0, RESP_OKAY, "CLASS reset");
+        expect_read(base + REG_CTRL, ns, 0, RESP_OKAY, "CTRL reset");
+        expect_read(base + REG_STATUS, ns, 0, RESP_OKAY, "STATUS reset");
+        expect_read(base + REG_IRQ_STATUS, ns, 0, RESP_OKAY, "IRQ_STATUS reset");
+        expect_read(base + REG_IRQ_ENABLE, ns, 0, RESP_OKAY, "IRQ_ENABLE reset");
+        expect_read(base + REG_FAULT_SYN, ns, 0, RESP_OKAY, "FAULT_SYN reset");
+        expect_read(base + REG_FAULT_ADDR_LO, ns, 0, RESP_OKAY, "FAULT_ADDR_LO reset");
+        expect_read(base + REG_FAULT_ADDR_HI, ns, 0, RESP_OKAY, "FAULT_ADDR_HI reset");
+        expect_read(base + REG_FAULT_INDEX, ns, 0, RESP_OKAY, "FAULT_INDEX reset");
+        expect_read(base + REG_RD_BYTES_LO, ns, 0, RESP_OKAY, "RD_BYTES_LO reset");
+        expect_read(base + REG_RD_BYTES_HI, ns, 0, RESP_OKAY, "RD_BYTES_HI reset");
+        expect_read(base + REG_WR_BYTES_LO, ns, 0, RESP_OKAY, "WR_BYTES_LO reset");
+        expect_read(base + REG_WR_BYTES_HI, ns, 0, RESP_OKAY, "WR_BYTES_HI reset");
+        expect_read(base + 'h03C, ns, 0, RESP_OKAY, "unmapped queue word");
+        expect_read(base + 'hFFC, ns, 0, RESP_OKAY, "unmapped queue word");
+        base = SECURE_PAGE + q * SECURE_STRIDE;
+        expect_read(base + SEC_STREAM_ID, 3'b000, q, RESP_OKAY, "STREAM_ID reset");
+        expect_read(base + SEC_PROT, 3'b000, PROT_RESET, RESP_OKAY, "PROT reset");
+        expect_read(base + SEC_TOK_RATE, 3'b000, 32'h2000, RESP_OKAY, "TOK_RATE reset");
+        expect_read(base + SEC_TOK_DEPTH, 3'b000, 32'h10_0000, RESP_OKAY, "TOK_DEPTH reset");
+        expect_read(base + SEC_RD_CAP, 3'b000, 88, RESP_OKAY, "RD_CAP reset");
+        expect_read(base + 'h14, 3'b000, 0, RESP_OKAY, "unmapped secure word");
+      end
+      expect_read(SECURE_PAGE + 'h200, 3'b000, 0, RESP_OKAY, "unmapped secure word");
+      expect_read(INFO_PAGE + INFO_ID, ns, INFO_ID_VALUE, RESP_OKAY, "ID");
+      expect_read(INFO_PAGE + INFO_VERSION, ns, INFO_VERSION_VALUE, RESP_OKAY, "VERSION");
+      expect_read(INFO_PAGE + INFO_CONFIG, 3'b000, 32'h6020_0010, RESP_OKAY, "CONFIG");
+      expect_read(INFO_PAGE + 'h00C, ns, 0, RESP_OKAY, "unmapped info word");
+
+      // Access types
+      for (int q = 0; q < QUEUES; q += 5) begin
+        base = q * QUEUE_PAGE;
+        expect_write(base + REG_RING_BASE_LO, 32'hDEAD_BEEF, 4'hF, ns, RESP_OKAY, "RING_BASE_LO");
+        expect_read(base + REG_RING_BASE_LO, ns, 32'hDEAD_BE00, RESP_OKAY, "RING_BASE_LO low bits");
+        expect_write(base + REG_RING_BASE_HI, 32'hFFFF_FFA5, 4'hF, ns, RESP_OKAY, "RING_BASE_HI");
+        expect_read(base + REG_RING_BASE_HI, ns, 32'hA5, RESP_OKAY, "RING_BASE_HI width");
+        expect_write(base + REG_RING_SIZE, 15, 4'hF, ns, RESP_OKAY, "RING_SIZE");
+        expect_read(base + REG_RING_SIZE, ns, 12, RESP_OKAY, "RING_SIZE clamp");
+        expect_write(base + REG_RING_SIZE, 3, 4'hF, ns, RESP_OKAY, "RING_SIZE");
+        expect_read(base + REG_RING_SIZE, ns, 3, RESP_OKAY, "RING_SIZE");
+        expect_write(base + REG_WEIGHT, 0, 4'hF, ns, RESP_OKAY, "WEIGHT");
+        expect_read(base + REG_WEIGHT, ns, 1, RESP_OKAY, "WEIGHT 0 stores 1");
+        expect_write(base + REG_WEIGHT, 31, 4'hF, ns, RESP_OKAY, "WEIGHT");
+        expect_read(base + REG_WEIGHT, ns, 16, RESP_OKAY, "WEIGHT clamp");
+        expect_write(base + REG_WEIGHT, 7, 4'hF, ns, RESP_OKAY, "WEIGHT");
+        expect_read(base + REG_WEIGHT, ns, 7, RESP_OKAY, "WEIGHT");
+        expect_write(base + REG_CLASS, 32'hFFFF_FFFF, 4'hF, ns, RESP_OKAY, "CLASS");
+        expect_read(base + REG_CLASS, ns, 1, RESP_OKAY, "CLASS width");
+        expect_write(base + REG_IRQ_ENABLE, 32'hFFFF_FFFF, 4'hF, ns, RESP_OKAY, "IRQ_ENABLE");
+        expect_read(base + REG_IRQ_ENABLE, ns, 3, RESP_OKAY, "IRQ_ENABLE width");
+        expect_write(base + REG_HEAD, 5, 4'hF, ns, RESP_OKAY, "HEAD");
+        expect_read(base + REG_HEAD, ns, 0, RESP_OKAY, "HEAD is read-only");
+        expect_write(base + REG_STATUS, 32'hFFFF_FFFF, 4'hF, ns, RESP_OKAY, "STATUS");
+        expect_read(base + REG_STATUS, ns, 0, RESP_OKAY, "STATUS is read-only");
+        expect_write(base + REG_FAULT_SYN, 32'hFF, 4'hF, ns, RESP_OKAY, "FAULT_SYN");
+        expect_read(base + REG_FAULT_SYN, ns, 0, RESP_OKAY, "FAULT_SYN is read-only");
+        expect_write(base + REG_RD_BYTES_LO, 32'hFF, 4'hF, ns, RESP_OKAY, "RD_BYTES_LO");
+        expect_read(base + REG_RD_BYTES_LO, ns, 0, RESP_OKAY, "RD_BYTES_LO is read-only");
+        expect_write(base + REG_TAIL, 32'h0000_0FFF, 4'hF, ns, RESP_OKAY, "TAIL");
+        expect_read(base + REG_TAIL, ns, 7, RESP_OKAY, "TAIL masked to the ring size");
+        expect_write(base + REG_TAIL, 0, 4'hF, ns, RESP_OKAY, "TAIL");
+        expect_write(base + REG_IRQ_STATUS, 32'h3, 4'hF, ns, RESP_OKAY, "IRQ_STATUS");
+        expect_read(base + REG_IRQ_STATUS, ns, 0, RESP_OKAY, "IRQ_STATUS W1C of clear bits");
+        expect_write(base + REG_CTRL, CTRL_ABORT | CTRL_RESUME, 4'hF, ns, RESP_OKAY, "CTRL");
+        expect_read(base + REG_CTRL, ns, 0, RESP_OKAY, "CTRL ABORT and RESUME read 0");
+        expect_read(base + REG_STATUS, ns, 0, RESP_OKAY, "ABORT and RESUME while IDLE");
+        expect_write(base + REG_CTRL, CTRL_ENABLE, 4'hF, ns, RESP_OKAY, "CTRL");
+        expect_read(base + REG_CTRL, ns, 1, RESP_OKAY, "CTRL ENABLE");
+        expect_write(base + REG_RING_SIZE, 5, 4'hF, ns, RESP_OKAY, "RING_SIZE while enabled");
+        expect_read(base + REG_RING_SIZE, ns, 3, RESP_OKAY, "RING_SIZE write ignored while enabled");
+        expect_write(base + REG_RING_BASE_LO, 32'h1234_5600, 4'hF, ns, RESP_OKAY, "RING_BASE_LO while enabled");
+        expect_read(base + REG_RING_BASE_LO, ns, 32'hDEAD_BE00, RESP_OKAY, "RING_BASE_LO ignored while enabled");
+        expect_write(base + REG_CTRL, 0, 4'hF, ns, RESP_OKAY, "CTRL");
+        base = SECURE_PAGE + q * SECURE_STRIDE;
+        expect_write(base + SEC_STREAM_ID, 32'hFFFF_ABCD, 4'hF, 3'b000, RESP_OKAY, "STREAM_ID");
+        expect_read(base + SEC_STREAM_ID, 3'b000, 32'h0000_ABCD, RESP_OKAY, "STREAM_ID width");
+        expect_write(base + SEC_PROT, 32'hFF, 4'hF, 3'b000, RESP_OKAY, "PROT");
+        expect_read(base + SEC_PROT, 3'b000, 7, RESP_OKAY, "PROT width");
+        expect_write(base + SEC_RD_CAP, 0, 4'hF, 3'b000, RESP_OKAY, "RD_CAP");
+        expect_read(base + SEC_RD_CAP, 3'b000, 1, RESP_OKAY, "RD_CAP 0 stores 1");
+        expect_write(base + SEC_RD_CAP, 100, 4'hF, 3'b000, RESP_OKAY, "RD_CAP");
+        expect_read(base + SEC_RD_CAP, 3'b000, 88, RESP_OKAY, "RD_CAP clamp");
+        expect_write(base + SEC_TOK_RATE, 32'h1234_5678, 4'hF, 3'b000, RESP_OKAY, "TOK_RATE");
+        expect_read(base + SEC_TOK_RATE, 3'b000, 32'h1234_5678, RESP_OKAY, "TOK_RATE");
+        expect_write(base + SEC_TOK_DEPTH, 32'h8765_4321, 4'hF, 3'b000, RESP_OKAY, "TOK_DEPTH");
+        expect_read(base + SEC_TOK_DEPTH, 3'b000, 32'h8765_4321, RESP_OKAY, "TOK_DEPTH");
+      end
+      expect_write(INFO_PAGE + INFO_ID, 0, 4'hF, ns, RESP_OKAY, "ID");
+      expect_read(INFO_PAGE + INFO_ID, ns, INFO_ID_VALUE, RESP_OKAY, "ID is read-only");
+    endtask
+
+    task automatic test_regs_access();
+      int base;
+      bit [2:0] ns;
+      ns = 3'b010;
+
+      // Non-secure accesses to the secure page
+      for (int q = 0; q < QUEUES; q += 3) begin
+        base = SECURE_PAGE + q * SECURE_STRIDE;
+        expect_read(base + SEC_STREAM_ID, ns, 0, RESP_SLVERR, "non-secure STREAM_ID read");
+        expect_write(base + SEC_STREAM_ID, 32'h5555, 4'hF, ns, RESP_SLVERR, "non-secure STREAM_ID write");
+        expect_write(base + SEC_PROT, 32'h0, 4'hF, 3'b011, RESP_SLVERR, "non-secure PROT write");
+        expect_read(base + SEC_STREAM_ID, 3'b000, q, RESP_OKAY, "STREAM_ID after non-secure write");
+        expect_read(base + SEC_PROT, 3'b001, PROT_RESET, RESP_OKAY, "PROT after non-secure write");
+      end
+      expect_read(SECURE_PAGE + 'h800, 3'b110, 0, RESP_SLVERR, "non-secure unmapped secure word");
+
+      // Above the map
+      expect_read(MAP_END, 3'b000, 0, RESP_DECERR, "read at the end of the map");
+      expect_read('h1FFFC, ns, 0, RESP_DECERR, "read at the top of the address space");
+      expect_write(MAP_END + 'h10, 32'h1, 4'hF, 3'b000, RESP_DECERR, "write above the map");
+      expect_write('h1F000, 32'h1, 4'hF, ns, RESP_DECERR, "write above the map");
+
+      // Partial strobes
+      base = 2 * QUEUE_PAGE;
+      expect_write(base + REG_RING_BASE_LO, 32'h1122_3344, 4'hF, ns, RESP_OKAY, "RING_BASE_LO");
+      expect_write(base + REG_RING_BASE_LO, 32'hAABB_CCDD, 4'b0100, ns, RESP_OKAY, "RING_BASE_LO byte 2");
+      expect_read(base + REG_RING_BASE_LO, ns, 32'h11BB_3300, RESP_OKAY, "RING_BASE_LO byte 2");
+      expect_write(base + REG_RING_BASE_LO, 32'hAABB_CCDD, 4'b1010, ns, RESP_OKAY, "RING_BASE_LO bytes 1, 3");
+      expect_read(base + REG_RING_BASE_LO, ns, 32'hAABB_CC00, RESP_OKAY, "RING_BASE_LO bytes 1, 3");
+      expect_write(base + REG_WEIGHT, 32'h0000_0100, 4'b0010, ns, RESP_OKAY, "WEIGHT byte 1");
+      expect_read(base + REG_WEIGHT, ns, 1, RESP_OKAY, "WEIGHT byte 1 only");
+      expect_write(base + REG_WEIGHT, 32'h0000_0009, 4'b0001, ns, RESP_OKAY, "WEIGHT byte 0");
+      expect_read(base + REG_WEIGHT, ns, 9, RESP_OKAY, "WEIGHT byte 0");
+      expect_write(base + REG_RING_SIZE, 32'h0000_0004, 4'b0001, ns, RESP_OKAY, "RING_SIZE");
+      expect_write(base + REG_TAIL, 32'h0000_0003, 4'b0001, ns, RESP_OKAY, "TAIL partial");
+      expect_read(base + REG_TAIL, ns, 0, RESP_OKAY, "TAIL ignores a partial strobe");
+      expect_write(base + REG_CTRL, CTRL_ENABLE, 4'b0001, ns, RESP_OKAY, "CTRL partial");
+      expect_read(base + REG_CTRL, ns, 0, RESP_OKAY, "CTRL ignores a partial strobe");
+      expect_write(base + REG_IRQ_ENABLE, 32'h3, 4'b0000, ns, RESP_OKAY, "IRQ_ENABLE no strobe");
+      expect_read(base + REG_IRQ_ENABLE, ns, 0, RESP_OKAY, "IRQ_ENABLE no strobe");
+      base = SECURE_PAGE + 2 * SECURE_STRIDE;
+      expect_write(base + SEC_STREAM_ID, 32'h0000_7700, 4'b0010, 3'b000, RESP_OKAY, "STREAM_ID byte 1");
+      expect_read(base + SEC_STREAM_ID, 3'b000, 32'h7702, RESP_OKAY, "STREAM_ID byte 1");
+      expect_write(base + SEC_TOK_RATE, 32'hFFFF_FFFF, 4'b1000, 3'b000, RESP_OKAY, "TOK_RATE byte 3");
+      expect_read(base + SEC_TOK_RATE, 3'b000, 32'hFF00_2000, RESP_OKAY, "TOK_RATE byte 3");
+
+      // IRQ_STATUS W1C with a real DONE, partial strobes ignored
+      hyp.set_stream(2, 16'h0002, PROT_RESET);
+      setup(2);
+      run_one(2, fill_job(surface(8, 8), tb_rng::word()));
+      cluster.wr(2, REG_IRQ_ENABLE, 0);
+      run_one_no_wait(2, fill_job(surface(8, 8), tb_rng::word()));
+      wait_head(2);
+      expect_read(2 * QUEUE_PAGE + REG_IRQ_STATUS, ns, IRQ_DONE, RESP_OKAY, "DONE set");
+      expect_write(2 * QUEUE_PAGE + REG_IRQ_STATUS, IRQ_DONE, 4'b0001, ns, RESP_OKAY, "IRQ_STATUS partial");
+      expect_read(2 * QUEUE_PAGE + REG_IRQ_STATUS, ns, IRQ_DONE, RESP_OKAY, "IRQ_STATUS ignores partial");
+      if (vif.irq[2]) tb_run::fail("o_irq set with IRQ_ENABLE 0");
+      cluster.wr(2, REG_IRQ_ENABLE, IRQ_DONE);
+      repeat (2) @(posedge vif.clk);
+      if (!vif.irq[2]) tb_run::fail("o_irq clear with DONE and its enable set");
+      expect_write(2 * QUEUE_PAGE + REG_IRQ_STATUS, IRQ_DONE, 4'hF, ns, RESP_OKAY, "IRQ_STATUS");
+      expect_read(2 * QUEUE_PAGE + REG_IRQ_STATUS, ns, 0, RESP_OKAY, "IRQ_STATUS cleared");
+      repeat (2) @(posedge vif.clk);
+      if (vif.irq[2]) tb_run::fail("o_irq still set after W1C");
+
+      // Byte counters: two 8x8 fills write 256 bytes each plus 32-byte records
+      check_counter(2, REG_WR_BYTES_LO, 2 * (256 + 32), "WR_BYTES");
+      check_counter(2, REG_RD_BYTES_LO, 2 * 256, "RD_BYTES");
+    endtask
+
+    task automatic check_counter(int q, int offset, longint unsigned expected, string what);
+      bit [31:0] lo;
+      bit [31:0] hi;
+      bit [31:0] hi2;
+      tb_host h;
+      h = host_of(q);
+      h.rd(q, offset + 4, hi);
+      h.rd(q, offset, lo);
+      h.rd(q, offset + 4, hi2);
+      if ({hi2, lo} != expected)
+        tb_run::fail($sformatf("%s of queue %0d is %0d, expected %0d", what, q, {hi2, lo}, expected));
+    endtask
+
+    task automatic run_one_no_wait(int q, tb_desc d);
+      tb_host h;
+      h = host_of(q);
+      void'(h.submit(q, d));
+      h.doorbell(q);
+    endtask
+
+    // Poll HEAD until every open job of the queue has completed
+    task automatic wait_head(int q, int max_polls = 20000);
+      tb_host h;
+      h = host_of(q);
+      repeat (max_polls) begin
+        h.collect(q);
+        if (h.queues[q].open.size() == 0 || tb_run::errors > 0) return;
+        repeat (20) @(posedge vif.clk);
+      end
+      tb_run::fail($sformatf("queue %0d: HEAD did not reach TAIL", q));
+    endtask
+
+    // Register header offsets against the register map
+    task automatic test_regs_header();
+      tb_named_t table_rows[$];
+      int value;
+      if (itb_regs_header_present() == 0) begin
+        tb_run::fail("the register header could not be compiled into the testbench");
+        return;
+      end
+      table_rows = '{
+        '{"QUEUE_PAGE", QUEUE_PAGE}, '{"RING_BASE_LO", REG_RING_BASE_LO},
+        '{"RING_BASE_HI", REG_RING_BASE_HI}, '{"RING_SIZE", REG_RING_SIZE}, '{"HEAD", REG_HEAD},
+        '{"TAIL", REG_TAIL}, '{"WEIGHT", REG_WEIGHT}, '{"CLASS", REG_CLASS}, '{"CTRL", REG_CTRL},
+        '{"STATUS", REG_STATUS}, '{"IRQ_STATUS", REG_IRQ_STATUS}, '{"IRQ_ENABLE", REG_IRQ_ENABLE},
+        '{"FAULT_SYN", REG_FAULT_SYN}, '{"FAULT_ADDR_LO", REG_FAULT_ADDR_LO},
+        '{"FAULT_ADDR_HI", REG_FAULT_ADDR_HI}, '{"FAULT_INDEX", REG_FAULT_INDEX},
+        '{"RD_BYTES_LO", REG_RD_BYTES_LO}, '{"RD_BYTES_HI", REG_RD_BYTES_HI},
+        '{"WR_BYTES_LO", REG_WR_BYTES_LO}, '{"WR_BYTES_HI", REG_WR_BYTES_HI},
+        '{"SECURE_PAGE", SECURE_PAGE}, '{"SECURE_STRIDE", SECURE_STRIDE},
+        '{"STREAM_ID", SEC_STREAM_ID}, '{"PROT", SEC_PROT}, '{"TOK_RATE", SEC_TOK_RATE},
+        '{"TOK_DEPTH", SEC_TOK_DEPTH}, '{"RD_CAP", SEC_RD_CAP}, '{"INFO_PAGE", INFO_PAGE},
+        '{"ID", INFO_ID}, '{"VERSION", INFO_VERSION}, '{"CONFIG", INFO_CONFIG},
+        '{"ID_VALUE", INFO_ID_VALUE}, '{"VERSION_VALUE", INFO_VERSION_VALUE}, '{"MAP_END", MAP_END},
+        '{"CTRL_ENABLE", CTRL_ENABLE}, '{"CTRL_ABORT", CTRL_ABORT}, '{"CTRL_RESUME", CTRL_RESUME},
+        '{"STATUS_HALTED", 1 << STATUS_HALTED_BIT}, '{"STATUS_BUSY", 1 << STATUS_BUSY_BIT},
+        '{"IRQ_DONE", IRQ_DONE}, '{"IRQ_FAULT", IRQ_FAULT}, '{"JS_HALT", ST_HALT},
+        '{"PROT_RESET", PROT_RESET}, '{"TOK_RATE_RESET", 'h2000}, '{"TOK_DEPTH_RESET", 'h10_0000},
+        '{"RD_CAP_MAX", 88}, '{"RING_SIZE_MAX", 12}, '{"WEIGHT_MAX", 16},
+        '{"SYN_RD_SLVERR", SYN_RD_SLVERR}, '{"SYN_RD_DECERR", SYN_RD_DECERR},
+        '{"SYN_WR_SLVERR", SYN_WR_SLVERR}, '{"SYN_WR_DECERR", SYN_WR_DECERR}, '{"SYN_ABORT", SYN_ABORT},
+        '{"SYN_BAD_FORMAT", SYN_BAD_FORMAT}, '{"SYN_BAD_DST_FMT", SYN_BAD_DST_FMT},
+        '{"SYN_BAD_OP", SYN_BAD_OP}, '{"SYN_BAD_STEP", SYN_BAD_STEP},
+        '{"SYN_BAD_POLYPHASE", SYN_BAD_POLYPHASE}, '{"SYN_ODD_EDGE", SYN_ODD_EDGE},
+        '{"SYN_BAD_GEOMETRY", SYN_BAD_GEOMETRY}, '{"SYN_BAD_SWIZZLE", SYN_BAD_SWIZZLE},
+        '{"SYN_BAD_SOURCES", SYN_BAD_SOURCES}, '{"SYN_BAD_MASK", SYN_BAD_MASK},
+        '{"DESC_BYTES", DESC_BYTES}, '{"D_CTRL", 'h80}, '{"D_PARAM", 'h88}, '{"D_TABLES", 'h9C},
+        '{"D_CLIP_TL3", 'hB8}, '{"D_S2_VINV", 'hDC}, '{"D_RECORD", RECORD_OFFSET},
+        '{"ATTR_PREMULT", 1 << 13}, '{"ATTR_SOLID", 1 << 14}, '{"CTRL_SRC2_IS_DST", 1 << 19},
+        '{"CTRL_IRQ_DONE", 1 << 25}, '{"PARAM_CLIP_EN_SHIFT", 20}, '{"FMT_A8", FMT_A8},
+        '{"FMT_YUV420_2P", FMT_YUV420_2P}, '{"PD_PLUS", PD_PLUS}
+      };
+      foreach (table_rows[i]) begin
+        value = itb_regs_header_value(table_rows[i].name);
+        if (value != table_rows[i].value)
+          tb_run::fail($sformatf("register header %s is 0x%0h, the register map gives 0x%0h",
+                                 table_rows[i].name, value, table_rows[i].value));
+      end
+
+      // Drive a queue and the secure page through the header's offsets
+      expect_write(itb_regs_header_value("Q3_WEIGHT"), 5, 4'hF, 3'b010, RESP_OKAY, "header WEIGHT");
+      expect_read(3 * QUEUE_PAGE + REG_WEIGHT, 3'b010, 5, RESP_OKAY, "WEIGHT through the header");
+      expect_write(itb_regs_header_value("Q3_STREAM_ID"), 32'h33, 4'hF, 3'b000, RESP_OKAY, "header STREAM_ID");
+      expect_read(SECURE_PAGE + 3 * SECURE_STRIDE + SEC_STREAM_ID, 3'b000, 32'h33, RESP_OKAY,
+                  "STREAM_ID through the header");
+      expect_read(itb_regs_header_value("Q3_STATUS"), 3'b010, 0, RESP_OKAY, "STATUS through the header");
+    endtask
+
+    // A hypervisor write of the stream ID during a job applies to the next job
+    task automatic test_stream_id_change();
+      tb_job first;
+      tb_job second;
+      tb_desc d;
+      int waited;
+      hyp.set_stream(13, 16'hA113, 3'b010);
+      setup(13);
+      d = copy_job(source_for(0, 400, 40), with_rect(surface(400, 40), 0, 0, 400, 40));
+      first = passenger.submit(13, d);
+      passenger.doorbell(13);
+      waited = 0;
+      while (first.first_read_cycle == 0 && waited < 200000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (first.first_read_cycle == 0) tb_run::fail("the first job never read its source");
+      hyp.set_stream(13, 16'h5EC0, 3'b000);
+      second = passenger.submit(13, copy_job(source_for(0, 64, 16), with_rect(surface(64, 16), 0, 0, 64, 16)));
+      passenger.doorbell(13);
+      passenger.wait_idle(13);
+      if (first.sid != 16'hA113 || second.sid != 16'h5EC0)
+        tb_run::fail("stream IDs of the two jobs were not set up as intended");
+      if (first.record_cycle <= first.first_read_cycle)
+        tb_run::fail("the stream ID changed after the first job had completed");
+    endtask
+
+    // Faults
+
+    task automatic check_fault(int q, tb_job job, int syn_expected, longint unsigned lo,
+                               longint unsigned hi);
+      int syn;
+      longint unsigned addr;
+      int index;
+      host_of(q).wait_fault(q, syn, addr, index);
+      if (syn != syn_expected || index != job.index)
+        tb_run::fail($sformatf("%s: syndrome 0x%02h index %0d, expected 0x%02h index %0d", job.name(),
+                               syn, index, syn_expected, job.index));
+      if (hi == 0 && addr != 0)
+        tb_run::fail($sformatf("%s: FAULT_ADDR 0x%0h, expected 0", job.name(), addr));
+      if (hi != 0 && (addr < (lo & ~64'h1F) || addr >= hi || addr % 32 != 0))
+        tb_run::fail($sformatf("%s: FAULT_ADDR 0x%010h is not a burst address in 0x%010h..0x%010h",
+                               job.name(), addr, lo, hi));
+    endtask
+
+    task automatic test_err_read();
+      tb_desc d;
+      tb_job bad;
+      tb_surf_t src;
+      longint unsigned lo;
+      longint unsigned hi;
+      setup(0);
+      setup(5);
+      setup(14);
+      src = source_for(0, 200, 40);
+      lo = src.base + 64'(src.stride) * 20;
+      hi = lo + 64'(src.stride) * 4;
+      tb_memory::add_error(lo, hi, RESP_SLVERR, 0);
+      d = copy_job(src, with_rect(surface(200, 40), 0, 0, 200, 40));
+      fork
+        begin
+          bad = cluster.submit(0, d, 1);
+          cluster.doorbell(0);
+          check_fault(0, bad, SYN_RD_SLVERR, lo, hi);
+          tb_memory::clear_errors();
+          resume(0);
+          run_one(0, copy_job(source_for(0, 50, 20), with_rect(surface(50, 20), 0, 0, 50, 20)));
+        end
+        run_queue_random(5, 5);
+        run_queue_random(14, 5);
+      join
+
+      // DECERR on the destination read back
+      src = with_rect(surface(64, 32), 0, 0, 64, 32);
+      d = copy_job(source_for(0, 64, 32), src);
+      d.rule = PD_SRC_OVER;
+      d.src2_en = 1;
+      d.src2_is_dst = 1;
+      tb_memory::add_error(src.base, src.base + 64'(src.stride) * 32, RESP_DECERR, 0);
+      bad = cluster.submit(0, d, 1);
+      cluster.doorbell(0);
+      check_fault(0, bad, SYN_RD_DECERR, src.base, src.base + 64'(src.stride) * 32);
+      tb_memory::clear_errors();
+      resume(0);
+
+      // Error on a descriptor fetch
+      lo = cluster.queues[0].slot(cluster.queues[0].tail);
+      tb_memory::add_error(lo, lo + 256, RESP_SLVERR, 0);
+      bad = cluster.submit(0, fill_job(surface(16, 16), 32'h1), 1, 1);
+      cluster.doorbell(0);
+      check_fault(0, bad, SYN_RD_SLVERR, lo, lo + 256);
+      tb_memory::clear_errors();
+      resume(0);
+      run_one(0, fill_job(surface(16, 16), 32'h2));
+    endtask
+
+    task automatic test_err_write();
+      tb_desc d;
+      tb_job bad;
+      tb_surf_t dst;
+      longint unsigned lo;
+      longint unsigned hi;
+      setup(1);
+      setup(6);
+      setup(15);
+      dst = with_rect(surface(256, 40), 0, 0, 256, 40);
+      lo = dst.base + 64'(dst.stride) * 30;
+      hi = lo + 64'(dst.stride);
+      tb_memory::add_error(lo, hi, RESP_SLVERR, 1);
+      d = copy_job(source_for(0, 256, 40), dst);
+      fork
+        begin
+          bad = cluster.submit(1, d, 1);
+          cluster.doorbell(1);
+          check_fault(1, bad, SYN_WR_SLVERR, lo, hi);
+          tb_memory::clear_errors();
+          resume(1);
+          run_one(1, fill_job(surface(50, 20), 32'h1234_5678));
+        end
+        run_queue_random(6, 5);
+        run_queue_random(15, 5);
+      join
+
+      // DECERR on the completion record
+      lo = cluster.queues[1].slot(cluster.queues[1].tail);
+      tb_memory::add_error(lo + RECORD_OFFSET, lo + DESC_BYTES, RESP_DECERR, 1);
+      bad = cluster.submit(1, fill_job(surface(16, 16), 32'h3), 1);
+      cluster.doorbell(1);
+      check_fault(1, bad, SYN_WR_DECERR, lo + RECORD_OFFSET, lo + DESC_BYTES);
+      tb_memory::clear_errors();
+      bad.record_seen = 0;
+      resume(1);
+      run_one(1, fill_job(surface(16, 16), 32'h4));
+    endtask
+
+    // One illegal descriptor per syndrome; none may touch memory
+    task automatic test_err_illegal();
+      tb_desc d;
+      setup(4);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.src1.fmt = 15;
+      expect_rejected(4, d, SYN_BAD_FORMAT);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.csc1 = 8;
+      expect_rejected(4, d, SYN_BAD_FORMAT);
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
+      d.dst.fmt = FMT_CLUT8;
+      expect_rejected(4, d, SYN_BAD_DST_FMT);
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
+      d.dst.fmt = FMT_MONO1;
+      expect_rejected(4, d, SYN_BAD_DST_FMT);
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
+      d.dst.solid = 1;
+      expect_rejected(4, d, SYN_BAD_DST_FMT);
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
+      d.op = 3;
+      expect_rejected(4, d, SYN_BAD_OP);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.rule = 13;
+      expect_rejected(4, d, SYN_BAD_OP);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.hstep1 = 32'h1000_0001;
+      expect_rejected(4, d, SYN_BAD_STEP);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.vstep1 = 32'h000F_FFFF;
+      expect_rejected(4, d, SYN_BAD_STEP);
+      d = copy_job(source_for(0, 24, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.hstep1 = 32'h0300_0000;
+      d.filt = 4'b0001;
+      expect_rejected(4, d, SYN_BAD_POLYPHASE);
+      d = fill_job(with_rect(surface(8, 8), 1, 0, 6, 8), 1);
+      d.dst.fmt = FMT_YUV422;
+      d.dst.stride = 16;
+      expect_rejected(4, d, SYN_BAD_FORMAT);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.src1.x = d.src1.width - 4;
+      expect_rejected(4, d, SYN_BAD_GEOMETRY);
+      d = fill_job(with_rect(surface(8, 8), 8, 0, 4, 4), 1);
+      expect_rejected(4, d, SYN_BAD_GEOMETRY);
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
+      d.dst.stride = 28;
+      expect_rejected(4, d, SYN_BAD_GEOMETRY);
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
+      d.dst.base += 2;
+      expect_rejected(4, d, SYN_BAD_GEOMETRY);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.src1.w = 0;
+      expect_rejected(4, d, SYN_BAD_GEOMETRY);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.src1.swz = 8'hE0;
+      expect_rejected(4, d, SYN_BAD_SWIZZLE);
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
+      d.dst.swz = 8'h00;
+      expect_rejected(4, d, SYN_BAD_SWIZZLE);
+      d = blend_job(source_for(0, 8, 8), source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8), PD_SRC_OVER);
+      d.src2_en = 0;
+      expect_rejected(4, d, SYN_BAD_SOURCES);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.src1_en = 0;
+      expect_rejected(4, d, SYN_BAD_SOURCES);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.mask = with_rect(surface(8, 8), 0, 0, 8, 8);
+      d.mask_en = 1;
+      expect_rejected(4, d, SYN_BAD_MASK);
+
+      // The queue still works, and an unused illegal source is ignored
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.src2.fmt = 31;
+      d.src2.swz = 8'h00;
+      d.src2_en = 1;
+      run_one(4, d);
+    endtask
+
+    task automatic test_abort_resume();
+      tb_desc d;
+      tb_job job;
+      tb_job younger;
+      bit [1:0] resp;
+      int waited;
+      setup(7);
+      setup(8);
+
+      // ABORT while idle has no effect
+      expect_write(7 * QUEUE_PAGE + REG_CTRL, CTRL_ENABLE | CTRL_ABORT, 4'hF, 3'b010, RESP_OKAY, "ABORT while idle");
+      expect_read(7 * QUEUE_PAGE + REG_STATUS, 3'b010, ST_IDLE, RESP_OKAY, "ABORT while idle");
+      expect_read(7 * QUEUE_PAGE + REG_FAULT_SYN, 3'b010, SYN_NONE, RESP_OKAY, "ABORT while idle");
+
+      // Abort a large copy once it writes, with another queue running
+      d = copy_job(source_for(0, 512, 64), with_rect(surface(512, 64), 0, 0, 512, 64));
+      job = infotainment.submit(7, d, 1);
+      younger = infotainment.submit(7, copy_job(source_for(0, 64, 64), with_rect(surface(64, 64), 0, 0, 64, 64)));
+      infotainment.doorbell(7);
+      fork
+        run_queue_random(8, 4);
+        begin
+          waited = 0;
+          while (job.bytes_written == 0 && waited < 400000) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          bus.write(7 * QUEUE_PAGE + REG_CTRL, CTRL_ENABLE | CTRL_ABORT, 4'hF, 3'b010, resp);
+          job.stop_writes(vif.cycle);
+          check_fault(7, job, SYN_ABORT, 0, 0);
+
+          // The younger job waited at its fence, so it was aborted too and runs again after RESUME
+          infotainment.wr(7, REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+          void'(infotainment.drop_failed(7));
+          infotainment.wait_idle(7);
+        end
+      join
+    endtask
+
+    // Reset in mid-traffic, then every port in the first cycle after reset
+    // Present a write and a read together and note the cycle of each handshake;
+    // with in_reset set they are presented in the last reset cycle
+    task automatic present_access(bit in_reset, output int times[5]);
+      int n;
+      times = '{default: -1};
+      vif.awvalid = 1;
+      vif.awaddr = AXIL_ADDR_W'(QUEUE_PAGE + REG_IRQ_ENABLE);
+      vif.awprot = 3'b010;
+      vif.wvalid = 1;
+      vif.wdata = in_reset ? 32'h3 : 32'h1;
+      vif.wstrb = 4'hF;
+      vif.arvalid = 1;
+      vif.araddr = AXIL_ADDR_W'(INFO_PAGE + INFO_ID);
+      vif.arprot = 3'b010;
+      vif.bready = 1;
+      vif.rready = 1;
+      if (in_reset) begin
+        @(posedge vif.clk);
+        @(negedge vif.clk);
+        vif.rst_n = 1;
+      end
+      for (n = 0; n < 100 && (times[3] < 0 || times[4] < 0); n++) begin
+        @(posedge vif.clk);
+        if (vif.awvalid && vif.awready) times[0] = n;
+        if (vif.wvalid && vif.wready) times[1] = n;
+        if (vif.arvalid && vif.arready) times[2] = n;
+        if (vif.bvalid && times[3] < 0) begin
+          times[3] = n;
+          if (vif.bresp != RESP_OKAY) tb_run::fail("write in the first cycle after reset not OKAY");
+        end
+        if (vif.rvalid && times[4] < 0) begin
+          times[4] = n;
+          if (vif.rdata != INFO_ID_VALUE || vif.rresp != RESP_OKAY)
+            tb_run::fail($sformatf("read in the first cycle after reset gave 0x%08h", vif.rdata));
+        end
+        @(negedge vif.clk);
+        if (times[0] >= 0) vif.awvalid = 0;
+        if (times[1] >= 0) vif.wvalid = 0;
+        if (times[2] >= 0) vif.arvalid = 0;
+        if (times[3] >= 0) vif.bready = 0;
+        if (times[4] >= 0) vif.rready = 0;
+      end
+      vif.awvalid = 0;
+      vif.wvalid = 0;
+      vif.arvalid = 0;
+      vif.bready = 0;
+      vif.rready = 0;
+      if (times[3] < 0 || times[4] < 0) tb_run::fail("AXI4-Lite accesses after reset were not answered");
+      repeat (4) @(negedge vif.clk);
+    endtask
+
+    task automatic test_reset_traffic();
+      int first_times[5];
+      int later_times[5];
+      int again_times[5];
+      for (int q = 0; q < 6; q++) setup(q);
+      for (int q = 0; q < 6; q++) begin
+        automatic int qq = q;
+        fork
+          begin
+            tb_desc list[$];
+            repeat (4) list.push_back(random_job(64));
+            while (list.size() > 0) void'(host_of(qq).submit(qq, list.pop_front()));
+            host_of(qq).doorbell(qq);
+          end
+        join_none
+      end
+      wait fork;
+      repeat (int'(tb_rng::range(300, 1500))) @(posedge vif.clk);
+
+      // Reset with an AXI-Lite write and read presented through the last reset cycle
+      bus.lock.get();
+      @(negedge vif.clk);
+      vif.rst_n = 0;
+      repeat (int'(tb_rng::range(2, 6))) @(negedge vif.clk);
+      tb_sb::jobs.delete();
+      tb_memory::clear_errors();
+      tb_sb::reset_live();
+      present_access(1, first_times);
+      present_access(0, later_times);
+      present_access(0, again_times);
+      bus.lock.put();
+      if (first_times != later_times && first_times != again_times)
+        tb_run::fail($sformatf("first AXI4-Lite access after reset took cycles %p (AW, W, AR, B, R), later %p",
+                               first_times, later_times));
+      expect_read(QUEUE_PAGE + REG_IRQ_ENABLE, 3'b010, 1, RESP_OKAY, "writes after reset");
+      expect_read(0 * QUEUE_PAGE + REG_HEAD, 3'b010, 0, RESP_OKAY, "HEAD after reset");
+      expect_read(3 * QUEUE_PAGE + REG_STATUS, 3'b010, 0, RESP_OKAY, "STATUS after reset");
+
+      // The engine runs normally afterwards, the first doorbell right away
+      for (int q = 0; q < 6; q++) setup(q);
+      for (int q = 0; q < 6; q++) begin
+        automatic int qq = q;
+        fork
+          run_queue_random(qq, 3);
+        join_none
+      end
+      wait fork;
+    endtask
+
+    // Throughput at fixed 200-cycle latency without back-pressure
+    task automatic measure(string name, tb_desc d, real target);
+      tb_job job;
+      longint unsigned start;
+      longint unsigned stop;
+      real rate;
+      bit [31:0] status;
+      tb_mem_cfg::no_backpressure(200);
+      setup(0);
+      job = cluster.submit(0, d);
+      start = vif.cycle;
+      cluster.doorbell(0);
+      while (!vif.irq[0]) @(posedge vif.clk);
+      stop = vif.cycle;
+      rate = real'(d.dst.w * d.dst.h) / real'(stop - start);
+      $display("PERF %s %0.2f px/clk (target %0.1f%s), %0d cycles", name, rate, target,
+               (rate < target) ? ", missed" : "", stop - start);
+      cluster.wait_idle(0);
+    endtask
+
+    task automatic test_perf_copy();
+      tb_surf_t src;
+      tb_surf_t dst;
+      src = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
+      dst = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
+      measure("copy_1280x720", copy_job(src, dst), 3.6);
+    endtask
+
+    task automatic test_perf_fill();
+      tb_surf_t dst;
+      dst = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
+      measure("fill_1280x720", fill_job(dst, 32'hFF20_4060), 3.6);
+    endtask
+
+    task automatic test_perf_src_over();
+      tb_surf_t src1;
+      tb_surf_t src2;
+      tb_surf_t dst;
+      src1 = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
+      src2 = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
+      dst = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
+      measure("src_over_1280x720", blend_job(src1, src2, dst, PD_SRC_OVER), 3.4);
+    endtask
+
+    task automatic run(string name);
+      tb_sb::reset_live();
+      case (name)
+        "fill_basic": test_fill_basic();
+        "copy_basic": test_copy_basic();
+        "clip_basic": test_clip_basic();
+        "clip_empty": test_clip_empty();
+        "modes_paired": test_modes_paired();
+        "modes_two_src": test_modes_two_src();
+        "modes_interleave": test_modes_interleave();
+        "blend_rules": test_blend_rules();
+        "rop3": test_rop3();
+        "scale_down": test_scale_down();
+        "scale_up": test_scale_up();
+        "multi_queue": test_multi_queue();
+        "regs_reset": test_regs_reset();
+        "regs_access": test_regs_access();
+        "regs_header": test_regs_header();
+        "stream_id_change": test_stream_id_change();
+        "err_read": test_err_read();
+        "err_write": test_err_write();
+        "err_illegal": test_err_illegal();
+        "abort_resume": test_abort_resume();
+        "reset_traffic": test_reset_traffic();
+        "perf_copy": test_perf_copy();
+        "perf_fill": test_perf_fill();
+        "perf_src_over": test_perf_src_over();
+        default: tb_run::fail($sformatf("unknown test %s", name));
+      endcase
+    endtask
+  endclass
+
+endpackage
