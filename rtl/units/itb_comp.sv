@@ -37,6 +37,8 @@ module itb_comp
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [CHAN_W-1:0] OPAQUE = 8'hFF;
+  localparam logic [2*CHAN_W+CHAN_W-1:0] DIV_ROUND = 256;
+  localparam logic [CHAN_W+24:0] RECIP_ROUND = 1 << 15;
 
   typedef logic [CHAN_W-1:0] chan_t;
   typedef logic [PROD_W-1:0] prod_t;
@@ -61,7 +63,7 @@ module itb_comp
   function automatic recip_table_t make_recip();
     recip_table_t table_value;
     table_value[0] = '0;
-    for (int alpha = 1; alpha < 256; alpha++) begin
+    for (int unsigned alpha = 1; alpha < 256; alpha++) begin
       table_value[alpha] = RECIP_W'((255 * 65536 + alpha / 2) / alpha);
     end
     return table_value;
@@ -71,34 +73,34 @@ module itb_comp
 
   function automatic chan_t div255(prod_t value);
     logic [PROD_W+CHAN_W-1:0] sum;
-    sum = ({CHAN_W'(0), value} << CHAN_W) + (PROD_W + CHAN_W)'(value) + (PROD_W + CHAN_W)'(256);
+    sum = ({CHAN_W'(0), value} << CHAN_W) + {CHAN_W'(0), value} + DIV_ROUND;
     return CHAN_W'(sum >> PROD_W);
   endfunction
 
   function automatic pixel_prod_t scale_pixel(pixel_t value, pixel_t factor);
     pixel_prod_t result;
-    for (int chan = 0; chan < CHANS; chan++) result[chan] = value[chan] * factor[chan];
+    for (int unsigned chan = 0; chan < CHANS; chan++) result[chan] = value[chan] * factor[chan];
     return result;
   endfunction
 
   function automatic pixel_t div255_pixel(pixel_prod_t value);
     pixel_t result;
-    for (int chan = 0; chan < CHANS; chan++) result[chan] = div255(value[chan]);
+    for (int unsigned chan = 0; chan < CHANS; chan++) result[chan] = div255(value[chan]);
     return result;
   endfunction
 
   // Premultiply factor: own alpha on the colors of a straight pixel, else one
   function automatic pixel_t premult_factor(pixel_t value, logic straight);
     pixel_t result;
-    for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
       result[chan] = (straight && chan != ALPHA) ? value[ALPHA] : OPAQUE;
     end
     return result;
   endfunction
 
   // Porter-Duff factors of source and destination
-  function automatic logic [1:0][CHAN_W-1:0] pd_factors(itb_pd_e rule, chan_t src_alpha,
-                                                        chan_t dst_alpha);
+  function automatic logic [2*CHAN_W-1:0] pd_factors(itb_pd_e rule, chan_t src_alpha,
+                                                     chan_t dst_alpha);
     chan_t src_factor;
     chan_t dst_factor;
     case (rule)
@@ -159,6 +161,10 @@ module itb_comp
   endfunction
 
   // Command queue and the tile in progress
+  // verilator lint_off UNUSEDSIGNAL
+  // The command queue depth is not needed.
+  logic         [          1:0] cmd_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic                         cmd_valid;
   logic                         cmd_take;
   itb_compcmd_t                 cmd;
@@ -182,14 +188,12 @@ module itb_comp
       .o_valid(cmd_valid),
       .i_ready(cmd_take),
       .o_data (cmd),
-      // verilator lint_off PINCONNECTEMPTY
-      // The queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(cmd_count)
   );
 
   // Beat issue: every enabled input together, and only against a free output entry
   logic [ CREDIT_W-1:0] credit_r;
+  logic [ CREDIT_W-1:0] out_count;
   logic                 out_fire;
   logic                 need_p1;
   logic                 need_p2;
@@ -251,14 +255,16 @@ module itb_comp
     logic [2:0] brush_row;
     logic [2:0] brush_col;
     brush_row = tile_r.brush_y + 3'(y_r);
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       brush_col = tile_r.brush_x + 3'(x_r) + 3'(lane);
-      issue_brush[lane] = tile_r.brush[{brush_row, brush_col}] ? tile_r.brush_fg : tile_r.brush_bg;
-      if (tile_r.opkind == OP_FILL) issue_src[lane] = tile_r.fill;
+      issue_brush[lane] = pixel_t'(tile_r.brush[{brush_row, brush_col}] ?
+                                   tile_r.brush_fg : tile_r.brush_bg);
+      if (tile_r.opkind == OP_FILL) issue_src[lane] = pixel_t'(tile_r.fill);
       else if (!tile_r.s_en) issue_src[lane] = '0;
-      else if (tile_r.s_pipe) issue_src[lane] = i_p2.px[lane];
-      else issue_src[lane] = i_p1.px[lane];
-      issue_dst[lane]  = tile_r.d_en ? i_p2.px[lane] : '0;
+      else if (tile_r.s_pipe) issue_src[lane] = pixel_t'(i_p2.px[lane]);
+      else issue_src[lane] = pixel_t'(i_p1.px[lane]);
+      if (tile_r.d_en) issue_dst[lane] = pixel_t'(i_p2.px[lane]);
+      else issue_dst[lane] = '0;
       issue_mask[lane] = tile_r.m_en ? i_mask.px[lane][PX_W-1-:CHAN_W] : OPAQUE;
     end
     issue_ctl.blend = tile_r.opkind == OP_BLEND;
@@ -284,7 +290,8 @@ module itb_comp
   end
 
   always_ff @(posedge i_clk) begin
-    ctl_r <= {ctl_r[STAGES-1:0], issue_ctl};
+    ctl_r[0] <= issue_ctl;
+    for (int unsigned stage = 1; stage <= STAGES; stage++) ctl_r[stage] <= ctl_r[stage-1];
   end
 
   // Stage 0: operands
@@ -316,10 +323,10 @@ module itb_comp
   chan_t       [LANES-1:0] mask2_r;
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       src_prod1_r[lane] <= scale_pixel(src0_r[lane], premult_factor(src0_r[lane], src_straight0_r));
       dst_prod1_r[lane] <= scale_pixel(dst0_r[lane], premult_factor(dst0_r[lane], dst_straight0_r));
-      for (int bit_index = 0; bit_index < PX_W; bit_index++) begin
+      for (int unsigned bit_index = 0; bit_index < PX_W; bit_index++) begin
         rop1_r[lane][bit_index/CHAN_W][bit_index%CHAN_W] <= rop3_0_r[{
           brush0_r[lane][bit_index/CHAN_W][bit_index%CHAN_W],
           src0_r[lane][bit_index/CHAN_W][bit_index%CHAN_W],
@@ -329,7 +336,7 @@ module itb_comp
     end
     mask1_r <= mask0_r;
 
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       src2_r[lane] <= ctl_r[1].rop ? rop1_r[lane] : div255_pixel(src_prod1_r[lane]);
       dst2_r[lane] <= div255_pixel(dst_prod1_r[lane]);
     end
@@ -345,8 +352,8 @@ module itb_comp
   chan_t       [LANES-1:0] mask4_r;
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      src_prod3_r[lane] <= scale_pixel(src2_r[lane], {CHANS{ctl_r[2].galpha}});
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      src_prod3_r[lane] <= scale_pixel(src2_r[lane], pixel_t'({CHANS{ctl_r[2].galpha}}));
       src4_r[lane]      <= div255_pixel(src_prod3_r[lane]);
     end
     dst3_r  <= dst2_r;
@@ -362,8 +369,8 @@ module itb_comp
   pixel_t      [LANES-1:0] dst6_r;
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      src_prod5_r[lane] <= scale_pixel(src4_r[lane], {CHANS{mask4_r[lane]}});
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      src_prod5_r[lane] <= scale_pixel(src4_r[lane], pixel_t'({CHANS{mask4_r[lane]}}));
       src6_r[lane]      <= div255_pixel(src_prod5_r[lane]);
     end
     dst5_r <= dst4_r;
@@ -377,7 +384,7 @@ module itb_comp
   chan_t  [LANES-1:0] dst_factor7_r;
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       {dst_factor7_r[lane], src_factor7_r[lane]} <=
           pd_factors(ctl_r[6].rule, src6_r[lane][ALPHA], dst6_r[lane][ALPHA]);
     end
@@ -393,12 +400,12 @@ module itb_comp
   pixel_t      [LANES-1:0] sum10_r;
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      src_prod8_r[lane] <= scale_pixel(src7_r[lane], {CHANS{src_factor7_r[lane]}});
-      dst_prod8_r[lane] <= scale_pixel(dst7_r[lane], {CHANS{dst_factor7_r[lane]}});
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      src_prod8_r[lane] <= scale_pixel(src7_r[lane], pixel_t'({CHANS{src_factor7_r[lane]}}));
+      dst_prod8_r[lane] <= scale_pixel(dst7_r[lane], pixel_t'({CHANS{dst_factor7_r[lane]}}));
       src9_r[lane]      <= div255_pixel(src_prod8_r[lane]);
       dst9_r[lane]      <= div255_pixel(dst_prod8_r[lane]);
-      for (int chan = 0; chan < CHANS; chan++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [CHAN_W:0] sum;
         sum = {1'b0, src9_r[lane][chan]} + {1'b0, dst9_r[lane][chan]};
         sum10_r[lane][chan] <= sum[CHAN_W] ? OPAQUE : sum[CHAN_W-1:0];
@@ -414,10 +421,10 @@ module itb_comp
   itb_px4_t out_px;
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       recip11_r[lane] <= RECIP[sum10_r[lane][ALPHA]];
-      for (int chan = 0; chan < CHANS; chan++) begin
-        recip_prod12_r[lane][chan] <= sum11_r[lane][chan] * recip11_r[lane];
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
+        recip_prod12_r[lane][chan] <= RECIP_PROD_W'(sum11_r[lane][chan]) * RECIP_PROD_W'(recip11_r[lane]);
       end
     end
     sum11_r <= sum10_r;
@@ -425,11 +432,11 @@ module itb_comp
   end
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [RECIP_PROD_W:0] rounded;
         logic [RECIP_PROD_W-RECIP_SHIFT:0] quotient;
-        rounded  = {1'b0, recip_prod12_r[lane][chan]} + (RECIP_PROD_W + 1)'(1 << (RECIP_SHIFT - 1));
+        rounded  = {1'b0, recip_prod12_r[lane][chan]} + RECIP_ROUND;
         quotient = (RECIP_PROD_W - RECIP_SHIFT + 1)'(rounded >> RECIP_SHIFT);
         if (!ctl_r[12].straight_out || chan == ALPHA) begin
           out_px.px[lane][chan*CHAN_W+:CHAN_W] = sum12_r[lane][chan];
@@ -462,10 +469,7 @@ module itb_comp
       .o_valid(o_px_valid),
       .i_ready(i_px_ready),
       .o_data (o_px),
-      // verilator lint_off PINCONNECTEMPTY
-      // The credits already count the queue.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(out_count)
   );
 
   assign out_fire = o_px_valid && i_px_ready;
@@ -479,6 +483,15 @@ module itb_comp
   end
 
 `ifndef SYNTHESIS
+  logic [CREDIT_W-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int unsigned stage = 0; stage <= STAGES; stage++) in_flight += CREDIT_W'(valid_r[stage]);
+  end
+
+  a_credits_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r == out_count + in_flight);
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[12] |-> out_ready);
   a_pop_together_p1 :

@@ -67,7 +67,7 @@ module itb_pack
   // ARGB to the destination word; other formats and the color conversion go here
   function automatic logic [PX_W-1:0] convert(itb_argb_t px, logic [7:0] swizzle);
     logic [PX_W-1:0] word;
-    for (int byte_index = 0; byte_index < PX_BYTES; byte_index++) begin
+    for (int unsigned byte_index = 0; byte_index < PX_BYTES; byte_index++) begin
       if (swizzle[7:6] == 2'(byte_index)) word[byte_index*8+:8] = px[31:24];
       else if (swizzle[5:4] == 2'(byte_index)) word[byte_index*8+:8] = px[23:16];
       else if (swizzle[3:2] == 2'(byte_index)) word[byte_index*8+:8] = px[15:8];
@@ -76,6 +76,12 @@ module itb_pack
     end
     return word;
   endfunction
+
+  // Queue depths are not needed
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [          1:0] cmd_count;
+  logic         [          1:0] queue_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Command queue and the tile in progress
   logic                         cmd_valid;
@@ -105,10 +111,7 @@ module itb_pack
       .o_valid(cmd_valid),
       .i_ready(cmd_take),
       .o_data (cmd),
-      // verilator lint_off PINCONNECTEMPTY
-      // The queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(cmd_count)
   );
 
   // Convert stage
@@ -144,11 +147,11 @@ module itb_pack
 
   always_comb begin
     logic clipped_in;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       itb_coord_t x;
       x = x_r + COORD_W'(lane);
       clipped_in = 1'b0;
-      for (int clip = 0; clip < CLIPS; clip++) begin
+      for (int unsigned clip = 0; clip < CLIPS; clip++) begin
         if (tile_r.clip_en[clip] && in_rect(tile_r.clip[clip], x, y_r)) clipped_in = 1'b1;
       end
       keep[lane] = (TILEDIM_W'(lane) < left) && in_rect(tile_r.win, x, y_r) &&
@@ -226,31 +229,31 @@ module itb_pack
       ) + 1)'(left * PX_BYTES) : ($clog2(
           LANE_BYTES
       ) + 1)'(LANE_BYTES);
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
         conv_r.data[lane] <= convert(i_px.px[lane], tile_r.swizzle);
       end
     end
   end
 
   // Assemble stage: place the bytes at their offset inside a two-beat window
-  logic                            queue_ready;
-  logic                            queue_push;
-  asm_t                            queue_in;
-  logic                            pend_r;
-  asm_t                            pend_beat_r;
-  logic      [ ACC_BYTES-1:0][7:0] acc_data_r;
-  logic      [ ACC_BYTES-1:0]      acc_strb_r;
-  itb_addr_t                       acc_addr_r;
-  logic      [     POS_W-1:0]      pos_r;
-  logic                            row_open_r;
-  logic      [ ACC_BYTES-1:0][7:0] placed_data;
-  logic      [ ACC_BYTES-1:0]      placed_strb;
-  logic      [ ACC_BYTES-1:0][7:0] merged_data;
-  logic      [ ACC_BYTES-1:0]      merged_strb;
-  logic      [     POS_W-1:0]      start_pos;
-  itb_addr_t                       start_addr;
-  logic      [       END_W:0]      end_pos;
-  logic      [LANE_BYTES-1:0]      lane_strb;
+  logic                       queue_ready;
+  logic                       queue_push;
+  asm_t                       queue_in;
+  logic                       pend_r;
+  asm_t                       pend_beat_r;
+  logic      [  2*BEAT_W-1:0] acc_data_r;
+  logic      [ ACC_BYTES-1:0] acc_strb_r;
+  itb_addr_t                  acc_addr_r;
+  logic      [     POS_W-1:0] pos_r;
+  logic                       row_open_r;
+  logic      [  2*BEAT_W-1:0] placed_data;
+  logic      [ ACC_BYTES-1:0] placed_strb;
+  logic      [  2*BEAT_W-1:0] merged_data;
+  logic      [ ACC_BYTES-1:0] merged_strb;
+  logic      [     POS_W-1:0] start_pos;
+  itb_addr_t                  start_addr;
+  logic      [       END_W:0] end_pos;
+  logic      [LANE_BYTES-1:0] lane_strb;
 
   assign asm_take   = conv_valid_r && queue_ready && !pend_r;
   assign start_pos  = conv_r.row_start ? conv_r.addr[POS_W-1:0] : pos_r;
@@ -258,10 +261,10 @@ module itb_pack
   assign end_pos    = (END_W + 1)'(start_pos) + (END_W + 1)'(conv_r.bytes);
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_strb[lane*PX_BYTES+:PX_BYTES] = {PX_BYTES{conv_r.keep[lane]}};
     end
-    placed_data = (ACC_BYTES * 8)'(conv_r.data) << {start_pos, 3'b000};
+    placed_data = (2 * BEAT_W)'(conv_r.data) << {start_pos, 3'b000};
     placed_strb = ACC_BYTES'(lane_strb) << start_pos;
     merged_data = placed_data | (conv_r.row_start ? '0 : acc_data_r);
     merged_strb = placed_strb | (conv_r.row_start ? '0 : acc_strb_r);
@@ -283,7 +286,7 @@ module itb_pack
       queue_in.row_last = conv_r.eol && end_pos <= (END_W + 1)'(BEAT_BYTES);
       queue_in.meta     = conv_r.meta;
       queue_in.addr     = start_addr;
-      queue_in.data     = merged_data[BEAT_BYTES-1:0];
+      queue_in.data     = merged_data[BEAT_W-1:0];
       queue_in.strb     = merged_strb[BEAT_BYTES-1:0];
     end
   end
@@ -305,7 +308,7 @@ module itb_pack
       end else begin
         row_open_r <= 1'b1;
         if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
-          acc_strb_r <= ACC_BYTES'(merged_strb >> BEAT_BYTES);
+          acc_strb_r <= merged_strb >> BEAT_BYTES;
           pos_r      <= POS_W'(end_pos - (END_W + 1)'(BEAT_BYTES));
         end else begin
           acc_strb_r <= merged_strb;
@@ -318,7 +321,7 @@ module itb_pack
   always_ff @(posedge i_clk) begin
     if (asm_take && !conv_r.eoj) begin
       if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
-        acc_data_r <= (ACC_BYTES * 8)'(merged_data >> BEAT_W);
+        acc_data_r <= merged_data >> BEAT_W;
         acc_addr_r <= start_addr + ADDR_W'(BEAT_BYTES);
       end else begin
         acc_data_r <= merged_data;
@@ -328,7 +331,7 @@ module itb_pack
       pend_beat_r.row_last <= 1'b1;
       pend_beat_r.meta     <= conv_r.meta;
       pend_beat_r.addr     <= start_addr + ADDR_W'(BEAT_BYTES);
-      pend_beat_r.data     <= merged_data[ACC_BYTES-1:BEAT_BYTES];
+      pend_beat_r.data     <= merged_data[2*BEAT_W-1:BEAT_W];
       pend_beat_r.strb     <= merged_strb[ACC_BYTES-1:BEAT_BYTES];
     end
   end
@@ -349,10 +352,7 @@ module itb_pack
       .o_valid(queue_valid),
       .i_ready(queue_pop),
       .o_data (queue_head),
-      // verilator lint_off PINCONNECTEMPTY
-      // The queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(queue_count)
   );
 
   // Burst stage: a beat is held until the next one shows whether its burst ends
@@ -425,7 +425,7 @@ module itb_pack
                                    itb_rect_t [CLIPS-1:0] clip, itb_coord_t x, itb_coord_t y);
     logic any_clip;
     any_clip = 1'b0;
-    for (int k = 0; k < CLIPS; k++) begin
+    for (int unsigned k = 0; k < CLIPS; k++) begin
       any_clip |= clip_en[k] && x >= clip[k].x0 && x < clip[k].x1 && y >= clip[k].y0 &&
           y < clip[k].y1;
     end

@@ -30,7 +30,7 @@ module itb_rot
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned INFO_DEPTH = 4;
   localparam int unsigned BYPASS_DEPTH = 4;
-  localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // Element of the symmetry group of the 32x32 square: flip x, flip y, then swap the axes
   typedef struct packed {
@@ -98,12 +98,19 @@ module itb_rot
     return {place.row, place.col[POS_W-1:2]};
   endfunction
 
+  // Queue depths other than the output's are not needed
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [1:0] cmd_count;
+  logic        [2:0] info_count;
+  logic        [2:0] bypass_count;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Command queue
-  logic        cmd_valid;
-  logic        cmd_take;
+  logic              cmd_valid;
+  logic              cmd_take;
   // verilator lint_off UNUSEDSIGNAL
   // The tag only travels with the tile upstream and downstream.
-  itb_rotcmd_t cmd;
+  itb_rotcmd_t       cmd;
   // verilator lint_on UNUSEDSIGNAL
 
   itb_fifo #(
@@ -118,10 +125,7 @@ module itb_rot
       .o_valid(cmd_valid),
       .i_ready(cmd_take),
       .o_data (cmd),
-      // verilator lint_off PINCONNECTEMPTY
-      // The queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(cmd_count)
   );
 
   // Write side state
@@ -194,7 +198,7 @@ module itb_rot
 
   assign wr_left = wr_width_r - SIZE_W'(wr_x_r);
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       wr_lane_en[lane] = SIZE_W'(lane) < wr_left;
     end
   end
@@ -264,7 +268,7 @@ module itb_rot
   itb_argb_t [BANKS-1:0] ram_wdata_r;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       wr_cell[lane] = apply_map(wr_map_r, wr_frame_x + POS_W'(lane), wr_frame_y);
       wr_bank[lane] = bank_of(wr_cell[lane]);
     end
@@ -274,9 +278,9 @@ module itb_rot
     if (!i_rst_n) begin
       ram_wen_r <= '0;
     end else begin
-      for (int bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
         ram_wen_r[bank] <= 1'b0;
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
           if (px_fire && !wr_pass_r && wr_lane_en[lane] && wr_bank[lane] == LANE_W'(bank)) begin
             ram_wen_r[bank] <= 1'b1;
           end
@@ -286,8 +290,8 @@ module itb_rot
   end
 
   always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (wr_lane_en[lane] && wr_bank[lane] == LANE_W'(bank)) begin
           ram_waddr_r[bank] <= addr_of(wr_cell[lane]);
           ram_wdata_r[bank] <= i_px.px[lane];
@@ -324,10 +328,7 @@ module itb_rot
       .o_valid(info_valid),
       .i_ready(info_take),
       .o_data (info),
-      // verilator lint_off PINCONNECTEMPTY
-      // The queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(info_count)
   );
 
   itb_fifo #(
@@ -342,30 +343,28 @@ module itb_rot
       .o_valid(bypass_valid),
       .i_ready(bypass_take),
       .o_data (bypass_px),
-      // verilator lint_off PINCONNECTEMPTY
-      // The queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(bypass_count)
   );
 
-  // Read issue, limited by output credits
-  logic [CREDIT_W-1:0] credit_r;
-  logic                out_fire;
-  logic                rd_can_issue;
-  logic                rd_issue;
-  logic                rd_last;
-  logic [  SIZE_W-1:0] rd_left;
-  logic                rd_row_end;
-  logic [   LANES-1:0] rd_lane_en;
-  logic [         2:0] rd_n;
+  // Read issue, only into free output entries
+  logic               rd1_valid_r;
+  logic               rd2_valid_r;
+  logic [COUNT_W-1:0] out_count;
+  logic               rd_can_issue;
+  logic               rd_issue;
+  logic               rd_last;
+  logic [ SIZE_W-1:0] rd_left;
+  logic               rd_row_end;
+  logic [  LANES-1:0] rd_lane_en;
+  logic [        2:0] rd_n;
 
-  assign rd_can_issue = credit_r < CREDIT_W'(OUT_DEPTH);
+  assign rd_can_issue = out_count + COUNT_W'(rd1_valid_r) + COUNT_W'(rd2_valid_r) < COUNT_W'(OUT_DEPTH);
   assign rd_left = rd_width_r - SIZE_W'(rd_x_r);
   assign rd_row_end = rd_left <= SIZE_W'(LANES);
   assign rd_n = rd_row_end ? 3'(rd_left) : 3'(LANES);
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       rd_lane_en[lane] = SIZE_W'(lane) < rd_left;
     end
   end
@@ -416,7 +415,6 @@ module itb_rot
   logic [LANES-1:0][LANE_W-1:0] rd_bank;
   logic [BANKS-1:0] ram_ren_r;
   logic [BANKS-1:0][BANK_ADDR_W-1:0] ram_raddr_r;
-  logic rd1_valid_r;
   logic rd1_pass_r;
   itb_px4_t rd1_bypass_r;
   logic [LANES-1:0][LANE_W-1:0] rd1_bank_r;
@@ -425,7 +423,7 @@ module itb_rot
   logic rd1_eot_r;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       rd_cell[lane] = apply_map(rd_map_r, rd_x_r + POS_W'(lane), rd_y_r);
       rd_bank[lane] = bank_of(rd_cell[lane]);
     end
@@ -437,9 +435,9 @@ module itb_rot
       rd1_valid_r <= 1'b0;
     end else begin
       rd1_valid_r <= rd_issue;
-      for (int bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
         ram_ren_r[bank] <= 1'b0;
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
           if (rd_issue && !rd_pass_r && rd_lane_en[lane] && rd_bank[lane] == LANE_W'(bank)) begin
             ram_ren_r[bank] <= 1'b1;
           end
@@ -449,8 +447,8 @@ module itb_rot
   end
 
   always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (rd_lane_en[lane] && rd_bank[lane] == LANE_W'(bank)) begin
           ram_raddr_r[bank] <= addr_of(rd_cell[lane]);
         end
@@ -483,7 +481,6 @@ module itb_rot
   end
 
   // Read data stage: lanes from their banks
-  logic rd2_valid_r;
   logic rd2_pass_r;
   itb_px4_t rd2_bypass_r;
   logic [LANES-1:0][LANE_W-1:0] rd2_bank_r;
@@ -513,7 +510,7 @@ module itb_rot
     if (rd2_pass_r) begin
       rd2_px = rd2_bypass_r;
     end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
         rd2_px.px[lane] = ram_rdata[rd2_bank_r[lane]];
       end
       rd2_px.n   = rd2_n_r;
@@ -522,7 +519,7 @@ module itb_rot
     end
   end
 
-  // Output queue sized to the credits
+  // Output queue
   logic out_ready;
 
   itb_fifo #(
@@ -537,21 +534,9 @@ module itb_rot
       .o_valid(o_px_valid),
       .i_ready(i_px_ready),
       .o_data (o_px),
-      // verilator lint_off PINCONNECTEMPTY
-      // The queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(out_count)
   );
 
-  assign out_fire = o_px_valid && i_px_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      credit_r <= '0;
-    end else begin
-      credit_r <= credit_r + CREDIT_W'(rd_issue) - CREDIT_W'(out_fire);
-    end
-  end
 
 `ifndef SYNTHESIS
   // Shadow of the slots holding pixels not yet read
@@ -561,7 +546,7 @@ module itb_rot
     if (!i_rst_n) begin
       slot_full_r <= '0;
     end else begin
-      for (int bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (ram_ren_r[bank]) slot_full_r[bank][ram_raddr_r[bank]] <= 1'b0;
         if (ram_wen_r[bank]) slot_full_r[bank][ram_waddr_r[bank]] <= 1'b1;
       end
@@ -571,8 +556,8 @@ module itb_rot
   function automatic logic lanes_conflict(logic [LANES-1:0] en, logic [LANES-1:0][LANE_W-1:0] bank);
     logic conflict;
     conflict = 1'b0;
-    for (int a = 0; a < LANES; a++) begin
-      for (int b = a + 1; b < LANES; b++) begin
+    for (int unsigned a = 0; a < LANES; a++) begin
+      for (int unsigned b = a + 1; b < LANES; b++) begin
         if (en[a] && en[b] && bank[a] == bank[b]) conflict = 1'b1;
       end
     end
