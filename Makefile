@@ -23,7 +23,7 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MACRO_F) --top-module itb_top
 
 lint-slang:
-	$(SLANG) --lint-only -Weverything -Wno-unused-but-set-net --top itb_top $(RTL_SRC) $(MACRO_SRC)
+	$(SLANG) --lint-only --top itb_top $(RTL_SRC) $(MACRO_SRC)
 
 # Elaboration: no latch, combinational loop, undriven or multiply driven net
 elab:

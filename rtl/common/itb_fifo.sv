@@ -54,8 +54,11 @@ module itb_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // Constant when DEPTH + 1 is a power of two
+  // verilator lint_off CMPCONST
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+  // verilator lint_on CMPCONST
   a_valid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !i_ready |=> o_valid && $stable(

@@ -39,6 +39,12 @@ module itb_ram_1r1w #(
     logic [ROW_W-1:0] wrow;
     logic [ROW_W-1:0] rrow;
     logic [ROW_W-1:0] rrow_r;
+    logic [MACRO_ADDR_W-1:0] macro_waddr;
+    logic [MACRO_ADDR_W-1:0] macro_raddr;
+
+    // Shallow arrays use the low part of a deeper macro
+    assign macro_waddr = MACRO_ADDR_W'(i_waddr);
+    assign macro_raddr = MACRO_ADDR_W'(i_raddr);
 
     assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
     assign wrow = (ROWS > 1) ? ROW_W'(i_waddr >> MACRO_ADDR_W) : '0;
@@ -60,8 +66,8 @@ module itb_ram_1r1w #(
               .wclk     (i_clk),
               .ren_in   (ren),
               .wen_in   (wen),
-              .raddr_in (i_raddr[MACRO_ADDR_W-1:0]),
-              .waddr_in (i_waddr[MACRO_ADDR_W-1:0]),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
               .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}}),
               .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
@@ -72,8 +78,8 @@ module itb_ram_1r1w #(
               .wclk     (i_clk),
               .ren_in   (ren),
               .wen_in   (wen),
-              .raddr_in (i_raddr[MACRO_ADDR_W-1:0]),
-              .waddr_in (i_waddr[MACRO_ADDR_W-1:0]),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
               .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}}),
               .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
@@ -84,8 +90,8 @@ module itb_ram_1r1w #(
               .wclk     (i_clk),
               .ren_in   (ren),
               .wen_in   (wen),
-              .raddr_in (i_raddr[MACRO_ADDR_W-1:0]),
-              .waddr_in (i_waddr[MACRO_ADDR_W-1:0]),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
               .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}}),
               .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
