@@ -61,7 +61,7 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
       case "$name" in \#*) continue ;; esac
       pool
       # shellcheck disable=SC2086
-      run_one "$name" "$build/$name.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      run_one "${name}_s$seed" "$build/${name}_s$seed.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
         +TEST="$name" +SEED="$seed" $args &
     done <"$list"
     wait
