@@ -52,6 +52,7 @@ module itb_unpack_window
   localparam int unsigned WIN_IDX_W = IN_SHIFT + 1;
   localparam logic signed [REL_W-1:0] IN_LANES_S = REL_W'(IN_LANES);
   localparam logic signed [REL_W-1:0] OUT_LANES_S = REL_W'(OUT_LANES);
+  localparam logic signed [REL_W-1:0] OUT_LAST_S = REL_W'(OUT_LANES - 1);
 
   typedef logic [IN_LANES-1:0][LANE_W-1:0] beat_t;
 
@@ -142,7 +143,7 @@ module itb_unpack_window
 
   // Beat readiness: the highest slot this output beat reads, clipped to the row
   assign beats_left = act_r.beats - wb_r;
-  assign high_slot  = (rel_r + OUT_LANES_S - 1'sb1) >>> IN_SHIFT;
+  assign high_slot  = (rel_r + OUT_LAST_S) >>> IN_SHIFT;
 
   always_comb begin
     if (act_r.solid) begin

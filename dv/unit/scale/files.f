@@ -1,0 +1,11 @@
+rtl/common/itb_pkg.sv
+rtl/common/itb_fifo.sv
+rtl/common/itb_skid.sv
+rtl/common/itb_ram_1r1w.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/units/itb_scale_h.sv
+rtl/units/itb_scale_v.sv
+rtl/units/itb_scale.sv
+dv/unit/scale/tb_itb_scale.sv

@@ -1,0 +1,551 @@
+// Vertical area scaler. Each input row becomes one or more passes over the output
+// columns, and per column a line buffer keeps the accumulator of the output row that is
+// still open. A row that closes an output row also opens the next one with its
+// remainder. When upscaling, the rows that fit inside one input row replay that row from
+// a second line buffer, one pass per output row.
+module itb_scale_v
+  import itb_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    // Tile commands
+    input  logic       i_cmd_valid,
+    output logic       o_cmd_ready,
+    input  itb_sccmd_t i_cmd,
+    // Horizontally scaled rows
+    input  logic       i_px_valid,
+    output logic       o_px_ready,
+    input  itb_px4_t   i_px,
+    // Output rows
+    output logic       o_px_valid,
+    input  logic       i_px_ready,
+    output itb_px4_t   o_px
+);
+
+  localparam int unsigned LANES = 4;
+  localparam int unsigned CHANS = 4;
+  localparam int unsigned COLS = SLICE_MAX_W / LANES;
+  localparam int unsigned COL_W = $clog2(COLS);
+  localparam int unsigned POS_INT_W = TILEDIM_W + 2;
+  localparam int unsigned POS_W = POS_INT_W + FRAC_W;
+  localparam int unsigned FRAG_W = FRAC_W + 1;
+  localparam int unsigned PART_W = CHAN_W + FRAG_W - 20;
+  localparam int unsigned ACC_W = 16;
+  localparam int unsigned F13_W = INV_W - 11;
+  localparam int unsigned NORM_W = ACC_W + F13_W;
+  localparam int unsigned ACC_WORD_W = LANES * CHANS * ACC_W;
+  localparam int unsigned ROW_WORD_W = LANES * PX_W;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned PASS_DEPTH = 4;
+  localparam logic [FRAG_W-1:0] FRAG_ONE = FRAG_W'(1) << FRAC_W;
+
+  typedef logic [LANES-1:0][CHANS-1:0][ACC_W-1:0] accs_t;
+  typedef logic [LANES-1:0][CHANS-1:0][PART_W-1:0] parts_t;
+
+  // One pass over the columns of the tile
+  typedef struct packed {
+    logic               stream;
+    logic               bypass;
+    logic               emit;
+    logic               from_ram;
+    logic [FRAG_W-1:0]  w_emit;
+    logic               write;
+    logic               write_tail;
+    logic [FRAG_W-1:0]  w_tail;
+    logic               store_row;
+    logic               eot;
+    logic [COL_W-1:0]   last_col;
+    logic [2:0]         last_n;
+    logic [F13_W-1:0]   f13;
+  } pass_t;
+
+  // Tile command
+  typedef enum logic [1:0] {
+    V_IDLE,
+    V_SETUP,
+    V_RUN
+  } vstate_e;
+
+  vstate_e                state_r;
+  // The horizontal half of the command belongs to the horizontal scaler.
+  // verilator lint_off UNUSEDSIGNAL
+  itb_sccmd_t             cmd_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [POS_INT_W-1:0]   row_r;
+  logic [TILEDIM_W-1:0]   out_row_r;
+  logic                   replay_r;
+  logic [POS_W-1:0]       lo_r;
+  logic [POS_W-1:0]       hi_r;
+  logic [POS_W-1:0]       hi2_r;
+  logic                   gen_fire;
+  logic                   gen_row_next;
+  logic                   gen_last_row;
+  logic                   pass_fifo_ready;
+  pass_t                  gen_pass;
+
+  assign o_cmd_ready = (state_r == V_IDLE);
+
+  always_ff @(posedge i_clk) begin
+    if (o_cmd_ready && i_cmd_valid) cmd_r <= i_cmd;
+  end
+
+  // Pass generator. Positions are in input rows with 24 fraction bits: lo and hi are
+  // the edges of the open output row and hi2 is the end of the one after it.
+  logic [POS_INT_W-1:0] row_next;
+  logic [POS_INT_W-1:0] lo_whole;
+  logic [POS_INT_W-1:0] hi_whole;
+  logic [POS_INT_W-1:0] hi2_whole;
+  logic                 hi_inside;
+  logic                 hi2_inside;
+  logic                 from_ram;
+  logic                 outputs_left;
+  logic                 more_outputs;
+  logic                 another;
+  logic [FRAG_W-1:0]    hi_minus_row;
+  logic [FRAG_W-1:0]    row_end_minus_hi;
+  logic [FRAG_W-1:0]    row_end_minus_lo;
+  logic [FRAG_W-1:0]    step_frag;
+
+  assign row_next   = row_r + 1'b1;
+  assign lo_whole   = lo_r[POS_W-1:FRAC_W];
+  assign hi_whole   = hi_r[POS_W-1:FRAC_W];
+  assign hi2_whole  = hi2_r[POS_W-1:FRAC_W];
+  assign hi_inside  = (hi_whole < row_next) || (hi_whole == row_next && hi_r[FRAC_W-1:0] == '0);
+  assign hi2_inside = (hi2_whole < row_next) || (hi2_whole == row_next && hi2_r[FRAC_W-1:0] == '0);
+  assign from_ram   = lo_whole < row_r;
+  assign outputs_left = out_row_r < cmd_r.out_h;
+  assign more_outputs = (out_row_r + 1'b1) < cmd_r.out_h;
+  assign another    = more_outputs && hi2_inside;
+  assign step_frag  = FRAG_W'(cmd_r.v.step);
+
+  // Only the low bits matter because each of these differences lies in [0, 1].
+  assign hi_minus_row     = {hi_r[FRAC_W], hi_r[FRAC_W-1:0]} - {row_r[0], FRAC_W'(0)};
+  assign row_end_minus_hi = {row_next[0], FRAC_W'(0)} - {hi_r[FRAC_W], hi_r[FRAC_W-1:0]};
+  assign row_end_minus_lo = {row_next[0], FRAC_W'(0)} - {lo_r[FRAC_W], lo_r[FRAC_W-1:0]};
+
+  always_comb begin
+    logic closes;
+    gen_pass          = '0;
+    gen_pass.last_col = COL_W'((cmd_r.out_w - 1'b1) >> 2);
+    gen_pass.last_n   = 3'(((cmd_r.out_w - 1'b1) & TILEDIM_W'(LANES - 1)) + 1'b1);
+    gen_pass.f13      = cmd_r.v.inv[INV_W-1:11];
+    gen_pass.eot      = (out_row_r == cmd_r.out_h - 1'b1);
+    closes            = 1'b0;
+    gen_row_next      = 1'b1;
+    if (cmd_r.v_bypass) begin
+      gen_pass.stream = 1'b1;
+      gen_pass.bypass = 1'b1;
+      gen_pass.emit   = 1'b1;
+      gen_pass.eot    = (row_r == POS_INT_W'(cmd_r.in_h) - 1'b1);
+    end else if (!outputs_left) begin
+      gen_pass.stream = 1'b1;
+    end else if (replay_r) begin
+      closes          = 1'b1;
+      gen_pass.emit   = 1'b1;
+      gen_pass.w_emit = step_frag;
+    end else if (hi_inside) begin
+      closes          = 1'b1;
+      gen_pass.stream = 1'b1;
+      gen_pass.emit   = 1'b1;
+      gen_pass.from_ram = from_ram;
+      gen_pass.w_emit = from_ram ? hi_minus_row : step_frag;
+      gen_pass.store_row = another;
+    end else begin
+      gen_pass.stream = 1'b1;
+      gen_pass.from_ram = from_ram;
+      gen_pass.w_emit = from_ram ? FRAG_ONE : row_end_minus_lo;
+      gen_pass.write  = 1'b1;
+    end
+    if (closes) begin
+      gen_row_next        = !another;
+      gen_pass.write      = !another && more_outputs;
+      gen_pass.write_tail = 1'b1;
+      gen_pass.w_tail     = row_end_minus_hi;
+    end
+  end
+
+  assign gen_fire = (state_r == V_RUN) && pass_fifo_ready;
+  assign gen_last_row = (row_r == POS_INT_W'(cmd_r.in_h) - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= V_IDLE;
+      row_r     <= '0;
+      out_row_r <= '0;
+      replay_r  <= 1'b0;
+    end else begin
+      case (state_r)
+        V_IDLE: begin
+          if (i_cmd_valid) state_r <= V_SETUP;
+          row_r     <= '0;
+          out_row_r <= '0;
+          replay_r  <= 1'b0;
+        end
+        V_SETUP: state_r <= V_RUN;
+        V_RUN: begin
+          if (gen_fire) begin
+            if (gen_pass.emit && !cmd_r.v_bypass) out_row_r <= out_row_r + 1'b1;
+            replay_r <= !gen_row_next;
+            if (gen_row_next) begin
+              row_r <= row_next;
+              if (gen_last_row) state_r <= V_IDLE;
+            end
+          end
+        end
+        default: state_r <= V_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == V_SETUP) begin
+      lo_r  <= POS_W'(cmd_r.v_phase);
+      hi_r  <= POS_W'(cmd_r.v_phase) + POS_W'(cmd_r.v.step);
+      hi2_r <= POS_W'(cmd_r.v_phase) + (POS_W'(cmd_r.v.step) << 1);
+    end else if (gen_fire && gen_pass.emit && !cmd_r.v_bypass) begin
+      lo_r  <= hi_r;
+      hi_r  <= hi2_r;
+      hi2_r <= hi2_r + POS_W'(cmd_r.v.step);
+    end
+  end
+
+  logic  pass_valid;
+  logic  pass_pop;
+  pass_t pass;
+
+  // Occupancy is not needed; the ready output is enough.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(PASS_DEPTH + 1)-1:0] pass_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  itb_fifo #(
+      .T    (pass_t),
+      .DEPTH(PASS_DEPTH)
+  ) u_pass_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(gen_fire),
+      .o_ready(pass_fifo_ready),
+      .i_data (gen_pass),
+      .o_valid(pass_valid),
+      .i_ready(pass_pop),
+      .o_data (pass),
+      .o_count(pass_count)
+  );
+
+  // Column issue
+  logic [COL_W-1:0]     col_r;
+  logic                 last_col;
+  logic                 hazard;
+  logic                 credit_ok;
+  logic                 issue_ok;
+  logic                 issue;
+  logic [OUT_CNT_W-1:0] inflight_r;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic                 out_push;
+
+  logic                 v1_valid_r;
+  logic [COL_W-1:0]     v1_col_r;
+  // The column count of a pass is used at issue only.
+  // verilator lint_off UNUSEDSIGNAL
+  pass_t                v1_pass_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                 v1_eol_r;
+  logic                 v1_eot_r;
+  logic [2:0]           v1_n_r;
+  logic [ROW_WORD_W-1:0] v1_px_r;
+
+  logic                 v2_valid_r;
+  logic [COL_W-1:0]     v2_col_r;
+  logic                 v2_write_r;
+  logic                 v2_write_tail_r;
+
+  // A column still being written by the pass before is read only after its write.
+  assign hazard = pass.from_ram &&
+      ((v1_valid_r && v1_pass_r.write && v1_col_r == col_r) ||
+       (v2_valid_r && v2_write_r && v2_col_r == col_r));
+  assign credit_ok = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
+  assign issue_ok = pass_valid && !hazard && (!pass.emit || credit_ok);
+  assign issue = issue_ok && (!pass.stream || i_px_valid);
+  assign o_px_ready = issue_ok && pass.stream;
+  assign last_col = (col_r == pass.last_col);
+  assign pass_pop = issue && last_col;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_r <= '0;
+    end else if (issue) begin
+      col_r <= last_col ? '0 : col_r + 1'b1;
+    end
+  end
+
+  // Line buffers: accumulators of the open output row, and the input row for replays
+  logic [ACC_WORD_W-1:0] acc_rdata;
+  logic [ACC_WORD_W-1:0] acc_wdata;
+  logic [ROW_WORD_W-1:0] row_rdata;
+
+  itb_ram_1r1w #(
+      .DEPTH(COLS),
+      .WIDTH(ACC_WORD_W)
+  ) u_acc_ram (
+      .i_clk  (i_clk),
+      .i_wen  (v2_valid_r && v2_write_r),
+      .i_waddr(v2_col_r),
+      .i_wdata(acc_wdata),
+      .i_ren  (issue && pass.from_ram),
+      .i_raddr(col_r),
+      .o_rdata(acc_rdata)
+  );
+
+  itb_ram_1r1w #(
+      .DEPTH(COLS),
+      .WIDTH(ROW_WORD_W)
+  ) u_row_ram (
+      .i_clk  (i_clk),
+      .i_wen  (issue && pass.store_row),
+      .i_waddr(col_r),
+      .i_wdata(i_px.px),
+      .i_ren  (issue && !pass.stream),
+      .i_raddr(col_r),
+      .o_rdata(row_rdata)
+  );
+
+  // Stage 1: fragments of the row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v1_valid_r <= 1'b0;
+    end else begin
+      v1_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      v1_col_r  <= col_r;
+      v1_pass_r <= pass;
+      v1_eol_r  <= last_col;
+      v1_eot_r  <= last_col && pass.eot;
+      v1_n_r    <= last_col ? pass.last_n : 3'(LANES);
+      v1_px_r   <= i_px.px;
+    end
+  end
+
+  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [FRAG_W-1:0] frag);
+    return PART_W'(((CHAN_W + FRAG_W)'(p) * (CHAN_W + FRAG_W)'(frag)) >> 20);
+  endfunction
+
+  logic [LANES-1:0][PX_W-1:0] v1_p;
+  accs_t                      v1_acc_in;
+
+  assign v1_p      = v1_pass_r.stream ? v1_px_r : row_rdata;
+  assign v1_acc_in = v1_pass_r.from_ram ? accs_t'(acc_rdata) : '0;
+
+  logic                       v2_emit_r;
+  logic                       v2_bypass_r;
+  logic                       v2_eol_r;
+  logic                       v2_eot_r;
+  logic [2:0]                 v2_n_r;
+  logic [F13_W-1:0]           v2_f13_r;
+  logic [LANES-1:0][PX_W-1:0] v2_p_r;
+  accs_t                      v2_acc_in_r;
+  parts_t                     v2_emit_part_r;
+  parts_t                     v2_tail_part_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v2_valid_r <= 1'b0;
+      v2_write_r <= 1'b0;
+    end else begin
+      v2_valid_r <= v1_valid_r;
+      v2_write_r <= v1_valid_r && v1_pass_r.write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (v1_valid_r) begin
+      v2_col_r        <= v1_col_r;
+      v2_write_tail_r <= v1_pass_r.write_tail;
+      v2_emit_r       <= v1_pass_r.emit;
+      v2_bypass_r     <= v1_pass_r.bypass;
+      v2_eol_r        <= v1_eol_r;
+      v2_eot_r        <= v1_eot_r;
+      v2_n_r          <= v1_n_r;
+      v2_f13_r        <= v1_pass_r.f13;
+      v2_p_r          <= v1_p;
+      v2_acc_in_r     <= v1_acc_in;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int chan = 0; chan < CHANS; chan++) begin
+          logic [CHAN_W-1:0] p;
+          p = v1_p[lane][chan*CHAN_W+:CHAN_W];
+          v2_emit_part_r[lane][chan] <= frag_part(p, v1_pass_r.w_emit);
+          v2_tail_part_r[lane][chan] <= frag_part(p, v1_pass_r.w_tail);
+        end
+      end
+    end
+  end
+
+  // Stage 2: accumulate and write back
+  accs_t                                  v2_acc;
+  logic [LANES-1:0][CHANS-1:0][ACC_W:0]   v2_acc_wide;
+  accs_t                                  v2_tail;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int chan = 0; chan < CHANS; chan++) begin
+        v2_acc_wide[lane][chan] = (ACC_W + 1)'(v2_acc_in_r[lane][chan]) +
+            (ACC_W + 1)'(v2_emit_part_r[lane][chan]);
+        v2_acc[lane][chan] = v2_acc_wide[lane][chan][ACC_W-1:0];
+        v2_tail[lane][chan] = ACC_W'(v2_tail_part_r[lane][chan]);
+      end
+    end
+  end
+
+  assign acc_wdata = v2_write_tail_r ? v2_tail : v2_acc;
+
+  logic                       v3_valid_r;
+  logic                       v3_bypass_r;
+  logic                       v3_eol_r;
+  logic                       v3_eot_r;
+  logic [2:0]                 v3_n_r;
+  logic [F13_W-1:0]           v3_f13_r;
+  logic [LANES-1:0][PX_W-1:0] v3_p_r;
+  accs_t                      v3_acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v3_valid_r <= 1'b0;
+    end else begin
+      v3_valid_r <= v2_valid_r && v2_emit_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (v2_valid_r && v2_emit_r) begin
+      v3_bypass_r <= v2_bypass_r;
+      v3_eol_r    <= v2_eol_r;
+      v3_eot_r    <= v2_eot_r;
+      v3_n_r      <= v2_n_r;
+      v3_f13_r    <= v2_f13_r;
+      v3_p_r      <= v2_p_r;
+      v3_acc_r    <= v2_acc;
+    end
+  end
+
+  // Stage 3: normalise by the inverse step
+  logic                                    v4_valid_r;
+  logic                                    v4_bypass_r;
+  logic                                    v4_eol_r;
+  logic                                    v4_eot_r;
+  logic [2:0]                              v4_n_r;
+  logic [LANES-1:0][PX_W-1:0]              v4_p_r;
+  logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] v4_norm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v4_valid_r <= 1'b0;
+    end else begin
+      v4_valid_r <= v3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (v3_valid_r) begin
+      v4_bypass_r <= v3_bypass_r;
+      v4_eol_r    <= v3_eol_r;
+      v4_eot_r    <= v3_eot_r;
+      v4_n_r      <= v3_n_r;
+      v4_p_r      <= v3_p_r;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int chan = 0; chan < CHANS; chan++) begin
+          v4_norm_r[lane][chan] <= v3_acc_r[lane][chan] * v3_f13_r;
+        end
+      end
+    end
+  end
+
+  // Rounding
+  itb_px4_t out_in;
+
+  function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
+    logic [NORM_W:0] rounded;
+    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1) << 16)) >> 17;
+    return (rounded > (NORM_W + 1)'(255)) ? 8'hFF : rounded[CHAN_W-1:0];
+  endfunction
+
+  always_comb begin
+    out_in.n   = v4_n_r;
+    out_in.eol = v4_eol_r;
+    out_in.eot = v4_eot_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int chan = 0; chan < CHANS; chan++) begin
+        out_in.px[lane][chan*CHAN_W+:CHAN_W] = v4_bypass_r ? v4_p_r[lane][chan*CHAN_W+:CHAN_W] :
+            round_chan(v4_norm_r[lane][chan]);
+      end
+    end
+  end
+
+  assign out_push = v4_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+    end else begin
+      inflight_r <= inflight_r + OUT_CNT_W'(issue && pass.emit) - OUT_CNT_W'(out_push);
+    end
+  end
+
+  logic out_fifo_ready;
+
+  itb_fifo #(
+      .T    (itb_px4_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_push),
+      .o_ready(out_fifo_ready),
+      .i_data (out_in),
+      .o_valid(o_px_valid),
+      .i_ready(i_px_ready),
+      .o_data (o_px),
+      .o_count(out_count)
+  );
+
+`ifndef SYNTHESIS
+  a_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(i_cmd));
+  a_in_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_px_valid && !o_px_ready |=> i_px_valid && $stable(i_px));
+  a_out_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && o_cmd_ready |-> i_cmd.out_w != '0 && i_cmd.out_w <= TILEDIM_W'(SLICE_MAX_W));
+  a_row_lines_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && pass.stream |-> i_px.eol == last_col);
+  a_input_n :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && pass.stream |-> i_px.n == (last_col ? pass.last_n : 3'(LANES)));
+  a_col_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_valid |-> 32'(col_r) <= 32'(pass.last_col) && 32'(pass.last_col) < COLS);
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
+  a_eot_with_eol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push && out_in.eot |-> out_in.eol);
+  a_rows_cover_outputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gen_fire && gen_row_next && gen_last_row && !cmd_r.v_bypass |->
+      out_row_r + TILEDIM_W'(gen_pass.emit) == cmd_r.out_h);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_acc_range
+    for (genvar chan = 0; chan < CHANS; chan++) begin : g_chan
+      a_acc_16bit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          v2_valid_r |-> !v2_acc_wide[lane][chan][ACC_W]);
+    end
+  end
+`endif
+
+endmodule
