@@ -17,24 +17,24 @@ module tb_itb_rdma;
   always #1 clk = ~clk;
 
   // Device under test
-  itb_qcfg_t   [ QUEUES-1:0] qcfg;
-  logic                      dreq_valid;
-  logic                      dreq_ready;
-  itb_dreq_t                 dreq;
-  logic                      dbeat_valid;
-  itb_dbeat_t                dbeat;
-  logic                      rdseg_valid;
-  logic                      rdseg_ready;
-  itb_rdseg_t                rdseg;
-  logic        [BUFFERS-1:0] rbeat_valid;
-  logic        [BUFFERS-1:0] rbeat_ready;
-  itb_rbeat_t  [BUFFERS-1:0] rbeat;
-  logic                      rd_err_valid;
-  itb_buserr_t               rd_err;
-  logic                      rd_bytes_valid;
-  itb_bytes_t                rd_bytes;
-  logic                      arvalid;
-  logic                      arready;
+  itb_qcfg_t   [  QUEUES-1:0] qcfg;
+  logic                       dreq_valid;
+  logic                       dreq_ready;
+  itb_dreq_t                  dreq;
+  logic                       dbeat_valid;
+  itb_dbeat_t                 dbeat;
+  logic                       rdseg_valid;
+  logic                       rdseg_ready;
+  itb_rdseg_t                 rdseg;
+  logic        [ BUFFERS-1:0] rbeat_valid;
+  logic        [ BUFFERS-1:0] rbeat_ready;
+  itb_rbeat_t  [ BUFFERS-1:0] rbeat;
+  logic                       rd_err_valid;
+  itb_buserr_t                rd_err;
+  logic                       rd_bytes_valid;
+  itb_bytes_t                 rd_bytes;
+  logic                       arvalid;
+  logic                       arready;
   logic        [AXI_ID_W-1:0] arid;
   logic        [  ADDR_W-1:0] araddr;
   logic        [         7:0] arlen;
@@ -112,56 +112,56 @@ module tb_itb_rdma;
     bit                last;
   } beat_t;
 
-  burst_t          expect_ar     [IDS]    [$];
-  beat_t           expect_beat   [BUFFERS][$];
-  beat_t           expect_dbeat  [$];
-  itb_buserr_t     expect_err    [$];
-  mem_burst_t      memory        [IDS]    [$];
+  burst_t                         expect_ar                [    IDS] [$];
+  beat_t                          expect_beat              [BUFFERS] [$];
+  beat_t                          expect_dbeat             [      $];
+  itb_buserr_t                    expect_err               [      $];
+  mem_burst_t                     memory                   [    IDS] [$];
 
   // Settings of the running phase
-  int unsigned     lat_min = 50;
-  int unsigned     lat_max = 400;
-  int unsigned     arready_pct = 85;
-  int unsigned     rgap_pct = 15;
-  int unsigned     pop_pct = 70;
-  int unsigned     stall_per_mille = 2;
-  int unsigned     seg_pct = 60;
-  int unsigned     dreq_pct = 3;
-  int unsigned     err_pct = 6;
-  int unsigned     seg_mode = 0;
-  bit              generate_on = 1'b0;
-  bit              trace = 1'b0;
+  int unsigned                    lat_min = 50;
+  int unsigned                    lat_max = 400;
+  int unsigned                    arready_pct = 85;
+  int unsigned                    rgap_pct = 15;
+  int unsigned                    pop_pct = 70;
+  int unsigned                    stall_per_mille = 2;
+  int unsigned                    seg_pct = 60;
+  int unsigned                    dreq_pct = 3;
+  int unsigned                    err_pct = 6;
+  int unsigned                    seg_mode = 0;
+  bit                             generate_on = 1'b0;
+  bit                             trace = 1'b0;
 
   // Queue settings
-  itb_sid_t        queue_sid     [QUEUES];
-  itb_prot_t       queue_prot    [QUEUES];
-  int unsigned     queue_cap     [QUEUES];
+  itb_sid_t                       queue_sid                [ QUEUES];
+  itb_prot_t                      queue_prot               [ QUEUES];
+  int unsigned                    queue_cap                [ QUEUES];
 
   // Counters and results
-  longint unsigned cycle = 0;
-  int unsigned     errors = 0;
-  int unsigned     outstanding = 0;
-  int unsigned     outstanding_pipe = 0;
-  int unsigned     outstanding_queue[QUEUES];
-  int unsigned     max_outstanding = 0;
-  int unsigned     max_outstanding_desc = 0;
-  int unsigned     desc_outstanding = 0;
-  int unsigned     max_queue_seen [QUEUES];
-  longint unsigned bytes_expected [QUEUES];
-  longint unsigned bytes_reported [QUEUES];
-  int unsigned     errors_expected = 0;
-  int unsigned     errors_reported = 0;
-  int unsigned     segments_sent = 0;
-  int unsigned     dreqs_sent = 0;
-  int unsigned     ar_count = 0;
-  int unsigned     r_count = 0;
-  int unsigned     pop_count [BUFFERS];
-  int unsigned     beats_checked = 0;
-  int unsigned     stall_left [BUFFERS];
-  logic            ar_hold = 1'b0;
-  logic [AXI_ID_W-1:0] ar_hold_id;
-  logic [ADDR_W-1:0]   ar_hold_addr;
-  logic [7:0]          ar_hold_len;
+  longint unsigned                cycle = 0;
+  int unsigned                    errors = 0;
+  int unsigned                    outstanding = 0;
+  int unsigned                    outstanding_pipe = 0;
+  int unsigned                    outstanding_queue        [ QUEUES];
+  int unsigned                    max_outstanding = 0;
+  int unsigned                    max_outstanding_desc = 0;
+  int unsigned                    desc_outstanding = 0;
+  int unsigned                    max_queue_seen           [ QUEUES];
+  longint unsigned                bytes_expected           [ QUEUES];
+  longint unsigned                bytes_reported           [ QUEUES];
+  int unsigned                    errors_expected = 0;
+  int unsigned                    errors_reported = 0;
+  int unsigned                    segments_sent = 0;
+  int unsigned                    dreqs_sent = 0;
+  int unsigned                    ar_count = 0;
+  int unsigned                    r_count = 0;
+  int unsigned                    pop_count                [BUFFERS];
+  int unsigned                    beats_checked = 0;
+  int unsigned                    stall_left               [BUFFERS];
+  logic                           ar_hold = 1'b0;
+  logic            [AXI_ID_W-1:0] ar_hold_id;
+  logic            [  ADDR_W-1:0] ar_hold_addr;
+  logic            [         7:0] ar_hold_len;
 
   function automatic void fail(string msg);
     errors++;
@@ -197,8 +197,8 @@ module tb_itb_rdma;
   function automatic logic [ADDR_W-1:0] random_addr();
     logic [ADDR_W-1:0] addr;
     if (chance(err_pct)) begin
-      addr = (chance(50) ? SLVERR_BASE : DECERR_BASE) + ADDR_W'($urandom % (ERR_SPAN + 'h2000))
-          - ADDR_W'('h1000);
+      addr = (chance(50) ? SLVERR_BASE : DECERR_BASE) + ADDR_W'($urandom % (ERR_SPAN + 'h2000)) -
+          ADDR_W'('h1000);
     end else if (chance(10)) begin
       addr = {8'($urandom_range(1, 255)), 32'($urandom)};
       addr[39:30] = (addr[39:30] == '1) ? 10'h3FE : addr[39:30];
@@ -210,21 +210,21 @@ module tb_itb_rdma;
 
   // Independent split of a segment into bursts at 128-byte lines
   function automatic void expect_segment(itb_rdseg_t seg);
-    int unsigned       buffer;
-    logic [ADDR_W-1:0] first;
-    logic [ADDR_W-1:0] stop;
-    logic [ADDR_W-1:0] addr;
+    int unsigned              buffer;
+    logic        [ADDR_W-1:0] first;
+    logic        [ADDR_W-1:0] stop;
+    logic        [ADDR_W-1:0] addr;
     buffer = int'(seg.stream) - 1;
     first  = {seg.addr[ADDR_W-1:5], 5'b0};
     stop   = seg.addr + ADDR_W'(seg.bytes);
     stop   = (stop + 31) & ~ADDR_W'(31);
     addr   = first;
     while (addr < stop) begin
-      logic [ADDR_W-1:0] line_end;
-      logic [ADDR_W-1:0] burst_end;
-      burst_t            burst;
-      line_end  = (addr & ~ADDR_W'(127)) + 128;
-      burst_end = (line_end < stop) ? line_end : stop;
+      logic   [ADDR_W-1:0] line_end;
+      logic   [ADDR_W-1:0] burst_end;
+      burst_t              burst;
+      line_end   = (addr & ~ADDR_W'(127)) + 128;
+      burst_end  = (line_end < stop) ? line_end : stop;
       burst.addr = addr;
       burst.len  = 2'((burst_end - addr) / 32 - 1);
       burst.tag  = seg.tag;
@@ -333,15 +333,15 @@ module tb_itb_rdma;
   endfunction
 
   // Coverage of the limits
-  int unsigned     ring_full_cycles [BUFFERS];
-  int unsigned     tracker_full_cycles = 0;
+  int unsigned ring_full_cycles        [BUFFERS];
+  int unsigned tracker_full_cycles = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int buffer = 0; buffer < BUFFERS; buffer++) begin
         if (u_dut.burst_valid[buffer] && !u_dut.burst_room[buffer]) ring_full_cycles[buffer]++;
       end
-      if (u_dut.free_count <= RD_ENTRIES_DESC) tracker_full_cycles++;
+      if (32'(u_dut.free_count) <= RD_ENTRIES_DESC) tracker_full_cycles++;
     end
   end
 
@@ -363,8 +363,16 @@ module tb_itb_rdma;
     return covered;
   endfunction
 
-  // Reset quiet check
+  // Reset quiet check, and requests held across reset taken in the first cycle after it
+  logic rst_n_q = 1'b0;
+
   always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (rst_n && !rst_n_q && cycle > 1) begin
+      if ((rdseg_valid && !rdseg_ready) || (dreq_valid && !dreq_ready)) begin
+        fail("request not taken in the first cycle after reset");
+      end
+    end
     if (!rst_n) begin
       if (arvalid || rready || dreq_ready || rdseg_ready || dbeat_valid || (rbeat_valid != '0) ||
           rd_err_valid || rd_bytes_valid) begin
@@ -381,7 +389,7 @@ module tb_itb_rdma;
     if (!rst_n) begin
       clear_model();
       ar_hold <= 1'b0;
-      rvalid  <= 1'b0;
+      rvalid <= 1'b0;
       arready <= 1'b0;
       rbeat_ready <= '0;
     end else begin
@@ -413,9 +421,18 @@ module tb_itb_rdma;
           burst = expect_ar[id].pop_front();
           if (araddr != burst.addr || arlen != 8'(burst.len) || aruser != burst.sid[SID_W-1:0] ||
               arprot != burst.prot) begin
-            fail($sformatf("AR id %0d got addr %h len %0d user %h prot %0d, expected %h %0d %h %0d",
-                           id, araddr, arlen, aruser, arprot, burst.addr, burst.len, burst.sid,
-                           burst.prot));
+            fail($sformatf(
+                 "AR id %0d got addr %h len %0d user %h prot %0d, expected %h %0d %h %0d",
+                 id,
+                 araddr,
+                 arlen,
+                 aruser,
+                 arprot,
+                 burst.addr,
+                 burst.len,
+                 burst.sid,
+                 burst.prot
+                 ));
           end
           queue = int'(burst.tag.queue);
           outstanding++;
@@ -454,25 +471,31 @@ module tb_itb_rdma;
           if (memory[id].size() != 0 && memory[id][0].ready_at <= cycle) candidates.push_back(id);
         end
         if (candidates.size() != 0) begin
-          int unsigned       id;
-          logic [ADDR_W-1:0] beat_addr;
-          logic [       1:0] resp;
-          int unsigned       queue;
+          int unsigned              id;
+          logic        [ADDR_W-1:0] beat_addr;
+          logic        [       1:0] resp;
+          int unsigned              queue;
           id = candidates[$urandom%candidates.size()];
           beat_addr = memory[id][0].addr + ADDR_W'(32 * memory[id][0].sent);
           resp = resp_at(beat_addr);
           queue = int'(memory[id][0].tag.queue);
           rvalid <= 1'b1;
-          if (trace) $display("%0d R id %0d addr %h last %0d", cycle, id, beat_addr,
-                              memory[id][0].sent == memory[id][0].len);
-          rid <= AXI_ID_W'(id);
+          if (trace)
+            $display(
+                "%0d R id %0d addr %h last %0d",
+                cycle,
+                id,
+                beat_addr,
+                memory[id][0].sent == memory[id][0].len
+            );
+          rid   <= AXI_ID_W'(id);
           rdata <= pattern(beat_addr);
           rresp <= resp;
           rlast <= (memory[id][0].sent == memory[id][0].len);
           bytes_expected[queue] += 32;
           if (resp != RESP_OKAY && !memory[id][0].err_seen) begin
             itb_buserr_t report;
-            report.tag = memory[id][0].tag;
+            report.tag  = memory[id][0].tag;
             report.resp = resp;
             report.addr = memory[id][0].addr;
             expect_err.push_back(report);
@@ -502,10 +525,15 @@ module tb_itb_rdma;
         end else begin
           beat_t beat;
           beat = expect_dbeat.pop_front();
-          if (dbeat.data != pattern(beat.addr) || dbeat.resp != resp_at(beat.addr) ||
-              dbeat.last != beat.last) begin
-            fail($sformatf("descriptor beat at %h wrong (resp %0d last %0d)", beat.addr,
-                           dbeat.resp, dbeat.last));
+          if (dbeat.data != pattern(
+                  beat.addr
+              ) || dbeat.resp != resp_at(
+                  beat.addr
+              ) || dbeat.last != beat.last) begin
+            fail(
+                $sformatf(
+                "descriptor beat at %h wrong (resp %0d last %0d)", beat.addr, dbeat.resp, dbeat.last
+                ));
           end
           beats_checked++;
         end
@@ -520,10 +548,14 @@ module tb_itb_rdma;
           end else begin
             beat_t beat;
             beat = expect_beat[buffer].pop_front();
-            if (rbeat[buffer].data != pattern(beat.addr) ||
-                rbeat[buffer].err != (resp_at(beat.addr) != RESP_OKAY)) begin
-              fail($sformatf("stream %0d beat at %h wrong (err %0d)", buffer + 1, beat.addr,
-                             rbeat[buffer].err));
+            if (rbeat[buffer].data != pattern(
+                    beat.addr
+                ) || rbeat[buffer].err != (resp_at(
+                    beat.addr
+                ) != RESP_OKAY)) begin
+              fail($sformatf(
+                   "stream %0d beat at %h wrong (err %0d)", buffer + 1, beat.addr, rbeat[buffer].err
+                   ));
             end
             beats_checked++;
           end
@@ -606,8 +638,13 @@ module tb_itb_rdma;
   task automatic check_bytes(string phase);
     for (int q = 0; q < QUEUES; q++) begin
       if (bytes_reported[q] != bytes_expected[q]) begin
-        fail($sformatf("%s: queue %0d byte count %0d, expected %0d", phase, q, bytes_reported[q],
-                       bytes_expected[q]));
+        fail($sformatf(
+             "%s: queue %0d byte count %0d, expected %0d",
+             phase,
+             q,
+             bytes_reported[q],
+             bytes_expected[q]
+             ));
       end
     end
   endtask
@@ -622,13 +659,14 @@ module tb_itb_rdma;
     int unsigned ar_start;
     int unsigned r_start;
     int unsigned pop_start;
-    ar_start = ar_count;
-    r_start = r_count;
+    ar_start  = ar_count;
+    r_start   = r_count;
     pop_start = pop_count[buffer];
     repeat (window) @(posedge clk);
-    $display("RATE %s: AR %0.3f per cycle, R %0.3f beats per cycle, stream %0d pops %0.3f per cycle",
-             name, real'(ar_count - ar_start) / window, real'(r_count - r_start) / window,
-             buffer + 1, real'(pop_count[buffer] - pop_start) / window);
+    $display(
+        "RATE %s: AR %0.3f per cycle, R %0.3f beats per cycle, stream %0d pops %0.3f per cycle",
+        name, real'(ar_count - ar_start) / window, real'(r_count - r_start) / window, buffer + 1,
+        real'(pop_count[buffer] - pop_start) / window);
   endtask
 
   initial begin
@@ -678,7 +716,7 @@ module tb_itb_rdma;
 
     // Plane 0 rings full: slow pops on long rows of streams 1 and 3
     seg_mode = 3;
-    pop_pct = 5;
+    pop_pct  = 5;
     wait (segments_sent >= segment_goal + 100);
     seg_mode = 0;
     drain(200000);
@@ -692,7 +730,7 @@ module tb_itb_rdma;
     // AR rate: one-beat segments on every stream, short latency, no back-pressure
     for (int q = 0; q < QUEUES; q++) begin
       qcfg[q].rd_cap = RDCAP_W'(RDCAP_DEFAULT);
-      queue_cap[q] = RDCAP_DEFAULT;
+      queue_cap[q]   = RDCAP_DEFAULT;
     end
     lat_min = 20;
     lat_max = 40;
