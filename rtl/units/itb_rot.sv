@@ -210,10 +210,6 @@ module itb_rot
   assign wr_last = wr_pass_r ? i_px.eot : wr_row_end && (SIZE_W'(wr_y_r) == wr_height_r - 1'b1);
 
   // A slot of the previous tile is free once its read has been issued
-  assign wr_frontier_ok = (wr_frame_y < rd_y_r) ||
-      ((wr_frame_y == rd_y_r) && (SIZE_W'(wr_frame_x_hi) < SIZE_W'(rd_x_r)));
-  assign wr_slot_free = (unread == '0) || ((unread == 2'd1) && rd_active_r && !rd_pass_r &&
-                                           wr_frontier_ok);
 
   assign o_px_ready = wr_active_r && (wr_pass_r ? bypass_ready : wr_slot_free);
   assign px_fire = i_px_valid && o_px_ready;
@@ -373,8 +369,36 @@ module itb_rot
   assign bypass_take = rd_issue && rd_pass_r;
   assign rd_last = rd_pass_r ? bypass_px.eot :
       rd_row_end && (SIZE_W'(rd_y_r) == rd_height_r - 1'b1);
-  assign info_take = info_valid && (info.pass || full_count_r != '0) &&
+  // A tile whose last beat is written in this cycle can be taken at once
+  assign info_take = info_valid && (info.pass || full_count_r != '0 || full_inc) &&
       (!rd_active_r || (rd_issue && rd_last));
+
+  // Read frontier including the beat issued in this cycle. Its RAM read happens on the same
+  // edge as the earliest write accepted now, and the RAM returns the old data in that case.
+  logic             frontier_done;
+  logic [POS_W-1:0] frontier_x;
+  logic [  POS_W:0] frontier_y;
+
+  always_comb begin
+    frontier_done = 1'b0;
+    frontier_x    = rd_x_r;
+    frontier_y    = {1'b0, rd_y_r};
+    if (rd_issue && !rd_pass_r) begin
+      if (rd_last) begin
+        frontier_done = 1'b1;
+      end else if (rd_row_end) begin
+        frontier_x = '0;
+        frontier_y = frontier_y + 1'b1;
+      end else begin
+        frontier_x = rd_x_r + POS_W'(LANES);
+      end
+    end
+  end
+
+  assign wr_frontier_ok = frontier_done || ({1'b0, wr_frame_y} < frontier_y) ||
+      (({1'b0, wr_frame_y} == frontier_y) && (SIZE_W'(wr_frame_x_hi) < SIZE_W'(frontier_x)));
+  assign wr_slot_free = (unread == '0) || ((unread == 2'd1) && rd_active_r && !rd_pass_r &&
+                                           wr_frontier_ok);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -567,7 +591,8 @@ module itb_rot
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_slot_check
     a_write_after_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ram_wen_r[bank] |-> !slot_full_r[bank][ram_waddr_r[bank]]);
+        ram_wen_r[bank] |-> !slot_full_r[bank][ram_waddr_r[bank]] ||
+        (ram_ren_r[bank] && ram_raddr_r[bank] == ram_waddr_r[bank]));
     a_read_of_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ram_ren_r[bank] |-> slot_full_r[bank][ram_raddr_r[bank]]);

@@ -362,8 +362,8 @@ module tb_itb_rot;
         $display("PERF rot mode %0d (%s) in %.3f px/clk out %.3f px/clk", m, mode.name(), in_rate,
                  out_rate);
       end
-      if (in_rate < 3.9 || out_rate < 3.9) begin
-        $display("ERROR: rate below 3.9 px/clk");
+      if (in_rate < 3.99 || out_rate < 3.99) begin
+        $display("ERROR: rate below 3.99 px/clk");
         errors++;
       end
     end
