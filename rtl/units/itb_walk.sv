@@ -54,8 +54,6 @@ module itb_walk
   localparam int unsigned GRID_W = 9;
   localparam int unsigned TW_LOG2_W = 4;
   localparam int unsigned TH_W = 6;
-  localparam int unsigned SLICE_LOG2 = $clog2(SLICE_MAX_W);
-  localparam int unsigned TILE_LOG2 = $clog2(TILE_DIM);
   localparam int unsigned SPAN_W = COORD_W + 1;
   localparam int unsigned PACKOFF_W = COORD_W + STRIDE_W + 1;
   localparam int unsigned ADDR_LO_W = 24;
@@ -93,13 +91,6 @@ module itb_walk
     SEL_MASK
   } slot_sel_e;
 
-  typedef enum logic [1:0] {
-    IN_IDLE,
-    IN_BOX,
-    IN_WIN,
-    IN_WRITE
-  } intake_state_e;
-
   typedef enum logic [2:0] {
     FE_IDLE,
     FE_RAM,
@@ -111,223 +102,43 @@ module itb_walk
     FE_FEED2
   } front_state_e;
 
-  // Step exponent: ceil(log2(step)) for steps above one, else zero
-  function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
-    logic [STEP_W-1:0] below;
-    below = step - 1'b1;
-    if (step <= STEP_ONE) return 3'd0;
-    if (below[FRAC_W+4]) return 3'd5;
-    if (below[FRAC_W+3]) return 3'd4;
-    if (below[FRAC_W+2]) return 3'd3;
-    if (below[FRAC_W+1]) return 3'd2;
-    return 3'd1;
-  endfunction
-
-  // Column grid phase: the destination's pixel index within its 128-byte line group
-  function automatic logic [GRID_W-1:0] dst_grid(itb_fmt_e fmt, logic [GRID_W+1:0] base);
-    case (fmt_bpp(
-        fmt
-    ))
-      3'd4: return base[GRID_W+1:2];
-      3'd2: return base[GRID_W:1];
-      3'd1: return base[GRID_W-1:0];
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic logic [2:0] max3(logic [2:0] a, logic [2:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
-  function automatic itb_coord_t min_coord(itb_coord_t a, itb_coord_t b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic itb_coord_t max_coord(itb_coord_t a, itb_coord_t b);
-    return (a > b) ? a : b;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Job intake
   // ---------------------------------------------------------------------------
 
-  intake_state_e              in_state_r;
-  itb_tag_t                   in_tag_r;
-  itb_rect_t                  in_dst_r;
-  itb_coord_t                 in_surf_w_r;
-  itb_coord_t                 in_surf_h_r;
-  logic          [GRID_W-1:0] in_grid_r;
-  logic          [       3:0] in_clip_en_r;
-  itb_rect_t     [       3:0] in_clip_r;
-  itb_mode_e                  in_mode_r;
-  logic                       in_use1_r;
-  logic                       in_use2_r;
-  logic                       in_usem_r;
-  logic                       in_overlap_r;
-  logic                       in_read1_r;
-  logic                       in_read2_r;
-  logic          [       2:0] in_bpp1_r;
-  logic          [       2:0] in_bpp2_r;
-  logic          [       2:0] in_bppm_r;
-  logic                       in_scale1_r;
-  logic                       in_scale2_r;
-  logic          [STEP_W-1:0] in_s1_h_r;
-  logic          [STEP_W-1:0] in_s1_v_r;
-  logic          [STEP_W-1:0] in_s2_h_r;
-  logic          [STEP_W-1:0] in_s2_v_r;
-  logic                       job_fire;
+  logic       job_fire;
+  logic       info_wen;
+  itb_tag_t   in_tag;
+  walk_info_t win_info;
+  logic       win_empty;
 
-  assign o_job_ready = (in_state_r == IN_IDLE);
-  assign job_fire    = i_job_valid && o_job_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_state_r <= IN_IDLE;
-    end else begin
-      case (in_state_r)
-        IN_IDLE: if (job_fire) in_state_r <= IN_BOX;
-        IN_BOX:  in_state_r <= IN_WIN;
-        IN_WIN:  in_state_r <= IN_WRITE;
-        default: in_state_r <= IN_IDLE;
-      endcase
-    end
-  end
-
-  // Fields the intake needs; the whole job goes to the context RAM at once
-  always_ff @(posedge i_clk) begin
-    if (job_fire) begin
-      in_tag_r     <= i_job.tag;
-      in_dst_r     <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
-      in_surf_w_r  <= i_job.dst.surf_w;
-      in_surf_h_r  <= i_job.dst.surf_h;
-      in_grid_r    <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
-      in_clip_en_r <= i_job.clip_en;
-      in_clip_r    <= i_job.clip;
-      in_mode_r    <= i_job.mode;
-      in_use1_r    <= i_job.opkind != OP_FILL && i_job.src1_en;
-      in_use2_r    <= i_job.opkind != OP_FILL && i_job.src2_en;
-      in_usem_r    <= i_job.opkind != OP_FILL && i_job.mask_en;
-      in_overlap_r <= i_job.overlap;
-      in_read1_r   <= !i_job.src1.solid;
-      in_read2_r   <= i_job.src2_is_dst || !i_job.src2.solid;
-      in_bpp1_r    <= fmt_bpp(i_job.src1.fmt);
-      in_bpp2_r    <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
-      in_bppm_r    <= fmt_bpp(i_job.mask.fmt);
-      in_scale1_r  <= !i_job.src1.solid;
-      in_scale2_r  <= !i_job.src2_is_dst && !i_job.src2.solid;
-      in_s1_h_r    <= i_job.s1_h.step;
-      in_s1_v_r    <= i_job.s1_v.step;
-      in_s2_h_r    <= i_job.s2_h.step;
-      in_s2_v_r    <= i_job.s2_v.step;
-    end
-  end
-
-  // Clip bounding box, destination extent, scaling and read load
-  itb_rect_t        box_clip_r;
-  itb_coord_t       box_dst_x1_r;
-  itb_coord_t       box_dst_y1_r;
-  logic             box_unscaled_r;
-  logic       [2:0] box_exp_h_r;
-  logic       [2:0] box_exp_v_r;
-  logic       [4:0] box_load_r;
-
-  always_ff @(posedge i_clk) begin
-    itb_rect_t              clip_box;
-    logic      [SPAN_W-1:0] dst_x1;
-    logic      [SPAN_W-1:0] dst_y1;
-    logic                   scaled1;
-    logic                   scaled2;
-    logic      [       2:0] mask_bpp;
-
-    mask_bpp = (in_bppm_r == 3'd0) ? 3'd1 : in_bppm_r;
-    clip_box = '{x0: '1, y0: '1, x1: '0, y1: '0};
-    for (int unsigned rect = 0; rect < 4; rect++) begin
-      if (in_clip_en_r[rect]) begin
-        clip_box.x0 = min_coord(clip_box.x0, in_clip_r[rect].x0);
-        clip_box.y0 = min_coord(clip_box.y0, in_clip_r[rect].y0);
-        clip_box.x1 = max_coord(clip_box.x1, in_clip_r[rect].x1);
-        clip_box.y1 = max_coord(clip_box.y1, in_clip_r[rect].y1);
-      end
-    end
-    if (in_clip_en_r == '0) clip_box = '{x0: '0, y0: '0, x1: '1, y1: '1};
-    box_clip_r <= clip_box;
-
-    dst_x1 = {1'b0, in_dst_r.x0} + {1'b0, in_dst_r.x1};
-    dst_y1 = {1'b0, in_dst_r.y0} + {1'b0, in_dst_r.y1};
-    box_dst_x1_r <= (dst_x1 > SPAN_W'(in_surf_w_r)) ? in_surf_w_r : COORD_W'(dst_x1);
-    box_dst_y1_r <= (dst_y1 > SPAN_W'(in_surf_h_r)) ? in_surf_h_r : COORD_W'(dst_y1);
-
-    scaled1 = in_use1_r && in_scale1_r && (in_s1_h_r != STEP_ONE || in_s1_v_r != STEP_ONE);
-    scaled2 = in_use2_r && in_scale2_r && (in_s2_h_r != STEP_ONE || in_s2_v_r != STEP_ONE);
-    box_unscaled_r <= !scaled1 && !scaled2;
-
-    box_exp_h_r <= max3(
-        in_use1_r && in_scale1_r ? step_exp(
-            in_s1_h_r
-        ) : 3'd0,
-        in_use2_r && in_scale2_r ? step_exp(
-            in_s2_h_r) : 3'd0
-    );
-    box_exp_v_r <= max3(
-        in_use1_r && in_scale1_r ? step_exp(
-            in_s1_v_r
-        ) : 3'd0,
-        in_use2_r && in_scale2_r ? step_exp(
-            in_s2_v_r) : 3'd0
-    );
-
-    // Mask formats below a byte count as one byte per pixel
-    box_load_r <= 5'(in_use1_r && in_read1_r ? in_bpp1_r : 3'd0) +
-        5'(in_use2_r && in_read2_r ? in_bpp2_r : 3'd0) +
-        5'(in_usem_r ? mask_bpp : 3'd0);
-  end
-
-  // Window, walk mode and tile shape
-  walk_info_t win_info_r;
-  logic       win_empty_r;
-
-  always_ff @(posedge i_clk) begin
-    walk_info_t       info;
-    logic             transposed;
-    logic             slice;
-    logic       [2:0] exp_w;
-    logic       [2:0] exp_h;
-
-    info.win.x0 = max_coord(in_dst_r.x0, box_clip_r.x0);
-    info.win.y0 = max_coord(in_dst_r.y0, box_clip_r.y0);
-    info.win.x1 = min_coord(box_dst_x1_r, box_clip_r.x1);
-    info.win.y1 = min_coord(box_dst_y1_r, box_clip_r.y1);
-
-    transposed = in_mode_r inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
-    slice = (!in_use1_r && !in_use2_r) ||
-        (box_unscaled_r && !in_overlap_r && in_mode_r inside {MODE_IDENTITY, MODE_VFLIP});
-    info.slice = slice;
-    info.paired = !slice && in_use1_r && !in_use2_r;
-    info.down = slice && in_mode_r == MODE_VFLIP;
-    info.use1 = in_use1_r;
-    info.use2 = in_use2_r;
-    info.usem = in_usem_r;
-
-    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
-    exp_w = transposed ? box_exp_v_r : box_exp_h_r;
-    exp_h = transposed ? box_exp_h_r : box_exp_v_r;
-    if (slice) begin
-      info.tw_log2 = TW_LOG2_W'(SLICE_LOG2);
-      if (box_load_r <= 5'd4) info.th = TH_W'(8);
-      else if (box_load_r <= 5'd8) info.th = TH_W'(4);
-      else info.th = TH_W'(2);
-    end else begin
-      info.tw_log2 = TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_w);
-      info.th = TH_W'(TILE_DIM) >> exp_h;
-    end
-
-    info.grid   = in_grid_r;
-    info.wprime = transposed ? in_dst_r.y1 : in_dst_r.x1;
-    info.hprime = transposed ? in_dst_r.x1 : in_dst_r.y1;
-
-    win_info_r  <= info;
-    win_empty_r <= (info.win.x0 >= info.win.x1) || (info.win.y0 >= info.win.y1);
-  end
+  itb_walk_intake #(
+      .GRID_W   (GRID_W),
+      .TW_LOG2_W(TW_LOG2_W),
+      .TH_W     (TH_W)
+  ) u_intake (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (i_job_valid),
+      .o_job_ready (o_job_ready),
+      .i_job       (i_job),
+      .o_accept    (job_fire),
+      .o_info_valid(info_wen),
+      .o_tag       (in_tag),
+      .o_win       (win_info.win),
+      .o_empty     (win_empty),
+      .o_slice     (win_info.slice),
+      .o_paired    (win_info.paired),
+      .o_down      (win_info.down),
+      .o_use1      (win_info.use1),
+      .o_use2      (win_info.use2),
+      .o_usem      (win_info.usem),
+      .o_tw_log2   (win_info.tw_log2),
+      .o_th        (win_info.th),
+      .o_grid      (win_info.grid),
+      .o_wprime    (win_info.wprime),
+      .o_hprime    (win_info.hprime)
+  );
 
   // ---------------------------------------------------------------------------
   // Context RAMs and per-queue progress
@@ -340,9 +151,6 @@ module itb_walk
   itb_job_t   job_rd;
   // verilator lint_on UNUSEDSIGNAL
   walk_info_t info_rd;
-  logic       info_wen;
-
-  assign info_wen = (in_state_r == IN_WRITE);
 
   itb_ram_1r1w #(
       .DEPTH(QUEUES),
@@ -363,8 +171,8 @@ module itb_walk
   ) u_info_ram (
       .i_clk  (i_clk),
       .i_wen  (info_wen),
-      .i_waddr(in_tag_r.queue),
-      .i_wdata(win_info_r),
+      .i_waddr(in_tag.queue),
+      .i_wdata(win_info),
       .i_ren  (ram_ren),
       .i_raddr(ram_raddr),
       .o_rdata(info_rd)
@@ -765,6 +573,46 @@ module itb_walk
     if (tile_valid) map_entry_r <= emit_entry;
   end
 
+  // Feed register in front of the multipliers
+  logic                       feed_valid_r;
+  logic       [          1:0] feed_slot_r;
+  itb_coord_t                 feed_u0_r;
+  itb_coord_t                 feed_v0_r;
+  logic       [TILEDIM_W-1:0] feed_iw_r;
+  logic       [TILEDIM_W-1:0] feed_ih_r;
+  logic       [   STEP_W-1:0] feed_step_h_r;
+  logic       [   STEP_W-1:0] feed_step_v_r;
+  itb_rect_t                  feed_rect_r;
+  itb_addr_t                  feed_base_r;
+  logic       [ STRIDE_W-1:0] feed_stride_r;
+  logic       [          2:0] feed_bpp_r;
+  logic                       feed_down_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      feed_valid_r <= 1'b0;
+    end else begin
+      feed_valid_r <= map_in_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (map_in_valid) begin
+      feed_slot_r   <= map_in_slot;
+      feed_u0_r     <= slot_u0[map_in_slot];
+      feed_v0_r     <= slot_v0[map_in_slot];
+      feed_iw_r     <= slot_iw[map_in_slot];
+      feed_ih_r     <= slot_ih[map_in_slot];
+      feed_step_h_r <= slot_h[map_in_slot].step;
+      feed_step_v_r <= slot_v[map_in_slot].step;
+      feed_rect_r   <= map_rect;
+      feed_base_r   <= slot_read[map_in_slot] ? map_surf.base : '0;
+      feed_stride_r <= map_surf.stride;
+      feed_bpp_r    <= fmt_bpp(map_surf.fmt);
+      feed_down_r   <= slot_down[map_in_slot];
+    end
+  end
+
   logic                       map_valid;
   logic      [           1:0] map_slot;
   logic                       map_entry;
@@ -782,23 +630,23 @@ module itb_walk
   itb_walk_map u_map (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (map_in_valid),
-      .i_slot   (map_in_slot),
-      .i_entry  (tile_valid ? emit_entry : map_entry_r),
-      .i_u0     (slot_u0[map_in_slot]),
-      .i_v0     (slot_v0[map_in_slot]),
-      .i_iw     (slot_iw[map_in_slot]),
-      .i_ih     (slot_ih[map_in_slot]),
-      .i_step_h (slot_h[map_in_slot].step),
-      .i_step_v (slot_v[map_in_slot].step),
-      .i_rect_x (map_rect.x0),
-      .i_rect_y (map_rect.y0),
-      .i_rect_w (map_rect.x1),
-      .i_rect_h (map_rect.y1),
-      .i_base   (slot_read[map_in_slot] ? map_surf.base : '0),
-      .i_stride (map_surf.stride),
-      .i_bpp    (fmt_bpp(map_surf.fmt)),
-      .i_down   (slot_down[map_in_slot]),
+      .i_valid  (feed_valid_r),
+      .i_slot   (feed_slot_r),
+      .i_entry  (map_entry_r),
+      .i_u0     (feed_u0_r),
+      .i_v0     (feed_v0_r),
+      .i_iw     (feed_iw_r),
+      .i_ih     (feed_ih_r),
+      .i_step_h (feed_step_h_r),
+      .i_step_v (feed_step_v_r),
+      .i_rect_x (feed_rect_r.x0),
+      .i_rect_y (feed_rect_r.y0),
+      .i_rect_w (feed_rect_r.x1),
+      .i_rect_h (feed_rect_r.y1),
+      .i_base   (feed_base_r),
+      .i_stride (feed_stride_r),
+      .i_bpp    (feed_bpp_r),
+      .i_down   (feed_down_r),
       .o_valid  (map_valid),
       .o_slot   (map_slot),
       .o_entry  (map_entry),
@@ -887,9 +735,9 @@ module itb_walk
     end else begin
       // New job
       if (info_wen) begin
-        busy_r[in_tag_r.queue] <= 1'b1;
-        live_r[in_tag_r.queue] <= 1'b1;
-        last_r[in_tag_r.queue] <= win_empty_r;
+        busy_r[in_tag.queue] <= 1'b1;
+        live_r[in_tag.queue] <= 1'b1;
+        last_r[in_tag.queue] <= win_empty;
       end
 
       // Column-major walk: down the slice or tile column, then the next column
@@ -914,7 +762,7 @@ module itb_walk
     if (!i_rst_n) begin
       toggle_r <= '0;
     end else begin
-      if (info_wen) toggle_r[in_tag_r.queue] <= 1'b0;
+      if (info_wen) toggle_r[in_tag.queue] <= 1'b0;
       if (progress_step && !fe_eoj_r && info_rd.paired) begin
         toggle_r[fe_queue_r] <= !toggle_r[fe_queue_r];
       end
@@ -923,13 +771,11 @@ module itb_walk
 
   always_ff @(posedge i_clk) begin
     if (info_wen) begin
-      parity_r[in_tag_r.queue] <= in_tag_r.parity;
-      paired_r[in_tag_r.queue] <= win_info_r.paired;
-      pipes_r[in_tag_r.queue] <= {
-        win_info_r.usem, win_info_r.use2, win_info_r.use1 && !win_info_r.paired
-      };
-      pos_x_r[in_tag_r.queue] <= win_info_r.win.x0;
-      pos_y_r[in_tag_r.queue] <= win_info_r.win.y0;
+      parity_r[in_tag.queue] <= in_tag.parity;
+      paired_r[in_tag.queue] <= win_info.paired;
+      pipes_r[in_tag.queue]  <= {win_info.usem, win_info.use2, win_info.use1 && !win_info.paired};
+      pos_x_r[in_tag.queue]  <= win_info.win.x0;
+      pos_y_r[in_tag.queue]  <= win_info.win.y0;
     end
     if (progress_step && !fe_eoj_r) begin
       if (y1_r == info_rd.win.y1) begin
@@ -1014,12 +860,12 @@ module itb_walk
       job_fire && ram_ren |-> i_job.tag.queue != ram_raddr);
   a_info_ram_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      info_wen && ram_ren |-> in_tag_r.queue != ram_raddr);
+      info_wen && ram_ren |-> in_tag.queue != ram_raddr);
   a_read_live_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_ren |-> busy_r[ram_raddr]);
   a_intake_no_progress_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      info_wen && progress_step |-> in_tag_r.queue != fe_queue_r);
+      info_wen && progress_step |-> in_tag.queue != fe_queue_r);
 
   // Tiles stay inside the window and within the read limits
   a_tile_in_window :

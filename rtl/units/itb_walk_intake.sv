@@ -1,0 +1,265 @@
+// Job intake of the tile walker. We take one job every four cycles and work out
+// its window (destination rectangle cut by the surface and by the box around
+// the enabled clip rectangles), whether it walks slices or rotation tiles, and
+// the tile shape, with a small table instead of a divide.
+module itb_walk_intake
+  import itb_pkg::*;
+#(
+    parameter int unsigned GRID_W = 9,
+    parameter int unsigned TW_LOG2_W = 4,
+    parameter int unsigned TH_W = 6
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic     i_job_valid,
+    output logic     o_job_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // Intake reads the geometry, modes and steps; the context RAM takes the whole job.
+    input  itb_job_t i_job,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic     o_accept,
+
+    output logic                       o_info_valid,
+    output itb_tag_t                   o_tag,
+    output itb_rect_t                  o_win,
+    output logic                       o_empty,
+    output logic                       o_slice,
+    output logic                       o_paired,
+    output logic                       o_down,
+    output logic                       o_use1,
+    output logic                       o_use2,
+    output logic                       o_usem,
+    output logic       [TW_LOG2_W-1:0] o_tw_log2,
+    output logic       [     TH_W-1:0] o_th,
+    output logic       [   GRID_W-1:0] o_grid,
+    output itb_coord_t                 o_wprime,
+    output itb_coord_t                 o_hprime
+);
+
+  localparam int unsigned SLICE_LOG2 = $clog2(SLICE_MAX_W);
+  localparam int unsigned TILE_LOG2 = $clog2(TILE_DIM);
+  localparam int unsigned SPAN_W = COORD_W + 1;
+  localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(1) << FRAC_W;
+
+  typedef enum logic [1:0] {
+    IN_IDLE,
+    IN_BOX,
+    IN_WIN,
+    IN_WRITE
+  } intake_state_e;
+
+  // Step exponent: ceil(log2(step)) for steps above one, else zero
+  function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
+    logic [STEP_W-1:0] below;
+    below = step - 1'b1;
+    if (step <= STEP_ONE) return 3'd0;
+    if (below[FRAC_W+4]) return 3'd5;
+    if (below[FRAC_W+3]) return 3'd4;
+    if (below[FRAC_W+2]) return 3'd3;
+    if (below[FRAC_W+1]) return 3'd2;
+    return 3'd1;
+  endfunction
+
+  // Column grid phase: the destination's pixel index within its 128-byte line group
+  function automatic logic [GRID_W-1:0] dst_grid(itb_fmt_e fmt, logic [GRID_W+1:0] base);
+    case (fmt_bpp(
+        fmt
+    ))
+      3'd4: return base[GRID_W+1:2];
+      3'd2: return base[GRID_W:1];
+      3'd1: return base[GRID_W-1:0];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic itb_coord_t min_coord(itb_coord_t a, itb_coord_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic itb_coord_t max_coord(itb_coord_t a, itb_coord_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  intake_state_e              in_state_r;
+  itb_tag_t                   in_tag_r;
+  itb_rect_t                  in_dst_r;
+  itb_coord_t                 in_surf_w_r;
+  itb_coord_t                 in_surf_h_r;
+  logic          [GRID_W-1:0] in_grid_r;
+  logic          [       3:0] in_clip_en_r;
+  itb_rect_t     [       3:0] in_clip_r;
+  itb_mode_e                  in_mode_r;
+  logic                       in_use1_r;
+  logic                       in_use2_r;
+  logic                       in_usem_r;
+  logic                       in_overlap_r;
+  logic                       in_read1_r;
+  logic                       in_read2_r;
+  logic          [       2:0] in_bpp1_r;
+  logic          [       2:0] in_bpp2_r;
+  logic          [       2:0] in_bppm_r;
+  logic                       in_scale1_r;
+  logic                       in_scale2_r;
+  logic          [STEP_W-1:0] in_s1_h_r;
+  logic          [STEP_W-1:0] in_s1_v_r;
+  logic          [STEP_W-1:0] in_s2_h_r;
+  logic          [STEP_W-1:0] in_s2_v_r;
+  logic                       job_fire;
+
+  assign o_job_ready = (in_state_r == IN_IDLE);
+  assign job_fire    = i_job_valid && o_job_ready;
+  assign o_accept    = job_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_state_r <= IN_IDLE;
+    end else begin
+      case (in_state_r)
+        IN_IDLE: if (job_fire) in_state_r <= IN_BOX;
+        IN_BOX:  in_state_r <= IN_WIN;
+        IN_WIN:  in_state_r <= IN_WRITE;
+        default: in_state_r <= IN_IDLE;
+      endcase
+    end
+  end
+
+  // Fields the intake needs; the whole job goes to the context RAM at once
+  always_ff @(posedge i_clk) begin
+    if (job_fire) begin
+      in_tag_r     <= i_job.tag;
+      in_dst_r     <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
+      in_surf_w_r  <= i_job.dst.surf_w;
+      in_surf_h_r  <= i_job.dst.surf_h;
+      in_grid_r    <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
+      in_clip_en_r <= i_job.clip_en;
+      in_clip_r    <= i_job.clip;
+      in_mode_r    <= i_job.mode;
+      in_use1_r    <= i_job.opkind != OP_FILL && i_job.src1_en;
+      in_use2_r    <= i_job.opkind != OP_FILL && i_job.src2_en;
+      in_usem_r    <= i_job.opkind != OP_FILL && i_job.mask_en;
+      in_overlap_r <= i_job.overlap;
+      in_read1_r   <= !i_job.src1.solid;
+      in_read2_r   <= i_job.src2_is_dst || !i_job.src2.solid;
+      in_bpp1_r    <= fmt_bpp(i_job.src1.fmt);
+      in_bpp2_r    <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
+      in_bppm_r    <= fmt_bpp(i_job.mask.fmt);
+      in_scale1_r  <= !i_job.src1.solid;
+      in_scale2_r  <= !i_job.src2_is_dst && !i_job.src2.solid;
+      in_s1_h_r    <= i_job.s1_h.step;
+      in_s1_v_r    <= i_job.s1_v.step;
+      in_s2_h_r    <= i_job.s2_h.step;
+      in_s2_v_r    <= i_job.s2_v.step;
+    end
+  end
+
+  // Clip bounding box, destination extent, scaling and read load
+  itb_rect_t        box_clip_r;
+  itb_coord_t       box_dst_x1_r;
+  itb_coord_t       box_dst_y1_r;
+  logic             box_unscaled_r;
+  logic       [2:0] box_exp_h_r;
+  logic       [2:0] box_exp_v_r;
+  logic       [4:0] box_load_r;
+
+  always_ff @(posedge i_clk) begin
+    itb_rect_t              clip_box;
+    logic      [SPAN_W-1:0] dst_x1;
+    logic      [SPAN_W-1:0] dst_y1;
+    logic                   scaled1;
+    logic                   scaled2;
+    logic      [       2:0] mask_bpp;
+    logic      [       2:0] exp1_h;
+    logic      [       2:0] exp1_v;
+    logic      [       2:0] exp2_h;
+    logic      [       2:0] exp2_v;
+
+    mask_bpp = (in_bppm_r == 3'd0) ? 3'd1 : in_bppm_r;
+    clip_box = '{x0: '1, y0: '1, x1: '0, y1: '0};
+    for (int unsigned rect = 0; rect < 4; rect++) begin
+      if (in_clip_en_r[rect]) begin
+        clip_box.x0 = min_coord(clip_box.x0, in_clip_r[rect].x0);
+        clip_box.y0 = min_coord(clip_box.y0, in_clip_r[rect].y0);
+        clip_box.x1 = max_coord(clip_box.x1, in_clip_r[rect].x1);
+        clip_box.y1 = max_coord(clip_box.y1, in_clip_r[rect].y1);
+      end
+    end
+    if (in_clip_en_r == '0) clip_box = '{x0: '0, y0: '0, x1: '1, y1: '1};
+    box_clip_r <= clip_box;
+
+    dst_x1 = {1'b0, in_dst_r.x0} + {1'b0, in_dst_r.x1};
+    dst_y1 = {1'b0, in_dst_r.y0} + {1'b0, in_dst_r.y1};
+    box_dst_x1_r <= (dst_x1 > SPAN_W'(in_surf_w_r)) ? in_surf_w_r : COORD_W'(dst_x1);
+    box_dst_y1_r <= (dst_y1 > SPAN_W'(in_surf_h_r)) ? in_surf_h_r : COORD_W'(dst_y1);
+
+    scaled1 = in_use1_r && in_scale1_r && (in_s1_h_r != STEP_ONE || in_s1_v_r != STEP_ONE);
+    scaled2 = in_use2_r && in_scale2_r && (in_s2_h_r != STEP_ONE || in_s2_v_r != STEP_ONE);
+    box_unscaled_r <= !scaled1 && !scaled2;
+
+    exp1_h = (in_use1_r && in_scale1_r) ? step_exp(in_s1_h_r) : 3'd0;
+    exp1_v = (in_use1_r && in_scale1_r) ? step_exp(in_s1_v_r) : 3'd0;
+    exp2_h = (in_use2_r && in_scale2_r) ? step_exp(in_s2_h_r) : 3'd0;
+    exp2_v = (in_use2_r && in_scale2_r) ? step_exp(in_s2_v_r) : 3'd0;
+    box_exp_h_r <= (exp1_h > exp2_h) ? exp1_h : exp2_h;
+    box_exp_v_r <= (exp1_v > exp2_v) ? exp1_v : exp2_v;
+
+    // Mask formats below a byte count as one byte per pixel
+    box_load_r <= 5'(in_use1_r && in_read1_r ? in_bpp1_r : 3'd0) +
+        5'(in_use2_r && in_read2_r ? in_bpp2_r : 3'd0) +
+        5'(in_usem_r ? mask_bpp : 3'd0);
+  end
+
+  // Window, walk mode and tile shape
+  always_ff @(posedge i_clk) begin
+    itb_rect_t       win;
+    logic            transposed;
+    logic            slice;
+    logic      [2:0] exp_w;
+    logic      [2:0] exp_h;
+
+    win.x0 = max_coord(in_dst_r.x0, box_clip_r.x0);
+    win.y0 = max_coord(in_dst_r.y0, box_clip_r.y0);
+    win.x1 = min_coord(box_dst_x1_r, box_clip_r.x1);
+    win.y1 = min_coord(box_dst_y1_r, box_clip_r.y1);
+    o_win   <= win;
+    o_empty <= (win.x0 >= win.x1) || (win.y0 >= win.y1);
+
+    transposed = in_mode_r inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
+    slice = (!in_use1_r && !in_use2_r) ||
+        (box_unscaled_r && !in_overlap_r && in_mode_r inside {MODE_IDENTITY, MODE_VFLIP});
+    o_slice  <= slice;
+    o_paired <= !slice && in_use1_r && !in_use2_r;
+    o_down   <= slice && in_mode_r == MODE_VFLIP;
+    o_use1   <= in_use1_r;
+    o_use2   <= in_use2_r;
+    o_usem   <= in_usem_r;
+
+    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
+    exp_w = transposed ? box_exp_v_r : box_exp_h_r;
+    exp_h = transposed ? box_exp_h_r : box_exp_v_r;
+    if (slice) begin
+      o_tw_log2 <= TW_LOG2_W'(SLICE_LOG2);
+      if (box_load_r <= 5'd4) o_th <= TH_W'(8);
+      else if (box_load_r <= 5'd8) o_th <= TH_W'(4);
+      else o_th <= TH_W'(2);
+    end else begin
+      o_tw_log2 <= TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_w);
+      o_th      <= TH_W'(TILE_DIM) >> exp_h;
+    end
+
+    o_grid   <= in_grid_r;
+    o_wprime <= transposed ? in_dst_r.y1 : in_dst_r.x1;
+    o_hprime <= transposed ? in_dst_r.x1 : in_dst_r.y1;
+  end
+
+  assign o_info_valid = (in_state_r == IN_WRITE);
+  assign o_tag        = in_tag_r;
+
+`ifndef SYNTHESIS
+  a_one_job_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> in_state_r == IN_IDLE);
+  a_info_after_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> ##3 o_info_valid);
+`endif
+
+endmodule
