@@ -58,6 +58,9 @@ module tb_axi_mem
   } burst_t;
 
   localparam int IDS = 1 << ID_W;
+  localparam int MAX_READS = 96;
+  localparam int MAX_SURFACE_READS = 92;
+  localparam int MAX_WRITES = 32;
 
   burst_t          read_queue     [IDS][$];
   burst_t          aw_queue       [$];
@@ -69,6 +72,7 @@ module tb_axi_mem
   int              write_beat;
   bit              reset_seen_high;
   longint unsigned outstanding_reads;
+  longint unsigned outstanding_surface_reads;
   longint unsigned outstanding_writes;
 
   function automatic void check_burst(string channel, int id, longint unsigned addr, int len,
@@ -107,6 +111,7 @@ module tb_axi_mem
       o_bvalid <= 0;
       reset_seen_high <= 0;
       outstanding_reads = 0;
+      outstanding_surface_reads = 0;
       outstanding_writes = 0;
     end else begin
       reset_seen_high <= 1;
@@ -139,6 +144,11 @@ module tb_axi_mem
       tb_sb::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
       read_queue[b.id].push_back(b);
       outstanding_reads++;
+      if (b.id != 0) outstanding_surface_reads++;
+      if (outstanding_reads > MAX_READS)
+        tb_run::fail($sformatf("%0d read bursts outstanding", outstanding_reads));
+      if (outstanding_surface_reads > MAX_SURFACE_READS)
+        tb_run::fail($sformatf("%0d surface read bursts outstanding", outstanding_surface_reads));
     end
 
     // Data: one burst at a time, any ID whose oldest burst is due
@@ -149,6 +159,7 @@ module tb_axi_mem
         read_busy = 0;
         read_beat = 0;
         outstanding_reads--;
+        if (read_active.id != 0) outstanding_surface_reads--;
       end
     end
     if (o_rvalid && !i_rready) return;
@@ -183,6 +194,7 @@ module tb_axi_mem
 
     if (i_wvalid && o_wready && aw_queue.size() > 0) begin
       head = aw_queue[0];
+      if (i_wstrb == 0) tb_run::fail($sformatf("W beat without strobes to 0x%010h", head.addr));
       if (i_wlast != (write_beat + 1 == head.beats))
         tb_run::fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst to 0x%010h", i_wlast,
                                write_beat, head.beats, head.addr));
@@ -213,6 +225,8 @@ module tb_axi_mem
       tb_sb::on_aw(b.id, b.addr, b.beats, i_cycle);
       aw_queue.push_back(b);
       outstanding_writes++;
+      if (outstanding_writes > MAX_WRITES)
+        tb_run::fail($sformatf("%0d write bursts outstanding", outstanding_writes));
     end
 
     // Response

@@ -8,6 +8,7 @@ package tb_itb_env_pkg;
     static string test_name = "";
     static int unsigned seed = 0;
     static int errors = 0;
+    static int max_errors = 1;
     static string first_error = "";
     static int verbose = 0;
 
@@ -238,6 +239,21 @@ package tb_itb_env_pkg;
         end
     endfunction
 
+    static function void describe_surf(string name, tb_surf_t s);
+      $display("    %s base 0x%010h %0dx%0d stride %0d rect (%0d,%0d) %0dx%0d fmt %0d%s", name, s.base,
+               s.width, s.height, s.stride, s.x, s.y, s.w, s.h, s.fmt, s.solid ? " solid" : "");
+    endfunction
+
+    static function void describe_job(tb_job job);
+      $display("  %s slot 0x%010h %s src1_en %0d src2_en %0d src2_is_dst %0d mask_en %0d%s", job.name(),
+               job.slot, job.d.describe(), job.d.src1_en, job.d.src2_en, job.d.src2_is_dst,
+               job.d.mask_en, job.rejected ? " (to be rejected)" : "");
+      describe_surf("src1", job.d.src1);
+      describe_surf("src2", job.d.src2);
+      describe_surf("mask", job.d.mask);
+      describe_surf("dst ", job.d.dst);
+    endfunction
+
     // Read burst check: some job in flight may read it under this stream ID and PROT
     static function void on_read(int id, longint unsigned addr, int beats, bit [SID_W-1:0] user,
                                  bit [2:0] prot, longint unsigned cycle);
@@ -255,9 +271,11 @@ package tb_itb_env_pkg;
             user == live_sid[jobs[i].queue] && prot == live_prot[jobs[i].queue])
           return;
       end
-      if (!addr_ok)
+      if (!addr_ok) begin
         tb_run::fail($sformatf("read of 0x%010h (%0d beats, ID %0d) belongs to no job in flight",
                                addr, beats, id));
+        foreach (jobs[i]) describe_job(jobs[i]);
+      end
       else
         tb_run::fail($sformatf("read of 0x%010h (ID %0d) carries ARUSER 0x%0h ARPROT %0d, not its job's",
                                addr, id, user, prot));
@@ -321,6 +339,7 @@ package tb_itb_env_pkg;
             end
           tb_run::fail($sformatf("write to 0x%010h by queue %0d is outside every window of its jobs",
                                  a, queue));
+          foreach (jobs[i]) if (jobs[i].queue == queue) describe_job(jobs[i]);
           return;
         end
         if (user != owner.sid || prot != owner.prot) begin

@@ -42,6 +42,19 @@ package tb_itb_ref_pkg;
       return seen == 4'hF;
     endfunction
 
+    // Bytes written by earlier tiles of a serialized job, read before memory
+    static bit [7:0] overlay[longint unsigned];
+
+    static function bit [7:0] mem8(longint unsigned addr);
+      if (overlay.exists(addr)) return overlay[addr];
+      return tb_memory::rd8(addr);
+    endfunction
+
+    static function bit [31:0] mem32(longint unsigned addr);
+      if (overlay.size() == 0) return tb_memory::rd32(addr);
+      return {mem8(addr + 3), mem8(addr + 2), mem8(addr + 1), mem8(addr)};
+    endfunction
+
     static function void unsupported(string what);
       if (not_modelled == "") not_modelled = what;
     endfunction
@@ -53,11 +66,11 @@ package tb_itb_ref_pkg;
       case (s.fmt)
         FMT_ARGB8888: begin
           addr = s.base + 64'(y) * 64'(s.stride) + 64'(x) * 4;
-          return decode(s.swz, tb_memory::rd32(addr));
+          return decode(s.swz, mem32(addr));
         end
         FMT_A8: begin
           addr = s.base + 64'(y) * 64'(s.stride) + 64'(x);
-          return {tb_memory::rd8(addr), 24'h0};
+          return {mem8(addr), 24'h0};
         end
         default: begin
           unsupported($sformatf("source format %0d", s.fmt));
@@ -278,8 +291,144 @@ package tb_itb_ref_pkg;
       return hit;
     endfunction
 
-    // Expected destination words of the whole rect, row-major, before the write rule
+    // Byte span of a plane from the first byte of its first row to the last byte of its last row
+    static function void span(tb_surf_t s, int x0, int y0, int x1, int y1, output longint unsigned lo,
+                              output longint unsigned hi);
+      int bpp;
+      bpp = bytes_per_pixel(s.fmt);
+      lo = s.base + 64'(y0) * 64'(s.stride) + 64'(x0 * bpp);
+      hi = s.base + 64'(y1 - 1) * 64'(s.stride) + 64'(x1 * bpp);
+    endfunction
+
+    static function bit meets(tb_surf_t s, longint unsigned dlo, longint unsigned dhi);
+      longint unsigned lo;
+      longint unsigned hi;
+      if (s.solid || s.w == 0 || s.h == 0) return 0;
+      span(s, s.x, s.y, s.x + s.w, s.y + s.h, lo, hi);
+      return lo < dhi && dlo < hi;
+    endfunction
+
+    static function int tile_side(bit [31:0] step);
+      if (step <= STEP_ONE) return 32;
+      if (step <= 2 * STEP_ONE) return 16;
+      if (step <= 4 * STEP_ONE) return 8;
+      if (step <= 8 * STEP_ONE) return 4;
+      return 2;
+    endfunction
+
+    // Expected destination words of the whole rect, row-major, before the write rule.
+    // A job whose read plane meets its destination and is no plain translation runs
+    // as tiles in a fixed order, each reading memory as the earlier tiles left it.
     static function void compute(tb_desc d, ref bit [31:0] result[]);
+      longint unsigned dlo;
+      longint unsigned dhi;
+      int wx0;
+      int wy0;
+      int wx1;
+      int wy1;
+      int flagged;
+      bit translation;
+      tb_surf_t plane;
+      bit [31:0] largest;
+      bit [31:0] tile_result[];
+      int ts;
+      int tx0;
+      int ty0;
+      int tiles_x;
+      int tiles_y;
+      bit right_to_left;
+      bit bottom_up;
+      int bx;
+      int by;
+      longint unsigned addr;
+      bit [31:0] word;
+      bit s_read;
+      bit d_read;
+
+      overlay.delete();
+      translation = 0;
+      wx0 = d.dst.x;
+      wy0 = d.dst.y;
+      wx1 = (d.dst.x + d.dst.w < d.dst.width) ? d.dst.x + d.dst.w : d.dst.width;
+      wy1 = (d.dst.y + d.dst.h < d.dst.height) ? d.dst.y + d.dst.h : d.dst.height;
+      if (d.op == OP_FILL || wx1 <= wx0 || wy1 <= wy0) begin
+        compute_image(d, result);
+        return;
+      end
+      span(d.dst, wx0, wy0, wx1, wy1, dlo, dhi);
+      s_read = uses_s(d) && d.src1_en && !d.src1.solid;
+      d_read = uses_d(d) && d.src2_en && !d.src2_is_dst && !d.src2.solid;
+      flagged = 0;
+      largest = 0;
+      if (s_read && meets(d.src1, dlo, dhi)) begin
+        flagged++;
+        plane = d.src1;
+        translation = d.mode == 0 && d.hstep1 == STEP_ONE && d.vstep1 == STEP_ONE;
+      end
+      if (d_read && meets(d.src2, dlo, dhi)) begin
+        flagged++;
+        plane = d.src2;
+        translation = d.mode == 0 && d.hstep2 == STEP_ONE && d.vstep2 == STEP_ONE;
+      end
+      if (uses_mask(d) && meets(d.mask, dlo, dhi)) begin
+        flagged++;
+        plane = d.mask;
+        translation = 0;
+      end
+      if (flagged == 0) begin
+        compute_image(d, result);
+        return;
+      end
+      translation = translation && flagged == 1 && !d.repeat_en && plane.base == d.dst.base &&
+                    plane.stride == d.dst.stride && bytes_per_pixel(plane.fmt) == 4;
+      if (translation) begin
+        compute_image(d, result);
+        return;
+      end
+
+      // Serialized: square tiles on the destination grid, sized by the largest step
+      if (s_read) begin
+        if (d.hstep1 > largest) largest = d.hstep1;
+        if (d.vstep1 > largest) largest = d.vstep1;
+      end
+      if (d_read) begin
+        if (d.hstep2 > largest) largest = d.hstep2;
+        if (d.vstep2 > largest) largest = d.vstep2;
+      end
+      ts = tile_side(largest);
+      right_to_left = 0;
+      bottom_up = 0;
+      if (plane.base == d.dst.base && plane.stride == d.dst.stride) begin
+        right_to_left = d.dst.x > plane.x;
+        bottom_up = d.dst.y > plane.y;
+      end
+      tx0 = (wx0 / ts) * ts;
+      ty0 = (wy0 / ts) * ts;
+      tiles_x = (wx1 - tx0 + ts - 1) / ts;
+      tiles_y = (wy1 - ty0 + ts - 1) / ts;
+      result = new[d.dst.w * d.dst.h];
+      for (int row = 0; row < tiles_y; row++) begin
+        by = ty0 + ts * (bottom_up ? tiles_y - 1 - row : row);
+        for (int col = 0; col < tiles_x; col++) begin
+          bx = tx0 + ts * (right_to_left ? tiles_x - 1 - col : col);
+          compute_image(d, tile_result);
+          for (int y = by; y < by + ts; y++) begin
+            for (int x = bx; x < bx + ts; x++) begin
+              if (x < wx0 || x >= wx1 || y < wy0 || y >= wy1) continue;
+              word = tile_result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)];
+              result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)] = word;
+              if (!in_window(d, x, y)) continue;
+              addr = d.dst.base + 64'(y) * 64'(d.dst.stride) + 64'(x) * 4;
+              for (int b = 0; b < 4; b++) overlay[addr+64'(b)] = word[b*8+:8];
+            end
+          end
+        end
+      end
+      overlay.delete();
+    endfunction
+
+    // The image from memory as it stands
+    static function void compute_image(tb_desc d, ref bit [31:0] result[]);
       int w;
       int h;
       int wp;

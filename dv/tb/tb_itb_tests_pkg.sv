@@ -155,8 +155,9 @@ package tb_itb_tests_pkg;
           d.galpha = 8'(tb_rng::range(0, 255));
         end
         default: begin
-          d = copy_job(source_for(0, w, h), dst, int'(tb_rng::range(0, 7)));
-          source_size(d.mode, w, h, d.src1.w, d.src1.h);
+          d = new();
+          d.mode = int'(tb_rng::range(0, 7));
+          d = copy_job(source_for(d.mode, w, h, any_swizzle()), dst, d.mode);
         end
       endcase
       return d;
@@ -696,7 +697,7 @@ package tb_itb_tests_pkg;
       expect_write(base + REG_RING_BASE_LO, 32'hAABB_CCDD, 4'b1010, ns, RESP_OKAY, "RING_BASE_LO bytes 1, 3");
       expect_read(base + REG_RING_BASE_LO, ns, 32'hAABB_CC00, RESP_OKAY, "RING_BASE_LO bytes 1, 3");
       expect_write(base + REG_WEIGHT, 32'h0000_0100, 4'b0010, ns, RESP_OKAY, "WEIGHT byte 1");
-      expect_read(base + REG_WEIGHT, ns, 1, RESP_OKAY, "WEIGHT byte 1 only");
+      expect_read(base + REG_WEIGHT, ns, 16, RESP_OKAY, "WEIGHT clamp of the merged value 0x101");
       expect_write(base + REG_WEIGHT, 32'h0000_0009, 4'b0001, ns, RESP_OKAY, "WEIGHT byte 0");
       expect_read(base + REG_WEIGHT, ns, 9, RESP_OKAY, "WEIGHT byte 0");
       expect_write(base + REG_RING_SIZE, 32'h0000_0004, 4'b0001, ns, RESP_OKAY, "RING_SIZE");
@@ -1183,7 +1184,7 @@ package tb_itb_tests_pkg;
       longint unsigned start;
       longint unsigned stop;
       real rate;
-      bit [31:0] status;
+      string verdict;
       tb_mem_cfg::no_backpressure(200);
       setup(0);
       job = cluster.submit(0, d);
@@ -1192,8 +1193,9 @@ package tb_itb_tests_pkg;
       while (!vif.irq[0]) @(posedge vif.clk);
       stop = vif.cycle;
       rate = real'(d.dst.w * d.dst.h) / real'(stop - start);
-      $display("PERF %s %0.2f px/clk (target %0.1f%s), %0d cycles", name, rate, target,
-               (rate < target) ? ", missed" : "", stop - start);
+      verdict = (rate < target) ? "missed" : "met";
+      $display("PERF %s %0.2f px/clk, target %0.1f %s, %0d cycles", name, rate, target, verdict,
+               stop - start);
       cluster.wait_idle(0);
     endtask
 
@@ -1221,9 +1223,106 @@ package tb_itb_tests_pkg;
       measure("src_over_1280x720", blend_job(src1, src2, dst, PD_SRC_OVER), 3.4);
     endtask
 
+    // Worked examples of the specification through the reference model
+    task automatic check_value(string what, bit [31:0] actual, bit [31:0] expected);
+      if (actual != expected)
+        tb_run::fail($sformatf("reference model, %s: 0x%08h, expected 0x%08h", what, actual, expected));
+    endtask
+
+    task automatic test_ref_model();
+      bit [31:0] line_in[];
+      bit [31:0] line_out[];
+      bit [31:0] result[];
+      tb_desc d;
+      tb_surf_t s;
+
+      // Area filter at step 2.0: samples 10 and 13 give 12
+      line_in = new[2];
+      line_in[0] = 32'h0A0A_0A0A;
+      line_in[1] = 32'h0D0D_0D0D;
+      tb_ref::area_line(line_in, 2, 32'h0200_0000, 32'h0080_0000, 1, 0, line_out);
+      check_value("area step 2.0 of 10 and 13", line_out[0], 32'h0C0C_0C0C);
+
+      // SRC_OVER of a straight red over premultiplied opaque blue
+      d = new();
+      d.op = OP_BLEND;
+      d.rule = PD_SRC_OVER;
+      d.dst.premul = 1;
+      check_value("SRC_OVER example", tb_ref::blend(d, 32'h80C8_0000, 0, 32'hFF00_00FF, 1, 255),
+                  32'hFF64_007F);
+      check_value("div255(255 * 255)", tb_ref::div255(255 * 255), 255);
+      check_value("RECIP[255]", tb_ref::recip(255), 65536);
+
+      // ROP3 codes
+      check_value("ROP3 0xCC", tb_ref::rop3(8'hCC, 32'hF0F0_F0F0, 32'h1234_5678, 32'h9ABC_DEF0), 32'h1234_5678);
+      check_value("ROP3 0xAA", tb_ref::rop3(8'hAA, 32'hF0F0_F0F0, 32'h1234_5678, 32'h9ABC_DEF0), 32'h9ABC_DEF0);
+      check_value("ROP3 0x66", tb_ref::rop3(8'h66, 32'hF0F0_F0F0, 32'h1234_5678, 32'h9ABC_DEF0),
+                  32'h1234_5678 ^ 32'h9ABC_DEF0);
+      check_value("ROP3 0xF0", tb_ref::rop3(8'hF0, 32'hF0F0_F0F0, 32'h1234_5678, 32'h9ABC_DEF0), 32'hF0F0_F0F0);
+
+      // Swizzle fields give the byte of A, R, G and B, so 0xC6 stores R, G, B, A at
+      // increasing addresses and 0x1B stores A, R, G, B
+      check_value("swizzle 0xE4", tb_ref::encode(SWZ_ARGB, 32'hAA11_2233), 32'hAA11_2233);
+      check_value("swizzle 0xC6", tb_ref::encode(SWZ_ABGR, 32'hAA11_2233), 32'hAA33_2211);
+      check_value("swizzle 0x1B", tb_ref::encode(SWZ_BGRA, 32'hAA11_2233), 32'h3322_11AA);
+
+      // Modes 1 and 7 of a 3x2 image with rows a b c and d e f
+      s = surface(3, 2, SWZ_ARGB, 0);
+      for (int i = 0; i < 6; i++) tb_memory::wr32(s.base + 64'(i * 4), 32'h0A + i);
+      d = copy_job(s, with_rect(surface(2, 3, SWZ_ARGB, 0), 0, 0, 2, 3), 1);
+      tb_ref::compute(d, result);
+      check_value("mode 1 row 0", {result[0][7:0], result[1][7:0]}, 16'h0D0A);
+      check_value("mode 1 row 1", {result[2][7:0], result[3][7:0]}, 16'h0E0B);
+      check_value("mode 1 row 2", {result[4][7:0], result[5][7:0]}, 16'h0F0C);
+      d.mode = 7;
+      tb_ref::compute(d, result);
+      check_value("mode 7 row 0", {result[0][7:0], result[1][7:0]}, 16'h0A0D);
+      check_value("mode 7 row 1", {result[2][7:0], result[3][7:0]}, 16'h0B0E);
+      check_value("mode 7 row 2", {result[4][7:0], result[5][7:0]}, 16'h0C0F);
+    endtask
+
+    // Copies that overlap their source on one surface
+    task automatic test_overlap();
+      tb_surf_t s;
+      tb_desc d;
+      setup(3);
+      s = surface(100, 70);
+
+      // Translations by one pixel in eight directions
+      for (int dy = -1; dy <= 1; dy++) begin
+        for (int dx = -1; dx <= 1; dx++) begin
+          if (dx == 0 && dy == 0) continue;
+          d = copy_job(with_rect(s, 10, 10, 64, 40), with_rect(s, 10 + dx, 10 + dy, 64, 40));
+          run_one(3, d);
+          if (tb_run::errors > 0) return;
+        end
+      end
+
+      // Serialized jobs: rotations, flips, mirrors and a downscale onto their own source
+      for (int mode = 1; mode < 8; mode++) begin
+        d = copy_job(with_rect(s, 31, 4, 40, 40), with_rect(s, 32, 5 - mode % 2, 40, 40), mode);
+        run_one(3, d);
+        if (tb_run::errors > 0) return;
+      end
+      d = copy_job(with_rect(s, 31, 0, 64, 64), with_rect(s, 32, 0, 64, 64), 1);
+      run_one(3, d);
+      d = scaled_copy(2, 2, 1, 1, 32'h0200_0000, 32'h0200_0000);
+      d.src1 = with_rect(s, 0, 0, 64, 40);
+      d.dst = with_rect(s, 1, 1, 32, 20);
+      run_one(3, d);
+      d = copy_job(with_rect(s, 5, 5, 60, 30), with_rect(s, 4, 6, 60, 30));
+      d.rule = PD_SRC_OVER;
+      d.src2 = with_rect(s, 4, 6, 60, 30);
+      d.src2_en = 1;
+      d.src2_is_dst = 1;
+      run_one(3, d);
+    endtask
+
     task automatic run(string name);
       tb_sb::reset_live();
       case (name)
+        "ref_model": test_ref_model();
+        "overlap": test_overlap();
         "fill_basic": test_fill_basic();
         "copy_basic": test_copy_basic();
         "clip_basic": test_clip_basic();

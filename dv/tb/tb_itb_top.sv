@@ -180,10 +180,18 @@ module tb_itb_top;
       tb_run::fail($sformatf("watchdog: test %s still running after %0d cycles", tb_run::test_name,
                              watchdog));
     end
-    if (tb_run::errors > 0) finish_test();
+    if (tb_run::errors >= tb_run::max_errors) finish_test();
+  end
+
+  // An assertion in the design stops the simulation before the test ends
+  bit test_finished = 0;
+
+  final begin
+    if (!test_finished) $display("TEST FAILED: simulation stopped before test %s ended", tb_run::test_name);
   end
 
   task automatic finish_test();
+    test_finished = 1;
     if (tb_run::errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -202,6 +210,7 @@ module tb_itb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "fill_basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 3_000_000;
+    if (!$value$plusargs("MAX_ERRORS=%d", tb_run::max_errors)) tb_run::max_errors = 1;
     tb_run::test_name = name;
     tb_run::seed = seed;
     tb_rng::seed(seed);
