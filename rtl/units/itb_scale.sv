@@ -111,10 +111,14 @@ module itb_scale
 `ifndef SYNTHESIS
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(i_cmd));
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ));
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_px_valid && !i_px_ready |=> o_px_valid && $stable(o_px));
+      o_px_valid && !i_px_ready |=> o_px_valid && $stable(
+      o_px
+  ));
   a_area_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid |-> !i_cmd.h.poly && !i_cmd.v.poly);

@@ -27,8 +27,6 @@ module itb_scale_h
   localparam int unsigned CHANS = 4;
   localparam int unsigned SLOTS = 3;
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
-  localparam int unsigned POS_W = POS_INT_W + FRAC_W;
-  localparam int unsigned MULT_W = STEP_W + 2;
   localparam int unsigned FRAG_W = FRAC_W + 1;
   localparam int unsigned SUM_W = 12;
   localparam int unsigned PART_W = CHAN_W + FRAG_W - 20;
@@ -38,27 +36,10 @@ module itb_scale_h
   localparam int unsigned BEAT_IDX_W = TILEDIM_W - 2;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned GEN_DEPTH = 4;
-  localparam logic [FRAG_W-1:0] FRAG_ONE = FRAG_W'(1) << FRAC_W;
 
   typedef logic signed [POS_INT_W-1:0] index_t;
-  typedef logic [CHANS-1:0][CHAN_W-1:0] chans_t;
   typedef logic [CHANS-1:0][SUM_W-1:0] sums_t;
   typedef logic [CHANS-1:0][PART_W-1:0] parts_t;
-  typedef logic [CHANS-1:0][ACC_W-1:0] accs_t;
-
-  // Boundary group: four consecutive output ends of one row
-  typedef struct packed {
-    logic [LANES-1:0]               valid;
-    logic [LANES-1:0]               out;
-    logic [LANES-1:0][POS_INT_W-1:0] k;
-    logic [LANES-1:0][FRAG_W-1:0]   f;
-    logic [LANES-1:0][FRAG_W-1:0]   wn;
-    logic [LANES-1:0]               single;
-    logic [2:0]                     n;
-    logic                           row_end;
-    logic                           tile_end;
-  } group_t;
 
   // Tile command and setup
   typedef enum logic [1:0] {
@@ -67,14 +48,13 @@ module itb_scale_h
     H_RUN
   } hstate_e;
 
-  hstate_e                        state_r;
+  hstate_e                state_r;
   // The vertical half of the command belongs to the vertical scaler.
   // verilator lint_off UNUSEDSIGNAL
-  itb_sccmd_t                     cmd_r;
+  itb_sccmd_t             cmd_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [ LANES:0][MULT_W-1:0] mult_r;
-  logic                           tile_done;
-  logic       [F13_W-1:0]         f13;
+  logic                   tile_done;
+  logic       [F13_W-1:0] f13;
 
   assign o_cmd_ready = (state_r == H_IDLE);
   assign f13 = cmd_r.h.inv[INV_W-1:11];
@@ -96,166 +76,56 @@ module itb_scale_h
     if (o_cmd_ready && i_cmd_valid) cmd_r <= i_cmd;
   end
 
-  // Step multiples one to five
-  always_ff @(posedge i_clk) begin
-    if (state_r == H_SETUP) begin
-      mult_r[0] <= MULT_W'(cmd_r.h.step);
-      mult_r[1] <= MULT_W'(cmd_r.h.step) << 1;
-      mult_r[2] <= MULT_W'(cmd_r.h.step) + (MULT_W'(cmd_r.h.step) << 1);
-      mult_r[3] <= MULT_W'(cmd_r.h.step) << 2;
-      mult_r[4] <= MULT_W'(cmd_r.h.step) + (MULT_W'(cmd_r.h.step) << 2);
-    end
-  end
+  // Boundary groups
+  logic                            gen_start;
+  logic                            group_valid;
+  logic                            group_pop;
+  logic [LANES-1:0]                gen_valid_lanes;
+  logic [LANES-1:0]                gen_out_lanes;
+  logic [LANES-1:0][POS_INT_W-1:0] gen_k;
+  logic [LANES-1:0][   FRAG_W-1:0] gen_f;
+  logic [LANES-1:0][   FRAG_W-1:0] gen_wn;
+  logic [LANES-1:0]                gen_single;
+  logic [      2:0]                gen_n;
+  logic                            gen_row_end;
+  logic                            gen_tile_end;
 
-  // Boundary generator, first stage: positions of one group and its look-ahead
-  logic                               gen_active_r;
-  logic signed [POS_W-1:0]            gen_base_r;
-  logic signed [POS_INT_W:0]          gen_j_r;
-  logic        [TILEDIM_W-1:0]        gen_row_r;
-  logic                               gen_start;
-  logic                               gen_fire;
-  logic                               gen_row_end;
-  logic                               gen_tile_end;
-  logic signed [POS_W-1:0]            row_base;
+  assign gen_start = (state_r == H_SETUP) && !cmd_r.h_bypass;
 
-  logic                               ga_valid_r;
-  logic signed [LANES:0][POS_W-1:0]   ga_pos_r;
-  logic signed [POS_INT_W:0]          ga_j_r;
-  logic                               ga_row_end_r;
-  logic                               ga_tile_end_r;
-  logic                               ga_advance;
-
-  logic                               gen_fifo_ready;
-  logic                               gb_push;
-
-  assign gen_start    = (state_r == H_SETUP) && !cmd_r.h_bypass;
-  assign row_base     = $signed(POS_W'({cmd_r.h_phase})) - $signed(POS_W'(cmd_r.h.step) << 2);
-  assign gen_row_end  = (gen_j_r >>> 2) == $signed((POS_INT_W + 1)'(cmd_r.out_w - 1'b1) >> 2);
-  assign gen_tile_end = gen_row_end && (gen_row_r == cmd_r.in_h - 1'b1);
-  assign ga_advance   = !ga_valid_r || gen_fifo_ready;
-  assign gen_fire     = gen_active_r && ga_advance;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen_active_r <= 1'b0;
-      gen_base_r   <= '0;
-      gen_j_r      <= '0;
-      gen_row_r    <= '0;
-    end else if (gen_start) begin
-      gen_active_r <= 1'b1;
-      gen_base_r   <= row_base;
-      gen_j_r      <= -(POS_INT_W + 1)'(LANES);
-      gen_row_r    <= '0;
-    end else if (gen_fire) begin
-      if (gen_row_end) begin
-        gen_active_r <= !gen_tile_end;
-        gen_base_r   <= row_base;
-        gen_j_r      <= -(POS_INT_W + 1)'(LANES);
-        gen_row_r    <= gen_row_r + 1'b1;
-      end else begin
-        gen_base_r <= gen_base_r + $signed(POS_W'(mult_r[LANES-1]));
-        gen_j_r    <= gen_j_r + (POS_INT_W + 1)'(LANES);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ga_valid_r <= 1'b0;
-    end else if (ga_advance) begin
-      ga_valid_r <= gen_fire;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (gen_fire) begin
-      for (int lane = 0; lane <= LANES; lane++) begin
-        ga_pos_r[lane] <= gen_base_r + $signed(POS_W'(mult_r[lane]));
-      end
-      ga_j_r        <= gen_j_r;
-      ga_row_end_r  <= gen_row_end;
-      ga_tile_end_r <= gen_tile_end;
-    end
-  end
-
-  // Boundary generator, second stage: pixel index and fragment of every boundary.
-  // A boundary at position B falls in pixel ceil(B) - 1 with fragment B - that pixel,
-  // so a boundary on a pixel edge needs no pixel beyond the row.
-  group_t                    gb_group;
-  index_t [LANES:0]          gb_k;
-  logic   [LANES:0][FRAG_W-1:0] gb_f;
-  index_t                    prev_k_r;
-
-  always_comb begin
-    gb_group = '0;
-    for (int lane = 0; lane <= LANES; lane++) begin
-      logic [FRAC_W-1:0] frac;
-      index_t whole;
-      frac  = ga_pos_r[lane][FRAC_W-1:0];
-      whole = ga_pos_r[lane][POS_W-1:FRAC_W];
-      gb_k[lane] = (frac == '0) ? whole - index_t'(1) : whole;
-      gb_f[lane] = (frac == '0) ? FRAG_ONE : FRAG_W'(frac);
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [POS_INT_W:0] j;
-      logic nsingle;
-      j = ga_j_r + (POS_INT_W + 1)'(lane);
-      gb_group.valid[lane] = (j >= -1) && (j < $signed((POS_INT_W + 1)'(cmd_r.out_w)));
-      gb_group.out[lane] = (j >= 0) && (j < $signed((POS_INT_W + 1)'(cmd_r.out_w)));
-      gb_group.k[lane] = gb_k[lane];
-      gb_group.f[lane] = gb_f[lane];
-      nsingle = (gb_k[lane+1] == gb_k[lane]);
-      gb_group.wn[lane] = nsingle ? FRAG_W'(cmd_r.h.step) : FRAG_ONE - gb_f[lane];
-      gb_group.single[lane] = (lane == 0) ? (gb_k[0] == prev_k_r) : (gb_k[lane] == gb_k[lane-1]);
-    end
-    gb_group.n = 3'($countones(gb_group.out));
-    gb_group.row_end = ga_row_end_r;
-    gb_group.tile_end = ga_tile_end_r;
-  end
-
-  assign gb_push = ga_valid_r && gen_fifo_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (gb_push) prev_k_r <= gb_k[LANES-1];
-  end
-
-  logic   group_valid;
-  logic   group_pop;
-  group_t group;
-
-  // Occupancy is not needed; the ready output is enough.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(GEN_DEPTH + 1)-1:0] gen_count;
-  // verilator lint_on UNUSEDSIGNAL
-
-  itb_fifo #(
-      .T    (group_t),
-      .DEPTH(GEN_DEPTH)
-  ) u_gen_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ga_valid_r),
-      .o_ready(gen_fifo_ready),
-      .i_data (gb_group),
-      .o_valid(group_valid),
-      .i_ready(group_pop),
-      .o_data (group),
-      .o_count(gen_count)
+  itb_scale_hgen u_gen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (gen_start),
+      .i_step      (cmd_r.h.step),
+      .i_phase     (cmd_r.h_phase),
+      .i_out_w     (cmd_r.out_w),
+      .i_in_h      (cmd_r.in_h),
+      .o_valid     (group_valid),
+      .i_ready     (group_pop),
+      .o_lane_valid(gen_valid_lanes),
+      .o_lane_out  (gen_out_lanes),
+      .o_k         (gen_k),
+      .o_f         (gen_f),
+      .o_wn        (gen_wn),
+      .o_single    (gen_single),
+      .o_n         (gen_n),
+      .o_row_end   (gen_row_end),
+      .o_tile_end  (gen_tile_end)
   );
 
   // Input stage: running sums inside the beat
-  logic                               in_valid;
-  logic                               in_ready;
-  itb_px8_t                           in_px;
-  logic                               pre_valid_r;
+  logic                                          in_valid;
+  logic                                          in_ready;
+  itb_px8_t                                      in_px;
+  logic                                          pre_valid_r;
   // The tile end is counted from the command rather than taken from the beat.
   // verilator lint_off UNUSEDSIGNAL
-  itb_px8_t                           pre_px_r;
+  itb_px8_t                                      pre_px_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic [IN_LANES-1:0][CHANS-1:0][SUM_W-1:0] pre_sum_r;
-  sums_t                              pre_total_r;
-  logic                               pre_take;
-  logic                               pre_advance;
+  logic     [IN_LANES-1:0][CHANS-1:0][SUM_W-1:0] pre_sum_r;
+  sums_t                                         pre_total_r;
+  logic                                          pre_take;
+  logic                                          pre_advance;
 
   itb_skid #(
       .T(itb_px8_t)
@@ -297,16 +167,16 @@ module itb_scale_h
   end
 
   // Row window: three beats with their running sums
-  logic [SLOTS-1:0][IN_LANES-1:0][PX_W-1:0]             win_px_r;
-  logic [SLOTS-1:0][IN_LANES-1:0][CHANS-1:0][SUM_W-1:0] win_sum_r;
-  logic [SLOTS-1:0]                                     win_valid_r;
-  logic [BEAT_IDX_W-1:0]                                win_beat_r;
-  sums_t                                                next_base_r;
-  logic [1:0]                                           win_count;
-  logic                                                 row_in_done_r;
-  logic                                                 win_shift;
-  logic                                                 win_clear;
-  logic                                                 win_take;
+  logic  [     SLOTS-1:0][IN_LANES-1:0][ PX_W-1:0]            win_px_r;
+  logic  [     SLOTS-1:0][IN_LANES-1:0][CHANS-1:0][SUM_W-1:0] win_sum_r;
+  logic  [     SLOTS-1:0]                                     win_valid_r;
+  logic  [BEAT_IDX_W-1:0]                                     win_beat_r;
+  sums_t                                                      next_base_r;
+  logic  [           1:0]                                     win_count;
+  logic                                                       row_in_done_r;
+  logic                                                       win_shift;
+  logic                                                       win_clear;
+  logic                                                       win_take;
 
   assign win_count = 2'(win_valid_r[0]) + 2'(win_valid_r[1]) + 2'(win_valid_r[2]);
 
@@ -321,13 +191,13 @@ module itb_scale_h
   assign credit_ok = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
 
   // Lane selection
-  logic                    area_run;
-  logic [LANES-1:0]        done_r;
-  logic [LANES-1:0]        ready_lane;
-  logic [LANES-1:0]        take_lane;
-  logic                    group_complete;
-  logic                    proc_en;
-  index_t                  group_last_k;
+  logic               area_run;
+  logic   [LANES-1:0] done_r;
+  logic   [LANES-1:0] ready_lane;
+  logic   [LANES-1:0] take_lane;
+  logic               group_complete;
+  logic               proc_en;
+  index_t             group_last_k;
 
   assign area_run = (state_r == H_RUN) && !cmd_r.h_bypass;
   assign proc_en  = area_run && group_valid && credit_ok;
@@ -337,18 +207,18 @@ module itb_scale_h
     for (int lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [POS_INT_W-1:0] beat;
-      k = group.k[lane];
+      k = gen_k[lane];
       beat = POS_INT_W'(k >>> 3);
       ready_lane[lane] = (k < 0) || (beat < POS_INT_W'(win_beat_r) + POS_INT_W'(win_count));
-      if (group.valid[lane]) group_last_k = k;
+      if (gen_valid_lanes[lane]) group_last_k = k;
     end
-    take_lane = proc_en ? (group.valid & ~done_r & ready_lane) : '0;
-    group_complete = proc_en && ((group.valid & ~(done_r | ready_lane)) == '0)
-                     && (!group.row_end || row_in_done_r);
+    take_lane = proc_en ? (gen_valid_lanes & ~done_r & ready_lane) : '0;
+    group_complete = proc_en && ((gen_valid_lanes & ~(done_r | ready_lane)) == '0)
+                     && (!gen_row_end || row_in_done_r);
   end
 
   assign group_pop = group_complete;
-  assign s0_emit = group_complete && (group.out != '0);
+  assign s0_emit   = group_complete && (gen_out_lanes != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -361,7 +231,7 @@ module itb_scale_h
   end
 
   // Window movement. Slot 0 may go once every later boundary lies past it.
-  assign win_clear = group_complete && group.row_end;
+  assign win_clear = group_complete && gen_row_end;
   always_comb begin
     win_shift = 1'b0;
     if (proc_en && win_valid_r[0] && !win_clear) begin
@@ -376,7 +246,7 @@ module itb_scale_h
 
   // A beat may enter while the window clears only when it belongs to the same tile.
   assign win_take = pre_valid_r && area_run &&
-      ((win_clear && !group.tile_end) || (!row_in_done_r && (!win_valid_r[2] || win_shift)));
+      ((win_clear && !gen_tile_end) || (!row_in_done_r && (!win_valid_r[2] || win_shift)));
   assign pre_take = win_take || byp_take;
 
   always_ff @(posedge i_clk) begin
@@ -431,19 +301,19 @@ module itb_scale_h
   end
 
   // Stage 1 registers: selected pixels
-  logic                               s1_valid_r;
-  logic [LANES-1:0]                   s1_lane_r;
-  logic [LANES-1:0]                   s1_out_r;
-  logic [LANES-1:0]                   s1_single_r;
-  logic [LANES-1:0][PX_W-1:0]         s1_px_r;
-  logic [LANES-1:0][CHANS-1:0][SUM_W-1:0] s1_sum_r;
-  logic [LANES-1:0][FRAG_W-1:0]       s1_f_r;
-  logic [LANES-1:0][FRAG_W-1:0]       s1_wn_r;
-  logic                               s1_emit_r;
-  logic [2:0]                         s1_n_r;
-  logic                               s1_eol_r;
-  logic                               s1_eot_r;
-  logic [F13_W-1:0]                   s1_f13_r;
+  logic                                    s1_valid_r;
+  logic [LANES-1:0]                        s1_lane_r;
+  logic [LANES-1:0]                        s1_out_r;
+  logic [LANES-1:0]                        s1_single_r;
+  logic [LANES-1:0][  PX_W-1:0]            s1_px_r;
+  logic [LANES-1:0][ CHANS-1:0][SUM_W-1:0] s1_sum_r;
+  logic [LANES-1:0][FRAG_W-1:0]            s1_f_r;
+  logic [LANES-1:0][FRAG_W-1:0]            s1_wn_r;
+  logic                                    s1_emit_r;
+  logic [      2:0]                        s1_n_r;
+  logic                                    s1_eol_r;
+  logic                                    s1_eot_r;
+  logic [F13_W-1:0]                        s1_f13_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -457,19 +327,19 @@ module itb_scale_h
 
   always_ff @(posedge i_clk) begin
     s1_lane_r   <= take_lane;
-    s1_out_r    <= take_lane & group.out;
-    s1_single_r <= group.single;
-    s1_f_r      <= group.f;
-    s1_wn_r     <= group.wn;
-    s1_n_r      <= group.n;
-    s1_eol_r    <= group.row_end;
-    s1_eot_r    <= group.tile_end;
+    s1_out_r    <= take_lane & gen_out_lanes;
+    s1_single_r <= gen_single;
+    s1_f_r      <= gen_f;
+    s1_wn_r     <= gen_wn;
+    s1_n_r      <= gen_n;
+    s1_eol_r    <= gen_row_end;
+    s1_eot_r    <= gen_tile_end;
     s1_f13_r    <= f13;
     for (int lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [1:0] slot;
       logic [2:0] pos;
-      k = group.k[lane];
+      k = gen_k[lane];
       slot = 2'(POS_INT_W'(k >>> 3) - POS_INT_W'(win_beat_r));
       pos = k[2:0];
       if (k < 0) begin
@@ -487,19 +357,19 @@ module itb_scale_h
     return PART_W'(((CHAN_W + FRAG_W)'(p) * (CHAN_W + FRAG_W)'(frag)) >> 20);
   endfunction
 
-  logic                               s2_valid_r;
-  logic [LANES-1:0]                   s2_lane_r;
-  logic [LANES-1:0]                   s2_out_r;
-  logic [LANES-1:0]                   s2_single_r;
-  logic [LANES-1:0][CHANS-1:0][SUM_W-1:0] s2_sum_r;
-  logic [LANES-1:0][CHANS-1:0][SUM_W-1:0] s2_sum_next_r;
+  logic                                    s2_valid_r;
+  logic [LANES-1:0]                        s2_lane_r;
+  logic [LANES-1:0]                        s2_out_r;
+  logic [LANES-1:0]                        s2_single_r;
+  logic [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_r;
+  logic [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_next_r;
   logic [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right_r;
   logic [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next_r;
-  logic                               s2_emit_r;
-  logic [2:0]                         s2_n_r;
-  logic                               s2_eol_r;
-  logic                               s2_eot_r;
-  logic [F13_W-1:0]                   s2_f13_r;
+  logic                                    s2_emit_r;
+  logic [      2:0]                        s2_n_r;
+  logic                                    s2_eol_r;
+  logic                                    s2_eot_r;
+  logic [F13_W-1:0]                        s2_f13_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -533,20 +403,20 @@ module itb_scale_h
 
   // Stage 3: output accumulators. The previous boundary is the lane below, or the
   // last boundary of an earlier cycle.
-  parts_t                             carry_next_r;
-  sums_t                              carry_sum_r;
-  logic                               s3_valid_r;
-  logic [LANES-1:0]                   s3_out_r;
-  logic [LANES-1:0][CHANS-1:0][ACC_W-1:0] s3_acc_r;
-  logic                               s3_emit_r;
-  logic [2:0]                         s3_n_r;
-  logic                               s3_eol_r;
-  logic                               s3_eot_r;
-  logic [F13_W-1:0]                   s3_f13_r;
-  logic [LANES-1:0][CHANS-1:0][ACC_W-1:0] s2_acc;
-  logic [LANES-1:0][CHANS-1:0][ACC_W+1:0] s2_acc_wide;
-  parts_t                             s2_last_next;
-  sums_t                              s2_last_sum;
+  parts_t                                   carry_next_r;
+  sums_t                                    carry_sum_r;
+  logic                                     s3_valid_r;
+  logic   [LANES-1:0]                       s3_out_r;
+  logic   [LANES-1:0][CHANS-1:0][ACC_W-1:0] s3_acc_r;
+  logic                                     s3_emit_r;
+  logic   [      2:0]                       s3_n_r;
+  logic                                     s3_eol_r;
+  logic                                     s3_eot_r;
+  logic   [F13_W-1:0]                       s3_f13_r;
+  logic   [LANES-1:0][CHANS-1:0][ACC_W-1:0] s2_acc;
+  logic   [LANES-1:0][CHANS-1:0][ACC_W+1:0] s2_acc_wide;
+  parts_t                                   s2_last_next;
+  sums_t                                    s2_last_sum;
 
   always_comb begin
     parts_t prev_next;
@@ -597,13 +467,13 @@ module itb_scale_h
   end
 
   // Stage 4: normalise by the inverse step
-  logic                               s4_valid_r;
-  logic [LANES-1:0]                   s4_out_r;
+  logic                                    s4_valid_r;
+  logic [LANES-1:0]                        s4_out_r;
   logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] s4_norm_r;
-  logic                               s4_emit_r;
-  logic [2:0]                         s4_n_r;
-  logic                               s4_eol_r;
-  logic                               s4_eot_r;
+  logic                                    s4_emit_r;
+  logic [      2:0]                        s4_n_r;
+  logic                                    s4_eol_r;
+  logic                                    s4_eot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -628,9 +498,9 @@ module itb_scale_h
   end
 
   // Rounding and assembly of the output beat
-  logic [LANES-1:0][PX_W-1:0] asm_r;
-  logic [LANES-1:0][PX_W-1:0] asm_px;
-  itb_px4_t                   area_px;
+  logic     [LANES-1:0][PX_W-1:0] asm_r;
+  logic     [LANES-1:0][PX_W-1:0] asm_px;
+  itb_px4_t                       area_px;
 
   function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
     logic [NORM_W:0] rounded;
@@ -666,14 +536,14 @@ module itb_scale_h
   end
 
   // Bypass: each input beat leaves as two halves
-  logic      byp_run;
-  logic      byp_half_r;
-  logic      byp_go;
-  logic      byp_upper;
-  logic [TILEDIM_W-1:0] byp_row_r;
-  itb_px4_t  byp_px;
-  logic      byp_last_row;
-  logic      out_fifo_ready;
+  logic                     byp_run;
+  logic                     byp_half_r;
+  logic                     byp_go;
+  logic                     byp_upper;
+  logic     [TILEDIM_W-1:0] byp_row_r;
+  itb_px4_t                 byp_px;
+  logic                     byp_last_row;
+  logic                     out_fifo_ready;
 
   assign byp_run = (state_r == H_RUN) && cmd_r.h_bypass;
   assign byp_go = byp_run && pre_valid_r && out_fifo_ready && (inflight_r == '0);
@@ -705,8 +575,7 @@ module itb_scale_h
     end
   end
 
-  assign tile_done = (byp_take && pre_px_r.eol && byp_last_row) ||
-      (group_complete && group.tile_end);
+  assign tile_done = (byp_take && pre_px_r.eol && byp_last_row) || (group_complete && gen_tile_end);
 
   // Output queue
   logic     out_push;
@@ -733,10 +602,14 @@ module itb_scale_h
 `ifndef SYNTHESIS
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(i_cmd));
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ));
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_px_valid && !o_px_ready |=> i_px_valid && $stable(i_px));
+      i_px_valid && !o_px_ready |=> i_px_valid && $stable(
+      i_px
+  ));
   a_full_input_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid |-> i_px.eol || i_px.n == 4'(IN_LANES));
@@ -769,8 +642,11 @@ module itb_scale_h
   for (genvar lane = 0; lane < LANES; lane++) begin : g_window_behind
     a_window_behind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        proc_en && group.valid[lane] && !done_r[lane] && $signed(group.k[lane]) >= 0 |->
-        POS_INT_W'($signed(group.k[lane]) >>> 3) >= POS_INT_W'(win_beat_r));
+        proc_en && gen_valid_lanes[lane] && !done_r[lane] && $signed(
+        gen_k[lane]
+    ) >= 0 |-> POS_INT_W'($signed(
+        gen_k[lane]
+    ) >>> 3) >= POS_INT_W'(win_beat_r));
   end
   for (genvar lane = 0; lane < LANES; lane++) begin : g_acc_range
     for (genvar chan = 0; chan < CHANS; chan++) begin : g_chan

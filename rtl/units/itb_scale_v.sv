@@ -45,19 +45,19 @@ module itb_scale_v
 
   // One pass over the columns of the tile
   typedef struct packed {
-    logic               stream;
-    logic               bypass;
-    logic               emit;
-    logic               from_ram;
-    logic [FRAG_W-1:0]  w_emit;
-    logic               write;
-    logic               write_tail;
-    logic [FRAG_W-1:0]  w_tail;
-    logic               store_row;
-    logic               eot;
-    logic [COL_W-1:0]   last_col;
-    logic [2:0]         last_n;
-    logic [F13_W-1:0]   f13;
+    logic              stream;
+    logic              bypass;
+    logic              emit;
+    logic              from_ram;
+    logic [FRAG_W-1:0] w_emit;
+    logic              write;
+    logic              write_tail;
+    logic [FRAG_W-1:0] w_tail;
+    logic              store_row;
+    logic              eot;
+    logic [COL_W-1:0]  last_col;
+    logic [2:0]        last_n;
+    logic [F13_W-1:0]  f13;
   } pass_t;
 
   // Tile command
@@ -67,22 +67,22 @@ module itb_scale_v
     V_RUN
   } vstate_e;
 
-  vstate_e                state_r;
+  vstate_e                    state_r;
   // The horizontal half of the command belongs to the horizontal scaler.
   // verilator lint_off UNUSEDSIGNAL
-  itb_sccmd_t             cmd_r;
+  itb_sccmd_t                 cmd_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic [POS_INT_W-1:0]   row_r;
-  logic [TILEDIM_W-1:0]   out_row_r;
-  logic                   replay_r;
-  logic [POS_W-1:0]       lo_r;
-  logic [POS_W-1:0]       hi_r;
-  logic [POS_W-1:0]       hi2_r;
-  logic                   gen_fire;
-  logic                   gen_row_next;
-  logic                   gen_last_row;
-  logic                   pass_fifo_ready;
-  pass_t                  gen_pass;
+  logic       [POS_INT_W-1:0] row_r;
+  logic       [TILEDIM_W-1:0] out_row_r;
+  logic                       replay_r;
+  logic       [    POS_W-1:0] lo_r;
+  logic       [    POS_W-1:0] hi_r;
+  logic       [    POS_W-1:0] hi2_r;
+  logic                       gen_fire;
+  logic                       gen_row_next;
+  logic                       gen_last_row;
+  logic                       pass_fifo_ready;
+  pass_t                      gen_pass;
 
   assign o_cmd_ready = (state_r == V_IDLE);
 
@@ -102,25 +102,25 @@ module itb_scale_v
   logic                 outputs_left;
   logic                 more_outputs;
   logic                 another;
-  logic [FRAG_W-1:0]    hi_minus_row;
-  logic [FRAG_W-1:0]    row_end_minus_hi;
-  logic [FRAG_W-1:0]    row_end_minus_lo;
-  logic [FRAG_W-1:0]    step_frag;
+  logic [   FRAG_W-1:0] hi_minus_row;
+  logic [   FRAG_W-1:0] row_end_minus_hi;
+  logic [   FRAG_W-1:0] row_end_minus_lo;
+  logic [   FRAG_W-1:0] step_frag;
 
-  assign row_next   = row_r + 1'b1;
-  assign lo_whole   = lo_r[POS_W-1:FRAC_W];
-  assign hi_whole   = hi_r[POS_W-1:FRAC_W];
-  assign hi2_whole  = hi2_r[POS_W-1:FRAC_W];
-  assign hi_inside  = (hi_whole < row_next) || (hi_whole == row_next && hi_r[FRAC_W-1:0] == '0);
+  assign row_next = row_r + 1'b1;
+  assign lo_whole = lo_r[POS_W-1:FRAC_W];
+  assign hi_whole = hi_r[POS_W-1:FRAC_W];
+  assign hi2_whole = hi2_r[POS_W-1:FRAC_W];
+  assign hi_inside = (hi_whole < row_next) || (hi_whole == row_next && hi_r[FRAC_W-1:0] == '0);
   assign hi2_inside = (hi2_whole < row_next) || (hi2_whole == row_next && hi2_r[FRAC_W-1:0] == '0);
-  assign from_ram   = lo_whole < row_r;
+  assign from_ram = lo_whole < row_r;
   assign outputs_left = out_row_r < cmd_r.out_h;
   assign more_outputs = (out_row_r + 1'b1) < cmd_r.out_h;
-  assign another    = more_outputs && hi2_inside;
-  assign step_frag  = FRAG_W'(cmd_r.v.step);
+  assign another = more_outputs && hi2_inside;
+  assign step_frag = FRAG_W'(cmd_r.v.step);
 
   // Only the low bits matter because each of these differences lies in [0, 1].
-  assign hi_minus_row     = {hi_r[FRAC_W], hi_r[FRAC_W-1:0]} - {row_r[0], FRAC_W'(0)};
+  assign hi_minus_row = {hi_r[FRAC_W], hi_r[FRAC_W-1:0]} - {row_r[0], FRAC_W'(0)};
   assign row_end_minus_hi = {row_next[0], FRAC_W'(0)} - {hi_r[FRAC_W], hi_r[FRAC_W-1:0]};
   assign row_end_minus_lo = {row_next[0], FRAC_W'(0)} - {lo_r[FRAC_W], lo_r[FRAC_W-1:0]};
 
@@ -145,17 +145,17 @@ module itb_scale_v
       gen_pass.emit   = 1'b1;
       gen_pass.w_emit = step_frag;
     end else if (hi_inside) begin
-      closes          = 1'b1;
-      gen_pass.stream = 1'b1;
-      gen_pass.emit   = 1'b1;
-      gen_pass.from_ram = from_ram;
-      gen_pass.w_emit = from_ram ? hi_minus_row : step_frag;
+      closes             = 1'b1;
+      gen_pass.stream    = 1'b1;
+      gen_pass.emit      = 1'b1;
+      gen_pass.from_ram  = from_ram;
+      gen_pass.w_emit    = from_ram ? hi_minus_row : step_frag;
       gen_pass.store_row = another;
     end else begin
       gen_pass.stream = 1'b1;
       gen_pass.from_ram = from_ram;
       gen_pass.w_emit = from_ram ? FRAG_ONE : row_end_minus_lo;
-      gen_pass.write  = 1'b1;
+      gen_pass.write = 1'b1;
     end
     if (closes) begin
       gen_row_next        = !another;
@@ -210,8 +210,8 @@ module itb_scale_v
     end
   end
 
-  logic  pass_valid;
-  logic  pass_pop;
+  logic pass_valid;
+  logic pass_pop;
   pass_t pass;
 
   // Occupancy is not needed; the ready output is enough.
@@ -235,31 +235,31 @@ module itb_scale_v
   );
 
   // Column issue
-  logic [COL_W-1:0]     col_r;
-  logic                 last_col;
-  logic                 hazard;
-  logic                 credit_ok;
-  logic                 issue_ok;
-  logic                 issue;
-  logic [OUT_CNT_W-1:0] inflight_r;
-  logic [OUT_CNT_W-1:0] out_count;
-  logic                 out_push;
+  logic  [     COL_W-1:0] col_r;
+  logic                   last_col;
+  logic                   hazard;
+  logic                   credit_ok;
+  logic                   issue_ok;
+  logic                   issue;
+  logic  [ OUT_CNT_W-1:0] inflight_r;
+  logic  [ OUT_CNT_W-1:0] out_count;
+  logic                   out_push;
 
-  logic                 v1_valid_r;
-  logic [COL_W-1:0]     v1_col_r;
+  logic                   v1_valid_r;
+  logic  [     COL_W-1:0] v1_col_r;
   // The column count of a pass is used at issue only.
   // verilator lint_off UNUSEDSIGNAL
-  pass_t                v1_pass_r;
+  pass_t                  v1_pass_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                 v1_eol_r;
-  logic                 v1_eot_r;
-  logic [2:0]           v1_n_r;
-  logic [ROW_WORD_W-1:0] v1_px_r;
+  logic                   v1_eol_r;
+  logic                   v1_eot_r;
+  logic  [           2:0] v1_n_r;
+  logic  [ROW_WORD_W-1:0] v1_px_r;
 
-  logic                 v2_valid_r;
-  logic [COL_W-1:0]     v2_col_r;
-  logic                 v2_write_r;
-  logic                 v2_write_tail_r;
+  logic                   v2_valid_r;
+  logic  [     COL_W-1:0] v2_col_r;
+  logic                   v2_write_r;
+  logic                   v2_write_tail_r;
 
   // A column still being written by the pass before is read only after its write.
   assign hazard = pass.from_ram &&
@@ -335,22 +335,22 @@ module itb_scale_v
     return PART_W'(((CHAN_W + FRAG_W)'(p) * (CHAN_W + FRAG_W)'(frag)) >> 20);
   endfunction
 
-  logic [LANES-1:0][PX_W-1:0] v1_p;
-  accs_t                      v1_acc_in;
+  logic  [LANES-1:0][PX_W-1:0] v1_p;
+  accs_t                       v1_acc_in;
 
   assign v1_p      = v1_pass_r.stream ? v1_px_r : row_rdata;
   assign v1_acc_in = v1_pass_r.from_ram ? accs_t'(acc_rdata) : '0;
 
-  logic                       v2_emit_r;
-  logic                       v2_bypass_r;
-  logic                       v2_eol_r;
-  logic                       v2_eot_r;
-  logic [2:0]                 v2_n_r;
-  logic [F13_W-1:0]           v2_f13_r;
-  logic [LANES-1:0][PX_W-1:0] v2_p_r;
-  accs_t                      v2_acc_in_r;
-  parts_t                     v2_emit_part_r;
-  parts_t                     v2_tail_part_r;
+  logic                         v2_emit_r;
+  logic                         v2_bypass_r;
+  logic                         v2_eol_r;
+  logic                         v2_eot_r;
+  logic   [      2:0]           v2_n_r;
+  logic   [F13_W-1:0]           v2_f13_r;
+  logic   [LANES-1:0][PX_W-1:0] v2_p_r;
+  accs_t                        v2_acc_in_r;
+  parts_t                       v2_emit_part_r;
+  parts_t                       v2_tail_part_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -386,9 +386,9 @@ module itb_scale_v
   end
 
   // Stage 2: accumulate and write back
-  accs_t                                  v2_acc;
-  logic [LANES-1:0][CHANS-1:0][ACC_W:0]   v2_acc_wide;
-  accs_t                                  v2_tail;
+  accs_t                                 v2_acc;
+  logic  [LANES-1:0][CHANS-1:0][ACC_W:0] v2_acc_wide;
+  accs_t                                 v2_tail;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -403,14 +403,14 @@ module itb_scale_v
 
   assign acc_wdata = v2_write_tail_r ? v2_tail : v2_acc;
 
-  logic                       v3_valid_r;
-  logic                       v3_bypass_r;
-  logic                       v3_eol_r;
-  logic                       v3_eot_r;
-  logic [2:0]                 v3_n_r;
-  logic [F13_W-1:0]           v3_f13_r;
-  logic [LANES-1:0][PX_W-1:0] v3_p_r;
-  accs_t                      v3_acc_r;
+  logic                        v3_valid_r;
+  logic                        v3_bypass_r;
+  logic                        v3_eol_r;
+  logic                        v3_eot_r;
+  logic  [      2:0]           v3_n_r;
+  logic  [F13_W-1:0]           v3_f13_r;
+  logic  [LANES-1:0][PX_W-1:0] v3_p_r;
+  accs_t                       v3_acc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -437,8 +437,8 @@ module itb_scale_v
   logic                                    v4_bypass_r;
   logic                                    v4_eol_r;
   logic                                    v4_eot_r;
-  logic [2:0]                              v4_n_r;
-  logic [LANES-1:0][PX_W-1:0]              v4_p_r;
+  logic [      2:0]                        v4_n_r;
+  logic [LANES-1:0][ PX_W-1:0]             v4_p_r;
   logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] v4_norm_r;
 
   always_ff @(posedge i_clk) begin
@@ -515,10 +515,14 @@ module itb_scale_v
 `ifndef SYNTHESIS
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(i_cmd));
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ));
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_px_valid && !o_px_ready |=> i_px_valid && $stable(i_px));
+      i_px_valid && !o_px_ready |=> i_px_valid && $stable(
+      i_px
+  ));
   a_out_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && o_cmd_ready |-> i_cmd.out_w != '0 && i_cmd.out_w <= TILEDIM_W'(SLICE_MAX_W));

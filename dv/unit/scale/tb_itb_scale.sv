@@ -8,14 +8,14 @@ module tb_itb_scale;
 
   // One tile: command, input pixels and the expected output
   class tile_c;
-    string       name;
-    itb_sccmd_t  cmd;
-    int unsigned in_w;
-    int unsigned in_h;
-    int unsigned out_w;
-    int unsigned out_h;
-    bit   [31:0] in_px [];
-    bit   [31:0] exp_px[];
+    string              name;
+    itb_sccmd_t         cmd;
+    int unsigned        in_w;
+    int unsigned        in_h;
+    int unsigned        out_w;
+    int unsigned        out_h;
+    bit          [31:0] in_px [];
+    bit          [31:0] exp_px[];
   endclass
 
   logic       clk;
@@ -80,7 +80,7 @@ module tb_itb_scale;
         $display("ERROR model accumulator %0d overflows", acc);
         errors++;
       end
-      value = (acc * (inv >> 11) + 65536) >> 17;
+      value  = (acc * (inv >> 11) + 65536) >> 17;
       dst[j] = (value > 255) ? 8'd255 : value[7:0];
     end
   endfunction
@@ -124,10 +124,9 @@ module tb_itb_scale;
   endfunction
 
   // Pattern: 0 random, 1 flat, 2 horizontal ramp, 3 saturated
-  function automatic tile_c make_tile(string name, int unsigned out_w, int unsigned out_h,
-                                      longint unsigned h_step, longint unsigned v_step,
-                                      longint unsigned h_phase, longint unsigned v_phase,
-                                      int pattern = 0);
+  function automatic tile_c make_tile(
+      string name, int unsigned out_w, int unsigned out_h, longint unsigned h_step,
+      longint unsigned v_step, longint unsigned h_phase, longint unsigned v_phase, int pattern = 0);
     tile_c tile = new();
     tile.name = name;
     tile.cmd = '0;
@@ -196,9 +195,10 @@ module tb_itb_scale;
           itb_px8_t beat;
           int unsigned n = (tile.in_w - x >= 8) ? 8 : tile.in_w - x;
           beat = '0;
-          for (int unsigned lane = 0; lane < n; lane++) beat.px[lane] = tile.in_px[y*tile.in_w+x+lane];
+          for (int unsigned lane = 0; lane < n; lane++)
+          beat.px[lane] = tile.in_px[y*tile.in_w+x+lane];
           for (int unsigned lane = n; lane < 8; lane++) beat.px[lane] = $urandom;
-          beat.n = 4'(n);
+          beat.n   = 4'(n);
           beat.eol = (x + 8 >= tile.in_w);
           beat.eot = beat.eol && (y == tile.in_h - 1);
           @(negedge clk);
@@ -319,14 +319,13 @@ module tb_itb_scale;
     // Directed steps
     tiles.push_back(make_tile("bypass 37x5", 37, 5, ONE, ONE, 0, 0));
     tiles.push_back(make_tile("down 2 32x32", 32, 32, 2 * ONE, 2 * ONE, 0, 0));
-    tiles.push_back(make_tile("down 3.7 phased 20x9", 20, 9, STEP_3_7, STEP_3_7, 24'h40_0000,
-                              24'hA0_0000));
+    tiles.push_back(make_tile(
+                    "down 3.7 phased 20x9", 20, 9, STEP_3_7, STEP_3_7, 24'h40_0000, 24'hA0_0000));
     tiles.push_back(make_tile("down 16 3x2", 3, 2, 16 * ONE, 16 * ONE, 24'h80_0000, 24'h12_3456));
     tiles.push_back(make_tile("up 2 31x17", 31, 17, ONE / 2, ONE / 2, 24'h20_0000, 24'hF0_0000));
-    tiles.push_back(make_tile("up 16 32x32", 32, 32, ONE / 16, ONE / 16, 24'h08_0000,
-                              24'h01_0000));
-    tiles.push_back(make_tile("step 1 area phased", 13, 6, ONE + 1, ONE - 1, 24'h55_5555,
-                              24'hAA_AAAA));
+    tiles.push_back(make_tile("up 16 32x32", 32, 32, ONE / 16, ONE / 16, 24'h08_0000, 24'h01_0000));
+    tiles.push_back(make_tile(
+                    "step 1 area phased", 13, 6, ONE + 1, ONE - 1, 24'h55_5555, 24'hAA_AAAA));
     tiles.push_back(make_tile("saturated 3.7", 9, 4, STEP_3_7, STEP_3_7, 0, 0, 3));
     run_set("directed steps", 0, 0);
 
@@ -382,8 +381,10 @@ module tb_itb_scale;
       endcase
       out_w = 1 + $urandom % ((h_step > 4 * ONE) ? 24 : 64);
       out_h = 1 + $urandom % ((v_step > 4 * ONE) ? 6 : 20);
-      tiles.push_back(make_tile($sformatf("random %0d", i), out_w, out_h, h_step, v_step,
-                                $urandom % ONE, $urandom % ONE));
+      tiles.push_back(
+          make_tile(
+          $sformatf("random %0d", i), out_w, out_h, h_step, v_step, $urandom % ONE, $urandom % ONE
+          ));
     end
     run_set("random tiles", 25, 25);
 
@@ -392,7 +393,8 @@ module tb_itb_scale;
     run_set("bypass 512x16", 0, 0, 1'b1);
     tiles.push_back(make_tile("rate down 2", 512, 16, 2 * ONE, 2 * ONE, 0, 0));
     run_set("down 2 512x16", 0, 0, 1'b1);
-    for (int i = 0; i < 4; i++) tiles.push_back(make_tile("rate tile down 2", 32, 32, 2 * ONE, 2 * ONE, 0, 0));
+    for (int i = 0; i < 4; i++)
+    tiles.push_back(make_tile("rate tile down 2", 32, 32, 2 * ONE, 2 * ONE, 0, 0));
     run_set("down 2 tiles 32x32", 0, 0, 1'b1);
     tiles.push_back(make_tile("rate down 3.7", 256, 8, STEP_3_7, STEP_3_7, 24'h40_0000, 0));
     run_set("down 3.7 256x8", 0, 0, 1'b1);
