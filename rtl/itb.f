@@ -16,6 +16,7 @@ rtl/units/itb_rdma.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_mask.sv
+rtl/units/itb_scale_hgen.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_scale.sv
