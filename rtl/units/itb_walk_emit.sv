@@ -1,7 +1,8 @@
 // Holds up to two tile plans and sends them out in dispatch order.
-// The front end writes a plan's commands and row templates, the mapping pipe
-// fills in each stream's first row, and we then send the unit commands followed
-// by one row segment per cycle, rows interleaved across the tile's streams.
+// The front end writes a plan's commands and row templates and the mapping pipe
+// fills in each stream's first row. Three row sequencers then work on the plans
+// independently: one issues read segments, one sends the unit commands and
+// unpack rows, and one counts the tile's read beats for the scheduler charge.
 module itb_walk_emit
   import itb_pkg::*;
 (
@@ -71,11 +72,9 @@ module itb_walk_emit
 
   localparam int unsigned ENTRIES = 2;
   localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned ADDR_LO_W = 24;
-  localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
-  localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
   localparam int unsigned MASK_SLOT = 2;
-  localparam logic [TILEDIM_W-1:0] ONE_ROW = {{(TILEDIM_W - 1) {1'b0}}, 1'b1};
+  localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
+  localparam int unsigned OFFSET_W = 5;
   localparam logic [CHARGE_W-1:0] BEAT_ROUND = {{(CHARGE_W - 5) {1'b1}}, 5'b0};
 
   typedef enum logic [1:0] {
@@ -109,6 +108,12 @@ module itb_walk_emit
   plan_t               plan_r        [ENTRIES];
   logic  [ENTRIES-1:0] allocated_r;
   logic  [ENTRIES-1:0] mapped_r;
+  logic  [ENTRIES-1:0] fetched_r;
+  logic  [ENTRIES-1:0] charged_r;
+  logic                fetch_done;
+  logic                charge_done;
+  logic                fetch_ptr_r;
+  logic                charge_ptr_r;
   logic                wr_ptr_r;
   logic                rd_ptr_r;
   logic                release_entry;
@@ -118,10 +123,14 @@ module itb_walk_emit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      allocated_r <= '0;
-      mapped_r    <= '0;
-      wr_ptr_r    <= 1'b0;
-      rd_ptr_r    <= 1'b0;
+      allocated_r  <= '0;
+      mapped_r     <= '0;
+      fetched_r    <= '0;
+      charged_r    <= '0;
+      wr_ptr_r     <= 1'b0;
+      rd_ptr_r     <= 1'b0;
+      fetch_ptr_r  <= 1'b0;
+      charge_ptr_r <= 1'b0;
     end else begin
       if (i_tile_valid) begin
         allocated_r[wr_ptr_r] <= 1'b1;
@@ -130,9 +139,19 @@ module itb_walk_emit
       if (i_map_valid && i_map_slot == 2'(MASK_SLOT)) begin
         mapped_r[i_map_entry] <= 1'b1;
       end
+      if (fetch_done) begin
+        fetched_r[fetch_ptr_r] <= 1'b1;
+        fetch_ptr_r            <= !fetch_ptr_r;
+      end
+      if (charge_done) begin
+        charged_r[charge_ptr_r] <= 1'b1;
+        charge_ptr_r            <= !charge_ptr_r;
+      end
       if (release_entry) begin
         allocated_r[rd_ptr_r] <= 1'b0;
         mapped_r[rd_ptr_r]    <= 1'b0;
+        fetched_r[rd_ptr_r]   <= 1'b0;
+        charged_r[rd_ptr_r]   <= 1'b0;
         rd_ptr_r              <= !rd_ptr_r;
       end
     end
@@ -168,11 +187,9 @@ module itb_walk_emit
       plan_r[i_map_entry].rdseg[i_map_slot].addr <= i_map_addr;
       plan_r[i_map_entry].rdseg[i_map_slot].bytes <= i_map_bytes;
       if (plan_r[i_map_entry].uprow[i_map_slot].solid) begin
-        plan_r[i_map_entry].uprow[i_map_slot].offset <= '0;
         plan_r[i_map_entry].uprow[i_map_slot].px <= '0;
         plan_r[i_map_entry].uprow[i_map_slot].rep_r <= ROWPX_W'(i_map_in_w);
       end else begin
-        plan_r[i_map_entry].uprow[i_map_slot].offset <= i_map_addr[4:0];
         plan_r[i_map_entry].uprow[i_map_slot].px <= i_map_px;
         plan_r[i_map_entry].uprow[i_map_slot].rep_r <= i_map_rep_r;
       end
@@ -200,9 +217,16 @@ module itb_walk_emit
   logic                   compcmd_room;
   logic                   packcmd_push;
   logic                   packcmd_room;
+  // verilator lint_off UNUSEDSIGNAL
+  // Each sequencer reads only its own part of a plan.
   plan_t                  plan;
+  plan_t                  fetch_plan;
+  plan_t                  charge_plan;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign plan = plan_r[rd_ptr_r];
+  assign plan        = plan_r[rd_ptr_r];
+  assign fetch_plan  = plan_r[fetch_ptr_r];
+  assign charge_plan = plan_r[charge_ptr_r];
 
   // verilator lint_off UNUSEDSIGNAL
   // The occupancy counts of the output queues are not needed.
@@ -308,28 +332,158 @@ module itb_walk_emit
       .o_count(packcmd_count)
   );
 
-  // Row walk state per slot
-  emit_state_e                               state_r;
-  logic        [   PIPES-1:0][TILEDIM_W-1:0] left_r;
-  logic        [   PIPES-1:0][TILEDIM_W-1:0] hold_r;
-  logic        [   PIPES-1:0][TILEDIM_W-1:0] adv_r;
-  logic        [   PIPES-1:0][ADDR_LO_W-1:0] addr_lo_r;
-  logic        [   PIPES-1:0][ADDR_HI_W-1:0] addr_hi_r;
-  logic        [   PIPES-1:0]                first_r;
-  logic        [         1:0]                slot_r;
-  logic        [CHARGE_W-1:0]                charge_r;
+  // Slots that fetch from memory, and first-row addresses of each plan in use
+  logic [PIPES-1:0]               fetch_en;
+  logic [PIPES-1:0]               charge_en;
+  logic [PIPES-1:0][  ADDR_W-1:0] fetch_start;
+  logic [PIPES-1:0][OFFSET_W-1:0] charge_start;
+  logic [PIPES-1:0][OFFSET_W-1:0] row_start;
+
+  for (genvar slot = 0; slot < PIPES; slot++) begin : g_start
+    assign fetch_en[slot]     = fetch_plan.row_en[slot] && !fetch_plan.uprow[slot].solid;
+    assign charge_en[slot]    = charge_plan.row_en[slot] && !charge_plan.uprow[slot].solid;
+    assign fetch_start[slot]  = fetch_plan.rdseg[slot].addr;
+    assign charge_start[slot] = charge_plan.rdseg[slot].addr[OFFSET_W-1:0];
+    assign row_start[slot]    = plan.rdseg[slot].addr[OFFSET_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read segments: run ahead of the unpack rows, limited only by itb_rdma
+  // ---------------------------------------------------------------------------
+
+  logic            fetch_busy_r;
+  logic            fetch_load;
+  logic            fetch_step;
+  logic            fetch_rows;
+  logic      [1:0] fetch_slot;
+  itb_addr_t       fetch_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read segments and the charge need no row flags.
+  logic            fetch_first;
+  logic            fetch_last;
+  logic            charge_first;
+  logic            charge_last;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign fetch_load = !fetch_busy_r && allocated_r[fetch_ptr_r] && mapped_r[fetch_ptr_r] &&
+      !fetched_r[fetch_ptr_r];
+  assign fetch_step = fetch_busy_r && fetch_rows && rdseg_room;
+  assign fetch_done = fetch_busy_r && !fetch_rows;
+  assign rdseg_push = fetch_step;
+
+  always_comb begin
+    rdseg_data      = fetch_plan.rdseg[fetch_slot];
+    rdseg_data.addr = fetch_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_busy_r <= 1'b0;
+    end else if (fetch_load) begin
+      fetch_busy_r <= 1'b1;
+    end else if (fetch_done) begin
+      fetch_busy_r <= 1'b0;
+    end
+  end
+
+  itb_walk_rows #(
+      .ADDR_KEEP_W(ADDR_W)
+  ) u_fetch_rows (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (fetch_load),
+      .i_en        (fetch_en),
+      .i_rows      (fetch_plan.rows),
+      .i_hold      (fetch_plan.hold),
+      .i_adv       (fetch_plan.adv),
+      .i_addr      (fetch_start),
+      .i_stride    (fetch_plan.stride),
+      .i_down      (fetch_plan.down),
+      .i_defer_mask(!fetch_plan.slice),
+      .i_step      (fetch_step),
+      .o_busy      (fetch_rows),
+      .o_slot      (fetch_slot),
+      .o_addr      (fetch_addr),
+      .o_first     (fetch_first),
+      .o_last      (fetch_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Charge: read beats of every segment plus the destination bytes
+  // ---------------------------------------------------------------------------
+
+  logic                charge_busy_r;
+  logic                charge_load;
+  logic                charge_rows;
+  logic [         1:0] charge_slot;
+  logic [OFFSET_W-1:0] charge_offset;
+  logic [CHARGE_W-1:0] charge_r;
+  logic [CHARGE_W-1:0] row_charge;
+
+  assign charge_load = !charge_busy_r && allocated_r[charge_ptr_r] && mapped_r[charge_ptr_r] &&
+      !charged_r[charge_ptr_r];
+  assign charge_done = charge_busy_r && !charge_rows;
+  assign row_charge = (CHARGE_W'(charge_offset) + CHARGE_W'(charge_plan.rdseg[charge_slot].bytes) +
+                       CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_busy_r <= 1'b0;
+    end else if (charge_load) begin
+      charge_busy_r <= 1'b1;
+    end else if (charge_done) begin
+      charge_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (charge_load) begin
+      charge_r <= charge_plan.bytes;
+    end else if (charge_busy_r && charge_rows) begin
+      charge_r <= charge_r + row_charge;
+    end
+  end
+
+  itb_walk_rows #(
+      .ADDR_KEEP_W(OFFSET_W)
+  ) u_charge_rows (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (charge_load),
+      .i_en        (charge_en),
+      .i_rows      (charge_plan.rows),
+      .i_hold      (charge_plan.hold),
+      .i_adv       (charge_plan.adv),
+      .i_addr      (charge_start),
+      .i_stride    (charge_plan.stride),
+      .i_down      (charge_plan.down),
+      .i_defer_mask(1'b0),
+      .i_step      (charge_busy_r && charge_rows),
+      .o_busy      (charge_rows),
+      .o_slot      (charge_slot),
+      .o_addr      (charge_offset),
+      .o_first     (charge_first),
+      .o_last      (charge_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Unit commands and unpack rows
+  // ---------------------------------------------------------------------------
+
+  emit_state_e                state_r;
+  logic                       cmd_room;
+  logic                       cmd_fire;
+  logic                       row_load;
+  logic                       row_fire;
+  logic                       row_busy;
+  logic        [         1:0] row_slot;
+  logic        [OFFSET_W-1:0] row_offset;
+  logic                       row_first;
+  logic                       row_last;
+
+  assign row_load = (state_r == EM_IDLE) && allocated_r[rd_ptr_r] && mapped_r[rd_ptr_r];
 
   // Command push needs room in every queue the tile uses
-  logic                                      cmd_room;
-  logic                                      cmd_fire;
-  logic                                      row_fire;
-  logic                                      row_solid;
-  logic        [   PIPES-1:0]                left_after;
-  logic        [         1:0]                slot_next;
-  logic                                      rows_remain;
-  logic        [   PIPES-1:0]                start_left;
-  logic        [         1:0]                slot_start;
-
   assign cmd_room = compcmd_room && packcmd_room &&
       (plan.eoj || ((!plan.sc_en[0] || (sccmd_room[0] && rotcmd_room[0])) &&
                     (!plan.sc_en[1] || (sccmd_room[1] && rotcmd_room[1]))));
@@ -340,136 +494,57 @@ module itb_walk_emit
   assign compcmd_push = cmd_fire;
   assign packcmd_push = cmd_fire;
 
-  // Mask rows wait for the source rows in tile mode: the rot buffers must take
-  // whole tiles before itb_comp asks for any mask pixel.
-  function automatic logic [1:0] pick_slot(logic [1:0] after, logic [PIPES-1:0] left,
-                                           logic defer_mask);
-    logic [PIPES-1:0] allowed;
-    logic [      1:0] slot;
-    allowed = left;
-    if (defer_mask && (left[0] || left[1])) allowed[MASK_SLOT] = 1'b0;
-    slot = after;
-    for (int unsigned step = 1; step <= PIPES; step++) begin
-      logic [2:0] sum;
-      logic [1:0] candidate;
-      sum = {1'b0, after} + 3'(step);
-      candidate = (sum >= 3'(PIPES)) ? 2'(sum - 3'(PIPES)) : 2'(sum);
-      if (allowed[candidate] && slot == after) slot = candidate;
-    end
-    return slot;
-  endfunction
-
-  for (genvar slot = 0; slot < PIPES; slot++) begin : g_left
-    assign start_left[slot] = plan.row_en[slot] && plan.rows[slot] != '0;
-    assign left_after[slot] = (left_r[slot] != '0) &&
-        !(row_fire && slot_r == 2'(slot) && left_r[slot] == ONE_ROW);
-  end
-
-  assign rows_remain = |left_after;
-  assign slot_next = pick_slot(slot_r, left_after, !plan.slice);
-  assign slot_start = pick_slot(2'(MASK_SLOT), start_left, !plan.slice);
-
-  // One row per cycle
-  assign row_solid = plan.uprow[slot_r].solid;
-  assign row_fire = (state_r == EM_ROWS) && uprow_room[slot_r] && (row_solid || rdseg_room);
-
-  assign rdseg_push = row_fire && !row_solid;
+  assign row_fire = (state_r == EM_ROWS) && row_busy && uprow_room[row_slot];
   for (genvar slot = 0; slot < PIPES; slot++) begin : g_uprow_push
-    assign uprow_push[slot] = row_fire && slot_r == 2'(slot);
+    assign uprow_push[slot] = row_fire && row_slot == 2'(slot);
   end
 
   always_comb begin
-    rdseg_data      = plan.rdseg[slot_r];
-    rdseg_data.addr = {addr_hi_r[slot_r], addr_lo_r[slot_r]};
-    uprow_data      = plan.uprow[slot_r];
-    if (!row_solid) uprow_data.offset = addr_lo_r[slot_r][4:0];
-    uprow_data.first = first_r[slot_r];
-    uprow_data.last  = left_r[slot_r] == ONE_ROW;
+    uprow_data        = plan.uprow[row_slot];
+    uprow_data.offset = uprow_data.solid ? '0 : row_offset;
+    uprow_data.first  = row_first;
+    uprow_data.last   = row_last;
   end
 
-  // Beats of the row, counted as the read buffer will receive them
-  logic [CHARGE_W-1:0] row_charge;
-  assign row_charge = (CHARGE_W'(addr_lo_r[slot_r][4:0]) + CHARGE_W'(plan.rdseg[slot_r].bytes) +
-                       CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
-
-  // Next row address of a slot, low half with carry into the high half
-  function automatic logic [ADDR_W-1:0] step_addr(
-      logic [ADDR_HI_W-1:0] hi, logic [ADDR_LO_W-1:0] lo, logic [STRIDE_W-1:0] stride, logic down);
-    logic [  ADDR_LO_W:0] lo_next;
-    logic [ADDR_HI_W-1:0] hi_next;
-    if (down) begin
-      lo_next = {1'b0, lo} - (ADDR_LO_W + 1)'(stride);
-      hi_next = lo_next[ADDR_LO_W] ? hi - 1'b1 : hi;
-    end else begin
-      lo_next = {1'b0, lo} + (ADDR_LO_W + 1)'(stride);
-      hi_next = lo_next[ADDR_LO_W] ? hi + 1'b1 : hi;
-    end
-    return {hi_next, lo_next[ADDR_LO_W-1:0]};
-  endfunction
-
-  logic [ADDR_W-1:0] addr_next;
-  assign addr_next = step_addr(
-      addr_hi_r[slot_r], addr_lo_r[slot_r], plan.stride[slot_r], plan.down[slot_r]
+  // Mask rows wait for the source rows in tile mode: the rot buffers must take
+  // whole tiles before itb_comp asks for any mask pixel.
+  itb_walk_rows #(
+      .ADDR_KEEP_W(OFFSET_W)
+  ) u_unpack_rows (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (row_load),
+      .i_en        (plan.row_en),
+      .i_rows      (plan.rows),
+      .i_hold      (plan.hold),
+      .i_adv       (plan.adv),
+      .i_addr      (row_start),
+      .i_stride    (plan.stride),
+      .i_down      (plan.down),
+      .i_defer_mask(!plan.slice),
+      .i_step      (row_fire),
+      .o_busy      (row_busy),
+      .o_slot      (row_slot),
+      .o_addr      (row_offset),
+      .o_first     (row_first),
+      .o_last      (row_last)
   );
 
-  // Emitter state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= EM_IDLE;
-      left_r  <= '0;
-      slot_r  <= '0;
     end else begin
       case (state_r)
-        EM_IDLE: begin
-          if (allocated_r[rd_ptr_r] && mapped_r[rd_ptr_r]) begin
-            state_r <= EM_CMD;
-            for (int unsigned slot = 0; slot < PIPES; slot++) begin
-              left_r[slot] <= start_left[slot] ? plan.rows[slot] : '0;
-            end
-            slot_r <= slot_start;
-          end
-        end
-        EM_CMD: begin
-          if (cmd_fire) state_r <= (plan.eoj || left_r == '0) ? EM_END : EM_ROWS;
-        end
-        EM_ROWS: begin
-          if (row_fire) begin
-            left_r[slot_r] <= left_r[slot_r] - 1'b1;
-            slot_r         <= slot_next;
-            if (!rows_remain) state_r <= EM_END;
-          end
-        end
-        default: state_r <= EM_IDLE;
+        EM_IDLE: if (row_load) state_r <= EM_CMD;
+        EM_CMD:  if (cmd_fire) state_r <= EM_ROWS;
+        EM_ROWS: if (!row_busy) state_r <= EM_END;
+        default: if (release_entry) state_r <= EM_IDLE;
       endcase
     end
   end
 
-  // Row addresses and replication counters
-  always_ff @(posedge i_clk) begin
-    if (state_r == EM_IDLE) begin
-      for (int unsigned slot = 0; slot < PIPES; slot++) begin
-        hold_r[slot]    <= plan.hold[slot];
-        adv_r[slot]     <= plan.adv[slot];
-        addr_lo_r[slot] <= plan.rdseg[slot].addr[ADDR_LO_W-1:0];
-        addr_hi_r[slot] <= plan.rdseg[slot].addr[ADDR_W-1:ADDR_LO_W];
-        first_r[slot]   <= 1'b1;
-      end
-      charge_r <= plan.bytes;
-    end else if (row_fire) begin
-      first_r[slot_r] <= 1'b0;
-      if (hold_r[slot_r] != '0) begin
-        hold_r[slot_r] <= hold_r[slot_r] - 1'b1;
-      end else if (adv_r[slot_r] != '0) begin
-        adv_r[slot_r]     <= adv_r[slot_r] - 1'b1;
-        addr_lo_r[slot_r] <= addr_next[ADDR_LO_W-1:0];
-        addr_hi_r[slot_r] <= addr_next[ADDR_W-1:ADDR_LO_W];
-      end
-      if (!row_solid) charge_r <= charge_r + row_charge;
-    end
-  end
-
-  // Completion, charge and entry release
-  assign release_entry = (state_r == EM_END);
+  // The entry is released once its segments are issued and its charge is sent
+  assign release_entry = (state_r == EM_END) && fetched_r[rd_ptr_r] && charged_r[rd_ptr_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -477,15 +552,13 @@ module itb_walk_emit
       o_charge_valid    <= 1'b0;
     end else begin
       o_walk_done_valid <= release_entry && plan.eoj;
-      o_charge_valid    <= release_entry && !plan.eoj;
+      o_charge_valid    <= charge_done && !charge_plan.eoj;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (release_entry) begin
-      o_walk_done_tag <= plan.comp.tag;
-      o_charge        <= '{queue: plan.owner, bytes: charge_r};
-    end
+    if (release_entry) o_walk_done_tag <= plan.comp.tag;
+    if (charge_done) o_charge <= '{queue: charge_plan.owner, bytes: charge_r};
   end
 
 `ifndef SYNTHESIS
@@ -497,18 +570,24 @@ module itb_walk_emit
   a_rows_only_when_mapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != EM_IDLE |-> allocated_r[rd_ptr_r] && mapped_r[rd_ptr_r]);
-  a_row_slot_live :
+  a_fetch_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == EM_ROWS |-> left_r[slot_r] != '0);
+      fetch_busy_r |-> allocated_r[fetch_ptr_r] && mapped_r[fetch_ptr_r]);
+  a_charge_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      charge_busy_r |-> allocated_r[charge_ptr_r] && mapped_r[charge_ptr_r]);
+  a_segment_is_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rdseg_push |-> !fetch_plan.uprow[fetch_slot].solid && fetch_plan.row_en[fetch_slot]);
   a_row_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rdseg_push |-> rdseg_data.bytes != '0 && 32'(rdseg_data.bytes) <= 4096);
   a_charge_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_fire && !row_solid |-> 32'(charge_r) + 32'(row_charge) < (32'd1 << CHARGE_W));
+      charge_busy_r && charge_rows |-> 32'(charge_r) + 32'(row_charge) < (32'd1 << CHARGE_W));
   a_eoj_no_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == EM_CMD && plan.eoj |-> left_r == '0);
+      state_r == EM_CMD && plan.eoj |-> !row_busy);
   a_walk_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_walk_done_valid |=> !o_walk_done_valid);
