@@ -37,8 +37,8 @@ module itb_comp
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [CHAN_W-1:0] OPAQUE = 8'hFF;
-  localparam logic [2*CHAN_W+CHAN_W-1:0] DIV_ROUND = 256;
-  localparam logic [CHAN_W+24:0] RECIP_ROUND = 1 << 15;
+  localparam logic [PROD_W+CHAN_W-1:0] DIV_ROUND = 256;
+  localparam logic [RECIP_PROD_W-1:0] RECIP_ROUND = 1 << (RECIP_SHIFT - 1);
 
   typedef logic [CHAN_W-1:0] chan_t;
   typedef logic [PROD_W-1:0] prod_t;
@@ -413,7 +413,7 @@ module itb_comp
     end
   end
 
-  // Stages 11 to 13: un-premultiply for a straight destination
+  // Stages 11 and 12: un-premultiply for a straight destination, rounding inside the multiply
   pixel_t [LANES-1:0] sum11_r;
   recip_t [LANES-1:0] recip11_r;
   pixel_t [LANES-1:0] sum12_r;
@@ -424,7 +424,8 @@ module itb_comp
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       recip11_r[lane] <= RECIP[sum10_r[lane][ALPHA]];
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        recip_prod12_r[lane][chan] <= RECIP_PROD_W'(sum11_r[lane][chan]) * RECIP_PROD_W'(recip11_r[lane]);
+        recip_prod12_r[lane][chan] <=
+            RECIP_PROD_W'(sum11_r[lane][chan]) * RECIP_PROD_W'(recip11_r[lane]) + RECIP_ROUND;
       end
     end
     sum11_r <= sum10_r;
@@ -434,15 +435,13 @@ module itb_comp
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        logic [RECIP_PROD_W:0] rounded;
-        logic [RECIP_PROD_W-RECIP_SHIFT:0] quotient;
-        rounded  = {1'b0, recip_prod12_r[lane][chan]} + RECIP_ROUND;
-        quotient = (RECIP_PROD_W - RECIP_SHIFT + 1)'(rounded >> RECIP_SHIFT);
+        logic [RECIP_PROD_W-RECIP_SHIFT-1:0] quotient;
+        quotient = (RECIP_PROD_W - RECIP_SHIFT)'(recip_prod12_r[lane][chan] >> RECIP_SHIFT);
         if (!ctl_r[12].straight_out || chan == ALPHA) begin
           out_px.px[lane][chan*CHAN_W+:CHAN_W] = sum12_r[lane][chan];
         end else if (sum12_r[lane][ALPHA] == '0) begin
           out_px.px[lane][chan*CHAN_W+:CHAN_W] = '0;
-        end else if (quotient > (RECIP_PROD_W + 1 - RECIP_SHIFT)'(OPAQUE)) begin
+        end else if (quotient > (RECIP_PROD_W - RECIP_SHIFT)'(OPAQUE)) begin
           out_px.px[lane][chan*CHAN_W+:CHAN_W] = OPAQUE;
         end else begin
           out_px.px[lane][chan*CHAN_W+:CHAN_W] = quotient[CHAN_W-1:0];

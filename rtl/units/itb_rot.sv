@@ -209,8 +209,6 @@ module itb_rot
   assign wr_row_end = wr_left <= SIZE_W'(LANES);
   assign wr_last = wr_pass_r ? i_px.eot : wr_row_end && (SIZE_W'(wr_y_r) == wr_height_r - 1'b1);
 
-  // A slot of the previous tile is free once its read has been issued
-
   assign o_px_ready = wr_active_r && (wr_pass_r ? bypass_ready : wr_slot_free);
   assign px_fire = i_px_valid && o_px_ready;
   assign cmd_take = cmd_valid && info_ready && (!wr_active_r || (px_fire && wr_last));
