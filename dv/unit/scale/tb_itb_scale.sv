@@ -161,6 +161,7 @@ module tb_itb_scale;
   endfunction
 
   tile_c tiles[$];
+  bit cmd_at_reset = 1'b0;
   int unsigned in_bp = 0;
   int unsigned out_bp = 0;
   int unsigned in_count;
@@ -174,7 +175,7 @@ module tb_itb_scale;
   // a transfer seen here is the one the design takes at the next rising edge.
   task automatic drive_cmds();
     foreach (tiles[t]) begin
-      @(negedge clk);
+      if (t != 0 || !cmd_at_reset) @(negedge clk);
       cmd_valid = 1'b1;
       cmd = tiles[t].cmd;
       #1;
@@ -303,6 +304,33 @@ module tb_itb_scale;
     tiles.delete();
   endtask
 
+  // Runs the queued tiles for a while, then resets the design in mid-tile. Reset ends at a
+  // falling edge, so a command presented with it meets the first cycle out of reset.
+  task automatic run_reset(string label, int unsigned cycles);
+    fork
+      begin
+        fork
+          drive_cmds();
+          drive_pixels();
+          check_pixels();
+        join
+      end
+      begin
+        repeat (cycles) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    in_valid = 1'b0;
+    out_ready = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    $display("%-34s reset after %0d cycles", label, cycles);
+    tiles.delete();
+  endtask
+
   localparam longint unsigned STEP_3_7 = 64'h3B3_3333;
 
   initial begin
@@ -354,6 +382,17 @@ module tb_itb_scale;
     tiles.push_back(make_tile("bp down 16", 2, 2, 16 * ONE, 16 * ONE, 0, 0));
     tiles.push_back(make_tile("bp mixed", 19, 13, ONE / 2, 2 * ONE, 24'h80_0000, 24'h80_0000));
     run_set("back-pressure", 40, 40);
+
+    // Reset in mid-tile, then a command in the first cycle after it
+    tiles.push_back(make_tile("reset victim", 40, 20, STEP_3_7, ONE / 2, 24'h10_0000, 0));
+    tiles.push_back(make_tile("reset victim 2", 64, 8, ONE, ONE, 0, 0));
+    run_reset("mid-tile reset", 300);
+    cmd_at_reset = 1'b1;
+    tiles.push_back(make_tile("after reset", 21, 13, 2 * ONE + 5, ONE / 3, 24'h77_7777, 24'h01_0101
+                    ));
+    tiles.push_back(make_tile("after reset bypass", 17, 3, ONE, ONE, 0, 0));
+    run_set("first cycle after reset", 10, 10);
+    cmd_at_reset = 1'b0;
 
     // Random commands back to back
     for (int i = 0; i < RANDOM_TILES; i++) begin
