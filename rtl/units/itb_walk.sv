@@ -60,9 +60,6 @@ module itb_walk
   localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
   localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
   localparam int unsigned INFLIGHT_MAX = 2;
-  localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(1) << FRAC_W;
-  localparam logic [INV_W-1:0] INV_ONE = {{(INV_W - FRAC_W - 1) {1'b0}}, 1'b1, {FRAC_W{1'b0}}};
-  localparam itb_axis_step_t UNIT_STEP = '{step: STEP_ONE, inv: INV_ONE, poly: 1'b0};
 
   // Job constants worked out at intake
   typedef struct packed {
@@ -81,15 +78,6 @@ module itb_walk
   } walk_info_t;
 
   localparam int unsigned INFO_W = $bits(walk_info_t);
-
-  // Source of each slot
-  typedef enum logic [2:0] {
-    SEL_NONE,
-    SEL_SRC1,
-    SEL_SRC2,
-    SEL_DST,
-    SEL_MASK
-  } slot_sel_e;
 
   typedef enum logic [2:0] {
     FE_IDLE,
@@ -342,92 +330,36 @@ module itb_walk
     end
   end
 
-  // Slot sources
-  slot_sel_e [PIPES-1:0] sel;
-  logic                  on_pipe2;
-
-  assign on_pipe2 = info_rd.paired && fe_toggle_r;
-
-  always_comb begin
-    sel[0] = (info_rd.use1 && !on_pipe2) ? SEL_SRC1 : SEL_NONE;
-    if (info_rd.use2) sel[1] = job_rd.src2_is_dst ? SEL_DST : SEL_SRC2;
-    else sel[1] = on_pipe2 ? SEL_SRC1 : SEL_NONE;
-    sel[2] = info_rd.usem ? SEL_MASK : SEL_NONE;
-    if (fe_eoj_r) begin
-      for (int unsigned slot = 0; slot < PIPES; slot++) sel[slot] = SEL_NONE;
-    end
-  end
-
-  // Per-slot surface, steps and intermediate tile
-  itb_surf_t      [PIPES-1:0]                slot_surf;
-  logic           [PIPES-1:0]                slot_read;
-  logic           [PIPES-1:0]                slot_solid;
-  itb_axis_step_t [PIPES-1:0]                slot_h;
-  itb_axis_step_t [PIPES-1:0]                slot_v;
-  itb_coord_t     [PIPES-1:0]                slot_u0;
-  itb_coord_t     [PIPES-1:0]                slot_v0;
-  logic           [PIPES-1:0][TILEDIM_W-1:0] slot_iw;
-  logic           [PIPES-1:0][TILEDIM_W-1:0] slot_ih;
-  logic           [PIPES-1:0]                slot_down;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < PIPES; slot++) begin
-      slot_surf[slot]  = job_rd.src1;
-      slot_h[slot]     = job_rd.s1_h;
-      slot_v[slot]     = job_rd.s1_v;
-      slot_u0[slot]    = u0_r;
-      slot_v0[slot]    = v0_r;
-      slot_iw[slot]    = iw_r;
-      slot_ih[slot]    = ih_r;
-      slot_down[slot]  = info_rd.down;
-      slot_solid[slot] = 1'b0;
-      case (sel[slot])
-        SEL_SRC1: slot_solid[slot] = job_rd.src1.solid;
-        SEL_SRC2: begin
-          slot_surf[slot]  = job_rd.src2;
-          slot_h[slot]     = job_rd.s2_h;
-          slot_v[slot]     = job_rd.s2_v;
-          slot_solid[slot] = job_rd.src2.solid;
-        end
-        SEL_DST, SEL_MASK: begin
-          slot_surf[slot] = (sel[slot] == SEL_DST) ? job_rd.dst : job_rd.mask;
-          slot_h[slot]    = UNIT_STEP;
-          slot_v[slot]    = UNIT_STEP;
-          slot_u0[slot]   = dx0_r;
-          slot_v0[slot]   = dy0_r;
-          slot_iw[slot]   = tw_r;
-          slot_ih[slot]   = th_r;
-          slot_down[slot] = 1'b0;
-        end
-        default: begin
-          slot_u0[slot] = '0;
-          slot_v0[slot] = '0;
-          slot_iw[slot] = TILEDIM_W'(1);
-          slot_ih[slot] = TILEDIM_W'(1);
-        end
-      endcase
-      slot_read[slot] = sel[slot] != SEL_NONE && !slot_solid[slot];
-      if (slot_solid[slot]) begin
-        slot_h[slot] = UNIT_STEP;
-        slot_v[slot] = UNIT_STEP;
-      end
-    end
-  end
-
-  // Tile plan
-  logic                                      tile_valid;
-  logic         [CHARGE_W-1:0]               tile_bytes;
-  logic         [         1:0]               tile_sc_en;
-  itb_sccmd_t   [         1:0]               tile_sccmd;
-  itb_rotcmd_t  [         1:0]               tile_rotcmd;
-  itb_compcmd_t                              tile_comp;
-  itb_packcmd_t                              tile_pack;
-  logic         [   PIPES-1:0]               tile_row_en;
-  itb_uprow_t   [   PIPES-1:0]               tile_uprow;
-  itb_rdseg_t   [   PIPES-1:0]               tile_rdseg;
-  logic         [   PIPES-1:0][STRIDE_W-1:0] tile_stride;
-  logic         [   PIPES-1:0]               tile_down;
-  itb_addr_t                                 pack_addr;
+  // Tile plan and mapping feed
+  logic                                       tile_valid;
+  logic         [ CHARGE_W-1:0]               tile_bytes;
+  logic         [          1:0]               tile_sc_en;
+  itb_sccmd_t   [          1:0]               tile_sccmd;
+  itb_rotcmd_t  [          1:0]               tile_rotcmd;
+  itb_compcmd_t                               tile_comp;
+  itb_packcmd_t                               tile_pack;
+  logic         [    PIPES-1:0]               tile_row_en;
+  itb_uprow_t   [    PIPES-1:0]               tile_uprow;
+  itb_rdseg_t   [    PIPES-1:0]               tile_rdseg;
+  logic         [    PIPES-1:0][STRIDE_W-1:0] tile_stride;
+  logic         [    PIPES-1:0]               tile_down;
+  itb_addr_t                                  pack_addr;
+  logic                                       map_in_valid;
+  logic         [          1:0]               map_in_slot;
+  logic                                       map_entry_r;
+  logic                                       feed_valid;
+  logic         [          1:0]               feed_slot;
+  itb_coord_t                                 feed_u0;
+  itb_coord_t                                 feed_v0;
+  logic         [TILEDIM_W-1:0]               feed_iw;
+  logic         [TILEDIM_W-1:0]               feed_ih;
+  logic         [   STEP_W-1:0]               feed_step_h;
+  logic         [   STEP_W-1:0]               feed_step_v;
+  itb_rect_t                                  feed_rect;
+  itb_addr_t                                  feed_base;
+  logic         [ STRIDE_W-1:0]               feed_stride;
+  logic         [          2:0]               feed_bpp;
+  logic                                       feed_down;
 
   assign tile_valid = (fe_state_r == FE_FEED0);
   assign pack_addr = {
@@ -435,119 +367,6 @@ module itb_walk
         ADDR_HI_W'(pack_lo_r[ADDR_LO_W]),
     pack_lo_r[ADDR_LO_W-1:0]
   };
-
-  always_comb begin
-    case (fmt_bpp(
-        job_rd.dst.fmt
-    ))
-      3'd4: tile_bytes = pixels_r << 2;
-      3'd3: tile_bytes = (pixels_r << 1) + pixels_r;
-      3'd2: tile_bytes = pixels_r << 1;
-      default: tile_bytes = pixels_r;
-    endcase
-    if (fe_eoj_r) tile_bytes = '0;
-
-    for (int unsigned slot = 0; slot < PIPES; slot++) begin
-      tile_row_en[slot] = sel[slot] != SEL_NONE;
-      tile_stride[slot] = slot_surf[slot].stride;
-      tile_down[slot] = slot_down[slot];
-      tile_uprow[slot] = '{
-          tag: job_rd.tag,
-          fmt: slot_surf[slot].fmt,
-          swizzle: slot_surf[slot].swizzle,
-          premult: slot_surf[slot].premult,
-          solid: slot_solid[slot],
-          color: slot_surf[slot].color,
-          fg: job_rd.brush_fg,
-          bg: job_rd.brush_bg,
-          default: '0
-      };
-      tile_rdseg[slot] = '{
-          stream: (slot == 0) ? STR_P1_Y : (slot == 1) ? STR_P2_Y : STR_MASK,
-          tag: job_rd.tag,
-          sid: job_rd.sid,
-          prot: job_rd.prot,
-          default: '0
-      };
-    end
-
-    for (int unsigned pipe = 0; pipe < 2; pipe++) begin
-      tile_sc_en[pipe] = sel[pipe] != SEL_NONE;
-      tile_sccmd[pipe] = '{
-          tag: job_rd.tag,
-          out_w: slot_iw[pipe],
-          out_h: slot_ih[pipe],
-          h: slot_h[pipe],
-          v: slot_v[pipe],
-          h_bypass: slot_h[pipe].step == STEP_ONE,
-          v_bypass: slot_v[pipe].step == STEP_ONE,
-          default: '0
-      };
-      tile_rotcmd[pipe] = '{
-          tag: job_rd.tag,
-          mode: (sel[pipe] == SEL_DST) ? MODE_IDENTITY : job_rd.mode,
-          pass: info_rd.slice,
-          w: slot_iw[pipe],
-          h: slot_ih[pipe]
-      };
-    end
-
-    tile_comp = '{
-        tag: job_rd.tag,
-        eoj: fe_eoj_r,
-        opkind: job_rd.opkind,
-        pd: job_rd.pd,
-        rop3: job_rd.rop3,
-        s_en: info_rd.use1,
-        s_pipe: on_pipe2,
-        d_en: info_rd.use2,
-        m_en: info_rd.usem,
-        s_premult: job_rd.src1.premult,
-        d_premult: job_rd.src2_is_dst ? job_rd.dst.premult : job_rd.src2.premult,
-        o_premult: job_rd.dst.premult,
-        fill: job_rd.fill,
-        galpha: job_rd.galpha,
-        brush_fg: job_rd.brush_fg,
-        brush_bg: job_rd.brush_bg,
-        brush: job_rd.brush,
-        brush_x: brush_x_r,
-        brush_y: brush_y_r,
-        w: fe_eoj_r ? '0 : tw_r,
-        h: fe_eoj_r ? '0 : th_r
-    };
-
-    tile_pack = '{
-        tag: job_rd.tag,
-        eoj: fe_eoj_r,
-        fmt: job_rd.dst.fmt,
-        swizzle: job_rd.dst.swizzle,
-        dither: job_rd.dither,
-        csc: job_rd.cscd,
-        sid: job_rd.sid,
-        prot: job_rd.prot,
-        addr: fe_eoj_r ? job_rd.rec_addr : pack_addr,
-        stride: job_rd.dst.stride,
-        yrev: 1'b0,
-        x0: fe_x0_r,
-        y0: fe_y0_r,
-        w: fe_eoj_r ? '0 : tw_r,
-        h: fe_eoj_r ? '0 : th_r,
-        win: info_rd.win,
-        clip_en: job_rd.clip_en,
-        clip: job_rd.clip,
-        index: job_rd.index
-    };
-  end
-
-  // Mapping feed, one slot per cycle
-  logic            map_in_valid;
-  logic      [1:0] map_in_slot;
-  logic            map_entry_r;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the geometry of the selected surface feeds the mapping pipe.
-  itb_surf_t       map_surf;
-  // verilator lint_on UNUSEDSIGNAL
-  itb_rect_t       map_rect;
 
   always_comb begin
     case (fe_state_r)
@@ -558,60 +377,65 @@ module itb_walk
   end
 
   assign map_in_valid = fe_state_r inside {FE_FEED0, FE_FEED1, FE_FEED2};
-  assign map_surf     = slot_surf[map_in_slot];
-
-  // Slots that read nothing map a one-pixel tile onto a one-pixel rectangle
-  always_comb begin
-    if (slot_read[map_in_slot]) begin
-      map_rect = '{x0: map_surf.x, y0: map_surf.y, x1: map_surf.w, y1: map_surf.h};
-    end else begin
-      map_rect = '{x0: '0, y0: '0, x1: COORD_W'(1), y1: COORD_W'(1)};
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (tile_valid) map_entry_r <= emit_entry;
   end
 
-  // Feed register in front of the multipliers
-  logic                       feed_valid_r;
-  logic       [          1:0] feed_slot_r;
-  itb_coord_t                 feed_u0_r;
-  itb_coord_t                 feed_v0_r;
-  logic       [TILEDIM_W-1:0] feed_iw_r;
-  logic       [TILEDIM_W-1:0] feed_ih_r;
-  logic       [   STEP_W-1:0] feed_step_h_r;
-  logic       [   STEP_W-1:0] feed_step_v_r;
-  itb_rect_t                  feed_rect_r;
-  itb_addr_t                  feed_base_r;
-  logic       [ STRIDE_W-1:0] feed_stride_r;
-  logic       [          2:0] feed_bpp_r;
-  logic                       feed_down_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      feed_valid_r <= 1'b0;
-    end else begin
-      feed_valid_r <= map_in_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (map_in_valid) begin
-      feed_slot_r   <= map_in_slot;
-      feed_u0_r     <= slot_u0[map_in_slot];
-      feed_v0_r     <= slot_v0[map_in_slot];
-      feed_iw_r     <= slot_iw[map_in_slot];
-      feed_ih_r     <= slot_ih[map_in_slot];
-      feed_step_h_r <= slot_h[map_in_slot].step;
-      feed_step_v_r <= slot_v[map_in_slot].step;
-      feed_rect_r   <= map_rect;
-      feed_base_r   <= slot_read[map_in_slot] ? map_surf.base : '0;
-      feed_stride_r <= map_surf.stride;
-      feed_bpp_r    <= fmt_bpp(map_surf.fmt);
-      feed_down_r   <= slot_down[map_in_slot];
-    end
-  end
+  itb_walk_plan u_plan (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job        (job_rd),
+      .i_win        (info_rd.win),
+      .i_slice      (info_rd.slice),
+      .i_paired     (info_rd.paired),
+      .i_down       (info_rd.down),
+      .i_use1       (info_rd.use1),
+      .i_use2       (info_rd.use2),
+      .i_usem       (info_rd.usem),
+      .i_eoj        (fe_eoj_r),
+      .i_toggle     (fe_toggle_r),
+      .i_x0         (fe_x0_r),
+      .i_y0         (fe_y0_r),
+      .i_tw         (tw_r),
+      .i_th         (th_r),
+      .i_dx0        (dx0_r),
+      .i_dy0        (dy0_r),
+      .i_iw         (iw_r),
+      .i_ih         (ih_r),
+      .i_u0         (u0_r),
+      .i_v0         (v0_r),
+      .i_pack_addr  (pack_addr),
+      .i_pixels     (pixels_r),
+      .i_brush_x    (brush_x_r),
+      .i_brush_y    (brush_y_r),
+      .o_tile_bytes (tile_bytes),
+      .o_tile_sc_en (tile_sc_en),
+      .o_tile_sccmd (tile_sccmd),
+      .o_tile_rotcmd(tile_rotcmd),
+      .o_tile_comp  (tile_comp),
+      .o_tile_pack  (tile_pack),
+      .o_tile_row_en(tile_row_en),
+      .o_tile_uprow (tile_uprow),
+      .o_tile_rdseg (tile_rdseg),
+      .o_tile_stride(tile_stride),
+      .o_tile_down  (tile_down),
+      .i_feed_valid (map_in_valid),
+      .i_feed_slot  (map_in_slot),
+      .o_feed_valid (feed_valid),
+      .o_feed_slot  (feed_slot),
+      .o_feed_u0    (feed_u0),
+      .o_feed_v0    (feed_v0),
+      .o_feed_iw    (feed_iw),
+      .o_feed_ih    (feed_ih),
+      .o_feed_step_h(feed_step_h),
+      .o_feed_step_v(feed_step_v),
+      .o_feed_rect  (feed_rect),
+      .o_feed_base  (feed_base),
+      .o_feed_stride(feed_stride),
+      .o_feed_bpp   (feed_bpp),
+      .o_feed_down  (feed_down)
+  );
 
   logic                       map_valid;
   logic      [           1:0] map_slot;
@@ -630,23 +454,23 @@ module itb_walk
   itb_walk_map u_map (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (feed_valid_r),
-      .i_slot   (feed_slot_r),
+      .i_valid  (feed_valid),
+      .i_slot   (feed_slot),
       .i_entry  (map_entry_r),
-      .i_u0     (feed_u0_r),
-      .i_v0     (feed_v0_r),
-      .i_iw     (feed_iw_r),
-      .i_ih     (feed_ih_r),
-      .i_step_h (feed_step_h_r),
-      .i_step_v (feed_step_v_r),
-      .i_rect_x (feed_rect_r.x0),
-      .i_rect_y (feed_rect_r.y0),
-      .i_rect_w (feed_rect_r.x1),
-      .i_rect_h (feed_rect_r.y1),
-      .i_base   (feed_base_r),
-      .i_stride (feed_stride_r),
-      .i_bpp    (feed_bpp_r),
-      .i_down   (feed_down_r),
+      .i_u0     (feed_u0),
+      .i_v0     (feed_v0),
+      .i_iw     (feed_iw),
+      .i_ih     (feed_ih),
+      .i_step_h (feed_step_h),
+      .i_step_v (feed_step_v),
+      .i_rect_x (feed_rect.x0),
+      .i_rect_y (feed_rect.y0),
+      .i_rect_w (feed_rect.x1),
+      .i_rect_h (feed_rect.y1),
+      .i_base   (feed_base),
+      .i_stride (feed_stride),
+      .i_bpp    (feed_bpp),
+      .i_down   (feed_down),
       .o_valid  (map_valid),
       .o_slot   (map_slot),
       .o_entry  (map_entry),
