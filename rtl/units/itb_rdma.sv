@@ -215,17 +215,17 @@ module itb_rdma
   end
 
   // Queue caps
-  logic       [COUNT_W-1:0] queue_count_r [QUEUES];
-  logic       [ QUEUES-1:0] under_cap;
+  logic       [COUNT_W-1:0] queue_count_r  [QUEUES];
+  logic       [COUNT_W-1:0] queue_count_nxt[QUEUES];
+  logic       [RDCAP_W-1:0] cap            [QUEUES];
+  logic       [ QUEUES-1:0] under_cap_r;
   logic                     release_valid;
   itb_queue_t               release_queue;
 
+  // A cap of zero acts as one so the queue can still make progress.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      // A cap of zero acts as one so the queue can still make progress.
-      logic [RDCAP_W-1:0] cap;
-      cap          = (i_qcfg[q].rd_cap == '0) ? RDCAP_W'(1) : i_qcfg[q].rd_cap;
-      under_cap[q] = queue_count_r[q] < COUNT_W'(cap);
+      cap[q] = (i_qcfg[q].rd_cap == '0) ? RDCAP_W'(1) : i_qcfg[q].rd_cap;
     end
   end
 
@@ -240,12 +240,12 @@ module itb_rdma
   logic               pipe_entries_ok;
 
   assign pipe_entries_ok = free_count > COUNT_W'(RD_ENTRIES_DESC);
-  assign desc_request = dreq_valid && (free_count != '0) && under_cap[dreq.queue];
+  assign desc_request = dreq_valid && (free_count != '0) && under_cap_r[dreq.queue];
 
   always_comb begin
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       pipe_request[buffer] = burst_valid[buffer] && burst_room[buffer] && pipe_entries_ok &&
-          under_cap[burst_tag[buffer].queue];
+          under_cap_r[burst_tag[buffer].queue];
     end
   end
 
@@ -303,14 +303,23 @@ module itb_rdma
   assign issue_ar.sid  = issue_sid;
   assign issue_ar.prot = issue_prot;
 
+  // The cap test is registered against the next count to keep it off the grant path.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      queue_count_nxt[q] = queue_count_r[q] +
+          COUNT_W'(issue_valid && (issue_tag.queue == itb_queue_t'(q))) -
+          COUNT_W'(release_valid && (release_queue == itb_queue_t'(q)));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int q = 0; q < QUEUES; q++) queue_count_r[q] <= '0;
+      under_cap_r <= '1;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
-        queue_count_r[q] <= queue_count_r[q] +
-            COUNT_W'(issue_valid && (issue_tag.queue == itb_queue_t'(q))) -
-            COUNT_W'(release_valid && (release_queue == itb_queue_t'(q)));
+        queue_count_r[q] <= queue_count_nxt[q];
+        under_cap_r[q]   <= queue_count_nxt[q] < COUNT_W'(cap[q]);
       end
     end
   end
@@ -398,9 +407,16 @@ module itb_rdma
   a_pipe_leaves_desc_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_pipe != '0 |-> free_count > COUNT_W'(RD_ENTRIES_DESC));
+  // Cap seen by the last registered test
+  logic [RDCAP_W-1:0] cap_r[QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < QUEUES; q++) cap_r[q] <= cap[q];
+  end
+
   a_issue_under_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid |-> under_cap[issue_tag.queue]);
+      issue_valid |-> queue_count_r[issue_tag.queue] < COUNT_W'(cap_r[issue_tag.queue]));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({grant_desc, grant_pipe}));
   a_rready_outside_reset :
