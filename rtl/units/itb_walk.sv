@@ -244,12 +244,15 @@ module itb_walk
   end
 
   // Tile edges: next grid column boundary and the window
+  logic       [          2:0] dst_bpp;
   logic       [   SPAN_W-1:0] lim_x_r;
   logic       [   SPAN_W-1:0] lim_y_r;
   itb_coord_t                 x1_r;
   itb_coord_t                 y1_r;
   logic       [PACKOFF_W-1:0] rowoff_r;
   logic       [  COORD_W+2:0] coloff_r;
+
+  assign dst_bpp = fmt_bpp(job_rd.dst.fmt);
 
   always_ff @(posedge i_clk) begin
     logic [  GRID_W:0] tile_w;
@@ -264,9 +267,7 @@ module itb_walk
       x1_r     <= (lim_x_r < SPAN_W'(info_rd.win.x1)) ? COORD_W'(lim_x_r) : info_rd.win.x1;
       y1_r     <= (lim_y_r < SPAN_W'(info_rd.win.y1)) ? COORD_W'(lim_y_r) : info_rd.win.y1;
       rowoff_r <= PACKOFF_W'(fe_y0_r) * PACKOFF_W'(job_rd.dst.stride);
-      case (fmt_bpp(
-          job_rd.dst.fmt
-      ))
+      case (dst_bpp)
         3'd4: coloff_r <= (COORD_W + 3)'(fe_x0_r) << 2;
         3'd3: coloff_r <= ((COORD_W + 3)'(fe_x0_r) << 1) + (COORD_W + 3)'(fe_x0_r);
         3'd2: coloff_r <= (COORD_W + 3)'(fe_x0_r) << 1;
@@ -594,12 +595,21 @@ module itb_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (info_wen) begin
+    if (!i_rst_n) begin
+      parity_r <= '0;
+      paired_r <= '0;
+      pipes_r  <= '0;
+    end else if (info_wen) begin
       parity_r[in_tag.queue] <= in_tag.parity;
       paired_r[in_tag.queue] <= win_info.paired;
       pipes_r[in_tag.queue]  <= {win_info.usem, win_info.use2, win_info.use1 && !win_info.paired};
-      pos_x_r[in_tag.queue]  <= win_info.win.x0;
-      pos_y_r[in_tag.queue]  <= win_info.win.y0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (info_wen) begin
+      pos_x_r[in_tag.queue] <= win_info.win.x0;
+      pos_y_r[in_tag.queue] <= win_info.win.y0;
     end
     if (progress_step && !fe_eoj_r) begin
       if (y1_r == info_rd.win.y1) begin

@@ -156,10 +156,12 @@ module itb_walk_plan
     end
   end
 
+  // Destination bytes of the tile, and the per-slot templates
+  logic [2:0] dst_bpp;
+  assign dst_bpp = fmt_bpp(i_job.dst.fmt);
+
   always_comb begin
-    case (fmt_bpp(
-        i_job.dst.fmt
-    ))
+    case (dst_bpp)
       3'd4: o_tile_bytes = i_pixels << 2;
       3'd3: o_tile_bytes = (i_pixels << 1) + i_pixels;
       3'd2: o_tile_bytes = i_pixels << 1;
