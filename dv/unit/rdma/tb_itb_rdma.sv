@@ -158,6 +158,7 @@ module tb_itb_rdma;
   int unsigned                    pop_count                [BUFFERS];
   int unsigned                    beats_checked = 0;
   int unsigned                    stall_left               [BUFFERS];
+  int unsigned                    ar_stall_left = 0;
   logic                           ar_hold = 1'b0;
   logic            [AXI_ID_W-1:0] ar_hold_id;
   logic            [  ADDR_W-1:0] ar_hold_addr;
@@ -318,6 +319,7 @@ module tb_itb_rdma;
       expect_beat[buffer].delete();
       stall_left[buffer] = 0;
     end
+    ar_stall_left = 0;
     expect_dbeat.delete();
     // Reports still inside the design are lost with the reset
     errors_expected -= expect_err.size();
@@ -460,7 +462,15 @@ module tb_itb_rdma;
           memory[id].push_back(entry);
         end
       end
-      arready <= chance(arready_pct);
+      if (ar_stall_left != 0) begin
+        ar_stall_left--;
+        arready <= 1'b0;
+      end else if (($urandom % 1000) < stall_per_mille) begin
+        ar_stall_left = pick(20, 300);
+        arready <= 1'b0;
+      end else begin
+        arready <= chance(arready_pct);
+      end
 
       // R channel: RREADY is required to be high, so a driven beat is taken at the next edge
       if (rvalid) r_count++;
