@@ -116,19 +116,19 @@ module itb_rdma_stream
   logic      [            2:0] walk_beats;
   logic                        walk_step;
 
-  logic                        cand_valid_r;
-  itb_addr_t                   cand_addr_r;
-  logic      [            1:0] cand_len_r;
-  itb_tag_t                    cand_tag_r;
-  itb_sid_t                    cand_sid_r;
-  itb_prot_t                   cand_prot_r;
-  logic                        cand_load;
+  logic                        offer_valid_r;
+  itb_addr_t                   offer_addr_r;
+  logic      [            1:0] offer_len_r;
+  itb_tag_t                    offer_tag_r;
+  itb_sid_t                    offer_sid_r;
+  itb_prot_t                   offer_prot_r;
+  logic                        offer_load;
 
   assign to_line_end = 3'(BURST_BEATS) - {1'b0, walk_beat_r};
   assign walk_last = walk_left_r <= SEG_BEATS_W'(to_line_end);
   assign walk_beats = walk_last ? walk_left_r[2:0] : to_line_end;
-  assign cand_load = !cand_valid_r || i_burst_grant;
-  assign walk_step = cand_load && walk_valid_r;
+  assign offer_load = !offer_valid_r || i_burst_grant;
+  assign walk_step = offer_load && walk_valid_r;
   assign seg_pop = seg_head_valid && (!walk_valid_r || (walk_step && walk_last));
 
   always_ff @(posedge i_clk) begin
@@ -156,22 +156,22 @@ module itb_rdma_stream
     end
   end
 
-  // Candidate burst
+  // Offered burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_valid_r <= 1'b0;
-    end else if (cand_load) begin
-      cand_valid_r <= walk_valid_r;
+      offer_valid_r <= 1'b0;
+    end else if (offer_load) begin
+      offer_valid_r <= walk_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (walk_step) begin
-      cand_addr_r <= {walk_line_r, walk_beat_r, BEAT_LSB'(0)};
-      cand_len_r  <= 2'(walk_beats - 3'd1);
-      cand_tag_r  <= walk_tag_r;
-      cand_sid_r  <= walk_sid_r;
-      cand_prot_r <= walk_prot_r;
+      offer_addr_r <= {walk_line_r, walk_beat_r, BEAT_LSB'(0)};
+      offer_len_r  <= 2'(walk_beats - 3'd1);
+      offer_tag_r  <= walk_tag_r;
+      offer_sid_r  <= walk_sid_r;
+      offer_prot_r <= walk_prot_r;
     end
   end
 
@@ -186,7 +186,7 @@ module itb_rdma_stream
   logic [                 2:0] grant_beats;
   logic [PREFETCH_COUNT_W-1:0] prefetch_count;
 
-  assign grant_beats = i_burst_grant ? {1'b0, cand_len_r} + 3'd1 : 3'd0;
+  assign grant_beats = i_burst_grant ? {1'b0, offer_len_r} + 3'd1 : 3'd0;
   assign ram_ren = (avail_r != '0) && ((3'(prefetch_count) + 3'(inflight_r)) < 3'(PREFETCH_DEPTH));
 
   always_ff @(posedge i_clk) begin
@@ -207,13 +207,13 @@ module itb_rdma_stream
     end
   end
 
-  assign o_burst_valid = cand_valid_r;
-  assign o_burst_room = room_r >= (ROOM_W'(cand_len_r) + 1'b1);
-  assign o_burst_addr = cand_addr_r;
-  assign o_burst_len = cand_len_r;
-  assign o_burst_tag = cand_tag_r;
-  assign o_burst_sid = cand_sid_r;
-  assign o_burst_prot = cand_prot_r;
+  assign o_burst_valid = offer_valid_r;
+  assign o_burst_room = room_r >= (ROOM_W'(offer_len_r) + 1'b1);
+  assign o_burst_addr = offer_addr_r;
+  assign o_burst_len = offer_len_r;
+  assign o_burst_tag = offer_tag_r;
+  assign o_burst_sid = offer_sid_r;
+  assign o_burst_prot = offer_prot_r;
   assign o_burst_pos = reserve_pos_r;
   assign o_fill_pos = fill_pos_r;
 
