@@ -154,10 +154,10 @@ module itb_scale_h
   always_ff @(posedge i_clk) begin
     if (pre_advance && in_valid) begin
       pre_px_r <= in_px;
-      for (int chan = 0; chan < CHANS; chan++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [SUM_W-1:0] sum;
         sum = '0;
-        for (int lane = 0; lane < IN_LANES; lane++) begin
+        for (int unsigned lane = 0; lane < IN_LANES; lane++) begin
           pre_sum_r[lane][chan] <= sum;
           sum = sum + SUM_W'(in_px.px[lane][chan*CHAN_W+:CHAN_W]);
         end
@@ -204,7 +204,7 @@ module itb_scale_h
 
   always_comb begin
     group_last_k = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [POS_INT_W-1:0] beat;
       k = gen_k[lane];
@@ -272,7 +272,7 @@ module itb_scale_h
       if (win_take) begin
         valid[count] = 1'b1;
         row_in_done_r <= pre_px_r.eol;
-        for (int chan = 0; chan < CHANS; chan++) begin
+        for (int unsigned chan = 0; chan < CHANS; chan++) begin
           next_base_r[chan] <= (win_clear ? '0 : next_base_r[chan]) + pre_total_r[chan];
         end
       end
@@ -284,15 +284,15 @@ module itb_scale_h
     logic [1:0] count;
     count = win_clear ? '0 : win_shift ? win_count - 1'b1 : win_count;
     if (win_shift) begin
-      for (int slot = 0; slot < SLOTS - 1; slot++) begin
+      for (int unsigned slot = 0; slot < SLOTS - 1; slot++) begin
         win_px_r[slot]  <= win_px_r[slot+1];
         win_sum_r[slot] <= win_sum_r[slot+1];
       end
     end
     if (win_take) begin
       win_px_r[count] <= pre_px_r.px;
-      for (int lane = 0; lane < IN_LANES; lane++) begin
-        for (int chan = 0; chan < CHANS; chan++) begin
+      for (int unsigned lane = 0; lane < IN_LANES; lane++) begin
+        for (int unsigned chan = 0; chan < CHANS; chan++) begin
           win_sum_r[count][lane][chan] <= pre_sum_r[lane][chan] +
               (win_clear ? '0 : next_base_r[chan]);
         end
@@ -335,7 +335,7 @@ module itb_scale_h
     s1_eol_r    <= gen_row_end;
     s1_eot_r    <= gen_tile_end;
     s1_f13_r    <= f13;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [1:0] slot;
       logic [2:0] pos;
@@ -389,8 +389,8 @@ module itb_scale_h
     s2_eol_r    <= s1_eol_r;
     s2_eot_r    <= s1_eot_r;
     s2_f13_r    <= s1_f13_r;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [CHAN_W-1:0] p;
         p = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
         s2_right_r[lane][chan]    <= frag_part(p, s1_f_r[lane]);
@@ -423,8 +423,8 @@ module itb_scale_h
     sums_t  prev_sum;
     prev_next = carry_next_r;
     prev_sum  = carry_sum_r;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [SUM_W-1:0] middle;
         middle = s2_sum_r[lane][chan] - prev_sum[chan];
         s2_acc_wide[lane][chan] = (ACC_W + 2)'(prev_next[chan]) +
@@ -490,8 +490,8 @@ module itb_scale_h
     s4_n_r   <= s3_n_r;
     s4_eol_r <= s3_eol_r;
     s4_eot_r <= s3_eot_r;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         s4_norm_r[lane][chan] <= s3_acc_r[lane][chan] * s3_f13_r;
       end
     end
@@ -504,14 +504,14 @@ module itb_scale_h
 
   function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
     logic [NORM_W:0] rounded;
-    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1) << 16)) >> 17;
-    return (rounded > (NORM_W + 1)'(255)) ? 8'hFF : rounded[CHAN_W-1:0];
+    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1'b1) << 16)) >> 17;
+    return (rounded > (NORM_W + 1)'(8'hFF)) ? 8'hFF : rounded[CHAN_W-1:0];
   endfunction
 
   always_comb begin
     asm_px = asm_r;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         if (s4_out_r[lane]) asm_px[lane][chan*CHAN_W+:CHAN_W] = round_chan(s4_norm_r[lane][chan]);
       end
     end

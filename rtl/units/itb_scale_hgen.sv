@@ -123,7 +123,7 @@ module itb_scale_hgen
 
   always_ff @(posedge i_clk) begin
     if (gen_fire) begin
-      for (int lane = 0; lane <= LANES; lane++) begin
+      for (int unsigned lane = 0; lane <= LANES; lane++) begin
         ga_pos_r[lane] <= gen_base_r + $signed(POS_W'(mult_r[lane]));
       end
       ga_j_r        <= gen_j_r;
@@ -141,7 +141,7 @@ module itb_scale_hgen
 
   always_comb begin
     gb_group = '0;
-    for (int lane = 0; lane <= LANES; lane++) begin
+    for (int unsigned lane = 0; lane <= LANES; lane++) begin
       logic [FRAC_W-1:0] frac;
       index_t whole;
       frac = ga_pos_r[lane][FRAC_W-1:0];
@@ -149,7 +149,7 @@ module itb_scale_hgen
       gb_k[lane] = (frac == '0) ? whole - index_t'(1) : whole;
       gb_f[lane] = (frac == '0) ? FRAG_ONE : FRAG_W'(frac);
     end
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic signed [POS_INT_W:0] j;
       logic nsingle;
       j = ga_j_r + (POS_INT_W + 1)'(lane);

@@ -374,8 +374,8 @@ module itb_scale_v
       v2_f13_r        <= v1_pass_r.f13;
       v2_p_r          <= v1_p;
       v2_acc_in_r     <= v1_acc_in;
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int chan = 0; chan < CHANS; chan++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned chan = 0; chan < CHANS; chan++) begin
           logic [CHAN_W-1:0] p;
           p = v1_p[lane][chan*CHAN_W+:CHAN_W];
           v2_emit_part_r[lane][chan] <= frag_part(p, v1_pass_r.w_emit);
@@ -391,8 +391,8 @@ module itb_scale_v
   accs_t                                 v2_tail;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         v2_acc_wide[lane][chan] = (ACC_W + 1)'(v2_acc_in_r[lane][chan]) +
             (ACC_W + 1)'(v2_emit_part_r[lane][chan]);
         v2_acc[lane][chan] = v2_acc_wide[lane][chan][ACC_W-1:0];
@@ -456,8 +456,8 @@ module itb_scale_v
       v4_eot_r    <= v3_eot_r;
       v4_n_r      <= v3_n_r;
       v4_p_r      <= v3_p_r;
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int chan = 0; chan < CHANS; chan++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned chan = 0; chan < CHANS; chan++) begin
           v4_norm_r[lane][chan] <= v3_acc_r[lane][chan] * v3_f13_r;
         end
       end
@@ -469,16 +469,16 @@ module itb_scale_v
 
   function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
     logic [NORM_W:0] rounded;
-    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1) << 16)) >> 17;
-    return (rounded > (NORM_W + 1)'(255)) ? 8'hFF : rounded[CHAN_W-1:0];
+    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1'b1) << 16)) >> 17;
+    return (rounded > (NORM_W + 1)'(8'hFF)) ? 8'hFF : rounded[CHAN_W-1:0];
   endfunction
 
   always_comb begin
     out_in.n   = v4_n_r;
     out_in.eol = v4_eol_r;
     out_in.eot = v4_eot_r;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int chan = 0; chan < CHANS; chan++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
         out_in.px[lane][chan*CHAN_W+:CHAN_W] = v4_bypass_r ? v4_p_r[lane][chan*CHAN_W+:CHAN_W] :
             round_chan(v4_norm_r[lane][chan]);
       end

@@ -155,7 +155,7 @@ module itb_unpack
     dec_px.n   = ext_n;
     dec_px.eol = ext_eol;
     dec_px.eot = ext_eot;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (ext_solid) begin
         dec_px.px[lane] = ext_lanes[lane];
       end else begin

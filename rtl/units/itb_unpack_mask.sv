@@ -138,7 +138,7 @@ module itb_unpack_mask
     exp_px.n   = ext_n;
     exp_px.eol = ext_eol;
     exp_px.eot = ext_eot;
-    for (int lane = 0; lane < OUT_LANES; lane++) begin
+    for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
       exp_px.px[lane] = '0;
       // A solid mask and A8 both carry the alpha byte as is.
       case (ext_fmt)

@@ -165,9 +165,9 @@ module itb_unpack_window
     pop_count = '0;
     if (go) begin
       if (row_end) begin
-        pop_count = act_r.solid ? '0 : (beats_left > 1) ? SLOT_CNT_W'(2) : SLOT_CNT_W'(1);
+        pop_count = act_r.solid ? '0 : (beats_left > 1) ? SLOT_CNT_W'(2'd2) : SLOT_CNT_W'(1'b1);
       end else if (rel_step >= IN_LANES_S && beats_left > 1) begin
-        pop_count = SLOT_CNT_W'(1);
+        pop_count = SLOT_CNT_W'(1'b1);
       end
     end
   end
@@ -215,12 +215,12 @@ module itb_unpack_window
   end
 
   always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (push && (SLOT_CNT_W'(slot) == slot_count_r - pop_count)) begin
         slot_r[slot] <= beat_t'(i_beat_data);
-      end else if (pop_count == SLOT_CNT_W'(1) && slot + 1 < SLOTS) begin
+      end else if (pop_count == SLOT_CNT_W'(1'b1) && slot + 1 < SLOTS) begin
         slot_r[slot] <= slot_r[slot+1];
-      end else if (pop_count == SLOT_CNT_W'(2) && slot + 2 < SLOTS) begin
+      end else if (pop_count == SLOT_CNT_W'(2'd2) && slot + 2 < SLOTS) begin
         slot_r[slot] <= slot_r[slot+2];
       end
     end
@@ -237,7 +237,7 @@ module itb_unpack_window
   assign last_px  = (beats_left > 1) ? slot_r[1][act_r.last_lane] : slot_r[0][act_r.last_lane];
 
   always_comb begin
-    for (int lane = 0; lane < OUT_LANES; lane++) begin
+    for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
       logic [LEN_W-1:0] pos;
       logic [WIN_IDX_W-1:0] index;
       pos   = out_pos_r + LEN_W'(lane);
