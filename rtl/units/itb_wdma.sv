@@ -160,6 +160,8 @@ module itb_wdma
   itb_tag_t                         bytes_tag_r;
   logic                             bytes_record_r;
   logic        [       BYTES_W-1:0] bytes_count_r;
+  logic        [          TAGS-1:0] failed_r;
+  logic        [          TAGS-1:0] stopped;
   logic                             retire_valid_r;
   itb_retire_t                      retire_r;
   logic                             err_valid_r;
@@ -172,6 +174,19 @@ module itb_wdma
     return total;
   endfunction
 
+  // A job stops at its own first write error without waiting for the abort to
+  // come back, because its completion record could otherwise slip out first.
+  assign stopped = i_aborted | failed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_r <= '0;
+    end else begin
+      if (resp_valid && !resp_record && resp_resp[1]) failed_r[tag_index(resp_tag)] <= 1'b1;
+      if (drop_valid && drop_ready) failed_r[tag_index(drop_tag)] <= 1'b0;
+    end
+  end
+
   // Input. A record takes the buffer's write port only between bursts, and the
   // packer sees ready low for that cycle.
   assign fill_slot    = fill_ptr_r[SLOT_W-1:0];
@@ -182,7 +197,7 @@ module itb_wdma
   assign beat_fire    = i_beat_valid && o_beat_ready;
   assign data_fire    = beat_fire && !i_beat.eoj;
   assign eoj_fire     = beat_fire && i_beat.eoj;
-  assign burst_drop   = ((fill_beat_r != '0) && fill_drop_r) || i_aborted[tag_index(i_beat.tag)];
+  assign burst_drop   = ((fill_beat_r != '0) && fill_drop_r) || stopped[tag_index(i_beat.tag)];
   assign commit       = data_fire && i_beat.last && !burst_drop;
 
   always_ff @(posedge i_clk) begin
@@ -247,9 +262,7 @@ module itb_wdma
   // AW. Bursts of a job aborted after they were buffered are skipped here.
   assign aw_slot = aw_ptr_r[SLOT_W-1:0];
   assign aw_pending = aw_ptr_r != fill_ptr_r;
-  assign aw_skip = aw_pending && !slot_record_r[aw_slot] && i_aborted[tag_index(
-      slot_tag_r[aw_slot]
-  )];
+  assign aw_skip = aw_pending && !slot_record_r[aw_slot] && stopped[tag_index(slot_tag_r[aw_slot])];
   assign aw_fire = aw_valid_r && i_wr_awready;
   assign aw_load = aw_pending && !aw_skip && (!aw_valid_r || i_wr_awready) && track_ready;
 
@@ -447,7 +460,7 @@ module itb_wdma
       .i_park_sid     (i_beat.sid[SID_W-1:0]),
       .i_park_prot    (i_beat.prot),
       .i_idle         (idle),
-      .i_aborted      (i_aborted),
+      .i_aborted      (stopped),
       .i_bytes_valid  (bytes_valid_r && !bytes_record_r),
       .i_bytes_tag    (bytes_tag_r),
       .i_bytes        (bytes_count_r),
