@@ -3,27 +3,30 @@ rtl/common/itb_fifo.sv
 rtl/common/itb_skid.sv
 rtl/common/itb_ram_1p.sv
 rtl/common/itb_ram_1r1w.sv
-rtl/units/itb_regs.sv
-rtl/units/itb_desc_check.sv
+rtl/units/itb_comp.sv
 rtl/units/itb_desc.sv
-rtl/units/itb_sched.sv
-rtl/units/itb_walk_map.sv
-rtl/units/itb_walk_emit.sv
-rtl/units/itb_walk.sv
+rtl/units/itb_desc_check.sv
+rtl/units/itb_pack.sv
+rtl/units/itb_rdma.sv
 rtl/units/itb_rdma_stream.sv
 rtl/units/itb_rdma_track.sv
-rtl/units/itb_rdma.sv
-rtl/units/itb_unpack_window.sv
+rtl/units/itb_regs.sv
+rtl/units/itb_rot.sv
+rtl/units/itb_scale.sv
+rtl/units/itb_scale_h.sv
+rtl/units/itb_scale_hgen.sv
+rtl/units/itb_scale_v.sv
+rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_mask.sv
-rtl/units/itb_scale_hgen.sv
-rtl/units/itb_scale_h.sv
-rtl/units/itb_scale_v.sv
-rtl/units/itb_scale.sv
-rtl/units/itb_rot.sv
-rtl/units/itb_comp.sv
-rtl/units/itb_pack.sv
-rtl/units/itb_wdma_track.sv
-rtl/units/itb_wdma_eoj.sv
+rtl/units/itb_unpack_window.sv
+rtl/units/itb_walk.sv
+rtl/units/itb_walk_emit.sv
+rtl/units/itb_walk_intake.sv
+rtl/units/itb_walk_map.sv
+rtl/units/itb_walk_plan.sv
+rtl/units/itb_walk_rows.sv
 rtl/units/itb_wdma.sv
+rtl/units/itb_wdma_eoj.sv
+rtl/units/itb_wdma_track.sv
 rtl/itb_top.sv
