@@ -6,3 +6,4 @@ dv/tb/tb_itb_tests_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_itb_top.sv
 dv/tb/itb_regs_dpi.c
+dv/tb/tb_sim_dpi.cpp

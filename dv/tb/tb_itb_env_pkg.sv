@@ -14,7 +14,7 @@ package tb_itb_env_pkg;
 
     static function void fail(string msg);
       errors++;
-      if (errors <= 20) $display("ERROR [%0t] %s", $time, msg);
+      if (errors <= 20 || errors <= max_errors) $display("ERROR [%0t] %s", $time, msg);
       if (first_error == "") first_error = msg;
     endfunction
 
@@ -695,7 +695,7 @@ package tb_itb_env_pkg;
         end
         collect(q);
         waited = 0;
-        if (tb_run::errors > 0) return;
+        if (tb_run::errors >= tb_run::max_errors) return;
       end
     endtask
 
@@ -723,6 +723,10 @@ package tb_itb_env_pkg;
         wr(q, REG_IRQ_STATUS, status);
         if (status & IRQ_DONE) collect(q);
         if (status & IRQ_FAULT) break;
+        if (queues[q].open.size() == 0) begin
+          tb_run::fail($sformatf("%s: queue %0d completed its jobs without the expected fault", name, q));
+          return;
+        end
       end
       rd(q, REG_STATUS, status);
       if (status[3:0] != ST_HALT || !status[STATUS_HALTED_BIT])

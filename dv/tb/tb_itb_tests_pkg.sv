@@ -176,7 +176,7 @@ package tb_itb_tests_pkg;
           void'(h.submit(q, list.pop_front()));
         h.doorbell(q);
         h.wait_idle(q);
-        if (tb_run::errors > 0) return;
+        if (tb_run::errors >= tb_run::max_errors) return;
       end
     endtask
 
@@ -322,6 +322,7 @@ package tb_itb_tests_pkg;
       job = h.submit(q, d, 1, 1);
       h.doorbell(q);
       h.wait_fault(q, syn, addr, index);
+      if (syn < 0) return;
       if (syn != syn_expected || addr != 0 || index != job.index)
         tb_run::fail($sformatf("%s (%s): fault syndrome 0x%02h address 0x%0h index %0d, expected 0x%02h, 0, %0d",
                                job.name(), d.describe(), syn, addr, index, syn_expected, job.index));
@@ -452,20 +453,18 @@ package tb_itb_tests_pkg;
         d = new();
         d.op = OP_ROP;
         d.rop = codes[i];
+        d.mode = (i >= 12) ? int'(tb_rng::range(0, 7)) : 0;
         d.dst = with_rect(surface(45, 21, any_swizzle()), 3, 1, 41, 19);
-        d.src1 = source_for(0, 41, 19, any_swizzle());
+        d.src1 = source_for(d.mode, 41, 19, any_swizzle());
         d.src1_en = 1;
         d.src2_en = 1;
         if (i % 2 == 0) d.src2_is_dst = 1;
-        else d.src2 = source_for(0, 41, 19, any_swizzle());
+        else d.src2 = source_for(d.mode, 41, 19, any_swizzle());
         d.brush = {tb_rng::word(), tb_rng::word()};
         d.brush_fg = tb_rng::word();
         d.brush_bg = tb_rng::word();
         d.brush_ox = int'(tb_rng::range(0, 7));
         d.brush_oy = int'(tb_rng::range(0, 7));
-        d.mode = (i >= 12) ? int'(tb_rng::range(0, 7)) : 0;
-        source_size(d.mode, 41, 19, d.src1.w, d.src1.h);
-        if (!d.src2_is_dst) source_size(d.mode, 41, 19, d.src2.w, d.src2.h);
         list.push_back(d);
       end
       run_jobs(9, list);
@@ -1294,7 +1293,6 @@ package tb_itb_tests_pkg;
           if (dx == 0 && dy == 0) continue;
           d = copy_job(with_rect(s, 10, 10, 64, 40), with_rect(s, 10 + dx, 10 + dy, 64, 40));
           run_one(3, d);
-          if (tb_run::errors > 0) return;
         end
       end
 
@@ -1302,7 +1300,6 @@ package tb_itb_tests_pkg;
       for (int mode = 1; mode < 8; mode++) begin
         d = copy_job(with_rect(s, 31, 4, 40, 40), with_rect(s, 32, 5 - mode % 2, 40, 40), mode);
         run_one(3, d);
-        if (tb_run::errors > 0) return;
       end
       d = copy_job(with_rect(s, 31, 0, 64, 64), with_rect(s, 32, 0, 64, 64), 1);
       run_one(3, d);

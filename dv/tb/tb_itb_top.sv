@@ -6,6 +6,9 @@ module tb_itb_top;
   import tb_itb_env_pkg::*;
   import tb_itb_tests_pkg::*;
 
+  import "DPI-C" function void tb_sim_keep_running();
+  import "DPI-C" function int tb_sim_error_count();
+
   logic clk;
   longint unsigned cycle = 0;
   longint unsigned watchdog;
@@ -180,18 +183,12 @@ module tb_itb_top;
       tb_run::fail($sformatf("watchdog: test %s still running after %0d cycles", tb_run::test_name,
                              watchdog));
     end
+    if (tb_sim_error_count() > 0 && tb_run::errors == 0)
+      tb_run::fail("a design assertion failed (message above)");
     if (tb_run::errors >= tb_run::max_errors) finish_test();
   end
 
-  // An assertion in the design stops the simulation before the test ends
-  bit test_finished = 0;
-
-  final begin
-    if (!test_finished) $display("TEST FAILED: simulation stopped before test %s ended", tb_run::test_name);
-  end
-
   task automatic finish_test();
-    test_finished = 1;
     if (tb_run::errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -211,6 +208,7 @@ module tb_itb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 3_000_000;
     if (!$value$plusargs("MAX_ERRORS=%d", tb_run::max_errors)) tb_run::max_errors = 1;
+    tb_sim_keep_running();
     tb_run::test_name = name;
     tb_run::seed = seed;
     tb_rng::seed(seed);
