@@ -49,7 +49,6 @@ module itb_comp
 
   // Per-beat control that travels with the data
   typedef struct packed {
-    logic       blend;
     logic       rop;
     logic       straight_out;
     itb_pd_e    rule;
@@ -267,7 +266,6 @@ module itb_comp
       else issue_dst[lane] = '0;
       issue_mask[lane] = tile_r.m_en ? i_mask.px[lane][PX_W-1-:CHAN_W] : OPAQUE;
     end
-    issue_ctl.blend = tile_r.opkind == OP_BLEND;
     issue_ctl.rop = tile_r.opkind == OP_ROP;
     issue_ctl.straight_out = (tile_r.opkind == OP_BLEND) && !tile_r.o_premult;
     issue_ctl.rule = (tile_r.opkind == OP_BLEND) ? tile_r.pd : PD_SRC;
