@@ -50,6 +50,36 @@ module itb_rdma_track
     logic [POS_W-1:0]         pos;
   } entry_t;
 
+  // Join stage
+  // A burst takes its entry and joins its list one cycle after the grant, which keeps
+  // the list update off the arbitration path. Its data cannot arrive before then.
+  entry_t            issue_entry;
+  logic              join_valid_r;
+  logic   [ID_W-1:0] join_id_r;
+  entry_t            join_entry_r;
+
+  always_comb begin
+    issue_entry.tag  = i_issue_tag;
+    issue_entry.addr = i_issue_addr[ADDR_W-1:BEAT_LSB];
+    issue_entry.len  = i_issue_len;
+    issue_entry.pos  = i_issue_pos;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      join_valid_r <= 1'b0;
+    end else begin
+      join_valid_r <= i_issue_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue_valid) begin
+      join_id_r    <= i_issue_id;
+      join_entry_r <= issue_entry;
+    end
+  end
+
   // Free entries
   logic [ENTRY_W-1:0] recycle_head;
   logic               recycle_valid;
@@ -74,7 +104,7 @@ module itb_rdma_track
       .o_ready(recycle_ready),
       .i_data (release_entry),
       .o_valid(recycle_valid),
-      .i_ready(i_issue_valid),
+      .i_ready(join_valid_r),
       .o_data (recycle_head),
       .o_count(recycle_count)
   );
@@ -84,7 +114,7 @@ module itb_rdma_track
       fresh_r      <= '0;
       free_count_r <= COUNT_W'(ENTRIES);
     end else begin
-      if (i_issue_valid && !recycle_valid) fresh_r <= fresh_r + 1'b1;
+      if (join_valid_r && !recycle_valid) fresh_r <= fresh_r + 1'b1;
       free_count_r <= free_count_r - COUNT_W'(i_issue_valid) + COUNT_W'(release_valid);
     end
   end
@@ -109,7 +139,7 @@ module itb_rdma_track
       for (int id = 0; id < IDS; id++) begin
         logic append_here;
         logic pop_here;
-        append_here = i_issue_valid && (i_issue_id == ID_W'(id));
+        append_here = join_valid_r && (join_id_r == ID_W'(id));
         pop_here    = pop && (i_beat_id == ID_W'(id));
 
         // A list that empties while a burst joins takes the new entry as head.
@@ -127,21 +157,13 @@ module itb_rdma_track
 
   // Links are only read behind a nonzero count, so they need no reset
   always_ff @(posedge i_clk) begin
-    if (i_issue_valid && (listed_r[i_issue_id] != '0)) begin
-      next_r[tail_r[i_issue_id]] <= alloc_entry;
+    if (join_valid_r && (listed_r[join_id_r] != '0)) begin
+      next_r[tail_r[join_id_r]] <= alloc_entry;
     end
   end
 
   // Entry store
-  entry_t issue_entry;
   entry_t beat_entry;
-
-  always_comb begin
-    issue_entry.tag  = i_issue_tag;
-    issue_entry.addr = i_issue_addr[ADDR_W-1:BEAT_LSB];
-    issue_entry.len  = i_issue_len;
-    issue_entry.pos  = i_issue_pos;
-  end
 
   // The enables are held off in reset because the entry pointers are not yet
   // reset in its first cycle and may point past the last entry.
@@ -150,9 +172,9 @@ module itb_rdma_track
       .WIDTH($bits(entry_t))
   ) u_entries (
       .i_clk  (i_clk),
-      .i_wen  (i_rst_n && i_issue_valid),
+      .i_wen  (i_rst_n && join_valid_r),
       .i_waddr(alloc_entry),
-      .i_wdata(issue_entry),
+      .i_wdata(join_entry_r),
       .i_ren  (i_rst_n && i_beat_valid),
       .i_raddr(head_r[i_beat_id]),
       .o_rdata(beat_entry)
@@ -254,7 +276,10 @@ module itb_rdma_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r <= COUNT_W'(ENTRIES));
   a_free_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_count_r == COUNT_W'(ENTRIES) - fresh_r + recycle_count);
+      free_count_r == COUNT_W'(ENTRIES) - fresh_r + recycle_count - COUNT_W'(join_valid_r));
+  a_join_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      join_valid_r |-> recycle_valid || (fresh_r < COUNT_W'(ENTRIES)));
   a_issue_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> free_count_r != '0);
   a_recycle_room :
