@@ -50,6 +50,7 @@ module itb_sched
   logic       [QUEUES-1:0] refill_nxt;
   logic                    refill_rt_r;
   logic                    refill_be_r;
+  logic                    filled_r;
 
   logic       [TICK_W-1:0] tick_r;
   bucket_t                 topup_r;
@@ -231,9 +232,10 @@ module itb_sched
       refill_rt_r <= 1'b0;
       refill_be_r <= 1'b0;
       pending_r   <= '0;
+      filled_r    <= 1'b0;
+      bucket_r    <= '0;
       for (int q = 0; q < QUEUES; q++) begin
         deficit_r[q] <= '0;
-        bucket_r[q]  <= bucket_t'(i_qcfg[q].tok_depth);
         wait_r[q]    <= '0;
       end
     end else begin
@@ -246,6 +248,13 @@ module itb_sched
       deficit_r   <= deficit_nxt;
       bucket_r    <= bucket_nxt;
       wait_r      <= wait_nxt;
+      filled_r    <= 1'b1;
+
+      // Buckets start full from the depth seen in the first cycle after reset,
+      // when the queue registers are known to hold their own reset values.
+      if (!filled_r) begin
+        for (int q = 0; q < QUEUES; q++) bucket_r[q] <= bucket_t'(i_qcfg[q].tok_depth);
+      end
     end
   end
 

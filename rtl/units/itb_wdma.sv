@@ -56,6 +56,8 @@ module itb_wdma
   localparam logic [1:0] AW_BURST_INCR = 2'b01;
   localparam logic [3:0] AW_CACHE_BUFFERABLE = 4'b0011;
   localparam logic [31:0] RECORD_DONE = 32'd1;
+  localparam int unsigned RECORD_INDEX_LSB = 32;
+  localparam int unsigned RECORD_BYTES_LSB = 64;
 
   typedef logic [SLOT_W:0] slot_ptr_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -237,8 +239,8 @@ module itb_wdma
   always_comb begin
     rec_data = '0;
     rec_data[31:0] = RECORD_DONE;
-    rec_data[32+:INDEX_W] = rec_index;
-    rec_data[64+:RECORD_BYTES_W] = rec_bytes;
+    rec_data[RECORD_INDEX_LSB+:INDEX_W] = rec_index;
+    rec_data[RECORD_BYTES_LSB+:RECORD_BYTES_W] = rec_bytes;
   end
 
   // Write buffer
@@ -402,7 +404,7 @@ module itb_wdma
     end
   end
 
-  assign o_wr_bytes_valid = bytes_valid_r;
+  assign o_wr_bytes_valid = i_rst_n && bytes_valid_r;
   assign o_wr_bytes       = '{queue: bytes_tag_r.queue, bytes: bytes_count_r};
 
   // Tracker
@@ -501,9 +503,9 @@ module itb_wdma
     end
   end
 
-  assign o_retire_valid = retire_valid_r;
+  assign o_retire_valid = i_rst_n && retire_valid_r;
   assign o_retire       = retire_r;
-  assign o_wr_err_valid = err_valid_r;
+  assign o_wr_err_valid = i_rst_n && err_valid_r;
   assign o_wr_err       = err_r;
 
 `ifndef SYNTHESIS
