@@ -87,8 +87,12 @@ module itb_desc
     return result;
   endfunction
 
+  function automatic itb_index_t ring_mask(logic [RING_LOG2_W-1:0] log2);
+    return ~(itb_index_t'('1) << log2);
+  endfunction
+
   function automatic itb_index_t ring_next(itb_index_t index, logic [RING_LOG2_W-1:0] log2);
-    return (index + 1'b1) & ~(itb_index_t'('1) << log2);
+    return (index + 1'b1) & ring_mask(log2);
   endfunction
 
   function automatic logic [31:0] desc_word(logic [DESC_BITS-1:0] raw, int unsigned offset);
@@ -241,6 +245,7 @@ module itb_desc
   itb_sid_t                       fetch_sid_r;
   itb_prot_t                      fetch_prot_r;
   logic         [     SLOT_W-1:0] fetch_slot_r;
+  logic         [     SLOT_W-1:0] fetch_slot_sum;
   logic                           fetch_half_r;
   logic         [TRACK_CNT_W-1:0] track_count;
   logic                           track_valid;
@@ -255,8 +260,8 @@ module itb_desc
       none = (old_state[q] == JS_IDLE);
       one = !none && (young_state[q] == JS_IDLE) && (old_state[q] != JS_FETCH) &&
           (old_state[q] != JS_HALT) && !faulted_r[tag_of(QUEUE_W'(q), old_r[q])];
-      fetch_pending[q] = i_qcfg[q].enable && !halt_r[q] && (next_r[q] != i_qcfg[q].tail) &&
-          (none || one);
+      fetch_pending[q] = i_qcfg[q].enable && !halt_r[q] &&
+          ((next_r[q] & ring_mask(i_qcfg[q].ring_log2)) != i_qcfg[q].tail) && (none || one);
       fetch_parity[q] = none ? old_r[q] : !old_r[q];
       fetch_rt[q] = fetch_pending[q] && i_qcfg[q].rt;
     end
@@ -302,8 +307,10 @@ module itb_desc
     itb_queue_t queue;
     queue = fetch_tag_r[TAG_W-1:1];
     if (fetch_go) begin
-      fetch_tag_r   <= fetch_go_tag;
-      fetch_index_r <= next_r[fetch_pick[QUEUE_W-1:0]];
+      fetch_tag_r <= fetch_go_tag;
+      fetch_index_r <= next_r[fetch_pick[QUEUE_W-1:0]] & ring_mask(
+          i_qcfg[fetch_pick[QUEUE_W-1:0]].ring_log2
+      );
     end
     if (fetch_state_r == FETCH_SELECT) begin
       fetch_base_r <= i_qcfg[queue].ring_base[ADDR_W-1:8];
@@ -311,16 +318,20 @@ module itb_desc
       fetch_prot_r <= i_qcfg[queue].prot;
     end
     if (fetch_state_r == FETCH_ADDR) begin
-      fetch_slot_r <= fetch_base_r + SLOT_W'(fetch_index_r);
+      fetch_slot_r <= fetch_slot_sum;
     end
   end
 
-  assign o_dreq_valid = (fetch_state_r == FETCH_REQUEST);
+  assign fetch_slot_sum = fetch_base_r + SLOT_W'(fetch_index_r);
+
+  // Outputs are gated with the reset so they are low from the first reset cycle,
+  // before the flops behind them have been cleared
+  assign o_dreq_valid = i_rst_n && (fetch_state_r == FETCH_REQUEST);
   assign o_dreq.queue = fetch_tag_r[TAG_W-1:1];
-  assign o_dreq.addr  = {fetch_slot_r, fetch_half_r, 7'h00};
-  assign o_dreq.len   = 2'(BURST_BEATS - 1);
-  assign o_dreq.sid   = fetch_sid_r;
-  assign o_dreq.prot  = fetch_prot_r;
+  assign o_dreq.addr = {fetch_slot_r, fetch_half_r, 7'h00};
+  assign o_dreq.len = 2'(BURST_BEATS - 1);
+  assign o_dreq.sid = fetch_sid_r;
+  assign o_dreq.prot = fetch_prot_r;
 
   // Bursts in flight, in request order
   itb_fifo #(
@@ -544,8 +555,28 @@ module itb_desc
     end
   end
 
-  assign o_job_valid = job_valid_r;
+  assign o_job_valid = i_rst_n && job_valid_r;
   assign o_job = job_r;
+
+  // ABORT takes the oldest unfinished job, or the younger one in the cycle the oldest records
+  logic [QUEUES-1:0] abort_hit;
+  logic [QUEUES-1:0] abort_parity;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      tag_index_t old_tag;
+      tag_index_t young_tag;
+      logic       old_active;
+      logic       young_active;
+      old_tag = tag_of(QUEUE_W'(q), old_r[q]);
+      young_tag = tag_of(QUEUE_W'(q), !old_r[q]);
+      old_active = (old_state[q] >= JS_FETCH) && (old_state[q] <= JS_DRAIN) && !faulted_r[old_tag];
+      young_active = (old_state[q] == JS_RECORD) && (young_state[q] >= JS_FETCH) &&
+          (young_state[q] <= JS_DRAIN) && !faulted_r[young_tag];
+      abort_hit[q] = i_abort[q] && !halt_r[q] && (old_active || young_active);
+      abort_parity[q] = old_active ? old_r[q] : !old_r[q];
+    end
+  end
 
   // Faults raised this cycle, first one per job
   logic      [TAGS-1:0] fault_new;
@@ -555,10 +586,8 @@ module itb_desc
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       logic       in_walker;
-      logic       is_old;
       itb_queue_t queue;
       queue = QUEUE_W'(t >> 1);
-      is_old = (old_r[queue] == t[0]);
       in_walker = walker_owns(state_r[t], handed_r[t]);
       fault_new[t] = 1'b0;
       fault_new_syn[t] = SYN_NONE;
@@ -576,8 +605,7 @@ module itb_desc
           fault_new[t] = 1'b1;
           fault_new_syn[t] = (i_wr_err.resp == RESP_DECERR) ? SYN_WR_DECERR : SYN_WR_SLVERR;
           fault_new_addr[t] = i_wr_err.addr;
-        end else if (i_abort[queue] && !halt_r[queue] && is_old &&
-                     (state_r[t] >= JS_FETCH) && (state_r[t] <= JS_DRAIN)) begin
+        end else if (abort_hit[queue] && (abort_parity[queue] == t[0])) begin
           fault_new[t] = 1'b1;
           fault_new_syn[t] = SYN_ABORT;
         end
@@ -620,7 +648,7 @@ module itb_desc
     end
   end
 
-  assign o_fault_valid = fault_valid_r;
+  assign o_fault_valid = i_rst_n && fault_valid_r;
   assign o_fault = fault_r;
 
   // Per-tag lifecycle
@@ -730,10 +758,10 @@ module itb_desc
       itb_queue_t queue;
       queue = QUEUE_W'(t >> 1);
       if (fetch_go && (fetch_go_tag == TAG_W'(t))) begin
-        index_r[t] <= next_r[queue];
+        index_r[t] <= next_r[queue] & ring_mask(i_qcfg[queue].ring_log2);
       end
       if ((fetch_state_r == FETCH_ADDR) && (fetch_tag_r == TAG_W'(t))) begin
-        slot_r[t] <= fetch_base_r + SLOT_W'(fetch_index_r);
+        slot_r[t] <= fetch_slot_sum;
       end
       if (fault_new[t]) begin
         syn_r[t]        <= fault_new_syn[t];
@@ -795,13 +823,13 @@ module itb_desc
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      o_qstat[q].head  = head_r[q];
+      o_qstat[q].head  = head_r[q] & ring_mask(i_qcfg[q].ring_log2);
       o_qstat[q].state = halt_r[q] ? JS_HALT : old_state[q];
     end
   end
 
-  assign o_done = done_r;
-  assign o_aborted = aborted_r;
+  assign o_done = i_rst_n ? done_r : '0;
+  assign o_aborted = i_rst_n ? aborted_r : '0;
 
 `ifndef SYNTHESIS
   a_dreq_stable :
@@ -861,9 +889,10 @@ module itb_desc
         old_state[q] == JS_IDLE |-> young_state[q] == JS_IDLE);
     a_head_is_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !halt_r[q] && (old_state[q] != JS_IDLE) |-> index_r[tag_of(
-        q, old_r[q]
-    )] == head_r[q]);
+        !halt_r[q] && (old_state[q] != JS_IDLE) |->
+        index_r[tag_of(
+        QUEUE_W'(q), old_r[q]
+    )] == o_qstat[q].head);
   end
 `endif
 

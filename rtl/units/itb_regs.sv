@@ -135,6 +135,7 @@ module itb_regs
   assign ar_fire = i_axil_arvalid && o_axil_arready;
   assign write_go = aw_have_r && w_have_r;
 
+  // Valid and ready are gated with the reset so no transfer starts in any reset cycle
   assign o_axil_bvalid = i_rst_n && bvalid_r;
   assign o_axil_bresp = bresp_r;
   assign o_axil_rvalid = i_rst_n && rvalid_r;
