@@ -1,9 +1,8 @@
 // Tile scheduler. Real-time queues whose token bucket is not negative win over
 // best-effort ones by strict priority, and inside each class the queues share by
 // deficit round robin in bytes. We pick from registered state every cycle and show
-// the pick one cycle later, masked by the live eligible bits, so a grant drops as
-// soon as its queue stops being eligible. A class whose backlogged queues all have
-// a spent deficit is refilled as a whole, in parallel.
+// the pick a cycle later, masked by the live eligible bits, so a grant drops as
+// soon as its queue stops being eligible.
 module itb_sched
   import itb_pkg::*;
 (
@@ -116,8 +115,9 @@ module itb_sched
   assign rt_backlog   = i_backlog & rt_class;
   assign be_backlog   = i_backlog & ~rt_class;
 
-  // Class refill. The decision is registered and applied a cycle later, so we
-  // skip the cycle after a refill to avoid adding the quantum twice.
+  // Class refill, every backlogged queue of the class at once. The decision is
+  // registered and applied a cycle later, so we skip the cycle after a refill to
+  // avoid adding the quantum twice.
   assign need_rt = (|rt_backlog) && !(|(rt_backlog & positive)) && !refill_rt_r;
   assign need_be = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
 
