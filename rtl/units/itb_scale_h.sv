@@ -77,18 +77,20 @@ module itb_scale_h
   end
 
   // Boundary groups
-  logic                            gen_start;
-  logic                            group_valid;
-  logic                            group_pop;
-  logic [LANES-1:0]                gen_valid_lanes;
-  logic [LANES-1:0]                gen_out_lanes;
-  logic [LANES-1:0][POS_INT_W-1:0] gen_k;
-  logic [LANES-1:0][   FRAG_W-1:0] gen_f;
-  logic [LANES-1:0][   FRAG_W-1:0] gen_wn;
-  logic [LANES-1:0]                gen_single;
-  logic [      2:0]                gen_n;
-  logic                            gen_row_end;
-  logic                            gen_tile_end;
+  logic                             gen_start;
+  logic                             group_valid;
+  logic                             group_pop;
+  logic                             gen_row_start;
+  logic                             gen_start_pix;
+  logic [FRAG_W-1:0]                gen_start_wn;
+  logic [ LANES-1:0]                gen_valid_lanes;
+  logic [ LANES-1:0][POS_INT_W-1:0] gen_k;
+  logic [ LANES-1:0][   FRAG_W-1:0] gen_f;
+  logic [ LANES-1:0][   FRAG_W-1:0] gen_wn;
+  logic [ LANES-1:0]                gen_single;
+  logic [       2:0]                gen_n;
+  logic                             gen_row_end;
+  logic                             gen_tile_end;
 
   assign gen_start = (state_r == H_SETUP) && !cmd_r.h_bypass;
 
@@ -102,8 +104,10 @@ module itb_scale_h
       .i_in_h      (cmd_r.in_h),
       .o_valid     (group_valid),
       .i_ready     (group_pop),
+      .o_start     (gen_row_start),
+      .o_start_pix (gen_start_pix),
+      .o_start_wn  (gen_start_wn),
       .o_lane_valid(gen_valid_lanes),
-      .o_lane_out  (gen_out_lanes),
       .o_k         (gen_k),
       .o_f         (gen_f),
       .o_wn        (gen_wn),
@@ -195,6 +199,10 @@ module itb_scale_h
   logic   [LANES-1:0] done_r;
   logic   [LANES-1:0] ready_lane;
   logic   [LANES-1:0] take_lane;
+  logic               start_done_r;
+  logic               start_ready;
+  logic               take_start;
+  logic               start_clear;
   logic               group_complete;
   logic               proc_en;
   index_t             group_last_k;
@@ -212,21 +220,28 @@ module itb_scale_h
       ready_lane[lane] = (k < 0) || (beat < POS_INT_W'(win_beat_r) + POS_INT_W'(win_count));
       if (gen_valid_lanes[lane]) group_last_k = k;
     end
-    take_lane = proc_en ? (gen_valid_lanes & ~done_r & ready_lane) : '0;
-    group_complete = proc_en && ((gen_valid_lanes & ~(done_r | ready_lane)) == '0)
+    // The row start goes first, and it needs beat 0 unless the phase is zero.
+    start_ready = !gen_start_pix || win_valid_r[0];
+    take_start = proc_en && gen_row_start && !start_done_r && start_ready;
+    start_clear = !gen_row_start || start_done_r || take_start;
+    take_lane = (proc_en && start_clear) ? (gen_valid_lanes & ~done_r & ready_lane) : '0;
+    group_complete = proc_en && start_clear && ((gen_valid_lanes & ~(done_r | ready_lane)) == '0)
                      && (!gen_row_end || row_in_done_r);
   end
 
   assign group_pop = group_complete;
-  assign s0_emit   = group_complete && (gen_out_lanes != '0);
+  assign s0_emit   = group_complete;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r <= '0;
+      done_r       <= '0;
+      start_done_r <= 1'b0;
     end else if (group_complete) begin
-      done_r <= '0;
+      done_r       <= '0;
+      start_done_r <= 1'b0;
     end else begin
-      done_r <= done_r | take_lane;
+      done_r       <= done_r | take_lane;
+      start_done_r <= start_done_r || take_start;
     end
   end
 
@@ -301,40 +316,44 @@ module itb_scale_h
   end
 
   // Stage 1 registers: selected pixels
-  logic                                    s1_valid_r;
-  logic [LANES-1:0]                        s1_lane_r;
-  logic [LANES-1:0]                        s1_out_r;
-  logic [LANES-1:0]                        s1_single_r;
-  logic [LANES-1:0][  PX_W-1:0]            s1_px_r;
-  logic [LANES-1:0][ CHANS-1:0][SUM_W-1:0] s1_sum_r;
-  logic [LANES-1:0][FRAG_W-1:0]            s1_f_r;
-  logic [LANES-1:0][FRAG_W-1:0]            s1_wn_r;
-  logic                                    s1_emit_r;
-  logic [      2:0]                        s1_n_r;
-  logic                                    s1_eol_r;
-  logic                                    s1_eot_r;
-  logic [F13_W-1:0]                        s1_f13_r;
+  logic                                     s1_valid_r;
+  logic                                     s1_start_r;
+  logic [  PX_W-1:0]                        s1_start_px_r;
+  logic [FRAG_W-1:0]                        s1_start_wn_r;
+  logic [ LANES-1:0]                        s1_lane_r;
+  logic [ LANES-1:0]                        s1_single_r;
+  logic [ LANES-1:0][  PX_W-1:0]            s1_px_r;
+  logic [ LANES-1:0][ CHANS-1:0][SUM_W-1:0] s1_sum_r;
+  logic [ LANES-1:0][FRAG_W-1:0]            s1_f_r;
+  logic [ LANES-1:0][FRAG_W-1:0]            s1_wn_r;
+  logic                                     s1_emit_r;
+  logic [       2:0]                        s1_n_r;
+  logic                                     s1_eol_r;
+  logic                                     s1_eot_r;
+  logic [ F13_W-1:0]                        s1_f13_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s1_emit_r  <= 1'b0;
     end else begin
-      s1_valid_r <= take_lane != '0 || group_complete;
+      s1_valid_r <= take_start || take_lane != '0 || group_complete;
       s1_emit_r  <= s0_emit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_lane_r   <= take_lane;
-    s1_out_r    <= take_lane & gen_out_lanes;
-    s1_single_r <= gen_single;
-    s1_f_r      <= gen_f;
-    s1_wn_r     <= gen_wn;
-    s1_n_r      <= gen_n;
-    s1_eol_r    <= gen_row_end;
-    s1_eot_r    <= gen_tile_end;
-    s1_f13_r    <= f13;
+    s1_start_r    <= take_start;
+    s1_start_px_r <= gen_start_pix ? win_px_r[0][0] : '0;
+    s1_start_wn_r <= gen_start_wn;
+    s1_lane_r     <= take_lane;
+    s1_single_r   <= gen_single;
+    s1_f_r        <= gen_f;
+    s1_wn_r       <= gen_wn;
+    s1_n_r        <= gen_n;
+    s1_eol_r      <= gen_row_end;
+    s1_eot_r      <= gen_tile_end;
+    s1_f13_r      <= f13;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [1:0] slot;
@@ -357,19 +376,21 @@ module itb_scale_h
     return PART_W'(((CHAN_W + FRAG_W)'(p) * (CHAN_W + FRAG_W)'(frag)) >> 20);
   endfunction
 
-  logic                                    s2_valid_r;
-  logic [LANES-1:0]                        s2_lane_r;
-  logic [LANES-1:0]                        s2_out_r;
-  logic [LANES-1:0]                        s2_single_r;
-  logic [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_r;
-  logic [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_next_r;
-  logic [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right_r;
-  logic [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next_r;
-  logic                                    s2_emit_r;
-  logic [      2:0]                        s2_n_r;
-  logic                                    s2_eol_r;
-  logic                                    s2_eot_r;
-  logic [F13_W-1:0]                        s2_f13_r;
+  logic                                      s2_valid_r;
+  logic                                      s2_start_r;
+  parts_t                                    s2_start_next_r;
+  sums_t                                     s2_start_sum_r;
+  logic   [LANES-1:0]                        s2_lane_r;
+  logic   [LANES-1:0]                        s2_single_r;
+  logic   [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_r;
+  logic   [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_next_r;
+  logic   [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right_r;
+  logic   [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next_r;
+  logic                                      s2_emit_r;
+  logic   [      2:0]                        s2_n_r;
+  logic                                      s2_eol_r;
+  logic                                      s2_eot_r;
+  logic   [F13_W-1:0]                        s2_f13_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,8 +403,12 @@ module itb_scale_h
   end
 
   always_ff @(posedge i_clk) begin
-    s2_lane_r   <= s1_lane_r;
-    s2_out_r    <= s1_out_r;
+    s2_start_r <= s1_start_r;
+    s2_lane_r  <= s1_lane_r;
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
+      s2_start_next_r[chan] <= frag_part(s1_start_px_r[chan*CHAN_W+:CHAN_W], s1_start_wn_r);
+      s2_start_sum_r[chan]  <= SUM_W'(s1_start_px_r[chan*CHAN_W+:CHAN_W]);
+    end
     s2_single_r <= s1_single_r;
     s2_n_r      <= s1_n_r;
     s2_eol_r    <= s1_eol_r;
@@ -421,8 +446,8 @@ module itb_scale_h
   always_comb begin
     parts_t prev_next;
     sums_t  prev_sum;
-    prev_next = carry_next_r;
-    prev_sum  = carry_sum_r;
+    prev_next = s2_start_r ? s2_start_next_r : carry_next_r;
+    prev_sum  = s2_start_r ? s2_start_sum_r : carry_sum_r;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [SUM_W-1:0] middle;
@@ -458,7 +483,7 @@ module itb_scale_h
   end
 
   always_ff @(posedge i_clk) begin
-    s3_out_r <= s2_out_r;
+    s3_out_r <= s2_lane_r;
     s3_acc_r <= s2_acc;
     s3_n_r   <= s2_n_r;
     s3_eol_r <= s2_eol_r;
@@ -652,7 +677,7 @@ module itb_scale_h
     for (genvar chan = 0; chan < CHANS; chan++) begin : g_chan
       a_acc_16bit :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          s2_valid_r && s2_out_r[lane] && !s2_single_r[lane] |->
+          s2_valid_r && s2_lane_r[lane] && !s2_single_r[lane] |->
           s2_acc_wide[lane][chan] < (ACC_W + 2)'(1 << ACC_W));
     end
   end

@@ -1,7 +1,7 @@
 // Boundary generator of the horizontal scaler. Output pixel j of a row ends at
 // phase + (j + 1) * step, and four of these ends are laid out per clock with the pixel each
-// one falls in, its fragment and the weight it hands to the next output pixel. Every row
-// starts with a group whose only boundary is the phase itself.
+// one falls in, its fragment and the weight it hands to the next output pixel. The first
+// group of a row also carries the row start, the boundary at the phase itself.
 module itb_scale_hgen
   import itb_pkg::*;
 #(
@@ -20,8 +20,10 @@ module itb_scale_hgen
     // Boundary groups
     output logic                                o_valid,
     input  logic                                i_ready,
+    output logic                                o_start,
+    output logic                                o_start_pix,
+    output logic [   FRAG_W-1:0]                o_start_wn,
     output logic [    LANES-1:0]                o_lane_valid,
-    output logic [    LANES-1:0]                o_lane_out,
     output logic [    LANES-1:0][POS_INT_W-1:0] o_k,
     output logic [    LANES-1:0][   FRAG_W-1:0] o_f,
     output logic [    LANES-1:0][   FRAG_W-1:0] o_wn,
@@ -39,8 +41,10 @@ module itb_scale_hgen
   typedef logic signed [POS_INT_W-1:0] index_t;
 
   typedef struct packed {
+    logic                            start;
+    logic                            start_pix;
+    logic [FRAG_W-1:0]               start_wn;
     logic [LANES-1:0]                valid;
-    logic [LANES-1:0]                out;
     logic [LANES-1:0][POS_INT_W-1:0] k;
     logic [LANES-1:0][FRAG_W-1:0]    f;
     logic [LANES-1:0][FRAG_W-1:0]    wn;
@@ -83,7 +87,7 @@ module itb_scale_hgen
   logic                                   gen_fifo_ready;
   logic                                   gb_push;
 
-  assign row_base     = $signed(POS_W'({i_phase})) - $signed(POS_W'(i_step) << 2);
+  assign row_base     = $signed(POS_W'(i_phase));
   assign gen_row_end  = (gen_j_r >>> 2) == $signed((POS_INT_W + 1)'(i_out_w - 1'b1) >> 2);
   assign gen_tile_end = gen_row_end && (gen_row_r == i_in_h - 1'b1);
   assign ga_advance   = !ga_valid_r || gen_fifo_ready;
@@ -98,13 +102,13 @@ module itb_scale_hgen
     end else if (i_start) begin
       gen_active_r <= 1'b1;
       gen_base_r   <= row_base;
-      gen_j_r      <= -(POS_INT_W + 1)'(LANES);
+      gen_j_r      <= '0;
       gen_row_r    <= '0;
     end else if (gen_fire) begin
       if (gen_row_end) begin
         gen_active_r <= !gen_tile_end;
         gen_base_r   <= row_base;
-        gen_j_r      <= -(POS_INT_W + 1)'(LANES);
+        gen_j_r      <= '0;
         gen_row_r    <= gen_row_r + 1'b1;
       end else begin
         gen_base_r <= gen_base_r + $signed(POS_W'(mult_r[LANES-1]));
@@ -132,12 +136,15 @@ module itb_scale_hgen
     end
   end
 
-  // Pixel index and fragment of every boundary. A boundary at position B falls in pixel ceil(B) - 1 with fragment B - that pixel,
-  // so a boundary on a pixel edge needs no pixel beyond the row.
+  // Pixel index and fragment of every boundary. A boundary at position B falls in pixel
+  // ceil(B) - 1 with fragment B - that pixel, so a boundary on a pixel edge needs no pixel
+  // beyond the row. The row start at a zero phase falls in pixel -1, which reads as zero.
   group_t                       gb_group;
   index_t [LANES:0]             gb_k;
   logic   [LANES:0][FRAG_W-1:0] gb_f;
   index_t                       prev_k_r;
+  index_t                       start_k;
+  index_t                       lane0_prev_k;
 
   always_comb begin
     gb_group = '0;
@@ -153,19 +160,24 @@ module itb_scale_hgen
       logic signed [POS_INT_W:0] j;
       logic nsingle;
       j = ga_j_r + (POS_INT_W + 1)'(lane);
-      gb_group.valid[lane] = (j >= -1) && (j < $signed((POS_INT_W + 1)'(i_out_w)));
-      gb_group.out[lane] = (j >= 0) && (j < $signed((POS_INT_W + 1)'(i_out_w)));
+      gb_group.valid[lane] = (j < $signed((POS_INT_W + 1)'(i_out_w)));
       gb_group.k[lane] = gb_k[lane];
       gb_group.f[lane] = gb_f[lane];
       nsingle = (gb_k[lane+1] == gb_k[lane]);
       gb_group.wn[lane] = nsingle ? FRAG_W'(i_step) : FRAG_ONE - gb_f[lane];
-      gb_group.single[lane] = (lane == 0) ? (gb_k[0] == prev_k_r) : (gb_k[lane] == gb_k[lane-1]);
+      gb_group.single[lane] = (lane == 0) ? (gb_k[0] == lane0_prev_k) : (gb_k[lane] == gb_k[lane-1]);
     end
-    gb_group.n = 3'($countones(gb_group.out));
+    gb_group.start = (ga_j_r == '0);
+    gb_group.start_pix = (i_phase != '0);
+    gb_group.start_wn = (gb_k[0] == start_k) ? FRAG_W'(i_step) :
+        i_phase == '0 ? '0 : FRAG_ONE - FRAG_W'(i_phase);
+    gb_group.n = 3'($countones(gb_group.valid));
     gb_group.row_end = ga_row_end_r;
     gb_group.tile_end = ga_tile_end_r;
   end
 
+  assign start_k = (i_phase == '0) ? -index_t'(1) : '0;
+  assign lane0_prev_k = (ga_j_r == '0) ? start_k : prev_k_r;
   assign gb_push = ga_valid_r && gen_fifo_ready;
 
   always_ff @(posedge i_clk) begin
@@ -194,8 +206,10 @@ module itb_scale_hgen
       .o_count(gen_count)
   );
 
+  assign o_start      = group.start;
+  assign o_start_pix  = group.start_pix;
+  assign o_start_wn   = group.start_wn;
   assign o_lane_valid = group.valid;
-  assign o_lane_out   = group.out;
   assign o_k          = group.k;
   assign o_f          = group.f;
   assign o_wn         = group.wn;
