@@ -245,7 +245,6 @@ module itb_pack
   logic      [ ACC_BYTES-1:0] acc_strb_r;
   itb_addr_t                  acc_addr_r;
   logic      [     POS_W-1:0] pos_r;
-  logic                       row_open_r;
   logic      [  2*BEAT_W-1:0] placed_data;
   logic      [ ACC_BYTES-1:0] placed_strb;
   logic      [  2*BEAT_W-1:0] merged_data;
@@ -294,7 +293,6 @@ module itb_pack
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_r     <= 1'b0;
-      row_open_r <= 1'b0;
       acc_strb_r <= '0;
       pos_r      <= '0;
     end else if (pend_r) begin
@@ -302,18 +300,14 @@ module itb_pack
     end else if (asm_take && !conv_r.eoj) begin
       if (conv_r.eol) begin
         pend_r     <= end_pos > (END_W + 1)'(BEAT_BYTES);
-        row_open_r <= 1'b0;
         acc_strb_r <= '0;
         pos_r      <= '0;
+      end else if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
+        acc_strb_r <= merged_strb >> BEAT_BYTES;
+        pos_r      <= POS_W'(end_pos - (END_W + 1)'(BEAT_BYTES));
       end else begin
-        row_open_r <= 1'b1;
-        if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
-          acc_strb_r <= merged_strb >> BEAT_BYTES;
-          pos_r      <= POS_W'(end_pos - (END_W + 1)'(BEAT_BYTES));
-        end else begin
-          acc_strb_r <= merged_strb;
-          pos_r      <= POS_W'(end_pos);
-        end
+        acc_strb_r <= merged_strb;
+        pos_r      <= POS_W'(end_pos);
       end
     end
   end
@@ -405,6 +399,14 @@ module itb_pack
   assign o_beat = out_r;
 
 `ifndef SYNTHESIS
+  // Row in assembly
+  logic row_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) row_open_r <= 1'b0;
+    else if (asm_take && !conv_r.eoj) row_open_r <= !conv_r.eol;
+  end
+
   // Output burst tracking
   logic            burst_open_r;
   itb_addr_t       burst_next_r;
