@@ -41,9 +41,6 @@ module itb_desc
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned DESC_BITS = DESC_BYTES * 8;
   localparam int unsigned SLOT_W = ADDR_W - 8;
-  localparam int unsigned BEAT_CNT_W = $clog2(BURST_BEATS);
-  localparam int unsigned TRACK_DEPTH = 16;
-  localparam int unsigned TRACK_CNT_W = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned CTRL_WORD = 32'h80;
   localparam int unsigned BIT_WAIVE = 24;
   localparam int unsigned BIT_IRQ = 25;
@@ -51,19 +48,6 @@ module itb_desc
   localparam int unsigned BIT_LOAD_COEF = 28;
 
   typedef logic [TAG_W-1:0] tag_index_t;
-
-  // Outstanding descriptor burst
-  typedef struct packed {
-    tag_index_t tag;
-    logic       half;
-  } track_t;
-
-  typedef enum logic [1:0] {
-    FETCH_IDLE,
-    FETCH_SELECT,
-    FETCH_ADDR,
-    FETCH_REQUEST
-  } fetch_state_e;
 
   typedef enum logic [1:0] {
     READ_IDLE,
@@ -230,28 +214,21 @@ module itb_desc
     end
   end
 
-  // Fetch selection, real-time queues first
-  logic         [     QUEUES-1:0] fetch_pending;
-  logic         [     QUEUES-1:0] fetch_parity;
-  logic         [     QUEUES-1:0] fetch_rt;
-  logic         [        TAG_W:0] fetch_pick;
-  logic                           fetch_go;
-  tag_index_t                     fetch_go_tag;
-  fetch_state_e                   fetch_state_r;
-  tag_index_t                     fetch_tag_r;
-  tag_index_t                     fetch_pointer_r;
-  itb_index_t                     fetch_index_r;
-  logic         [     SLOT_W-1:0] fetch_base_r;
-  itb_sid_t                       fetch_sid_r;
-  itb_prot_t                      fetch_prot_r;
-  logic         [     SLOT_W-1:0] fetch_slot_r;
-  logic         [     SLOT_W-1:0] fetch_slot_sum;
-  logic                           fetch_half_r;
-  logic         [TRACK_CNT_W-1:0] track_count;
-  logic                           track_valid;
-  logic                           track_ready;
-  track_t                         track_head;
-  logic                           track_pop;
+  // Descriptor fetch
+  logic       [QUEUES-1:0] fetch_pending;
+  logic       [QUEUES-1:0] fetch_parity;
+  itb_index_t [QUEUES-1:0] fetch_next;
+  logic                    fetch_go;
+  tag_index_t              fetch_go_tag;
+  logic                    slot_valid;
+  tag_index_t              slot_tag;
+  logic       [SLOT_W-1:0] slot;
+  tag_index_t              beat_tag;
+  logic       [WORD_W-1:0] beat_pos;
+  logic                    beat_error;
+  itb_syn_e                beat_syn;
+  itb_addr_t               beat_addr;
+  logic                    fetch_done;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
@@ -260,112 +237,39 @@ module itb_desc
       none = (old_state[q] == JS_IDLE);
       one = !none && (young_state[q] == JS_IDLE) && (old_state[q] != JS_FETCH) &&
           (old_state[q] != JS_HALT) && !faulted_r[tag_of(QUEUE_W'(q), old_r[q])];
-      fetch_pending[q] = i_qcfg[q].enable && !halt_r[q] &&
-          ((next_r[q] & ring_mask(i_qcfg[q].ring_log2)) != i_qcfg[q].tail) && (none || one);
+      fetch_next[q] = next_r[q] & ring_mask(i_qcfg[q].ring_log2);
+      fetch_pending[q] = i_qcfg[q].enable && !halt_r[q] && (fetch_next[q] != i_qcfg[q].tail) &&
+          (none || one);
       fetch_parity[q] = none ? old_r[q] : !old_r[q];
-      fetch_rt[q] = fetch_pending[q] && i_qcfg[q].rt;
     end
   end
 
-  assign fetch_pick = pick_rr(TAGS'((fetch_rt != '0) ? fetch_rt : fetch_pending), fetch_pointer_r);
-  assign fetch_go = (fetch_state_r == FETCH_IDLE) && fetch_pick[TAG_W] &&
-      (track_count <= TRACK_CNT_W'(TRACK_DEPTH - 2));
-  assign fetch_go_tag = {fetch_pick[QUEUE_W-1:0], fetch_parity[fetch_pick[QUEUE_W-1:0]]};
-
-  // Fetch engine
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_state_r   <= FETCH_IDLE;
-      fetch_pointer_r <= '0;
-      fetch_half_r    <= 1'b0;
-    end else begin
-      case (fetch_state_r)
-        FETCH_IDLE: begin
-          if (fetch_go) begin
-            fetch_state_r   <= FETCH_SELECT;
-            fetch_pointer_r <= TAG_W'(fetch_pick[QUEUE_W-1:0]) + 1'b1;
-          end
-        end
-        FETCH_SELECT: fetch_state_r <= FETCH_ADDR;
-        FETCH_ADDR: begin
-          fetch_state_r <= FETCH_REQUEST;
-          fetch_half_r  <= 1'b0;
-        end
-        FETCH_REQUEST: begin
-          if (i_dreq_ready) begin
-            fetch_half_r <= 1'b1;
-            if (fetch_half_r) fetch_state_r <= FETCH_IDLE;
-          end
-        end
-        default: fetch_state_r <= FETCH_IDLE;
-      endcase
-    end
-  end
-
-  // Stream ID and PROT of a descriptor read are taken when its fetch starts
-  always_ff @(posedge i_clk) begin
-    itb_queue_t queue;
-    queue = fetch_tag_r[TAG_W-1:1];
-    if (fetch_go) begin
-      fetch_tag_r <= fetch_go_tag;
-      fetch_index_r <= next_r[fetch_pick[QUEUE_W-1:0]] & ring_mask(
-          i_qcfg[fetch_pick[QUEUE_W-1:0]].ring_log2
-      );
-    end
-    if (fetch_state_r == FETCH_SELECT) begin
-      fetch_base_r <= i_qcfg[queue].ring_base[ADDR_W-1:8];
-      fetch_sid_r  <= i_qcfg[queue].sid;
-      fetch_prot_r <= i_qcfg[queue].prot;
-    end
-    if (fetch_state_r == FETCH_ADDR) begin
-      fetch_slot_r <= fetch_slot_sum;
-    end
-  end
-
-  assign fetch_slot_sum = fetch_base_r + SLOT_W'(fetch_index_r);
-
-  // Outputs are gated with the reset so they are low from the first reset cycle,
-  // before the flops behind them have been cleared
-  assign o_dreq_valid = i_rst_n && (fetch_state_r == FETCH_REQUEST);
-  assign o_dreq.queue = fetch_tag_r[TAG_W-1:1];
-  assign o_dreq.addr = {fetch_slot_r, fetch_half_r, 7'h00};
-  assign o_dreq.len = 2'(BURST_BEATS - 1);
-  assign o_dreq.sid = fetch_sid_r;
-  assign o_dreq.prot = fetch_prot_r;
-
-  // Bursts in flight, in request order
-  itb_fifo #(
-      .T    (track_t),
-      .DEPTH(TRACK_DEPTH)
-  ) u_track (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(o_dreq_valid && i_dreq_ready),
-      .o_ready(track_ready),
-      .i_data (track_t'{tag: fetch_tag_r, half: fetch_half_r}),
-      .o_valid(track_valid),
-      .i_ready(track_pop),
-      .o_data (track_head),
-      .o_count(track_count)
+  itb_desc_fetch u_fetch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_qcfg       (i_qcfg),
+      .i_pending    (fetch_pending),
+      .i_parity     (fetch_parity),
+      .i_next       (fetch_next),
+      .o_start      (fetch_go),
+      .o_start_tag  (fetch_go_tag),
+      .o_slot_valid (slot_valid),
+      .o_slot_tag   (slot_tag),
+      .o_slot       (slot),
+      .o_dreq_valid (o_dreq_valid),
+      .i_dreq_ready (i_dreq_ready),
+      .o_dreq       (o_dreq),
+      .i_dbeat_valid(i_dbeat_valid),
+      .i_dbeat_resp (i_dbeat.resp),
+      .i_dbeat_last (i_dbeat.last),
+      .o_beat_tag   (beat_tag),
+      .o_beat_pos   (beat_pos),
+      .o_beat_error (beat_error),
+      .o_beat_syn   (beat_syn),
+      .o_done       (fetch_done)
   );
 
-  // Returning beats
-  logic      [BEAT_CNT_W-1:0] beat_count_r;
-  logic                       beat_error;
-  logic                       fetch_done;
-  itb_syn_e                   beat_syn;
-  itb_addr_t                  beat_addr;
-
-  assign track_pop  = i_dbeat_valid && (beat_count_r == BEAT_CNT_W'(BURST_BEATS - 1));
-  assign fetch_done = track_pop && track_head.half;
-  assign beat_error = i_dbeat_valid && i_dbeat.resp[1];
-  assign beat_syn   = (i_dbeat.resp == RESP_DECERR) ? SYN_RD_DECERR : SYN_RD_SLVERR;
-  assign beat_addr  = {slot_r[track_head.tag], track_head.half, beat_count_r, 5'h00};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) beat_count_r <= '0;
-    else if (i_dbeat_valid) beat_count_r <= beat_count_r + 1'b1;
-  end
+  assign beat_addr = {slot_r[beat_tag], beat_pos, 5'h00};
 
   // Descriptor store, beat writes always win the port
   logic                                       store_en;
@@ -385,8 +289,7 @@ module itb_desc
   assign read_slot = (read_state_r == READ_LOAD) && !read_issue_r[WORD_W] && !i_dbeat_valid;
   assign store_en = i_dbeat_valid || read_slot;
   assign store_we = i_dbeat_valid;
-  assign store_addr = i_dbeat_valid ? {track_head.tag, track_head.half, beat_count_r} :
-      {read_tag_r, read_issue_r[WORD_W-1:0]};
+  assign store_addr = i_dbeat_valid ? {beat_tag, beat_pos} : {read_tag_r, read_issue_r[WORD_W-1:0]};
 
   itb_ram_1p #(
       .DEPTH(STORE_DEPTH),
@@ -593,7 +496,7 @@ module itb_desc
       fault_new_syn[t] = SYN_NONE;
       fault_new_addr[t] = '0;
       if (!faulted_r[t]) begin
-        if (beat_error && (track_head.tag == TAG_W'(t)) && (state_r[t] == JS_FETCH)) begin
+        if (beat_error && (beat_tag == TAG_W'(t)) && (state_r[t] == JS_FETCH)) begin
           fault_new[t] = 1'b1;
           fault_new_syn[t] = beat_syn;
           fault_new_addr[t] = beat_addr;
@@ -682,7 +585,7 @@ module itb_desc
           end
         end
         JS_FETCH: begin
-          if (fetch_done && (track_head.tag == TAG_W'(t))) begin
+          if (fetch_done && (beat_tag == TAG_W'(t))) begin
             if (discard_r[t]) state_nxt[t] = JS_IDLE;
             else if (faulted) state_nxt[t] = JS_HALT;
             else state_nxt[t] = JS_VALIDATE;
@@ -717,7 +620,7 @@ module itb_desc
 
       // The older job halts the queue, and a younger job the walker never saw is dropped
       if (halt_go[queue] && !is_old && !handed_r[t] && (state_r[t] != JS_IDLE)) begin
-        if ((state_r[t] == JS_FETCH) && !(fetch_done && (track_head.tag == TAG_W'(t)))) begin
+        if ((state_r[t] == JS_FETCH) && !(fetch_done && (beat_tag == TAG_W'(t)))) begin
           discard_nxt[t] = 1'b1;
         end else begin
           state_nxt[t] = JS_IDLE;
@@ -758,11 +661,9 @@ module itb_desc
       itb_queue_t queue;
       queue = QUEUE_W'(t >> 1);
       if (fetch_go && (fetch_go_tag == TAG_W'(t))) begin
-        index_r[t] <= next_r[queue] & ring_mask(i_qcfg[queue].ring_log2);
+        index_r[t] <= fetch_next[queue];
       end
-      if ((fetch_state_r == FETCH_ADDR) && (fetch_tag_r == TAG_W'(t))) begin
-        slot_r[t] <= fetch_slot_sum;
-      end
+      if (slot_valid && (slot_tag == TAG_W'(t))) slot_r[t] <= slot;
       if (fault_new[t]) begin
         syn_r[t]        <= fault_new_syn[t];
         fault_addr_r[t] <= fault_new_addr[t];
@@ -796,7 +697,7 @@ module itb_desc
         log2 = i_qcfg[q].ring_log2;
         done_r[q] <= 1'b0;
 
-        if (fetch_go && (fetch_pick[QUEUE_W-1:0] == QUEUE_W'(q))) begin
+        if (fetch_go && (fetch_go_tag[TAG_W-1:1] == QUEUE_W'(q))) begin
           next_r[q] <= ring_next(next_r[q], log2);
         end
 
@@ -832,23 +733,11 @@ module itb_desc
   assign o_aborted = i_rst_n ? aborted_r : '0;
 
 `ifndef SYNTHESIS
-  a_dreq_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dreq_valid && !i_dreq_ready |=> o_dreq_valid && $stable(
-      o_dreq
-  ));
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_valid && !i_job_ready |=> o_job_valid && $stable(
       o_job
   ));
-  a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dbeat_valid |-> track_valid);
-  a_beat_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dbeat_valid |-> i_dbeat.last == track_pop);
-  a_track_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_valid |-> track_ready);
   a_fault_syndrome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fault_valid |-> o_fault.syndrome != SYN_NONE);
