@@ -55,6 +55,7 @@ module tb_axi_mem
     bit [1:0]        resp;
     bit [SID_W-1:0]  user;
     bit [2:0]        prot;
+    int              queue;
   } burst_t;
 
   localparam int IDS = 1 << ID_W;
@@ -73,6 +74,7 @@ module tb_axi_mem
   bit              reset_seen_high;
   longint unsigned outstanding_reads;
   longint unsigned outstanding_surface_reads;
+  int              queue_reads    [QUEUES];
   longint unsigned outstanding_writes;
 
   function automatic void check_burst(string channel, int id, longint unsigned addr, int len,
@@ -112,6 +114,8 @@ module tb_axi_mem
       reset_seen_high <= 0;
       outstanding_reads = 0;
       outstanding_surface_reads = 0;
+      queue_reads = '{default: 0};
+      tb_sb::clear_bus();
       outstanding_writes = 0;
     end else begin
       reset_seen_high <= 1;
@@ -141,7 +145,13 @@ module tb_axi_mem
       b.resp = tb_memory::error_for(b.addr, b.beats * 32, 0);
       b.user = i_aruser;
       b.prot = i_arprot;
-      tb_sb::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
+      b.queue = tb_sb::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
+      if (b.queue >= 0) begin
+        queue_reads[b.queue]++;
+        if (queue_reads[b.queue] > tb_sb::rd_cap[b.queue])
+          tb_run::fail($sformatf("queue %0d has %0d surface read bursts outstanding, RD_CAP is %0d",
+                                 b.queue, queue_reads[b.queue], tb_sb::rd_cap[b.queue]));
+      end
       read_queue[b.id].push_back(b);
       outstanding_reads++;
       if (b.id != 0) outstanding_surface_reads++;
@@ -160,6 +170,7 @@ module tb_axi_mem
         read_beat = 0;
         outstanding_reads--;
         if (read_active.id != 0) outstanding_surface_reads--;
+        if (read_active.queue >= 0) queue_reads[read_active.queue]--;
       end
     end
     if (o_rvalid && !i_rready) return;
@@ -232,6 +243,7 @@ module tb_axi_mem
     // Response
     if (o_bvalid && i_bready) begin
       if (o_bresp != RESP_OKAY) tb_sb::on_write_error(int'(o_bid), b_active.addr, b_active.beats, i_cycle);
+      tb_sb::on_b(int'(o_bid));
       o_bvalid <= 0;
       outstanding_writes--;
     end else if (o_bvalid) begin

@@ -81,6 +81,9 @@ package tb_itb_env_pkg;
     bit [255:0]      record;
     bit              expect_fault;
     bit              rejected;
+    bit              prepared;
+    tb_job           prev;
+    int              outstanding_writes;
     longint unsigned stop_cycle;
     bit              reads_surfaces;
     bit              first_mismatch_seen;
@@ -163,15 +166,22 @@ package tb_itb_env_pkg;
     endfunction
 
     // Bytes [lo, hi) are something this job may read
-    function bit may_read(longint unsigned lo, longint unsigned hi);
-      if (lo >= (slot & ~64'h1F) && hi <= slot + DESC_BYTES) return 1;
+    // Bytes [lo, hi) are something this job may read on stream ID id; id -1 takes any stream
+    function bit may_read(longint unsigned lo, longint unsigned hi, int id = -1);
+      bit any;
+      any = id < 0;
+      if ((any || id == 0) && lo >= (slot & ~64'h1F) && hi <= slot + DESC_BYTES) return 1;
       if (!reads_surfaces || rejected || d.op == OP_FILL) return 0;
-      if (d.src1_en && tb_ref::uses_s(d) && surf_has(d.src1, lo, hi)) return 1;
-      if (d.src2_en && !d.src2_is_dst && tb_ref::uses_d(d) && surf_has(d.src2, lo, hi)) return 1;
-      if (d.src2_en && d.src2_is_dst && tb_ref::uses_d(d) && surf_has(d.dst, lo, hi)) return 1;
-      if (tb_ref::uses_mask(d) && surf_has(d.mask, lo, hi)) return 1;
-      if (d.load_clut && lo >= d.table_addr && hi <= d.table_addr + 64'h400) return 1;
-      if (d.load_coef && lo >= d.table_addr + 64'h400 && hi <= d.table_addr + 64'hA20) return 1;
+      if ((any || id == 1) && d.src1_en && tb_ref::uses_s(d) && surf_has(d.src1, lo, hi)) return 1;
+      if ((any || id == 3) && d.src2_en && !d.src2_is_dst && tb_ref::uses_d(d) &&
+          surf_has(d.src2, lo, hi))
+        return 1;
+      if ((any || id == 3) && d.src2_en && d.src2_is_dst && tb_ref::uses_d(d) && surf_has(d.dst, lo, hi))
+        return 1;
+      if ((any || id == 5) && tb_ref::uses_mask(d) && surf_has(d.mask, lo, hi)) return 1;
+      if ((any || id == 0) && d.load_clut && lo >= d.table_addr && hi <= d.table_addr + 64'h400) return 1;
+      if ((any || id == 0) && d.load_coef && lo >= d.table_addr + 64'h400 && hi <= d.table_addr + 64'hA20)
+        return 1;
       return 0;
     endfunction
   endclass
@@ -186,6 +196,8 @@ package tb_itb_env_pkg;
     static longint unsigned read_bursts;
     static longint unsigned write_bursts;
     static int max_snapshot = 1 << 20;
+    static bit stream_check = 1;
+    static int rd_cap[QUEUES] = '{default: 88};
 
     static function void reset_live();
       for (int q = 0; q < QUEUES; q++) begin
@@ -196,8 +208,25 @@ package tb_itb_env_pkg;
 
     // Compute the expected result and take a snapshot around the destination
     static function void add(tb_job job);
+      job.window_bytes = 0;
+      if (!job.rejected)
+        for (int y = job.d.dst.y; y < job.d.dst.y + job.d.dst.h; y++)
+          for (int x = job.d.dst.x; x < job.d.dst.x + job.d.dst.w; x++)
+            if (tb_ref::in_window(job.d, x, y)) job.window_bytes += 4;
+      foreach (jobs[i])
+        if (jobs[i].queue == job.queue) job.prev = jobs[i];
+      jobs.push_back(job);
+      history.push_back(job);
+    endfunction
+
+    // The expected result and the snapshot are taken when the job first reads a
+    // surface or writes, so a job that depends on the previous job of its queue
+    // through the fence sees that job's result.
+    static function void prepare(tb_job job);
       longint unsigned lo;
       longint unsigned hi;
+      if (job.prepared) return;
+      job.prepared = 1;
       tb_ref::not_modelled = "";
       if (job.check_data) begin
         tb_ref::compute(job.d, job.exp);
@@ -205,10 +234,6 @@ package tb_itb_env_pkg;
           tb_run::fail($sformatf("%s uses a feature the reference model does not cover: %s",
                                  job.name(), tb_ref::not_modelled));
       end
-      job.window_bytes = 0;
-      for (int y = job.d.dst.y; y < job.d.dst.y + job.d.dst.h; y++)
-        for (int x = job.d.dst.x; x < job.d.dst.x + job.d.dst.w; x++)
-          if (tb_ref::in_window(job.d, x, y)) job.window_bytes += 4;
       if (job.d.dst.height > 0) begin
         lo = (job.d.dst.base >= 64) ? job.d.dst.base - 64 : 0;
         hi = job.d.dst.base + 64'(job.d.dst.stride) * 64'(job.d.dst.height) + 64;
@@ -218,8 +243,17 @@ package tb_itb_env_pkg;
           foreach (job.snap[i]) job.snap[i] = tb_memory::rd8(lo + 64'(i));
         end
       end
-      jobs.push_back(job);
-      history.push_back(job);
+    endfunction
+
+    // A job that is run again after RESUME starts its checks afresh
+    static function void restart(tb_job job);
+      job.prepared = 0;
+      job.written.delete();
+      job.bytes_written = 0;
+      job.first_mismatch_seen = 0;
+      job.stop_cycle = 0;
+      job.record_seen = 0;
+      job.first_read_cycle = 0;
     endfunction
 
     // Another job of the test wrote this byte
@@ -255,30 +289,72 @@ package tb_itb_env_pkg;
     endfunction
 
     // Read burst check: some job in flight may read it under this stream ID and PROT
-    static function void on_read(int id, longint unsigned addr, int beats, bit [SID_W-1:0] user,
-                                 bit [2:0] prot, longint unsigned cycle);
+    // Read burst check: some job in flight may read it under this stream ID and PROT.
+    // Returns the queue of a surface read, or -1.
+    static function int on_read(int id, longint unsigned addr, int beats, bit [SID_W-1:0] user,
+                                bit [2:0] prot, longint unsigned cycle);
       longint unsigned hi;
-      bit addr_ok;
+      tb_job owner;
+      int candidates;
+      int match_id;
       hi = addr + 64'(beats * 32);
       read_bursts++;
-      addr_ok = 0;
-      foreach (jobs[i]) begin
-        if (!jobs[i].may_read(addr, hi)) continue;
-        addr_ok = 1;
-        if (jobs[i].first_read_cycle == 0 && id != 0) jobs[i].first_read_cycle = cycle;
-        if (user == jobs[i].sid && prot == jobs[i].prot) return;
-        if (addr >= jobs[i].slot && hi <= jobs[i].slot + DESC_BYTES &&
-            user == live_sid[jobs[i].queue] && prot == live_prot[jobs[i].queue])
-          return;
+      owner = null;
+      candidates = 0;
+
+      // Match on the stream the ID names; failing that, report and match on any stream
+      match_id = id;
+      foreach (jobs[i]) if (jobs[i].may_read(addr, hi, id)) candidates++;
+      if (candidates == 0) begin
+        match_id = -1;
+        foreach (jobs[i]) if (jobs[i].may_read(addr, hi)) candidates++;
+        if (candidates > 0 && stream_check)
+          tb_run::fail($sformatf("read of 0x%010h (%0d beats) on ID %0d, which names another stream of its job",
+                                 addr, beats, id));
       end
-      if (!addr_ok) begin
+      if (candidates == 0) begin
         tb_run::fail($sformatf("read of 0x%010h (%0d beats, ID %0d) belongs to no job in flight",
                                addr, beats, id));
         foreach (jobs[i]) describe_job(jobs[i]);
+        return -1;
       end
-      else
+      foreach (jobs[i]) begin
+        if (!jobs[i].may_read(addr, hi, match_id)) continue;
+        if (user == jobs[i].sid && prot == jobs[i].prot) owner = jobs[i];
+        else if (addr >= jobs[i].slot && hi <= jobs[i].slot + DESC_BYTES &&
+                 user == live_sid[jobs[i].queue] && prot == live_prot[jobs[i].queue])
+          owner = jobs[i];
+        if (owner != null) break;
+      end
+      if (owner == null) begin
         tb_run::fail($sformatf("read of 0x%010h (ID %0d) carries ARUSER 0x%0h ARPROT %0d, not its job's",
                                addr, id, user, prot));
+        return -1;
+      end
+      if (id == 0) return -1;
+      if (owner.first_read_cycle == 0) owner.first_read_cycle = cycle;
+
+      // Fence: the previous job of the queue has issued every write and has every response
+      if (candidates == 1 && !owner.d.fence_waive && owner.prev != null && !owner.prev.expect_fault &&
+          (owner.prev.outstanding_writes > 0 || owner.prev.bytes_written < owner.prev.window_bytes))
+        tb_run::fail($sformatf("%s reads 0x%010h while %s still has writes to issue or answer",
+                               owner.name(), addr, owner.prev.name()));
+      if (candidates == 1) prepare(owner);
+      return owner.queue;
+    endfunction
+
+    // Write bursts in flight per queue, in AW order, for the fence
+    static tb_job aw_owner[QUEUES][$];
+
+    static function void on_b(int queue);
+      tb_job job;
+      if (aw_owner[queue].size() == 0) return;
+      job = aw_owner[queue].pop_front();
+      if (job != null) job.outstanding_writes--;
+    endfunction
+
+    static function void clear_bus();
+      for (int q = 0; q < QUEUES; q++) aw_owner[q].delete();
     endfunction
 
     // An error response stops the writes of the job that owns the burst
@@ -296,7 +372,18 @@ package tb_itb_env_pkg;
 
     // No write burst of a stopped job more than WRITE_STOP_CYCLES after the event
     static function void on_aw(int queue, longint unsigned addr, int beats, longint unsigned cycle);
+      tb_job owner;
       write_bursts++;
+      owner = null;
+      foreach (jobs[i])
+        if (jobs[i].queue == queue && !jobs[i].record_seen &&
+            (jobs[i].window_meets(addr, addr + 64'(beats * 32)) ||
+             (addr >= jobs[i].slot && addr < jobs[i].slot + DESC_BYTES))) begin
+          owner = jobs[i];
+          break;
+        end
+      if (owner != null) owner.outstanding_writes++;
+      aw_owner[queue].push_back(owner);
       foreach (jobs[i])
         if (jobs[i].queue == queue && jobs[i].stop_cycle != 0 &&
             cycle > jobs[i].stop_cycle + WRITE_STOP_CYCLES &&
@@ -355,6 +442,7 @@ package tb_itb_env_pkg;
           end
           continue;
         end
+        prepare(owner);
         if (!owner.written.exists(a >> 5)) owner.written[a>>5] = 0;
         owner.written[a>>5][a%32] = 1'b1;
         owner.bytes_written++;
@@ -381,6 +469,7 @@ package tb_itb_env_pkg;
       int y;
       bit ok;
       ok = 1;
+      prepare(job);
       if (!job.record_seen) begin
         tb_run::fail($sformatf("%s: HEAD passed the job but no completion record was written", job.name()));
         ok = 0;
@@ -423,6 +512,7 @@ package tb_itb_env_pkg;
       longint unsigned a;
       int x;
       int y;
+      prepare(job);
       if (job.record_seen) begin
         tb_run::fail($sformatf("%s faulted but wrote a completion record", job.name()));
         return 0;
@@ -750,6 +840,8 @@ package tb_itb_env_pkg;
       void'(tb_sb::check_faulted(job));
       tb_sb::remove(job);
       s.head = (s.head + 1) % s.ring_size();
+      foreach (s.open[i])
+        if (!s.open[i].record_seen) tb_sb::restart(s.open[i]);
       return job;
     endfunction
   endclass

@@ -1315,11 +1315,160 @@ package tb_itb_tests_pkg;
       run_one(3, d);
     endtask
 
+    // Jobs of one queue that read what the previous job wrote
+    task automatic test_fence_chain();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t a;
+      tb_surf_t b;
+      tb_surf_t c;
+      setup(9);
+      a = surface(96, 40);
+      b = surface(96, 40);
+      c = surface(96, 40);
+      list.push_back(fill_job(a, tb_rng::word()));
+      d = blend_job(source_for(0, 96, 40), a, a, PD_SRC_OVER);
+      d.src2_is_dst = 1;
+      d.src1.premul = 0;
+      list.push_back(d);
+      list.push_back(copy_job(a, b));
+      d = new();
+      d.op = OP_ROP;
+      d.rop = 8'h66;
+      d.src1 = b;
+      d.src1_en = 1;
+      d.src2_en = 1;
+      d.src2_is_dst = 1;
+      d.dst = a;
+      list.push_back(d);
+      list.push_back(copy_job(a, c, 2));
+      d = blend_job(c, b, a, PD_XOR);
+      list.push_back(d);
+      list.push_back(copy_job(with_rect(a, 0, 0, 40, 40), with_rect(b, 50, 0, 40, 40), 1));
+      run_jobs(9, list);
+    endtask
+
+    // Fence waived: ordering of records, a fault of either job, abort of both
+    task automatic test_fence_waive();
+      tb_job older;
+      tb_job younger;
+      tb_desc d;
+      tb_surf_t src;
+      longint unsigned lo;
+      longint unsigned hi;
+      bit [31:0] head;
+      bit [1:0] resp;
+      int waited;
+      setup(10);
+
+      // Independent jobs complete in ring order
+      older = infotainment.submit(10, copy_job(source_for(0, 300, 40), with_rect(surface(300, 40), 0, 0, 300, 40)));
+      d = fill_job(surface(16, 4), tb_rng::word());
+      d.fence_waive = 1;
+      younger = infotainment.submit(10, d);
+      infotainment.doorbell(10);
+      infotainment.wait_idle(10);
+      if (older.record_cycle > younger.record_cycle)
+        tb_run::fail("the younger job's record was written before the older job's");
+
+      // Read error on the younger job only
+      tb_run::note("read error on the younger job");
+      older = infotainment.submit(10, copy_job(source_for(0, 200, 30), with_rect(surface(200, 30), 0, 0, 200, 30)));
+      src = source_for(0, 64, 16);
+      tb_memory::add_error(src.base, src.base + 64'(src.stride) * 16, RESP_SLVERR, 0);
+      d = copy_job(src, with_rect(surface(64, 16), 0, 0, 64, 16));
+      d.fence_waive = 1;
+      younger = infotainment.submit(10, d, 1);
+      infotainment.doorbell(10);
+      check_fault(10, younger, SYN_RD_SLVERR, src.base, src.base + 64'(src.stride) * 16);
+      if (!older.record_seen) tb_run::fail("the older job did not complete before the younger job's fault");
+      tb_memory::clear_errors();
+      resume(10);
+
+      // Write error on the older job: the younger completes, HEAD waits for RESUME
+      tb_run::note("write error on the older job");
+      d = copy_job(source_for(0, 128, 32), with_rect(surface(128, 32), 0, 0, 128, 32));
+      lo = d.dst.base + 64'(d.dst.stride) * 20;
+      hi = lo + 64'(d.dst.stride);
+      tb_memory::add_error(lo, hi, RESP_SLVERR, 1);
+      older = infotainment.submit(10, d, 1);
+      d = copy_job(source_for(0, 48, 16), with_rect(surface(48, 16), 0, 0, 48, 16));
+      d.fence_waive = 1;
+      younger = infotainment.submit(10, d);
+      infotainment.doorbell(10);
+      check_fault(10, older, SYN_WR_SLVERR, lo, hi);
+      waited = 0;
+      while (!younger.record_seen && waited < 200000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!younger.record_seen) tb_run::fail("the younger job did not complete after the older job's fault");
+      infotainment.rd(10, REG_HEAD, head);
+      if (int'(head) != older.index)
+        tb_run::fail($sformatf("HEAD is %0d before RESUME, expected the failed index %0d", head, older.index));
+      tb_memory::clear_errors();
+      infotainment.wr(10, REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+      void'(infotainment.drop_failed(10));
+      waited = 0;
+      do begin
+        infotainment.rd(10, REG_HEAD, head);
+        waited++;
+      end while (int'(head) != (younger.index + 1) % 16 && waited < 20);
+      if (int'(head) != (younger.index + 1) % 16)
+        tb_run::fail($sformatf("HEAD is %0d after RESUME, expected %0d past the completed younger job",
+                               head, (younger.index + 1) % 16));
+      infotainment.collect(10);
+
+      // Abort with both jobs in flight; the younger runs again after RESUME
+      tb_run::note("abort of both jobs");
+      older = infotainment.submit(10, copy_job(source_for(0, 512, 48), with_rect(surface(512, 48), 0, 0, 512, 48)), 1);
+      d = copy_job(source_for(0, 256, 32), with_rect(surface(256, 32), 0, 0, 256, 32));
+      d.fence_waive = 1;
+      younger = infotainment.submit(10, d);
+      infotainment.doorbell(10);
+      waited = 0;
+      while (older.bytes_written == 0 && waited < 400000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      bus.write(10 * QUEUE_PAGE + REG_CTRL, CTRL_ENABLE | CTRL_ABORT, 4'hF, 3'b010, resp);
+      older.stop_writes(vif.cycle);
+      if (!younger.record_seen) younger.stop_writes(vif.cycle);
+      check_fault(10, older, SYN_ABORT, 0, 0);
+      resume(10);
+      infotainment.wait_idle(10);
+    endtask
+
+    // Per-queue read cap from the secure page
+    task automatic test_rd_cap();
+      tb_desc list[$];
+      tb_desc d;
+      hyp.write(12 * SECURE_STRIDE + SEC_RD_CAP, 2);
+      tb_sb::rd_cap[12] = 2;
+      hyp.write(13 * SECURE_STRIDE + SEC_RD_CAP, 9);
+      tb_sb::rd_cap[13] = 9;
+      setup(12);
+      setup(13);
+      list.push_back(copy_job(source_for(0, 256, 32), with_rect(surface(256, 32), 0, 0, 256, 32)));
+      d = blend_job(source_for(1, 64, 64), source_for(1, 64, 64), with_rect(surface(64, 64), 0, 0, 64, 64),
+                    PD_SRC_OVER, 1);
+      d.mask = with_rect(surface(64, 64, SWZ_ARGB, 0, FMT_A8), 0, 0, 64, 64);
+      d.mask_en = 1;
+      list.push_back(d);
+      fork
+        run_jobs(12, list);
+        run_queue_random(13, 6);
+      join
+    endtask
+
     task automatic run(string name);
       tb_sb::reset_live();
       case (name)
         "ref_model": test_ref_model();
         "overlap": test_overlap();
+        "fence_chain": test_fence_chain();
+        "fence_waive": test_fence_waive();
+        "rd_cap": test_rd_cap();
         "fill_basic": test_fill_basic();
         "copy_basic": test_copy_basic();
         "clip_basic": test_clip_basic();

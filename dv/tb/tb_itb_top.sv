@@ -208,6 +208,7 @@ module tb_itb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 3_000_000;
     if (!$value$plusargs("MAX_ERRORS=%d", tb_run::max_errors)) tb_run::max_errors = 1;
+    if ($test$plusargs("NO_STREAM_CHECK")) tb_sb::stream_check = 0;
     tb_sim_keep_running();
     tb_run::test_name = name;
     tb_run::seed = seed;
