@@ -394,9 +394,12 @@ module itb_rdma
   assign o_rd_bytes_valid = i_rst_n && bytes_valid;
 
 `ifndef SYNTHESIS
+  a_ar_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_arvalid && !i_rd_arready |=> o_rd_arvalid);
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_arvalid && !i_rd_arready |=> o_rd_arvalid && $stable(
+      o_rd_arvalid && !i_rd_arready |=> ar == $past(
       ar
   ));
   a_ar_in_line :

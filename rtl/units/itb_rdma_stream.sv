@@ -82,9 +82,9 @@ module itb_rdma_stream
     seg_in.prot  = i_seg.prot;
   end
 
-  // An empty segment has no beats and is dropped at the door.
   assign o_seg_ready = seg_in_ready;
 
+  // An empty segment has no beats and is dropped at the door.
   itb_fifo #(
       .T    (seg_entry_t),
       .DEPTH(SEG_DEPTH)
@@ -301,9 +301,12 @@ module itb_rdma_stream
       3'(prefetch_count) + 3'(inflight_r) <= 3'(PREFETCH_DEPTH));
   a_seg_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_valid |-> i_seg.bytes != '0);
+  a_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid && !i_beat_ready |=> o_beat_valid);
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
+      o_beat_valid && !i_beat_ready |=> o_beat == $past(
       o_beat
   ));
 `endif
