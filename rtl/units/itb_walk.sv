@@ -1,8 +1,8 @@
 // Tile walker. We keep one walk context per queue and cut that queue's job
-// into the next slice tile or rotation tile whenever the scheduler grants it.
-// A front end works out the tile's destination rectangle and unit commands,
-// itb_walk_map maps each stream back into its source, and itb_walk_emit sends
-// the commands and read rows downstream in dispatch order.
+// into its next slice tile or rotation tile whenever the scheduler grants it.
+// The front end finds the tile's destination rectangle and its intermediate
+// tile, itb_walk_plan builds the unit commands, itb_walk_map maps each stream
+// back into its source, and itb_walk_emit sends everything out in dispatch order.
 module itb_walk
   import itb_pkg::*;
 (
