@@ -720,8 +720,9 @@ module tb_itb_rdma;
 
     // Reset in mid-traffic, with requests held across it
     @(posedge clk);
+    $display("reset in mid-traffic at cycle %0d with %0d bursts outstanding", cycle, outstanding);
+    if (outstanding == 0) fail("no traffic outstanding at the mid-traffic reset");
     do_reset(5);
-    $display("reset in mid-traffic at cycle %0d", cycle);
     wait (segments_sent >= segment_goal);
 
     // Plane 0 rings full: slow pops on long rows of streams 1 and 3
