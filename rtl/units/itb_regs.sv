@@ -529,6 +529,27 @@ module itb_regs
   ) && $stable(
       o_axil_rresp
   ));
+  a_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axil_awvalid && !o_axil_awready |=> i_axil_awvalid && $stable(
+      i_axil_awaddr
+  ) && $stable(
+      i_axil_awprot
+  ));
+  a_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axil_wvalid && !o_axil_wready |=> i_axil_wvalid && $stable(
+      i_axil_wdata
+  ) && $stable(
+      i_axil_wstrb
+  ));
+  a_ar_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axil_arvalid && !o_axil_arready |=> i_axil_arvalid && $stable(
+      i_axil_araddr
+  ) && $stable(
+      i_axil_arprot
+  ));
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((aw_have_r || w_have_r || bvalid_r) && (ar_have_r || rvalid_r)));
