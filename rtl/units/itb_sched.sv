@@ -26,8 +26,8 @@ module itb_sched
   localparam int unsigned QUANTUM_SHIFT = 10;
   localparam int unsigned BUCKET_W = TOKEN_W + 2;
   localparam int unsigned TICK_W = 8;
-  localparam int unsigned WAIT_W = 4;
-  localparam logic [WAIT_W-1:0] CHARGE_WAIT = 4'd15;
+  localparam int unsigned WAIT_W = 8;
+  localparam logic [WAIT_W-1:0] CHARGE_WAIT = 8'd255;
 
   // Top-up steps inside each queue's 16-cycle slot of the 256-cycle period
   localparam logic [3:0] STEP_HEADROOM = 4'd0;
@@ -78,6 +78,7 @@ module itb_sched
   logic       [QUEUES-1:0] rt_waiting;
   logic                    need_rt;
   logic                    need_be;
+  logic                    rt_charging;
   logic                    rt_hold;
   logic                    accept;
 
@@ -127,11 +128,12 @@ module itb_sched
     end
   end
 
-  // An eligible real-time queue that waits for its charge or for a refill still
-  // holds off the best-effort class, which would otherwise slip in between tiles.
-  assign rt_waiting = i_eligible & rt_backlog;
-  assign rt_hold = (|(rt_waiting & (pending_r | accept_now)))
-      || ((need_rt || refill_rt_r) && (|rt_waiting));
+  // A real-time queue that waits for a refill holds off the best-effort class,
+  // also while the refill itself waits for charges. A real-time queue that waits
+  // for its own charge does not, so the walker is not left idle.
+  assign rt_waiting = i_eligible & rt_backlog & ~pending_r;
+  assign rt_charging = (|(rt_backlog & positive)) && !(|(rt_backlog & positive & ~pending_r));
+  assign rt_hold = (|rt_waiting) && (need_rt || refill_rt_r || rt_charging);
 
   // Pick
   always_comb begin
@@ -168,8 +170,9 @@ module itb_sched
       && !pending_r[pick_queue_r] && positive[pick_queue_r];
   assign o_grant_queue = pick_queue_r;
 
-  // Outstanding charge. A grant the walker turns into nothing brings no charge,
-  // so the block times out after CHARGE_WAIT cycles.
+  // Outstanding charge. The walker does not charge an end-of-job marker, so the
+  // block also ends when the queue goes idle, or after CHARGE_WAIT cycles when
+  // the next job is already queued behind the marker.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       pending_nxt[q] = pending_r[q];
@@ -178,7 +181,7 @@ module itb_sched
         pending_nxt[q] = 1'b1;
         wait_nxt[q]    = CHARGE_WAIT;
       end else if (pending_r[q]) begin
-        if (charge_now[q] || (wait_r[q] == '0)) pending_nxt[q] = 1'b0;
+        if (charge_now[q] || !i_backlog[q] || (wait_r[q] == '0)) pending_nxt[q] = 1'b0;
         wait_nxt[q] = wait_r[q] - 1'b1;
       end
     end

@@ -10,7 +10,7 @@ module tb_itb_sched;
   localparam int unsigned STEADY = 8;
   localparam int unsigned STUCK_LIMIT = 24;
   localparam int unsigned STARVE_LIMIT = 4000;
-  localparam int unsigned CHARGE_TIMEOUT = 16;
+  localparam int unsigned CHARGE_TIMEOUT = 256;
   localparam longint TOKEN_PERIOD = 256;
   localparam real FAIR_TOLERANCE = 0.05;
   localparam real DEMOTED_TOLERANCE = 0.10;
@@ -144,6 +144,11 @@ module tb_itb_sched;
         end
       end
 
+      // A queue that goes idle drops its charge wait
+      for (int q = 0; q < QUEUES; q++) begin
+        if (!backlog[q]) no_charge_until[q] = 0;
+      end
+
       // Accepted grant
       if (accept) begin
         int tile;
@@ -173,7 +178,7 @@ module tb_itb_sched;
           demoted_bytes[granted] += longint'(tile);
         end
 
-        delay = fast_walker ? $urandom_range(8, 1) : $urandom_range(4, 1);
+        delay = fast_walker ? $urandom_range(40, 1) : $urandom_range(120, 1);
         if (phase == PH_RANDOM && $urandom_range(19, 0) == 0) begin
           no_charge_until[granted] = cycle + longint'(CHARGE_TIMEOUT);
         end else begin
@@ -204,7 +209,10 @@ module tb_itb_sched;
 
       // Real-time readiness for the priority check
       for (int q = 0; q < QUEUES; q++) begin
-        if (eligible[q] && backlog[q] && !outstanding[q] && surely_rt(q)) begin
+        if (eligible[q] && backlog[q] && !outstanding[q] && (cycle >= no_charge_until[q])
+            && surely_rt(
+                q
+            )) begin
           rt_ready_count[q]++;
         end else begin
           rt_ready_count[q] = 0;
@@ -247,7 +255,7 @@ module tb_itb_sched;
       for (int q = 0; q < QUEUES; q++) begin
         bit next_backlog;
         next_backlog = backlog[q];
-        if ($urandom_range(299, 0) == 0) next_backlog = !backlog[q];
+        if ($urandom_range(299, 0) == 0 && !outstanding[q]) next_backlog = !backlog[q];
         backlog[q] <= next_backlog;
         if (qcfg[q].rt) begin
           eligible[q] <= next_backlog;
