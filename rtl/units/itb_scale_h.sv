@@ -491,7 +491,7 @@ module itb_scale_h
     s3_f13_r <= s2_f13_r;
   end
 
-  // Stage 4: normalise by the inverse step
+  // Stage 4: normalize by the inverse step
   logic                                    s4_valid_r;
   logic [LANES-1:0]                        s4_out_r;
   logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] s4_norm_r;

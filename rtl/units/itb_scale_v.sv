@@ -432,7 +432,7 @@ module itb_scale_v
     end
   end
 
-  // Stage 3: normalise by the inverse step
+  // Stage 3: normalize by the inverse step
   logic                                    v4_valid_r;
   logic                                    v4_bypass_r;
   logic                                    v4_eol_r;

@@ -40,7 +40,7 @@ module itb_unpack_mask
     logic                last;
   } row_t;
 
-  // The remaining fields belong to A1 or to the colour pipes.
+  // The remaining fields belong to A1 or to the color pipes.
   // verilator lint_off UNUSEDSIGNAL
   itb_uprow_t row_unused;
   logic       beat_err_unused;
