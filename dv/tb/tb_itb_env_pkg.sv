@@ -196,6 +196,8 @@ package tb_itb_env_pkg;
     static longint unsigned read_bursts;
     static longint unsigned write_bursts;
     static int max_snapshot = 1 << 20;
+    static longint unsigned queue_read_bytes[QUEUES];
+    static longint unsigned queue_write_bytes[QUEUES];
     static bit stream_check = 1;
     static int rd_cap[QUEUES] = '{default: 88};
 
@@ -331,6 +333,7 @@ package tb_itb_env_pkg;
                                addr, id, user, prot));
         return -1;
       end
+      queue_read_bytes[owner.queue] += 64'(beats * 32);
       if (id == 0) return -1;
       if (owner.first_read_cycle == 0) owner.first_read_cycle = cycle;
 
@@ -401,6 +404,7 @@ package tb_itb_env_pkg;
       int y;
       tb_job owner;
       bit [7:0] expected;
+      queue_write_bytes[queue] += 64'($countones(strb));
       for (int b = 0; b < 32; b++) begin
         if (!strb[b]) continue;
         a = addr + 64'(b);

@@ -540,6 +540,99 @@ package tb_itb_tests_pkg;
         join_none
       end
       wait fork;
+
+      // Byte counters of every queue against the traffic seen by the memory
+      for (int q = 0; q < QUEUES; q++) begin
+        check_counter(q, REG_RD_BYTES_LO, tb_sb::queue_read_bytes[q], "RD_BYTES");
+        check_counter(q, REG_WR_BYTES_LO, tb_sb::queue_write_bytes[q], "WR_BYTES");
+      end
+    endtask
+
+    // ENABLE gates new jobs; IRQ_DONE is set only by jobs that ask for it
+    task automatic test_queue_enable();
+      tb_job jobs[$];
+      tb_desc d;
+      bit [31:0] value;
+      setup(14);
+      passenger.wr(14, REG_CTRL, 0);
+      for (int i = 0; i < 3; i++) begin
+        d = random_job(40);
+        d.irq_en = (i != 2);
+        jobs.push_back(passenger.submit(14, d));
+      end
+      passenger.doorbell(14);
+      repeat (3000) @(posedge vif.clk);
+      foreach (jobs[i])
+        if (jobs[i].first_read_cycle != 0 || jobs[i].bytes_written != 0)
+          tb_run::fail($sformatf("%s ran while ENABLE was 0", jobs[i].name()));
+      passenger.rd(14, REG_HEAD, value);
+      if (value != 0) tb_run::fail($sformatf("HEAD moved to %0d while ENABLE was 0", value));
+      passenger.rd(14, REG_STATUS, value);
+      if (value != 0) tb_run::fail($sformatf("STATUS is 0x%0h while ENABLE was 0", value));
+
+      // Enable, wait for all three by HEAD, then only the first two may have set DONE
+      passenger.wr(14, REG_IRQ_ENABLE, 0);
+      passenger.wr(14, REG_CTRL, CTRL_ENABLE);
+      poll_head(14, 2);
+      passenger.wr(14, REG_IRQ_STATUS, IRQ_DONE);
+      wait_head(14);
+      passenger.rd(14, REG_IRQ_STATUS, value);
+      if (value != 0) tb_run::fail($sformatf("IRQ_STATUS is 0x%0h after a job without IRQ_DONE", value));
+
+      // A TAIL write while a job runs adds jobs behind it
+      d = copy_job(source_for(0, 300, 30), with_rect(surface(300, 30), 0, 0, 300, 30));
+      jobs.push_back(passenger.submit(14, d));
+      passenger.doorbell(14);
+      wait_until_first_read(jobs[3]);
+      repeat (2) jobs.push_back(passenger.submit(14, random_job(32)));
+      passenger.doorbell(14);
+      passenger.wr(14, REG_IRQ_ENABLE, IRQ_DONE | IRQ_FAULT);
+      wait_head(14);
+
+      // ENABLE cleared while a job runs: that job finishes and no new job starts
+      jobs.push_back(passenger.submit(14, copy_job(source_for(0, 300, 30), with_rect(surface(300, 30), 0, 0, 300, 30))));
+      jobs.push_back(passenger.submit(14, random_job(32)));
+      passenger.doorbell(14);
+      wait_until_first_read(jobs[6]);
+      passenger.wr(14, REG_CTRL, 0);
+      wait_until_record(jobs[6]);
+
+      // The next job may have been fetched already, and then it finishes too
+      repeat (3000) @(posedge vif.clk);
+      passenger.rd(14, REG_STATUS, value);
+      if (value != 0) tb_run::fail($sformatf("STATUS is 0x%0h with ENABLE 0 and the running jobs done", value));
+      passenger.wr(14, REG_CTRL, CTRL_ENABLE);
+      wait_head(14);
+    endtask
+
+    task automatic poll_head(int q, int target, int max_polls = 20000);
+      bit [31:0] head;
+      repeat (max_polls) begin
+        host_of(q).rd(q, REG_HEAD, head);
+        if (int'(head) == target) return;
+        repeat (20) @(posedge vif.clk);
+      end
+      tb_run::fail($sformatf("queue %0d: HEAD never reached %0d", q, target));
+    endtask
+
+    task automatic wait_until_record(tb_job job, int max_cycles = 400000);
+      int waited;
+      waited = 0;
+      while (!job.record_seen && waited < max_cycles) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!job.record_seen) tb_run::fail($sformatf("%s wrote no record", job.name()));
+    endtask
+
+    task automatic wait_until_first_read(tb_job job, int max_cycles = 400000);
+      int waited;
+      waited = 0;
+      while (job.first_read_cycle == 0 && waited < max_cycles) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (job.first_read_cycle == 0) tb_run::fail($sformatf("%s never read", job.name()));
     endtask
 
     // Registers
@@ -897,6 +990,7 @@ package tb_itb_tests_pkg;
       join
 
       // DECERR on the destination read back
+      tb_run::note("read error on the destination read back");
       src = with_rect(surface(64, 32), 0, 0, 64, 32);
       d = copy_job(source_for(0, 64, 32), src);
       d.rule = PD_SRC_OVER;
@@ -910,6 +1004,7 @@ package tb_itb_tests_pkg;
       resume(0);
 
       // Error on a descriptor fetch
+      tb_run::note("read error on a descriptor");
       lo = cluster.queues[0].slot(cluster.queues[0].tail);
       tb_memory::add_error(lo, lo + 256, RESP_SLVERR, 0);
       bad = cluster.submit(0, fill_job(surface(16, 16), 32'h1), 1, 1);
@@ -948,6 +1043,7 @@ package tb_itb_tests_pkg;
       join
 
       // DECERR on the completion record
+      tb_run::note("write error on a completion record");
       lo = cluster.queues[1].slot(cluster.queues[1].tail);
       tb_memory::add_error(lo + RECORD_OFFSET, lo + DESC_BYTES, RESP_DECERR, 1);
       bad = cluster.submit(1, fill_job(surface(16, 16), 32'h3), 1);
@@ -1469,6 +1565,7 @@ package tb_itb_tests_pkg;
         "fence_chain": test_fence_chain();
         "fence_waive": test_fence_waive();
         "rd_cap": test_rd_cap();
+        "queue_enable": test_queue_enable();
         "fill_basic": test_fill_basic();
         "copy_basic": test_copy_basic();
         "clip_basic": test_clip_basic();
