@@ -115,7 +115,7 @@ module tb_axi_mem
       outstanding_reads = 0;
       outstanding_surface_reads = 0;
       queue_reads = '{default: 0};
-      tb_sb::clear_bus();
+      tb_scoreboard::clear_bus();
       outstanding_writes = 0;
     end else begin
       reset_seen_high <= 1;
@@ -145,12 +145,12 @@ module tb_axi_mem
       b.resp = tb_memory::error_for(b.addr, b.beats * 32, 0);
       b.user = i_aruser;
       b.prot = i_arprot;
-      b.queue = tb_sb::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
+      b.queue = tb_scoreboard::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
       if (b.queue >= 0) begin
         queue_reads[b.queue]++;
-        if (queue_reads[b.queue] > tb_sb::rd_cap[b.queue])
+        if (queue_reads[b.queue] > tb_scoreboard::rd_cap[b.queue])
           tb_run::fail($sformatf("queue %0d has %0d surface read bursts outstanding, RD_CAP is %0d",
-                                 b.queue, queue_reads[b.queue], tb_sb::rd_cap[b.queue]));
+                                 b.queue, queue_reads[b.queue], tb_scoreboard::rd_cap[b.queue]));
       end
       read_queue[b.id].push_back(b);
       outstanding_reads++;
@@ -163,7 +163,7 @@ module tb_axi_mem
 
     // Data: one burst at a time, any ID whose oldest burst is due
     if (o_rvalid && i_rready) begin
-      if (o_rresp != RESP_OKAY) tb_sb::on_read_error(read_active.addr, read_active.beats, i_cycle);
+      if (o_rresp != RESP_OKAY) tb_scoreboard::on_read_error(read_active.addr, read_active.beats, i_cycle);
       read_beat++;
       if (read_beat == read_active.beats) begin
         read_busy = 0;
@@ -209,7 +209,7 @@ module tb_axi_mem
       if (i_wlast != (write_beat + 1 == head.beats))
         tb_run::fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst to 0x%010h", i_wlast,
                                write_beat, head.beats, head.addr));
-      tb_sb::on_write(head.id, head.addr + 64'(write_beat * 32), i_wdata, i_wstrb, head.user,
+      tb_scoreboard::on_write(head.id, head.addr + 64'(write_beat * 32), i_wdata, i_wstrb, head.user,
                       head.prot, i_cycle);
       if (head.resp == RESP_OKAY)
         tb_memory::put_line((head.addr >> 5) + 64'(write_beat), i_wdata, i_wstrb);
@@ -233,7 +233,7 @@ module tb_axi_mem
       b.resp = tb_memory::error_for(b.addr, b.beats * 32, 1);
       b.user = i_awuser;
       b.prot = i_awprot;
-      tb_sb::on_aw(b.id, b.addr, b.beats, i_cycle);
+      tb_scoreboard::on_aw(b.id, b.addr, b.beats, i_cycle);
       aw_queue.push_back(b);
       outstanding_writes++;
       if (outstanding_writes > MAX_WRITES)
@@ -242,8 +242,8 @@ module tb_axi_mem
 
     // Response
     if (o_bvalid && i_bready) begin
-      if (o_bresp != RESP_OKAY) tb_sb::on_write_error(int'(o_bid), b_active.addr, b_active.beats, i_cycle);
-      tb_sb::on_b(int'(o_bid));
+      if (o_bresp != RESP_OKAY) tb_scoreboard::on_write_error(int'(o_bid), b_active.addr, b_active.beats, i_cycle);
+      tb_scoreboard::on_b(int'(o_bid));
       o_bvalid <= 0;
       outstanding_writes--;
     end else if (o_bvalid) begin

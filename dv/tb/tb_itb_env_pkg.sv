@@ -187,7 +187,7 @@ package tb_itb_env_pkg;
   endclass
 
   // Scoreboard over the memory model's traffic and each job's result
-  class tb_sb;
+  class tb_scoreboard;
     static tb_job jobs[$];
     static tb_job history[$];
     static bit [SID_W-1:0] live_sid[QUEUES];
@@ -725,8 +725,8 @@ package tb_itb_env_pkg;
       job.index = s.tail;
       job.slot = s.slot(s.tail);
       job.d = d;
-      job.sid = tb_sb::live_sid[q];
-      job.prot = tb_sb::live_prot[q];
+      job.sid = tb_scoreboard::live_sid[q];
+      job.prot = tb_scoreboard::live_prot[q];
       job.expect_fault = expect_fault || rejected;
       job.rejected = rejected;
       job.reads_surfaces = !rejected;
@@ -734,7 +734,7 @@ package tb_itb_env_pkg;
       job.submit_cycle = vif.cycle;
       d.pack(words);
       for (int i = 0; i < DESC_WORDS; i++) tb_memory::wr32(job.slot + 64'(i * 4), words[i]);
-      tb_sb::add(job);
+      tb_scoreboard::add(job);
       s.open.push_back(job);
       s.tail = (s.tail + 1) % s.ring_size();
       return job;
@@ -754,8 +754,8 @@ package tb_itb_env_pkg;
       while (s.head != int'(head) && s.open.size() > 0) begin
         job = s.open.pop_front();
         if (job.expect_fault) tb_run::fail($sformatf("%s completed but was expected to fault", job.name()));
-        void'(tb_sb::check_complete(job));
-        tb_sb::remove(job);
+        void'(tb_scoreboard::check_complete(job));
+        tb_scoreboard::remove(job);
         s.head = (s.head + 1) % s.ring_size();
         s.completed++;
       end
@@ -841,11 +841,11 @@ package tb_itb_env_pkg;
       tb_job job;
       s = queues[q];
       job = s.open.pop_front();
-      void'(tb_sb::check_faulted(job));
-      tb_sb::remove(job);
+      void'(tb_scoreboard::check_faulted(job));
+      tb_scoreboard::remove(job);
       s.head = (s.head + 1) % s.ring_size();
       foreach (s.open[i])
-        if (!s.open[i].record_seen) tb_sb::restart(s.open[i]);
+        if (!s.open[i].record_seen) tb_scoreboard::restart(s.open[i]);
       return job;
     endfunction
   endclass
@@ -866,8 +866,8 @@ package tb_itb_env_pkg;
       if (resp != RESP_OKAY) tb_run::fail($sformatf("secure STREAM_ID write of queue %0d answered %0d", q, resp));
       bus.write(SECURE_PAGE + q * SECURE_STRIDE + SEC_PROT, 32'(axprot), 4'hF, prot, resp);
       if (resp != RESP_OKAY) tb_run::fail($sformatf("secure PROT write of queue %0d answered %0d", q, resp));
-      tb_sb::live_sid[q] = sid;
-      tb_sb::live_prot[q] = axprot;
+      tb_scoreboard::live_sid[q] = sid;
+      tb_scoreboard::live_prot[q] = axprot;
     endtask
 
     task automatic write(int offset, bit [31:0] data);

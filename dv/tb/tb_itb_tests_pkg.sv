@@ -543,8 +543,8 @@ package tb_itb_tests_pkg;
 
       // Byte counters of every queue against the traffic seen by the memory
       for (int q = 0; q < QUEUES; q++) begin
-        check_counter(q, REG_RD_BYTES_LO, tb_sb::queue_read_bytes[q], "RD_BYTES");
-        check_counter(q, REG_WR_BYTES_LO, tb_sb::queue_write_bytes[q], "WR_BYTES");
+        check_counter(q, REG_RD_BYTES_LO, tb_scoreboard::queue_read_bytes[q], "RD_BYTES");
+        check_counter(q, REG_WR_BYTES_LO, tb_scoreboard::queue_write_bytes[q], "WR_BYTES");
       end
     endtask
 
@@ -970,7 +970,7 @@ package tb_itb_tests_pkg;
       longint unsigned hi;
       setup(0);
       setup(5);
-      setup(14);
+      setup(14, 4, 1, 1);
       src = source_for(0, 200, 40);
       lo = src.base + 64'(src.stride) * 20;
       hi = lo + 64'(src.stride) * 4;
@@ -986,7 +986,17 @@ package tb_itb_tests_pkg;
           run_one(0, copy_job(source_for(0, 50, 20), with_rect(surface(50, 20), 0, 0, 50, 20)));
         end
         run_queue_random(5, 5);
-        run_queue_random(14, 5);
+
+        // A real-time doorbell lands as the error response returns
+        begin
+          int waited;
+          waited = 0;
+          while ((bad == null || bad.stop_cycle == 0) && waited < 200000) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          run_queue_random(14, 5);
+        end
       join
 
       // DECERR on the destination read back
@@ -1248,9 +1258,9 @@ package tb_itb_tests_pkg;
       @(negedge vif.clk);
       vif.rst_n = 0;
       repeat (int'(tb_rng::range(2, 6))) @(negedge vif.clk);
-      tb_sb::jobs.delete();
+      tb_scoreboard::jobs.delete();
       tb_memory::clear_errors();
-      tb_sb::reset_live();
+      tb_scoreboard::reset_live();
       present_access(1, first_times);
       present_access(0, later_times);
       present_access(0, again_times);
@@ -1535,14 +1545,45 @@ package tb_itb_tests_pkg;
       infotainment.wait_idle(10);
     endtask
 
+    // A small source rect under a large destination, wrapped or clamped
+    task automatic test_repeat();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t src;
+      setup(15);
+      src = with_rect(surface(24, 20), 3, 2, 16, 16);
+      d = copy_job(src, with_rect(surface(100, 50), 0, 0, 100, 50));
+      d.repeat_en = 1;
+      list.push_back(d);
+      d = copy_job(src, with_rect(surface(100, 50), 0, 0, 100, 50));
+      list.push_back(d);
+      d = copy_job(src, with_rect(surface(70, 40), 5, 3, 60, 33), 1);
+      d.repeat_en = 1;
+      list.push_back(d);
+      d = scaled_copy(16, 16, 40, 30, 32'h0200_0000, 32'h0200_0000);
+      d.src1 = src;
+      d.repeat_en = 1;
+      list.push_back(d);
+      d = scaled_copy(16, 16, 40, 30, 32'h0080_0000, 32'h0080_0000);
+      d.src1 = with_rect(src, 0, 0, 5, 3);
+      d.repeat_en = 1;
+      list.push_back(d);
+      d = blend_job(with_rect(src, 1, 1, 7, 5), source_for(0, 90, 20), with_rect(surface(90, 20), 0, 0, 90, 20),
+                    PD_SRC_OVER);
+      d.repeat_en = 1;
+      d.src1.premul = 0;
+      list.push_back(d);
+      run_jobs(15, list);
+    endtask
+
     // Per-queue read cap from the secure page
     task automatic test_rd_cap();
       tb_desc list[$];
       tb_desc d;
       hyp.write(12 * SECURE_STRIDE + SEC_RD_CAP, 2);
-      tb_sb::rd_cap[12] = 2;
+      tb_scoreboard::rd_cap[12] = 2;
       hyp.write(13 * SECURE_STRIDE + SEC_RD_CAP, 9);
-      tb_sb::rd_cap[13] = 9;
+      tb_scoreboard::rd_cap[13] = 9;
       setup(12);
       setup(13);
       list.push_back(copy_job(source_for(0, 256, 32), with_rect(surface(256, 32), 0, 0, 256, 32)));
@@ -1558,7 +1599,7 @@ package tb_itb_tests_pkg;
     endtask
 
     task automatic run(string name);
-      tb_sb::reset_live();
+      tb_scoreboard::reset_live();
       case (name)
         "ref_model": test_ref_model();
         "overlap": test_overlap();
@@ -1566,6 +1607,7 @@ package tb_itb_tests_pkg;
         "fence_waive": test_fence_waive();
         "rd_cap": test_rd_cap();
         "queue_enable": test_queue_enable();
+        "repeat": test_repeat();
         "fill_basic": test_fill_basic();
         "copy_basic": test_copy_basic();
         "clip_basic": test_clip_basic();

@@ -208,13 +208,13 @@ module tb_itb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 3_000_000;
     if (!$value$plusargs("MAX_ERRORS=%d", tb_run::max_errors)) tb_run::max_errors = 1;
-    if ($test$plusargs("NO_STREAM_CHECK")) tb_sb::stream_check = 0;
+    if ($test$plusargs("NO_STREAM_CHECK")) tb_scoreboard::stream_check = 0;
     tb_sim_keep_running();
     tb_run::test_name = name;
     tb_run::seed = seed;
     tb_rng::seed(seed);
     tb_mem_cfg::from_plusargs();
-    tb_sb::reset_live();
+    tb_scoreboard::reset_live();
     watchdog = limit;
 
     tests = new(ctl);
@@ -228,10 +228,10 @@ module tb_itb_top;
     $display("[%0t] test %s seed %0d", $time, name, seed);
     tests.run(name);
     repeat (20) @(posedge clk);
-    if (tb_sb::jobs.size() != 0 && tb_run::errors == 0)
-      tb_run::fail($sformatf("%0d jobs were never completed", tb_sb::jobs.size()));
-    $display("[%0t] %0d cycles, %0d read and %0d write bursts", $time, cycle, tb_sb::read_bursts,
-             tb_sb::write_bursts);
+    if (tb_scoreboard::jobs.size() != 0 && tb_run::errors == 0)
+      tb_run::fail($sformatf("%0d jobs were never completed", tb_scoreboard::jobs.size()));
+    $display("[%0t] %0d cycles, %0d read and %0d write bursts", $time, cycle, tb_scoreboard::read_bursts,
+             tb_scoreboard::write_bursts);
     finish_test();
   end
 
