@@ -181,6 +181,7 @@ module itb_walk
   logic       [QUEUES-1:0]            eoj_next;
   logic       [QUEUES-1:0][PIPES-1:0] needs;
   logic       [ PIPES-1:0]            pipe_full;
+  logic       [QUEUES-1:0]            eligible;
   logic                               grant_fire;
   logic                               act;
 
@@ -192,10 +193,20 @@ module itb_walk
     assign eoj_next[queue] = last_r[queue] || i_aborted[{QUEUE_W'(queue), parity_r[queue]}];
     assign needs[queue] = eoj_next[queue] ? '0 :
         pipes_r[queue] | (paired_r[queue] ? (toggle_r[queue] ? 3'b010 : 3'b001) : 3'b000);
-    assign o_eligible[queue] = live_r[queue] && ((needs[queue] & pipe_full) == '0);
+    assign eligible[queue] = live_r[queue] && ((needs[queue] & pipe_full) == '0);
   end
 
-  assign o_backlog = live_r;
+  // The scheduler sees eligibility a cycle late to keep its arbitration off this
+  // path. A grant is checked again against the current state before it acts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_backlog  <= '0;
+      o_eligible <= '0;
+    end else begin
+      o_backlog  <= live_r;
+      o_eligible <= eligible;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tile front end
@@ -212,7 +223,7 @@ module itb_walk
 
   assign o_grant_ready = (fe_state_r == FE_IDLE) && emit_room;
   assign grant_fire    = i_grant_valid && o_grant_ready;
-  assign act           = grant_fire && o_eligible[i_grant_queue];
+  assign act           = grant_fire && eligible[i_grant_queue];
   assign ram_ren       = act;
   assign ram_raddr     = i_grant_queue;
 
