@@ -190,6 +190,8 @@ module itb_desc
   logic        [  QUEUES-1:0] halt_r;
   logic        [LOADNO_W-1:0] load_no_r   [QUEUES];
   logic        [  QUEUES-1:0] done_r;
+  logic        [  QUEUES-1:0] skip_r;
+  logic        [  QUEUES-1:0] resume_r;
 
   function automatic tag_index_t tag_of(itb_queue_t queue, logic parity);
     return {queue, parity};
@@ -202,14 +204,12 @@ module itb_desc
   // Queue views
   itb_jstate_e              old_state  [QUEUES];
   itb_jstate_e              young_state[QUEUES];
-  logic        [QUEUES-1:0] young_kept;
   logic        [QUEUES-1:0] old_walked;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       old_state[q]   = state_r[tag_of(QUEUE_W'(q), old_r[q])];
       young_state[q] = state_r[tag_of(QUEUE_W'(q), !old_r[q])];
-      young_kept[q]  = handed_r[tag_of(QUEUE_W'(q), !old_r[q])];
       old_walked[q]  = (old_state[q] == JS_DRAIN) || (old_state[q] == JS_RECORD);
     end
   end
@@ -461,26 +461,6 @@ module itb_desc
   assign o_job_valid = i_rst_n && job_valid_r;
   assign o_job = job_r;
 
-  // ABORT takes the oldest unfinished job, or the younger one in the cycle the oldest records
-  logic [QUEUES-1:0] abort_hit;
-  logic [QUEUES-1:0] abort_parity;
-
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      tag_index_t old_tag;
-      tag_index_t young_tag;
-      logic       old_active;
-      logic       young_active;
-      old_tag = tag_of(QUEUE_W'(q), old_r[q]);
-      young_tag = tag_of(QUEUE_W'(q), !old_r[q]);
-      old_active = (old_state[q] >= JS_FETCH) && (old_state[q] <= JS_DRAIN) && !faulted_r[old_tag];
-      young_active = (old_state[q] == JS_RECORD) && (young_state[q] >= JS_FETCH) &&
-          (young_state[q] <= JS_DRAIN) && !faulted_r[young_tag];
-      abort_hit[q] = i_abort[q] && !halt_r[q] && (old_active || young_active);
-      abort_parity[q] = old_active ? old_r[q] : !old_r[q];
-    end
-  end
-
   // Faults raised this cycle, first one per job
   logic      [TAGS-1:0] fault_new;
   itb_syn_e             fault_new_syn [TAGS];
@@ -508,7 +488,8 @@ module itb_desc
           fault_new[t] = 1'b1;
           fault_new_syn[t] = (i_wr_err.resp == RESP_DECERR) ? SYN_WR_DECERR : SYN_WR_SLVERR;
           fault_new_addr[t] = i_wr_err.addr;
-        end else if (abort_hit[queue] && (abort_parity[queue] == t[0])) begin
+        end else if (i_abort[queue] && !halt_r[queue] && (state_r[t] >= JS_FETCH) &&
+                     (state_r[t] <= JS_DRAIN)) begin
           fault_new[t] = 1'b1;
           fault_new_syn[t] = SYN_ABORT;
         end
@@ -557,11 +538,17 @@ module itb_desc
   // Per-tag lifecycle
   logic [QUEUES-1:0] record_go;
   logic [QUEUES-1:0] halt_go;
+  logic [QUEUES-1:0] drop_go;
+  logic [QUEUES-1:0] resume_go;
 
+  // In HALT a younger job still finishes. A completion sets DONE and is skipped at
+  // RESUME, and a fault is dropped so the job runs again. RESUME waits for it.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      record_go[q] = !halt_r[q] && (old_state[q] == JS_RECORD);
+      record_go[q] = (old_state[q] == JS_RECORD);
       halt_go[q]   = report_go && (report_queue == QUEUE_W'(q));
+      drop_go[q]   = halt_r[q] && (old_state[q] == JS_HALT);
+      resume_go[q] = halt_r[q] && (resume_r[q] || i_resume[q]) && (old_state[q] == JS_IDLE);
     end
   end
 
@@ -614,7 +601,7 @@ module itb_desc
           end
         end
         JS_RECORD: if (record_go[queue] && is_old) state_nxt[t] = JS_IDLE;
-        JS_HALT:   if (halt_go[queue] && is_old) state_nxt[t] = JS_IDLE;
+        JS_HALT:   if ((halt_go[queue] || drop_go[queue]) && is_old) state_nxt[t] = JS_IDLE;
         default:   state_nxt[t] = JS_IDLE;
       endcase
 
@@ -689,9 +676,11 @@ module itb_desc
       if (!i_rst_n) begin
         head_r[q] <= '0;
         next_r[q] <= '0;
-        old_r[q]  <= 1'b0;
+        old_r[q] <= 1'b0;
         halt_r[q] <= 1'b0;
         done_r[q] <= 1'b0;
+        skip_r[q] <= 1'b0;
+        resume_r[q] <= 1'b0;
       end else begin
         logic [RING_LOG2_W-1:0] log2;
         log2 = i_qcfg[q].ring_log2;
@@ -702,7 +691,8 @@ module itb_desc
         end
 
         if (record_go[q]) begin
-          head_r[q] <= ring_next(head_r[q], log2);
+          if (halt_r[q]) skip_r[q] <= 1'b1;
+          else head_r[q] <= ring_next(head_r[q], log2);
           old_r[q]  <= !old_r[q];
           done_r[q] <= irq_r[tag_of(QUEUE_W'(q), old_r[q])];
         end
@@ -711,12 +701,18 @@ module itb_desc
         if (halt_go[q]) begin
           halt_r[q] <= 1'b1;
           old_r[q]  <= !old_r[q];
-          if (!young_kept[q]) next_r[q] <= ring_next(head_r[q], log2);
         end
+        if (drop_go[q]) old_r[q] <= !old_r[q];
 
-        if (halt_r[q] && i_resume[q]) begin
-          halt_r[q] <= 1'b0;
-          head_r[q] <= ring_next(head_r[q], log2);
+        if (halt_r[q] && i_resume[q]) resume_r[q] <= 1'b1;
+        if (resume_go[q]) begin
+          itb_index_t restart;
+          restart = (head_r[q] + (skip_r[q] ? 12'd2 : 12'd1)) & ring_mask(log2);
+          halt_r[q]   <= 1'b0;
+          resume_r[q] <= 1'b0;
+          skip_r[q]   <= 1'b0;
+          head_r[q]   <= restart;
+          next_r[q]   <= restart;
         end
       end
     end

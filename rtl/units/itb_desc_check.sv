@@ -65,12 +65,15 @@ module itb_desc_check
     return (bpp[2] ? wide << 2 : '0) + (bpp[1] ? wide << 1 : '0) + (bpp[0] ? wide : '0);
   endfunction
 
-  // Surfaces in product order
-  itb_surf_t [SURFACES-1:0] surf;
-  logic      [SURFACES-1:0] used;
-  logic                     rop_uses_src;
-  logic                     rop_uses_dst;
-  logic                     has_dst_operand;
+  // Surfaces in product order. Checked surfaces are the present ones that are not
+  // solid, and the destination read back counts as the destination.
+  itb_surf_t  [SURFACES-1:0] surf;
+  logic       [SURFACES-1:0] used;
+  logic                      rop_uses_src;
+  logic                      rop_uses_dst;
+  logic                      dst_window;
+  itb_coord_t                dst_right;
+  itb_coord_t                dst_bottom;
 
   assign surf[SURF_SRC1] = i_job.src1;
   assign surf[SURF_SRC2] = i_job.src2;
@@ -79,63 +82,68 @@ module itb_desc_check
   assign used[SURF_SRC1] = i_job.src1_en && !i_job.src1.solid;
   assign used[SURF_SRC2] = i_job.src2_en && !i_job.src2_is_dst && !i_job.src2.solid;
   assign used[SURF_MASK] = i_job.mask_en && !i_job.mask.solid;
-  assign used[SURF_DST] = (i_job.dst.w != '0) && (i_job.dst.h != '0);
+  assign used[SURF_DST] = dst_window;
 
   // A ROP3 output bit is indexed by (P<<2)|(S<<1)|D
   assign rop_uses_src = |(((i_job.rop3 >> 2) ^ i_job.rop3) & 8'h33);
   assign rop_uses_dst = |(((i_job.rop3 >> 1) ^ i_job.rop3) & 8'h55);
-  assign has_dst_operand = i_job.src2_en || i_job.src2_is_dst;
+
+  // Destination window: the rect clipped to the surface
+  always_comb begin
+    logic [COORD_W:0] right;
+    logic [COORD_W:0] bottom;
+    right = {1'b0, i_job.dst.x} + {1'b0, i_job.dst.w};
+    bottom = {1'b0, i_job.dst.y} + {1'b0, i_job.dst.h};
+    dst_right = (right > {1'b0, i_job.dst.surf_w}) ? i_job.dst.surf_w : right[COORD_W-1:0];
+    dst_bottom = (bottom > {1'b0, i_job.dst.surf_h}) ? i_job.dst.surf_h : bottom[COORD_W-1:0];
+    dst_window = (i_job.dst.x < dst_right) && (i_job.dst.y < dst_bottom);
+  end
 
   // Rule checks
-  logic bad_op;
-  logic bad_dst_fmt;
   logic bad_format;
-  logic bad_mask;
-  logic bad_sources;
-  logic bad_swizzle;
-  logic bad_polyphase;
+  logic bad_dst_fmt;
+  logic bad_op;
   logic bad_step;
+  logic bad_polyphase;
   logic bad_geometry;
+  logic bad_swizzle;
+  logic bad_sources;
+  logic bad_mask;
   logic [SURFACES-1:0] rect_ok;
   logic [SURFACES-1:0] aligned_ok;
 
   always_comb begin
     itb_fmt_e dst_fmt;
+    itb_fmt_e mask_fmt;
+    logic     bad_csc;
     dst_fmt = i_job.dst.fmt;
+    mask_fmt = i_job.mask.fmt;
+
+    bad_dst_fmt = (dst_fmt == FMT_A1) || (dst_fmt == FMT_MONO1) || (dst_fmt == FMT_MONO2) ||
+        (dst_fmt == FMT_MONO4) || (dst_fmt == FMT_CLUT8);
+
+    // CSC2 also applies to the destination read back
+    bad_csc = (used[SURF_SRC1] && (4'(i_job.csc1) > 4'(CSC_CUSTOM))) ||
+        (i_job.src2_en && (i_job.src2_is_dst || !i_job.src2.solid) &&
+         (4'(i_job.csc2) > 4'(CSC_CUSTOM))) || (4'(i_job.cscd) > 4'(CSC_CUSTOM));
+
+    // Only ARGB8888 surfaces and the A8 mask are built so far
+    bad_format = bad_csc || ((dst_fmt != FMT_ARGB8888) && !bad_dst_fmt) ||
+        (used[SURF_SRC1] && (i_job.src1.fmt != FMT_ARGB8888)) ||
+        (used[SURF_SRC2] && (i_job.src2.fmt != FMT_ARGB8888)) ||
+        (used[SURF_MASK] && ((mask_fmt == FMT_A1) || (5'(mask_fmt) > 5'(FMT_YUV420_2P))));
 
     bad_op = (2'(i_job.opkind) == OPKIND_RESERVED) ||
         ((i_job.opkind == OP_BLEND) && (4'(i_job.pd) > 4'(PD_LAST)));
 
-    bad_dst_fmt = (5'(dst_fmt) > 5'(FMT_YUV420_2P)) || (dst_fmt == FMT_A1) ||
-        (dst_fmt == FMT_MONO1) || (dst_fmt == FMT_MONO2) || (dst_fmt == FMT_MONO4) ||
-        (dst_fmt == FMT_CLUT8);
-
-    // Only ARGB8888 surfaces and the A8 mask are built so far
-    bad_format = (dst_fmt != FMT_ARGB8888) ||
-        (used[SURF_SRC1] && (i_job.src1.fmt != FMT_ARGB8888)) ||
-        (used[SURF_SRC2] && (i_job.src2.fmt != FMT_ARGB8888)) ||
-        (used[SURF_MASK] && (i_job.mask.fmt == FMT_A1));
-
-    bad_mask = used[SURF_MASK] && (i_job.mask.fmt != FMT_A8) && (i_job.mask.fmt != FMT_A1);
-
-    bad_sources = 1'b0;
-    if (i_job.opkind == OP_BLEND) begin
-      bad_sources = !i_job.src1_en ||
-          (!has_dst_operand && (i_job.pd != PD_CLEAR) && (i_job.pd != PD_SRC));
-    end else if (i_job.opkind == OP_ROP) begin
-      bad_sources = (rop_uses_src && !i_job.src1_en) || (rop_uses_dst && !has_dst_operand);
-    end
-
-    bad_swizzle = (used[SURF_SRC1] && !swizzle_ok(i_job.src1.swizzle)) ||
-        (used[SURF_SRC2] && !swizzle_ok(i_job.src2.swizzle)) || !swizzle_ok(i_job.dst.swizzle);
-
-    // Polyphase is not built yet, so every polyphase bit is refused
-    bad_polyphase = i_job.s1_h.poly || i_job.s1_v.poly || i_job.s2_h.poly || i_job.s2_v.poly;
-
     bad_step = (used[SURF_SRC1] && !(step_ok(i_job.s1_h.step) && step_ok(i_job.s1_v.step))) ||
         (used[SURF_SRC2] && !(step_ok(i_job.s2_h.step) && step_ok(i_job.s2_v.step)));
 
-    // The destination rect may leave the surface (it is clipped) or be empty
+    // Polyphase is not built yet, so it is refused at any step
+    bad_polyphase = (used[SURF_SRC1] && (i_job.s1_h.poly || i_job.s1_v.poly)) ||
+        (used[SURF_SRC2] && (i_job.s2_h.poly || i_job.s2_v.poly));
+
+    // The destination rect may be empty or leave the surface, only its window is written
     for (int i = 0; i < SURFACES; i++) begin
       rect_ok[i] =
           rect_inside(surf[i].x, surf[i].y, surf[i].w, surf[i].h, surf[i].surf_w, surf[i].surf_h);
@@ -144,6 +152,19 @@ module itb_desc_check
     bad_geometry = (used[SURF_SRC1] && !(rect_ok[SURF_SRC1] && aligned_ok[SURF_SRC1])) ||
         (used[SURF_SRC2] && !(rect_ok[SURF_SRC2] && aligned_ok[SURF_SRC2])) ||
         (used[SURF_MASK] && !rect_ok[SURF_MASK]) || !aligned_ok[SURF_DST];
+
+    bad_swizzle = (used[SURF_SRC1] && !swizzle_ok(i_job.src1.swizzle)) ||
+        (used[SURF_SRC2] && !swizzle_ok(i_job.src2.swizzle)) || !swizzle_ok(i_job.dst.swizzle);
+
+    bad_sources = 1'b0;
+    if (i_job.opkind == OP_BLEND) begin
+      bad_sources = !i_job.src1_en ||
+          (!i_job.src2_en && (i_job.pd != PD_CLEAR) && (i_job.pd != PD_SRC));
+    end else if (i_job.opkind == OP_ROP) begin
+      bad_sources = (rop_uses_src && !i_job.src1_en) || (rop_uses_dst && !i_job.src2_en);
+    end
+
+    bad_mask = used[SURF_MASK] && (mask_fmt != FMT_A8) && (mask_fmt != FMT_A1);
   end
 
   // Control
@@ -226,23 +247,29 @@ module itb_desc_check
   // Start: rules and surface extents
   always_ff @(posedge i_clk) begin
     if (i_start && !busy_r) begin
-      if (bad_op) rule_syn_r <= SYN_BAD_OP;
+      if (bad_format) rule_syn_r <= SYN_BAD_FORMAT;
       else if (bad_dst_fmt) rule_syn_r <= SYN_BAD_DST_FMT;
-      else if (bad_format) rule_syn_r <= SYN_BAD_FORMAT;
-      else if (bad_mask) rule_syn_r <= SYN_BAD_MASK;
-      else if (bad_sources) rule_syn_r <= SYN_BAD_SOURCES;
-      else if (bad_swizzle) rule_syn_r <= SYN_BAD_SWIZZLE;
-      else if (bad_polyphase) rule_syn_r <= SYN_BAD_POLYPHASE;
+      else if (bad_op) rule_syn_r <= SYN_BAD_OP;
       else if (bad_step) rule_syn_r <= SYN_BAD_STEP;
+      else if (bad_polyphase) rule_syn_r <= SYN_BAD_POLYPHASE;
       else if (bad_geometry) rule_syn_r <= SYN_BAD_GEOMETRY;
+      else if (bad_swizzle) rule_syn_r <= SYN_BAD_SWIZZLE;
+      else if (bad_sources) rule_syn_r <= SYN_BAD_SOURCES;
+      else if (bad_mask) rule_syn_r <= SYN_BAD_MASK;
       else rule_syn_r <= SYN_NONE;
 
-      for (int s = 0; s < SURFACES; s++) begin
+      for (int s = 0; s < SURF_DST; s++) begin
         active_r[s]      <= used[s] && (surf[s].w != '0) && (surf[s].h != '0);
         row_last_r[s]    <= surf[s].y + surf[s].h - 1'b1;
         first_bytes_r[s] <= to_bytes({1'b0, surf[s].x}, surf[s].fmt);
         end_bytes_r[s]   <= to_bytes({1'b0, surf[s].x} + {1'b0, surf[s].w}, surf[s].fmt);
       end
+
+      // The destination span covers its window only
+      active_r[SURF_DST]      <= dst_window;
+      row_last_r[SURF_DST]    <= dst_bottom - 1'b1;
+      first_bytes_r[SURF_DST] <= to_bytes({1'b0, i_job.dst.x}, i_job.dst.fmt);
+      end_bytes_r[SURF_DST]   <= to_bytes({1'b0, dst_right}, i_job.dst.fmt);
     end
   end
 
@@ -305,14 +332,19 @@ module itb_desc_check
   always_ff @(posedge i_clk) begin
     if (combine_r) begin
       logic [2*SURF_DST-1:0] less;
-      logic                  meet;
+      logic [  SURF_DST-1:0] meet;
       less = high_less_r | (high_equal_r & low_less_r);
-      meet = 1'b0;
-      for (int s = 0; s < SURF_DST; s++) begin
-        meet = meet || (active_r[s] && less[2*s] && less[2*s+1]);
+      meet = '0;
+      for (int s = 0; s < SURF_DST; s++) meet[s] = active_r[s] && less[2*s] && less[2*s+1];
+
+      // A mask meeting the destination is a geometry fault, a source only flags the job
+      overlap_r <= active_r[SURF_DST] && (meet[SURF_SRC1] || meet[SURF_SRC2]);
+      if (active_r[SURF_DST] && meet[SURF_MASK] &&
+          ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
+        syndrome_r <= SYN_BAD_GEOMETRY;
+      end else begin
+        syndrome_r <= rule_syn_r;
       end
-      overlap_r  <= meet && active_r[SURF_DST];
-      syndrome_r <= rule_syn_r;
     end
   end
 
