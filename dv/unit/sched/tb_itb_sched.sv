@@ -9,6 +9,7 @@ module tb_itb_sched;
   localparam int unsigned TILE_MAX = 16384;
   localparam int unsigned STEADY = 8;
   localparam int unsigned STUCK_LIMIT = 24;
+  localparam int unsigned DECISION_CYCLES = 4;
   localparam int unsigned STARVE_LIMIT = 4000;
   localparam int unsigned CHARGE_TIMEOUT = 256;
   localparam longint TOKEN_PERIOD = 256;
@@ -67,6 +68,7 @@ module tb_itb_sched;
   longint        tokens            [QUEUES];
   int            rt_ready_count    [QUEUES];
   int            stuck_count;
+  int            longest_wait;
   int            starve_count;
   longint        bytes             [QUEUES];
   longint        demoted_bytes     [QUEUES];
@@ -102,6 +104,7 @@ module tb_itb_sched;
     end
     grants = 0;
     be_grants_demoted = 0;
+    longest_wait = 0;
   endfunction
 
   // Walker model, rule model and checks
@@ -154,6 +157,7 @@ module tb_itb_sched;
         int tile;
         int delay;
         grants++;
+        if (stuck_count > longest_wait) longest_wait = stuck_count;
         starve_count = 0;
         stuck_count  = 0;
         if (outstanding[granted]) fail($sformatf("queue %0d granted before its charge", granted));
@@ -340,6 +344,8 @@ module tb_itb_sched;
     base_backlog = 16'h000f;
     repeat (FAIR_CYCLES) @(posedge clk);
     report_shares("Fairness over 300,000 cycles", 0, 3, bytes);
+    $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
+    if (longest_wait >= DECISION_CYCLES) fail("a decision took longer than 4 cycles");
     check_shares("8:4:2:1", fair_queues, bytes, FAIR_TOLERANCE);
 
     // Reset in mid-traffic, then real-time priority and demotion. Queue 9 runs in
