@@ -1,4 +1,6 @@
 // AXI4 memory behind the read and write manager ports
+`timescale 1ns / 1ps
+
 module tb_axi_mem
   import tb_itb_pkg::*;
   import tb_itb_env_pkg::*;
@@ -89,8 +91,8 @@ module tb_axi_mem
     if (cache != AXCACHE) tb_run::fail($sformatf("%s 0x%010h: cache %b", channel, addr, cache));
   endfunction
 
-  // Reset: every queue is abandoned and no manager output may be valid after
-  // the first reset edge
+  // Reset abandons every transaction. From the first reset edge on, no manager
+  // output may be valid or ready.
   logic in_reset;
 
   always @(posedge i_clk) begin
@@ -161,7 +163,7 @@ module tb_axi_mem
         tb_run::fail($sformatf("%0d surface read bursts outstanding", outstanding_surface_reads));
     end
 
-    // Data: one burst at a time, any ID whose oldest burst is due
+    // Data one burst at a time, from any ID whose oldest burst is due
     if (o_rvalid && i_rready) begin
       if (o_rresp != RESP_OKAY) tb_scoreboard::on_read_error(read_active.addr, read_active.beats, i_cycle);
       read_beat++;

@@ -1,4 +1,6 @@
 // Register port, reset and interrupts as seen by the host models
+`timescale 1ns / 1ps
+
 interface tb_ctl_if (
     input logic clk
 );

@@ -1,4 +1,6 @@
 // Scoreboard, register driver, host and hypervisor models
+`timescale 1ns / 1ps
+
 package tb_itb_env_pkg;
   import tb_itb_pkg::*;
   import tb_itb_ref_pkg::*;
@@ -165,8 +167,7 @@ package tb_itb_env_pkg;
       return 1;
     endfunction
 
-    // Bytes [lo, hi) are something this job may read
-    // Bytes [lo, hi) are something this job may read on stream ID id; id -1 takes any stream
+    // Bytes [lo, hi) are something this job may read on stream ID id, or on any stream for -1
     function bit may_read(longint unsigned lo, longint unsigned hi, int id = -1);
       bit any;
       any = id < 0;
@@ -208,7 +209,7 @@ package tb_itb_env_pkg;
       end
     endfunction
 
-    // Compute the expected result and take a snapshot around the destination
+    // Register a submitted job
     static function void add(tb_job job);
       job.window_bytes = 0;
       if (!job.rejected)
@@ -290,9 +291,8 @@ package tb_itb_env_pkg;
       describe_surf("dst ", job.d.dst);
     endfunction
 
-    // Read burst check: some job in flight may read it under this stream ID and PROT
-    // Read burst check: some job in flight may read it under this stream ID and PROT.
-    // Returns the queue of a surface read, or -1.
+    // Some job in flight may read the burst under this stream ID and PROT. Returns the
+    // queue of a surface read, or -1.
     static function int on_read(int id, longint unsigned addr, int beats, bit [SID_W-1:0] user,
                                 bit [2:0] prot, longint unsigned cycle);
       longint unsigned hi;
@@ -304,7 +304,7 @@ package tb_itb_env_pkg;
       owner = null;
       candidates = 0;
 
-      // Match on the stream the ID names; failing that, report and match on any stream
+      // Match on the stream the ID names, and failing that, report it and match on any stream
       match_id = id;
       foreach (jobs[i]) if (jobs[i].may_read(addr, hi, id)) candidates++;
       if (candidates == 0) begin
@@ -337,7 +337,7 @@ package tb_itb_env_pkg;
       if (id == 0) return -1;
       if (owner.first_read_cycle == 0) owner.first_read_cycle = cycle;
 
-      // Fence: the previous job of the queue has issued every write and has every response
+      // The fence holds the read until the previous job has issued and completed every write
       if (candidates == 1 && !owner.d.fence_waive && owner.prev != null && !owner.prev.expect_fault &&
           (owner.prev.outstanding_writes > 0 || owner.prev.bytes_written < owner.prev.window_bytes))
         tb_run::fail($sformatf("%s reads 0x%010h while %s still has writes to issue or answer",
@@ -395,7 +395,7 @@ package tb_itb_env_pkg;
                                  jobs[i].name(), addr, cycle, cycle - jobs[i].stop_cycle));
     endfunction
 
-    // Write beat check: every strobed byte belongs to an open job of the queue named by AWID
+    // Every strobed byte belongs to an open job of the queue named by AWID
     static function void on_write(int queue, longint unsigned addr, bit [255:0] data,
                                   bit [31:0] strb, bit [SID_W-1:0] user, bit [2:0] prot,
                                   longint unsigned cycle);
@@ -464,7 +464,7 @@ package tb_itb_env_pkg;
       end
     endfunction
 
-    // Final check of a completed job: record, every window byte once, memory around it
+    // Record, every window byte once and the memory around a completed job
     static function bit check_complete(tb_job job);
       bit [7:0] actual;
       bit [7:0] expected;
@@ -510,7 +510,7 @@ package tb_itb_env_pkg;
       return ok;
     endfunction
 
-    // Aborted or faulted job: only window bytes, each at most once, and no record
+    // A faulted job wrote only window bytes, each at most once, and no record
     static function bit check_faulted(tb_job job);
       bit [7:0] actual;
       longint unsigned a;
@@ -534,7 +534,7 @@ package tb_itb_env_pkg;
     endfunction
   endclass
 
-  // AXI4-Lite driver shared by every host; one access at a time
+  // AXI4-Lite driver shared by every host, one access at a time
   class tb_axil;
     virtual tb_ctl_if vif;
     semaphore lock;
@@ -660,7 +660,7 @@ package tb_itb_env_pkg;
     endfunction
   endclass
 
-  // One virtual machine: its queues, their pages and rings
+  // One virtual machine with its queues, their pages and rings
   class tb_host;
     string            name;
     tb_axil           bus;
@@ -712,7 +712,7 @@ package tb_itb_env_pkg;
       wr(q, REG_CTRL, CTRL_ENABLE);
     endtask
 
-    // Place a descriptor at TAIL and register the job; the doorbell is separate
+    // Place a descriptor at TAIL and register the job, without the doorbell
     function tb_job submit(int q, tb_desc d, bit expect_fault = 0, bit rejected = 0);
       tb_queue s;
       tb_job job;
@@ -793,7 +793,7 @@ package tb_itb_env_pkg;
       end
     endtask
 
-    // Wait for the queue to halt; return the fault registers
+    // Wait for the queue to halt and return the fault registers
     task automatic wait_fault(int q, output int syn, output longint unsigned addr, output int index,
                               input int max_cycles = 2000000);
       bit [31:0] status;

@@ -1,4 +1,6 @@
 // Testbench constants, random numbers, sparse memory and descriptors
+`timescale 1ns / 1ps
+
 package tb_itb_pkg;
 
   // Bus widths
@@ -139,7 +141,7 @@ package tb_itb_pkg;
   // Scale steps in 5.24
   localparam int unsigned STEP_ONE = 32'h0100_0000;
 
-  // Swizzles: byte position of A, R, G, B in [7:6], [5:4], [3:2], [1:0]
+  // Swizzles, named by the word from its top byte
   localparam bit [7:0] SWZ_ARGB = 8'hE4;
   localparam bit [7:0] SWZ_ABGR = 8'hC6;
   localparam bit [7:0] SWZ_RGBA = 8'h39;

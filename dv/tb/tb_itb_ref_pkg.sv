@@ -1,4 +1,6 @@
 // Reference model of one job, bit-exact to the interface specification
+`timescale 1ns / 1ps
+
 package tb_itb_ref_pkg;
   import tb_itb_pkg::*;
 
@@ -386,7 +388,7 @@ package tb_itb_ref_pkg;
         return;
       end
 
-      // Serialized: square tiles on the destination grid, sized by the largest step
+      // Serialized jobs run square tiles on the destination grid, sized by the largest step
       if (s_read) begin
         if (d.hstep1 > largest) largest = d.hstep1;
         if (d.vstep1 > largest) largest = d.vstep1;

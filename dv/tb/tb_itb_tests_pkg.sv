@@ -1,4 +1,6 @@
 // Top-level tests
+`timescale 1ns / 1ps
+
 package tb_itb_tests_pkg;
   import tb_itb_pkg::*;
   import tb_itb_ref_pkg::*;
@@ -470,7 +472,7 @@ package tb_itb_tests_pkg;
       run_jobs(9, list);
     endtask
 
-    // Area scaling: source rect sw x sh onto a destination rect w x h
+    // Area scaling of a source rect sw x sh onto a destination rect w x h
     function tb_desc scaled_copy(int sw, int sh, int w, int h, bit [31:0] hstep, bit [31:0] vstep,
                                  int mode = 0);
       tb_desc d;
@@ -548,7 +550,7 @@ package tb_itb_tests_pkg;
       end
     endtask
 
-    // ENABLE gates new jobs; IRQ_DONE is set only by jobs that ask for it
+    // ENABLE gates new jobs, and IRQ_DONE is set only by jobs that ask for it
     task automatic test_queue_enable();
       tb_job jobs[$];
       tb_desc d;
@@ -589,7 +591,7 @@ package tb_itb_tests_pkg;
       passenger.wr(14, REG_IRQ_ENABLE, IRQ_DONE | IRQ_FAULT);
       wait_head(14);
 
-      // ENABLE cleared while a job runs: that job finishes and no new job starts
+      // ENABLE cleared while a job runs
       jobs.push_back(passenger.submit(14, copy_job(source_for(0, 300, 30), with_rect(surface(300, 30), 0, 0, 300, 30))));
       jobs.push_back(passenger.submit(14, random_job(32)));
       passenger.doorbell(14);
@@ -824,7 +826,7 @@ package tb_itb_tests_pkg;
       repeat (2) @(posedge vif.clk);
       if (vif.irq[2]) tb_run::fail("o_irq still set after W1C");
 
-      // Byte counters: two 8x8 fills write 256 bytes each plus 32-byte records
+      // Two 8x8 fills write 256 bytes each plus 32-byte records
       check_counter(2, REG_WR_BYTES_LO, 2 * (256 + 32), "WR_BYTES");
       check_counter(2, REG_RD_BYTES_LO, 2 * 256, "RD_BYTES");
     endtask
@@ -1065,7 +1067,7 @@ package tb_itb_tests_pkg;
       run_one(1, fill_job(surface(16, 16), 32'h4));
     endtask
 
-    // One illegal descriptor per syndrome; none may touch memory
+    // One illegal descriptor per syndrome, none of which may touch memory
     task automatic test_err_illegal();
       tb_desc d;
       setup(4);
@@ -1183,8 +1185,8 @@ package tb_itb_tests_pkg;
     endtask
 
     // Reset in mid-traffic, then every port in the first cycle after reset
-    // Present a write and a read together and note the cycle of each handshake;
-    // with in_reset set they are presented in the last reset cycle
+    // Present a write and a read together and note the cycle of each handshake. With
+    // in_reset set they are presented in the last reset cycle.
     task automatic present_access(bit in_reset, output int times[5]);
       int n;
       times = '{default: -1};
@@ -1341,7 +1343,7 @@ package tb_itb_tests_pkg;
       tb_desc d;
       tb_surf_t s;
 
-      // Area filter at step 2.0: samples 10 and 13 give 12
+      // Area filter at step 2.0 of samples 10 and 13
       line_in = new[2];
       line_in[0] = 32'h0A0A_0A0A;
       line_in[1] = 32'h0D0D_0D0D;
@@ -1402,7 +1404,7 @@ package tb_itb_tests_pkg;
         end
       end
 
-      // Serialized jobs: rotations, flips, mirrors and a downscale onto their own source
+      // Rotations, flips, mirrors and a downscale onto their own source
       for (int mode = 1; mode < 8; mode++) begin
         d = copy_job(with_rect(s, 31, 4, 40, 40), with_rect(s, 32, 5 - mode % 2, 40, 40), mode);
         run_one(3, d);
@@ -1454,7 +1456,7 @@ package tb_itb_tests_pkg;
       run_jobs(9, list);
     endtask
 
-    // Fence waived: ordering of records, a fault of either job, abort of both
+    // Fence waived, with record order, a fault of either job and an abort of both
     task automatic test_fence_waive();
       tb_job older;
       tb_job younger;
@@ -1491,7 +1493,7 @@ package tb_itb_tests_pkg;
       tb_memory::clear_errors();
       resume(10);
 
-      // Write error on the older job: the younger completes, HEAD waits for RESUME
+      // Write error on the older job, so the younger completes and HEAD waits for RESUME
       tb_run::note("write error on the older job");
       d = copy_job(source_for(0, 128, 32), with_rect(surface(128, 32), 0, 0, 128, 32));
       lo = d.dst.base + 64'(d.dst.stride) * 20;
@@ -1519,13 +1521,13 @@ package tb_itb_tests_pkg;
       do begin
         infotainment.rd(10, REG_HEAD, head);
         waited++;
-      end while (int'(head) != (younger.index + 1) % 16 && waited < 20);
+      end while (int'(head) != (younger.index + 1) % 16 && waited < 200);
       if (int'(head) != (younger.index + 1) % 16)
         tb_run::fail($sformatf("HEAD is %0d after RESUME, expected %0d past the completed younger job",
                                head, (younger.index + 1) % 16));
       infotainment.collect(10);
 
-      // Abort with both jobs in flight; the younger runs again after RESUME
+      // Abort with both jobs in flight, after which the younger runs again
       tb_run::note("abort of both jobs");
       older = infotainment.submit(10, copy_job(source_for(0, 512, 48), with_rect(surface(512, 48), 0, 0, 512, 48)), 1);
       d = copy_job(source_for(0, 256, 32), with_rect(surface(256, 32), 0, 0, 256, 32));

@@ -164,8 +164,8 @@ module tb_itb_top;
       .o_bresp  (wr_bresp)
   );
 
-  // Register port and interrupts in reset, from the second reset edge on since
-  // the flops hold their random initial values until the first one
+  // Check the register port and interrupts in reset from the second reset edge on,
+  // because the flops hold their random initial values until the first one.
   logic reset_edge_seen = 1'b0;
 
   always @(posedge clk) begin
