@@ -185,6 +185,19 @@ package tb_itb_env_pkg;
         return 1;
       return 0;
     endfunction
+
+    // Bytes [lo, hi) lie in an enabled surface that the operation does not use
+    function bit reads_unused(longint unsigned lo, longint unsigned hi);
+      if (rejected) return 0;
+      if (d.src1_en && !(d.op != OP_FILL && tb_ref::uses_s(d)) && surf_has(d.src1, lo, hi)) return 1;
+      if (d.src2_en && !d.src2_is_dst && !(d.op != OP_FILL && tb_ref::uses_d(d)) &&
+          surf_has(d.src2, lo, hi))
+        return 1;
+      if (d.src2_en && d.src2_is_dst && !(d.op != OP_FILL && tb_ref::uses_d(d)) && surf_has(d.dst, lo, hi))
+        return 1;
+      if (d.mask_en && !tb_ref::uses_mask(d) && surf_has(d.mask, lo, hi)) return 1;
+      return 0;
+    endfunction
   endclass
 
   // Scoreboard over the memory model's traffic and each job's result
@@ -315,6 +328,12 @@ package tb_itb_env_pkg;
                                  addr, beats, id));
       end
       if (candidates == 0) begin
+        foreach (jobs[i])
+          if (jobs[i].reads_unused(addr, hi)) begin
+            tb_run::fail($sformatf("%s reads 0x%010h (%0d beats, ID %0d) of an enabled source its operation does not use",
+                                   jobs[i].name(), addr, beats, id));
+            return -1;
+          end
         tb_run::fail($sformatf("read of 0x%010h (%0d beats, ID %0d) belongs to no job in flight",
                                addr, beats, id));
         foreach (jobs[i]) describe_job(jobs[i]);

@@ -165,6 +165,86 @@ package tb_itb_tests_pkg;
       return d;
     endfunction
 
+    // Any supported operation, mode, scale, mask and clip on small surfaces
+    function tb_desc random_mixed_job(int max_size = 48);
+      tb_desc d;
+      tb_surf_t dst;
+      int w;
+      int h;
+      int wp;
+      int hp;
+      int sw;
+      int sh;
+      bit [31:0] steps[6];
+      steps = '{32'h0080_0000, STEP_ONE, STEP_ONE, 32'h0180_0000, 32'h0200_0000, 32'h03B3_3333};
+      w = int'(tb_rng::range(1, max_size));
+      h = int'(tb_rng::range(1, max_size));
+      dst = surface(w + int'(tb_rng::range(0, 8)), h + int'(tb_rng::range(0, 4)), any_swizzle());
+      dst = with_rect(dst, int'(tb_rng::range(0, dst.width - 1)), int'(tb_rng::range(0, dst.height - 1)), w, h);
+      dst.premul = tb_rng::chance(70);
+      d = new();
+      d.mode = int'(tb_rng::range(0, 7));
+      d.dst = dst;
+      d.op = int'(tb_rng::range(0, 2));
+      d.fill = tb_rng::word();
+      d.rule = int'(tb_rng::range(0, PD_RULES - 1));
+      d.rop = 8'(tb_rng::range(0, 255));
+      d.galpha = tb_rng::chance(50) ? 8'hFF : 8'(tb_rng::range(0, 255));
+      d.brush = {tb_rng::word(), tb_rng::word()};
+      d.brush_fg = tb_rng::word();
+      d.brush_bg = tb_rng::word();
+      d.brush_ox = int'(tb_rng::range(0, 7));
+      d.brush_oy = int'(tb_rng::range(0, 7));
+      d.hstep1 = steps[tb_rng::range(0, 5)];
+      d.vstep1 = steps[tb_rng::range(0, 5)];
+      d.hstep2 = tb_rng::chance(50) ? STEP_ONE : steps[tb_rng::range(0, 5)];
+      d.vstep2 = tb_rng::chance(50) ? STEP_ONE : steps[tb_rng::range(0, 5)];
+      d.fix_inverses();
+      source_size(d.mode, w, h, wp, hp);
+
+      // Source rects about as large as the steps ask for
+      sw = int'((64'(wp) * 64'(d.hstep1)) >> 24);
+      sh = int'((64'(hp) * 64'(d.vstep1)) >> 24);
+      d.src1 = source_for(0, (sw < 1) ? 1 : sw, (sh < 1) ? 1 : sh, any_swizzle());
+      d.src1.premul = tb_rng::chance(60);
+      if (tb_rng::chance(10)) d.src1 = solid_surf(tb_rng::word(), 1, 1);
+      d.src1_en = 1;
+      d.src2_en = 1;
+      if (tb_rng::chance(40)) begin
+        d.src2_is_dst = 1;
+      end else begin
+        sw = int'((64'(wp) * 64'(d.hstep2)) >> 24);
+        sh = int'((64'(hp) * 64'(d.vstep2)) >> 24);
+        d.src2 = source_for(0, (sw < 1) ? 1 : sw, (sh < 1) ? 1 : sh, any_swizzle());
+        d.src2.premul = tb_rng::chance(60);
+      end
+      if (d.op == OP_BLEND && tb_rng::chance(30)) begin
+        d.mask = with_rect(surface(w + 2, h + 1, SWZ_ARGB, int'(tb_rng::range(0, 8)), FMT_A8), 1, 0, w, h);
+        d.mask_en = 1;
+      end
+      if (tb_rng::chance(25))
+        for (int k = 0; k < 4; k++)
+          if (tb_rng::chance(60))
+            d.set_clip(k, int'(tb_rng::range(0, dst.width)), int'(tb_rng::range(0, dst.height)),
+                       int'(tb_rng::range(0, dst.width + 4)), int'(tb_rng::range(0, dst.height + 4)));
+      return d;
+    endfunction
+
+    task automatic test_random_mix();
+      for (int q = 0; q < 6; q++) setup(q * 3, 3, int'(tb_rng::range(1, 16)), q == 0);
+      for (int q = 0; q < 6; q++) begin
+        automatic int qq = q * 3;
+        fork
+          begin
+            tb_desc list[$];
+            repeat (10) list.push_back(random_mixed_job());
+            run_jobs(qq, list);
+          end
+        join_none
+      end
+      wait fork;
+    endtask
+
     task automatic setup(int q, int ring_log2 = 4, int weight = 1, bit rt = 0);
       host_of(q).setup_queue(q, ring_base(q), ring_log2, weight, rt);
     endtask
@@ -1610,6 +1690,7 @@ package tb_itb_tests_pkg;
         "rd_cap": test_rd_cap();
         "queue_enable": test_queue_enable();
         "repeat": test_repeat();
+        "random_mix": test_random_mix();
         "fill_basic": test_fill_basic();
         "copy_basic": test_copy_basic();
         "clip_basic": test_clip_basic();
