@@ -91,6 +91,37 @@ module tb_axi_mem
     if (cache != AXCACHE) tb_run::fail($sformatf("%s 0x%010h: cache %b", channel, addr, cache));
   endfunction
 
+  // A valid without its ready holds, with its payload, until the handshake
+  logic [127:0] ar_held;
+  logic [127:0] aw_held;
+  logic [288:0] w_held;
+  logic         ar_waiting;
+  logic         aw_waiting;
+  logic         w_waiting;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_waiting <= 0;
+      aw_waiting <= 0;
+      w_waiting <= 0;
+    end else begin
+      if (ar_waiting && (!i_arvalid || ar_held != 128'({i_arid, i_araddr, i_arlen, i_arsize, i_arburst,
+                                                         i_arprot, i_arcache, i_aruser})))
+        tb_run::fail("ARVALID or the AR payload changed before ARREADY");
+      if (aw_waiting && (!i_awvalid || aw_held != 128'({i_awid, i_awaddr, i_awlen, i_awsize, i_awburst,
+                                                         i_awprot, i_awcache, i_awuser})))
+        tb_run::fail("AWVALID or the AW payload changed before AWREADY");
+      if (w_waiting && (!i_wvalid || w_held != {i_wdata, i_wstrb, i_wlast}))
+        tb_run::fail("WVALID or the W payload changed before WREADY");
+      ar_waiting <= i_arvalid && !o_arready;
+      aw_waiting <= i_awvalid && !o_awready;
+      w_waiting <= i_wvalid && !o_wready;
+      ar_held <= 128'({i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arprot, i_arcache, i_aruser});
+      aw_held <= 128'({i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awprot, i_awcache, i_awuser});
+      w_held <= {i_wdata, i_wstrb, i_wlast};
+    end
+  end
+
   // Reset abandons every transaction. From the first reset edge on, no manager
   // output may be valid or ready.
   logic in_reset;

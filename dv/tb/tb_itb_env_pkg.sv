@@ -11,6 +11,7 @@ package tb_itb_env_pkg;
     static int unsigned seed = 0;
     static int errors = 0;
     static int max_errors = 1;
+    static longint unsigned watchdog = 3_000_000;
     static string first_error = "";
     static int verbose = 0;
 

@@ -604,6 +604,26 @@ package tb_itb_tests_pkg;
       run_jobs(11, list);
     endtask
 
+    // Extreme steps whose output crosses slice and tile edges
+    task automatic test_scale_edges();
+      tb_desc list[$];
+      tb_desc d;
+      setup(12);
+      list.push_back(scaled_copy(40, 2, 640, 32, 32'h0010_0000, 32'h0010_0000));
+      list.push_back(scaled_copy(1, 3, 16, 48, 32'h0010_0000, 32'h0010_0000, 3));
+      d = scaled_copy(16, 1, 1, 1, 32'h1000_0000, 32'h1000_0000);
+      d.src1 = with_rect(make_surf(alloc(9700 * 4 * 17), FMT_ARGB8888, 9700, 17), 7, 1, 9600, 16);
+      d.dst = with_rect(surface(610, 3), 3, 1, 600, 1);
+      list.push_back(d);
+      d = scaled_copy(16, 1, 1, 1, 32'h1000_0000, 32'h1000_0000);
+      d.src1 = with_rect(make_surf(alloc(40 * 4 * 1100), FMT_ARGB8888, 40, 1100), 3, 2, 32, 1056);
+      d.dst = with_rect(surface(70, 4), 1, 1, 66, 2);
+      d.mode = 1;
+      list.push_back(d);
+      list.push_back(scaled_copy(2, 300, 32, 600, 32'h0010_0000, 32'h0080_0000));
+      run_jobs(12, list);
+    endtask
+
     // Sixteen queues on three hosts
 
     task automatic run_queue_random(int q, int jobs);
@@ -1680,6 +1700,13 @@ package tb_itb_tests_pkg;
       join
     endtask
 
+    // Watchdog budget of a test in cycles, several times its usual length
+    function longint unsigned cycle_budget(string name);
+      if (name.substr(0, 4) == "perf_") return 1_500_000;
+      if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
+      return 500_000;
+    endfunction
+
     task automatic run(string name);
       tb_scoreboard::reset_live();
       case (name)
@@ -1690,6 +1717,7 @@ package tb_itb_tests_pkg;
         "rd_cap": test_rd_cap();
         "queue_enable": test_queue_enable();
         "repeat": test_repeat();
+        "scale_edges": test_scale_edges();
         "random_mix": test_random_mix();
         "fill_basic": test_fill_basic();
         "copy_basic": test_copy_basic();

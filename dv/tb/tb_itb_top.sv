@@ -11,7 +11,6 @@ module tb_itb_top;
 
   logic clk;
   longint unsigned cycle = 0;
-  longint unsigned watchdog;
 
   tb_ctl_if ctl (.clk(clk));
 
@@ -177,11 +176,33 @@ module tb_itb_top;
     end
   end
 
+  // Register port responses hold until taken
+  logic b_waiting = 1'b0;
+  logic r_waiting = 1'b0;
+  logic [1:0] b_held;
+  logic [33:0] r_held;
+
+  always @(posedge clk) begin
+    if (!ctl.rst_n) begin
+      b_waiting <= 0;
+      r_waiting <= 0;
+    end else begin
+      if (b_waiting && (!ctl.bvalid || ctl.bresp != b_held))
+        tb_run::fail("AXI4-Lite BVALID or BRESP changed before BREADY");
+      if (r_waiting && (!ctl.rvalid || {ctl.rresp, ctl.rdata} != r_held))
+        tb_run::fail("AXI4-Lite RVALID or read data changed before RREADY");
+      b_waiting <= ctl.bvalid && !ctl.bready;
+      r_waiting <= ctl.rvalid && !ctl.rready;
+      b_held <= ctl.bresp;
+      r_held <= {ctl.rresp, ctl.rdata};
+    end
+  end
+
   // Watchdog and the first error end the test
   always @(posedge clk) begin
-    if (cycle > watchdog) begin
+    if (cycle > tb_run::watchdog) begin
       tb_run::fail($sformatf("watchdog: test %s still running after %0d cycles", tb_run::test_name,
-                             watchdog));
+                             tb_run::watchdog));
     end
     if (tb_sim_error_count() > 0 && tb_run::errors == 0)
       tb_run::fail("a design assertion failed (message above)");
@@ -206,7 +227,7 @@ module tb_itb_top;
 
     if (!$value$plusargs("TEST=%s", name)) name = "fill_basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 3_000_000;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 0;
     if (!$value$plusargs("MAX_ERRORS=%d", tb_run::max_errors)) tb_run::max_errors = 1;
     if ($test$plusargs("NO_STREAM_CHECK")) tb_scoreboard::stream_check = 0;
     tb_sim_keep_running();
@@ -215,7 +236,7 @@ module tb_itb_top;
     tb_rng::seed(seed);
     tb_mem_cfg::from_plusargs();
     tb_scoreboard::reset_live();
-    watchdog = limit;
+    tb_run::watchdog = (limit != 0) ? limit : 3_000_000;
 
     tests = new(ctl);
     tests.bus.idle();
@@ -226,6 +247,7 @@ module tb_itb_top;
     repeat (2) @(posedge clk);
 
     $display("[%0t] test %s seed %0d", $time, name, seed);
+    if (limit == 0) tb_run::watchdog = cycle + tests.cycle_budget(name);
     tests.run(name);
     repeat (20) @(posedge clk);
     if (tb_scoreboard::jobs.size() != 0 && tb_run::errors == 0)
