@@ -135,7 +135,7 @@ module itb_walk
   logic       ram_ren;
   itb_queue_t ram_raddr;
   // verilator lint_off UNUSEDSIGNAL
-  // The context keeps the whole job; table load numbers, source CSC and repeat are not walker fields.
+  // The context keeps the whole job, including fields the walker never reads.
   itb_job_t   job_rd;
   // verilator lint_on UNUSEDSIGNAL
   walk_info_t info_rd;
@@ -576,7 +576,7 @@ module itb_walk
         last_r[in_tag.queue] <= win_empty;
       end
 
-      // Column-major walk: down the slice or tile column, then the next column
+      // Down the column, then on to the next column
       if (progress_step) begin
         if (fe_eoj_r) begin
           live_r[fe_queue_r] <= 1'b0;
@@ -697,7 +697,7 @@ module itb_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       progress_step && !fe_eoj_r |-> !last_r[fe_queue_r]);
 
-  // Context RAMs: a job lands only in a free context, and a context is read only while live
+  // Context RAM ordering
   a_job_to_free_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> !busy_r[i_job.tag.queue]);
   a_job_ram_no_collision :

@@ -157,7 +157,7 @@ module itb_walk_emit
     end
   end
 
-  // Plan writes; the mapping pipe completes the row fields of a slot later
+  // Plan writes
   always_ff @(posedge i_clk) begin
     if (i_tile_valid) begin
       plan_r[wr_ptr_r] <= '{
@@ -348,7 +348,7 @@ module itb_walk_emit
   end
 
   // ---------------------------------------------------------------------------
-  // Read segments: run ahead of the unpack rows, limited only by itb_rdma
+  // Read segments, ahead of the unpack rows
   // ---------------------------------------------------------------------------
 
   logic            fetch_busy_r;
@@ -409,7 +409,7 @@ module itb_walk_emit
   );
 
   // ---------------------------------------------------------------------------
-  // Charge: read beats of every segment plus the destination bytes
+  // Charge in read beats and destination bytes
   // ---------------------------------------------------------------------------
 
   logic                charge_busy_r;
@@ -506,8 +506,8 @@ module itb_walk_emit
     uprow_data.last   = row_last;
   end
 
-  // Mask rows wait for the source rows in tile mode: the rot buffers must take
-  // whole tiles before itb_comp asks for any mask pixel.
+  // Mask rows wait for the source rows in tile mode, because the rot buffers
+  // must take whole tiles before itb_comp asks for a mask pixel.
   itb_walk_rows #(
       .ADDR_KEEP_W(OFFSET_W)
   ) u_unpack_rows (

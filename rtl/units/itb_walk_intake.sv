@@ -15,7 +15,7 @@ module itb_walk_intake
     input  logic     i_job_valid,
     output logic     o_job_ready,
     // verilator lint_off UNUSEDSIGNAL
-    // Intake reads the geometry, modes and steps; the context RAM takes the whole job.
+    // Only geometry, modes and steps are read here. The context RAM takes the whole job.
     input  itb_job_t i_job,
     // verilator lint_on UNUSEDSIGNAL
     output logic     o_accept,
@@ -49,7 +49,7 @@ module itb_walk_intake
     IN_WRITE
   } intake_state_e;
 
-  // Step exponent: ceil(log2(step)) for steps above one, else zero
+  // Step exponent, ceil(log2(step)) above one
   function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] below;
     below = step - 1'b1;
@@ -61,7 +61,7 @@ module itb_walk_intake
     return 3'd1;
   endfunction
 
-  // Column grid phase: the destination's pixel index within its 128-byte line group
+  // Column grid phase in destination pixels
   function automatic logic [GRID_W-1:0] dst_grid(itb_fmt_e fmt, logic [GRID_W+1:0] base);
     case (fmt_bpp(
         fmt
@@ -124,7 +124,7 @@ module itb_walk_intake
     end
   end
 
-  // Fields the intake needs; the whole job goes to the context RAM at once
+  // Fields the intake needs
   always_ff @(posedge i_clk) begin
     if (job_fire) begin
       in_tag_r     <= i_job.tag;

@@ -105,7 +105,7 @@ module itb_walk_map
     end
   end
 
-  // Stage 1: partial products of start and extent
+  // Partial products of start and extent
   logic [  COORD_W+STEP_HI_W-1:0] pos_h_hi_r;
   logic [  COORD_W+STEP_LO_W-1:0] pos_h_lo_r;
   logic [  COORD_W+STEP_HI_W-1:0] pos_v_hi_r;
@@ -126,7 +126,7 @@ module itb_walk_map
     ext_v_lo_r <= (TILEDIM_W + STEP_LO_W)'(i_ih) * (TILEDIM_W + STEP_LO_W)'(i_step_v[STEP_LO_W-1:0]);
   end
 
-  // Stage 2: sum the partial products
+  // Sum of the partial products
   logic [POS_W-1:0] pos_h_r;
   logic [POS_W-1:0] pos_v_r;
   logic [EXT_W-1:0] ext_h_r;
@@ -151,7 +151,7 @@ module itb_walk_map
     };
   end
 
-  // Stage 3: split start into index and phase, add the fractions
+  // Index and phase, fraction sum
   axis_t                    h3_r;
   axis_t                    v3_r;
   logic  [        FRAC_W:0] frac_h_r;
@@ -172,7 +172,7 @@ module itb_walk_map
     ext_v_int_r <= ext_v_r[EXT_W-1:FRAC_W];
   end
 
-  // Stage 4: input count is the ceiling of phase plus extent; clamp the first index
+  // Input count and clamped first index
   axis_t h4_r;
   axis_t v4_r;
 
@@ -192,7 +192,7 @@ module itb_walk_map
     v4_r.first_c <= clamp_first(v3_r.first, carry_r[2].rect_h);
   end
 
-  // Stage 5: end of the fetched span, clamped to the rectangle
+  // End of the fetched span
   axis_t h5_r;
   axis_t v5_r;
 
@@ -211,7 +211,7 @@ module itb_walk_map
     v5_r.end_c <= clamp_end(v4_r.first, v4_r.count, carry_r[3].rect_h);
   end
 
-  // Stage 6: fetched pixels and rows
+  // Fetched pixels and rows
   axis_t h6_r;
   axis_t v6_r;
 
@@ -222,7 +222,7 @@ module itb_walk_map
     v6_r.fetched <= TILEDIM_W'(v5_r.end_c - SRC_INDEX_W'(v5_r.first_c));
   end
 
-  // Stage 7: replication counts and the first row and column read
+  // Replication and first row and column
   axis_t                 h7_r;
   axis_t                 v7_r;
   logic  [  ROWPX_W-1:0] rep_r_r;
@@ -242,7 +242,7 @@ module itb_walk_map
     col_r <= {1'b0, carry_r[5].rect_x} + {1'b0, h6_r.first_c};
   end
 
-  // Stage 8: row and column byte offsets
+  // Row and column byte offsets
   axis_t                  h8_r;
   axis_t                  v8_r;
   logic  [   ROWPX_W-1:0] rep_r8_r;
@@ -272,7 +272,7 @@ module itb_walk_map
     bytes8_r <= ROWBYTES_W'(times_bpp((COORD_W + 1)'(h7_r.fetched), carry_r[6].bpp));
   end
 
-  // Stage 9: surface offset
+  // Surface offset
   axis_t                  h9_r;
   axis_t                  v9_r;
   logic  [   ROWPX_W-1:0] rep_r9_r;
@@ -291,7 +291,7 @@ module itb_walk_map
     offset_r <= {1'b0, rowoff_r} + (ROWOFF_W + 1)'(coloff_r);
   end
 
-  // Stages 10 and 11: base plus offset, low half then high half
+  // Base plus offset, low half then high half
   axis_t                            h10_r;
   axis_t                            v10_r;
   logic      [         ROWPX_W-1:0] rep_r10_r;
@@ -301,7 +301,7 @@ module itb_walk_map
   logic      [         ADDR_LO_W:0] addr_lo_r;
   logic      [ROWOFF_W-ADDR_LO_W:0] offset_hi_r;
   // verilator lint_off UNUSEDSIGNAL
-  // The last stage keeps whole axis records; only counts, phases and the fetched width leave.
+  // The last stage keeps whole axis records. Only counts, phases and widths leave.
   axis_t                            h11_r;
   axis_t                            v11_r;
   // verilator lint_on UNUSEDSIGNAL

@@ -10,7 +10,7 @@ module itb_walk_plan
 
     // Job, walk constants and tile geometry
     // verilator lint_off UNUSEDSIGNAL
-    // The job arrives whole from the context RAM; table and CSC fields are not tile fields.
+    // The job arrives whole from the context RAM. Table and CSC fields are not tile fields.
     input itb_job_t                    i_job,
     // verilator lint_on UNUSEDSIGNAL
     input itb_rect_t                   i_win,

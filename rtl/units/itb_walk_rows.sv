@@ -1,4 +1,4 @@
-// Row sequence of one tile: the rows of up to three streams, interleaved.
+// Row sequence of one tile, with the rows of up to three streams interleaved.
 // We step through row 0 of every stream, then row 1, and so on, and keep each
 // stream's row address, which holds on rows clamped to the source rectangle.
 // ADDR_KEEP_W selects how many low address bits are kept.
