@@ -165,33 +165,33 @@ module itb_desc
   // verilator lint_on UNUSEDSIGNAL
 
   // Per-tag job state
-  itb_jstate_e                state_r     [  TAGS];
-  itb_jstate_e                state_nxt   [  TAGS];
-  itb_index_t                 index_r     [  TAGS];
-  logic        [  SLOT_W-1:0] slot_r      [  TAGS];
-  itb_syn_e                   syn_r       [  TAGS];
-  itb_addr_t                  fault_addr_r[  TAGS];
-  itb_sid_t                   sid_r       [  TAGS];
-  itb_prot_t                  prot_r      [  TAGS];
-  logic        [    TAGS-1:0] faulted_r;
-  logic        [    TAGS-1:0] handed_r;
-  logic        [    TAGS-1:0] handed_nxt;
-  logic        [    TAGS-1:0] aborted_r;
-  logic        [    TAGS-1:0] discard_r;
-  logic        [    TAGS-1:0] discard_nxt;
-  logic        [    TAGS-1:0] waive_r;
-  logic        [    TAGS-1:0] irq_r;
-  logic        [    TAGS-1:0] overlap_r;
+  itb_jstate_e [  TAGS-1:0]               state_r;
+  itb_jstate_e [  TAGS-1:0]               state_nxt;
+  itb_index_t  [  TAGS-1:0]               index_r;
+  logic        [  TAGS-1:0][  SLOT_W-1:0] slot_r;
+  itb_syn_e    [  TAGS-1:0]               syn_r;
+  itb_addr_t   [  TAGS-1:0]               fault_addr_r;
+  itb_sid_t    [  TAGS-1:0]               sid_r;
+  itb_prot_t   [  TAGS-1:0]               prot_r;
+  logic        [  TAGS-1:0]               faulted_r;
+  logic        [  TAGS-1:0]               handed_r;
+  logic        [  TAGS-1:0]               handed_nxt;
+  logic        [  TAGS-1:0]               aborted_r;
+  logic        [  TAGS-1:0]               discard_r;
+  logic        [  TAGS-1:0]               discard_nxt;
+  logic        [  TAGS-1:0]               waive_r;
+  logic        [  TAGS-1:0]               irq_r;
+  logic        [  TAGS-1:0]               overlap_r;
 
   // Per-queue state
-  itb_index_t                 head_r      [QUEUES];
-  itb_index_t                 next_r      [QUEUES];
-  logic        [  QUEUES-1:0] old_r;
-  logic        [  QUEUES-1:0] halt_r;
-  logic        [LOADNO_W-1:0] load_no_r   [QUEUES];
-  logic        [  QUEUES-1:0] done_r;
-  logic        [  QUEUES-1:0] skip_r;
-  logic        [  QUEUES-1:0] resume_r;
+  itb_index_t  [QUEUES-1:0]               head_r;
+  itb_index_t  [QUEUES-1:0]               next_r;
+  logic        [QUEUES-1:0]               old_r;
+  logic        [QUEUES-1:0]               halt_r;
+  logic        [QUEUES-1:0][LOADNO_W-1:0] load_no_r;
+  logic        [QUEUES-1:0]               done_r;
+  logic        [QUEUES-1:0]               skip_r;
+  logic        [QUEUES-1:0]               resume_r;
 
   function automatic tag_index_t tag_of(itb_queue_t queue, logic parity);
     return {queue, parity};
@@ -202,8 +202,8 @@ module itb_desc
   endfunction
 
   // Queue views
-  itb_jstate_e              old_state  [QUEUES];
-  itb_jstate_e              young_state[QUEUES];
+  itb_jstate_e [QUEUES-1:0] old_state;
+  itb_jstate_e [QUEUES-1:0] young_state;
   logic        [QUEUES-1:0] old_walked;
 
   always_comb begin
@@ -463,8 +463,8 @@ module itb_desc
 
   // Faults raised this cycle, first one per job
   logic      [TAGS-1:0] fault_new;
-  itb_syn_e             fault_new_syn [TAGS];
-  itb_addr_t            fault_new_addr[TAGS];
+  itb_syn_e  [TAGS-1:0] fault_new_syn;
+  itb_addr_t [TAGS-1:0] fault_new_addr;
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin

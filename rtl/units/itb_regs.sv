@@ -62,63 +62,63 @@ module itb_regs
   typedef logic [AXIL_DATA_W-1:0] word_t;
 
   // Bus side state
-  logic       [AXIL_ADDR_W-1:2] aw_addr_r;
-  logic                         aw_nonsecure_r;
-  logic                         aw_have_r;
-  word_t                        w_data_r;
-  logic       [            3:0] w_strb_r;
-  logic                         w_have_r;
-  logic                         bvalid_r;
-  logic       [            1:0] bresp_r;
-  logic       [AXIL_ADDR_W-1:2] ar_addr_r;
-  logic                         ar_nonsecure_r;
-  logic                         ar_have_r;
-  logic                         rvalid_r;
-  word_t                        rdata_r;
-  logic       [            1:0] rresp_r;
-  logic                         prefer_read_r;
+  logic       [AXIL_ADDR_W-1:2]                  aw_addr_r;
+  logic                                          aw_nonsecure_r;
+  logic                                          aw_have_r;
+  word_t                                         w_data_r;
+  logic       [            3:0]                  w_strb_r;
+  logic                                          w_have_r;
+  logic                                          bvalid_r;
+  logic       [            1:0]                  bresp_r;
+  logic       [AXIL_ADDR_W-1:2]                  ar_addr_r;
+  logic                                          ar_nonsecure_r;
+  logic                                          ar_have_r;
+  logic                                          rvalid_r;
+  word_t                                         rdata_r;
+  logic       [            1:0]                  rresp_r;
+  logic                                          prefer_read_r;
 
   // Queue page registers
-  logic       [     BASE_W-1:0] ring_base_r      [QUEUES];
-  logic       [RING_LOG2_W-1:0] ring_log2_r      [QUEUES];
-  itb_index_t                   tail_r           [QUEUES];
-  logic       [   WEIGHT_W-1:0] weight_r         [QUEUES];
-  logic                         rt_r             [QUEUES];
-  logic                         enable_r         [QUEUES];
-  logic       [            1:0] irq_status_r     [QUEUES];
-  logic       [            1:0] irq_enable_r     [QUEUES];
-  itb_syn_e                     fault_syn_r      [QUEUES];
-  itb_addr_t                    fault_addr_r     [QUEUES];
-  itb_index_t                   fault_index_r    [QUEUES];
-  logic       [     QUEUES-1:0] abort_r;
-  logic       [     QUEUES-1:0] resume_r;
+  logic       [     QUEUES-1:0][     BASE_W-1:0] ring_base_r;
+  logic       [     QUEUES-1:0][RING_LOG2_W-1:0] ring_log2_r;
+  itb_index_t [     QUEUES-1:0]                  tail_r;
+  logic       [     QUEUES-1:0][   WEIGHT_W-1:0] weight_r;
+  logic       [     QUEUES-1:0]                  rt_r;
+  logic       [     QUEUES-1:0]                  enable_r;
+  logic       [     QUEUES-1:0][            1:0] irq_status_r;
+  logic       [     QUEUES-1:0][            1:0] irq_enable_r;
+  itb_syn_e   [     QUEUES-1:0]                  fault_syn_r;
+  itb_addr_t  [     QUEUES-1:0]                  fault_addr_r;
+  itb_index_t [     QUEUES-1:0]                  fault_index_r;
+  logic       [     QUEUES-1:0]                  abort_r;
+  logic       [     QUEUES-1:0]                  resume_r;
 
   // Byte counters, low half added per event and high half one cycle later
-  logic       [    COUNT_W-1:0] rd_lo_r          [QUEUES];
-  logic       [    COUNT_W-1:0] rd_hi_r          [QUEUES];
-  logic       [     QUEUES-1:0] rd_carry_r;
-  logic       [    COUNT_W-1:0] wr_lo_r          [QUEUES];
-  logic       [    COUNT_W-1:0] wr_hi_r          [QUEUES];
-  logic       [     QUEUES-1:0] wr_carry_r;
-  logic                         rd_event_r;
-  itb_bytes_t                   rd_event_bytes_r;
-  logic                         wr_event_r;
-  itb_bytes_t                   wr_event_bytes_r;
+  logic       [     QUEUES-1:0][    COUNT_W-1:0] rd_lo_r;
+  logic       [     QUEUES-1:0][    COUNT_W-1:0] rd_hi_r;
+  logic       [     QUEUES-1:0]                  rd_carry_r;
+  logic       [     QUEUES-1:0][    COUNT_W-1:0] wr_lo_r;
+  logic       [     QUEUES-1:0][    COUNT_W-1:0] wr_hi_r;
+  logic       [     QUEUES-1:0]                  wr_carry_r;
+  logic                                          rd_event_r;
+  itb_bytes_t                                    rd_event_bytes_r;
+  logic                                          wr_event_r;
+  itb_bytes_t                                    wr_event_bytes_r;
 
   // Secure page registers
-  itb_sid_t                     sid_r            [QUEUES];
-  itb_prot_t                    prot_r           [QUEUES];
-  logic       [    TOKEN_W-1:0] tok_rate_r       [QUEUES];
-  logic       [    TOKEN_W-1:0] tok_depth_r      [QUEUES];
-  logic       [    RDCAP_W-1:0] rd_cap_r         [QUEUES];
+  itb_sid_t   [     QUEUES-1:0]                  sid_r;
+  itb_prot_t  [     QUEUES-1:0]                  prot_r;
+  logic       [     QUEUES-1:0][    TOKEN_W-1:0] tok_rate_r;
+  logic       [     QUEUES-1:0][    TOKEN_W-1:0] tok_depth_r;
+  logic       [     QUEUES-1:0][    RDCAP_W-1:0] rd_cap_r;
 
   // Handshakes
-  logic                         write_busy;
-  logic                         read_wins;
-  logic                         aw_fire;
-  logic                         w_fire;
-  logic                         ar_fire;
-  logic                         write_go;
+  logic                                          write_busy;
+  logic                                          read_wins;
+  logic                                          aw_fire;
+  logic                                          w_fire;
+  logic                                          ar_fire;
+  logic                                          write_go;
 
   assign write_busy = aw_have_r || w_have_r || bvalid_r;
   assign read_wins = !write_busy && !ar_have_r && !rvalid_r && i_axil_arvalid &&
