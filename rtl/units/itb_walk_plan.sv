@@ -270,7 +270,8 @@ module itb_walk_plan
 
   assign map_surf = slot_surf[i_feed_slot];
 
-  // Slots that read nothing map a one-pixel tile onto a one-pixel rectangle
+  // The rect goes as x, y, width and height. Slots that read nothing map a
+  // one-pixel tile onto a one-pixel rectangle.
   always_comb begin
     if (slot_read[i_feed_slot]) begin
       map_rect = '{x0: map_surf.x, y0: map_surf.y, x1: map_surf.w, y1: map_surf.h};
@@ -278,7 +279,6 @@ module itb_walk_plan
       map_rect = '{x0: '0, y0: '0, x1: COORD_W'(1), y1: COORD_W'(1)};
     end
   end
-
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -304,7 +304,6 @@ module itb_walk_plan
       o_feed_down   <= slot_down[i_feed_slot];
     end
   end
-
 
 `ifndef SYNTHESIS
   a_feed_slot_range :
