@@ -269,7 +269,8 @@ module itb_desc
       .o_done       (fetch_done)
   );
 
-  assign beat_addr = {slot_r[beat_tag], beat_pos, 5'h00};
+  // A descriptor read fault reports the address of its burst
+  assign beat_addr = {slot_r[beat_tag], beat_pos[WORD_W-1], 7'h00};
 
   // Descriptor store, beat writes always win the port
   logic                                       store_en;
