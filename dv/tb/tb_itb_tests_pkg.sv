@@ -1340,39 +1340,47 @@ package tb_itb_tests_pkg;
       int first_times[5];
       int later_times[5];
       int again_times[5];
-      for (int q = 0; q < 6; q++) setup(q);
-      for (int q = 0; q < 6; q++) begin
-        automatic int qq = q;
-        fork
-          begin
-            tb_desc list[$];
-            repeat (4) list.push_back(random_job(64));
-            while (list.size() > 0) void'(host_of(qq).submit(qq, list.pop_front()));
-            host_of(qq).doorbell(qq);
-          end
-        join_none
-      end
-      wait fork;
-      repeat (int'(tb_rng::range(300, 1500))) @(posedge vif.clk);
+      int delay_lo[3];
+      int delay_hi[3];
 
-      // Reset with an AXI-Lite write and read presented through the last reset cycle
-      bus.lock.get();
-      @(negedge vif.clk);
-      vif.rst_n = 0;
-      repeat (int'(tb_rng::range(2, 6))) @(negedge vif.clk);
-      tb_scoreboard::jobs.delete();
-      tb_memory::clear_errors();
-      tb_scoreboard::reset_live();
-      present_access(1, first_times);
-      present_access(0, later_times);
-      present_access(0, again_times);
-      bus.lock.put();
-      if (first_times != later_times && first_times != again_times)
-        tb_run::fail($sformatf("first AXI4-Lite access after reset took cycles %p (AW, W, AR, B, R), later %p",
-                               first_times, later_times));
-      expect_read(QUEUE_PAGE + REG_IRQ_ENABLE, 3'b010, 1, RESP_OKAY, "writes after reset");
-      expect_read(0 * QUEUE_PAGE + REG_HEAD, 3'b010, 0, RESP_OKAY, "HEAD after reset");
-      expect_read(3 * QUEUE_PAGE + REG_STATUS, 3'b010, 0, RESP_OKAY, "STATUS after reset");
+      // Resets early in the first jobs, in the middle and late in the traffic
+      delay_lo = '{20, 300, 2000};
+      delay_hi = '{80, 1500, 5000};
+      for (int round = 0; round < 3; round++) begin
+        for (int q = 0; q < 6; q++) setup(q);
+        for (int q = 0; q < 6; q++) begin
+          automatic int qq = q;
+          fork
+            begin
+              tb_desc list[$];
+              repeat (4) list.push_back(random_job(64));
+              while (list.size() > 0) void'(host_of(qq).submit(qq, list.pop_front()));
+              host_of(qq).doorbell(qq);
+            end
+          join_none
+        end
+        wait fork;
+        repeat (int'(tb_rng::range(delay_lo[round], delay_hi[round]))) @(posedge vif.clk);
+
+        // Reset with an AXI-Lite write and read presented through the last reset cycle
+        bus.lock.get();
+        @(negedge vif.clk);
+        vif.rst_n = 0;
+        repeat (int'(tb_rng::range(2, 6))) @(negedge vif.clk);
+        tb_scoreboard::jobs.delete();
+        tb_memory::clear_errors();
+        tb_scoreboard::reset_live();
+        present_access(1, first_times);
+        present_access(0, later_times);
+        present_access(0, again_times);
+        bus.lock.put();
+        if (first_times != later_times && first_times != again_times)
+          tb_run::fail($sformatf("first AXI4-Lite access after reset took cycles %p (AW, W, AR, B, R), later %p",
+                                 first_times, later_times));
+        expect_read(QUEUE_PAGE + REG_IRQ_ENABLE, 3'b010, 1, RESP_OKAY, "writes after reset");
+        expect_read(0 * QUEUE_PAGE + REG_HEAD, 3'b010, 0, RESP_OKAY, "HEAD after reset");
+        expect_read(3 * QUEUE_PAGE + REG_STATUS, 3'b010, 0, RESP_OKAY, "STATUS after reset");
+      end
 
       // The engine runs normally afterwards, the first doorbell right away
       for (int q = 0; q < 6; q++) setup(q);
