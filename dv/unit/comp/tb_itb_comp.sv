@@ -425,6 +425,26 @@ module tb_itb_comp;
     out_gap_pct = 40;
     run_phase("random");
 
+    // Reset in mid-traffic, then fresh tiles
+    for (int round = 0; round < 3; round++) begin
+      for (int tile = 0; tile < 30; tile++)
+      add_tile(random_cmd(OP_BLEND, random_dim(), random_dim()));
+      repeat ($urandom_range(1500, 100)) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      cmd_q.delete();
+      p1_q.delete();
+      p2_q.delete();
+      mask_q.delete();
+      exp_q.delete();
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      for (int tile = 0; tile < 30; tile++) begin
+        add_tile(random_cmd(itb_opkind_e'($urandom_range(2)), random_dim(), random_dim()));
+      end
+      run_phase("after reset");
+    end
+
     // Rate of SRC_OVER with mask on full tiles, no back-pressure
     gap_pct = 0;
     out_gap_pct = 0;

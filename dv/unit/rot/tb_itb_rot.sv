@@ -335,6 +335,27 @@ module tb_itb_rot;
     out_gap_pct = 30;
     run_phase("random");
 
+    // Reset in mid-traffic, then a fresh sequence from a clean buffer
+    for (int round = 0; round < 3; round++) begin
+      for (int unsigned tile = 0; tile < 40; tile++) begin
+        add_tile(make_tile(itb_mode_e'($urandom_range(7)), 1'b0, random_size(), random_size()));
+      end
+      repeat ($urandom_range(2000, 200)) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      cmd_q.delete();
+      in_q.delete();
+      in_tile_q.delete();
+      exp_q.delete();
+      exp_tile_q.delete();
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      for (int unsigned tile = 0; tile < 40; tile++) begin
+        add_tile(make_tile(itb_mode_e'($urandom_range(7)), 1'b0, random_size(), random_size()));
+      end
+      run_phase("after reset");
+    end
+
     // Steady-state rate per mode, no back-pressure
     in_gap_pct  = 0;
     out_gap_pct = 0;
