@@ -1,9 +1,8 @@
-// Compositor. Each tile command pops one beat from every enabled input per output beat and
-// sends four pixels through a fixed pipeline of multiply and divide-by-255 stages: premultiply,
-// global alpha, mask alpha, Porter-Duff factors, saturating sum and an optional reciprocal
-// multiply for straight destinations. FILL and ROP3 use the same pipeline with unit factors and
-// the SRC rule, so every operation has the same latency. Beats are issued only against free
-// output queue entries, so the pipeline itself never stalls.
+// Compositor with a fixed pipeline of multiply and divide-by-255 stages: premultiply, global
+// alpha, mask alpha, Porter-Duff factors, saturating sum and a reciprocal multiply for straight
+// destinations. FILL and ROP3 run through the same stages with unit factors and the SRC rule,
+// so every operation has one latency. A beat is popped from every enabled input together and
+// only against a free output queue entry, so the pipeline itself never stalls.
 module itb_comp
   import itb_pkg::*;
 (

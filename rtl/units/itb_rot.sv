@@ -1,9 +1,8 @@
 // Rotation tile buffer of one source pipe. A tile is written through the buffer's current
-// address map and read through that map composed with the tile's own mode, and the composed
-// map becomes the current one, so the next tile lands in the slots the previous tile is being
-// read from. A write waits until the read frontier of the previous tile has passed its slots.
-// Four skewed banks give four pixels per clock in row and in column order, and pass tiles
-// (slice mode) stream through unchanged.
+// address map and read through that map composed with the tile's own mode, which then becomes
+// the current map, so the next tile lands in the slots the previous one is being read from,
+// just behind its read frontier. Four skewed banks give four pixels per clock in row and in
+// column order, and pass tiles (slice mode) stream through unchanged.
 module itb_rot
   import itb_pkg::*;
 (
