@@ -1,8 +1,8 @@
 // Destination packer. Pixels are converted to the destination format and marked for writing
 // when they fall inside the window and the clips, then placed into 32-byte beats at their byte
 // addresses, one row at a time. A one-beat look-ahead cuts bursts at row ends, at 128-byte
-// lines, after four beats and around beats with no strobe, which are dropped. Nothing is kept
-// from one tile to the next, and an end-of-job marker leaves as a single beat.
+// lines and around beats with no strobe, which are dropped. Nothing is kept from one tile to
+// the next, and an end-of-job marker leaves as a single beat.
 module itb_pack
   import itb_pkg::*;
 (
