@@ -58,6 +58,7 @@ module tb_axi_mem
     bit [SID_W-1:0]  user;
     bit [2:0]        prot;
     int              queue;
+    tb_job           owner;
   } burst_t;
 
   localparam int IDS = 1 << ID_W;
@@ -179,6 +180,8 @@ module tb_axi_mem
       b.user = i_aruser;
       b.prot = i_arprot;
       b.queue = tb_scoreboard::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
+      b.owner = tb_scoreboard::last_owner;
+      tb_scoreboard::read_issued(b.owner);
       if (b.queue >= 0) begin
         queue_reads[b.queue]++;
         if (queue_reads[b.queue] > tb_scoreboard::rd_cap[b.queue])
@@ -204,6 +207,7 @@ module tb_axi_mem
         outstanding_reads--;
         if (read_active.id != 0) outstanding_surface_reads--;
         if (read_active.queue >= 0) queue_reads[read_active.queue]--;
+        tb_scoreboard::read_done(read_active.owner);
       end
     end
     if (o_rvalid && !i_rready) return;

@@ -87,6 +87,7 @@ package tb_itb_env_pkg;
     bit              prepared;
     tb_job           prev;
     int              outstanding_writes;
+    int              outstanding_reads;
     longint unsigned stop_cycle;
     bit              reads_surfaces;
     bit              first_mismatch_seen;
@@ -316,6 +317,7 @@ package tb_itb_env_pkg;
       hi = addr + 64'(beats * 32);
       read_bursts++;
       owner = null;
+      last_owner = null;
       candidates = 0;
 
       // Match on the stream the ID names, and failing that, report it and match on any stream
@@ -354,6 +356,7 @@ package tb_itb_env_pkg;
         return -1;
       end
       queue_read_bytes[owner.queue] += 64'(beats * 32);
+      last_owner = owner;
       if (id == 0) return -1;
       if (owner.first_read_cycle == 0) owner.first_read_cycle = cycle;
 
@@ -364,6 +367,17 @@ package tb_itb_env_pkg;
                                owner.name(), addr, owner.prev.name()));
       if (candidates == 1) prepare(owner);
       return owner.queue;
+    endfunction
+
+    // Owner of the last read burst, or null, and read bursts in flight per job
+    static tb_job last_owner;
+
+    static function void read_issued(tb_job job);
+      if (job != null) job.outstanding_reads++;
+    endfunction
+
+    static function void read_done(tb_job job);
+      if (job != null) job.outstanding_reads--;
     endfunction
 
     // Write bursts in flight per queue, in AW order, for the fence

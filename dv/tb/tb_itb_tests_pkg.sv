@@ -1054,6 +1054,9 @@ package tb_itb_tests_pkg;
       longint unsigned addr;
       int index;
       host_of(q).wait_fault(q, syn, addr, index);
+      if (job.outstanding_reads != 0 || job.outstanding_writes != 0)
+        tb_run::fail($sformatf("%s: queue halted with %0d read and %0d write bursts of the job outstanding",
+                               job.name(), job.outstanding_reads, job.outstanding_writes));
       if (syn != syn_expected || index != job.index)
         tb_run::fail($sformatf("%s: syndrome 0x%02h index %0d, expected 0x%02h index %0d", job.name(),
                                syn, index, syn_expected, job.index));
