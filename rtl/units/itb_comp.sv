@@ -44,7 +44,9 @@ module itb_comp
   typedef chan_t [CHANS-1:0] pixel_t;
   typedef prod_t [CHANS-1:0] pixel_prod_t;
   typedef logic [RECIP_W-1:0] recip_t;
-  typedef logic [255:0][RECIP_W-1:0] recip_table_t;
+  localparam int unsigned RECIP_BANKS = 4;
+  localparam int unsigned RECIP_BANK_DEPTH = 64;
+  typedef logic [RECIP_BANKS-1:0][RECIP_BANK_DEPTH-1:0][RECIP_W-1:0] recip_table_t;
 
   // Per-beat control that travels with the data
   typedef struct packed {
@@ -57,17 +59,28 @@ module itb_comp
     logic       eot;
   } ctl_t;
 
-  // Reciprocals for un-premultiplying, computed at elaboration
+  // Reciprocals for un-premultiplying, computed at elaboration. The table is
+  // split into four 64-entry banks so no single ROM exceeds the flow's
+  // 4,096-bit limit for memories that are not macros.
   function automatic recip_table_t make_recip();
     recip_table_t table_value;
-    table_value[0] = '0;
+    table_value[0][0] = '0;
     for (int unsigned alpha = 1; alpha < 256; alpha++) begin
-      table_value[alpha] = RECIP_W'((255 * 65536 + alpha / 2) / alpha);
+      table_value[alpha/RECIP_BANK_DEPTH][alpha%RECIP_BANK_DEPTH] =
+          RECIP_W'((255 * 65536 + alpha / 2) / alpha);
     end
     return table_value;
   endfunction
 
   localparam recip_table_t RECIP = make_recip();
+
+  function automatic recip_t recip_lookup(chan_t alpha);
+    recip_t [RECIP_BANKS-1:0] bank_value;
+    for (int unsigned bank = 0; bank < RECIP_BANKS; bank++) begin
+      bank_value[bank] = RECIP[bank][alpha[5:0]];
+    end
+    return bank_value[alpha[7:6]];
+  endfunction
 
   function automatic chan_t div255(prod_t value);
     logic [PROD_W+CHAN_W-1:0] sum;
@@ -419,7 +432,7 @@ module itb_comp
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      recip11_r[lane] <= RECIP[sum10_r[lane][ALPHA]];
+      recip11_r[lane] <= recip_lookup(sum10_r[lane][ALPHA]);
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         recip_prod12_r[lane][chan] <=
             RECIP_PROD_W'(sum11_r[lane][chan]) * RECIP_PROD_W'(recip11_r[lane]) + RECIP_ROUND;
