@@ -119,19 +119,24 @@ Every read is an INCR burst of one to four 32-byte beats (``ARSIZE`` = 5,
 128-byte line, so it never crosses a 4 KB page either. ``ARCACHE`` is
 ``0b0011`` (normal, non-cacheable, bufferable).
 
-ARID names the read stream, not the queue. Reads of one stream come from any
-queue in turn.
+ARID names the read stream, not the queue. A stream is a plane of one of the
+two source pipes, or the mask. Reads of one stream come from any queue in turn.
 
 ====  ===============================================================
 ARID  Stream
 ====  ===============================================================
 0     Descriptors and table blocks (CLUT, filter coefficients, CSC)
-1     Source 1, plane 0
-2     Source 1, plane 1 (chroma of two-plane 4:2:0)
-3     Source 2 or destination read back, plane 0
-4     Source 2 or destination read back, plane 1
+1     Pipe 1, plane 0
+2     Pipe 1, plane 1 (chroma of two-plane 4:2:0)
+3     Pipe 2, plane 0
+4     Pipe 2, plane 1
 5     Mask
 ====  ===============================================================
+
+Source 1 is normally read through pipe 1 and source 2 (or the destination
+read back) through pipe 2. A job with one source that runs in tile mode uses
+both pipes for that source, tile by tile, so source 1 is then read on IDs 1
+and 3 (and 2 and 4 for its chroma). Which tiles go to which pipe is free.
 
 The memory must return the data of one ID in request order. Data of
 different IDs may be interleaved and reordered freely. ``RREADY`` is high in
