@@ -1048,6 +1048,8 @@ package tb_itb_tests_pkg;
 
     // Faults
 
+    // A bus fault names a burst that meets [lo, hi), which may start earlier in the
+    // same 128-byte line
     task automatic check_fault(int q, tb_job job, int syn_expected, longint unsigned lo,
                                longint unsigned hi);
       int syn;
@@ -1062,7 +1064,7 @@ package tb_itb_tests_pkg;
                                syn, index, syn_expected, job.index));
       if (hi == 0 && addr != 0)
         tb_run::fail($sformatf("%s: FAULT_ADDR 0x%0h, expected 0", job.name(), addr));
-      if (hi != 0 && (addr < (lo & ~64'h1F) || addr >= hi || addr % 32 != 0))
+      if (hi != 0 && (addr < (lo & ~64'h7F) || addr >= hi || addr % 32 != 0))
         tb_run::fail($sformatf("%s: FAULT_ADDR 0x%010h is not a burst address in 0x%010h..0x%010h",
                                job.name(), addr, lo, hi));
     endtask
