@@ -175,29 +175,26 @@ package tb_itb_env_pkg;
       any = id < 0;
       if ((any || id == 0) && lo >= (slot & ~64'h1F) && hi <= slot + DESC_BYTES) return 1;
       if (!reads_surfaces || rejected || d.op == OP_FILL) return 0;
-      if ((any || id == 1) && d.src1_en && tb_ref::uses_s(d) && surf_has(d.src1, lo, hi)) return 1;
-      if ((any || id == 3) && d.src2_en && !d.src2_is_dst && tb_ref::uses_d(d) &&
-          surf_has(d.src2, lo, hi))
+      if ((any || id == 1) && tb_ref::reads_src1(d) && surf_has(d.src1, lo, hi)) return 1;
+      if ((any || id == 3) && tb_ref::reads_src1(d) && !tb_ref::reads_src2(d) && !tb_ref::reads_back(d) &&
+          surf_has(d.src1, lo, hi))
         return 1;
-      if ((any || id == 3) && d.src2_en && d.src2_is_dst && tb_ref::uses_d(d) && surf_has(d.dst, lo, hi))
-        return 1;
-      if ((any || id == 5) && tb_ref::uses_mask(d) && surf_has(d.mask, lo, hi)) return 1;
+      if ((any || id == 3) && tb_ref::reads_src2(d) && surf_has(d.src2, lo, hi)) return 1;
+      if ((any || id == 3) && tb_ref::reads_back(d) && surf_has(tb_ref::dst_plane(d), lo, hi)) return 1;
+      if ((any || id == 5) && tb_ref::reads_mask(d) && surf_has(d.mask, lo, hi)) return 1;
       if ((any || id == 0) && d.load_clut && lo >= d.table_addr && hi <= d.table_addr + 64'h400) return 1;
       if ((any || id == 0) && d.load_coef && lo >= d.table_addr + 64'h400 && hi <= d.table_addr + 64'hA20)
         return 1;
       return 0;
     endfunction
 
-    // Bytes [lo, hi) lie in an enabled surface that the operation does not use
+    // Bytes [lo, hi) lie in an enabled surface of a FILL job, which reads nothing
     function bit reads_unused(longint unsigned lo, longint unsigned hi);
-      if (rejected) return 0;
-      if (d.src1_en && !(d.op != OP_FILL && tb_ref::uses_s(d)) && surf_has(d.src1, lo, hi)) return 1;
-      if (d.src2_en && !d.src2_is_dst && !(d.op != OP_FILL && tb_ref::uses_d(d)) &&
-          surf_has(d.src2, lo, hi))
-        return 1;
-      if (d.src2_en && d.src2_is_dst && !(d.op != OP_FILL && tb_ref::uses_d(d)) && surf_has(d.dst, lo, hi))
-        return 1;
-      if (d.mask_en && !tb_ref::uses_mask(d) && surf_has(d.mask, lo, hi)) return 1;
+      if (rejected || d.op != OP_FILL) return 0;
+      if (d.src1_en && surf_has(d.src1, lo, hi)) return 1;
+      if (d.src2_en && !d.src2_is_dst && surf_has(d.src2, lo, hi)) return 1;
+      if (d.src2_en && d.src2_is_dst && surf_has(tb_ref::dst_plane(d), lo, hi)) return 1;
+      if (d.mask_en && surf_has(d.mask, lo, hi)) return 1;
       return 0;
     endfunction
   endclass
@@ -215,6 +212,7 @@ package tb_itb_env_pkg;
     static longint unsigned queue_read_bytes[QUEUES];
     static longint unsigned queue_write_bytes[QUEUES];
     static bit stream_check = 1;
+    static tb_job last_owner;
     static int rd_cap[QUEUES] = '{default: 88};
 
     static function void reset_live();
@@ -333,7 +331,7 @@ package tb_itb_env_pkg;
       if (candidates == 0) begin
         foreach (jobs[i])
           if (jobs[i].reads_unused(addr, hi)) begin
-            tb_run::fail($sformatf("%s reads 0x%010h (%0d beats, ID %0d) of an enabled source its operation does not use",
+            tb_run::fail($sformatf("%s reads 0x%010h (%0d beats, ID %0d) of an enabled surface, but a FILL reads nothing",
                                    jobs[i].name(), addr, beats, id));
             return -1;
           end
@@ -369,8 +367,7 @@ package tb_itb_env_pkg;
       return owner.queue;
     endfunction
 
-    // Owner of the last read burst, or null, and read bursts in flight per job
-    static tb_job last_owner;
+    // Read bursts in flight per job
 
     static function void read_issued(tb_job job);
       if (job != null) job.outstanding_reads++;
@@ -816,9 +813,15 @@ package tb_itb_env_pkg;
         rd(q, REG_IRQ_STATUS, status);
         wr(q, REG_IRQ_STATUS, status);
         if (status & IRQ_FAULT) begin
+          bit [31:0] index;
+          string what;
           rd(q, REG_FAULT_SYN, word);
-          tb_run::fail($sformatf("%s: queue %0d faulted unexpectedly with syndrome 0x%02h", name, q,
-                                 word[7:0]));
+          rd(q, REG_FAULT_INDEX, index);
+          what = "";
+          foreach (s.open[i])
+            if (s.open[i].index == int'(index)) what = {s.open[i].name(), ", ", s.open[i].d.describe()};
+          tb_run::fail($sformatf("%s: queue %0d faulted unexpectedly with syndrome 0x%02h at index %0d (%s)",
+                                 name, q, word[7:0], index, what));
           return;
         end
         collect(q);

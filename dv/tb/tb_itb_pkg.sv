@@ -475,8 +475,9 @@ package tb_itb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("op %0d rule %0d rop %02x mode %0d dst %0dx%0d at (%0d,%0d) of %0dx%0d",
-                       op, rule, rop, mode, dst.w, dst.h, dst.x, dst.y, dst.width, dst.height);
+      return $sformatf("op %0d rule %0d rop %02x mode %0d dst %0dx%0d at (%0d,%0d) of %0dx%0d csc %0d/%0d/%0d",
+                       op, rule, rop, mode, dst.w, dst.h, dst.x, dst.y, dst.width, dst.height, csc1,
+                       csc2, cscd);
     endfunction
   endclass
 

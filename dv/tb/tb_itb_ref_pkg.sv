@@ -97,21 +97,30 @@ package tb_itb_ref_pkg;
       return fetch(s, s.x + ci, s.y + cj);
     endfunction
 
-    // Operands the operation depends on
-    static function bit uses_s(tb_desc d);
-      if (d.op == OP_BLEND) return d.rule != PD_CLEAR && d.rule != PD_DST;
-      if (d.op == OP_ROP) return ((d.rop >> 2) & 8'h33) != (d.rop & 8'h33);
-      return 0;
+    // Surfaces present and read. FILL reads nothing, and BLEND and ROP read every
+    // enabled surface that is not solid, whether the rule needs it or not.
+    static function bit reads_src1(tb_desc d);
+      return d.op != OP_FILL && d.src1_en && !d.src1.solid;
     endfunction
 
-    static function bit uses_d(tb_desc d);
-      if (d.op == OP_BLEND) return d.rule != PD_CLEAR && d.rule != PD_SRC;
-      if (d.op == OP_ROP) return ((d.rop >> 1) & 8'h55) != (d.rop & 8'h55);
-      return 0;
+    static function bit reads_src2(tb_desc d);
+      return d.op != OP_FILL && d.src2_en && !d.src2_is_dst && !d.src2.solid;
     endfunction
 
-    static function bit uses_mask(tb_desc d);
-      return d.op == OP_BLEND && d.mask_en;
+    static function bit reads_back(tb_desc d);
+      return d.op != OP_FILL && d.src2_en && d.src2_is_dst;
+    endfunction
+
+    static function bit reads_mask(tb_desc d);
+      return d.op != OP_FILL && d.mask_en && !d.mask.solid;
+    endfunction
+
+    // The destination as a source for the read back, where SOLID has no meaning
+    static function tb_surf_t dst_plane(tb_desc d);
+      tb_surf_t s;
+      s = d.dst;
+      s.solid = 0;
+      return s;
     endfunction
 
     // One area pass over a line of n inputs to n_out outputs
@@ -358,8 +367,8 @@ package tb_itb_ref_pkg;
         return;
       end
       span(d.dst, wx0, wy0, wx1, wy1, dlo, dhi);
-      s_read = uses_s(d) && d.src1_en && !d.src1.solid;
-      d_read = uses_d(d) && d.src2_en && !d.src2_is_dst && !d.src2.solid;
+      s_read = reads_src1(d);
+      d_read = reads_src2(d);
       flagged = 0;
       largest = 0;
       if (s_read && meets(d.src1, dlo, dhi)) begin
@@ -371,11 +380,6 @@ package tb_itb_ref_pkg;
         flagged++;
         plane = d.src2;
         translation = d.mode == 0 && d.hstep2 == STEP_ONE && d.vstep2 == STEP_ONE;
-      end
-      if (uses_mask(d) && meets(d.mask, dlo, dhi)) begin
-        flagged++;
-        plane = d.mask;
-        translation = 0;
       end
       if (flagged == 0) begin
         compute_image(d, result);
@@ -476,13 +480,13 @@ package tb_itb_ref_pkg;
           map_mode(d.mode, x, y, wp, hp, u, v);
           s = d.src1_en ? img1[v*wp+u] : 32'h0;
           if (d.src2_is_dst) begin
-            dp = fetch(d.dst, d.dst.x + x, d.dst.y + y);
+            dp = fetch(dst_plane(d), d.dst.x + x, d.dst.y + y);
             d_premul = d.dst.premul;
           end else begin
             dp = d.src2_en ? img2[v*wp+u] : 32'h0;
             d_premul = d.src2.premul;
           end
-          m = d.mask_en ? int'(rect_sample(d.mask, x, y) >> 24) : 255;
+          m = (d.op == OP_BLEND && d.mask_en) ? int'(rect_sample(d.mask, x, y) >> 24) : 255;
           if (d.op == OP_BLEND) begin
             o = blend(d, s, d.src1.premul, dp, d_premul, m);
           end else if (d.op == OP_ROP) begin

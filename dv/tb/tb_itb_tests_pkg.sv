@@ -386,11 +386,12 @@ package tb_itb_tests_pkg;
       run_jobs(3, list);
       if (tb_run::errors > 0) return;
 
-      // A zero-area destination rect is rejected as BAD_GEOMETRY
-      d = fill_job(with_rect(surface(32, 32), 4, 4, 0, 10), tb_rng::word());
-      expect_rejected(3, d, SYN_BAD_GEOMETRY);
-      d = copy_job(source_for(0, 10, 1), with_rect(surface(32, 32), 4, 4, 10, 0));
-      expect_rejected(3, d, SYN_BAD_GEOMETRY);
+      // Empty destination rects are not checked and complete with 0 bytes
+      list.delete();
+      list.push_back(fill_job(with_rect(surface(32, 32), 4, 4, 0, 10), tb_rng::word()));
+      list.push_back(copy_job(source_for(0, 10, 1), with_rect(surface(32, 32), 4, 4, 10, 0)));
+      list.push_back(fill_job(with_rect(surface(32, 32), 0, 0, 0, 0), tb_rng::word()));
+      run_jobs(3, list);
     endtask
 
     // Submit one job that must halt the queue with a syndrome, then resume
@@ -1175,21 +1176,17 @@ package tb_itb_tests_pkg;
     // One illegal descriptor per syndrome, none of which may touch memory
     task automatic test_err_illegal();
       tb_desc d;
+      tb_desc list[$];
+      tb_surf_t dst;
       setup(4);
       d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
       d.src1.fmt = 15;
-      expect_rejected(4, d, SYN_BAD_FORMAT);
-      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
-      d.csc1 = 8;
       expect_rejected(4, d, SYN_BAD_FORMAT);
       d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
       d.dst.fmt = FMT_CLUT8;
       expect_rejected(4, d, SYN_BAD_DST_FMT);
       d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
       d.dst.fmt = FMT_MONO1;
-      expect_rejected(4, d, SYN_BAD_DST_FMT);
-      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
-      d.dst.solid = 1;
       expect_rejected(4, d, SYN_BAD_DST_FMT);
       d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
       d.op = 3;
@@ -1214,16 +1211,19 @@ package tb_itb_tests_pkg;
       d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
       d.src1.x = d.src1.width - 4;
       expect_rejected(4, d, SYN_BAD_GEOMETRY);
-      d = fill_job(with_rect(surface(8, 8), 8, 0, 4, 4), 1);
-      expect_rejected(4, d, SYN_BAD_GEOMETRY);
-      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
-      d.dst.stride = 28;
-      expect_rejected(4, d, SYN_BAD_GEOMETRY);
       d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), 1);
       d.dst.base += 2;
       expect_rejected(4, d, SYN_BAD_GEOMETRY);
       d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
       d.src1.w = 0;
+      expect_rejected(4, d, SYN_BAD_GEOMETRY);
+      dst = with_rect(surface(32, 8), 0, 0, 32, 8);
+      d = copy_job(source_for(0, 32, 8), dst);
+      d.rule = PD_SRC_OVER;
+      d.src2 = source_for(0, 32, 8);
+      d.src2_en = 1;
+      d.mask = with_rect(make_surf(dst.base + 64'(dst.stride), FMT_A8, 32, 4, dst.stride), 0, 0, 32, 4);
+      d.mask_en = 1;
       expect_rejected(4, d, SYN_BAD_GEOMETRY);
       d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
       d.src1.swz = 8'hE0;
@@ -1238,16 +1238,47 @@ package tb_itb_tests_pkg;
       d.src1_en = 0;
       expect_rejected(4, d, SYN_BAD_SOURCES);
       d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.rule = PD_CLEAR;
+      d.src1_en = 0;
+      expect_rejected(4, d, SYN_BAD_SOURCES);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
       d.mask = with_rect(surface(8, 8), 0, 0, 8, 8);
       d.mask_en = 1;
       expect_rejected(4, d, SYN_BAD_MASK);
 
-      // The queue still works, and an unused illegal source is ignored
+      // A present surface is checked even when the operation does not need it
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.src2 = source_for(0, 8, 8);
+      d.src2.fmt = 31;
+      d.src2_en = 1;
+      expect_rejected(4, d, SYN_BAD_FORMAT);
+      d = new();
+      d.op = OP_ROP;
+      d.rop = 8'hCC;
+      d.src1 = source_for(0, 8, 8);
+      d.src1_en = 1;
+      d.dst = with_rect(surface(8, 8), 0, 0, 8, 8);
+      d.mask = with_rect(surface(8, 8), 0, 0, 8, 8);
+      d.mask_en = 1;
+      expect_rejected(4, d, SYN_BAD_MASK);
+
+      // Legal look-alikes: a CSC code on an RGB source, SOLID on the destination, a
+      // destination rect outside its surface, and junk in a surface that is not present
+      d = fill_job(with_rect(surface(8, 8), 0, 0, 8, 8), tb_rng::word());
+      d.dst.solid = 1;
+      list.push_back(d);
+      list.push_back(fill_job(with_rect(surface(8, 8), 8, 3, 4, 4), tb_rng::word()));
+      list.push_back(copy_job(source_for(0, 5, 5), with_rect(surface(8, 8), 3, 9, 5, 5)));
       d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
       d.src2.fmt = 31;
       d.src2.swz = 8'h00;
-      d.src2_en = 1;
-      run_one(4, d);
+      d.mask.fmt = 31;
+      list.push_back(d);
+      d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
+      d.csc1 = 8;
+      d.cscd = 15;
+      list.push_back(d);
+      run_jobs(4, list);
     endtask
 
     task automatic test_abort_resume();
