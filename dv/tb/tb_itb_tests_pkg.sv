@@ -1318,9 +1318,25 @@ package tb_itb_tests_pkg;
           infotainment.wait_idle(7);
         end
       join
+
+      // ABORT and RESUME in one write act on the state before it, so a running job
+      // is aborted and a halted queue resumes
+      job = infotainment.submit(7, copy_job(source_for(0, 512, 32), with_rect(surface(512, 32), 0, 0, 512, 32)), 1);
+      infotainment.doorbell(7);
+      waited = 0;
+      while (job.bytes_written == 0 && waited < 400000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      bus.write(7 * QUEUE_PAGE + REG_CTRL, CTRL_ENABLE | CTRL_ABORT | CTRL_RESUME, 4'hF, 3'b010, resp);
+      job.stop_writes(vif.cycle);
+      check_fault(7, job, SYN_ABORT, 0, 0);
+      infotainment.wr(7, REG_CTRL, CTRL_ENABLE | CTRL_ABORT | CTRL_RESUME);
+      void'(infotainment.drop_failed(7));
+      run_one(7, fill_job(surface(24, 8), tb_rng::word()));
+      expect_read(7 * QUEUE_PAGE + REG_FAULT_SYN, 3'b010, SYN_ABORT, RESP_OKAY, "FAULT_SYN kept after RESUME");
     endtask
 
-    // Reset in mid-traffic, then every port in the first cycle after reset
     // Present a write and a read together and note the cycle of each handshake. With
     // in_reset set they are presented in the last reset cycle.
     task automatic present_access(bit in_reset, output int times[5]);
