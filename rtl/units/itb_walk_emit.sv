@@ -104,8 +104,8 @@ module itb_walk_emit
     logic [PIPES-1:0][TILEDIM_W-1:0] adv;
   } plan_t;
 
-  // Plan entries
-  plan_t               plan_r        [ENTRIES];
+  // Plan entries, packed so synthesis keeps them as registers rather than a memory
+  plan_t [ENTRIES-1:0] plan_r;
   logic  [ENTRIES-1:0] allocated_r;
   logic  [ENTRIES-1:0] mapped_r;
   logic  [ENTRIES-1:0] fetched_r;
