@@ -1,0 +1,23 @@
+# Grant legality: unbounded (abc pdr). Progress: bounded (abc bmc3, depth 40), grant within 12 cycles.
+[tasks]
+legal
+progress
+
+[options]
+legal: mode prove
+progress: mode bmc
+progress: depth 40
+
+[engines]
+legal: abc pdr
+progress: abc bmc3
+
+[script]
+legal: read_slang -D FORMAL -G PROGRESS=0 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
+progress: read_slang -D FORMAL -G PROGRESS=1 -G CHARGE_DELAY=4 -G GRANT_BOUND=12 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
+prep -top itb_sched_props
+
+[files]
+../../rtl/common/itb_pkg.sv
+../../rtl/units/itb_sched.sv
+itb_sched_props.sv

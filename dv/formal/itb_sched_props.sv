@@ -1,0 +1,158 @@
+// Grant legality and single-queue progress of itb_sched
+module itb_sched_props
+  import itb_pkg::*;
+#(
+    parameter bit PROGRESS = 1'b0,
+    parameter int unsigned CHARGE_DELAY = 4,
+    parameter int unsigned GRANT_BOUND = 12
+) (
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input itb_qcfg_t   [QUEUES-1:0] i_qcfg,
+    input logic        [QUEUES-1:0] i_backlog,
+    input logic        [QUEUES-1:0] i_eligible,
+    input logic                     i_grant_ready,
+    input logic                     i_charge_valid,
+    input itb_charge_t              i_charge,
+    input itb_queue_t               i_target
+);
+
+  localparam int unsigned QUANTUM_SHIFT = 10;
+  localparam int unsigned DELAY_W = $clog2(CHARGE_DELAY + 1);
+
+  logic        [QUEUES-1:0] backlog;
+  logic        [QUEUES-1:0] eligible;
+  logic                     grant_ready;
+  logic                     grant_valid;
+  itb_queue_t               grant_queue;
+  logic                     accept;
+  logic                     charge_valid;
+  itb_charge_t              charge;
+
+  // The walker's eligible bits are a subset of its backlog bits
+  always_comb begin
+    if (PROGRESS) begin
+      backlog     = QUEUES'(1) << i_target;
+      eligible    = backlog;
+      grant_ready = 1'b1;
+    end else begin
+      backlog     = i_backlog;
+      eligible    = i_eligible & i_backlog;
+      grant_ready = i_grant_ready;
+    end
+  end
+
+  itb_sched u_sched (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_qcfg        (i_qcfg),
+      .i_backlog     (backlog),
+      .i_eligible    (eligible),
+      .o_grant_valid (grant_valid),
+      .i_grant_ready (grant_ready),
+      .o_grant_queue (grant_queue),
+      .i_charge_valid(charge_valid),
+      .i_charge      (charge)
+  );
+
+  assign accept = grant_valid && grant_ready;
+
+  // Progress runs charge each tile within CHARGE_DELAY cycles of its grant, by at
+  // most the queue's quantum, as the walker does at dispatch.
+  logic               charge_due_r;
+  logic [DELAY_W-1:0] charge_wait_r;
+  logic               charge_now;
+  logic [ 16:0]       quantum;
+
+  assign quantum    = 17'({i_qcfg[i_target].weight, QUANTUM_SHIFT'(0)});
+  assign charge_now = charge_due_r && (i_charge_valid || (charge_wait_r == '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_due_r  <= 1'b0;
+      charge_wait_r <= '0;
+    end else if (accept) begin
+      charge_due_r  <= 1'b1;
+      charge_wait_r <= DELAY_W'(CHARGE_DELAY - 1);
+    end else if (charge_now) begin
+      charge_due_r <= 1'b0;
+    end else if (charge_due_r) begin
+      charge_wait_r <= charge_wait_r - 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (PROGRESS) begin
+      charge_valid = charge_now;
+      charge.queue = i_target;
+      charge.bytes = (i_charge.bytes > quantum) ? quantum : i_charge.bytes;
+    end else begin
+      charge_valid = i_charge_valid;
+      charge       = i_charge;
+    end
+  end
+
+  // Cycles the target queue has waited for a grant
+  logic [7:0] waited_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || accept) waited_r <= '0;
+    else if (waited_r != 8'hFF) waited_r <= waited_r + 1'b1;
+  end
+
+`ifdef FORMAL
+  // Reset in the first cycle, constant configuration in progress runs
+  logic init_r;
+
+  initial init_r = 1'b1;
+
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+  end
+
+  always @(posedge i_clk) begin
+    if (PROGRESS && !init_r) begin
+      assume (i_target == $past(i_target));
+      assume (i_qcfg == $past(i_qcfg));
+    end
+  end
+
+  always_comb begin
+    if (PROGRESS) assume (i_qcfg[i_target].weight != '0);
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      if (grant_valid) assert (eligible[grant_queue]);
+      if (grant_valid) assert (backlog[grant_queue]);
+      if (grant_valid) assert (!u_sched.pending_r[grant_queue]);
+      if (grant_valid) assert (u_sched.positive[grant_queue]);
+      if (PROGRESS) assert (waited_r < 8'(GRANT_BOUND));
+      if (PROGRESS && grant_valid) assert (grant_queue == i_target);
+    end
+  end
+`endif
+
+`ifdef VERILATOR
+  // Concurrent copies
+  p_grant_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> eligible[grant_queue]);
+  p_grant_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> backlog[grant_queue]);
+  p_grant_uncharged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_valid |-> !u_sched.pending_r[grant_queue]);
+  p_grant_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_valid |-> u_sched.positive[grant_queue]);
+  p_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      PROGRESS |-> waited_r < 8'(GRANT_BOUND));
+  p_progress_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      PROGRESS && grant_valid |-> grant_queue == i_target);
+`endif
+
+endmodule
