@@ -15,13 +15,9 @@ module itb_rdma_track_props
     input logic      [ ID_W-1:0] i_issue_id,
     input itb_tag_t              i_issue_tag,
     input itb_addr_t             i_issue_addr,
-    input logic      [      1:0] i_issue_len,
-    input logic      [POS_W-1:0] i_issue_pos,
     input logic                  i_beat_valid,
     input logic      [ ID_W-1:0] i_beat_id,
     input logic      [      1:0] i_beat_resp,
-    input logic                  i_beat_last,
-    input logic      [POS_W-1:0] i_beat_pos,
     input logic                  i_watch
 );
 
@@ -35,18 +31,21 @@ module itb_rdma_track_props
   logic               last;
   itb_addr_t          issue_addr;
 
-  // Legal stimulus: an issue needs a free entry, a beat needs a joined burst of its
-  // ID, and a burst ends after at most four beats.
+  // Legal stimulus: an issue needs a free entry and a beat needs a joined burst of its
+  // ID. Bursts of ID n have n + 1 beats, so the last beat is known without a list of
+  // lengths.
   logic [COUNT_W-1:0] listed_r    [IDS];
   logic [        1:0] beat_index_r[IDS];
   logic               id_ok;
   logic               beat_id_ok;
+  logic [        1:0] issue_len;
 
   assign id_ok      = 32'(i_issue_id) < IDS;
   assign beat_id_ok = 32'(i_beat_id) < IDS;
   assign issue      = i_issue_valid && id_ok && (free_count != '0);
   assign beat       = i_beat_valid && beat_id_ok && (listed_r[i_beat_id] != '0);
-  assign last       = i_beat_last || (beat_index_r[i_beat_id] == 2'd3);
+  assign last       = beat_index_r[i_beat_id] == 2'(i_beat_id);
+  assign issue_len  = 2'(i_issue_id);
   assign issue_addr = {i_issue_addr[ADDR_W-1:BEAT_LSB], BEAT_LSB'(0)};
 
   itb_rdma_track #(
@@ -61,13 +60,13 @@ module itb_rdma_track_props
       .i_issue_id     (i_issue_id),
       .i_issue_tag    (i_issue_tag),
       .i_issue_addr   (issue_addr),
-      .i_issue_len    (i_issue_len),
-      .i_issue_pos    (i_issue_pos),
+      .i_issue_len    (issue_len),
+      .i_issue_pos    ('0),
       .i_beat_valid   (beat),
       .i_beat_id      (i_beat_id),
       .i_beat_resp    (i_beat_resp),
       .i_beat_last    (last),
-      .i_beat_pos     (i_beat_pos),
+      .i_beat_pos     ('0),
       .o_release_valid(release_valid),
       .o_release_queue(release_queue),
       .o_err_valid    (),

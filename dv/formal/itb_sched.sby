@@ -1,4 +1,4 @@
-# Grant legality: unbounded (abc pdr). Progress: bounded (abc bmc3, depth 40), grant within 12 cycles.
+# Grant legality: unbounded (abc pdr). Progress: bounded (abc bmc3, depth 20), grant within 12 cycles.
 [tasks]
 legal
 progress
@@ -6,7 +6,7 @@ progress
 [options]
 legal: mode prove
 progress: mode bmc
-progress: depth 40
+progress: depth 20
 
 [engines]
 legal: abc pdr

@@ -1,0 +1,341 @@
+// Random-stimulus run of the formal wrappers, so their concurrent copies run in Verilator
+`timescale 1ns / 1ps
+module tb_formal_sva
+  import itb_pkg::*;
+;
+
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned QCFG_BITS = $bits(itb_qcfg_t) * QUEUES;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  // Wide random values
+  function automatic logic [QCFG_BITS-1:0] random_qcfg();
+    logic [QCFG_BITS-1:0] bits;
+    for (int i = 0; i < QCFG_BITS; i += 32) bits[i+:32] = $urandom;
+    return bits;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] random_beat();
+    logic [BEAT_W-1:0] bits;
+    for (int i = 0; i < BEAT_W; i += 32) bits[i+:32] = $urandom;
+    return bits;
+  endfunction
+
+  // Buffers
+  logic [5:0] fifo_valid;
+  logic [5:0] fifo_ready;
+  logic [5:0] fifo_mark;
+
+  itb_fifo_props #(
+      .DEPTH(2)
+  ) u_fifo2 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid[0]),
+      .i_ready(fifo_ready[0]),
+      .i_mark (fifo_mark[0])
+  );
+
+  itb_fifo_props #(
+      .DEPTH(3)
+  ) u_fifo3 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid[1]),
+      .i_ready(fifo_ready[1]),
+      .i_mark (fifo_mark[1])
+  );
+
+  itb_fifo_props #(
+      .DEPTH(4)
+  ) u_fifo4 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid[2]),
+      .i_ready(fifo_ready[2]),
+      .i_mark (fifo_mark[2])
+  );
+
+  itb_skid_props u_skid (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid[3]),
+      .i_ready(fifo_ready[3]),
+      .i_mark (fifo_mark[3])
+  );
+
+  // Read tracker
+  logic      rt_issue_valid;
+  logic      rt_issue_id;
+  itb_tag_t  rt_issue_tag;
+  itb_addr_t rt_issue_addr;
+  logic      rt_beat_valid;
+  logic      rt_beat_id;
+  logic [1:0] rt_beat_resp;
+  logic      rt_watch;
+
+  itb_rdma_track_props #(
+      .ENTRIES(4),
+      .IDS    (2)
+  ) u_rdma_track (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_issue_valid(rt_issue_valid),
+      .i_issue_id   (rt_issue_id),
+      .i_issue_tag  (rt_issue_tag),
+      .i_issue_addr (rt_issue_addr),
+      .i_beat_valid (rt_beat_valid),
+      .i_beat_id    (rt_beat_id),
+      .i_beat_resp  (rt_beat_resp),
+      .i_watch      (rt_watch)
+  );
+
+  // Read DMA with a small in-order memory
+  logic [QCFG_BITS-1:0] rd_qcfg;
+  logic                 rd_dreq_valid;
+  itb_dreq_t            rd_dreq;
+  logic                 rd_rdseg_valid;
+  itb_rdseg_t           rd_rdseg;
+  logic [4:0]           rd_rbeat_ready;
+  logic                 rd_arready;
+  logic                 rd_rvalid;
+  logic [AXI_ID_W-1:0]  rd_rid;
+  logic [BEAT_W-1:0]    rd_rdata;
+  logic [1:0]           rd_rresp;
+  logic                 rd_rlast;
+
+  itb_rdma_props u_rdma (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_qcfg       (rd_qcfg),
+      .i_dreq_valid (rd_dreq_valid),
+      .i_dreq       (rd_dreq),
+      .i_rdseg_valid(rd_rdseg_valid),
+      .i_rdseg      (rd_rdseg),
+      .i_rbeat_ready(rd_rbeat_ready),
+      .i_rd_arready (rd_arready),
+      .i_rd_rvalid  (rd_rvalid),
+      .i_rd_rid     (rd_rid),
+      .i_rd_rdata   (rd_rdata),
+      .i_rd_rresp   (rd_rresp),
+      .i_rd_rlast   (rd_rlast)
+  );
+
+  // Accepted ARs are answered in issue order, one beat a cycle
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    int                  beats;
+  } ar_entry_t;
+
+  ar_entry_t ar_queue[$];
+  int        beat_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_queue.delete();
+      beat_count <= 0;
+    end else begin
+      if (u_rdma.arvalid && rd_arready) begin
+        ar_queue.push_back('{id: u_rdma.u_rdma.o_rd_arid, beats: int'(u_rdma.u_rdma.o_rd_arlen) + 1});
+      end
+      if (rd_rvalid) begin
+        if (rd_rlast) begin
+          void'(ar_queue.pop_front());
+          beat_count <= 0;
+        end else begin
+          beat_count <= beat_count + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rd_rvalid = 1'b0;
+    rd_rid    = '0;
+    rd_rlast  = 1'b0;
+    if (rst_n && (ar_queue.size() != 0) && respond) begin
+      rd_rvalid = 1'b1;
+      rd_rid    = ar_queue[0].id;
+      rd_rlast  = (beat_count + 1) == ar_queue[0].beats;
+    end
+  end
+
+  logic respond;
+
+  // Write tracker
+  logic       wt_push_valid;
+  itb_tag_t   wt_push_tag;
+  logic [1:0] wt_push_addr;
+  logic       wt_push_record;
+  logic       wt_bvalid;
+  logic [3:0] wt_bid;
+  logic [1:0] wt_bresp;
+  logic       wt_watch;
+
+  itb_wdma_track_props u_wdma_track (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_push_valid (wt_push_valid),
+      .i_push_tag   (wt_push_tag),
+      .i_push_addr  (wt_push_addr),
+      .i_push_record(wt_push_record),
+      .i_bvalid     (wt_bvalid),
+      .i_bid        (wt_bid),
+      .i_bresp      (wt_bresp),
+      .i_watch      (wt_watch)
+  );
+
+  // Write DMA
+  logic              wd_beat_valid;
+  logic              wd_beat_eoj;
+  logic              wd_beat_last;
+  itb_tag_t          wd_beat_tag;
+  logic [34:0]       wd_beat_line;
+  logic [TAGS-1:0]   wd_aborted;
+  logic              wd_awready;
+  logic              wd_wready;
+  logic              wd_bvalid;
+  logic [3:0]        wd_bid;
+  logic [1:0]        wd_bresp;
+
+  itb_wdma_props u_wdma (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_beat_valid(wd_beat_valid),
+      .i_beat_eoj  (wd_beat_eoj),
+      .i_beat_last (wd_beat_last),
+      .i_beat_tag  (wd_beat_tag),
+      .i_beat_line (wd_beat_line),
+      .i_aborted   (wd_aborted),
+      .i_wr_awready(wd_awready),
+      .i_wr_wready (wd_wready),
+      .i_wr_bvalid (wd_bvalid),
+      .i_wr_bid    (wd_bid),
+      .i_wr_bresp  (wd_bresp)
+  );
+
+  // Scheduler, free inputs and the single-queue progress setup
+  logic [QCFG_BITS-1:0] sc_qcfg;
+  logic [QCFG_BITS-1:0] sp_qcfg;
+  logic [QUEUES-1:0]    sc_backlog;
+  logic [QUEUES-1:0]    sc_eligible;
+  logic                 sc_grant_ready;
+  logic                 sc_charge_valid;
+  itb_charge_t          sc_charge;
+  itb_queue_t           sp_target;
+
+  itb_sched_props #(
+      .PROGRESS(1'b0)
+  ) u_sched_legal (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_qcfg        (sc_qcfg),
+      .i_backlog     (sc_backlog),
+      .i_eligible    (sc_eligible),
+      .i_grant_ready (sc_grant_ready),
+      .i_charge_valid(sc_charge_valid),
+      .i_charge      (sc_charge),
+      .i_target      (sp_target)
+  );
+
+  itb_sched_props #(
+      .PROGRESS    (1'b1),
+      .CHARGE_DELAY(4),
+      .GRANT_BOUND (12)
+  ) u_sched_progress (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_qcfg        (sp_qcfg),
+      .i_backlog     (sc_backlog),
+      .i_eligible    (sc_eligible),
+      .i_grant_ready (sc_grant_ready),
+      .i_charge_valid(sc_charge_valid),
+      .i_charge      (sc_charge),
+      .i_target      (sp_target)
+  );
+
+  // Stimulus. Configuration of the progress run changes only in reset.
+  task automatic drive();
+    itb_qcfg_t [QUEUES-1:0] qcfg;
+    fifo_valid      = 6'($urandom);
+    fifo_ready      = 6'($urandom);
+    fifo_mark       = 6'($urandom);
+    rt_issue_valid  = 1'($urandom);
+    rt_issue_id     = 1'($urandom);
+    rt_issue_tag    = itb_tag_t'($urandom);
+    rt_issue_addr   = {8'($urandom), 32'($urandom)};
+    rt_beat_valid   = 1'($urandom);
+    rt_beat_id      = 1'($urandom);
+    rt_beat_resp    = 2'($urandom);
+    rt_watch        = ($urandom % 8) == 0;
+    rd_dreq_valid   = ($urandom % 4) == 0;
+    rd_dreq         = itb_dreq_t'({$urandom, $urandom, $urandom});
+    rd_rdseg_valid  = ($urandom % 4) == 0;
+    rd_rdseg        = itb_rdseg_t'({$urandom, $urandom, $urandom, $urandom});
+    rd_rdseg.bytes  = 13'($urandom % 600);
+    rd_rbeat_ready  = 5'($urandom);
+    rd_arready      = 1'($urandom);
+    respond         = ($urandom % 3) != 0;
+    rd_rdata        = random_beat();
+    rd_rresp        = (($urandom % 16) == 0) ? RESP_SLVERR : RESP_OKAY;
+    wt_push_valid   = 1'($urandom);
+    wt_push_tag     = itb_tag_t'($urandom);
+    wt_push_addr    = 2'($urandom);
+    wt_push_record  = 1'($urandom);
+    wt_bvalid       = 1'($urandom);
+    wt_bid          = 4'($urandom);
+    wt_bresp        = 2'($urandom);
+    wt_watch        = ($urandom % 8) == 0;
+    wd_beat_valid   = 1'($urandom);
+    wd_beat_eoj     = ($urandom % 8) == 0;
+    wd_beat_last    = 1'($urandom);
+    wd_beat_tag     = itb_tag_t'($urandom % 4);
+    wd_beat_line    = 35'($urandom);
+    wd_aborted      = (($urandom % 64) == 0) ? TAGS'($urandom) : '0;
+    wd_awready      = 1'($urandom);
+    wd_wready       = 1'($urandom);
+    wd_bvalid       = 1'($urandom);
+    wd_bid          = 4'($urandom % 2);
+    wd_bresp        = (($urandom % 16) == 0) ? RESP_SLVERR : RESP_OKAY;
+    sc_backlog      = 16'($urandom);
+    sc_eligible     = 16'($urandom);
+    sc_grant_ready  = 1'($urandom);
+    sc_charge_valid = 1'($urandom);
+    sc_charge       = itb_charge_t'($urandom);
+    qcfg            = random_qcfg();
+    for (int q = 0; q < QUEUES; q++) if (qcfg[q].weight == '0) qcfg[q].weight = 5'd1;
+    sc_qcfg = qcfg;
+  endtask
+
+  task automatic configure();
+    itb_qcfg_t [QUEUES-1:0] qcfg;
+    qcfg = random_qcfg();
+    for (int q = 0; q < QUEUES; q++) if (qcfg[q].weight == '0) qcfg[q].weight = 5'd1;
+    sp_qcfg   = qcfg;
+    rd_qcfg   = random_qcfg();
+    sp_target = itb_queue_t'($urandom);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    configure();
+    drive();
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if ((cycle % 5000) < 4) begin
+        rst_n = 1'b0;
+        configure();
+      end else begin
+        rst_n = 1'b1;
+      end
+      drive();
+    end
+    $display("tb_formal_sva: %0d cycles done", CYCLES);
+    $finish;
+  end
+
+endmodule
