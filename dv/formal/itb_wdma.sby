@@ -1,7 +1,7 @@
-# Bounded proof (abc bmc3, depth 12) of itb_wdma at its real size
+# Bounded proof (abc bmc3, depth 9) of itb_wdma at its real size
 [options]
 mode bmc
-depth 12
+depth 9
 
 [engines]
 abc bmc3

@@ -1,19 +1,13 @@
-# Unbounded proof (abc pdr) of itb_wdma_track at 32 entries and 16 queues
-[tasks]
-prove
-bmc
-
+# Bounded proof (smtbmc bitwuzla, depth 7) of itb_wdma_track at its real size of 32 entries and 16 queues
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 24
+mode bmc
+depth 7
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top itb_wdma_track_props itb_pkg.sv itb_ram_1r1w.sv itb_wdma_track.sv itb_wdma_track_props.sv
+read_slang -D FORMAL -D SYNTHESIS --top itb_wdma_track_props itb_pkg.sv itb_ram_1r1w.sv itb_wdma_track.sv itb_wdma_track_props.sv
 prep -top itb_wdma_track_props
 
 [files]

@@ -45,5 +45,22 @@ for proof in "${proofs[@]}"; do
   printf '%s %s (%ds)\n' "$result" "$name" "$((SECONDS - start))"
 done
 
+# Concurrent copies of the properties under random stimulus in Verilator
+start=$SECONDS
+sva="$build/sva"
+mkdir -p "$sva"
+if (cd "$root" && verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+  --top-module tb_formal_sva -f "$here/sva.f" -Mdir "$sva/obj" -j 2 -o tb_formal_sva) \
+  >"$sva/build.log" 2>&1 &&
+  timeout "$limit" "$sva/obj/tb_formal_sva" >"$sva/run.log" 2>&1 &&
+  grep -q "cycles done" "$sva/run.log" && ! grep -q "%Error" "$sva/run.log"; then
+  result=PASS
+  passed=$((passed + 1))
+else
+  result=FAIL
+  failed=$((failed + 1))
+fi
+printf '%s tb_formal_sva (%ds)\n' "$result" "$((SECONDS - start))"
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
