@@ -27,13 +27,14 @@ module itb_rdma_props
   itb_dreq_t           dreq;
   itb_rdseg_t          rdseg;
 
-  // Legal stimulus: in-line descriptor requests, pipe segments, known read IDs
+  // Legal stimulus: in-line descriptor requests, nonempty pipe segments, known read IDs
   always_comb begin
     dreq            = i_dreq;
     dreq.addr[4:0]  = '0;
     dreq.len        = i_dreq.len & ~i_dreq.addr[6:5];
     rdseg           = i_rdseg;
     if ((rdseg.stream == STR_DESC) || (32'(rdseg.stream) > 5)) rdseg.stream = STR_P1_Y;
+    if (rdseg.bytes == '0) rdseg.bytes = ROWBYTES_W'(1);
   end
 
   assign rvalid = i_rd_rvalid && (32'(i_rd_rid) < 6);

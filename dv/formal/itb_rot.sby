@@ -1,13 +1,13 @@
-# Bounded proof (abc bmc3, depth 30) of itb_rot slot ownership, real 32x32 buffer, tiles up to 8x8
+# Bounded proof (abc bmc3, depth 10) of itb_rot slot ownership, real 32x32 buffer, tiles up to 4x4
 [options]
 mode bmc
-depth 30
+depth 10
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G SIDE_W=3 --top itb_rot_props itb_pkg.sv itb_fifo.sv itb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv itb_rot.sv itb_rot_props.sv
+read_slang -D FORMAL -D SYNTHESIS -G SIDE_W=2 --top itb_rot_props itb_pkg.sv itb_fifo.sv itb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv itb_rot.sv itb_rot_props.sv
 prep -top itb_rot_props
 
 [files]

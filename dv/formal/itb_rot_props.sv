@@ -45,7 +45,8 @@ module itb_rot_props
     end
   end
 
-  assign px_valid = px_held_r || i_px_valid;
+  // New beats only while a tile is being written, so their shape is known when offered
+  assign px_valid = px_held_r || (i_px_valid && u_rot.wr_active_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

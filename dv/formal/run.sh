@@ -19,6 +19,7 @@ proofs=(
   "itb_wdma.sby"
   "itb_sched.sby legal"
   "itb_sched.sby progress"
+  "itb_rot.sby"
 )
 
 mkdir -p "$build"

@@ -218,6 +218,31 @@ module tb_formal_sva
       .i_wr_bresp  (wd_bresp)
   );
 
+  // Rotation buffer, full tile sizes
+  logic      ro_cmd_valid;
+  itb_mode_e ro_cmd_mode;
+  logic      ro_cmd_pass;
+  logic [4:0] ro_cmd_w;
+  logic [4:0] ro_cmd_h;
+  logic      ro_px_valid;
+  logic      ro_px_eot;
+  logic      ro_px_ready;
+
+  itb_rot_props #(
+      .SIDE_W(5)
+  ) u_rot (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cmd_valid(ro_cmd_valid),
+      .i_cmd_mode (ro_cmd_mode),
+      .i_cmd_pass (ro_cmd_pass),
+      .i_cmd_w    (ro_cmd_w),
+      .i_cmd_h    (ro_cmd_h),
+      .i_px_valid (ro_px_valid),
+      .i_px_eot   (ro_px_eot),
+      .i_px_ready (ro_px_ready)
+  );
+
   // Scheduler, free inputs and the single-queue progress setup
   logic [QCFG_BITS-1:0] sc_qcfg;
   logic [QCFG_BITS-1:0] sp_qcfg;
@@ -301,6 +326,14 @@ module tb_formal_sva
     wd_bvalid       = 1'($urandom);
     wd_bid          = 4'($urandom % 2);
     wd_bresp        = (($urandom % 16) == 0) ? RESP_SLVERR : RESP_OKAY;
+    ro_cmd_valid    = 1'($urandom);
+    ro_cmd_mode     = itb_mode_e'($urandom % 8);
+    ro_cmd_pass     = ($urandom % 4) == 0;
+    ro_cmd_w        = (($urandom % 4) == 0) ? 5'd31 : 5'($urandom % 8);
+    ro_cmd_h        = (($urandom % 4) == 0) ? 5'd31 : 5'($urandom % 8);
+    ro_px_valid     = ($urandom % 4) != 0;
+    ro_px_eot       = ($urandom % 16) == 0;
+    ro_px_ready     = ($urandom % 4) != 0;
     sc_backlog      = 16'($urandom);
     sc_eligible     = 16'($urandom);
     sc_grant_ready  = 1'($urandom);

@@ -22,6 +22,7 @@ out (240 s by default, `PROOF_TIMEOUT`) or is left undecided counts as FAIL.
 | `itb_wdma.sby` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | a response or a skip never takes a tag's burst count below zero, a retirement only with the tag's count at zero, every accepted B has a tracked burst |
 | `itb_sched.sby legal` | itb_sched, real size | abc pdr | unbounded | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit |
 | `itb_sched.sby progress` | itb_sched, real size | abc bmc3 | bounded, depth 20 | one backlogged queue that stays eligible with ready high is granted within 12 cycles of its last grant or of reset |
+| `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | a slot is written only when empty or read in the same cycle, and read only when written |
 
 ## How the checks work
 
@@ -34,6 +35,9 @@ The trackers get a shadow ownership bit per entry, set on allocation and cleared
 and one watched burst picked by a free input. The wrapper counts the bursts ahead of the
 watched one in its ID (or queue) and checks that its release comes on its own last beat or
 B response and carries its own fields.
+
+The itb_rot proof follows one slot (bank and address) picked freely at the start, which
+stands for every slot, while the Verilator copy keeps a shadow bit for all 1,024 slots.
 
 In `itb_rdma.sby` the tracker outputs and the stream buffers are cut to free values with
 `cutpoint`, so the arbitration checks hold for any free count, release and buffer state at
@@ -53,5 +57,6 @@ walker charges a tile at dispatch.
 
 ## Not covered
 
-The itb_rot slot ownership is not proved here. The tracker proofs are bounded because the
-bounded runs grow quickly past these depths and PDR did not converge within a few minutes.
+The tracker, write DMA and itb_rot proofs are bounded because the bounded runs grow quickly
+past these depths and PDR did not converge within a few minutes. The itb_rot depth covers
+the first tiles after reset only, and its full tiles run only in the Verilator bench.
