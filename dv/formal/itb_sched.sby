@@ -1,4 +1,4 @@
-# Grant legality: unbounded (abc pdr). Progress: bounded (abc bmc3, depth 20), grant within 12 cycles.
+# Grant legality: unbounded (abc pdr). Progress: bounded (abc bmc3, depth 20), grant within 8 cycles (a bound of 7 fails).
 [tasks]
 legal
 progress
@@ -14,7 +14,7 @@ progress: abc bmc3
 
 [script]
 legal: read_slang -D FORMAL -G PROGRESS=0 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
-progress: read_slang -D FORMAL -G PROGRESS=1 -G CHARGE_DELAY=4 -G GRANT_BOUND=12 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
+progress: read_slang -D FORMAL -G PROGRESS=1 -G CHARGE_DELAY=4 -G GRANT_BOUND=8 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
 prep -top itb_sched_props
 
 [files]

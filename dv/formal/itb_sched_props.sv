@@ -4,7 +4,7 @@ module itb_sched_props
 #(
     parameter bit PROGRESS = 1'b0,
     parameter int unsigned CHARGE_DELAY = 4,
-    parameter int unsigned GRANT_BOUND = 12
+    parameter int unsigned GRANT_BOUND = 8
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,

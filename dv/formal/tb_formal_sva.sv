@@ -4,7 +4,7 @@ module tb_formal_sva
   import itb_pkg::*;
 ;
 
-  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned CYCLES = 100000;
   localparam int unsigned QCFG_BITS = $bits(itb_qcfg_t) * QUEUES;
 
   logic clk = 1'b0;
@@ -270,7 +270,7 @@ module tb_formal_sva
   itb_sched_props #(
       .PROGRESS    (1'b1),
       .CHARGE_DELAY(4),
-      .GRANT_BOUND (12)
+      .GRANT_BOUND (8)
   ) u_sched_progress (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -359,7 +359,7 @@ module tb_formal_sva
     drive();
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      if ((cycle % 5000) < 4) begin
+      if ((cycle % 10000) < 4) begin
         rst_n = 1'b0;
         configure();
       end else begin

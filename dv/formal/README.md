@@ -21,7 +21,7 @@ out (240 s by default, `PROOF_TIMEOUT`) or is left undecided counts as FAIL.
 | `itb_wdma_track.sby` | itb_wdma_track, real size (32 entries) | smtbmc bitwuzla | bounded, depth 7 | ownership as for the read tracker, per-queue counts match, a B response returns the tag, address, kind and response of the burst it belongs to |
 | `itb_wdma.sby` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | a response or a skip never takes a tag's burst count below zero, a retirement only with the tag's count at zero, every accepted B has a tracked burst |
 | `itb_sched.sby legal` | itb_sched, real size | abc pdr | unbounded | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit |
-| `itb_sched.sby progress` | itb_sched, real size | abc bmc3 | bounded, depth 20 | one backlogged queue that stays eligible with ready high is granted within 12 cycles of its last grant or of reset |
+| `itb_sched.sby progress` | itb_sched, real size | abc bmc3 | bounded, depth 20 | one backlogged queue that stays eligible with ready high is granted within 8 cycles of its last grant or of reset (7 fails at step 12) |
 | `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | a slot is written only when empty or read in the same cycle, and read only when written |
 
 ## How the checks work
