@@ -90,10 +90,7 @@ module itb_unpack_mask
   logic [  COUNT_W-1:0]             ext_n;
   logic                             ext_eol;
   logic                             ext_eot;
-  // A solid row already carries its alpha in every lane.
-  // verilator lint_off UNUSEDSIGNAL
   logic                             ext_solid;
-  // verilator lint_on UNUSEDSIGNAL
   logic [   SIDE_W-1:0]             ext_side;
 
   itb_unpack_window #(
@@ -140,11 +137,10 @@ module itb_unpack_mask
     exp_px.eot = ext_eot;
     for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
       exp_px.px[lane] = '0;
-      // A solid mask and A8 both carry the alpha byte as is.
-      case (ext_fmt)
-        FMT_A8:  exp_px.px[lane][PX_W-1-:CHAN_W] = ext_lanes[lane];
-        default: exp_px.px[lane][PX_W-1-:CHAN_W] = ext_lanes[lane];
-      endcase
+      // A solid row passes its alpha through whatever its format field holds
+      if (ext_solid || (ext_fmt == FMT_A8)) begin
+        exp_px.px[lane][PX_W-1-:CHAN_W] = ext_lanes[lane];
+      end
     end
   end
 

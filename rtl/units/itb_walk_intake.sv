@@ -96,6 +96,7 @@ module itb_walk_intake
   logic                       in_overlap_r;
   logic                       in_read1_r;
   logic                       in_read2_r;
+  logic                       in_readm_r;
   logic          [       2:0] in_bpp1_r;
   logic          [       2:0] in_bpp2_r;
   logic          [       2:0] in_bppm_r;
@@ -141,6 +142,7 @@ module itb_walk_intake
       in_overlap_r <= i_job.overlap;
       in_read1_r   <= !i_job.src1.solid;
       in_read2_r   <= i_job.src2_is_dst || !i_job.src2.solid;
+      in_readm_r   <= !i_job.mask.solid;
       in_bpp1_r    <= fmt_bpp(i_job.src1.fmt);
       in_bpp2_r    <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
       in_bppm_r    <= fmt_bpp(i_job.mask.fmt);
@@ -206,7 +208,7 @@ module itb_walk_intake
     // Mask formats below a byte count as one byte per pixel
     box_load_r <= 5'(in_use1_r && in_read1_r ? in_bpp1_r : 3'd0) +
         5'(in_use2_r && in_read2_r ? in_bpp2_r : 3'd0) +
-        5'(in_usem_r ? mask_bpp : 3'd0);
+        5'(in_usem_r && in_readm_r ? mask_bpp : 3'd0);
   end
 
   // Window, walk mode and tile shape

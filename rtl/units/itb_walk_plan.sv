@@ -129,14 +129,15 @@ module itb_walk_plan
           slot_solid[slot] = i_job.src2.solid;
         end
         SEL_DST, SEL_MASK: begin
-          slot_surf[slot] = (sel[slot] == SEL_DST) ? i_job.dst : i_job.mask;
-          slot_h[slot]    = UNIT_STEP;
-          slot_v[slot]    = UNIT_STEP;
-          slot_u0[slot]   = i_dx0;
-          slot_v0[slot]   = i_dy0;
-          slot_iw[slot]   = i_tw;
-          slot_ih[slot]   = i_th;
-          slot_down[slot] = 1'b0;
+          slot_surf[slot]  = (sel[slot] == SEL_DST) ? i_job.dst : i_job.mask;
+          slot_solid[slot] = (sel[slot] == SEL_MASK) && i_job.mask.solid;
+          slot_h[slot]     = UNIT_STEP;
+          slot_v[slot]     = UNIT_STEP;
+          slot_u0[slot]    = i_dx0;
+          slot_v0[slot]    = i_dy0;
+          slot_iw[slot]    = i_tw;
+          slot_ih[slot]    = i_th;
+          slot_down[slot]  = 1'b0;
         end
         default: begin
           slot_h[slot]    = UNIT_STEP;
@@ -153,6 +154,10 @@ module itb_walk_plan
         slot_h[slot] = UNIT_STEP;
         slot_v[slot] = UNIT_STEP;
       end
+
+      // A unit step is a plain copy whatever its filter bit says
+      if (slot_h[slot].step == STEP_ONE) slot_h[slot].poly = 1'b0;
+      if (slot_v[slot].step == STEP_ONE) slot_v[slot].poly = 1'b0;
     end
   end
 
