@@ -179,6 +179,8 @@ module itb_desc
   logic        [  TAGS-1:0]               aborted_r;
   logic        [  TAGS-1:0]               discard_r;
   logic        [  TAGS-1:0]               discard_nxt;
+  logic        [  TAGS-1:0]               retire_wait_r;
+  logic        [  TAGS-1:0]               retire_wait_nxt;
   logic        [  TAGS-1:0]               waive_r;
   logic        [  TAGS-1:0]               irq_r;
   logic        [  TAGS-1:0]               overlap_r;
@@ -542,6 +544,20 @@ module itb_desc
   logic [QUEUES-1:0] drop_go;
   logic [QUEUES-1:0] resume_go;
 
+  // Failed retirements. A record write error comes with its retirement or after
+  // it, so a job that is not yet faulted waits in DRAIN until its fault is taken.
+  logic [  TAGS-1:0] retire_ok;
+  logic [  TAGS-1:0] retire_failed;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      logic hit;
+      hit = i_retire_valid && (tag_index(i_retire.tag) == TAG_W'(t));
+      retire_ok[t] = hit && i_retire.ok;
+      retire_failed[t] = (hit && !i_retire.ok) || retire_wait_r[t];
+    end
+  end
+
   // In HALT a younger job still finishes. A completion sets DONE and is skipped at
   // RESUME, and a fault is dropped so the job runs again. RESUME waits for it.
   always_comb begin
@@ -564,6 +580,7 @@ module itb_desc
       state_nxt[t] = state_r[t];
       handed_nxt[t] = handed_r[t] || (hand_go && (hand_tag == TAG_W'(t)));
       discard_nxt[t] = discard_r[t];
+      retire_wait_nxt[t] = 1'b0;
 
       case (state_r[t])
         JS_IDLE: begin
@@ -595,8 +612,11 @@ module itb_desc
           else if (job_accept && (tag_index(job_r.tag) == TAG_W'(t))) state_nxt[t] = JS_RUN;
         end
         JS_RUN, JS_DRAIN: begin
-          if (i_retire_valid && (tag_index(i_retire.tag) == TAG_W'(t))) begin
-            state_nxt[t] = i_retire.ok ? JS_RECORD : JS_HALT;
+          if (retire_ok[t]) begin
+            state_nxt[t] = JS_RECORD;
+          end else if (retire_failed[t]) begin
+            if (faulted) state_nxt[t] = JS_HALT;
+            else retire_wait_nxt[t] = 1'b1;
           end else if (i_walk_done_valid && (tag_index(i_walk_done_tag) == TAG_W'(t))) begin
             state_nxt[t] = JS_DRAIN;
           end
@@ -620,15 +640,17 @@ module itb_desc
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < TAGS; t++) begin
       if (!i_rst_n) begin
-        state_r[t]   <= JS_IDLE;
+        state_r[t] <= JS_IDLE;
         faulted_r[t] <= 1'b0;
-        handed_r[t]  <= 1'b0;
+        handed_r[t] <= 1'b0;
         aborted_r[t] <= 1'b0;
         discard_r[t] <= 1'b0;
+        retire_wait_r[t] <= 1'b0;
       end else begin
-        state_r[t]   <= state_nxt[t];
-        handed_r[t]  <= handed_nxt[t];
+        state_r[t] <= state_nxt[t];
+        handed_r[t] <= handed_nxt[t];
         discard_r[t] <= discard_nxt[t];
+        retire_wait_r[t] <= retire_wait_nxt[t];
 
         if (fetch_go && (fetch_go_tag == TAG_W'(t))) faulted_r[t] <= 1'b0;
         else if (fault_new[t] || (check_result && (read_tag_r == TAG_W'(t)) &&
@@ -636,9 +658,14 @@ module itb_desc
           faulted_r[t] <= 1'b1;
         end
 
-        // A fault that lands after the walker took the job is reported as an abort to it
-        if (i_retire_valid && (tag_index(i_retire.tag) == TAG_W'(t))) aborted_r[t] <= 1'b0;
-        else if (fault_new[t] && handed_nxt[t] && (state_r[t] != JS_FETCH)) aborted_r[t] <= 1'b1;
+        // A fault that lands after the walker took the job is reported as an abort
+        // to it, unless wdma has retired the job already
+        if (i_retire_valid && (tag_index(i_retire.tag) == TAG_W'(t))) begin
+          aborted_r[t] <= 1'b0;
+        end else if (fault_new[t] && handed_nxt[t] && (state_r[t] != JS_FETCH) &&
+                     !retire_wait_r[t]) begin
+          aborted_r[t] <= 1'b1;
+        end
       end
     end
   end
@@ -746,8 +773,10 @@ module itb_desc
   )] == JS_DRAIN));
   a_retire_not_ok_faulted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid && !i_retire.ok |-> faulted_r[tag_index(
-      i_retire.tag
+      i_retire_valid && !i_retire.ok |=> faulted_r[tag_index(
+      $past(i_retire.tag)
+  )] || retire_wait_r[tag_index(
+      $past(i_retire.tag)
   )]);
   a_walk_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done_valid |-> state_r[tag_index(
@@ -762,6 +791,9 @@ module itb_desc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (state_r[t] != JS_HALT) && (state_nxt[t] == JS_HALT) |->
         (state_r[t] >= JS_FETCH) && (state_r[t] <= JS_DRAIN));
+    a_retire_wait_walker :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        retire_wait_r[t] |-> !faulted_r[t] && ((state_r[t] == JS_RUN) || (state_r[t] == JS_DRAIN)));
     a_halt_faulted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[t] == JS_HALT |-> faulted_r[t]);
     a_job_context_free :
