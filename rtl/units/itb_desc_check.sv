@@ -29,6 +29,7 @@ module itb_desc_check
   localparam int unsigned HIGH_W = ADDR_W - LOW_W;
   localparam logic [STEP_W-1:0] STEP_MIN = STEP_W'(32'h0010_0000);
   localparam logic [STEP_W-1:0] STEP_MAX = STEP_W'(32'h1000_0000);
+  localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(32'h0100_0000);
   localparam int unsigned PD_LAST = 12;
   localparam logic [1:0] OPKIND_RESERVED = 2'd3;
 
@@ -40,8 +41,24 @@ module itb_desc_check
     return seen == 4'hF;
   endfunction
 
+  function automatic logic swizzled(itb_fmt_e fmt);
+    return (fmt == FMT_ARGB8888) || (fmt == FMT_YUV444) || (fmt == FMT_YUV422);
+  endfunction
+
+  function automatic logic is_yuv(itb_fmt_e fmt);
+    return (fmt == FMT_YUV444) || (fmt == FMT_YUV422) || (fmt == FMT_YUV420_2P);
+  endfunction
+
+  function automatic logic csc_bad(itb_csc_e csc);
+    return 4'(csc) > 4'(CSC_CUSTOM);
+  endfunction
+
   function automatic logic step_ok(logic [STEP_W-1:0] step);
     return (step >= STEP_MIN) && (step <= STEP_MAX);
+  endfunction
+
+  function automatic logic poly_on(logic poly, logic [STEP_W-1:0] step);
+    return poly && (step != STEP_ONE);
   endfunction
 
   function automatic logic rect_inside(itb_coord_t x, itb_coord_t y, itb_coord_t w, itb_coord_t h,
@@ -115,17 +132,20 @@ module itb_desc_check
   always_comb begin
     itb_fmt_e dst_fmt;
     itb_fmt_e mask_fmt;
+    logic     readback;
     logic     bad_csc;
     dst_fmt = i_job.dst.fmt;
     mask_fmt = i_job.mask.fmt;
+    readback = i_job.src2_en && i_job.src2_is_dst;
 
     bad_dst_fmt = (dst_fmt == FMT_A1) || (dst_fmt == FMT_MONO1) || (dst_fmt == FMT_MONO2) ||
         (dst_fmt == FMT_MONO4) || (dst_fmt == FMT_CLUT8);
 
-    // CSC2 also applies to the destination read back
-    bad_csc = (used[SURF_SRC1] && (4'(i_job.csc1) > 4'(CSC_CUSTOM))) ||
-        (i_job.src2_en && (i_job.src2_is_dst || !i_job.src2.solid) &&
-         (4'(i_job.csc2) > 4'(CSC_CUSTOM))) || (4'(i_job.cscd) > 4'(CSC_CUSTOM));
+    // A CSC code counts only on a YUV surface, and CSC2 also covers the read back
+    bad_csc = (used[SURF_SRC1] && is_yuv(i_job.src1.fmt) && csc_bad(i_job.csc1)) ||
+        (used[SURF_SRC2] && is_yuv(i_job.src2.fmt) && csc_bad(i_job.csc2)) ||
+        (readback && is_yuv(dst_fmt) && csc_bad(i_job.csc2)) ||
+        (is_yuv(dst_fmt) && csc_bad(i_job.cscd));
 
     // Only ARGB8888 surfaces and the A8 mask are built so far
     bad_format = bad_csc || ((dst_fmt != FMT_ARGB8888) && !bad_dst_fmt) ||
@@ -139,9 +159,11 @@ module itb_desc_check
     bad_step = (used[SURF_SRC1] && !(step_ok(i_job.s1_h.step) && step_ok(i_job.s1_v.step))) ||
         (used[SURF_SRC2] && !(step_ok(i_job.s2_h.step) && step_ok(i_job.s2_v.step)));
 
-    // Polyphase is not built yet, so it is refused at any step
-    bad_polyphase = (used[SURF_SRC1] && (i_job.s1_h.poly || i_job.s1_v.poly)) ||
-        (used[SURF_SRC2] && (i_job.s2_h.poly || i_job.s2_v.poly));
+    // Polyphase is not built yet. An axis at step 1.0 is a plain copy whatever its filter bit.
+    bad_polyphase = (used[SURF_SRC1] && (poly_on(i_job.s1_h.poly, i_job.s1_h.step) ||
+                                         poly_on(i_job.s1_v.poly, i_job.s1_v.step))) ||
+        (used[SURF_SRC2] &&
+         (poly_on(i_job.s2_h.poly, i_job.s2_h.step) || poly_on(i_job.s2_v.poly, i_job.s2_v.step)));
 
     // The destination rect may be empty or leave the surface, only its window is written
     for (int i = 0; i < SURFACES; i++) begin
@@ -153,8 +175,9 @@ module itb_desc_check
         (used[SURF_SRC2] && !(rect_ok[SURF_SRC2] && aligned_ok[SURF_SRC2])) ||
         (used[SURF_MASK] && !rect_ok[SURF_MASK]) || !aligned_ok[SURF_DST];
 
-    bad_swizzle = (used[SURF_SRC1] && !swizzle_ok(i_job.src1.swizzle)) ||
-        (used[SURF_SRC2] && !swizzle_ok(i_job.src2.swizzle)) || !swizzle_ok(i_job.dst.swizzle);
+    bad_swizzle = (used[SURF_SRC1] && swizzled(i_job.src1.fmt) && !swizzle_ok(i_job.src1.swizzle))
+        || (used[SURF_SRC2] && swizzled(i_job.src2.fmt) && !swizzle_ok(i_job.src2.swizzle)) ||
+        (swizzled(dst_fmt) && !swizzle_ok(i_job.dst.swizzle));
 
     bad_sources = 1'b0;
     if (i_job.opkind == OP_BLEND) begin
