@@ -1,7 +1,7 @@
-# Bounded proof (abc bmc3, depth 10) of itb_rdma_track at 4 entries and 2 IDs
+# Bounded proof (abc bmc3, depth 12) of itb_rdma_track at 4 entries and 2 IDs
 [options]
 mode bmc
-depth 10
+depth 12
 
 [engines]
 abc bmc3

@@ -7,8 +7,9 @@ concurrent SVA under `ifdef VERILATOR`, and `tb_formal_sva.sv` drives every wrap
 random stimulus so those copies run in Verilator with `--assert`.
 
 `dv/formal/run.sh` runs every proof and the Verilator bench and prints one PASS or FAIL
-line each, then a count. Work directories go to `build/formal`. A proof that errors, times
-out (240 s by default, `PROOF_TIMEOUT`) or is left undecided counts as FAIL.
+line each, then a count. The whole run takes about five minutes on two cores. Work
+directories go to `build/formal`. A proof that errors, times out (240 s by default,
+`PROOF_TIMEOUT`) or is left undecided counts as FAIL.
 
 ## Proofs
 
@@ -16,7 +17,7 @@ out (240 s by default, `PROOF_TIMEOUT`) or is left undecided counts as FAIL.
 | --- | --- | --- | --- | --- |
 | `itb_fifo.sby depth2/3/4` | itb_fifo, DEPTH 2, 3, 4, 2-bit data | abc pdr | unbounded | marked entries read once and in order, count equals a reference count and never exceeds DEPTH, valid and ready agree with the count |
 | `itb_skid.sby` | itb_skid, 2-bit data | abc pdr | unbounded | as for the FIFO, with a capacity of two |
-| `itb_rdma_track.sby` | itb_rdma_track, 4 entries, 2 IDs | abc bmc3 | bounded, depth 10 | no entry allocated while owned, every release frees an owned entry, free count plus outstanding bursts equals the entry count, a watched burst releases its own entry and queue one cycle after its last beat and no earlier |
+| `itb_rdma_track.sby` | itb_rdma_track, 4 entries, 2 IDs | abc bmc3 | bounded, depth 12 | no entry allocated while owned, every release frees an owned entry, free count plus outstanding bursts equals the entry count, a watched burst releases its own entry and queue one cycle after its last beat and no earlier |
 | `itb_rdma.sby` | itb_rdma, real size | abc pdr | unbounded | a pipe burst is granted only with more than four free entries, a descriptor burst only with one, at most one grant per cycle, every issue is under its queue's cap, no ready or valid in reset |
 | `itb_wdma_track.sby` | itb_wdma_track, real size (32 entries) | smtbmc bitwuzla | bounded, depth 7 | ownership as for the read tracker, per-queue counts match, a B response returns the tag, address, kind and response of the burst it belongs to |
 | `itb_wdma.sby` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | a response or a skip never takes a tag's burst count below zero, a retirement only with the tag's count at zero, every accepted B has a tracked burst |
@@ -42,7 +43,7 @@ stands for every slot, while the Verilator copy keeps a shadow bit for all 1,024
 In `itb_rdma.sby` the tracker outputs and the stream buffers are cut to free values with
 `cutpoint`, so the arbitration checks hold for any free count, release and buffer state at
 the real 96 entries and 16 queues. Together with the tracker's free-count balance this
-gives the descriptor reserve: a pipe burst is only issued with at least four entries left
+gives the descriptor reserve. A pipe burst is only issued with at least four entries left
 after it, so pipe bursts never hold more than 92 entries.
 
 ## Stimulus rules
@@ -51,9 +52,10 @@ Every wrapper asserts reset in the first cycle. The read tracker sees a burst of
 n + 1 beats and beats only for joined bursts. The write DMA sees bursts inside one 128-byte
 line, end-of-job markers only between bursts, no beat of a job between its marker and its
 retirement, aborts that stay set until retirement, and B responses only after the burst's
-AW and last W beat. The progress run holds the configuration constant with a nonzero
-weight and charges every grant within four cycles with at most one quantum, because the
-walker charges a tile at dispatch.
+AW and last W beat. The rotation buffer is offered a new beat only while a tile is being
+written, with the beat shape of that position. The progress run holds the configuration
+constant with a nonzero weight and charges every grant within four cycles with at most one
+quantum, because the walker charges a tile at dispatch.
 
 ## Not covered
 
