@@ -1,5 +1,6 @@
 dv/tb/tb_itb_pkg.sv
 dv/tb/tb_itb_ref_pkg.sv
+dv/tb/tb_itb_dump_pkg.sv
 dv/tb/tb_ctl_if.sv
 dv/tb/tb_itb_env_pkg.sv
 dv/tb/tb_itb_tests_pkg.sv

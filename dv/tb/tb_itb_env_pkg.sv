@@ -4,6 +4,7 @@
 package tb_itb_env_pkg;
   import tb_itb_pkg::*;
   import tb_itb_ref_pkg::*;
+  import tb_itb_dump_pkg::*;
 
   // Test identity and the first failure
   class tb_run;
@@ -243,6 +244,7 @@ package tb_itb_env_pkg;
       longint unsigned hi;
       if (job.prepared) return;
       job.prepared = 1;
+      if (tb_dump::active()) tb_dump::capture(job.serial, job.d);
       tb_ref::not_modelled = "";
       if (job.check_data) begin
         tb_ref::compute(job.d, job.exp);
@@ -480,6 +482,7 @@ package tb_itb_env_pkg;
         prepare(owner);
         if (!owner.written.exists(a >> 5)) owner.written[a>>5] = 0;
         owner.written[a>>5][a%32] = 1'b1;
+        if (tb_dump::active()) tb_dump::wrote(owner.serial, a, data[b*8+:8]);
         owner.bytes_written++;
         if (owner.check_data && !owner.first_mismatch_seen) begin
           expected = owner.expected_byte(a, x, y);
@@ -537,6 +540,13 @@ package tb_itb_env_pkg;
             break;
           end
         end
+      end
+      if (tb_dump::active()) begin
+        bit other[];
+        other = new[job.snap.size()];
+        foreach (other[i]) other[i] = written_by_other(job, job.snap_lo + 64'(i));
+        tb_dump::finish(tb_run::test_name, tb_run::seed, job.serial, job.queue, job.index, job.d,
+                        job.snap_lo, job.snap, other);
       end
       return ok;
     endfunction

@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Top-level tests with job dumps, checked by the NumPy model and ffmpeg
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+build=${NUMPY_BUILD:-build/numpy}
+binary=${TB_BINARY:-}
+jobs=${JOBS:-$(nproc)}
+timeout_s=${TEST_TIMEOUT:-600}
+tests=(copy_basic modes_paired modes_two_src modes_interleave clip_basic blend_rules rop3 scale_down scale_up repeat overlap random_mix)
+mkdir -p "$build"
+passed=0
+failed=0
+
+verdict() {
+  echo "$1 $2${3:+ $3}"
+  if [ "$1" = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+}
+
+# Tools the checks need
+for tool in python3 ffmpeg; do
+  if command -v "$tool" >/dev/null; then verdict PASS "tool-$tool"; else verdict FAIL "tool-$tool" "not installed"; fi
+done
+if python3 -c "import numpy" 2>/dev/null; then verdict PASS tool-numpy; else verdict FAIL tool-numpy "not installed"; fi
+
+# Testbench build, unless one is given
+if [ -z "$binary" ]; then
+  binary=$build/top/Vtb_itb_top
+  if ! verilator --binary --assert --timing -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
+    -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top -Mdir "$build/top" \
+    >"$build/top.build.log" 2>&1; then
+    verdict FAIL build "see $build/top.build.log"
+    echo "$passed passed, $failed failed"
+    exit 1
+  fi
+fi
+
+# Simulations, each dumping its completed jobs. A test goes on past a scoreboard
+# error so that the model still judges the jobs after it.
+dumps=$build/dumps
+rm -rf "$dumps"
+mkdir -p "$dumps"
+for name in "${tests[@]}"; do
+  seed=$(awk -v t="$name" '$1 == t { print $2; exit }' dv/tests.list)
+  if [ -z "$seed" ]; then
+    echo "FAIL run_$name not in dv/tests.list" >"$build/run_$name.verdict"
+    continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  (
+    log=$build/${name}_s$seed.log
+    if timeout "$timeout_s" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" \
+      +MAX_ERRORS=100 +DUMP_DIR="$dumps" >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
+      echo "PASS run_${name}_s$seed" >"$build/run_$name.verdict"
+    else
+      echo "FAIL run_${name}_s$seed see $log" >"$build/run_$name.verdict"
+    fi
+  ) &
+done
+wait
+for name in "${tests[@]}"; do
+  read -r result label rest <"$build/run_$name.verdict"
+  verdict "$result" "$label" "$rest"
+done
+
+# Model and ffmpeg checks over every dumped job
+python3 dv/model/check_dumps.py --no-summary "$dumps" | tee "$build/checks.txt"
+passed=$((passed + $(grep -c '^PASS' "$build/checks.txt")))
+failed=$((failed + $(grep -c '^FAIL' "$build/checks.txt")))
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,259 @@
+#!/usr/bin/env python3
+"""Checks testbench job dumps against the NumPy model and ffmpeg."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+import numpy as np
+
+import itb_numpy_model as model
+
+# ffmpeg filter for each mode, on rawvideo bgra
+FFMPEG_FILTERS = {
+    1: "transpose=clock",
+    2: "hflip,vflip",
+    3: "transpose=cclock",
+    4: "vflip",
+    5: "hflip",
+    6: "transpose=clock_flip",
+    7: "transpose=cclock_flip",
+}
+BGRA = [3, 2, 1, 0]
+
+
+class Results:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def report(self, ok, name, detail=""):
+        print(f"{'PASS' if ok else 'FAIL'} {name}{' ' + detail if detail else ''}", flush=True)
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+
+
+def ffmpeg_apply(image, mode):
+    """Run one bgra image (h, w, 4) through ffmpeg's filter for the mode."""
+    height, width = image.shape[:2]
+    out_w, out_h = (height, width) if mode in model.ROTATED_MODES else (width, height)
+    command = ["ffmpeg", "-v", "error", "-nostdin", "-f", "rawvideo", "-pix_fmt", "bgra",
+               "-s", f"{width}x{height}", "-i", "-", "-vf", FFMPEG_FILTERS[mode],
+               "-f", "rawvideo", "-pix_fmt", "bgra", "-"]
+    run = subprocess.run(command, input=image.astype(np.uint8).tobytes(), capture_output=True,
+                         check=False)
+    if run.returncode != 0:
+        raise RuntimeError(run.stderr.decode(errors="replace").strip())
+    data = np.frombuffer(run.stdout, dtype=np.uint8)
+    if data.size != out_w * out_h * 4:
+        raise RuntimeError(f"ffmpeg returned {data.size} bytes for {out_w}x{out_h}")
+    return data.reshape(out_h, out_w, 4)
+
+
+def check_ffmpeg_filters(results):
+    """The filter table against the mode table, on a 3x2 image of distinct pixels."""
+    width, height = 3, 2
+    image = np.arange(width * height * 4, dtype=np.uint8).reshape(height, width, 4)
+    bad = []
+    for mode in FFMPEG_FILTERS:
+        out_w, out_h = (height, width) if mode in model.ROTATED_MODES else (width, height)
+        v, u = model.map_mode(mode, out_w, out_h)
+        try:
+            if not np.array_equal(ffmpeg_apply(image, mode), image[v, u]):
+                bad.append(str(mode))
+        except (OSError, RuntimeError) as error:
+            bad.append(f"{mode} ({error})")
+    results.report(not bad, "ffmpeg-filters", "modes 1-7 match the mode table" if not bad
+                   else "modes " + ", ".join(bad) + " differ from the mode table")
+
+
+def region_pixels(job):
+    """For every region byte: its pixel (y, x) inside the destination rect, or -1."""
+    d = job.dst
+    offset = job.region_lo + np.arange(job.region_bytes, dtype=np.int64) - d.base
+    y = np.where(offset >= 0, offset // max(d.stride, 1), -1)
+    column = np.where(offset >= 0, offset % max(d.stride, 1), -1)
+    x = column // d.bpp
+    inside = (offset >= 0) & (y < d.height) & (column < d.width * d.bpp)
+    inside &= (x >= d.x) & (x < d.x + d.w) & (y >= d.y) & (y < d.y + d.h)
+    return np.where(inside, y - d.y, -1), np.where(inside, x - d.x, -1)
+
+
+def actual_pixels(job):
+    """Destination rect after the job as ARGB, and which pixels another job touched."""
+    d = job.dst
+    ys, xs = np.meshgrid(d.y + np.arange(d.h), d.x + np.arange(d.w), indexing="ij")
+    ys = np.minimum(ys, d.height - 1)
+    xs = np.minimum(xs, d.width - 1)
+    address = d.base + ys * d.stride + xs * 4 - job.region_lo
+    raw = job.after[address[..., None] + np.arange(4)]
+    other = job.other[address[..., None] + np.arange(4)].any(axis=-1)
+    return model.argb_from_swizzle(raw.astype(np.int64), d.swizzle), raw, other
+
+
+def check_window(job, written):
+    """Every window byte written by the job, and bytes outside keep their value from before it."""
+    py, px = region_pixels(job)
+    in_rect = py >= 0
+    covered = np.zeros(job.region_bytes, dtype=bool)
+    covered[in_rect] = written[py[in_rect], px[in_rect]]
+    changed = (job.after != job.before) & ~covered & ~job.other
+    if changed.any():
+        first = int(np.argmax(changed))
+        return False, f"{int(changed.sum())} bytes outside the window or clip changed, first at 0x{job.region_lo + first:x}"
+    missed = covered & ~job.own & ~job.other
+    if missed.any():
+        first = int(np.argmax(missed))
+        return False, f"{int(missed.sum())} window bytes not written, first at 0x{job.region_lo + first:x}"
+    return True, f"{int(covered.sum())} bytes in the window written, none changed outside"
+
+
+def compare(job, expected, actual, written):
+    """Per component check of the written pixels; returns (ok, detail)."""
+    hw = actual.astype(np.int64)
+    if expected.rop_inputs is not None:
+        brush, source, dest = expected.rop_inputs
+        base_s = np.rint(source).astype(np.int64)
+        base_d = np.rint(dest).astype(np.int64)
+        spread_d = range(-2, 3) if (job.src2_en and not job.src2_is_dst) else (0,)
+        good = np.zeros(hw.shape, dtype=bool)
+        for ds in range(-2, 3):
+            for dd in spread_d:
+                out = model.rop3(job.rop3, brush, np.clip(base_s + ds, 0, 255), np.clip(base_d + dd, 0, 255))
+                good |= out == hw
+        bad = ~good & written[..., None]
+        detail = "ROP of scaled operands, each within 2 LSB"
+    else:
+        want = np.clip(np.floor(expected.argb + 0.5), 0, 255)
+        error = np.abs(hw - want).astype(np.float64)
+        if expected.premult is not None:
+            # A straight value is the premultiplied one divided by alpha, so a small alpha
+            # magnifies rounding. Such components are judged after multiplying back by alpha,
+            # with half a step for the rounding of the stored value.
+            repremult = hw * hw[..., :1] / 255.0
+            pre_want = np.clip(np.floor(expected.premult + 0.5), 0, 255)
+            pre_error = np.maximum(np.abs(repremult - pre_want) - 0.5, 0.0)
+            pre_error[..., 0] = np.inf
+            error = np.minimum(error, pre_error)
+        bad = (error > expected.tolerance) & written[..., None]
+        worst = float(np.max(np.where(written[..., None], error, 0.0), initial=0.0))
+        detail = f"max error {worst:.2f} LSB, allowed {expected.tolerance}"
+        if expected.premult is not None:
+            detail += " (straight output, small alpha judged premultiplied)"
+    if bad.any():
+        y, x, c = np.argwhere(bad)[0]
+        got = hw[y, x]
+        want_text = "" if expected.argb is None else \
+            " expected " + ",".join(f"{v:.2f}" for v in expected.argb[y, x])
+        return False, (f"{int(bad.any(axis=-1).sum())} pixels off, first at ({job.dst.x + x},{job.dst.y + y}) "
+                       f"component {'ARGB'[c]} actual {','.join(str(int(v)) for v in got)}{want_text}; "
+                       f"{detail}")
+    return True, detail
+
+
+def ffmpeg_eligible(job):
+    return (job.pure_copy() and job.mode in FFMPEG_FILTERS and not job.src1.solid and not job.repeat
+            and job.src1.fmt == model.ARGB8888 and job.dst.fmt == model.ARGB8888
+            and model.tile_order(job) is None)
+
+
+def check_ffmpeg(job, raw, written):
+    """Rotate or flip the source with ffmpeg and require the destination bytes exactly."""
+    wp, hp = job.image_size()
+    rows = model.source_rows(job, job.src1, job.before)
+    pixels = rows.reshape(job.src1.h, job.src1.w, 4)
+    source = model.argb_from_swizzle(pixels.astype(np.int64), job.src1.swizzle)[..., BGRA]
+    j = model.sample_index(np.arange(hp), job.src1.h, False)
+    i = model.sample_index(np.arange(wp), job.src1.w, False)
+    rotated = ffmpeg_apply(source[np.ix_(j, i)], job.mode).astype(np.int64)
+    got = model.argb_from_swizzle(raw.astype(np.int64), job.dst.swizzle)[..., BGRA]
+    bad = (rotated != got).any(axis=-1) & written
+    if bad.any():
+        y, x = np.argwhere(bad)[0]
+        return False, f"{int(bad.sum())} pixels differ, first at ({job.dst.x + x},{job.dst.y + y})"
+    return True, f"mode {job.mode} ({FFMPEG_FILTERS[job.mode]}), {int(written.sum())} pixels exact"
+
+
+def describe(job):
+    kinds = {model.FILL: "fill", model.BLEND: f"blend rule {job.rule}", model.ROP: f"rop 0x{job.rop3:02x}"}
+    text = f"{kinds.get(job.op, job.op)} mode {job.mode} {job.dst.w}x{job.dst.h}"
+    if job.op != model.FILL and ((job.src1_en and job.scaled(1)) or
+                                 (job.src2_en and not job.src2_is_dst and job.scaled(2))):
+        text += " scaled"
+    if job.clip_en:
+        text += " clipped"
+    return text
+
+
+def check_job(path, results, yuv_jobs):
+    name = os.path.basename(path.rstrip("/"))
+    try:
+        job = model.Job(path)
+    except (OSError, KeyError, ValueError) as error:
+        results.report(False, f"numpy {name}", f"unreadable dump: {error}")
+        return
+    if job.uses_yuv():
+        yuv_jobs.append(name)
+    if job.dst.fmt != model.ARGB8888:
+        results.report(False, f"numpy {name}", f"destination format {job.dst.fmt} is not compared")
+        return
+    actual, raw, other = actual_pixels(job)
+    written = model.window_mask(job) & ~other
+    label = describe(job)
+
+    try:
+        expected = model.compute(job)
+        ok, detail = compare(job, expected, actual, written)
+    except model.NotModelled as error:
+        ok, detail = False, f"not modelled: {error}"
+    results.report(ok, f"numpy {name}", f"({label}) {detail}")
+
+    ok, detail = check_window(job, model.window_mask(job))
+    results.report(ok, f"window {name}", detail)
+
+    if ffmpeg_eligible(job):
+        try:
+            ok, detail = check_ffmpeg(job, raw, written)
+        except (OSError, RuntimeError) as error:
+            ok, detail = False, f"ffmpeg failed: {error}"
+        results.report(ok, f"ffmpeg {name}", detail)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("dump_dir", help="folder holding one sub-folder per dumped job")
+    parser.add_argument("--no-summary", action="store_true", help="leave out the closing count")
+    args = parser.parse_args()
+
+    results = Results()
+    if shutil.which("ffmpeg") is None:
+        results.report(False, "ffmpeg", "not installed")
+    else:
+        check_ffmpeg_filters(results)
+
+    jobs = sorted(entry.path for entry in os.scandir(args.dump_dir) if entry.is_dir()) \
+        if os.path.isdir(args.dump_dir) else []
+    if not jobs:
+        results.report(False, "dumps", f"no job dumps in {args.dump_dir}")
+    yuv_jobs = []
+    for path in jobs:
+        check_job(path, results, yuv_jobs)
+
+    # YUV conversion is checked once the RTL builds YUV formats
+    if yuv_jobs:
+        results.report(False, "yuv", f"{len(yuv_jobs)} YUV jobs dumped but the YUV check is not built "
+                       f"(first {yuv_jobs[0]})")
+    else:
+        print("NOTE yuv: YUV conversion check not built, and no dumped job uses a YUV format", flush=True)
+
+    if not args.no_summary:
+        print(f"{results.passed} passed, {results.failed} failed")
+    return 0 if results.failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

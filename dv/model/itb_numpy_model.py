@@ -1,0 +1,546 @@
+"""Double-precision model of one Itabuna-G2D job, read from a testbench job dump."""
+
+import os
+
+import numpy as np
+
+FILL, BLEND, ROP = 0, 1, 2
+ARGB8888, RGB888, RGB565, ARGB1555, ARGB4444, A8, A1 = 0, 1, 2, 3, 4, 5, 6
+MONO1, MONO2, MONO4, MONO8, CLUT8 = 7, 8, 9, 10, 11
+YUV444, YUV422, YUV420_2P = 12, 13, 14
+YUV_FORMATS = (YUV444, YUV422, YUV420_2P)
+STEP_ONE = 1 << 24
+BYTES_PER_PIXEL = {ARGB8888: 4, RGB888: 3, RGB565: 2, ARGB1555: 2, ARGB4444: 2, A8: 1, MONO8: 1,
+                   CLUT8: 1, YUV444: 4, YUV422: 2, YUV420_2P: 1}
+SUB_BYTE_BITS = {A1: 1, MONO1: 1, MONO2: 2, MONO4: 4}
+ROTATED_MODES = (1, 3, 6, 7)
+
+
+class NotModelled(Exception):
+    """The job uses something this model does not cover."""
+
+
+class Surface:
+    def __init__(self, fields, name):
+        def get(key):
+            return int(fields[f"{name}.{key}"], 0)
+
+        self.name = name
+        self.base = get("base")
+        self.fmt = get("format")
+        self.premult = get("premult")
+        self.solid = get("solid")
+        self.swizzle = get("swizzle")
+        self.stride = get("stride")
+        self.width = get("width")
+        self.height = get("height")
+        self.x = get("x")
+        self.y = get("y")
+        self.w = get("w")
+        self.h = get("h")
+        self.file = fields.get(f"{name}.file")
+        self.span_lo = int(fields.get(f"{name}.span_lo", "0"))
+        self.row_bytes = int(fields.get(f"{name}.row_bytes", "0"))
+        self.rows = int(fields.get(f"{name}.rows", "0"))
+
+    @property
+    def bpp(self):
+        return BYTES_PER_PIXEL.get(self.fmt, 0)
+
+
+class Job:
+    def __init__(self, path):
+        self.path = path
+        self.name = os.path.basename(path.rstrip("/"))
+        self.fields = {}
+        with open(os.path.join(path, "job.txt")) as handle:
+            for line in handle:
+                if "=" in line:
+                    key, value = line.rstrip("\n").split("=", 1)
+                    self.fields[key] = value
+        f = self.fields
+
+        def num(key):
+            return int(f[key], 0)
+
+        self.op = num("op")
+        self.rule = num("rule")
+        self.rop3 = num("rop3")
+        self.mode = num("mode")
+        self.src1_en = num("src1_en")
+        self.src2_en = num("src2_en")
+        self.src2_is_dst = num("src2_is_dst")
+        self.mask_en = num("mask_en")
+        self.repeat = num("repeat")
+        self.dither = num("dither")
+        self.fill = num("fill")
+        self.galpha = num("galpha")
+        self.csc = (num("csc1"), num("csc2"), num("cscd"))
+        self.filter = num("filter")
+        self.brush = num("brush")
+        self.brush_fg = num("brush_fg")
+        self.brush_bg = num("brush_bg")
+        self.brush_ox = num("brush_ox")
+        self.brush_oy = num("brush_oy")
+        self.steps = {1: (num("s1_hstep"), num("s1_vstep")), 2: (num("s2_hstep"), num("s2_vstep"))}
+        self.clip_en = num("clip_en")
+        self.clips = [tuple(int(v) for v in f[f"clip{k}"].split(",")) for k in range(4)]
+        self.src1 = Surface(f, "src1")
+        self.src2 = Surface(f, "src2")
+        self.mask = Surface(f, "mask")
+        self.dst = Surface(f, "dst")
+        self.region_lo = num("region.lo")
+        self.region_bytes = num("region.bytes")
+        self.before = self.read_bin("dst_before.bin")
+        self.after = self.read_bin("dst_after.bin")
+        flags = self.read_bin("flags.bin")
+        self.own = (flags & 2) != 0
+        self.other = ((flags & 1) != 0) & ~self.own
+
+    def read_bin(self, name):
+        with open(os.path.join(self.path, name), "rb") as handle:
+            return np.frombuffer(handle.read(), dtype=np.uint8)
+
+    # Surfaces the job reads
+    def reads_src1(self):
+        return self.op != FILL and self.src1_en and not self.src1.solid
+
+    def reads_src2(self):
+        return self.op != FILL and self.src2_en and not self.src2_is_dst and not self.src2.solid
+
+    def reads_back(self):
+        return self.op != FILL and self.src2_en and self.src2_is_dst
+
+    def formats_used(self):
+        used = [self.dst.fmt]
+        if self.reads_src1():
+            used.append(self.src1.fmt)
+        if self.reads_src2():
+            used.append(self.src2.fmt)
+        return used
+
+    def uses_yuv(self):
+        return any(fmt in YUV_FORMATS for fmt in self.formats_used())
+
+    def scaled(self, source):
+        return self.steps[source] != (STEP_ONE, STEP_ONE)
+
+    def image_size(self):
+        if self.mode in ROTATED_MODES:
+            return self.dst.h, self.dst.w
+        return self.dst.w, self.dst.h
+
+    def window(self):
+        d = self.dst
+        return d.x, d.y, min(d.x + d.w, d.width), min(d.y + d.h, d.height)
+
+    def pure_copy(self):
+        """BLEND SRC of one premultiplied unscaled source onto a premultiplied destination."""
+        return (self.op == BLEND and self.rule == 1 and self.galpha == 255 and not self.mask_en
+                and self.src1_en and self.src1.premult and self.dst.premult
+                and not self.scaled(1))
+
+
+# Decoding
+
+def widen(value, bits):
+    value = value.astype(np.float64)
+    return np.floor(value * 255.0 / ((1 << bits) - 1) + 0.5)
+
+
+def argb_from_swizzle(raw, swizzle):
+    """raw is (h, w, 4) bytes in memory order; returns (h, w, 4) as A, R, G, B."""
+    positions = [(swizzle >> shift) & 3 for shift in (6, 4, 2, 0)]
+    if sorted(positions) != [0, 1, 2, 3]:
+        raise NotModelled(f"swizzle 0x{swizzle:02x} is not a permutation")
+    return raw[:, :, positions]
+
+
+def swizzle_from_argb(argb, swizzle):
+    positions = [(swizzle >> shift) & 3 for shift in (6, 4, 2, 0)]
+    raw = np.zeros_like(argb)
+    for component, position in enumerate(positions):
+        raw[..., position] = argb[..., component]
+    return raw
+
+
+def decode_rows(surface, rows, job):
+    """Decode rows (h, row_bytes) of a rect to ARGB values 0..255 as float (h, w, 4)."""
+    fmt, h, w = surface.fmt, rows.shape[0], surface.w
+    out = np.zeros((h, w, 4))
+    if fmt in YUV_FORMATS:
+        raise NotModelled("YUV source (not built)")
+    if fmt == CLUT8:
+        raise NotModelled("CLUT8 source")
+    if fmt in SUB_BYTE_BITS:
+        bits = SUB_BYTE_BITS[fmt]
+        unpacked = np.unpackbits(rows, axis=1)
+        first = (surface.x * bits) - 8 * surface.span_lo
+        columns = first + bits * np.arange(w)
+        value = np.zeros((h, w), dtype=np.int64)
+        for bit in range(bits):
+            value = (value << 1) | unpacked[:, columns + bit]
+        weight = widen(value, bits)
+        if fmt == A1:
+            out[..., 0] = weight
+            return out
+        return expand(weight, job)
+    bpp = surface.bpp
+    pixels = rows[:, : w * bpp].reshape(h, w, bpp).astype(np.int64)
+    if fmt == ARGB8888:
+        return argb_from_swizzle(pixels, surface.swizzle).astype(np.float64)
+    if fmt == RGB888:
+        out[..., 0] = 255
+        out[..., 1], out[..., 2], out[..., 3] = pixels[..., 2], pixels[..., 1], pixels[..., 0]
+        return out
+    if fmt == A8:
+        out[..., 0] = pixels[..., 0]
+        return out
+    if fmt == MONO8:
+        return expand(pixels[..., 0].astype(np.float64), job)
+    word = pixels[..., 0] | (pixels[..., 1] << 8)
+    if fmt == RGB565:
+        out[..., 0] = 255
+        out[..., 1] = widen(word >> 11, 5)
+        out[..., 2] = widen((word >> 5) & 63, 6)
+        out[..., 3] = widen(word & 31, 5)
+    elif fmt == ARGB1555:
+        out[..., 0] = 255.0 * (word >> 15)
+        out[..., 1] = widen((word >> 10) & 31, 5)
+        out[..., 2] = widen((word >> 5) & 31, 5)
+        out[..., 3] = widen(word & 31, 5)
+    elif fmt == ARGB4444:
+        for component, shift in enumerate((12, 8, 4, 0)):
+            out[..., component] = widen((word >> shift) & 15, 4)
+    else:
+        raise NotModelled(f"source format {fmt}")
+    return out
+
+
+def expand(weight, job):
+    """Colour expansion between the brush colours, as a real-valued mix."""
+    fg = np.array([(job.brush_fg >> s) & 255 for s in (24, 16, 8, 0)], dtype=np.float64)
+    bg = np.array([(job.brush_bg >> s) & 255 for s in (24, 16, 8, 0)], dtype=np.float64)
+    w = weight[..., None] / 255.0
+    return fg * w + bg * (1.0 - w)
+
+
+def solid_color(value):
+    return np.array([(value >> s) & 255 for s in (24, 16, 8, 0)], dtype=np.float64)
+
+
+def source_rows(job, surface, region):
+    """Rect bytes of a source, with bytes inside the destination region taken from region."""
+    if surface.file is None:
+        raise NotModelled(f"{surface.name} was not dumped")
+    rows = np.fromfile(os.path.join(job.path, surface.file), dtype=np.uint8)
+    rows = rows.reshape(surface.rows, surface.row_bytes).copy()
+    line = surface.base + (surface.y + np.arange(surface.rows, dtype=np.int64)) * surface.stride
+    address = line[:, None] + surface.span_lo + np.arange(surface.row_bytes, dtype=np.int64)[None, :]
+    offset = address - job.region_lo
+    inside = (offset >= 0) & (offset < len(region))
+    rows[inside] = region[offset[inside]]
+    return rows
+
+
+def decode_source(job, surface, region):
+    if surface.solid:
+        return np.broadcast_to(solid_color(surface.base & 0xFFFFFFFF), (1, 1, 4)).copy()
+    return decode_rows(surface, source_rows(job, surface, region), job)
+
+
+# Scaling
+
+def sample_index(k, n, wrap):
+    return np.mod(k, n) if wrap else np.clip(k, 0, n - 1)
+
+
+def area_weights(step, n_out, n_in, wrap):
+    """Row u holds the share of every input sample in the interval [u*s, (u+1)*s)."""
+    if step == STEP_ONE:
+        weights = np.zeros((n_out, n_in))
+        weights[np.arange(n_out), sample_index(np.arange(n_out), n_in, wrap)] = 1.0
+        return weights
+    s = step / float(STEP_ONE)
+    weights = np.zeros((n_out, n_in))
+    for u in range(n_out):
+        a, b = u * s, (u + 1) * s
+        first, last = int(np.floor(a)), int(np.ceil(b))
+        k = np.arange(first, last)
+        frag = np.minimum(b, k + 1.0) - np.maximum(a, k.astype(np.float64))
+        np.add.at(weights[u], sample_index(k, n_in, wrap), frag / s)
+    return weights
+
+
+def intermediate(job, surface, source, region):
+    """Source image scaled to the W' x H' intermediate image, unrounded."""
+    wp, hp = job.image_size()
+    pixels = decode_source(job, surface, region)
+    if surface.solid:
+        return np.broadcast_to(pixels[0, 0], (hp, wp, 4)).copy()
+    hstep, vstep = job.steps[source]
+    hpoly = (job.filter >> (2 * (source - 1))) & 1
+    vpoly = (job.filter >> (2 * (source - 1) + 1)) & 1
+    if (hstep != STEP_ONE and hpoly) or (vstep != STEP_ONE and vpoly):
+        raise NotModelled("polyphase filtering (not built)")
+    horizontal = area_weights(hstep, wp, surface.w, job.repeat)
+    vertical = area_weights(vstep, hp, surface.h, job.repeat)
+    return np.einsum("vj,jic,ui->vuc", vertical, pixels, horizontal)
+
+
+def map_mode(mode, width, height):
+    """Index arrays (v, u) of the intermediate pixel for every image pixel (y, x)."""
+    wp, hp = (height, width) if mode in ROTATED_MODES else (width, height)
+    y, x = np.meshgrid(np.arange(height), np.arange(width), indexing="ij")
+    table = {
+        0: (y, x),
+        1: (hp - 1 - x, y),
+        2: (hp - 1 - y, wp - 1 - x),
+        3: (x, wp - 1 - y),
+        4: (hp - 1 - y, x),
+        5: (y, wp - 1 - x),
+        6: (hp - 1 - x, wp - 1 - y),
+        7: (x, y),
+    }
+    return table[mode]
+
+
+# Composition in real numbers, components in 0..1
+
+def pd_factors(rule, alpha_s, alpha_d):
+    one = np.ones_like(alpha_s)
+    zero = np.zeros_like(alpha_s)
+    table = {
+        0: (zero, zero), 1: (one, zero), 2: (zero, one),
+        3: (one, 1 - alpha_s), 4: (1 - alpha_d, one),
+        5: (alpha_d, zero), 6: (zero, alpha_s),
+        7: (1 - alpha_d, zero), 8: (zero, 1 - alpha_s),
+        9: (alpha_d, 1 - alpha_s), 10: (1 - alpha_d, alpha_s),
+        11: (1 - alpha_d, 1 - alpha_s), 12: (one, one),
+    }
+    if rule not in table:
+        raise NotModelled(f"Porter-Duff rule {rule}")
+    return table[rule]
+
+
+def premultiply(pixels):
+    out = pixels.copy()
+    out[..., 1:] *= pixels[..., :1]
+    return out
+
+
+def compose(job, source, dest, mask):
+    """Premultiplied result of BLEND for every image pixel, all in 0..1."""
+    s = source / 255.0
+    d = dest / 255.0
+    if not job.src1.premult:
+        s = premultiply(s)
+    dest_premult = job.dst.premult if job.src2_is_dst else job.src2.premult
+    if not dest_premult:
+        d = premultiply(d)
+    s = s * (job.galpha / 255.0)
+    if job.mask_en:
+        s = s * (mask[..., None] / 255.0)
+    fs, fd = pd_factors(job.rule, s[..., 0], d[..., 0])
+    return np.minimum(1.0, s * fs[..., None] + d * fd[..., None])
+
+
+def rop3(code, brush, source, dest):
+    """Bitwise ROP3 over ARGB words held as (…, 4) byte arrays."""
+    out = np.zeros(np.broadcast(brush, source, dest).shape, dtype=np.int64)
+    for index in range(8):
+        if (code >> index) & 1:
+            p = brush if index & 4 else ~brush
+            s = source if index & 2 else ~source
+            d = dest if index & 1 else ~dest
+            out |= p & s & d
+    return out & 255
+
+
+# Whole job
+
+class Expected:
+    """Expected ARGB per image pixel, with what the comparison must allow."""
+
+    def __init__(self, argb, tolerance, premult=None, rop_inputs=None):
+        self.argb = argb
+        self.tolerance = tolerance
+        self.premult = premult
+        self.rop_inputs = rop_inputs
+
+
+def dest_pixels(job, region):
+    """Destination rect pixels of the region, decoded, for the read back."""
+    d = job.dst
+    if d.fmt in YUV_FORMATS:
+        raise NotModelled("YUV destination (not built)")
+    bpp = d.bpp
+    if bpp == 0:
+        raise NotModelled(f"destination format {d.fmt}")
+    y = d.y + np.arange(d.h)
+    x = d.x + np.arange(d.w)
+    y = np.minimum(y, d.height - 1)
+    x = np.minimum(x, d.width - 1)
+    address = d.base + y[:, None] * d.stride + x[None, :] * bpp - job.region_lo
+    raw = region[address[..., None] + np.arange(bpp)]
+    fake = Surface(job.fields, "dst")
+    fake.x = 0
+    fake.w = d.w
+    fake.span_lo = 0
+    return decode_rows(fake, raw.reshape(d.h, d.w * bpp), job)
+
+
+def mask_values(job, region):
+    width, height = job.dst.w, job.dst.h
+    m = job.mask
+    if m.solid:
+        return np.full((height, width), float((m.base >> 24) & 255))
+    if m.fmt not in (A8, A1):
+        raise NotModelled(f"mask format {m.fmt}")
+    alpha = decode_source(job, m, region)[..., 0]
+    y = np.minimum(np.arange(height), m.h - 1)
+    x = np.minimum(np.arange(width), m.w - 1)
+    return alpha[np.ix_(y, x)]
+
+
+def compute_image(job, region):
+    width, height = job.dst.w, job.dst.h
+    if job.dst.fmt != ARGB8888 and job.dst.fmt in YUV_FORMATS:
+        raise NotModelled("YUV destination (not built)")
+    if job.op == FILL:
+        return Expected(np.broadcast_to(solid_color(job.fill), (height, width, 4)).copy(), 0)
+    v, u = map_mode(job.mode, width, height)
+    zero = np.zeros((height, width, 4))
+    source = intermediate(job, job.src1, 1, region)[v, u] if job.src1_en else zero
+    if job.src2_is_dst and job.src2_en:
+        dest = dest_pixels(job, region)
+    elif job.src2_en:
+        dest = intermediate(job, job.src2, 2, region)[v, u]
+    else:
+        dest = zero
+    scaled = (job.src1_en and job.scaled(1) and not job.src1.solid) or \
+             (job.src2_en and not job.src2_is_dst and job.scaled(2) and not job.src2.solid)
+
+    if job.op == ROP:
+        ys, xs = np.meshgrid(job.dst.y + np.arange(height), job.dst.x + np.arange(width), indexing="ij")
+        bit = ((ys + job.brush_oy) & 7) * 8 + ((xs + job.brush_ox) & 7)
+        brush_bits = np.array([(job.brush >> index) & 1 for index in range(64)])
+        chosen = brush_bits[bit]
+        brush = np.where(chosen[..., None] == 1, solid_color(job.brush_fg), solid_color(job.brush_bg))
+        inputs = (brush.astype(np.int64), source, dest)
+        if scaled:
+            return Expected(None, 2, rop_inputs=inputs)
+        out = rop3(job.rop3, inputs[0], np.rint(source).astype(np.int64), np.rint(dest).astype(np.int64))
+        return Expected(out.astype(np.float64), 0)
+
+    if job.op != BLEND:
+        raise NotModelled(f"operation {job.op}")
+    mask = mask_values(job, region) if job.mask_en else None
+    premult = compose(job, source, dest, mask)
+    tolerance = 2 if scaled else 1
+    if job.pure_copy() and not scaled:
+        tolerance = 0
+    if job.dst.premult:
+        return Expected(premult * 255.0, tolerance)
+    alpha = premult[..., :1]
+    with np.errstate(divide="ignore", invalid="ignore"):
+        straight = np.where(alpha > 0, np.minimum(1.0, premult / alpha), 0.0)
+    straight[..., 0] = premult[..., 0]
+    return Expected(straight * 255.0, tolerance, premult=premult * 255.0)
+
+
+def window_mask(job):
+    """Written pixels of the destination rect, by the window and the clip rects."""
+    d = job.dst
+    ys, xs = np.meshgrid(d.y + np.arange(d.h), d.x + np.arange(d.w), indexing="ij")
+    written = (xs < d.width) & (ys < d.height)
+    if job.clip_en:
+        inside = np.zeros_like(written)
+        for k, (x0, y0, x1, y1) in enumerate(job.clips):
+            if (job.clip_en >> k) & 1:
+                inside |= (xs >= x0) & (xs < x1) & (ys >= y0) & (ys < y1)
+        written &= inside
+    return written
+
+
+def tile_order(job):
+    """Overlap handling: None for a plain job, else the serialized tiles in order."""
+    d = job.dst
+    wx0, wy0, wx1, wy1 = job.window()
+    if job.op == FILL or wx1 <= wx0 or wy1 <= wy0 or d.bpp == 0:
+        return None
+    lo = d.base + wy0 * d.stride + wx0 * d.bpp
+    hi = d.base + (wy1 - 1) * d.stride + wx1 * d.bpp
+    flagged = []
+    for source, surface, read in ((1, job.src1, job.reads_src1()), (2, job.src2, job.reads_src2())):
+        if not read or surface.bpp == 0:
+            continue
+        slo = surface.base + surface.y * surface.stride + surface.x * surface.bpp
+        shi = surface.base + (surface.y + surface.h - 1) * surface.stride + (surface.x + surface.w) * surface.bpp
+        if slo < hi and lo < shi:
+            flagged.append((source, surface))
+    if not flagged:
+        return None
+    source, plane = flagged[-1]
+    same = plane.base == d.base and plane.stride == d.stride
+    if (len(flagged) == 1 and job.mode == 0 and not job.scaled(source) and not job.repeat
+            and same and plane.bpp == d.bpp):
+        return None
+    largest = 0
+    for source, read in ((1, job.reads_src1()), (2, job.reads_src2())):
+        if read:
+            largest = max(largest, *job.steps[source])
+    side = 32
+    for limit, size in ((STEP_ONE, 32), (2 * STEP_ONE, 16), (4 * STEP_ONE, 8), (8 * STEP_ONE, 4)):
+        if largest <= limit:
+            side = size
+            break
+    else:
+        side = 2
+    right_to_left = same and d.x > plane.x
+    bottom_up = same and d.y > plane.y
+    xs = list(range(wx0 // side * side, wx1, side))
+    ys = list(range(wy0 // side * side, wy1, side))
+    if right_to_left:
+        xs.reverse()
+    if bottom_up:
+        ys.reverse()
+    return [(x, y, side) for y in ys for x in xs]
+
+
+def rounded_words(job, expected):
+    """Destination bytes of the model's own result, for later tiles of a serialized job."""
+    argb = np.clip(np.floor(expected.argb + 0.5), 0, 255).astype(np.uint8)
+    return swizzle_from_argb(argb, job.dst.swizzle)
+
+
+def compute(job):
+    """Expected image of the whole destination rect, tiles applied in order for overlaps."""
+    region = job.before.copy()
+    tiles = tile_order(job)
+    if tiles is None:
+        return compute_image(job, region)
+    if job.dst.fmt != ARGB8888:
+        raise NotModelled("serialized overlap on a destination other than ARGB8888")
+    d = job.dst
+    written = window_mask(job)
+    result = None
+    for tx, ty, side in tiles:
+        part = compute_image(job, region)
+        if part.argb is None:
+            raise NotModelled("serialized overlap with a scaled ROP")
+        if result is None:
+            result = Expected(np.zeros_like(part.argb), part.tolerance,
+                              None if part.premult is None else np.zeros_like(part.premult))
+        ys = slice(max(ty, d.y) - d.y, min(ty + side, d.y + d.h) - d.y)
+        xs = slice(max(tx, d.x) - d.x, min(tx + side, d.x + d.w) - d.x)
+        result.argb[ys, xs] = part.argb[ys, xs]
+        if part.premult is not None:
+            result.premult[ys, xs] = part.premult[ys, xs]
+        words = rounded_words(job, part)
+        for y in range(ys.start, ys.stop):
+            for x in range(xs.start, xs.stop):
+                if written[y, x]:
+                    at = d.base + (d.y + y) * d.stride + (d.x + x) * 4 - job.region_lo
+                    region[at:at + 4] = words[y, x]
+    return result
