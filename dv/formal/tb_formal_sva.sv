@@ -283,6 +283,37 @@ module tb_formal_sva
       .i_target      (sp_target)
   );
 
+  // Activity, so a quiet wrapper cannot pass unnoticed
+  int unsigned fifo_reads;
+  int unsigned skid_reads;
+  int unsigned rdma_releases;
+  int unsigned rdma_bursts;
+  int unsigned wdma_b;
+  int unsigned wdma_retires;
+  int unsigned grants;
+  int unsigned progress_grants;
+  int unsigned rot_writes;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      fifo_reads      <= fifo_reads + 32'(u_fifo4.pop);
+      skid_reads      <= skid_reads + 32'(u_skid.pop);
+      rdma_releases   <= rdma_releases + 32'(u_rdma_track.release_valid);
+      rdma_bursts     <= rdma_bursts + 32'(u_rdma.issue_valid);
+      wdma_b          <= wdma_b + 32'(u_wdma_track.bvalid);
+      wdma_retires    <= wdma_retires + 32'(u_wdma.retire_valid);
+      grants          <= grants + 32'(u_sched_legal.accept);
+      progress_grants <= progress_grants + 32'(u_sched_progress.accept);
+      rot_writes      <= rot_writes + 32'(|u_rot.wen);
+    end
+  end
+
+  function automatic bit active();
+    return (fifo_reads != 0) && (skid_reads != 0) && (rdma_releases != 0) && (rdma_bursts != 0)
+        && (wdma_b != 0) && (wdma_retires != 0) && (grants != 0) && (progress_grants != 0)
+        && (rot_writes != 0);
+  endfunction
+
   // Stimulus. Configuration of the progress run changes only in reset.
   task automatic drive();
     itb_qcfg_t [QUEUES-1:0] qcfg;
@@ -354,7 +385,16 @@ module tb_formal_sva
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    fifo_reads      = 0;
+    skid_reads      = 0;
+    rdma_releases   = 0;
+    rdma_bursts     = 0;
+    wdma_b          = 0;
+    wdma_retires    = 0;
+    grants          = 0;
+    progress_grants = 0;
+    rot_writes      = 0;
+    rst_n           = 1'b0;
     configure();
     drive();
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -367,6 +407,10 @@ module tb_formal_sva
       end
       drive();
     end
+    $display("reads %0d/%0d, read issues %0d, tracker releases %0d, B %0d, retires %0d, grants %0d/%0d, rot writes %0d",
+             fifo_reads, skid_reads, rdma_bursts, rdma_releases, wdma_b, wdma_retires, grants,
+             progress_grants, rot_writes);
+    if (!active()) $fatal(1, "a wrapper saw no traffic");
     $display("tb_formal_sva: %0d cycles done", CYCLES);
     $finish;
   end
