@@ -78,17 +78,14 @@ module itb_rdma_track_props
   // Join one cycle after issue, as in the tracker
   logic            join_r;
   logic [ID_W-1:0] join_id_r;
-  itb_queue_t      join_queue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       join_r       <= 1'b0;
       join_id_r    <= '0;
-      join_queue_r <= '0;
     end else begin
       join_r       <= issue;
       join_id_r    <= i_issue_id;
-      join_queue_r <= i_issue_tag.queue;
     end
   end
 

@@ -8,7 +8,7 @@ module itb_wdma_props
     input logic                     i_beat_eoj,
     input logic                     i_beat_last,
     input itb_tag_t                 i_beat_tag,
-    input logic      [        34:0] i_beat_line,
+    input logic      [ADDR_W-8:0]   i_beat_line,
     input logic      [  TAGS-1:0]   i_aborted,
     input logic                     i_wr_awready,
     input logic                     i_wr_wready,
@@ -36,7 +36,7 @@ module itb_wdma_props
   // until the job retires. An abort stays set until the job retires.
   logic [1:0]  index_r;
   itb_tag_t    burst_tag_r;
-  logic [34:0] burst_line_r;
+  logic [ADDR_W-8:0] burst_line_r;
   logic        mid_burst;
 
   logic        beat_valid;

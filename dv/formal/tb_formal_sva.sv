@@ -7,8 +7,10 @@ module tb_formal_sva
   localparam int unsigned CYCLES = 100000;
   localparam int unsigned QCFG_BITS = $bits(itb_qcfg_t) * QUEUES;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
+
+  initial clk = 1'b0;
 
   always #1 clk = !clk;
 
@@ -26,9 +28,9 @@ module tb_formal_sva
   endfunction
 
   // Buffers
-  logic [5:0] fifo_valid;
-  logic [5:0] fifo_ready;
-  logic [5:0] fifo_mark;
+  logic [3:0] fifo_valid;
+  logic [3:0] fifo_ready;
+  logic [3:0] fifo_mark;
 
   itb_fifo_props #(
       .DEPTH(2)
@@ -194,7 +196,7 @@ module tb_formal_sva
   logic              wd_beat_eoj;
   logic              wd_beat_last;
   itb_tag_t          wd_beat_tag;
-  logic [34:0]       wd_beat_line;
+  logic [ADDR_W-8:0] wd_beat_line;
   logic [TAGS-1:0]   wd_aborted;
   logic              wd_awready;
   logic              wd_wready;
@@ -294,7 +296,7 @@ module tb_formal_sva
   int unsigned progress_grants;
   int unsigned rot_writes;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst_n) begin
       fifo_reads      <= fifo_reads + 32'(u_fifo4.pop);
       skid_reads      <= skid_reads + 32'(u_skid.pop);
@@ -317,9 +319,9 @@ module tb_formal_sva
   // Stimulus. Configuration of the progress run changes only in reset.
   task automatic drive();
     itb_qcfg_t [QUEUES-1:0] qcfg;
-    fifo_valid      = 6'($urandom);
-    fifo_ready      = 6'($urandom);
-    fifo_mark       = 6'($urandom);
+    fifo_valid      = 4'($urandom);
+    fifo_ready      = 4'($urandom);
+    fifo_mark       = 4'($urandom);
     rt_issue_valid  = 1'($urandom);
     rt_issue_id     = 1'($urandom);
     rt_issue_tag    = itb_tag_t'($urandom);
@@ -350,7 +352,7 @@ module tb_formal_sva
     wd_beat_eoj     = ($urandom % 8) == 0;
     wd_beat_last    = 1'($urandom);
     wd_beat_tag     = itb_tag_t'($urandom % 4);
-    wd_beat_line    = 35'($urandom);
+    wd_beat_line    = (ADDR_W - 7)'($urandom);
     wd_aborted      = (($urandom % 64) == 0) ? TAGS'($urandom) : '0;
     wd_awready      = 1'($urandom);
     wd_wready       = 1'($urandom);
