@@ -7,13 +7,17 @@ build=${NUMPY_BUILD:-build/numpy}
 binary=${TB_BINARY:-}
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-600}
-tests=(copy_basic modes_paired modes_two_src modes_interleave clip_basic blend_rules rop3 scale_down scale_up repeat overlap random_mix)
+tests=(fill_basic copy_basic modes_paired modes_two_src modes_interleave clip_basic clip_empty blend_rules rop3
+  scale_down scale_up scale_edges repeat overlap random_mix)
 mkdir -p "$build"
+kinds=$build/kinds.txt
+: >"$kinds"
 passed=0
 failed=0
 
 verdict() {
   echo "$1 $2${3:+ $3}"
+  case "$2" in tool-* | build) echo "$1 model_$2" >>"$kinds" ;; esac
   if [ "$1" = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 }
 
@@ -64,8 +68,16 @@ for name in "${tests[@]}"; do
 done
 
 # Model and ffmpeg checks over every dumped job
-python3 dv/model/check_dumps.py --no-summary "$dumps" | tee "$build/checks.txt"
+rm -f "$build/kinds.checks.txt"
+python3 dv/model/check_dumps.py --no-summary --kinds "$build/kinds.checks.txt" "$dumps" | tee "$build/checks.txt"
+status=${PIPESTATUS[0]}
 passed=$((passed + $(grep -c '^PASS' "$build/checks.txt")))
 failed=$((failed + $(grep -c '^FAIL' "$build/checks.txt")))
+if [ "$status" -gt 1 ] || [ ! -s "$build/kinds.checks.txt" ]; then
+  verdict FAIL checks "check_dumps.py stopped with status $status"
+  echo "FAIL model_checks" >>"$kinds"
+else
+  cat "$build/kinds.checks.txt" >>"$kinds"
+fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

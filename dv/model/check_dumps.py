@@ -28,13 +28,16 @@ class Results:
     def __init__(self):
         self.passed = 0
         self.failed = 0
+        self.kinds = {}
 
-    def report(self, ok, name, detail=""):
+    def report(self, ok, name, detail="", kind=None):
         print(f"{'PASS' if ok else 'FAIL'} {name}{' ' + detail if detail else ''}", flush=True)
         if ok:
             self.passed += 1
         else:
             self.failed += 1
+        kind = kind or name.split()[0]
+        self.kinds[kind] = self.kinds.get(kind, True) and ok
 
 
 def ffmpeg_apply(image, mode):
@@ -189,6 +192,20 @@ def describe(job):
     return text
 
 
+def job_kind(job):
+    if job.op == model.FILL:
+        return "fill"
+    if job.repeat:
+        return "repeat"
+    if model.flagged_planes(job):
+        return "overlap"
+    if job.op == model.ROP:
+        return "rop"
+    if job.copy_rule():
+        return "scaling" if job.scaled(1) and not job.src1.solid else "copy"
+    return "composition"
+
+
 def check_job(path, results, yuv_jobs):
     name = os.path.basename(path.rstrip("/"))
     try:
@@ -210,12 +227,12 @@ def check_job(path, results, yuv_jobs):
         ok, detail = compare(job, expected, actual, written)
     except model.NotModelled as error:
         ok, detail = False, f"not modelled: {error}"
-    results.report(ok, f"numpy {name}", f"({label}) {detail}")
+    results.report(ok, f"numpy {name}", f"({label}) {detail}", job_kind(job))
 
     ok, detail = check_window(job, model.window_mask(job))
     results.report(ok, f"window {name}", detail)
 
-    if ffmpeg_eligible(job):
+    if ffmpeg_eligible(job) and written.any():
         try:
             ok, detail = check_ffmpeg(job, raw, written)
         except (OSError, RuntimeError) as error:
@@ -227,6 +244,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dump_dir", help="folder holding one sub-folder per dumped job")
     parser.add_argument("--no-summary", action="store_true", help="leave out the closing count")
+    parser.add_argument("--kinds", help="file to receive one PASS or FAIL line per kind of check")
     args = parser.parse_args()
 
     results = Results()
@@ -250,6 +268,10 @@ def main():
     else:
         print("NOTE yuv: YUV conversion check not built, and no dumped job uses a YUV format", flush=True)
 
+    if args.kinds:
+        with open(args.kinds, "w") as handle:
+            for kind, ok in sorted(results.kinds.items()):
+                handle.write(f"{'PASS' if ok else 'FAIL'} model_{kind}\n")
     if not args.no_summary:
         print(f"{results.passed} passed, {results.failed} failed")
     return 0 if results.failed == 0 else 1

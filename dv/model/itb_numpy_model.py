@@ -134,11 +134,13 @@ class Job:
         d = self.dst
         return d.x, d.y, min(d.x + d.w, d.width), min(d.y + d.h, d.height)
 
-    def pure_copy(self):
-        """BLEND SRC of one premultiplied unscaled source onto a premultiplied destination."""
+    def copy_rule(self):
+        """BLEND SRC of one premultiplied source onto a premultiplied destination."""
         return (self.op == BLEND and self.rule == 1 and self.galpha == 255 and not self.mask_en
-                and self.src1_en and self.src1.premult and self.dst.premult
-                and not self.scaled(1))
+                and self.src1_en and self.src1.premult and self.dst.premult)
+
+    def pure_copy(self):
+        return self.copy_rule() and not self.scaled(1)
 
 
 # Decoding
@@ -463,12 +465,12 @@ def window_mask(job):
     return written
 
 
-def tile_order(job):
-    """Overlap handling: None for a plain job, else the serialized tiles in order."""
+def flagged_planes(job):
+    """Read source planes whose byte span meets that of the destination window."""
     d = job.dst
     wx0, wy0, wx1, wy1 = job.window()
     if job.op == FILL or wx1 <= wx0 or wy1 <= wy0 or d.bpp == 0:
-        return None
+        return []
     lo = d.base + wy0 * d.stride + wx0 * d.bpp
     hi = d.base + (wy1 - 1) * d.stride + wx1 * d.bpp
     flagged = []
@@ -479,6 +481,14 @@ def tile_order(job):
         shi = surface.base + (surface.y + surface.h - 1) * surface.stride + (surface.x + surface.w) * surface.bpp
         if slo < hi and lo < shi:
             flagged.append((source, surface))
+    return flagged
+
+
+def tile_order(job):
+    """Overlap handling: None for a plain job or a translation, else the serialized tiles in order."""
+    d = job.dst
+    wx0, wy0, wx1, wy1 = job.window()
+    flagged = flagged_planes(job)
     if not flagged:
         return None
     source, plane = flagged[-1]
