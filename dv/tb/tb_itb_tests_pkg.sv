@@ -1760,10 +1760,417 @@ package tb_itb_tests_pkg;
       join
     endtask
 
+    // Targets under load
+
+    bit              feeding;
+    tb_job           fed[QUEUES][$];
+    longint unsigned desc_read_at;
+
+    function string perf_verdict(bit met);
+      return met ? "" : " MISS";
+    endfunction
+
+    task automatic read_counter(int q, int offset, output longint unsigned value);
+      bit [31:0] lo;
+      bit [31:0] hi;
+      bit [31:0] hi2;
+      tb_host h;
+      h = host_of(q);
+      h.rd(q, offset + 4, hi);
+      h.rd(q, offset, lo);
+      h.rd(q, offset + 4, hi2);
+      if (hi2 != hi) h.rd(q, offset, lo);
+      value = {hi2, lo};
+    endtask
+
+    task automatic moved_bytes(int q, output longint unsigned value);
+      longint unsigned rd_bytes;
+      longint unsigned wr_bytes;
+      read_counter(q, REG_RD_BYTES_LO, rd_bytes);
+      read_counter(q, REG_WR_BYTES_LO, wr_bytes);
+      value = rd_bytes + wr_bytes;
+    endtask
+
+    // Copies, fills, SRC_OVER, rotations and downscales of ARGB8888 with the fence waived
+    function tb_desc mixed_job();
+      tb_desc d;
+      tb_surf_t dst;
+      tb_surf_t src;
+      int w;
+      int h;
+      int mode;
+      int sw;
+      int sh;
+      bit [31:0] step;
+      bit [31:0] steps[3];
+      steps = '{32'h0180_0000, 32'h0200_0000, 32'h0400_0000};
+      w = int'(tb_rng::range(4, 10)) * 32;
+      h = int'(tb_rng::range(2, 4)) * 16;
+      dst = surface(w, h, any_swizzle());
+      dst = with_rect(dst, 0, 0, w, h);
+      case (tb_rng::range(0, 4))
+        0: d = copy_job(source_for(0, w, h, any_swizzle()), dst);
+        1: d = fill_job(dst, tb_rng::word());
+        2: begin
+          d = blend_job(source_for(0, w, h, any_swizzle()), source_for(0, w, h, any_swizzle()), dst,
+                        PD_SRC_OVER);
+          d.src1.premul = tb_rng::chance(50);
+          d.galpha = 8'(tb_rng::range(0, 255));
+        end
+        3: begin
+          mode = int'(tb_rng::range(1, 7));
+          d = copy_job(source_for(mode, w, h, any_swizzle()), dst, mode);
+        end
+        default: begin
+          step = steps[tb_rng::range(0, 2)];
+          sw = int'((64'(w) * 64'(step)) >> 24);
+          sh = int'((64'(h) * 64'(step)) >> 24);
+          src = surface(sw, sh, any_swizzle());
+          d = copy_job(with_rect(src, 0, 0, sw, sh), dst);
+          d.hstep1 = step;
+          d.vstep1 = step;
+          d.fix_inverses();
+        end
+      endcase
+      d.fence_waive = 1;
+      return d;
+    endfunction
+
+    function tb_desc small_copy();
+      return copy_job(source_for(0, 128, 32), with_rect(surface(128, 32), 0, 0, 128, 32));
+    endfunction
+
+    // Keep depth jobs on the ring while feeding is set, then let the queue drain
+    task automatic feed(int q, int depth, bit mixed);
+      tb_host h;
+      bit [31:0] status;
+      bit [31:0] index;
+      bit added;
+      h = host_of(q);
+      while (feeding && tb_run::errors == 0) begin
+        added = 0;
+        while (h.queues[q].open.size() < depth) begin
+          fed[q].push_back(h.submit(q, mixed ? mixed_job() : small_copy()));
+          added = 1;
+        end
+        if (added) h.doorbell(q);
+        while (!vif.irq[q] && feeding) @(posedge vif.clk);
+        if (!vif.irq[q]) break;
+        h.rd(q, REG_IRQ_STATUS, status);
+        h.wr(q, REG_IRQ_STATUS, status);
+        if ((status & IRQ_FAULT) != 0) begin
+          h.rd(q, REG_FAULT_INDEX, index);
+          h.rd(q, REG_FAULT_SYN, status);
+          tb_run::fail($sformatf("queue %0d faulted with syndrome 0x%02h at index %0d", q, status[7:0],
+                                 index));
+          return;
+        end
+        h.collect(q);
+      end
+      h.wait_idle(q);
+    endtask
+
+    // Four best-effort queues weighted 8:4:2:1, each kept backlogged
+    task automatic test_perf_fairness();
+      int queues[4] = '{1, 6, 12, 14};
+      int weights[4] = '{8, 4, 2, 1};
+      longint unsigned start_bytes[4];
+      longint unsigned end_bytes[4];
+      longint unsigned moved[4];
+      longint unsigned total;
+      longint unsigned start;
+      longint unsigned window;
+      real share;
+      real weighted;
+      bit started;
+      window = 300_000;
+      tb_mem_cfg::no_backpressure(200);
+      foreach (queues[i]) setup(queues[i], 3, weights[i]);
+      feeding = 1;
+      foreach (queues[i]) begin
+        automatic int q = queues[i];
+        fork
+          feed(q, 4, 1);
+        join_none
+      end
+
+      // Window opens once every queue has read for its first job
+      do begin
+        repeat (100) @(posedge vif.clk);
+        started = 1;
+        foreach (queues[i])
+          if (fed[queues[i]].size() == 0 || (fed[queues[i]][0].first_read_cycle == 0 &&
+                                             fed[queues[i]][0].bytes_written == 0))
+            started = 0;
+      end while (!started && tb_run::errors == 0);
+      repeat (2000) @(posedge vif.clk);
+      start = vif.cycle;
+      foreach (queues[i]) moved_bytes(queues[i], start_bytes[i]);
+      while (vif.cycle < start + window && tb_run::errors == 0) @(posedge vif.clk);
+      foreach (queues[i]) moved_bytes(queues[i], end_bytes[i]);
+      feeding = 0;
+
+      total = 0;
+      foreach (queues[i]) begin
+        moved[i] = end_bytes[i] - start_bytes[i];
+        total += moved[i];
+      end
+      foreach (queues[i]) begin
+        share = 100.0 * real'(moved[i]) / real'((total != 0) ? total : 1);
+        weighted = 100.0 * real'(weights[i]) / 15.0;
+        $display("PERF fairness_share_w%0d %0.2f %% target %0.2f%s", weights[i], share, weighted,
+                 perf_verdict(share >= 0.95 * weighted && share <= 1.05 * weighted));
+        $display("  queue %0d weight %0d moved %0d bytes in the window", queues[i], weights[i], moved[i]);
+      end
+      $display("PERF fairness_moved %0.1f B/clk target 16%s", real'(total) / real'(window),
+               perf_verdict(total >= 16 * window));
+      $display("PERF fairness_total_bytes %0d B target %0d%s", total, 16 * window,
+               perf_verdict(total >= 16 * window));
+      wait fork;
+    endtask
+
+    // Ring the doorbell and return the cycle in which the TAIL write was taken
+    task automatic timed_doorbell(int q, output longint unsigned at);
+      int tail_addr;
+      longint unsigned aw_at;
+      longint unsigned w_at;
+      bit done;
+      tail_addr = q * QUEUE_PAGE + REG_TAIL;
+      aw_at = 0;
+      w_at = 0;
+      done = 0;
+      fork
+        begin
+          host_of(q).doorbell(q);
+          done = 1;
+        end
+        while (!done) begin
+          @(posedge vif.clk);
+          if (vif.awvalid && vif.awready && int'(vif.awaddr) == tail_addr) aw_at = vif.cycle;
+          if (vif.wvalid && vif.wready && int'(vif.awaddr) == tail_addr) w_at = vif.cycle;
+        end
+      join
+      at = (aw_at > w_at) ? aw_at : w_at;
+    endtask
+
+    // Cycle of the first read burst the scoreboard gives to the job, its descriptor.
+    // The memory model takes the AR at a rising edge, so at the falling edge the
+    // cycle count is one ahead.
+    task automatic watch_first_read(tb_job job);
+      longint unsigned seen;
+      seen = tb_scoreboard::read_bursts;
+      desc_read_at = 0;
+      repeat (200_000) begin
+        @(negedge vif.clk);
+        if (tb_scoreboard::read_bursts != seen && tb_scoreboard::last_owner == job) begin
+          desc_read_at = vif.cycle - 1;
+          return;
+        end
+        seen = tb_scoreboard::read_bursts;
+      end
+    endtask
+
+    // A real-time doorbell while every other queue runs 1/16 downscales
+    task automatic test_perf_rt_latency();
+      int rt_q;
+      int doorbells;
+      int busy;
+      tb_job rt_job;
+      tb_job background[$];
+      tb_desc d;
+      tb_surf_t src;
+      longint unsigned rung;
+      longint unsigned desc_at;
+      longint unsigned worst_desc;
+      longint unsigned worst_surface;
+      bit started;
+      rt_q = 4;
+      doorbells = 16;
+      worst_desc = 0;
+      worst_surface = 0;
+      tb_mem_cfg::no_backpressure(200);
+      for (int q = 0; q < QUEUES; q++) setup(q, 2, (q == rt_q) ? 4 : 1, q == rt_q);
+
+      // Background sources are never written, so they read the address pattern
+      for (int q = 0; q < QUEUES; q++) begin
+        if (q == rt_q) continue;
+        src = make_surf(alloc(256 * 4 * 192), FMT_ARGB8888, 256, 192);
+        d = copy_job(src, with_rect(surface(16, 12), 0, 0, 16, 12));
+        d.hstep1 = 32'h1000_0000;
+        d.vstep1 = 32'h1000_0000;
+        d.fix_inverses();
+        background.push_back(host_of(q).submit(q, d));
+        host_of(q).doorbell(q);
+      end
+      do begin
+        repeat (100) @(posedge vif.clk);
+        started = 1;
+        foreach (background[i]) if (background[i].first_read_cycle == 0) started = 0;
+      end while (!started && tb_run::errors == 0);
+
+      for (int n = 0; n < doorbells && tb_run::errors == 0; n++) begin
+        repeat (tb_rng::range(300, 2500)) @(posedge vif.clk);
+        busy = 0;
+        foreach (background[i]) if (!background[i].record_seen) busy++;
+        if (busy < 12) begin
+          tb_run::fail($sformatf("only %0d background queues still busy at doorbell %0d", busy, n));
+          break;
+        end
+        rt_job = host_of(rt_q).submit(rt_q, copy_job(source_for(0, 64, 32), with_rect(surface(64, 32), 0, 0, 64, 32)));
+        fork
+          watch_first_read(rt_job);
+        join_none
+        timed_doorbell(rt_q, rung);
+        wait_until_first_read(rt_job, 200_000);
+        host_of(rt_q).wait_idle(rt_q);
+        desc_at = desc_read_at;
+        if (desc_at == 0) tb_run::fail($sformatf("%s: no descriptor read seen", rt_job.name()));
+        $display("  doorbell %0d with %0d queues busy: descriptor read after %0d, surface read after %0d cycles",
+                 n, busy, desc_at - rung, rt_job.first_read_cycle - rung);
+        if (desc_at - rung > worst_desc) worst_desc = desc_at - rung;
+        if (rt_job.first_read_cycle - rung > worst_surface) worst_surface = rt_job.first_read_cycle - rung;
+      end
+      $display("PERF rt_doorbell_to_surface_read %0d cycles target 2500%s", worst_surface,
+               perf_verdict(worst_surface <= 2500));
+      $display("PERF rt_doorbell_to_descriptor_read %0d cycles target 2500%s", worst_desc,
+               perf_verdict(worst_desc <= 2500));
+      for (int q = 0; q < QUEUES; q++) if (q != rt_q) host_of(q).wait_idle(q);
+    endtask
+
+    // Output pixels per clock from the doorbell to the completion interrupt
+    task automatic measure_rate(string name, int q, tb_desc d, real target, string note);
+      tb_job job;
+      longint unsigned start;
+      longint unsigned stop;
+      real rate;
+      job = host_of(q).submit(q, d);
+      start = vif.cycle;
+      host_of(q).doorbell(q);
+      while (!vif.irq[q]) @(posedge vif.clk);
+      stop = vif.cycle;
+      rate = real'(d.dst.w * d.dst.h) / real'(stop - start);
+      $display("PERF %s %0.2f px/clk target %0.1f%s%s", name, rate, target, perf_verdict(rate >= target),
+               note);
+      $display("  %0d cycles", stop - start);
+      host_of(q).wait_idle(q);
+    endtask
+
+    // Rotation by 90 degrees with 2:1 downscale onto 1280x720, then at an unaligned x.
+    // The two-plane 4:2:0 source of the target is not built, so ARGB8888 stands in.
+    function tb_desc rotate_down2(int src_x, int dst_x);
+      tb_surf_t src;
+      tb_surf_t dst;
+      tb_desc d;
+      src = make_surf(alloc(64'(1440 + 32) * 4 * 2560), FMT_ARGB8888, 1440 + 32, 2560);
+      dst = make_surf(alloc(64'(1280 + 32) * 4 * 720), FMT_ARGB8888, 1280 + 32, 720);
+      d = copy_job(with_rect(src, src_x, 0, 1440, 2560), with_rect(dst, dst_x, 0, 1280, 720), 1);
+      d.hstep1 = 32'h0200_0000;
+      d.vstep1 = 32'h0200_0000;
+      d.fix_inverses();
+      return d;
+    endfunction
+
+    task automatic test_perf_rotate();
+      tb_mem_cfg::no_backpressure(200);
+      setup(0);
+      measure_rate("rot90_down2_argb8888", 0, rotate_down2(0, 0), 2.8,
+                   " (4:2:0 source not built, ARGB8888 reads 16 B per output pixel)");
+    endtask
+
+    task automatic test_perf_rotate_unaligned();
+      tb_mem_cfg::no_backpressure(200);
+      setup(0);
+      measure_rate("rot90_down2_argb8888_unaligned_x", 0, rotate_down2(5, 7), 2.8,
+                   " (4:2:0 source not built, ARGB8888 reads 16 B per output pixel)");
+    endtask
+
+    // A rotated job on an 8192x8192 destination clipped to one pixel of its last tile,
+    // beside a queue of copies that must keep completing
+    task automatic test_clip_sparse();
+      int big;
+      int clip_q;
+      int copy_q;
+      int px;
+      int py;
+      int u;
+      int v;
+      int baseline_jobs;
+      tb_surf_t src;
+      tb_surf_t dst;
+      tb_desc d;
+      tb_desc one;
+      tb_job job;
+      bit [31:0] words[DESC_WORDS];
+      longint unsigned start;
+      longint unsigned stop;
+      longint unsigned gap;
+      longint unsigned baseline_gap;
+      longint unsigned worst_gap;
+      big = 8192;
+      clip_q = 3;
+      copy_q = 8;
+      baseline_jobs = 6;
+      tb_mem_cfg::no_backpressure(200);
+      setup(clip_q);
+      setup(copy_q, 3);
+      feeding = 1;
+      fork
+        feed(copy_q, 3, 0);
+      join_none
+      while (host_of(copy_q).queues[copy_q].completed < baseline_jobs && tb_run::errors == 0)
+        @(posedge vif.clk);
+
+      // Neither surface is written outside the clip, so both stay sparse
+      src = make_surf(alloc(64'(big) * 64'(big) * 4), FMT_ARGB8888, big, big);
+      dst = make_surf(alloc(64'(big) * 64'(big) * 4), FMT_ARGB8888, big, big);
+      d = copy_job(src, dst, 1);
+      px = big - 2;
+      py = big - 3;
+      d.set_clip(0, px, py, px + 1, py + 1);
+      d.pack(words);
+
+      // The engine gets the full job. The scoreboard gets the one-pixel job with the same
+      // window and source pixel, because the reference model and the window count would
+      // otherwise walk all 64M pixels.
+      tb_ref::map_mode(1, px, py, big, big, u, v);
+      one = copy_job(with_rect(src, u, v, 1, 1), with_rect(dst, px, py, 1, 1), 1);
+      one.set_clip(0, px, py, px + 1, py + 1);
+      one.raw = words;
+      one.raw_valid = 1;
+      job = host_of(clip_q).submit(clip_q, one);
+      start = vif.cycle;
+      host_of(clip_q).doorbell(clip_q);
+      wait_until_record(job, 1_200_000);
+      stop = job.record_cycle;
+      baseline_jobs = host_of(copy_q).queues[copy_q].completed + 3;
+      while (host_of(copy_q).queues[copy_q].completed < baseline_jobs && tb_run::errors == 0)
+        @(posedge vif.clk);
+      feeding = 0;
+      host_of(clip_q).wait_idle(clip_q);
+      wait fork;
+
+      // Gaps between copy completions, alone and while the clipped job runs
+      baseline_gap = 0;
+      worst_gap = 0;
+      for (int i = 1; i < fed[copy_q].size(); i++) begin
+        gap = fed[copy_q][i].record_cycle - fed[copy_q][i - 1].record_cycle;
+        if (fed[copy_q][i].record_cycle <= start && i >= 2 && gap > baseline_gap) baseline_gap = gap;
+        if (fed[copy_q][i].record_cycle > start && fed[copy_q][i - 1].record_cycle < stop && gap > worst_gap)
+          worst_gap = gap;
+      end
+      $display("PERF clip_sparse_job %0d cycles", stop - start);
+      $display("PERF clip_sparse_copy_gap %0d cycles target %0d%s", worst_gap, 4 * baseline_gap + 2000,
+               perf_verdict(worst_gap <= 4 * baseline_gap + 2000));
+      if (worst_gap > 4 * baseline_gap + 2000)
+        tb_run::fail($sformatf("copies on queue %0d stalled for %0d cycles beside the clipped job, %0d alone",
+                               copy_q, worst_gap, baseline_gap));
+    endtask
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
+      if (name == "clip_sparse") return 1_500_000;
       return 500_000;
     endfunction
 
@@ -1803,6 +2210,11 @@ package tb_itb_tests_pkg;
         "perf_copy": test_perf_copy();
         "perf_fill": test_perf_fill();
         "perf_src_over": test_perf_src_over();
+        "perf_fairness": test_perf_fairness();
+        "perf_rt_latency": test_perf_rt_latency();
+        "perf_rotate": test_perf_rotate();
+        "perf_rotate_unaligned": test_perf_rotate_unaligned();
+        "clip_sparse": test_clip_sparse();
         default: tb_run::fail($sformatf("unknown test %s", name));
       endcase
     endtask
