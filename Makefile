@@ -60,3 +60,8 @@ synth:
 
 pnr:
 	TMPDIR=/tmp $(ORFS)
+
+# NumPy and ffmpeg checks of dumped jobs alone (also part of make test)
+.PHONY: test-model
+test-model:
+	bash dv/model/check.sh

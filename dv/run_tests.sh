@@ -71,6 +71,20 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   fi
 fi
 
+# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check
+if [ "$mode" = all ] || [ "$mode" = top ]; then
+  if [ -x "$build/top/Vtb_itb_top" ]; then
+    TB_BINARY="$build/top/Vtb_itb_top" NUMPY_BUILD="$build/numpy" bash dv/model/check.sh >"$build/numpy_model.log" 2>&1
+    if [ -s "$build/numpy/kinds.txt" ]; then
+      cat "$build/numpy/kinds.txt" >>"$results"
+    else
+      echo "FAIL model_checks (no result)" >>"$results"
+    fi
+  else
+    echo "FAIL model_checks (no testbench binary)" >>"$results"
+  fi
+fi
+
 # Summary
 passed=0
 failed=0
