@@ -65,3 +65,8 @@ pnr:
 .PHONY: test-model
 test-model:
 	bash dv/model/check.sh
+
+# Formal proofs (SymbiYosys) and the Verilator run of their concurrent copies
+.PHONY: formal
+formal:
+	bash dv/formal/run.sh
