@@ -335,7 +335,7 @@ module itb_walk
       ih_r      <= ih;
       u0_r      <= mode_mu ? info_rd.wprime - a0 - COORD_W'(iw) : a0;
       v0_r      <= mode_mv ? info_rd.hprime - b0 - COORD_W'(ih) : b0;
-      pack_lo_r <= {1'b0, job_rd.dst.base[ADDR_LO_W-1:0]} + (ADDR_LO_W + 1)'(packoff_r);
+      pack_lo_r <= {1'b0, job_rd.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
       pixels_r  <= CHARGE_W'(tw_r) * CHARGE_W'(th_r);
       brush_x_r <= fe_x0_r[2:0] + job_rd.brush_org_x;
       brush_y_r <= fe_y0_r[2:0] + job_rd.brush_org_y;
