@@ -48,8 +48,9 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Missed target
      - A tile also reads at most 4,096 source pixels per stream, about 1,024
        unpack cycles, and real-time fetches go first.
-     - Not yet written (planned: real-time latency test with CLUT8, A8,
-       mono-1 and ARGB8888 background downscales, worst figure reported)
+     - Top-level test ``perf_rt_latency`` (fifteen queues running 1/16
+       ARGB8888 downscales, worst of 16 doorbells). CLUT8 and mono
+       backgrounds are planned with those formats
    * - R4
      - A 4:2:0 video queue and an ARGB8888 queue alternate. A pipe ring
        split into two halves only for 4:2:0 drains the pipe at every switch
@@ -77,9 +78,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        completion when the older faults and RESUME skips it. Software waives
        the fence only for jobs that do not read what the older job writes.
        See S6 for the write path.
-     - Not yet written (planned: waived fence with a read error on the
-       younger job, a write error on the older job, and an abort, checking
-       records, HEAD, syndrome and the re-run result)
+     - Top-level test ``fence_waive`` (older job faulting with the younger
+       job in flight, records, HEAD and syndrome checked)
    * - R7
      - A 64x64 region rotated 90 degrees onto itself one pixel to the right:
        a later tile's reads can pass an earlier tile's writes, so the result
@@ -90,9 +90,9 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        order of the flowchart. Every other flagged job is serialized with
        each tile's reads waiting for all earlier writes, and its result is
        defined as the tiles run one after another.
-     - Not yet written (planned: same-surface copies offset by one pixel in
-       all eight directions, with rotation, flips and scaling, on several
-       seeds of random latency)
+     - Top-level test ``overlap`` (one-pixel offsets in all eight
+       directions, with rotation, flips and scaling, three seeds). It fails
+       because the scan orders and serialization are not built yet
    * - R8
      - A 4:2:0 destination with an odd y0: a tile boundary splits a chroma
        row pair and another queue's tile overwrites the kept chroma row. A
@@ -108,8 +108,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Missed target
      - Four banks of 256 x 32 b, skewed so four pixels of a row or a column
        hit four banks.
-     - ``dv/unit/rot/tb_itb_rot.sv`` (rate of every mode, at least 3.9
-       pixels per clock in and out). Planned: rotation target at top level
+     - ``dv/unit/rot/tb_itb_rot.sv`` (rate of every mode, 4 pixels per
+       clock in and out) and top-level test ``perf_rotate``
    * - R10
      - Vertical line buffers of 512 x 32 b and one H coefficient RAM give one
        pixel or phase per clock. A 512 x 16 b chroma row and a single CLUT
@@ -118,9 +118,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Line buffers hold four pixels per word, H coefficients are duplicated
        or in flops, the chroma row holds four pairs per word, and each CLUT
        bank has four copies.
-     - Not yet written (planned: itb_scale unit bench measuring area and
-       polyphase rates, and the unpack rate in the 4:2:0 and CLUT8 throughput
-       runs)
+     - ``dv/unit/scale/tb_itb_scale.sv`` (area-mode rates). Polyphase,
+       chroma and CLUT rates are planned with those features
    * - R11
      - Rotation by 90 with 2:1 down from 4:2:0 needs 97 to 130 bursts per
        tile, so a cap of 64 gives 2.4 pixels per clock. Unaligned destination
@@ -128,8 +127,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Missed target
      - Per-queue read cap 88 of 96 (four reserved for descriptors),
        destination tile grid on the 128-byte grid, budget counted in bursts.
-     - Not yet written (planned: rotation throughput test, aligned and at an
-       unaligned x, both figures reported)
+     - Top-level tests ``perf_rotate`` and ``perf_rotate_unaligned``, run
+       on an ARGB8888 source until 4:2:0 is built
    * - R12
      - The secure page's stream ID is read at issue time, so a hypervisor
        write during a job sends the rest of the job under another stream ID.
@@ -151,15 +150,16 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Data corruption
      - Every overlapped job that needs serialization runs in tile mode with
        the whole tile buffered.
-     - Not yet written (planned: part of the R7 overlap tests)
+     - Top-level test ``overlap`` (fails until serialization is built)
    * - S3
      - A job whose tiles are almost all clipped away keeps the walker busy
        on empty tiles and starves other queues.
      - Missed target
      - The walker walks only grid tiles that meet the destination rect
        intersected with the surface and the bounding box of the clips.
-     - Not yet written (planned: a large job clipped to a few pixels beside
-       a real-time queue, latency measured)
+     - Top-level test ``clip_sparse`` (a rotated 8192x8192 job clipped to
+       one pixel beside a queue running copies, gap between its completions
+       measured)
    * - S4
      - A serialized overlapped job waits for write responses between its
        tiles while holding its grant, which stalls every other queue.
@@ -183,5 +183,6 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - The younger job's writes are not held, because one AWID per queue
        keeps them in order. Only its record waits. If the older job faults,
        the younger job completes and is not run again.
-     - Not yet written (planned: waived fence with a slow older job beside
-       another queue, and with the older job faulting)
+     - Top-level tests ``fence_waive`` and ``perf_fairness`` (fence-waived
+       jobs on four queues). Planned: a slow older job beside a real-time
+       queue
