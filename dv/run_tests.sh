@@ -33,20 +33,37 @@ pool() {
 
 : >"$build/perf.txt"
 
+# Top-level testbench build, in the background while the unit benches build and run
+top_rc=$build/top.build.rc
+rm -f "$top_rc"
+if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
+  (
+    verilator "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top \
+      -Mdir "$build/top" >"$build/top.build.log" 2>&1
+    echo $? >"$top_rc"
+  ) &
+  top_pid=$!
+fi
+
 # Unit benches
+unit_bench() {
+  local list=$1 unit dir
+  unit=$(basename "$(dirname "$list")")
+  dir=$build/unit_$unit
+  if verilator "${vflags[@]}" -j 2 -f "$list" --top-module "tb_itb_$unit" -Mdir "$dir" >"$build/unit_$unit.build.log" 2>&1; then
+    run_one "unit_$unit" "$build/unit_$unit.log" "$dir/Vtb_itb_$unit" +verilator+rand+reset+2 +verilator+seed+1
+  else
+    echo "FAIL unit_$unit (build)" >>"$results"
+  fi
+}
+
 if [ "$mode" = all ] || [ "$mode" = unit ]; then
   for list in dv/unit/*/files.f; do
     [ -e "$list" ] || continue
-    unit=$(basename "$(dirname "$list")")
-    dir=$build/unit_$unit
-    if verilator "${vflags[@]}" -f "$list" --top-module "tb_itb_$unit" -Mdir "$dir" >"$build/unit_$unit.build.log" 2>&1; then
-      pool
-      run_one "unit_$unit" "$build/unit_$unit.log" "$dir/Vtb_itb_$unit" +verilator+rand+reset+2 +verilator+seed+1 &
-    else
-      echo "FAIL unit_$unit (build)" >>"$results"
-    fi
+    pool
+    unit_bench "$list" &
   done
-  wait
+  while [ "$(jobs -rp | grep -vx "${top_pid:-none}" | wc -l)" -gt 0 ]; do wait -n; done
 fi
 
 # Top-level tests
@@ -54,8 +71,8 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   list=dv/tests.list
   [ "$mode" = perf ] && list=dv/perf.list
   dir=$build/top
-  if verilator "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top \
-    -Mdir "$dir" >"$build/top.build.log" 2>&1; then
+  wait "$top_pid"
+  if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
     while read -r name seed args; do
       [ -z "${name:-}" ] && continue
       case "$name" in \#*) continue ;; esac
@@ -73,7 +90,7 @@ fi
 
 # Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check
 if [ "$mode" = all ] || [ "$mode" = top ]; then
-  if [ -x "$build/top/Vtb_itb_top" ]; then
+  if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
     TB_BINARY="$build/top/Vtb_itb_top" NUMPY_BUILD="$build/numpy" bash dv/model/check.sh >"$build/numpy_model.log" 2>&1
     if [ -s "$build/numpy/kinds.txt" ]; then
       cat "$build/numpy/kinds.txt" >>"$results"
