@@ -1,0 +1,298 @@
+#!/usr/bin/env bash
+# Runs mutant rows, each on its own copy of the tree under build/mutants/<id>.
+set -u
+
+usage() {
+  echo "usage: $0 [-t table] [-r] all | ID..." >&2
+  echo "  -r  write each verdict into the status column of the table" >&2
+  exit 2
+}
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+table=dv/mutants/mutants.tsv
+record=0
+while getopts "t:r" opt; do
+  case $opt in
+    t) table=$OPTARG ;;
+    r) record=1 ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+[ $# -ge 1 ] || usage
+
+work=build/mutants
+parallel=${MUTANT_PARALLEL:-4}
+jobs=${JOBS:-$(($(nproc) / parallel))}
+[ "$jobs" -ge 1 ] || jobs=1
+timeout_s=${MUTANT_TIMEOUT:-900}
+
+# The project's own Verilator flags
+eval "$(grep '^vflags=' dv/run_tests.sh)"
+[ "${#vflags[@]}" -gt 0 ] || { echo "no vflags line in dv/run_tests.sh" >&2; exit 2; }
+
+# Table rows
+declare -A row_unit row_file row_old row_new row_test row_status
+ids=()
+while IFS=$'\t' read -r id unit file old new _ _ test status; do
+  [ "$id" = id ] && continue
+  row_unit[$id]=$unit
+  row_file[$id]=$file
+  row_old[$id]=$old
+  row_new[$id]=$new
+  row_test[$id]=$test
+  row_status[$id]=$status
+  if [ "$1" = all ]; then ids+=("$id"); fi
+done <"$table"
+if [ "$1" != all ]; then
+  for id in "$@"; do
+    [ -n "${row_file[$id]:-}" ] || { echo "no row $id in $table" >&2; exit 2; }
+    ids+=("$id")
+  done
+fi
+
+target_of() {
+  case $1 in
+    unit_*) echo "${1#unit_}" ;;
+    *) echo top ;;
+  esac
+}
+
+# Copy of the tree, with the row's line replaced when one is given
+make_tree() {
+  local dir=$1 file=${2:-} old=${3:-} new=${4:-}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$source"/rtl "$source"/dv "$dir"/
+  [ -n "$file" ] || return 0
+  local count
+  count=$(OLD=$old awk 'BEGIN { o = ENVIRON["OLD"] }
+    { s = $0; while ((i = index(s, o)) > 0) { n++; s = substr(s, i + length(o)) } }
+    END { print n + 0 }' "$dir/$file")
+  [ "$count" = 1 ] || return 1
+  OLD=$old NEW=$new awk 'BEGIN { o = ENVIRON["OLD"]; n = ENVIRON["NEW"] }
+    { i = index($0, o); if (i) $0 = substr($0, 1, i - 1) n substr($0, i + length(o)); print }' \
+    "$dir/$file" >"$dir/$file.new" && mv "$dir/$file.new" "$dir/$file"
+}
+
+build() {
+  local dir=$1 target=$2
+  (
+    cd "$dir" || exit 1
+    if [ "$target" = top ]; then
+      verilator "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top \
+        -Mdir obj >build.log 2>&1
+    else
+      verilator "${vflags[@]}" -f "dv/unit/$target/files.f" --top-module "tb_itb_$target" -Mdir obj \
+        >build.log 2>&1
+    fi
+  )
+}
+
+# Runs one test in a built tree and prints its verdict and the check that failed
+run_test() {
+  local dir=$1 test=$2 log=$3 rc
+  local -a command
+  if [ "$(target_of "$test")" = top ]; then
+    local name=${test%_s*} seed=${test##*_s} args
+    args=$(awk -v n="$name" -v s="$seed" '$1 == n && $2 == s { $1 = ""; $2 = ""; print; exit }' dv/tests.list)
+    # shellcheck disable=SC2206
+    command=("$dir/obj/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" $args)
+  else
+    command=("$dir/obj/Vtb_itb_${test#unit_}" +verilator+rand+reset+2 +verilator+seed+1)
+  fi
+  timeout "$timeout_s" "${command[@]}" >"$log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "TIMEOUT"
+    return
+  fi
+  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+    echo "PASSED"
+    return
+  fi
+
+  # The first failure in the log names the check
+  local first
+  first=$(grep -m1 -E "Assertion failed in|^ERROR|TEST FAILED" "$log")
+  case $first in
+    *watchdog* | *"(timeout)"* | *"timeout after"*)
+      echo "FAILED watchdog" ;;
+    *"Assertion failed in"*)
+      local name
+      name=$(sed 's/.*Assertion failed in //; s/:.*//' <<<"$first" | awk -F. '{print $NF}')
+      case $name in
+        unnamedblk*) echo "FAILED check: $(sed 's/.*Assertion failed in [^:]*: //' <<<"$first" | cut -c1-90)" ;;
+        *) echo "FAILED assertion $name" ;;
+      esac
+      ;;
+    ?*) echo "FAILED check: $(sed 's/^ERROR \[[0-9]*\] //; s/^ERROR //' <<<"$first" | cut -c1-90)" ;;
+    *) echo "UNCLEAR exit $rc" ;;
+  esac
+}
+
+# Tree without mutants: every test named in the rows must pass on it
+base_job() {
+  local target=$1 dir=$work/base_$1 start test
+  start=$(date +%s)
+  make_tree "$dir"
+  if ! build "$dir" "$target"; then
+    echo "NOBUILD" >"$dir/verdict"
+    return
+  fi
+  : >"$dir/verdict"
+  for test in $(printf '%s\n' "${row_test[@]}" | sort -u); do
+    [ "$(target_of "$test")" = "$target" ] || continue
+    echo "$test $(run_test "$dir" "$test" "$dir/$test.log")" >>"$dir/verdict"
+  done
+  echo "$(($(date +%s) - start))" >"$dir/seconds"
+}
+
+row_job() {
+  local id=$1 dir=$work/$1 start built ran
+  start=$(date +%s)
+  if ! make_tree "$dir" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}"; then
+    echo "GONE" >"$dir/verdict"
+    echo "0 0" >"$dir/seconds"
+    return
+  fi
+  if ! build "$dir" "$(target_of "${row_test[$id]}")"; then
+    echo "NOBUILD" >"$dir/verdict"
+    echo "$(($(date +%s) - start)) 0" >"$dir/seconds"
+    return
+  fi
+  built=$(date +%s)
+  run_test "$dir" "${row_test[$id]}" "$dir/test.log" >"$dir/verdict"
+  ran=$(date +%s)
+  echo "$((built - start)) $((ran - built))" >"$dir/seconds"
+}
+
+# Status column from build/mutants/status.tsv
+record_table() {
+  awk -F'\t' -v OFS='\t' 'NR == FNR { s[$1] = $2; next } FNR > 1 && ($1 in s) { $9 = s[$1] } { print }' \
+    "$work/status.tsv" "$table" >"$work/table.new" && mv "$work/table.new" "$table"
+}
+
+pool() {
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+}
+
+# Equivalence of the mutated module with the original, read without assertions
+equiv_job() {
+  local id=$1 dir=$work/$1/equiv file=${row_file[$1]} top side unit sources
+  top=$(basename "$file" .sv)
+  unit=${row_unit[$id]}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  make_tree "$dir/gold"
+  if ! make_tree "$dir/gate" "$file" "${row_old[$id]}" "${row_new[$id]}"; then
+    echo "GONE" >"$dir/verdict"
+    return
+  fi
+  {
+    for side in gold gate; do
+      echo "[$side]"
+      sources=$(cd "$dir/$side" && printf "%s\n" rtl/common/itb_pkg.sv rtl/common/*.sv rtl/macros/*.sv rtl/units/"$unit"*.sv |
+        awk -v side="$side" '!seen[$0]++ { printf "%s/%s ", side, $0 }')
+      echo "read_slang -D SYNTHESIS --top $top $sources"
+      echo "prep -top $top"
+      echo "memory_map"
+      echo "opt_clean"
+      echo
+    done
+    printf '[strategy sat]\nuse sat\ndepth 5\n\n'
+    printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
+  } >"$dir/$id.eqy"
+  if (cd "$dir" && timeout "$timeout_s" eqy -f -j "$jobs" "$id.eqy" >eqy.log 2>&1); then
+    echo "EQUIVALENT" >"$dir/verdict"
+  elif grep -q "Failed to prove equivalence of partition" "$dir/eqy.log"; then
+    echo "DIFFERENT $(grep -m1 "Failed to prove equivalence of partition" "$dir/eqy.log" | awk '{print $NF}')" \
+      >"$dir/verdict"
+  else
+    echo "UNPROVEN" >"$dir/verdict"
+  fi
+}
+
+# One snapshot of the tree, so that edits made during the run reach no row
+mkdir -p "$work"
+started=$(date +%s)
+source=$work/source
+rm -rf "$source"
+mkdir -p "$source"
+cp -r rtl dv "$source"/
+
+# Trees without mutants, then the rows
+targets=$(for id in "${ids[@]}"; do target_of "${row_test[$id]}"; done | sort -u | sort -r)
+for target in $targets; do
+  pool
+  base_job "$target" &
+done
+
+# Top-level builds take longest, so they start first
+for id in $(for id in "${ids[@]}"; do echo "$(target_of "${row_test[$id]}") $id"; done |
+  sort -k1,1 -k2,2 | awk '$1 == "top" { print $2; next } { rest = rest " " $2 } END { print rest }'); do
+  pool
+  row_job "$id" &
+done
+wait
+
+# Survivors go to eqy, and one that is equivalent is no test gap
+for id in "${ids[@]}"; do
+  [ "$(cat "$work/$id/verdict")" = PASSED ] || continue
+  pool
+  equiv_job "$id" &
+done
+wait
+
+# Verdicts. A kill counts only when the same test passes without the mutant.
+passed=0
+failed=0
+declare -A status
+for id in "${ids[@]}"; do
+  test=${row_test[$id]}
+  verdict=$(cat "$work/$id/verdict")
+  base=$(awk -v t="$test" '$1 == t { $1 = ""; sub(/^ /, ""); print }' "$work/base_$(target_of "$test")/verdict")
+  read -r build_s run_s <"$work/$id/seconds" 2>/dev/null || { build_s=0; run_s=0; }
+  case $verdict in
+    GONE) word=GONE; status[$id]="line gone" ;;
+    NOBUILD) word=NOBUILD; status[$id]="no build" ;;
+    *)
+      if [ "$base" != PASSED ]; then
+        word=UNJUDGED; status[$id]="unjudged, $test fails without the mutant"
+      elif [ "${verdict%% *}" = FAILED ]; then
+        word=KILLED; status[$id]="killed by ${verdict#FAILED }"
+      elif [ "$verdict" = PASSED ]; then
+        equiv=$(cat "$work/$id/equiv/verdict" 2>/dev/null)
+        case $equiv in
+          EQUIVALENT) word=EQUIV; status[$id]="survived, proved equivalent by eqy" ;;
+          DIFFERENT*) word=SURVIVED; status[$id]="survived, eqy fails on ${equiv#DIFFERENT }" ;;
+          *) word=SURVIVED; status[$id]="survived, eqy gives no answer" ;;
+        esac
+        if [ "$word" = SURVIVED ] && [ "${row_status[$id]%%,*}" = waived ]; then
+          word=WAIVED; status[$id]=${row_status[$id]}
+        fi
+      elif [ "$verdict" = TIMEOUT ]; then
+        word=TIMEOUT; status[$id]="timed out after $timeout_s s, no kill"
+      else
+        word=UNCLEAR; status[$id]="unclear, ${verdict#UNCLEAR }"
+      fi
+      ;;
+  esac
+  case $word in
+    KILLED) passed=$((passed + 1)) ;;
+    GONE | NOBUILD | EQUIV | WAIVED) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+  printf '%-8s %s %-12s %-20s build %4s s, run %4s s  %s\n' "$word" "$id" "${row_unit[$id]}" "$test" \
+    "$build_s" "$run_s" "${status[$id]}"
+done
+
+if [ "$record" -eq 1 ]; then
+  for id in "${ids[@]}"; do echo "$id"$'\t'"${status[$id]}"; done >"$work/status.tsv"
+  record_table
+fi
+
+echo "total $(($(date +%s) - started)) s"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
