@@ -70,3 +70,8 @@ test-model:
 .PHONY: formal
 formal:
 	bash dv/formal/run.sh
+
+# Line, branch and cover-point coverage of the unit benches and top-level tests
+.PHONY: coverage
+coverage:
+	bash dv/coverage/run.sh

@@ -284,7 +284,7 @@ if read -r point_total point_missed < <(tail -n 1 <<<"$point_report") &&
   if [ "$point_missed" -eq 0 ]; then
     check pass "every cover point hit ($point_total)"
   else
-    check fail "cover points: $point_missed of $point_total missed"
+    check fail "cover_points: $point_missed of $point_total missed"
   fi
 else
   check fail "cover point list could not be checked"
