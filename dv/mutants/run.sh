@@ -127,7 +127,7 @@ run_test() {
         *) echo "FAILED assertion $name" ;;
       esac
       ;;
-    ?*) echo "FAILED check: $(sed 's/^ERROR \[[0-9]*\] //; s/^ERROR //' <<<"$first" | cut -c1-90)" ;;
+    ?*) echo "FAILED check: $(sed 's/^ERROR \[[0-9]*\] //; s/^ERROR:\{0,1\} //' <<<"$first" | cut -c1-90)" ;;
     *) echo "UNCLEAR exit $rc" ;;
   esac
 }
