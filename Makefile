@@ -75,3 +75,8 @@ formal:
 .PHONY: coverage
 coverage:
 	bash dv/coverage/run.sh
+
+# Mutants: deliberate one-line faults applied to copies, each run against its test
+.PHONY: mutants
+mutants:
+	bash dv/mutants/run.sh all

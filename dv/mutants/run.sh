@@ -27,6 +27,7 @@ parallel=${MUTANT_PARALLEL:-4}
 jobs=${JOBS:-$(($(nproc) / parallel))}
 [ "$jobs" -ge 1 ] || jobs=1
 timeout_s=${MUTANT_TIMEOUT:-900}
+eqy_timeout_s=${MUTANT_EQY_TIMEOUT:-$timeout_s}
 
 # The project's own Verilator flags
 eval "$(grep '^vflags=' dv/run_tests.sh)"
@@ -204,7 +205,7 @@ equiv_job() {
     printf '[strategy sat]\nuse sat\ndepth 5\n\n'
     printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
   } >"$dir/$id.eqy"
-  if (cd "$dir" && timeout "$timeout_s" eqy -f -j "$jobs" "$id.eqy" >eqy.log 2>&1); then
+  if (cd "$dir" && timeout "$eqy_timeout_s" eqy -f -j "$jobs" "$id.eqy" >eqy.log 2>&1); then
     echo "EQUIVALENT" >"$dir/verdict"
   elif grep -q "Failed to prove equivalence of partition" "$dir/eqy.log"; then
     echo "DIFFERENT $(grep -m1 "Failed to prove equivalence of partition" "$dir/eqy.log" | awk '{print $NF}')" \
