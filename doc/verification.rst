@@ -73,21 +73,41 @@ performance tests of ``dv/perf.list``. A test passes when it exits cleanly,
 prints ``TEST PASSED`` and no ``TEST FAILED``. Failing tests that are known
 stay in the suite and are listed with a reason in the README.
 
-Planned work
-============
+Coverage
+========
 
-Coverage will be collected with Verilator line, branch and user coverage and
-must reach 90% of lines and branches, with every exclusion given a reason, and
-every cover point above.
+``make coverage`` builds the unit benches and the top-level testbench with
+Verilator line and user coverage, runs every test, merges the data and counts
+lines and branches of ``rtl/units`` and ``rtl/common``. The exclusions are in
+``dv/coverage/exclusions.txt``, each with its reason, and the cover points of
+the table above are mapped to cover properties in
+``dv/coverage/cover_points.txt``. The check needs 90% of lines and branches
+and every cover point hit.
 
-For formal checks SymbiYosys will prove at small sizes the properties that
-simulation misses most easily: in-order completion records per queue, that no
-write of one tag is issued under another tag's stream ID, that no read entry
-is lost or duplicated in the itb_rdma tracker, and progress of a granted queue
-within a stated bound. Each property will also be written as concurrent SVA
-and run in Verilator, and a bounded proof will state its depth.
+Formal
+======
 
-For mutation testing a script will draw 30 single-line RTL faults with
-``shuf`` across the units, half in control logic, from a fixed list of
-operators, and a table will keep the old text, the new text and the test that
-catches each one. The table is committed before any run.
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``: ordering, loss
+and count of the FIFOs and the skid buffer, exclusive ownership and release of
+the read and write tracker entries, the read arbitration and its reserve for
+descriptors, per-tag write counts, grant legality and progress of the
+scheduler, and slot ownership in the rotation buffer. Each ``.sby`` file states
+whether its proof is unbounded or bounded and at what depth. The same
+properties are written as concurrent SVA and run in Verilator on random
+stimulus.
+
+Mutants
+=======
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the test named in the row. The rows are deliberate test bugs,
+drawn once with ``shuf`` by ``dv/mutants/draw.py``, half in control logic.
+``dv/mutants/mutants.rst`` explains the table and its results.
+
+Double-precision and ffmpeg checks
+==================================
+
+``make test`` also runs ``dv/model/check.sh``. It reruns a set of top-level
+tests with job dumps, recomputes each job with the NumPy model in
+``dv/model`` (composition within 1 LSB, scaling within 2 LSB, fills and copies
+exactly) and checks rotations and flips against ffmpeg exactly.

@@ -1,0 +1,163 @@
+# Itabuna-G2D
+
+Itabuna-G2D is a 16-queue 2D composition engine for a cockpit SoC whose virtual
+machines share it. It takes two sources and an alpha mask, scales them, rotates
+them in 90-degree steps with mirror, composites them with the 13 Porter-Duff
+rules or a ROP3, and writes one destination at four pixels per clock. Each
+queue has its own 4 KB register page, so a hypervisor can hand one page to each
+guest, and the jobs of one queue never see, corrupt, stall or starve another's.
+
+The RTL is hand-written SystemVerilog in one clock domain (600 MHz target on
+ASAP7). What software and the buses see is specified in
+[doc/interface.rst](doc/interface.rst); the microarchitecture is explained in
+[doc/architecture.rst](doc/architecture.rst).
+
+## Block diagram
+
+```
+                 +-----------+      +-----------+
+   AXI4-Lite --->| itb_regs  |<---->| itb_desc  |<---- descriptors (ARID 0)
+                 +-----------+      +-----------+
+                       |                  |  ready jobs
+                 +-----------+      +-----------+  read segments  +-----------+
+                 | itb_sched |----->| itb_walk  |---------------->| itb_rdma  |<===> AXI4 read, 256 bit
+                 +-----------+grant +-----------+                 +-----------+
+                                      | tile commands                  | stream buffers
+      +-------------------------------+--------------------------------+
+      |  pipe 1: itb_unpack --> itb_scale --> itb_rot --+
+      |  pipe 2: itb_unpack --> itb_scale --> itb_rot --+--> itb_comp --> itb_pack --> itb_wdma ===> AXI4 write, 256 bit
+      |  mask:   itb_unpack_mask -----------------------+                                  |
+      +------------------------------------------------------------------------------------+
+                                 retire, faults and interrupts back to itb_desc and itb_regs
+```
+
+## Features
+
+Built and exercised by the top-level tests:
+
+- 16 queues with their own register pages, descriptor rings, doorbells,
+  weights, real-time or best-effort class, level interrupts, fault syndromes
+  and 64-bit byte counters; a secure-only page with the per-queue stream ID,
+  AxPROT, token bucket and read cap.
+- Strict priority for real-time queues under a token-bucket cap, deficit
+  weighted round robin in bytes within each class, a queue switch at any tile.
+- Slice mode (up to 512 pixels wide) for unrotated jobs and 32x32 tile mode
+  through a four-bank skewed rotation buffer for the eight rotate and mirror
+  modes, with paired pipes for single-source jobs.
+- Area scaling from 1/16x to 16x with the 1.24 inverse scale factor and 5.24
+  fragment phase.
+- Porter-Duff (13 rules) on premultiplied or straight operands with global and
+  A8 mask alpha, ROP3 with an 8x8 brush, and fill.
+- Up to four clip rectangles, exact write strobes, completion records written
+  only after every write response of the job.
+- Read port with 96 outstanding 128-byte bursts and buffer space reserved
+  before every request; write port with 32 outstanding bursts.
+- Read and write bus errors, illegal descriptors and software abort end only
+  the queue's own job.
+
+The specification covers every format of the requirements (RGB, YUV, mono,
+CLUT), the CSC presets, polyphase filtering, pattern repeat and the overlap scan
+orders. The RTL rejects the formats and filters it has not built yet with the
+BAD_FORMAT and BAD_POLYPHASE syndromes; see the known issues below.
+
+## Repository
+
+| Path | Contents |
+| --- | --- |
+| `rtl/` | RTL: `itb_top.sv`, units in `rtl/units`, shared package, FIFOs and RAM wrappers in `rtl/common`, simulation models of the ASAP7 RAM macros in `rtl/macros`; file lists `rtl/itb.f` and `rtl/itb_macros.f` |
+| `include/itb_regs.h` | Register and descriptor header for software |
+| `dv/` | Top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), formal proofs (`dv/formal`), mutants (`dv/mutants`), coverage (`dv/coverage`), NumPy and ffmpeg checks (`dv/model`) |
+| `doc/` | Interface specification, architecture, design review, verification plan |
+| `syn/` | OpenROAD flow configuration, constraints and the elaboration check |
+
+## Running
+
+The test command is `make test`. CI runs `bash .ci/run`, which checks the
+tools, then runs `make lint`, `make elab` and `make test` and prints
+`N passed, N failed`.
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the shipped design |
+| `make elab` | Yosys (`read_slang`): no latch, combinational loop, undriven or multiply driven net |
+| `make test` | Unit testbenches and the top-level tests of `dv/tests.list`, with assertions on |
+| `make perf` | The throughput tests of `dv/perf.list` |
+| `make synth`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block |
+
+Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
+SymbiYosys, Python 3 with NumPy, ffmpeg, OpenROAD-flow-scripts with ASAP7.
+
+## Measured results
+
+Figures below are from the runs named in the first column, on Verilator
+5.052. Throughput is output pixels divided by the cycles from the doorbell
+write to the completion interrupt, with the memory model at a fixed 200-cycle
+read latency and no back-pressure.
+
+| Measurement (make target, test) | Result | Target |
+| --- | --- | --- |
+| ARGB8888 copy 1280x720 (`make perf`, `perf_copy`) | 3.90 px/clk | 3.6 |
+| ARGB8888 fill 1280x720 (`make perf`, `perf_fill`) | 3.99 px/clk | 3.6 |
+| SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
+| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 | not measured, 4:2:0 not built | 2.8 |
+| The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.04 / 27.45 / 13.69 / 6.82 %, 32.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, seed 2 | 51.26 / 27.78 / 13.94 / 7.02 %, 29.7 B/clk moved | weight-1 share is 5.3% high (missed) |
+| Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
+| Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
+| Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
+| Area scaler, step 2 (`make test-unit`, scale bench) | 8.0 in, 2.06 out px/clk | 8 in, 4 out |
+| Line and branch coverage (`make coverage`) | 98.0% | 90% |
+| Test-plan cover points (`make coverage`) | 15 of 45 hit | all |
+| Formal proofs (`make formal`) | 12 of 12 pass, several bounded (see `dv/formal/README.md`) | all |
+| Mutants (`make mutants`) | 26 of 30 killed, 3 survive, 1 waived | all killed or proved equivalent, at most 2 waived |
+| Synthesis of the whole engine (`make synth`) | 888,558 cells, 119 RAM macros, 142,984 um2 | timed at 600 MHz: not run yet |
+
+The synthesis figure comes from one run of `make synth` on the RTL of this
+release minus the last walker address fix. Timing, placement and routing
+(`make pnr`) have not been run.
+
+## Known issues
+
+Each line names a failing test, a missed target or a feature not built,
+with its reason. Runs listed in `dv/known_failures.list` are reported by
+`make test` as known failures and do not fail CI.
+
+- Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
+  formats other than ARGB8888, and A1 masks are not built. Validation rejects
+  them with BAD_FORMAT.
+- CLUT and coefficient table loads are not built (the load bits are ignored),
+  and neither is the invalidation of a queue's pipe banks on reload.
+- Polyphase scaling is not built. Validation rejects a polyphase filter on an
+  axis whose step is not 1.0 with BAD_POLYPHASE.
+- CSC presets and the custom matrix, chroma upsampling and downsampling, and
+  the 4x4 dither are not built.
+- Overlapped same-surface jobs: the scan orders and the tile-by-tile
+  serialization are not built, so such jobs give wrong results (`overlap`
+  seeds 1 to 3 and `model_overlap` fail).
+- Source pattern repeat is not built (`repeat` seed 1 and `model_repeat` fail).
+- Over-fetch of filter support and chroma is not built, and tile edges of
+  subsampled destinations are not yet forced to even coordinates.
+- The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
+  until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
+- Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
+  bytes against 6.67%, 5.3% above its share, outside the 5% target. Seed 1 is
+  within 2.4%.
+- Composition accuracy: the specified 1/255 estimate truncates, and BLEND
+  chains up to four of them, so results fall up to 4 LSB below the NumPy
+  double-precision result where the requirements ask for 1 LSB
+  (`model_composition`).
+- Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
+  features not built (formats, CSC, tables, overlap). Seven have no cover
+  property yet (`cover_points`).
+- Mutants M02, M07 and M11 survive their tests (an idle queue reported as
+  faulted, a round-robin that starves a third read stream, two-source slices
+  cut into 2-row tiles). Each needs a new check. M22 is waived because it only
+  changes a register that holds don't-care data after reset.
+- Formal proofs of the read and write trackers, the write DMA, scheduler
+  progress and the rotation buffer are bounded at depths 7 to 20.
+- The STATUS register shows DRAIN, not RECORD, while a completion record is
+  written.
+- Timing at 600 MHz on ASAP7 has not been closed or measured: synthesis ran
+  once, and no placement, routing or gate-level run has been done.
