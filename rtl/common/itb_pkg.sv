@@ -142,6 +142,45 @@ package itb_pkg;
     STR_MASK = 3'd5
   } itb_stream_e;
 
+  // Table store kinds, sent in the table block's own layout
+  typedef enum logic [1:0] {
+    TBL_CLUT  = 2'd0,
+    TBL_HCOEF = 2'd1,
+    TBL_VCOEF = 2'd2,
+    TBL_CSC   = 2'd3
+  } itb_tbl_e;
+
+  localparam int unsigned TBL_CLUT_BEATS = 32;
+  localparam int unsigned TBL_HCOEF_BEATS = 32;
+  localparam int unsigned TBL_VCOEF_BEATS = 16;
+  localparam int unsigned TBL_CSC_BEATS = 1;
+  localparam int unsigned TBL_INDEX_W = 5;
+
+  // Table clients of itb_desc: both unpacks, both scalers, the packer
+  localparam int unsigned TBL_CLIENTS = 5;
+  localparam int unsigned TBL_CLIENT_UNPACK1 = 0;
+  localparam int unsigned TBL_CLIENT_UNPACK2 = 1;
+  localparam int unsigned TBL_CLIENT_SCALE1 = 2;
+  localparam int unsigned TBL_CLIENT_SCALE2 = 3;
+  localparam int unsigned TBL_CLIENT_PACK = 4;
+
+  // Table copy request, client to itb_desc. After the handshake itb_desc sends
+  // every beat of that table of the queue's slot to the requesting client only,
+  // index rising from 0 and last on the final one, with gaps allowed and no
+  // back-pressure. A client has one request in flight.
+  typedef struct packed {
+    itb_queue_t queue;
+    itb_tbl_e   kind;
+  } itb_treq_t;
+
+  // Table beat, itb_desc to one client
+  typedef struct packed {
+    itb_tbl_e                kind;
+    logic [TBL_INDEX_W-1:0]  index;
+    logic                    last;
+    logic [BEAT_W-1:0]       data;
+  } itb_tbeat_t;
+
   // Fault syndromes
   typedef enum logic [7:0] {
     SYN_NONE          = 8'h00,
@@ -325,7 +364,13 @@ package itb_pkg;
     logic              err;
   } itb_rbeat_t;
 
-  // Unpack row command: one source row of a tile
+  // Unpack row command: one source row of a tile. For a pair format (YUV422,
+  // YUV420_2P) odd says the row starts on the odd pixel of a chroma pair. For
+  // YUV420_2P the unpack keeps the last two chroma rows taken from plane 1:
+  // c_take rows (0 to 2) are taken before this luma row, c_near_last picks the
+  // newer of the two as the near row, and c_same uses the near row as the far
+  // row too (rect edge). The c_ fields give the chroma segment of each taken row
+  // in pairs, with its byte offset and edge replication.
   typedef struct packed {
     itb_tag_t           tag;
     itb_fmt_e           fmt;
@@ -342,6 +387,16 @@ package itb_pkg;
     logic [ROWPX_W-1:0] rep_r;
     logic               first;
     logic               last;
+    itb_csc_e           csc;
+    logic [LOADNO_W-1:0] load_no;
+    logic               odd;
+    logic [1:0]         c_take;
+    logic               c_near_last;
+    logic               c_same;
+    logic [4:0]         c_offset;
+    logic [ROWPX_W-1:0] c_pairs;
+    logic [3:0]         c_rep_l;
+    logic [ROWPX_W-1:0] c_rep_r;
   } itb_uprow_t;
 
   // Eight pixels, unpack to scale
@@ -360,7 +415,10 @@ package itb_pkg;
     logic            eot;
   } itb_px4_t;
 
-  // Scaler tile command
+  // Scaler tile command. In area mode the phase is that of the first output's
+  // interval start inside input pixel 0. In polyphase mode input pixel 0 is the
+  // first tap of the first output, source index floor(pos) - 3 horizontally and
+  // floor(pos) - 1 vertically, and the phase is the 24-bit fraction of pos.
   typedef struct packed {
     itb_tag_t             tag;
     logic [TILEDIM_W-1:0] in_w;
@@ -373,6 +431,7 @@ package itb_pkg;
     logic [FRAC_W-1:0]    v_phase;
     logic                 h_bypass;
     logic                 v_bypass;
+    logic [LOADNO_W-1:0]  load_no;
   } itb_sccmd_t;
 
   // Rotation buffer tile command
@@ -388,6 +447,7 @@ package itb_pkg;
   typedef struct packed {
     itb_tag_t             tag;
     logic                 eoj;
+    logic                 fence;
     itb_opkind_e          opkind;
     itb_pd_e              pd;
     logic [7:0]           rop3;
@@ -409,10 +469,13 @@ package itb_pkg;
     logic [TILEDIM_W-1:0] h;
   } itb_compcmd_t;
 
-  // Packer tile command
+  // Packer tile command. A fence marker carries no pixels and leaves the packer
+  // as one beat with no strobes, like an end-of-job marker. For YUV420_2P, addr1
+  // is the plane 1 address of the chroma pair of pixel (x0, y0).
   typedef struct packed {
     itb_tag_t             tag;
     logic                 eoj;
+    logic                 fence;
     itb_fmt_e             fmt;
     logic [7:0]           swizzle;
     logic                 dither;
@@ -430,12 +493,16 @@ package itb_pkg;
     logic [3:0]           clip_en;
     itb_rect_t [3:0]      clip;
     itb_index_t           index;
+    itb_addr_t            addr1;
+    logic [STRIDE_W-1:0]  stride1;
+    logic [LOADNO_W-1:0]  load_no;
   } itb_packcmd_t;
 
   // Write beat, pack to wdma; an end-of-job marker carries the record address and index
   typedef struct packed {
     itb_tag_t              tag;
     logic                  eoj;
+    logic                  fence;
     logic                  last;
     itb_addr_t             addr;
     logic [BEAT_W-1:0]     data;

@@ -385,6 +385,7 @@ module itb_pack
     if (release_hold) begin
       out_r.tag   <= hold_r.meta.tag;
       out_r.eoj   <= hold_r.eoj;
+      out_r.fence <= 1'b0;
       out_r.last  <= hold_last;
       out_r.addr  <= hold_r.addr;
       out_r.data  <= hold_r.data;

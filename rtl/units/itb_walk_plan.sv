@@ -108,6 +108,7 @@ module itb_walk_plan
   logic           [PIPES-1:0][TILEDIM_W-1:0] slot_iw;
   logic           [PIPES-1:0][TILEDIM_W-1:0] slot_ih;
   logic           [PIPES-1:0]                slot_down;
+  itb_csc_e       [PIPES-1:0]                slot_csc;
 
   always_comb begin
     for (int unsigned slot = 0; slot < PIPES; slot++) begin
@@ -120,9 +121,11 @@ module itb_walk_plan
       slot_ih[slot]    = i_ih;
       slot_down[slot]  = i_down;
       slot_solid[slot] = 1'b0;
+      slot_csc[slot]   = i_job.csc1;
       case (sel[slot])
         SEL_SRC1: slot_solid[slot] = i_job.src1.solid;
         SEL_SRC2: begin
+          slot_csc[slot]   = i_job.csc2;
           slot_surf[slot]  = i_job.src2;
           slot_h[slot]     = i_job.s2_h;
           slot_v[slot]     = i_job.s2_v;
@@ -130,6 +133,7 @@ module itb_walk_plan
         end
         SEL_DST, SEL_MASK: begin
           slot_surf[slot]  = (sel[slot] == SEL_DST) ? i_job.dst : i_job.mask;
+          slot_csc[slot]   = (sel[slot] == SEL_DST) ? i_job.csc2 : CSC_NONE;
           slot_solid[slot] = (sel[slot] == SEL_MASK) && i_job.mask.solid;
           slot_h[slot]     = UNIT_STEP;
           slot_v[slot]     = UNIT_STEP;
@@ -187,6 +191,8 @@ module itb_walk_plan
           color: slot_surf[slot].color,
           fg: i_job.brush_fg,
           bg: i_job.brush_bg,
+          csc: slot_csc[slot],
+          load_no: i_job.load_no,
           default: '0
       };
       o_tile_rdseg[slot] = '{
@@ -208,6 +214,7 @@ module itb_walk_plan
           v: slot_v[pipe],
           h_bypass: slot_h[pipe].step == STEP_ONE,
           v_bypass: slot_v[pipe].step == STEP_ONE,
+          load_no: i_job.load_no,
           default: '0
       };
       o_tile_rotcmd[pipe] = '{
@@ -222,6 +229,7 @@ module itb_walk_plan
     o_tile_comp = '{
         tag: i_job.tag,
         eoj: i_eoj,
+        fence: 1'b0,
         opkind: i_job.opkind,
         pd: i_job.pd,
         rop3: i_job.rop3,
@@ -246,6 +254,7 @@ module itb_walk_plan
     o_tile_pack = '{
         tag: i_job.tag,
         eoj: i_eoj,
+        fence: 1'b0,
         fmt: i_job.dst.fmt,
         swizzle: i_job.dst.swizzle,
         dither: i_job.dither,
@@ -262,7 +271,10 @@ module itb_walk_plan
         win: i_win,
         clip_en: i_job.clip_en,
         clip: i_job.clip,
-        index: i_job.index
+        index: i_job.index,
+        addr1: i_job.dst.base1,
+        stride1: i_job.dst.stride1,
+        load_no: i_job.load_no
     };
   end
 

@@ -560,6 +560,10 @@ module itb_wdma
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_wr_awvalid && !o_wr_wvalid && !o_beat_ready
       && !o_wr_bready);
+  // Tile fence markers are not produced yet
+  a_no_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_fire |-> !i_beat.fence);
+
 `endif
 
 endmodule
