@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/tb_itb_pkg.sv
 dv/tb/tb_itb_ref_pkg.sv
 dv/tb/tb_itb_dump_pkg.sv

@@ -2166,6 +2166,12 @@ package tb_itb_tests_pkg;
                                copy_q, worst_gap, baseline_gap));
     endtask
 
+    // Tests of source formats, tables and scaling
+    `include "tb_itb_tests_src.svh"
+
+    // Tests of destination formats, composition and the walker's orders
+    `include "tb_itb_tests_dst.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2215,7 +2221,12 @@ package tb_itb_tests_pkg;
         "perf_rotate": test_perf_rotate();
         "perf_rotate_unaligned": test_perf_rotate_unaligned();
         "clip_sparse": test_clip_sparse();
-        default: tb_run::fail($sformatf("unknown test %s", name));
+        default: begin
+          bit known;
+          run_src(name, known);
+          if (!known) run_dst(name, known);
+          if (!known) tb_run::fail($sformatf("unknown test %s", name));
+        end
       endcase
     endtask
   endclass
