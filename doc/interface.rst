@@ -1109,7 +1109,8 @@ above 8.0              2
 The tiles are taken row of tiles by row of tiles. The directions follow the
 translation rule when the overlapping plane has the same base and stride as
 the destination plane (comparing its rect origin with the destination rect
-origin), and are left to right and top down otherwise. All reads of a tile
+origin), and are left to right and top down otherwise. When planes of both
+sources overlap, source 2 decides the directions. All reads of a tile
 return before its first write is issued, and the reads of a tile are issued
 only after every write of the earlier tiles has its response. The result is
 therefore defined as the tiles executed one after another, each reading
