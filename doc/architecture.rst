@@ -163,6 +163,57 @@ pixels through itb_comp and itb_pack to itb_wdma. A job whose tiles were all
 clipped away therefore still completes, and itb_wdma never needs to know which
 tile was last.
 
+Source rows and chroma
+----------------------
+
+Each stream of a tile is mapped back into its source as a span of columns
+and a span of rows, clamped to the source rect. Every row of the span becomes
+one read segment and one unpack row command (``itb_uprow_t``). A segment
+starts at the byte that holds its first pixel and covers whole bytes, so for
+a sub-byte format the command also carries the bit offset of the first pixel
+inside that byte, counted from the most significant bit. For example, MONO2
+pixel 13 of a row lies at byte 3 of the row, bit offset 2, and a 10-pixel
+segment from there reads 3 bytes. The read buffer delivers whole beats, and
+the unpack skips the ``offset`` bytes in front of the segment in its first
+beat. Where the span runs past the rect, the unpack replicates the first or
+last decoded pixel ``rep_l`` or ``rep_r`` times instead of reading.
+
+For YUV422 the segment reads whole 32-bit pair words. A row that starts on an
+odd pixel sets ``odd``, and a row whose last pixel is odd reads one more pair
+word for its right chroma neighbour, unless that pair lies past the rect's
+last pair. In that case ``c_rep_r`` is set and the unpack repeats the last pair.
+
+For YUV420_2P the luma row ``y`` needs the near chroma row ``n = y >> 1`` and
+the far row ``n - 1`` (even ``y``) or ``n + 1`` (odd ``y``). The far row is
+clamped to the chroma rows that serve the rect, ``ry >> 1`` to
+``(ry + h - 1) >> 1``, and when the clamp lands on ``n`` itself the command
+sets ``c_same``. The walker takes chroma rows from plane 1 in the scan order
+of the tile and only when the unpack does not already hold them, so each one
+is read once per tile. Its plane 1 read segments go out just before the luma
+segment of the row that first needs them, on ARID 2 for pipe 1 and ARID 4 for
+pipe 2. The table shows a tile covering luma rows 5 to 8 of a rect at
+``ry = 3`` with ``h = 10``, scanned top down.
+
+==========  ====  ===  ==============  ==========  ===========  ======
+Luma row    Near  Far  Rows taken      Held rows   c_near_last  c_same
+==========  ====  ===  ==============  ==========  ===========  ======
+5           2     3    2, 3            2, 3        0            0
+6           3     2    none            2, 3        1            0
+7           3     4    4               3, 4        0            0
+8           4     3    none            3, 4        1            0
+==========  ====  ===  ==============  ==========  ===========  ======
+
+A rect that starts on an even row, for example ``ry = 2``, gives its first
+luma row a far row below the rect's chroma, so that row takes only chroma row
+1 with ``c_same`` set. A vertical flip scans the rows bottom up, and the rows
+are taken bottom up as well. The horizontal span of the chroma segment follows
+the luma segment: pair ``xa >> 1`` to pair ``xb >> 1`` for luma pixels ``xa``
+to ``xb - 1``, cut at the rect's last pair, with ``c_rep_r`` set when the cut
+removed a pair. The exact consumer rule is in the ``itb_uprow_t`` comment of
+``itb_pkg``. Because every tile takes its own chroma rows, a chroma pair that
+serves pixels on both sides of a slice edge is simply read by both slices,
+and the result does not depend on where the job was cut.
+
 Scan order and overlap
 ----------------------
 
@@ -267,7 +318,7 @@ itb_sched, itb_walk    grant                 Tile                A queue, which 
 itb_walk, itb_sched    itb_charge_t          Tile                Bytes moved by the dispatched tile
 itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
 itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag in order per stream, with the space freed when the pipe pops the beat
-itb_walk, unpacks      itb_uprow_t           Source row          Format, offset, bit offset, fetched pixels, left and right replication counts, first and last row of the tile
+itb_walk, unpacks      itb_uprow_t           Row segment         Format, offset, bit offset, fetched pixels, left and right replication counts, continuation, chroma rows and pairs, first and last of the tile
 unpack, itb_scale      itb_px8_t             8 pixels            Valid count, end of row, end of tile
 itb_walk, itb_scale    itb_sccmd_t           Tile                Input and output sizes, steps, start phases, bypass per axis
 itb_walk, itb_rot      itb_rotcmd_t          Tile                Mode, pass-through, input size

@@ -364,13 +364,32 @@ package itb_pkg;
     logic              err;
   } itb_rbeat_t;
 
-  // Unpack row command: one source row of a tile. For a pair format (YUV422,
-  // YUV420_2P) odd says the row starts on the odd pixel of a chroma pair. For
-  // YUV420_2P the unpack keeps the last two chroma rows taken from plane 1:
-  // c_take rows (0 to 2) are taken before this luma row, c_near_last picks the
-  // newer of the two as the near row, and c_same uses the near row as the far
-  // row too (rect edge). The c_ fields give the chroma segment of each taken row
-  // in pairs, with its byte offset and edge replication.
+  // Unpack row command: one source row segment of a tile, px pixels fetched from
+  // byte offset (and bit offset, MSB first, for sub-byte formats) of the first
+  // beat of its read segment, then rep_l copies of the first decoded pixel in
+  // front and rep_r copies of the last behind. A row ends after a command with
+  // more clear. With more set the next command of the slot continues the same
+  // row (a REPEAT row wrapped into several read segments). first and last
+  // mark the tile's first and final commands of the slot.
+  //
+  // Pair formats. Let xa be the surface x of the first fetched pixel; odd is
+  // xa & 1. Fetched pixel p sits at chroma position e = odd + p. c[0] is the
+  // chroma pair k = xa >> 1, and c[i] for i >= c_pairs is c[c_pairs - 1]. Pixel
+  // p takes c[e >> 1] for even e and (c[e >> 1] + c[(e >> 1) + 1] + 1) >> 1 for
+  // odd e. c_pairs + c_rep_r is ((odd + px) >> 1) + 1, and c_rep_r (0 or 1)
+  // counts the pair past the source rect's last pair that is replicated. For
+  // YUV422 the pairs are the segment's own 32-bit pair words (offset is that
+  // of the first word) and c_take, c_near_last, c_same and the c_offset fields
+  // are 0.
+  //
+  // YUV420_2P. The unpack keeps the last two chroma rows taken from the
+  // plane 1 stream, the newer and the older. Before this row it takes c_take
+  // rows (0 to 2), each one a read segment of c_pairs pairs at byte offset
+  // c_offset (first row taken) or c_offset_next (second row) of its first beat;
+  // each take moves the newer row to older. The near row is the newer one when
+  // c_near_last is set and the older one otherwise; the far row is the other,
+  // or the near row itself when c_same is set. Vertical chroma is then
+  // (3 * near + far + 2) >> 2 before the horizontal step above.
   typedef struct packed {
     itb_tag_t           tag;
     itb_fmt_e           fmt;
@@ -394,9 +413,10 @@ package itb_pkg;
     logic               c_near_last;
     logic               c_same;
     logic [4:0]         c_offset;
+    logic [4:0]         c_offset_next;
     logic [ROWPX_W-1:0] c_pairs;
-    logic [3:0]         c_rep_l;
-    logic [ROWPX_W-1:0] c_rep_r;
+    logic               c_rep_r;
+    logic               more;
   } itb_uprow_t;
 
   // Eight pixels, unpack to scale
