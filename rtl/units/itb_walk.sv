@@ -370,7 +370,9 @@ module itb_walk
   itb_rect_t                                  feed_rect;
   itb_addr_t                                  feed_base;
   logic         [ STRIDE_W-1:0]               feed_stride;
-  logic         [          2:0]               feed_bpp;
+  itb_fmt_e                                   feed_fmt;
+  logic                                       feed_poly_h;
+  logic                                       feed_poly_v;
   logic                                       feed_down;
 
   assign tile_valid = (fe_state_r == FE_FEED0);
@@ -445,7 +447,9 @@ module itb_walk
       .o_feed_rect  (feed_rect),
       .o_feed_base  (feed_base),
       .o_feed_stride(feed_stride),
-      .o_feed_bpp   (feed_bpp),
+      .o_feed_fmt   (feed_fmt),
+      .o_feed_poly_h(feed_poly_h),
+      .o_feed_poly_v(feed_poly_v),
       .o_feed_down  (feed_down)
   );
 
@@ -456,6 +460,11 @@ module itb_walk
   logic      [ROWBYTES_W-1:0] map_bytes;
   logic      [   ROWPX_W-1:0] map_px;
   logic      [   ROWPX_W-1:0] map_rep_r;
+  logic      [           2:0] map_bitoff;
+  logic      [           3:0] map_rep_l;
+  logic                       map_odd;
+  logic      [   ROWPX_W-1:0] map_pairs;
+  logic                       map_pair_rep;
   logic      [ TILEDIM_W-1:0] map_in_w;
   logic      [ TILEDIM_W-1:0] map_in_h;
   logic      [    FRAC_W-1:0] map_h_phase;
@@ -464,38 +473,45 @@ module itb_walk
   logic      [ TILEDIM_W-1:0] map_adv;
 
   itb_walk_map u_map (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (feed_valid),
-      .i_slot   (feed_slot),
-      .i_entry  (map_entry_r),
-      .i_u0     (feed_u0),
-      .i_v0     (feed_v0),
-      .i_iw     (feed_iw),
-      .i_ih     (feed_ih),
-      .i_step_h (feed_step_h),
-      .i_step_v (feed_step_v),
-      .i_rect_x (feed_rect.x0),
-      .i_rect_y (feed_rect.y0),
-      .i_rect_w (feed_rect.x1),
-      .i_rect_h (feed_rect.y1),
-      .i_base   (feed_base),
-      .i_stride (feed_stride),
-      .i_bpp    (feed_bpp),
-      .i_down   (feed_down),
-      .o_valid  (map_valid),
-      .o_slot   (map_slot),
-      .o_entry  (map_entry),
-      .o_addr   (map_addr),
-      .o_bytes  (map_bytes),
-      .o_px     (map_px),
-      .o_rep_r  (map_rep_r),
-      .o_in_w   (map_in_w),
-      .o_in_h   (map_in_h),
-      .o_h_phase(map_h_phase),
-      .o_v_phase(map_v_phase),
-      .o_hold   (map_hold),
-      .o_adv    (map_adv)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (feed_valid),
+      .i_slot    (feed_slot),
+      .i_entry   (map_entry_r),
+      .i_u0      (feed_u0),
+      .i_v0      (feed_v0),
+      .i_iw      (feed_iw),
+      .i_ih      (feed_ih),
+      .i_step_h  (feed_step_h),
+      .i_step_v  (feed_step_v),
+      .i_poly_h  (feed_poly_h),
+      .i_poly_v  (feed_poly_v),
+      .i_rect_x  (feed_rect.x0),
+      .i_rect_y  (feed_rect.y0),
+      .i_rect_w  (feed_rect.x1),
+      .i_rect_h  (feed_rect.y1),
+      .i_base    (feed_base),
+      .i_stride  (feed_stride),
+      .i_fmt     (feed_fmt),
+      .i_down    (feed_down),
+      .o_valid   (map_valid),
+      .o_slot    (map_slot),
+      .o_entry   (map_entry),
+      .o_addr    (map_addr),
+      .o_bytes   (map_bytes),
+      .o_px      (map_px),
+      .o_rep_r   (map_rep_r),
+      .o_bitoff  (map_bitoff),
+      .o_rep_l   (map_rep_l),
+      .o_odd     (map_odd),
+      .o_pairs   (map_pairs),
+      .o_pair_rep(map_pair_rep),
+      .o_in_w    (map_in_w),
+      .o_in_h    (map_in_h),
+      .o_h_phase (map_h_phase),
+      .o_v_phase (map_v_phase),
+      .o_hold    (map_hold),
+      .o_adv     (map_adv)
   );
 
   itb_walk_emit u_emit (
@@ -525,6 +541,11 @@ module itb_walk
       .i_map_bytes      (map_bytes),
       .i_map_px         (map_px),
       .i_map_rep_r      (map_rep_r),
+      .i_map_bitoff     (map_bitoff),
+      .i_map_rep_l      (map_rep_l),
+      .i_map_odd        (map_odd),
+      .i_map_pairs      (map_pairs),
+      .i_map_pair_rep   (map_pair_rep),
       .i_map_in_w       (map_in_w),
       .i_map_in_h       (map_in_h),
       .i_map_h_phase    (map_h_phase),

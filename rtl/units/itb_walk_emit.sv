@@ -36,6 +36,11 @@ module itb_walk_emit
     input logic      [ROWBYTES_W-1:0] i_map_bytes,
     input logic      [   ROWPX_W-1:0] i_map_px,
     input logic      [   ROWPX_W-1:0] i_map_rep_r,
+    input logic      [           2:0] i_map_bitoff,
+    input logic      [           3:0] i_map_rep_l,
+    input logic                       i_map_odd,
+    input logic      [   ROWPX_W-1:0] i_map_pairs,
+    input logic                       i_map_pair_rep,
     input logic      [ TILEDIM_W-1:0] i_map_in_w,
     input logic      [ TILEDIM_W-1:0] i_map_in_h,
     input logic      [    FRAC_W-1:0] i_map_h_phase,
@@ -192,6 +197,11 @@ module itb_walk_emit
       end else begin
         plan_r[i_map_entry].uprow[i_map_slot].px <= i_map_px;
         plan_r[i_map_entry].uprow[i_map_slot].rep_r <= i_map_rep_r;
+        plan_r[i_map_entry].uprow[i_map_slot].rep_l <= i_map_rep_l;
+        plan_r[i_map_entry].uprow[i_map_slot].bitoff <= i_map_bitoff;
+        plan_r[i_map_entry].uprow[i_map_slot].odd <= i_map_odd;
+        plan_r[i_map_entry].uprow[i_map_slot].c_pairs <= i_map_pairs;
+        plan_r[i_map_entry].uprow[i_map_slot].c_rep_r <= i_map_pair_rep;
       end
       if (i_map_slot != 2'(MASK_SLOT)) begin
         plan_r[i_map_entry].sccmd[i_map_slot[0]].in_w <= i_map_in_w;

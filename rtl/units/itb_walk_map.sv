@@ -1,7 +1,8 @@
-// Maps one stream of a tile back into its source and forms the first row address.
-// We take the tile's first intermediate pixel and size on each axis, multiply them
-// by the steps, clamp the columns and rows to the source rectangle and add up the
-// row address. One stream enters per cycle and leaves eleven cycles later in order.
+// Maps one stream of a tile back into its source and forms its first row segment.
+// We multiply the tile's first intermediate pixel and size on each axis by the
+// steps, add the polyphase centre offset and tap reach, clamp the span to the
+// source rect with replication counts, and turn the first fetched pixel into a
+// byte address, bit offset and byte count for the stream's pixel format.
 module itb_walk_map
   import itb_pkg::*;
 (
@@ -17,13 +18,15 @@ module itb_walk_map
     input logic       [TILEDIM_W-1:0] i_ih,
     input logic       [   STEP_W-1:0] i_step_h,
     input logic       [   STEP_W-1:0] i_step_v,
+    input logic                       i_poly_h,
+    input logic                       i_poly_v,
     input itb_coord_t                 i_rect_x,
     input itb_coord_t                 i_rect_y,
     input itb_coord_t                 i_rect_w,
     input itb_coord_t                 i_rect_h,
     input itb_addr_t                  i_base,
     input logic       [ STRIDE_W-1:0] i_stride,
-    input logic       [          2:0] i_bpp,
+    input itb_fmt_e                   i_fmt,
     input logic                       i_down,
 
     output logic                       o_valid,
@@ -32,7 +35,12 @@ module itb_walk_map
     output itb_addr_t                  o_addr,
     output logic      [ROWBYTES_W-1:0] o_bytes,
     output logic      [   ROWPX_W-1:0] o_px,
+    output logic      [           2:0] o_bitoff,
+    output logic      [           3:0] o_rep_l,
     output logic      [   ROWPX_W-1:0] o_rep_r,
+    output logic                       o_odd,
+    output logic      [   ROWPX_W-1:0] o_pairs,
+    output logic                       o_pair_rep,
     output logic      [ TILEDIM_W-1:0] o_in_w,
     output logic      [ TILEDIM_W-1:0] o_in_h,
     output logic      [    FRAC_W-1:0] o_h_phase,
@@ -41,38 +49,47 @@ module itb_walk_map
     output logic      [ TILEDIM_W-1:0] o_adv
 );
 
-  localparam int unsigned STAGES = 11;
+  localparam int unsigned STAGES = 13;
   localparam int unsigned STEP_LO_W = 14;
   localparam int unsigned STEP_HI_W = STEP_W - STEP_LO_W;
   localparam int unsigned POS_W = COORD_W + STEP_W;
   localparam int unsigned EXT_W = TILEDIM_W + STEP_W;
-  localparam int unsigned SRC_INDEX_W = POS_W - FRAC_W;
+  localparam int unsigned INDEX_S_W = POS_W - FRAC_W + 2;
   localparam int unsigned ROWOFF_W = COORD_W + 1 + STRIDE_W;
+  localparam int unsigned COLOFF_W = COORD_W + 3;
   localparam int unsigned ADDR_LO_W = 24;
   localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
+  localparam logic [POS_W:0] HALF_PIXEL = (POS_W + 1)'(1) << (FRAC_W - 1);
+
+  typedef logic signed [INDEX_S_W-1:0] index_t;
 
   // Fields carried down the pipe
   typedef struct packed {
     logic [1:0]          slot;
     logic                entry;
+    logic                poly_h;
+    logic                poly_v;
     itb_coord_t          rect_x;
     itb_coord_t          rect_y;
     itb_coord_t          rect_w;
     itb_coord_t          rect_h;
     itb_addr_t           base;
     logic [STRIDE_W-1:0] stride;
-    logic [2:0]          bpp;
+    itb_fmt_e            fmt;
     logic                down;
   } carry_t;
 
-  // Per-axis working values
+  // Span of one axis
   typedef struct packed {
-    logic [SRC_INDEX_W-1:0] first;
-    logic [FRAC_W-1:0]      phase;
-    logic [TILEDIM_W-1:0]   count;
-    itb_coord_t             first_c;
-    logic [SRC_INDEX_W-1:0] end_c;
-    logic [TILEDIM_W-1:0]   fetched;
+    index_t               first;
+    logic [FRAC_W-1:0]    phase;
+    logic [TILEDIM_W-1:0] count;
+    itb_coord_t           first_c;
+    itb_coord_t           end_c;
+    logic [TILEDIM_W-1:0] lead;
+    logic [TILEDIM_W-1:0] fetched;
+    logic [TILEDIM_W-1:0] rep_lo;
+    logic [TILEDIM_W-1:0] rep_hi;
   } axis_t;
 
   logic   [STAGES-1:0] valid_r;
@@ -91,13 +108,15 @@ module itb_walk_map
     carry_r[0] <= '{
         slot: i_slot,
         entry: i_entry,
+        poly_h: i_poly_h,
+        poly_v: i_poly_v,
         rect_x: i_rect_x,
         rect_y: i_rect_y,
         rect_w: i_rect_w,
         rect_h: i_rect_h,
         base: i_base,
         stride: i_stride,
-        bpp: i_bpp,
+        fmt: i_fmt,
         down: i_down
     };
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
@@ -105,7 +124,8 @@ module itb_walk_map
     end
   end
 
-  // Partial products of start and extent
+  // Partial products of start and extent. A polyphase extent runs from the
+  // first output centre to the last, so it spans one output fewer.
   logic [  COORD_W+STEP_HI_W-1:0] pos_h_hi_r;
   logic [  COORD_W+STEP_LO_W-1:0] pos_h_lo_r;
   logic [  COORD_W+STEP_HI_W-1:0] pos_v_hi_r;
@@ -114,23 +134,33 @@ module itb_walk_map
   logic [TILEDIM_W+STEP_LO_W-1:0] ext_h_lo_r;
   logic [TILEDIM_W+STEP_HI_W-1:0] ext_v_hi_r;
   logic [TILEDIM_W+STEP_LO_W-1:0] ext_v_lo_r;
+  logic [             STEP_W-1:0] centre_h_r;
+  logic [             STEP_W-1:0] centre_v_r;
 
   always_ff @(posedge i_clk) begin
+    logic [TILEDIM_W-1:0] span_h;
+    logic [TILEDIM_W-1:0] span_v;
+    span_h = i_poly_h ? i_iw - 1'b1 : i_iw;
+    span_v = i_poly_v ? i_ih - 1'b1 : i_ih;
     pos_h_hi_r <= (COORD_W + STEP_HI_W)'(i_u0) * (COORD_W + STEP_HI_W)'(i_step_h[STEP_W-1:STEP_LO_W]);
     pos_h_lo_r <= (COORD_W + STEP_LO_W)'(i_u0) * (COORD_W + STEP_LO_W)'(i_step_h[STEP_LO_W-1:0]);
     pos_v_hi_r <= (COORD_W + STEP_HI_W)'(i_v0) * (COORD_W + STEP_HI_W)'(i_step_v[STEP_W-1:STEP_LO_W]);
     pos_v_lo_r <= (COORD_W + STEP_LO_W)'(i_v0) * (COORD_W + STEP_LO_W)'(i_step_v[STEP_LO_W-1:0]);
-    ext_h_hi_r <= (TILEDIM_W + STEP_HI_W)'(i_iw) * (TILEDIM_W + STEP_HI_W)'(i_step_h[STEP_W-1:STEP_LO_W]);
-    ext_h_lo_r <= (TILEDIM_W + STEP_LO_W)'(i_iw) * (TILEDIM_W + STEP_LO_W)'(i_step_h[STEP_LO_W-1:0]);
-    ext_v_hi_r <= (TILEDIM_W + STEP_HI_W)'(i_ih) * (TILEDIM_W + STEP_HI_W)'(i_step_v[STEP_W-1:STEP_LO_W]);
-    ext_v_lo_r <= (TILEDIM_W + STEP_LO_W)'(i_ih) * (TILEDIM_W + STEP_LO_W)'(i_step_v[STEP_LO_W-1:0]);
+    ext_h_hi_r <= (TILEDIM_W + STEP_HI_W)'(span_h) * (TILEDIM_W + STEP_HI_W)'(i_step_h[STEP_W-1:STEP_LO_W]);
+    ext_h_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_h) * (TILEDIM_W + STEP_LO_W)'(i_step_h[STEP_LO_W-1:0]);
+    ext_v_hi_r <= (TILEDIM_W + STEP_HI_W)'(span_v) * (TILEDIM_W + STEP_HI_W)'(i_step_v[STEP_W-1:STEP_LO_W]);
+    ext_v_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_v) * (TILEDIM_W + STEP_LO_W)'(i_step_v[STEP_LO_W-1:0]);
+    centre_h_r <= i_poly_h ? i_step_h >> 1 : '0;
+    centre_v_r <= i_poly_v ? i_step_v >> 1 : '0;
   end
 
   // Sum of the partial products
-  logic [POS_W-1:0] pos_h_r;
-  logic [POS_W-1:0] pos_v_r;
-  logic [EXT_W-1:0] ext_h_r;
-  logic [EXT_W-1:0] ext_v_r;
+  logic [ POS_W-1:0] pos_h_r;
+  logic [ POS_W-1:0] pos_v_r;
+  logic [ EXT_W-1:0] ext_h_r;
+  logic [ EXT_W-1:0] ext_v_r;
+  logic [STEP_W-1:0] centre_h2_r;
+  logic [STEP_W-1:0] centre_v2_r;
 
   always_ff @(posedge i_clk) begin
     pos_h_r <= {
@@ -149,212 +179,332 @@ module itb_walk_map
       ext_v_hi_r + (TILEDIM_W + STEP_HI_W)'(ext_v_lo_r[TILEDIM_W+STEP_LO_W-1:STEP_LO_W]),
       ext_v_lo_r[STEP_LO_W-1:0]
     };
+    centre_h2_r <= centre_h_r;
+    centre_v2_r <= centre_v_r;
   end
 
-  // Index and phase, fraction sum
-  axis_t                    h3_r;
-  axis_t                    v3_r;
-  logic  [        FRAC_W:0] frac_h_r;
-  logic  [        FRAC_W:0] frac_v_r;
-  logic  [EXT_W-FRAC_W-1:0] ext_h_int_r;
-  logic  [EXT_W-FRAC_W-1:0] ext_v_int_r;
+  // Polyphase centre: pos = u * s + (s >> 1) - 0.5, which can be negative
+  logic [  POS_W:0] cpos_h_r;
+  logic [  POS_W:0] cpos_v_r;
+  logic [EXT_W-1:0] ext_h3_r;
+  logic [EXT_W-1:0] ext_v3_r;
 
   always_ff @(posedge i_clk) begin
-    h3_r        <= '0;
-    v3_r        <= '0;
-    h3_r.first  <= pos_h_r[POS_W-1:FRAC_W];
-    h3_r.phase  <= pos_h_r[FRAC_W-1:0];
-    v3_r.first  <= pos_v_r[POS_W-1:FRAC_W];
-    v3_r.phase  <= pos_v_r[FRAC_W-1:0];
-    frac_h_r    <= {1'b0, pos_h_r[FRAC_W-1:0]} + {1'b0, ext_h_r[FRAC_W-1:0]};
-    frac_v_r    <= {1'b0, pos_v_r[FRAC_W-1:0]} + {1'b0, ext_v_r[FRAC_W-1:0]};
-    ext_h_int_r <= ext_h_r[EXT_W-1:FRAC_W];
-    ext_v_int_r <= ext_v_r[EXT_W-1:FRAC_W];
+    cpos_h_r <= {1'b0, pos_h_r} + (POS_W + 1)'(centre_h2_r) - (carry_r[1].poly_h ? HALF_PIXEL : '0);
+    cpos_v_r <= {1'b0, pos_v_r} + (POS_W + 1)'(centre_v2_r) - (carry_r[1].poly_v ? HALF_PIXEL : '0);
+    ext_h3_r <= ext_h_r;
+    ext_v3_r <= ext_v_r;
   end
 
-  // Input count and clamped first index
-  axis_t h4_r;
-  axis_t v4_r;
-
-  function automatic itb_coord_t clamp_first(logic [SRC_INDEX_W-1:0] first, itb_coord_t limit);
-    if (first >= SRC_INDEX_W'(limit)) return limit - 1'b1;
-    return COORD_W'(first);
-  endfunction
+  // First index (tap reach taken off), phase, fraction sum
+  axis_t                 h4_r;
+  axis_t                 v4_r;
+  logic  [     FRAC_W:0] frac_h_r;
+  logic  [     FRAC_W:0] frac_v_r;
+  logic  [TILEDIM_W-1:0] ext_h_int_r;
+  logic  [TILEDIM_W-1:0] ext_v_int_r;
 
   always_ff @(posedge i_clk) begin
-    h4_r <= h3_r;
-    v4_r <= v3_r;
-    h4_r.count   <= TILEDIM_W'(ext_h_int_r + (EXT_W - FRAC_W)'(frac_h_r[FRAC_W]) +
-                               (EXT_W - FRAC_W)'(frac_h_r[FRAC_W-1:0] != '0));
-    v4_r.count   <= TILEDIM_W'(ext_v_int_r + (EXT_W - FRAC_W)'(frac_v_r[FRAC_W]) +
-                               (EXT_W - FRAC_W)'(frac_v_r[FRAC_W-1:0] != '0));
-    h4_r.first_c <= clamp_first(h3_r.first, carry_r[2].rect_w);
-    v4_r.first_c <= clamp_first(v3_r.first, carry_r[2].rect_h);
+    index_t whole_h;
+    index_t whole_v;
+    whole_h = index_t'($signed(cpos_h_r[POS_W:FRAC_W]));
+    whole_v = index_t'($signed(cpos_v_r[POS_W:FRAC_W]));
+    h4_r        <= '0;
+    v4_r        <= '0;
+    h4_r.first  <= whole_h - (carry_r[2].poly_h ? index_t'(3) : index_t'(0));
+    v4_r.first  <= whole_v - (carry_r[2].poly_v ? index_t'(1) : index_t'(0));
+    h4_r.phase  <= cpos_h_r[FRAC_W-1:0];
+    v4_r.phase  <= cpos_v_r[FRAC_W-1:0];
+    frac_h_r    <= {1'b0, cpos_h_r[FRAC_W-1:0]} + {1'b0, ext_h3_r[FRAC_W-1:0]};
+    frac_v_r    <= {1'b0, cpos_v_r[FRAC_W-1:0]} + {1'b0, ext_v3_r[FRAC_W-1:0]};
+    ext_h_int_r <= TILEDIM_W'(ext_h3_r[EXT_W-1:FRAC_W]);
+    ext_v_int_r <= TILEDIM_W'(ext_v3_r[EXT_W-1:FRAC_W]);
   end
 
-  // End of the fetched span
+  // Input count: area covers [a, b) and rounds up, polyphase adds the taps
   axis_t h5_r;
   axis_t v5_r;
 
-  function automatic logic [SRC_INDEX_W-1:0] clamp_end(
-      logic [SRC_INDEX_W-1:0] first, logic [TILEDIM_W-1:0] count, itb_coord_t limit);
-    logic [SRC_INDEX_W-1:0] span_end;
-    span_end = first + SRC_INDEX_W'(count);
-    if (span_end > SRC_INDEX_W'(limit)) return SRC_INDEX_W'(limit);
-    return span_end;
+  function automatic logic [TILEDIM_W-1:0] span_count(
+      logic [TILEDIM_W-1:0] whole, logic [FRAC_W:0] frac, logic poly, logic [3:0] taps);
+    logic [TILEDIM_W-1:0] extra;
+    extra = poly ? TILEDIM_W'(taps) : TILEDIM_W'(frac[FRAC_W-1:0] != '0);
+    return whole + TILEDIM_W'(frac[FRAC_W]) + extra;
   endfunction
 
   always_ff @(posedge i_clk) begin
     h5_r       <= h4_r;
     v5_r       <= v4_r;
-    h5_r.end_c <= clamp_end(h4_r.first, h4_r.count, carry_r[3].rect_w);
-    v5_r.end_c <= clamp_end(v4_r.first, v4_r.count, carry_r[3].rect_h);
+    h5_r.count <= span_count(ext_h_int_r, frac_h_r, carry_r[3].poly_h, 4'd8);
+    v5_r.count <= span_count(ext_v_int_r, frac_v_r, carry_r[3].poly_v, 4'd4);
   end
 
-  // Fetched pixels and rows
+  // Clamp to the rect
   axis_t h6_r;
   axis_t v6_r;
 
+  function automatic axis_t clamp_span(axis_t axis, itb_coord_t limit);
+    axis_t  result;
+    index_t span_end;
+    result   = axis;
+    span_end = axis.first + index_t'(axis.count);
+    if (axis.first < 0) begin
+      result.first_c = '0;
+      result.lead    = TILEDIM_W'(-axis.first);
+    end else if (axis.first >= index_t'(limit)) begin
+      result.first_c = limit - 1'b1;
+      result.lead    = '0;
+    end else begin
+      result.first_c = COORD_W'(axis.first);
+      result.lead    = '0;
+    end
+    if (span_end <= 0) result.end_c = COORD_W'(1);
+    else if (span_end > index_t'(limit)) result.end_c = limit;
+    else result.end_c = COORD_W'(span_end);
+    return result;
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    h6_r         <= h5_r;
-    v6_r         <= v5_r;
-    h6_r.fetched <= TILEDIM_W'(h5_r.end_c - SRC_INDEX_W'(h5_r.first_c));
-    v6_r.fetched <= TILEDIM_W'(v5_r.end_c - SRC_INDEX_W'(v5_r.first_c));
+    h6_r <= clamp_span(h5_r, carry_r[4].rect_w);
+    v6_r <= clamp_span(v5_r, carry_r[4].rect_h);
   end
 
-  // Replication and first row and column
-  axis_t                 h7_r;
-  axis_t                 v7_r;
-  logic  [  ROWPX_W-1:0] rep_r_r;
-  logic  [TILEDIM_W-1:0] hold_r;
-  logic  [TILEDIM_W-1:0] adv_r;
-  logic  [    COORD_W:0] row_r;
-  logic  [    COORD_W:0] col_r;
+  // Fetched pixels and rows, replication in front
+  axis_t h7_r;
+  axis_t v7_r;
+
+  function automatic axis_t fetch_span(axis_t axis);
+    axis_t result;
+    result         = axis;
+    result.fetched = TILEDIM_W'(axis.end_c - axis.first_c);
+    result.rep_lo  = (axis.lead < axis.count) ? axis.lead : axis.count - 1'b1;
+    return result;
+  endfunction
 
   always_ff @(posedge i_clk) begin
-    h7_r <= h6_r;
-    v7_r <= v6_r;
-    rep_r_r <= ROWPX_W'(h6_r.count - h6_r.fetched);
-    hold_r <= carry_r[5].down ? v6_r.count - v6_r.fetched : '0;
-    adv_r <= v6_r.fetched - 1'b1;
-    row_r   <= {1'b0, carry_r[5].rect_y} + {1'b0, v6_r.first_c} +
-        (carry_r[5].down ? (COORD_W + 1)'(v6_r.fetched - 1'b1) : '0);
-    col_r <= {1'b0, carry_r[5].rect_x} + {1'b0, h6_r.first_c};
+    h7_r <= fetch_span(h6_r);
+    v7_r <= fetch_span(v6_r);
   end
 
-  // Row and column byte offsets
-  axis_t                  h8_r;
-  axis_t                  v8_r;
-  logic  [   ROWPX_W-1:0] rep_r8_r;
-  logic  [ TILEDIM_W-1:0] hold8_r;
-  logic  [ TILEDIM_W-1:0] adv8_r;
-  logic  [  ROWOFF_W-1:0] rowoff_r;
-  logic  [   COORD_W+2:0] coloff_r;
-  logic  [ROWBYTES_W-1:0] bytes8_r;
+  // Replication behind, first row and column
+  axis_t             h8_r;
+  axis_t             v8_r;
+  logic  [COORD_W:0] row_r;
+  logic  [COORD_W:0] col_r;
+  logic  [COORD_W:0] last_col_r;
 
-  function automatic logic [COORD_W+2:0] times_bpp(logic [COORD_W:0] value, logic [2:0] bpp);
-    case (bpp)
-      3'd2: return (COORD_W + 3)'(value) << 1;
-      3'd3: return ((COORD_W + 3)'(value) << 1) + (COORD_W + 3)'(value);
-      3'd4: return (COORD_W + 3)'(value) << 2;
-      default: return (COORD_W + 3)'(value);
+  always_ff @(posedge i_clk) begin
+    h8_r <= h7_r;
+    v8_r <= v7_r;
+    h8_r.rep_hi <= h7_r.count - h7_r.rep_lo - h7_r.fetched;
+    v8_r.rep_hi <= v7_r.count - v7_r.rep_lo - v7_r.fetched;
+    row_r       <= {1'b0, carry_r[6].rect_y} + {1'b0, v7_r.first_c} +
+        (carry_r[6].down ? (COORD_W + 1)'(v7_r.fetched - 1'b1) : '0);
+    col_r <= {1'b0, carry_r[6].rect_x} + {1'b0, h7_r.first_c};
+    last_col_r <= {1'b0, carry_r[6].rect_x} + {1'b0, carry_r[6].rect_w} - 1'b1;
+  end
+
+  // Row offset and column position in the format
+  axis_t                h9_r;
+  axis_t                v9_r;
+  logic  [ROWOFF_W-1:0] rowoff_r;
+  logic  [COLOFF_W-1:0] coloff_r;
+  logic  [         2:0] bitoff_r;
+  logic  [ COORD_W+1:0] col_bits_r;
+  logic  [ COORD_W+1:0] seg_end_r;
+  logic  [   COORD_W:0] first_pair_r;
+  logic  [   COORD_W:0] last_pair_r;
+  logic                 odd_r;
+
+  // Bits per pixel of the sub-byte formats as a shift
+  function automatic logic [1:0] bit_shift(itb_fmt_e fmt);
+    case (fmt)
+      FMT_MONO2: return 2'd1;
+      FMT_MONO4: return 2'd2;
+      default:   return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic is_sub_byte(itb_fmt_e fmt);
+    return fmt inside {FMT_A1, FMT_MONO1, FMT_MONO2, FMT_MONO4};
+  endfunction
+
+  function automatic logic [COLOFF_W-1:0] col_bytes(logic [COORD_W:0] col, itb_fmt_e fmt);
+    logic [COORD_W+2:0] bits;
+    bits = (COORD_W + 3)'(col) << bit_shift(fmt);
+    case (fmt)
+      FMT_ARGB8888, FMT_YUV444: return COLOFF_W'(col) << 2;
+      FMT_RGB888: return (COLOFF_W'(col) << 1) + COLOFF_W'(col);
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: return COLOFF_W'(col) << 1;
+      FMT_YUV422: return COLOFF_W'(col >> 1) << 2;
+      FMT_A1, FMT_MONO1, FMT_MONO2, FMT_MONO4: return COLOFF_W'(bits >> 3);
+      default: return COLOFF_W'(col);
     endcase
   endfunction
 
   always_ff @(posedge i_clk) begin
-    h8_r     <= h7_r;
-    v8_r     <= v7_r;
-    rep_r8_r <= rep_r_r;
-    hold8_r  <= hold_r;
-    adv8_r   <= adv_r;
-    rowoff_r <= ROWOFF_W'(row_r) * ROWOFF_W'(carry_r[6].stride);
-    coloff_r <= times_bpp(col_r, carry_r[6].bpp);
-    bytes8_r <= ROWBYTES_W'(times_bpp((COORD_W + 1)'(h7_r.fetched), carry_r[6].bpp));
-  end
-
-  // Surface offset
-  axis_t                  h9_r;
-  axis_t                  v9_r;
-  logic  [   ROWPX_W-1:0] rep_r9_r;
-  logic  [ TILEDIM_W-1:0] hold9_r;
-  logic  [ TILEDIM_W-1:0] adv9_r;
-  logic  [    ROWOFF_W:0] offset_r;
-  logic  [ROWBYTES_W-1:0] bytes9_r;
-
-  always_ff @(posedge i_clk) begin
+    logic [2:0] bits;
     h9_r     <= h8_r;
     v9_r     <= v8_r;
-    rep_r9_r <= rep_r8_r;
-    hold9_r  <= hold8_r;
-    adv9_r   <= adv8_r;
-    bytes9_r <= bytes8_r;
-    offset_r <= {1'b0, rowoff_r} + (ROWOFF_W + 1)'(coloff_r);
+    rowoff_r <= ROWOFF_W'(row_r) * ROWOFF_W'(carry_r[7].stride);
+    coloff_r <= col_bytes(col_r, carry_r[7].fmt);
+    bits = 3'(col_r << bit_shift(carry_r[7].fmt));
+    bitoff_r <= is_sub_byte(carry_r[7].fmt) ? bits : 3'd0;
+    col_bits_r <= (COORD_W + 2)'(bits) + ((COORD_W + 2)'(h8_r.fetched) << bit_shift(
+        carry_r[7].fmt
+    ));
+    seg_end_r <= (COORD_W + 2)'(col_r) + (COORD_W + 2)'(h8_r.fetched);
+    first_pair_r <= col_r >> 1;
+    last_pair_r <= last_col_r >> 1;
+    odd_r <= col_r[0];
   end
 
-  // Base plus offset, low half then high half
-  axis_t                            h10_r;
-  axis_t                            v10_r;
-  logic      [         ROWPX_W-1:0] rep_r10_r;
-  logic      [       TILEDIM_W-1:0] hold10_r;
-  logic      [       TILEDIM_W-1:0] adv10_r;
-  logic      [      ROWBYTES_W-1:0] bytes10_r;
-  logic      [         ADDR_LO_W:0] addr_lo_r;
-  logic      [ROWOFF_W-ADDR_LO_W:0] offset_hi_r;
-  // verilator lint_off UNUSEDSIGNAL
-  // The last stage keeps whole axis records. Only counts, phases and widths leave.
-  axis_t                            h11_r;
-  axis_t                            v11_r;
-  // verilator lint_on UNUSEDSIGNAL
-  logic      [         ROWPX_W-1:0] rep_r11_r;
-  logic      [       TILEDIM_W-1:0] hold11_r;
-  logic      [       TILEDIM_W-1:0] adv11_r;
-  logic      [      ROWBYTES_W-1:0] bytes11_r;
-  itb_addr_t                        addr11_r;
+  // Surface offset, pairs of the pair formats
+  axis_t                  h10_r;
+  axis_t                  v10_r;
+  logic  [    ROWOFF_W:0] offset_r;
+  logic  [           2:0] bitoff10_r;
+  logic  [ROWBYTES_W-1:0] sub_bytes_r;
+  logic  [   ROWPX_W-1:0] pairs_r;
+  logic                   pair_rep_r;
+  logic                   odd10_r;
 
   always_ff @(posedge i_clk) begin
-    h10_r <= h9_r;
-    v10_r <= v9_r;
-    rep_r10_r <= rep_r9_r;
-    hold10_r <= hold9_r;
-    adv10_r <= adv9_r;
-    bytes10_r <= bytes9_r;
-    addr_lo_r <= {1'b0, carry_r[8].base[ADDR_LO_W-1:0]} + {1'b0, offset_r[ADDR_LO_W-1:0]};
-    offset_hi_r <= offset_r[ROWOFF_W:ADDR_LO_W];
+    logic [COORD_W:0] need_pair;
+    logic [COORD_W:0] end_pair;
+    h10_r       <= h9_r;
+    v10_r       <= v9_r;
+    offset_r    <= {1'b0, rowoff_r} + (ROWOFF_W + 1)'(coloff_r);
+    bitoff10_r  <= bitoff_r;
+    sub_bytes_r <= ROWBYTES_W'((col_bits_r + (COORD_W + 2)'(7)) >> 3);
+    need_pair = (COORD_W + 1)'(seg_end_r >> 1);
+    end_pair  = (need_pair > last_pair_r) ? last_pair_r : need_pair;
+    pairs_r <= ROWPX_W'(end_pair - first_pair_r + 1'b1);
+    pair_rep_r <= need_pair > last_pair_r;
+    odd10_r    <= odd_r;
+  end
 
-    h11_r <= h10_r;
-    v11_r <= v10_r;
-    rep_r11_r <= rep_r10_r;
-    hold11_r <= hold10_r;
-    adv11_r <= adv10_r;
-    bytes11_r <= bytes10_r;
-    addr11_r <= {
-      carry_r[9].base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(offset_hi_r) + ADDR_HI_W'(addr_lo_r[ADDR_LO_W]),
+  // Base plus offset, low half; segment bytes
+  axis_t                        h11_r;
+  axis_t                        v11_r;
+  logic  [         ADDR_LO_W:0] addr_lo_r;
+  logic  [ROWOFF_W-ADDR_LO_W:0] offset_hi_r;
+  logic  [      ROWBYTES_W-1:0] bytes11_r;
+  logic  [                 2:0] bitoff11_r;
+  logic  [         ROWPX_W-1:0] pairs11_r;
+  logic                         pair_rep11_r;
+  logic                         odd11_r;
+
+  always_ff @(posedge i_clk) begin
+    h11_r       <= h10_r;
+    v11_r       <= v10_r;
+    addr_lo_r   <= {1'b0, carry_r[9].base[ADDR_LO_W-1:0]} + {1'b0, offset_r[ADDR_LO_W-1:0]};
+    offset_hi_r <= offset_r[ROWOFF_W:ADDR_LO_W];
+    case (carry_r[9].fmt)
+      FMT_A1, FMT_MONO1, FMT_MONO2, FMT_MONO4: bytes11_r <= sub_bytes_r;
+      FMT_YUV422: bytes11_r <= ROWBYTES_W'(pairs_r) << 2;
+      default: bytes11_r <= ROWBYTES_W'(col_bytes((COORD_W + 1)'(h10_r.fetched), carry_r[9].fmt));
+    endcase
+    bitoff11_r   <= bitoff10_r;
+    pairs11_r    <= ROWPX_W'(pairs_r);
+    pair_rep11_r <= pair_rep_r;
+    odd11_r      <= odd10_r;
+  end
+
+  // High half of the address
+  // High half of the address
+  axis_t                      h12_r;
+  axis_t                      v12_r;
+  logic      [ROWBYTES_W-1:0] bytes12_r;
+  logic      [           2:0] bitoff12_r;
+  logic      [   ROWPX_W-1:0] pairs12_r;
+  logic                       pair_rep12_r;
+  logic                       odd12_r;
+  itb_addr_t                  addr12_r;
+
+  always_ff @(posedge i_clk) begin
+    h12_r <= h11_r;
+    v12_r <= v11_r;
+    bytes12_r <= bytes11_r;
+    bitoff12_r <= bitoff11_r;
+    pairs12_r <= pairs11_r;
+    pair_rep12_r <= pair_rep11_r;
+    odd12_r <= odd11_r;
+    addr12_r <= {
+      carry_r[10].base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(offset_hi_r) +
+          ADDR_HI_W'(addr_lo_r[ADDR_LO_W]),
       addr_lo_r[ADDR_LO_W-1:0]
     };
   end
 
+  // Last stage: rows held and advanced in scan order
+  logic [TILEDIM_W-1:0] hold13_r;
+  logic [TILEDIM_W-1:0] adv13_r;
+  logic                 pair_fmt;
+
+  assign pair_fmt = carry_r[STAGES-1].fmt inside {FMT_YUV422, FMT_YUV420_2P};
+
+  always_ff @(posedge i_clk) begin
+    hold13_r <= carry_r[11].down ? v12_r.rep_hi : v12_r.rep_lo;
+    adv13_r  <= v12_r.fetched - 1'b1;
+  end
+
+  logic      [ROWBYTES_W-1:0] bytes_out_r;
+  logic      [           2:0] bitoff_out_r;
+  logic      [   ROWPX_W-1:0] pairs_out_r;
+  logic                       pair_rep_out_r;
+  logic                       odd_out_r;
+  itb_addr_t                  addr_out_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The output stage keeps whole axis records. Only counts, phases and spans leave.
+  axis_t                      h13_r;
+  axis_t                      v13_r;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    bytes_out_r    <= bytes12_r;
+    bitoff_out_r   <= bitoff12_r;
+    pairs_out_r    <= pairs12_r;
+    pair_rep_out_r <= pair_rep12_r;
+    odd_out_r      <= odd12_r;
+    addr_out_r     <= addr12_r;
+    h13_r          <= h12_r;
+    v13_r          <= v12_r;
+  end
+
   // Outputs
-  assign o_valid   = valid_r[STAGES-1];
-  assign o_slot    = carry_r[STAGES-1].slot;
-  assign o_entry   = carry_r[STAGES-1].entry;
-  assign o_addr    = addr11_r;
-  assign o_bytes   = bytes11_r;
-  assign o_px      = ROWPX_W'(h11_r.fetched);
-  assign o_rep_r   = rep_r11_r;
-  assign o_in_w    = h11_r.count;
-  assign o_in_h    = v11_r.count;
-  assign o_h_phase = h11_r.phase;
-  assign o_v_phase = v11_r.phase;
-  assign o_hold    = hold11_r;
-  assign o_adv     = adv11_r;
+  assign o_valid    = valid_r[STAGES-1];
+  assign o_slot     = carry_r[STAGES-1].slot;
+  assign o_entry    = carry_r[STAGES-1].entry;
+  assign o_addr     = addr_out_r;
+  assign o_bytes    = bytes_out_r;
+  assign o_px       = ROWPX_W'(h13_r.fetched);
+  assign o_bitoff   = bitoff_out_r;
+  assign o_rep_l    = 4'(h13_r.rep_lo);
+  assign o_rep_r    = ROWPX_W'(h13_r.rep_hi);
+  assign o_odd      = pair_fmt && odd_out_r;
+  assign o_pairs    = pair_fmt ? pairs_out_r : '0;
+  assign o_pair_rep = pair_fmt && pair_rep_out_r;
+  assign o_in_w     = h13_r.count;
+  assign o_in_h     = v13_r.count;
+  assign o_h_phase  = h13_r.phase;
+  assign o_v_phase  = v13_r.phase;
+  assign o_hold     = hold13_r;
+  assign o_adv      = adv13_r;
 
 `ifndef SYNTHESIS
   a_fetch_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[5] |-> h6_r.fetched <= h6_r.count && v6_r.fetched <= v6_r.count);
+      valid_r[7] |-> h8_r.fetched + h8_r.rep_lo <= h8_r.count &&
+          v8_r.fetched + v8_r.rep_lo <= v8_r.count);
   a_fetch_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[5] && carry_r[5].rect_w != '0 && h6_r.count != '0 |-> h6_r.fetched != '0);
+      valid_r[6] && carry_r[6].rect_w != '0 && h7_r.count != '0 |-> h7_r.fetched != '0);
+  a_rep_l_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[7] |-> h8_r.rep_lo < 16);
+  a_row_pixels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> 32'(o_px) <= ROW_MAX_PX && 32'(o_bytes) <= 4096);
 `endif
 
 endmodule

@@ -64,7 +64,9 @@ module itb_walk_plan
     output itb_rect_t                  o_feed_rect,
     output itb_addr_t                  o_feed_base,
     output logic       [ STRIDE_W-1:0] o_feed_stride,
-    output logic       [          2:0] o_feed_bpp,
+    output itb_fmt_e                   o_feed_fmt,
+    output logic                       o_feed_poly_h,
+    output logic                       o_feed_poly_v,
     output logic                       o_feed_down
 );
 
@@ -317,7 +319,9 @@ module itb_walk_plan
       o_feed_rect   <= map_rect;
       o_feed_base   <= slot_read[i_feed_slot] ? map_surf.base : '0;
       o_feed_stride <= map_surf.stride;
-      o_feed_bpp    <= fmt_bpp(map_surf.fmt);
+      o_feed_fmt    <= map_surf.fmt;
+      o_feed_poly_h <= slot_h[i_feed_slot].poly;
+      o_feed_poly_v <= slot_v[i_feed_slot].poly;
       o_feed_down   <= slot_down[i_feed_slot];
     end
   end
