@@ -769,18 +769,42 @@ step and ``v`` the inverse step of the axis, and ``p_k`` is the sample at index
 ``k``.
 
 The area filter follows the fragment-accumulating scaler of the 2D Composition
-Engine slides (section "Scaler (Vertical Scaler)"), with a 5.24 fragment phase
-and the inverse factor truncated to 8.13. Output pixel ``u`` covers the source
-interval from ``a = u * s`` to ``b = (u + 1) * s`` in units of 2**-24 pixel::
+Engine slides (section "Scaler (Vertical Scaler)"), with a 5.24 fragment
+phase. Positions are exact. Output pixel ``u`` covers the source interval from
+``a = u * s`` to ``b = (u + 1) * s`` in units of 2**-24 pixel, and sample
+``k`` contributes its part of that interval::
 
-    frag_k = min(b, (k + 1) << 24) - max(a, k << 24)    for every k that meets [a, b)
-    c_k    = (p_k * frag_k) >> 20                       8.4, truncated
-    acc    = sum of c_k                                 12.4
-    out    = min(255, (acc * (v >> 11) + 2**16) >> 17)
+    frag_k = min(b, (k + 1) << 24) - max(a, k << 24)    for every k with frag_k > 0
 
-For example, at step 2.0 (inverse 0x800000) samples 10 and 13 give
-``acc`` = 160 + 208 = 368, ``v >> 11`` = 4096 and ``out`` = (1507328 + 65536)
->> 17 = 12.
+The weights and the normalization are carried with about ten significant bits
+on a scale set by the step, which keeps the multipliers narrow. The exponent
+``e`` of the step (``2**e <= s / 2**24 < 2**(e + 1)``, -4 to 4) gives a
+downscale shift ``d = max(e, 0)`` and an upscale gain ``g = max(-e - 1, 0)``.
+Every value is a non-negative integer and a right shift drops the bits shifted
+out::
+
+    w_k = ((frag_k << g) + 2**13) >> 14                     0 to 1024
+    c_k = (p_k * w_k) >> (3 + d)
+    acc = sum of c_k                                        below 2**16
+    n   = min(4095, (v * 2**d + 2**(13 + g)) >> (14 + g))
+    out = min(255, (acc * n + 2**16) >> 17)
+
+A whole sample has ``w_k`` = 1024 and adds exactly ``p_k << (7 - d)``, so
+``acc`` holds the weighted sum with 7 fraction bits after division by ``2**d``.
+``n`` is the inverse step times ``2**(d - g)`` with 10 fraction bits, and lies
+between 512 and 2048 when ``v`` is the rounded inverse of ``s``.
+
+For example, at step 2.0 (inverse 0x800000, ``d`` = 1) whole samples 10 and
+13 give ``c`` = 640 and 832, ``acc`` = 1472, ``n`` = 1024 and ``out`` =
+(1507328 + 65536) >> 17 = 12. At step 1.5 (0x1800000, inverse 0xAAAAAB,
+``d`` = ``g`` = 0) output 1 covers 1.5 to 3.0. Sample 1 = 100 has ``frag`` =
+0x800000, ``w`` = 512 and ``c`` = 6400, whole sample 2 = 200 gives ``c`` =
+25600, so ``acc`` = 32000, ``n`` = 683 and ``out`` = (21856000 + 65536) >> 17
+= 167. At step 3/16 (0x300000, inverse 0x5555555, ``e`` = -3, ``g`` = 2)
+output 5 of a row with phase 0 covers 15/16 to 18/16. Sample 0 = 100 has
+``frag`` = 0x100000 and ``w`` = 256, sample 1 = 200 has ``frag`` = 0x200000
+and ``w`` = 512, so ``c`` = 3200 and 12800, ``acc`` = 16000, ``n`` = 1365 and
+``out`` = (21840000 + 65536) >> 17 = 167.
 
 The polyphase filter has 64 phases, 8 horizontal taps and 4 vertical taps
 from the table block, and is legal for steps up to 2.0. The centre of output
@@ -790,10 +814,12 @@ pixel ``u`` lies at source position ``pos = u * s + (s >> 1) - 2**23``
     i     = pos >> 24
     phase = (pos >> 18) & 63
     sum   = sum over k of C[phase][k] * p_(i - T + k)
-    out   = clamp((sum + 128) >> 8)
+    out   = min(255, max(0, (sum + 128) >> 8))
 
 Horizontally ``k`` runs 0 to 7 with ``T = 3``, vertically 0 to 3 with
-``T = 1``, so at step 1.0 tap 3 (or 1) would weigh sample ``u`` itself.
+``T = 1``, so at step 1.0 tap 3 (or 1) would weigh sample ``u`` itself. The
+taps ``C`` are the signed values of the table block and the shift of the
+signed ``sum`` rounds towards minus infinity.
 
 Modes
 -----
