@@ -16,6 +16,7 @@ rtl/units/itb_rot.sv
 rtl/units/itb_scale.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_hgen.sv
+rtl/units/itb_scale_norm.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv

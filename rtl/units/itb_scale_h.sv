@@ -29,10 +29,15 @@ module itb_scale_h
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
   localparam int unsigned FRAG_W = FRAC_W + 1;
   localparam int unsigned SUM_W = 12;
-  localparam int unsigned PART_W = CHAN_W + FRAG_W - 20;
+  localparam int unsigned WEIGHT_FRAC_W = 10;
+  localparam int unsigned WGT_W = WEIGHT_FRAC_W + 1;
   localparam int unsigned ACC_W = 16;
-  localparam int unsigned F13_W = INV_W - 11;
-  localparam int unsigned NORM_W = ACC_W + F13_W;
+  localparam int unsigned ACC_FRAC_W = 7;
+  localparam int unsigned PART_W = ACC_W;
+  localparam int unsigned DOWN_W = 3;
+  localparam int unsigned GAIN_W = 2;
+  localparam int unsigned FACTOR_W = 12;
+  localparam int unsigned NORM_W = ACC_W + FACTOR_W;
   localparam int unsigned BEAT_IDX_W = TILEDIM_W - 2;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
@@ -54,10 +59,11 @@ module itb_scale_h
   itb_sccmd_t             cmd_r;
   // verilator lint_on UNUSEDSIGNAL
   logic                   tile_done;
-  logic       [F13_W-1:0] f13;
+  logic      [  DOWN_W-1:0] down;
+  logic      [  GAIN_W-1:0] gain;
+  logic      [FACTOR_W-1:0] factor;
 
   assign o_cmd_ready = (state_r == H_IDLE);
-  assign f13 = cmd_r.h.inv[INV_W-1:11];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,6 +81,25 @@ module itb_scale_h
   always_ff @(posedge i_clk) begin
     if (o_cmd_ready && i_cmd_valid) cmd_r <= i_cmd;
   end
+
+  itb_scale_norm u_norm (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_load  (state_r == H_SETUP && !cmd_r.h_bypass),
+      .i_step  (cmd_r.h.step),
+      .i_inv   (cmd_r.h.inv),
+      .o_down  (down),
+      .o_gain  (gain),
+      .o_factor(factor)
+  );
+
+  // Weight of a fragment: ((frag << g) + 2**13) >> 14. A whole pixel under a gain
+  // overflows, but no output uses it because upscaled outputs never span a pixel.
+  function automatic logic [WGT_W-1:0] frag_weight(logic [FRAG_W-1:0] frag, logic [GAIN_W-1:0] g);
+    logic [FRAG_W+2:0] shifted;
+    shifted = (FRAG_W + 3)'(frag) << g;
+    return shifted[FRAC_W-WEIGHT_FRAC_W+:WGT_W] + WGT_W'(shifted[FRAC_W-WEIGHT_FRAC_W-1]);
+  endfunction
 
   // Boundary groups
   logic                             gen_start;
@@ -319,18 +344,19 @@ module itb_scale_h
   logic                                     s1_valid_r;
   logic                                     s1_start_r;
   logic [  PX_W-1:0]                        s1_start_px_r;
-  logic [FRAG_W-1:0]                        s1_start_wn_r;
+  logic [ WGT_W-1:0]                        s1_start_wn_r;
   logic [ LANES-1:0]                        s1_lane_r;
   logic [ LANES-1:0]                        s1_single_r;
   logic [ LANES-1:0][  PX_W-1:0]            s1_px_r;
   logic [ LANES-1:0][ CHANS-1:0][SUM_W-1:0] s1_sum_r;
-  logic [ LANES-1:0][FRAG_W-1:0]            s1_f_r;
-  logic [ LANES-1:0][FRAG_W-1:0]            s1_wn_r;
+  logic [ LANES-1:0][ WGT_W-1:0]            s1_f_r;
+  logic [ LANES-1:0][ WGT_W-1:0]            s1_wn_r;
   logic                                     s1_emit_r;
   logic [       2:0]                        s1_n_r;
   logic                                     s1_eol_r;
   logic                                     s1_eot_r;
-  logic [ F13_W-1:0]                        s1_f13_r;
+  logic [DOWN_W-1:0]                        s1_down_r;
+  logic [FACTOR_W-1:0]                      s1_factor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,15 +371,18 @@ module itb_scale_h
   always_ff @(posedge i_clk) begin
     s1_start_r    <= take_start;
     s1_start_px_r <= gen_start_pix ? win_px_r[0][0] : '0;
-    s1_start_wn_r <= gen_start_wn;
+    s1_start_wn_r <= frag_weight(gen_start_wn, gain);
     s1_lane_r     <= take_lane;
     s1_single_r   <= gen_single;
-    s1_f_r        <= gen_f;
-    s1_wn_r       <= gen_wn;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      s1_f_r[lane]  <= frag_weight(gen_f[lane], gain);
+      s1_wn_r[lane] <= frag_weight(gen_wn[lane], gain);
+    end
     s1_n_r        <= gen_n;
     s1_eol_r      <= gen_row_end;
     s1_eot_r      <= gen_tile_end;
-    s1_f13_r      <= f13;
+    s1_down_r     <= down;
+    s1_factor_r   <= factor;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [1:0] slot;
@@ -371,9 +400,12 @@ module itb_scale_h
     end
   end
 
-  // Stage 2: fragments of the pixel at each boundary
-  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [FRAG_W-1:0] frag);
-    return PART_W'(((CHAN_W + FRAG_W)'(p) * (CHAN_W + FRAG_W)'(frag)) >> 20);
+  // Stage 2: fragments of the pixel at each boundary, (p * w) >> (3 + d)
+  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [WGT_W-1:0] w,
+                                                  logic [DOWN_W-1:0] d);
+    logic [CHAN_W+WGT_W-1:0] product;
+    product = (CHAN_W + WGT_W)'(p) * (CHAN_W + WGT_W)'(w);
+    return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
   endfunction
 
   logic                                      s2_valid_r;
@@ -390,7 +422,8 @@ module itb_scale_h
   logic   [      2:0]                        s2_n_r;
   logic                                      s2_eol_r;
   logic                                      s2_eot_r;
-  logic   [F13_W-1:0]                        s2_f13_r;
+  logic   [DOWN_W-1:0]                       s2_down_r;
+  logic   [FACTOR_W-1:0]                     s2_factor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,20 +439,22 @@ module itb_scale_h
     s2_start_r <= s1_start_r;
     s2_lane_r  <= s1_lane_r;
     for (int unsigned chan = 0; chan < CHANS; chan++) begin
-      s2_start_next_r[chan] <= frag_part(s1_start_px_r[chan*CHAN_W+:CHAN_W], s1_start_wn_r);
+      s2_start_next_r[chan] <= frag_part(s1_start_px_r[chan*CHAN_W+:CHAN_W], s1_start_wn_r,
+                                         s1_down_r);
       s2_start_sum_r[chan]  <= SUM_W'(s1_start_px_r[chan*CHAN_W+:CHAN_W]);
     end
     s2_single_r <= s1_single_r;
     s2_n_r      <= s1_n_r;
     s2_eol_r    <= s1_eol_r;
     s2_eot_r    <= s1_eot_r;
-    s2_f13_r    <= s1_f13_r;
+    s2_down_r   <= s1_down_r;
+    s2_factor_r <= s1_factor_r;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [CHAN_W-1:0] p;
         p = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
-        s2_right_r[lane][chan]    <= frag_part(p, s1_f_r[lane]);
-        s2_next_r[lane][chan]     <= frag_part(p, s1_wn_r[lane]);
+        s2_right_r[lane][chan]    <= frag_part(p, s1_f_r[lane], s1_down_r);
+        s2_next_r[lane][chan]     <= frag_part(p, s1_wn_r[lane], s1_down_r);
         s2_sum_r[lane][chan]      <= s1_sum_r[lane][chan];
         s2_sum_next_r[lane][chan] <= s1_sum_r[lane][chan] + SUM_W'(p);
       end
@@ -437,7 +472,7 @@ module itb_scale_h
   logic   [      2:0]                       s3_n_r;
   logic                                     s3_eol_r;
   logic                                     s3_eot_r;
-  logic   [F13_W-1:0]                       s3_f13_r;
+  logic   [FACTOR_W-1:0]                    s3_factor_r;
   logic   [LANES-1:0][CHANS-1:0][ACC_W-1:0] s2_acc;
   logic   [LANES-1:0][CHANS-1:0][ACC_W+1:0] s2_acc_wide;
   parts_t                                   s2_last_next;
@@ -453,7 +488,8 @@ module itb_scale_h
         logic [SUM_W-1:0] middle;
         middle = s2_sum_r[lane][chan] - prev_sum[chan];
         s2_acc_wide[lane][chan] = (ACC_W + 2)'(prev_next[chan]) +
-            ((ACC_W + 2)'(middle) << 4) + (ACC_W + 2)'(s2_right_r[lane][chan]);
+            ((ACC_W + 2)'(middle) << (ACC_FRAC_W - 32'(s2_down_r))) +
+            (ACC_W + 2)'(s2_right_r[lane][chan]);
         s2_acc[lane][chan] = s2_single_r[lane] ? ACC_W'(prev_next[chan]) :
             s2_acc_wide[lane][chan][ACC_W-1:0];
       end
@@ -488,7 +524,7 @@ module itb_scale_h
     s3_n_r   <= s2_n_r;
     s3_eol_r <= s2_eol_r;
     s3_eot_r <= s2_eot_r;
-    s3_f13_r <= s2_f13_r;
+    s3_factor_r <= s2_factor_r;
   end
 
   // Stage 4: normalize by the inverse step
@@ -517,7 +553,7 @@ module itb_scale_h
     s4_eot_r <= s3_eot_r;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        s4_norm_r[lane][chan] <= s3_acc_r[lane][chan] * s3_f13_r;
+        s4_norm_r[lane][chan] <= s3_acc_r[lane][chan] * s3_factor_r;
       end
     end
   end

@@ -29,10 +29,15 @@ module itb_scale_v
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
   localparam int unsigned POS_W = POS_INT_W + FRAC_W;
   localparam int unsigned FRAG_W = FRAC_W + 1;
-  localparam int unsigned PART_W = CHAN_W + FRAG_W - 20;
+  localparam int unsigned WEIGHT_FRAC_W = 10;
+  localparam int unsigned WGT_W = WEIGHT_FRAC_W + 1;
   localparam int unsigned ACC_W = 16;
-  localparam int unsigned F13_W = INV_W - 11;
-  localparam int unsigned NORM_W = ACC_W + F13_W;
+  localparam int unsigned ACC_FRAC_W = 7;
+  localparam int unsigned PART_W = ACC_W;
+  localparam int unsigned DOWN_W = 3;
+  localparam int unsigned GAIN_W = 2;
+  localparam int unsigned FACTOR_W = 12;
+  localparam int unsigned NORM_W = ACC_W + FACTOR_W;
   localparam int unsigned ACC_WORD_W = LANES * CHANS * ACC_W;
   localparam int unsigned ROW_WORD_W = LANES * PX_W;
   localparam int unsigned OUT_DEPTH = 8;
@@ -57,7 +62,9 @@ module itb_scale_v
     logic              eot;
     logic [COL_W-1:0]  last_col;
     logic [2:0]        last_n;
-    logic [F13_W-1:0]  f13;
+    logic [DOWN_W-1:0] down;
+    logic [GAIN_W-1:0] gain;
+    logic [FACTOR_W-1:0] factor;
   } pass_t;
 
   // Tile command
@@ -89,6 +96,21 @@ module itb_scale_v
   always_ff @(posedge i_clk) begin
     if (o_cmd_ready && i_cmd_valid) cmd_r <= i_cmd;
   end
+
+  logic [  DOWN_W-1:0] down;
+  logic [  GAIN_W-1:0] gain;
+  logic [FACTOR_W-1:0] factor;
+
+  itb_scale_norm u_norm (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_load  (state_r == V_SETUP && !cmd_r.v_bypass),
+      .i_step  (cmd_r.v.step),
+      .i_inv   (cmd_r.v.inv),
+      .o_down  (down),
+      .o_gain  (gain),
+      .o_factor(factor)
+  );
 
   // Pass generator. Positions are in input rows with 24 fraction bits: lo and hi are
   // the edges of the open output row and hi2 is the end of the one after it.
@@ -129,7 +151,9 @@ module itb_scale_v
     gen_pass          = '0;
     gen_pass.last_col = COL_W'((cmd_r.out_w - 1'b1) >> 2);
     gen_pass.last_n   = 3'(((cmd_r.out_w - 1'b1) & TILEDIM_W'(LANES - 1)) + 1'b1);
-    gen_pass.f13      = cmd_r.v.inv[INV_W-1:11];
+    gen_pass.down     = down;
+    gen_pass.gain     = gain;
+    gen_pass.factor   = factor;
     gen_pass.eot      = (out_row_r == cmd_r.out_h - 1'b1);
     closes            = 1'b0;
     gen_row_next      = 1'b1;
@@ -331,9 +355,29 @@ module itb_scale_v
     end
   end
 
-  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [FRAG_W-1:0] frag);
-    return PART_W'(((CHAN_W + FRAG_W)'(p) * (CHAN_W + FRAG_W)'(frag)) >> 20);
+  // Weight of a fragment, ((frag << g) + 2**13) >> 14, and its part (p * w) >> (3 + d)
+  function automatic logic [WGT_W-1:0] frag_weight(logic [FRAG_W-1:0] frag, logic [GAIN_W-1:0] g);
+    logic [FRAG_W+2:0] shifted;
+    shifted = (FRAG_W + 3)'(frag) << g;
+    return shifted[FRAC_W-WEIGHT_FRAC_W+:WGT_W] + WGT_W'(shifted[FRAC_W-WEIGHT_FRAC_W-1]);
   endfunction
+
+  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [WGT_W-1:0] w,
+                                                  logic [DOWN_W-1:0] d);
+    logic [CHAN_W+WGT_W-1:0] product;
+    product = (CHAN_W + WGT_W)'(p) * (CHAN_W + WGT_W)'(w);
+    return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
+  endfunction
+
+  logic [WGT_W-1:0] v1_w_emit_r;
+  logic [WGT_W-1:0] v1_w_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      v1_w_emit_r <= frag_weight(pass.w_emit, pass.gain);
+      v1_w_tail_r <= frag_weight(pass.w_tail, pass.gain);
+    end
+  end
 
   logic  [LANES-1:0][PX_W-1:0] v1_p;
   accs_t                       v1_acc_in;
@@ -346,7 +390,7 @@ module itb_scale_v
   logic                         v2_eol_r;
   logic                         v2_eot_r;
   logic   [      2:0]           v2_n_r;
-  logic   [F13_W-1:0]           v2_f13_r;
+  logic   [FACTOR_W-1:0]        v2_factor_r;
   logic   [LANES-1:0][PX_W-1:0] v2_p_r;
   accs_t                        v2_acc_in_r;
   parts_t                       v2_emit_part_r;
@@ -371,15 +415,15 @@ module itb_scale_v
       v2_eol_r        <= v1_eol_r;
       v2_eot_r        <= v1_eot_r;
       v2_n_r          <= v1_n_r;
-      v2_f13_r        <= v1_pass_r.f13;
+      v2_factor_r     <= v1_pass_r.factor;
       v2_p_r          <= v1_p;
       v2_acc_in_r     <= v1_acc_in;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned chan = 0; chan < CHANS; chan++) begin
           logic [CHAN_W-1:0] p;
           p = v1_p[lane][chan*CHAN_W+:CHAN_W];
-          v2_emit_part_r[lane][chan] <= frag_part(p, v1_pass_r.w_emit);
-          v2_tail_part_r[lane][chan] <= frag_part(p, v1_pass_r.w_tail);
+          v2_emit_part_r[lane][chan] <= frag_part(p, v1_w_emit_r, v1_pass_r.down);
+          v2_tail_part_r[lane][chan] <= frag_part(p, v1_w_tail_r, v1_pass_r.down);
         end
       end
     end
@@ -408,7 +452,7 @@ module itb_scale_v
   logic                        v3_eol_r;
   logic                        v3_eot_r;
   logic  [      2:0]           v3_n_r;
-  logic  [F13_W-1:0]           v3_f13_r;
+  logic  [FACTOR_W-1:0]        v3_factor_r;
   logic  [LANES-1:0][PX_W-1:0] v3_p_r;
   accs_t                       v3_acc_r;
 
@@ -426,7 +470,7 @@ module itb_scale_v
       v3_eol_r    <= v2_eol_r;
       v3_eot_r    <= v2_eot_r;
       v3_n_r      <= v2_n_r;
-      v3_f13_r    <= v2_f13_r;
+      v3_factor_r <= v2_factor_r;
       v3_p_r      <= v2_p_r;
       v3_acc_r    <= v2_acc;
     end
@@ -458,7 +502,7 @@ module itb_scale_v
       v4_p_r      <= v3_p_r;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          v4_norm_r[lane][chan] <= v3_acc_r[lane][chan] * v3_f13_r;
+          v4_norm_r[lane][chan] <= v3_acc_r[lane][chan] * v3_factor_r;
         end
       end
     end

@@ -1,4 +1,4 @@
-// Unit testbench of the area scaler
+// Unit testbench of the scaler
 module tb_itb_scale;
   import itb_pkg::*;
 
@@ -56,11 +56,22 @@ module tb_itb_scale;
                                      input longint unsigned step, input longint unsigned inv,
                                      input longint unsigned phase, input bit bypass,
                                      output bit [7:0] dst[]);
+    int e = 0;
+    int unsigned d;
+    int unsigned g;
+    longint unsigned n;
     dst = new[out_n];
     if (bypass) begin
       for (int unsigned j = 0; j < out_n; j++) dst[j] = src[j];
       return;
     end
+    // Octave of the step: downscale shift d and upscale gain g
+    while ((step >> (FRAC_W + e + 1)) != 0) e++;
+    while ((step >> (FRAC_W + e)) == 0) e--;
+    d = (e > 0) ? e : 0;
+    g = (e < -1) ? -e - 1 : 0;
+    n = ((inv << d) + (longint'(1) << (13 + g))) >> (14 + g);
+    if (n > 4095) n = 4095;
     for (int unsigned j = 0; j < out_n; j++) begin
       longint unsigned lo_edge = phase + longint'(j) * step;
       longint unsigned hi_edge = lo_edge + step;
@@ -69,18 +80,20 @@ module tb_itb_scale;
       for (longint unsigned k = lo_edge >> FRAC_W; (k << FRAC_W) < hi_edge; k++) begin
         longint unsigned left = (lo_edge > (k << FRAC_W)) ? lo_edge : (k << FRAC_W);
         longint unsigned right = (hi_edge < ((k + 1) << FRAC_W)) ? hi_edge : ((k + 1) << FRAC_W);
+        longint unsigned weight;
         if (k >= src.size()) begin
           $display("ERROR model reads pixel %0d of %0d", k, src.size());
           errors++;
           break;
         end
-        acc += (longint'(src[k]) * (right - left)) >> 20;
+        weight = (((right - left) << g) + (1 << 13)) >> 14;
+        acc += (longint'(src[k]) * weight) >> (3 + d);
       end
       if (acc >= 65536) begin
         $display("ERROR model accumulator %0d overflows", acc);
         errors++;
       end
-      value  = (acc * (inv >> 11) + 65536) >> 17;
+      value  = (acc * n + 65536) >> 17;
       dst[j] = (value > 255) ? 8'd255 : value[7:0];
     end
   endfunction
