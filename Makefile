@@ -53,10 +53,14 @@ ORFS = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/
   ITB_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/orfs/$(UNIT) \
   FLOW_VARIANT=base NUM_CORES=$(JOBS)
 
-.PHONY: synth pnr
+.PHONY: synth sta pnr
 
 synth:
 	TMPDIR=/tmp $(ORFS) synth
+
+# Slow- and fast-corner timing of the synthesized block, before placement
+sta:
+	TMPDIR=/tmp $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
 pnr:
 	TMPDIR=/tmp $(ORFS)

@@ -1,0 +1,16 @@
+# Static timing of a synthesized block at the slow and fast corners, before placement
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# The reset net is buffered only at placement, so before placement it is left out
+set_false_path -from [get_ports i_rst_n]
+
+foreach corner $::env(CORNERS) {
+  puts "corner $corner"
+  report_checks -corner $corner -path_delay max -group_path_count 3 -fields {slew cap fanout} -digits 1
+  report_checks -corner $corner -path_delay min -group_path_count 1 -digits 1
+  puts "worst setup slack $corner [format %.0f [worst_slack -corner $corner -max]] ps"
+  puts "worst hold slack $corner [format %.0f [worst_slack -corner $corner -min]] ps"
+}
+report_tns
+report_design_area
