@@ -1007,7 +1007,7 @@ Code   Syndrome           Cause
 0x04   WR_DECERR          A write burst of the job returned DECERR
 0x05   ABORT              Software abort
 0x06   PRIOR_FAULT        Reserved, never reported
-0x10   BAD_FORMAT         Illegal or unbuilt format code on a checked surface, or a CSC code above 7 that applies
+0x10   BAD_FORMAT         Illegal format code on a checked surface, or a CSC code above 7 that applies
 0x11   BAD_DST_FMT        Destination of a sub-byte format (A1, MONO1, MONO2, MONO4) or CLUT8
 0x12   BAD_OP             OPKIND 3, or PDRULE above 0xC in BLEND
 0x13   BAD_STEP           A step of a checked source below 0x100000 or above 0x10000000
@@ -1048,10 +1048,6 @@ surface or lie wholly outside it, and only its window is written. A job with an
 empty window completes normally. A destination stride smaller than one row of
 the surface makes rows share bytes, and the value of such bytes is then
 undefined.
-
-The present RTL builds the ARGB8888 format for sources and the destination and
-A8 for the mask, and rejects every other format with BAD_FORMAT (0x10) and
-polyphase filtering with BAD_POLYPHASE (0x14).
 
 Abort
 -----

@@ -92,6 +92,15 @@ module itb_top
   logic                      dbeat_valid;
   itb_dbeat_t                dbeat;
 
+  // Table store clients
+  logic         [TBL_CLIENTS-1:0] treq_valid;
+  logic         [TBL_CLIENTS-1:0] treq_ready;
+  itb_treq_t    [TBL_CLIENTS-1:0] treq;
+  logic         [TBL_CLIENTS-1:0] tbeat_valid;
+  itb_tbeat_t                     tbeat;
+  logic                           tinval_valid;
+  itb_queue_t                     tinval_queue;
+
   // Jobs, aborts and retirement
   logic                      job_valid;
   logic                      job_ready;
@@ -225,8 +234,22 @@ module itb_top
       .i_wr_err_valid   (wr_err_valid),
       .i_wr_err         (wr_err),
       .i_retire_valid   (retire_valid),
-      .i_retire         (retire)
+      .i_retire         (retire),
+      .i_treq_valid     (treq_valid),
+      .o_treq_ready     (treq_ready),
+      .i_treq           (treq),
+      .o_tbeat_valid    (tbeat_valid),
+      .o_tbeat          (tbeat),
+      .o_tinval_valid   (tinval_valid),
+      .o_tinval_queue   (tinval_queue)
   );
+
+  // Table clients not yet connected
+  assign {treq_valid[TBL_CLIENT_UNPACK1], treq[TBL_CLIENT_UNPACK1]} = '0;
+  assign {treq_valid[TBL_CLIENT_UNPACK2], treq[TBL_CLIENT_UNPACK2]} = '0;
+  assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]} = '0;
+  assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]} = '0;
+  assign {treq_valid[TBL_CLIENT_PACK], treq[TBL_CLIENT_PACK]} = '0;
 
   // Queue scheduler
   itb_sched u_sched (
@@ -458,6 +481,18 @@ module itb_top
 `ifndef SYNTHESIS
   a_sid_width :
   assert property (@(posedge i_clk) SID_W <= SID_MAX_W);
+  a_tbeat_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tbeat_valid));
+  a_tbeat_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tbeat_valid != '0) |-> !$isunknown(
+      tbeat
+  ));
+  a_tinval_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tinval_valid |-> !$isunknown(
+      tinval_queue
+  ));
+  a_treq_ready_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (treq_ready & ~treq_valid) == '0);
 `endif
 
 endmodule

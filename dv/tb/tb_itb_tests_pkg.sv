@@ -1207,7 +1207,7 @@ package tb_itb_tests_pkg;
       d = fill_job(with_rect(surface(8, 8), 1, 0, 6, 8), 1);
       d.dst.fmt = FMT_YUV422;
       d.dst.stride = 16;
-      expect_rejected(4, d, SYN_BAD_FORMAT);
+      expect_rejected(4, d, SYN_ODD_EDGE);
       d = copy_job(source_for(0, 8, 8), with_rect(surface(8, 8), 0, 0, 8, 8));
       d.src1.x = d.src1.width - 4;
       expect_rejected(4, d, SYN_BAD_GEOMETRY);

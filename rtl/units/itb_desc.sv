@@ -32,7 +32,16 @@ module itb_desc
     input  logic                     i_wr_err_valid,
     input  itb_buserr_t              i_wr_err,
     input  logic                     i_retire_valid,
-    input  itb_retire_t              i_retire
+    input  itb_retire_t              i_retire,
+
+    // Table store
+    input  logic       [TBL_CLIENTS-1:0] i_treq_valid,
+    output logic       [TBL_CLIENTS-1:0] o_treq_ready,
+    input  itb_treq_t  [TBL_CLIENTS-1:0] i_treq,
+    output logic       [TBL_CLIENTS-1:0] o_tbeat_valid,
+    output itb_tbeat_t                   o_tbeat,
+    output logic                         o_tinval_valid,
+    output itb_queue_t                   o_tinval_queue
 );
 
   localparam int unsigned WORDS = DESC_BYTES / BEAT_BYTES;
@@ -756,6 +765,13 @@ module itb_desc
   assign o_done = i_rst_n ? done_r : '0;
   assign o_aborted = i_rst_n ? aborted_r : '0;
 
+  // Table store: no client is connected yet, so no request is taken
+  assign o_treq_ready = '0;
+  assign o_tbeat_valid = '0;
+  assign o_tbeat = '0;
+  assign o_tinval_valid = 1'b0;
+  assign o_tinval_queue = '0;
+
 `ifndef SYNTHESIS
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -782,6 +798,13 @@ module itb_desc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done_valid |-> state_r[tag_index(
       i_walk_done_tag
   )] == JS_RUN);
+  for (genvar c = 0; c < TBL_CLIENTS; c++) begin : g_client_assert
+    a_treq_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_treq_valid[c] && !o_treq_ready[c] |=> i_treq_valid[c] && $stable(
+        i_treq[c]
+    ));
+  end
   for (genvar t = 0; t < TAGS; t++) begin : g_tag_assert
     a_state_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[t] <= JS_HALT);

@@ -1,8 +1,8 @@
 // Descriptor validation for itb_desc. The rule checks are computed in the start
-// cycle and the byte ranges of every read plane and of the destination are then
-// formed through one shared multiplier, eight products in a row, so the overlap
-// flag costs no divide and one multiply per stage. The caller holds i_job stable
-// from i_start until o_done.
+// cycle, and the byte spans of every read plane and of both destination planes
+// are then formed through one shared multiplier, one product per cycle, so the
+// overlap flag costs no divide and one multiply per stage. The caller holds i_job
+// stable from i_start until o_done.
 module itb_desc_check
   import itb_pkg::*;
 (
@@ -21,7 +21,23 @@ module itb_desc_check
   localparam int unsigned SURF_SRC2 = 1;
   localparam int unsigned SURF_MASK = 2;
   localparam int unsigned SURF_DST = 3;
-  localparam int unsigned PRODUCTS = 2 * SURFACES;
+
+  // Byte spans in product order, the destination planes last
+  localparam int unsigned SPANS = 7;
+  localparam int unsigned SPAN_SRC1 = 0;
+  localparam int unsigned SPAN_SRC1_C = 1;
+  localparam int unsigned SPAN_SRC2 = 2;
+  localparam int unsigned SPAN_SRC2_C = 3;
+  localparam int unsigned SPAN_MASK = 4;
+  localparam int unsigned SPAN_DST = 5;
+  localparam int unsigned SPAN_DST_C = 6;
+  localparam int unsigned READ_SPANS = SPAN_DST;
+  localparam int unsigned DST_SPANS = SPANS - SPAN_DST;
+  localparam int unsigned PAIRS = READ_SPANS * DST_SPANS;
+  localparam int unsigned PRODUCTS = 2 * SPANS;
+  localparam int unsigned PRODUCT_IW = $clog2(PRODUCTS);
+  localparam int unsigned SPAN_IW = $clog2(SPANS);
+
   localparam int unsigned PRODUCT_W = COORD_W + STRIDE_W;
   localparam int unsigned XBYTES_W = COORD_W + 3;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
@@ -29,7 +45,7 @@ module itb_desc_check
   localparam int unsigned HIGH_W = ADDR_W - LOW_W;
   localparam logic [STEP_W-1:0] STEP_MIN = STEP_W'(32'h0010_0000);
   localparam logic [STEP_W-1:0] STEP_MAX = STEP_W'(32'h1000_0000);
-  localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(32'h0100_0000);
+  localparam logic [STEP_W-1:0] STEP_POLY_MAX = STEP_W'(32'h0200_0000);
   localparam int unsigned PD_LAST = 12;
   localparam logic [1:0] OPKIND_RESERVED = 2'd3;
 
@@ -49,6 +65,10 @@ module itb_desc_check
     return (fmt == FMT_YUV444) || (fmt == FMT_YUV422) || (fmt == FMT_YUV420_2P);
   endfunction
 
+  function automatic logic fmt_bad(itb_fmt_e fmt);
+    return 5'(fmt) > 5'(FMT_YUV420_2P);
+  endfunction
+
   function automatic logic csc_bad(itb_csc_e csc);
     return 4'(csc) > 4'(CSC_CUSTOM);
   endfunction
@@ -57,8 +77,8 @@ module itb_desc_check
     return (step >= STEP_MIN) && (step <= STEP_MAX);
   endfunction
 
-  function automatic logic poly_on(logic poly, logic [STEP_W-1:0] step);
-    return poly && (step != STEP_ONE);
+  function automatic logic poly_bad(logic poly, logic [STEP_W-1:0] step);
+    return poly && (step > STEP_POLY_MAX);
   endfunction
 
   function automatic logic rect_inside(itb_coord_t x, itb_coord_t y, itb_coord_t w, itb_coord_t h,
@@ -70,20 +90,44 @@ module itb_desc_check
     return (w != '0) && (h != '0) && (right <= {1'b0, surf_w}) && (bottom <= {1'b0, surf_h});
   endfunction
 
-  function automatic logic aligned(itb_fmt_e fmt, logic [1:0] base_low, logic [1:0] stride_low);
-    return (fmt != FMT_ARGB8888) || ((base_low == 2'b00) && (stride_low == 2'b00));
+  // Base and stride of both planes must be multiples of the pixel size
+  function automatic logic aligned(itb_fmt_e fmt, logic [1:0] plane0_low, logic plane1_odd);
+    case (fmt)
+      FMT_ARGB8888, FMT_YUV444: return plane0_low == 2'b00;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_YUV422: return !plane0_low[0];
+      FMT_YUV420_2P: return !plane1_odd;
+      default: return 1'b1;
+    endcase
   endfunction
 
-  function automatic logic [XBYTES_W-1:0] to_bytes(logic [COORD_W:0] x, itb_fmt_e fmt);
-    logic [2:0] bpp;
+  // Byte offsets in a row of plane 0: the first byte of pixel x, or one past the
+  // last byte of pixel x - 1. Sub-byte pixels round outwards to whole bytes and
+  // YUV422 to whole pair words.
+  function automatic logic [XBYTES_W-1:0] row_bytes(logic [COORD_W:0] x, itb_fmt_e fmt,
+                                                    logic to_end);
     logic [XBYTES_W-1:0] wide;
-    bpp  = fmt_bpp(fmt);
+    logic [XBYTES_W-1:0] pair;
     wide = XBYTES_W'(x);
-    return (bpp[2] ? wide << 2 : '0) + (bpp[1] ? wide << 1 : '0) + (bpp[0] ? wide : '0);
+    pair = XBYTES_W'({x[COORD_W:1], 1'b0}) + (to_end && x[0] ? XBYTES_W'(2) : '0);
+    case (fmt)
+      FMT_ARGB8888, FMT_YUV444: return wide << 2;
+      FMT_RGB888: return (wide << 1) + wide;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: return wide << 1;
+      FMT_YUV422: return pair << 1;
+      FMT_A1, FMT_MONO1: return (wide + (to_end ? XBYTES_W'(7) : '0)) >> 3;
+      FMT_MONO2: return (wide + (to_end ? XBYTES_W'(3) : '0)) >> 2;
+      FMT_MONO4: return (wide + (to_end ? XBYTES_W'(1) : '0)) >> 1;
+      default: return wide;
+    endcase
   endfunction
 
-  // Surfaces in product order. Checked surfaces are the present ones that are not
-  // solid, and the destination read back counts as the destination.
+  // Chroma plane of YUV420_2P: one U, V byte pair per two pixels
+  function automatic logic [XBYTES_W-1:0] chroma_bytes(logic [COORD_W:0] x, logic to_end);
+    return XBYTES_W'({x[COORD_W:1], 1'b0}) + (to_end && x[0] ? XBYTES_W'(2) : '0);
+  endfunction
+
+  // Surfaces. Checked surfaces are the present ones that are not solid, and the
+  // destination read back counts as the destination.
   itb_surf_t  [SURFACES-1:0] surf;
   logic       [SURFACES-1:0] used;
   logic                      rop_uses_src;
@@ -99,7 +143,7 @@ module itb_desc_check
   assign used[SURF_SRC1] = i_job.src1_en && !i_job.src1.solid;
   assign used[SURF_SRC2] = i_job.src2_en && !i_job.src2_is_dst && !i_job.src2.solid;
   assign used[SURF_MASK] = i_job.mask_en && !i_job.mask.solid;
-  assign used[SURF_DST] = dst_window;
+  assign used[SURF_DST] = 1'b1;
 
   // A ROP3 output bit is indexed by (P<<2)|(S<<1)|D
   assign rop_uses_src = |(((i_job.rop3 >> 2) ^ i_job.rop3) & 8'h33);
@@ -122,6 +166,7 @@ module itb_desc_check
   logic bad_op;
   logic bad_step;
   logic bad_polyphase;
+  logic odd_edge;
   logic bad_geometry;
   logic bad_swizzle;
   logic bad_sources;
@@ -134,6 +179,9 @@ module itb_desc_check
     itb_fmt_e mask_fmt;
     logic     readback;
     logic     bad_csc;
+    logic     bad_code;
+    logic     odd_x;
+    logic     odd_y;
     dst_fmt = i_job.dst.fmt;
     mask_fmt = i_job.mask.fmt;
     readback = i_job.src2_en && i_job.src2_is_dst;
@@ -147,11 +195,9 @@ module itb_desc_check
         (readback && is_yuv(dst_fmt) && csc_bad(i_job.csc2)) ||
         (is_yuv(dst_fmt) && csc_bad(i_job.cscd));
 
-    // Only ARGB8888 surfaces and the A8 mask are built so far
-    bad_format = bad_csc || ((dst_fmt != FMT_ARGB8888) && !bad_dst_fmt) ||
-        (used[SURF_SRC1] && (i_job.src1.fmt != FMT_ARGB8888)) ||
-        (used[SURF_SRC2] && (i_job.src2.fmt != FMT_ARGB8888)) ||
-        (used[SURF_MASK] && ((mask_fmt == FMT_A1) || (5'(mask_fmt) > 5'(FMT_YUV420_2P))));
+    bad_code = 1'b0;
+    for (int s = 0; s < SURFACES; s++) bad_code = bad_code || (used[s] && fmt_bad(surf[s].fmt));
+    bad_format = bad_csc || bad_code;
 
     bad_op = (2'(i_job.opkind) == OPKIND_RESERVED) ||
         ((i_job.opkind == OP_BLEND) && (4'(i_job.pd) > 4'(PD_LAST)));
@@ -159,25 +205,38 @@ module itb_desc_check
     bad_step = (used[SURF_SRC1] && !(step_ok(i_job.s1_h.step) && step_ok(i_job.s1_v.step))) ||
         (used[SURF_SRC2] && !(step_ok(i_job.s2_h.step) && step_ok(i_job.s2_v.step)));
 
-    // Polyphase is not built yet. An axis at step 1.0 is a plain copy whatever its filter bit.
-    bad_polyphase = (used[SURF_SRC1] && (poly_on(i_job.s1_h.poly, i_job.s1_h.step) ||
-                                         poly_on(i_job.s1_v.poly, i_job.s1_v.step))) ||
-        (used[SURF_SRC2] &&
-         (poly_on(i_job.s2_h.poly, i_job.s2_h.step) || poly_on(i_job.s2_v.poly, i_job.s2_v.step)));
+    bad_polyphase = (used[SURF_SRC1] && (poly_bad(i_job.s1_h.poly, i_job.s1_h.step) ||
+                                         poly_bad(i_job.s1_v.poly, i_job.s1_v.step))) ||
+        (used[SURF_SRC2] && (poly_bad(i_job.s2_h.poly, i_job.s2_h.step) ||
+                             poly_bad(i_job.s2_v.poly, i_job.s2_v.step)));
+
+    odd_x = i_job.dst.x[0] || i_job.dst.w[0] || i_job.dst.surf_w[0];
+    odd_y = i_job.dst.y[0] || i_job.dst.h[0] || i_job.dst.surf_h[0];
+    for (int k = 0; k < 4; k++) begin
+      if (i_job.clip_en[k]) begin
+        odd_x = odd_x || i_job.clip[k].x0[0] || i_job.clip[k].x1[0];
+        odd_y = odd_y || i_job.clip[k].y0[0] || i_job.clip[k].y1[0];
+      end
+    end
+    odd_edge = ((dst_fmt == FMT_YUV422) && odd_x) || ((dst_fmt == FMT_YUV420_2P) && (odd_x || odd_y));
 
     // The destination rect may be empty or leave the surface, only its window is written
-    for (int i = 0; i < SURFACES; i++) begin
-      rect_ok[i] =
-          rect_inside(surf[i].x, surf[i].y, surf[i].w, surf[i].h, surf[i].surf_w, surf[i].surf_h);
-      aligned_ok[i] = aligned(surf[i].fmt, surf[i].base[1:0], surf[i].stride[1:0]);
+    for (int s = 0; s < SURFACES; s++) begin
+      rect_ok[s] =
+          rect_inside(surf[s].x, surf[s].y, surf[s].w, surf[s].h, surf[s].surf_w, surf[s].surf_h);
+      aligned_ok[s] = aligned(surf[s].fmt, surf[s].base[1:0] | surf[s].stride[1:0],
+                              surf[s].base1[0] | surf[s].stride1[0]);
     end
-    bad_geometry = (used[SURF_SRC1] && !(rect_ok[SURF_SRC1] && aligned_ok[SURF_SRC1])) ||
-        (used[SURF_SRC2] && !(rect_ok[SURF_SRC2] && aligned_ok[SURF_SRC2])) ||
-        (used[SURF_MASK] && !rect_ok[SURF_MASK]) || !aligned_ok[SURF_DST];
+    bad_geometry = !aligned_ok[SURF_DST];
+    for (int s = 0; s < SURF_DST; s++) begin
+      bad_geometry = bad_geometry || (used[s] && !(rect_ok[s] && aligned_ok[s]));
+    end
 
-    bad_swizzle = (used[SURF_SRC1] && swizzled(i_job.src1.fmt) && !swizzle_ok(i_job.src1.swizzle))
-        || (used[SURF_SRC2] && swizzled(i_job.src2.fmt) && !swizzle_ok(i_job.src2.swizzle)) ||
-        (swizzled(dst_fmt) && !swizzle_ok(i_job.dst.swizzle));
+    bad_swizzle = !(swizzled(dst_fmt) ? swizzle_ok(i_job.dst.swizzle) : 1'b1);
+    for (int s = 0; s < SURF_DST; s++) begin
+      bad_swizzle = bad_swizzle ||
+          (used[s] && swizzled(surf[s].fmt) && !swizzle_ok(surf[s].swizzle));
+    end
 
     bad_sources = 1'b0;
     if (i_job.opkind == OP_BLEND) begin
@@ -190,50 +249,105 @@ module itb_desc_check
     bad_mask = used[SURF_MASK] && (mask_fmt != FMT_A8) && (mask_fmt != FMT_A1);
   end
 
-  // Control
-  logic                                            busy_r;
-  logic                                            issue_r;
-  logic       [$clog2(PRODUCTS)-1:0]               count_r;
-  logic                                            valid_a_r;
-  logic                                            valid_b_r;
-  logic                                            valid_c_r;
-  logic                                            valid_d_r;
-  logic                                            compare_r;
-  logic                                            combine_r;
-  logic                                            done_r;
+  // Spans of the planes at start: rows, byte offsets, stride and base
+  logic       [SPANS-1:0]               span_active;
+  itb_coord_t [SPANS-1:0]               span_row_first;
+  itb_coord_t [SPANS-1:0]               span_row_last;
+  logic       [SPANS-1:0][XBYTES_W-1:0] span_first_bytes;
+  logic       [SPANS-1:0][XBYTES_W-1:0] span_end_bytes;
+  logic       [SPANS-1:0][STRIDE_W-1:0] span_stride;
+  itb_addr_t  [SPANS-1:0]               span_base;
 
-  // Rule results and per-surface operands
-  itb_syn_e                                        rule_syn_r;
-  logic       [        SURFACES-1:0]               active_r;
-  itb_coord_t [        SURFACES-1:0]               row_last_r;
-  logic       [        SURFACES-1:0][XBYTES_W-1:0] first_bytes_r;
-  logic       [        SURFACES-1:0][XBYTES_W-1:0] end_bytes_r;
+  always_comb begin
+    for (int s = 0; s < SURF_DST; s++) begin
+      itb_coord_t             row_last;
+      logic       [COORD_W:0] right;
+      logic                   planar;
+      row_last = surf[s].y + surf[s].h - 1'b1;
+      right = {1'b0, surf[s].x} + {1'b0, surf[s].w};
+      planar = (s != SURF_MASK) && (surf[s].fmt == FMT_YUV420_2P);
+      span_active[2*s] = used[s] && (surf[s].w != '0) && (surf[s].h != '0);
+      span_row_first[2*s] = surf[s].y;
+      span_row_last[2*s] = row_last;
+      span_first_bytes[2*s] = row_bytes({1'b0, surf[s].x}, surf[s].fmt, 1'b0);
+      span_end_bytes[2*s] = row_bytes(right, surf[s].fmt, 1'b1);
+      span_stride[2*s] = surf[s].stride;
+      span_base[2*s] = surf[s].base;
+      if (s != SURF_MASK) begin
+        span_active[2*s+1] = span_active[2*s] && planar;
+        span_row_first[2*s+1] = surf[s].y >> 1;
+        span_row_last[2*s+1] = row_last >> 1;
+        span_first_bytes[2*s+1] = chroma_bytes({1'b0, surf[s].x}, 1'b0);
+        span_end_bytes[2*s+1] = chroma_bytes(right, 1'b1);
+        span_stride[2*s+1] = surf[s].stride1;
+        span_base[2*s+1] = surf[s].base1;
+      end
+    end
+
+    // The destination spans cover its window only
+    span_active[SPAN_DST] = dst_window;
+    span_row_first[SPAN_DST] = i_job.dst.y;
+    span_row_last[SPAN_DST] = dst_bottom - 1'b1;
+    span_first_bytes[SPAN_DST] = row_bytes({1'b0, i_job.dst.x}, i_job.dst.fmt, 1'b0);
+    span_end_bytes[SPAN_DST] = row_bytes({1'b0, dst_right}, i_job.dst.fmt, 1'b1);
+    span_stride[SPAN_DST] = i_job.dst.stride;
+    span_base[SPAN_DST] = i_job.dst.base;
+    span_active[SPAN_DST_C] = dst_window && (i_job.dst.fmt == FMT_YUV420_2P);
+    span_row_first[SPAN_DST_C] = i_job.dst.y >> 1;
+    span_row_last[SPAN_DST_C] = (dst_bottom - 1'b1) >> 1;
+    span_first_bytes[SPAN_DST_C] = chroma_bytes({1'b0, i_job.dst.x}, 1'b0);
+    span_end_bytes[SPAN_DST_C] = chroma_bytes({1'b0, dst_right}, 1'b1);
+    span_stride[SPAN_DST_C] = i_job.dst.stride1;
+    span_base[SPAN_DST_C] = i_job.dst.base1;
+  end
+
+  // Control
+  logic                                       busy_r;
+  logic                                       issue_r;
+  logic       [ PRODUCT_IW-1:0]               count_r;
+  logic                                       valid_a_r;
+  logic                                       valid_b_r;
+  logic                                       valid_c_r;
+  logic                                       valid_d_r;
+  logic                                       compare_r;
+  logic                                       combine_r;
+  logic                                       done_r;
+
+  // Rule results and per-span operands
+  itb_syn_e                                   rule_syn_r;
+  logic       [      SPANS-1:0]               active_r;
+  itb_coord_t [      SPANS-1:0]               row_first_r;
+  itb_coord_t [      SPANS-1:0]               row_last_r;
+  logic       [      SPANS-1:0][XBYTES_W-1:0] first_bytes_r;
+  logic       [      SPANS-1:0][XBYTES_W-1:0] end_bytes_r;
+  logic       [      SPANS-1:0][STRIDE_W-1:0] stride_r;
+  itb_addr_t  [      SPANS-1:0]               base_r;
 
   // Address pipeline
-  logic       [$clog2(PRODUCTS)-1:0]               index_a_r;
-  logic       [$clog2(PRODUCTS)-1:0]               index_b_r;
-  logic       [$clog2(PRODUCTS)-1:0]               index_c_r;
-  logic       [$clog2(PRODUCTS)-1:0]               index_d_r;
-  itb_coord_t                                      row_a_r;
-  logic       [        STRIDE_W-1:0]               stride_a_r;
-  logic       [        XBYTES_W-1:0]               bytes_a_r;
-  logic       [        XBYTES_W-1:0]               bytes_b_r;
-  itb_addr_t                                       base_a_r;
-  itb_addr_t                                       base_b_r;
-  itb_addr_t                                       base_c_r;
-  logic       [       PRODUCT_W-1:0]               product_b_r;
-  logic       [           SUM_W-1:0]               sum_c_r;
-  logic       [             LOW_W:0]               low_d_r;
-  logic       [     SUM_W-LOW_W-1:0]               sum_high_d_r;
-  logic       [          HIGH_W-1:0]               base_high_d_r;
-  itb_addr_t  [        PRODUCTS-1:0]               addr_r;
+  logic       [ PRODUCT_IW-1:0]               index_a_r;
+  logic       [ PRODUCT_IW-1:0]               index_b_r;
+  logic       [ PRODUCT_IW-1:0]               index_c_r;
+  logic       [ PRODUCT_IW-1:0]               index_d_r;
+  itb_coord_t                                 row_a_r;
+  logic       [   STRIDE_W-1:0]               stride_a_r;
+  logic       [   XBYTES_W-1:0]               bytes_a_r;
+  logic       [   XBYTES_W-1:0]               bytes_b_r;
+  itb_addr_t                                  base_a_r;
+  itb_addr_t                                  base_b_r;
+  itb_addr_t                                  base_c_r;
+  logic       [  PRODUCT_W-1:0]               product_b_r;
+  logic       [      SUM_W-1:0]               sum_c_r;
+  logic       [        LOW_W:0]               low_d_r;
+  logic       [SUM_W-LOW_W-1:0]               sum_high_d_r;
+  logic       [     HIGH_W-1:0]               base_high_d_r;
+  itb_addr_t  [   PRODUCTS-1:0]               addr_r;
 
-  // Compare results, two per read plane
-  logic       [      2*SURF_DST-1:0]               high_less_r;
-  logic       [      2*SURF_DST-1:0]               high_equal_r;
-  logic       [      2*SURF_DST-1:0]               low_less_r;
-  logic                                            overlap_r;
-  itb_syn_e                                        syndrome_r;
+  // Compare results, two per pair of a read span and a destination span
+  logic       [    2*PAIRS-1:0]               high_less_r;
+  logic       [    2*PAIRS-1:0]               high_equal_r;
+  logic       [    2*PAIRS-1:0]               low_less_r;
+  logic                                       overlap_r;
+  itb_syn_e                                   syndrome_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,20 +368,20 @@ module itb_desc_check
         count_r <= '0;
       end else if (issue_r) begin
         count_r <= count_r + 1'b1;
-        if (count_r == $clog2(PRODUCTS)'(PRODUCTS - 1)) issue_r <= 1'b0;
+        if (count_r == PRODUCT_IW'(PRODUCTS - 1)) issue_r <= 1'b0;
       end
       valid_a_r <= issue_r;
       valid_b_r <= valid_a_r;
       valid_c_r <= valid_b_r;
       valid_d_r <= valid_c_r;
-      compare_r <= valid_d_r && (index_d_r == $clog2(PRODUCTS)'(PRODUCTS - 1));
+      compare_r <= valid_d_r && (index_d_r == PRODUCT_IW'(PRODUCTS - 1));
       combine_r <= compare_r;
       done_r    <= combine_r;
       if (combine_r) busy_r <= 1'b0;
     end
   end
 
-  // Start: rules and surface extents
+  // Start: rules and span operands
   always_ff @(posedge i_clk) begin
     if (i_start && !busy_r) begin
       if (bad_format) rule_syn_r <= SYN_BAD_FORMAT;
@@ -275,39 +389,35 @@ module itb_desc_check
       else if (bad_op) rule_syn_r <= SYN_BAD_OP;
       else if (bad_step) rule_syn_r <= SYN_BAD_STEP;
       else if (bad_polyphase) rule_syn_r <= SYN_BAD_POLYPHASE;
+      else if (odd_edge) rule_syn_r <= SYN_ODD_EDGE;
       else if (bad_geometry) rule_syn_r <= SYN_BAD_GEOMETRY;
       else if (bad_swizzle) rule_syn_r <= SYN_BAD_SWIZZLE;
       else if (bad_sources) rule_syn_r <= SYN_BAD_SOURCES;
       else if (bad_mask) rule_syn_r <= SYN_BAD_MASK;
       else rule_syn_r <= SYN_NONE;
 
-      for (int s = 0; s < SURF_DST; s++) begin
-        active_r[s]      <= used[s] && (surf[s].w != '0) && (surf[s].h != '0);
-        row_last_r[s]    <= surf[s].y + surf[s].h - 1'b1;
-        first_bytes_r[s] <= to_bytes({1'b0, surf[s].x}, surf[s].fmt);
-        end_bytes_r[s]   <= to_bytes({1'b0, surf[s].x} + {1'b0, surf[s].w}, surf[s].fmt);
-      end
-
-      // The destination span covers its window only
-      active_r[SURF_DST]      <= dst_window;
-      row_last_r[SURF_DST]    <= dst_bottom - 1'b1;
-      first_bytes_r[SURF_DST] <= to_bytes({1'b0, i_job.dst.x}, i_job.dst.fmt);
-      end_bytes_r[SURF_DST]   <= to_bytes({1'b0, dst_right}, i_job.dst.fmt);
+      active_r      <= span_active;
+      row_first_r   <= span_row_first;
+      row_last_r    <= span_row_last;
+      first_bytes_r <= span_first_bytes;
+      end_bytes_r   <= span_end_bytes;
+      stride_r      <= span_stride;
+      base_r        <= span_base;
     end
   end
 
   // Products: even entries are the first byte, odd entries one past the last byte
   always_ff @(posedge i_clk) begin
-    logic [1:0] surface;
-    logic       last;
-    surface = count_r[2:1];
-    last    = count_r[0];
+    logic [SPAN_IW-1:0] span;
+    logic               last;
+    span = count_r[PRODUCT_IW-1:1];
+    last = count_r[0];
 
     index_a_r     <= count_r;
-    row_a_r       <= last ? row_last_r[surface] : surf[surface].y;
-    stride_a_r    <= surf[surface].stride;
-    bytes_a_r     <= last ? end_bytes_r[surface] : first_bytes_r[surface];
-    base_a_r      <= surf[surface].base;
+    row_a_r       <= last ? row_last_r[span] : row_first_r[span];
+    stride_a_r    <= stride_r[span];
+    bytes_a_r     <= last ? end_bytes_r[span] : first_bytes_r[span];
+    base_a_r      <= base_r[span];
 
     index_b_r     <= index_a_r;
     product_b_r   <= row_a_r * stride_a_r;
@@ -331,39 +441,48 @@ module itb_desc_check
     end
   end
 
-  // Overlap: start of a plane below the destination end and the reverse
+  // Overlap: start of a read span below the destination span's end and the reverse
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SURF_DST; s++) begin
-      itb_addr_t plane_start;
-      itb_addr_t plane_end;
-      itb_addr_t dst_start;
-      itb_addr_t dst_end;
-      plane_start = addr_r[2*s];
-      plane_end = addr_r[2*s+1];
-      dst_start = addr_r[2*SURF_DST];
-      dst_end = addr_r[2*SURF_DST+1];
+    for (int s = 0; s < READ_SPANS; s++) begin
+      for (int d = 0; d < DST_SPANS; d++) begin
+        int unsigned pair;
+        itb_addr_t   read_start;
+        itb_addr_t   read_end;
+        itb_addr_t   dst_start;
+        itb_addr_t   dst_end;
+        pair = 2 * (s * DST_SPANS + d);
+        read_start = addr_r[2*s];
+        read_end = addr_r[2*s+1];
+        dst_start = addr_r[2*(SPAN_DST+d)];
+        dst_end = addr_r[2*(SPAN_DST+d)+1];
 
-      high_less_r[2*s] <= plane_start[ADDR_W-1:LOW_W] < dst_end[ADDR_W-1:LOW_W];
-      high_equal_r[2*s] <= plane_start[ADDR_W-1:LOW_W] == dst_end[ADDR_W-1:LOW_W];
-      low_less_r[2*s] <= plane_start[LOW_W-1:0] < dst_end[LOW_W-1:0];
-      high_less_r[2*s+1] <= dst_start[ADDR_W-1:LOW_W] < plane_end[ADDR_W-1:LOW_W];
-      high_equal_r[2*s+1] <= dst_start[ADDR_W-1:LOW_W] == plane_end[ADDR_W-1:LOW_W];
-      low_less_r[2*s+1] <= dst_start[LOW_W-1:0] < plane_end[LOW_W-1:0];
+        high_less_r[pair] <= read_start[ADDR_W-1:LOW_W] < dst_end[ADDR_W-1:LOW_W];
+        high_equal_r[pair] <= read_start[ADDR_W-1:LOW_W] == dst_end[ADDR_W-1:LOW_W];
+        low_less_r[pair] <= read_start[LOW_W-1:0] < dst_end[LOW_W-1:0];
+        high_less_r[pair+1] <= dst_start[ADDR_W-1:LOW_W] < read_end[ADDR_W-1:LOW_W];
+        high_equal_r[pair+1] <= dst_start[ADDR_W-1:LOW_W] == read_end[ADDR_W-1:LOW_W];
+        low_less_r[pair+1] <= dst_start[LOW_W-1:0] < read_end[LOW_W-1:0];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (combine_r) begin
-      logic [2*SURF_DST-1:0] less;
-      logic [  SURF_DST-1:0] meet;
+      logic [2*PAIRS-1:0] less;
+      logic [READ_SPANS-1:0] meet;
       less = high_less_r | (high_equal_r & low_less_r);
       meet = '0;
-      for (int s = 0; s < SURF_DST; s++) meet[s] = active_r[s] && less[2*s] && less[2*s+1];
+      for (int s = 0; s < READ_SPANS; s++) begin
+        for (int d = 0; d < DST_SPANS; d++) begin
+          int unsigned pair;
+          pair = 2 * (s * DST_SPANS + d);
+          if (active_r[s] && active_r[SPAN_DST+d] && less[pair] && less[pair+1]) meet[s] = 1'b1;
+        end
+      end
 
       // A mask meeting the destination is a geometry fault, a source only flags the job
-      overlap_r <= active_r[SURF_DST] && (meet[SURF_SRC1] || meet[SURF_SRC2]);
-      if (active_r[SURF_DST] && meet[SURF_MASK] &&
-          ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
+      overlap_r <= meet[SPAN_SRC1] || meet[SPAN_SRC1_C] || meet[SPAN_SRC2] || meet[SPAN_SRC2_C];
+      if (meet[SPAN_MASK] && ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
         syndrome_r <= SYN_BAD_GEOMETRY;
       end else begin
         syndrome_r <= rule_syn_r;
