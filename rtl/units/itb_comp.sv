@@ -235,7 +235,7 @@ module itb_comp
       y_r      <= '0;
     end else begin
       if (cmd_take) begin
-        active_r <= !cmd.eoj;
+        active_r <= !(cmd.eoj || cmd.fence);
         x_r      <= '0;
         y_r      <= '0;
       end else if (issue) begin
@@ -524,7 +524,12 @@ module itb_comp
       i_mask.eot == issue_ctl.eot);
   a_tile_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_take && !cmd.eoj |-> cmd.w != '0 && cmd.h != '0);
+      cmd_take && !cmd.eoj && !cmd.fence |-> cmd.w != '0 && cmd.h != '0);
+  a_marker_no_pixels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_take && (cmd.eoj || cmd.fence) |=> !active_r && !issue);
+  a_marker_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && cmd.fence |-> !cmd.eoj);
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(

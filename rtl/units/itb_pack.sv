@@ -40,6 +40,7 @@ module itb_pack
   // Converted beat of four pixels
   typedef struct packed {
     logic                        eoj;
+    logic                        fence;
     meta_t                       meta;
     itb_addr_t                   addr;
     logic                        row_start;
@@ -53,6 +54,7 @@ module itb_pack
   // Assembled 32-byte beat
   typedef struct packed {
     logic                  eoj;
+    logic                  fence;
     logic                  row_last;
     meta_t                 meta;
     itb_addr_t             addr;
@@ -120,7 +122,8 @@ module itb_pack
   logic                  conv_free;
   logic                  asm_take;
   logic                  px_fire;
-  logic                  eoj_fire;
+  logic                  marker_fire;
+  logic                  cmd_marker;
   logic  [TILEDIM_W-1:0] left;
   logic                  row_end;
   logic                  tile_end;
@@ -134,8 +137,9 @@ module itb_pack
   assign tile_end = row_end && (row_r == tile_r.h - 1'b1);
   assign o_px_ready = active_r && conv_free;
   assign px_fire = i_px_valid && o_px_ready;
-  assign eoj_fire = !active_r && cmd_valid && cmd.eoj && conv_free;
-  assign cmd_take = cmd_valid && (cmd.eoj ? eoj_fire : (!active_r || (px_fire && tile_end)));
+  assign cmd_marker = cmd.eoj || cmd.fence;
+  assign marker_fire = !active_r && cmd_valid && cmd_marker && conv_free;
+  assign cmd_take = cmd_valid && (cmd_marker ? marker_fire : (!active_r || (px_fire && tile_end)));
 
   assign cmd_meta = '{tag: cmd.tag, sid: cmd.sid, prot: cmd.prot, index: cmd.index};
   assign tile_meta = '{
@@ -184,7 +188,7 @@ module itb_pack
         end
       end
 
-      if (cmd_take && !cmd.eoj) begin
+      if (cmd_take && !cmd_marker) begin
         active_r     <= 1'b1;
         first_beat_r <= 1'b1;
         col_r        <= '0;
@@ -199,25 +203,27 @@ module itb_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (cmd_take && !cmd.eoj) tile_r <= cmd;
+    if (cmd_take && !cmd_marker) tile_r <= cmd;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       conv_valid_r <= 1'b0;
     end else if (conv_free) begin
-      conv_valid_r <= px_fire || eoj_fire;
+      conv_valid_r <= px_fire || marker_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (eoj_fire) begin
-      conv_r      <= '0;
-      conv_r.eoj  <= 1'b1;
-      conv_r.meta <= cmd_meta;
-      conv_r.addr <= cmd.addr;
+    if (marker_fire) begin
+      conv_r       <= '0;
+      conv_r.eoj   <= cmd.eoj;
+      conv_r.fence <= !cmd.eoj;
+      conv_r.meta  <= cmd_meta;
+      conv_r.addr  <= cmd.addr;
     end else if (px_fire) begin
       conv_r.eoj <= 1'b0;
+      conv_r.fence <= 1'b0;
       conv_r.meta <= tile_meta;
       conv_r.addr <= row_addr_r;
       conv_r.row_start <= col_r == '0;
@@ -253,7 +259,9 @@ module itb_pack
   itb_addr_t                  start_addr;
   logic      [       END_W:0] end_pos;
   logic      [LANE_BYTES-1:0] lane_strb;
+  logic                       conv_marker;
 
+  assign conv_marker = conv_r.eoj || conv_r.fence;
   assign asm_take   = conv_valid_r && queue_ready && !pend_r;
   assign start_pos  = conv_r.row_start ? conv_r.addr[POS_W-1:0] : pos_r;
   assign start_addr = conv_r.row_start ? {conv_r.addr[ADDR_W-1:POS_W], POS_W'(0)} : acc_addr_r;
@@ -275,11 +283,12 @@ module itb_pack
     if (pend_r) begin
       queue_push = 1'b1;
       queue_in   = pend_beat_r;
-    end else if (conv_valid_r && conv_r.eoj) begin
-      queue_push    = 1'b1;
-      queue_in.eoj  = 1'b1;
-      queue_in.meta = conv_r.meta;
-      queue_in.addr = conv_r.addr;
+    end else if (conv_valid_r && conv_marker) begin
+      queue_push     = 1'b1;
+      queue_in.eoj   = conv_r.eoj;
+      queue_in.fence = conv_r.fence;
+      queue_in.meta  = conv_r.meta;
+      queue_in.addr  = conv_r.addr;
     end else if (conv_valid_r && (conv_r.eol || end_pos >= (END_W + 1)'(BEAT_BYTES))) begin
       queue_push        = 1'b1;
       queue_in.row_last = conv_r.eol && end_pos <= (END_W + 1)'(BEAT_BYTES);
@@ -297,7 +306,7 @@ module itb_pack
       pos_r      <= '0;
     end else if (pend_r) begin
       if (queue_ready) pend_r <= 1'b0;
-    end else if (asm_take && !conv_r.eoj) begin
+    end else if (asm_take && !conv_marker) begin
       if (conv_r.eol) begin
         pend_r     <= end_pos > (END_W + 1)'(BEAT_BYTES);
         acc_strb_r <= '0;
@@ -313,7 +322,7 @@ module itb_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (asm_take && !conv_r.eoj) begin
+    if (asm_take && !conv_marker) begin
       if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
         acc_data_r <= merged_data >> BEAT_W;
         acc_addr_r <= start_addr + ADDR_W'(BEAT_BYTES);
@@ -322,6 +331,7 @@ module itb_pack
         acc_addr_r <= start_addr;
       end
       pend_beat_r.eoj      <= 1'b0;
+      pend_beat_r.fence    <= 1'b0;
       pend_beat_r.row_last <= 1'b1;
       pend_beat_r.meta     <= conv_r.meta;
       pend_beat_r.addr     <= start_addr + ADDR_W'(BEAT_BYTES);
@@ -361,8 +371,8 @@ module itb_pack
   logic       hold_last;
 
   assign out_free = !out_valid_r || i_beat_ready;
-  assign head_empty = !queue_head.eoj && queue_head.strb == '0;
-  assign hold_alone = hold_r.eoj || hold_r.row_last;
+  assign head_empty = !queue_head.eoj && !queue_head.fence && queue_head.strb == '0;
+  assign hold_alone = hold_r.eoj || hold_r.fence || hold_r.row_last;
   assign release_hold = hold_valid_r && out_free && (hold_alone || queue_valid);
   assign queue_pop = queue_valid && (!hold_valid_r || release_hold);
   // A 128-byte line holds four beats, so the line end also bounds the burst length
@@ -385,7 +395,7 @@ module itb_pack
     if (release_hold) begin
       out_r.tag   <= hold_r.meta.tag;
       out_r.eoj   <= hold_r.eoj;
-      out_r.fence <= 1'b0;
+      out_r.fence <= hold_r.fence;
       out_r.last  <= hold_last;
       out_r.addr  <= hold_r.addr;
       out_r.data  <= hold_r.data;
@@ -400,12 +410,16 @@ module itb_pack
   assign o_beat = out_r;
 
 `ifndef SYNTHESIS
+  logic out_marker;
+
+  assign out_marker = o_beat.eoj || o_beat.fence;
+
   // Row in assembly
   logic row_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) row_open_r <= 1'b0;
-    else if (asm_take && !conv_r.eoj) row_open_r <= !conv_r.eol;
+    else if (asm_take && !conv_marker) row_open_r <= !conv_r.eol;
   end
 
   // Output burst tracking
@@ -417,7 +431,7 @@ module itb_pack
     if (!i_rst_n) begin
       burst_open_r  <= 1'b0;
       burst_beats_r <= '0;
-    end else if (o_beat_valid && i_beat_ready && !o_beat.eoj) begin
+    end else if (o_beat_valid && i_beat_ready && !out_marker) begin
       burst_open_r  <= !o_beat.last;
       burst_next_r  <= o_beat.addr + ADDR_W'(BEAT_BYTES);
       burst_beats_r <= o_beat.last ? '0 : burst_beats_r + 1'b1;
@@ -444,35 +458,53 @@ module itb_pack
 
   a_burst_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !o_beat.eoj && burst_open_r |-> o_beat.addr == burst_next_r);
+      o_beat_valid && !out_marker && burst_open_r |-> o_beat.addr == burst_next_r);
   a_burst_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !o_beat.eoj && burst_open_r |-> o_beat.addr[POS_W+:LINE_BEAT_W] != '0);
+      o_beat_valid && !out_marker && burst_open_r |-> o_beat.addr[POS_W+:LINE_BEAT_W] != '0);
   a_burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !o_beat.eoj && burst_beats_r == 3'(BURST_BEATS - 1) |-> o_beat.last);
+      o_beat_valid && !out_marker && burst_beats_r == 3'(BURST_BEATS - 1) |-> o_beat.last);
   a_eoj_after_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && o_beat.eoj |-> !burst_open_r);
+      o_beat_valid && out_marker |-> !burst_open_r);
+  a_marker_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid && out_marker |-> o_beat.strb == '0 && o_beat.last && !(o_beat.eoj && o_beat.fence));
+  // Markers in flight: each command marker leaves as exactly one beat
+  logic [2:0] markers_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) markers_r <= '0;
+    else markers_r <= markers_r + 3'(marker_fire) - 3'(o_beat_valid && i_beat_ready && out_marker);
+  end
+
+  a_marker_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid && out_marker |-> markers_r != '0 || marker_fire);
+  a_marker_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) markers_r <= 3'd4);
+  a_marker_between_tiles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker_fire |-> !active_r && !px_fire);
   a_beat_has_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !o_beat.eoj |-> o_beat.strb != '0);
+      o_beat_valid && !out_marker |-> o_beat.strb != '0);
   a_beat_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !o_beat.eoj |-> o_beat.addr[POS_W-1:0] == '0);
+      o_beat_valid && !out_marker |-> o_beat.addr[POS_W-1:0] == '0);
   a_tile_starts_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       asm_take && conv_r.tile_start |-> !row_open_r && acc_strb_r == '0 && !pend_r);
   a_row_starts_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      asm_take && !conv_r.eoj |-> conv_r.row_start == !row_open_r);
+      asm_take && !conv_marker |-> conv_r.row_start == !row_open_r);
   a_beat_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       px_fire |-> i_px.n == (row_end ? 3'(left) : 3'(LANES)) && i_px.eol == row_end &&
       i_px.eot == tile_end);
   a_tile_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_take && !cmd.eoj |-> cmd.w != '0 && cmd.h != '0 && cmd.fmt == FMT_ARGB8888);
+      cmd_take && !cmd_marker |-> cmd.w != '0 && cmd.h != '0 && cmd.fmt == FMT_ARGB8888);
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(

@@ -200,7 +200,7 @@ module tb_itb_comp;
     w = int'(c.w);
     h = int'(c.h);
     cmd_q.push_back(c);
-    if (c.eoj) return;
+    if (c.eoj || c.fence) return;
     use_p1 = c.s_en && !c.s_pipe;
     use_p2 = (c.s_en && c.s_pipe) || c.d_en;
     for (int unsigned y = 0; y < h; y++) begin
@@ -262,10 +262,12 @@ module tb_itb_comp;
     return c;
   endfunction
 
+  // End-of-job or fence marker, neither with pixels
   function automatic itb_compcmd_t eoj_cmd();
     itb_compcmd_t c;
     c = random_cmd(OP_BLEND, 1, 1);
-    c.eoj = 1'b1;
+    if ($urandom_range(1) == 0) c.eoj = 1'b1;
+    else c.fence = 1'b1;
     return c;
   endfunction
 
