@@ -841,20 +841,36 @@ FILL
 
 BLEND
     ``S`` is the source 1 pixel and ``D`` the source 2 pixel (or the read-back
-    destination). The steps below run in order on 8-bit values, all four
+    destination). The arithmetic keeps 8 fraction bits below every component
+    until the Porter-Duff sum, so rounding errors do not pile up from one step
+    to the next. A wide component ``W`` holds 256 times the 8-bit value (0 to
+    0xFF00, so 0xFF00 stands for 1.0). The steps below run in order, all four
     components alike unless stated.
 
-    1. A straight operand (PREMULT 0 on its surface) is premultiplied:
-       ``c = div255(c * a)`` for R, G and B, alpha kept.
+    1. Operands. A premultiplied operand (PREMULT 1 on its surface) is widened,
+       ``W = c << 8``. A straight operand keeps ``W = a << 8`` for alpha and is
+       premultiplied with ``W = div255((c * a) << 8)`` for R, G and B.
     2. Global alpha: ``S = div255(S * GALPHA)``.
-    3. Mask, when MASK_EN is set: ``S = div255(S * m)``.
-    4. Porter-Duff with ``as`` and ``ad`` the alphas after steps 2 and 3:
-       ``out = min(255, div255(S * Fs) + div255(D * Fd))``, with the factors in
-       the table below.
+    3. Mask: ``S = div255(S * m)``, with ``m`` the mask alpha, or 255 when
+       MASK_EN is clear.
+    4. Porter-Duff. The factors of the table below are taken in wide form, with
+       ``AS`` and ``AD`` the wide alphas of ``S`` and ``D`` after steps 2 and 3,
+       so 255 becomes 0xFF00, ``as`` becomes ``AS`` and ``255 - as`` becomes
+       ``0xFF00 - AS``. Each component is then::
+
+           T_S = div255((S * FS) >> 8)
+           T_D = div255((D * FD) >> 8)
+           out = min(255, (T_S + T_D + 128) >> 8)
+
     5. If the destination PREMULT is 0, ``out`` is un-premultiplied: with
        ``a = out.A``, each of R, G and B becomes 0 when ``a`` is 0 and
        otherwise ``min(255, (c * RECIP[a] + 2**15) >> 16)``, where
        ``RECIP[a] = (255 * 65536 + (a >> 1)) / a`` in integer division.
+
+    Products reach 32 bits in step 4, and every ``div255`` input stays below
+    2**24. A premultiplied operand with unit factors (SRC with GALPHA 255 and
+    no mask) comes out unchanged, because each step loses at most one unit of
+    the wide value and the final rounding restores the 8-bit value.
 
 ROP
     ``out`` is computed bit by bit over the 32-bit ARGB words of the brush
@@ -891,10 +907,24 @@ Code  Rule        Fs          Fd
 0xC   PLUS        255         255
 ====  ==========  ==========  ==========
 
-For example, SRC_OVER of a straight source (A, R, G, B) = (128, 200, 0, 0)
-with GALPHA 255 onto a premultiplied opaque blue destination (255, 0, 0, 255),
-written premultiplied: step 1 gives S = (128, 100, 0, 0), Fd = 127, and
-``out`` = (128 + 127, 100 + 0, 0, 0 + 127) = (255, 100, 0, 127).
+For example, take SRC_OVER of a straight source (A, R, G, B) = (200, 180, 90,
+30) with GALPHA 160 and mask alpha 200 onto a premultiplied destination (255,
+40, 120, 220), written premultiplied. The wide values are:
+
+==========================  =====================================
+Step                        Value (A, R, G, B)
+==========================  =====================================
+1, S premultiplied          (51200, 36140, 18070, 6023)
+1, D widened                (65280, 10240, 30720, 56320)
+2, global alpha             (32125, 22675, 11337, 3779)
+3, mask                     (25195, 17784, 8891, 2963)
+4, FS and FD                0xFF00 and 0xFF00 - 25195 = 40085
+4, ``T_S``                  (25194, 17783, 8890, 2962)
+4, ``T_D``                  (40084, 6287, 18863, 34582)
+4, ``out``                  (255, 94, 108, 147)
+==========================  =====================================
+
+In real numbers the result is (255, 94.04, 108.42, 146.66).
 
 Sources used
 ------------
