@@ -1,7 +1,8 @@
 // Compositor with a fixed pipeline of multiply and divide-by-255 stages: premultiply, global
-// alpha, mask alpha, Porter-Duff factors, saturating sum and a reciprocal multiply for straight
-// destinations. FILL and ROP3 run through the same stages with unit factors and the SRC rule,
-// so every operation has one latency. A beat is popped from every enabled input together and
+// alpha, mask alpha, Porter-Duff factors, rounded saturating sum and a reciprocal multiply for
+// straight destinations. Components are carried with 8 fraction bits until the sum, so only the
+// sum rounds to 8 bits. FILL and ROP3 run through the same stages with unit factors and the SRC
+// rule, so every operation has one latency. A beat is popped from every enabled input together and
 // only against a free output queue entry, so the pipeline itself never stalls.
 module itb_comp
   import itb_pkg::*;
@@ -29,6 +30,12 @@ module itb_comp
   localparam int unsigned CHANS = 4;
   localparam int unsigned ALPHA = 3;
   localparam int unsigned PROD_W = 2 * CHAN_W;
+  localparam int unsigned FRAC_BITS = CHAN_W;
+  localparam int unsigned WIDE_W = CHAN_W + FRAC_BITS;
+  localparam int unsigned ALPHA_PROD_W = WIDE_W + CHAN_W;
+  localparam int unsigned PD_PROD_W = 2 * WIDE_W;
+  localparam int unsigned DIV_IN_W = WIDE_W + CHAN_W;
+  localparam int unsigned SUM_W = WIDE_W + 1;
   localparam int unsigned RECIP_W = 24;
   localparam int unsigned RECIP_PROD_W = CHAN_W + RECIP_W;
   localparam int unsigned RECIP_SHIFT = 16;
@@ -36,13 +43,21 @@ module itb_comp
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [CHAN_W-1:0] OPAQUE = 8'hFF;
-  localparam logic [PROD_W+CHAN_W-1:0] DIV_ROUND = 256;
+  localparam logic [DIV_IN_W+CHAN_W:0] DIV_ROUND = 256;
+  localparam logic [SUM_W-1:0] SUM_ROUND = 1 << (FRAC_BITS - 1);
+  localparam logic [WIDE_W-1:0] WIDE_ONE = {OPAQUE, FRAC_BITS'(0)};
   localparam logic [RECIP_PROD_W-1:0] RECIP_ROUND = 1 << (RECIP_SHIFT - 1);
 
   typedef logic [CHAN_W-1:0] chan_t;
   typedef logic [PROD_W-1:0] prod_t;
+  typedef logic [WIDE_W-1:0] wide_t;
+  typedef logic [ALPHA_PROD_W-1:0] alpha_prod_t;
+  typedef logic [PD_PROD_W-1:0] pd_prod_t;
   typedef chan_t [CHANS-1:0] pixel_t;
   typedef prod_t [CHANS-1:0] pixel_prod_t;
+  typedef wide_t [CHANS-1:0] wide_pixel_t;
+  typedef alpha_prod_t [CHANS-1:0] alpha_prod_pixel_t;
+  typedef pd_prod_t [CHANS-1:0] pd_prod_pixel_t;
   typedef logic [RECIP_W-1:0] recip_t;
   localparam int unsigned RECIP_BANKS = 4;
   localparam int unsigned RECIP_BANK_DEPTH = 64;
@@ -82,10 +97,38 @@ module itb_comp
     return bank_value[alpha[7:6]];
   endfunction
 
-  function automatic chan_t div255(prod_t value);
-    logic [PROD_W+CHAN_W-1:0] sum;
-    sum = ({CHAN_W'(0), value} << CHAN_W) + {CHAN_W'(0), value} + DIV_ROUND;
-    return CHAN_W'(sum >> PROD_W);
+  // The 1/255 estimate on inputs below 2**24
+  function automatic wide_t div255(logic [DIV_IN_W-1:0] value);
+    logic [DIV_IN_W+CHAN_W:0] sum;
+    sum = ({1'b0, value, CHAN_W'(0)}) + (DIV_IN_W + CHAN_W + 1)'(value) + DIV_ROUND;
+    return WIDE_W'(sum >> (2 * CHAN_W));
+  endfunction
+
+  function automatic alpha_prod_pixel_t scale_wide(wide_pixel_t value, chan_t factor);
+    alpha_prod_pixel_t result;
+    for (int unsigned chan = 0; chan < CHANS; chan++) result[chan] = value[chan] * factor;
+    return result;
+  endfunction
+
+  function automatic wide_pixel_t div255_wide(alpha_prod_pixel_t value);
+    wide_pixel_t result;
+    for (int unsigned chan = 0; chan < CHANS; chan++) result[chan] = div255(value[chan]);
+    return result;
+  endfunction
+
+  function automatic pd_prod_pixel_t scale_pd(wide_pixel_t value, wide_t factor);
+    pd_prod_pixel_t result;
+    for (int unsigned chan = 0; chan < CHANS; chan++) result[chan] = value[chan] * factor;
+    return result;
+  endfunction
+
+  // Drop the factor's fraction bits before the divide
+  function automatic wide_pixel_t div255_pd(pd_prod_pixel_t value);
+    wide_pixel_t result;
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
+      result[chan] = div255(DIV_IN_W'(value[chan] >> FRAC_BITS));
+    end
+    return result;
   endfunction
 
   function automatic pixel_prod_t scale_pixel(pixel_t value, pixel_t factor);
@@ -94,42 +137,46 @@ module itb_comp
     return result;
   endfunction
 
-  function automatic pixel_t div255_pixel(pixel_prod_t value);
-    pixel_t result;
-    for (int unsigned chan = 0; chan < CHANS; chan++) result[chan] = div255(value[chan]);
+  // Operand to wide form: straight colors divide their product with alpha, the rest shift
+  function automatic wide_pixel_t widen(pixel_prod_t value, logic straight);
+    wide_pixel_t result;
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
+      if (straight && chan != ALPHA) result[chan] = div255({value[chan], FRAC_BITS'(0)});
+      else result[chan] = {value[chan][CHAN_W-1:0], FRAC_BITS'(0)};
+    end
     return result;
   endfunction
 
-  // Premultiply factor: own alpha on the colors of a straight pixel, else one
+  // Premultiply factor: own alpha on the colors of a straight pixel, else the unit
   function automatic pixel_t premult_factor(pixel_t value, logic straight);
     pixel_t result;
     for (int unsigned chan = 0; chan < CHANS; chan++) begin
-      result[chan] = (straight && chan != ALPHA) ? value[ALPHA] : OPAQUE;
+      result[chan] = (straight && chan != ALPHA) ? value[ALPHA] : chan_t'(1);
     end
     return result;
   endfunction
 
   // Porter-Duff factors of source and destination
-  function automatic logic [2*CHAN_W-1:0] pd_factors(itb_pd_e rule, chan_t src_alpha,
-                                                     chan_t dst_alpha);
-    chan_t src_factor;
-    chan_t dst_factor;
+  function automatic logic [2*WIDE_W-1:0] pd_factors(itb_pd_e rule, wide_t src_alpha,
+                                                     wide_t dst_alpha);
+    wide_t src_factor;
+    wide_t dst_factor;
     case (rule)
       PD_SRC: begin
-        src_factor = OPAQUE;
+        src_factor = WIDE_ONE;
         dst_factor = '0;
       end
       PD_DST: begin
         src_factor = '0;
-        dst_factor = OPAQUE;
+        dst_factor = WIDE_ONE;
       end
       PD_SRC_OVER: begin
-        src_factor = OPAQUE;
-        dst_factor = ~src_alpha;
+        src_factor = WIDE_ONE;
+        dst_factor = WIDE_ONE - src_alpha;
       end
       PD_DST_OVER: begin
-        src_factor = ~dst_alpha;
-        dst_factor = OPAQUE;
+        src_factor = WIDE_ONE - dst_alpha;
+        dst_factor = WIDE_ONE;
       end
       PD_SRC_IN: begin
         src_factor = dst_alpha;
@@ -140,28 +187,28 @@ module itb_comp
         dst_factor = src_alpha;
       end
       PD_SRC_OUT: begin
-        src_factor = ~dst_alpha;
+        src_factor = WIDE_ONE - dst_alpha;
         dst_factor = '0;
       end
       PD_DST_OUT: begin
         src_factor = '0;
-        dst_factor = ~src_alpha;
+        dst_factor = WIDE_ONE - src_alpha;
       end
       PD_SRC_ATOP: begin
         src_factor = dst_alpha;
-        dst_factor = ~src_alpha;
+        dst_factor = WIDE_ONE - src_alpha;
       end
       PD_DST_ATOP: begin
-        src_factor = ~dst_alpha;
+        src_factor = WIDE_ONE - dst_alpha;
         dst_factor = src_alpha;
       end
       PD_XOR: begin
-        src_factor = ~dst_alpha;
-        dst_factor = ~src_alpha;
+        src_factor = WIDE_ONE - dst_alpha;
+        dst_factor = WIDE_ONE - src_alpha;
       end
       PD_PLUS: begin
-        src_factor = OPAQUE;
-        dst_factor = OPAQUE;
+        src_factor = WIDE_ONE;
+        dst_factor = WIDE_ONE;
       end
       default: begin
         src_factor = '0;
@@ -276,7 +323,8 @@ module itb_comp
       else issue_src[lane] = pixel_t'(i_p1.px[lane]);
       if (tile_r.d_en) issue_dst[lane] = pixel_t'(i_p2.px[lane]);
       else issue_dst[lane] = '0;
-      issue_mask[lane] = tile_r.m_en ? i_mask.px[lane][PX_W-1-:CHAN_W] : OPAQUE;
+      issue_mask[lane] = (tile_r.m_en && tile_r.opkind == OP_BLEND) ?
+          i_mask.px[lane][PX_W-1-:CHAN_W] : OPAQUE;
     end
     issue_ctl.rop = tile_r.opkind == OP_ROP;
     issue_ctl.straight_out = (tile_r.opkind == OP_BLEND) && !tile_r.o_premult;
@@ -326,10 +374,12 @@ module itb_comp
   // Stages 1 and 2: premultiply straight operands, ROP3 beside it
   pixel_prod_t [LANES-1:0] src_prod1_r;
   pixel_prod_t [LANES-1:0] dst_prod1_r;
+  logic                    src_straight1_r;
+  logic                    dst_straight1_r;
   pixel_t      [LANES-1:0] rop1_r;
   chan_t       [LANES-1:0] mask1_r;
-  pixel_t      [LANES-1:0] src2_r;
-  pixel_t      [LANES-1:0] dst2_r;
+  wide_pixel_t [LANES-1:0] src2_r;
+  wide_pixel_t [LANES-1:0] dst2_r;
   chan_t       [LANES-1:0] mask2_r;
 
   always_ff @(posedge i_clk) begin
@@ -344,27 +394,35 @@ module itb_comp
         }];
       end
     end
+    src_straight1_r <= src_straight0_r;
+    dst_straight1_r <= dst_straight0_r;
     mask1_r <= mask0_r;
 
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      src2_r[lane] <= ctl_r[1].rop ? rop1_r[lane] : div255_pixel(src_prod1_r[lane]);
-      dst2_r[lane] <= div255_pixel(dst_prod1_r[lane]);
+      if (ctl_r[1].rop) begin
+        for (int unsigned chan = 0; chan < CHANS; chan++) begin
+          src2_r[lane][chan] <= {rop1_r[lane][chan], FRAC_BITS'(0)};
+        end
+      end else begin
+        src2_r[lane] <= widen(src_prod1_r[lane], src_straight1_r);
+      end
+      dst2_r[lane] <= widen(dst_prod1_r[lane], dst_straight1_r);
     end
     mask2_r <= mask1_r;
   end
 
   // Stages 3 and 4: global alpha on every source channel
-  pixel_prod_t [LANES-1:0] src_prod3_r;
-  pixel_t      [LANES-1:0] dst3_r;
-  chan_t       [LANES-1:0] mask3_r;
-  pixel_t      [LANES-1:0] src4_r;
-  pixel_t      [LANES-1:0] dst4_r;
-  chan_t       [LANES-1:0] mask4_r;
+  alpha_prod_pixel_t [LANES-1:0] src_prod3_r;
+  wide_pixel_t       [LANES-1:0] dst3_r;
+  chan_t             [LANES-1:0] mask3_r;
+  wide_pixel_t       [LANES-1:0] src4_r;
+  wide_pixel_t       [LANES-1:0] dst4_r;
+  chan_t             [LANES-1:0] mask4_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      src_prod3_r[lane] <= scale_pixel(src2_r[lane], pixel_t'({CHANS{ctl_r[2].galpha}}));
-      src4_r[lane]      <= div255_pixel(src_prod3_r[lane]);
+      src_prod3_r[lane] <= scale_wide(src2_r[lane], ctl_r[2].galpha);
+      src4_r[lane]      <= div255_wide(src_prod3_r[lane]);
     end
     dst3_r  <= dst2_r;
     mask3_r <= mask2_r;
@@ -373,25 +431,25 @@ module itb_comp
   end
 
   // Stages 5 and 6: mask alpha on every source channel
-  pixel_prod_t [LANES-1:0] src_prod5_r;
-  pixel_t      [LANES-1:0] dst5_r;
-  pixel_t      [LANES-1:0] src6_r;
-  pixel_t      [LANES-1:0] dst6_r;
+  alpha_prod_pixel_t [LANES-1:0] src_prod5_r;
+  wide_pixel_t       [LANES-1:0] dst5_r;
+  wide_pixel_t       [LANES-1:0] src6_r;
+  wide_pixel_t       [LANES-1:0] dst6_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      src_prod5_r[lane] <= scale_pixel(src4_r[lane], pixel_t'({CHANS{mask4_r[lane]}}));
-      src6_r[lane]      <= div255_pixel(src_prod5_r[lane]);
+      src_prod5_r[lane] <= scale_wide(src4_r[lane], mask4_r[lane]);
+      src6_r[lane]      <= div255_wide(src_prod5_r[lane]);
     end
     dst5_r <= dst4_r;
     dst6_r <= dst5_r;
   end
 
   // Stage 7: Porter-Duff factors from the modulated alphas
-  pixel_t [LANES-1:0] src7_r;
-  pixel_t [LANES-1:0] dst7_r;
-  chan_t  [LANES-1:0] src_factor7_r;
-  chan_t  [LANES-1:0] dst_factor7_r;
+  wide_pixel_t [LANES-1:0] src7_r;
+  wide_pixel_t [LANES-1:0] dst7_r;
+  wide_t       [LANES-1:0] src_factor7_r;
+  wide_t       [LANES-1:0] dst_factor7_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -402,23 +460,24 @@ module itb_comp
     dst7_r <= dst6_r;
   end
 
-  // Stages 8, 9 and 10: weighted operands and their saturating sum
-  pixel_prod_t [LANES-1:0] src_prod8_r;
-  pixel_prod_t [LANES-1:0] dst_prod8_r;
-  pixel_t      [LANES-1:0] src9_r;
-  pixel_t      [LANES-1:0] dst9_r;
-  pixel_t      [LANES-1:0] sum10_r;
+  // Stages 8, 9 and 10: weighted operands and their rounded saturating sum
+  pd_prod_pixel_t [LANES-1:0] src_prod8_r;
+  pd_prod_pixel_t [LANES-1:0] dst_prod8_r;
+  wide_pixel_t    [LANES-1:0] src9_r;
+  wide_pixel_t    [LANES-1:0] dst9_r;
+  pixel_t         [LANES-1:0] sum10_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      src_prod8_r[lane] <= scale_pixel(src7_r[lane], pixel_t'({CHANS{src_factor7_r[lane]}}));
-      dst_prod8_r[lane] <= scale_pixel(dst7_r[lane], pixel_t'({CHANS{dst_factor7_r[lane]}}));
-      src9_r[lane]      <= div255_pixel(src_prod8_r[lane]);
-      dst9_r[lane]      <= div255_pixel(dst_prod8_r[lane]);
+      src_prod8_r[lane] <= scale_pd(src7_r[lane], src_factor7_r[lane]);
+      dst_prod8_r[lane] <= scale_pd(dst7_r[lane], dst_factor7_r[lane]);
+      src9_r[lane]      <= div255_pd(src_prod8_r[lane]);
+      dst9_r[lane]      <= div255_pd(dst_prod8_r[lane]);
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        logic [CHAN_W:0] sum;
-        sum = {1'b0, src9_r[lane][chan]} + {1'b0, dst9_r[lane][chan]};
-        sum10_r[lane][chan] <= sum[CHAN_W] ? OPAQUE : sum[CHAN_W-1:0];
+        logic [SUM_W-FRAC_BITS-1:0] rounded;
+        rounded = (SUM_W - FRAC_BITS)'(({1'b0, src9_r[lane][chan]} + {1'b0, dst9_r[lane][chan]} +
+                                        SUM_ROUND) >> FRAC_BITS);
+        sum10_r[lane][chan] <= rounded[CHAN_W] ? OPAQUE : rounded[CHAN_W-1:0];
       end
     end
   end

@@ -59,8 +59,13 @@ module tb_itb_comp;
   int unsigned  out_gap_pct = 0;
 
   // Reference numerics
+  localparam int ONE = 'hFF00;
+
+  // Inputs stay below 2**24, so 64-bit intermediates are ample
   function automatic int div255(int value);
-    return ((value << 8) + value + 256) >> 16;
+    longint v;
+    v = longint'(value);
+    return int'(((v << 8) + v + 256) >> 16);
   endfunction
 
   function automatic int recip(int alpha);
@@ -98,18 +103,18 @@ module tb_itb_comp;
       return result;
     end
 
-    // Channel 3 is alpha, 0 is blue
+    // Wide components, 256 times the 8-bit value; channel 3 is alpha, 0 is blue
     for (int ch = 0; ch < 4; ch++) begin
-      s[ch] = int'(src[ch*8+:8]);
-      d[ch] = int'(dst[ch*8+:8]);
+      s[ch] = int'(src[ch*8+:8]) << 8;
+      d[ch] = int'(dst[ch*8+:8]) << 8;
     end
-    if (!c.s_premult) for (int ch = 0; ch < 3; ch++) s[ch] = div255(s[ch] * s[3]);
-    if (!c.d_premult) for (int ch = 0; ch < 3; ch++) d[ch] = div255(d[ch] * d[3]);
+    if (!c.s_premult)
+      for (int ch = 0; ch < 3; ch++) s[ch] = div255((int'(src[ch*8+:8]) * int'(src[31:24])) << 8);
+    if (!c.d_premult)
+      for (int ch = 0; ch < 3; ch++) d[ch] = div255((int'(dst[ch*8+:8]) * int'(dst[31:24])) << 8);
     for (int ch = 0; ch < 4; ch++) s[ch] = div255(s[ch] * int'(c.galpha));
-    if (c.m_en) begin
-      m = int'(m_in[31:24]);
-      for (int ch = 0; ch < 4; ch++) s[ch] = div255(s[ch] * m);
-    end
+    m = c.m_en ? int'(m_in[31:24]) : 255;
+    for (int ch = 0; ch < 4; ch++) s[ch] = div255(s[ch] * m);
     as = s[3];
     ad = d[3];
     case (c.pd)
@@ -118,20 +123,20 @@ module tb_itb_comp;
         fd = 0;
       end
       PD_SRC: begin
-        fs = 255;
+        fs = ONE;
         fd = 0;
       end
       PD_DST: begin
         fs = 0;
-        fd = 255;
+        fd = ONE;
       end
       PD_SRC_OVER: begin
-        fs = 255;
-        fd = 255 - as;
+        fs = ONE;
+        fd = ONE - as;
       end
       PD_DST_OVER: begin
-        fs = 255 - ad;
-        fd = 255;
+        fs = ONE - ad;
+        fd = ONE;
       end
       PD_SRC_IN: begin
         fs = ad;
@@ -142,31 +147,37 @@ module tb_itb_comp;
         fd = as;
       end
       PD_SRC_OUT: begin
-        fs = 255 - ad;
+        fs = ONE - ad;
         fd = 0;
       end
       PD_DST_OUT: begin
         fs = 0;
-        fd = 255 - as;
+        fd = ONE - as;
       end
       PD_SRC_ATOP: begin
         fs = ad;
-        fd = 255 - as;
+        fd = ONE - as;
       end
       PD_DST_ATOP: begin
-        fs = 255 - ad;
+        fs = ONE - ad;
         fd = as;
       end
       PD_XOR: begin
-        fs = 255 - ad;
-        fd = 255 - as;
+        fs = ONE - ad;
+        fd = ONE - as;
       end
       default: begin
-        fs = 255;
-        fd = 255;
+        fs = ONE;
+        fd = ONE;
       end
     endcase
-    for (int ch = 0; ch < 4; ch++) o[ch] = min255(div255(s[ch] * fs) + div255(d[ch] * fd));
+    for (int ch = 0; ch < 4; ch++) begin
+      longint unsigned ts;
+      longint unsigned td;
+      ts = (longint'(s[ch]) * longint'(fs)) >> 8;
+      td = (longint'(d[ch]) * longint'(fd)) >> 8;
+      o[ch] = min255((div255(int'(ts)) + div255(int'(td)) + 128) >> 8);
+    end
     if (!c.o_premult) begin
       for (int ch = 0; ch < 3; ch++) begin
         o[ch] = (o[3] == 0) ? 0 : min255((o[ch] * recip(o[3]) + 32768) >> 16);
@@ -371,6 +382,20 @@ module tb_itb_comp;
     int unsigned start_cycle;
     int unsigned start_beats;
     real rate;
+
+    // Worked example of the BLEND section
+    c = random_cmd(OP_BLEND, 1, 1);
+    c.pd = PD_SRC_OVER;
+    c.s_en = 1'b1;
+    c.d_en = 1'b1;
+    c.m_en = 1'b1;
+    {c.s_premult, c.d_premult, c.o_premult} = 3'b011;
+    c.galpha = 8'd160;
+    if (expected_pixel(c, 32'hC8B45A1E, 32'hFF2878DC, 32'hC8000000, 0, 0) != 32'hFF5E6C93) begin
+      $display("ERROR: model gives %08x for the worked example", expected_pixel(
+               c, 32'hC8B45A1E, 32'hFF2878DC, 32'hC8000000, 0, 0));
+      errors++;
+    end
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
