@@ -266,11 +266,46 @@ chroma from 4:2:0 to 4:2:2 to 4:4:4 (keeping one chroma row) and applies the
 3x3 CSC with its offsets.
 
 itb_scale runs the horizontal pass first and the vertical pass second, so the
-vertical line buffers hold at most 512 output pixels. Area mode is the
-fragment-accumulating scaler of the slides (section "Scaler (Vertical
-Scaler)") with the 1.24 inverse factor and 5.24 fragment phase. Polyphase mode
-uses 64 phases with 8 horizontal and 4 vertical taps and is legal for steps up
-to 2.
+vertical line buffers hold at most 512 output pixels. Each pass has an area
+engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
+pass hands its next tile to the other engine only once the engine it leaves is
+idle. Pixels then stay in order without any tracking, and the two vertical
+engines can share the line buffers.
+
+Area mode is the fragment-accumulating scaler of the slides (section "Scaler
+(Vertical Scaler)") with the 1.24 inverse factor and 5.24 fragment phase, so
+sample positions are exact and only the products are shortened. Each fragment
+becomes a weight with 10 fraction bits, scaled up by the step's octave when we
+upscale, and the accumulator drops low bits by the octave when we downscale.
+A 16-bit accumulator with 7 fraction bits and a 12-bit normalization factor
+then cover every step from 1/16 to 16, with an 8 x 11 fragment multiply and a
+16 x 12 normalization instead of 8 x 25 and 16 x 21. The horizontal engine
+lays out four output boundaries per clock and takes the whole pixels between
+two boundaries from running sums, so only the fragments at a boundary are
+multiplied. The vertical engine keeps the open output row's accumulators in
+line buffers 0 and 1 and replays an input row from buffer 2 when several
+output rows end inside it.
+
+Polyphase mode uses 64 phases with 8 horizontal and 4 vertical taps and is
+legal for steps up to 2. The horizontal engine issues two outputs per clock.
+Their taps come from a window of four input beats, and each output reads its
+phase from its own copy of the coefficient bank. The eight products of a
+channel are summed over three stages, one adder level each. The vertical
+engine writes input row ``i`` into line buffer ``i mod 4``. The output row
+whose last tap is row ``i`` is computed while that row streams in, from the
+three buffers before it and the stream, and further output rows that end on
+the same row replay all four buffers. It computes two pixels per clock, so an
+emitting pass spends two clocks per column word and a row that only fills a
+buffer spends one.
+
+Coefficients are copied per tile from the table store of itb_desc over the
+table bus. Each axis has two banks tagged with queue and load number. When the
+tile waiting in the command queue needs a table that no valid bank holds, the
+table is copied into the bank the running tile does not use, so the copy
+overlaps the running tile and the waiting tile starts once it is complete. An
+invalidate clears the valid bit of every bank of its queue, and a running tile
+keeps its bank to the end. A RAM word holds one table beat, which is two
+horizontal or four vertical phases.
 
 itb_rot serves back-to-back tiles from one 32x32 buffer, written and read in
 alternating orders as in the slides (section "Rotation Engine"). It keeps the
@@ -346,7 +381,7 @@ Descriptor store   desc    32 x 256 B                                         1 
 Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
 CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
 Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
-Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
+Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock   2
 V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                 1

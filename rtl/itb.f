@@ -17,6 +17,9 @@ rtl/units/itb_scale.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_hgen.sv
 rtl/units/itb_scale_norm.sv
+rtl/units/itb_scale_coef.sv
+rtl/units/itb_scale_vpoly.sv
+rtl/units/itb_scale_hpoly.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv

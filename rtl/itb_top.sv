@@ -247,8 +247,6 @@ module itb_top
   // Table clients not yet connected
   assign {treq_valid[TBL_CLIENT_UNPACK1], treq[TBL_CLIENT_UNPACK1]} = '0;
   assign {treq_valid[TBL_CLIENT_UNPACK2], treq[TBL_CLIENT_UNPACK2]} = '0;
-  assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]} = '0;
-  assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]} = '0;
   assign {treq_valid[TBL_CLIENT_PACK], treq[TBL_CLIENT_PACK]} = '0;
 
   // Queue scheduler
@@ -360,18 +358,27 @@ module itb_top
         .o_tile_done (tile_done[pipe])
     );
 
-    itb_scale u_scale (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_cmd_valid(sccmd_valid[pipe]),
-        .o_cmd_ready(sccmd_ready[pipe]),
-        .i_cmd      (sccmd[pipe]),
-        .i_px_valid (up_valid[pipe]),
-        .o_px_ready (up_ready[pipe]),
-        .i_px       (up_px[pipe]),
-        .o_px_valid (sc_valid[pipe]),
-        .i_px_ready (sc_ready[pipe]),
-        .o_px       (sc_px[pipe])
+    itb_scale #(
+        .TBL_CLIENT(TBL_CLIENT_SCALE1 + pipe)
+    ) u_scale (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cmd_valid   (sccmd_valid[pipe]),
+        .o_cmd_ready   (sccmd_ready[pipe]),
+        .i_cmd         (sccmd[pipe]),
+        .i_px_valid    (up_valid[pipe]),
+        .o_px_ready    (up_ready[pipe]),
+        .i_px          (up_px[pipe]),
+        .o_px_valid    (sc_valid[pipe]),
+        .i_px_ready    (sc_ready[pipe]),
+        .o_px          (sc_px[pipe]),
+        .o_treq_valid  (treq_valid[TBL_CLIENT_SCALE1+pipe]),
+        .i_treq_ready  (treq_ready[TBL_CLIENT_SCALE1+pipe]),
+        .o_treq        (treq[TBL_CLIENT_SCALE1+pipe]),
+        .i_tbeat_valid (tbeat_valid[TBL_CLIENT_SCALE1+pipe]),
+        .i_tbeat       (tbeat),
+        .i_tinval_valid(tinval_valid),
+        .i_tinval_queue(tinval_queue)
     );
 
     itb_rot u_rot (

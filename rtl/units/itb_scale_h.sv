@@ -19,7 +19,9 @@ module itb_scale_h
     // Horizontally scaled rows, four pixels per beat
     output logic       o_px_valid,
     input  logic       i_px_ready,
-    output itb_px4_t   o_px
+    output itb_px4_t   o_px,
+    // Nothing in flight
+    output logic       o_idle
 );
 
   localparam int unsigned LANES = 4;
@@ -53,15 +55,15 @@ module itb_scale_h
     H_RUN
   } hstate_e;
 
-  hstate_e                state_r;
+  hstate_e                   state_r;
   // The vertical half of the command belongs to the vertical scaler.
   // verilator lint_off UNUSEDSIGNAL
-  itb_sccmd_t             cmd_r;
+  itb_sccmd_t                cmd_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   tile_done;
-  logic      [  DOWN_W-1:0] down;
-  logic      [  GAIN_W-1:0] gain;
-  logic      [FACTOR_W-1:0] factor;
+  logic                      tile_done;
+  logic       [  DOWN_W-1:0] down;
+  logic       [  GAIN_W-1:0] gain;
+  logic       [FACTOR_W-1:0] factor;
 
   assign o_cmd_ready = (state_r == H_IDLE);
 
@@ -341,22 +343,22 @@ module itb_scale_h
   end
 
   // Stage 1 registers: selected pixels
-  logic                                     s1_valid_r;
-  logic                                     s1_start_r;
-  logic [  PX_W-1:0]                        s1_start_px_r;
-  logic [ WGT_W-1:0]                        s1_start_wn_r;
-  logic [ LANES-1:0]                        s1_lane_r;
-  logic [ LANES-1:0]                        s1_single_r;
-  logic [ LANES-1:0][  PX_W-1:0]            s1_px_r;
-  logic [ LANES-1:0][ CHANS-1:0][SUM_W-1:0] s1_sum_r;
-  logic [ LANES-1:0][ WGT_W-1:0]            s1_f_r;
-  logic [ LANES-1:0][ WGT_W-1:0]            s1_wn_r;
-  logic                                     s1_emit_r;
-  logic [       2:0]                        s1_n_r;
-  logic                                     s1_eol_r;
-  logic                                     s1_eot_r;
-  logic [DOWN_W-1:0]                        s1_down_r;
-  logic [FACTOR_W-1:0]                      s1_factor_r;
+  logic                                      s1_valid_r;
+  logic                                      s1_start_r;
+  logic [    PX_W-1:0]                       s1_start_px_r;
+  logic [   WGT_W-1:0]                       s1_start_wn_r;
+  logic [   LANES-1:0]                       s1_lane_r;
+  logic [   LANES-1:0]                       s1_single_r;
+  logic [   LANES-1:0][ PX_W-1:0]            s1_px_r;
+  logic [   LANES-1:0][CHANS-1:0][SUM_W-1:0] s1_sum_r;
+  logic [   LANES-1:0][WGT_W-1:0]            s1_f_r;
+  logic [   LANES-1:0][WGT_W-1:0]            s1_wn_r;
+  logic                                      s1_emit_r;
+  logic [         2:0]                       s1_n_r;
+  logic                                      s1_eol_r;
+  logic                                      s1_eot_r;
+  logic [  DOWN_W-1:0]                       s1_down_r;
+  logic [FACTOR_W-1:0]                       s1_factor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -378,11 +380,11 @@ module itb_scale_h
       s1_f_r[lane]  <= frag_weight(gen_f[lane], gain);
       s1_wn_r[lane] <= frag_weight(gen_wn[lane], gain);
     end
-    s1_n_r        <= gen_n;
-    s1_eol_r      <= gen_row_end;
-    s1_eot_r      <= gen_tile_end;
-    s1_down_r     <= down;
-    s1_factor_r   <= factor;
+    s1_n_r      <= gen_n;
+    s1_eol_r    <= gen_row_end;
+    s1_eot_r    <= gen_tile_end;
+    s1_down_r   <= down;
+    s1_factor_r <= factor;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [1:0] slot;
@@ -408,22 +410,22 @@ module itb_scale_h
     return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
   endfunction
 
-  logic                                      s2_valid_r;
-  logic                                      s2_start_r;
-  parts_t                                    s2_start_next_r;
-  sums_t                                     s2_start_sum_r;
-  logic   [LANES-1:0]                        s2_lane_r;
-  logic   [LANES-1:0]                        s2_single_r;
-  logic   [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_r;
-  logic   [LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_next_r;
-  logic   [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right_r;
-  logic   [LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next_r;
-  logic                                      s2_emit_r;
-  logic   [      2:0]                        s2_n_r;
-  logic                                      s2_eol_r;
-  logic                                      s2_eot_r;
-  logic   [DOWN_W-1:0]                       s2_down_r;
-  logic   [FACTOR_W-1:0]                     s2_factor_r;
+  logic                                         s2_valid_r;
+  logic                                         s2_start_r;
+  parts_t                                       s2_start_next_r;
+  sums_t                                        s2_start_sum_r;
+  logic   [   LANES-1:0]                        s2_lane_r;
+  logic   [   LANES-1:0]                        s2_single_r;
+  logic   [   LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_r;
+  logic   [   LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_next_r;
+  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right_r;
+  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next_r;
+  logic                                         s2_emit_r;
+  logic   [         2:0]                        s2_n_r;
+  logic                                         s2_eol_r;
+  logic                                         s2_eot_r;
+  logic   [  DOWN_W-1:0]                        s2_down_r;
+  logic   [FACTOR_W-1:0]                        s2_factor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,9 +441,10 @@ module itb_scale_h
     s2_start_r <= s1_start_r;
     s2_lane_r  <= s1_lane_r;
     for (int unsigned chan = 0; chan < CHANS; chan++) begin
-      s2_start_next_r[chan] <= frag_part(s1_start_px_r[chan*CHAN_W+:CHAN_W], s1_start_wn_r,
-                                         s1_down_r);
-      s2_start_sum_r[chan]  <= SUM_W'(s1_start_px_r[chan*CHAN_W+:CHAN_W]);
+      s2_start_next_r[chan] <= frag_part(
+          s1_start_px_r[chan*CHAN_W+:CHAN_W], s1_start_wn_r, s1_down_r
+      );
+      s2_start_sum_r[chan] <= SUM_W'(s1_start_px_r[chan*CHAN_W+:CHAN_W]);
     end
     s2_single_r <= s1_single_r;
     s2_n_r      <= s1_n_r;
@@ -463,20 +466,20 @@ module itb_scale_h
 
   // Stage 3: output accumulators. The previous boundary is the lane below, or the
   // last boundary of an earlier cycle.
-  parts_t                                   carry_next_r;
-  sums_t                                    carry_sum_r;
-  logic                                     s3_valid_r;
-  logic   [LANES-1:0]                       s3_out_r;
-  logic   [LANES-1:0][CHANS-1:0][ACC_W-1:0] s3_acc_r;
-  logic                                     s3_emit_r;
-  logic   [      2:0]                       s3_n_r;
-  logic                                     s3_eol_r;
-  logic                                     s3_eot_r;
-  logic   [FACTOR_W-1:0]                    s3_factor_r;
-  logic   [LANES-1:0][CHANS-1:0][ACC_W-1:0] s2_acc;
-  logic   [LANES-1:0][CHANS-1:0][ACC_W+1:0] s2_acc_wide;
-  parts_t                                   s2_last_next;
-  sums_t                                    s2_last_sum;
+  parts_t                                      carry_next_r;
+  sums_t                                       carry_sum_r;
+  logic                                        s3_valid_r;
+  logic   [   LANES-1:0]                       s3_out_r;
+  logic   [   LANES-1:0][CHANS-1:0][ACC_W-1:0] s3_acc_r;
+  logic                                        s3_emit_r;
+  logic   [         2:0]                       s3_n_r;
+  logic                                        s3_eol_r;
+  logic                                        s3_eot_r;
+  logic   [FACTOR_W-1:0]                       s3_factor_r;
+  logic   [   LANES-1:0][CHANS-1:0][ACC_W-1:0] s2_acc;
+  logic   [   LANES-1:0][CHANS-1:0][ACC_W+1:0] s2_acc_wide;
+  parts_t                                      s2_last_next;
+  sums_t                                       s2_last_sum;
 
   always_comb begin
     parts_t prev_next;
@@ -521,7 +524,7 @@ module itb_scale_h
   always_ff @(posedge i_clk) begin
     s3_out_r <= s2_lane_r;
     s3_acc_r <= s2_acc;
-    s3_n_r   <= s2_n_r;
+    s3_n_r <= s2_n_r;
     s3_eol_r <= s2_eol_r;
     s3_eot_r <= s2_eot_r;
     s3_factor_r <= s2_factor_r;
@@ -659,6 +662,8 @@ module itb_scale_h
       .o_data (o_px),
       .o_count(out_count)
   );
+
+  assign o_idle = (state_r == H_IDLE) && (inflight_r == '0) && (out_count == '0);
 
 `ifndef SYNTHESIS
   a_cmd_stable :

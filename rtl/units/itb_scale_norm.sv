@@ -4,8 +4,8 @@
 module itb_scale_norm
   import itb_pkg::*;
 #(
-    localparam int unsigned DOWN_W = 3,
-    localparam int unsigned GAIN_W = 2,
+    localparam int unsigned DOWN_W   = 3,
+    localparam int unsigned GAIN_W   = 2,
     localparam int unsigned FACTOR_W = 12
 ) (
     input  logic                i_clk,
@@ -39,9 +39,9 @@ module itb_scale_norm
   end
 
   // Factor: (v * 2**d + 2**(13 + g)) >> (14 + g), at most 4095
-  logic [WIDE_W-1:0] scaled;
-  logic [WIDE_W-1:0] halves;
-  logic [WIDE_W-1:0] rounded;
+  logic [  WIDE_W-1:0] scaled;
+  logic [  WIDE_W-1:0] halves;
+  logic [  WIDE_W-1:0] rounded;
   logic [FACTOR_W-1:0] factor;
 
   always_comb begin

@@ -2,24 +2,40 @@
 // columns, and per column a line buffer keeps the accumulator of the output row that is
 // still open. A row that closes an output row also opens the next one with its
 // remainder. When upscaling, the rows that fit inside one input row replay that row from
-// a second line buffer, one pass per output row.
+// a second line buffer, one pass per output row. The buffers sit outside, shared with the
+// polyphase engine.
 module itb_scale_v
   import itb_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // Tile commands
-    input  logic       i_cmd_valid,
-    output logic       o_cmd_ready,
-    input  itb_sccmd_t i_cmd,
+    input  logic                                     i_cmd_valid,
+    output logic                                     o_cmd_ready,
+    input  itb_sccmd_t                               i_cmd,
     // Horizontally scaled rows
-    input  logic       i_px_valid,
-    output logic       o_px_ready,
-    input  itb_px4_t   i_px,
+    input  logic                                     i_px_valid,
+    output logic                                     o_px_ready,
+    input  itb_px4_t                                 i_px,
     // Output rows
-    output logic       o_px_valid,
-    input  logic       i_px_ready,
-    output itb_px4_t   o_px
+    output logic                                     o_px_valid,
+    input  logic                                     i_px_ready,
+    output itb_px4_t                                 o_px,
+    // Accumulator and replay row buffers
+    output logic                                     o_acc_wen,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_acc_waddr,
+    output logic       [                 4*4*16-1:0] o_acc_wdata,
+    output logic                                     o_acc_ren,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_acc_raddr,
+    input  logic       [                 4*4*16-1:0] i_acc_rdata,
+    output logic                                     o_row_wen,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_row_waddr,
+    output logic       [                 4*PX_W-1:0] o_row_wdata,
+    output logic                                     o_row_ren,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_row_raddr,
+    input  logic       [                 4*PX_W-1:0] i_row_rdata,
+    // Nothing in flight
+    output logic                                     o_idle
 );
 
   localparam int unsigned LANES = 4;
@@ -50,20 +66,20 @@ module itb_scale_v
 
   // One pass over the columns of the tile
   typedef struct packed {
-    logic              stream;
-    logic              bypass;
-    logic              emit;
-    logic              from_ram;
-    logic [FRAG_W-1:0] w_emit;
-    logic              write;
-    logic              write_tail;
-    logic [FRAG_W-1:0] w_tail;
-    logic              store_row;
-    logic              eot;
-    logic [COL_W-1:0]  last_col;
-    logic [2:0]        last_n;
-    logic [DOWN_W-1:0] down;
-    logic [GAIN_W-1:0] gain;
+    logic                stream;
+    logic                bypass;
+    logic                emit;
+    logic                from_ram;
+    logic [FRAG_W-1:0]   w_emit;
+    logic                write;
+    logic                write_tail;
+    logic [FRAG_W-1:0]   w_tail;
+    logic                store_row;
+    logic                eot;
+    logic [COL_W-1:0]    last_col;
+    logic [2:0]          last_n;
+    logic [DOWN_W-1:0]   down;
+    logic [GAIN_W-1:0]   gain;
     logic [FACTOR_W-1:0] factor;
   } pass_t;
 
@@ -309,31 +325,18 @@ module itb_scale_v
   logic [ACC_WORD_W-1:0] acc_wdata;
   logic [ROW_WORD_W-1:0] row_rdata;
 
-  itb_ram_1r1w #(
-      .DEPTH(COLS),
-      .WIDTH(ACC_WORD_W)
-  ) u_acc_ram (
-      .i_clk  (i_clk),
-      .i_wen  (v2_valid_r && v2_write_r),
-      .i_waddr(v2_col_r),
-      .i_wdata(acc_wdata),
-      .i_ren  (issue && pass.from_ram),
-      .i_raddr(col_r),
-      .o_rdata(acc_rdata)
-  );
-
-  itb_ram_1r1w #(
-      .DEPTH(COLS),
-      .WIDTH(ROW_WORD_W)
-  ) u_row_ram (
-      .i_clk  (i_clk),
-      .i_wen  (issue && pass.store_row),
-      .i_waddr(col_r),
-      .i_wdata(i_px.px),
-      .i_ren  (issue && !pass.stream),
-      .i_raddr(col_r),
-      .o_rdata(row_rdata)
-  );
+  assign o_acc_wen   = v2_valid_r && v2_write_r;
+  assign o_acc_waddr = v2_col_r;
+  assign o_acc_wdata = acc_wdata;
+  assign o_acc_ren   = issue && pass.from_ram;
+  assign o_acc_raddr = col_r;
+  assign acc_rdata   = i_acc_rdata;
+  assign o_row_wen   = issue && pass.store_row;
+  assign o_row_waddr = col_r;
+  assign o_row_wdata = i_px.px;
+  assign o_row_ren   = issue && !pass.stream;
+  assign o_row_raddr = col_r;
+  assign row_rdata   = i_row_rdata;
 
   // Stage 1: fragments of the row
   always_ff @(posedge i_clk) begin
@@ -385,16 +388,16 @@ module itb_scale_v
   assign v1_p      = v1_pass_r.stream ? v1_px_r : row_rdata;
   assign v1_acc_in = v1_pass_r.from_ram ? accs_t'(acc_rdata) : '0;
 
-  logic                         v2_emit_r;
-  logic                         v2_bypass_r;
-  logic                         v2_eol_r;
-  logic                         v2_eot_r;
-  logic   [      2:0]           v2_n_r;
-  logic   [FACTOR_W-1:0]        v2_factor_r;
-  logic   [LANES-1:0][PX_W-1:0] v2_p_r;
-  accs_t                        v2_acc_in_r;
-  parts_t                       v2_emit_part_r;
-  parts_t                       v2_tail_part_r;
+  logic                            v2_emit_r;
+  logic                            v2_bypass_r;
+  logic                            v2_eol_r;
+  logic                            v2_eot_r;
+  logic   [         2:0]           v2_n_r;
+  logic   [FACTOR_W-1:0]           v2_factor_r;
+  logic   [   LANES-1:0][PX_W-1:0] v2_p_r;
+  accs_t                           v2_acc_in_r;
+  parts_t                          v2_emit_part_r;
+  parts_t                          v2_tail_part_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -447,14 +450,14 @@ module itb_scale_v
 
   assign acc_wdata = v2_write_tail_r ? v2_tail : v2_acc;
 
-  logic                        v3_valid_r;
-  logic                        v3_bypass_r;
-  logic                        v3_eol_r;
-  logic                        v3_eot_r;
-  logic  [      2:0]           v3_n_r;
-  logic  [FACTOR_W-1:0]        v3_factor_r;
-  logic  [LANES-1:0][PX_W-1:0] v3_p_r;
-  accs_t                       v3_acc_r;
+  logic                           v3_valid_r;
+  logic                           v3_bypass_r;
+  logic                           v3_eol_r;
+  logic                           v3_eot_r;
+  logic  [         2:0]           v3_n_r;
+  logic  [FACTOR_W-1:0]           v3_factor_r;
+  logic  [   LANES-1:0][PX_W-1:0] v3_p_r;
+  accs_t                          v3_acc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -555,6 +558,8 @@ module itb_scale_v
       .o_data (o_px),
       .o_count(out_count)
   );
+
+  assign o_idle = (state_r == V_IDLE) && !pass_valid && (inflight_r == '0) && (out_count == '0);
 
 `ifndef SYNTHESIS
   a_cmd_stable :

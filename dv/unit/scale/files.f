@@ -7,6 +7,9 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/units/itb_scale_hgen.sv
 rtl/units/itb_scale_norm.sv
+rtl/units/itb_scale_vpoly.sv
+rtl/units/itb_scale_hpoly.sv
+rtl/units/itb_scale_coef.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_scale.sv

@@ -5,6 +5,10 @@ module tb_itb_scale;
   localparam int unsigned ONE = 1 << FRAC_W;
   localparam int unsigned TIMEOUT = 2000000;
   localparam int unsigned RANDOM_TILES = 60;
+  localparam int unsigned QUEUES = 16;
+  localparam int unsigned PHASES = 64;
+  localparam int unsigned H_TAPS = 8;
+  localparam int unsigned V_TAPS = 4;
 
   // One tile: command, input pixels and the expected output
   class tile_c;
@@ -29,19 +33,35 @@ module tb_itb_scale;
   logic       out_valid;
   logic       out_ready;
   itb_px4_t   out_px;
+  logic       treq_valid;
+  logic       treq_ready;
+  itb_treq_t  treq;
+  logic       tbeat_valid;
+  itb_tbeat_t tbeat;
+  logic       tinval_valid;
+  itb_queue_t tinval_queue;
 
-  itb_scale u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_cmd_valid(cmd_valid),
-      .o_cmd_ready(cmd_ready),
-      .i_cmd      (cmd),
-      .i_px_valid (in_valid),
-      .o_px_ready (in_ready),
-      .i_px       (in_px),
-      .o_px_valid (out_valid),
-      .i_px_ready (out_ready),
-      .o_px       (out_px)
+  itb_scale #(
+      .TBL_CLIENT(TBL_CLIENT_SCALE2)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cmd_valid   (cmd_valid),
+      .o_cmd_ready   (cmd_ready),
+      .i_cmd         (cmd),
+      .i_px_valid    (in_valid),
+      .o_px_ready    (in_ready),
+      .i_px          (in_px),
+      .o_px_valid    (out_valid),
+      .i_px_ready    (out_ready),
+      .o_px          (out_px),
+      .o_treq_valid  (treq_valid),
+      .i_treq_ready  (treq_ready),
+      .o_treq        (treq),
+      .i_tbeat_valid (tbeat_valid),
+      .i_tbeat       (tbeat),
+      .i_tinval_valid(tinval_valid),
+      .i_tinval_queue(tinval_queue)
   );
 
   initial clk = 1'b0;
@@ -173,6 +193,259 @@ module tb_itb_scale;
     return tile;
   endfunction
 
+  // Table store model: halfwords as the table block holds them, bits [15:10] random
+  bit          [15:0] tbl_h      [QUEUES] [PHASES][H_TAPS];
+  bit          [15:0] tbl_v      [QUEUES] [PHASES][V_TAPS];
+  int unsigned        load_no    [QUEUES];
+  int unsigned        copies = 0;
+
+  function automatic int tap_value(bit [15:0] half);
+    return int'($signed(half[9:0]));
+  endfunction
+
+  function automatic bit [15:0] tap_half(int value);
+    return {6'($urandom), 10'(value)};
+  endfunction
+
+  // Coefficient sets: 0 identity, 1 ringing (windowed sinc), 2 random over the full range
+  function automatic void fill_table(int unsigned queue, int unsigned set);
+    for (int unsigned ph = 0; ph < PHASES; ph++) begin
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        int unsigned taps = (axis == 0) ? H_TAPS : V_TAPS;
+        int centre = (axis == 0) ? 3 : 1;
+        int value[8];
+        int sum = 0;
+        for (int unsigned k = 0; k < taps; k++) begin
+          real d = real'(int'(k) - centre) - real'(ph) / 64.0;
+          real x;
+          case (set)
+            0: value[k] = (int'(k) == centre) ? 256 : 0;
+            1: begin
+              x = 3.14159265358979 * d;
+              value[k] = (d == 0.0) ? 256 :
+                  int'(256.0 * 1.25 * $sin(x) / x * $cos(x / (2.0 * real'(taps) / 2.0 + 1.0)));
+            end
+            default: value[k] = int'($urandom % 1024) - 512;
+          endcase
+          sum += value[k];
+        end
+        if (set == 1) begin
+          value[centre] += 256 - sum;
+          for (int unsigned k = 0; k < taps; k++) begin
+            if (value[k] > 511) value[k] = 511;
+            if (value[k] < -512) value[k] = -512;
+          end
+        end
+        for (int unsigned k = 0; k < taps; k++) begin
+          if (axis == 0) tbl_h[queue][ph][k] = tap_half(value[k]);
+          else tbl_v[queue][ph][k] = tap_half(value[k]);
+        end
+      end
+    end
+  endfunction
+
+  // A new load of one queue's tables, announced like the table store does
+  task automatic load_table(int unsigned queue, int unsigned set);
+    fill_table(queue, set);
+    load_no[queue] = (load_no[queue] + 1) % 16;
+    @(negedge clk);
+    tinval_valid = 1'b1;
+    tinval_queue = QUEUE_W'(queue);
+    @(negedge clk);
+    tinval_valid = 1'b0;
+  endtask
+
+  // Serves copy requests with random ready and gaps between beats
+  task automatic table_server();
+    forever begin
+      @(negedge clk);
+      tbeat_valid = 1'b0;
+      treq_ready  = rst_n && (($urandom % 3) == 0);
+      #1;
+      if (rst_n && treq_valid && treq_ready) begin
+        itb_treq_t   req = treq;
+        int unsigned beats = (req.kind == TBL_HCOEF) ? TBL_HCOEF_BEATS : TBL_VCOEF_BEATS;
+        copies++;
+        @(negedge clk);
+        treq_ready = 1'b0;
+        for (int unsigned beat = 0; beat < beats && rst_n; beat++) begin
+          while (($urandom % 4) == 0 && rst_n) @(negedge clk);
+          tbeat_valid = rst_n;
+          tbeat.kind  = req.kind;
+          tbeat.index = TBL_INDEX_W'(beat);
+          tbeat.last  = (beat == beats - 1);
+          for (int unsigned half = 0; half < 16; half++) begin
+            if (req.kind == TBL_HCOEF) begin
+              tbeat.data[half*16+:16] = tbl_h[req.queue][2*beat+half/8][half%8];
+            end else begin
+              tbeat.data[half*16+:16] = tbl_v[req.queue][4*beat+half/4][half%4];
+            end
+          end
+          @(negedge clk);
+          tbeat_valid = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // One axis in source coordinates, from the Scaling formulas. Sample indexes outside the
+  // line are clamped, as the walker replicates edges.
+  function automatic void scale_axis_abs(
+      input bit [7:0] src[], input longint start, input int unsigned out_n,
+      input longint unsigned step, input longint unsigned inv, input bit poly,
+      input int coef[PHASES][8], input int taps, output bit [7:0] dst[]);
+    int e = 0;
+    int unsigned d;
+    int unsigned g;
+    longint unsigned n;
+    int last = src.size() - 1;
+    dst = new[out_n];
+    while ((step >> (FRAC_W + e + 1)) != 0) e++;
+    while ((step >> (FRAC_W + e)) == 0) e--;
+    d = (e > 0) ? e : 0;
+    g = (e < -1) ? -e - 1 : 0;
+    n = ((inv << d) + (longint'(1) << (13 + g))) >> (14 + g);
+    if (n > 4095) n = 4095;
+    for (int unsigned j = 0; j < out_n; j++) begin
+      longint u = start + longint'(j);
+      if (step == ONE) begin
+        dst[j] = src[(u>last)?last : u];
+      end else if (poly) begin
+        longint pos = u * longint'(step) + longint'(step >> 1) - (longint'(1) << 23);
+        longint i = pos >>> 24;
+        int unsigned ph = int'((pos >>> 18) & 63);
+        longint sum = 0;
+        longint value;
+        for (int k = 0; k < taps; k++) begin
+          longint index = i - (taps / 2 - 1) + k;
+          if (index < 0) index = 0;
+          if (index > last) index = last;
+          sum += longint'(coef[ph][k]) * longint'(src[index]);
+        end
+        value  = (sum + 128) >>> 8;
+        dst[j] = (value < 0) ? 8'd0 : (value > 255) ? 8'd255 : 8'(value);
+      end else begin
+        longint unsigned lo_edge = longint'(u) * step;
+        longint unsigned hi_edge = lo_edge + step;
+        longint unsigned acc = 0;
+        longint unsigned value;
+        for (longint unsigned k = lo_edge >> FRAC_W; (k << FRAC_W) < hi_edge; k++) begin
+          longint unsigned left = (lo_edge > (k << FRAC_W)) ? lo_edge : (k << FRAC_W);
+          longint unsigned right = (hi_edge < ((k + 1) << FRAC_W)) ? hi_edge : ((k + 1) << FRAC_W);
+          longint unsigned weight = (((right - left) << g) + (1 << 13)) >> 14;
+          longint unsigned index = (k > last) ? last : k;
+          acc += (longint'(src[index]) * weight) >> (3 + d);
+        end
+        value  = (acc * n + 65536) >> 17;
+        dst[j] = (value > 255) ? 8'd255 : value[7:0];
+      end
+    end
+  endfunction
+
+  // Tile command fields of one axis as the itb_sccmd_t comment places them: first source
+  // index, phase and input count of outputs start .. start + out_n - 1
+  function automatic void axis_plan(input longint start, input int unsigned out_n,
+                                    input longint unsigned step, input bit poly, input int taps,
+                                    output longint first, output longint unsigned phase,
+                                    output int unsigned in_n);
+    if (step == ONE) begin
+      first = start;
+      phase = 0;
+      in_n  = out_n;
+    end else if (poly) begin
+      longint pos0 = start * longint'(step) + longint'(step >> 1) - (longint'(1) << 23);
+      longint pos1 = (start + out_n - 1) * longint'(step) + longint'(step >> 1) -
+          (longint'(1) << 23);
+      first = (pos0 >>> 24) - (taps / 2 - 1);
+      phase = pos0 & (ONE - 1);
+      in_n  = int'((pos1 >>> 24) - (taps / 2 - 1) + taps - first);
+    end else begin
+      longint unsigned a0 = longint'(start) * step;
+      first = a0 >> FRAC_W;
+      phase = a0 & (ONE - 1);
+      in_n  = extent(out_n, step, phase, 1'b0);
+    end
+  endfunction
+
+  // A tile of a src_w x src_h source image at output (x0, y0), either axis area or
+  // polyphase, with the queue's current tables
+  function automatic tile_c make_tile_abs(
+      string name, int unsigned src_w, int unsigned src_h, int unsigned x0, int unsigned y0,
+      int unsigned out_w, int unsigned out_h, longint unsigned h_step, longint unsigned v_step,
+      bit h_poly, bit v_poly, int unsigned queue);
+    tile_c tile = new();
+    bit [31:0] src[];
+    bit [7:0] line[];
+    bit [7:0] scaled[];
+    bit [31:0] mid[];
+    int h_coef[PHASES][8];
+    int v_coef[PHASES][8];
+    longint h_first;
+    longint v_first;
+    longint unsigned h_phase;
+    longint unsigned v_phase;
+    tile.name = name;
+    src = new[src_w * src_h];
+    foreach (src[i]) src[i] = $urandom;
+    for (int ph = 0; ph < PHASES; ph++) begin
+      for (int k = 0; k < 8; k++) begin
+        h_coef[ph][k] = tap_value(tbl_h[queue][ph][k]);
+        v_coef[ph][k] = (k < V_TAPS) ? tap_value(tbl_v[queue][ph][k]) : 0;
+      end
+    end
+    axis_plan(x0, out_w, h_step, h_poly, H_TAPS, h_first, h_phase, tile.in_w);
+    axis_plan(y0, out_h, v_step, v_poly, V_TAPS, v_first, v_phase, tile.in_h);
+    tile.cmd = '0;
+    tile.cmd.tag.queue = QUEUE_W'(queue);
+    tile.cmd.load_no = LOADNO_W'(load_no[queue]);
+    tile.cmd.h.step = STEP_W'(h_step);
+    tile.cmd.v.step = STEP_W'(v_step);
+    tile.cmd.h.inv = INV_W'(inverse(h_step));
+    tile.cmd.v.inv = INV_W'(inverse(v_step));
+    tile.cmd.h.poly = h_poly;
+    tile.cmd.v.poly = v_poly;
+    tile.cmd.h_bypass = (h_step == ONE);
+    tile.cmd.v_bypass = (v_step == ONE);
+    tile.cmd.h_phase = FRAC_W'(h_phase);
+    tile.cmd.v_phase = FRAC_W'(v_phase);
+    tile.out_w = out_w;
+    tile.out_h = out_h;
+    tile.cmd.in_w = TILEDIM_W'(tile.in_w);
+    tile.cmd.in_h = TILEDIM_W'(tile.in_h);
+    tile.cmd.out_w = TILEDIM_W'(out_w);
+    tile.cmd.out_h = TILEDIM_W'(out_h);
+    tile.in_px = new[tile.in_w * tile.in_h];
+    for (int unsigned y = 0; y < tile.in_h; y++) begin
+      for (int unsigned x = 0; x < tile.in_w; x++) begin
+        longint sx = h_first + x;
+        longint sy = v_first + y;
+        sx = (sx < 0) ? 0 : (sx >= src_w) ? src_w - 1 : sx;
+        sy = (sy < 0) ? 0 : (sy >= src_h) ? src_h - 1 : sy;
+        tile.in_px[y*tile.in_w+x] = src[sy*src_w+sx];
+      end
+    end
+    tile.exp_px = new[out_w * out_h];
+    mid = new[out_w * src_h];
+    for (int chan = 0; chan < 4; chan++) begin
+      for (int unsigned y = 0; y < src_h; y++) begin
+        line = new[src_w];
+        for (int unsigned x = 0; x < src_w; x++) line[x] = src[y*src_w+x][chan*8+:8];
+        scale_axis_abs(line, x0, out_w, h_step, inverse(h_step), h_poly, h_coef, H_TAPS, scaled);
+        for (int unsigned x = 0; x < out_w; x++) mid[y*out_w+x][chan*8+:8] = scaled[x];
+      end
+      for (int unsigned x = 0; x < out_w; x++) begin
+        line = new[src_h];
+        for (int unsigned y = 0; y < src_h; y++) line[y] = mid[y*out_w+x][chan*8+:8];
+        scale_axis_abs(line, y0, out_h, v_step, inverse(v_step), v_poly, v_coef, V_TAPS, scaled);
+        for (int unsigned y = 0; y < out_h; y++) tile.exp_px[y*out_w+x][chan*8+:8] = scaled[y];
+      end
+    end
+    return tile;
+  endfunction
+
+  // The table store runs apart from the test sequence, whose tasks end their own forks.
+  initial table_server();
+
   tile_c tiles[$];
   bit cmd_at_reset = 1'b0;
   int unsigned in_bp = 0;
@@ -300,8 +573,12 @@ module tb_itb_scale;
     join_any
     disable fork;
     if (!finished) begin
-      $display("ERROR %s: timeout after %0d cycles, %0d pixels in, %0d out", label, TIMEOUT,
-               in_count, out_count);
+      $display("ERROR %s: timeout after %0d cycles, %0d pixels in, %0d out, %0d table copies",
+               label, TIMEOUT, in_count, out_count, copies);
+      $display(
+          "DBG hcv %0d hpoly %0d have %0d cs %0d treqv %0d haidle %0d hpidle %0d hsel %0d vcv %0d",
+          u_dut.h_cmd_valid, u_dut.h_poly, u_dut.h_have, u_dut.u_coef.copy_state_r, treq_valid,
+          u_dut.ha_idle, u_dut.hp_idle, u_dut.h_sel_r, u_dut.v_cmd_valid);
       errors++;
       $display("TEST FAILED");
       $finish;
@@ -352,6 +629,15 @@ module tb_itb_scale;
     out_ready = 1'b0;
     cmd = '0;
     in_px = '0;
+    treq_ready = 1'b0;
+    tbeat_valid = 1'b0;
+    tbeat = '0;
+    tinval_valid = 1'b0;
+    tinval_queue = '0;
+    for (int unsigned queue = 0; queue < QUEUES; queue++) begin
+      fill_table(queue, 2);
+      load_no[queue] = queue;
+    end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -440,7 +726,146 @@ module tb_itb_scale;
     end
     run_set("random tiles", 25, 25);
 
+    // Polyphase with identity taps: steps 1/2, 1.5, 2 and 1 + 1/64, which visits every phase
+    load_table(3, 0);
+    tiles.push_back(make_tile_abs("poly id h 1/2", 40, 8, 0, 0, 32, 8, ONE / 2, ONE, 1, 0, 3));
+    tiles.push_back(make_tile_abs("poly id h 1.5", 60, 6, 3, 0, 37, 6, 3 * ONE / 2, ONE, 1, 0, 3));
+    tiles.push_back(make_tile_abs("poly id h 2", 80, 5, 0, 0, 33, 5, 2 * ONE, ONE, 1, 0, 3));
+    tiles.push_back(make_tile_abs("poly id v 1/2", 9, 30, 0, 0, 9, 32, ONE, ONE / 2, 0, 1, 3));
+    tiles.push_back(make_tile_abs("poly id v 2", 6, 70, 0, 0, 6, 32, ONE, 2 * ONE, 0, 1, 3));
+    tiles.push_back(
+        make_tile_abs(
+        "poly id hv phases", 90, 90, 0, 0, 70, 66, ONE + ONE / 64, ONE + ONE / 64, 1, 1, 3));
+    run_set("polyphase identity", 0, 0);
+
+    // Ringing taps that overshoot and clamp, on both axes and mixed with area
+    load_table(5, 1);
+    tiles.push_back(make_tile_abs(
+                    "poly ring hv 1/2", 20, 20, 0, 0, 32, 32, ONE / 2, ONE / 2, 1, 1, 5));
+    tiles.push_back(make_tile_abs(
+                    "poly ring hv 1.5", 60, 60, 7, 5, 32, 32, 3 * ONE / 2, 3 * ONE / 2, 1, 1, 5));
+    tiles.push_back(make_tile_abs("poly ring hv 2", 70, 70, 0, 0, 32, 32, 2 * ONE, 2 * ONE, 1, 1, 5
+                    ));
+    tiles.push_back(make_tile_abs(
+                    "poly ring h area v", 50, 50, 1, 2, 29, 13, ONE - ONE / 64, 3 * ONE, 1, 0, 5));
+    tiles.push_back(make_tile_abs(
+                    "area h poly v", 50, 50, 2, 1, 13, 29, 3 * ONE + 5, ONE / 2 + ONE / 64, 0, 1, 5
+                    ));
+    tiles.push_back(make_tile_abs("poly step 1 copies", 20, 20, 0, 0, 17, 9, ONE, ONE, 1, 1, 5));
+    run_set("polyphase ringing", 0, 0);
+
+    // Tile and slice edges: replicated left, right, top and bottom taps
+    tiles.push_back(make_tile_abs(
+                    "poly right edge", 40, 40, 24, 30, 16, 10, ONE / 2 + 7, ONE / 2 + 7, 1, 1, 5));
+    tiles.push_back(make_tile_abs(
+                    "poly bottom right", 33, 21, 30, 35, 32, 20, 3 * ONE / 4, 5 * ONE / 8, 1, 1, 5
+                    ));
+    tiles.push_back(make_tile_abs("poly one pixel", 1, 1, 0, 0, 1, 1, ONE / 2, 2 * ONE, 1, 1, 5));
+    tiles.push_back(make_tile_abs(
+                    "poly one column", 1, 40, 0, 3, 1, 32, 2 * ONE, 2 * ONE - 1, 1, 1, 5));
+    tiles.push_back(make_tile_abs(
+                    "poly slice 512", 300, 12, 0, 0, 512, 6, ONE / 2 + 99, 2 * ONE - 99, 1, 1, 5));
+    tiles.push_back(
+        make_tile_abs(
+        "poly slice 509 at 1001", 2000, 12, 1001, 3, 509, 4, 3 * ONE / 2, ONE / 3, 1, 1, 5));
+    run_set("polyphase edges", 0, 0);
+
+    // Random taps on several queues interleaved, so banks switch and copies overlap tiles
+    load_table(7, 2);
+    for (int i = 0; i < 24; i++) begin
+      int unsigned queue = (i % 3 == 0) ? 3 : (i % 3 == 1) ? 5 : 7;
+      longint unsigned h_step = ONE / 2 + ($urandom % (3 * ONE / 2 + 1));
+      longint unsigned v_step = ONE / 2 + ($urandom % (3 * ONE / 2 + 1));
+      bit h_poly = ($urandom % 4) != 0;
+      bit v_poly = ($urandom % 4) != 0;
+      if ($urandom % 8 == 0) h_step = ONE;
+      tiles.push_back(make_tile_abs(
+                      $sformatf(
+                          "poly random %0d", i
+                      ),
+                      80,
+                      80,
+                      $urandom % 20,
+                      $urandom % 20,
+                      1 + $urandom % 48,
+                      1 + $urandom % 24,
+                      h_step,
+                      v_step,
+                      h_poly,
+                      v_poly,
+                      queue
+                      ));
+    end
+    run_set("polyphase random queues", 0, 0);
+
+    // A new load of a queue invalidates its banks
+    load_table(3, 1);
+    load_table(5, 2);
+    for (int i = 0; i < 6; i++) begin
+      tiles.push_back(make_tile_abs(
+                      $sformatf(
+                          "reloaded %0d", i
+                      ),
+                      40,
+                      40,
+                      0,
+                      0,
+                      24,
+                      16,
+                      3 * ONE / 4,
+                      5 * ONE / 4,
+                      1,
+                      1,
+                      (i % 2 == 0) ? 3 : 5
+                      ));
+    end
+    run_set("polyphase after reload", 0, 0);
+
+    // Back-pressure on both sides
+    for (int i = 0; i < 8; i++) begin
+      tiles.push_back(make_tile_abs(
+                      $sformatf(
+                          "poly bp %0d", i
+                      ),
+                      60,
+                      60,
+                      $urandom % 8,
+                      $urandom % 8,
+                      1 + $urandom % 40,
+                      1 + $urandom % 20,
+                      ONE / 2 + ($urandom % (3 * ONE / 2)),
+                      ONE / 2 + ($urandom % (3 * ONE / 2)),
+                      1,
+                      i % 3 != 0,
+                      (i % 2 == 0) ? 3 : 7
+                      ));
+    end
+    run_set("polyphase back-pressure", 40, 40);
+
+    // Reset during polyphase tiles and copies, then the tables of a fresh load
+    load_table(9, 1);
+    tiles.push_back(make_tile_abs(
+                    "poly reset victim", 60, 60, 0, 0, 48, 30, ONE / 2, ONE / 2, 1, 1, 9));
+    run_reset("polyphase mid-tile reset", 200);
+    tiles.push_back(make_tile_abs(
+                    "poly after reset", 60, 60, 0, 0, 40, 20, 3 * ONE / 2, 3 * ONE / 4, 1, 1, 9));
+    run_set("polyphase after reset", 10, 10);
+
     // Rates without back-pressure
+    tiles.push_back(make_tile_abs("rate poly h 1/2", 300, 16, 0, 0, 512, 16, ONE / 2, ONE, 1, 0, 9
+                    ));
+    run_set("poly h 1/2 512x16", 0, 0, 1'b1);
+    tiles.push_back(make_tile_abs("rate poly 2", 1100, 40, 0, 0, 512, 16, 2 * ONE, 2 * ONE, 1, 1, 9
+                    ));
+    run_set("poly 2 512x16", 0, 0, 1'b1);
+    tiles.push_back(make_tile_abs("rate poly 1/2", 300, 12, 0, 0, 512, 16, ONE / 2, ONE / 2, 1, 1, 9
+                    ));
+    run_set("poly 1/2 512x16", 0, 0, 1'b1);
+    for (int i = 0; i < 4; i++)
+    tiles.push_back(make_tile_abs(
+                    "rate poly tile", 40, 40, 0, 0, 32, 32, 3 * ONE / 4, 3 * ONE / 4, 1, 1, 9));
+    run_set("poly 3/4 tiles 32x32", 0, 0, 1'b1);
+
     tiles.push_back(make_tile("rate bypass", 512, 16, ONE, ONE, 0, 0));
     run_set("bypass 512x16", 0, 0, 1'b1);
     tiles.push_back(make_tile("rate down 2", 512, 16, 2 * ONE, 2 * ONE, 0, 0));
