@@ -575,10 +575,6 @@ module tb_itb_scale;
     if (!finished) begin
       $display("ERROR %s: timeout after %0d cycles, %0d pixels in, %0d out, %0d table copies",
                label, TIMEOUT, in_count, out_count, copies);
-      $display(
-          "DBG hcv %0d hpoly %0d have %0d cs %0d treqv %0d haidle %0d hpidle %0d hsel %0d vcv %0d",
-          u_dut.h_cmd_valid, u_dut.h_poly, u_dut.h_have, u_dut.u_coef.copy_state_r, treq_valid,
-          u_dut.ha_idle, u_dut.hp_idle, u_dut.h_sel_r, u_dut.v_cmd_valid);
       errors++;
       $display("TEST FAILED");
       $finish;
