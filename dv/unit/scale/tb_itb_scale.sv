@@ -817,6 +817,30 @@ module tb_itb_scale;
     end
     run_set("polyphase after reload", 0, 0);
 
+    // Seventeen loads of one queue, so its load number wraps, while another queue's
+    // banks stay resident and are never copied again
+    tiles.push_back(make_tile_abs("resident before", 40, 40, 0, 0, 16, 8, ONE / 2, ONE / 2, 1, 1, 5
+                    ));
+    run_set("resident queue", 0, 0);
+    begin
+      int unsigned copies_before;
+      copies_before = copies;
+      for (int i = 0; i < 17; i++) begin
+        load_table(3, (i % 2 == 0) ? 2 : 1);
+        tiles.push_back(
+            make_tile_abs(
+            $sformatf("wrap load %0d", i), 30, 30, 0, 0, 12, 6, 3 * ONE / 4, 3 * ONE / 2, 1, 1, 3));
+        tiles.push_back(make_tile_abs(
+                        $sformatf("resident %0d", i), 30, 30, 0, 0, 12, 6, ONE / 2, ONE / 2, 1, 1, 5
+                        ));
+        run_set($sformatf("load number wrap %0d", i), 0, 0);
+      end
+      if (copies - copies_before != 2 * 17) begin
+        $display("ERROR %0d table copies over 17 loads, expected 34", copies - copies_before);
+        errors++;
+      end
+    end
+
     // Back-pressure on both sides
     for (int i = 0; i < 8; i++) begin
       tiles.push_back(make_tile_abs(

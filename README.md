@@ -107,6 +107,9 @@ read latency and no back-pressure.
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
 | Area scaler, step 2 (`make test-unit`, scale bench) | 8.0 in, 2.06 out px/clk | 8 in, 4 out |
+| Area scaler, step 1/2 (`make test-unit`, scale bench) | 4.00 out px/clk | 4 out |
+| Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4 (`make test-unit`, scale bench) | 2.00 and 1.86 out px/clk | 2 |
+| Polyphase scaler, step 2 on both axes (`make test-unit`, scale bench) | 1.03 out px/clk | 2 |
 | Line and branch coverage (`make coverage`) | 98.0% | 90% |
 | Test-plan cover points (`make coverage`) | 15 of 45 hit | all |
 | Formal proofs (`make formal`) | 12 of 12 pass, several bounded (see `dv/formal/README.md`) | all |
@@ -129,8 +132,12 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   them with BAD_FORMAT.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
-- Polyphase scaling is not built. Validation rejects a polyphase filter on an
-  axis whose step is not 1.0 with BAD_POLYPHASE.
+- Polyphase scaling is built and checked by the scaler unit bench only. No
+  top-level test runs a polyphase job yet.
+- The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
+  above 1 needs that many horizontal rows per output row, and the horizontal
+  pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
+  tiles the horizontal window refills at every row, which gives 1.86 px/clk.
 - CSC presets and the custom matrix, chroma upsampling and downsampling, and
   the 4x4 dither are not built.
 - Overlapped same-surface jobs: the scan orders and the tile-by-tile
