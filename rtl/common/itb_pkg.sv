@@ -490,8 +490,13 @@ package itb_pkg;
   } itb_compcmd_t;
 
   // Packer tile command. A fence marker carries no pixels and leaves the packer
-  // as one beat with no strobes, like an end-of-job marker. For YUV420_2P, addr1
-  // is the plane 1 address of the chroma pair of pixel (x0, y0).
+  // as one beat with no strobes, like an end-of-job marker. Tiles of YUV422 and
+  // YUV420_2P destinations start and end on even x (and even y for YUV420_2P).
+  // A tile that starts right of the window's left edge carries one extra pixel
+  // column in front, so its x0 is odd and w counts that column; the column is
+  // the left chroma neighbour of pixel x0 + 1 and is never written. addr is the
+  // address of pixel (x0, y0), or of (x0 + 1, y0) when x0 is odd. For YUV420_2P,
+  // addr1 is the plane 1 address of the chroma pair of that same pixel.
   typedef struct packed {
     itb_tag_t             tag;
     logic                 eoj;

@@ -60,6 +60,8 @@ module itb_walk
   localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
   localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
   localparam int unsigned INFLIGHT_MAX = 2;
+  localparam int unsigned SKIP_W = COORD_W + 3;
+  localparam int unsigned DELTA_W = COORD_W + 1 + STRIDE_W;
 
   // Job constants worked out at intake
   typedef struct packed {
@@ -261,6 +263,7 @@ module itb_walk
   itb_coord_t                 x1_r;
   itb_coord_t                 y1_r;
   logic       [PACKOFF_W-1:0] rowoff_r;
+  logic       [PACKOFF_W-1:0] rowoff1_r;
   logic       [  COORD_W+2:0] coloff_r;
 
   assign dst_bpp = fmt_bpp(job_rd.dst.fmt);
@@ -275,9 +278,10 @@ module itb_walk
       lim_y_r <= {1'b0, fe_y0_r} + SPAN_W'(info_rd.th);
     end
     if (fe_state_r == FE_GRID) begin
-      x1_r     <= (lim_x_r < SPAN_W'(info_rd.win.x1)) ? COORD_W'(lim_x_r) : info_rd.win.x1;
-      y1_r     <= (lim_y_r < SPAN_W'(info_rd.win.y1)) ? COORD_W'(lim_y_r) : info_rd.win.y1;
-      rowoff_r <= PACKOFF_W'(fe_y0_r) * PACKOFF_W'(job_rd.dst.stride);
+      x1_r      <= (lim_x_r < SPAN_W'(info_rd.win.x1)) ? COORD_W'(lim_x_r) : info_rd.win.x1;
+      y1_r      <= (lim_y_r < SPAN_W'(info_rd.win.y1)) ? COORD_W'(lim_y_r) : info_rd.win.y1;
+      rowoff_r  <= PACKOFF_W'(fe_y0_r) * PACKOFF_W'(job_rd.dst.stride);
+      rowoff1_r <= PACKOFF_W'(fe_y0_r >> 1) * PACKOFF_W'(job_rd.dst.stride1);
       case (dst_bpp)
         3'd4: coloff_r <= (COORD_W + 3)'(fe_x0_r) << 2;
         3'd3: coloff_r <= ((COORD_W + 3)'(fe_x0_r) << 1) + (COORD_W + 3)'(fe_x0_r);
@@ -287,20 +291,29 @@ module itb_walk
     end
   end
 
-  // Tile size, offsets in the destination rectangle, pack offset
+  // Tile size, offsets in the destination rectangle, pack offset. A subsampled
+  // destination tile right of the window edge takes the pixel column in front
+  // of it as the left chroma neighbour, which itb_pack never writes.
   logic       [TILEDIM_W-1:0] tw_r;
   logic       [TILEDIM_W-1:0] th_r;
   itb_coord_t                 dx0_r;
   itb_coord_t                 dy0_r;
   logic       [PACKOFF_W-1:0] packoff_r;
+  logic       [PACKOFF_W-1:0] packoff1_r;
+  logic                       extra_r;
+  logic                       extra_col;
+
+  assign extra_col = job_rd.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P} && fe_x0_r > job_rd.dst.x;
 
   always_ff @(posedge i_clk) begin
     if (fe_state_r == FE_CLIP) begin
-      tw_r      <= TILEDIM_W'(x1_r - fe_x0_r);
-      th_r      <= TILEDIM_W'(y1_r - fe_y0_r);
-      dx0_r     <= fe_x0_r - job_rd.dst.x;
-      dy0_r     <= fe_y0_r - job_rd.dst.y;
-      packoff_r <= rowoff_r + PACKOFF_W'(coloff_r);
+      tw_r       <= TILEDIM_W'(x1_r - fe_x0_r) + TILEDIM_W'(extra_col);
+      th_r       <= TILEDIM_W'(y1_r - fe_y0_r);
+      dx0_r      <= fe_x0_r - job_rd.dst.x - COORD_W'(extra_col);
+      dy0_r      <= fe_y0_r - job_rd.dst.y;
+      packoff_r  <= rowoff_r + PACKOFF_W'(coloff_r);
+      packoff1_r <= rowoff1_r + PACKOFF_W'(fe_x0_r);
+      extra_r    <= extra_col;
     end
   end
 
@@ -313,6 +326,7 @@ module itb_walk
   itb_coord_t                 u0_r;
   itb_coord_t                 v0_r;
   logic       [  ADDR_LO_W:0] pack_lo_r;
+  logic       [  ADDR_LO_W:0] pack1_lo_r;
   logic       [ CHARGE_W-1:0] pixels_r;
   logic       [          2:0] brush_x_r;
   logic       [          2:0] brush_y_r;
@@ -331,14 +345,15 @@ module itb_walk
     a0 = mode_t ? dy0_r : dx0_r;
     b0 = mode_t ? dx0_r : dy0_r;
     if (fe_state_r == FE_MAP) begin
-      iw_r      <= iw;
-      ih_r      <= ih;
-      u0_r      <= mode_mu ? info_rd.wprime - a0 - COORD_W'(iw) : a0;
-      v0_r      <= mode_mv ? info_rd.hprime - b0 - COORD_W'(ih) : b0;
-      pack_lo_r <= {1'b0, job_rd.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
-      pixels_r  <= CHARGE_W'(tw_r) * CHARGE_W'(th_r);
-      brush_x_r <= fe_x0_r[2:0] + job_rd.brush_org_x;
-      brush_y_r <= fe_y0_r[2:0] + job_rd.brush_org_y;
+      iw_r       <= iw;
+      ih_r       <= ih;
+      u0_r       <= mode_mu ? info_rd.wprime - a0 - COORD_W'(iw) : a0;
+      v0_r       <= mode_mv ? info_rd.hprime - b0 - COORD_W'(ih) : b0;
+      pack_lo_r  <= {1'b0, job_rd.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
+      pack1_lo_r <= {1'b0, job_rd.dst.base1[ADDR_LO_W-1:0]} + {1'b0, packoff1_r[ADDR_LO_W-1:0]};
+      pixels_r   <= CHARGE_W'(tw_r - TILEDIM_W'(extra_r)) * CHARGE_W'(th_r);
+      brush_x_r  <= fe_x0_r[2:0] - 3'(extra_r) + job_rd.brush_org_x;
+      brush_y_r  <= fe_y0_r[2:0] + job_rd.brush_org_y;
     end
   end
 
@@ -356,6 +371,7 @@ module itb_walk
   logic         [    PIPES-1:0][STRIDE_W-1:0] tile_stride;
   logic         [    PIPES-1:0]               tile_down;
   itb_addr_t                                  pack_addr;
+  itb_addr_t                                  pack_addr1;
   logic                                       map_in_valid;
   logic         [          1:0]               map_in_slot;
   logic                                       map_entry_r;
@@ -374,8 +390,14 @@ module itb_walk
   logic                                       feed_poly_h;
   logic                                       feed_poly_v;
   logic                                       feed_down;
+  logic                                       feed_repeat;
 
   assign tile_valid = (fe_state_r == FE_FEED0);
+  assign pack_addr1 = {
+    job_rd.dst.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff1_r[PACKOFF_W-1:ADDR_LO_W]) +
+        ADDR_HI_W'(pack1_lo_r[ADDR_LO_W]),
+    pack1_lo_r[ADDR_LO_W-1:0]
+  };
   assign pack_addr = {
     job_rd.dst.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff_r[PACKOFF_W-1:ADDR_LO_W]) +
         ADDR_HI_W'(pack_lo_r[ADDR_LO_W]),
@@ -409,7 +431,7 @@ module itb_walk
       .i_usem       (info_rd.usem),
       .i_eoj        (fe_eoj_r),
       .i_toggle     (fe_toggle_r),
-      .i_x0         (fe_x0_r),
+      .i_x0         (fe_x0_r - COORD_W'(extra_r)),
       .i_y0         (fe_y0_r),
       .i_tw         (tw_r),
       .i_th         (th_r),
@@ -420,6 +442,7 @@ module itb_walk
       .i_u0         (u0_r),
       .i_v0         (v0_r),
       .i_pack_addr  (pack_addr),
+      .i_pack_addr1 (pack_addr1),
       .i_pixels     (pixels_r),
       .i_brush_x    (brush_x_r),
       .i_brush_y    (brush_y_r),
@@ -450,71 +473,101 @@ module itb_walk
       .o_feed_fmt   (feed_fmt),
       .o_feed_poly_h(feed_poly_h),
       .o_feed_poly_v(feed_poly_v),
-      .o_feed_down  (feed_down)
+      .o_feed_down  (feed_down),
+      .o_feed_repeat(feed_repeat)
   );
 
-  logic                       map_valid;
-  logic      [           1:0] map_slot;
-  logic                       map_entry;
-  itb_addr_t                  map_addr;
-  logic      [ROWBYTES_W-1:0] map_bytes;
-  logic      [   ROWPX_W-1:0] map_px;
-  logic      [   ROWPX_W-1:0] map_rep_r;
-  logic      [           2:0] map_bitoff;
-  logic      [           3:0] map_rep_l;
-  logic                       map_odd;
-  logic      [   ROWPX_W-1:0] map_pairs;
-  logic                       map_pair_rep;
-  logic      [ TILEDIM_W-1:0] map_in_w;
-  logic      [ TILEDIM_W-1:0] map_in_h;
-  logic      [    FRAC_W-1:0] map_h_phase;
-  logic      [    FRAC_W-1:0] map_v_phase;
-  logic      [ TILEDIM_W-1:0] map_hold;
-  logic      [ TILEDIM_W-1:0] map_adv;
+  logic                        map_valid;
+  logic       [           1:0] map_slot;
+  logic                        map_entry;
+  itb_addr_t                   map_addr;
+  logic       [ROWBYTES_W-1:0] map_bytes;
+  logic       [    SKIP_W-1:0] map_skip;
+  logic       [   ROWPX_W-1:0] map_row_px;
+  itb_coord_t                  map_wrap_px;
+  logic       [ROWBYTES_W-1:0] map_full_bytes;
+  logic       [ROWBYTES_W-1:0] map_tail_bytes;
+  logic       [           2:0] map_left_bitoff;
+  logic                        map_left_odd;
+  logic                        map_wrap;
+  itb_coord_t                  map_to_wrap;
+  itb_coord_t                  map_wrap_rows;
+  logic       [   DELTA_W-1:0] map_wrap_delta;
+  logic       [   ROWPX_W-1:0] map_px;
+  logic       [   ROWPX_W-1:0] map_rep_r;
+  logic       [           2:0] map_bitoff;
+  logic       [           3:0] map_rep_l;
+  logic                        map_odd;
+  logic       [   ROWPX_W-1:0] map_pairs;
+  logic                        map_pair_rep;
+  logic       [ TILEDIM_W-1:0] map_in_w;
+  logic       [ TILEDIM_W-1:0] map_in_h;
+  logic       [    FRAC_W-1:0] map_h_phase;
+  logic       [    FRAC_W-1:0] map_v_phase;
+  logic       [ TILEDIM_W-1:0] map_hold;
+  logic       [ TILEDIM_W-1:0] map_adv;
 
-  itb_walk_map u_map (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (feed_valid),
-      .i_slot    (feed_slot),
-      .i_entry   (map_entry_r),
-      .i_u0      (feed_u0),
-      .i_v0      (feed_v0),
-      .i_iw      (feed_iw),
-      .i_ih      (feed_ih),
-      .i_step_h  (feed_step_h),
-      .i_step_v  (feed_step_v),
-      .i_poly_h  (feed_poly_h),
-      .i_poly_v  (feed_poly_v),
-      .i_rect_x  (feed_rect.x0),
-      .i_rect_y  (feed_rect.y0),
-      .i_rect_w  (feed_rect.x1),
-      .i_rect_h  (feed_rect.y1),
-      .i_base    (feed_base),
-      .i_stride  (feed_stride),
-      .i_fmt     (feed_fmt),
-      .i_down    (feed_down),
-      .o_valid   (map_valid),
-      .o_slot    (map_slot),
-      .o_entry   (map_entry),
-      .o_addr    (map_addr),
-      .o_bytes   (map_bytes),
-      .o_px      (map_px),
-      .o_rep_r   (map_rep_r),
-      .o_bitoff  (map_bitoff),
-      .o_rep_l   (map_rep_l),
-      .o_odd     (map_odd),
-      .o_pairs   (map_pairs),
-      .o_pair_rep(map_pair_rep),
-      .o_in_w    (map_in_w),
-      .o_in_h    (map_in_h),
-      .o_h_phase (map_h_phase),
-      .o_v_phase (map_v_phase),
-      .o_hold    (map_hold),
-      .o_adv     (map_adv)
+  itb_walk_map #(
+      .SKIP_W  (SKIP_W),
+      .ROWOFF_W(DELTA_W)
+  ) u_map (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (feed_valid),
+      .i_slot       (feed_slot),
+      .i_entry      (map_entry_r),
+      .i_u0         (feed_u0),
+      .i_v0         (feed_v0),
+      .i_iw         (feed_iw),
+      .i_ih         (feed_ih),
+      .i_step_h     (feed_step_h),
+      .i_step_v     (feed_step_v),
+      .i_poly_h     (feed_poly_h),
+      .i_poly_v     (feed_poly_v),
+      .i_rect_x     (feed_rect.x0),
+      .i_rect_y     (feed_rect.y0),
+      .i_rect_w     (feed_rect.x1),
+      .i_rect_h     (feed_rect.y1),
+      .i_base       (feed_base),
+      .i_stride     (feed_stride),
+      .i_fmt        (feed_fmt),
+      .i_down       (feed_down),
+      .i_repeat     (feed_repeat),
+      .o_valid      (map_valid),
+      .o_slot       (map_slot),
+      .o_entry      (map_entry),
+      .o_addr       (map_addr),
+      .o_bytes      (map_bytes),
+      .o_skip       (map_skip),
+      .o_row_px     (map_row_px),
+      .o_wrap_px    (map_wrap_px),
+      .o_full_bytes (map_full_bytes),
+      .o_tail_bytes (map_tail_bytes),
+      .o_left_bitoff(map_left_bitoff),
+      .o_left_odd   (map_left_odd),
+      .o_wrap       (map_wrap),
+      .o_to_wrap    (map_to_wrap),
+      .o_wrap_rows  (map_wrap_rows),
+      .o_wrap_delta (map_wrap_delta),
+      .o_px         (map_px),
+      .o_rep_r      (map_rep_r),
+      .o_bitoff     (map_bitoff),
+      .o_rep_l      (map_rep_l),
+      .o_odd        (map_odd),
+      .o_pairs      (map_pairs),
+      .o_pair_rep   (map_pair_rep),
+      .o_in_w       (map_in_w),
+      .o_in_h       (map_in_h),
+      .o_h_phase    (map_h_phase),
+      .o_v_phase    (map_v_phase),
+      .o_hold       (map_hold),
+      .o_adv        (map_adv)
   );
 
-  itb_walk_emit u_emit (
+  itb_walk_emit #(
+      .SKIP_W (SKIP_W),
+      .DELTA_W(DELTA_W)
+  ) u_emit (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_tile_valid     (tile_valid),
@@ -539,6 +592,17 @@ module itb_walk
       .i_map_entry      (map_entry),
       .i_map_addr       (map_addr),
       .i_map_bytes      (map_bytes),
+      .i_map_skip       (map_skip),
+      .i_map_row_px     (map_row_px),
+      .i_map_wrap_px    (map_wrap_px),
+      .i_map_full_bytes (map_full_bytes),
+      .i_map_tail_bytes (map_tail_bytes),
+      .i_map_left_bitoff(map_left_bitoff),
+      .i_map_left_odd   (map_left_odd),
+      .i_map_wrap       (map_wrap),
+      .i_map_to_wrap    (map_to_wrap),
+      .i_map_wrap_rows  (map_wrap_rows),
+      .i_map_wrap_delta (map_wrap_delta),
       .i_map_px         (map_px),
       .i_map_rep_r      (map_rep_r),
       .i_map_bitoff     (map_bitoff),

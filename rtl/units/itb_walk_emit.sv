@@ -5,7 +5,10 @@
 // unpack rows, and one counts the tile's read beats for the scheduler charge.
 module itb_walk_emit
   import itb_pkg::*;
-(
+#(
+    parameter int unsigned SKIP_W  = COORD_W + 3,
+    parameter int unsigned DELTA_W = COORD_W + 1 + STRIDE_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -29,24 +32,35 @@ module itb_walk_emit
     input  logic         [     PIPES-1:0]               i_tile_down,
 
     // First rows from the mapping pipe
-    input logic                       i_map_valid,
-    input logic      [           1:0] i_map_slot,
-    input logic                       i_map_entry,
-    input itb_addr_t                  i_map_addr,
-    input logic      [ROWBYTES_W-1:0] i_map_bytes,
-    input logic      [   ROWPX_W-1:0] i_map_px,
-    input logic      [   ROWPX_W-1:0] i_map_rep_r,
-    input logic      [           2:0] i_map_bitoff,
-    input logic      [           3:0] i_map_rep_l,
-    input logic                       i_map_odd,
-    input logic      [   ROWPX_W-1:0] i_map_pairs,
-    input logic                       i_map_pair_rep,
-    input logic      [ TILEDIM_W-1:0] i_map_in_w,
-    input logic      [ TILEDIM_W-1:0] i_map_in_h,
-    input logic      [    FRAC_W-1:0] i_map_h_phase,
-    input logic      [    FRAC_W-1:0] i_map_v_phase,
-    input logic      [ TILEDIM_W-1:0] i_map_hold,
-    input logic      [ TILEDIM_W-1:0] i_map_adv,
+    input logic                        i_map_valid,
+    input logic       [           1:0] i_map_slot,
+    input logic                        i_map_entry,
+    input itb_addr_t                   i_map_addr,
+    input logic       [ROWBYTES_W-1:0] i_map_bytes,
+    input logic       [    SKIP_W-1:0] i_map_skip,
+    input logic       [   ROWPX_W-1:0] i_map_row_px,
+    input itb_coord_t                  i_map_wrap_px,
+    input logic       [ROWBYTES_W-1:0] i_map_full_bytes,
+    input logic       [ROWBYTES_W-1:0] i_map_tail_bytes,
+    input logic       [           2:0] i_map_left_bitoff,
+    input logic                        i_map_left_odd,
+    input logic                        i_map_wrap,
+    input itb_coord_t                  i_map_to_wrap,
+    input itb_coord_t                  i_map_wrap_rows,
+    input logic       [   DELTA_W-1:0] i_map_wrap_delta,
+    input logic       [   ROWPX_W-1:0] i_map_px,
+    input logic       [   ROWPX_W-1:0] i_map_rep_r,
+    input logic       [           2:0] i_map_bitoff,
+    input logic       [           3:0] i_map_rep_l,
+    input logic                        i_map_odd,
+    input logic       [   ROWPX_W-1:0] i_map_pairs,
+    input logic                        i_map_pair_rep,
+    input logic       [ TILEDIM_W-1:0] i_map_in_w,
+    input logic       [ TILEDIM_W-1:0] i_map_in_h,
+    input logic       [    FRAC_W-1:0] i_map_h_phase,
+    input logic       [    FRAC_W-1:0] i_map_v_phase,
+    input logic       [ TILEDIM_W-1:0] i_map_hold,
+    input logic       [ TILEDIM_W-1:0] i_map_adv,
 
     // Job completion and charge
     output logic        o_walk_done_valid,
@@ -90,23 +104,35 @@ module itb_walk_emit
   } emit_state_e;
 
   typedef struct packed {
-    logic                            eoj;
-    itb_queue_t                      owner;
-    logic                            slice;
-    logic [CHARGE_W-1:0]             bytes;
-    logic [1:0]                      sc_en;
-    itb_sccmd_t [1:0]                sccmd;
-    itb_rotcmd_t [1:0]               rotcmd;
-    itb_compcmd_t                    comp;
-    itb_packcmd_t                    pack;
-    logic [PIPES-1:0]                row_en;
-    itb_uprow_t [PIPES-1:0]          uprow;
-    itb_rdseg_t [PIPES-1:0]          rdseg;
-    logic [PIPES-1:0][STRIDE_W-1:0]  stride;
-    logic [PIPES-1:0]                down;
-    logic [PIPES-1:0][TILEDIM_W-1:0] rows;
-    logic [PIPES-1:0][TILEDIM_W-1:0] hold;
-    logic [PIPES-1:0][TILEDIM_W-1:0] adv;
+    logic                             eoj;
+    itb_queue_t                       owner;
+    logic                             slice;
+    logic [CHARGE_W-1:0]              bytes;
+    logic [1:0]                       sc_en;
+    itb_sccmd_t [1:0]                 sccmd;
+    itb_rotcmd_t [1:0]                rotcmd;
+    itb_compcmd_t                     comp;
+    itb_packcmd_t                     pack;
+    logic [PIPES-1:0]                 row_en;
+    itb_uprow_t [PIPES-1:0]           uprow;
+    itb_rdseg_t [PIPES-1:0]           rdseg;
+    logic [PIPES-1:0][STRIDE_W-1:0]   stride;
+    logic [PIPES-1:0]                 down;
+    logic [PIPES-1:0][TILEDIM_W-1:0]  rows;
+    logic [PIPES-1:0][TILEDIM_W-1:0]  hold;
+    logic [PIPES-1:0][TILEDIM_W-1:0]  adv;
+    logic [PIPES-1:0][SKIP_W-1:0]     skip;
+    logic [PIPES-1:0][ROWPX_W-1:0]    first_px;
+    logic [PIPES-1:0][ROWPX_W-1:0]    row_px;
+    itb_coord_t [PIPES-1:0]           wrap_px;
+    logic [PIPES-1:0][ROWBYTES_W-1:0] full_bytes;
+    logic [PIPES-1:0][ROWBYTES_W-1:0] tail_bytes;
+    logic [PIPES-1:0][2:0]            left_bitoff;
+    logic [PIPES-1:0]                 left_odd;
+    logic [PIPES-1:0]                 wrap;
+    itb_coord_t [PIPES-1:0]           to_wrap;
+    itb_coord_t [PIPES-1:0]           wrap_rows;
+    logic [PIPES-1:0][DELTA_W-1:0]    wrap_delta;
   } plan_t;
 
   // Plan entries, packed so synthesis keeps them as registers rather than a memory
@@ -180,9 +206,7 @@ module itb_walk_emit
           rdseg: i_tile_rdseg,
           stride: i_tile_stride,
           down: i_tile_down,
-          rows: '0,
-          hold: '0,
-          adv: '0
+          default: '0
       };
     end
     if (i_map_valid) begin
@@ -191,10 +215,24 @@ module itb_walk_emit
       plan_r[i_map_entry].adv[i_map_slot] <= i_map_adv;
       plan_r[i_map_entry].rdseg[i_map_slot].addr <= i_map_addr;
       plan_r[i_map_entry].rdseg[i_map_slot].bytes <= i_map_bytes;
+      plan_r[i_map_entry].skip[i_map_slot] <= i_map_skip;
+      plan_r[i_map_entry].wrap_px[i_map_slot] <= i_map_wrap_px;
+      plan_r[i_map_entry].full_bytes[i_map_slot] <= i_map_full_bytes;
+      plan_r[i_map_entry].tail_bytes[i_map_slot] <= i_map_tail_bytes;
+      plan_r[i_map_entry].left_bitoff[i_map_slot] <= i_map_left_bitoff;
+      plan_r[i_map_entry].left_odd[i_map_slot] <= i_map_left_odd;
+      plan_r[i_map_entry].wrap[i_map_slot] <= i_map_wrap;
+      plan_r[i_map_entry].to_wrap[i_map_slot] <= i_map_to_wrap;
+      plan_r[i_map_entry].wrap_rows[i_map_slot] <= i_map_wrap_rows;
+      plan_r[i_map_entry].wrap_delta[i_map_slot] <= i_map_wrap_delta;
       if (plan_r[i_map_entry].uprow[i_map_slot].solid) begin
         plan_r[i_map_entry].uprow[i_map_slot].px <= '0;
         plan_r[i_map_entry].uprow[i_map_slot].rep_r <= ROWPX_W'(i_map_in_w);
+        plan_r[i_map_entry].first_px[i_map_slot] <= '0;
+        plan_r[i_map_entry].row_px[i_map_slot] <= '0;
       end else begin
+        plan_r[i_map_entry].first_px[i_map_slot] <= i_map_px;
+        plan_r[i_map_entry].row_px[i_map_slot] <= i_map_row_px;
         plan_r[i_map_entry].uprow[i_map_slot].px <= i_map_px;
         plan_r[i_map_entry].uprow[i_map_slot].rep_r <= i_map_rep_r;
         plan_r[i_map_entry].uprow[i_map_slot].rep_l <= i_map_rep_l;
@@ -343,36 +381,56 @@ module itb_walk_emit
   );
 
   // Slots that fetch from memory, and first-row addresses of each plan in use
-  logic [PIPES-1:0]               fetch_en;
-  logic [PIPES-1:0]               charge_en;
-  logic [PIPES-1:0][  ADDR_W-1:0] fetch_start;
-  logic [PIPES-1:0][OFFSET_W-1:0] charge_start;
-  logic [PIPES-1:0][OFFSET_W-1:0] row_start;
+  logic [PIPES-1:0]                 fetch_en;
+  logic [PIPES-1:0]                 charge_en;
+  logic [PIPES-1:0][    ADDR_W-1:0] fetch_start;
+  logic [PIPES-1:0][  OFFSET_W-1:0] charge_start;
+  logic [PIPES-1:0][  OFFSET_W-1:0] row_start;
+
+  logic [PIPES-1:0][ROWBYTES_W-1:0] fetch_first_bytes;
+  logic [PIPES-1:0][ROWBYTES_W-1:0] charge_first_bytes;
+  logic [PIPES-1:0][ROWBYTES_W-1:0] row_first_bytes;
 
   for (genvar slot = 0; slot < PIPES; slot++) begin : g_start
-    assign fetch_en[slot]     = fetch_plan.row_en[slot] && !fetch_plan.uprow[slot].solid;
-    assign charge_en[slot]    = charge_plan.row_en[slot] && !charge_plan.uprow[slot].solid;
-    assign fetch_start[slot]  = fetch_plan.rdseg[slot].addr;
-    assign charge_start[slot] = charge_plan.rdseg[slot].addr[OFFSET_W-1:0];
-    assign row_start[slot]    = plan.rdseg[slot].addr[OFFSET_W-1:0];
+    assign fetch_en[slot]           = fetch_plan.row_en[slot] && !fetch_plan.uprow[slot].solid;
+    assign charge_en[slot]          = charge_plan.row_en[slot] && !charge_plan.uprow[slot].solid;
+    assign fetch_start[slot]        = fetch_plan.rdseg[slot].addr;
+    assign charge_start[slot]       = charge_plan.rdseg[slot].addr[OFFSET_W-1:0];
+    assign row_start[slot]          = plan.rdseg[slot].addr[OFFSET_W-1:0];
+    assign fetch_first_bytes[slot]  = fetch_plan.rdseg[slot].bytes;
+    assign charge_first_bytes[slot] = charge_plan.rdseg[slot].bytes;
+    assign row_first_bytes[slot]    = plan.rdseg[slot].bytes;
   end
 
   // ---------------------------------------------------------------------------
   // Read segments, ahead of the unpack rows
   // ---------------------------------------------------------------------------
 
-  logic            fetch_busy_r;
-  logic            fetch_load;
-  logic            fetch_step;
-  logic            fetch_rows;
-  logic      [1:0] fetch_slot;
-  itb_addr_t       fetch_addr;
+  logic                       fetch_busy_r;
+  logic                       fetch_load;
+  logic                       fetch_step;
+  logic                       fetch_rows;
+  logic      [           1:0] fetch_slot;
+  itb_addr_t                  fetch_addr;
+  logic      [ROWBYTES_W-1:0] fetch_bytes;
+  logic      [ROWBYTES_W-1:0] charge_bytes;
+  logic      [   ROWPX_W-1:0] row_px;
+  logic                       row_lead;
+  logic                       row_more;
   // verilator lint_off UNUSEDSIGNAL
-  // Read segments and the charge need no row flags.
-  logic            fetch_first;
-  logic            fetch_last;
-  logic            charge_first;
-  logic            charge_last;
+  // Read segments and the charge need no row flags or pixel counts, the unpack no byte count.
+  logic      [   ROWPX_W-1:0] fetch_px;
+  logic                       fetch_lead;
+  logic                       fetch_more;
+  logic                       fetch_first;
+  logic                       fetch_last;
+  logic      [   ROWPX_W-1:0] charge_px;
+  logic                       charge_lead;
+  logic                       charge_more;
+  logic                       charge_first;
+  logic                       charge_last;
+  logic      [           1:0] charge_slot;
+  logic      [ROWBYTES_W-1:0] row_bytes;
   // verilator lint_on UNUSEDSIGNAL
 
   assign fetch_load = !fetch_busy_r && allocated_r[fetch_ptr_r] && mapped_r[fetch_ptr_r] &&
@@ -382,8 +440,9 @@ module itb_walk_emit
   assign rdseg_push = fetch_step;
 
   always_comb begin
-    rdseg_data      = fetch_plan.rdseg[fetch_slot];
-    rdseg_data.addr = fetch_addr;
+    rdseg_data       = fetch_plan.rdseg[fetch_slot];
+    rdseg_data.addr  = fetch_addr;
+    rdseg_data.bytes = fetch_bytes;
   end
 
   always_ff @(posedge i_clk) begin
@@ -397,25 +456,42 @@ module itb_walk_emit
   end
 
   itb_walk_rows #(
-      .ADDR_KEEP_W(ADDR_W)
+      .ADDR_KEEP_W(ADDR_W),
+      .SKIP_W     (SKIP_W),
+      .DELTA_W    (DELTA_W)
   ) u_fetch_rows (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_load      (fetch_load),
-      .i_en        (fetch_en),
-      .i_rows      (fetch_plan.rows),
-      .i_hold      (fetch_plan.hold),
-      .i_adv       (fetch_plan.adv),
-      .i_addr      (fetch_start),
-      .i_stride    (fetch_plan.stride),
-      .i_down      (fetch_plan.down),
-      .i_defer_mask(!fetch_plan.slice),
-      .i_step      (fetch_step),
-      .o_busy      (fetch_rows),
-      .o_slot      (fetch_slot),
-      .o_addr      (fetch_addr),
-      .o_first     (fetch_first),
-      .o_last      (fetch_last)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (fetch_load),
+      .i_en         (fetch_en),
+      .i_rows       (fetch_plan.rows),
+      .i_hold       (fetch_plan.hold),
+      .i_adv        (fetch_plan.adv),
+      .i_addr       (fetch_start),
+      .i_skip       (fetch_plan.skip),
+      .i_stride     (fetch_plan.stride),
+      .i_down       (fetch_plan.down),
+      .i_wrap       (fetch_plan.wrap),
+      .i_to_wrap    (fetch_plan.to_wrap),
+      .i_wrap_rows  (fetch_plan.wrap_rows),
+      .i_wrap_delta (fetch_plan.wrap_delta),
+      .i_first_px   (fetch_plan.first_px),
+      .i_first_bytes(fetch_first_bytes),
+      .i_row_px     (fetch_plan.row_px),
+      .i_wrap_px    (fetch_plan.wrap_px),
+      .i_full_bytes (fetch_plan.full_bytes),
+      .i_tail_bytes (fetch_plan.tail_bytes),
+      .i_defer_mask (!fetch_plan.slice),
+      .i_step       (fetch_step),
+      .o_busy       (fetch_rows),
+      .o_slot       (fetch_slot),
+      .o_addr       (fetch_addr),
+      .o_px         (fetch_px),
+      .o_bytes      (fetch_bytes),
+      .o_lead       (fetch_lead),
+      .o_more       (fetch_more),
+      .o_first      (fetch_first),
+      .o_last       (fetch_last)
   );
 
   // ---------------------------------------------------------------------------
@@ -425,7 +501,6 @@ module itb_walk_emit
   logic                charge_busy_r;
   logic                charge_load;
   logic                charge_rows;
-  logic [         1:0] charge_slot;
   logic [OFFSET_W-1:0] charge_offset;
   logic [CHARGE_W-1:0] charge_r;
   logic [CHARGE_W-1:0] row_charge;
@@ -433,7 +508,7 @@ module itb_walk_emit
   assign charge_load = !charge_busy_r && allocated_r[charge_ptr_r] && mapped_r[charge_ptr_r] &&
       !charged_r[charge_ptr_r];
   assign charge_done = charge_busy_r && !charge_rows;
-  assign row_charge = (CHARGE_W'(charge_offset) + CHARGE_W'(charge_plan.rdseg[charge_slot].bytes) +
+  assign row_charge = (CHARGE_W'(charge_offset) + CHARGE_W'(charge_bytes) +
                        CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
 
   always_ff @(posedge i_clk) begin
@@ -455,25 +530,42 @@ module itb_walk_emit
   end
 
   itb_walk_rows #(
-      .ADDR_KEEP_W(OFFSET_W)
+      .ADDR_KEEP_W(OFFSET_W),
+      .SKIP_W     (SKIP_W),
+      .DELTA_W    (DELTA_W)
   ) u_charge_rows (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_load      (charge_load),
-      .i_en        (charge_en),
-      .i_rows      (charge_plan.rows),
-      .i_hold      (charge_plan.hold),
-      .i_adv       (charge_plan.adv),
-      .i_addr      (charge_start),
-      .i_stride    (charge_plan.stride),
-      .i_down      (charge_plan.down),
-      .i_defer_mask(1'b0),
-      .i_step      (charge_busy_r && charge_rows),
-      .o_busy      (charge_rows),
-      .o_slot      (charge_slot),
-      .o_addr      (charge_offset),
-      .o_first     (charge_first),
-      .o_last      (charge_last)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (charge_load),
+      .i_en         (charge_en),
+      .i_rows       (charge_plan.rows),
+      .i_hold       (charge_plan.hold),
+      .i_adv        (charge_plan.adv),
+      .i_addr       (charge_start),
+      .i_skip       (charge_plan.skip),
+      .i_stride     (charge_plan.stride),
+      .i_down       (charge_plan.down),
+      .i_wrap       (charge_plan.wrap),
+      .i_to_wrap    (charge_plan.to_wrap),
+      .i_wrap_rows  (charge_plan.wrap_rows),
+      .i_wrap_delta (charge_plan.wrap_delta),
+      .i_first_px   (charge_plan.first_px),
+      .i_first_bytes(charge_first_bytes),
+      .i_row_px     (charge_plan.row_px),
+      .i_wrap_px    (charge_plan.wrap_px),
+      .i_full_bytes (charge_plan.full_bytes),
+      .i_tail_bytes (charge_plan.tail_bytes),
+      .i_defer_mask (1'b0),
+      .i_step       (charge_busy_r && charge_rows),
+      .o_busy       (charge_rows),
+      .o_slot       (charge_slot),
+      .o_addr       (charge_offset),
+      .o_px         (charge_px),
+      .o_bytes      (charge_bytes),
+      .o_lead       (charge_lead),
+      .o_more       (charge_more),
+      .o_first      (charge_first),
+      .o_last       (charge_last)
   );
 
   // ---------------------------------------------------------------------------
@@ -514,30 +606,57 @@ module itb_walk_emit
     uprow_data.offset = uprow_data.solid ? '0 : row_offset;
     uprow_data.first  = row_first;
     uprow_data.last   = row_last;
+    uprow_data.more   = row_more;
+
+    // Pieces after a wrapped row's lead start at the rect's left edge
+    if (!uprow_data.solid) uprow_data.px = row_px;
+    if (!row_lead) begin
+      uprow_data.rep_l  = '0;
+      uprow_data.bitoff = plan.left_bitoff[row_slot];
+      uprow_data.odd    = plan.left_odd[row_slot];
+    end
+    if (row_more) uprow_data.rep_r = '0;
   end
 
   // Mask rows wait for the source rows in tile mode, because the rot buffers
   // must take whole tiles before itb_comp asks for a mask pixel.
   itb_walk_rows #(
-      .ADDR_KEEP_W(OFFSET_W)
+      .ADDR_KEEP_W(OFFSET_W),
+      .SKIP_W     (SKIP_W),
+      .DELTA_W    (DELTA_W)
   ) u_unpack_rows (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_load      (row_load),
-      .i_en        (plan.row_en),
-      .i_rows      (plan.rows),
-      .i_hold      (plan.hold),
-      .i_adv       (plan.adv),
-      .i_addr      (row_start),
-      .i_stride    (plan.stride),
-      .i_down      (plan.down),
-      .i_defer_mask(!plan.slice),
-      .i_step      (row_fire),
-      .o_busy      (row_busy),
-      .o_slot      (row_slot),
-      .o_addr      (row_offset),
-      .o_first     (row_first),
-      .o_last      (row_last)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (row_load),
+      .i_en         (plan.row_en),
+      .i_rows       (plan.rows),
+      .i_hold       (plan.hold),
+      .i_adv        (plan.adv),
+      .i_addr       (row_start),
+      .i_skip       (plan.skip),
+      .i_stride     (plan.stride),
+      .i_down       (plan.down),
+      .i_wrap       (plan.wrap),
+      .i_to_wrap    (plan.to_wrap),
+      .i_wrap_rows  (plan.wrap_rows),
+      .i_wrap_delta (plan.wrap_delta),
+      .i_first_px   (plan.first_px),
+      .i_first_bytes(row_first_bytes),
+      .i_row_px     (plan.row_px),
+      .i_wrap_px    (plan.wrap_px),
+      .i_full_bytes (plan.full_bytes),
+      .i_tail_bytes (plan.tail_bytes),
+      .i_defer_mask (!plan.slice),
+      .i_step       (row_fire),
+      .o_busy       (row_busy),
+      .o_slot       (row_slot),
+      .o_addr       (row_offset),
+      .o_px         (row_px),
+      .o_bytes      (row_bytes),
+      .o_lead       (row_lead),
+      .o_more       (row_more),
+      .o_first      (row_first),
+      .o_last       (row_last)
   );
 
   always_ff @(posedge i_clk) begin

@@ -87,6 +87,7 @@ module itb_walk_intake
   itb_coord_t                 in_surf_w_r;
   itb_coord_t                 in_surf_h_r;
   logic          [GRID_W-1:0] in_grid_r;
+  logic                       in_pair_dst_r;
   logic          [       3:0] in_clip_en_r;
   itb_rect_t     [       3:0] in_clip_r;
   itb_mode_e                  in_mode_r;
@@ -128,30 +129,31 @@ module itb_walk_intake
   // Fields the intake needs
   always_ff @(posedge i_clk) begin
     if (job_fire) begin
-      in_tag_r     <= i_job.tag;
-      in_dst_r     <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
-      in_surf_w_r  <= i_job.dst.surf_w;
-      in_surf_h_r  <= i_job.dst.surf_h;
-      in_grid_r    <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
-      in_clip_en_r <= i_job.clip_en;
-      in_clip_r    <= i_job.clip;
-      in_mode_r    <= i_job.mode;
-      in_use1_r    <= i_job.opkind != OP_FILL && i_job.src1_en;
-      in_use2_r    <= i_job.opkind != OP_FILL && i_job.src2_en;
-      in_usem_r    <= i_job.opkind != OP_FILL && i_job.mask_en;
-      in_overlap_r <= i_job.overlap;
-      in_read1_r   <= !i_job.src1.solid;
-      in_read2_r   <= i_job.src2_is_dst || !i_job.src2.solid;
-      in_readm_r   <= !i_job.mask.solid;
-      in_bpp1_r    <= fmt_bpp(i_job.src1.fmt);
-      in_bpp2_r    <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
-      in_bppm_r    <= fmt_bpp(i_job.mask.fmt);
-      in_scale1_r  <= !i_job.src1.solid;
-      in_scale2_r  <= !i_job.src2_is_dst && !i_job.src2.solid;
-      in_s1_h_r    <= i_job.s1_h.step;
-      in_s1_v_r    <= i_job.s1_v.step;
-      in_s2_h_r    <= i_job.s2_h.step;
-      in_s2_v_r    <= i_job.s2_v.step;
+      in_tag_r      <= i_job.tag;
+      in_dst_r      <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
+      in_surf_w_r   <= i_job.dst.surf_w;
+      in_surf_h_r   <= i_job.dst.surf_h;
+      in_grid_r     <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
+      in_pair_dst_r <= i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
+      in_clip_en_r  <= i_job.clip_en;
+      in_clip_r     <= i_job.clip;
+      in_mode_r     <= i_job.mode;
+      in_use1_r     <= i_job.opkind != OP_FILL && i_job.src1_en;
+      in_use2_r     <= i_job.opkind != OP_FILL && i_job.src2_en;
+      in_usem_r     <= i_job.opkind != OP_FILL && i_job.mask_en;
+      in_overlap_r  <= i_job.overlap;
+      in_read1_r    <= !i_job.src1.solid;
+      in_read2_r    <= i_job.src2_is_dst || !i_job.src2.solid;
+      in_readm_r    <= !i_job.mask.solid;
+      in_bpp1_r     <= fmt_bpp(i_job.src1.fmt);
+      in_bpp2_r     <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
+      in_bppm_r     <= fmt_bpp(i_job.mask.fmt);
+      in_scale1_r   <= !i_job.src1.solid;
+      in_scale2_r   <= !i_job.src2_is_dst && !i_job.src2.solid;
+      in_s1_h_r     <= i_job.s1_h.step;
+      in_s1_v_r     <= i_job.s1_v.step;
+      in_s2_h_r     <= i_job.s2_h.step;
+      in_s2_v_r     <= i_job.s2_v.step;
     end
   end
 
@@ -239,17 +241,23 @@ module itb_walk_intake
     // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
     exp_w = transposed ? box_exp_v_r : box_exp_h_r;
     exp_h = transposed ? box_exp_h_r : box_exp_v_r;
+    // Subsampled destinations halve the width to make room for the extra chroma
+    // column, and keep every tile edge even
     if (slice) begin
-      o_tw_log2 <= TW_LOG2_W'(SLICE_LOG2);
+      o_tw_log2 <= TW_LOG2_W'(SLICE_LOG2) - TW_LOG2_W'(in_pair_dst_r);
       if (box_load_r <= 5'd4) o_th <= TH_W'(8);
       else if (box_load_r <= 5'd8) o_th <= TH_W'(4);
       else o_th <= TH_W'(2);
+    end else if (in_pair_dst_r) begin
+      o_tw_log2 <= (exp_w >= 3'(TILE_LOG2 - 1)) ? TW_LOG2_W'(1) :
+          TW_LOG2_W'(TILE_LOG2 - 1) - TW_LOG2_W'(exp_w);
+      o_th <= (exp_h >= 3'(TILE_LOG2)) ? TH_W'(2) : TH_W'(TILE_DIM) >> exp_h;
     end else begin
       o_tw_log2 <= TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_w);
       o_th      <= TH_W'(TILE_DIM) >> exp_h;
     end
 
-    o_grid   <= in_grid_r;
+    o_grid   <= {in_grid_r[GRID_W-1:1], in_grid_r[0] && !in_pair_dst_r};
     o_wprime <= transposed ? in_dst_r.y1 : in_dst_r.x1;
     o_hprime <= transposed ? in_dst_r.x1 : in_dst_r.y1;
   end

@@ -5,7 +5,10 @@
 // byte address, bit offset and byte count for the stream's pixel format.
 module itb_walk_map
   import itb_pkg::*;
-(
+#(
+    parameter int unsigned SKIP_W   = COORD_W + 3,
+    parameter int unsigned ROWOFF_W = COORD_W + 1 + STRIDE_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -28,35 +31,49 @@ module itb_walk_map
     input logic       [ STRIDE_W-1:0] i_stride,
     input itb_fmt_e                   i_fmt,
     input logic                       i_down,
+    input logic                       i_repeat,
 
-    output logic                       o_valid,
-    output logic      [           1:0] o_slot,
-    output logic                       o_entry,
-    output itb_addr_t                  o_addr,
-    output logic      [ROWBYTES_W-1:0] o_bytes,
-    output logic      [   ROWPX_W-1:0] o_px,
-    output logic      [           2:0] o_bitoff,
-    output logic      [           3:0] o_rep_l,
-    output logic      [   ROWPX_W-1:0] o_rep_r,
-    output logic                       o_odd,
-    output logic      [   ROWPX_W-1:0] o_pairs,
-    output logic                       o_pair_rep,
-    output logic      [ TILEDIM_W-1:0] o_in_w,
-    output logic      [ TILEDIM_W-1:0] o_in_h,
-    output logic      [    FRAC_W-1:0] o_h_phase,
-    output logic      [    FRAC_W-1:0] o_v_phase,
-    output logic      [ TILEDIM_W-1:0] o_hold,
-    output logic      [ TILEDIM_W-1:0] o_adv
+    output logic                        o_valid,
+    output logic       [           1:0] o_slot,
+    output logic                        o_entry,
+    output itb_addr_t                   o_addr,
+    output logic       [    SKIP_W-1:0] o_skip,
+    output logic       [ROWBYTES_W-1:0] o_bytes,
+    output logic       [   ROWPX_W-1:0] o_px,
+    output logic       [           2:0] o_bitoff,
+    output logic       [           3:0] o_rep_l,
+    output logic       [   ROWPX_W-1:0] o_rep_r,
+    output logic                        o_odd,
+    output logic       [   ROWPX_W-1:0] o_pairs,
+    output logic                        o_pair_rep,
+    output logic       [ TILEDIM_W-1:0] o_in_w,
+    output logic       [ TILEDIM_W-1:0] o_in_h,
+    output logic       [    FRAC_W-1:0] o_h_phase,
+    output logic       [    FRAC_W-1:0] o_v_phase,
+    output logic       [ TILEDIM_W-1:0] o_hold,
+    output logic       [ TILEDIM_W-1:0] o_adv,
+    output logic       [   ROWPX_W-1:0] o_row_px,
+    output itb_coord_t                  o_wrap_px,
+    output logic       [ROWBYTES_W-1:0] o_full_bytes,
+    output logic       [ROWBYTES_W-1:0] o_tail_bytes,
+    output logic       [           2:0] o_left_bitoff,
+    output logic                        o_left_odd,
+    output logic                        o_wrap,
+    output itb_coord_t                  o_to_wrap,
+    output itb_coord_t                  o_wrap_rows,
+    output logic       [  ROWOFF_W-1:0] o_wrap_delta
 );
 
-  localparam int unsigned STAGES = 13;
   localparam int unsigned STEP_LO_W = 14;
   localparam int unsigned STEP_HI_W = STEP_W - STEP_LO_W;
   localparam int unsigned POS_W = COORD_W + STEP_W;
   localparam int unsigned EXT_W = TILEDIM_W + STEP_W;
   localparam int unsigned INDEX_S_W = POS_W - FRAC_W + 2;
-  localparam int unsigned ROWOFF_W = COORD_W + 1 + STRIDE_W;
-  localparam int unsigned COLOFF_W = COORD_W + 3;
+  localparam int unsigned COLOFF_W = SKIP_W;
+  localparam int unsigned WRAP_W = INDEX_S_W - 1;
+  localparam int unsigned PREP = 6;
+  localparam int unsigned CLAMP = PREP + WRAP_W + 1;
+  localparam int unsigned STAGES = CLAMP + 6;
   localparam int unsigned ADDR_LO_W = 24;
   localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
   localparam logic [POS_W:0] HALF_PIXEL = (POS_W + 1)'(1) << (FRAC_W - 1);
@@ -77,6 +94,7 @@ module itb_walk_map
     logic [STRIDE_W-1:0] stride;
     itb_fmt_e            fmt;
     logic                down;
+    logic                repeat_en;
   } carry_t;
 
   // Span of one axis
@@ -90,6 +108,7 @@ module itb_walk_map
     logic [TILEDIM_W-1:0] fetched;
     logic [TILEDIM_W-1:0] rep_lo;
     logic [TILEDIM_W-1:0] rep_hi;
+    logic [TILEDIM_W-1:0] tail;
   } axis_t;
 
   logic   [STAGES-1:0] valid_r;
@@ -117,7 +136,8 @@ module itb_walk_map
         base: i_base,
         stride: i_stride,
         fmt: i_fmt,
-        down: i_down
+        down: i_down,
+        repeat_en: i_repeat
     };
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       carry_r[stage] <= carry_r[stage-1];
@@ -239,7 +259,77 @@ module itb_walk_map
     v5_r.count <= span_count(ext_v_int_r, frac_v_r, carry_r[3].poly_v, 4'd4);
   end
 
-  // Clamp to the rect
+  // Wrap dividends. A polyphase reach left of index 0 is at most four, so
+  // adding four rect sizes makes the index non-negative without changing it
+  // modulo the size.
+  logic [WRAP_W-1:0] start_h_r;
+  logic [WRAP_W-1:0] end_h_r;
+  logic [WRAP_W-1:0] start_v_r;
+
+  function automatic logic [WRAP_W-1:0] wrap_dividend(index_t index, itb_coord_t size);
+    return (index < 0) ? WRAP_W'(index + (index_t'(size) <<< 2)) : WRAP_W'(index);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    index_t last_h;
+    index_t last_v;
+    last_h = h5_r.first + index_t'(h5_r.count) - index_t'(1);
+    last_v = v5_r.first + index_t'(v5_r.count) - index_t'(1);
+    start_h_r <= wrap_dividend(h5_r.first, carry_r[PREP-2].rect_w);
+    end_h_r   <= wrap_dividend(last_h, carry_r[PREP-2].rect_w);
+    start_v_r <= wrap_dividend(carry_r[PREP-2].down ? last_v : v5_r.first, carry_r[PREP-2].rect_h);
+  end
+
+  // Remainders, with the spans delayed alongside
+  itb_coord_t wrap_first_h;
+  // A tail longer than a tile row is never used, so its top bit is not read
+  // verilator lint_off UNUSEDSIGNAL
+  itb_coord_t wrap_last_h;
+  // verilator lint_on UNUSEDSIGNAL
+  itb_coord_t wrap_first_v;
+  axis_t      h_delay_r    [WRAP_W+1];
+  axis_t      v_delay_r    [WRAP_W+1];
+
+  itb_walk_wrap #(
+      .DIVIDEND_W(WRAP_W),
+      .DIVISOR_W (COORD_W)
+  ) u_wrap_first_h (
+      .i_clk      (i_clk),
+      .i_dividend (start_h_r),
+      .i_divisor  (carry_r[PREP-1].rect_w),
+      .o_remainder(wrap_first_h)
+  );
+
+  itb_walk_wrap #(
+      .DIVIDEND_W(WRAP_W),
+      .DIVISOR_W (COORD_W)
+  ) u_wrap_last_h (
+      .i_clk      (i_clk),
+      .i_dividend (end_h_r),
+      .i_divisor  (carry_r[PREP-1].rect_w),
+      .o_remainder(wrap_last_h)
+  );
+
+  itb_walk_wrap #(
+      .DIVIDEND_W(WRAP_W),
+      .DIVISOR_W (COORD_W)
+  ) u_wrap_first_v (
+      .i_clk      (i_clk),
+      .i_dividend (start_v_r),
+      .i_divisor  (carry_r[PREP-1].rect_h),
+      .o_remainder(wrap_first_v)
+  );
+
+  always_ff @(posedge i_clk) begin
+    h_delay_r[0] <= h5_r;
+    v_delay_r[0] <= v5_r;
+    for (int unsigned stage = 1; stage <= WRAP_W; stage++) begin
+      h_delay_r[stage] <= h_delay_r[stage-1];
+      v_delay_r[stage] <= v_delay_r[stage-1];
+    end
+  end
+
+  // Clamp to the rect, or start at the wrapped index
   axis_t h6_r;
   axis_t v6_r;
 
@@ -264,9 +354,29 @@ module itb_walk_map
     return result;
   endfunction
 
+  function automatic axis_t wrap_span(axis_t axis, itb_coord_t limit, itb_coord_t first,
+                                      logic [TILEDIM_W-1:0] last);
+    axis_t               result;
+    logic  [COORD_W+1:0] span_end;
+    result         = axis;
+    span_end       = (COORD_W + 2)'(first) + (COORD_W + 2)'(axis.count);
+    result.first_c = first;
+    result.end_c   = (span_end > (COORD_W + 2)'(limit)) ? limit : COORD_W'(span_end);
+    result.lead    = '0;
+    result.tail    = last + 1'b1;
+    return result;
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    h6_r <= clamp_span(h5_r, carry_r[4].rect_w);
-    v6_r <= clamp_span(v5_r, carry_r[4].rect_h);
+    if (carry_r[CLAMP-2].repeat_en) begin
+      h6_r <= wrap_span(
+          h_delay_r[WRAP_W], carry_r[CLAMP-2].rect_w, wrap_first_h, TILEDIM_W'(wrap_last_h)
+      );
+      v6_r <= wrap_span(v_delay_r[WRAP_W], carry_r[CLAMP-2].rect_h, wrap_first_v, '0);
+    end else begin
+      h6_r <= clamp_span(h_delay_r[WRAP_W], carry_r[CLAMP-2].rect_w);
+      v6_r <= clamp_span(v_delay_r[WRAP_W], carry_r[CLAMP-2].rect_h);
+    end
   end
 
   // Fetched pixels and rows, replication in front
@@ -286,35 +396,51 @@ module itb_walk_map
     v7_r <= fetch_span(v6_r);
   end
 
-  // Replication behind, first row and column
-  axis_t             h8_r;
-  axis_t             v8_r;
-  logic  [COORD_W:0] row_r;
-  logic  [COORD_W:0] col_r;
-  logic  [COORD_W:0] last_col_r;
+  // Replication behind, first row and column, rows to the wrap
+  axis_t                  h8_r;
+  axis_t                  v8_r;
+  logic       [COORD_W:0] row_r;
+  logic       [COORD_W:0] col_r;
+  logic       [COORD_W:0] last_col_r;
+  itb_coord_t             to_wrap_r;
+  itb_coord_t             wrap_rows_r;
 
   always_ff @(posedge i_clk) begin
+    // verilator lint_off UNUSEDSIGNAL
+    carry_t carry;
+    // verilator lint_on UNUSEDSIGNAL
+    carry = carry_r[CLAMP];
     h8_r <= h7_r;
     v8_r <= v7_r;
-    h8_r.rep_hi <= h7_r.count - h7_r.rep_lo - h7_r.fetched;
-    v8_r.rep_hi <= v7_r.count - v7_r.rep_lo - v7_r.fetched;
-    row_r       <= {1'b0, carry_r[6].rect_y} + {1'b0, v7_r.first_c} +
-        (carry_r[6].down ? (COORD_W + 1)'(v7_r.fetched - 1'b1) : '0);
-    col_r <= {1'b0, carry_r[6].rect_x} + {1'b0, h7_r.first_c};
-    last_col_r <= {1'b0, carry_r[6].rect_x} + {1'b0, carry_r[6].rect_w} - 1'b1;
+    h8_r.rep_hi <= carry.repeat_en ? '0 : h7_r.count - h7_r.rep_lo - h7_r.fetched;
+    v8_r.rep_hi <= carry.repeat_en ? '0 : v7_r.count - v7_r.rep_lo - v7_r.fetched;
+    row_r <= {1'b0, carry.rect_y} + {1'b0, v7_r.first_c} +
+        ((carry.down && !carry.repeat_en) ? (COORD_W + 1)'(v7_r.fetched - 1'b1) : '0);
+    col_r <= {1'b0, carry.rect_x} + {1'b0, h7_r.first_c};
+    last_col_r <= {1'b0, carry.rect_x} + {1'b0, carry.rect_w} - 1'b1;
+    to_wrap_r <= carry.down ? v7_r.first_c : carry.rect_h - 1'b1 - v7_r.first_c;
+    wrap_rows_r <= carry.rect_h - 1'b1;
   end
 
-  // Row offset and column position in the format
-  axis_t                h9_r;
-  axis_t                v9_r;
-  logic  [ROWOFF_W-1:0] rowoff_r;
-  logic  [COLOFF_W-1:0] coloff_r;
-  logic  [         2:0] bitoff_r;
-  logic  [ COORD_W+1:0] col_bits_r;
-  logic  [ COORD_W+1:0] seg_end_r;
-  logic  [   COORD_W:0] first_pair_r;
-  logic  [   COORD_W:0] last_pair_r;
-  logic                 odd_r;
+  // Row offsets and column positions in the format
+  axis_t                     h9_r;
+  axis_t                     v9_r;
+  logic       [ROWOFF_W-1:0] rowoff_r;
+  logic       [ROWOFF_W-1:0] wrap_delta_r;
+  logic       [COLOFF_W-1:0] coloff_r;
+  logic       [COLOFF_W-1:0] left_coloff_r;
+  logic       [         2:0] bitoff_r;
+  logic       [         2:0] left_bitoff_r;
+  logic       [ COORD_W+1:0] col_bits_r;
+  logic       [ COORD_W+1:0] full_bits_r;
+  logic       [ COORD_W+1:0] tail_bits_r;
+  logic       [ COORD_W+1:0] seg_end_r;
+  logic       [   COORD_W:0] first_pair_r;
+  logic       [   COORD_W:0] last_pair_r;
+  logic                      odd_r;
+  logic                      left_odd_r;
+  itb_coord_t                to_wrap9_r;
+  itb_coord_t                wrap_rows9_r;
 
   // Bits per pixel of the sub-byte formats as a shift
   function automatic logic [1:0] bit_shift(itb_fmt_e fmt);
@@ -342,46 +468,72 @@ module itb_walk_map
     endcase
   endfunction
 
-  always_ff @(posedge i_clk) begin
+  function automatic logic [2:0] low_bits(logic [COORD_W:0] col, itb_fmt_e fmt);
     logic [2:0] bits;
-    h9_r     <= h8_r;
-    v9_r     <= v8_r;
-    rowoff_r <= ROWOFF_W'(row_r) * ROWOFF_W'(carry_r[7].stride);
-    coloff_r <= col_bytes(col_r, carry_r[7].fmt);
-    bits = 3'(col_r << bit_shift(carry_r[7].fmt));
-    bitoff_r <= is_sub_byte(carry_r[7].fmt) ? bits : 3'd0;
-    col_bits_r <= (COORD_W + 2)'(bits) + ((COORD_W + 2)'(h8_r.fetched) << bit_shift(
-        carry_r[7].fmt
+    bits = 3'(col << bit_shift(fmt));
+    return is_sub_byte(fmt) ? bits : 3'd0;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    // verilator lint_off UNUSEDSIGNAL
+    carry_t carry;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [2:0] bits;
+    logic [2:0] left_bits;
+    carry = carry_r[CLAMP+1];
+    bits = low_bits(col_r, carry.fmt);
+    left_bits = low_bits({1'b0, carry.rect_x}, carry.fmt);
+    h9_r <= h8_r;
+    v9_r <= v8_r;
+    rowoff_r <= ROWOFF_W'(row_r) * ROWOFF_W'(carry.stride);
+    wrap_delta_r <= ROWOFF_W'(wrap_rows_r) * ROWOFF_W'(carry.stride);
+    coloff_r <= col_bytes(col_r, carry.fmt);
+    left_coloff_r <= col_bytes({1'b0, carry.rect_x}, carry.fmt);
+    bitoff_r <= bits;
+    left_bitoff_r <= left_bits;
+    col_bits_r <= (COORD_W + 2)'(bits) + ((COORD_W + 2)'(h8_r.fetched) << bit_shift(carry.fmt));
+    full_bits_r <= (COORD_W + 2)'(left_bits) + ((COORD_W + 2)'(carry.rect_w) << bit_shift(
+        carry.fmt
     ));
+    tail_bits_r <= (COORD_W + 2)'(left_bits) + ((COORD_W + 2)'(h8_r.tail) << bit_shift(carry.fmt));
     seg_end_r <= (COORD_W + 2)'(col_r) + (COORD_W + 2)'(h8_r.fetched);
     first_pair_r <= col_r >> 1;
     last_pair_r <= last_col_r >> 1;
     odd_r <= col_r[0];
+    left_odd_r <= carry.rect_x[0];
+    to_wrap9_r <= to_wrap_r;
+    wrap_rows9_r <= wrap_rows_r;
   end
 
-  // Surface offset, pairs of the pair formats
+  // Row-left offset, skip to the first segment, byte counts of sub-byte rows, pairs
   axis_t                  h10_r;
   axis_t                  v10_r;
   logic  [    ROWOFF_W:0] offset_r;
-  logic  [           2:0] bitoff10_r;
+  logic  [  COLOFF_W-1:0] skip_r;
   logic  [ROWBYTES_W-1:0] sub_bytes_r;
+  logic  [ROWBYTES_W-1:0] sub_full_r;
+  logic  [ROWBYTES_W-1:0] sub_tail_r;
   logic  [   ROWPX_W-1:0] pairs_r;
   logic                   pair_rep_r;
-  logic                   odd10_r;
+
+  function automatic logic [ROWBYTES_W-1:0] bits_to_bytes(logic [COORD_W+1:0] bits);
+    return ROWBYTES_W'((bits + (COORD_W + 2)'(7)) >> 3);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     logic [COORD_W:0] need_pair;
     logic [COORD_W:0] end_pair;
     h10_r       <= h9_r;
     v10_r       <= v9_r;
-    offset_r    <= {1'b0, rowoff_r} + (ROWOFF_W + 1)'(coloff_r);
-    bitoff10_r  <= bitoff_r;
-    sub_bytes_r <= ROWBYTES_W'((col_bits_r + (COORD_W + 2)'(7)) >> 3);
+    offset_r    <= {1'b0, rowoff_r} + (ROWOFF_W + 1)'(left_coloff_r);
+    skip_r      <= coloff_r - left_coloff_r;
+    sub_bytes_r <= bits_to_bytes(col_bits_r);
+    sub_full_r  <= bits_to_bytes(full_bits_r);
+    sub_tail_r  <= bits_to_bytes(tail_bits_r);
     need_pair = (COORD_W + 1)'(seg_end_r >> 1);
     end_pair  = (need_pair > last_pair_r) ? last_pair_r : need_pair;
-    pairs_r <= ROWPX_W'(end_pair - first_pair_r + 1'b1);
+    pairs_r    <= ROWPX_W'(end_pair - first_pair_r + 1'b1);
     pair_rep_r <= need_pair > last_pair_r;
-    odd10_r    <= odd_r;
   end
 
   // Base plus offset, low half; segment bytes
@@ -390,121 +542,178 @@ module itb_walk_map
   logic  [         ADDR_LO_W:0] addr_lo_r;
   logic  [ROWOFF_W-ADDR_LO_W:0] offset_hi_r;
   logic  [      ROWBYTES_W-1:0] bytes11_r;
-  logic  [                 2:0] bitoff11_r;
-  logic  [         ROWPX_W-1:0] pairs11_r;
-  logic                         pair_rep11_r;
-  logic                         odd11_r;
+  logic  [      ROWBYTES_W-1:0] full11_r;
+  logic  [      ROWBYTES_W-1:0] tail11_r;
+
+  function automatic logic [ROWBYTES_W-1:0] row_bytes(logic [TILEDIM_W-1:0] px,
+                                                      logic [ROWBYTES_W-1:0] sub_bytes,
+                                                      logic [ROWPX_W-1:0] pairs, itb_fmt_e fmt);
+    case (fmt)
+      FMT_A1, FMT_MONO1, FMT_MONO2, FMT_MONO4: return sub_bytes;
+      FMT_YUV422: return ROWBYTES_W'(pairs) << 2;
+      default: return ROWBYTES_W'(col_bytes((COORD_W + 1)'(px), fmt));
+    endcase
+  endfunction
 
   always_ff @(posedge i_clk) begin
+    // verilator lint_off UNUSEDSIGNAL
+    carry_t carry;
+    // verilator lint_on UNUSEDSIGNAL
+    carry = carry_r[CLAMP+3];
     h11_r       <= h10_r;
     v11_r       <= v10_r;
-    addr_lo_r   <= {1'b0, carry_r[9].base[ADDR_LO_W-1:0]} + {1'b0, offset_r[ADDR_LO_W-1:0]};
+    addr_lo_r   <= {1'b0, carry.base[ADDR_LO_W-1:0]} + {1'b0, offset_r[ADDR_LO_W-1:0]};
     offset_hi_r <= offset_r[ROWOFF_W:ADDR_LO_W];
-    case (carry_r[9].fmt)
-      FMT_A1, FMT_MONO1, FMT_MONO2, FMT_MONO4: bytes11_r <= sub_bytes_r;
-      FMT_YUV422: bytes11_r <= ROWBYTES_W'(pairs_r) << 2;
-      default: bytes11_r <= ROWBYTES_W'(col_bytes((COORD_W + 1)'(h10_r.fetched), carry_r[9].fmt));
-    endcase
-    bitoff11_r   <= bitoff10_r;
-    pairs11_r    <= ROWPX_W'(pairs_r);
-    pair_rep11_r <= pair_rep_r;
-    odd11_r      <= odd10_r;
+    bytes11_r   <= row_bytes(h10_r.fetched, sub_bytes_r, pairs_r, carry.fmt);
+    full11_r    <= row_bytes(TILEDIM_W'(carry.rect_w), sub_full_r, '0, carry.fmt);
+    tail11_r    <= row_bytes(h10_r.tail, sub_tail_r, '0, carry.fmt);
   end
 
-  // High half of the address
-  // High half of the address
-  axis_t                      h12_r;
-  axis_t                      v12_r;
-  logic      [ROWBYTES_W-1:0] bytes12_r;
-  logic      [           2:0] bitoff12_r;
-  logic      [   ROWPX_W-1:0] pairs12_r;
-  logic                       pair_rep12_r;
-  logic                       odd12_r;
-  itb_addr_t                  addr12_r;
-
-  always_ff @(posedge i_clk) begin
-    h12_r <= h11_r;
-    v12_r <= v11_r;
-    bytes12_r <= bytes11_r;
-    bitoff12_r <= bitoff11_r;
-    pairs12_r <= pairs11_r;
-    pair_rep12_r <= pair_rep11_r;
-    odd12_r <= odd11_r;
-    addr12_r <= {
-      carry_r[10].base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(offset_hi_r) +
-          ADDR_HI_W'(addr_lo_r[ADDR_LO_W]),
-      addr_lo_r[ADDR_LO_W-1:0]
-    };
-  end
-
-  // Last stage: rows held and advanced in scan order
-  logic [TILEDIM_W-1:0] hold13_r;
-  logic [TILEDIM_W-1:0] adv13_r;
-  logic                 pair_fmt;
-
-  assign pair_fmt = carry_r[STAGES-1].fmt inside {FMT_YUV422, FMT_YUV420_2P};
-
-  always_ff @(posedge i_clk) begin
-    hold13_r <= carry_r[11].down ? v12_r.rep_hi : v12_r.rep_lo;
-    adv13_r  <= v12_r.fetched - 1'b1;
-  end
-
-  logic      [ROWBYTES_W-1:0] bytes_out_r;
-  logic      [           2:0] bitoff_out_r;
-  logic      [   ROWPX_W-1:0] pairs_out_r;
-  logic                       pair_rep_out_r;
-  logic                       odd_out_r;
-  itb_addr_t                  addr_out_r;
+  // High half of the address, rows held and advanced in scan order
   // verilator lint_off UNUSEDSIGNAL
   // The output stage keeps whole axis records. Only counts, phases and spans leave.
-  axis_t                      h13_r;
-  axis_t                      v13_r;
+  axis_t                     h12_r;
+  axis_t                     v12_r;
   // verilator lint_on UNUSEDSIGNAL
+  itb_addr_t                 addr12_r;
+  logic      [TILEDIM_W-1:0] hold12_r;
+  logic      [TILEDIM_W-1:0] adv12_r;
 
   always_ff @(posedge i_clk) begin
-    bytes_out_r    <= bytes12_r;
-    bitoff_out_r   <= bitoff12_r;
-    pairs_out_r    <= pairs12_r;
-    pair_rep_out_r <= pair_rep12_r;
-    odd_out_r      <= odd12_r;
-    addr_out_r     <= addr12_r;
-    h13_r          <= h12_r;
-    v13_r          <= v12_r;
+    // verilator lint_off UNUSEDSIGNAL
+    carry_t carry;
+    // verilator lint_on UNUSEDSIGNAL
+    carry = carry_r[CLAMP+4];
+    h12_r <= h11_r;
+    v12_r <= v11_r;
+    addr12_r <= {
+      carry.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(offset_hi_r) + ADDR_HI_W'(addr_lo_r[ADDR_LO_W]),
+      addr_lo_r[ADDR_LO_W-1:0]
+    };
+    hold12_r <= carry.repeat_en ? '0 : carry.down ? v11_r.rep_hi : v11_r.rep_lo;
+    adv12_r <= v11_r.fetched - 1'b1;
+  end
+
+  // Values that left the pipe early wait for the address
+  logic       [ROWBYTES_W-1:0] bytes_out_r;
+  logic       [ROWBYTES_W-1:0] full_out_r;
+  logic       [ROWBYTES_W-1:0] tail_out_r;
+  logic       [  COLOFF_W-1:0] skip_out_r;
+  logic       [           2:0] bitoff_out_r;
+  logic       [           2:0] left_bitoff_out_r;
+  logic       [   ROWPX_W-1:0] pairs_out_r;
+  logic                        pair_rep_out_r;
+  logic                        odd_out_r;
+  logic                        left_odd_out_r;
+  itb_coord_t                  to_wrap_out_r;
+  itb_coord_t                  wrap_rows_out_r;
+  logic       [  ROWOFF_W-1:0] wrap_delta_out_r;
+  logic       [   ROWPX_W-1:0] pairs11_r;
+  logic                        pair_rep11_r;
+  logic       [  COLOFF_W-1:0] skip11_r;
+  logic       [           2:0] bitoff10_r;
+  logic       [           2:0] bitoff11_r;
+  logic       [           2:0] left_bitoff10_r;
+  logic       [           2:0] left_bitoff11_r;
+  logic                        odd10_r;
+  logic                        odd11_r;
+  logic                        left_odd10_r;
+  logic                        left_odd11_r;
+  itb_coord_t                  to_wrap10_r;
+  itb_coord_t                  to_wrap11_r;
+  itb_coord_t                  wrap_rows10_r;
+  itb_coord_t                  wrap_rows11_r;
+  logic       [  ROWOFF_W-1:0] wrap_delta10_r;
+  logic       [  ROWOFF_W-1:0] wrap_delta11_r;
+
+  always_ff @(posedge i_clk) begin
+    bitoff10_r        <= bitoff_r;
+    left_bitoff10_r   <= left_bitoff_r;
+    odd10_r           <= odd_r;
+    left_odd10_r      <= left_odd_r;
+    to_wrap10_r       <= to_wrap9_r;
+    wrap_rows10_r     <= wrap_rows9_r;
+    wrap_delta10_r    <= wrap_delta_r;
+
+    pairs11_r         <= pairs_r;
+    pair_rep11_r      <= pair_rep_r;
+    skip11_r          <= skip_r;
+    bitoff11_r        <= bitoff10_r;
+    left_bitoff11_r   <= left_bitoff10_r;
+    odd11_r           <= odd10_r;
+    left_odd11_r      <= left_odd10_r;
+    to_wrap11_r       <= to_wrap10_r;
+    wrap_rows11_r     <= wrap_rows10_r;
+    wrap_delta11_r    <= wrap_delta10_r;
+
+    bytes_out_r       <= bytes11_r;
+    full_out_r        <= full11_r;
+    tail_out_r        <= tail11_r;
+    skip_out_r        <= skip11_r;
+    bitoff_out_r      <= bitoff11_r;
+    left_bitoff_out_r <= left_bitoff11_r;
+    pairs_out_r       <= pairs11_r;
+    pair_rep_out_r    <= pair_rep11_r;
+    odd_out_r         <= odd11_r;
+    left_odd_out_r    <= left_odd11_r;
+    to_wrap_out_r     <= to_wrap11_r;
+    wrap_rows_out_r   <= wrap_rows11_r;
+    wrap_delta_out_r  <= wrap_delta11_r;
   end
 
   // Outputs
-  assign o_valid    = valid_r[STAGES-1];
-  assign o_slot     = carry_r[STAGES-1].slot;
-  assign o_entry    = carry_r[STAGES-1].entry;
-  assign o_addr     = addr_out_r;
-  assign o_bytes    = bytes_out_r;
-  assign o_px       = ROWPX_W'(h13_r.fetched);
-  assign o_bitoff   = bitoff_out_r;
-  assign o_rep_l    = 4'(h13_r.rep_lo);
-  assign o_rep_r    = ROWPX_W'(h13_r.rep_hi);
-  assign o_odd      = pair_fmt && odd_out_r;
-  assign o_pairs    = pair_fmt ? pairs_out_r : '0;
-  assign o_pair_rep = pair_fmt && pair_rep_out_r;
-  assign o_in_w     = h13_r.count;
-  assign o_in_h     = v13_r.count;
-  assign o_h_phase  = h13_r.phase;
-  assign o_v_phase  = v13_r.phase;
-  assign o_hold     = hold13_r;
-  assign o_adv      = adv13_r;
+  logic   pair_fmt;
+  // verilator lint_off UNUSEDSIGNAL
+  // The output stage reads only the slot, entry, format and rect of the carried fields.
+  carry_t carry_out;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign carry_out     = carry_r[STAGES-1];
+  assign pair_fmt      = carry_out.fmt inside {FMT_YUV422, FMT_YUV420_2P};
+
+  assign o_valid       = valid_r[STAGES-1];
+  assign o_slot        = carry_out.slot;
+  assign o_entry       = carry_out.entry;
+  assign o_addr        = addr12_r;
+  assign o_skip        = skip_out_r;
+  assign o_bytes       = bytes_out_r;
+  assign o_px          = ROWPX_W'(h12_r.fetched);
+  assign o_bitoff      = bitoff_out_r;
+  assign o_rep_l       = 4'(h12_r.rep_lo);
+  assign o_rep_r       = ROWPX_W'(h12_r.rep_hi);
+  assign o_odd         = pair_fmt && odd_out_r;
+  assign o_pairs       = pair_fmt ? pairs_out_r : '0;
+  assign o_pair_rep    = pair_fmt && pair_rep_out_r;
+  assign o_in_w        = h12_r.count;
+  assign o_in_h        = v12_r.count;
+  assign o_h_phase     = h12_r.phase;
+  assign o_v_phase     = v12_r.phase;
+  assign o_hold        = hold12_r;
+  assign o_adv         = adv12_r;
+  assign o_row_px      = carry_out.repeat_en ? ROWPX_W'(h12_r.count) : ROWPX_W'(h12_r.fetched);
+  assign o_wrap_px     = carry_out.rect_w;
+  assign o_full_bytes  = full_out_r;
+  assign o_tail_bytes  = tail_out_r;
+  assign o_left_bitoff = left_bitoff_out_r;
+  assign o_left_odd    = pair_fmt && left_odd_out_r;
+  assign o_wrap        = carry_out.repeat_en;
+  assign o_to_wrap     = to_wrap_out_r;
+  assign o_wrap_rows   = wrap_rows_out_r;
+  assign o_wrap_delta  = wrap_delta_out_r;
 
 `ifndef SYNTHESIS
   a_fetch_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[7] |-> h8_r.fetched + h8_r.rep_lo <= h8_r.count &&
-          v8_r.fetched + v8_r.rep_lo <= v8_r.count);
+      valid_r[CLAMP] |-> h7_r.fetched + h7_r.rep_lo <= h7_r.count &&
+          v7_r.fetched + v7_r.rep_lo <= v7_r.count);
   a_fetch_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[6] && carry_r[6].rect_w != '0 && h7_r.count != '0 |-> h7_r.fetched != '0);
+      valid_r[CLAMP] && carry_r[CLAMP].rect_w != '0 && h7_r.count != '0 |-> h7_r.fetched != '0);
   a_rep_l_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[7] |-> h8_r.rep_lo < 16);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[CLAMP] |-> h7_r.rep_lo < 16);
   a_row_pixels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> 32'(o_px) <= ROW_MAX_PX && 32'(o_bytes) <= 4096);
+      o_valid |-> 32'(o_row_px) <= ROW_MAX_PX && 32'(o_bytes) <= 4096);
 `endif
 
 endmodule

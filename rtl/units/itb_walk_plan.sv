@@ -33,6 +33,7 @@ module itb_walk_plan
     input itb_coord_t                  i_u0,
     input itb_coord_t                  i_v0,
     input itb_addr_t                   i_pack_addr,
+    input itb_addr_t                   i_pack_addr1,
     input logic       [TILE_BYTES_W:0] i_pixels,
     input logic       [           2:0] i_brush_x,
     input logic       [           2:0] i_brush_y,
@@ -67,7 +68,8 @@ module itb_walk_plan
     output itb_fmt_e                   o_feed_fmt,
     output logic                       o_feed_poly_h,
     output logic                       o_feed_poly_v,
-    output logic                       o_feed_down
+    output logic                       o_feed_down,
+    output logic                       o_feed_repeat
 );
 
   localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(1) << FRAC_W;
@@ -274,7 +276,7 @@ module itb_walk_plan
         clip_en: i_job.clip_en,
         clip: i_job.clip,
         index: i_job.index,
-        addr1: i_job.dst.base1,
+        addr1: i_pack_addr1,
         stride1: i_job.dst.stride1,
         load_no: i_job.load_no
     };
@@ -309,20 +311,22 @@ module itb_walk_plan
 
   always_ff @(posedge i_clk) begin
     if (i_feed_valid) begin
-      o_feed_slot   <= i_feed_slot;
-      o_feed_u0     <= slot_u0[i_feed_slot];
-      o_feed_v0     <= slot_v0[i_feed_slot];
-      o_feed_iw     <= slot_iw[i_feed_slot];
-      o_feed_ih     <= slot_ih[i_feed_slot];
+      o_feed_slot <= i_feed_slot;
+      o_feed_u0 <= slot_u0[i_feed_slot];
+      o_feed_v0 <= slot_v0[i_feed_slot];
+      o_feed_iw <= slot_iw[i_feed_slot];
+      o_feed_ih <= slot_ih[i_feed_slot];
       o_feed_step_h <= slot_h[i_feed_slot].step;
       o_feed_step_v <= slot_v[i_feed_slot].step;
-      o_feed_rect   <= map_rect;
-      o_feed_base   <= slot_read[i_feed_slot] ? map_surf.base : '0;
+      o_feed_rect <= map_rect;
+      o_feed_base <= slot_read[i_feed_slot] ? map_surf.base : '0;
       o_feed_stride <= map_surf.stride;
-      o_feed_fmt    <= map_surf.fmt;
+      o_feed_fmt <= map_surf.fmt;
       o_feed_poly_h <= slot_h[i_feed_slot].poly;
       o_feed_poly_v <= slot_v[i_feed_slot].poly;
-      o_feed_down   <= slot_down[i_feed_slot];
+      o_feed_down <= slot_down[i_feed_slot];
+      o_feed_repeat <= i_job.repeat_en && slot_read[i_feed_slot] &&
+          sel[i_feed_slot] inside {SEL_SRC1, SEL_SRC2};
     end
   end
 
