@@ -169,6 +169,25 @@ package tb_itb_dump_pkg;
           put_bytes({path, "/", name, ".bin"}, taken[key]);
         end
 
+      // Tables in force, in the layout of the table block
+      if (d.tables != null && (d.tables.clut_loaded || d.tables.coef_loaded)) begin
+        bit [7:0] block[];
+        block = new[TBL_BYTES];
+        for (int i = 0; i < 256; i++)
+          for (int b = 0; b < 4; b++) block[TBL_CLUT+4*i+b] = d.tables.clut[i][b*8+:8];
+        for (int p = 0; p < PHASES; p++) begin
+          for (int k = 0; k < HTAPS; k++) {block[TBL_HCOEF+16*p+2*k+1], block[TBL_HCOEF+16*p+2*k]} = 16'(d.tables.hcoef[p][k]);
+          for (int k = 0; k < VTAPS; k++) {block[TBL_VCOEF+8*p+2*k+1], block[TBL_VCOEF+8*p+2*k]} = 16'(d.tables.vcoef[p][k]);
+        end
+        for (int i = 0; i < 9; i++) {block[TBL_CSC_M+2*i+1], block[TBL_CSC_M+2*i]} = 16'(d.tables.csc_m[i]);
+        for (int i = 0; i < 3; i++) begin
+          {block[TBL_CSC_P+2*i+1], block[TBL_CSC_P+2*i]} = 16'(d.tables.csc_p[i]);
+          {block[TBL_CSC_Q+2*i+1], block[TBL_CSC_Q+2*i]} = 16'(d.tables.csc_q[i]);
+        end
+        $fwrite(fd, "tables.file=tables.bin\n");
+        put_bytes({path, "/tables.bin"}, block);
+      end
+
       // Destination region from 64 bytes before the surface to 64 bytes past it
       after = new[snap.size()];
       flags = new[snap.size()];

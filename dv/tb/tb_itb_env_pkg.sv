@@ -153,8 +153,7 @@ package tb_itb_env_pkg;
       longint unsigned y_last;
       bit hit;
       if (s.solid || s.height == 0 || s.width == 0 || s.stride == 0) return 0;
-      row_bytes = (bytes_per_pixel(s.fmt) != 0) ? 64'(s.width * bytes_per_pixel(s.fmt))
-                                                : (64'(s.width) + 7) / 8;
+      row_bytes = tb_itb_pkg::row_bytes(s.fmt, s.width);
       for (longint unsigned b = lo; b < hi; b += 32) begin
         if (b + 32 <= s.base) return 0;
         y_first = (b > s.base) ? (b - s.base) / 64'(s.stride) : 0;
@@ -170,10 +169,32 @@ package tb_itb_env_pkg;
       return 1;
     endfunction
 
+    // Chroma plane of a two-plane 4:2:0 surface as a surface of byte pairs
+    static function tb_surf_t chroma_plane(tb_surf_t s);
+      tb_surf_t c;
+      c = s;
+      c.fmt = FMT_A8;
+      c.base = s.base1;
+      c.stride = s.stride1;
+      c.width = ((s.width + 1) / 2) * 2;
+      c.height = (s.height + 1) / 2;
+      if (s.fmt != FMT_YUV420_2P) c.solid = 1;
+      return c;
+    endfunction
+
     // Bytes [lo, hi) are something this job may read on stream ID id, or on any stream for -1
     function bit may_read(longint unsigned lo, longint unsigned hi, int id = -1);
       bit any;
+      bit one_source;
       any = id < 0;
+      one_source = tb_ref::reads_src1(d) && !tb_ref::reads_src2(d) && !tb_ref::reads_back(d);
+      if (!rejected && reads_surfaces && d.op != OP_FILL) begin
+        if ((any || id == 2 || (id == 4 && one_source)) && tb_ref::reads_src1(d) &&
+            surf_has(chroma_plane(d.src1), lo, hi))
+          return 1;
+        if ((any || id == 4) && tb_ref::reads_src2(d) && surf_has(chroma_plane(d.src2), lo, hi)) return 1;
+        if ((any || id == 4) && tb_ref::reads_back(d) && surf_has(chroma_plane(d.dst), lo, hi)) return 1;
+      end
       if ((any || id == 0) && lo >= (slot & ~64'h1F) && hi <= slot + DESC_BYTES) return 1;
       if (!reads_surfaces || rejected || d.op == OP_FILL) return 0;
       if ((any || id == 1) && tb_ref::reads_src1(d) && surf_has(d.src1, lo, hi)) return 1;
@@ -214,6 +235,7 @@ package tb_itb_env_pkg;
     static longint unsigned queue_write_bytes[QUEUES];
     static bit stream_check = 1;
     static tb_job last_owner;
+    static tb_tables tables[QUEUES];
     static int rd_cap[QUEUES] = '{default: 88};
 
     static function void reset_live();
@@ -773,6 +795,12 @@ package tb_itb_env_pkg;
       job.reads_surfaces = !rejected;
       job.check_data = !rejected;
       job.submit_cycle = vif.cycle;
+
+      // Table loads take effect in ring order, and a rejected job loads nothing
+      if (tb_scoreboard::tables[q] == null) tb_scoreboard::tables[q] = new();
+      if (!rejected && (d.load_clut || d.load_coef))
+        tb_scoreboard::tables[q] = tb_scoreboard::tables[q].loaded(d.table_addr, d.load_clut, d.load_coef);
+      d.tables = tb_scoreboard::tables[q];
       d.pack(words);
       for (int i = 0; i < DESC_WORDS; i++) tb_memory::wr32(job.slot + 64'(i * 4), words[i]);
       tb_scoreboard::add(job);

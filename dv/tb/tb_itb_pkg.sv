@@ -298,15 +298,103 @@ package tb_itb_pkg;
     longint unsigned base1;
   } tb_surf_t;
 
+  // Bytes per pixel for alignment and addressing, 0 for the sub-byte formats
   function automatic int bytes_per_pixel(int fmt);
     case (fmt)
-      FMT_ARGB8888: return 4;
+      FMT_ARGB8888, FMT_YUV444: return 4;
       FMT_RGB888: return 3;
-      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: return 2;
-      FMT_A8: return 1;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_YUV422: return 2;
+      FMT_A8, FMT_MONO8, FMT_CLUT8, FMT_YUV420_2P: return 1;
       default: return 0;
     endcase
   endfunction
+
+  function automatic int sub_byte_bits(int fmt);
+    case (fmt)
+      FMT_A1, FMT_MONO1: return 1;
+      FMT_MONO2: return 2;
+      FMT_MONO4: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Bytes of one plane 0 row of a surface width wide
+  function automatic longint unsigned row_bytes(int fmt, int width);
+    if (fmt == FMT_YUV422) return 64'((width + 1) / 2) * 4;
+    if (bytes_per_pixel(fmt) != 0) return 64'(width) * 64'(bytes_per_pixel(fmt));
+    return (64'(width) * 64'(sub_byte_bits(fmt)) + 7) / 8;
+  endfunction
+
+  // CSC selections
+  localparam int CSC_NONE = 0;
+  localparam int CSC_BT601_FULL = 1;
+  localparam int CSC_BT601_LIMIT = 2;
+  localparam int CSC_BT709_FULL = 3;
+  localparam int CSC_BT709_LIMIT = 4;
+  localparam int CSC_BT2020_FULL = 5;
+  localparam int CSC_BT2020_LIMIT = 6;
+  localparam int CSC_CUSTOM = 7;
+
+  // Table block layout
+  localparam int TBL_CLUT = 'h000;
+  localparam int TBL_HCOEF = 'h400;
+  localparam int TBL_VCOEF = 'h800;
+  localparam int TBL_CSC_M = 'hA00;
+  localparam int TBL_CSC_P = 'hA12;
+  localparam int TBL_CSC_Q = 'hA18;
+  localparam int TBL_BYTES = 'hA20;
+  localparam int PHASES = 64;
+  localparam int HTAPS = 8;
+  localparam int VTAPS = 4;
+
+  // Tables of one queue, as its last loads left them
+  class tb_tables;
+    bit [31:0] clut[256];
+    int        hcoef[PHASES][HTAPS];
+    int        vcoef[PHASES][VTAPS];
+    int        csc_m[9];
+    int        csc_p[3];
+    int        csc_q[3];
+    bit        clut_loaded;
+    bit        coef_loaded;
+
+    // Filter taps keep bits [9:0] as a signed value
+    static function int tap(bit [15:0] half);
+      return int'(signed'(half[9:0]));
+    endfunction
+
+    static function bit [15:0] rd16(longint unsigned addr);
+      return {tb_memory::rd8(addr + 1), tb_memory::rd8(addr)};
+    endfunction
+
+    // A copy with the tables of one block loaded over it
+    function tb_tables loaded(longint unsigned addr, bit clut_load, bit coef_load);
+      tb_tables t;
+      t = new();
+      t.clut = clut;
+      t.hcoef = hcoef;
+      t.vcoef = vcoef;
+      t.csc_m = csc_m;
+      t.csc_p = csc_p;
+      t.csc_q = csc_q;
+      t.clut_loaded = clut_loaded || clut_load;
+      t.coef_loaded = coef_loaded || coef_load;
+      if (clut_load)
+        for (int i = 0; i < 256; i++) t.clut[i] = tb_memory::rd32(addr + TBL_CLUT + 64'(4 * i));
+      if (coef_load) begin
+        for (int p = 0; p < PHASES; p++) begin
+          for (int k = 0; k < HTAPS; k++) t.hcoef[p][k] = tap(rd16(addr + TBL_HCOEF + 64'(16 * p + 2 * k)));
+          for (int k = 0; k < VTAPS; k++) t.vcoef[p][k] = tap(rd16(addr + TBL_VCOEF + 64'(8 * p + 2 * k)));
+        end
+        for (int i = 0; i < 9; i++) t.csc_m[i] = int'(signed'(rd16(addr + TBL_CSC_M + 64'(2 * i))));
+        for (int i = 0; i < 3; i++) begin
+          t.csc_p[i] = int'(signed'(rd16(addr + TBL_CSC_P + 64'(2 * i))));
+          t.csc_q[i] = int'(signed'(rd16(addr + TBL_CSC_Q + 64'(2 * i))));
+        end
+      end
+      return t;
+    endfunction
+  endclass
 
   function automatic tb_surf_t make_surf(longint unsigned base, int fmt, int width, int height,
                                          int stride = 0);
@@ -390,6 +478,9 @@ package tb_itb_pkg;
     bit [31:0]       vinv2;
     bit              raw_valid;
     bit [31:0]       raw[DESC_WORDS];
+
+    // Tables in force for the job, set when it is placed in its ring
+    tb_tables        tables;
 
     function new();
       tb_surf_t none;

@@ -61,19 +61,75 @@ package tb_itb_ref_pkg;
       if (not_modelled == "") not_modelled = what;
     endfunction
 
-    // Pixel of a surface at surface coordinates, as ARGB
-    static function bit [31:0] fetch(tb_surf_t s, int x, int y);
+    // Bit replication of an n-bit value to 8 bits
+    static function bit [7:0] widen(int unsigned v, int n);
+      case (n)
+        1: return (v != 0) ? 8'hFF : 8'h00;
+        2: return 8'(v * 85);
+        4: return 8'(v * 17);
+        5: return 8'((v << 3) | (v >> 2));
+        6: return 8'((v << 2) | (v >> 4));
+        default: return 8'(v);
+      endcase
+    endfunction
+
+    // Colour expansion of an 8-bit weight between the brush colours, alpha included
+    static function bit [31:0] expand(tb_desc d, int unsigned w);
+      bit [31:0] p;
+      for (int c = 0; c < 4; c++)
+        p[c*8+:8] = 8'(div255(d.brush_fg[c*8+:8] * w + d.brush_bg[c*8+:8] * (255 - w)));
+      return p;
+    endfunction
+
+    // n-bit pixel x of the row at byte address row, first pixel in the top bits
+    static function int unsigned sub_byte(longint unsigned row, int x, int n);
+      longint unsigned at;
+      bit [7:0] b;
+      at = 64'(x) * 64'(n);
+      b = mem8(row + at / 8);
+      return (int'(b) >> (8 - n - int'(at % 8))) & ((1 << n) - 1);
+    endfunction
+
+    static function bit [31:0] clut_entry(tb_desc d, bit [7:0] index);
+      if (d == null || d.tables == null || !d.tables.clut_loaded) begin
+        unsupported("CLUT used before any load");
+        return 0;
+      end
+      return d.tables.clut[index];
+    endfunction
+
+    // Pixel of a surface at surface coordinates, as ARGB. YUV444 comes back as
+    // {A, Y, U, V} for the CSC, and the chroma-subsampled formats go through decode_rect.
+    static function bit [31:0] fetch(tb_surf_t s, int x, int y, tb_desc d = null);
+      longint unsigned row;
       longint unsigned addr;
+      bit [15:0] h;
+      bit [31:0] p;
+      int n;
       if (s.solid) return s.base[31:0];
+      row = s.base + 64'(y) * 64'(s.stride);
+      addr = row + 64'(x) * 64'(bytes_per_pixel(s.fmt));
+      n = sub_byte_bits(s.fmt);
+      h = {mem8(addr + 1), mem8(addr)};
       case (s.fmt)
-        FMT_ARGB8888: begin
-          addr = s.base + 64'(y) * 64'(s.stride) + 64'(x) * 4;
-          return decode(s.swz, mem32(addr));
+        FMT_ARGB8888, FMT_YUV444: return decode(s.swz, mem32(addr));
+        FMT_RGB888: return {8'hFF, mem8(addr + 2), mem8(addr + 1), mem8(addr)};
+        FMT_RGB565: return {8'hFF, widen(h[15:11], 5), widen(h[10:5], 6), widen(h[4:0], 5)};
+        FMT_ARGB1555: return {widen(h[15], 1), widen(h[14:10], 5), widen(h[9:5], 5), widen(h[4:0], 5)};
+        FMT_ARGB4444: return {widen(h[15:12], 4), widen(h[11:8], 4), widen(h[7:4], 4), widen(h[3:0], 4)};
+        FMT_A8: return {mem8(addr), 24'h0};
+        FMT_A1: return {widen(sub_byte(row, x, 1), 1), 24'h0};
+        FMT_MONO1, FMT_MONO2, FMT_MONO4: begin
+          if (d == null) unsupported("colour expansion without its job");
+          else p = expand(d, widen(sub_byte(row, x, n), n));
+          return p;
         end
-        FMT_A8: begin
-          addr = s.base + 64'(y) * 64'(s.stride) + 64'(x);
-          return {mem8(addr), 24'h0};
+        FMT_MONO8: begin
+          if (d == null) unsupported("colour expansion without its job");
+          else p = expand(d, mem8(addr));
+          return p;
         end
+        FMT_CLUT8: return clut_entry(d, mem8(addr));
         default: begin
           unsupported($sformatf("source format %0d", s.fmt));
           return 0;
@@ -81,20 +137,170 @@ package tb_itb_ref_pkg;
       endcase
     endfunction
 
+    // Conversion matrix, input and output offsets of a CSC selection
+    static function void csc_params(tb_desc d, int code, bit to_rgb, output int m[9], output int p[3],
+                                    output int q[3]);
+      int yuv_rgb[6][9];
+      int rgb_yuv[6][9];
+      bit limited;
+      yuv_rgb = '{'{8192, 0, 11485, 8192, -2819, -5850, 8192, 14516, 0},
+                  '{9539, 0, 13075, 9539, -3209, -6660, 9539, 16525, 0},
+                  '{8192, 0, 12901, 8192, -1535, -3835, 8192, 15201, 0},
+                  '{9539, 0, 14686, 9539, -1747, -4366, 9539, 17305, 0},
+                  '{8192, 0, 12080, 8192, -1348, -4681, 8192, 15412, 0},
+                  '{9539, 0, 13752, 9539, -1535, -5328, 9539, 17545, 0}};
+      rgb_yuv = '{'{2449, 4809, 934, -1382, -2714, 4096, 4096, -3430, -666},
+                  '{2104, 4130, 802, -1214, -2384, 3598, 3598, -3013, -585},
+                  '{1742, 5859, 591, -939, -3157, 4096, 4096, -3720, -376},
+                  '{1496, 5032, 508, -824, -2774, 3598, 3598, -3268, -330},
+                  '{2152, 5554, 486, -1144, -2952, 4096, 4096, -3767, -329},
+                  '{1848, 4770, 417, -1005, -2593, 3598, 3598, -3309, -289}};
+      if (code == CSC_CUSTOM) begin
+        if (d == null || d.tables == null || !d.tables.coef_loaded) begin
+          unsupported("custom CSC used before any load");
+          m = '{default: 0};
+          p = '{default: 0};
+          q = '{default: 0};
+          return;
+        end
+        m = d.tables.csc_m;
+        p = d.tables.csc_p;
+        q = d.tables.csc_q;
+        return;
+      end
+      if (code < CSC_BT601_FULL || code > CSC_BT2020_LIMIT) begin
+        unsupported($sformatf("CSC code %0d", code));
+        m = '{default: 0};
+        p = '{default: 0};
+        q = '{default: 0};
+        return;
+      end
+      limited = (code % 2) == 0;
+      m = to_rgb ? yuv_rgb[code-1] : rgb_yuv[code-1];
+      if (to_rgb) begin
+        p = '{limited ? 16 : 0, 128, 128};
+        q = '{0, 0, 0};
+      end else begin
+        p = '{0, 0, 0};
+        q = '{limited ? 16 : 0, 128, 128};
+      end
+    endfunction
+
+    // Y, U, V of a source pixel {A, Y, U, V} to {A, R, G, B}
+    static function bit [31:0] csc_to_rgb(tb_desc d, int code, bit [31:0] ayuv);
+      int m[9];
+      int p[3];
+      int q[3];
+      int in_value[3];
+      int acc;
+      int value;
+      bit [31:0] o;
+      if (code == CSC_NONE) return {ayuv[31:24], ayuv[7:0], ayuv[23:16], ayuv[15:8]};
+      csc_params(d, code, 1'b1, m, p, q);
+      in_value = '{int'(ayuv[23:16]), int'(ayuv[15:8]), int'(ayuv[7:0])};
+      o[31:24] = ayuv[31:24];
+      for (int i = 0; i < 3; i++) begin
+        acc = 4096;
+        for (int k = 0; k < 3; k++) acc += m[i*3+k] * (in_value[k] - p[k]);
+        value = (acc >>> 13) + q[i];
+        o[(2-i)*8+:8] = 8'((value < 0) ? 0 : (value > 255) ? 255 : value);
+      end
+      return o;
+    endfunction
+
+    // Decoded source rect of w x h pixels, row-major, as ARGB
+    static function void decode_rect(tb_desc d, tb_surf_t s, int csc, ref bit [31:0] img[]);
+      int kx0;
+      int kx1;
+      int ky0;
+      int ky1;
+      int near;
+      int far;
+      int x;
+      int y;
+      int k;
+      int k2;
+      bit [15:0] chroma[];
+      bit [31:0] word;
+      bit [7:0] luma;
+      bit [7:0] u;
+      bit [7:0] v;
+      longint unsigned row;
+      longint unsigned row_near;
+      longint unsigned row_far;
+      int first;
+
+      img = new[s.w * s.h];
+      if (s.fmt != FMT_YUV422 && s.fmt != FMT_YUV420_2P) begin
+        for (int j = 0; j < s.h; j++)
+          for (int i = 0; i < s.w; i++) begin
+            img[j*s.w+i] = fetch(s, s.x + i, s.y + j, d);
+            if (s.fmt == FMT_YUV444) img[j*s.w+i] = csc_to_rgb(d, csc, img[j*s.w+i]);
+          end
+        return;
+      end
+
+      // Chroma samples serving the rect, upsampled with edge replication
+      kx0 = s.x >> 1;
+      kx1 = (s.x + s.w - 1) >> 1;
+      ky0 = s.y >> 1;
+      ky1 = (s.y + s.h - 1) >> 1;
+      chroma = new[kx1 - kx0 + 1];
+      first = s.swz[0] ? 1 : 0;
+      for (int j = 0; j < s.h; j++) begin
+        y = s.y + j;
+        row = s.base + 64'(y) * 64'(s.stride);
+        if (s.fmt == FMT_YUV422) begin
+          for (k = kx0; k <= kx1; k++) begin
+            word = decode(s.swz, mem32(row + 64'(4 * k)));
+            chroma[k-kx0] = {word[23:16], word[7:0]};
+          end
+        end else begin
+          near = y >> 1;
+          far = y[0] ? near + 1 : near - 1;
+          if (far < ky0) far = ky0;
+          if (far > ky1) far = ky1;
+          row_near = s.base1 + 64'(near) * 64'(s.stride1);
+          row_far = s.base1 + 64'(far) * 64'(s.stride1);
+          for (k = kx0; k <= kx1; k++) begin
+            u = 8'((3 * int'(mem8(row_near + 64'(2 * k + first))) + int'(mem8(row_far + 64'(2 * k + first))) + 2) >> 2);
+            v = 8'((3 * int'(mem8(row_near + 64'(2 * k + 1 - first))) +
+                    int'(mem8(row_far + 64'(2 * k + 1 - first))) + 2) >> 2);
+            chroma[k-kx0] = {u, v};
+          end
+        end
+        for (int i = 0; i < s.w; i++) begin
+          x = s.x + i;
+          k = x >> 1;
+          if (s.fmt == FMT_YUV422) begin
+            word = decode(s.swz, mem32(row + 64'(4 * k)));
+            luma = x[0] ? word[15:8] : word[31:24];
+          end else begin
+            luma = mem8(row + 64'(x));
+          end
+          if (!x[0]) begin
+            u = chroma[k-kx0][15:8];
+            v = chroma[k-kx0][7:0];
+          end else begin
+            k2 = (k + 1 > kx1) ? kx1 : k + 1;
+            u = 8'((int'(chroma[k-kx0][15:8]) + int'(chroma[k2-kx0][15:8]) + 1) >> 1);
+            v = 8'((int'(chroma[k-kx0][7:0]) + int'(chroma[k2-kx0][7:0]) + 1) >> 1);
+          end
+          img[j*s.w+i] = csc_to_rgb(d, csc, {8'hFF, luma, u, v});
+        end
+      end
+    endfunction
+
+    // Index into a rect of n samples, clamped or wrapped with REPEAT
+    static function int rect_index(int k, int n, bit wrap);
+      if (wrap) return ((k % n) + n) % n;
+      if (k < 0) return 0;
+      return (k > n - 1) ? n - 1 : k;
+    endfunction
+
     // Rect sample, clamped to the rect or wrapped with REPEAT
     static function bit [31:0] rect_sample(tb_surf_t s, int i, int j, bit wrap = 0);
-      int ci;
-      int cj;
-      if (wrap) begin
-        ci = i % s.w;
-        cj = j % s.h;
-      end else begin
-        ci = (i > s.w - 1) ? s.w - 1 : i;
-        cj = (j > s.h - 1) ? s.h - 1 : j;
-      end
-      if (ci < 0) ci = 0;
-      if (cj < 0) cj = 0;
-      return fetch(s, s.x + ci, s.y + cj);
+      return fetch(s, s.x + rect_index(i, s.w, wrap), s.y + rect_index(j, s.h, wrap));
     endfunction
 
     // Surfaces present and read. FILL reads nothing, and BLEND and ROP read every
@@ -164,32 +370,97 @@ package tb_itb_ref_pkg;
       end
     endfunction
 
-    // Intermediate image (wp x hp) of one source, scaled H first then V
-    static function void intermediate(tb_surf_t s, bit [31:0] hstep, bit [31:0] vstep,
-                                      bit [31:0] hinv, bit [31:0] vinv, bit hpoly, bit vpoly,
-                                      int wp, int hp, bit wrap, ref bit [31:0] img[]);
+    // One polyphase pass over a line of n inputs to n_out outputs, taps from the
+    // coefficient table of the axis (8 with T = 3 horizontally, 4 with T = 1 vertically)
+    static function void poly_line(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
+                                   input tb_desc d, input bit vertical, input int n_out,
+                                   input bit wrap, ref bit [31:0] line_out[]);
+      longint pos;
+      longint i;
+      int phase;
+      int taps;
+      int centre;
+      int coef;
+      int sum[4];
+      bit [31:0] p;
+
+      taps = vertical ? VTAPS : HTAPS;
+      centre = vertical ? 1 : 3;
+      line_out = new[n_out];
+      if (d.tables == null || !d.tables.coef_loaded) begin
+        unsupported("polyphase filtering before any coefficient load");
+        return;
+      end
+      for (int u = 0; u < n_out; u++) begin
+        pos = longint'(u) * longint'(step) + longint'(step >> 1) - 64'sh80_0000;
+        i = pos >>> 24;
+        phase = int'((pos >>> 18) & 63);
+        sum = '{default: 0};
+        for (int k = 0; k < taps; k++) begin
+          coef = vertical ? d.tables.vcoef[phase][k] : d.tables.hcoef[phase][k];
+          p = line_in[rect_index(int'(i) - centre + k, n, wrap)];
+          for (int c = 0; c < 4; c++) sum[c] += coef * int'(p[c*8+:8]);
+        end
+        for (int c = 0; c < 4; c++) begin
+          sum[c] = (sum[c] + 128) >>> 8;
+          line_out[u][c*8+:8] = 8'((sum[c] < 0) ? 0 : (sum[c] > 255) ? 255 : sum[c]);
+        end
+      end
+    endfunction
+
+    // Intermediate image (wp x hp) of source 1 or 2, scaled H first then V
+    static function void intermediate(tb_desc d, int source, int wp, int hp, ref bit [31:0] img[]);
+      tb_surf_t s;
+      bit [31:0] hstep;
+      bit [31:0] vstep;
+      bit [31:0] hinv;
+      bit [31:0] vinv;
+      bit hpoly;
+      bit vpoly;
+      bit wrap;
+      bit [31:0] rect[];
       bit [31:0] rows[][];
       bit [31:0] line_in[];
       bit [31:0] column_in[];
       bit [31:0] column_out[];
 
+      if (source == 1) begin
+        s = d.src1;
+        hstep = d.hstep1;
+        vstep = d.vstep1;
+        hinv = d.hinv1;
+        vinv = d.vinv1;
+        hpoly = d.filt[0];
+        vpoly = d.filt[1];
+        if (!s.solid) decode_rect(d, s, d.csc1, rect);
+      end else begin
+        s = d.src2;
+        hstep = d.hstep2;
+        vstep = d.vstep2;
+        hinv = d.hinv2;
+        vinv = d.vinv2;
+        hpoly = d.filt[2];
+        vpoly = d.filt[3];
+        if (!s.solid) decode_rect(d, s, d.csc2, rect);
+      end
+      wrap = d.repeat_en;
       img = new[wp * hp];
       if (s.solid) begin
         foreach (img[i]) img[i] = s.base[31:0];
         return;
       end
-      if ((hstep != STEP_ONE && hpoly) || (vstep != STEP_ONE && vpoly))
-        unsupported("polyphase scaling");
 
       // H pass on every source row of the rect
       rows = new[s.h];
+      line_in = new[s.w];
       for (int j = 0; j < s.h; j++) begin
+        for (int i = 0; i < s.w; i++) line_in[i] = rect[j*s.w+i];
         if (hstep == STEP_ONE) begin
           rows[j] = new[wp];
-          for (int u = 0; u < wp; u++) rows[j][u] = rect_sample(s, u, j, wrap);
+          for (int u = 0; u < wp; u++) rows[j][u] = line_in[rect_index(u, s.w, wrap)];
+        end else if (hpoly) begin
+          poly_line(line_in, s.w, hstep, d, 1'b0, wp, wrap, rows[j]);
         end else begin
-          line_in = new[s.w];
-          for (int i = 0; i < s.w; i++) line_in[i] = rect_sample(s, i, j, wrap);
           area_line(line_in, s.w, hstep, hinv, wp, wrap, rows[j]);
         end
       end
@@ -197,12 +468,12 @@ package tb_itb_ref_pkg;
       // V pass per column
       column_in = new[s.h];
       for (int u = 0; u < wp; u++) begin
+        for (int j = 0; j < s.h; j++) column_in[j] = rows[j][u];
         if (vstep == STEP_ONE) begin
-          for (int v = 0; v < hp; v++)
-            img[v*wp+u] = rows[wrap ? v % s.h : ((v > s.h - 1) ? s.h - 1 : v)][u];
+          for (int v = 0; v < hp; v++) img[v*wp+u] = column_in[rect_index(v, s.h, wrap)];
         end else begin
-          for (int j = 0; j < s.h; j++) column_in[j] = rows[j][u];
-          area_line(column_in, s.h, vstep, vinv, hp, wrap, column_out);
+          if (vpoly) poly_line(column_in, s.h, vstep, d, 1'b1, hp, wrap, column_out);
+          else area_line(column_in, s.h, vstep, vinv, hp, wrap, column_out);
           for (int v = 0; v < hp; v++) img[v*wp+u] = column_out[v];
         end
       end
@@ -433,6 +704,34 @@ package tb_itb_ref_pkg;
       overlay.delete();
     endfunction
 
+    // The destination rect as it stands, decoded as a source with the CSC2 selection.
+    // Chroma of a subsampled destination is upsampled over the window. Pixels
+    // outside the surface take the nearest surface pixel, and are never written.
+    static function void read_back(tb_desc d, ref bit [31:0] back[]);
+      tb_surf_t s;
+      bit [31:0] rect[];
+      int x1;
+      int y1;
+      int cx;
+      int cy;
+      s = dst_plane(d);
+      x1 = (d.dst.x + d.dst.w < d.dst.width) ? d.dst.x + d.dst.w : d.dst.width;
+      y1 = (d.dst.y + d.dst.h < d.dst.height) ? d.dst.y + d.dst.h : d.dst.height;
+      back = new[d.dst.w * d.dst.h];
+      s.x = (d.dst.x < d.dst.width) ? d.dst.x : d.dst.width - 1;
+      s.y = (d.dst.y < d.dst.height) ? d.dst.y : d.dst.height - 1;
+      s.w = (x1 > s.x) ? x1 - s.x : 1;
+      s.h = (y1 > s.y) ? y1 - s.y : 1;
+      if (s.x < 0 || s.y < 0) return;
+      decode_rect(d, s, d.csc2, rect);
+      for (int y = 0; y < d.dst.h; y++)
+        for (int x = 0; x < d.dst.w; x++) begin
+          cx = rect_index(d.dst.x + x - s.x, s.w, 1'b0);
+          cy = rect_index(d.dst.y + y - s.y, s.h, 1'b0);
+          back[y*d.dst.w+x] = rect[cy*s.w+cx];
+        end
+    endfunction
+
     // The image from memory as it stands
     static function void compute_image(tb_desc d, ref bit [31:0] result[]);
       int w;
@@ -443,6 +742,7 @@ package tb_itb_ref_pkg;
       int v;
       bit [31:0] img1[];
       bit [31:0] img2[];
+      bit [31:0] back[];
       bit [31:0] s;
       bit [31:0] dp;
       bit [31:0] o;
@@ -468,19 +768,16 @@ package tb_itb_ref_pkg;
         wp = w;
         hp = h;
       end
-      if (d.src1_en)
-        intermediate(d.src1, d.hstep1, d.vstep1, d.hinv1, d.vinv1, d.filt[0], d.filt[1], wp, hp, d.repeat_en,
-                     img1);
-      if (d.src2_en && !d.src2_is_dst)
-        intermediate(d.src2, d.hstep2, d.vstep2, d.hinv2, d.vinv2, d.filt[2], d.filt[3], wp, hp, d.repeat_en,
-                     img2);
+      if (d.src1_en) intermediate(d, 1, wp, hp, img1);
+      if (d.src2_en && !d.src2_is_dst) intermediate(d, 2, wp, hp, img2);
+      if (d.src2_en && d.src2_is_dst) read_back(d, back);
 
       for (int y = 0; y < h; y++) begin
         for (int x = 0; x < w; x++) begin
           map_mode(d.mode, x, y, wp, hp, u, v);
           s = d.src1_en ? img1[v*wp+u] : 32'h0;
           if (d.src2_is_dst) begin
-            dp = fetch(dst_plane(d), d.dst.x + x, d.dst.y + y);
+            dp = back[y*w+x];
             d_premul = d.dst.premul;
           end else begin
             dp = d.src2_en ? img2[v*wp+u] : 32'h0;
