@@ -181,6 +181,67 @@ def check_ffmpeg(job, raw, written):
     return True, f"mode {job.mode} ({FFMPEG_FILTERS[job.mode]}), {int(written.sum())} pixels exact"
 
 
+YUV_MATRICES = {1: "bt601", 2: "bt601", 3: "bt709", 4: "bt709", 5: "bt2020", 6: "bt2020"}
+
+
+def unclipped_rgb(yuv, code):
+    kr, kb = model.KR_KB[code - 1 + (code % 2)]
+    y, u, v = yuv[..., 0], yuv[..., 1] - 128.0, yuv[..., 2] - 128.0
+    if code % 2 == 0:
+        y, u, v = (y - 16.0) * 255.0 / 219.0, u * 255.0 / 224.0, v * 255.0 / 224.0
+    r = y + 2.0 * (1.0 - kr) * v
+    b = y + 2.0 * (1.0 - kb) * u
+    g = (y - kr * r - kb * b) / (1.0 - kr - kb)
+    return np.stack([r, g, b], axis=-1)
+
+
+def yuv_eligible(job):
+    """Unscaled copies of a YUV444 source through a preset that ffmpeg also has."""
+    return (job.pure_copy() and job.mode == 0 and not job.src1.solid and not job.repeat
+            and job.src1.fmt == model.YUV444 and job.csc[0] in YUV_MATRICES
+            and job.dst.fmt == model.ARGB8888 and model.tile_order(job) is None)
+
+
+def check_ffmpeg_yuv(job, raw, written):
+    """Convert the source rect with ffmpeg's matrix and range and require R, G, B within 2 codes."""
+    s = job.src1
+    rows = model.source_rows(job, s, job.before)
+    ayuv = model.argb_from_swizzle(rows[:, : s.w * 4].reshape(s.h, s.w, 4).astype(np.int64), s.swizzle)
+    planes = np.concatenate([ayuv[..., 1], ayuv[..., 2], ayuv[..., 3]]).astype(np.uint8)
+    code = job.csc[0]
+    scale = (f"scale=in_color_matrix={YUV_MATRICES[code]}:in_range={'full' if code % 2 else 'limited'}"
+             ":flags=accurate_rnd+full_chroma_int+bitexact,format=bgra")
+    command = ["ffmpeg", "-v", "error", "-nostdin", "-f", "rawvideo", "-pix_fmt", "yuv444p",
+               "-s", f"{s.w}x{s.h}", "-i", "-", "-vf", scale, "-f", "rawvideo", "-pix_fmt", "bgra", "-"]
+    run = subprocess.run(command, input=planes.tobytes(), capture_output=True, check=False)
+    if run.returncode != 0:
+        raise RuntimeError(run.stderr.decode(errors="replace").strip())
+    data = np.frombuffer(run.stdout, dtype=np.uint8)
+    if data.size != s.w * s.h * 4:
+        raise RuntimeError(f"ffmpeg returned {data.size} bytes for {s.w}x{s.h}")
+    want = data.reshape(s.h, s.w, 4)[..., [2, 1, 0]].astype(np.int64)
+    width, height = job.dst.w, job.dst.h
+    j = model.sample_index(np.arange(height), s.h, False)
+    i = model.sample_index(np.arange(width), s.w, False)
+    got = model.argb_from_swizzle(raw.astype(np.int64), job.dst.swizzle)[..., 1:]
+    error = np.abs(got - want[np.ix_(j, i)]).max(axis=-1)
+
+    # swscale wraps some colours far outside the gamut instead of clipping them, so
+    # only colours whose exact conversion stays within 0..255 are judged
+    exact = unclipped_rgb(ayuv[..., 1:].astype(np.float64), code)[np.ix_(j, i)]
+    in_gamut = ((exact >= 0.0) & (exact <= 255.0)).all(axis=-1)
+    written = written & in_gamut
+    bad = (error > 2) & written
+    worst = int(np.max(np.where(written, error, 0), initial=0))
+    if bad.any():
+        y, x = np.argwhere(bad)[0]
+        return False, (f"{int(bad.sum())} pixels more than 2 codes from ffmpeg ({YUV_MATRICES[code]} "
+                       f"{'full' if code % 2 else 'limited'}), first at ({job.dst.x + x},{job.dst.y + y}), "
+                       f"worst {worst}")
+    return True, (f"{YUV_MATRICES[code]} {'full' if code % 2 else 'limited'} range within {worst} codes of "
+                  f"ffmpeg over {int(written.sum())} in-gamut pixels")
+
+
 def describe(job):
     kinds = {model.FILL: "fill", model.BLEND: f"blend rule {job.rule}", model.ROP: f"rop 0x{job.rop3:02x}"}
     text = f"{kinds.get(job.op, job.op)} mode {job.mode} {job.dst.w}x{job.dst.h}"
@@ -201,12 +262,18 @@ def job_kind(job):
         return "overlap"
     if job.op == model.ROP:
         return "rop"
-    if job.copy_rule():
-        return "scaling" if job.scaled(1) and not job.src1.solid else "copy"
-    return "composition"
+    if not job.copy_rule():
+        return "composition"
+    if job.uses_yuv():
+        return "csc"
+    if job.polyphase(1):
+        return "polyphase"
+    if job.src1.fmt != model.ARGB8888 and not job.src1.solid:
+        return "formats"
+    return "scaling" if job.scaled(1) and not job.src1.solid else "copy"
 
 
-def check_job(path, results, yuv_jobs):
+def check_job(path, results, yuv_jobs, yuv_checked):
     name = os.path.basename(path.rstrip("/"))
     try:
         job = model.Job(path)
@@ -239,6 +306,14 @@ def check_job(path, results, yuv_jobs):
             ok, detail = False, f"ffmpeg failed: {error}"
         results.report(ok, f"ffmpeg {name}", detail)
 
+    if yuv_eligible(job) and written.any():
+        try:
+            ok, detail = check_ffmpeg_yuv(job, raw, written)
+        except (OSError, RuntimeError) as error:
+            ok, detail = False, f"ffmpeg failed: {error}"
+        results.report(ok, f"ffmpeg-yuv {name}", detail, "yuv")
+        yuv_checked.append(name)
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -258,15 +333,14 @@ def main():
     if not jobs:
         results.report(False, "dumps", f"no job dumps in {args.dump_dir}")
     yuv_jobs = []
+    yuv_checked = []
     for path in jobs:
-        check_job(path, results, yuv_jobs)
+        check_job(path, results, yuv_jobs, yuv_checked)
 
-    # YUV conversion is checked once the RTL builds YUV formats
-    if yuv_jobs:
-        results.report(False, "yuv", f"{len(yuv_jobs)} YUV jobs dumped but the YUV check is not built "
-                       f"(first {yuv_jobs[0]})")
-    else:
-        print("NOTE yuv: YUV conversion check not built, and no dumped job uses a YUV format", flush=True)
+    # Every kind of YUV job goes through the NumPy model, and ffmpeg needs at least one
+    if not yuv_checked:
+        results.report(False, "yuv", f"no dumped job is an unscaled YUV444 copy through a preset ffmpeg has "
+                       f"({len(yuv_jobs)} YUV jobs dumped)")
 
     if args.kinds:
         with open(args.kinds, "w") as handle:

@@ -42,6 +42,12 @@ class Surface:
         self.span_lo = int(fields.get(f"{name}.span_lo", "0"))
         self.row_bytes = int(fields.get(f"{name}.row_bytes", "0"))
         self.rows = int(fields.get(f"{name}.rows", "0"))
+        self.base1 = int(fields.get(f"{name}.base1", "0"), 0)
+        self.stride1 = int(fields.get(f"{name}.stride1", "0"), 0)
+        self.chroma_file = fields.get(f"{name}_p1.file")
+        self.chroma_span_lo = int(fields.get(f"{name}_p1.span_lo", "0"))
+        self.chroma_row_bytes = int(fields.get(f"{name}_p1.row_bytes", "0"))
+        self.chroma_rows = int(fields.get(f"{name}_p1.rows", "0"))
 
     @property
     def bpp(self):
@@ -91,6 +97,9 @@ class Job:
         self.dst = Surface(f, "dst")
         self.region_lo = num("region.lo")
         self.region_bytes = num("region.bytes")
+        self.load_clut = int(f.get("load_clut", "0"), 0)
+        self.load_coef = int(f.get("load_coef", "0"), 0)
+        self.tables = Tables(self.read_bin(f["tables.file"])) if "tables.file" in f else None
         self.before = self.read_bin("dst_before.bin")
         self.after = self.read_bin("dst_after.bin")
         flags = self.read_bin("flags.bin")
@@ -122,6 +131,13 @@ class Job:
     def uses_yuv(self):
         return any(fmt in YUV_FORMATS for fmt in self.formats_used())
 
+    def polyphase(self, source):
+        """Some axis of the source is filtered by the polyphase filter."""
+        hstep, vstep = self.steps[source]
+        hpoly = (self.filter >> (2 * (source - 1))) & 1
+        vpoly = (self.filter >> (2 * (source - 1) + 1)) & 1
+        return bool((hstep != STEP_ONE and hpoly) or (vstep != STEP_ONE and vpoly))
+
     def scaled(self, source):
         return self.steps[source] != (STEP_ONE, STEP_ONE)
 
@@ -143,11 +159,127 @@ class Job:
         return self.copy_rule() and not self.scaled(1)
 
 
+# Tables
+
+class Tables:
+    """CLUT, filter taps and custom CSC of a table block, as real numbers."""
+
+    def __init__(self, block):
+        block = block.astype(np.int64)
+        words = block[0:0x400].reshape(256, 4)
+        self.clut = np.stack([words[:, 3], words[:, 2], words[:, 1], words[:, 0]], axis=-1).astype(np.float64)
+
+        def halves(lo, count):
+            raw = block[lo:lo + 2 * count:2] | (block[lo + 1:lo + 2 * count:2] << 8)
+            return raw
+
+        def taps(raw):
+            value = raw & 0x3FF
+            return np.where(value >= 512, value - 1024, value) / 256.0
+
+        self.hcoef = taps(halves(0x400, 512)).reshape(64, 8)
+        self.vcoef = taps(halves(0x800, 256)).reshape(64, 4)
+
+        def signed(raw):
+            return np.where(raw >= 32768, raw - 65536, raw).astype(np.float64)
+
+        self.matrix = signed(halves(0xA00, 9)).reshape(3, 3) / 8192.0
+        self.offset_in = signed(halves(0xA12, 3))
+        self.offset_out = signed(halves(0xA18, 3))
+
+
+# Colour conversion from the standard Kr and Kb constants
+
+KR_KB = {1: (0.299, 0.114), 3: (0.2126, 0.0722), 5: (0.2627, 0.0593)}
+
+
+def yuv_to_rgb(yuv, code, job):
+    """(..., 3) Y, U, V to (..., 3) R, G, B in 0..255, unrounded."""
+    y, u, v = yuv[..., 0], yuv[..., 1], yuv[..., 2]
+    if code == 0:
+        return np.stack([v, y, u], axis=-1)
+    if code == 7:
+        if job.tables is None:
+            raise NotModelled("custom CSC without a loaded table")
+        t = job.tables
+        rgb = np.einsum("ij,...j->...i", t.matrix, yuv - t.offset_in) + t.offset_out
+        return np.clip(rgb, 0.0, 255.0)
+    if code not in (1, 2, 3, 4, 5, 6):
+        raise NotModelled(f"CSC code {code}")
+    kr, kb = KR_KB[code - 1 + (code % 2)]
+    kg = 1.0 - kr - kb
+    if code % 2 == 0:
+        luma = (y - 16.0) * 255.0 / 219.0
+        cb = (u - 128.0) * 255.0 / 224.0
+        cr = (v - 128.0) * 255.0 / 224.0
+    else:
+        luma, cb, cr = y, u - 128.0, v - 128.0
+    r = luma + 2.0 * (1.0 - kr) * cr
+    b = luma + 2.0 * (1.0 - kb) * cb
+    g = (luma - kr * r - kb * b) / kg
+    return np.clip(np.stack([r, g, b], axis=-1), 0.0, 255.0)
+
+
+def chroma_rows(surface, job):
+    """Chroma plane bytes of a two-plane 4:2:0 rect as (rows, pairs, 2) U, V."""
+    if surface.chroma_file is None:
+        raise NotModelled(f"{surface.name} chroma was not dumped")
+    data = np.fromfile(os.path.join(job.path, surface.chroma_file), dtype=np.uint8)
+    data = data.reshape(surface.chroma_rows, surface.chroma_row_bytes // 2, 2).astype(np.float64)
+    if surface.swizzle & 1:
+        data = data[..., ::-1]
+    return data
+
+
+def upsample_columns(chroma, x0, w):
+    """Pairs (..., k, 2) serving pixels x0 .. x0 + w - 1 to one value per pixel (..., w, 2).
+    Upsampled chroma is rounded to 8 bits as specified. Left unrounded, its error
+    reaches 3 LSB after the chroma gain of the limited-range matrices."""
+    x = x0 + np.arange(w)
+    k = (x >> 1) - (x0 >> 1)
+    last = chroma.shape[-2] - 1
+    near = chroma[..., k, :]
+    right = chroma[..., np.minimum(k + 1, last), :]
+    return np.where((x % 2 == 0)[:, None], near, np.floor((near + right + 1.0) / 2.0))
+
+
+def decode_yuv(surface, rows, job, code):
+    fmt, h, w = surface.fmt, rows.shape[0], surface.w
+    alpha = np.full((h, w), 255.0)
+    if fmt == YUV444:
+        pixels = rows[:, : w * 4].reshape(h, w, 4).astype(np.int64)
+        ayuv = argb_from_swizzle(pixels, surface.swizzle).astype(np.float64)
+        alpha, yuv = ayuv[..., 0], ayuv[..., 1:]
+    elif fmt == YUV422:
+        pairs = rows.reshape(h, -1, 4).astype(np.int64)
+        words = argb_from_swizzle(pairs, surface.swizzle).astype(np.float64)
+        x = surface.x + np.arange(w)
+        k = (x >> 1) - (surface.x >> 1)
+        luma = np.where(x % 2 == 0, words[:, k, 0], words[:, k, 2])
+        chroma = upsample_columns(words[..., [1, 3]], surface.x, w)
+        yuv = np.concatenate([luma[..., None], chroma], axis=-1)
+    else:
+        luma = rows[:, :w].astype(np.float64)
+        chroma = chroma_rows(surface, job)
+        y = surface.y + np.arange(h)
+        j = (y >> 1) - (surface.y >> 1)
+        far = np.clip(np.where(y % 2 == 1, j + 1, j - 1), 0, chroma.shape[0] - 1)
+        vertical = np.floor((3.0 * chroma[j] + chroma[far] + 2.0) / 4.0)
+        yuv = np.concatenate([luma[..., None], upsample_columns(vertical, surface.x, w)], axis=-1)
+    out = np.zeros((h, w, 4))
+    out[..., 0] = alpha
+    out[..., 1:] = yuv_to_rgb(yuv, code, job)
+    return out
+
+
 # Decoding
 
 def widen(value, bits):
-    value = value.astype(np.float64)
-    return np.floor(value * 255.0 / ((1 << bits) - 1) + 0.5)
+    """Bit replication to 8 bits, which for 1, 2 and 4 bits is exactly v * 255 / (2**n - 1)."""
+    value = value.astype(np.int64)
+    if bits in (5, 6):
+        return ((value << (8 - bits)) | (value >> (2 * bits - 8))).astype(np.float64)
+    return np.floor(value.astype(np.float64) * 255.0 / ((1 << bits) - 1) + 0.5)
 
 
 def argb_from_swizzle(raw, swizzle):
@@ -166,14 +298,16 @@ def swizzle_from_argb(argb, swizzle):
     return raw
 
 
-def decode_rows(surface, rows, job):
+def decode_rows(surface, rows, job, code=0):
     """Decode rows (h, row_bytes) of a rect to ARGB values 0..255 as float (h, w, 4)."""
     fmt, h, w = surface.fmt, rows.shape[0], surface.w
     out = np.zeros((h, w, 4))
     if fmt in YUV_FORMATS:
-        raise NotModelled("YUV source (not built)")
+        return decode_yuv(surface, rows, job, code)
     if fmt == CLUT8:
-        raise NotModelled("CLUT8 source")
+        if job.tables is None:
+            raise NotModelled("CLUT8 source without a loaded CLUT")
+        return job.tables.clut[rows[:, :w].astype(np.int64)]
     if fmt in SUB_BYTE_BITS:
         bits = SUB_BYTE_BITS[fmt]
         unpacked = np.unpackbits(rows, axis=1)
@@ -245,10 +379,10 @@ def source_rows(job, surface, region):
     return rows
 
 
-def decode_source(job, surface, region):
+def decode_source(job, surface, region, code=0):
     if surface.solid:
         return np.broadcast_to(solid_color(surface.base & 0xFFFFFFFF), (1, 1, 4)).copy()
-    return decode_rows(surface, source_rows(job, surface, region), job)
+    return decode_rows(surface, source_rows(job, surface, region), job, code)
 
 
 # Scaling
@@ -274,20 +408,46 @@ def area_weights(step, n_out, n_in, wrap):
     return weights
 
 
+def poly_weights(step, n_out, n_in, wrap, coef, centre):
+    """Row u holds the polyphase taps at the centre of output pixel u."""
+    weights = np.zeros((n_out, n_in))
+    for u in range(n_out):
+        pos = u * step + (step >> 1) - (1 << 23)
+        i, phase = pos >> 24, (pos >> 18) & 63
+        k = np.arange(coef.shape[1])
+        np.add.at(weights[u], sample_index(i - centre + k, n_in, wrap), coef[phase])
+    return weights
+
+
 def intermediate(job, surface, source, region):
-    """Source image scaled to the W' x H' intermediate image, unrounded."""
+    """Source image scaled to the W' x H' intermediate image. Area passes are unrounded.
+    A polyphase pass takes 8-bit samples and clamps, and the horizontal one rounds,
+    because the filter is specified on 8-bit samples and taps with negative lobes
+    amplify any error of their input."""
     wp, hp = job.image_size()
-    pixels = decode_source(job, surface, region)
+    pixels = decode_source(job, surface, region, job.csc[source - 1])
     if surface.solid:
         return np.broadcast_to(pixels[0, 0], (hp, wp, 4)).copy()
     hstep, vstep = job.steps[source]
-    hpoly = (job.filter >> (2 * (source - 1))) & 1
-    vpoly = (job.filter >> (2 * (source - 1) + 1)) & 1
-    if (hstep != STEP_ONE and hpoly) or (vstep != STEP_ONE and vpoly):
-        raise NotModelled("polyphase filtering (not built)")
-    horizontal = area_weights(hstep, wp, surface.w, job.repeat)
-    vertical = area_weights(vstep, hp, surface.h, job.repeat)
-    return np.einsum("vj,jic,ui->vuc", vertical, pixels, horizontal)
+    hpoly = (job.filter >> (2 * (source - 1))) & 1 and hstep != STEP_ONE
+    vpoly = (job.filter >> (2 * (source - 1) + 1)) & 1 and vstep != STEP_ONE
+    if (hpoly or vpoly) and job.tables is None:
+        raise NotModelled("polyphase filtering without loaded coefficients")
+    if hpoly or vpoly:
+        pixels = np.floor(pixels + 0.5)
+    if hpoly:
+        horizontal = poly_weights(hstep, wp, surface.w, job.repeat, job.tables.hcoef, 3)
+    else:
+        horizontal = area_weights(hstep, wp, surface.w, job.repeat)
+    if vpoly:
+        vertical = poly_weights(vstep, hp, surface.h, job.repeat, job.tables.vcoef, 1)
+    else:
+        vertical = area_weights(vstep, hp, surface.h, job.repeat)
+    rows = np.einsum("jic,ui->juc", pixels, horizontal)
+    if hpoly:
+        rows = np.clip(np.floor(rows + 0.5), 0.0, 255.0)
+    image = np.einsum("vj,juc->vuc", vertical, rows)
+    return np.clip(image, 0.0, 255.0) if vpoly else image
 
 
 def map_mode(mode, width, height):
@@ -423,6 +583,11 @@ def compute_image(job, region):
     scaled = (job.src1_en and job.scaled(1) and not job.src1.solid) or \
              (job.src2_en and not job.src2_is_dst and job.scaled(2) and not job.src2.solid)
 
+    # Colour conversion is held to 2 LSB like scaling. Bit replication and colour
+    # expansion round differently from the real-valued widening, by up to 1 LSB.
+    scaled = scaled or job.uses_yuv()
+    widened = any(fmt not in (ARGB8888, A8, RGB888, CLUT8) for fmt in job.formats_used()[1:])
+
     if job.op == ROP:
         ys, xs = np.meshgrid(job.dst.y + np.arange(height), job.dst.x + np.arange(width), indexing="ij")
         bit = ((ys + job.brush_oy) & 7) * 8 + ((xs + job.brush_ox) & 7)
@@ -440,7 +605,7 @@ def compute_image(job, region):
     mask = mask_values(job, region) if job.mask_en else None
     premult = compose(job, source, dest, mask)
     tolerance = 2 if scaled else 1
-    if job.pure_copy() and not scaled:
+    if job.pure_copy() and not scaled and not widened:
         tolerance = 0
     if job.dst.premult:
         return Expected(premult * 255.0, tolerance)

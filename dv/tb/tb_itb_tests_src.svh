@@ -566,6 +566,7 @@
       bit no_other[];
       longint unsigned lo;
       longint unsigned hi;
+      longint unsigned addr;
       int formats[15];
       formats = '{FMT_ARGB8888, FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_A1, FMT_MONO1,
                   FMT_MONO2, FMT_MONO4, FMT_MONO8, FMT_CLUT8, FMT_YUV444, FMT_YUV422, FMT_YUV420_2P};
@@ -613,8 +614,11 @@
         for (int y = 0; y < d.dst.h; y++)
           for (int x = 0; x < d.dst.w; x++)
             if (tb_ref::in_window(d, d.dst.x + x, d.dst.y + y))
-              tb_memory::wr32(d.dst.base + 64'(d.dst.y + y) * 64'(d.dst.stride) + 64'(d.dst.x + x) * 4,
-                              expected[y*d.dst.w+x]);
+              for (int b = 0; b < 4; b++) begin
+                addr = d.dst.base + 64'(d.dst.y + y) * 64'(d.dst.stride) + 64'(d.dst.x + x) * 4 + 64'(b);
+                tb_memory::wr8(addr, expected[y*d.dst.w+x][b*8+:8]);
+                if (tb_itb_dump_pkg::tb_dump::active()) tb_itb_dump_pkg::tb_dump::wrote(5000 + i, addr, expected[y*d.dst.w+x][b*8+:8]);
+              end
         if (tb_itb_dump_pkg::tb_dump::active())
           tb_itb_dump_pkg::tb_dump::finish(tb_run::test_name, tb_run::seed, 5000 + i, 0, i, d, lo, snapshot, no_other);
       end
