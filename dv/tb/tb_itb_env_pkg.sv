@@ -75,6 +75,9 @@ package tb_itb_env_pkg;
     bit [SID_W-1:0]  sid;
     bit [2:0]        prot;
     bit [31:0]       exp[];
+    bit              bytewise;
+    bit [7:0]        exp_bytes[longint unsigned];
+    longint unsigned stream_read_bytes[READ_STREAMS];
     bit              check_data;
     longint unsigned snap_lo;
     bit [7:0]        snap[];
@@ -112,17 +115,24 @@ package tb_itb_env_pkg;
       if (addr < d.dst.base) return 0;
       off = addr - d.dst.base;
       y = int'(off / 64'(d.dst.stride));
-      x = int'((off % 64'(d.dst.stride)) / 4);
+      x = int'((off % 64'(d.dst.stride)) / 64'((bytes_per_pixel(d.dst.fmt) > 0) ? bytes_per_pixel(d.dst.fmt) : 1));
       return y < d.dst.height && x < d.dst.width;
     endfunction
 
     function bit in_window(longint unsigned addr, output int x, output int y);
+      if (bytewise) begin
+        x = 0;
+        y = 0;
+        void'(in_dst_surface(addr, x, y));
+        return !rejected && exp_bytes.exists(addr);
+      end
       if (rejected || !in_dst_surface(addr, x, y)) return 0;
       return tb_ref::in_window(d, x, y);
     endfunction
 
     function bit [7:0] expected_byte(longint unsigned addr, int x, int y);
       longint unsigned off;
+      if (bytewise) return exp_bytes[addr];
       off = addr - d.dst.base;
       return exp[(y - d.dst.y) * d.dst.w + (x - d.dst.x)][(off%4)*8+:8];
     endfunction
@@ -136,7 +146,7 @@ package tb_itb_env_pkg;
       int x;
       int y;
       if (rejected) return 0;
-      for (longint unsigned a = lo; a < hi; a += 4)
+      for (longint unsigned a = lo; a < hi; a += bytewise ? 1 : 4)
         if (in_window(a, x, y)) return 1;
       return 0;
     endfunction
@@ -216,6 +226,13 @@ package tb_itb_env_pkg;
     static tb_job last_owner;
     static int rd_cap[QUEUES] = '{default: 88};
 
+    // Write beats at a change of queue, for the switch gap
+    static longint unsigned w_last_cycle;
+    static int w_last_queue;
+    static int w_switches;
+    static longint unsigned w_switch_end[$];
+    static longint unsigned w_switch_gap[$];
+
     static function void reset_live();
       for (int q = 0; q < QUEUES; q++) begin
         live_sid[q] = SID_W'(q);
@@ -226,7 +243,11 @@ package tb_itb_env_pkg;
     // Register a submitted job
     static function void add(tb_job job);
       job.window_bytes = 0;
-      if (!job.rejected)
+      job.bytewise = !job.rejected && job.d.dst.fmt != FMT_ARGB8888;
+      if (job.bytewise) begin
+        tb_ref::dst_bytes(job.d, 0, job.exp_bytes);
+        job.window_bytes = job.exp_bytes.size();
+      end else if (!job.rejected)
         for (int y = job.d.dst.y; y < job.d.dst.y + job.d.dst.h; y++)
           for (int x = job.d.dst.x; x < job.d.dst.x + job.d.dst.w; x++)
             if (tb_ref::in_window(job.d, x, y)) job.window_bytes += 4;
@@ -246,7 +267,12 @@ package tb_itb_env_pkg;
       job.prepared = 1;
       if (tb_dump::active()) tb_dump::capture(job.serial, job.d);
       tb_ref::not_modelled = "";
-      if (job.check_data) begin
+      if (job.check_data && job.bytewise) begin
+        tb_ref::dst_bytes(job.d, 1, job.exp_bytes);
+        if (tb_ref::not_modelled != "")
+          tb_run::fail($sformatf("%s uses a feature the reference model does not cover: %s",
+                                 job.name(), tb_ref::not_modelled));
+      end else if (job.check_data) begin
         tb_ref::compute(job.d, job.exp);
         if (tb_ref::not_modelled != "")
           tb_run::fail($sformatf("%s uses a feature the reference model does not cover: %s",
@@ -356,6 +382,7 @@ package tb_itb_env_pkg;
         return -1;
       end
       queue_read_bytes[owner.queue] += 64'(beats * 32);
+      if (id >= 0 && id < READ_STREAMS) owner.stream_read_bytes[id] += 64'(beats * 32);
       last_owner = owner;
       if (id == 0) return -1;
       if (owner.first_read_cycle == 0) owner.first_read_cycle = cycle;
@@ -438,6 +465,13 @@ package tb_itb_env_pkg;
       tb_job owner;
       bit [7:0] expected;
       queue_write_bytes[queue] += 64'($countones(strb));
+      if (w_last_cycle != 0 && queue != w_last_queue) begin
+        w_switches++;
+        w_switch_end.push_back(cycle);
+        w_switch_gap.push_back(cycle - w_last_cycle);
+      end
+      w_last_cycle = cycle;
+      w_last_queue = queue;
       for (int b = 0; b < 32; b++) begin
         if (!strb[b]) continue;
         a = addr + 64'(b);
@@ -491,7 +525,7 @@ package tb_itb_env_pkg;
             owner.mismatch = $sformatf(
                 "test %s seed %0d %s: first wrong byte 0x%010h pixel (%0d,%0d) expected 0x%02h actual 0x%02h (pixel expected 0x%08h)",
                 tb_run::test_name, tb_run::seed, owner.name(), a, x, y, expected, data[b*8+:8],
-                owner.exp[(y-owner.d.dst.y)*owner.d.dst.w+(x-owner.d.dst.x)]);
+                owner.bytewise ? 32'h0 : owner.exp[(y-owner.d.dst.y)*owner.d.dst.w+(x-owner.d.dst.x)]);
             tb_run::fail(owner.mismatch);
           end
         end

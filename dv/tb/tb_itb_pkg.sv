@@ -303,7 +303,9 @@ package tb_itb_pkg;
       FMT_ARGB8888: return 4;
       FMT_RGB888: return 3;
       FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: return 2;
-      FMT_A8: return 1;
+      FMT_A8, FMT_MONO8, FMT_CLUT8, FMT_YUV420_2P: return 1;
+      FMT_YUV444: return 4;
+      FMT_YUV422: return 2;
       default: return 0;
     endcase
   endfunction

@@ -327,10 +327,16 @@ package tb_itb_ref_pkg;
       return 2;
     endfunction
 
-    // Expected destination words of the whole rect, row-major, before the write rule.
-    // A job whose read plane meets its destination and is no plain translation runs
-    // as tiles in a fixed order, each reading memory as the earlier tiles left it.
+    // Expected ARGB8888 words of the whole rect, row-major, before the write rule
     static function void compute(tb_desc d, ref bit [31:0] result[]);
+      render(d, result);
+      foreach (result[i]) result[i] = encode(d.dst.swz, result[i]);
+    endfunction
+
+    // Computed ARGB of the whole rect, row-major. A job whose read plane meets its
+    // destination and is no plain translation runs as tiles in a fixed order, each
+    // reading memory as the earlier tiles left it.
+    static function void render(tb_desc d, ref bit [31:0] result[]);
       longint unsigned dlo;
       longint unsigned dhi;
       int wx0;
@@ -351,8 +357,6 @@ package tb_itb_ref_pkg;
       bit bottom_up;
       int bx;
       int by;
-      longint unsigned addr;
-      bit [31:0] word;
       bit s_read;
       bit d_read;
 
@@ -386,7 +390,8 @@ package tb_itb_ref_pkg;
         return;
       end
       translation = translation && flagged == 1 && !d.repeat_en && plane.base == d.dst.base &&
-                    plane.stride == d.dst.stride && bytes_per_pixel(plane.fmt) == 4;
+                    plane.stride == d.dst.stride &&
+                    bytes_per_pixel(plane.fmt) == bytes_per_pixel(d.dst.fmt);
       if (translation) begin
         compute_image(d, result);
         return;
@@ -402,6 +407,8 @@ package tb_itb_ref_pkg;
         if (d.vstep2 > largest) largest = d.vstep2;
       end
       ts = tile_side(largest);
+      if (d.dst.fmt == FMT_YUV422 || d.dst.fmt == FMT_YUV420_2P)
+        unsupported("serialized overlap on a subsampled destination");
       right_to_left = 0;
       bottom_up = 0;
       if (plane.base == d.dst.base && plane.stride == d.dst.stride) begin
@@ -418,16 +425,11 @@ package tb_itb_ref_pkg;
         for (int col = 0; col < tiles_x; col++) begin
           bx = tx0 + ts * (right_to_left ? tiles_x - 1 - col : col);
           compute_image(d, tile_result);
-          for (int y = by; y < by + ts; y++) begin
-            for (int x = bx; x < bx + ts; x++) begin
-              if (x < wx0 || x >= wx1 || y < wy0 || y >= wy1) continue;
-              word = tile_result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)];
-              result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)] = word;
-              if (!in_window(d, x, y)) continue;
-              addr = d.dst.base + 64'(y) * 64'(d.dst.stride) + 64'(x) * 4;
-              for (int b = 0; b < 4; b++) overlay[addr+64'(b)] = word[b*8+:8];
-            end
-          end
+          for (int y = by; y < by + ts; y++)
+            for (int x = bx; x < bx + ts; x++)
+              if (x >= wx0 && x < wx1 && y >= wy0 && y < wy1)
+                result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)] = tile_result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)];
+          pack_rect(d, tile_result, bx, by, bx + ts, by + ts, 1, overlay);
         end
       end
       overlay.delete();
@@ -456,9 +458,8 @@ package tb_itb_ref_pkg;
       h = d.dst.h;
       result = new[w * h];
       if (w == 0 || h == 0) return;
-      if (d.dst.fmt != FMT_ARGB8888) unsupported($sformatf("destination format %0d", d.dst.fmt));
       if (d.op == OP_FILL) begin
-        foreach (result[i]) result[i] = encode(d.dst.swz, d.fill);
+        foreach (result[i]) result[i] = d.fill;
         return;
       end
       if (d.mode == 1 || d.mode == 3 || d.mode == 6 || d.mode == 7) begin
@@ -486,7 +487,7 @@ package tb_itb_ref_pkg;
             dp = d.src2_en ? img2[v*wp+u] : 32'h0;
             d_premul = d.src2.premul;
           end
-          m = (d.op == OP_BLEND && d.mask_en) ? int'(rect_sample(d.mask, x, y) >> 24) : 255;
+          m = (d.op == OP_BLEND && d.mask_en) ? mask_alpha(d, x, y) : 255;
           if (d.op == OP_BLEND) begin
             o = blend(d, s, d.src1.premul, dp, d_premul, m);
           end else if (d.op == OP_ROP) begin
@@ -498,9 +499,243 @@ package tb_itb_ref_pkg;
             unsupported($sformatf("operation %0d", d.op));
             o = 0;
           end
-          result[y*w+x] = encode(d.dst.swz, o);
+          result[y*w+x] = o;
         end
       end
+    endfunction
+
+    // Mask alpha of image pixel (x,y), clamped to the mask rect
+    static function int unsigned mask_alpha(tb_desc d, int x, int y);
+      int mx;
+      int my;
+      longint unsigned bit_addr;
+      bit [7:0] byte_value;
+      if (d.mask.solid) return d.mask.base[31:24];
+      mx = d.mask.x + ((x > d.mask.w - 1) ? d.mask.w - 1 : x);
+      my = d.mask.y + ((y > d.mask.h - 1) ? d.mask.h - 1 : y);
+      if (d.mask.fmt == FMT_A1) begin
+        bit_addr = 8 * (d.mask.base + 64'(my) * 64'(d.mask.stride)) + 64'(mx);
+        byte_value = mem8(bit_addr >> 3);
+        return byte_value[7-int'(bit_addr%8)] ? 255 : 0;
+      end
+      return fetch(d.mask, mx, my) >> 24;
+    endfunction
+
+    // Destination packing
+
+    static function void window(tb_desc d, output int x0, output int y0, output int x1, output int y1);
+      x0 = d.dst.x;
+      y0 = d.dst.y;
+      x1 = (d.dst.x + d.dst.w < d.dst.width) ? d.dst.x + d.dst.w : d.dst.width;
+      y1 = (d.dst.y + d.dst.h < d.dst.height) ? d.dst.y + d.dst.h : d.dst.height;
+    endfunction
+
+    static function int dither_threshold(int x, int y);
+      int matrix[16];
+      matrix = '{0, 8, 2, 10, 12, 4, 14, 6, 3, 11, 1, 9, 15, 7, 13, 5};
+      return matrix[(y&3)*4+(x&3)];
+    endfunction
+
+    // Component c keeping 8 - k bits, raised by the ordered threshold first with DITHER
+    static function int unsigned reduce(int unsigned c, int k, bit dither, int x, int y);
+      int unsigned raised;
+      raised = c;
+      if (dither) raised = c + (dither_threshold(x, y) >> (4 - k));
+      if (raised > 255) raised = 255;
+      return raised >> k;
+    endfunction
+
+    // RGB-to-YUV matrix, input and output offsets of the CSCD selection
+    static function void dst_matrix(tb_desc d, output int m[9], output int p[3], output int q[3]);
+      p = '{0, 0, 0};
+      q = '{0, 128, 128};
+      case (d.cscd)
+        1: m = '{2449, 4809, 934, -1382, -2714, 4096, 4096, -3430, -666};
+        2: m = '{2104, 4130, 802, -1214, -2384, 3598, 3598, -3013, -585};
+        3: m = '{1742, 5859, 591, -939, -3157, 4096, 4096, -3720, -376};
+        4: m = '{1496, 5032, 508, -824, -2774, 3598, 3598, -3268, -330};
+        5: m = '{2152, 5554, 486, -1144, -2952, 4096, 4096, -3767, -329};
+        6: m = '{1848, 4770, 417, -1005, -2593, 3598, 3598, -3309, -289};
+        7: begin
+          // Tables stay with the queue, so only a job that loads them is modelled
+          if (!d.load_coef) unsupported("custom destination CSC without a table load in the job");
+          for (int i = 0; i < 9; i++)
+            m[i] = int'($signed({mem8(d.table_addr + 64'h0A01 + 64'(2 * i)), mem8(d.table_addr + 64'h0A00 + 64'(2 * i))}));
+          for (int i = 0; i < 3; i++) begin
+            p[i] = int'($signed({mem8(d.table_addr + 64'h0A13 + 64'(2 * i)), mem8(d.table_addr + 64'h0A12 + 64'(2 * i))}));
+            q[i] = int'($signed({mem8(d.table_addr + 64'h0A19 + 64'(2 * i)), mem8(d.table_addr + 64'h0A18 + 64'(2 * i))}));
+          end
+          return;
+        end
+        default: begin
+          m = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+          if (d.cscd != 0) unsupported($sformatf("destination CSC %0d", d.cscd));
+        end
+      endcase
+      if (d.cscd == 2 || d.cscd == 4 || d.cscd == 6) q[0] = 16;
+    endfunction
+
+    // ARGB to {A, Y, U, V}. NONE maps G to Y, B to U and R to V.
+    static function bit [31:0] to_yuv(tb_desc d, bit [31:0] argb);
+      int m[9];
+      int p[3];
+      int q[3];
+      int in[3];
+      int sum;
+      int value;
+      bit [31:0] o;
+      if (d.cscd == 0) return {argb[31:24], argb[15:8], argb[7:0], argb[23:16]};
+      dst_matrix(d, m, p, q);
+      in = '{int'(argb[23:16]), int'(argb[15:8]), int'(argb[7:0])};
+      o[31:24] = argb[31:24];
+      for (int i = 0; i < 3; i++) begin
+        sum = m[3*i] * (in[0] - p[0]) + m[3*i+1] * (in[1] - p[1]) + m[3*i+2] * (in[2] - p[2]) + 4096;
+        value = (sum >>> 13) + q[i];
+        if (value < 0) value = 0;
+        if (value > 255) value = 255;
+        o[(2-i)*8+:8] = 8'(value);
+      end
+      return o;
+    endfunction
+
+    // Chroma of the pair whose even pixel is x, filtered along the row of the window
+    static function bit [15:0] pair_chroma(tb_desc d, const ref bit [31:0] argb[], input int x, input int y,
+                                           input int x_left);
+      bit [31:0] left;
+      bit [31:0] centre;
+      bit [31:0] right;
+      int row;
+      row = (y - d.dst.y) * d.dst.w - d.dst.x;
+      centre = to_yuv(d, argb[row+x]);
+      left = (x == x_left) ? centre : to_yuv(d, argb[row+x-1]);
+      right = to_yuv(d, argb[row+x+1]);
+      return {8'((left[15:8] + 2 * centre[15:8] + right[15:8] + 2) >> 2),
+              8'((left[7:0] + 2 * centre[7:0] + right[7:0] + 2) >> 2)};
+    endfunction
+
+    static function void put16(ref bit [7:0] bytes[longint unsigned], input longint unsigned addr,
+                               input bit [15:0] value);
+      bytes[addr] = value[7:0];
+      bytes[addr+1] = value[15:8];
+    endfunction
+
+    static function void put32(ref bit [7:0] bytes[longint unsigned], input longint unsigned addr,
+                               input bit [31:0] value);
+      for (int b = 0; b < 4; b++) bytes[addr+64'(b)] = value[b*8+:8];
+    endfunction
+
+    // Bytes written for the pixels of [x0,x1) x [y0,y1) that the job writes. Without
+    // values only the addresses matter and argb is not read.
+    static function void pack_rect(tb_desc d, const ref bit [31:0] argb[], input int x0, input int y0,
+                                   input int x1, input int y1, input bit values,
+                                   ref bit [7:0] bytes[longint unsigned]);
+      int wx0;
+      int wy0;
+      int wx1;
+      int wy1;
+      int bpp;
+      bit [31:0] p;
+      bit [31:0] yuv;
+      bit [31:0] next;
+      bit [15:0] top;
+      bit [15:0] bottom;
+      bit [15:0] word;
+      int unsigned gray;
+      longint unsigned addr;
+      longint unsigned row;
+
+      window(d, wx0, wy0, wx1, wy1);
+      if (x0 < wx0) x0 = wx0;
+      if (y0 < wy0) y0 = wy0;
+      if (x1 > wx1) x1 = wx1;
+      if (y1 > wy1) y1 = wy1;
+      bpp = bytes_per_pixel(d.dst.fmt);
+      for (int y = y0; y < y1; y++) begin
+        row = d.dst.base + 64'(y) * 64'(d.dst.stride);
+        for (int x = x0; x < x1; x++) begin
+          if (!in_window(d, x, y)) continue;
+          p = values ? argb[(y-d.dst.y)*d.dst.w+(x-d.dst.x)] : 32'h0;
+          addr = row + 64'(x * bpp);
+          case (d.dst.fmt)
+            FMT_ARGB8888: put32(bytes, addr, encode(d.dst.swz, p));
+            FMT_RGB888: begin
+              bytes[addr] = p[7:0];
+              bytes[addr+1] = p[15:8];
+              bytes[addr+2] = p[23:16];
+            end
+            FMT_RGB565: begin
+              word[15:11] = 5'(reduce(p[23:16], 3, d.dither, x, y));
+              word[10:5] = 6'(reduce(p[15:8], 2, d.dither, x, y));
+              word[4:0] = 5'(reduce(p[7:0], 3, d.dither, x, y));
+              put16(bytes, addr, word);
+            end
+            FMT_ARGB1555: begin
+              word[15] = p[31];
+              word[14:10] = 5'(reduce(p[23:16], 3, d.dither, x, y));
+              word[9:5] = 5'(reduce(p[15:8], 3, d.dither, x, y));
+              word[4:0] = 5'(reduce(p[7:0], 3, d.dither, x, y));
+              put16(bytes, addr, word);
+            end
+            FMT_ARGB4444: begin
+              word[15:12] = p[31:28];
+              word[11:8] = 4'(reduce(p[23:16], 4, d.dither, x, y));
+              word[7:4] = 4'(reduce(p[15:8], 4, d.dither, x, y));
+              word[3:0] = 4'(reduce(p[7:0], 4, d.dither, x, y));
+              put16(bytes, addr, word);
+            end
+            FMT_A8: bytes[addr] = p[31:24];
+            FMT_MONO8: begin
+              gray = (2449 * p[23:16] + 4809 * p[15:8] + 934 * p[7:0] + 4096) >> 13;
+              bytes[addr] = 8'(gray);
+            end
+            FMT_YUV444: put32(bytes, addr, encode(d.dst.swz, values ? to_yuv(d, p) : 32'h0));
+            FMT_YUV422: begin
+              // One pair word from its even pixel, with both lumas and the filtered chroma
+              if ((x & 1) != 0) continue;
+              addr = row + 64'(4 * (x >> 1));
+              if (values) begin
+                yuv = to_yuv(d, p);
+                next = to_yuv(d, argb[(y-d.dst.y)*d.dst.w+(x+1-d.dst.x)]);
+                top = pair_chroma(d, argb, x, y, wx0);
+                put32(bytes, addr, encode(d.dst.swz, {yuv[23:16], top[15:8], next[23:16], top[7:0]}));
+              end else begin
+                put32(bytes, addr, 32'h0);
+              end
+            end
+            FMT_YUV420_2P: begin
+              yuv = values ? to_yuv(d, p) : 32'h0;
+              bytes[addr] = yuv[23:16];
+              if ((x & 1) == 0 && (y & 1) == 0) begin
+                addr = d.dst.base1 + 64'(y >> 1) * 64'(d.dst.stride1) + 64'(x);
+                if (values) begin
+                  top = pair_chroma(d, argb, x, y, wx0);
+                  bottom = pair_chroma(d, argb, x, y + 1, wx0);
+                  word = {8'((top[15:8] + bottom[15:8] + 1) >> 1), 8'((top[7:0] + bottom[7:0] + 1) >> 1)};
+                end else begin
+                  word = 16'h0;
+                end
+                // Swizzle bit 0 set puts V first (NV21)
+                put16(bytes, addr, d.dst.swz[0] ? {word[15:8], word[7:0]} : {word[7:0], word[15:8]});
+              end
+            end
+            default: unsupported($sformatf("destination format %0d", d.dst.fmt));
+          endcase
+        end
+      end
+    endfunction
+
+    // Every byte the job writes, with its value or, without values, as a placeholder
+    static function void dst_bytes(tb_desc d, bit values, ref bit [7:0] bytes[longint unsigned]);
+      bit [31:0] argb[];
+      int wx0;
+      int wy0;
+      int wx1;
+      int wy1;
+      bytes.delete();
+      window(d, wx0, wy0, wx1, wy1);
+      if (wx1 <= wx0 || wy1 <= wy0) return;
+      if (values) render(d, argb);
+      pack_rect(d, argb, wx0, wy0, wx1, wy1, values, bytes);
     endfunction
   endclass
 
