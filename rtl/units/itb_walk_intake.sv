@@ -49,6 +49,19 @@ module itb_walk_intake
     IN_WRITE
   } intake_state_e;
 
+  // Extra read cost per pixel of a wrapped source, in bytes: every wrapped
+  // segment may start and end in a partial beat, which is 64 / w bytes per pixel
+  // of a w-pixel rect row, rounded up to a power of two.
+  function automatic logic [6:0] wrap_cost(itb_coord_t width);
+    if (width >= 14'd64) return 7'd1;
+    if (width >= 14'd32) return 7'd2;
+    if (width >= 14'd16) return 7'd4;
+    if (width >= 14'd8) return 7'd8;
+    if (width >= 14'd4) return 7'd16;
+    if (width >= 14'd2) return 7'd32;
+    return 7'd64;
+  endfunction
+
   // Step exponent, ceil(log2(step)) above one
   function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] below;
@@ -88,6 +101,9 @@ module itb_walk_intake
   itb_coord_t                 in_surf_h_r;
   logic          [GRID_W-1:0] in_grid_r;
   logic                       in_pair_dst_r;
+  logic                       in_repeat_r;
+  itb_coord_t                 in_w1_r;
+  itb_coord_t                 in_w2_r;
   logic          [       3:0] in_clip_en_r;
   itb_rect_t     [       3:0] in_clip_r;
   itb_mode_e                  in_mode_r;
@@ -135,6 +151,9 @@ module itb_walk_intake
       in_surf_h_r   <= i_job.dst.surf_h;
       in_grid_r     <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
       in_pair_dst_r <= i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
+      in_repeat_r   <= i_job.repeat_en;
+      in_w1_r       <= i_job.src1.w;
+      in_w2_r       <= i_job.src2.w;
       in_clip_en_r  <= i_job.clip_en;
       in_clip_r     <= i_job.clip;
       in_mode_r     <= i_job.mode;
@@ -164,7 +183,7 @@ module itb_walk_intake
   logic             box_unscaled_r;
   logic       [2:0] box_exp_h_r;
   logic       [2:0] box_exp_v_r;
-  logic       [4:0] box_load_r;
+  logic       [7:0] box_load_r;
 
   always_ff @(posedge i_clk) begin
     itb_rect_t              clip_box;
@@ -177,6 +196,8 @@ module itb_walk_intake
     logic      [       2:0] exp1_v;
     logic      [       2:0] exp2_h;
     logic      [       2:0] exp2_v;
+    logic      [       7:0] load1;
+    logic      [       7:0] load2;
 
     mask_bpp = (in_bppm_r == 3'd0) ? 3'd1 : in_bppm_r;
     clip_box = '{x0: '1, y0: '1, x1: '0, y1: '0};
@@ -207,10 +228,15 @@ module itb_walk_intake
     box_exp_h_r <= (exp1_h > exp2_h) ? exp1_h : exp2_h;
     box_exp_v_r <= (exp1_v > exp2_v) ? exp1_v : exp2_v;
 
-    // Mask formats below a byte count as one byte per pixel
-    box_load_r <= 5'(in_use1_r && in_read1_r ? in_bpp1_r : 3'd0) +
-        5'(in_use2_r && in_read2_r ? in_bpp2_r : 3'd0) +
-        5'(in_usem_r && in_readm_r ? mask_bpp : 3'd0);
+    // Mask formats below a byte count as one byte per pixel. A wrapped source
+    // adds its segment cost and four bytes for the partial segments at the row ends.
+    load1 = (in_use1_r && in_read1_r) ? 8'(in_bpp1_r) : 8'd0;
+    load2 = (in_use2_r && in_read2_r) ? 8'(in_bpp2_r) : 8'd0;
+    if (in_repeat_r && in_use1_r && in_read1_r && in_scale1_r)
+      load1 += 8'(wrap_cost(in_w1_r)) + 8'd4;
+    if (in_repeat_r && in_use2_r && in_read2_r && in_scale2_r)
+      load2 += 8'(wrap_cost(in_w2_r)) + 8'd4;
+    box_load_r <= load1 + load2 + 8'(in_usem_r && in_readm_r ? mask_bpp : 3'd0);
   end
 
   // Window, walk mode and tile shape
@@ -220,6 +246,9 @@ module itb_walk_intake
     logic            slice;
     logic      [2:0] exp_w;
     logic      [2:0] exp_h;
+    logic      [2:0] shrink;
+    logic      [3:0] tw_log2;
+    logic      [5:0] th;
 
     win.x0 = max_coord(in_dst_r.x0, box_clip_r.x0);
     win.y0 = max_coord(in_dst_r.y0, box_clip_r.y0);
@@ -238,28 +267,40 @@ module itb_walk_intake
     o_use2   <= in_use2_r;
     o_usem   <= in_usem_r;
 
-    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
+    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB.
+    // Subsampled destinations halve the width to make room for the extra chroma
+    // column and keep every tile edge even. A wrapped source shrinks the tile
+    // by its read load, rows first.
     exp_w = transposed ? box_exp_v_r : box_exp_h_r;
     exp_h = transposed ? box_exp_h_r : box_exp_v_r;
-    // Subsampled destinations halve the width to make room for the extra chroma
-    // column, and keep every tile edge even
+    if (box_load_r <= 8'd8) shrink = 3'd0;
+    else if (box_load_r <= 8'd16) shrink = 3'd1;
+    else if (box_load_r <= 8'd32) shrink = 3'd2;
+    else if (box_load_r <= 8'd64) shrink = 3'd3;
+    else if (box_load_r <= 8'd128) shrink = 3'd4;
+    else shrink = 3'd5;
+    if (!in_repeat_r) shrink = 3'd0;
     if (slice) begin
-      o_tw_log2 <= TW_LOG2_W'(SLICE_LOG2) - TW_LOG2_W'(in_pair_dst_r);
-      if (box_load_r <= 5'd4) o_th <= TH_W'(8);
-      else if (box_load_r <= 5'd8) o_th <= TH_W'(4);
-      else o_th <= TH_W'(2);
-    end else if (in_pair_dst_r) begin
-      o_tw_log2 <= (exp_w >= 3'(TILE_LOG2 - 1)) ? TW_LOG2_W'(1) :
-          TW_LOG2_W'(TILE_LOG2 - 1) - TW_LOG2_W'(exp_w);
-      o_th <= (exp_h >= 3'(TILE_LOG2)) ? TH_W'(2) : TH_W'(TILE_DIM) >> exp_h;
+      tw_log2 = 4'(SLICE_LOG2) - 4'(in_pair_dst_r);
+      if (box_load_r <= 8'd4) th = 6'd8;
+      else if (box_load_r <= 8'd8) th = 6'd4;
+      else if (box_load_r <= 8'd16) th = 6'd2;
+      else th = 6'd1;
+      if (box_load_r > 8'd128) tw_log2 = tw_log2 - 4'd3;
+      else if (box_load_r > 8'd64) tw_log2 = tw_log2 - 4'd2;
+      else if (box_load_r > 8'd32) tw_log2 = tw_log2 - 4'd1;
     end else begin
-      o_tw_log2 <= TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_w);
-      o_th      <= TH_W'(TILE_DIM) >> exp_h;
+      tw_log2 = 4'(TILE_LOG2) - 4'(exp_w) - 4'(in_pair_dst_r) - 4'(shrink >> 1);
+      th = 6'(TILE_DIM) >> (4'(exp_h) + 4'((shrink + 3'd1) >> 1));
+      if (tw_log2 > 4'(TILE_LOG2) || tw_log2 < 4'(in_pair_dst_r)) tw_log2 = 4'(in_pair_dst_r);
     end
+    if (th == 6'd0 || (in_pair_dst_r && th < 6'd2)) th = in_pair_dst_r ? 6'd2 : 6'd1;
+    o_tw_log2 <= TW_LOG2_W'(tw_log2);
+    o_th      <= TH_W'(th);
 
-    o_grid   <= {in_grid_r[GRID_W-1:1], in_grid_r[0] && !in_pair_dst_r};
-    o_wprime <= transposed ? in_dst_r.y1 : in_dst_r.x1;
-    o_hprime <= transposed ? in_dst_r.x1 : in_dst_r.y1;
+    o_grid    <= {in_grid_r[GRID_W-1:1], in_grid_r[0] && !in_pair_dst_r};
+    o_wprime  <= transposed ? in_dst_r.y1 : in_dst_r.x1;
+    o_hprime  <= transposed ? in_dst_r.x1 : in_dst_r.y1;
   end
 
   assign o_info_valid = (in_state_r == IN_WRITE);

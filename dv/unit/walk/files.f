@@ -1,0 +1,14 @@
+rtl/common/itb_pkg.sv
+rtl/common/itb_fifo.sv
+rtl/common/itb_ram_1r1w.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/units/itb_walk_intake.sv
+rtl/units/itb_walk_plan.sv
+rtl/units/itb_walk_map.sv
+rtl/units/itb_walk_wrap.sv
+rtl/units/itb_walk_rows.sv
+rtl/units/itb_walk_emit.sv
+rtl/units/itb_walk.sv
+dv/unit/walk/tb_itb_walk.sv

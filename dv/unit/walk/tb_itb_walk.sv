@@ -1,0 +1,562 @@
+// Walker bench: source geometry of every row segment against the sampling rules
+module tb_itb_walk;
+  import itb_pkg::*;
+
+  localparam logic [31:0] STEP_ONE = 32'h0100_0000;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic                       job_valid;
+  logic                       job_ready;
+  itb_job_t                   job;
+  logic                       walk_done_valid;
+  itb_tag_t                   walk_done_tag;
+  logic         [ QUEUES-1:0] backlog;
+  logic         [ QUEUES-1:0] eligible;
+  logic                       grant_valid;
+  logic                       grant_ready;
+  itb_queue_t                 grant_queue;
+  logic                       charge_valid;
+  itb_charge_t                charge;
+  logic         [  PIPES-1:0] tile_done;
+  logic                       rdseg_valid;
+  itb_rdseg_t                 rdseg;
+  logic         [  PIPES-1:0] uprow_valid;
+  logic         [  PIPES-1:0] uprow_ready;
+  itb_uprow_t   [  PIPES-1:0] uprow;
+  logic         [        1:0] sccmd_valid;
+  itb_sccmd_t   [        1:0] sccmd;
+  logic         [        1:0] rotcmd_valid;
+  itb_rotcmd_t  [        1:0] rotcmd;
+  logic                       compcmd_valid;
+  itb_compcmd_t               compcmd;
+  logic                       packcmd_valid;
+  itb_packcmd_t               packcmd;
+
+  itb_walk dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_job_valid      (job_valid),
+      .o_job_ready      (job_ready),
+      .i_job            (job),
+      .o_walk_done_valid(walk_done_valid),
+      .o_walk_done_tag  (walk_done_tag),
+      .i_aborted        ('0),
+      .o_backlog        (backlog),
+      .o_eligible       (eligible),
+      .i_grant_valid    (grant_valid),
+      .o_grant_ready    (grant_ready),
+      .i_grant_queue    (grant_queue),
+      .o_charge_valid   (charge_valid),
+      .o_charge         (charge),
+      .i_tile_done      (tile_done),
+      .o_rdseg_valid    (rdseg_valid),
+      .i_rdseg_ready    (1'b1),
+      .o_rdseg          (rdseg),
+      .o_uprow_valid    (uprow_valid),
+      .i_uprow_ready    (uprow_ready),
+      .o_uprow          (uprow),
+      .o_sccmd_valid    (sccmd_valid),
+      .i_sccmd_ready    (2'b11),
+      .o_sccmd          (sccmd),
+      .o_rotcmd_valid   (rotcmd_valid),
+      .i_rotcmd_ready   (2'b11),
+      .o_rotcmd         (rotcmd),
+      .o_compcmd_valid  (compcmd_valid),
+      .i_compcmd_ready  (1'b1),
+      .o_compcmd        (compcmd),
+      .o_packcmd_valid  (packcmd_valid),
+      .i_packcmd_ready  (1'b1),
+      .o_packcmd        (packcmd)
+  );
+
+  int errors = 0;
+  int tiles_checked = 0;
+  int rows_checked = 0;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR [%0t] %s", $time, what);
+  endtask
+
+  // Bits per pixel of a format (sub-byte as 1, 2, 4; bytes times 8)
+  function automatic int bits_per_px(itb_fmt_e fmt);
+    case (fmt)
+      FMT_ARGB8888, FMT_YUV444: return 32;
+      FMT_RGB888: return 24;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_YUV422: return 16;
+      FMT_A1, FMT_MONO1: return 1;
+      FMT_MONO2: return 2;
+      FMT_MONO4: return 4;
+      default: return 8;
+    endcase
+  endfunction
+
+  // Spec sampling: input indexes of one axis for a tile of n outputs from u0
+  function automatic void axis_span(longint u0, longint n, longint step, bit poly, int taps,
+                                    output longint first, output longint count,
+                                    output longint phase);
+    longint a, b, p0, p1;
+    if (step == STEP_ONE) begin
+      first = u0;
+      count = n;
+      phase = 0;
+    end else if (!poly) begin
+      a = u0 * step;
+      b = (u0 + n) * step;
+      first = a >>> 24;
+      count = ((b + (1 << 24) - 1) >>> 24) - first;
+      phase = a & 64'hFF_FFFF;
+    end else begin
+      p0 = u0 * step + (step >>> 1) - (1 << 23);
+      p1 = (u0 + n - 1) * step + (step >>> 1) - (1 << 23);
+      first = (p0 >>> 24) - taps;
+      count = (p1 >>> 24) - (p0 >>> 24) + 2 * taps + 2;
+      phase = p0 & 64'hFF_FFFF;
+    end
+  endfunction
+
+  function automatic longint rect_index(longint index, longint size, bit wrap);
+    longint r;
+    if (wrap) begin
+      r = index % size;
+      if (r < 0) r += size;
+      return r;
+    end
+    if (index < 0) return 0;
+    if (index > size - 1) return size - 1;
+    return index;
+  endfunction
+
+  // Expected source columns and rows of a tile, surface coordinates
+  typedef struct {
+    longint xs[$];
+    longint ys[$];
+    longint in_w;
+    longint in_h;
+    longint h_phase;
+    longint v_phase;
+  } expect_t;
+
+  function automatic expect_t tile_expect(itb_job_t j, itb_packcmd_t p, bit down);
+    expect_t e;
+    longint dx0, dy0, w, h, wp, hp, u0, v0, iw, ih, first, count, phase;
+    bit transposed;
+    dx0 = longint'(p.x0) - longint'(j.dst.x);
+    dy0 = longint'(p.y0) - longint'(j.dst.y);
+    w = p.w;
+    h = p.h;
+    transposed = j.mode inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
+    wp = transposed ? j.dst.h : j.dst.w;
+    hp = transposed ? j.dst.w : j.dst.h;
+    // Intermediate pixels covered by the tile, from the mode table
+    case (j.mode)
+      MODE_IDENTITY, MODE_VFLIP: begin
+        u0 = dx0;
+        iw = w;
+        ih = h;
+        v0 = (j.mode == MODE_VFLIP) ? hp - dy0 - h : dy0;
+      end
+      MODE_HMIRROR: begin
+        u0 = wp - dx0 - w;
+        v0 = dy0;
+        iw = w;
+        ih = h;
+      end
+      MODE_ROT180: begin
+        u0 = wp - dx0 - w;
+        v0 = hp - dy0 - h;
+        iw = w;
+        ih = h;
+      end
+      MODE_ROT90: begin
+        u0 = dy0;
+        v0 = hp - dx0 - w;
+        iw = h;
+        ih = w;
+      end
+      MODE_ROT270: begin
+        u0 = wp - dy0 - h;
+        v0 = dx0;
+        iw = h;
+        ih = w;
+      end
+      MODE_ROT90_MX: begin
+        u0 = wp - dy0 - h;
+        v0 = hp - dx0 - w;
+        iw = h;
+        ih = w;
+      end
+      default: begin
+        u0 = dy0;
+        v0 = dx0;
+        iw = h;
+        ih = w;
+      end
+    endcase
+    axis_span(u0, iw, longint'(j.s1_h.step), j.s1_h.poly && j.s1_h.step != STEP_ONE, 3, first,
+              count, phase);
+    e.in_w = count;
+    e.h_phase = phase;
+    for (longint k = first; k < first + count; k++)
+      e.xs.push_back(longint'(j.src1.x) + rect_index(k, j.src1.w, j.repeat_en));
+    axis_span(v0, ih, longint'(j.s1_v.step), j.s1_v.poly && j.s1_v.step != STEP_ONE, 1, first,
+              count, phase);
+    e.in_h = count;
+    e.v_phase = phase;
+    for (longint k = first; k < first + count; k++)
+      e.ys.push_back(longint'(j.src1.y) + rect_index(k, j.src1.h, j.repeat_en));
+    if (down) e.ys.reverse();
+    return e;
+  endfunction
+
+  // Column of the first pixel of a segment, from its address
+  function automatic void decode(itb_surf_t s, itb_rdseg_t seg, itb_uprow_t row, output longint x,
+                                 output longint y);
+    longint offset, in_row;
+    int bits;
+    bits = bits_per_px(s.fmt);
+    offset = longint'(seg.addr) - longint'(s.base);
+    y = offset / longint'(s.stride);
+    in_row = offset % longint'(s.stride);
+    if (s.fmt == FMT_YUV422) x = (in_row / 4) * 2 + row.odd;
+    else if (bits < 8) x = (in_row * 8 + row.bitoff) / bits;
+    else x = in_row * 8 / bits;
+  endfunction
+
+  function automatic longint seg_bytes(itb_fmt_e fmt, longint x, longint px, itb_uprow_t row);
+    int bits;
+    bits = bits_per_px(fmt);
+    if (fmt == FMT_YUV422) return 4 * longint'(row.c_pairs);
+    if (bits < 8) return (longint'(row.bitoff) + px * bits + 7) / 8;
+    return px * bits / 8;
+  endfunction
+
+  // Tile and row state per slot
+  itb_job_t       cur_job;
+  itb_packcmd_t   tile_q    [$];
+  bit             slice_q   [$];
+  bit             cur_slice;
+  itb_rdseg_t     seg_q     [PIPES][$];
+  itb_sccmd_t     sc_q      [2][$];
+  longint         row_xs    [PIPES][$];
+  longint         tile_ys   [PIPES][$];
+  longint         tile_beats[PIPES];
+  longint         tile_px   [PIPES];
+  bit             in_row    [PIPES];
+  int             tile_id;
+  int             row_tile  [PIPES];
+  int             done_count;
+
+  // Scheduler: grant the job's queue whenever it may take a tile
+  assign grant_valid = backlog[cur_job.tag.queue] && eligible[cur_job.tag.queue];
+  assign grant_queue = cur_job.tag.queue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) uprow_ready <= '1;
+    else uprow_ready <= PIPES'($urandom) | PIPES'($urandom);
+  end
+
+  // Tile done when a pipe takes the last row of its tile
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_done <= '0;
+    end else begin
+      for (int p = 0; p < PIPES; p++) tile_done[p] <= uprow_valid[p] && uprow_ready[p] && uprow[p].last;
+    end
+  end
+
+  // Check a finished row of slot p against the tile's expected columns
+  task automatic close_row(int p, expect_t e);
+    if (p == 2) return;
+    if (row_xs[p].size() != e.xs.size()) begin
+      fail($sformatf("tile %0d slot %0d row has %0d pixels, expected %0d", row_tile[p], p,
+                     row_xs[p].size(), e.xs.size()));
+    end else begin
+      foreach (e.xs[k]) begin
+        if (row_xs[p][k] != e.xs[k]) begin
+          fail($sformatf("tile %0d slot %0d pixel %0d at column %0d, expected %0d", row_tile[p], p, k,
+                         row_xs[p][k], e.xs[k]));
+          break;
+        end
+      end
+    end
+    rows_checked++;
+    row_xs[p].delete();
+  endtask
+
+  task automatic close_tile(int p, expect_t e);
+    if (p == 2) return;
+    if (tile_ys[p].size() != e.ys.size()) begin
+      fail($sformatf("tile %0d slot %0d has %0d rows, expected %0d", row_tile[p], p, tile_ys[p].size(),
+                     e.ys.size()));
+    end else begin
+      foreach (e.ys[k]) begin
+        if (tile_ys[p][k] != e.ys[k]) begin
+          fail($sformatf("tile %0d slot %0d row %0d at %0d, expected %0d", tile_id, p, k,
+                         tile_ys[p][k], e.ys[k]));
+          break;
+        end
+      end
+    end
+    if (tile_px[p] > TILE_MAX_SRC_PX)
+      fail($sformatf("tile %0d slot %0d reads %0d pixels", tile_id, p, tile_px[p]));
+    if (tile_beats[0] + tile_beats[1] + tile_beats[2] > TILE_MAX_READ_BYTES / 32)
+      fail($sformatf("tile %0d reads %0d beats", tile_id,
+                     tile_beats[0] + tile_beats[1] + tile_beats[2]));
+    tiles_checked++;
+    tile_ys[p].delete();
+    tile_px[p] = 0;
+    tile_beats[p] = 0;
+  endtask
+
+  expect_t cur_expect[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Read segments in stream order
+      if (rdseg_valid) begin
+        case (rdseg.stream)
+          STR_P1_Y: seg_q[0].push_back(rdseg);
+          STR_P2_Y: seg_q[1].push_back(rdseg);
+          STR_MASK: seg_q[2].push_back(rdseg);
+          default:  fail($sformatf("segment on stream %0d", rdseg.stream));
+        endcase
+        if (rdseg.bytes == 0 || rdseg.bytes > 4096) fail($sformatf("segment of %0d bytes", rdseg.bytes));
+      end
+
+      // Tile commands
+      for (int p = 0; p < 2; p++) begin
+        if (sccmd_valid[p]) sc_q[p].push_back(sccmd[p]);
+        if (rotcmd_valid[p]) cur_slice = rotcmd[p].pass;
+      end
+      if (packcmd_valid && !packcmd.eoj) begin
+        tile_q.push_back(packcmd);
+        slice_q.push_back(cur_slice);
+      end
+
+      // Rows
+      for (int p = 0; p < PIPES; p++) begin
+        if (uprow_valid[p] && uprow_ready[p]) begin
+          itb_uprow_t r;
+          itb_rdseg_t s;
+          itb_sccmd_t c;
+          longint x, y, got_bytes, want_bytes;
+          r = uprow[p];
+          if (r.first && p < 2) begin
+            if (tile_q.size() == 0) begin
+              fail("rows without a packer command");
+            end else begin
+              tile_id++;
+              row_tile[p] = tile_id;
+              cur_expect[p] = tile_expect(cur_job, tile_q.pop_front(),
+                                          slice_q.pop_front() && cur_job.mode == MODE_VFLIP);
+            end
+            if (sc_q[p].size() == 0) begin
+              fail("row without a scaler command");
+            end else begin
+              c = sc_q[p].pop_front();
+              if (longint'(c.in_w) != cur_expect[p].in_w || longint'(c.in_h) != cur_expect[p].in_h)
+                fail($sformatf("tile %0d scaler input %0dx%0d, expected %0dx%0d", tile_id, c.in_w,
+                               c.in_h, cur_expect[p].in_w, cur_expect[p].in_h));
+              if (longint'(c.h_phase) != cur_expect[p].h_phase ||
+                  longint'(c.v_phase) != cur_expect[p].v_phase)
+                fail($sformatf("tile %0d phases %h %h, expected %h %h", tile_id, c.h_phase,
+                               c.v_phase, cur_expect[p].h_phase, cur_expect[p].v_phase));
+            end
+          end
+          if (p < 2 && !r.solid) begin
+            if (seg_q[p].size() == 0) begin
+              fail($sformatf("slot %0d row without a read segment", p));
+            end else begin
+              s = seg_q[p].pop_front();
+              if (r.offset != s.addr[4:0]) fail("row offset differs from its segment");
+              decode(cur_job.src1, s, r, x, y);
+              if (!in_row[p]) tile_ys[p].push_back(y);
+              if (!in_row[p]) repeat (r.rep_l) row_xs[p].push_back(x);
+              for (longint k = 0; k < r.px; k++) row_xs[p].push_back(x + k);
+              if (!r.more) repeat (r.rep_r) row_xs[p].push_back(x + r.px - 1);
+              got_bytes = s.bytes;
+              want_bytes = seg_bytes(cur_job.src1.fmt, x, r.px, r);
+              if (got_bytes != want_bytes)
+                fail($sformatf("tile %0d slot %0d segment at column %0d of %0d px has %0d bytes, expected %0d",
+                               tile_id, p, x, r.px, got_bytes, want_bytes));
+              tile_beats[p] += (longint'(s.addr[4:0]) + got_bytes + 31) / 32;
+              tile_px[p] += r.px;
+              if (cur_job.src1.fmt == FMT_YUV422) begin
+                longint xb, kmax, need;
+                xb = x + r.px;
+                kmax = (longint'(cur_job.src1.x) + cur_job.src1.w - 1) / 2;
+                need = xb / 2;
+                if (r.odd != x[0]) fail("odd flag");
+                if (longint'(r.c_pairs) != (need > kmax ? kmax : need) - x / 2 + 1 ||
+                    r.c_rep_r != (need > kmax))
+                  fail($sformatf("pairs %0d rep %0d at column %0d of %0d px", r.c_pairs,
+                                 r.c_rep_r, x, r.px));
+              end
+              in_row[p] = r.more;
+              if (!r.more) close_row(p, cur_expect[p]);
+            end
+          end
+          if (r.last && p < 2 && !r.solid) close_tile(p, cur_expect[p]);
+        end
+      end
+      if (walk_done_valid) done_count++;
+    end
+  end
+
+  // Surfaces and jobs
+  function automatic itb_surf_t surface(itb_fmt_e fmt, int sw, int sh, int stride, int x, int y,
+                                        int w, int h);
+    itb_surf_t s;
+    s = '0;
+    s.base = 40'h10_0000;
+    s.fmt = fmt;
+    s.swizzle = 8'hE4;
+    s.stride = 16'(stride);
+    s.surf_w = 14'(sw);
+    s.surf_h = 14'(sh);
+    s.x = 14'(x);
+    s.y = 14'(y);
+    s.w = 14'(w);
+    s.h = 14'(h);
+    return s;
+  endfunction
+
+  function automatic itb_axis_step_t axis(logic [31:0] step, bit poly);
+    itb_axis_step_t a;
+    a.step = STEP_W'(step);
+    a.inv = 32'((64'h1 << 48) / step);
+    a.poly = poly;
+    return a;
+  endfunction
+
+  int job_count = 0;
+
+  task automatic run_job(itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep,
+                         logic [31:0] vstep, bit poly, bit wrap, string name);
+    itb_job_t j;
+    int waited;
+    j = '0;
+    j.tag.queue = 4'(job_count % QUEUES);
+    j.tag.parity = 1'b0;
+    j.src1 = src;
+    j.dst = surface(FMT_ARGB8888, dw + 8, dh + 8, (dw + 8) * 4, 0, 0, dw, dh);
+    j.dst.base = 40'h80_0000;
+    j.opkind = OP_BLEND;
+    j.pd = PD_SRC;
+    j.mode = mode;
+    j.src1_en = 1'b1;
+    j.repeat_en = wrap;
+    j.s1_h = axis(hstep, poly);
+    j.s1_v = axis(vstep, poly);
+    j.s2_h = axis(STEP_ONE, 1'b0);
+    j.s2_v = axis(STEP_ONE, 1'b0);
+    job_count++;
+    cur_job = j;
+    done_count = 0;
+    @(negedge clk);
+    job_valid = 1'b1;
+    job = j;
+    while (!job_ready) @(negedge clk);
+    @(negedge clk);
+    job_valid = 1'b0;
+    waited = 0;
+    while (done_count == 0 && waited < 400000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (done_count == 0) fail($sformatf("job %s never finished", name));
+    repeat (20) @(negedge clk);
+    for (int p = 0; p < PIPES; p++) begin
+      if (seg_q[p].size() != 0) fail($sformatf("job %s left %0d segments on slot %0d", name,
+                                              seg_q[p].size(), p));
+      seg_q[p].delete();
+      row_xs[p].delete();
+      tile_ys[p].delete();
+      in_row[p] = 0;
+    end
+    $display("job %-28s tiles %0d rows %0d errors %0d", name, tiles_checked, rows_checked, errors);
+  endtask
+
+  initial begin
+    itb_surf_t s;
+    rst_n = 1'b0;
+    job_valid = 1'b0;
+    job = '0;
+    cur_job = '0;
+    tile_id = 0;
+    for (int p = 0; p < PIPES; p++) begin
+      tile_beats[p] = 0;
+      tile_px[p] = 0;
+      in_row[p] = 0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // Byte formats at odd offsets, slice and tile modes
+    s = surface(FMT_ARGB8888, 40, 30, 160, 3, 2, 16, 16);
+    run_job(s, 100, 50, MODE_IDENTITY, STEP_ONE, STEP_ONE, 0, 0, "argb clamp");
+    run_job(s, 100, 50, MODE_IDENTITY, STEP_ONE, STEP_ONE, 0, 1, "argb repeat");
+    run_job(s, 60, 33, MODE_ROT90, STEP_ONE, STEP_ONE, 0, 1, "argb repeat rot90");
+    run_job(s, 40, 30, MODE_VFLIP, STEP_ONE, STEP_ONE, 0, 1, "argb repeat vflip");
+    run_job(s, 40, 30, MODE_IDENTITY, 32'h0200_0000, 32'h0200_0000, 0, 1, "argb repeat 2:1");
+    run_job(surface(FMT_ARGB8888, 40, 30, 160, 0, 0, 5, 3), 40, 30, MODE_IDENTITY, 32'h0080_0000,
+            32'h0080_0000, 0, 1, "argb repeat 1:2");
+    run_job(surface(FMT_RGB888, 50, 20, 151, 7, 3, 29, 11), 64, 20, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "rgb888");
+    run_job(surface(FMT_RGB565, 50, 20, 102, 5, 1, 33, 9), 48, 16, MODE_ROT270, STEP_ONE, STEP_ONE,
+            0, 0, "rgb565 rot270");
+    run_job(surface(FMT_CLUT8, 90, 20, 97, 13, 1, 61, 9), 70, 12, MODE_HMIRROR, STEP_ONE, STEP_ONE,
+            0, 0, "clut8 mirror");
+
+    // Sub-byte formats at bit offsets, strides off the 32-byte grid
+    run_job(surface(FMT_MONO1, 120, 20, 19, 3, 2, 37, 9), 60, 20, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "mono1 offset");
+    run_job(surface(FMT_MONO2, 120, 20, 35, 5, 2, 50, 9), 60, 20, MODE_ROT90, STEP_ONE, STEP_ONE,
+            0, 0, "mono2 rot90");
+    run_job(surface(FMT_MONO4, 120, 20, 61, 7, 1, 41, 9), 60, 20, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 1, "mono4 repeat");
+    run_job(surface(FMT_A1, 120, 20, 17, 1, 1, 101, 9), 130, 12, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "a1 offset");
+
+    // Pair format with odd starts and ends
+    run_job(surface(FMT_YUV422, 60, 20, 124, 3, 1, 21, 9), 40, 12, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "yuv422 odd");
+    run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 21, 9), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE,
+            0, 0, "yuv422 rot90");
+
+    // Polyphase reach at the rect edges
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 80, 60, MODE_IDENTITY,
+            32'h0080_0000, 32'h0080_0000, 1, 0, "poly 2x");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 20, 15, MODE_ROT90, 32'h0200_0000,
+            32'h0200_0000, 1, 0, "poly 2:1 rot90");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 17, 13), 50, 40, MODE_IDENTITY,
+            32'h00C0_0000, 32'h0155_5555, 1, 1, "poly repeat");
+
+    // One pixel wide and one line sources at 16x and 1/16
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY,
+            32'h0010_0000, STEP_ONE, 0, 0, "1 wide 16x");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY,
+            32'h0010_0000, STEP_ONE, 1, 0, "1 wide 16x poly");
+    run_job(surface(FMT_ARGB8888, 1100, 4, 4400, 9, 1, 1024, 1), 64, 1, MODE_IDENTITY,
+            32'h1000_0000, STEP_ONE, 0, 0, "1 line 1/16");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 2), 64, 40, MODE_ROT90, STEP_ONE,
+            32'h0010_0000, 0, 1, "1 wide repeat rot90");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 1), 200, 40, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 1, "1x1 repeat");
+
+    if (tiles_checked == 0) fail("no tile checked");
+    $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
