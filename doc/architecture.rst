@@ -145,18 +145,45 @@ multiply per stage), adds filter support and chroma over-fetch so the tile
 stands alone (section "Chroma Expansion" of the slides), clamps to the source
 rect and wraps it when REPEAT is set, and sizes the tile. A tile reads at most
 16 KB in total and at most 4,096 source pixels per stream, so no tile holds a
-pipe for more than about 1,024 unpack cycles. For REPEAT jobs the tile shape
-is also limited by the source width, counting every wrapped segment of a row
-in whole 32-byte beats, because a narrow pattern otherwise turns one row into
-many short reads. Tile shapes come from a per-job table indexed by the step
-exponents and the format's bytes per pixel, never from a divide.
+pipe for more than about 1,024 unpack cycles. Tile shapes come from a per-job
+table indexed by the step exponents and the read load, never from a divide.
+The read load is the sum of the bytes per pixel of the streams the job reads.
+Rotation tiles are 32 pixels on a side, halved once per step exponent on the
+matching axis. Slices are 512 pixels wide, and their height follows the load:
+
+=============  ===========  ==============
+Read load      Slice rows   Slice width
+=============  ===========  ==============
+up to 4        8            512
+5 to 8         4            512
+9 to 16        2            512
+17 to 32       1            512
+33 to 64       1            256
+65 to 128      1            128
+above 128      1            64
+=============  ===========  ==============
+
+For REPEAT jobs the load of a wrapped source also counts the short reads of a
+narrow pattern. Every wrapped piece of a row can start and end inside a
+32-byte beat, which costs up to 64 bytes per piece, so a source rect ``w``
+pixels wide adds ``64 / w`` bytes per pixel, rounded up to a power of two, and
+4 more for the two partial pieces at the row ends. A rotation tile of a REPEAT
+job halves its height and then its width, in turn, once for each doubling of
+the load above 8. A one-pixel-wide ARGB8888
+pattern therefore counts 72 bytes per pixel, and its rotation tiles shrink to
+8x8 (rows are halved first), so a tile reads at most 128 one-beat pieces.
 
 The tile grid is anchored to the destination's 128-byte grid, so interior rows
 of a tile are whole write bursts. For YUV422 and YUV420_2P destinations tiles
-and slices start and end at even coordinates, and every tile except the first
-of a row carries one extra pixel column on its left. itb_pack uses that column
-only as the left neighbour of the chroma filter and never writes it, so it
-keeps no state from one tile to the next.
+and slices start and end at even coordinates, and every tile that starts right
+of the destination rect's left edge carries one extra pixel column on its
+left. Its packer command then has an odd ``x0`` and counts that column in its
+width, while ``addr`` (and ``addr1`` for the chroma plane) still address the
+first written pixel. itb_pack uses that column only as the left neighbour of
+the chroma filter and never writes it, so it keeps no state from one tile to
+the next. To leave room for the column inside the 32-pixel rotation buffer,
+tiles and slices of these destinations are half as wide, and the grid phase is
+rounded to even.
 
 After a job's last tile the walker always sends an end-of-job marker with no
 pixels through itb_comp and itb_pack to itb_wdma. A job whose tiles were all
@@ -213,6 +240,25 @@ removed a pair. The exact consumer rule is in the ``itb_uprow_t`` comment of
 ``itb_pkg``. Because every tile takes its own chroma rows, a chroma pair that
 serves pixels on both sides of a slice edge is simply read by both slices,
 and the result does not depend on where the job was cut.
+
+Pattern repeat
+--------------
+
+With REPEAT the source index wraps across the rect instead of being clamped,
+so one tile row can cross the rect's right edge several times. The walker
+turns such a row into several read segments: a lead piece from the wrapped
+first index to the rect's edge, then whole rect rows, then a tail. Every piece
+gets its own unpack row command with ``more`` set on all but the last, so the
+unpack joins them into one row. The mapping pipe finds the wrapped first
+column and row with a remainder by the rect size, one dividend bit per stage,
+and the pieces after it need only a running count of the pixels left, so no
+divide is needed per row. Rows wrap the same way, by stepping the row address
+back across the rect when the last rect row is passed.
+
+For example, a 16-pixel-wide rect under a tile row of 40 pixels whose first
+index wraps to 13 is read as pieces of 3, 16, 16 and 5 pixels. Polyphase taps
+and area fragments wrap like every other index, so a tap left of pixel 0 reads
+the rect's last column.
 
 Scan order and overlap
 ----------------------

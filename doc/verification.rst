@@ -6,7 +6,7 @@ We verify the engine at the top level against a transaction-level reference
 model written from the Itabuna-G2D external interface document, by people who
 do not read the RTL. Where the model and the RTL disagree, that document
 decides which one is fixed. Only the hardest units get a bench of their own:
-itb_scale, itb_rot, itb_comp, itb_rdma and itb_sched.
+itb_scale, itb_rot, itb_comp, itb_rdma, itb_sched and itb_walk.
 
 Environment
 ===========
@@ -60,8 +60,14 @@ Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4
 
 The unit benches in ``dv/unit`` cover itb_rot (every ordered pair of modes
 back to back and the rate of every mode), itb_rdma (burst split, reordering,
-reservation and caps against a reordering memory) and itb_sched (priority,
-token buckets and DWRR shares against a rule model).
+reservation and caps against a reordering memory), itb_sched (priority,
+token buckets and DWRR shares against a rule model) and itb_walk. The walker
+bench runs directed jobs through the walker alone and rebuilds, from every
+read segment and unpack row command, the source columns and rows each tile
+delivers. It compares them with the clamping, wrapping, area and polyphase
+rules of the Sampling and Scaling sections, checks the byte counts of every
+format, the 4:2:0 chroma rows taken and their near and far roles, and the
+16 KB and 4,096-pixel tile limits.
 
 Running
 =======

@@ -29,6 +29,7 @@ rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_rows.sv
 rtl/units/itb_walk_wrap.sv
+rtl/units/itb_walk_chroma.sv
 rtl/units/itb_wdma.sv
 rtl/units/itb_wdma_eoj.sv
 rtl/units/itb_wdma_track.sv

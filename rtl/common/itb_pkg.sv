@@ -234,6 +234,12 @@ package itb_pkg;
     itb_addr_t           base1;
   } itb_surf_t;
 
+  // Plane 1 of a two-plane surface
+  typedef struct packed {
+    itb_addr_t           base;
+    logic [STRIDE_W-1:0] stride;
+  } itb_plane_t;
+
   // Rectangle with exclusive right and bottom edges
   typedef struct packed {
     itb_coord_t x0;

@@ -391,6 +391,7 @@ module itb_walk
   logic                                       feed_poly_v;
   logic                                       feed_down;
   logic                                       feed_repeat;
+  itb_plane_t                                 feed_plane1;
 
   assign tile_valid = (fe_state_r == FE_FEED0);
   assign pack_addr1 = {
@@ -474,7 +475,8 @@ module itb_walk
       .o_feed_poly_h(feed_poly_h),
       .o_feed_poly_v(feed_poly_v),
       .o_feed_down  (feed_down),
-      .o_feed_repeat(feed_repeat)
+      .o_feed_repeat(feed_repeat),
+      .o_feed_plane1(feed_plane1)
   );
 
   logic                        map_valid;
@@ -493,6 +495,11 @@ module itb_walk
   itb_coord_t                  map_to_wrap;
   itb_coord_t                  map_wrap_rows;
   logic       [   DELTA_W-1:0] map_wrap_delta;
+  itb_coord_t                  map_row_y;
+  itb_addr_t                   map_c_addr;
+  itb_coord_t                  map_c_top;
+  itb_coord_t                  map_c_bottom;
+  logic       [  STRIDE_W-1:0] map_c_stride;
   logic       [   ROWPX_W-1:0] map_px;
   logic       [   ROWPX_W-1:0] map_rep_r;
   logic       [           2:0] map_bitoff;
@@ -533,6 +540,7 @@ module itb_walk
       .i_fmt        (feed_fmt),
       .i_down       (feed_down),
       .i_repeat     (feed_repeat),
+      .i_plane1     (feed_plane1),
       .o_valid      (map_valid),
       .o_slot       (map_slot),
       .o_entry      (map_entry),
@@ -549,6 +557,11 @@ module itb_walk
       .o_to_wrap    (map_to_wrap),
       .o_wrap_rows  (map_wrap_rows),
       .o_wrap_delta (map_wrap_delta),
+      .o_row_y      (map_row_y),
+      .o_c_addr     (map_c_addr),
+      .o_c_top      (map_c_top),
+      .o_c_bottom   (map_c_bottom),
+      .o_c_stride   (map_c_stride),
       .o_px         (map_px),
       .o_rep_r      (map_rep_r),
       .o_bitoff     (map_bitoff),
@@ -603,6 +616,11 @@ module itb_walk
       .i_map_to_wrap    (map_to_wrap),
       .i_map_wrap_rows  (map_wrap_rows),
       .i_map_wrap_delta (map_wrap_delta),
+      .i_map_row_y      (map_row_y),
+      .i_map_c_addr     (map_c_addr),
+      .i_map_c_top      (map_c_top),
+      .i_map_c_bottom   (map_c_bottom),
+      .i_map_c_stride   (map_c_stride),
       .i_map_px         (map_px),
       .i_map_rep_r      (map_rep_r),
       .i_map_bitoff     (map_bitoff),

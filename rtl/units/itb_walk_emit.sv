@@ -48,6 +48,11 @@ module itb_walk_emit
     input itb_coord_t                  i_map_to_wrap,
     input itb_coord_t                  i_map_wrap_rows,
     input logic       [   DELTA_W-1:0] i_map_wrap_delta,
+    input itb_coord_t                  i_map_row_y,
+    input itb_addr_t                   i_map_c_addr,
+    input itb_coord_t                  i_map_c_top,
+    input itb_coord_t                  i_map_c_bottom,
+    input logic       [  STRIDE_W-1:0] i_map_c_stride,
     input logic       [   ROWPX_W-1:0] i_map_px,
     input logic       [   ROWPX_W-1:0] i_map_rep_r,
     input logic       [           2:0] i_map_bitoff,
@@ -133,6 +138,12 @@ module itb_walk_emit
     itb_coord_t [PIPES-1:0]           to_wrap;
     itb_coord_t [PIPES-1:0]           wrap_rows;
     logic [PIPES-1:0][DELTA_W-1:0]    wrap_delta;
+    itb_coord_t [PIPES-1:0]           y;
+    logic [PIPES-1:0]                 c_en;
+    itb_addr_t [PIPES-1:0]            c_addr;
+    itb_coord_t [PIPES-1:0]           c_top;
+    itb_coord_t [PIPES-1:0]           c_bottom;
+    logic [PIPES-1:0][STRIDE_W-1:0]   c_stride;
   } plan_t;
 
   // Plan entries, packed so synthesis keeps them as registers rather than a memory
@@ -225,6 +236,14 @@ module itb_walk_emit
       plan_r[i_map_entry].to_wrap[i_map_slot] <= i_map_to_wrap;
       plan_r[i_map_entry].wrap_rows[i_map_slot] <= i_map_wrap_rows;
       plan_r[i_map_entry].wrap_delta[i_map_slot] <= i_map_wrap_delta;
+      plan_r[i_map_entry].y[i_map_slot] <= i_map_row_y;
+      plan_r[i_map_entry].c_en[i_map_slot] <= i_map_slot != 2'(MASK_SLOT) &&
+          !plan_r[i_map_entry].uprow[i_map_slot].solid &&
+          plan_r[i_map_entry].uprow[i_map_slot].fmt == FMT_YUV420_2P;
+      plan_r[i_map_entry].c_addr[i_map_slot] <= i_map_c_addr;
+      plan_r[i_map_entry].c_top[i_map_slot] <= i_map_c_top;
+      plan_r[i_map_entry].c_bottom[i_map_slot] <= i_map_c_bottom;
+      plan_r[i_map_entry].c_stride[i_map_slot] <= i_map_c_stride;
       if (plan_r[i_map_entry].uprow[i_map_slot].solid) begin
         plan_r[i_map_entry].uprow[i_map_slot].px <= '0;
         plan_r[i_map_entry].uprow[i_map_slot].rep_r <= ROWPX_W'(i_map_in_w);
@@ -406,43 +425,118 @@ module itb_walk_emit
   // Read segments, ahead of the unpack rows
   // ---------------------------------------------------------------------------
 
-  logic                       fetch_busy_r;
-  logic                       fetch_load;
-  logic                       fetch_step;
-  logic                       fetch_rows;
-  logic      [           1:0] fetch_slot;
-  itb_addr_t                  fetch_addr;
-  logic      [ROWBYTES_W-1:0] fetch_bytes;
-  logic      [ROWBYTES_W-1:0] charge_bytes;
-  logic      [   ROWPX_W-1:0] row_px;
-  logic                       row_lead;
-  logic                       row_more;
+  logic                        fetch_busy_r;
+  logic                        fetch_lead;
+  logic                        charge_lead;
+  logic       [           1:0] charge_slot;
+  logic                        fetch_chroma;
+  logic       [           1:0] fetch_take;
+  logic       [           1:0] fetch_issued_r;
+  logic                        chroma_push;
+  logic       [           1:0] fetch_c_take;
+  itb_addr_t                   fetch_c_addr0;
+  itb_addr_t                   fetch_c_addr1;
+  itb_coord_t                  fetch_y;
+  itb_coord_t                  charge_y;
+  itb_coord_t                  row_y;
+  logic                        charge_chroma;
+  logic       [           1:0] charge_c_take;
+  logic       [  OFFSET_W-1:0] charge_c_addr0;
+  logic       [  OFFSET_W-1:0] charge_c_addr1;
+  logic       [ROWBYTES_W-1:0] chroma_bytes;
+  logic       [  CHARGE_W-1:0] chroma_charge0;
+  logic       [  CHARGE_W-1:0] chroma_charge1;
+  logic                        row_chroma;
+  logic       [           1:0] row_c_take;
+  logic       [  OFFSET_W-1:0] row_c_addr0;
+  logic       [  OFFSET_W-1:0] row_c_addr1;
+  logic                        row_c_near_last;
+  logic                        row_c_same;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read segments and the charge need only the take and the addresses.
+  logic                        fetch_c_near_last;
+  logic                        fetch_c_same;
+  logic                        charge_c_near_last;
+  logic                        charge_c_same;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        fetch_load;
+  logic                        fetch_step;
+  logic                        fetch_rows;
+  logic       [           1:0] fetch_slot;
+  itb_addr_t                   fetch_addr;
+  logic       [ROWBYTES_W-1:0] fetch_bytes;
+  logic       [ROWBYTES_W-1:0] charge_bytes;
+  logic       [   ROWPX_W-1:0] row_px;
+  logic                        row_lead;
+  logic                        row_more;
   // verilator lint_off UNUSEDSIGNAL
   // Read segments and the charge need no row flags or pixel counts, the unpack no byte count.
-  logic      [   ROWPX_W-1:0] fetch_px;
-  logic                       fetch_lead;
-  logic                       fetch_more;
-  logic                       fetch_first;
-  logic                       fetch_last;
-  logic      [   ROWPX_W-1:0] charge_px;
-  logic                       charge_lead;
-  logic                       charge_more;
-  logic                       charge_first;
-  logic                       charge_last;
-  logic      [           1:0] charge_slot;
-  logic      [ROWBYTES_W-1:0] row_bytes;
+  logic       [   ROWPX_W-1:0] fetch_px;
+  logic                        fetch_more;
+  logic                        fetch_first;
+  logic                        fetch_last;
+  logic       [   ROWPX_W-1:0] charge_px;
+  logic                        charge_more;
+  logic                        charge_first;
+  logic                        charge_last;
+  logic       [ROWBYTES_W-1:0] row_bytes;
   // verilator lint_on UNUSEDSIGNAL
 
   assign fetch_load = !fetch_busy_r && allocated_r[fetch_ptr_r] && mapped_r[fetch_ptr_r] &&
       !fetched_r[fetch_ptr_r];
-  assign fetch_step = fetch_busy_r && fetch_rows && rdseg_room;
+  // A 4:2:0 luma row first sends the chroma rows it takes
+  assign fetch_chroma = fetch_rows && fetch_slot != 2'(MASK_SLOT) && fetch_lead &&
+      fetch_plan.c_en[fetch_slot];
+  assign fetch_take = fetch_chroma ? fetch_c_take : 2'd0;
+  assign chroma_push = fetch_busy_r && fetch_rows && rdseg_room && fetch_issued_r < fetch_take;
+  assign fetch_step = fetch_busy_r && fetch_rows && rdseg_room && fetch_issued_r >= fetch_take;
   assign fetch_done = fetch_busy_r && !fetch_rows;
-  assign rdseg_push = fetch_step;
+  assign rdseg_push = fetch_step || chroma_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_issued_r <= '0;
+    end else if (fetch_step) begin
+      fetch_issued_r <= '0;
+    end else if (chroma_push) begin
+      fetch_issued_r <= fetch_issued_r + 1'b1;
+    end
+  end
+
+  itb_walk_chroma #(
+      .ADDR_KEEP_W(ADDR_W),
+      .SLOTS      (2)
+  ) u_fetch_chroma (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (fetch_load),
+      .i_en       (fetch_plan.c_en[1:0]),
+      .i_addr     (fetch_plan.c_addr[1:0]),
+      .i_near     ({fetch_plan.y[1] >> 1, fetch_plan.y[0] >> 1}),
+      .i_top      (fetch_plan.c_top[1:0]),
+      .i_bottom   (fetch_plan.c_bottom[1:0]),
+      .i_stride   (fetch_plan.c_stride[1:0]),
+      .i_down     (fetch_plan.down[1:0]),
+      .i_valid    (fetch_chroma),
+      .i_slot     (fetch_slot),
+      .i_y        (fetch_y),
+      .i_step     (fetch_step),
+      .o_take     (fetch_c_take),
+      .o_addr0    (fetch_c_addr0),
+      .o_addr1    (fetch_c_addr1),
+      .o_near_last(fetch_c_near_last),
+      .o_same     (fetch_c_same)
+  );
 
   always_comb begin
     rdseg_data       = fetch_plan.rdseg[fetch_slot];
     rdseg_data.addr  = fetch_addr;
     rdseg_data.bytes = fetch_bytes;
+    if (chroma_push) begin
+      rdseg_data.stream = fetch_slot[0] ? STR_P2_C : STR_P1_C;
+      rdseg_data.addr   = (fetch_issued_r == '0) ? fetch_c_addr0 : fetch_c_addr1;
+      rdseg_data.bytes  = ROWBYTES_W'(fetch_plan.uprow[fetch_slot].c_pairs) << 1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -481,6 +575,7 @@ module itb_walk_emit
       .i_wrap_px    (fetch_plan.wrap_px),
       .i_full_bytes (fetch_plan.full_bytes),
       .i_tail_bytes (fetch_plan.tail_bytes),
+      .i_y          (fetch_plan.y),
       .i_defer_mask (!fetch_plan.slice),
       .i_step       (fetch_step),
       .o_busy       (fetch_rows),
@@ -490,6 +585,7 @@ module itb_walk_emit
       .o_bytes      (fetch_bytes),
       .o_lead       (fetch_lead),
       .o_more       (fetch_more),
+      .o_y          (fetch_y),
       .o_first      (fetch_first),
       .o_last       (fetch_last)
   );
@@ -508,8 +604,42 @@ module itb_walk_emit
   assign charge_load = !charge_busy_r && allocated_r[charge_ptr_r] && mapped_r[charge_ptr_r] &&
       !charged_r[charge_ptr_r];
   assign charge_done = charge_busy_r && !charge_rows;
-  assign row_charge = (CHARGE_W'(charge_offset) + CHARGE_W'(charge_bytes) +
-                       CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
+  assign charge_chroma = charge_rows && charge_slot != 2'(MASK_SLOT) && charge_lead &&
+      charge_plan.c_en[charge_slot];
+  assign chroma_bytes = ROWBYTES_W'(charge_plan.uprow[charge_slot].c_pairs) << 1;
+  assign chroma_charge0 = (CHARGE_W'(charge_c_addr0) + CHARGE_W'(chroma_bytes) +
+                           CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
+  assign chroma_charge1 = (CHARGE_W'(charge_c_addr1) + CHARGE_W'(chroma_bytes) +
+                           CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
+  assign row_charge = ((CHARGE_W'(charge_offset) + CHARGE_W'(charge_bytes) +
+                        CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND) +
+      ((charge_chroma && charge_c_take != 2'd0) ? chroma_charge0 : '0) +
+      ((charge_chroma && charge_c_take == 2'd2) ? chroma_charge1 : '0);
+
+  itb_walk_chroma #(
+      .ADDR_KEEP_W(OFFSET_W),
+      .SLOTS      (2)
+  ) u_charge_chroma (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (charge_load),
+      .i_en       (charge_plan.c_en[1:0]),
+      .i_addr     ({charge_plan.c_addr[1][OFFSET_W-1:0], charge_plan.c_addr[0][OFFSET_W-1:0]}),
+      .i_near     ({charge_plan.y[1] >> 1, charge_plan.y[0] >> 1}),
+      .i_top      (charge_plan.c_top[1:0]),
+      .i_bottom   (charge_plan.c_bottom[1:0]),
+      .i_stride   (charge_plan.c_stride[1:0]),
+      .i_down     (charge_plan.down[1:0]),
+      .i_valid    (charge_chroma),
+      .i_slot     (charge_slot),
+      .i_y        (charge_y),
+      .i_step     (charge_busy_r && charge_rows),
+      .o_take     (charge_c_take),
+      .o_addr0    (charge_c_addr0),
+      .o_addr1    (charge_c_addr1),
+      .o_near_last(charge_c_near_last),
+      .o_same     (charge_c_same)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -555,6 +685,7 @@ module itb_walk_emit
       .i_wrap_px    (charge_plan.wrap_px),
       .i_full_bytes (charge_plan.full_bytes),
       .i_tail_bytes (charge_plan.tail_bytes),
+      .i_y          (charge_plan.y),
       .i_defer_mask (1'b0),
       .i_step       (charge_busy_r && charge_rows),
       .o_busy       (charge_rows),
@@ -564,6 +695,7 @@ module itb_walk_emit
       .o_bytes      (charge_bytes),
       .o_lead       (charge_lead),
       .o_more       (charge_more),
+      .o_y          (charge_y),
       .o_first      (charge_first),
       .o_last       (charge_last)
   );
@@ -607,6 +739,13 @@ module itb_walk_emit
     uprow_data.first  = row_first;
     uprow_data.last   = row_last;
     uprow_data.more   = row_more;
+    if (row_chroma) begin
+      uprow_data.c_take        = row_c_take;
+      uprow_data.c_near_last   = row_c_near_last;
+      uprow_data.c_same        = row_c_same;
+      uprow_data.c_offset      = row_c_addr0;
+      uprow_data.c_offset_next = row_c_addr1;
+    end
 
     // Pieces after a wrapped row's lead start at the rect's left edge
     if (!uprow_data.solid) uprow_data.px = row_px;
@@ -617,6 +756,33 @@ module itb_walk_emit
     end
     if (row_more) uprow_data.rep_r = '0;
   end
+
+  assign row_chroma = row_busy && row_slot != 2'(MASK_SLOT) && row_lead && plan.c_en[row_slot];
+
+  itb_walk_chroma #(
+      .ADDR_KEEP_W(OFFSET_W),
+      .SLOTS      (2)
+  ) u_unpack_chroma (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (row_load),
+      .i_en       (plan.c_en[1:0]),
+      .i_addr     ({plan.c_addr[1][OFFSET_W-1:0], plan.c_addr[0][OFFSET_W-1:0]}),
+      .i_near     ({plan.y[1] >> 1, plan.y[0] >> 1}),
+      .i_top      (plan.c_top[1:0]),
+      .i_bottom   (plan.c_bottom[1:0]),
+      .i_stride   (plan.c_stride[1:0]),
+      .i_down     (plan.down[1:0]),
+      .i_valid    (row_chroma),
+      .i_slot     (row_slot),
+      .i_y        (row_y),
+      .i_step     (row_fire),
+      .o_take     (row_c_take),
+      .o_addr0    (row_c_addr0),
+      .o_addr1    (row_c_addr1),
+      .o_near_last(row_c_near_last),
+      .o_same     (row_c_same)
+  );
 
   // Mask rows wait for the source rows in tile mode, because the rot buffers
   // must take whole tiles before itb_comp asks for a mask pixel.
@@ -646,6 +812,7 @@ module itb_walk_emit
       .i_wrap_px    (plan.wrap_px),
       .i_full_bytes (plan.full_bytes),
       .i_tail_bytes (plan.tail_bytes),
+      .i_y          (plan.y),
       .i_defer_mask (!plan.slice),
       .i_step       (row_fire),
       .o_busy       (row_busy),
@@ -655,6 +822,7 @@ module itb_walk_emit
       .o_bytes      (row_bytes),
       .o_lead       (row_lead),
       .o_more       (row_more),
+      .o_y          (row_y),
       .o_first      (row_first),
       .o_last       (row_last)
   );

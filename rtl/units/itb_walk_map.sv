@@ -32,6 +32,7 @@ module itb_walk_map
     input itb_fmt_e                   i_fmt,
     input logic                       i_down,
     input logic                       i_repeat,
+    input itb_plane_t                 i_plane1,
 
     output logic                        o_valid,
     output logic       [           1:0] o_slot,
@@ -61,7 +62,12 @@ module itb_walk_map
     output logic                        o_wrap,
     output itb_coord_t                  o_to_wrap,
     output itb_coord_t                  o_wrap_rows,
-    output logic       [  ROWOFF_W-1:0] o_wrap_delta
+    output logic       [  ROWOFF_W-1:0] o_wrap_delta,
+    output itb_coord_t                  o_row_y,
+    output itb_addr_t                   o_c_addr,
+    output itb_coord_t                  o_c_top,
+    output itb_coord_t                  o_c_bottom,
+    output logic       [  STRIDE_W-1:0] o_c_stride
 );
 
   localparam int unsigned STEP_LO_W = 14;
@@ -95,6 +101,8 @@ module itb_walk_map
     itb_fmt_e            fmt;
     logic                down;
     logic                repeat_en;
+    itb_addr_t           base1;
+    logic [STRIDE_W-1:0] stride1;
   } carry_t;
 
   // Span of one axis
@@ -137,7 +145,9 @@ module itb_walk_map
         stride: i_stride,
         fmt: i_fmt,
         down: i_down,
-        repeat_en: i_repeat
+        repeat_en: i_repeat,
+        base1: i_plane1.base,
+        stride1: i_plane1.stride
     };
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       carry_r[stage] <= carry_r[stage-1];
@@ -594,6 +604,53 @@ module itb_walk_map
     adv12_r <= v11_r.fetched - 1'b1;
   end
 
+  // Plane 1 address of the first luma row's near chroma row, at the segment's
+  // first pair, and the rect's chroma rows
+  logic       [        ROWOFF_W-1:0] c_rowoff_r;
+  logic       [        COLOFF_W-1:0] c_col_r;
+  logic       [          ROWOFF_W:0] c_offset_r;
+  logic       [         ADDR_LO_W:0] c_lo_r;
+  logic       [ROWOFF_W-ADDR_LO_W:0] c_offset_hi_r;
+  itb_addr_t                         c_addr_r;
+  itb_coord_t [                 3:0] row_y_r;
+  itb_coord_t [                 3:0] c_top_r;
+  itb_coord_t [                 3:0] c_bottom_r;
+
+  always_ff @(posedge i_clk) begin
+    // verilator lint_off UNUSEDSIGNAL
+    carry_t carry9;
+    carry_t carry11;
+    carry_t carry12;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [COORD_W:0] rect_bottom;
+    carry9 = carry_r[CLAMP+1];
+    carry11 = carry_r[CLAMP+3];
+    carry12 = carry_r[CLAMP+4];
+    rect_bottom = {1'b0, carry9.rect_y} + {1'b0, carry9.rect_h} - 1'b1;
+
+    c_rowoff_r <= ROWOFF_W'(row_r >> 1) * ROWOFF_W'(carry9.stride1);
+    c_col_r <= COLOFF_W'(col_r >> 1) << 1;
+    row_y_r[0] <= COORD_W'(row_r);
+    c_top_r[0] <= carry9.rect_y >> 1;
+    c_bottom_r[0] <= COORD_W'(rect_bottom >> 1);
+
+    c_offset_r <= {1'b0, c_rowoff_r} + (ROWOFF_W + 1)'(c_col_r);
+
+    c_lo_r <= {1'b0, carry11.base1[ADDR_LO_W-1:0]} + {1'b0, c_offset_r[ADDR_LO_W-1:0]};
+    c_offset_hi_r <= c_offset_r[ROWOFF_W:ADDR_LO_W];
+
+    c_addr_r <= {
+      carry12.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(c_offset_hi_r) + ADDR_HI_W'(c_lo_r[ADDR_LO_W]),
+      c_lo_r[ADDR_LO_W-1:0]
+    };
+
+    for (int unsigned stage = 1; stage < 4; stage++) begin
+      row_y_r[stage]    <= row_y_r[stage-1];
+      c_top_r[stage]    <= c_top_r[stage-1];
+      c_bottom_r[stage] <= c_bottom_r[stage-1];
+    end
+  end
+
   // Values that left the pipe early wait for the address
   logic       [ROWBYTES_W-1:0] bytes_out_r;
   logic       [ROWBYTES_W-1:0] full_out_r;
@@ -700,6 +757,11 @@ module itb_walk_map
   assign o_to_wrap     = to_wrap_out_r;
   assign o_wrap_rows   = wrap_rows_out_r;
   assign o_wrap_delta  = wrap_delta_out_r;
+  assign o_row_y       = row_y_r[3];
+  assign o_c_addr      = c_addr_r;
+  assign o_c_top       = c_top_r[3];
+  assign o_c_bottom    = c_bottom_r[3];
+  assign o_c_stride    = carry_out.stride1;
 
 `ifndef SYNTHESIS
   a_fetch_bounded :

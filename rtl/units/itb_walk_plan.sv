@@ -69,7 +69,8 @@ module itb_walk_plan
     output logic                       o_feed_poly_h,
     output logic                       o_feed_poly_v,
     output logic                       o_feed_down,
-    output logic                       o_feed_repeat
+    output logic                       o_feed_repeat,
+    output itb_plane_t                 o_feed_plane1
 );
 
   localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(1) << FRAC_W;
@@ -325,6 +326,7 @@ module itb_walk_plan
       o_feed_poly_h <= slot_h[i_feed_slot].poly;
       o_feed_poly_v <= slot_v[i_feed_slot].poly;
       o_feed_down <= slot_down[i_feed_slot];
+      o_feed_plane1 <= '{base: map_surf.base1, stride: map_surf.stride1};
       o_feed_repeat <= i_job.repeat_en && slot_read[i_feed_slot] &&
           sel[i_feed_slot] inside {SEL_SRC1, SEL_SRC2};
     end

@@ -32,18 +32,20 @@ module itb_walk_rows
     input itb_coord_t [PIPES-1:0]                  i_wrap_px,
     input logic       [PIPES-1:0][ ROWBYTES_W-1:0] i_full_bytes,
     input logic       [PIPES-1:0][ ROWBYTES_W-1:0] i_tail_bytes,
+    input itb_coord_t [PIPES-1:0]                  i_y,
     input logic                                    i_defer_mask,
 
-    input  logic                   i_step,
-    output logic                   o_busy,
-    output logic [            1:0] o_slot,
-    output logic [ADDR_KEEP_W-1:0] o_addr,
-    output logic [    ROWPX_W-1:0] o_px,
-    output logic [ ROWBYTES_W-1:0] o_bytes,
-    output logic                   o_lead,
-    output logic                   o_more,
-    output logic                   o_first,
-    output logic                   o_last
+    input  logic                         i_step,
+    output logic                         o_busy,
+    output logic       [            1:0] o_slot,
+    output logic       [ADDR_KEEP_W-1:0] o_addr,
+    output logic       [    ROWPX_W-1:0] o_px,
+    output logic       [ ROWBYTES_W-1:0] o_bytes,
+    output logic                         o_lead,
+    output logic                         o_more,
+    output itb_coord_t                   o_y,
+    output logic                         o_first,
+    output logic                         o_last
 );
 
   localparam int unsigned LO_W = (ADDR_KEEP_W > 24) ? 24 : ADDR_KEEP_W;
@@ -60,6 +62,7 @@ module itb_walk_rows
   logic       [PIPES-1:0]                 lead_r;
   logic       [PIPES-1:0][   ROWPX_W-1:0] rest_r;
   itb_coord_t [PIPES-1:0]                 to_wrap_r;
+  itb_coord_t [PIPES-1:0]                 y_r;
   logic                                   defer_r;
   logic       [      1:0]                 slot_r;
 
@@ -144,6 +147,7 @@ module itb_walk_rows
   assign o_px    = seg_px;
   assign o_lead  = lead_r[slot_r];
   assign o_more  = seg_more;
+  assign o_y = y_r[slot_r];
   assign o_first = first_r[slot_r];
   assign o_last  = left_r[slot_r] == ONE_ROW && !seg_more;
 
@@ -193,6 +197,7 @@ module itb_walk_rows
         lead_r[slot]        <= 1'b1;
         rest_r[slot]        <= '0;
         to_wrap_r[slot]     <= i_to_wrap[slot];
+        y_r[slot]           <= i_y[slot];
         skip_r[slot]        <= i_skip[slot];
         stride_r[slot]      <= i_stride[slot];
         down_r[slot]        <= i_down[slot];
@@ -216,11 +221,13 @@ module itb_walk_rows
       if (!seg_more) begin
         if (wrap_r[slot_r]) begin
           if (wrap_now) begin
+            y_r[slot_r] <= down_r[slot_r] ? y_r[slot_r] + wrap_rows_r[slot_r] : y_r[slot_r] - wrap_rows_r[slot_r];
             to_wrap_r[slot_r] <= wrap_rows_r[slot_r];
-            lo_r[slot_r]      <= wrap_addr[LO_W-1:0];
+            lo_r[slot_r] <= wrap_addr[LO_W-1:0];
             if (ADDR_KEEP_W > LO_W) hi_r[slot_r] <= HI_W'(wrap_addr >> LO_W);
           end else begin
             to_wrap_r[slot_r] <= to_wrap_r[slot_r] - 1'b1;
+            y_r[slot_r]       <= down_r[slot_r] ? y_r[slot_r] - 1'b1 : y_r[slot_r] + 1'b1;
             lo_r[slot_r]      <= lo_next[LO_W-1:0];
             hi_r[slot_r]      <= hi_next;
           end
@@ -228,6 +235,7 @@ module itb_walk_rows
           hold_r[slot_r] <= hold_r[slot_r] - 1'b1;
         end else if (adv_r[slot_r] != '0) begin
           adv_r[slot_r] <= adv_r[slot_r] - 1'b1;
+          y_r[slot_r]   <= down_r[slot_r] ? y_r[slot_r] - 1'b1 : y_r[slot_r] + 1'b1;
           lo_r[slot_r]  <= lo_next[LO_W-1:0];
           hi_r[slot_r]  <= hi_next;
         end

@@ -8,6 +8,7 @@ rtl/units/itb_walk_intake.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_wrap.sv
+rtl/units/itb_walk_chroma.sv
 rtl/units/itb_walk_rows.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk.sv

@@ -243,6 +243,9 @@ module tb_itb_walk;
   bit             slice_q   [$];
   bit             cur_slice;
   itb_rdseg_t     seg_q     [PIPES][$];
+  itb_rdseg_t     chroma_q  [2][$];
+  longint         held      [2][$];
+  bit             taken     [2][longint];
   itb_sccmd_t     sc_q      [2][$];
   longint         row_xs    [PIPES][$];
   longint         tile_ys   [PIPES][$];
@@ -317,38 +320,81 @@ module tb_itb_walk;
 
   expect_t cur_expect[2];
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      // Read segments in stream order
-      if (rdseg_valid) begin
-        case (rdseg.stream)
-          STR_P1_Y: seg_q[0].push_back(rdseg);
-          STR_P2_Y: seg_q[1].push_back(rdseg);
-          STR_MASK: seg_q[2].push_back(rdseg);
-          default:  fail($sformatf("segment on stream %0d", rdseg.stream));
-        endcase
-        if (rdseg.bytes == 0 || rdseg.bytes > 4096) fail($sformatf("segment of %0d bytes", rdseg.bytes));
+  // Chroma rows of a 4:2:0 luma row: what is taken, and near and far after it
+  task automatic check_chroma(int p, itb_uprow_t r, longint x, longint y);
+    longint n, f, top, bottom, j, pair, kmax, need, near_row, far_row;
+    itb_rdseg_t c;
+    longint offset;
+    top = longint'(cur_job.src1.y) / 2;
+    bottom = (longint'(cur_job.src1.y) + cur_job.src1.h - 1) / 2;
+    n = y / 2;
+    f = y[0] ? n + 1 : n - 1;
+    if (f < top) f = top;
+    if (f > bottom) f = bottom;
+    kmax = (longint'(cur_job.src1.x) + cur_job.src1.w - 1) / 2;
+    need = (x + r.px) / 2;
+    if (longint'(r.c_pairs) != (need > kmax ? kmax : need) - x / 2 + 1 || r.c_rep_r != (need > kmax))
+      fail($sformatf("4:2:0 pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x,
+                     r.px));
+    if (r.odd != x[0]) fail("4:2:0 odd flag");
+    for (int k = 0; k < r.c_take; k++) begin
+      if (chroma_q[p].size() == 0) begin
+        fail($sformatf("tile %0d slot %0d takes a chroma row that was not read", row_tile[p], p));
+        return;
       end
+      c = chroma_q[p].pop_front();
+      offset = longint'(c.addr) - longint'(cur_job.src1.base1);
+      j = offset / longint'(cur_job.src1.stride1);
+      pair = (offset % longint'(cur_job.src1.stride1)) / 2;
+      if (pair != x / 2) fail($sformatf("chroma row %0d starts at pair %0d, expected %0d", j, pair, x / 2));
+      if (longint'(c.bytes) != 2 * longint'(r.c_pairs)) fail("chroma segment bytes");
+      if (longint'(k == 0 ? r.c_offset : r.c_offset_next) != longint'(c.addr[4:0]))
+        fail("chroma offset field differs from its segment");
+      if (j < top || j > bottom) fail($sformatf("chroma row %0d outside the rect's rows", j));
+      if (taken[p].exists(j) && !cur_job.repeat_en)
+        fail($sformatf("tile %0d slot %0d reads chroma row %0d twice", row_tile[p], p, j));
+      taken[p][j] = 1;
+      held[p].push_back(j);
+      if (held[p].size() > 2) void'(held[p].pop_front());
+    end
+    if (held[p].size() == 0) begin
+      fail("no chroma row held");
+      return;
+    end
+    near_row = r.c_near_last ? held[p][held[p].size()-1] : held[p][0];
+    if (r.c_same) far_row = near_row;
+    else if (held[p].size() < 2) begin
+      fail("far row missing");
+      return;
+    end else far_row = r.c_near_last ? held[p][0] : held[p][1];
+    if (near_row != n || far_row != f)
+      fail($sformatf("tile %0d luma row %0d: near %0d far %0d, expected %0d and %0d", row_tile[p], y,
+                     near_row, far_row, n, f));
+  endtask
 
-      // Tile commands
-      for (int p = 0; p < 2; p++) begin
-        if (sccmd_valid[p]) sc_q[p].push_back(sccmd[p]);
-        if (rotcmd_valid[p]) cur_slice = rotcmd[p].pass;
-      end
-      if (packcmd_valid && !packcmd.eoj) begin
-        tile_q.push_back(packcmd);
-        slice_q.push_back(cur_slice);
-      end
+  // Unpack rows of each slot waiting for their read segments
+  itb_uprow_t pending[PIPES][$];
 
-      // Rows
-      for (int p = 0; p < PIPES; p++) begin
-        if (uprow_valid[p] && uprow_ready[p]) begin
+  function automatic bit row_ready_to_check(int p, itb_uprow_t r);
+    if (p == 2 || r.solid) return 1;
+    if (seg_q[p].size() == 0) return 0;
+    if (cur_job.src1.fmt == FMT_YUV420_2P && chroma_q[p].size() < r.c_take) return 0;
+    return 1;
+  endfunction
+
+  task automatic process_row(int p, itb_uprow_t row);
           itb_uprow_t r;
           itb_rdseg_t s;
           itb_sccmd_t c;
           longint x, y, got_bytes, want_bytes;
-          r = uprow[p];
+          r = row;
+          if ($test$plusargs("trace"))
+            $display("%0t row %0d off %0d px %0d take %0d nl %0d same %0d co %0d %0d first %0d last %0d",
+                     $time, p, r.offset, r.px, r.c_take, r.c_near_last, r.c_same, r.c_offset,
+                     r.c_offset_next, r.first, r.last);
           if (r.first && p < 2) begin
+            held[p].delete();
+            taken[p].delete();
             if (tile_q.size() == 0) begin
               fail("rows without a packer command");
             end else begin
@@ -399,12 +445,47 @@ module tb_itb_walk;
                   fail($sformatf("pairs %0d rep %0d at column %0d of %0d px", r.c_pairs,
                                  r.c_rep_r, x, r.px));
               end
+              if (cur_job.src1.fmt == FMT_YUV420_2P && !in_row[p]) check_chroma(p, r, x, y);
               in_row[p] = r.more;
               if (!r.more) close_row(p, cur_expect[p]);
             end
           end
           if (r.last && p < 2 && !r.solid) close_tile(p, cur_expect[p]);
-        end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Read segments in stream order
+      if (rdseg_valid && $test$plusargs("trace"))
+        $display("%0t seg stream %0d addr %h bytes %0d", $time, rdseg.stream, rdseg.addr, rdseg.bytes);
+      if (rdseg_valid) begin
+        case (rdseg.stream)
+          STR_P1_Y: seg_q[0].push_back(rdseg);
+          STR_P2_Y: seg_q[1].push_back(rdseg);
+          STR_MASK: seg_q[2].push_back(rdseg);
+          STR_P1_C: chroma_q[0].push_back(rdseg);
+          STR_P2_C: chroma_q[1].push_back(rdseg);
+          default:  fail($sformatf("segment on stream %0d", rdseg.stream));
+        endcase
+        if (rdseg.bytes == 0 || rdseg.bytes > 4096) fail($sformatf("segment of %0d bytes", rdseg.bytes));
+      end
+
+      // Tile commands
+      for (int p = 0; p < 2; p++) begin
+        if (sccmd_valid[p]) sc_q[p].push_back(sccmd[p]);
+        if (rotcmd_valid[p]) cur_slice = rotcmd[p].pass;
+      end
+      if (packcmd_valid && !packcmd.eoj) begin
+        tile_q.push_back(packcmd);
+        slice_q.push_back(cur_slice);
+      end
+
+      // Rows wait until their segments have been seen, because the read
+      // segments of a 4:2:0 row trail its unpack row by the chroma segments
+      for (int p = 0; p < PIPES; p++) begin
+        if (uprow_valid[p] && uprow_ready[p]) pending[p].push_back(uprow[p]);
+        while (pending[p].size() != 0 && row_ready_to_check(p, pending[p][0]))
+          process_row(p, pending[p].pop_front());
       end
       if (walk_done_valid) done_count++;
     end
@@ -416,6 +497,8 @@ module tb_itb_walk;
     itb_surf_t s;
     s = '0;
     s.base = 40'h10_0000;
+    s.base1 = 40'h40_0000;
+    s.stride1 = 16'(((stride + 1) / 2) * 2 + 6);
     s.fmt = fmt;
     s.swizzle = 8'hE4;
     s.stride = 16'(stride);
@@ -476,7 +559,13 @@ module tb_itb_walk;
     for (int p = 0; p < PIPES; p++) begin
       if (seg_q[p].size() != 0) fail($sformatf("job %s left %0d segments on slot %0d", name,
                                               seg_q[p].size(), p));
+      if (pending[p].size() != 0) fail($sformatf("job %s left %0d rows unchecked", name,
+                                                  pending[p].size()));
+      pending[p].delete();
       seg_q[p].delete();
+      if (p < 2 && chroma_q[p].size() != 0) fail($sformatf("job %s left %0d chroma segments", name,
+                                                           chroma_q[p].size()));
+      if (p < 2) chroma_q[p].delete();
       row_xs[p].delete();
       tile_ys[p].delete();
       in_row[p] = 0;
@@ -531,6 +620,22 @@ module tb_itb_walk;
             STEP_ONE, 0, 0, "yuv422 odd");
     run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 21, 9), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE,
             0, 0, "yuv422 rot90");
+
+    // Two-plane 4:2:0 at odd offsets, flipped, rotated and scaled
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 60, 30, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "420 odd");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 4, 2, 36, 20), 40, 24, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "420 even");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 37, 21, MODE_VFLIP, STEP_ONE,
+            STEP_ONE, 0, 0, "420 vflip");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 21, 37, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 0, "420 rot90");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 1, 1, 61, 33), 30, 16, MODE_ROT270, 32'h0200_0000,
+            32'h0200_0000, 0, 0, "420 2:1 rot270");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 5, 7, 27, 13), 54, 26, MODE_IDENTITY,
+            32'h0080_0000, 32'h0080_0000, 1, 0, "420 poly 2x");
+    run_job(surface(FMT_YUV420_2P, 1100, 40, 1101, 1, 3, 1030, 9), 1030, 9, MODE_IDENTITY,
+            STEP_ONE, STEP_ONE, 0, 0, "420 slice split");
 
     // Polyphase reach at the rect edges
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 80, 60, MODE_IDENTITY,

@@ -1,0 +1,167 @@
+// Chroma rows of two-plane 4:2:0 streams, one tracker per source slot.
+// For the luma row at hand we work out its near and far chroma rows, clamp the
+// far row to the rect's chroma rows, and compare them with the two rows the unpack
+// already holds, so each chroma row is taken once per tile in scan order. Taken
+// rows are always next to the newest held row, or next to the first luma row's
+// near row at tile start, so their addresses step by the plane 1 stride.
+module itb_walk_chroma
+  import itb_pkg::*;
+#(
+    parameter int unsigned ADDR_KEEP_W = ADDR_W,
+    parameter int unsigned SLOTS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Tile start
+    input logic                                    i_load,
+    input logic       [SLOTS-1:0]                  i_en,
+    input logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] i_addr,
+    input itb_coord_t [SLOTS-1:0]                  i_near,
+    input itb_coord_t [SLOTS-1:0]                  i_top,
+    input itb_coord_t [SLOTS-1:0]                  i_bottom,
+    input logic       [SLOTS-1:0][   STRIDE_W-1:0] i_stride,
+    input logic       [SLOTS-1:0]                  i_down,
+
+    // Luma row at hand
+    input  logic                         i_valid,
+    input  logic       [            1:0] i_slot,
+    input  itb_coord_t                   i_y,
+    input  logic                         i_step,
+    output logic       [            1:0] o_take,
+    output logic       [ADDR_KEEP_W-1:0] o_addr0,
+    output logic       [ADDR_KEEP_W-1:0] o_addr1,
+    output logic                         o_near_last,
+    output logic                         o_same
+);
+
+  logic       [      SLOTS-1:0]                  en_r;
+  logic       [      SLOTS-1:0][            1:0] held_r;
+  itb_coord_t [      SLOTS-1:0]                  older_r;
+  itb_coord_t [      SLOTS-1:0]                  newer_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_addr_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_addr_r;
+  itb_coord_t [      SLOTS-1:0]                  near_r;
+  itb_coord_t [      SLOTS-1:0]                  top_r;
+  itb_coord_t [      SLOTS-1:0]                  bottom_r;
+  logic       [      SLOTS-1:0][   STRIDE_W-1:0] stride_r;
+  logic       [      SLOTS-1:0]                  down_r;
+
+  // Rows this luma row needs, in scan order
+  logic                                          slot_ok;
+  logic                                          sel;
+  itb_coord_t                                    near;
+  itb_coord_t                                    far;
+  itb_coord_t                                    need0;
+  itb_coord_t                                    need1;
+  itb_coord_t                                    ref_row;
+  logic       [ADDR_KEEP_W-1:0]                  ref_addr;
+  logic       [ADDR_KEEP_W-1:0]                  take0_addr;
+  itb_coord_t                                    take0_row;
+  itb_coord_t                                    newer_after;
+
+  assign slot_ok = i_slot < 2'(SLOTS);
+  assign sel = slot_ok ? i_slot[0] : 1'b0;
+  // Offset-only trackers keep just the low address bits of the stride
+  // verilator lint_off UNUSEDSIGNAL
+
+  function automatic logic [ADDR_KEEP_W-1:0] row_step(
+      logic [ADDR_KEEP_W-1:0] addr, itb_coord_t from, itb_coord_t to, logic [STRIDE_W-1:0] stride);
+    if (to > from) return addr + ADDR_KEEP_W'(stride);
+    if (to < from) return addr - ADDR_KEEP_W'(stride);
+    return addr;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    near   = i_y >> 1;
+    o_same = i_y[0] ? (near >= bottom_r[sel]) : (near <= top_r[sel]);
+    if (o_same) far = near;
+    else far = i_y[0] ? near + 1'b1 : near - 1'b1;
+    if (down_r[sel] == (far > near)) begin
+      need0 = far;
+      need1 = near;
+    end else begin
+      need0 = near;
+      need1 = far;
+    end
+
+    // What the unpack holds decides the take
+    if (o_same) o_take = (held_r[sel] != '0 && newer_r[sel] == near) ? 2'd0 : 2'd1;
+    else if (held_r[sel] == 2'd2 && older_r[sel] == need0 && newer_r[sel] == need1) o_take = 2'd0;
+    else if (held_r[sel] != '0 && newer_r[sel] == need0) o_take = 2'd1;
+    else o_take = 2'd2;
+
+    // First row taken, next to the newest held row or to the tile's near row
+    if (held_r[sel] != '0) begin
+      ref_row  = newer_r[sel];
+      ref_addr = newer_addr_r[sel];
+    end else begin
+      ref_row  = near_r[sel];
+      ref_addr = near_addr_r[sel];
+    end
+    take0_row  = (o_take == 2'd2 || o_same) ? need0 : need1;
+    take0_addr = row_step(ref_addr, ref_row, take0_row, stride_r[sel]);
+    o_addr0    = take0_addr;
+    o_addr1    = row_step(take0_addr, need0, need1, stride_r[sel]);
+
+    if (o_take == 2'd0) newer_after = newer_r[sel];
+    else if (o_take == 2'd1) newer_after = take0_row;
+    else newer_after = need1;
+    o_near_last = newer_after == near;
+  end
+
+  // Held rows after the take
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+      en_r   <= '0;
+    end else if (i_load) begin
+      held_r <= '0;
+      en_r   <= i_en;
+    end else if (i_valid && i_step && slot_ok && en_r[sel]) begin
+      case (o_take)
+        2'd1: held_r[sel] <= (held_r[sel] == 2'd0) ? 2'd1 : 2'd2;
+        2'd2: held_r[sel] <= 2'd2;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        near_r[slot]      <= i_near[slot];
+        near_addr_r[slot] <= i_addr[slot];
+        top_r[slot]       <= i_top[slot];
+        bottom_r[slot]    <= i_bottom[slot];
+        stride_r[slot]    <= i_stride[slot];
+        down_r[slot]      <= i_down[slot];
+      end
+    end else if (i_valid && i_step && slot_ok && en_r[sel]) begin
+      if (o_take == 2'd1) begin
+        older_r[sel]      <= newer_r[sel];
+        newer_r[sel]      <= take0_row;
+        newer_addr_r[sel] <= take0_addr;
+      end else if (o_take == 2'd2) begin
+        older_r[sel]      <= need0;
+        newer_r[sel]      <= need1;
+        newer_addr_r[sel] <= o_addr1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_rows_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_step && slot_ok && en_r[sel] |->
+          near >= top_r[sel] && near <= bottom_r[sel] && far >= top_r[sel] &&
+          far <= bottom_r[sel]);
+  a_take_next_to_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_step && slot_ok && en_r[sel] && o_take != 2'd0 |->
+          (take0_row == ref_row || take0_row == ref_row + 1'b1 ||
+           take0_row + 1'b1 == ref_row));
+`endif
+
+endmodule
