@@ -138,10 +138,17 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
   `overlap_beside_copy` and `model_overlap` fail).
-- Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail).
-- Over-fetch of filter support and chroma is not built, and tile edges of
-  subsampled destinations are not yet forced to even coordinates.
+- Source pattern repeat: the walker wraps source rows into pieces and rows
+  across the rect, but itb_unpack does not yet join the pieces of one row
+  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
+  `model_repeat` fail. REPEAT of a YUV422 or YUV420_2P source whose tile rows
+  are wider than its rect is not built (the pieces after the first get no pair
+  counts or chroma rows).
+- Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
+  rows and even tile edges of subsampled destinations are built in the walker
+  and checked only by the walker bench, until the formats and filters they
+  serve pass validation. itb_pack must skip the extra left chroma column that
+  subsampled destination tiles carry (odd `x0` in the packer command).
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
   until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
 - Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
