@@ -62,6 +62,14 @@ module itb_walk_intake
     return 7'd64;
   endfunction
 
+  // Read bytes per source pixel: sub-byte formats count as one byte, and a
+  // 4:2:0 source adds up to one byte of chroma rows per luma pixel
+  function automatic logic [2:0] src_load(itb_fmt_e fmt);
+    if (fmt == FMT_YUV420_2P) return 3'd2;
+    if (fmt_bpp(fmt) == 3'd0) return 3'd1;
+    return fmt_bpp(fmt);
+  endfunction
+
   // Step exponent, ceil(log2(step)) above one
   function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] below;
@@ -164,8 +172,8 @@ module itb_walk_intake
       in_read1_r    <= !i_job.src1.solid;
       in_read2_r    <= i_job.src2_is_dst || !i_job.src2.solid;
       in_readm_r    <= !i_job.mask.solid;
-      in_bpp1_r     <= fmt_bpp(i_job.src1.fmt);
-      in_bpp2_r     <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
+      in_bpp1_r     <= src_load(i_job.src1.fmt);
+      in_bpp2_r     <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : src_load(i_job.src2.fmt);
       in_bppm_r     <= fmt_bpp(i_job.mask.fmt);
       in_scale1_r   <= !i_job.src1.solid;
       in_scale2_r   <= !i_job.src2_is_dst && !i_job.src2.solid;

@@ -181,6 +181,8 @@ module itb_walk_plan
       3'd2: o_tile_bytes = i_pixels << 1;
       default: o_tile_bytes = i_pixels;
     endcase
+    // Plane 1 of a 4:2:0 destination adds two bytes per four pixels
+    if (i_job.dst.fmt == FMT_YUV420_2P) o_tile_bytes = o_tile_bytes + (i_pixels >> 1);
     if (i_eoj) o_tile_bytes = '0;
 
     for (int unsigned slot = 0; slot < PIPES; slot++) begin

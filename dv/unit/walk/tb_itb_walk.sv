@@ -320,6 +320,32 @@ module tb_itb_walk;
 
   expect_t cur_expect[2];
 
+  // Packer tile: even edges and the extra chroma column of subsampled
+  // destinations, address of the first written pixel
+  task automatic check_pack(itb_packcmd_t p);
+    longint first, want, bpp;
+    bit pair_dst;
+    pair_dst = cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
+    first = longint'(p.x0) + (pair_dst ? longint'(p.x0[0]) : 0);
+    if (pair_dst) begin
+      if (p.x0[0] != (first > longint'(cur_job.dst.x)))
+        fail($sformatf("tile at x0 %0d: extra chroma column %0d", p.x0, p.x0[0]));
+      if (first[0] || ((longint'(p.x0) + p.w) % 2) != 0)
+        fail($sformatf("tile at x0 %0d width %0d has an odd edge", p.x0, p.w));
+      if (!cur_slice && p.w > TILE_DIM) fail($sformatf("tile width %0d", p.w));
+    end
+    bpp = bits_per_px(cur_job.dst.fmt) / 8;
+    want = longint'(cur_job.dst.base) + longint'(p.y0) * longint'(cur_job.dst.stride) + first * bpp;
+    if (longint'(p.addr) != want)
+      fail($sformatf("packer address %h, expected %h", p.addr, want));
+    if (cur_job.dst.fmt == FMT_YUV420_2P) begin
+      if (p.y0[0] || ((longint'(p.y0) + p.h) % 2) != 0)
+        fail($sformatf("4:2:0 tile at y0 %0d height %0d has an odd edge", p.y0, p.h));
+      want = longint'(cur_job.dst.base1) + longint'(p.y0 / 2) * longint'(cur_job.dst.stride1) + first;
+      if (longint'(p.addr1) != want) fail($sformatf("plane 1 address %h, expected %h", p.addr1, want));
+    end
+  endtask
+
   // Chroma rows of a 4:2:0 luma row: what is taken, and near and far after it
   task automatic check_chroma(int p, itb_uprow_t r, longint x, longint y);
     longint n, f, top, bottom, j, pair, kmax, need, near_row, far_row;
@@ -459,6 +485,7 @@ module tb_itb_walk;
       if (rdseg_valid && $test$plusargs("trace"))
         $display("%0t seg stream %0d addr %h bytes %0d", $time, rdseg.stream, rdseg.addr, rdseg.bytes);
       if (rdseg_valid) begin
+        job_read += ((longint'(rdseg.addr[4:0]) + rdseg.bytes + 31) / 32) * 32;
         case (rdseg.stream)
           STR_P1_Y: seg_q[0].push_back(rdseg);
           STR_P2_Y: seg_q[1].push_back(rdseg);
@@ -478,6 +505,8 @@ module tb_itb_walk;
       if (packcmd_valid && !packcmd.eoj) begin
         tile_q.push_back(packcmd);
         slice_q.push_back(cur_slice);
+        check_pack(packcmd);
+        job_written += dst_bytes(packcmd);
       end
 
       // Rows wait until their segments have been seen, because the read
@@ -488,6 +517,7 @@ module tb_itb_walk;
           process_row(p, pending[p].pop_front());
       end
       if (walk_done_valid) done_count++;
+      if (charge_valid) job_charged += charge.bytes;
     end
   end
 
@@ -520,16 +550,28 @@ module tb_itb_walk;
   endfunction
 
   int job_count = 0;
+  longint job_read = 0;
+  longint job_written = 0;
+  longint job_charged = 0;
+
+  // Destination bytes of a tile, without the extra chroma column
+  function automatic longint dst_bytes(itb_packcmd_t p);
+    longint px;
+    px = (longint'(p.w) - ((cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? p.x0[0] : 0)) * p.h;
+    if (cur_job.dst.fmt == FMT_YUV420_2P) return px + px / 2;
+    return px * bits_per_px(cur_job.dst.fmt) / 8;
+  endfunction
 
   task automatic run_job(itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep,
-                         logic [31:0] vstep, bit poly, bit wrap, string name);
+                         logic [31:0] vstep, bit poly, bit wrap, string name,
+                         itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0);
     itb_job_t j;
     int waited;
     j = '0;
     j.tag.queue = 4'(job_count % QUEUES);
     j.tag.parity = 1'b0;
     j.src1 = src;
-    j.dst = surface(FMT_ARGB8888, dw + 8, dh + 8, (dw + 8) * 4, 0, 0, dw, dh);
+    j.dst = surface(dst_fmt, dx + dw + 8, dy + dh + 8, (dx + dw + 8) * 4, dx, dy, dw, dh);
     j.dst.base = 40'h80_0000;
     j.opkind = OP_BLEND;
     j.pd = PD_SRC;
@@ -543,6 +585,9 @@ module tb_itb_walk;
     job_count++;
     cur_job = j;
     done_count = 0;
+    job_read = 0;
+    job_written = 0;
+    job_charged = 0;
     @(negedge clk);
     job_valid = 1'b1;
     job = j;
@@ -556,6 +601,9 @@ module tb_itb_walk;
     end
     if (done_count == 0) fail($sformatf("job %s never finished", name));
     repeat (20) @(negedge clk);
+    if (job_charged != job_read + job_written)
+      fail($sformatf("job %s charged %0d bytes, moved %0d read and %0d written", name, job_charged,
+                     job_read, job_written));
     for (int p = 0; p < PIPES; p++) begin
       if (seg_q[p].size() != 0) fail($sformatf("job %s left %0d segments on slot %0d", name,
                                               seg_q[p].size(), p));
@@ -656,6 +704,57 @@ module tb_itb_walk;
             32'h0010_0000, 0, 1, "1 wide repeat rot90");
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 1), 200, 40, MODE_IDENTITY, STEP_ONE,
             STEP_ONE, 0, 1, "1x1 repeat");
+
+    // Random geometry on the seed
+    for (int n = 0; n < 60; n++) begin
+      itb_fmt_e fmts[15];
+      logic [31:0] steps[8];
+      itb_fmt_e fmt;
+      itb_fmt_e dfmt;
+      int bits, rx, ry, rw, rh, sw, stride, dw, dh, dx, dy;
+      logic [31:0] hs, vs;
+      bit poly, wrap;
+      itb_mode_e mode;
+      fmts = '{FMT_ARGB8888, FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_A1,
+               FMT_MONO1, FMT_MONO2, FMT_MONO4, FMT_MONO8, FMT_CLUT8, FMT_YUV444, FMT_YUV422,
+               FMT_YUV420_2P};
+      steps = '{STEP_ONE, STEP_ONE, 32'h0200_0000, 32'h0080_0000, 32'h0180_0000, 32'h00C0_0000,
+                32'h0010_0000, 32'h1000_0000};
+      fmt = fmts[$urandom_range(14)];
+      bits = bits_per_px(fmt);
+      rw = $urandom_range(1, 90);
+      rh = $urandom_range(1, 40);
+      rx = $urandom_range(0, 21);
+      ry = $urandom_range(0, 9);
+      sw = rx + rw + $urandom_range(0, 5);
+      stride = (sw * bits + 7) / 8 + $urandom_range(0, 40);
+      if (bits >= 16) stride = ((stride + 3) / 4) * 4;
+      hs = steps[$urandom_range(7)];
+      vs = steps[$urandom_range(7)];
+      poly = (hs <= 32'h0200_0000 && vs <= 32'h0200_0000) ? 1'($urandom_range(1)) : 1'b0;
+      wrap = (fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? 1'b0 : 1'($urandom_range(1));
+      mode = itb_mode_e'($urandom_range(7));
+      case ($urandom_range(5))
+        0: dfmt = FMT_YUV422;
+        1: dfmt = FMT_YUV420_2P;
+        2: dfmt = FMT_RGB888;
+        default: dfmt = FMT_ARGB8888;
+      endcase
+      dw = $urandom_range(1, 100);
+      dh = $urandom_range(1, 50);
+      dx = $urandom_range(0, 40);
+      dy = $urandom_range(0, 7);
+      if (dfmt inside {FMT_YUV422, FMT_YUV420_2P}) begin
+        dw = (dw + 1) & ~1;
+        dx = dx & ~1;
+      end
+      if (dfmt == FMT_YUV420_2P) begin
+        dh = (dh + 1) & ~1;
+        dy = dy & ~1;
+      end
+      run_job(surface(fmt, sw, ry + rh + 2, stride, rx, ry, rw, rh), dw, dh, mode, hs, vs, poly,
+              wrap, $sformatf("random %0d fmt %0d mode %0d", n, fmt, mode), dfmt, dx, dy);
+    end
 
     if (tiles_checked == 0) fail("no tile checked");
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
