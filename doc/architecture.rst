@@ -256,7 +256,10 @@ divide is needed per row. Rows wrap the same way, by stepping the row address
 back across the rect when the last rect row is passed.
 
 For example, a 16-pixel-wide rect under a tile row of 40 pixels whose first
-index wraps to 13 is read as pieces of 3, 16, 16 and 5 pixels. Polyphase taps
+index wraps to 13 is read as pieces of 3, 16, 16 and 5 pixels. Each piece of
+a YUV422 row carries its own pair count, so the last pair of the rect is
+replicated at every wrap. Wrapping a two-plane 4:2:0 source inside a tile is
+not supported yet. Polyphase taps
 and area fragments wrap like every other index, so a tap left of pixel 0 reads
 the rect's last column.
 

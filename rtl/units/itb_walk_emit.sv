@@ -53,6 +53,10 @@ module itb_walk_emit
     input itb_coord_t                  i_map_c_top,
     input itb_coord_t                  i_map_c_bottom,
     input logic       [  STRIDE_W-1:0] i_map_c_stride,
+    input logic       [   ROWPX_W-1:0] i_map_full_pairs,
+    input logic                        i_map_full_pair_rep,
+    input logic       [   ROWPX_W-1:0] i_map_tail_pairs,
+    input logic                        i_map_tail_pair_rep,
     input logic       [   ROWPX_W-1:0] i_map_px,
     input logic       [   ROWPX_W-1:0] i_map_rep_r,
     input logic       [           2:0] i_map_bitoff,
@@ -144,6 +148,10 @@ module itb_walk_emit
     itb_coord_t [PIPES-1:0]           c_top;
     itb_coord_t [PIPES-1:0]           c_bottom;
     logic [PIPES-1:0][STRIDE_W-1:0]   c_stride;
+    logic [PIPES-1:0][ROWPX_W-1:0]    full_pairs;
+    logic [PIPES-1:0]                 full_pair_rep;
+    logic [PIPES-1:0][ROWPX_W-1:0]    tail_pairs;
+    logic [PIPES-1:0]                 tail_pair_rep;
   } plan_t;
 
   // Plan entries, packed so synthesis keeps them as registers rather than a memory
@@ -244,6 +252,10 @@ module itb_walk_emit
       plan_r[i_map_entry].c_top[i_map_slot] <= i_map_c_top;
       plan_r[i_map_entry].c_bottom[i_map_slot] <= i_map_c_bottom;
       plan_r[i_map_entry].c_stride[i_map_slot] <= i_map_c_stride;
+      plan_r[i_map_entry].full_pairs[i_map_slot] <= i_map_full_pairs;
+      plan_r[i_map_entry].full_pair_rep[i_map_slot] <= i_map_full_pair_rep;
+      plan_r[i_map_entry].tail_pairs[i_map_slot] <= i_map_tail_pairs;
+      plan_r[i_map_entry].tail_pair_rep[i_map_slot] <= i_map_tail_pair_rep;
       if (plan_r[i_map_entry].uprow[i_map_slot].solid) begin
         plan_r[i_map_entry].uprow[i_map_slot].px <= '0;
         plan_r[i_map_entry].uprow[i_map_slot].rep_r <= ROWPX_W'(i_map_in_w);
@@ -469,10 +481,13 @@ module itb_walk_emit
   logic       [   ROWPX_W-1:0] row_px;
   logic                        row_lead;
   logic                        row_more;
+  logic                        row_full;
   // verilator lint_off UNUSEDSIGNAL
   // Read segments and the charge need no row flags or pixel counts, the unpack no byte count.
   logic       [   ROWPX_W-1:0] fetch_px;
   logic                        fetch_more;
+  logic                        fetch_full;
+  logic                        charge_full;
   logic                        fetch_first;
   logic                        fetch_last;
   logic       [   ROWPX_W-1:0] charge_px;
@@ -585,6 +600,7 @@ module itb_walk_emit
       .o_bytes      (fetch_bytes),
       .o_lead       (fetch_lead),
       .o_more       (fetch_more),
+      .o_full       (fetch_full),
       .o_y          (fetch_y),
       .o_first      (fetch_first),
       .o_last       (fetch_last)
@@ -695,6 +711,7 @@ module itb_walk_emit
       .o_bytes      (charge_bytes),
       .o_lead       (charge_lead),
       .o_more       (charge_more),
+      .o_full       (charge_full),
       .o_y          (charge_y),
       .o_first      (charge_first),
       .o_last       (charge_last)
@@ -753,6 +770,8 @@ module itb_walk_emit
       uprow_data.rep_l  = '0;
       uprow_data.bitoff = plan.left_bitoff[row_slot];
       uprow_data.odd    = plan.left_odd[row_slot];
+      uprow_data.c_pairs = row_full ? plan.full_pairs[row_slot] : plan.tail_pairs[row_slot];
+      uprow_data.c_rep_r = row_full ? plan.full_pair_rep[row_slot] : plan.tail_pair_rep[row_slot];
     end
     if (row_more) uprow_data.rep_r = '0;
   end
@@ -822,6 +841,7 @@ module itb_walk_emit
       .o_bytes      (row_bytes),
       .o_lead       (row_lead),
       .o_more       (row_more),
+      .o_full       (row_full),
       .o_y          (row_y),
       .o_first      (row_first),
       .o_last       (row_last)

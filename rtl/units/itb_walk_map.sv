@@ -67,7 +67,11 @@ module itb_walk_map
     output itb_addr_t                   o_c_addr,
     output itb_coord_t                  o_c_top,
     output itb_coord_t                  o_c_bottom,
-    output logic       [  STRIDE_W-1:0] o_c_stride
+    output logic       [  STRIDE_W-1:0] o_c_stride,
+    output logic       [   ROWPX_W-1:0] o_full_pairs,
+    output logic                        o_full_pair_rep,
+    output logic       [   ROWPX_W-1:0] o_tail_pairs,
+    output logic                        o_tail_pair_rep
 );
 
   localparam int unsigned STEP_LO_W = 14;
@@ -445,6 +449,9 @@ module itb_walk_map
   logic       [ COORD_W+1:0] full_bits_r;
   logic       [ COORD_W+1:0] tail_bits_r;
   logic       [ COORD_W+1:0] seg_end_r;
+  logic       [ COORD_W+1:0] full_end_r;
+  logic       [ COORD_W+1:0] tail_end_r;
+  itb_coord_t                left_pair_r;
   logic       [   COORD_W:0] first_pair_r;
   logic       [   COORD_W:0] last_pair_r;
   logic                      odd_r;
@@ -507,6 +514,9 @@ module itb_walk_map
     ));
     tail_bits_r <= (COORD_W + 2)'(left_bits) + ((COORD_W + 2)'(h8_r.tail) << bit_shift(carry.fmt));
     seg_end_r <= (COORD_W + 2)'(col_r) + (COORD_W + 2)'(h8_r.fetched);
+    full_end_r <= (COORD_W + 2)'(carry.rect_x) + (COORD_W + 2)'(carry.rect_w);
+    tail_end_r <= (COORD_W + 2)'(carry.rect_x) + (COORD_W + 2)'(h8_r.tail);
+    left_pair_r <= carry.rect_x >> 1;
     first_pair_r <= col_r >> 1;
     last_pair_r <= last_col_r >> 1;
     odd_r <= col_r[0];
@@ -525,25 +535,37 @@ module itb_walk_map
   logic  [ROWBYTES_W-1:0] sub_tail_r;
   logic  [   ROWPX_W-1:0] pairs_r;
   logic                   pair_rep_r;
+  logic  [   ROWPX_W-1:0] full_pairs_r;
+  logic                   full_rep_r;
+  logic  [   ROWPX_W-1:0] tail_pairs_r;
+  logic                   tail_rep_r;
+
+  // Pairs a piece ending before pixel end reads, and whether the pair after the
+  // rect's last one is replicated
+  function automatic logic [ROWPX_W:0] piece_pairs(
+      logic [COORD_W+1:0] piece_end, logic [COORD_W:0] first_pair, logic [COORD_W:0] last_pair);
+    logic [COORD_W:0] need_pair;
+    logic [COORD_W:0] end_pair;
+    need_pair = (COORD_W + 1)'(piece_end >> 1);
+    end_pair  = (need_pair > last_pair) ? last_pair : need_pair;
+    return {need_pair > last_pair, ROWPX_W'(end_pair - first_pair + 1'b1)};
+  endfunction
 
   function automatic logic [ROWBYTES_W-1:0] bits_to_bytes(logic [COORD_W+1:0] bits);
     return ROWBYTES_W'((bits + (COORD_W + 2)'(7)) >> 3);
   endfunction
 
   always_ff @(posedge i_clk) begin
-    logic [COORD_W:0] need_pair;
-    logic [COORD_W:0] end_pair;
-    h10_r       <= h9_r;
-    v10_r       <= v9_r;
-    offset_r    <= {1'b0, rowoff_r} + (ROWOFF_W + 1)'(left_coloff_r);
-    skip_r      <= coloff_r - left_coloff_r;
-    sub_bytes_r <= bits_to_bytes(col_bits_r);
-    sub_full_r  <= bits_to_bytes(full_bits_r);
-    sub_tail_r  <= bits_to_bytes(tail_bits_r);
-    need_pair = (COORD_W + 1)'(seg_end_r >> 1);
-    end_pair  = (need_pair > last_pair_r) ? last_pair_r : need_pair;
-    pairs_r    <= ROWPX_W'(end_pair - first_pair_r + 1'b1);
-    pair_rep_r <= need_pair > last_pair_r;
+    h10_r                      <= h9_r;
+    v10_r                      <= v9_r;
+    offset_r                   <= {1'b0, rowoff_r} + (ROWOFF_W + 1)'(left_coloff_r);
+    skip_r                     <= coloff_r - left_coloff_r;
+    sub_bytes_r                <= bits_to_bytes(col_bits_r);
+    sub_full_r                 <= bits_to_bytes(full_bits_r);
+    sub_tail_r                 <= bits_to_bytes(tail_bits_r);
+    {pair_rep_r, pairs_r}      <= piece_pairs(seg_end_r, first_pair_r, last_pair_r);
+    {full_rep_r, full_pairs_r} <= piece_pairs(full_end_r, {1'b0, left_pair_r}, last_pair_r);
+    {tail_rep_r, tail_pairs_r} <= piece_pairs(tail_end_r, {1'b0, left_pair_r}, last_pair_r);
   end
 
   // Base plus offset, low half; segment bytes
@@ -554,6 +576,8 @@ module itb_walk_map
   logic  [      ROWBYTES_W-1:0] bytes11_r;
   logic  [      ROWBYTES_W-1:0] full11_r;
   logic  [      ROWBYTES_W-1:0] tail11_r;
+  logic  [       2*ROWPX_W+1:0] pieces11_r;
+  logic  [       2*ROWPX_W+1:0] pieces_out_r;
 
   function automatic logic [ROWBYTES_W-1:0] row_bytes(logic [TILEDIM_W-1:0] px,
                                                       logic [ROWBYTES_W-1:0] sub_bytes,
@@ -570,13 +594,15 @@ module itb_walk_map
     carry_t carry;
     // verilator lint_on UNUSEDSIGNAL
     carry = carry_r[CLAMP+3];
-    h11_r       <= h10_r;
-    v11_r       <= v10_r;
-    addr_lo_r   <= {1'b0, carry.base[ADDR_LO_W-1:0]} + {1'b0, offset_r[ADDR_LO_W-1:0]};
-    offset_hi_r <= offset_r[ROWOFF_W:ADDR_LO_W];
-    bytes11_r   <= row_bytes(h10_r.fetched, sub_bytes_r, pairs_r, carry.fmt);
-    full11_r    <= row_bytes(TILEDIM_W'(carry.rect_w), sub_full_r, '0, carry.fmt);
-    tail11_r    <= row_bytes(h10_r.tail, sub_tail_r, '0, carry.fmt);
+    h11_r        <= h10_r;
+    v11_r        <= v10_r;
+    addr_lo_r    <= {1'b0, carry.base[ADDR_LO_W-1:0]} + {1'b0, offset_r[ADDR_LO_W-1:0]};
+    offset_hi_r  <= offset_r[ROWOFF_W:ADDR_LO_W];
+    bytes11_r    <= row_bytes(h10_r.fetched, sub_bytes_r, pairs_r, carry.fmt);
+    full11_r     <= row_bytes(TILEDIM_W'(carry.rect_w), sub_full_r, full_pairs_r, carry.fmt);
+    tail11_r     <= row_bytes(h10_r.tail, sub_tail_r, tail_pairs_r, carry.fmt);
+    pieces11_r   <= {full_rep_r, full_pairs_r, tail_rep_r, tail_pairs_r};
+    pieces_out_r <= pieces11_r;
   end
 
   // High half of the address, rows held and advanced in scan order
@@ -725,43 +751,44 @@ module itb_walk_map
   carry_t carry_out;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign carry_out     = carry_r[STAGES-1];
-  assign pair_fmt      = carry_out.fmt inside {FMT_YUV422, FMT_YUV420_2P};
+  assign carry_out = carry_r[STAGES-1];
+  assign pair_fmt = carry_out.fmt inside {FMT_YUV422, FMT_YUV420_2P};
 
-  assign o_valid       = valid_r[STAGES-1];
-  assign o_slot        = carry_out.slot;
-  assign o_entry       = carry_out.entry;
-  assign o_addr        = addr12_r;
-  assign o_skip        = skip_out_r;
-  assign o_bytes       = bytes_out_r;
-  assign o_px          = ROWPX_W'(h12_r.fetched);
-  assign o_bitoff      = bitoff_out_r;
-  assign o_rep_l       = 4'(h12_r.rep_lo);
-  assign o_rep_r       = ROWPX_W'(h12_r.rep_hi);
-  assign o_odd         = pair_fmt && odd_out_r;
-  assign o_pairs       = pair_fmt ? pairs_out_r : '0;
-  assign o_pair_rep    = pair_fmt && pair_rep_out_r;
-  assign o_in_w        = h12_r.count;
-  assign o_in_h        = v12_r.count;
-  assign o_h_phase     = h12_r.phase;
-  assign o_v_phase     = v12_r.phase;
-  assign o_hold        = hold12_r;
-  assign o_adv         = adv12_r;
-  assign o_row_px      = carry_out.repeat_en ? ROWPX_W'(h12_r.count) : ROWPX_W'(h12_r.fetched);
-  assign o_wrap_px     = carry_out.rect_w;
-  assign o_full_bytes  = full_out_r;
-  assign o_tail_bytes  = tail_out_r;
+  assign o_valid = valid_r[STAGES-1];
+  assign o_slot = carry_out.slot;
+  assign o_entry = carry_out.entry;
+  assign o_addr = addr12_r;
+  assign o_skip = skip_out_r;
+  assign o_bytes = bytes_out_r;
+  assign o_px = ROWPX_W'(h12_r.fetched);
+  assign o_bitoff = bitoff_out_r;
+  assign o_rep_l = 4'(h12_r.rep_lo);
+  assign o_rep_r = ROWPX_W'(h12_r.rep_hi);
+  assign o_odd = pair_fmt && odd_out_r;
+  assign o_pairs = pair_fmt ? pairs_out_r : '0;
+  assign o_pair_rep = pair_fmt && pair_rep_out_r;
+  assign o_in_w = h12_r.count;
+  assign o_in_h = v12_r.count;
+  assign o_h_phase = h12_r.phase;
+  assign o_v_phase = v12_r.phase;
+  assign o_hold = hold12_r;
+  assign o_adv = adv12_r;
+  assign o_row_px = carry_out.repeat_en ? ROWPX_W'(h12_r.count) : ROWPX_W'(h12_r.fetched);
+  assign o_wrap_px = carry_out.rect_w;
+  assign o_full_bytes = full_out_r;
+  assign o_tail_bytes = tail_out_r;
   assign o_left_bitoff = left_bitoff_out_r;
-  assign o_left_odd    = pair_fmt && left_odd_out_r;
-  assign o_wrap        = carry_out.repeat_en;
-  assign o_to_wrap     = to_wrap_out_r;
-  assign o_wrap_rows   = wrap_rows_out_r;
-  assign o_wrap_delta  = wrap_delta_out_r;
-  assign o_row_y       = row_y_r[3];
-  assign o_c_addr      = c_addr_r;
-  assign o_c_top       = c_top_r[3];
-  assign o_c_bottom    = c_bottom_r[3];
-  assign o_c_stride    = carry_out.stride1;
+  assign o_left_odd = pair_fmt && left_odd_out_r;
+  assign o_wrap = carry_out.repeat_en;
+  assign o_to_wrap = to_wrap_out_r;
+  assign o_wrap_rows = wrap_rows_out_r;
+  assign o_wrap_delta = wrap_delta_out_r;
+  assign o_row_y = row_y_r[3];
+  assign o_c_addr = c_addr_r;
+  assign o_c_top = c_top_r[3];
+  assign o_c_bottom = c_bottom_r[3];
+  assign o_c_stride = carry_out.stride1;
+  assign {o_full_pair_rep, o_full_pairs, o_tail_pair_rep, o_tail_pairs} = pair_fmt ? pieces_out_r : '0;
 
 `ifndef SYNTHESIS
   a_fetch_bounded :

@@ -43,6 +43,7 @@ module itb_walk_rows
     output logic       [ ROWBYTES_W-1:0] o_bytes,
     output logic                         o_lead,
     output logic                         o_more,
+    output logic                         o_full,
     output itb_coord_t                   o_y,
     output logic                         o_first,
     output logic                         o_last
@@ -147,6 +148,7 @@ module itb_walk_rows
   assign o_px    = seg_px;
   assign o_lead  = lead_r[slot_r];
   assign o_more  = seg_more;
+  assign o_full = !lead_r[slot_r] && seg_full;
   assign o_y = y_r[slot_r];
   assign o_first = first_r[slot_r];
   assign o_last  = left_r[slot_r] == ONE_ROW && !seg_more;

@@ -668,6 +668,10 @@ module tb_itb_walk;
             STEP_ONE, 0, 0, "yuv422 odd");
     run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 21, 9), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE,
             0, 0, "yuv422 rot90");
+    run_job(surface(FMT_YUV422, 60, 20, 124, 3, 1, 7, 5), 40, 12, MODE_IDENTITY, STEP_ONE, STEP_ONE,
+            0, 1, "yuv422 repeat odd");
+    run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 6, 5), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE,
+            0, 1, "yuv422 repeat rot90");
 
     // Two-plane 4:2:0 at odd offsets, flipped, rotated and scaled
     run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 60, 30, MODE_IDENTITY, STEP_ONE,
@@ -732,7 +736,7 @@ module tb_itb_walk;
       hs = steps[$urandom_range(7)];
       vs = steps[$urandom_range(7)];
       poly = (hs <= 32'h0200_0000 && vs <= 32'h0200_0000) ? 1'($urandom_range(1)) : 1'b0;
-      wrap = (fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? 1'b0 : 1'($urandom_range(1));
+      wrap = (fmt == FMT_YUV420_2P) ? 1'b0 : 1'($urandom_range(1));
       mode = itb_mode_e'($urandom_range(7));
       case ($urandom_range(5))
         0: dfmt = FMT_YUV422;

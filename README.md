@@ -141,9 +141,9 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 - Source pattern repeat: the walker wraps source rows into pieces and rows
   across the rect, but itb_unpack does not yet join the pieces of one row
   (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail. REPEAT of a YUV422 or YUV420_2P source whose tile rows
-  are wider than its rect is not built (the pieces after the first get no pair
-  counts or chroma rows).
+  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  inside a tile is not built (the pieces after the first get no chroma rows,
+  and wrapped rows break the chroma row order).
 - Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
   rows and even tile edges of subsampled destinations are built in the walker
   and checked only by the walker bench, until the formats and filters they
