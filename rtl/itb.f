@@ -19,6 +19,10 @@ rtl/units/itb_scale_hgen.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
+rtl/units/itb_unpack_fetch.sv
+rtl/units/itb_unpack_decode.sv
+rtl/units/itb_unpack_csc.sv
+rtl/units/itb_unpack_table.sv
 rtl/units/itb_unpack_mask.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_walk.sv

@@ -92,6 +92,15 @@ module itb_top
   logic                      dbeat_valid;
   itb_dbeat_t                dbeat;
 
+  // Table bus
+  logic         [TBL_CLIENTS-1:0] treq_valid;
+  logic         [TBL_CLIENTS-1:0] treq_ready;
+  itb_treq_t    [TBL_CLIENTS-1:0] treq;
+  logic         [TBL_CLIENTS-1:0] tbeat_valid;
+  itb_tbeat_t                     tbeat;
+  logic                           tinval_valid;
+  itb_queue_t                     tinval_queue;
+
   // Jobs, aborts and retirement
   logic                      job_valid;
   logic                      job_ready;
@@ -280,6 +289,22 @@ module itb_top
       .o_packcmd        (packcmd)
   );
 
+  // The table store of itb_desc is not in this tree yet, so the table bus stays idle and
+  // the request lines of the scaler and packer clients are unused.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [TBL_CLIENTS-1:0] treq_valid_unused;
+  itb_treq_t [TBL_CLIENTS-1:0] treq_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  assign treq_valid_unused = treq_valid;
+  assign treq_unused = treq;
+  assign treq_valid[TBL_CLIENTS-1:TBL_CLIENT_SCALE1] = '0;
+  assign treq[TBL_CLIENTS-1:TBL_CLIENT_SCALE1] = '0;
+  assign treq_ready = '0;
+  assign tbeat_valid = '0;
+  assign tbeat = '0;
+  assign tinval_valid = 1'b0;
+  assign tinval_queue = '0;
+
   // Read DMA
   itb_rdma #(
       .SID_W(SID_W)
@@ -331,6 +356,13 @@ module itb_top
         .i_beat_valid(rbeat_valid[2*pipe+:2]),
         .o_beat_ready(rbeat_ready[2*pipe+:2]),
         .i_beat      (rbeat[2*pipe+:2]),
+        .o_treq_valid  (treq_valid[TBL_CLIENT_UNPACK1+pipe]),
+        .i_treq_ready  (treq_ready[TBL_CLIENT_UNPACK1+pipe]),
+        .o_treq        (treq[TBL_CLIENT_UNPACK1+pipe]),
+        .i_tbeat_valid (tbeat_valid[TBL_CLIENT_UNPACK1+pipe]),
+        .i_tbeat       (tbeat),
+        .i_tinval_valid(tinval_valid),
+        .i_tinval_queue(tinval_queue),
         .o_px_valid  (up_valid[pipe]),
         .i_px_ready  (up_ready[pipe]),
         .o_px        (up_px[pipe]),

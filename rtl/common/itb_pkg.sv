@@ -399,6 +399,25 @@ package itb_pkg;
     logic [ROWPX_W-1:0] c_rep_r;
   } itb_uprow_t;
 
+  // Source row attributes that travel with its pixel groups through the unpack
+  typedef struct packed {
+    itb_fmt_e   fmt;
+    logic [7:0] swizzle;
+    logic       odd;
+    itb_csc_e   csc;
+    logic       bank;
+    itb_argb_t  fg;
+    itb_argb_t  bg;
+  } itb_upattr_t;
+
+  // Custom CSC block in its table layout, M00 (s2.13) in the low halfword, then M01 to
+  // M22, P0 to P2 and Q0 to Q2
+  typedef struct packed {
+    logic signed [2:0][15:0] q;
+    logic signed [2:0][15:0] p;
+    logic signed [8:0][15:0] m;
+  } itb_cscm_t;
+
   // Eight pixels, unpack to scale
   typedef struct packed {
     itb_argb_t [7:0] px;

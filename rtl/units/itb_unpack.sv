@@ -1,8 +1,9 @@
-// Source pipe front end: row commands from the walker, beats from the read buffer, eight
-// internal ARGB pixels per clock to the scaler. Rows are queued ahead of their data, the
-// window extracts and replicates pixels at any offset, and a decode stage turns the
-// stored format into internal ARGB. Only ARGB8888 is decoded so far, so the plane-1 port
-// is connected but never read.
+// Source pipe front end: row commands from the walker and beats from the read buffer
+// become eight internal ARGB pixels per clock for the scaler (four for CLUT8). Rows wait
+// at intake until their tile's CLUT or custom CSC sits in a local bank. The fetch cuts
+// each row into groups of bytes, the decode and CSC stages turn a group into ARGB, and
+// the window at the end adds the edge replication. Everything from the fetch output to
+// the window input advances together on one enable.
 module itb_unpack
   import itb_pkg::*;
 (
@@ -16,6 +17,14 @@ module itb_unpack
     input  logic       [1:0] i_beat_valid,
     output logic       [1:0] o_beat_ready,
     input  itb_rbeat_t [1:0] i_beat,
+    // Table bus
+    output logic             o_treq_valid,
+    input  logic             i_treq_ready,
+    output itb_treq_t        o_treq,
+    input  logic             i_tbeat_valid,
+    input  itb_tbeat_t       i_tbeat,
+    input  logic             i_tinval_valid,
+    input  itb_queue_t       i_tinval_queue,
     // Pixels to the scaler
     output logic             o_px_valid,
     input  logic             i_px_ready,
@@ -24,31 +33,55 @@ module itb_unpack
 );
 
   localparam int unsigned ROW_DEPTH = 32;
+  localparam int unsigned WIN_ROW_DEPTH = 16;
   localparam int unsigned LANES = 8;
-  localparam int unsigned OFFSET_W = $clog2(LANES);
+  localparam int unsigned CLUT_LANES = 4;
+  localparam int unsigned CLUT_ADDR_W = 6;
+  localparam int unsigned FETCH_BYTES = 32;
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
-  localparam int unsigned BYTE_OFFSET_W = 5;
-  localparam int unsigned SIDE_W = $bits(itb_fmt_e) + 8;
 
-  // Queued row: the fields the built formats use
+  // Queued row
   typedef struct packed {
-    itb_fmt_e                 fmt;
-    logic [7:0]               swizzle;
-    logic                     solid;
-    itb_argb_t                color;
-    logic [BYTE_OFFSET_W-1:0] offset;
-    logic [ROWPX_W-1:0]       px;
-    logic [3:0]               rep_l;
-    logic [ROWPX_W-1:0]       rep_r;
-    logic                     last;
+    itb_queue_t          table_queue;
+    itb_fmt_e            fmt;
+    logic [7:0]          swizzle;
+    logic                solid;
+    itb_argb_t           color;
+    itb_argb_t           fg;
+    itb_argb_t           bg;
+    logic [4:0]          offset;
+    logic [2:0]          bitoff;
+    logic [ROWPX_W-1:0]  px;
+    logic [3:0]          rep_l;
+    logic [ROWPX_W-1:0]  rep_r;
+    logic                first;
+    logic                last;
+    itb_csc_e            csc;
+    logic [LOADNO_W-1:0] load_no;
+    logic                odd;
   } row_t;
 
-  // The tag travels with the walker's own commands, and the remaining fields belong to
-  // formats that are not decoded yet.
+  // Row replication for the window
+  typedef struct packed {
+    logic               solid;
+    itb_argb_t          color;
+    logic [ROWPX_W-1:0] px;
+    logic [3:0]         rep_l;
+    logic [ROWPX_W-1:0] rep_r;
+    logic               last;
+  } win_row_t;
+
+  // Premultiplication is the compositor's, and the chroma fields belong to the two-plane
+  // path.
   // verilator lint_off UNUSEDSIGNAL
   itb_uprow_t row_unused;
+  itb_rbeat_t plane1_unused;
+  logic       plane0_err_unused;
   // verilator lint_on UNUSEDSIGNAL
-  assign row_unused = i_row;
+  assign row_unused        = i_row;
+  assign plane1_unused     = i_beat[1];
+  assign plane0_err_unused = i_beat[0].err;
+  assign o_beat_ready[1]   = 1'b0;
 
   row_t row_in;
   row_t row_head;
@@ -60,15 +93,23 @@ module itb_unpack
   logic row_head_ready;
 
   always_comb begin
-    row_in.fmt     = i_row.fmt;
-    row_in.swizzle = i_row.swizzle;
-    row_in.solid   = i_row.solid;
-    row_in.color   = i_row.color;
-    row_in.offset  = i_row.offset;
-    row_in.px      = i_row.px;
-    row_in.rep_l   = i_row.rep_l;
-    row_in.rep_r   = i_row.rep_r;
-    row_in.last    = i_row.last;
+    row_in.table_queue = i_row.tag.queue;
+    row_in.fmt         = i_row.fmt;
+    row_in.swizzle     = i_row.swizzle;
+    row_in.solid       = i_row.solid;
+    row_in.color       = i_row.color;
+    row_in.fg          = i_row.fg;
+    row_in.bg          = i_row.bg;
+    row_in.offset      = i_row.offset;
+    row_in.bitoff      = i_row.bitoff;
+    row_in.px          = i_row.px;
+    row_in.rep_l       = i_row.rep_l;
+    row_in.rep_r       = i_row.rep_r;
+    row_in.first       = i_row.first;
+    row_in.last        = i_row.last;
+    row_in.csc         = i_row.csc;
+    row_in.load_no     = i_row.load_no;
+    row_in.odd         = i_row.odd;
   end
 
   itb_fifo #(
@@ -86,46 +127,276 @@ module itb_unpack
       .o_count(row_count)
   );
 
-  // Extraction
-  logic                               ext_valid;
-  logic                               ext_ready;
-  logic       [  LANES-1:0][PX_W-1:0] ext_lanes;
-  logic       [COUNT_W-1:0]           ext_n;
-  logic                               ext_eol;
-  logic                               ext_eot;
-  logic                               ext_solid;
-  logic       [ SIDE_W-1:0]           ext_side;
+  // Intake: table check at a tile's first row
+  logic        head_yuv;
+  logic        head_clut;
+  logic        head_custom;
+  logic        head_need;
+  logic        need_ready;
+  logic        need_bank;
+  logic        tile_bank_r;
+  logic        row_bank;
+  logic        fetch_row_ready;
+  logic        win_row_room;
+  logic        intake;
+  itb_upattr_t head_attr;
+  win_row_t    head_win;
 
-  // Plane-1 data is not consumed until two-plane formats are decoded.
+  assign head_yuv = (row_head.fmt == FMT_YUV444) || (row_head.fmt == FMT_YUV422) ||
+      (row_head.fmt == FMT_YUV420_2P);
+  assign head_clut = !row_head.solid && (row_head.fmt == FMT_CLUT8);
+  assign head_custom = !row_head.solid && head_yuv && (row_head.csc == CSC_CUSTOM);
+  assign head_need = row_head_valid && row_head.first && (head_clut || head_custom);
+  assign row_bank = row_head.first ? need_bank : tile_bank_r;
+
+  assign intake = row_head_valid && win_row_room && (row_head.solid || fetch_row_ready) &&
+      (!head_need || need_ready);
+  assign row_head_ready = intake;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tile_bank_r <= 1'b0;
+    end else if (intake && row_head.first) begin
+      tile_bank_r <= need_bank;
+    end
+  end
+
+  always_comb begin
+    head_attr = '{
+        fmt: row_head.fmt,
+        swizzle: row_head.swizzle,
+        odd: row_head.odd,
+        csc: row_head.csc,
+        bank: row_bank,
+        fg: row_head.fg,
+        bg: row_head.bg
+    };
+    head_win = '{
+        solid: row_head.solid,
+        color: row_head.color,
+        px: row_head.px,
+        rep_l: row_head.rep_l,
+        rep_r: row_head.rep_r,
+        last: row_head.last
+    };
+  end
+
+  // Local tables
+  logic                                           en;
+  logic                                           fetch_valid;
+  logic        [FETCH_BYTES-1:0][     CHAN_W-1:0] fetch_bytes;
+  logic        [            3:0]                  fetch_n;
+  logic                                           fetch_eol;
+  itb_upattr_t                                    fetch_attr;
+  logic                                           clut_ren;
+  logic        [ CLUT_LANES-1:0][CLUT_ADDR_W-1:0] clut_raddr;
+  logic        [ CLUT_LANES-1:0][     BEAT_W-1:0] clut_rdata;
+  itb_cscm_t   [            1:0]                  custom;
+  logic                                           dec_valid;
+  itb_argb_t   [      LANES-1:0]                  dec_px;
+  logic        [            3:0]                  dec_n;
+  logic                                           dec_eol;
+  logic                                           dec_yuv;
+  itb_fmt_e                                       dec_fmt;
+  itb_csc_e                                       dec_csc;
+  logic                                           dec_bank;
+
+  itb_unpack_table u_table (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_need_valid    (head_need),
+      .i_need_kind     (head_clut ? TBL_CLUT : TBL_CSC),
+      .i_need_queue    (row_head.table_queue),
+      .i_need_load     (row_head.load_no),
+      .o_need_ready    (need_ready),
+      .o_need_bank     (need_bank),
+      .i_need_take     (intake && head_need),
+      .i_row_take      (intake && (head_clut || head_custom)),
+      .i_row_take_kind (head_clut ? TBL_CLUT : TBL_CSC),
+      .i_row_take_bank (row_bank),
+      .i_clut_done     (en && fetch_valid && fetch_eol && fetch_attr.fmt == FMT_CLUT8),
+      .i_clut_done_bank(fetch_attr.bank),
+      .i_csc_done      (en && dec_valid && dec_eol && dec_yuv && dec_csc == CSC_CUSTOM),
+      .i_csc_done_bank (dec_bank),
+      .o_treq_valid    (o_treq_valid),
+      .i_treq_ready    (i_treq_ready),
+      .o_treq          (o_treq),
+      .i_tbeat_valid   (i_tbeat_valid),
+      .i_tbeat         (i_tbeat),
+      .i_tinval_valid  (i_tinval_valid),
+      .i_tinval_queue  (i_tinval_queue),
+      .i_clut_ren      (clut_ren),
+      .i_clut_raddr    (clut_raddr),
+      .o_clut_rdata    (clut_rdata),
+      .o_custom        (custom)
+  );
+
+  // Fetch
+  itb_unpack_fetch #(
+      .OUT_BYTES(FETCH_BYTES),
+      .SIDE_W   ($bits(itb_upattr_t))
+  ) u_fetch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_row_valid (intake && !row_head.solid),
+      .o_row_ready (fetch_row_ready),
+      .i_row_fmt   (row_head.fmt),
+      .i_row_offset(row_head.offset),
+      .i_row_bitoff(row_head.bitoff),
+      .i_row_odd   (row_head.odd),
+      .i_row_px    (row_head.px),
+      .i_row_side  (head_attr),
+      .i_beat_valid(i_beat_valid[0]),
+      .o_beat_ready(o_beat_ready[0]),
+      .i_beat_data (i_beat[0].data),
+      .o_valid     (fetch_valid),
+      .i_ready     (en),
+      .o_bytes     (fetch_bytes),
+      .o_n         (fetch_n),
+      .o_eol       (fetch_eol),
+      .o_side      (fetch_attr)
+  );
+
+  // Decode
+  itb_unpack_decode #(
+      .IN_BYTES(FETCH_BYTES)
+  ) u_decode (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (en),
+      .i_valid     (fetch_valid),
+      .i_bytes     (fetch_bytes),
+      .i_n         (fetch_n),
+      .i_eol       (fetch_eol),
+      .i_attr      (fetch_attr),
+      .o_clut_ren  (clut_ren),
+      .o_clut_raddr(clut_raddr),
+      .i_clut_rdata(clut_rdata),
+      .o_valid     (dec_valid),
+      .o_px        (dec_px),
+      .o_n         (dec_n),
+      .o_eol       (dec_eol),
+      .o_yuv       (dec_yuv),
+      .o_fmt       (dec_fmt),
+      .o_csc       (dec_csc),
+      .o_bank      (dec_bank)
+  );
+
+  // Color space conversion
+  logic                  csc_valid;
+  itb_argb_t [LANES-1:0] csc_px;
+  logic      [      3:0] csc_n;
+  logic                  csc_eol;
+  itb_fmt_e              csc_fmt;
+
+  itb_unpack_csc u_csc (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_en    (en),
+      .i_custom(custom),
+      .i_valid (dec_valid),
+      .i_px    (dec_px),
+      .i_n     (dec_n),
+      .i_eol   (dec_eol),
+      .i_yuv   (dec_yuv),
+      .i_fmt   (dec_fmt),
+      .i_csc   (dec_csc),
+      .i_bank  (dec_bank),
+      .o_valid (csc_valid),
+      .o_px    (csc_px),
+      .o_n     (csc_n),
+      .o_eol   (csc_eol),
+      .o_fmt   (csc_fmt)
+  );
+
+  // Gather: CLUT8 groups of four pair up into groups of eight
+  logic                  gather_valid_r;
+  logic                  gather_half_r;
+  itb_argb_t [LANES-1:0] gather_px_r;
+  logic                  win_beat_ready;
+
+  assign en = !gather_valid_r || win_beat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gather_valid_r <= 1'b0;
+      gather_half_r  <= 1'b0;
+    end else if (en) begin
+      if (!csc_valid) begin
+        gather_valid_r <= 1'b0;
+      end else if (csc_fmt == FMT_CLUT8 && !gather_half_r && !csc_eol) begin
+        gather_valid_r <= 1'b0;
+        gather_half_r  <= 1'b1;
+      end else begin
+        gather_valid_r <= 1'b1;
+        gather_half_r  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (en && csc_valid) begin
+      if (gather_half_r) begin
+        gather_px_r[LANES-1:CLUT_LANES] <= csc_px[CLUT_LANES-1:0];
+      end else begin
+        gather_px_r <= csc_px;
+      end
+    end
+  end
+
+  // Edge replication
+  win_row_t                                         win_row;
+  logic                                             win_row_valid;
+  logic                                             win_row_ready;
+  logic                                             ext_valid;
+  logic                                             ext_ready;
+  logic     [                  LANES-1:0][PX_W-1:0] ext_lanes;
+  logic     [                COUNT_W-1:0]           ext_n;
+  logic                                             ext_eol;
+  logic                                             ext_eot;
+  // The window passes solid lanes as they are, so its solid flag and side band go unread.
   // verilator lint_off UNUSEDSIGNAL
-  itb_rbeat_t                         plane1_unused;
-  logic                               plane0_err_unused;
+  logic                                             ext_solid;
+  logic                                             ext_side;
+  logic     [$clog2(WIN_ROW_DEPTH+1)-1:0]           win_row_count;
   // verilator lint_on UNUSEDSIGNAL
-  assign plane1_unused = i_beat[1];
-  assign plane0_err_unused = i_beat[0].err;
-  assign o_beat_ready[1] = 1'b0;
+
+  itb_fifo #(
+      .T    (win_row_t),
+      .DEPTH(WIN_ROW_DEPTH)
+  ) u_win_row_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(intake),
+      .o_ready(win_row_room),
+      .i_data (head_win),
+      .o_valid(win_row_valid),
+      .i_ready(win_row_ready),
+      .o_data (win_row),
+      .o_count(win_row_count)
+  );
 
   itb_unpack_window #(
       .LANE_W   (PX_W),
       .IN_LANES (LANES),
       .OUT_LANES(LANES),
-      .SIDE_W   (SIDE_W)
+      .SIDE_W   (1)
   ) u_window (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_row_valid (row_head_valid),
-      .o_row_ready (row_head_ready),
-      .i_row_offset(row_head.offset[BYTE_OFFSET_W-1-:OFFSET_W]),
-      .i_row_px    (row_head.px),
-      .i_row_rep_l (row_head.rep_l),
-      .i_row_rep_r (row_head.rep_r),
-      .i_row_solid (row_head.solid),
-      .i_row_color (row_head.color),
-      .i_row_last  (row_head.last),
-      .i_row_side  ({row_head.fmt, row_head.swizzle}),
-      .i_beat_valid(i_beat_valid[0]),
-      .o_beat_ready(o_beat_ready[0]),
-      .i_beat_data (i_beat[0].data),
+      .i_row_valid (win_row_valid),
+      .o_row_ready (win_row_ready),
+      .i_row_offset('0),
+      .i_row_px    (win_row.px),
+      .i_row_rep_l (win_row.rep_l),
+      .i_row_rep_r (win_row.rep_r),
+      .i_row_solid (win_row.solid),
+      .i_row_color (win_row.color),
+      .i_row_last  (win_row.last),
+      .i_row_side  (1'b0),
+      .i_beat_valid(gather_valid_r),
+      .o_beat_ready(win_beat_ready),
+      .i_beat_data (gather_px_r),
       .o_valid     (ext_valid),
       .i_ready     (ext_ready),
       .o_lanes     (ext_lanes),
@@ -137,37 +408,7 @@ module itb_unpack
       .o_row_done  (o_tile_done)
   );
 
-  // Decode
-  itb_fmt_e       ext_fmt;
-  logic     [7:0] ext_swizzle;
-  itb_px8_t       dec_px;
-
-  assign ext_fmt     = itb_fmt_e'(ext_side[SIDE_W-1-:$bits(itb_fmt_e)]);
-  assign ext_swizzle = ext_side[7:0];
-
-  function automatic itb_argb_t swizzle_argb(logic [PX_W-1:0] word, logic [7:0] swizzle);
-    logic [3:0][CHAN_W-1:0] bytes;
-    bytes = word;
-    return {bytes[swizzle[7:6]], bytes[swizzle[5:4]], bytes[swizzle[3:2]], bytes[swizzle[1:0]]};
-  endfunction
-
-  always_comb begin
-    dec_px.n   = ext_n;
-    dec_px.eol = ext_eol;
-    dec_px.eot = ext_eot;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (ext_solid) begin
-        dec_px.px[lane] = ext_lanes[lane];
-      end else begin
-        // Validation admits ARGB8888 only, so every other format takes the same path.
-        case (ext_fmt)
-          FMT_ARGB8888: dec_px.px[lane] = swizzle_argb(ext_lanes[lane], ext_swizzle);
-          default: dec_px.px[lane] = swizzle_argb(ext_lanes[lane], ext_swizzle);
-        endcase
-      end
-    end
-  end
-
+  // Output register
   assign ext_ready = !o_px_valid || i_px_ready;
 
   always_ff @(posedge i_clk) begin
@@ -179,7 +420,12 @@ module itb_unpack
   end
 
   always_ff @(posedge i_clk) begin
-    if (ext_ready && ext_valid) o_px <= dec_px;
+    if (ext_ready && ext_valid) begin
+      o_px.px  <= ext_lanes;
+      o_px.n   <= ext_n;
+      o_px.eol <= ext_eol;
+      o_px.eot <= ext_eot;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -190,12 +436,6 @@ module itb_unpack
   ));
   a_no_plane1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_beat_valid[1]);
-  a_offset_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_valid && !i_row.solid |-> i_row.offset[1:0] == 2'b00);
-  a_format_built :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_valid && !i_row.solid |-> i_row.fmt == FMT_ARGB8888);
   a_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_px_valid |-> o_px.n != '0 && o_px.n <= 4'(LANES));
@@ -204,6 +444,14 @@ module itb_unpack
   a_full_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_px_valid && !o_px.eol |-> o_px.n == 4'(LANES));
+  a_gather_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gather_valid_r && gather_half_r));
+  a_clut_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      en && csc_valid && gather_half_r |-> csc_fmt == FMT_CLUT8);
+  a_clut_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      csc_valid && csc_fmt == FMT_CLUT8 |-> csc_n <= 4'(CLUT_LANES));
 `endif
 
 endmodule

@@ -1,0 +1,629 @@
+// Unit testbench of the source pipe unpack: format decode, mono expansion, CLUT and CSC
+// tables, chroma of YUV422, edge replication, backpressure and reset in mid-traffic
+module tb_itb_unpack;
+  import itb_pkg::*;
+
+  localparam int unsigned TIMEOUT = 3000000;
+  localparam int unsigned PHASES = 12;
+  localparam int unsigned TILES_PER_PHASE = 60;
+
+  typedef struct packed {
+    itb_argb_t [7:0] px;
+    logic [3:0]      n;
+    logic            eol;
+    logic            eot;
+    logic [4:0]      fmt;
+    logic            solid;
+    logic [4:0]      offset;
+    logic [2:0]      bitoff;
+    logic [10:0]     row_px;
+    logic [7:0]      swizzle;
+    logic [3:0]      csc;
+    logic            odd;
+  } group_t;
+
+  logic             clk;
+  logic             rst_n;
+  logic             row_valid;
+  logic             row_ready;
+  itb_uprow_t       row;
+  logic       [1:0] beat_valid;
+  logic       [1:0] beat_ready;
+  itb_rbeat_t [1:0] beat;
+  logic             treq_valid;
+  logic             treq_ready;
+  itb_treq_t        treq;
+  logic             tbeat_valid;
+  itb_tbeat_t       tbeat;
+  logic             tinval_valid;
+  itb_queue_t       tinval_queue;
+  logic             px_valid;
+  logic             px_ready;
+  itb_px8_t         px;
+  logic             tile_done;
+
+  itb_unpack u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_row_valid   (row_valid),
+      .o_row_ready   (row_ready),
+      .i_row         (row),
+      .i_beat_valid  (beat_valid),
+      .o_beat_ready  (beat_ready),
+      .i_beat        (beat),
+      .o_treq_valid  (treq_valid),
+      .i_treq_ready  (treq_ready),
+      .o_treq        (treq),
+      .i_tbeat_valid (tbeat_valid),
+      .i_tbeat       (tbeat),
+      .i_tinval_valid(tinval_valid),
+      .i_tinval_queue(tinval_queue),
+      .o_px_valid    (px_valid),
+      .i_px_ready    (px_ready),
+      .o_px          (px),
+      .o_tile_done   (tile_done)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Traffic queues
+  itb_uprow_t row_q[$];
+  logic [255:0] beat_q[$];
+  group_t exp_q[$];
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned groups_out = 0;
+  int unsigned tiles_sent = 0;
+  int unsigned tiles_done = 0;
+  int unsigned copies = 0;
+  int unsigned row_gap_pct = 0;
+  int unsigned beat_gap_pct = 0;
+  int unsigned out_gap_pct = 0;
+  int unsigned fmt_rows[15];
+
+  // Table store of the testbench, one image per queue
+  logic [31:0] clut_img[16][256];
+  logic [15:0] csc_img[16][15];
+  logic [LOADNO_W-1:0] load_no[16];
+
+  // CSC presets, YUV to RGB, as given in the specification
+  int preset_m[7][9] = '{
+      '{0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{8192, 0, 11485, 8192, -2819, -5850, 8192, 14516, 0},
+      '{9539, 0, 13075, 9539, -3209, -6660, 9539, 16525, 0},
+      '{8192, 0, 12901, 8192, -1535, -3835, 8192, 15201, 0},
+      '{9539, 0, 14686, 9539, -1747, -4366, 9539, 17305, 0},
+      '{8192, 0, 12080, 8192, -1348, -4681, 8192, 15412, 0},
+      '{9539, 0, 13752, 9539, -1535, -5328, 9539, 17545, 0}
+  };
+
+  // Reference model of the decoding rules
+  function automatic int clamp255(longint value);
+    return (value < 0) ? 0 : (value > 255) ? 255 : int'(value);
+  endfunction
+
+  function automatic int div255(int value);
+    return ((value << 8) + value + 256) >> 16;
+  endfunction
+
+  function automatic int stream_bits(ref byte unsigned bytes[], input int first_bit,
+                                     input int count);
+    int value;
+    value = 0;
+    for (int bit_index = first_bit; bit_index < first_bit + count; bit_index++) begin
+      value = (value << 1) | ((bytes[bit_index/8] >> (7 - bit_index % 8)) & 1);
+    end
+    return value;
+  endfunction
+
+  function automatic int widen(int value, int width);
+    int wide;
+    wide = 0;
+    // Bit replication from the top
+    for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+      wide |= ((value >> (width - 1 - ((7 - bit_index) % width))) & 1) << bit_index;
+    end
+    return wide;
+  endfunction
+
+  function automatic int argb(int a, int r, int g, int b);
+    return (a << 24) | (r << 16) | (g << 8) | b;
+  endfunction
+
+  function automatic int yuv_to_argb(int a, int y, int u, int v, int csc, int queue);
+    longint m[9];
+    longint p[3];
+    longint q[3];
+    int in[3];
+    int out[3];
+    in = '{y, u, v};
+    if (csc == 0 || csc > 7) return argb(a, v, y, u);
+    if (csc == 7) begin
+      for (int k = 0; k < 9; k++) m[k] = longint'($signed(csc_img[queue][k]));
+      for (int k = 0; k < 3; k++) p[k] = longint'($signed(csc_img[queue][9+k]));
+      for (int k = 0; k < 3; k++) q[k] = longint'($signed(csc_img[queue][12+k]));
+    end else begin
+      for (int k = 0; k < 9; k++) m[k] = preset_m[csc][k];
+      p = '{(csc % 2 == 0) ? 16 : 0, 128, 128};
+      q = '{0, 0, 0};
+    end
+    for (int comp = 0; comp < 3; comp++) begin
+      longint sum = 4096;
+      for (int k = 0; k < 3; k++) sum += m[3*comp+k] * (in[k] - p[k]);
+      out[comp] = clamp255((sum >>> 13) + q[comp]);
+    end
+    return argb(a, out[0], out[1], out[2]);
+  endfunction
+
+  function automatic int decode(ref byte unsigned bytes[], input itb_uprow_t r, input int index);
+    int start;
+    int offset;
+    int odd;
+    int fetched;
+    int a, red, green, blue, value, weight, bits;
+    int sw[4];
+    offset = r.offset;
+    odd = r.odd;
+    fetched = r.px;
+    start = 8 * offset + int'(r.bitoff);
+    sw = '{(r.swizzle >> 6) & 3, (r.swizzle >> 4) & 3, (r.swizzle >> 2) & 3, r.swizzle & 3};
+    case (r.fmt)
+      FMT_ARGB8888, FMT_YUV444: begin
+        a = bytes[offset+4*index+sw[0]];
+        red = bytes[offset+4*index+sw[1]];
+        green = bytes[offset+4*index+sw[2]];
+        blue = bytes[offset+4*index+sw[3]];
+        if (r.fmt == FMT_YUV444) return yuv_to_argb(a, red, green, blue, r.csc, r.tag.queue);
+        return argb(a, red, green, blue);
+      end
+      FMT_RGB888: begin
+        return argb(255, bytes[offset+3*index+2], bytes[offset+3*index+1], bytes[offset+3*index]);
+      end
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: begin
+        value = {bytes[offset+2*index+1], bytes[offset+2*index]};
+        if (r.fmt == FMT_RGB565) begin
+          return
+              argb(255, widen(value >> 11, 5), widen((value >> 5) & 63, 6), widen(value & 31, 5));
+        end
+        if (r.fmt == FMT_ARGB1555) begin
+          return argb(
+              (value >> 15) ? 255 : 0,
+              widen(
+                  (value >> 10) & 31, 5
+              ),
+              widen(
+                  (value >> 5) & 31, 5
+              ),
+              widen(
+                  value & 31, 5)
+          );
+        end
+        return argb(
+            widen(
+                value >> 12, 4
+            ),
+            widen(
+                (value >> 8) & 15, 4
+            ),
+            widen(
+                (value >> 4) & 15, 4
+            ),
+            widen(
+                value & 15, 4)
+        );
+      end
+      FMT_A8: return argb(bytes[offset+index], 0, 0, 0);
+      FMT_A1: return argb(stream_bits(bytes, start + index, 1) ? 255 : 0, 0, 0, 0);
+      FMT_CLUT8: return clut_img[r.tag.queue][bytes[offset+index]];
+      FMT_MONO1, FMT_MONO2, FMT_MONO4, FMT_MONO8: begin
+        bits = (r.fmt == FMT_MONO1) ? 1 : (r.fmt == FMT_MONO2) ? 2 : (r.fmt == FMT_MONO4) ? 4 : 8;
+        value = stream_bits(bytes, start + index * bits, bits);
+        weight = value * 255 / ((1 << bits) - 1);
+        a = div255(((r.fg >> 24) & 255) * weight + ((r.bg >> 24) & 255) * (255 - weight));
+        red = div255(((r.fg >> 16) & 255) * weight + ((r.bg >> 16) & 255) * (255 - weight));
+        green = div255(((r.fg >> 8) & 255) * weight + ((r.bg >> 8) & 255) * (255 - weight));
+        blue = div255((r.fg & 255) * weight + (r.bg & 255) * (255 - weight));
+        return argb(a, red, green, blue);
+      end
+      FMT_YUV422: begin
+        int x, pairs, base, y, u, v, neighbour;
+        x = odd + index;
+        pairs = (odd + fetched + 1) / 2;
+        base = offset + 4 * (x / 2);
+        y = bytes[base+((x%2==1)?sw[2] : sw[0])];
+        u = bytes[base+sw[1]];
+        v = bytes[base+sw[3]];
+        if (x % 2 == 1) begin
+          neighbour = (x + 1) / 2;
+          if (neighbour > pairs - 1) neighbour = pairs - 1;
+          base = offset + 4 * neighbour;
+          u = (u + int'(bytes[base+sw[1]]) + 1) >> 1;
+          v = (v + int'(bytes[base+sw[3]]) + 1) >> 1;
+        end
+        return yuv_to_argb(255, y, u, v, r.csc, r.tag.queue);
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  // Row geometry: bytes the row spans from its first beat
+  function automatic int row_span(itb_uprow_t r);
+    int bits;
+    int offset;
+    int fetched;
+    offset  = r.offset;
+    fetched = r.px;
+    case (r.fmt)
+      FMT_ARGB8888, FMT_YUV444: bits = 32;
+      FMT_RGB888: bits = 24;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: bits = 16;
+      FMT_A1, FMT_MONO1: bits = 1;
+      FMT_MONO2: bits = 2;
+      FMT_MONO4: bits = 4;
+      default: bits = 8;
+    endcase
+    if (r.fmt == FMT_YUV422) return offset + 4 * ((int'(r.odd) + fetched + 1) / 2);
+    return offset + (int'(r.bitoff) + fetched * bits + 7) / 8;
+  endfunction
+
+  // Tile generation
+  function automatic logic [7:0] random_swizzle();
+    int order[4];
+    order = '{0, 1, 2, 3};
+    order.shuffle();
+    return 8'((order[0] << 6) | (order[1] << 4) | (order[2] << 2) | order[3]);
+  endfunction
+
+  task automatic make_tile(input int tile_index);
+    itb_fmt_e fmt;
+    int rows;
+    int queue;
+    itb_uprow_t r;
+    int pick;
+    logic solid;
+    pick = $urandom_range(0, 99);
+    solid = ($urandom_range(0, 19) == 0);
+    fmt = itb_fmt_e'($urandom_range(0, 13));
+    queue = $urandom_range(0, 3);
+    rows = $urandom_range(1, 4);
+    r = '0;
+    r.tag.queue = itb_queue_t'(queue);
+    r.fmt = fmt;
+    r.swizzle = random_swizzle();
+    r.premult = 1'($urandom_range(0, 1));
+    r.solid = solid;
+    r.color = $urandom();
+    r.fg = $urandom();
+    r.bg = $urandom();
+    r.csc = itb_csc_e'($urandom_range(0, 7));
+    r.load_no = load_no[queue];
+    if (pick < 10) r.fg = 32'hFFFF_FFFF;
+    if (pick >= 10 && pick < 20) r.bg = 32'h0;
+    for (int row_index = 0; row_index < rows; row_index++) begin
+      byte unsigned bytes[];
+      int span;
+      int beats;
+      int total;
+      int left;
+      int fetched;
+      int out_px;
+      group_t group;
+      itb_argb_t values[$];
+      r.first = (row_index == 0);
+      r.last  = (row_index == rows - 1);
+      r.odd   = (fmt == FMT_YUV422) ? 1'($urandom_range(0, 1)) : 1'b0;
+      case (fmt)
+        FMT_ARGB8888, FMT_YUV444: r.offset = 5'(4 * $urandom_range(0, 7));
+        FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_YUV422:
+        r.offset = 5'(2 * $urandom_range(0, 15));
+        default: r.offset = 5'($urandom_range(0, 31));
+      endcase
+      case (fmt)
+        FMT_A1, FMT_MONO1: r.bitoff = 3'($urandom_range(0, 7));
+        FMT_MONO2: r.bitoff = 3'(2 * $urandom_range(0, 3));
+        FMT_MONO4: r.bitoff = 3'(4 * $urandom_range(0, 1));
+        default: r.bitoff = '0;
+      endcase
+      r.px =
+          ROWPX_W'(($urandom_range(0, 9) == 0) ? $urandom_range(100, 600) : $urandom_range(1, 40));
+      r.rep_l = 4'(($urandom_range(0, 2) == 0) ? $urandom_range(0, 15) : 0);
+      r.rep_r = ROWPX_W'(($urandom_range(0, 2) == 0) ? $urandom_range(0, 20) : 0);
+      if (solid) begin
+        r.offset = '0;
+        r.bitoff = '0;
+        r.px = '0;
+        r.rep_r = ROWPX_W'($urandom_range(1, 40));
+      end
+      row_q.push_back(r);
+      if (!solid) fmt_rows[fmt]++;
+
+      // Memory of the row and its beats
+      values = {};
+      if (!solid) begin
+        span  = row_span(r);
+        beats = (span + 31) / 32;
+        bytes = new[beats * 32 + 8];
+        foreach (bytes[index]) bytes[index] = 8'($urandom());
+        for (int beat_index = 0; beat_index < beats; beat_index++) begin
+          logic [255:0] data;
+          for (int index = 0; index < 32; index++) data[8*index+:8] = bytes[32*beat_index+index];
+          beat_q.push_back(data);
+        end
+        for (int index = 0; index < r.px; index++) values.push_back(decode(bytes, r, index));
+      end
+
+      // Expected groups after replication
+      left = int'(r.rep_l);
+      fetched = int'(r.px);
+      total = left + fetched + int'(r.rep_r);
+      out_px = 0;
+      group = '0;
+      for (int index = 0; index < total; index++) begin
+        itb_argb_t value;
+        if (solid) value = r.color;
+        else if (index < left) value = values[0];
+        else if (index >= left + fetched) value = values[fetched-1];
+        else value = values[index-left];
+        group.px[out_px] = value;
+        out_px++;
+        if (out_px == 8 || index == total - 1) begin
+          group.n = 4'(out_px);
+          group.eol = (index == total - 1);
+          group.eot = group.eol && r.last;
+          group.fmt = r.fmt;
+          group.solid = solid;
+          group.offset = r.offset;
+          group.bitoff = r.bitoff;
+          group.row_px = r.px;
+          group.swizzle = r.swizzle;
+          group.csc = r.csc;
+          group.odd = r.odd;
+          exp_q.push_back(group);
+          group  = '0;
+          out_px = 0;
+        end
+      end
+    end
+    tiles_sent++;
+  endtask
+
+  // Row and beat drivers with random gaps
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (row_valid && row_ready) void'(row_q.pop_front());
+      if (beat_valid[0] && beat_ready[0]) void'(beat_q.pop_front());
+    end
+  end
+
+  always_comb begin
+    row = (row_q.size() != 0) ? row_q[0] : '0;
+    beat[0].data = (beat_q.size() != 0) ? beat_q[0] : '0;
+    beat[0].err = 1'b0;
+    beat[1] = '0;
+  end
+
+  logic row_gap;
+  logic beat_gap;
+  logic out_gap;
+  logic treq_gap;
+
+  always @(posedge clk) begin
+    treq_gap <= ($urandom_range(0, 3) == 0);
+    row_gap  <= ($urandom_range(0, 99) < row_gap_pct);
+    beat_gap <= ($urandom_range(0, 99) < beat_gap_pct);
+    out_gap  <= ($urandom_range(0, 99) < out_gap_pct);
+  end
+
+  // Valid holds once raised until taken, as the channel rules require
+  logic row_hold;
+  logic beat_hold;
+  logic row_valid_c;
+  logic beat_valid_c;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_hold  <= 1'b0;
+      beat_hold <= 1'b0;
+    end else begin
+      row_hold  <= row_valid_c && !row_ready;
+      beat_hold <= beat_valid_c && !beat_ready[0];
+    end
+  end
+
+  assign row_valid_c  = rst_n && (row_q.size() != 0) && (row_hold || !row_gap);
+  assign beat_valid_c = rst_n && (beat_q.size() != 0) && (beat_hold || !beat_gap);
+
+  always_comb begin
+    row_valid  = row_valid_c;
+    beat_valid = {1'b0, beat_valid_c};
+    px_ready   = !out_gap;
+  end
+
+  // Table store model: beats follow the request with random gaps, never back-pressured
+  int unsigned tbl_left;
+  int unsigned tbl_index;
+  itb_treq_t   tbl_req;
+
+  assign treq_ready = rst_n && (tbl_left == 0) && !treq_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_left <= 0;
+      tbeat_valid <= 1'b0;
+    end else begin
+      tbeat_valid <= 1'b0;
+      if (treq_valid && treq_ready) begin
+        tbl_req   <= treq;
+        tbl_left  <= (treq.kind == TBL_CLUT) ? TBL_CLUT_BEATS : TBL_CSC_BEATS;
+        tbl_index <= 0;
+        copies++;
+        if (treq.kind != TBL_CLUT && treq.kind != TBL_CSC) begin
+          $display("ERROR: table request of kind %0d", treq.kind);
+          errors++;
+        end
+      end else if (tbl_left != 0 && $urandom_range(0, 2) != 0) begin
+        logic [255:0] data;
+        data = '0;
+        if (tbl_req.kind == TBL_CLUT) begin
+          for (int entry = 0; entry < 8; entry++)
+          data[32*entry+:32] = clut_img[tbl_req.queue][8*tbl_index+entry];
+        end else begin
+          for (int half = 0; half < 15; half++) data[16*half+:16] = csc_img[tbl_req.queue][half];
+        end
+        tbeat_valid <= 1'b1;
+        tbeat.kind <= tbl_req.kind;
+        tbeat.index <= TBL_INDEX_W'(tbl_index);
+        tbeat.last <= (tbl_left == 1);
+        tbeat.data <= data;
+        tbl_left <= tbl_left - 1;
+        tbl_index <= tbl_index + 1;
+      end
+    end
+  end
+
+  // Output check
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && tile_done) tiles_done++;
+    if (rst_n && px_valid && px_ready) begin
+      group_t expected;
+      groups_out++;
+      if (exp_q.size() == 0) begin
+        $display("ERROR: output group with none expected at cycle %0d", cycle);
+        errors++;
+      end else begin
+        expected = exp_q.pop_front();
+        if (px.n != expected.n || px.eol != expected.eol || px.eot != expected.eot) begin
+          $display("ERROR: group %0d n/eol/eot %0d/%0d/%0d, expected %0d/%0d/%0d", groups_out,
+                   px.n, px.eol, px.eot, expected.n, expected.eol, expected.eot);
+          errors++;
+        end
+        for (int lane = 0; lane < 8; lane++) begin
+          if (lane < int'(expected.n) && px.px[lane] !== expected.px[lane]) begin
+            $display("ERROR: group %0d lane %0d got %08h, expected %08h", groups_out, lane,
+                     px.px[lane], expected.px[lane]);
+            $display(
+                "  format %0d solid %0d offset %0d bitoff %0d px %0d swizzle %02h csc %0d odd %0d",
+                expected.fmt, expected.solid, expected.offset, expected.bitoff, expected.row_px,
+                expected.swizzle, expected.csc, expected.odd);
+            errors++;
+          end
+        end
+      end
+      if (errors > 20) begin
+        $display("TEST FAILED (%0d errors)", errors);
+        $finish;
+      end
+    end
+  end
+
+  // Table images and reloads
+  task automatic reload(input int queue);
+    for (int entry = 0; entry < 256; entry++) clut_img[queue][entry] = $urandom();
+    for (int half = 0; half < 15; half++) begin
+      // Moderate custom matrices most of the time, full 16-bit range otherwise
+      csc_img[queue][half] = ($urandom_range(0, 3) == 0) ? 16'($urandom()) :
+          16'($signed($urandom_range(0, 8191)) - 4096);
+    end
+    load_no[queue] = load_no[queue] + 1'b1;
+  endtask
+
+  task automatic wait_drain();
+    int guard;
+    guard = 0;
+    while ((row_q.size() != 0 || beat_q.size() != 0 || exp_q.size() != 0) && guard < 200000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic pulse_inval(input int queue);
+    @(negedge clk);
+    tinval_valid = 1'b1;
+    tinval_queue = itb_queue_t'(queue);
+    @(negedge clk);
+    tinval_valid = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    tinval_valid = 1'b0;
+    tinval_queue = '0;
+    foreach (fmt_rows[index]) fmt_rows[index] = 0;
+    for (int queue = 0; queue < 16; queue++) begin
+      load_no[queue] = '0;
+      reload(queue);
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int phase = 0; phase < PHASES; phase++) begin
+      row_gap_pct  = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
+      beat_gap_pct = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
+      out_gap_pct  = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
+
+      // Table reloads between phases, with the invalidate pulse of the table store
+      if (phase != 0) begin
+        for (int count = 0; count < 3; count++) begin
+          int queue;
+          queue = $urandom_range(0, 3);
+          reload(queue);
+          pulse_inval(queue);
+        end
+      end
+
+      for (int tile = 0; tile < TILES_PER_PHASE; tile++) make_tile(tile);
+
+      // Reset in mid-traffic on some phases, then the phase is thrown away
+      if (phase % 4 == 3) begin
+        repeat ($urandom_range(200, 2000)) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        @(negedge clk);
+        row_q.delete();
+        beat_q.delete();
+        exp_q.delete();
+        rst_n = 1'b1;
+        $display("reset in mid-traffic at cycle %0d", cycle);
+      end else begin
+        wait_drain();
+        if (row_q.size() != 0 || exp_q.size() != 0) begin
+          $display("ERROR: phase %0d did not drain: %0d rows, %0d beats, %0d groups left", phase,
+                   row_q.size(), beat_q.size(), exp_q.size());
+          errors++;
+        end
+      end
+    end
+
+    $display("groups %0d, tiles sent %0d, tile done pulses %0d, table copies %0d", groups_out,
+             tiles_sent, tiles_done, copies);
+    for (int fmt = 0; fmt < 14; fmt++) begin
+      $display("  format %0d rows %0d", fmt, fmt_rows[fmt]);
+      if (fmt_rows[fmt] == 0) begin
+        $display("ERROR: format %0d never ran", fmt);
+        errors++;
+      end
+    end
+    if (copies == 0) begin
+      $display("ERROR: no table copy");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * TIMEOUT);
+    $display("TEST FAILED (time-out)");
+    $finish;
+  end
+
+endmodule

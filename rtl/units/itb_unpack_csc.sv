@@ -1,0 +1,258 @@
+// YUV to RGB conversion of eight pixels per clock. Every selection, NONE and the presets
+// included, is a 3x3 s2.13 matrix with input and output offsets, so one datapath serves
+// them all: offsets in the first stage, the nine products in the second, the sums split
+// over two stages and the output offset and clamp in the last. Pixels of other formats
+// ride along unchanged.
+module itb_unpack_csc
+  import itb_pkg::*;
+#(
+    localparam int unsigned LANES = 8
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_en,
+    // Custom blocks of both banks
+    input  itb_cscm_t [      1:0] i_custom,
+    // Decoded pixels
+    input  logic                  i_valid,
+    input  itb_argb_t [LANES-1:0] i_px,
+    input  logic      [      3:0] i_n,
+    input  logic                  i_eol,
+    input  logic                  i_yuv,
+    input  itb_fmt_e              i_fmt,
+    input  itb_csc_e              i_csc,
+    input  logic                  i_bank,
+    // Converted pixels
+    output logic                  o_valid,
+    output itb_argb_t [LANES-1:0] o_px,
+    output logic      [      3:0] o_n,
+    output logic                  o_eol,
+    output itb_fmt_e              o_fmt
+);
+
+  localparam int unsigned STAGES = 5;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned DIFF_W = 17;
+  localparam int unsigned PROD_W = COEF_W + DIFF_W;
+  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned OUT_W = SUM_W - 13 + 1;
+  localparam int unsigned COMPS = 3;
+  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(4096);
+
+  typedef logic [COMPS-1:0][DIFF_W-1:0] diffs_t;
+  typedef logic [COMPS-1:0][COMPS-1:0][PROD_W-1:0] prods_t;
+
+  // Conversion of one selection: the presets of the table, NONE as a permutation
+  function automatic itb_cscm_t preset(itb_csc_e csc, itb_cscm_t custom);
+    itb_cscm_t matrix;
+    matrix.q = '0;
+    matrix.p = {16'sd128, 16'sd128, 16'sd0};
+    case (csc)
+      CSC_BT601_FULL:
+      matrix.m = {
+        16'sd0,
+        16'sd14516,
+        16'sd8192,
+        -16'sd5850,
+        -16'sd2819,
+        16'sd8192,
+        16'sd11485,
+        16'sd0,
+        16'sd8192
+      };
+      CSC_BT601_LIMIT:
+      matrix.m = {
+        16'sd0,
+        16'sd16525,
+        16'sd9539,
+        -16'sd6660,
+        -16'sd3209,
+        16'sd9539,
+        16'sd13075,
+        16'sd0,
+        16'sd9539
+      };
+      CSC_BT709_FULL:
+      matrix.m = {
+        16'sd0,
+        16'sd15201,
+        16'sd8192,
+        -16'sd3835,
+        -16'sd1535,
+        16'sd8192,
+        16'sd12901,
+        16'sd0,
+        16'sd8192
+      };
+      CSC_BT709_LIMIT:
+      matrix.m = {
+        16'sd0,
+        16'sd17305,
+        16'sd9539,
+        -16'sd4366,
+        -16'sd1747,
+        16'sd9539,
+        16'sd14686,
+        16'sd0,
+        16'sd9539
+      };
+      CSC_BT2020_FULL:
+      matrix.m = {
+        16'sd0,
+        16'sd15412,
+        16'sd8192,
+        -16'sd4681,
+        -16'sd1348,
+        16'sd8192,
+        16'sd12080,
+        16'sd0,
+        16'sd8192
+      };
+      CSC_BT2020_LIMIT:
+      matrix.m = {
+        16'sd0,
+        16'sd17545,
+        16'sd9539,
+        -16'sd5328,
+        -16'sd1535,
+        16'sd9539,
+        16'sd13752,
+        16'sd0,
+        16'sd9539
+      };
+      default: begin
+        matrix.m = {
+          16'sd0, 16'sd8192, 16'sd0, 16'sd0, 16'sd0, 16'sd8192, 16'sd8192, 16'sd0, 16'sd0
+        };
+        matrix.p = '0;
+      end
+    endcase
+    if (csc == CSC_BT601_LIMIT || csc == CSC_BT709_LIMIT || csc == CSC_BT2020_LIMIT) begin
+      matrix.p[0] = 16'sd16;
+    end
+    if (csc == CSC_CUSTOM) matrix = custom;
+    return matrix;
+  endfunction
+
+  // Stage control, shared by all five stages
+  logic      [STAGES-1:0]            valid_r;
+  logic      [STAGES-1:0][      3:0] n_r;
+  logic      [STAGES-1:0]            eol_r;
+  logic      [STAGES-1:0]            yuv_r;
+  itb_fmt_e  [STAGES-1:0]            fmt_r;
+  itb_argb_t [STAGES-1:0][LANES-1:0] pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (i_en) begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      n_r    <= {n_r[STAGES-2:0], i_n};
+      eol_r  <= {eol_r[STAGES-2:0], i_eol};
+      yuv_r  <= {yuv_r[STAGES-2:0], i_yuv};
+      fmt_r  <= {fmt_r[STAGES-2:0], i_fmt};
+      pass_r <= {pass_r[STAGES-2:0], i_px};
+    end
+  end
+
+  // Stage 1: input offsets, matrix choice
+  itb_cscm_t                           matrix_in;
+  logic signed [      8:0][COEF_W-1:0] m1_r;
+  logic signed [      2:0][COEF_W-1:0] q1_r;
+  diffs_t      [LANES-1:0]             diff1_r;
+
+  assign matrix_in = preset(i_csc, i_custom[i_bank]);
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      m1_r <= matrix_in.m;
+      q1_r <= matrix_in.q;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned comp = 0; comp < COMPS; comp++) begin
+          diff1_r[lane][comp] <= DIFF_W
+              '($signed({1'b0, i_px[lane][CHAN_W*(2-comp)+:CHAN_W]}) - $signed(matrix_in.p[comp]));
+        end
+      end
+    end
+  end
+
+  // Stage 2: products, row i of the matrix on (Y, U, V)
+  prods_t [LANES-1:0]             prod2_r;
+  logic   [COMPS-1:0][COEF_W-1:0] q_r     [3];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned row = 0; row < COMPS; row++) begin
+          for (int unsigned col = 0; col < COMPS; col++) begin
+            prod2_r[lane][row][col] <= $signed(m1_r[3*row+col]) * $signed(diff1_r[lane][col]);
+          end
+        end
+      end
+      q_r[0] <= q1_r;
+      q_r[1] <= q_r[0];
+      q_r[2] <= q_r[1];
+    end
+  end
+
+  // Stages 3 and 4: split sum with the rounding constant
+  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] part3_r;
+  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] last3_r;
+  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] sum4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned row = 0; row < COMPS; row++) begin
+          part3_r[lane][row] <= SUM_W'($signed(
+              prod2_r[lane][row][0]
+          )) + SUM_W'($signed(
+              prod2_r[lane][row][1]
+          ));
+          last3_r[lane][row] <= SUM_W'($signed(prod2_r[lane][row][2])) + ROUND;
+          sum4_r[lane][row] <= part3_r[lane][row] + last3_r[lane][row];
+        end
+      end
+    end
+  end
+
+  // Stage 5: output offset and clamp
+  always_comb begin
+    o_valid = valid_r[STAGES-1];
+    o_n     = n_r[STAGES-1];
+    o_eol   = eol_r[STAGES-1];
+    o_fmt   = fmt_r[STAGES-1];
+  end
+
+  itb_argb_t [LANES-1:0] result;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      result[lane] = pass_r[STAGES-2][lane];
+      for (int unsigned row = 0; row < COMPS; row++) begin
+        logic signed [OUT_W-1:0] value;
+        value = OUT_W'($signed(sum4_r[lane][row]) >>> 13) + OUT_W'($signed(q_r[2][row]));
+        if (yuv_r[STAGES-2]) begin
+          result[lane][CHAN_W*(2-row)+:CHAN_W] = (value < 0) ? '0 :
+              (value > 255) ? 8'hFF : value[CHAN_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) o_px <= result;
+  end
+
+`ifndef SYNTHESIS
+  a_group_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_n != '0 && o_n <= 4'(LANES));
+`endif
+
+endmodule
