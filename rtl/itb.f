@@ -7,6 +7,7 @@ rtl/units/itb_comp.sv
 rtl/units/itb_desc.sv
 rtl/units/itb_desc_check.sv
 rtl/units/itb_desc_fetch.sv
+rtl/units/itb_desc_tables.sv
 rtl/units/itb_pack.sv
 rtl/units/itb_rdma.sv
 rtl/units/itb_rdma_stream.sv

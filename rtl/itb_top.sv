@@ -487,12 +487,12 @@ module itb_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tbeat_valid != '0) |-> !$isunknown(
       tbeat
   ));
+  a_treq_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> treq_ready == '0);
   a_tinval_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tinval_valid |-> !$isunknown(
       tinval_queue
   ));
-  a_treq_ready_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (treq_ready & ~treq_valid) == '0);
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
 // Job lifecycle of the sixteen queues. Each queue owns two job tags, the oldest
 // job and one prefetched behind it, and each tag owns one 256-byte slot of the
-// descriptor store. One fetch engine reads descriptors for all queues, one
-// reader pulls a slot out of the store either for itb_desc_check or to build
-// the job handed to the walker, and completions and faults are retired per
-// queue strictly in job order.
+// descriptor store. One fetch engine reads descriptors and table bursts for all
+// queues, one reader pulls a slot out of the store either for itb_desc_check or
+// to build the job handed to the walker, itb_desc_tables loads and serves the
+// tables, and completions and faults are retired per queue strictly in job order.
 module itb_desc
   import itb_pkg::*;
 (
@@ -55,6 +55,9 @@ module itb_desc
   localparam int unsigned BIT_IRQ = 25;
   localparam int unsigned BIT_LOAD_CLUT = 27;
   localparam int unsigned BIT_LOAD_COEF = 28;
+  localparam int unsigned TABLES_WORD = 32'h9C;
+  localparam int unsigned BURST_W = 5;
+  localparam int unsigned OFFSET_W = BURST_W + 2;
 
   typedef logic [TAG_W-1:0] tag_index_t;
 
@@ -193,6 +196,10 @@ module itb_desc
   logic        [  TAGS-1:0]               waive_r;
   logic        [  TAGS-1:0]               irq_r;
   logic        [  TAGS-1:0]               overlap_r;
+  logic        [  TAGS-1:0]               load_clut_r;
+  logic        [  TAGS-1:0]               load_coef_r;
+  logic        [  TAGS-1:0][  SLOT_W-1:0] tables_r;
+  logic        [  TAGS-1:0]               load_started_r;
 
   // Per-queue state
   itb_index_t  [QUEUES-1:0]               head_r;
@@ -226,20 +233,28 @@ module itb_desc
   end
 
   // Descriptor fetch
-  logic       [QUEUES-1:0] fetch_pending;
-  logic       [QUEUES-1:0] fetch_parity;
-  itb_index_t [QUEUES-1:0] fetch_next;
-  logic                    fetch_go;
-  tag_index_t              fetch_go_tag;
-  logic                    slot_valid;
-  tag_index_t              slot_tag;
-  logic       [SLOT_W-1:0] slot;
-  tag_index_t              beat_tag;
-  logic       [WORD_W-1:0] beat_pos;
-  logic                    beat_error;
-  itb_syn_e                beat_syn;
-  itb_addr_t               beat_addr;
-  logic                    fetch_done;
+  logic       [  QUEUES-1:0] fetch_pending;
+  logic       [  QUEUES-1:0] fetch_parity;
+  itb_index_t [  QUEUES-1:0] fetch_next;
+  logic                      fetch_go;
+  tag_index_t                fetch_go_tag;
+  logic                      slot_valid;
+  tag_index_t                slot_tag;
+  logic       [  SLOT_W-1:0] slot;
+  tag_index_t                beat_tag;
+  logic       [  WORD_W-1:0] beat_pos;
+  logic                      beat_error;
+  itb_syn_e                  beat_syn;
+  itb_addr_t                 beat_addr;
+  logic                      fetch_done;
+  logic                      beat_table;
+  logic       [OFFSET_W-1:0] beat_offset;
+  logic                      tload_valid;
+  logic                      tload_ready;
+  itb_dreq_t                 tload;
+  logic       [ BURST_W-1:0] tload_burst;
+  logic                      tload_rt;
+  itb_queue_t                tload_queue;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
@@ -270,18 +285,97 @@ module itb_desc
       .o_dreq_valid (o_dreq_valid),
       .i_dreq_ready (i_dreq_ready),
       .o_dreq       (o_dreq),
+      .i_tload_valid(tload_valid),
+      .o_tload_ready(tload_ready),
+      .i_tload      (tload),
+      .i_tload_burst(tload_burst),
+      .i_tload_rt   (tload_rt),
+      .i_tload_tag  (tag_of(tload_queue, old_r[tload_queue])),
       .i_dbeat_valid(i_dbeat_valid),
       .i_dbeat_resp (i_dbeat.resp),
       .i_dbeat_last (i_dbeat.last),
       .o_beat_tag   (beat_tag),
       .o_beat_pos   (beat_pos),
+      .o_beat_table (beat_table),
+      .o_beat_offset(beat_offset),
       .o_beat_error (beat_error),
       .o_beat_syn   (beat_syn),
       .o_done       (fetch_done)
   );
 
-  // A descriptor read fault reports the address of its burst
-  assign beat_addr = {slot_r[beat_tag], beat_pos[WORD_W-1], 7'h00};
+  assign tload_queue = tload.queue;
+
+  // A read fault reports the address of its burst
+  always_comb begin
+    if (beat_table) begin
+      beat_addr = {tables_r[beat_tag], 8'h00} + ADDR_W'({beat_offset[OFFSET_W-1:2], 7'h00});
+    end else begin
+      beat_addr = {slot_r[beat_tag], beat_pos[WORD_W-1], 7'h00};
+    end
+  end
+
+  // Table loads and the table server
+  logic       [QUEUES-1:0]             load_request;
+  logic       [QUEUES-1:0]             load_clut;
+  logic       [QUEUES-1:0]             load_coef;
+  logic       [QUEUES-1:0][SLOT_W-1:0] load_base;
+  itb_sid_t   [QUEUES-1:0]             load_sid;
+  itb_prot_t  [QUEUES-1:0]             load_prot;
+  logic       [QUEUES-1:0]             load_stop;
+  logic       [QUEUES-1:0]             load_busy;
+  logic       [QUEUES-1:0]             queue_rt;
+  logic                                load_go;
+  itb_queue_t                          load_go_queue;
+
+  // Only the oldest job of a queue loads, so no tile of an earlier job can still copy
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      tag_index_t old_tag;
+      old_tag = tag_of(QUEUE_W'(q), old_r[q]);
+      load_request[q] = (state_r[old_tag] == JS_LOAD) && !faulted_r[old_tag] &&
+          !load_started_r[old_tag] && (load_clut_r[old_tag] || load_coef_r[old_tag]);
+      load_clut[q] = load_clut_r[old_tag];
+      load_coef[q] = load_coef_r[old_tag];
+      load_base[q] = tables_r[old_tag];
+      load_sid[q] = sid_r[old_tag];
+      load_prot[q] = prot_r[old_tag];
+      load_stop[q] = faulted_r[old_tag];
+      queue_rt[q] = i_qcfg[q].rt;
+    end
+  end
+
+  itb_desc_tables u_tables (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rt              (queue_rt),
+      .i_load_request    (load_request),
+      .i_load_clut       (load_clut),
+      .i_load_coef       (load_coef),
+      .i_load_base       (load_base),
+      .i_load_sid        (load_sid),
+      .i_load_prot       (load_prot),
+      .i_load_stop       (load_stop),
+      .o_load_start      (load_go),
+      .o_load_start_queue(load_go_queue),
+      .o_load_busy       (load_busy),
+      .o_tload_valid     (tload_valid),
+      .i_tload_ready     (tload_ready),
+      .o_tload           (tload),
+      .o_tload_burst     (tload_burst),
+      .o_tload_rt        (tload_rt),
+      .i_tdata_valid     (i_dbeat_valid && beat_table),
+      .i_tdata_queue     (beat_tag[TAG_W-1:1]),
+      .i_tdata_offset    (beat_offset),
+      .i_tdata           (i_dbeat.data),
+      .i_tdata_last      (i_dbeat.last),
+      .i_treq_valid      (i_treq_valid),
+      .o_treq_ready      (o_treq_ready),
+      .i_treq            (i_treq),
+      .o_tbeat_valid     (o_tbeat_valid),
+      .o_tbeat           (o_tbeat),
+      .o_tinval_valid    (o_tinval_valid),
+      .o_tinval_queue    (o_tinval_queue)
+  );
 
   // Descriptor store, beat writes always win the port
   logic                                       store_en;
@@ -298,10 +392,10 @@ module itb_desc
   logic        [       WORDS-1:0][BEAT_W-1:0] raw_r;
   logic                                       read_slot;
 
-  assign read_slot = (read_state_r == READ_LOAD) && !read_issue_r[WORD_W] && !i_dbeat_valid;
-  assign store_en = i_dbeat_valid || read_slot;
-  assign store_we = i_dbeat_valid;
-  assign store_addr = i_dbeat_valid ? {beat_tag, beat_pos} : {read_tag_r, read_issue_r[WORD_W-1:0]};
+  assign read_slot  = (read_state_r == READ_LOAD) && !read_issue_r[WORD_W] && !store_we;
+  assign store_en   = store_we || read_slot;
+  assign store_we   = i_dbeat_valid && !beat_table;
+  assign store_addr = store_we ? {beat_tag, beat_pos} : {read_tag_r, read_issue_r[WORD_W-1:0]};
 
   itb_ram_1p #(
       .DEPTH(STORE_DEPTH),
@@ -443,12 +537,8 @@ module itb_desc
       for (int q = 0; q < QUEUES; q++) load_no_r[q] <= '0;
     end else begin
       if (job_accept) job_valid_r <= 1'b0;
-      if (handoff_done) begin
-        job_valid_r <= 1'b1;
-        if (raw_ctrl[BIT_LOAD_CLUT] || raw_ctrl[BIT_LOAD_COEF]) begin
-          load_no_r[read_tag_r[TAG_W-1:1]] <= load_no_r[read_tag_r[TAG_W-1:1]] + 1'b1;
-        end
-      end
+      if (handoff_done) job_valid_r <= 1'b1;
+      if (load_go) load_no_r[load_go_queue] <= load_no_r[load_go_queue] + 1'b1;
     end
   end
 
@@ -464,8 +554,7 @@ module itb_desc
       job.sid = sid_r[read_tag_r];
       job.prot = prot_r[read_tag_r];
       job.overlap = overlap_r[read_tag_r];
-      job.load_no = load_no_r[queue] +
-          LOADNO_W'(raw_ctrl[BIT_LOAD_CLUT] || raw_ctrl[BIT_LOAD_COEF]);
+      job.load_no = load_no_r[queue];
       job_r <= job;
     end
   end
@@ -488,7 +577,8 @@ module itb_desc
       fault_new_syn[t] = SYN_NONE;
       fault_new_addr[t] = '0;
       if (!faulted_r[t]) begin
-        if (beat_error && (beat_tag == TAG_W'(t)) && (state_r[t] == JS_FETCH)) begin
+        if (beat_error && (beat_tag == TAG_W'(t)) &&
+            (state_r[t] == (beat_table ? JS_LOAD : JS_FETCH))) begin
           fault_new[t] = 1'b1;
           fault_new_syn[t] = beat_syn;
           fault_new_addr[t] = beat_addr;
@@ -613,8 +703,13 @@ module itb_desc
           end
         end
         JS_LOAD: begin
-          if (faulted) state_nxt[t] = JS_HALT;
-          else if (is_old || (waive_r[t] && old_walked[queue])) state_nxt[t] = JS_READY;
+          if (faulted) begin
+            if (!(load_started_r[t] && load_busy[queue])) state_nxt[t] = JS_HALT;
+          end else if (load_clut_r[t] || load_coef_r[t]) begin
+            if (load_started_r[t] && !load_busy[queue]) state_nxt[t] = JS_READY;
+          end else if (is_old || (waive_r[t] && old_walked[queue])) begin
+            state_nxt[t] = JS_READY;
+          end
         end
         JS_READY: begin
           if (faulted && !handed_nxt[t]) state_nxt[t] = JS_HALT;
@@ -651,6 +746,7 @@ module itb_desc
       if (!i_rst_n) begin
         state_r[t] <= JS_IDLE;
         faulted_r[t] <= 1'b0;
+        load_started_r[t] <= 1'b0;
         handed_r[t] <= 1'b0;
         aborted_r[t] <= 1'b0;
         discard_r[t] <= 1'b0;
@@ -660,6 +756,11 @@ module itb_desc
         handed_r[t] <= handed_nxt[t];
         discard_r[t] <= discard_nxt[t];
         retire_wait_r[t] <= retire_wait_nxt[t];
+
+        if (fetch_go && (fetch_go_tag == TAG_W'(t))) load_started_r[t] <= 1'b0;
+        else if (load_go && (tag_of(load_go_queue, old_r[load_go_queue]) == TAG_W'(t))) begin
+          load_started_r[t] <= 1'b1;
+        end
 
         if (fetch_go && (fetch_go_tag == TAG_W'(t))) faulted_r[t] <= 1'b0;
         else if (fault_new[t] || (check_result && (read_tag_r == TAG_W'(t)) &&
@@ -696,11 +797,19 @@ module itb_desc
         fault_addr_r[t] <= '0;
       end
       if (check_result && (read_tag_r == TAG_W'(t))) begin
-        waive_r[t]   <= raw_ctrl[BIT_WAIVE];
-        irq_r[t]     <= raw_ctrl[BIT_IRQ];
-        overlap_r[t] <= check_overlap;
+        waive_r[t]     <= raw_ctrl[BIT_WAIVE];
+        irq_r[t]       <= raw_ctrl[BIT_IRQ];
+        overlap_r[t]   <= check_overlap;
+        load_clut_r[t] <= raw_ctrl[BIT_LOAD_CLUT];
+        load_coef_r[t] <= raw_ctrl[BIT_LOAD_COEF];
+        tables_r[t]    <= desc_word(raw_r, TABLES_WORD);
       end
-      if ((state_r[t] == JS_LOAD) && (state_nxt[t] == JS_READY)) begin
+
+      // Table bursts already carry the job's stream ID and PROT
+      if ((load_go && (tag_of(
+              load_go_queue, old_r[load_go_queue]
+          ) == TAG_W'(t))) ||
+              ((state_r[t] == JS_LOAD) && (state_nxt[t] == JS_READY) && !load_started_r[t])) begin
         sid_r[t]  <= i_qcfg[queue].sid;
         prot_r[t] <= i_qcfg[queue].prot;
       end
@@ -765,13 +874,6 @@ module itb_desc
   assign o_done = i_rst_n ? done_r : '0;
   assign o_aborted = i_rst_n ? aborted_r : '0;
 
-  // Table store: no client is connected yet, so no request is taken
-  assign o_treq_ready = '0;
-  assign o_tbeat_valid = '0;
-  assign o_tbeat = '0;
-  assign o_tinval_valid = 1'b0;
-  assign o_tinval_queue = '0;
-
 `ifndef SYNTHESIS
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -798,13 +900,6 @@ module itb_desc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done_valid |-> state_r[tag_index(
       i_walk_done_tag
   )] == JS_RUN);
-  for (genvar c = 0; c < TBL_CLIENTS; c++) begin : g_client_assert
-    a_treq_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_treq_valid[c] && !o_treq_ready[c] |=> i_treq_valid[c] && $stable(
-        i_treq[c]
-    ));
-  end
   for (genvar t = 0; t < TAGS; t++) begin : g_tag_assert
     a_state_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[t] <= JS_HALT);

@@ -1,13 +1,16 @@
 // Descriptor fetch engine for itb_desc. It picks one pending queue at a time,
 // real-time queues first and round robin within a class, and reads the
-// descriptor slot at the queue's next index as two 128-byte bursts. Beats come
-// back in request order, so a FIFO of outstanding bursts names the tag and
-// position of every beat.
+// descriptor slot at the queue's next index as two 128-byte bursts. Table
+// bursts of the load engine share the request port, again real-time first.
+// Beats come back in request order, so a FIFO of outstanding bursts names the
+// tag and position of every beat.
 module itb_desc_fetch
   import itb_pkg::*;
 #(
     localparam int unsigned SLOT_W = ADDR_W - 8,
-    localparam int unsigned BEAT_POS_W = $clog2(DESC_BYTES / BEAT_BYTES)
+    localparam int unsigned BEAT_POS_W = $clog2(DESC_BYTES / BEAT_BYTES),
+    localparam int unsigned BURST_W = 5,
+    localparam int unsigned OFFSET_W = BURST_W + 2
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -26,11 +29,19 @@ module itb_desc_fetch
     output logic                        o_dreq_valid,
     input  logic                        i_dreq_ready,
     output itb_dreq_t                   o_dreq,
+    input  logic                        i_tload_valid,
+    output logic                        o_tload_ready,
+    input  itb_dreq_t                   i_tload,
+    input  logic       [   BURST_W-1:0] i_tload_burst,
+    input  logic                        i_tload_rt,
+    input  logic       [     TAG_W-1:0] i_tload_tag,
     input  logic                        i_dbeat_valid,
     input  logic       [           1:0] i_dbeat_resp,
     input  logic                        i_dbeat_last,
     output logic       [     TAG_W-1:0] o_beat_tag,
     output logic       [BEAT_POS_W-1:0] o_beat_pos,
+    output logic                        o_beat_table,
+    output logic       [  OFFSET_W-1:0] o_beat_offset,
     output logic                        o_beat_error,
     output itb_syn_e                    o_beat_syn,
     output logic                        o_done
@@ -42,17 +53,19 @@ module itb_desc_fetch
 
   typedef logic [TAG_W-1:0] tag_index_t;
 
-  // Outstanding descriptor burst
+  // Outstanding burst: a descriptor half or a table burst
   typedef struct packed {
-    tag_index_t tag;
-    logic       half;
+    tag_index_t         tag;
+    logic               is_table;
+    logic [BURST_W-1:0] burst;
   } track_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FETCH_IDLE,
     FETCH_SELECT,
     FETCH_ADDR,
-    FETCH_REQUEST
+    FETCH_REQUEST,
+    FETCH_TABLE
   } fetch_state_e;
 
   function automatic logic [QUEUE_W:0] pick_rr(logic [QUEUES-1:0] request, itb_queue_t pointer);
@@ -89,6 +102,9 @@ module itb_desc_fetch
   logic                           track_ready;
   track_t                         track_head;
   logic                           track_pop;
+  logic                           table_turn_r;
+  logic                           table_first;
+  logic                           table_start;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) pending_rt[q] = i_pending[q] && i_qcfg[q].rt;
@@ -97,21 +113,41 @@ module itb_desc_fetch
   assign pick = pick_rr((pending_rt != '0) ? pending_rt : i_pending, pointer_r);
   assign pick_queue = pick[QUEUE_W-1:0];
   assign start = (state_r == FETCH_IDLE) && pick[QUEUE_W] &&
-      (track_count <= TRACK_CNT_W'(TRACK_DEPTH - 2));
+      (track_count <= TRACK_CNT_W'(TRACK_DEPTH - 2)) && !table_first;
+
+  // A table burst goes first when its class is higher, and takes turns otherwise
+
+  always_comb begin
+    logic desc_rt;
+    desc_rt = pending_rt != '0;
+    if (!i_tload_valid) table_first = 1'b0;
+    else if (!pick[QUEUE_W]) table_first = 1'b1;
+    else if (i_tload_rt != desc_rt) table_first = i_tload_rt;
+    else table_first = table_turn_r;
+  end
+
+  assign table_start = (state_r == FETCH_IDLE) && table_first &&
+      (track_count <= TRACK_CNT_W'(TRACK_DEPTH - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= FETCH_IDLE;
-      pointer_r <= '0;
-      half_r    <= 1'b0;
+      state_r      <= FETCH_IDLE;
+      pointer_r    <= '0;
+      half_r       <= 1'b0;
+      table_turn_r <= 1'b0;
     end else begin
       case (state_r)
         FETCH_IDLE: begin
           if (start) begin
-            state_r   <= FETCH_SELECT;
-            pointer_r <= pick_queue + 1'b1;
+            state_r      <= FETCH_SELECT;
+            pointer_r    <= pick_queue + 1'b1;
+            table_turn_r <= 1'b1;
+          end else if (table_start) begin
+            state_r      <= FETCH_TABLE;
+            table_turn_r <= 1'b0;
           end
         end
+        FETCH_TABLE: if (i_dreq_ready) state_r <= FETCH_IDLE;
         FETCH_SELECT: state_r <= FETCH_ADDR;
         FETCH_ADDR: begin
           state_r <= FETCH_REQUEST;
@@ -153,14 +189,26 @@ module itb_desc_fetch
   assign o_slot = slot_sum;
 
   // Gated with the reset so no request leaves in the first reset cycle
-  assign o_dreq_valid = i_rst_n && (state_r == FETCH_REQUEST);
-  assign o_dreq.queue = tag_r[TAG_W-1:1];
-  assign o_dreq.addr = {slot_r, half_r, 7'h00};
-  assign o_dreq.len = 2'(BURST_BEATS - 1);
-  assign o_dreq.sid = sid_r;
-  assign o_dreq.prot = prot_r;
+  logic table_issue;
+
+  assign table_issue = state_r == FETCH_TABLE;
+  assign o_dreq_valid = i_rst_n && ((state_r == FETCH_REQUEST) || table_issue);
+  assign o_dreq = table_issue ? i_tload : '{
+          queue: tag_r[TAG_W-1:1],
+          addr: {slot_r, half_r, 7'h00},
+          len: 2'(BURST_BEATS - 1),
+          sid: sid_r,
+          prot: prot_r
+      };
+  assign o_tload_ready = i_rst_n && table_issue && i_dreq_ready;
 
   // Bursts in flight, in request order
+  track_t track_entry;
+
+  assign track_entry = table_issue ?
+      '{tag: i_tload_tag, is_table: 1'b1, burst: i_tload_burst} :
+      '{tag: tag_r, is_table: 1'b0, burst: BURST_W'(half_r)};
+
   itb_fifo #(
       .T    (track_t),
       .DEPTH(TRACK_DEPTH)
@@ -169,27 +217,30 @@ module itb_desc_fetch
       .i_rst_n(i_rst_n),
       .i_valid(o_dreq_valid && i_dreq_ready),
       .o_ready(track_ready),
-      .i_data (track_t'{tag: tag_r, half: half_r}),
+      .i_data (track_entry),
       .o_valid(track_valid),
       .i_ready(track_pop),
       .o_data (track_head),
       .o_count(track_count)
   );
 
-  // Returning beats
+  // Returning beats. The last table burst has a single beat.
   logic [BEAT_CNT_W-1:0] beat_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) beat_count_r <= '0;
+    else if (track_pop) beat_count_r <= '0;
     else if (i_dbeat_valid) beat_count_r <= beat_count_r + 1'b1;
   end
 
-  assign track_pop = i_dbeat_valid && (beat_count_r == BEAT_CNT_W'(BURST_BEATS - 1));
+  assign track_pop = i_dbeat_valid && i_dbeat_last;
   assign o_beat_tag = track_head.tag;
-  assign o_beat_pos = {track_head.half, beat_count_r};
+  assign o_beat_pos = {track_head.burst[0], beat_count_r};
+  assign o_beat_table = track_head.is_table;
+  assign o_beat_offset = {track_head.burst, beat_count_r};
   assign o_beat_error = i_dbeat_valid && i_dbeat_resp[1];
   assign o_beat_syn = (i_dbeat_resp == RESP_DECERR) ? SYN_RD_DECERR : SYN_RD_SLVERR;
-  assign o_done = track_pop && track_head.half;
+  assign o_done = track_pop && !track_head.is_table && track_head.burst[0];
 
 `ifndef SYNTHESIS
   a_dreq_stable :
@@ -199,9 +250,13 @@ module itb_desc_fetch
   ));
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dbeat_valid |-> track_valid);
-  a_beat_last :
+  a_beat_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dbeat_valid |-> i_dbeat_last == track_pop);
+      i_dbeat_valid && !track_head.is_table |-> i_dbeat_last == (beat_count_r == BEAT_CNT_W'(
+      BURST_BEATS - 1
+  )));
+  a_table_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tload_ready |-> i_tload_valid);
   a_track_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_valid |-> track_ready);
   a_start_pending :

@@ -1,0 +1,492 @@
+// Unit testbench of itb_desc: table loads read exactly the table block bytes,
+// the table server returns what was loaded, and a table read error halts the queue
+module tb_itb_desc;
+  import itb_pkg::*;
+
+  localparam int unsigned JOBS_PER_QUEUE = 8;
+  localparam int unsigned RING_LOG2 = 4;
+  localparam logic [ADDR_W-1:0] RING_AREA = 40'h00_0100_0000;
+  localparam logic [ADDR_W-1:0] TABLE_AREA = 40'h00_2000_0000;
+  localparam logic [ADDR_W-1:0] ERR_BASE = 40'h00_4000_0000;
+  localparam logic [ADDR_W-1:0] ERR_SPAN = 40'h1000;
+  localparam int unsigned FAULT_QUEUE = 5;
+  localparam int unsigned FAULT_INDEX = 2;
+  localparam logic [ADDR_W-1:0] FAULT_TABLES = ERR_BASE - 40'h600;
+  localparam int unsigned WALK_CYCLES = 400;
+  localparam int unsigned TIMEOUT = 400_000;
+  localparam int unsigned MAX_REPORTS = 20;
+
+  int unsigned queues_used[4] = '{1, 2, 5, 12};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Device under test
+  itb_qcfg_t   [     QUEUES-1:0] qcfg;
+  logic        [     QUEUES-1:0] sw_abort;
+  logic        [     QUEUES-1:0] sw_resume;
+  itb_qstat_t  [     QUEUES-1:0] qstat;
+  logic        [     QUEUES-1:0] done;
+  logic                          fault_valid;
+  itb_fault_t                    fault;
+  logic                          dreq_valid;
+  logic                          dreq_ready;
+  itb_dreq_t                     dreq;
+  logic                          dbeat_valid;
+  itb_dbeat_t                    dbeat;
+  logic                          job_valid;
+  logic                          job_ready;
+  itb_job_t                      job;
+  logic                          walk_done_valid;
+  itb_tag_t                      walk_done_tag;
+  logic        [       TAGS-1:0] aborted;
+  logic                          retire_valid;
+  itb_retire_t                   retire;
+  logic        [TBL_CLIENTS-1:0] treq_valid;
+  logic        [TBL_CLIENTS-1:0] treq_ready;
+  itb_treq_t   [TBL_CLIENTS-1:0] treq;
+  logic        [TBL_CLIENTS-1:0] tbeat_valid;
+  itb_tbeat_t                    tbeat;
+  logic                          tinval_valid;
+  itb_queue_t                    tinval_queue;
+
+  itb_desc u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_qcfg           (qcfg),
+      .i_abort          (sw_abort),
+      .i_resume         (sw_resume),
+      .o_qstat          (qstat),
+      .o_done           (done),
+      .o_fault_valid    (fault_valid),
+      .o_fault          (fault),
+      .o_dreq_valid     (dreq_valid),
+      .i_dreq_ready     (dreq_ready),
+      .o_dreq           (dreq),
+      .i_dbeat_valid    (dbeat_valid),
+      .i_dbeat          (dbeat),
+      .o_job_valid      (job_valid),
+      .i_job_ready      (job_ready),
+      .o_job            (job),
+      .i_walk_done_valid(walk_done_valid),
+      .i_walk_done_tag  (walk_done_tag),
+      .o_aborted        (aborted),
+      .i_rd_err_valid   (1'b0),
+      .i_rd_err         ('0),
+      .i_wr_err_valid   (1'b0),
+      .i_wr_err         ('0),
+      .i_retire_valid   (retire_valid),
+      .i_retire         (retire),
+      .i_treq_valid     (treq_valid),
+      .o_treq_ready     (treq_ready),
+      .i_treq           (treq),
+      .o_tbeat_valid    (tbeat_valid),
+      .o_tbeat          (tbeat),
+      .o_tinval_valid   (tinval_valid),
+      .o_tinval_queue   (tinval_queue)
+  );
+
+  longint unsigned cycle = 0;
+  bit trace = 1'b0;
+  int unsigned errors = 0;
+  int unsigned beats_checked = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Memory: descriptor slots, and a pattern everywhere else
+  logic [DESC_BYTES*8-1:0] slots[logic [ADDR_W-1:0]];
+
+  function automatic logic [BEAT_W-1:0] pattern(logic [ADDR_W-1:0] beat_addr);
+    logic [BEAT_W-1:0] data;
+    for (int word = 0; word < 8; word++) begin
+      data[32*word+:32] = (beat_addr[31:0] + 32'(4 * word)) ^ 32'h5A3C_0000;
+    end
+    return data;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] memory_beat(logic [ADDR_W-1:0] beat_addr);
+    logic [ADDR_W-1:0] slot;
+    slot = {beat_addr[ADDR_W-1:8], 8'h00};
+    if (slots.exists(slot)) return slots[slot][beat_addr[7:5]*BEAT_W+:BEAT_W];
+    return pattern(beat_addr);
+  endfunction
+
+  // Descriptor: a small legal FILL with the table flags under test
+  function automatic logic [DESC_BYTES*8-1:0] make_desc(bit clut, bit coef,
+                                                        logic [ADDR_W-1:0] tables);
+    logic [DESC_BYTES*8-1:0] d;
+    d = '0;
+    d[32*(8'h60/4)+:32] = 32'h1000_0000;
+    d[32*(8'h64/4)+:32] = {8'h00, 8'hE4, 16'h0000};
+    d[32*(8'h68/4)+:32] = 32'd256;
+    d[32*(8'h6C/4)+:32] = {16'd16, 16'd64};
+    d[32*(8'h74/4)+:32] = {16'd16, 16'd64};
+    d[32*(8'h80/4)+:32] = {3'b000, coef, clut, 1'b0, 1'b1, 25'd0};
+    d[32*(8'h9C/4)+:32] = tables[39:8];
+    return d;
+  endfunction
+
+  // Jobs expected per queue, in ring order
+  typedef struct {
+    bit                clut;
+    bit                coef;
+    logic [ADDR_W-1:0] tables;
+    bit                faults;
+  } job_t;
+
+  job_t                     plan        [QUEUES] [$];
+  int unsigned              accepted    [QUEUES];
+  int unsigned              loads       [QUEUES];
+  int unsigned              inval_seen  [QUEUES];
+  logic        [ADDR_W-1:0] clut_base   [QUEUES];
+  logic        [ADDR_W-1:0] coef_base   [QUEUES];
+  bit                       coef_known  [QUEUES];
+  bit                       clut_known  [QUEUES];
+  logic        [ADDR_W-1:0] table_reads [QUEUES] [$];
+  bit                       faulted_seen[QUEUES];
+
+  // Read port: bursts answered in order after a random latency
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int unsigned       beats;
+    longint unsigned   due;
+  } burst_t;
+
+  burst_t      bursts            [$];
+  int unsigned beat_in_burst = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dreq_valid && dreq_ready) begin
+      logic [ADDR_W-1:0] slot;
+      slot = {dreq.addr[ADDR_W-1:8], 8'h00};
+      bursts.push_back('{addr: dreq.addr, beats: int'(dreq.len) + 1,
+                       due: cycle + 20 + $urandom % 80});
+      if (!slots.exists(slot)) begin
+        for (int b = 0; b <= int'(dreq.len); b++) begin
+          table_reads[dreq.queue].push_back(dreq.addr + ADDR_W'(32 * b));
+        end
+      end
+      if (int'(dreq.addr[6:0]) + 32 * (int'(dreq.len) + 1) > 128)
+        fail("burst crosses a 128-byte line");
+    end
+  end
+
+  always @(posedge clk) begin
+    dreq_ready  <= ($urandom % 100) < 80;
+    dbeat_valid <= 1'b0;
+    if (rst_n && bursts.size() > 0 && bursts[0].due <= cycle && ($urandom % 100) < 85) begin
+      logic [ADDR_W-1:0] beat_addr;
+      beat_addr = bursts[0].addr + ADDR_W'(32 * beat_in_burst);
+      dbeat_valid <= 1'b1;
+      dbeat.data <= memory_beat(beat_addr);
+      dbeat.resp <= (beat_addr >= ERR_BASE && beat_addr < ERR_BASE + ERR_SPAN) ? RESP_SLVERR :
+          RESP_OKAY;
+      dbeat.last <= beat_in_burst + 1 == bursts[0].beats;
+      if (beat_in_burst + 1 == bursts[0].beats) begin
+        beat_in_burst = 0;
+        void'(bursts.pop_front());
+      end else begin
+        beat_in_burst++;
+      end
+    end
+  end
+
+  // Expected table reads of a job: every beat of the block's ranges, once
+  task automatic check_table_reads(int unsigned q, job_t j);
+    logic [ADDR_W-1:0] expected[$];
+    logic [ADDR_W-1:0] seen[$];
+    if (j.clut) for (int b = 0; b < 32; b++) expected.push_back(j.tables + ADDR_W'(32 * b));
+    if (j.coef) for (int b = 32; b < 81; b++) expected.push_back(j.tables + ADDR_W'(32 * b));
+    seen = table_reads[q];
+    table_reads[q].delete();
+    seen.sort();
+    if (seen.size() != expected.size()) begin
+      fail($sformatf(
+           "queue %0d job %0d: %0d table beats read, %0d expected",
+           q,
+           accepted[q],
+           seen.size(),
+           expected.size()
+           ));
+      return;
+    end
+    foreach (expected[i]) begin
+      if (seen[i] != expected[i]) begin
+        fail($sformatf(
+             "queue %0d job %0d: table beat 0x%0h read, 0x%0h expected",
+             q,
+             accepted[q],
+             seen[i],
+             expected[i]
+             ));
+        return;
+      end
+    end
+  endtask
+
+  // Walker: takes jobs, finishes them after a while and retires them
+  typedef struct {
+    longint unsigned due;
+    itb_tag_t        tag;
+    bit              retire;
+  } event_t;
+
+  event_t events[$];
+
+  // Table copies for the clients, each checked beat by beat
+  typedef struct {
+    bit                busy;
+    itb_tbl_e          kind;
+    logic [ADDR_W-1:0] base;
+    int unsigned       next;
+  } copy_t;
+
+  copy_t                   copies    [TBL_CLIENTS];
+  itb_tbl_e                want_kind [TBL_CLIENTS] [$];
+  itb_queue_t              want_queue[TBL_CLIENTS] [$];
+  logic       [ADDR_W-1:0] want_base [TBL_CLIENTS] [$];
+
+  function automatic int unsigned kind_beats(itb_tbl_e kind);
+    case (kind)
+      TBL_CLUT:  return 32;
+      TBL_HCOEF: return 32;
+      TBL_VCOEF: return 16;
+      default:   return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_offset(itb_tbl_e kind);
+    case (kind)
+      TBL_CLUT:  return 'h000;
+      TBL_HCOEF: return 'h400;
+      TBL_VCOEF: return 'h800;
+      default:   return 'hA00;
+    endcase
+  endfunction
+
+  task automatic ask(int unsigned c, itb_queue_t q, itb_tbl_e kind, logic [ADDR_W-1:0] block);
+    want_kind[c].push_back(kind);
+    want_queue[c].push_back(q);
+    want_base[c].push_back(block + ADDR_W'(kind_offset(kind)));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      treq_valid <= '0;
+    end else begin
+      for (int c = 0; c < TBL_CLIENTS; c++) begin
+        if (treq_valid[c] && treq_ready[c]) treq_valid[c] <= 1'b0;
+        if (tbeat_valid[c]) begin
+          logic [ADDR_W-1:0] beat_addr;
+          beat_addr = copies[c].base + ADDR_W'(32 * copies[c].next);
+          if (!copies[c].busy) fail($sformatf("client %0d: beat without a request", c));
+          if (tbeat.kind != copies[c].kind || tbeat.index != 5'(copies[c].next) ||
+              tbeat.last != (copies[c].next + 1 == kind_beats(
+                  copies[c].kind
+              ))) begin
+            fail($sformatf(
+                 "client %0d: beat %0d of kind %0d out of order", c, tbeat.index, tbeat.kind));
+          end
+          if (tbeat.data != pattern(beat_addr)) begin
+            fail($sformatf(
+                 "client %0d: table beat of 0x%0h wrong, word 0 0x%0h, expected 0x%0h",
+                 c,
+                 beat_addr,
+                 tbeat.data[31:0],
+                 pattern(
+                     beat_addr
+                 ) & 32'hFFFF_FFFF
+                 ));
+          end
+          copies[c].next++;
+          beats_checked++;
+          if (tbeat.last) copies[c].busy = 1'b0;
+        end
+        if (!copies[c].busy && !treq_valid[c] && want_kind[c].size() > 0 &&
+            ($urandom % 100) < 30) begin
+          copies[c] = '{busy: 1'b1, kind: want_kind[c][0], base: want_base[c][0], next: 0};
+          treq_valid[c] <= 1'b1;
+          treq[c] <= '{queue: want_queue[c][0], kind: want_kind[c][0]};
+          void'(want_kind[c].pop_front());
+          void'(want_queue[c].pop_front());
+          void'(want_base[c].pop_front());
+        end
+      end
+    end
+  end
+
+  // A job retires only after its tiles' copies, as in the pipes
+  function automatic bit copying(itb_queue_t q);
+    for (int c = 0; c < TBL_CLIENTS; c++) begin
+      if (copies[c].busy && treq[c].queue == q) return 1'b1;
+      foreach (want_queue[c][i]) if (want_queue[c][i] == q) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    walk_done_valid <= 1'b0;
+    retire_valid <= 1'b0;
+    job_ready <= ($urandom % 100) < 70;
+    if (rst_n && job_valid && job_ready) begin
+      int unsigned q;
+      job_t j;
+      q = job.tag.queue;
+      j = plan[q][accepted[q]];
+      if (j.faults) fail($sformatf("queue %0d: the faulting job reached the walker", q));
+      check_table_reads(q, j);
+      if (j.clut) begin
+        clut_base[q]  = j.tables;
+        clut_known[q] = 1'b1;
+      end
+      if (j.coef) begin
+        coef_base[q]  = j.tables;
+        coef_known[q] = 1'b1;
+      end
+      if (job.load_no != 4'(loads[q])) begin
+        fail($sformatf(
+             "queue %0d job %0d: load number %0d, expected %0d",
+             q,
+             accepted[q],
+             job.load_no,
+             4'(loads[q])
+             ));
+      end
+      if (clut_known[q]) ask(TBL_CLIENT_UNPACK1 + (q & 1), QUEUE_W'(q), TBL_CLUT, clut_base[q]);
+      if (coef_known[q]) begin
+        ask(TBL_CLIENT_SCALE1 + (q & 1), QUEUE_W'(q), TBL_HCOEF, coef_base[q]);
+        ask(TBL_CLIENT_SCALE1 + (q & 1), QUEUE_W'(q), TBL_VCOEF, coef_base[q]);
+        ask(TBL_CLIENT_PACK, QUEUE_W'(q), TBL_CSC, coef_base[q]);
+      end
+      if (trace) $display("cycle %0d: accept queue %0d job %0d", cycle, q, accepted[q]);
+      accepted[q]++;
+      events.push_back('{due: cycle + WALK_CYCLES, tag: job.tag, retire: 1'b0});
+      events.push_back('{due: cycle + WALK_CYCLES + 30, tag: job.tag, retire: 1'b1});
+    end
+    if (events.size() > 0 && events[0].due <= cycle && !(events[0].retire && copying(
+            events[0].tag.queue
+        ))) begin
+      if (trace)
+        $display("cycle %0d: event %0d queue %0d", cycle, events[0].retire, events[0].tag.queue);
+      if (events[0].retire) begin
+        retire_valid <= 1'b1;
+        retire <= '{tag: events[0].tag, ok: 1'b1};
+      end else begin
+        walk_done_valid <= 1'b1;
+        walk_done_tag   <= events[0].tag;
+      end
+      void'(events.pop_front());
+    end
+  end
+
+  // Loads counted from the invalidate pulses, the faulting job's load included
+  always @(posedge clk) begin
+    if (rst_n && tinval_valid) begin
+      inval_seen[tinval_queue]++;
+      if (trace) $display("cycle %0d: invalidate queue %0d", cycle, tinval_queue);
+      loads[tinval_queue]++;
+    end
+  end
+
+  // A table read error halts the queue with the failing burst address
+  always @(posedge clk) begin
+    sw_resume <= '0;
+    if (rst_n && fault_valid) begin
+      int unsigned q;
+      q = fault.queue;
+      if (q != FAULT_QUEUE || fault.index != itb_index_t'(FAULT_INDEX)) begin
+        fail($sformatf("unexpected fault on queue %0d index %0d", q, fault.index));
+      end else begin
+        if (fault.syndrome != SYN_RD_SLVERR) fail($sformatf("syndrome 0x%0h", fault.syndrome));
+        if (fault.addr != ERR_BASE) fail($sformatf("fault address 0x%0h", fault.addr));
+        faulted_seen[q] = 1'b1;
+
+        // The slot holds a partial load from now on
+        clut_known[q]   = 1'b0;
+        coef_known[q]   = 1'b0;
+        table_reads[q].delete();
+        accepted[q]++;
+      end
+    end
+    if (rst_n && faulted_seen[FAULT_QUEUE] && qstat[FAULT_QUEUE].state == JS_HALT &&
+        bursts.size() == 0) begin
+      sw_resume[FAULT_QUEUE] <= 1'b1;
+    end
+  end
+
+  initial begin
+    int unsigned waited;
+    bit all_done;
+    sw_abort = '0;
+    trace = $test$plusargs("trace");
+    qcfg = '0;
+    for (int u = 0; u < 4; u++) begin
+      int unsigned q;
+      q = queues_used[u];
+      qcfg[q].ring_base = RING_AREA + ADDR_W'(q * 'h10000);
+      qcfg[q].ring_log2 = RING_LOG2;
+      qcfg[q].weight = 1;
+      qcfg[q].rt = (q == 1);
+      qcfg[q].sid = 16'(q);
+      qcfg[q].rd_cap = RDCAP_W'(RDCAP_DEFAULT);
+      for (int i = 0; i < JOBS_PER_QUEUE; i++) begin
+        job_t j;
+        j.clut   = $urandom % 2;
+        j.coef   = $urandom % 2;
+        j.tables = TABLE_AREA + ADDR_W'((q * 64 + i) * 'h1000) + ADDR_W'(256 * ($urandom % 8));
+        j.faults = 1'b0;
+        if (i == 0) j.clut = 1;
+        if (q == FAULT_QUEUE && i == FAULT_INDEX) begin
+          j = '{clut: 1'b1, coef: 1'b1, tables: FAULT_TABLES, faults: 1'b1};
+        end
+        plan[q].push_back(j);
+        slots[qcfg[q].ring_base+ADDR_W'(256*i)] = make_desc(j.clut, j.coef, j.tables);
+      end
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    for (int u = 0; u < 4; u++) begin
+      qcfg[queues_used[u]].tail   <= itb_index_t'(JOBS_PER_QUEUE);
+      qcfg[queues_used[u]].enable <= 1'b1;
+    end
+
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      all_done = 1'b1;
+      foreach (queues_used[u]) begin
+        int unsigned q;
+        q = queues_used[u];
+        if (accepted[q] != JOBS_PER_QUEUE || qstat[q].state != JS_IDLE) all_done = 1'b0;
+      end
+    end while (!all_done && waited < TIMEOUT);
+
+    if (!all_done) fail("time-out before every job completed");
+    foreach (queues_used[u]) begin
+      int unsigned q;
+      int unsigned expected;
+      q = queues_used[u];
+      expected = 0;
+      foreach (plan[q][i]) expected += (plan[q][i].clut || plan[q][i].coef) ? 1 : 0;
+      if (inval_seen[q] != expected) begin
+        fail($sformatf("queue %0d: %0d invalidates, %0d loads", q, inval_seen[q], expected));
+      end
+    end
+    if (!faulted_seen[FAULT_QUEUE]) fail("the table read error was not reported");
+    foreach (copies[c]) if (copies[c].busy || want_kind[c].size() > 0) fail("copy left over");
+    $display("%0d table beats checked, %0d loads", beats_checked, inval_seen.sum());
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
