@@ -240,18 +240,18 @@ package tb_itb_ref_pkg;
                                     output int unsigned fs, output int unsigned fd);
       case (rule)
         PD_CLEAR: begin fs = 0; fd = 0; end
-        PD_SRC: begin fs = 255; fd = 0; end
-        PD_DST: begin fs = 0; fd = 255; end
-        PD_SRC_OVER: begin fs = 255; fd = 255 - as; end
-        PD_DST_OVER: begin fs = 255 - ad; fd = 255; end
+        PD_SRC: begin fs = 'hFF00; fd = 0; end
+        PD_DST: begin fs = 0; fd = 'hFF00; end
+        PD_SRC_OVER: begin fs = 'hFF00; fd = 'hFF00 - as; end
+        PD_DST_OVER: begin fs = 'hFF00 - ad; fd = 'hFF00; end
         PD_SRC_IN: begin fs = ad; fd = 0; end
         PD_DST_IN: begin fs = 0; fd = as; end
-        PD_SRC_OUT: begin fs = 255 - ad; fd = 0; end
-        PD_DST_OUT: begin fs = 0; fd = 255 - as; end
-        PD_SRC_ATOP: begin fs = ad; fd = 255 - as; end
-        PD_DST_ATOP: begin fs = 255 - ad; fd = as; end
-        PD_XOR: begin fs = 255 - ad; fd = 255 - as; end
-        PD_PLUS: begin fs = 255; fd = 255; end
+        PD_SRC_OUT: begin fs = 'hFF00 - ad; fd = 0; end
+        PD_DST_OUT: begin fs = 0; fd = 'hFF00 - as; end
+        PD_SRC_ATOP: begin fs = ad; fd = 'hFF00 - as; end
+        PD_DST_ATOP: begin fs = 'hFF00 - ad; fd = as; end
+        PD_XOR: begin fs = 'hFF00 - ad; fd = 'hFF00 - as; end
+        PD_PLUS: begin fs = 'hFF00; fd = 'hFF00; end
         default: begin
           unsupported($sformatf("Porter-Duff rule %0d", rule));
           fs = 0;
@@ -264,16 +264,28 @@ package tb_itb_ref_pkg;
                                      bit d_premul, int unsigned m);
       int unsigned fs;
       int unsigned fd;
+      int unsigned ws[4];
+      int unsigned wd[4];
       bit [31:0] o;
       int unsigned a;
 
-      if (!s_premul) s = premultiply(s);
-      if (!d_premul) dp = premultiply(dp);
-      s = scale_all(s, d.galpha);
-      if (d.mask_en) s = scale_all(s, m);
-      pd_factors(d.rule, s[31:24], dp[31:24], fs, fd);
-      for (int c = 0; c < 4; c++)
-        o[c*8+:8] = 8'(sat255(div255(s[c*8+:8] * fs) + div255(dp[c*8+:8] * fd)));
+      for (int c = 0; c < 4; c++) begin
+        ws[c] = s[c*8+:8] << 8;
+        wd[c] = dp[c*8+:8] << 8;
+      end
+      if (!s_premul) for (int c = 0; c < 3; c++) ws[c] = div255((s[c*8+:8] * s[31:24]) << 8);
+      if (!d_premul) for (int c = 0; c < 3; c++) wd[c] = div255((dp[c*8+:8] * dp[31:24]) << 8);
+      for (int c = 0; c < 4; c++) ws[c] = div255(ws[c] * d.galpha);
+      if (!d.mask_en) m = 255;
+      for (int c = 0; c < 4; c++) ws[c] = div255(ws[c] * m);
+      pd_factors(d.rule, ws[3], wd[3], fs, fd);
+      for (int c = 0; c < 4; c++) begin
+        longint unsigned ts;
+        longint unsigned td;
+        ts = (longint'(ws[c]) * fs) >> 8;
+        td = (longint'(wd[c]) * fd) >> 8;
+        o[c*8+:8] = 8'(sat255((div255(int'(ts)) + div255(int'(td)) + 128) >> 8));
+      end
       if (!d.dst.premul) begin
         a = o[31:24];
         for (int c = 0; c < 3; c++)
