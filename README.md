@@ -147,10 +147,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 - Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
   bytes against 6.67%, 5.3% above its share, outside the 5% target. Seed 1 is
   within 2.4%.
-- Composition accuracy: the specified 1/255 estimate truncates, and BLEND
-  chains up to four of them, so results fall up to 4 LSB below the NumPy
-  double-precision result where the requirements ask for 1 LSB
-  (`model_composition`).
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
   features not built (formats, CSC, tables, overlap). Seven have no cover
   property yet (`cover_points`).
