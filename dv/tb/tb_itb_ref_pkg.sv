@@ -329,7 +329,14 @@ package tb_itb_ref_pkg;
       return s;
     endfunction
 
-    // One area pass over a line of n inputs to n_out outputs
+    // Exponent of a step, 2**e <= step / 2**24 < 2**(e + 1)
+    static function int step_exponent(bit [31:0] step);
+      for (int b = 31; b >= 0; b--) if (step[b]) return b - 24;
+      return -24;
+    endfunction
+
+    // One area pass over a line of n inputs to n_out outputs, with weights and the
+    // normalization on the step-dependent scale
     static function void area_line(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
                                    input bit [31:0] inv, input int n_out, input bit wrap,
                                    ref bit [31:0] line_out[]);
@@ -338,16 +345,24 @@ package tb_itb_ref_pkg;
       longint unsigned lo;
       longint unsigned hi;
       longint unsigned frag;
-      longint unsigned f13;
+      longint unsigned weight;
+      longint unsigned norm;
       longint unsigned acc[4];
       longint unsigned value;
       bit [31:0] p;
       longint unsigned k;
       longint unsigned count;
       int index;
+      int e;
+      int down;
+      int gain;
 
+      e = step_exponent(step);
+      down = (e > 0) ? e : 0;
+      gain = (-e - 1 > 0) ? -e - 1 : 0;
+      norm = ((64'(inv) << down) + (64'h1 << (13 + gain))) >> (14 + gain);
+      if (norm > 4095) norm = 4095;
       count = 64'(n);
-      f13 = 64'(inv) >> 11;
       line_out = new[n_out];
       for (int u = 0; u < n_out; u++) begin
         first = 64'(u) * 64'(step);
@@ -357,14 +372,15 @@ package tb_itb_ref_pkg;
           lo = (first > (k << 24)) ? first : (k << 24);
           hi = (last < ((k + 1) << 24)) ? last : ((k + 1) << 24);
           frag = hi - lo;
+          weight = ((frag << gain) + 64'h2000) >> 14;
           if (wrap) index = int'(k % count);
           else index = (k >= count) ? n - 1 : int'(k);
           p = line_in[index];
-          for (int c = 0; c < 4; c++) acc[c] += (64'(p[c*8+:8]) * frag) >> 20;
+          for (int c = 0; c < 4; c++) acc[c] += (64'(p[c*8+:8]) * weight) >> (3 + down);
         end
         for (int c = 0; c < 4; c++) begin
           if (acc[c] > 64'hFFFF) unsupported("area accumulator above 16 bits");
-          value = (acc[c] * f13 + 64'h1_0000) >> 17;
+          value = (acc[c] * norm + 64'h1_0000) >> 17;
           line_out[u][c*8+:8] = 8'((value > 255) ? 255 : value);
         end
       end

@@ -811,6 +811,49 @@
       for (int q = 0; q < QUEUES; q++) if (q != rt_q) host_of(q).wait_idle(q);
     endtask
 
+    // Worked examples of the specification through the source side of the reference model
+    task automatic area_example(string what, bit [31:0] step, bit [31:0] inv, bit [7:0] samples[$], int u,
+                                bit [7:0] expected);
+      bit [31:0] line_in[];
+      bit [31:0] line_out[];
+      line_in = new[samples.size()];
+      foreach (samples[i]) line_in[i] = {4{samples[i]}};
+      tb_ref::area_line(line_in, samples.size(), step, inv, u + 1, 1'b0, line_out);
+      check_value(what, line_out[u], {4{expected}});
+    endtask
+
+    task automatic test_src_ref_examples();
+      longint unsigned row;
+      tb_desc d;
+      area_example("area step 2.0", 32'h0200_0000, 32'h0080_0000, '{10, 13}, 0, 12);
+      area_example("area step 1.5", 32'h0180_0000, 32'h00AA_AAAB, '{0, 100, 200, 0}, 1, 167);
+      area_example("area step 3/16", 32'h0030_0000, 32'h0555_5555, '{100, 200}, 5, 167);
+
+      // MONO1 pixels 3 and 4 of a row whose first byte is 0b10110000
+      row = alloc(64);
+      tb_memory::wr8(row, 8'b1011_0000);
+      check_value("MONO1 pixel 3", tb_ref::sub_byte(row, 3, 1), 1);
+      check_value("MONO1 pixel 4", tb_ref::sub_byte(row, 4, 1), 0);
+
+      // Colour expansion ends on the brush colours, and the widening by replication
+      d = new();
+      d.brush_fg = 32'h8040_20FF;
+      d.brush_bg = 32'h0010_E001;
+      check_value("expansion of 255", tb_ref::expand(d, 255), d.brush_fg);
+      check_value("expansion of 0", tb_ref::expand(d, 0), d.brush_bg);
+      check_value("5-bit 0x1F", tb_ref::widen(31, 5), 255);
+      check_value("6-bit 0x20", tb_ref::widen(32, 6), 130);
+      check_value("swizzle 0xC6", tb_ref::decode(8'hC6, 32'h4433_2211), 32'h4411_2233);
+
+      // Grey through every preset, and the NONE mapping
+      for (int code = CSC_BT601_FULL; code <= CSC_BT2020_LIMIT; code++)
+        check_value($sformatf("CSC %0d of mid grey", code), tb_ref::csc_to_rgb(d, code, 32'hFF80_8080),
+                    (code % 2) ? 32'hFF80_8080 : 32'hFF82_8282);
+      check_value("CSC NONE", tb_ref::csc_to_rgb(d, CSC_NONE, 32'h1122_3344), 32'h1144_2233);
+      check_value("BT709 limited white", tb_ref::csc_to_rgb(d, CSC_BT709_LIMIT, 32'hFFEB_8080), 32'hFFFF_FFFF);
+      check_value("BT601 full red", tb_ref::csc_to_rgb(d, CSC_BT601_FULL, 32'hFF4C_55FF), 32'hFFFE_0000);
+    endtask
+
     task automatic run_src(string name, output bit known);
       known = 1'b1;
       case (name)
@@ -828,6 +871,7 @@
         "src_tables_wrap": test_src_tables_wrap();
         "src_illegal": test_src_illegal();
         "src_model_cross": test_src_model_cross();
+        "src_ref_examples": test_src_ref_examples();
         "perf_rotate_420": test_perf_rotate_420();
         "perf_rotate_420_unaligned": test_perf_rotate_420_unaligned();
         "perf_alternate_420": test_perf_alternate_420();
