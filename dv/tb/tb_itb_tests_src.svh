@@ -811,6 +811,54 @@
       for (int q = 0; q < QUEUES; q++) if (q != rt_q) host_of(q).wait_idle(q);
     endtask
 
+    // Any source format, mode, step, filter, CSC and alpha kind, with tables loaded now and then
+    function tb_desc src_random_job();
+      tb_desc d;
+      int formats[15];
+      bit [31:0] steps[7];
+      bit [31:0] hstep;
+      bit [31:0] vstep;
+      formats = '{FMT_ARGB8888, FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_A1, FMT_MONO1,
+                  FMT_MONO2, FMT_MONO4, FMT_MONO8, FMT_CLUT8, FMT_YUV444, FMT_YUV422, FMT_YUV420_2P};
+      steps = '{STEP_ONE, STEP_ONE, 32'h0080_0000, 32'h0180_0000, 32'h0200_0000, 32'h0010_0000, 32'h0300_0000};
+      hstep = steps[tb_rng::range(0, 6)];
+      vstep = steps[tb_rng::range(0, 6)];
+      if (hstep == 32'h0010_0000 && vstep == 32'h0010_0000) vstep = STEP_ONE;
+      d = src_job(formats[tb_rng::range(0, 14)], int'(tb_rng::range(0, 7)), int'(tb_rng::range(1, 48)),
+                  int'(tb_rng::range(1, 24)), hstep, vstep);
+      if (tb_rng::chance(40)) begin
+        if (hstep <= 32'h0200_0000) d.filt[0] = 1'b1;
+        if (vstep <= 32'h0200_0000) d.filt[1] = 1'b1;
+      end
+      if (is_yuv(d.src1.fmt) && tb_rng::chance(15)) d.csc1 = CSC_CUSTOM;
+      if (tb_rng::chance(20)) load_tables(d, 1, 1, int'(tb_rng::range(0, 2)));
+      if (tb_rng::chance(30)) d = src_over(d);
+      return d;
+    endfunction
+
+    // Four queues of random source jobs. Each queue starts with a full table load, so no
+    // job uses a table its queue never loaded.
+    task automatic test_src_random();
+      int queues[4];
+      queues = '{1, 5, 10, 15};
+      foreach (queues[i]) setup(queues[i], 3, int'(tb_rng::range(1, 8)));
+      foreach (queues[i]) begin
+        automatic int q = queues[i];
+        fork
+          begin
+            tb_desc list[$];
+            tb_desc d;
+            d = src_random_job();
+            load_tables(d, 1, 1, 1);
+            list.push_back(d);
+            repeat (11) list.push_back(src_random_job());
+            run_jobs(q, list);
+          end
+        join_none
+      end
+      wait fork;
+    endtask
+
     // Worked examples of the specification through the source side of the reference model
     task automatic area_example(string what, bit [31:0] step, bit [31:0] inv, bit [7:0] samples[$], int u,
                                 bit [7:0] expected);
@@ -872,6 +920,7 @@
         "src_illegal": test_src_illegal();
         "src_model_cross": test_src_model_cross();
         "src_ref_examples": test_src_ref_examples();
+        "src_random": test_src_random();
         "perf_rotate_420": test_perf_rotate_420();
         "perf_rotate_420_unaligned": test_perf_rotate_420_unaligned();
         "perf_alternate_420": test_perf_alternate_420();
