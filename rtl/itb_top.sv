@@ -245,8 +245,6 @@ module itb_top
   );
 
   // Table clients not yet connected
-  assign {treq_valid[TBL_CLIENT_UNPACK1], treq[TBL_CLIENT_UNPACK1]} = '0;
-  assign {treq_valid[TBL_CLIENT_UNPACK2], treq[TBL_CLIENT_UNPACK2]} = '0;
   assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]} = '0;
   assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]} = '0;
   assign {treq_valid[TBL_CLIENT_PACK], treq[TBL_CLIENT_PACK]} = '0;
@@ -303,21 +301,6 @@ module itb_top
       .o_packcmd        (packcmd)
   );
 
-  // The table store of itb_desc is not in this tree yet, so the table bus stays idle and
-  // the request lines of the scaler and packer clients are unused.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [TBL_CLIENTS-1:0] treq_valid_unused;
-  itb_treq_t [TBL_CLIENTS-1:0] treq_unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign treq_valid_unused = treq_valid;
-  assign treq_unused = treq;
-  assign treq_valid[TBL_CLIENTS-1:TBL_CLIENT_SCALE1] = '0;
-  assign treq[TBL_CLIENTS-1:TBL_CLIENT_SCALE1] = '0;
-  assign treq_ready = '0;
-  assign tbeat_valid = '0;
-  assign tbeat = '0;
-  assign tinval_valid = 1'b0;
-  assign tinval_queue = '0;
 
   // Read DMA
   itb_rdma #(
