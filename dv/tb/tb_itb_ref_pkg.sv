@@ -329,7 +329,14 @@ package tb_itb_ref_pkg;
       return s;
     endfunction
 
-    // One area pass over a line of n inputs to n_out outputs
+    // Exponent of a step, 2**e <= step / 2**24 < 2**(e + 1)
+    static function int step_exponent(bit [31:0] step);
+      for (int b = 31; b >= 0; b--) if (step[b]) return b - 24;
+      return -24;
+    endfunction
+
+    // One area pass over a line of n inputs to n_out outputs, with weights and the
+    // normalization on the step-dependent scale
     static function void area_line(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
                                    input bit [31:0] inv, input int n_out, input bit wrap,
                                    ref bit [31:0] line_out[]);
@@ -338,16 +345,24 @@ package tb_itb_ref_pkg;
       longint unsigned lo;
       longint unsigned hi;
       longint unsigned frag;
-      longint unsigned f13;
+      longint unsigned weight;
+      longint unsigned norm;
       longint unsigned acc[4];
       longint unsigned value;
       bit [31:0] p;
       longint unsigned k;
       longint unsigned count;
       int index;
+      int e;
+      int down;
+      int gain;
 
+      e = step_exponent(step);
+      down = (e > 0) ? e : 0;
+      gain = (-e - 1 > 0) ? -e - 1 : 0;
+      norm = ((64'(inv) << down) + (64'h1 << (13 + gain))) >> (14 + gain);
+      if (norm > 4095) norm = 4095;
       count = 64'(n);
-      f13 = 64'(inv) >> 11;
       line_out = new[n_out];
       for (int u = 0; u < n_out; u++) begin
         first = 64'(u) * 64'(step);
@@ -357,14 +372,15 @@ package tb_itb_ref_pkg;
           lo = (first > (k << 24)) ? first : (k << 24);
           hi = (last < ((k + 1) << 24)) ? last : ((k + 1) << 24);
           frag = hi - lo;
+          weight = ((frag << gain) + 64'h2000) >> 14;
           if (wrap) index = int'(k % count);
           else index = (k >= count) ? n - 1 : int'(k);
           p = line_in[index];
-          for (int c = 0; c < 4; c++) acc[c] += (64'(p[c*8+:8]) * frag) >> 20;
+          for (int c = 0; c < 4; c++) acc[c] += (64'(p[c*8+:8]) * weight) >> (3 + down);
         end
         for (int c = 0; c < 4; c++) begin
           if (acc[c] > 64'hFFFF) unsupported("area accumulator above 16 bits");
-          value = (acc[c] * f13 + 64'h1_0000) >> 17;
+          value = (acc[c] * norm + 64'h1_0000) >> 17;
           line_out[u][c*8+:8] = 8'((value > 255) ? 255 : value);
         end
       end
@@ -511,18 +527,18 @@ package tb_itb_ref_pkg;
                                     output int unsigned fs, output int unsigned fd);
       case (rule)
         PD_CLEAR: begin fs = 0; fd = 0; end
-        PD_SRC: begin fs = 255; fd = 0; end
-        PD_DST: begin fs = 0; fd = 255; end
-        PD_SRC_OVER: begin fs = 255; fd = 255 - as; end
-        PD_DST_OVER: begin fs = 255 - ad; fd = 255; end
+        PD_SRC: begin fs = 'hFF00; fd = 0; end
+        PD_DST: begin fs = 0; fd = 'hFF00; end
+        PD_SRC_OVER: begin fs = 'hFF00; fd = 'hFF00 - as; end
+        PD_DST_OVER: begin fs = 'hFF00 - ad; fd = 'hFF00; end
         PD_SRC_IN: begin fs = ad; fd = 0; end
         PD_DST_IN: begin fs = 0; fd = as; end
-        PD_SRC_OUT: begin fs = 255 - ad; fd = 0; end
-        PD_DST_OUT: begin fs = 0; fd = 255 - as; end
-        PD_SRC_ATOP: begin fs = ad; fd = 255 - as; end
-        PD_DST_ATOP: begin fs = 255 - ad; fd = as; end
-        PD_XOR: begin fs = 255 - ad; fd = 255 - as; end
-        PD_PLUS: begin fs = 255; fd = 255; end
+        PD_SRC_OUT: begin fs = 'hFF00 - ad; fd = 0; end
+        PD_DST_OUT: begin fs = 0; fd = 'hFF00 - as; end
+        PD_SRC_ATOP: begin fs = ad; fd = 'hFF00 - as; end
+        PD_DST_ATOP: begin fs = 'hFF00 - ad; fd = as; end
+        PD_XOR: begin fs = 'hFF00 - ad; fd = 'hFF00 - as; end
+        PD_PLUS: begin fs = 'hFF00; fd = 'hFF00; end
         default: begin
           unsupported($sformatf("Porter-Duff rule %0d", rule));
           fs = 0;
@@ -535,16 +551,28 @@ package tb_itb_ref_pkg;
                                      bit d_premul, int unsigned m);
       int unsigned fs;
       int unsigned fd;
+      int unsigned ws[4];
+      int unsigned wd[4];
       bit [31:0] o;
       int unsigned a;
 
-      if (!s_premul) s = premultiply(s);
-      if (!d_premul) dp = premultiply(dp);
-      s = scale_all(s, d.galpha);
-      if (d.mask_en) s = scale_all(s, m);
-      pd_factors(d.rule, s[31:24], dp[31:24], fs, fd);
-      for (int c = 0; c < 4; c++)
-        o[c*8+:8] = 8'(sat255(div255(s[c*8+:8] * fs) + div255(dp[c*8+:8] * fd)));
+      for (int c = 0; c < 4; c++) begin
+        ws[c] = s[c*8+:8] << 8;
+        wd[c] = dp[c*8+:8] << 8;
+      end
+      if (!s_premul) for (int c = 0; c < 3; c++) ws[c] = div255((s[c*8+:8] * s[31:24]) << 8);
+      if (!d_premul) for (int c = 0; c < 3; c++) wd[c] = div255((dp[c*8+:8] * dp[31:24]) << 8);
+      for (int c = 0; c < 4; c++) ws[c] = div255(ws[c] * d.galpha);
+      if (!d.mask_en) m = 255;
+      for (int c = 0; c < 4; c++) ws[c] = div255(ws[c] * m);
+      pd_factors(d.rule, ws[3], wd[3], fs, fd);
+      for (int c = 0; c < 4; c++) begin
+        longint unsigned ts;
+        longint unsigned td;
+        ts = (longint'(ws[c]) * fs) >> 8;
+        td = (longint'(wd[c]) * fd) >> 8;
+        o[c*8+:8] = 8'(sat255((div255(int'(ts)) + div255(int'(td)) + 128) >> 8));
+      end
       if (!d.dst.premul) begin
         a = o[31:24];
         for (int c = 0; c < 3; c++)
