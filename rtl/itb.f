@@ -16,6 +16,7 @@ rtl/units/itb_rot.sv
 rtl/units/itb_scale.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_hgen.sv
+rtl/units/itb_scale_norm.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
@@ -23,6 +24,8 @@ rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_decode.sv
 rtl/units/itb_unpack_csc.sv
 rtl/units/itb_unpack_table.sv
+rtl/units/itb_unpack_chroma.sv
+rtl/units/itb_unpack_join.sv
 rtl/units/itb_unpack_mask.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_walk.sv

@@ -92,7 +92,7 @@ module itb_top
   logic                      dbeat_valid;
   itb_dbeat_t                dbeat;
 
-  // Table bus
+  // Table store clients
   logic         [TBL_CLIENTS-1:0] treq_valid;
   logic         [TBL_CLIENTS-1:0] treq_ready;
   itb_treq_t    [TBL_CLIENTS-1:0] treq;
@@ -234,8 +234,20 @@ module itb_top
       .i_wr_err_valid   (wr_err_valid),
       .i_wr_err         (wr_err),
       .i_retire_valid   (retire_valid),
-      .i_retire         (retire)
+      .i_retire         (retire),
+      .i_treq_valid     (treq_valid),
+      .o_treq_ready     (treq_ready),
+      .i_treq           (treq),
+      .o_tbeat_valid    (tbeat_valid),
+      .o_tbeat          (tbeat),
+      .o_tinval_valid   (tinval_valid),
+      .o_tinval_queue   (tinval_queue)
   );
+
+  // Table clients not yet connected
+  assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]} = '0;
+  assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]} = '0;
+  assign {treq_valid[TBL_CLIENT_PACK], treq[TBL_CLIENT_PACK]} = '0;
 
   // Queue scheduler
   itb_sched u_sched (
@@ -289,22 +301,6 @@ module itb_top
       .o_packcmd        (packcmd)
   );
 
-  // The table store of itb_desc is not in this tree yet, so the table bus stays idle and
-  // the request lines of the scaler and packer clients are unused.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [TBL_CLIENTS-1:0] treq_valid_unused;
-  itb_treq_t [TBL_CLIENTS-1:0] treq_unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign treq_valid_unused = treq_valid;
-  assign treq_unused = treq;
-  assign treq_valid[TBL_CLIENTS-1:TBL_CLIENT_SCALE1] = '0;
-  assign treq[TBL_CLIENTS-1:TBL_CLIENT_SCALE1] = '0;
-  assign treq_ready = '0;
-  assign tbeat_valid = '0;
-  assign tbeat = '0;
-  assign tinval_valid = 1'b0;
-  assign tinval_queue = '0;
-
   // Read DMA
   itb_rdma #(
       .SID_W(SID_W)
@@ -348,14 +344,14 @@ module itb_top
   // Source pipes
   for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipe
     itb_unpack u_unpack (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_row_valid (uprow_valid[pipe]),
-        .o_row_ready (uprow_ready[pipe]),
-        .i_row       (uprow[pipe]),
-        .i_beat_valid(rbeat_valid[2*pipe+:2]),
-        .o_beat_ready(rbeat_ready[2*pipe+:2]),
-        .i_beat      (rbeat[2*pipe+:2]),
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_row_valid   (uprow_valid[pipe]),
+        .o_row_ready   (uprow_ready[pipe]),
+        .i_row         (uprow[pipe]),
+        .i_beat_valid  (rbeat_valid[2*pipe+:2]),
+        .o_beat_ready  (rbeat_ready[2*pipe+:2]),
+        .i_beat        (rbeat[2*pipe+:2]),
         .o_treq_valid  (treq_valid[TBL_CLIENT_UNPACK1+pipe]),
         .i_treq_ready  (treq_ready[TBL_CLIENT_UNPACK1+pipe]),
         .o_treq        (treq[TBL_CLIENT_UNPACK1+pipe]),
@@ -363,10 +359,10 @@ module itb_top
         .i_tbeat       (tbeat),
         .i_tinval_valid(tinval_valid),
         .i_tinval_queue(tinval_queue),
-        .o_px_valid  (up_valid[pipe]),
-        .i_px_ready  (up_ready[pipe]),
-        .o_px        (up_px[pipe]),
-        .o_tile_done (tile_done[pipe])
+        .o_px_valid    (up_valid[pipe]),
+        .i_px_ready    (up_ready[pipe]),
+        .o_px          (up_px[pipe]),
+        .o_tile_done   (tile_done[pipe])
     );
 
     itb_scale u_scale (
@@ -490,6 +486,18 @@ module itb_top
 `ifndef SYNTHESIS
   a_sid_width :
   assert property (@(posedge i_clk) SID_W <= SID_MAX_W);
+  a_tbeat_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tbeat_valid));
+  a_tbeat_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tbeat_valid != '0) |-> !$isunknown(
+      tbeat
+  ));
+  a_tinval_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tinval_valid |-> !$isunknown(
+      tinval_queue
+  ));
+  a_treq_ready_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (treq_ready & ~treq_valid) == '0);
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 // Source pipe front end: row commands from the walker and beats from the read buffer
 // become eight internal ARGB pixels per clock for the scaler (four for CLUT8). Rows wait
-// at intake until their tile's CLUT or custom CSC sits in a local bank. The fetch cuts
-// each row into groups of bytes, the decode and CSC stages turn a group into ARGB, and
-// the window at the end adds the edge replication. Everything from the fetch output to
-// the window input advances together on one enable.
+// at intake until their tile's CLUT or custom CSC sits in a local bank and, for 4:2:0,
+// until the chroma rows they take are written. The fetch cuts each row into groups of
+// bytes, the decode and CSC stages turn a group into ARGB, and the window at the end
+// adds the edge replication. Everything from the fetch output to the window input
+// advances together on one enable.
 module itb_unpack
   import itb_pkg::*;
 (
@@ -56,9 +57,16 @@ module itb_unpack
     logic [ROWPX_W-1:0]  rep_r;
     logic                first;
     logic                last;
+    logic                more;
     itb_csc_e            csc;
     logic [LOADNO_W-1:0] load_no;
     logic                odd;
+    logic [1:0]          c_take;
+    logic                c_near_last;
+    logic                c_same;
+    logic [4:0]          c_offset;
+    logic [4:0]          c_offset_next;
+    logic [ROWPX_W-1:0]  c_pairs;
   } row_t;
 
   // Row replication for the window
@@ -69,19 +77,17 @@ module itb_unpack
     logic [3:0]         rep_l;
     logic [ROWPX_W-1:0] rep_r;
     logic               last;
+    logic               more;
   } win_row_t;
 
-  // Premultiplication is the compositor's, and the chroma fields belong to the two-plane
-  // path.
+  // Premultiplication belongs to the compositor, the right chroma replication is already
+  // in c_pairs, and read errors are the write side's to act on.
   // verilator lint_off UNUSEDSIGNAL
   itb_uprow_t row_unused;
-  itb_rbeat_t plane1_unused;
-  logic       plane0_err_unused;
+  logic [1:0] beat_err_unused;
   // verilator lint_on UNUSEDSIGNAL
-  assign row_unused        = i_row;
-  assign plane1_unused     = i_beat[1];
-  assign plane0_err_unused = i_beat[0].err;
-  assign o_beat_ready[1]   = 1'b0;
+  assign row_unused      = i_row;
+  assign beat_err_unused = {i_beat[1].err, i_beat[0].err};
 
   row_t row_in;
   row_t row_head;
@@ -93,23 +99,32 @@ module itb_unpack
   logic row_head_ready;
 
   always_comb begin
-    row_in.table_queue = i_row.tag.queue;
-    row_in.fmt         = i_row.fmt;
-    row_in.swizzle     = i_row.swizzle;
-    row_in.solid       = i_row.solid;
-    row_in.color       = i_row.color;
-    row_in.fg          = i_row.fg;
-    row_in.bg          = i_row.bg;
-    row_in.offset      = i_row.offset;
-    row_in.bitoff      = i_row.bitoff;
-    row_in.px          = i_row.px;
-    row_in.rep_l       = i_row.rep_l;
-    row_in.rep_r       = i_row.rep_r;
-    row_in.first       = i_row.first;
-    row_in.last        = i_row.last;
-    row_in.csc         = i_row.csc;
-    row_in.load_no     = i_row.load_no;
-    row_in.odd         = i_row.odd;
+    row_in = '{
+        table_queue: i_row.tag.queue,
+        fmt: i_row.fmt,
+        swizzle: i_row.swizzle,
+        solid: i_row.solid,
+        color: i_row.color,
+        fg: i_row.fg,
+        bg: i_row.bg,
+        offset: i_row.offset,
+        bitoff: i_row.bitoff,
+        px: i_row.px,
+        rep_l: i_row.rep_l,
+        rep_r: i_row.rep_r,
+        first: i_row.first,
+        last: i_row.last,
+        more: i_row.more,
+        csc: i_row.csc,
+        load_no: i_row.load_no,
+        odd: i_row.odd,
+        c_take: i_row.c_take,
+        c_near_last: i_row.c_near_last,
+        c_same: i_row.c_same,
+        c_offset: i_row.c_offset,
+        c_offset_next: i_row.c_offset_next,
+        c_pairs: i_row.c_pairs
+    };
   end
 
   itb_fifo #(
@@ -127,30 +142,52 @@ module itb_unpack
       .o_count(row_count)
   );
 
-  // Intake: table check at a tile's first row
-  logic        head_yuv;
-  logic        head_clut;
-  logic        head_custom;
-  logic        head_need;
-  logic        need_ready;
-  logic        need_bank;
-  logic        tile_bank_r;
-  logic        row_bank;
-  logic        fetch_row_ready;
-  logic        win_row_room;
-  logic        intake;
-  itb_upattr_t head_attr;
-  win_row_t    head_win;
+  // Intake: tables at a tile's first row, chroma takes of a 4:2:0 row
+  logic              head_yuv;
+  logic              head_clut;
+  logic              head_custom;
+  logic              head_chroma;
+  logic              head_need;
+  logic              need_ready;
+  logic              need_bank;
+  logic              tile_bank_r;
+  logic              row_bank;
+  logic              fetch_row_ready;
+  logic              win_row_room;
+  logic              intake;
+  logic        [1:0] takes_r;
+  logic              take_valid;
+  logic              take_ready;
+  logic              chroma_busy;
+  logic              chroma_newer;
+  logic              near_slot;
+  itb_upattr_t       head_attr;
+  win_row_t          head_win;
 
   assign head_yuv = (row_head.fmt == FMT_YUV444) || (row_head.fmt == FMT_YUV422) ||
       (row_head.fmt == FMT_YUV420_2P);
   assign head_clut = !row_head.solid && (row_head.fmt == FMT_CLUT8);
   assign head_custom = !row_head.solid && head_yuv && (row_head.csc == CSC_CUSTOM);
+  assign head_chroma = !row_head.solid && (row_head.fmt == FMT_YUV420_2P);
   assign head_need = row_head_valid && row_head.first && (head_clut || head_custom);
   assign row_bank = row_head.first ? need_bank : tile_bank_r;
 
+  // The takes go out one by one, and the row follows once they are written
+  assign take_valid = row_head_valid && head_chroma && (takes_r < row_head.c_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      takes_r <= '0;
+    end else if (intake) begin
+      takes_r <= '0;
+    end else if (take_valid && take_ready) begin
+      takes_r <= takes_r + 1'b1;
+    end
+  end
+
   assign intake = row_head_valid && win_row_room && (row_head.solid || fetch_row_ready) &&
-      (!head_need || need_ready);
+      (!head_need || need_ready) &&
+      (!head_chroma || (takes_r == row_head.c_take && !chroma_busy));
   assign row_head_ready = intake;
 
   always_ff @(posedge i_clk) begin
@@ -161,11 +198,15 @@ module itb_unpack
     end
   end
 
+  assign near_slot = row_head.c_near_last ? chroma_newer : !chroma_newer;
+
   always_comb begin
     head_attr = '{
         fmt: row_head.fmt,
         swizzle: row_head.swizzle,
         odd: row_head.odd,
+        near: near_slot,
+        far: row_head.c_same ? near_slot : !near_slot,
         csc: row_head.csc,
         bank: row_bank,
         fg: row_head.fg,
@@ -177,7 +218,8 @@ module itb_unpack
         px: row_head.px,
         rep_l: row_head.rep_l,
         rep_r: row_head.rep_r,
-        last: row_head.last
+        last: row_head.last,
+        more: row_head.more
     };
   end
 
@@ -187,6 +229,7 @@ module itb_unpack
   logic        [FETCH_BYTES-1:0][     CHAN_W-1:0] fetch_bytes;
   logic        [            3:0]                  fetch_n;
   logic                                           fetch_eol;
+  logic        [            2:0]                  fetch_pairs;
   itb_upattr_t                                    fetch_attr;
   logic                                           clut_ren;
   logic        [ CLUT_LANES-1:0][CLUT_ADDR_W-1:0] clut_raddr;
@@ -243,8 +286,8 @@ module itb_unpack
       .i_row_fmt   (row_head.fmt),
       .i_row_offset(row_head.offset),
       .i_row_bitoff(row_head.bitoff),
-      .i_row_odd   (row_head.odd),
       .i_row_px    (row_head.px),
+      .i_row_pairs (row_head.c_pairs),
       .i_row_side  (head_attr),
       .i_beat_valid(i_beat_valid[0]),
       .o_beat_ready(o_beat_ready[0]),
@@ -254,7 +297,35 @@ module itb_unpack
       .o_bytes     (fetch_bytes),
       .o_n         (fetch_n),
       .o_eol       (fetch_eol),
+      .o_pairs     (fetch_pairs),
       .o_side      (fetch_attr)
+  );
+
+  // Chroma rows of 4:2:0
+  logic [LANES-1:0][2*CHAN_W-1:0] chroma_uv;
+
+  itb_unpack_chroma u_chroma (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_take_valid (take_valid),
+      .o_take_ready (take_ready),
+      .i_take_offset(takes_r == '0 ? row_head.c_offset : row_head.c_offset_next),
+      .i_take_pairs (row_head.c_pairs),
+      .o_busy       (chroma_busy),
+      .o_newer      (chroma_newer),
+      .i_row_take   (intake && head_chroma),
+      .i_beat_valid (i_beat_valid[1]),
+      .o_beat_ready (o_beat_ready[1]),
+      .i_beat_data  (i_beat[1].data),
+      .i_en         (en),
+      .i_valid      (fetch_valid && fetch_attr.fmt == FMT_YUV420_2P),
+      .i_eol        (fetch_eol),
+      .i_near       (fetch_attr.near),
+      .i_far        (fetch_attr.far),
+      .i_odd        (fetch_attr.odd),
+      .i_swap       (fetch_attr.swizzle[0]),
+      .i_limit      (fetch_pairs),
+      .o_uv         (chroma_uv)
   );
 
   // Decode
@@ -268,7 +339,9 @@ module itb_unpack
       .i_bytes     (fetch_bytes),
       .i_n         (fetch_n),
       .i_eol       (fetch_eol),
+      .i_pairs     (fetch_pairs),
       .i_attr      (fetch_attr),
+      .i_uv        (chroma_uv),
       .o_clut_ren  (clut_ren),
       .o_clut_raddr(clut_raddr),
       .i_clut_rdata(clut_rdata),
@@ -354,10 +427,10 @@ module itb_unpack
   logic     [                COUNT_W-1:0]           ext_n;
   logic                                             ext_eol;
   logic                                             ext_eot;
-  // The window passes solid lanes as they are, so its solid flag and side band go unread.
+  logic                                             ext_more;
+  // The window passes solid lanes as they are, so its solid flag goes unread.
   // verilator lint_off UNUSEDSIGNAL
   logic                                             ext_solid;
-  logic                                             ext_side;
   logic     [$clog2(WIN_ROW_DEPTH+1)-1:0]           win_row_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -393,7 +466,7 @@ module itb_unpack
       .i_row_solid (win_row.solid),
       .i_row_color (win_row.color),
       .i_row_last  (win_row.last),
-      .i_row_side  (1'b0),
+      .i_row_side  (win_row.more),
       .i_beat_valid(gather_valid_r),
       .o_beat_ready(win_beat_ready),
       .i_beat_data (gather_px_r),
@@ -404,29 +477,25 @@ module itb_unpack
       .o_eol       (ext_eol),
       .o_eot       (ext_eot),
       .o_solid     (ext_solid),
-      .o_side      (ext_side),
+      .o_side      (ext_more),
       .o_row_done  (o_tile_done)
   );
 
-  // Output register
-  assign ext_ready = !o_px_valid || i_px_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_px_valid <= 1'b0;
-    end else if (ext_ready) begin
-      o_px_valid <= ext_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ext_ready && ext_valid) begin
-      o_px.px  <= ext_lanes;
-      o_px.n   <= ext_n;
-      o_px.eol <= ext_eol;
-      o_px.eot <= ext_eot;
-    end
-  end
+  // Segments of a row joined into full groups
+  itb_unpack_join u_join (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ext_valid),
+      .o_ready(ext_ready),
+      .i_lanes(ext_lanes),
+      .i_n    (ext_n),
+      .i_eol  (ext_eol),
+      .i_eot  (ext_eot),
+      .i_more (ext_more),
+      .o_valid(o_px_valid),
+      .i_ready(i_px_ready),
+      .o_px   (o_px)
+  );
 
 `ifndef SYNTHESIS
   a_px_stable :
@@ -434,8 +503,6 @@ module itb_unpack
       o_px_valid && !i_px_ready |=> o_px_valid && $stable(
       o_px
   ));
-  a_no_plane1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_beat_valid[1]);
   a_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_px_valid |-> o_px.n != '0 && o_px.n <= 4'(LANES));
@@ -452,6 +519,14 @@ module itb_unpack
   a_clut_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       csc_valid && csc_fmt == FMT_CLUT8 |-> csc_n <= 4'(CLUT_LANES));
+  a_takes_only_420 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_head_valid && row_head.c_take != '0 |-> row_head.fmt == FMT_YUV420_2P || row_head.solid);
+  a_pairs_cover_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_head_valid && !row_head.solid && (row_head.fmt == FMT_YUV422 ||
+      row_head.fmt == FMT_YUV420_2P) |->
+      row_head.c_pairs >= ROWPX_W'(((ROWPX_W+1)'(row_head.odd) + (ROWPX_W+1)'(row_head.px) + 1'b1) >> 1));
 `endif
 
 endmodule

@@ -70,6 +70,7 @@ module tb_itb_unpack;
   // Traffic queues
   itb_uprow_t row_q[$];
   logic [255:0] beat_q[$];
+  logic [255:0] beat1_q[$];
   group_t exp_q[$];
 
   int unsigned errors = 0;
@@ -230,7 +231,7 @@ module tb_itb_unpack;
       FMT_YUV422: begin
         int x, pairs, base, y, u, v, neighbour;
         x = odd + index;
-        pairs = (odd + fetched + 1) / 2;
+        pairs = r.c_pairs;
         base = offset + 4 * (x / 2);
         y = bytes[base+((x%2==1)?sw[2] : sw[0])];
         u = bytes[base+sw[1]];
@@ -264,7 +265,7 @@ module tb_itb_unpack;
       FMT_MONO4: bits = 4;
       default: bits = 8;
     endcase
-    if (r.fmt == FMT_YUV422) return offset + 4 * ((int'(r.odd) + fetched + 1) / 2);
+    if (r.fmt == FMT_YUV422) return offset + 4 * int'(r.c_pairs);
     return offset + (int'(r.bitoff) + fetched * bits + 7) / 8;
   endfunction
 
@@ -276,6 +277,195 @@ module tb_itb_unpack;
     return 8'((order[0] << 6) | (order[1] << 4) | (order[2] << 2) | order[3]);
   endfunction
 
+  // Expected groups of one output row
+  task automatic push_groups(ref itb_argb_t values[$], input logic eot, input itb_uprow_t r);
+    group_t group;
+    int out_px;
+    out_px = 0;
+    group  = '0;
+    foreach (values[index]) begin
+      group.px[out_px] = values[index];
+      out_px++;
+      if (out_px == 8 || index == values.size() - 1) begin
+        group.n = 4'(out_px);
+        group.eol = (index == values.size() - 1);
+        group.eot = group.eol && eot;
+        group.fmt = r.fmt;
+        group.solid = r.solid;
+        group.offset = r.offset;
+        group.bitoff = r.bitoff;
+        group.row_px = r.px;
+        group.swizzle = r.swizzle;
+        group.csc = r.csc;
+        group.odd = r.odd;
+        exp_q.push_back(group);
+        group  = '0;
+        out_px = 0;
+      end
+    end
+  endtask
+
+  // Beats of a byte image, in order
+  task automatic push_beats(ref byte unsigned bytes[], input int plane);
+    for (int beat_index = 0; beat_index < bytes.size() / 32; beat_index++) begin
+      logic [255:0] data;
+      for (int index = 0; index < 32; index++) data[8*index+:8] = bytes[32*beat_index+index];
+      if (plane == 0) beat_q.push_back(data);
+      else beat1_q.push_back(data);
+    end
+  endtask
+
+  // Random geometry of one row segment
+  task automatic random_segment(ref itb_uprow_t r);
+    case (r.fmt)
+      FMT_ARGB8888, FMT_YUV444: r.offset = 5'(4 * $urandom_range(0, 7));
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_YUV422: r.offset = 5'(2 * $urandom_range(0, 15));
+      default: r.offset = 5'($urandom_range(0, 31));
+    endcase
+    case (r.fmt)
+      FMT_A1, FMT_MONO1: r.bitoff = 3'($urandom_range(0, 7));
+      FMT_MONO2: r.bitoff = 3'(2 * $urandom_range(0, 3));
+      FMT_MONO4: r.bitoff = 3'(4 * $urandom_range(0, 1));
+      default: r.bitoff = '0;
+    endcase
+    r.px = ROWPX_W'(($urandom_range(0, 9) == 0) ? $urandom_range(100, 600) : $urandom_range(1, 40));
+    r.rep_l = 4'(($urandom_range(0, 2) == 0) ? $urandom_range(0, 15) : 0);
+    r.rep_r = ROWPX_W'(($urandom_range(0, 2) == 0) ? $urandom_range(0, 20) : 0);
+    r.odd = 1'b0;
+    r.c_pairs = '0;
+    r.c_rep_r = 1'b0;
+    if (r.fmt == FMT_YUV422 || r.fmt == FMT_YUV420_2P) begin
+      int fetched;
+      r.odd   = 1'($urandom_range(0, 1));
+      fetched = r.px;
+      // The pair past the rect is replicated only behind an odd last pixel
+      if ((int'(r.odd) + fetched) % 2 == 0) r.c_rep_r = 1'($urandom_range(0, 1));
+      r.c_pairs = ROWPX_W'((int'(r.odd) + fetched) / 2 + 1 - int'(r.c_rep_r));
+    end
+    if (r.solid) begin
+      r.offset = '0;
+      r.bitoff = '0;
+      r.px = '0;
+      r.rep_r = ROWPX_W'($urandom_range(1, 40));
+    end
+  endtask
+
+  // Pixels of a segment after replication
+  task automatic replicate(ref itb_argb_t values[$], ref itb_argb_t row_values[$],
+                           input itb_uprow_t r);
+    int left;
+    int fetched;
+    int total;
+    left = int'(r.rep_l);
+    fetched = int'(r.px);
+    total = left + fetched + int'(r.rep_r);
+    for (int index = 0; index < total; index++) begin
+      if (r.solid) row_values.push_back(r.color);
+      else if (index < left) row_values.push_back(values[0]);
+      else if (index >= left + fetched) row_values.push_back(values[fetched-1]);
+      else row_values.push_back(values[index-left]);
+    end
+  endtask
+
+  function automatic int vertical(int near, int far);
+    return (3 * near + far + 2) >> 2;
+  endfunction
+
+  // A 4:2:0 tile scanned top down, taking chroma rows the way the walker does
+  task automatic make_tile_420(input itb_uprow_t base, input int rows);
+    itb_uprow_t r;
+    int first_y, chroma_min, chroma_max, older, newer, pairs;
+    byte unsigned older_data[];
+    byte unsigned newer_data[];
+    r = base;
+    random_segment(r);
+    pairs = r.c_pairs;
+    first_y = $urandom_range(0, 20);
+    chroma_min = $urandom_range(0, first_y / 2);
+    chroma_max = (first_y + rows - 1) / 2 + $urandom_range(0, 1);
+    older = -1;
+    newer = -1;
+    for (int row_index = 0; row_index < rows; row_index++) begin
+      int y, near, far, luma_offset, fetched, odd;
+      int take_rows[$];
+      byte unsigned luma[];
+      byte unsigned near_data[];
+      byte unsigned far_data[];
+      itb_argb_t values[$];
+      itb_argb_t row_values[$];
+      y = first_y + row_index;
+      near = y / 2;
+      far = (y % 2 == 0) ? near - 1 : near + 1;
+      if (far < chroma_min) far = chroma_min;
+      if (far > chroma_max) far = chroma_max;
+      take_rows = {};
+      if (row_index == 0) begin
+        if (far == near) take_rows.push_back(near);
+        else if (far < near) take_rows = '{far, near};
+        else take_rows = '{near, far};
+      end else begin
+        if (near != older && near != newer) take_rows.push_back(near);
+        if (far != older && far != newer && far != near) take_rows.push_back(far);
+        take_rows.sort();
+      end
+      r.c_take = 2'(take_rows.size());
+      r.c_offset = '0;
+      r.c_offset_next = '0;
+      foreach (take_rows[take]) begin
+        byte unsigned chroma[];
+        int offset;
+        offset = 2 * $urandom_range(0, 15);
+        if (take == 0) r.c_offset = 5'(offset);
+        else r.c_offset_next = 5'(offset);
+        chroma = new[((offset + 2 * pairs + 31) / 32) * 32];
+        foreach (chroma[index]) chroma[index] = 8'($urandom());
+        push_beats(chroma, 1);
+        older = newer;
+        older_data = newer_data;
+        newer = take_rows[take];
+        newer_data = new[2 * pairs];
+        for (int index = 0; index < 2 * pairs; index++) newer_data[index] = chroma[offset+index];
+      end
+      r.c_near_last = (near == newer);
+      r.c_same = (far == near);
+      near_data = (near == newer) ? newer_data : older_data;
+      far_data = (far == newer) ? newer_data : older_data;
+      r.offset = 5'($urandom_range(0, 31));
+      r.first = (row_index == 0);
+      r.last = (row_index == rows - 1);
+      row_q.push_back(r);
+      fmt_rows[FMT_YUV420_2P]++;
+
+      luma_offset = r.offset;
+      fetched = r.px;
+      odd = r.odd;
+      luma = new[((luma_offset + fetched + 31) / 32) * 32];
+      foreach (luma[index]) luma[index] = 8'($urandom());
+      push_beats(luma, 0);
+      for (int index = 0; index < fetched; index++) begin
+        int e, pair, right, first_byte, second_byte, u, v;
+        e = odd + index;
+        pair = e / 2;
+        right = pair + 1;
+        if (pair > pairs - 1) pair = pairs - 1;
+        if (right > pairs - 1) right = pairs - 1;
+        first_byte  = vertical(near_data[2*pair], far_data[2*pair]);
+        second_byte = vertical(near_data[2*pair+1], far_data[2*pair+1]);
+        if (e % 2 == 1) begin
+          first_byte = (first_byte + vertical(near_data[2*right], far_data[2*right]) + 1) >> 1;
+          second_byte = (second_byte + vertical(near_data[2*right+1], far_data[2*right+1]) + 1) >>
+              1;
+        end
+        u = r.swizzle[0] ? second_byte : first_byte;
+        v = r.swizzle[0] ? first_byte : second_byte;
+        values.push_back(yuv_to_argb(255, luma[luma_offset+index], u, v, r.csc, r.tag.queue));
+      end
+      row_values = {};
+      replicate(values, row_values, r);
+      push_groups(row_values, r.last, r);
+    end
+  endtask
+
   task automatic make_tile(input int tile_index);
     itb_fmt_e fmt;
     int rows;
@@ -285,7 +475,7 @@ module tb_itb_unpack;
     logic solid;
     pick = $urandom_range(0, 99);
     solid = ($urandom_range(0, 19) == 0);
-    fmt = itb_fmt_e'($urandom_range(0, 13));
+    fmt = itb_fmt_e'($urandom_range(0, 14));
     queue = $urandom_range(0, 3);
     rows = $urandom_range(1, 4);
     r = '0;
@@ -301,92 +491,38 @@ module tb_itb_unpack;
     r.load_no = load_no[queue];
     if (pick < 10) r.fg = 32'hFFFF_FFFF;
     if (pick >= 10 && pick < 20) r.bg = 32'h0;
-    for (int row_index = 0; row_index < rows; row_index++) begin
-      byte unsigned bytes[];
-      int span;
-      int beats;
-      int total;
-      int left;
-      int fetched;
-      int out_px;
-      group_t group;
-      itb_argb_t values[$];
-      r.first = (row_index == 0);
-      r.last  = (row_index == rows - 1);
-      r.odd   = (fmt == FMT_YUV422) ? 1'($urandom_range(0, 1)) : 1'b0;
-      case (fmt)
-        FMT_ARGB8888, FMT_YUV444: r.offset = 5'(4 * $urandom_range(0, 7));
-        FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_YUV422:
-        r.offset = 5'(2 * $urandom_range(0, 15));
-        default: r.offset = 5'($urandom_range(0, 31));
-      endcase
-      case (fmt)
-        FMT_A1, FMT_MONO1: r.bitoff = 3'($urandom_range(0, 7));
-        FMT_MONO2: r.bitoff = 3'(2 * $urandom_range(0, 3));
-        FMT_MONO4: r.bitoff = 3'(4 * $urandom_range(0, 1));
-        default: r.bitoff = '0;
-      endcase
-      r.px =
-          ROWPX_W'(($urandom_range(0, 9) == 0) ? $urandom_range(100, 600) : $urandom_range(1, 40));
-      r.rep_l = 4'(($urandom_range(0, 2) == 0) ? $urandom_range(0, 15) : 0);
-      r.rep_r = ROWPX_W'(($urandom_range(0, 2) == 0) ? $urandom_range(0, 20) : 0);
-      if (solid) begin
-        r.offset = '0;
-        r.bitoff = '0;
-        r.px = '0;
-        r.rep_r = ROWPX_W'($urandom_range(1, 40));
-      end
-      row_q.push_back(r);
-      if (!solid) fmt_rows[fmt]++;
-
-      // Memory of the row and its beats
-      values = {};
-      if (!solid) begin
-        span  = row_span(r);
-        beats = (span + 31) / 32;
-        bytes = new[beats * 32 + 8];
-        foreach (bytes[index]) bytes[index] = 8'($urandom());
-        for (int beat_index = 0; beat_index < beats; beat_index++) begin
-          logic [255:0] data;
-          for (int index = 0; index < 32; index++) data[8*index+:8] = bytes[32*beat_index+index];
-          beat_q.push_back(data);
-        end
-        for (int index = 0; index < r.px; index++) values.push_back(decode(bytes, r, index));
-      end
-
-      // Expected groups after replication
-      left = int'(r.rep_l);
-      fetched = int'(r.px);
-      total = left + fetched + int'(r.rep_r);
-      out_px = 0;
-      group = '0;
-      for (int index = 0; index < total; index++) begin
-        itb_argb_t value;
-        if (solid) value = r.color;
-        else if (index < left) value = values[0];
-        else if (index >= left + fetched) value = values[fetched-1];
-        else value = values[index-left];
-        group.px[out_px] = value;
-        out_px++;
-        if (out_px == 8 || index == total - 1) begin
-          group.n = 4'(out_px);
-          group.eol = (index == total - 1);
-          group.eot = group.eol && r.last;
-          group.fmt = r.fmt;
-          group.solid = solid;
-          group.offset = r.offset;
-          group.bitoff = r.bitoff;
-          group.row_px = r.px;
-          group.swizzle = r.swizzle;
-          group.csc = r.csc;
-          group.odd = r.odd;
-          exp_q.push_back(group);
-          group  = '0;
-          out_px = 0;
-        end
-      end
-    end
     tiles_sent++;
+    if (fmt == FMT_YUV420_2P && !solid) begin
+      make_tile_420(r, rows);
+      return;
+    end
+    for (int row_index = 0; row_index < rows; row_index++) begin
+      int segments;
+      itb_argb_t row_values[$];
+      // A REPEAT row comes as several segments
+      segments   = (!solid && $urandom_range(0, 7) == 0) ? $urandom_range(2, 3) : 1;
+      row_values = {};
+      for (int segment = 0; segment < segments; segment++) begin
+        byte unsigned bytes[];
+        itb_argb_t values[$];
+        random_segment(r);
+        r.first = (row_index == 0 && segment == 0);
+        r.last  = (row_index == rows - 1 && segment == segments - 1);
+        r.more  = (segment < segments - 1);
+        row_q.push_back(r);
+        if (!solid) fmt_rows[fmt]++;
+        values = {};
+        if (!solid) begin
+          bytes = new[((row_span(r) + 31) / 32) * 32 + 8];
+          foreach (bytes[index]) bytes[index] = 8'($urandom());
+          bytes = new[bytes.size() - 8] (bytes);
+          push_beats(bytes, 0);
+          for (int index = 0; index < r.px; index++) values.push_back(decode(bytes, r, index));
+        end
+        replicate(values, row_values, r);
+      end
+      push_groups(row_values, r.last, r);
+    end
   endtask
 
   // Row and beat drivers with random gaps
@@ -394,6 +530,7 @@ module tb_itb_unpack;
     if (rst_n) begin
       if (row_valid && row_ready) void'(row_q.pop_front());
       if (beat_valid[0] && beat_ready[0]) void'(beat_q.pop_front());
+      if (beat_valid[1] && beat_ready[1]) void'(beat1_q.pop_front());
     end
   end
 
@@ -401,43 +538,51 @@ module tb_itb_unpack;
     row = (row_q.size() != 0) ? row_q[0] : '0;
     beat[0].data = (beat_q.size() != 0) ? beat_q[0] : '0;
     beat[0].err = 1'b0;
-    beat[1] = '0;
+    beat[1].data = (beat1_q.size() != 0) ? beat1_q[0] : '0;
+    beat[1].err = 1'b0;
   end
 
   logic row_gap;
   logic beat_gap;
+  logic beat1_gap;
   logic out_gap;
   logic treq_gap;
 
   always @(posedge clk) begin
-    treq_gap <= ($urandom_range(0, 3) == 0);
-    row_gap  <= ($urandom_range(0, 99) < row_gap_pct);
-    beat_gap <= ($urandom_range(0, 99) < beat_gap_pct);
-    out_gap  <= ($urandom_range(0, 99) < out_gap_pct);
+    treq_gap  <= ($urandom_range(0, 3) == 0);
+    row_gap   <= ($urandom_range(0, 99) < row_gap_pct);
+    beat_gap  <= ($urandom_range(0, 99) < beat_gap_pct);
+    beat1_gap <= ($urandom_range(0, 99) < beat_gap_pct);
+    out_gap   <= ($urandom_range(0, 99) < out_gap_pct);
   end
 
   // Valid holds once raised until taken, as the channel rules require
   logic row_hold;
   logic beat_hold;
+  logic beat1_hold;
+  logic beat1_valid_c;
   logic row_valid_c;
   logic beat_valid_c;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      row_hold  <= 1'b0;
-      beat_hold <= 1'b0;
+      row_hold   <= 1'b0;
+      beat_hold  <= 1'b0;
+      beat1_hold <= 1'b0;
     end else begin
-      row_hold  <= row_valid_c && !row_ready;
-      beat_hold <= beat_valid_c && !beat_ready[0];
+      row_hold   <= row_valid_c && !row_ready;
+      beat_hold  <= beat_valid_c && !beat_ready[0];
+      beat1_hold <= beat1_valid_c && !beat_ready[1];
     end
   end
 
-  assign row_valid_c  = rst_n && (row_q.size() != 0) && (row_hold || !row_gap);
-  assign beat_valid_c = rst_n && (beat_q.size() != 0) && (beat_hold || !beat_gap);
+  assign row_valid_c   = rst_n && (row_q.size() != 0) && (row_hold || !row_gap);
+  assign beat_valid_c  = rst_n && (beat_q.size() != 0) && (beat_hold || !beat_gap);
+  assign beat1_valid_c = rst_n && (beat1_q.size() != 0) && (beat1_hold || !beat1_gap);
 
   always_comb begin
     row_valid  = row_valid_c;
-    beat_valid = {1'b0, beat_valid_c};
+    beat_valid = {beat1_valid_c, beat_valid_c};
     px_ready   = !out_gap;
   end
 
@@ -533,7 +678,8 @@ module tb_itb_unpack;
   task automatic wait_drain();
     int guard;
     guard = 0;
-    while ((row_q.size() != 0 || beat_q.size() != 0 || exp_q.size() != 0) && guard < 200000) begin
+    while ((row_q.size() != 0 || beat_q.size() != 0 || beat1_q.size() != 0 || exp_q.size() != 0) &&
+           guard < 200000) begin
       @(posedge clk);
       guard++;
     end
@@ -589,6 +735,7 @@ module tb_itb_unpack;
         @(negedge clk);
         row_q.delete();
         beat_q.delete();
+        beat1_q.delete();
         exp_q.delete();
         rst_n = 1'b1;
         $display("reset in mid-traffic at cycle %0d", cycle);
@@ -604,7 +751,7 @@ module tb_itb_unpack;
 
     $display("groups %0d, tiles sent %0d, tile done pulses %0d, table copies %0d", groups_out,
              tiles_sent, tiles_done, copies);
-    for (int fmt = 0; fmt < 14; fmt++) begin
+    for (int fmt = 0; fmt < 15; fmt++) begin
       $display("  format %0d rows %0d", fmt, fmt_rows[fmt]);
       if (fmt_rows[fmt] == 0) begin
         $display("ERROR: format %0d never ran", fmt);

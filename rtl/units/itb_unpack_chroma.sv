@@ -1,0 +1,286 @@
+// Chroma rows of two-plane 4:2:0 sources. A take copies one chroma row from the plane 1
+// stream into the slot that holds the older row, which then becomes the newer one. Each
+// slot keeps four pairs per word in two banks of even and odd words, so a luma group of
+// eight pixels reads its five pairs from both rows in one clock. The vertical step is
+// applied as the words come out of the banks and the horizontal step one stage later.
+module itb_unpack_chroma
+  import itb_pkg::*;
+#(
+    localparam int unsigned LANES = 8,
+    localparam int unsigned TAP_PAIRS = 5
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // Takes, one chroma row each
+    input  logic                             i_take_valid,
+    output logic                             o_take_ready,
+    input  logic [        4:0]               i_take_offset,
+    input  logic [ROWPX_W-1:0]               i_take_pairs,
+    output logic                             o_busy,
+    output logic                             o_newer,
+    // Luma rows admitted to the fetch, which read chroma later
+    input  logic                             i_row_take,
+    // Plane 1 beats
+    input  logic                             i_beat_valid,
+    output logic                             o_beat_ready,
+    input  logic [ BEAT_W-1:0]               i_beat_data,
+    // Luma groups at the fetch output
+    input  logic                             i_en,
+    input  logic                             i_valid,
+    input  logic                             i_eol,
+    input  logic                             i_near,
+    input  logic                             i_far,
+    input  logic                             i_odd,
+    input  logic                             i_swap,
+    input  logic [        2:0]               i_limit,
+    // U and V of every lane, two stages after the fetch output
+    output logic [  LANES-1:0][2*CHAN_W-1:0] o_uv
+);
+
+  localparam int unsigned PAIR_W = 2 * CHAN_W;
+  localparam int unsigned WORD_PAIRS = 4;
+  localparam int unsigned WORD_W = WORD_PAIRS * PAIR_W;
+  localparam int unsigned BANK_DEPTH = (ROW_MAX_PX / 2 + 1 + 2 * WORD_PAIRS - 1) / (2 * WORD_PAIRS);
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned TAKE_BYTES = 16;
+  localparam int unsigned ROWS_W = 6;
+
+  typedef logic [WORD_PAIRS-1:0][PAIR_W-1:0] word_t;
+
+  // Take queue and chroma fetch
+  logic                               take_head_valid;
+  logic                               take_head_ready;
+  logic [            4:0]             take_head_offset;
+  logic [    ROWPX_W-1:0]             take_head_pairs;
+  logic [     ROWS_W-1:0]             rows_r;
+  logic [            1:0]             writing_r;
+  logic                               fetch_row_ready;
+  logic                               fetch_start;
+  logic                               write_valid;
+  logic [ TAKE_BYTES-1:0][CHAN_W-1:0] write_bytes;
+  logic                               write_eol;
+  logic                               newer_r;
+  logic [BANK_ADDR_W-1:0]             write_addr_r;
+  // A take writes whole words, so the count of its last group goes unread.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [            3:0]             write_n;
+  logic [            2:0]             write_pairs;
+  logic                               write_side;
+  logic [            1:0]             take_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  itb_fifo #(
+      .T    (logic [5+ROWPX_W-1:0]),
+      .DEPTH(2)
+  ) u_take_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_take_valid),
+      .o_ready(o_take_ready),
+      .i_data ({i_take_offset, i_take_pairs}),
+      .o_valid(take_head_valid),
+      .i_ready(take_head_ready),
+      .o_data ({take_head_offset, take_head_pairs}),
+      .o_count(take_count)
+  );
+
+  // A take starts once no luma row that reads the older slot is still before the reads
+  assign fetch_start     = take_head_valid && fetch_row_ready && rows_r == '0;
+  assign take_head_ready = fetch_start;
+
+  itb_unpack_fetch #(
+      .OUT_BYTES(TAKE_BYTES),
+      .SIDE_W   (1)
+  ) u_fetch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_row_valid (fetch_start),
+      .o_row_ready (fetch_row_ready),
+      .i_row_fmt   (FMT_RGB565),
+      .i_row_offset(take_head_offset),
+      .i_row_bitoff('0),
+      .i_row_px    (take_head_pairs),
+      .i_row_pairs ('0),
+      .i_row_side  (1'b0),
+      .i_beat_valid(i_beat_valid),
+      .o_beat_ready(o_beat_ready),
+      .i_beat_data (i_beat_data),
+      .o_valid     (write_valid),
+      .i_ready     (1'b1),
+      .o_bytes     (write_bytes),
+      .o_n         (write_n),
+      .o_eol       (write_eol),
+      .o_pairs     (write_pairs),
+      .o_side      (write_side)
+  );
+
+  // Takes in progress, from the queue to the last word written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writing_r <= '0;
+    end else begin
+      writing_r <= writing_r + 2'(fetch_start) - 2'(write_valid && write_eol);
+    end
+  end
+
+  assign o_busy  = take_head_valid || writing_r != '0;
+  assign o_newer = newer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newer_r      <= 1'b0;
+      write_addr_r <= '0;
+    end else if (write_valid) begin
+      write_addr_r <= write_eol ? '0 : write_addr_r + 1'b1;
+      if (write_eol) newer_r <= !newer_r;
+    end
+  end
+
+  // Luma rows between intake and the reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rows_r <= '0;
+    end else begin
+      rows_r <= rows_r + ROWS_W'(i_row_take) - ROWS_W'(i_en && i_valid && i_eol);
+    end
+  end
+
+  // Slots: two rows, each in an even and an odd bank
+  logic [            1:0][            1:0][WORD_W-1:0] bank_rdata;
+  logic [BANK_ADDR_W-1:0]                              group_r;
+  logic [            1:0][BANK_ADDR_W-1:0]             read_addr;
+  logic                                                read_en;
+
+  assign read_en      = i_en && i_valid;
+  assign read_addr[0] = BANK_ADDR_W'((group_r + 1'b1) >> 1);
+  assign read_addr[1] = BANK_ADDR_W'(group_r >> 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_r <= '0;
+    end else if (read_en) begin
+      group_r <= i_eol ? '0 : group_r + 1'b1;
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      itb_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(WORD_W)
+      ) u_row (
+          .i_clk  (i_clk),
+          .i_wen  (i_rst_n && write_valid && newer_r != 1'(slot)),
+          .i_waddr(write_addr_r),
+          .i_wdata(write_bytes[WORD_W/CHAN_W*bank+:WORD_W/CHAN_W]),
+          .i_ren  (i_rst_n && read_en),
+          .i_raddr(read_addr[bank]),
+          .o_rdata(bank_rdata[slot][bank])
+      );
+    end
+  end
+
+  // Stage 1: pick the five pairs of each row, vertical step
+  logic       s1_first_odd_r;
+  logic       s1_near_r;
+  logic       s1_far_r;
+  logic       s1_odd_r;
+  logic       s1_swap_r;
+  logic [2:0] s1_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      s1_first_odd_r <= group_r[0];
+      s1_near_r      <= i_near;
+      s1_far_r       <= i_far;
+      s1_odd_r       <= i_odd;
+      s1_swap_r      <= i_swap;
+      s1_limit_r     <= i_limit;
+    end
+  end
+
+  function automatic logic [TAP_PAIRS-1:0][PAIR_W-1:0] row_pairs(logic [1:0][WORD_W-1:0] banks,
+                                                                 logic first_odd);
+    word_t first;
+    logic [PAIR_W-1:0] next;
+    first = first_odd ? banks[1] : banks[0];
+    next  = first_odd ? banks[0][PAIR_W-1:0] : banks[1][PAIR_W-1:0];
+    return {next, first};
+  endfunction
+
+  function automatic logic [CHAN_W-1:0] vertical(logic [CHAN_W-1:0] near, logic [CHAN_W-1:0] far);
+    logic [CHAN_W+1:0] sum;
+    sum = ({2'b00, near} << 1) + {2'b00, near} + {2'b00, far} + (CHAN_W + 2)'(2);
+    return CHAN_W'(sum >> 2);
+  endfunction
+
+  logic [TAP_PAIRS-1:0][PAIR_W-1:0] near_pairs;
+  logic [TAP_PAIRS-1:0][PAIR_W-1:0] far_pairs;
+  logic [TAP_PAIRS-1:0][PAIR_W-1:0] taps;
+
+  always_comb begin
+    near_pairs = row_pairs(bank_rdata[s1_near_r], s1_first_odd_r);
+    far_pairs  = row_pairs(bank_rdata[s1_far_r], s1_first_odd_r);
+    for (int unsigned pair = 0; pair < TAP_PAIRS; pair++) begin
+      taps[pair] = {
+        vertical(near_pairs[pair][PAIR_W-1-:CHAN_W], far_pairs[pair][PAIR_W-1-:CHAN_W]),
+        vertical(near_pairs[pair][CHAN_W-1:0], far_pairs[pair][CHAN_W-1:0])
+      };
+    end
+  end
+
+  // Stage 2: edge replication of pairs past the segment, horizontal step
+  logic [TAP_PAIRS-1:0][PAIR_W-1:0] s2_taps_r;
+  logic                             s2_odd_r;
+  logic                             s2_swap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int unsigned pair = 0; pair < TAP_PAIRS; pair++) begin
+        s2_taps_r[pair] <= (pair < s1_limit_r) ? taps[pair] : taps[3'(s1_limit_r-1'b1)];
+      end
+      s2_odd_r  <= s1_odd_r;
+      s2_swap_r <= s1_swap_r;
+    end
+  end
+
+  function automatic logic [CHAN_W-1:0] average(logic [CHAN_W-1:0] left, logic [CHAN_W-1:0] right);
+    return CHAN_W'(((CHAN_W + 1)'(left) + (CHAN_W + 1)'(right) + 1'b1) >> 1);
+  endfunction
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [3:0] position;
+      logic [PAIR_W-1:0] here;
+      logic [PAIR_W-1:0] right;
+      logic [PAIR_W-1:0] pair;
+      position = 4'(lane) + 4'(s2_odd_r);
+      here = s2_taps_r[position[3:1]];
+      right = s2_taps_r[3'(position[3:1]+1'b1)];
+      pair = here;
+      if (position[0]) begin
+        pair = {
+          average(here[PAIR_W-1-:CHAN_W], right[PAIR_W-1-:CHAN_W]),
+          average(here[CHAN_W-1:0], right[CHAN_W-1:0])
+        };
+      end
+      // Byte 0 of a pair is U for NV12 and V for NV21
+      o_uv[lane] = s2_swap_r ? pair : {pair[CHAN_W-1:0], pair[PAIR_W-1-:CHAN_W]};
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_take_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take_valid |-> i_take_pairs != '0 && i_take_pairs <= ROWPX_W'(2 * WORD_PAIRS * BANK_DEPTH));
+  a_limit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> i_limit != '0 && i_limit <= 3'(TAP_PAIRS));
+  a_rows_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_valid && i_eol |-> rows_r != '0 || i_row_take);
+  a_no_write_while_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid |-> rows_r == '0);
+`endif
+
+endmodule
