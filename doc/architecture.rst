@@ -51,7 +51,7 @@ itb_desc          Job lifecycle per queue, ring prefetch, validation, table load
 itb_sched         Class priority, token buckets, DWRR in bytes                                  One queue decision per tile
 itb_walk          Walk contexts, slices and tiles, scan order, clips, source mapping, sizing    One tile header per 16 cycles, one row segment per cycle
 itb_rdma          Stream buffers with reservation, 96-entry tracker, burst split, caps, errors  One AR per cycle, R always accepted
-itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8)
+itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8, 6.4 for 4:2:0)
 itb_unpack_mask   A1 and A8 extraction                                                          4 pixels per clock
 itb_scale         Horizontal then vertical scaler, area or polyphase per axis                   Area 8 in and 4 out, polyphase 2 out per clock
 itb_rot           32x32 tile buffer, or pass-through in slice mode                              4 pixels per clock in and out
@@ -262,8 +262,94 @@ Pixel pipes
 Inside the pipes every pixel is ARGB with 8 bits per component. itb_unpack
 extracts pixels from unaligned and sub-byte positions, decodes the format and
 swizzle, expands mono through the brush colors, looks up the CLUT, upsamples
-chroma from 4:2:0 to 4:2:2 to 4:4:4 (keeping one chroma row) and applies the
-3x3 CSC with its offsets.
+chroma from 4:2:0 to 4:2:2 to 4:4:4 and applies the 3x3 CSC with its offsets.
+
+Source unpack
+-------------
+
+An unpack works on groups of eight pixels (four for CLUT8) and turns one group
+into ARGB every clock. Row commands queue in a 32-entry FIFO. At its head, a
+row is admitted once its tile's table is in a local bank and, for 4:2:0, once
+the chroma rows it takes are written. The admitted row goes to the fetch and
+to a small FIFO that the replication window reads later. From the fetch output
+to the window input every stage moves on one enable, which is simply "the
+window can take a group". Solid rows skip the fetch and are produced by the
+window alone.
+
+=================  ===============================================================
+Stage              Work
+=================  ===============================================================
+Fetch              Beats in a four-slot queue, byte pointer and bit shift, one group of bytes
+Decode 1           Lane extraction, widening, swizzle, YUV422 chroma average, CLUT read
+Decode 2           CLUT entry select, mono weight times ``fg - bg``
+Decode 3, 4        Mono sum with ``bg * 255``, then div255
+4:2:0 chroma       Rows read beside decode 1, vertical step, horizontal step, merged at decode 3
+CSC 1 to 5         Input offsets, nine products, two sums, output offset and clamp
+Gather             Two CLUT8 groups of four become one group of eight
+Window             ``rep_l`` and ``rep_r`` replication, groups of eight per row segment
+Join               Segments of a REPEAT row packed into full groups
+=================  ===============================================================
+
+The fetch keeps a byte pointer into the first two beat slots. Every group
+reads the bytes from the pointer on, shifted left by the row's bit offset for
+sub-byte formats, and the pointer then advances by the bytes of one group (32
+for ARGB8888, 24 for RGB888, 16 for the 16-bit formats and YUV422, 8 for the
+byte formats, 4 for CLUT8 and MONO4, 2 for MONO2 and 1 for MONO1 and A1). The
+bit offset therefore stays the same for the whole row. A group pops the first
+slot when the pointer crosses into the second, and the last group of a row
+pops whatever is left of the row, so each row uses exactly the beats its read
+segment brought. A group needs the second slot only when its bytes reach into
+it, one byte more for a bit offset and one pair word more for YUV422.
+
+Mono expansion is computed as ``bg * 255 + (fg - bg) * w``, which equals the
+specified ``fg * w + bg * (255 - w)`` with one multiply. Every YUV selection,
+NONE included, runs through the same 3x3 datapath: NONE is the permutation
+matrix that sends Y to G, U to B and V to R, and the presets are constants.
+Pixels of other formats ride along unchanged. PREMULT is not applied here,
+because the compositor premultiplies straight operands itself.
+
+The mask expander reuses the fetch with groups of eight alphas (8 bytes for
+A8, 1 byte and the bit offset for A1) and a window that gives four lanes per
+clock.
+
+YUV422 and YUV420_2P share the horizontal step. A group of eight pixels needs
+at most five chroma pairs, so the fetch also passes how many pairs of the row
+are left from the group's first pair. A pair index at or past that count reads
+the last pair, which is the edge replication of ``c_pairs``.
+
+4:2:0 chroma
+------------
+
+The unpack holds two chroma rows, the newer and the older, in two slots. Each
+slot keeps four pairs per 64-bit word in an even and an odd bank (65 words
+each, enough for a 1,024-pixel luma row), so a group reads words ``g`` and
+``g + 1`` of both rows in one clock. A take copies one row from the plane 1
+stream into the older slot, eight pairs per clock, through its own fetch, and
+the slot then becomes the newer one. The near and far slots of a row are fixed
+at intake from ``c_near_last`` and ``c_same``.
+
+A take must not overwrite a row that a luma row still reads, so the take
+waits until every 4:2:0 luma row admitted before it has passed its chroma read.
+The luma row that needs the take is admitted only after the take's last word is
+written. Takes and luma rows of one pipe therefore do not overlap. A row of
+``W`` luma pixels takes ``W / 8`` cycles and a chroma row about ``W / 16``, and
+a take comes every second luma row, so a 4:2:0 source runs at about 6.4 input
+pixels per clock instead of 8.
+
+Tables
+------
+
+Each unpack is a client of the table store in itb_desc (``TBL_CLIENT_UNPACK1``
+for pipe 1, ``TBL_CLIENT_UNPACK2`` for pipe 2) for the CLUT and the custom CSC
+block. It keeps two banks of each, tagged with queue and load number. When the
+first row of a tile needs a table, intake looks for a valid bank with its tag.
+On a miss it copies into the bank that the running tile does not use, after
+the last row still reading that bank has passed its last read, and the row
+waits for the copy. An invalidate from itb_desc clears the valid bit of every
+bank of that queue, and a copy that an invalidate of its queue overlaps is not
+marked valid. The CLUT is kept in four copies so that four lanes look up per
+clock. Each copy holds both banks as 64 words of eight entries, written one
+table beat per clock. The CSC banks are flops.
 
 itb_scale runs the horizontal pass first and the vertical pass second, so the
 vertical line buffers hold at most 512 output pixels. Area mode is the
@@ -344,8 +430,8 @@ Pipe read buffer   rdma    16 KB plane 0 and 4 KB plane 1                     1R
 Mask read buffer   rdma    4 KB                                               1R1W, 256 b                          1
 Descriptor store   desc    32 x 256 B                                         1 port                               1
 Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
-CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
-Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
+CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock       2
+Chroma rows        unpack  2 rows x 2 banks x 65 x 64 b (4 pairs per word)    1R1W each, 2 words per row per clock 2
 Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
 V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
