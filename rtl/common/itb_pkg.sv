@@ -426,6 +426,7 @@ package itb_pkg;
     logic       odd;
     logic       near;
     logic       far;
+    logic       last;
     itb_csc_e   csc;
     logic       bank;
     itb_argb_t  fg;

@@ -207,6 +207,7 @@ module itb_unpack
         odd: row_head.odd,
         near: near_slot,
         far: row_head.c_same ? near_slot : !near_slot,
+        last: row_head.last,
         csc: row_head.csc,
         bank: row_bank,
         fg: row_head.fg,
@@ -428,10 +429,12 @@ module itb_unpack
   logic                                             ext_eol;
   logic                                             ext_eot;
   logic                                             ext_more;
-  // The window passes solid lanes as they are, so its solid flag goes unread.
+  // The window passes solid lanes as they are, so its solid flag goes unread, and the
+  // tile is reported done before it reaches the window.
   // verilator lint_off UNUSEDSIGNAL
   logic                                             ext_solid;
   logic     [$clog2(WIN_ROW_DEPTH+1)-1:0]           win_row_count;
+  logic                                             win_tile_done;
   // verilator lint_on UNUSEDSIGNAL
 
   itb_fifo #(
@@ -478,8 +481,26 @@ module itb_unpack
       .o_eot       (ext_eot),
       .o_solid     (ext_solid),
       .o_side      (ext_more),
-      .o_row_done  (o_tile_done)
+      .o_row_done  (win_tile_done)
   );
+
+  // A tile is done once its last row has left the read buffer, which is at the fetch
+  // output, or at intake for a solid row. Both can happen in one cycle.
+  logic [1:0] done_pending_r;
+  logic       fetch_done;
+  logic       solid_done;
+
+  assign fetch_done  = en && fetch_valid && fetch_eol && fetch_attr.last;
+  assign solid_done  = intake && row_head.solid && row_head.last;
+  assign o_tile_done = (done_pending_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_pending_r <= '0;
+    end else begin
+      done_pending_r <= done_pending_r + 2'(fetch_done) + 2'(solid_done) - 2'(o_tile_done);
+    end
+  end
 
   // Segments of a row joined into full groups
   itb_unpack_join u_join (

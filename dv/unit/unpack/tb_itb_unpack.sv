@@ -466,7 +466,7 @@ module tb_itb_unpack;
     end
   endtask
 
-  task automatic make_tile(input int tile_index);
+  task automatic make_tile(input int force_fmt = -1, input int force_queue = -1);
     itb_fmt_e fmt;
     int rows;
     int queue;
@@ -474,9 +474,9 @@ module tb_itb_unpack;
     int pick;
     logic solid;
     pick = $urandom_range(0, 99);
-    solid = ($urandom_range(0, 19) == 0);
-    fmt = itb_fmt_e'($urandom_range(0, 14));
-    queue = $urandom_range(0, 3);
+    solid = (force_fmt < 0) && ($urandom_range(0, 19) == 0);
+    fmt = itb_fmt_e'((force_fmt < 0) ? $urandom_range(0, 14) : force_fmt);
+    queue = (force_queue < 0) ? $urandom_range(0, 3) : force_queue;
     rows = $urandom_range(1, 4);
     r = '0;
     r.tag.queue = itb_queue_t'(queue);
@@ -694,6 +694,30 @@ module tb_itb_unpack;
     tinval_valid = 1'b0;
   endtask
 
+  // Load number wrap: 16 reloads of queue 0 bring its load number back to a value
+  // that one of its banks held, while queue 1 keeps its bank resident
+  task automatic load_wrap();
+    int unsigned copies_before;
+    make_tile(FMT_CLUT8, 0);
+    make_tile(FMT_CLUT8, 1);
+    wait_drain();
+    copies_before = copies;
+    for (int count = 0; count < 16; count++) begin
+      reload(0);
+      pulse_inval(0);
+    end
+    make_tile(FMT_CLUT8, 0);
+    wait_drain();
+    make_tile(FMT_CLUT8, 1);
+    wait_drain();
+    if (copies != copies_before + 1) begin
+      $display("ERROR: load number wrap took %0d table copies, expected 1", copies - copies_before);
+      errors++;
+    end
+    tiles_sent = 0;
+    tiles_done = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -710,6 +734,7 @@ module tb_itb_unpack;
     rst_n = 1'b1;
 
     for (int phase = 0; phase < PHASES; phase++) begin
+      if (phase == 1) load_wrap();
       row_gap_pct  = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
       beat_gap_pct = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
       out_gap_pct  = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
@@ -724,7 +749,7 @@ module tb_itb_unpack;
         end
       end
 
-      for (int tile = 0; tile < TILES_PER_PHASE; tile++) make_tile(tile);
+      for (int tile = 0; tile < TILES_PER_PHASE; tile++) make_tile();
 
       // Reset in mid-traffic on some phases, then the phase is thrown away
       if (phase % 4 == 3) begin
@@ -738,6 +763,8 @@ module tb_itb_unpack;
         beat1_q.delete();
         exp_q.delete();
         rst_n = 1'b1;
+        tiles_sent = 0;
+        tiles_done = 0;
         $display("reset in mid-traffic at cycle %0d", cycle);
       end else begin
         wait_drain();
@@ -746,11 +773,18 @@ module tb_itb_unpack;
                    row_q.size(), beat_q.size(), exp_q.size());
           errors++;
         end
+        // One tile-done pulse per tile
+        if (tiles_done != tiles_sent) begin
+          $display("ERROR: phase %0d: %0d tiles sent, %0d tile-done pulses", phase, tiles_sent,
+                   tiles_done);
+          errors++;
+        end
+        tiles_sent = 0;
+        tiles_done = 0;
       end
     end
 
-    $display("groups %0d, tiles sent %0d, tile done pulses %0d, table copies %0d", groups_out,
-             tiles_sent, tiles_done, copies);
+    $display("groups %0d, table copies %0d", groups_out, copies);
     for (int fmt = 0; fmt < 15; fmt++) begin
       $display("  format %0d rows %0d", fmt, fmt_rows[fmt]);
       if (fmt_rows[fmt] == 0) begin
