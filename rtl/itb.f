@@ -8,6 +8,10 @@ rtl/units/itb_desc.sv
 rtl/units/itb_desc_check.sv
 rtl/units/itb_desc_fetch.sv
 rtl/units/itb_pack.sv
+rtl/units/itb_pack_beat.sv
+rtl/units/itb_pack_burst.sv
+rtl/units/itb_pack_csc.sv
+rtl/units/itb_pack_fmt.sv
 rtl/units/itb_rdma.sv
 rtl/units/itb_rdma_stream.sv
 rtl/units/itb_rdma_track.sv

@@ -73,24 +73,24 @@ module itb_top
 );
 
   // Queue configuration and status
-  itb_qcfg_t    [QUEUES-1:0] qcfg;
-  itb_qstat_t   [QUEUES-1:0] qstat;
-  logic         [QUEUES-1:0] sw_abort;
-  logic         [QUEUES-1:0] sw_resume;
-  logic         [QUEUES-1:0] job_done;
-  logic                      fault_valid;
-  itb_fault_t                fault;
-  logic                      rd_bytes_valid;
-  itb_bytes_t                rd_bytes;
-  logic                      wr_bytes_valid;
-  itb_bytes_t                wr_bytes;
+  itb_qcfg_t    [     QUEUES-1:0] qcfg;
+  itb_qstat_t   [     QUEUES-1:0] qstat;
+  logic         [     QUEUES-1:0] sw_abort;
+  logic         [     QUEUES-1:0] sw_resume;
+  logic         [     QUEUES-1:0] job_done;
+  logic                           fault_valid;
+  itb_fault_t                     fault;
+  logic                           rd_bytes_valid;
+  itb_bytes_t                     rd_bytes;
+  logic                           wr_bytes_valid;
+  itb_bytes_t                     wr_bytes;
 
   // Descriptor and table reads
-  logic                      dreq_valid;
-  logic                      dreq_ready;
-  itb_dreq_t                 dreq;
-  logic                      dbeat_valid;
-  itb_dbeat_t                dbeat;
+  logic                           dreq_valid;
+  logic                           dreq_ready;
+  itb_dreq_t                      dreq;
+  logic                           dbeat_valid;
+  itb_dbeat_t                     dbeat;
 
   // Table store clients
   logic         [TBL_CLIENTS-1:0] treq_valid;
@@ -102,73 +102,73 @@ module itb_top
   itb_queue_t                     tinval_queue;
 
   // Jobs, aborts and retirement
-  logic                      job_valid;
-  logic                      job_ready;
-  itb_job_t                  job;
-  logic                      walk_done_valid;
-  itb_tag_t                  walk_done_tag;
-  logic         [  TAGS-1:0] aborted;
-  logic                      rd_err_valid;
-  itb_buserr_t               rd_err;
-  logic                      wr_err_valid;
-  itb_buserr_t               wr_err;
-  logic                      retire_valid;
-  itb_retire_t               retire;
+  logic                           job_valid;
+  logic                           job_ready;
+  itb_job_t                       job;
+  logic                           walk_done_valid;
+  itb_tag_t                       walk_done_tag;
+  logic         [       TAGS-1:0] aborted;
+  logic                           rd_err_valid;
+  itb_buserr_t                    rd_err;
+  logic                           wr_err_valid;
+  itb_buserr_t                    wr_err;
+  logic                           retire_valid;
+  itb_retire_t                    retire;
 
   // Scheduling
-  logic         [QUEUES-1:0] backlog;
-  logic         [QUEUES-1:0] eligible;
-  logic                      grant_valid;
-  logic                      grant_ready;
-  itb_queue_t                grant_queue;
-  logic                      charge_valid;
-  itb_charge_t               charge;
-  logic         [ PIPES-1:0] tile_done;
+  logic         [     QUEUES-1:0] backlog;
+  logic         [     QUEUES-1:0] eligible;
+  logic                           grant_valid;
+  logic                           grant_ready;
+  itb_queue_t                     grant_queue;
+  logic                           charge_valid;
+  itb_charge_t                    charge;
+  logic         [      PIPES-1:0] tile_done;
 
   // Walker commands
-  logic                      rdseg_valid;
-  logic                      rdseg_ready;
-  itb_rdseg_t                rdseg;
-  logic         [ PIPES-1:0] uprow_valid;
-  logic         [ PIPES-1:0] uprow_ready;
-  itb_uprow_t   [ PIPES-1:0] uprow;
-  logic         [       1:0] sccmd_valid;
-  logic         [       1:0] sccmd_ready;
-  itb_sccmd_t   [       1:0] sccmd;
-  logic         [       1:0] rotcmd_valid;
-  logic         [       1:0] rotcmd_ready;
-  itb_rotcmd_t  [       1:0] rotcmd;
-  logic                      compcmd_valid;
-  logic                      compcmd_ready;
-  itb_compcmd_t              compcmd;
-  logic                      packcmd_valid;
-  logic                      packcmd_ready;
-  itb_packcmd_t              packcmd;
+  logic                           rdseg_valid;
+  logic                           rdseg_ready;
+  itb_rdseg_t                     rdseg;
+  logic         [      PIPES-1:0] uprow_valid;
+  logic         [      PIPES-1:0] uprow_ready;
+  itb_uprow_t   [      PIPES-1:0] uprow;
+  logic         [            1:0] sccmd_valid;
+  logic         [            1:0] sccmd_ready;
+  itb_sccmd_t   [            1:0] sccmd;
+  logic         [            1:0] rotcmd_valid;
+  logic         [            1:0] rotcmd_ready;
+  itb_rotcmd_t  [            1:0] rotcmd;
+  logic                           compcmd_valid;
+  logic                           compcmd_ready;
+  itb_compcmd_t                   compcmd;
+  logic                           packcmd_valid;
+  logic                           packcmd_ready;
+  itb_packcmd_t                   packcmd;
 
   // Read buffers to the pipes; index is stream number minus one
-  logic         [       4:0] rbeat_valid;
-  logic         [       4:0] rbeat_ready;
-  itb_rbeat_t   [       4:0] rbeat;
+  logic         [            4:0] rbeat_valid;
+  logic         [            4:0] rbeat_ready;
+  itb_rbeat_t   [            4:0] rbeat;
 
   // Pixel streams
-  logic         [       1:0] up_valid;
-  logic         [       1:0] up_ready;
-  itb_px8_t     [       1:0] up_px;
-  logic         [       1:0] sc_valid;
-  logic         [       1:0] sc_ready;
-  itb_px4_t     [       1:0] sc_px;
-  logic         [       1:0] rot_valid;
-  logic         [       1:0] rot_ready;
-  itb_px4_t     [       1:0] rot_px;
-  logic                      mask_valid;
-  logic                      mask_ready;
-  itb_px4_t                  mask_px;
-  logic                      comp_valid;
-  logic                      comp_ready;
-  itb_px4_t                  comp_px;
-  logic                      wbeat_valid;
-  logic                      wbeat_ready;
-  itb_wbeat_t                wbeat;
+  logic         [            1:0] up_valid;
+  logic         [            1:0] up_ready;
+  itb_px8_t     [            1:0] up_px;
+  logic         [            1:0] sc_valid;
+  logic         [            1:0] sc_ready;
+  itb_px4_t     [            1:0] sc_px;
+  logic         [            1:0] rot_valid;
+  logic         [            1:0] rot_ready;
+  itb_px4_t     [            1:0] rot_px;
+  logic                           mask_valid;
+  logic                           mask_ready;
+  itb_px4_t                       mask_px;
+  logic                           comp_valid;
+  logic                           comp_ready;
+  itb_px4_t                       comp_px;
+  logic                           wbeat_valid;
+  logic                           wbeat_ready;
+  itb_wbeat_t                     wbeat;
 
   // Registers
   itb_regs u_regs (
@@ -247,9 +247,8 @@ module itb_top
   // Table clients not yet connected
   assign {treq_valid[TBL_CLIENT_UNPACK1], treq[TBL_CLIENT_UNPACK1]} = '0;
   assign {treq_valid[TBL_CLIENT_UNPACK2], treq[TBL_CLIENT_UNPACK2]} = '0;
-  assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]} = '0;
-  assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]} = '0;
-  assign {treq_valid[TBL_CLIENT_PACK], treq[TBL_CLIENT_PACK]} = '0;
+  assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]}   = '0;
+  assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]}   = '0;
 
   // Queue scheduler
   itb_sched u_sched (
@@ -428,17 +427,24 @@ module itb_top
 
   // Packer
   itb_pack u_pack (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cmd_valid (packcmd_valid),
-      .o_cmd_ready (packcmd_ready),
-      .i_cmd       (packcmd),
-      .i_px_valid  (comp_valid),
-      .o_px_ready  (comp_ready),
-      .i_px        (comp_px),
-      .o_beat_valid(wbeat_valid),
-      .i_beat_ready(wbeat_ready),
-      .o_beat      (wbeat)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cmd_valid   (packcmd_valid),
+      .o_cmd_ready   (packcmd_ready),
+      .i_cmd         (packcmd),
+      .i_px_valid    (comp_valid),
+      .o_px_ready    (comp_ready),
+      .i_px          (comp_px),
+      .o_treq_valid  (treq_valid[TBL_CLIENT_PACK]),
+      .i_treq_ready  (treq_ready[TBL_CLIENT_PACK]),
+      .o_treq        (treq[TBL_CLIENT_PACK]),
+      .i_tbeat_valid (tbeat_valid[TBL_CLIENT_PACK]),
+      .i_tbeat       (tbeat),
+      .i_tinval_valid(tinval_valid),
+      .i_tinval_queue(tinval_queue),
+      .o_beat_valid  (wbeat_valid),
+      .i_beat_ready  (wbeat_ready),
+      .o_beat        (wbeat)
   );
 
   // Write DMA

@@ -491,7 +491,12 @@ package itb_pkg;
 
   // Packer tile command. A fence marker carries no pixels and leaves the packer
   // as one beat with no strobes, like an end-of-job marker. For YUV420_2P, addr1
-  // is the plane 1 address of the chroma pair of pixel (x0, y0).
+  // is the plane 1 address of the chroma pair of pixel (x0, y0). addr is the
+  // plane 0 address of pixel (x0, y0), the bottom row when yrev is set. For YUV422
+  // and YUV420_2P a tile that starts right of the window's left edge carries one
+  // extra column on its left (x0 odd, w counting it), which only feeds the chroma
+  // filter and is never written; otherwise x0 and w are even, and for YUV420_2P
+  // the rows come in whole chroma pairs.
   typedef struct packed {
     itb_tag_t             tag;
     logic                 eoj;
@@ -517,6 +522,77 @@ package itb_pkg;
     logic [STRIDE_W-1:0]  stride1;
     logic [LOADNO_W-1:0]  load_no;
   } itb_packcmd_t;
+
+  // Packer internals
+  localparam int unsigned PACK_LANES = 4;
+  localparam int unsigned PACK_BYTES = 16;
+  localparam int unsigned PACK_BEAT_INDEX_W = 7;
+  localparam int unsigned CSC_COEF_W = 16;
+
+  // Per-tile fields that travel with every packer beat
+  typedef struct packed {
+    itb_tag_t   tag;
+    itb_sid_t   sid;
+    itb_prot_t  prot;
+    itb_index_t index;
+  } itb_pack_meta_t;
+
+  // Conversion matrix with its input and output offsets, all signed
+  typedef struct packed {
+    logic [2:0][2:0][CSC_COEF_W-1:0] m;
+    logic [2:0][CSC_COEF_W-1:0]      p;
+    logic [2:0][CSC_COEF_W-1:0]      q;
+  } itb_csc_mat_t;
+
+  // Packer beat control, four pixels aligned to the destination x of lane 0. A lead
+  // beat holds only the left chroma neighbour of its row and writes nothing.
+  typedef struct packed {
+    logic                         eoj;
+    logic                         fence;
+    logic                         lead;
+    itb_pack_meta_t               meta;
+    itb_fmt_e                     fmt;
+    logic [7:0]                   swizzle;
+    logic                         dither;
+    logic                         row_start;
+    logic                         tile_start;
+    logic                         eol;
+    logic [2:0]                   n;
+    logic [PACK_LANES-1:0]        keep;
+    logic [1:0]                   x_lo;
+    logic [1:0]                   y_lo;
+    logic                         pair_first;
+    logic                         pair_second;
+    logic [PACK_BEAT_INDEX_W-1:0] beat;
+    itb_addr_t                    addr;
+    itb_addr_t                    addr1;
+  } itb_pack_ctl_t;
+
+  // Destination bytes of one beat for one plane, packed from the row start
+  typedef struct packed {
+    logic                          eoj;
+    logic                          fence;
+    itb_pack_meta_t                meta;
+    itb_addr_t                     addr;
+    logic                          row_start;
+    logic                          tile_start;
+    logic                          eol;
+    logic [PACK_BYTES-1:0][7:0]    data;
+    logic [PACK_BYTES-1:0]         strb;
+    logic [$clog2(PACK_BYTES):0]   bytes;
+  } itb_pack_bytes_t;
+
+  // Aligned 32-byte beat of one plane
+  typedef struct packed {
+    logic                  eoj;
+    logic                  fence;
+    logic                  plane;
+    logic                  row_last;
+    itb_pack_meta_t        meta;
+    itb_addr_t             addr;
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_BYTES-1:0] strb;
+  } itb_pack_beat_t;
 
   // Write beat, pack to wdma; an end-of-job marker carries the record address and index
   typedef struct packed {

@@ -1,8 +1,8 @@
-// Destination packer. Pixels are converted to the destination format and marked for writing
-// when they fall inside the window and the clips, then placed into 32-byte beats at their byte
-// addresses, one row at a time. A one-beat look-ahead cuts bursts at row ends, at 128-byte
-// lines and around beats with no strobe, which are dropped. Nothing is kept from one tile to
-// the next, and an end-of-job marker leaves as a single beat.
+// Destination packer. Tile pixels are converted to the destination format (color conversion,
+// chroma downsampling, dither), marked for writing when they fall inside the window and the
+// clips, and placed into 32-byte beats of one or two planes at their byte addresses. For
+// subsampled destinations a tile may start with one extra column on its left, which only feeds
+// the chroma filter, so nothing is kept from one tile to the next. Markers leave as single beats.
 module itb_pack
   import itb_pkg::*;
 (
@@ -14,92 +14,181 @@ module itb_pack
     input  logic         i_px_valid,
     output logic         o_px_ready,
     input  itb_px4_t     i_px,
+    output logic         o_treq_valid,
+    input  logic         i_treq_ready,
+    output itb_treq_t    o_treq,
+    input  logic         i_tbeat_valid,
+    input  itb_tbeat_t   i_tbeat,
+    input  logic         i_tinval_valid,
+    input  itb_queue_t   i_tinval_queue,
     output logic         o_beat_valid,
     input  logic         i_beat_ready,
     output itb_wbeat_t   o_beat
 );
 
-  localparam int unsigned LANES = 4;
-  localparam int unsigned PX_BYTES = PX_W / 8;
-  localparam int unsigned LANE_BYTES = LANES * PX_BYTES;
-  localparam int unsigned POS_W = $clog2(BEAT_BYTES);
-  localparam int unsigned END_W = POS_W + 1;
-  localparam int unsigned ACC_BYTES = 2 * BEAT_BYTES;
-  localparam int unsigned LINE_BEAT_W = $clog2(BURST_BEATS);
-  localparam int unsigned BEAT_QUEUE_DEPTH = 2;
+  localparam int unsigned LANES = PACK_LANES;
   localparam int unsigned CLIPS = 4;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned CONV_DEPTH = 12;
+  localparam int unsigned CREDIT_W = $clog2(CONV_DEPTH + 1);
+  localparam int unsigned HOLD = LANES - 1;
 
-  // Per-tile fields that travel with every beat
+  // Conversion FIFO entry: both planes of one beat
   typedef struct packed {
-    itb_tag_t   tag;
-    itb_sid_t   sid;
-    itb_prot_t  prot;
-    itb_index_t index;
-  } meta_t;
-
-  // Converted beat of four pixels
-  typedef struct packed {
-    logic                        eoj;
-    logic                        fence;
-    meta_t                       meta;
-    itb_addr_t                   addr;
-    logic                        row_start;
-    logic                        tile_start;
-    logic                        eol;
-    logic [LANES-1:0][PX_W-1:0]  data;
-    logic [LANES-1:0]            keep;
-    logic [$clog2(LANE_BYTES):0] bytes;
+    itb_pack_bytes_t plane0;
+    logic            plane1_valid;
+    itb_pack_bytes_t plane1;
   } conv_t;
-
-  // Assembled 32-byte beat
-  typedef struct packed {
-    logic                  eoj;
-    logic                  fence;
-    logic                  row_last;
-    meta_t                 meta;
-    itb_addr_t             addr;
-    logic [BEAT_W-1:0]     data;
-    logic [BEAT_BYTES-1:0] strb;
-  } asm_t;
 
   function automatic logic in_rect(itb_rect_t rect, itb_coord_t x, itb_coord_t y);
     return (x >= rect.x0) && (x < rect.x1) && (y >= rect.y0) && (y < rect.y1);
   endfunction
 
-  // ARGB to the destination word; other formats and the color conversion go here
-  function automatic logic [PX_W-1:0] convert(itb_argb_t px, logic [7:0] swizzle);
-    logic [PX_W-1:0] word;
-    for (int unsigned byte_index = 0; byte_index < PX_BYTES; byte_index++) begin
-      if (swizzle[7:6] == 2'(byte_index)) word[byte_index*8+:8] = px[31:24];
-      else if (swizzle[5:4] == 2'(byte_index)) word[byte_index*8+:8] = px[23:16];
-      else if (swizzle[3:2] == 2'(byte_index)) word[byte_index*8+:8] = px[15:8];
-      else if (swizzle[1:0] == 2'(byte_index)) word[byte_index*8+:8] = px[7:0];
-      else word[byte_index*8+:8] = '0;
-    end
-    return word;
+  function automatic logic subsampled(itb_fmt_e fmt);
+    return fmt == FMT_YUV422 || fmt == FMT_YUV420_2P;
   endfunction
 
-  // Queue depths are not needed
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [          1:0] cmd_count;
-  logic         [          1:0] queue_count;
-  // verilator lint_on UNUSEDSIGNAL
+  function automatic logic yuv(itb_fmt_e fmt);
+    return fmt == FMT_YUV444 || fmt == FMT_YUV422 || fmt == FMT_YUV420_2P;
+  endfunction
 
-  // Command queue and the tile in progress
-  logic                         cmd_valid;
-  logic                         cmd_take;
-  itb_packcmd_t                 cmd;
+  function automatic logic needs_table(logic marker, itb_fmt_e fmt, itb_csc_e csc);
+    return !marker && yuv(fmt) && csc == CSC_CUSTOM;
+  endfunction
+
+  typedef logic signed [CSC_COEF_W-1:0] coef_t;
+
+  // Preset matrices of the destination, RGB in and YUV out
+  function automatic itb_csc_mat_t preset(itb_csc_e csc);
+    itb_csc_mat_t mat;
+    coef_t table_value[9];
+    logic limited;
+    case (csc)
+      CSC_BT601_FULL:
+      table_value = '{
+          16'sd2449,
+          16'sd4809,
+          16'sd934,
+          -16'sd1382,
+          -16'sd2714,
+          16'sd4096,
+          16'sd4096,
+          -16'sd3430,
+          -16'sd666
+      };
+      CSC_BT601_LIMIT:
+      table_value = '{
+          16'sd2104,
+          16'sd4130,
+          16'sd802,
+          -16'sd1214,
+          -16'sd2384,
+          16'sd3598,
+          16'sd3598,
+          -16'sd3013,
+          -16'sd585
+      };
+      CSC_BT709_FULL:
+      table_value = '{
+          16'sd1742,
+          16'sd5859,
+          16'sd591,
+          -16'sd939,
+          -16'sd3157,
+          16'sd4096,
+          16'sd4096,
+          -16'sd3720,
+          -16'sd376
+      };
+      CSC_BT709_LIMIT:
+      table_value = '{
+          16'sd1496,
+          16'sd5032,
+          16'sd508,
+          -16'sd824,
+          -16'sd2774,
+          16'sd3598,
+          16'sd3598,
+          -16'sd3268,
+          -16'sd330
+      };
+      CSC_BT2020_FULL:
+      table_value = '{
+          16'sd2152,
+          16'sd5554,
+          16'sd486,
+          -16'sd1144,
+          -16'sd2952,
+          16'sd4096,
+          16'sd4096,
+          -16'sd3767,
+          -16'sd329
+      };
+      CSC_BT2020_LIMIT:
+      table_value = '{
+          16'sd1848,
+          16'sd4770,
+          16'sd417,
+          -16'sd1005,
+          -16'sd2593,
+          16'sd3598,
+          16'sd3598,
+          -16'sd3309,
+          -16'sd289
+      };
+      // No conversion: Y from G, U from B, V from R
+      default:
+      table_value = '{
+          16'sd0,
+          16'sd8192,
+          16'sd0,
+          16'sd0,
+          16'sd0,
+          16'sd8192,
+          16'sd8192,
+          16'sd0,
+          16'sd0
+      };
+    endcase
+    limited = csc == CSC_BT601_LIMIT || csc == CSC_BT709_LIMIT || csc == CSC_BT2020_LIMIT;
+    for (int unsigned row = 0; row < 3; row++) begin
+      for (int unsigned col = 0; col < 3; col++) mat.m[row][col] = table_value[3*row+col];
+      mat.p[row] = '0;
+    end
+    mat.q[0] = limited ? CSC_COEF_W'(16) : CSC_COEF_W'(0);
+    mat.q[1] = (csc == CSC_NONE) ? CSC_COEF_W'(0) : CSC_COEF_W'(128);
+    mat.q[2] = (csc == CSC_NONE) ? CSC_COEF_W'(0) : CSC_COEF_W'(128);
+    return mat;
+  endfunction
+
+  function automatic itb_csc_mat_t identity();
+    itb_csc_mat_t mat;
+    mat = '0;
+    for (int unsigned row = 0; row < 3; row++) mat.m[row][row] = CSC_COEF_W'(8192);
+    return mat;
+  endfunction
+
+  // Custom block of the table store: M, P and Q as little-endian halfwords from byte 0
+  function automatic itb_csc_mat_t unpack_table(logic [BEAT_W-1:0] data);
+    itb_csc_mat_t mat;
+    for (int unsigned row = 0; row < 3; row++) begin
+      for (int unsigned col = 0; col < 3; col++) begin
+        mat.m[row][col] = data[16*(3*row+col)+:CSC_COEF_W];
+      end
+      mat.p[row] = data[16*(9+row)+:CSC_COEF_W];
+      mat.q[row] = data[16*(12+row)+:CSC_COEF_W];
+    end
+    return mat;
+  endfunction
+
+  // Command queue; its depth is not needed
   // verilator lint_off UNUSEDSIGNAL
-  // Only ARGB8888 is packed for now, so format, dither and CSC are not read yet.
-  itb_packcmd_t                 tile_r;
+  logic         [1:0] cmd_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         active_r;
-  logic                         first_beat_r;
-  logic         [TILEDIM_W-1:0] col_r;
-  logic         [TILEDIM_W-1:0] row_r;
-  itb_coord_t                   x_r;
-  itb_coord_t                   y_r;
-  itb_addr_t                    row_addr_r;
+  logic               cmd_valid;
+  logic               cmd_take;
+  itb_packcmd_t       cmd;
+  logic               cmd_marker;
 
   itb_fifo #(
       .T    (itb_packcmd_t),
@@ -116,328 +205,424 @@ module itb_pack
       .o_count(cmd_count)
   );
 
-  // Convert stage
-  logic                  conv_valid_r;
-  conv_t                 conv_r;
-  logic                  conv_free;
-  logic                  asm_take;
-  logic                  px_fire;
-  logic                  marker_fire;
-  logic                  cmd_marker;
-  logic  [TILEDIM_W-1:0] left;
-  logic                  row_end;
-  logic                  tile_end;
-  logic  [    LANES-1:0] keep;
-  meta_t                 cmd_meta;
-  meta_t                 tile_meta;
-
-  assign conv_free = !conv_valid_r || asm_take;
-  assign left = tile_r.w - col_r;
-  assign row_end = left <= TILEDIM_W'(LANES);
-  assign tile_end = row_end && (row_r == tile_r.h - 1'b1);
-  assign o_px_ready = active_r && conv_free;
-  assign px_fire = i_px_valid && o_px_ready;
   assign cmd_marker = cmd.eoj || cmd.fence;
-  assign marker_fire = !active_r && cmd_valid && cmd_marker && conv_free;
-  assign cmd_take = cmd_valid && (cmd_marker ? marker_fire : (!active_r || (px_fire && tile_end)));
 
-  assign cmd_meta = '{tag: cmd.tag, sid: cmd.sid, prot: cmd.prot, index: cmd.index};
-  assign tile_meta = '{
-          tag: tile_r.tag,
-          sid: tile_r.sid,
-          prot: tile_r.prot,
-          index: tile_r.index
-      };
+  // Custom matrix banks, tagged with queue and load number
+  logic         [BANKS-1:0]               bank_valid_r;
+  itb_queue_t   [BANKS-1:0]               bank_queue_r;
+  logic         [BANKS-1:0][LOADNO_W-1:0] bank_load_r;
+  itb_csc_mat_t [BANKS-1:0]               bank_mat_r;
+  logic                                   last_bank_r;
+  logic                                   req_valid_r;
+  logic                                   copy_busy_r;
+  logic                                   copy_bank_r;
+  logic                                   copy_dead_r;
+  logic         [BANKS-1:0]               bank_hit;
+  logic                                   head_hit;
+  logic                                   head_bank;
+  logic                                   table_ready;
+  logic                                   victim;
 
   always_comb begin
-    logic clipped_in;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      bank_hit[bank] = bank_valid_r[bank] && bank_queue_r[bank] == cmd.tag.queue &&
+          bank_load_r[bank] == cmd.load_no;
+    end
+  end
+
+  assign head_hit = bank_hit != '0;
+  assign head_bank = bank_hit[1];
+  assign table_ready = !needs_table(cmd_marker, cmd.fmt, cmd.csc) || head_hit;
+  assign victim = !last_bank_r;
+  assign o_treq_valid = req_valid_r;
+  assign o_treq = '{queue: cmd.tag.queue, kind: TBL_CSC};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_valid_r <= '0;
+      last_bank_r  <= 1'b0;
+      req_valid_r  <= 1'b0;
+      copy_busy_r  <= 1'b0;
+      copy_bank_r  <= 1'b0;
+      copy_dead_r  <= 1'b0;
+    end else begin
+      if (req_valid_r) begin
+        if (i_treq_ready) begin
+          req_valid_r <= 1'b0;
+          copy_busy_r <= 1'b1;
+          copy_bank_r <= victim;
+          copy_dead_r <= 1'b0;
+        end
+      end else if (cmd_valid && needs_table(
+              cmd_marker, cmd.fmt, cmd.csc
+          ) && !head_hit && !copy_busy_r) begin
+        req_valid_r <= 1'b1;
+      end
+
+      if (i_tinval_valid) begin
+        for (int unsigned bank = 0; bank < BANKS; bank++) begin
+          if (bank_queue_r[bank] == i_tinval_queue) bank_valid_r[bank] <= 1'b0;
+        end
+        if (copy_busy_r && cmd.tag.queue == i_tinval_queue) copy_dead_r <= 1'b1;
+      end
+
+      if (req_valid_r && i_treq_ready) bank_valid_r[victim] <= 1'b0;
+
+      if (i_tbeat_valid && i_tbeat.last) begin
+        copy_busy_r <= 1'b0;
+        bank_valid_r[copy_bank_r] <= !copy_dead_r &&
+            !(i_tinval_valid && cmd.tag.queue == i_tinval_queue);
+        last_bank_r <= copy_bank_r;
+      end
+
+      if (cmd_take && needs_table(cmd_marker, cmd.fmt, cmd.csc)) last_bank_r <= head_bank;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_valid_r && i_treq_ready) begin
+      bank_queue_r[victim] <= cmd.tag.queue;
+      bank_load_r[victim]  <= cmd.load_no;
+    end
+    if (i_tbeat_valid) bank_mat_r[copy_bank_r] <= unpack_table(i_tbeat.data);
+  end
+
+  // Tile in progress and its row walk. The tile keeps the whole command, of which the
+  // addresses, position and table fields are used at tile start only.
+  // verilator lint_off UNUSEDSIGNAL
+  itb_packcmd_t                         tile_r;
+  // verilator lint_on UNUSEDSIGNAL
+  itb_csc_mat_t                         mat_r;
+  logic                                 active_r;
+  logic                                 lead_r;
+  logic         [        TILEDIM_W-1:0] in_col_r;
+  logic         [        TILEDIM_W-1:0] in_row_r;
+  logic         [        TILEDIM_W-1:0] row_r;
+  itb_coord_t                           x_r;
+  itb_coord_t                           y_r;
+  itb_coord_t                           x_start_r;
+  itb_addr_t                            row_addr_r;
+  itb_addr_t                            row_addr1_r;
+  logic         [PACK_BEAT_INDEX_W-1:0] beat_r;
+  logic                                 row_fresh_r;
+  logic                                 tile_fresh_r;
+  itb_argb_t    [             HOLD-1:0] hold_px_r;
+  logic         [                  1:0] hold_n_r;
+  logic                                 flush_r;
+  logic                                 flush_tile_end_r;
+
+  // Issue against credits for the conversion FIFO
+  logic         [         CREDIT_W-1:0] credit_r;
+  logic                                 credit_ok;
+  logic                                 px_fire;
+  logic                                 flush_fire;
+  logic                                 marker_fire;
+  logic                                 issue;
+  logic                                 conv_pop;
+  logic                                 lead_drop;
+
+  logic         [        TILEDIM_W-1:0] in_left;
+  logic                                 in_row_end;
+  logic                                 in_tile_end;
+  logic                                 first_in_beat;
+  logic                                 needs_flush;
+  logic                                 row_done;
+  logic                                 tile_done;
+
+  assign credit_ok = credit_r < CREDIT_W'(CONV_DEPTH);
+  assign in_left = tile_r.w - in_col_r;
+  assign in_row_end = in_left <= TILEDIM_W'(LANES);
+  assign in_tile_end = in_row_end && (in_row_r == tile_r.h - 1'b1);
+  assign first_in_beat = in_col_r == '0;
+  assign o_px_ready = active_r && !flush_r && credit_ok;
+  assign px_fire = i_px_valid && o_px_ready;
+  assign flush_fire = flush_r && credit_ok;
+  assign marker_fire = !active_r && cmd_valid && cmd_marker && credit_ok;
+  assign issue = px_fire || flush_fire || marker_fire;
+
+  // A lead row shifts every pixel one lane down and may end with one extra beat
+  assign needs_flush = lead_r && in_row_end && (i_px.n > 3'd1);
+  assign row_done = flush_fire || (px_fire && in_row_end && !needs_flush);
+  assign tile_done = flush_fire ? flush_tile_end_r : (px_fire && in_tile_end && !needs_flush);
+  assign cmd_take = cmd_valid && (cmd_marker ? marker_fire :
+      (table_ready && (!active_r || tile_done)));
+
+  // Beat into the conversion
+  itb_pack_ctl_t             issue_ctl;
+  itb_argb_t     [LANES-1:0] issue_px;
+  logic                      issue_lead;
+
+  always_comb begin
+    issue_lead = px_fire && lead_r && first_in_beat;
+    issue_px   = i_px.px;
+    if (flush_fire) begin
+      issue_px = '0;
+      for (int unsigned lane = 0; lane < HOLD; lane++) issue_px[lane] = hold_px_r[lane];
+    end else if (lead_r && !first_in_beat) begin
+      for (int unsigned lane = 0; lane < HOLD; lane++) issue_px[lane] = hold_px_r[lane];
+      issue_px[LANES-1] = i_px.px[0];
+    end
+
+    issue_ctl = '0;
+    issue_ctl.meta = '{
+        tag: tile_r.tag,
+        sid: tile_r.sid,
+        prot: tile_r.prot,
+        index: tile_r.index
+    };
+    issue_ctl.fmt = tile_r.fmt;
+    issue_ctl.swizzle = tile_r.swizzle;
+    issue_ctl.dither = tile_r.dither;
+    issue_ctl.lead = issue_lead;
+    issue_ctl.tile_start = tile_fresh_r;
+    issue_ctl.row_start = row_fresh_r && !issue_lead;
+    issue_ctl.eol = !issue_lead && row_done;
+    issue_ctl.x_lo = x_r[1:0];
+    issue_ctl.y_lo = y_r[1:0];
+    issue_ctl.pair_first = tile_r.fmt == FMT_YUV420_2P && !row_r[0];
+    issue_ctl.pair_second = tile_r.fmt == FMT_YUV420_2P && row_r[0];
+    issue_ctl.beat = beat_r;
+    issue_ctl.addr = row_addr_r;
+    issue_ctl.addr1 = row_addr1_r;
+    if (issue_lead) issue_ctl.n = 3'd1;
+    else if (flush_fire) issue_ctl.n = 3'(hold_n_r);
+    else if (lead_r) issue_ctl.n = 3'(LANES);
+    else issue_ctl.n = i_px.n;
+
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       itb_coord_t x;
+      logic clipped_in;
       x = x_r + COORD_W'(lane);
       clipped_in = 1'b0;
       for (int unsigned clip = 0; clip < CLIPS; clip++) begin
         if (tile_r.clip_en[clip] && in_rect(tile_r.clip[clip], x, y_r)) clipped_in = 1'b1;
       end
-      keep[lane] = (TILEDIM_W'(lane) < left) && in_rect(tile_r.win, x, y_r) &&
-          (tile_r.clip_en == '0 || clipped_in);
+      issue_ctl.keep[lane] = !issue_lead && (3'(lane) < issue_ctl.n) &&
+          in_rect(tile_r.win, x, y_r) && (tile_r.clip_en == '0 || clipped_in);
+    end
+
+    if (marker_fire) begin
+      issue_ctl       = '0;
+      issue_ctl.eoj   = cmd.eoj;
+      issue_ctl.fence = !cmd.eoj;
+      issue_ctl.meta  = '{tag: cmd.tag, sid: cmd.sid, prot: cmd.prot, index: cmd.index};
+      issue_ctl.addr  = cmd.addr;
     end
   end
 
+  // Row walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r     <= 1'b0;
-      first_beat_r <= 1'b0;
-      col_r        <= '0;
-      row_r        <= '0;
-      x_r          <= '0;
-      y_r          <= '0;
-      row_addr_r   <= '0;
+      active_r         <= 1'b0;
+      flush_r          <= 1'b0;
+      flush_tile_end_r <= 1'b0;
+      hold_n_r         <= '0;
+      in_col_r         <= '0;
+      in_row_r         <= '0;
+      row_r            <= '0;
+      beat_r           <= '0;
+      row_fresh_r      <= 1'b0;
+      tile_fresh_r     <= 1'b0;
     end else begin
       if (px_fire) begin
-        first_beat_r <= 1'b0;
-        if (row_end) begin
-          col_r <= '0;
-          row_r <= row_r + 1'b1;
-          x_r <= tile_r.x0;
-          y_r <= tile_r.yrev ? y_r - 1'b1 : y_r + 1'b1;
-          row_addr_r <= tile_r.yrev ? row_addr_r - ADDR_W'(tile_r.stride) :
-              row_addr_r + ADDR_W'(tile_r.stride);
-        end else begin
-          col_r <= col_r + TILEDIM_W'(LANES);
-          x_r   <= x_r + COORD_W'(LANES);
+        in_col_r <= in_row_end ? '0 : in_col_r + TILEDIM_W'(LANES);
+        if (in_row_end) in_row_r <= in_row_r + 1'b1;
+        hold_n_r <= 2'(i_px.n - 1'b1);
+        if (needs_flush) begin
+          flush_r          <= 1'b1;
+          flush_tile_end_r <= in_tile_end;
+        end
+      end
+      if (flush_fire) flush_r <= 1'b0;
+
+      if (px_fire || flush_fire) begin
+        tile_fresh_r <= 1'b0;
+        if (!issue_lead) row_fresh_r <= 1'b0;
+        beat_r <= issue_lead ? '0 : beat_r + 1'b1;
+        if (row_done) begin
+          row_r       <= row_r + 1'b1;
+          beat_r      <= '0;
+          row_fresh_r <= 1'b1;
         end
       end
 
+      if (tile_done) active_r <= 1'b0;
       if (cmd_take && !cmd_marker) begin
         active_r     <= 1'b1;
-        first_beat_r <= 1'b1;
-        col_r        <= '0;
+        in_col_r     <= '0;
+        in_row_r     <= '0;
         row_r        <= '0;
-        x_r          <= cmd.x0;
-        y_r          <= cmd.y0;
-        row_addr_r   <= cmd.addr;
-      end else if (px_fire && tile_end) begin
-        active_r <= 1'b0;
+        beat_r       <= '0;
+        row_fresh_r  <= 1'b1;
+        tile_fresh_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (cmd_take && !cmd_marker) tile_r <= cmd;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      conv_valid_r <= 1'b0;
-    end else if (conv_free) begin
-      conv_valid_r <= px_fire || marker_fire;
+    if (px_fire) begin
+      for (int unsigned lane = 0; lane < HOLD; lane++) hold_px_r[lane] <= i_px.px[lane+1];
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (marker_fire) begin
-      conv_r       <= '0;
-      conv_r.eoj   <= cmd.eoj;
-      conv_r.fence <= !cmd.eoj;
-      conv_r.meta  <= cmd_meta;
-      conv_r.addr  <= cmd.addr;
-    end else if (px_fire) begin
-      conv_r.eoj <= 1'b0;
-      conv_r.fence <= 1'b0;
-      conv_r.meta <= tile_meta;
-      conv_r.addr <= row_addr_r;
-      conv_r.row_start <= col_r == '0;
-      conv_r.tile_start <= first_beat_r;
-      conv_r.eol <= row_end;
-      conv_r.keep <= keep;
-      conv_r.bytes <= row_end ? ($clog2(
-          LANE_BYTES
-      ) + 1)'(left * PX_BYTES) : ($clog2(
-          LANE_BYTES
-      ) + 1)'(LANE_BYTES);
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        conv_r.data[lane] <= convert(i_px.px[lane], tile_r.swizzle);
-      end
-    end
-  end
-
-  // Assemble stage: place the bytes at their offset inside a two-beat window
-  logic                       queue_ready;
-  logic                       queue_push;
-  asm_t                       queue_in;
-  logic                       pend_r;
-  asm_t                       pend_beat_r;
-  logic      [  2*BEAT_W-1:0] acc_data_r;
-  logic      [ ACC_BYTES-1:0] acc_strb_r;
-  itb_addr_t                  acc_addr_r;
-  logic      [     POS_W-1:0] pos_r;
-  logic      [  2*BEAT_W-1:0] placed_data;
-  logic      [ ACC_BYTES-1:0] placed_strb;
-  logic      [  2*BEAT_W-1:0] merged_data;
-  logic      [ ACC_BYTES-1:0] merged_strb;
-  logic      [     POS_W-1:0] start_pos;
-  itb_addr_t                  start_addr;
-  logic      [       END_W:0] end_pos;
-  logic      [LANE_BYTES-1:0] lane_strb;
-  logic                       conv_marker;
-
-  assign conv_marker = conv_r.eoj || conv_r.fence;
-  assign asm_take   = conv_valid_r && queue_ready && !pend_r;
-  assign start_pos  = conv_r.row_start ? conv_r.addr[POS_W-1:0] : pos_r;
-  assign start_addr = conv_r.row_start ? {conv_r.addr[ADDR_W-1:POS_W], POS_W'(0)} : acc_addr_r;
-  assign end_pos    = (END_W + 1)'(start_pos) + (END_W + 1)'(conv_r.bytes);
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_strb[lane*PX_BYTES+:PX_BYTES] = {PX_BYTES{conv_r.keep[lane]}};
-    end
-    placed_data = (2 * BEAT_W)'(conv_r.data) << {start_pos, 3'b000};
-    placed_strb = ACC_BYTES'(lane_strb) << start_pos;
-    merged_data = placed_data | (conv_r.row_start ? '0 : acc_data_r);
-    merged_strb = placed_strb | (conv_r.row_start ? '0 : acc_strb_r);
-  end
-
-  always_comb begin
-    queue_push = 1'b0;
-    queue_in   = '0;
-    if (pend_r) begin
-      queue_push = 1'b1;
-      queue_in   = pend_beat_r;
-    end else if (conv_valid_r && conv_marker) begin
-      queue_push     = 1'b1;
-      queue_in.eoj   = conv_r.eoj;
-      queue_in.fence = conv_r.fence;
-      queue_in.meta  = conv_r.meta;
-      queue_in.addr  = conv_r.addr;
-    end else if (conv_valid_r && (conv_r.eol || end_pos >= (END_W + 1)'(BEAT_BYTES))) begin
-      queue_push        = 1'b1;
-      queue_in.row_last = conv_r.eol && end_pos <= (END_W + 1)'(BEAT_BYTES);
-      queue_in.meta     = conv_r.meta;
-      queue_in.addr     = start_addr;
-      queue_in.data     = merged_data[BEAT_W-1:0];
-      queue_in.strb     = merged_strb[BEAT_BYTES-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_r     <= 1'b0;
-      acc_strb_r <= '0;
-      pos_r      <= '0;
-    end else if (pend_r) begin
-      if (queue_ready) pend_r <= 1'b0;
-    end else if (asm_take && !conv_marker) begin
-      if (conv_r.eol) begin
-        pend_r     <= end_pos > (END_W + 1)'(BEAT_BYTES);
-        acc_strb_r <= '0;
-        pos_r      <= '0;
-      end else if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
-        acc_strb_r <= merged_strb >> BEAT_BYTES;
-        pos_r      <= POS_W'(end_pos - (END_W + 1)'(BEAT_BYTES));
+    if ((px_fire || flush_fire) && !issue_lead) begin
+      if (row_done) begin
+        x_r <= x_start_r;
+        y_r <= tile_r.yrev ? y_r - 1'b1 : y_r + 1'b1;
+        row_addr_r <= tile_r.yrev ? row_addr_r - ADDR_W'(tile_r.stride) :
+            row_addr_r + ADDR_W'(tile_r.stride);
+        if (row_r[0]) begin
+          row_addr1_r <= tile_r.yrev ? row_addr1_r - ADDR_W'(tile_r.stride1) :
+              row_addr1_r + ADDR_W'(tile_r.stride1);
+        end
       end else begin
-        acc_strb_r <= merged_strb;
-        pos_r      <= POS_W'(end_pos);
+        x_r <= x_r + COORD_W'(LANES);
       end
+    end
+
+    if (cmd_take && !cmd_marker) begin
+      logic lead;
+      logic [2:0] lead_bytes;
+      lead       = subsampled(cmd.fmt) && cmd.x0[0];
+      lead_bytes = (cmd.fmt == FMT_YUV422) ? 3'd2 : 3'd1;
+      tile_r      <= cmd;
+      lead_r      <= lead;
+      x_r         <= cmd.x0 + COORD_W'(lead);
+      x_start_r   <= cmd.x0 + COORD_W'(lead);
+      y_r         <= cmd.y0;
+      row_addr_r  <= cmd.addr + (lead ? ADDR_W'(lead_bytes) : '0);
+      row_addr1_r <= cmd.addr1 + (lead ? ADDR_W'(2) : '0);
+      if (!yuv(cmd.fmt)) mat_r <= (cmd.fmt == FMT_MONO8) ? preset(CSC_BT601_FULL) : identity();
+      else if (cmd.csc == CSC_CUSTOM) mat_r <= bank_mat_r[head_bank];
+      else mat_r <= preset(cmd.csc);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (asm_take && !conv_marker) begin
-      if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
-        acc_data_r <= merged_data >> BEAT_W;
-        acc_addr_r <= start_addr + ADDR_W'(BEAT_BYTES);
-      end else begin
-        acc_data_r <= merged_data;
-        acc_addr_r <= start_addr;
-      end
-      pend_beat_r.eoj      <= 1'b0;
-      pend_beat_r.fence    <= 1'b0;
-      pend_beat_r.row_last <= 1'b1;
-      pend_beat_r.meta     <= conv_r.meta;
-      pend_beat_r.addr     <= start_addr + ADDR_W'(BEAT_BYTES);
-      pend_beat_r.data     <= merged_data[2*BEAT_W-1:BEAT_W];
-      pend_beat_r.strb     <= merged_strb[ACC_BYTES-1:BEAT_BYTES];
-    end
-  end
+  // Conversion
+  logic                                  csc_valid;
+  itb_pack_ctl_t                         csc_ctl;
+  logic            [LANES-1:0][PX_W-1:0] csc_px;
+  logic                                  fmt_valid;
+  logic                                  fmt_lead;
+  itb_pack_bytes_t                       fmt_plane0;
+  logic                                  fmt_plane1_valid;
+  itb_pack_bytes_t                       fmt_plane1;
 
-  logic queue_valid;
-  logic queue_pop;
-  asm_t queue_head;
-
-  itb_fifo #(
-      .T    (asm_t),
-      .DEPTH(BEAT_QUEUE_DEPTH)
-  ) u_beat_fifo (
+  itb_pack_csc u_csc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(queue_push && queue_ready),
-      .o_ready(queue_ready),
-      .i_data (queue_in),
-      .o_valid(queue_valid),
-      .i_ready(queue_pop),
-      .o_data (queue_head),
-      .o_count(queue_count)
+      .i_valid(issue),
+      .i_ctl  (issue_ctl),
+      .i_mat  (mat_r),
+      .i_px   (issue_px),
+      .o_valid(csc_valid),
+      .o_ctl  (csc_ctl),
+      .o_px   (csc_px)
   );
 
-  // Burst stage: a beat is held until the next one shows whether its burst ends
-  logic       hold_valid_r;
-  asm_t       hold_r;
-  logic       out_valid_r;
-  itb_wbeat_t out_r;
-  logic       out_free;
-  logic       head_empty;
-  logic       hold_alone;
-  logic       release_hold;
-  logic       hold_last;
+  itb_pack_fmt u_fmt (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (csc_valid),
+      .i_ctl         (csc_ctl),
+      .i_px          (csc_px),
+      .o_valid       (fmt_valid),
+      .o_lead        (fmt_lead),
+      .o_plane0      (fmt_plane0),
+      .o_plane1_valid(fmt_plane1_valid),
+      .o_plane1      (fmt_plane1)
+  );
 
-  assign out_free = !out_valid_r || i_beat_ready;
-  assign head_empty = !queue_head.eoj && !queue_head.fence && queue_head.strb == '0;
-  assign hold_alone = hold_r.eoj || hold_r.fence || hold_r.row_last;
-  assign release_hold = hold_valid_r && out_free && (hold_alone || queue_valid);
-  assign queue_pop = queue_valid && (!hold_valid_r || release_hold);
-  // A 128-byte line holds four beats, so the line end also bounds the burst length
-  assign hold_last = hold_alone || (hold_r.addr[POS_W+:LINE_BEAT_W] == '1) || head_empty;
+  // Conversion FIFO sized to the credits; lead beats return theirs at once
+  logic                 conv_ready;
+  logic                 conv_valid;
+  conv_t                conv_in;
+  conv_t                conv_head;
+  logic  [CREDIT_W-1:0] conv_count;
+  logic                 plane0_ready;
+  logic                 plane1_ready;
+
+  assign conv_in   = '{plane0: fmt_plane0, plane1_valid: fmt_plane1_valid, plane1: fmt_plane1};
+  assign lead_drop = fmt_valid && fmt_lead;
+
+  itb_fifo #(
+      .T    (conv_t),
+      .DEPTH(CONV_DEPTH)
+  ) u_conv_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fmt_valid && !fmt_lead),
+      .o_ready(conv_ready),
+      .i_data (conv_in),
+      .o_valid(conv_valid),
+      .i_ready(conv_pop),
+      .o_data (conv_head),
+      .o_count(conv_count)
+  );
+
+  assign conv_pop = conv_valid && plane0_ready && (!conv_head.plane1_valid || plane1_ready);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_valid_r <= 1'b0;
-      out_valid_r  <= 1'b0;
-    end else begin
-      if (queue_pop) hold_valid_r <= !head_empty;
-      else if (release_hold) hold_valid_r <= 1'b0;
-
-      if (out_free) out_valid_r <= release_hold;
-    end
+    if (!i_rst_n) credit_r <= '0;
+    else credit_r <= credit_r + CREDIT_W'(issue) - CREDIT_W'(conv_pop) - CREDIT_W'(lead_drop);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (queue_pop) hold_r <= queue_head;
-    if (release_hold) begin
-      out_r.tag   <= hold_r.meta.tag;
-      out_r.eoj   <= hold_r.eoj;
-      out_r.fence <= hold_r.fence;
-      out_r.last  <= hold_last;
-      out_r.addr  <= hold_r.addr;
-      out_r.data  <= hold_r.data;
-      out_r.strb  <= hold_r.strb;
-      out_r.sid   <= hold_r.meta.sid;
-      out_r.prot  <= hold_r.meta.prot;
-      out_r.index <= hold_r.meta.index;
-    end
-  end
+  // Beat assembly per plane, then bursts
+  logic           asm0_valid;
+  logic           asm0_ready;
+  itb_pack_beat_t asm0_beat;
+  // Plane 0 never waits for its own drain
+  // verilator lint_off UNUSEDSIGNAL
+  logic           asm0_idle;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           asm1_valid;
+  logic           asm1_ready;
+  itb_pack_beat_t asm1_beat;
+  logic           asm1_idle;
 
-  assign o_beat_valid = out_valid_r;
-  assign o_beat = out_r;
+  itb_pack_beat #(
+      .PLANE(1'b0)
+  ) u_beat0 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(conv_valid && (!conv_head.plane1_valid || plane1_ready)),
+      .o_ready(plane0_ready),
+      .i_entry(conv_head.plane0),
+      .o_valid(asm0_valid),
+      .i_ready(asm0_ready),
+      .o_beat (asm0_beat),
+      .o_idle (asm0_idle)
+  );
+
+  itb_pack_beat #(
+      .PLANE(1'b1)
+  ) u_beat1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(conv_valid && conv_head.plane1_valid && plane0_ready),
+      .o_ready(plane1_ready),
+      .i_entry(conv_head.plane1),
+      .o_valid(asm1_valid),
+      .i_ready(asm1_ready),
+      .o_beat (asm1_beat),
+      .o_idle (asm1_idle)
+  );
+
+  itb_pack_burst u_burst (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_plane0_valid(asm0_valid),
+      .o_plane0_ready(asm0_ready),
+      .i_plane0      (asm0_beat),
+      .i_plane1_valid(asm1_valid),
+      .o_plane1_ready(asm1_ready),
+      .i_plane1      (asm1_beat),
+      .i_plane1_idle (asm1_idle),
+      .o_beat_valid  (o_beat_valid),
+      .i_beat_ready  (i_beat_ready),
+      .o_beat        (o_beat)
+  );
 
 `ifndef SYNTHESIS
-  logic out_marker;
-
-  assign out_marker = o_beat.eoj || o_beat.fence;
-
-  // Row in assembly
-  logic row_open_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) row_open_r <= 1'b0;
-    else if (asm_take && !conv_marker) row_open_r <= !conv_r.eol;
-  end
-
-  // Output burst tracking
-  logic            burst_open_r;
-  itb_addr_t       burst_next_r;
-  logic      [2:0] burst_beats_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      burst_open_r  <= 1'b0;
-      burst_beats_r <= '0;
-    end else if (o_beat_valid && i_beat_ready && !out_marker) begin
-      burst_open_r  <= !o_beat.last;
-      burst_next_r  <= o_beat.addr + ADDR_W'(BEAT_BYTES);
-      burst_beats_r <= o_beat.last ? '0 : burst_beats_r + 1'b1;
-    end
-  end
-
   function automatic logic allowed(itb_rect_t win, logic [CLIPS-1:0] clip_en,
                                    itb_rect_t [CLIPS-1:0] clip, itb_coord_t x, itb_coord_t y);
     logic any_clip;
@@ -451,60 +636,74 @@ module itb_pack
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_keep_check
     a_keep_inside :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) px_fire && keep[lane] |-> allowed(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !marker_fire && issue_ctl.keep[lane] |-> allowed(
         tile_r.win, tile_r.clip_en, tile_r.clip, x_r + COORD_W'(lane), y_r
     ));
   end
 
-  a_burst_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !out_marker && burst_open_r |-> o_beat.addr == burst_next_r);
-  a_burst_in_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !out_marker && burst_open_r |-> o_beat.addr[POS_W+:LINE_BEAT_W] != '0);
-  a_burst_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !out_marker && burst_beats_r == 3'(BURST_BEATS - 1) |-> o_beat.last);
-  a_eoj_after_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && out_marker |-> !burst_open_r);
-  a_marker_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && out_marker |-> o_beat.strb == '0 && o_beat.last && !(o_beat.eoj && o_beat.fence));
   // Markers in flight: each command marker leaves as exactly one beat
-  logic [2:0] markers_r;
+  // Bound: the conversion FIFO, both beat queues, the held beat and the output register
+  localparam int unsigned MARKERS_MAX = CONV_DEPTH + 6;
+  localparam int unsigned MARKERS_W = $clog2(MARKERS_MAX + 1);
+  logic [MARKERS_W-1:0] markers_r;
+  logic                 out_marker;
+
+  assign out_marker = o_beat.eoj || o_beat.fence;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) markers_r <= '0;
-    else markers_r <= markers_r + 3'(marker_fire) - 3'(o_beat_valid && i_beat_ready && out_marker);
+    else
+      markers_r <= markers_r + MARKERS_W'(marker_fire) -
+          MARKERS_W'(o_beat_valid && i_beat_ready && out_marker);
   end
 
   a_marker_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && out_marker |-> markers_r != '0 || marker_fire);
+      o_beat_valid && out_marker |-> markers_r != '0);
   a_marker_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) markers_r <= 3'd4);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) markers_r <= MARKERS_W'(MARKERS_MAX));
   a_marker_between_tiles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) marker_fire |-> !active_r && !px_fire);
-  a_beat_has_strobe :
+  a_credits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !out_marker |-> o_beat.strb != '0);
-  a_beat_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !out_marker |-> o_beat.addr[POS_W-1:0] == '0);
-  a_tile_starts_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      asm_take && conv_r.tile_start |-> !row_open_r && acc_strb_r == '0 && !pend_r);
-  a_row_starts_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      asm_take && !conv_marker |-> conv_r.row_start == !row_open_r);
+      credit_r >= conv_count && (!(fmt_valid && !fmt_lead) || conv_ready));
   a_beat_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      px_fire |-> i_px.n == (row_end ? 3'(left) : 3'(LANES)) && i_px.eol == row_end &&
-      i_px.eot == tile_end);
+      px_fire |-> i_px.n == (in_row_end ? 3'(in_left) : 3'(LANES)) && i_px.eol == in_row_end &&
+      i_px.eot == in_tile_end);
   a_tile_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_take && !cmd_marker |-> cmd.w != '0 && cmd.h != '0 && cmd.fmt == FMT_ARGB8888);
+      cmd_take && !cmd_marker |-> cmd.w != '0 && cmd.h != '0);
+  // Subsampled tiles start on a chroma pair or one column before it, with whole pairs of rows
+  a_tile_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && !cmd_marker && subsampled(
+      cmd.fmt
+  ) |-> cmd.w[0] == cmd.x0[0] &&
+      (cmd.fmt != FMT_YUV420_2P || (cmd.h[0] == 1'b0 && cmd.y0[0] == cmd.yrev)));
+  a_lead_only_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && !cmd_marker && subsampled(
+      cmd.fmt
+  ) && cmd.x0[0] |-> cmd.x0 >= cmd.win.x0);
+  a_table_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && needs_table(
+      cmd_marker, cmd.fmt, cmd.csc
+  ) |-> head_hit);
+  a_one_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treq_valid |-> !copy_busy_r);
+  a_treq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_treq_valid && !i_treq_ready |=> o_treq_valid && $stable(
+      o_treq
+  ));
+  a_tbeat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tbeat_valid |-> copy_busy_r && i_tbeat.kind == TBL_CSC && i_tbeat.index == '0 &&
+      i_tbeat.last);
+  // Nothing of a tile survives it: the next tile starts with an empty row walk
+  a_tile_starts_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_take && !cmd_marker |-> (!flush_r || flush_fire) && (!active_r || tile_done));
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
@@ -514,11 +713,6 @@ module itb_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid && !o_px_ready |=> i_px_valid && $stable(
       i_px
-  ));
-  a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
-      o_beat
   ));
 `endif
 
