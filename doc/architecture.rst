@@ -280,15 +280,63 @@ through that map combined with its own mode, and a slot is written only after
 it was read. The buffer has four banks skewed so that any four pixels of a row
 or of a column fall in different banks.
 
+Compositor
+----------
+
 itb_comp takes S from pipe 1 (or pipe 2 in paired mode), D from pipe 2 and the
 mask, and applies global and mask alpha, the 13 Porter-Duff rules with the
 1/255 estimate of the slides (section "Porter-Duff Compositing Engine"), ROP2,
-ROP3 with the brush, or fill. Division by alpha for straight output is a
-reciprocal table and a multiply. itb_pack converts RGB to YUV, downsamples
-chroma (keeping one chroma row for 4:2:0), reduces color with the 4x4 ordered
-dither, builds 256-bit beats and sets strobes only for pixels inside the
-window and the clip. Every stage holds at most one multiply, and adder trees
-are split across stages.
+ROP3 with the brush, or fill. It is a fixed 12-stage pipeline: premultiply,
+global alpha, mask alpha, factors, weighted operands, rounded sum and the
+reciprocal multiply for straight output, each multiply followed by its divide
+in the next stage. A beat is popped from every enabled input together and only
+against a credit for the 16-entry output FIFO, so the pipeline never stalls.
+
+The chained 8-bit roundings of the slides' formulation fall up to 4 LSB below
+the exact result, so we carry every component with 8 fraction bits (16 bits,
+0xFF00 for 1.0) from the premultiply to the Porter-Duff sum and round only
+there. That costs 16x8 multipliers for global and mask alpha and 16x16 for the
+factors. FILL and ROP3 use the same stages with unit factors. Each unit factor
+loses at most one unit of the wide value, which the final rounding removes, so
+a fill or an unscaled premultiplied SRC copy comes out exact. The remaining
+error is the one final rounding plus a few units of the wide value. Straight
+results are divided by the rounded 8-bit alpha, so at small alphas they can
+only be held to 1 LSB after multiplying back by alpha, which is how the NumPy
+check of ``make test`` judges them.
+
+Packer
+------
+
+itb_pack turns four composed pixels per clock into destination bytes. Every
+format goes through one 3x3 color conversion of five stages (input offsets,
+nine products, two adder stages, output offset and clamp). RGB formats load the
+identity, MONO8 the BT.601 luma row and YUV formats their CSCD preset or the
+custom block, which the packer copies from itb_desc's table store into one of
+two local banks tagged with queue and load number. A tile that needs a bank it
+does not hold waits at its start for the one-beat copy, and the copy for the
+next command overlaps the running tile.
+
+The format stage after the conversion filters chroma horizontally, reduces
+color with the 4x4 ordered dither and packs the bytes of both planes. The
+first row of each 4:2:0 chroma pair stores its filtered pairs in the pack
+chroma row RAM (64 x 64 b, two beats per word) and the second row averages
+them and emits the plane 1 bytes. For YUV422 and YUV420_2P every tile that
+does not start at the window's left edge carries one extra column on its left.
+The row walk shifts such a row by one pixel so that beats start on a chroma
+pair, sends the extra pixel first as a lead beat that only sets the filter's
+left neighbour, and ends the row with one more beat when the shift leaves
+pixels over. Because tiles of subsampled destinations start and end on whole
+pairs, nothing passes from one tile to the next, which the packer asserts.
+
+Each plane has its own beat assembler that places bytes at their offsets
+inside a two-beat window and emits aligned 32-byte beats. The burst stage
+merges the two planes, staying on one plane while it has beats, and cuts a
+burst at row ends, 128-byte lines, plane changes and beats without strobes.
+End-of-job and fence markers travel the whole pipeline in order and leave as
+single beats without strobes, a marker only after plane 1 has drained. The
+conversion runs against credits for a 12-entry FIFO, so it never stalls.
+Every stage holds at most one multiply, and adder trees are split across
+stages.
 
 Write path
 ==========
