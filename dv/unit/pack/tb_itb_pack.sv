@@ -500,6 +500,7 @@ module tb_itb_pack;
   endtask
 
   // Table store: one CSC beat per request, a few cycles later
+  int unsigned table_requests = 0;
   int unsigned table_delay;
   logic        table_busy;
   itb_queue_t  table_queue;
@@ -514,6 +515,12 @@ module tb_itb_pack;
       tbeat_valid  <= 1'b0;
       tinval_valid <= 1'b0;
       treq_ready   <= !table_busy && $urandom_range(1);
+      // Stray invalidations only cost the packer a new copy of the same table
+      if ($urandom_range(63) == 0) begin
+        tinval_valid <= 1'b1;
+        tinval_queue <= QUEUE_W'($urandom());
+      end
+      if (treq_valid && treq_ready) table_requests++;
       if (treq_valid && treq_ready && !table_busy) begin
         if (treq.kind != TBL_CSC) begin
           $display("ERROR: table request of kind %0d", treq.kind);
@@ -692,6 +699,38 @@ module tb_itb_pack;
       run_phase("mixed");
     end
 
+    // Reset in mid-traffic, then a fresh batch
+    for (int round = 0; round < 2; round++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        make_job(index, formats[$urandom_range(10)]);
+        index++;
+      end
+      repeat ($urandom_range(3000, 200)) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      cmd_q.delete();
+      px_q.delete();
+      marker_q.delete();
+      marker_eoj_q.delete();
+      marker_job_q.delete();
+      expect_mem.delete();
+      expect_job.delete();
+      write_count.delete();
+      actual_mem.delete();
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      for (int q = 0; q < QUEUES; q++) begin
+        make_job(index, formats[$urandom_range(10)]);
+        index++;
+      end
+      run_phase("after reset");
+    end
+
+    $display("%0d table copies", table_requests);
+    if (table_requests == 0) begin
+      $display("ERROR: no custom matrix was copied");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
