@@ -401,7 +401,12 @@ module tb_itb_pack;
     end
   endtask
 
+  // A job may sit right beside the previous one on the same surface
+  job_t last_job;
+  bit   have_last = 0;
+
   task automatic make_job(int unsigned index, itb_fmt_e fmt);
+    bit beside;
     job_t job;
     itb_argb_t image[][];
     int w;
@@ -434,10 +439,20 @@ module tb_itb_pack;
     job.wy0 = $urandom_range(20);
     if (pairs) job.wx0 &= ~1;
     if (fmt == FMT_YUV420_2P) job.wy0 &= ~1;
+    job.stride = ((job.wx0 + 2 * MAX_W) * bpp(fmt) + $urandom_range(100)) & ~(pairs ? 3 : 0);
+    job.stride1 = job.wx0 + 2 * MAX_W + 2 * $urandom_range(20);
+    beside = have_last && last_job.fmt == fmt && last_job.wx1 + w <= last_job.wx0 + 2 * MAX_W &&
+        $urandom_range(1) == 1;
+    if (beside) begin
+      job.base = last_job.base;
+      job.base1 = last_job.base1;
+      job.stride = last_job.stride;
+      job.stride1 = last_job.stride1;
+      job.wx0 = last_job.wx1;
+      job.wy0 = last_job.wy0;
+    end
     job.wx1 = job.wx0 + w;
     job.wy1 = job.wy0 + h;
-    job.stride = (job.wx1 * bpp(fmt) + $urandom_range(100)) & ~(pairs ? 3 : 0);
-    job.stride1 = job.wx1 + 2 * $urandom_range(20);
     job.clip_en = ($urandom_range(2) == 0) ? 4'($urandom()) : 4'h0;
     for (int k = 0; k < 4; k++) begin
       int cx0, cy0, cx1, cy1;
@@ -497,6 +512,8 @@ module tb_itb_pack;
     job_tag[index] = job.tag;
     model_job(job, image);
     send_job(job, image);
+    last_job  = job;
+    have_last = !beside;
   endtask
 
   // Table store: one CSC beat per request, a few cycles later
