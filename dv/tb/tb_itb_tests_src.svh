@@ -687,6 +687,7 @@
       d.dst = with_rect(surface(256, 64, SWZ_ARGB, 0), 0, 0, 256, 64);
       d.csc1 = yuv ? 4'(CSC_BT601_LIMIT) : 4'(CSC_NONE);
       d.src1.premul = 1;
+      d.fence_waive = 1;
       return d;
     endfunction
 
@@ -704,11 +705,18 @@
       fork
         watch_write_gap();
         begin
-          fork
+          if (video && ui) begin
+            fork
+              run_jobs(2, first);
+              run_jobs(7, second);
+            join_any
+            watching = 0;
+            wait fork;
+          end else begin
             if (video) run_jobs(2, first);
             if (ui) run_jobs(7, second);
-          join
-          watching = 0;
+            watching = 0;
+          end
         end
       join
       gap = write_gap;
@@ -718,6 +726,7 @@
 
     // A 4:2:0 queue and an ARGB8888 queue taking turns must not drain a pipe at each switch.
     // A drain would show as a gap in the writes of at least one read latency (200 cycles).
+    // The jobs waive the fence, and the gap is taken only while both queues have work.
     task automatic test_perf_alternate_420();
       longint unsigned gap_video;
       longint unsigned gap_ui;
@@ -728,8 +737,8 @@
       tb_mem_cfg::no_backpressure(200);
       setup(2, 3);
       setup(7, 3);
-      run_gap("4:2:0 alone", 6, 1, 0, gap_video, rate_video);
       run_gap("ARGB8888 alone", 6, 0, 1, gap_ui, rate_ui);
+      run_gap("4:2:0 alone", 6, 1, 0, gap_video, rate_video);
       run_gap("alternating", 10, 1, 1, gap_both, rate_both);
       $display("PERF alternate_420_argb_rate %0.2f px/clk (alone %0.2f and %0.2f)", rate_both, rate_video,
                rate_ui);
