@@ -140,6 +140,15 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   `overlap_beside_copy` and `model_overlap` fail).
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
+- The source-side tests of formats, CSC, polyphase and table loads
+  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
+  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
+  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
+  `src_illegal`, `src_random`) and `perf_rotate_420`,
+  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
+  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
+  area only. `src_illegal` gets every rejection right and stops at its legal
+  polyphase job.
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
