@@ -254,6 +254,15 @@ def describe(job):
 
 
 def job_kind(job):
+    """Kind of check of a job. Jobs of the model-only test judge the reference model
+    itself and get kinds of their own."""
+    kind = engine_kind(job)
+    if job.fields.get("test") == "src_model_cross":
+        return kind + "_reference"
+    return kind
+
+
+def engine_kind(job):
     if job.op == model.FILL:
         return "fill"
     if job.repeat:
@@ -311,7 +320,8 @@ def check_job(path, results, yuv_jobs, yuv_checked):
             ok, detail = check_ffmpeg_yuv(job, raw, written)
         except (OSError, RuntimeError) as error:
             ok, detail = False, f"ffmpeg failed: {error}"
-        results.report(ok, f"ffmpeg-yuv {name}", detail, "yuv")
+        results.report(ok, f"ffmpeg-yuv {name}", detail,
+                       "yuv_reference" if job.fields.get("test") == "src_model_cross" else "yuv")
         yuv_checked.append(name)
 
 
