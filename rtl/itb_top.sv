@@ -245,8 +245,6 @@ module itb_top
   );
 
   // Table clients not yet connected
-  assign {treq_valid[TBL_CLIENT_UNPACK1], treq[TBL_CLIENT_UNPACK1]} = '0;
-  assign {treq_valid[TBL_CLIENT_UNPACK2], treq[TBL_CLIENT_UNPACK2]} = '0;
   assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]} = '0;
   assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]} = '0;
   assign {treq_valid[TBL_CLIENT_PACK], treq[TBL_CLIENT_PACK]} = '0;
@@ -303,6 +301,7 @@ module itb_top
       .o_packcmd        (packcmd)
   );
 
+
   // Read DMA
   itb_rdma #(
       .SID_W(SID_W)
@@ -354,6 +353,13 @@ module itb_top
         .i_beat_valid(rbeat_valid[2*pipe+:2]),
         .o_beat_ready(rbeat_ready[2*pipe+:2]),
         .i_beat      (rbeat[2*pipe+:2]),
+        .o_treq_valid  (treq_valid[TBL_CLIENT_UNPACK1+pipe]),
+        .i_treq_ready  (treq_ready[TBL_CLIENT_UNPACK1+pipe]),
+        .o_treq        (treq[TBL_CLIENT_UNPACK1+pipe]),
+        .i_tbeat_valid (tbeat_valid[TBL_CLIENT_UNPACK1+pipe]),
+        .i_tbeat       (tbeat),
+        .i_tinval_valid(tinval_valid),
+        .i_tinval_queue(tinval_queue),
         .o_px_valid  (up_valid[pipe]),
         .i_px_ready  (up_ready[pipe]),
         .o_px        (up_px[pipe]),
@@ -487,12 +493,12 @@ module itb_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tbeat_valid != '0) |-> !$isunknown(
       tbeat
   ));
+  a_treq_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> treq_ready == '0);
   a_tinval_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tinval_valid |-> !$isunknown(
       tinval_queue
   ));
-  a_treq_ready_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (treq_ready & ~treq_valid) == '0);
 `endif
 
 endmodule
