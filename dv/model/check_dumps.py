@@ -242,6 +242,174 @@ def check_ffmpeg_yuv(job, raw, written):
                   f"ffmpeg over {int(written.sum())} in-gamut pixels")
 
 
+def ffmpeg_rgb_to_yuv(rgb, code):
+    """(h, w, 3) R, G, B bytes to (h, w, 3) Y, U, V through ffmpeg's matrix and range."""
+    height, width = rgb.shape[:2]
+    scale = (f"scale=out_color_matrix={YUV_MATRICES[code]}:out_range={'full' if code % 2 else 'limited'}"
+             ":flags=accurate_rnd+full_chroma_int+bitexact,format=yuv444p")
+    command = ["ffmpeg", "-v", "error", "-nostdin", "-f", "rawvideo", "-pix_fmt", "rgb24",
+               "-s", f"{width}x{height}", "-i", "-", "-vf", scale, "-f", "rawvideo", "-pix_fmt", "yuv444p", "-"]
+    run = subprocess.run(command, input=rgb.astype(np.uint8).tobytes(), capture_output=True, check=False)
+    if run.returncode != 0:
+        raise RuntimeError(run.stderr.decode(errors="replace").strip())
+    data = np.frombuffer(run.stdout, dtype=np.uint8)
+    if data.size != width * height * 3:
+        raise RuntimeError(f"ffmpeg returned {data.size} bytes for {width}x{height}")
+    return np.moveaxis(data.reshape(3, height, width), 0, -1).astype(np.float64)
+
+
+class Packed:
+    """Stored components of a destination other than ARGB8888, decoded from the region."""
+
+    def __init__(self, job):
+        d = job.dst
+        self.job = job
+        self.ys, self.xs = np.meshgrid(np.minimum(d.y + np.arange(d.h), d.height - 1),
+                                       np.minimum(d.x + np.arange(d.w), d.width - 1), indexing="ij")
+        wx0, wy0, wx1, wy1 = job.window()
+        self.window = (slice(0, max(wy1 - wy0, 0)), slice(0, max(wx1 - wx0, 0)))
+
+    def bytes_at(self, address, count):
+        return self.job.after[(address - self.job.region_lo)[..., None] + np.arange(count)].astype(np.int64)
+
+    def plane0(self, count):
+        d = self.job.dst
+        return self.bytes_at(d.base + self.ys * d.stride + self.xs * d.bpp, count)
+
+
+def interval_error(stored, bits, want, threshold):
+    """Distance of want from the 8-bit values a component kept to bits can stand for."""
+    k = 8 - bits
+    lo = np.maximum((stored << k) - threshold, 0)
+    hi = np.where(stored == (1 << bits) - 1, 255, lo + (1 << k) - 1)
+    return np.maximum(np.maximum(lo - want, want - hi), 0.0)
+
+
+def check_packed(job, expected, written):
+    """Every stored component of the written pixels against the model. A reduced component must
+    lie within the tolerance of the interval its stored value stands for, after the dither
+    threshold. YUV values are judged within 2 codes, and a straight destination widens each
+    limit by the rounding of the premultiplied value magnified by 255 / alpha."""
+    d = job.dst
+    if expected.argb is None:
+        raise model.NotModelled("scaled ROP onto a packed destination")
+    packed = Packed(job)
+    want = expected.argb
+    straight = job.op == model.BLEND and not d.premult
+    slack = expected.tolerance + 0.5 + (127.5 / np.maximum(want[..., 0], 1.0) if straight else 0.0)
+    errors = []
+
+    if d.fmt in (model.RGB888, model.A8, model.MONO8):
+        raw = packed.plane0(d.bpp)
+        if d.fmt == model.RGB888:
+            for c, at in ((1, 2), (2, 1), (3, 0)):
+                errors.append(("RGB"[c - 1], np.abs(raw[..., at] - want[..., c]) - slack, written))
+        elif d.fmt == model.A8:
+            errors.append(("A", np.abs(raw[..., 0] - want[..., 0]) - slack, written))
+        else:
+            gray = 0.299 * want[..., 1] + 0.587 * want[..., 2] + 0.114 * want[..., 3]
+            errors.append(("gray", np.abs(raw[..., 0] - gray) - (slack + 1.0), written))
+    elif d.fmt in model.KEPT_BITS:
+        raw = packed.plane0(2)
+        word = raw[..., 0] | (raw[..., 1] << 8)
+        shift = 16
+        for c, bits in enumerate(model.KEPT_BITS[d.fmt]):
+            if bits == 0:
+                continue
+            shift -= bits
+            stored = (word >> shift) & ((1 << bits) - 1)
+            threshold = 0
+            if job.dither and c > 0:
+                threshold = model.DITHER[packed.ys & 3, packed.xs & 3] >> (4 - (8 - bits))
+            errors.append(("ARGB"[c], interval_error(stored, bits, want[..., c], threshold) - slack, written))
+    elif d.fmt in model.YUV_FORMATS:
+        yuv = model.rgb_to_yuv(want[..., 1:], job.csc[2], job)
+        limit = slack + 1.5
+        if d.fmt == model.YUV444:
+            ayuv = model.argb_from_swizzle(packed.plane0(4), d.swizzle)
+            errors.append(("A", np.abs(ayuv[..., 0] - want[..., 0]) - slack, written))
+            for c in range(3):
+                errors.append(("YUV"[c], np.abs(ayuv[..., c + 1] - yuv[..., c]) - limit, written))
+        else:
+            rows, cols = packed.window
+            yuv, limit, written = yuv[rows, cols], np.broadcast_to(limit, want.shape[:2])[rows, cols], written[rows, cols]
+            ys, xs = packed.ys[rows, cols], packed.xs[rows, cols]
+            chroma_want = model.subsample(yuv[..., 1:], d.fmt == model.YUV420_2P)
+            if d.fmt == model.YUV422:
+                words = model.argb_from_swizzle(packed.bytes_at(d.base + ys * d.stride + (xs >> 1) * 4, 4), d.swizzle)
+                luma = np.where(xs % 2 == 0, words[..., 0], words[..., 2])
+                chroma = words[:, 0::2][..., [1, 3]]
+                pair_written = written[:, 0::2]
+            else:
+                luma = packed.bytes_at(d.base + ys * d.stride + xs, 1)[..., 0]
+                data = model.chroma_rows(d, job)
+                chroma = data[:chroma_want.shape[0], :chroma_want.shape[1]]
+                pair_written = written[0::2, 0::2]
+            errors.append(("Y", np.abs(luma - yuv[..., 0]) - limit, written))
+            chroma_limit = limit[:pair_written.shape[0] * (2 if d.fmt == model.YUV420_2P else 1):
+                                 (2 if d.fmt == model.YUV420_2P else 1), 0::2][:pair_written.shape[0]]
+            for c in range(2):
+                errors.append(("UV"[c], np.abs(chroma[..., c] - chroma_want[..., c]) - chroma_limit, pair_written))
+    else:
+        raise model.NotModelled(f"destination format {d.fmt}")
+
+    worst = -np.inf
+    for name, excess, mask in errors:
+        bad = (excess > 0) & mask
+        if bad.any():
+            y, x = np.argwhere(bad)[0]
+            return False, (f"{int(bad.sum())} {name} values off, first at row {y} column {x} of the "
+                           f"{'window pairs' if name in ('U', 'V') and d.fmt != model.YUV444 else 'rect'}, "
+                           f"{float(excess[y, x]):.2f} past its limit")
+        if mask.any():
+            worst = max(worst, float(np.max(np.where(mask, excess, -np.inf))))
+    return True, (f"format {d.fmt}{' dithered' if job.dither else ''}, every component within its limit "
+                  f"(closest {-worst:.2f} inside)")
+
+
+def yuv_dst_eligible(job):
+    return job.dst.fmt in model.YUV_FORMATS and job.csc[2] in YUV_MATRICES
+
+
+def check_ffmpeg_yuv_dst(job, expected, written):
+    """The model's exact RGB through ffmpeg's RGB-to-YUV, subsampled as specified, against the
+    stored Y, U and V within 2 codes."""
+    d = job.dst
+    packed = Packed(job)
+    rows, cols = packed.window
+    rgb = np.clip(np.floor(expected.argb[rows, cols, 1:] + 0.5), 0, 255)
+    yuv = ffmpeg_rgb_to_yuv(rgb, job.csc[2])
+    written = written[rows, cols]
+    ys, xs = packed.ys[rows, cols], packed.xs[rows, cols]
+    if d.fmt == model.YUV444:
+        got = model.argb_from_swizzle(packed.bytes_at(d.base + ys * d.stride + xs * 4, 4), d.swizzle)[..., 1:]
+        error = np.abs(got - yuv).max(axis=-1)
+        judged = written
+    else:
+        chroma = model.subsample(yuv[..., 1:], d.fmt == model.YUV420_2P)
+        if d.fmt == model.YUV422:
+            words = model.argb_from_swizzle(packed.bytes_at(d.base + ys * d.stride + (xs >> 1) * 4, 4), d.swizzle)
+            luma = np.where(xs % 2 == 0, words[..., 0], words[..., 2])
+            got_chroma = words[:, 0::2][..., [1, 3]]
+            pair_written = written[:, 0::2]
+        else:
+            luma = packed.bytes_at(d.base + ys * d.stride + xs, 1)[..., 0]
+            got_chroma = model.chroma_rows(d, job)[:chroma.shape[0], :chroma.shape[1]]
+            pair_written = written[0::2, 0::2]
+        error = np.abs(luma - yuv[..., 0])
+        chroma_error = np.abs(got_chroma - chroma).max(axis=-1)
+        if (chroma_error[pair_written] > 2.5).any():
+            y, x = np.argwhere((chroma_error > 2.5) & pair_written)[0]
+            return False, f"chroma pair {x} of row {y} is {chroma_error[y, x]:.2f} codes from ffmpeg"
+        judged = written
+    bad = (error > 2.5) & judged
+    if bad.any():
+        y, x = np.argwhere(bad)[0]
+        return False, f"{int(bad.sum())} pixels more than 2 codes from ffmpeg, first at ({d.x + x},{d.y + y})"
+    return True, (f"{YUV_MATRICES[job.csc[2]]} {'full' if job.csc[2] % 2 else 'limited'} range within 2 codes "
+                  f"of ffmpeg over {int(judged.sum())} pixels")
+
+
 def describe(job):
     kinds = {model.FILL: "fill", model.BLEND: f"blend rule {job.rule}", model.ROP: f"rop 0x{job.rop3:02x}"}
     text = f"{kinds.get(job.op, job.op)} mode {job.mode} {job.dst.w}x{job.dst.h}"
@@ -273,6 +441,30 @@ def job_kind(job):
     return "scaling" if job.scaled(1) and not job.src1.solid else "copy"
 
 
+def check_packed_job(job, name, results, yuv_checked):
+    """Jobs onto any destination format other than ARGB8888."""
+    written = model.window_mask(job)
+    label = describe(job)
+    expected = None
+    try:
+        expected = model.compute(job)
+        ok, detail = check_packed(job, expected, written)
+    except model.NotModelled as error:
+        ok, detail = False, f"not modelled: {error}"
+    results.report(ok, f"numpy {name}", f"({label}) {detail}", "dst_formats")
+
+    ok, detail = check_window(job, written)
+    results.report(ok, f"window {name}", detail)
+
+    if expected is not None and expected.argb is not None and yuv_dst_eligible(job) and written.any():
+        try:
+            ok, detail = check_ffmpeg_yuv_dst(job, expected, written)
+        except (OSError, RuntimeError) as error:
+            ok, detail = False, f"ffmpeg failed: {error}"
+        results.report(ok, f"ffmpeg-yuv {name}", detail, "yuv")
+        yuv_checked.append(name)
+
+
 def check_job(path, results, yuv_jobs, yuv_checked):
     name = os.path.basename(path.rstrip("/"))
     try:
@@ -283,7 +475,7 @@ def check_job(path, results, yuv_jobs, yuv_checked):
     if job.uses_yuv():
         yuv_jobs.append(name)
     if job.dst.fmt != model.ARGB8888:
-        results.report(False, f"numpy {name}", f"destination format {job.dst.fmt} is not compared")
+        check_packed_job(job, name, results, yuv_checked)
         return
     actual, raw, other = actual_pixels(job)
     written = model.window_mask(job) & ~other

@@ -567,8 +567,6 @@ def mask_values(job, region):
 
 def compute_image(job, region):
     width, height = job.dst.w, job.dst.h
-    if job.dst.fmt != ARGB8888 and job.dst.fmt in YUV_FORMATS:
-        raise NotModelled("YUV destination (not built)")
     if job.op == FILL:
         return Expected(np.broadcast_to(solid_color(job.fill), (height, width, 4)).copy(), 0)
     v, u = map_mode(job.mode, width, height)
@@ -719,3 +717,43 @@ def compute(job):
                     at = d.base + (d.y + y) * d.stride + (d.x + x) * 4 - job.region_lo
                     region[at:at + 4] = words[y, x]
     return result
+
+
+# Destination formats
+
+DITHER = np.array([[0, 8, 2, 10], [12, 4, 14, 6], [3, 11, 1, 9], [15, 7, 13, 5]])
+
+# Bits kept of A, R, G, B in the reduced formats
+KEPT_BITS = {RGB565: (0, 5, 6, 5), ARGB1555: (1, 5, 5, 5), ARGB4444: (4, 4, 4, 4)}
+
+
+def rgb_to_yuv(rgb, code, job):
+    """(..., 3) R, G, B to (..., 3) Y, U, V in 0..255, unrounded."""
+    r, g, b = rgb[..., 0], rgb[..., 1], rgb[..., 2]
+    if code == 0:
+        return np.stack([g, b, r], axis=-1)
+    if code == 7:
+        if job.tables is None:
+            raise NotModelled("custom destination CSC without a loaded table")
+        t = job.tables
+        yuv = np.einsum("ij,...j->...i", t.matrix, rgb - t.offset_in) + t.offset_out
+        return np.clip(yuv, 0.0, 255.0)
+    if code not in (1, 2, 3, 4, 5, 6):
+        raise NotModelled(f"destination CSC code {code}")
+    kr, kb = KR_KB[code - 1 + (code % 2)]
+    luma = kr * r + (1.0 - kr - kb) * g + kb * b
+    cb = (b - luma) / (2.0 * (1.0 - kb))
+    cr = (r - luma) / (2.0 * (1.0 - kr))
+    if code % 2 == 0:
+        luma, cb, cr = luma * 219.0 / 255.0 + 16.0, cb * 224.0 / 255.0, cr * 224.0 / 255.0
+    return np.clip(np.stack([luma, cb + 128.0, cr + 128.0], axis=-1), 0.0, 255.0)
+
+
+def subsample(chroma, vertical):
+    """Chroma (h, w, 2) of the window to one value per pair (h, w/2, 2), or per quad with vertical.
+    Column 0 is the left edge of the window, where the left neighbour repeats."""
+    before = np.concatenate([chroma[:, :1], chroma[:, 1:-1:2]], axis=1)
+    pairs = (before + 2.0 * chroma[:, 0::2] + chroma[:, 1::2]) / 4.0
+    if vertical:
+        pairs = (pairs[0::2] + pairs[1::2]) / 2.0
+    return pairs

@@ -126,6 +126,8 @@ package tb_itb_dump_pkg;
       int fd;
       bit [7:0] after[];
       bit [7:0] flags[];
+      int x1;
+      int y1;
 
       path = $sformatf("%s/%s_%0d_%0d", dir, test, seed, serial);
       void'($system({"mkdir -p ", path}));
@@ -159,8 +161,15 @@ package tb_itb_dump_pkg;
       put_surface(fd, "mask", d.mask);
       put_surface(fd, "dst", d.dst);
 
-      // Surface bytes read by the job
+      // Chroma plane of a two-plane destination as the job left it
       tag = $sformatf("%0d_", serial);
+      x1 = (d.dst.x + d.dst.w < d.dst.width) ? d.dst.x + d.dst.w : d.dst.width;
+      y1 = (d.dst.y + d.dst.h < d.dst.height) ? d.dst.y + d.dst.h : d.dst.height;
+      if (d.dst.fmt == FMT_YUV420_2P && x1 > d.dst.x && y1 > d.dst.y)
+        take({tag, "dst_p1"}, d.dst.base1, d.dst.stride1, d.dst.y >> 1, ((y1 - 1) >> 1) - (d.dst.y >> 1) + 1,
+             64'(d.dst.x >> 1) * 2, 64'((x1 - 1) >> 1) * 2 + 2);
+
+      // Surface bytes read by the job
       foreach (taken[key])
         if (key.len() > tag.len() && key.substr(0, tag.len() - 1) == tag) begin
           name = key.substr(tag.len(), key.len() - 1);

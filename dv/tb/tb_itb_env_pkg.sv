@@ -838,6 +838,7 @@ package tb_itb_env_pkg;
       d.pack(words);
       for (int i = 0; i < DESC_WORDS; i++) tb_memory::wr32(job.slot + 64'(i * 4), words[i]);
       tb_scoreboard::add(job);
+      if ($test$plusargs("VERBOSE")) tb_scoreboard::describe_job(job);
       s.open.push_back(job);
       s.tail = (s.tail + 1) % s.ring_size();
       return job;

@@ -511,18 +511,18 @@ package tb_itb_ref_pkg;
                                     output int unsigned fs, output int unsigned fd);
       case (rule)
         PD_CLEAR: begin fs = 0; fd = 0; end
-        PD_SRC: begin fs = 255; fd = 0; end
-        PD_DST: begin fs = 0; fd = 255; end
-        PD_SRC_OVER: begin fs = 255; fd = 255 - as; end
-        PD_DST_OVER: begin fs = 255 - ad; fd = 255; end
+        PD_SRC: begin fs = 'hFF00; fd = 0; end
+        PD_DST: begin fs = 0; fd = 'hFF00; end
+        PD_SRC_OVER: begin fs = 'hFF00; fd = 'hFF00 - as; end
+        PD_DST_OVER: begin fs = 'hFF00 - ad; fd = 'hFF00; end
         PD_SRC_IN: begin fs = ad; fd = 0; end
         PD_DST_IN: begin fs = 0; fd = as; end
-        PD_SRC_OUT: begin fs = 255 - ad; fd = 0; end
-        PD_DST_OUT: begin fs = 0; fd = 255 - as; end
-        PD_SRC_ATOP: begin fs = ad; fd = 255 - as; end
-        PD_DST_ATOP: begin fs = 255 - ad; fd = as; end
-        PD_XOR: begin fs = 255 - ad; fd = 255 - as; end
-        PD_PLUS: begin fs = 255; fd = 255; end
+        PD_SRC_OUT: begin fs = 'hFF00 - ad; fd = 0; end
+        PD_DST_OUT: begin fs = 0; fd = 'hFF00 - as; end
+        PD_SRC_ATOP: begin fs = ad; fd = 'hFF00 - as; end
+        PD_DST_ATOP: begin fs = 'hFF00 - ad; fd = as; end
+        PD_XOR: begin fs = 'hFF00 - ad; fd = 'hFF00 - as; end
+        PD_PLUS: begin fs = 'hFF00; fd = 'hFF00; end
         default: begin
           unsupported($sformatf("Porter-Duff rule %0d", rule));
           fs = 0;
@@ -535,16 +535,28 @@ package tb_itb_ref_pkg;
                                      bit d_premul, int unsigned m);
       int unsigned fs;
       int unsigned fd;
+      int unsigned ws[4];
+      int unsigned wd[4];
       bit [31:0] o;
       int unsigned a;
 
-      if (!s_premul) s = premultiply(s);
-      if (!d_premul) dp = premultiply(dp);
-      s = scale_all(s, d.galpha);
-      if (d.mask_en) s = scale_all(s, m);
-      pd_factors(d.rule, s[31:24], dp[31:24], fs, fd);
-      for (int c = 0; c < 4; c++)
-        o[c*8+:8] = 8'(sat255(div255(s[c*8+:8] * fs) + div255(dp[c*8+:8] * fd)));
+      for (int c = 0; c < 4; c++) begin
+        ws[c] = s[c*8+:8] << 8;
+        wd[c] = dp[c*8+:8] << 8;
+      end
+      if (!s_premul) for (int c = 0; c < 3; c++) ws[c] = div255((s[c*8+:8] * s[31:24]) << 8);
+      if (!d_premul) for (int c = 0; c < 3; c++) wd[c] = div255((dp[c*8+:8] * dp[31:24]) << 8);
+      for (int c = 0; c < 4; c++) ws[c] = div255(ws[c] * d.galpha);
+      if (!d.mask_en) m = 255;
+      for (int c = 0; c < 4; c++) ws[c] = div255(ws[c] * m);
+      pd_factors(d.rule, ws[3], wd[3], fs, fd);
+      for (int c = 0; c < 4; c++) begin
+        longint unsigned ts;
+        longint unsigned td;
+        ts = (longint'(ws[c]) * fs) >> 8;
+        td = (longint'(wd[c]) * fd) >> 8;
+        o[c*8+:8] = 8'(sat255((div255(int'(ts)) + div255(int'(td)) + 128) >> 8));
+      end
       if (!d.dst.premul) begin
         a = o[31:24];
         for (int c = 0; c < 3; c++)
@@ -805,17 +817,10 @@ package tb_itb_ref_pkg;
     static function int unsigned mask_alpha(tb_desc d, int x, int y);
       int mx;
       int my;
-      longint unsigned bit_addr;
-      bit [7:0] byte_value;
       if (d.mask.solid) return d.mask.base[31:24];
       mx = d.mask.x + ((x > d.mask.w - 1) ? d.mask.w - 1 : x);
       my = d.mask.y + ((y > d.mask.h - 1) ? d.mask.h - 1 : y);
-      if (d.mask.fmt == FMT_A1) begin
-        bit_addr = 8 * (d.mask.base + 64'(my) * 64'(d.mask.stride)) + 64'(mx);
-        byte_value = mem8(bit_addr >> 3);
-        return byte_value[7-int'(bit_addr%8)] ? 255 : 0;
-      end
-      return fetch(d.mask, mx, my) >> 24;
+      return fetch(d.mask, mx, my, d) >> 24;
     endfunction
 
     // Destination packing
@@ -842,36 +847,6 @@ package tb_itb_ref_pkg;
       return raised >> k;
     endfunction
 
-    // RGB-to-YUV matrix, input and output offsets of the CSCD selection
-    static function void dst_matrix(tb_desc d, output int m[9], output int p[3], output int q[3]);
-      p = '{0, 0, 0};
-      q = '{0, 128, 128};
-      case (d.cscd)
-        1: m = '{2449, 4809, 934, -1382, -2714, 4096, 4096, -3430, -666};
-        2: m = '{2104, 4130, 802, -1214, -2384, 3598, 3598, -3013, -585};
-        3: m = '{1742, 5859, 591, -939, -3157, 4096, 4096, -3720, -376};
-        4: m = '{1496, 5032, 508, -824, -2774, 3598, 3598, -3268, -330};
-        5: m = '{2152, 5554, 486, -1144, -2952, 4096, 4096, -3767, -329};
-        6: m = '{1848, 4770, 417, -1005, -2593, 3598, 3598, -3309, -289};
-        7: begin
-          // Tables stay with the queue, so only a job that loads them is modelled
-          if (!d.load_coef) unsupported("custom destination CSC without a table load in the job");
-          for (int i = 0; i < 9; i++)
-            m[i] = int'($signed({mem8(d.table_addr + 64'h0A01 + 64'(2 * i)), mem8(d.table_addr + 64'h0A00 + 64'(2 * i))}));
-          for (int i = 0; i < 3; i++) begin
-            p[i] = int'($signed({mem8(d.table_addr + 64'h0A13 + 64'(2 * i)), mem8(d.table_addr + 64'h0A12 + 64'(2 * i))}));
-            q[i] = int'($signed({mem8(d.table_addr + 64'h0A19 + 64'(2 * i)), mem8(d.table_addr + 64'h0A18 + 64'(2 * i))}));
-          end
-          return;
-        end
-        default: begin
-          m = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
-          if (d.cscd != 0) unsupported($sformatf("destination CSC %0d", d.cscd));
-        end
-      endcase
-      if (d.cscd == 2 || d.cscd == 4 || d.cscd == 6) q[0] = 16;
-    endfunction
-
     // ARGB to {A, Y, U, V}. NONE maps G to Y, B to U and R to V.
     static function bit [31:0] to_yuv(tb_desc d, bit [31:0] argb);
       int m[9];
@@ -882,7 +857,7 @@ package tb_itb_ref_pkg;
       int value;
       bit [31:0] o;
       if (d.cscd == 0) return {argb[31:24], argb[15:8], argb[7:0], argb[23:16]};
-      dst_matrix(d, m, p, q);
+      csc_params(d, d.cscd, 1'b0, m, p, q);
       in = '{int'(argb[23:16]), int'(argb[15:8]), int'(argb[7:0])};
       o[31:24] = argb[31:24];
       for (int i = 0; i < 3; i++) begin

@@ -484,6 +484,72 @@
         tb_run::fail($sformatf("write traffic stopped for %0d cycles at a queue switch inside both jobs", worst));
     endtask
 
+    // The reference model alone over every destination format, with each expected result
+    // stored as if the engine had written it. With +DUMP_DIR the jobs are dumped for the
+    // NumPy model and ffmpeg, which check the destination side without any RTL.
+    task automatic test_dst_model_cross();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t dst;
+      tb_tables state;
+      bit [7:0] bytes[longint unsigned];
+      bit [7:0] snapshot[];
+      bit no_other[];
+      longint unsigned lo;
+      longint unsigned hi;
+      longint unsigned tables;
+      int formats[9];
+      int w;
+      int h;
+      formats = '{FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_MONO8, FMT_YUV444, FMT_YUV422,
+                  FMT_YUV420_2P};
+      tables = custom_tables();
+      foreach (formats[f]) begin
+        for (int variant = 0; variant < 8; variant++) begin
+          w = 2 * int'(tb_rng::range(2, 20));
+          h = 2 * int'(tb_rng::range(1, 8));
+          dst = dst_surface(formats[f], w + 2 * int'(tb_rng::range(0, 3)), h + 2 * int'(tb_rng::range(0, 2)),
+                            any_swizzle());
+          dst = with_rect(dst, 2 * int'(tb_rng::range(0, (dst.width - w) / 2)),
+                          2 * int'(tb_rng::range(0, (dst.height - h) / 2)), w, h);
+          d = dst_job(variant, dst);
+          d.dither = variant[0];
+          d.cscd = 4'(variant);
+          if (variant == 7) begin
+            d.load_coef = 1;
+            d.table_addr = tables;
+          end
+          if (variant == 6 && w > 4) d.set_clip(0, dst.x + 2, dst.y, dst.x + w - 2, dst.y + h);
+          list.push_back(d);
+        end
+      end
+
+      state = new();
+      foreach (list[i]) begin
+        d = list[i];
+        if (d.load_clut || d.load_coef) state = state.loaded(d.table_addr, d.load_clut, d.load_coef);
+        d.tables = state;
+        tb_ref::not_modelled = "";
+        if (tb_itb_dump_pkg::tb_dump::active()) tb_itb_dump_pkg::tb_dump::capture(6000 + i, d);
+        tb_ref::dst_bytes(d, 1, bytes);
+        if (tb_ref::not_modelled != "") begin
+          tb_run::fail($sformatf("reference model, job %0d: %s", i, tb_ref::not_modelled));
+          continue;
+        end
+        lo = d.dst.base - 64;
+        hi = d.dst.base + 64'(d.dst.stride) * 64'(d.dst.height) + 64;
+        snapshot = new[hi - lo];
+        no_other = new[hi - lo];
+        foreach (snapshot[b]) snapshot[b] = tb_memory::rd8(lo + 64'(b));
+        foreach (bytes[a]) begin
+          tb_memory::wr8(a, bytes[a]);
+          if (tb_itb_dump_pkg::tb_dump::active()) tb_itb_dump_pkg::tb_dump::wrote(6000 + i, a, bytes[a]);
+        end
+        if (tb_itb_dump_pkg::tb_dump::active())
+          tb_itb_dump_pkg::tb_dump::finish(tb_run::test_name, tb_run::seed, 6000 + i, 0, i, d, lo, snapshot, no_other);
+      end
+    endtask
+
     task automatic run_dst(string name, output bit known);
       known = 1'b1;
       case (name)
@@ -499,6 +565,7 @@
         "repeat_narrow": test_repeat_narrow();
         "scale_extremes": test_scale_extremes();
         "queue_switch": test_queue_switch();
+        "dst_model_cross": test_dst_model_cross();
         default: known = 1'b0;
       endcase
     endtask

@@ -1510,13 +1510,15 @@ package tb_itb_tests_pkg;
       tb_ref::area_line(line_in, 2, 32'h0200_0000, 32'h0080_0000, 1, 0, line_out);
       check_value("area step 2.0 of 10 and 13", line_out[0], 32'h0C0C_0C0C);
 
-      // SRC_OVER of a straight red over premultiplied opaque blue
+      // SRC_OVER worked example, straight source under global and mask alpha
       d = new();
       d.op = OP_BLEND;
       d.rule = PD_SRC_OVER;
       d.dst.premul = 1;
-      check_value("SRC_OVER example", tb_ref::blend(d, 32'h80C8_0000, 0, 32'hFF00_00FF, 1, 255),
-                  32'hFF64_007F);
+      d.galpha = 160;
+      d.mask_en = 1;
+      check_value("SRC_OVER example", tb_ref::blend(d, 32'hC8B4_5A1E, 0, 32'hFF28_78DC, 1, 200),
+                  32'hFF5E_6C93);
       check_value("div255(255 * 255)", tb_ref::div255(255 * 255), 255);
       check_value("RECIP[255]", tb_ref::recip(255), 65536);
 

@@ -125,9 +125,10 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
+  formats other than ARGB8888, and A1 masks are not built. Validation now
+  accepts them, and destination formats and A1 masks stop on an assertion in
+  the packer or the mask unpacker, so `dst_formats`, `dst_yuv`, `pd_rules_a1`
+  and the last, legal job of `dst_odd_edge` fail.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
@@ -140,6 +141,8 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   `overlap_beside_copy` and `model_overlap` fail).
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
+- The reference model's area filter does not yet follow the rounding of the
+  Scaling section, so `scale_extremes` fails by 1 LSB against the RTL.
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
