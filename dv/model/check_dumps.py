@@ -367,8 +367,11 @@ def check_packed(job, expected, written):
                   f"(closest {-worst:.2f} inside)")
 
 
-def yuv_dst_eligible(job):
-    return job.dst.fmt in model.YUV_FORMATS and job.csc[2] in YUV_MATRICES
+def yuv_dst_eligible(job, expected):
+    """YUV destinations through a preset that ffmpeg also has, from RGB the model knows exactly."""
+    exact = job.op == model.FILL or (job.pure_copy() and job.src1.fmt == model.ARGB8888 and not job.src1.solid)
+    return (job.dst.fmt in model.YUV_FORMATS and job.csc[2] in YUV_MATRICES and expected.argb is not None
+            and exact)
 
 
 def check_ffmpeg_yuv_dst(job, expected, written):
@@ -456,7 +459,7 @@ def check_packed_job(job, name, results, yuv_checked):
     ok, detail = check_window(job, written)
     results.report(ok, f"window {name}", detail)
 
-    if expected is not None and expected.argb is not None and yuv_dst_eligible(job) and written.any():
+    if expected is not None and yuv_dst_eligible(job, expected) and written.any():
         try:
             ok, detail = check_ffmpeg_yuv_dst(job, expected, written)
         except (OSError, RuntimeError) as error:

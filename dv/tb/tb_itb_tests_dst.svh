@@ -38,13 +38,19 @@
       return addr;
     endfunction
 
-    // One job of each kind onto a destination rect: fill, copy, straight SRC_OVER, A8 copy
-    // and a solid source under global alpha
+    // One job of each kind onto a destination rect: fill, copy, straight SRC_OVER, A8 copy,
+    // a solid source under global alpha, and copies from packed RGB, YUV444 and MONO8 sources
     function tb_desc dst_job(int variant, tb_surf_t dst);
       tb_desc d;
+      tb_surf_t src;
       int mode;
+      int sw;
+      int sh;
+      int formats[4];
+      formats = '{FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_RGB888};
       mode = int'(tb_rng::range(0, 7));
-      case (variant % 5)
+      source_size(mode, dst.w, dst.h, sw, sh);
+      case (variant % 8)
         0: d = fill_job(dst, tb_rng::word());
         1: begin
           d = copy_job(source_for(mode, dst.w, dst.h, any_swizzle()), dst, mode);
@@ -59,11 +65,27 @@
         3: begin
           d = copy_job(with_rect(surface(dst.w + 3, dst.h + 1, SWZ_ARGB, 1, FMT_A8), 2, 1, dst.w, dst.h), dst);
         end
-        default: begin
+        4: begin
           d = blend_job(solid_surf(tb_rng::word(), 1, 1), source_for(0, dst.w, dst.h), dst, PD_SRC_OVER);
           d.src1.premul = 0;
           d.galpha = 8'(tb_rng::range(0, 255));
           d.dst.premul = tb_rng::chance(50);
+        end
+        5: begin
+          src = src_surface(formats[tb_rng::range(0, 3)], sw + 2, sh + 1);
+          d = copy_job(with_rect(src, 1, 1, sw, sh), dst, mode);
+        end
+        6: begin
+          src = src_surface(FMT_YUV444, sw + 1, sh + 2, any_swizzle());
+          d = copy_job(with_rect(src, 1, 0, sw, sh), dst, mode);
+          d.csc1 = 4'(tb_rng::range(1, 6));
+        end
+        default: begin
+          src = src_surface(FMT_MONO8, dst.w + 3, dst.h);
+          d = blend_job(with_rect(src, 3, 0, dst.w, dst.h), source_for(0, dst.w, dst.h, any_swizzle()), dst,
+                        PD_SRC_OVER);
+          d.brush_fg = tb_rng::word();
+          d.brush_bg = tb_rng::word();
         end
       endcase
       return d;
@@ -80,14 +102,14 @@
       formats = '{FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_MONO8, FMT_ARGB8888};
       setup(4);
       foreach (formats[f]) begin
-        for (int variant = 0; variant < 10; variant++) begin
+        for (int variant = 0; variant < 16; variant++) begin
           w = int'(tb_rng::range(5, 45));
           h = int'(tb_rng::range(2, 19));
           dst = dst_surface(formats[f], w + int'(tb_rng::range(0, 6)), h + int'(tb_rng::range(0, 3)), any_swizzle());
           dst = with_rect(dst, int'(tb_rng::range(0, dst.width - w)), int'(tb_rng::range(0, dst.height - h)), w, h);
           d = dst_job(variant, dst);
-          d.dither = variant >= 5;
-          if (variant == 7) d.set_clip(0, dst.x + 1, dst.y, dst.x + w - 2, dst.y + h);
+          d.dither = variant >= 8;
+          if (variant % 5 == 2) d.set_clip(0, dst.x + 1, dst.y, dst.x + w - 2, dst.y + h);
           list.push_back(d);
         end
       end
@@ -505,7 +527,7 @@
                   FMT_YUV420_2P};
       tables = custom_tables();
       foreach (formats[f]) begin
-        for (int variant = 0; variant < 8; variant++) begin
+        for (int variant = 0; variant < 16; variant++) begin
           w = 2 * int'(tb_rng::range(2, 20));
           h = 2 * int'(tb_rng::range(1, 8));
           dst = dst_surface(formats[f], w + 2 * int'(tb_rng::range(0, 3)), h + 2 * int'(tb_rng::range(0, 2)),
@@ -514,12 +536,12 @@
                           2 * int'(tb_rng::range(0, (dst.height - h) / 2)), w, h);
           d = dst_job(variant, dst);
           d.dither = variant[0];
-          d.cscd = 4'(variant);
-          if (variant == 7) begin
+          d.cscd = 4'(tb_rng::range(0, 7));
+          if (d.cscd == 7) begin
             d.load_coef = 1;
             d.table_addr = tables;
           end
-          if (variant == 6 && w > 4) d.set_clip(0, dst.x + 2, dst.y, dst.x + w - 2, dst.y + h);
+          if (variant % 8 == 6 && w > 4) d.set_clip(0, dst.x + 2, dst.y, dst.x + w - 2, dst.y + h);
           list.push_back(d);
         end
       end
