@@ -129,6 +129,10 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   accepts them, and destination formats and A1 masks stop on an assertion in
   the packer or the mask unpacker, so `dst_formats`, `dst_yuv`, `pd_rules_a1`
   and the last, legal job of `dst_odd_edge` fail.
+- Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
+  clock per pipe instead of 8, because a pipe does not overlap a chroma row
+  take with its luma rows (architecture, section "4:2:0 chroma"). This is an
+  estimate from the cycle counts, not a measurement.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
@@ -139,21 +143,22 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
   `overlap_beside_copy` and `model_overlap` fail).
-- Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail).
-- The reference model's area filter does not yet follow the rounding of the
-  Scaling section, so `scale_extremes` fails by 1 LSB against the RTL.
-- Over-fetch of filter support and chroma is not built, and tile edges of
-  subsampled destinations are not yet forced to even coordinates.
+- Source pattern repeat: the walker wraps source rows into pieces and rows
+  across the rect, but itb_unpack does not yet join the pieces of one row
+  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
+  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  inside a tile is not built (the pieces after the first get no chroma rows,
+  and wrapped rows break the chroma row order).
+- Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
+  rows and even tile edges of subsampled destinations are built in the walker
+  and checked only by the walker bench, until the formats and filters they
+  serve pass validation. itb_pack must skip the extra left chroma column that
+  subsampled destination tiles carry (odd `x0` in the packer command).
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
   until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
 - Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
   bytes against 6.67%, 5.3% above its share, outside the 5% target. Seed 1 is
   within 2.4%.
-- Composition accuracy: the specified 1/255 estimate truncates, and BLEND
-  chains up to four of them, so results fall up to 4 LSB below the NumPy
-  double-precision result where the requirements ask for 1 LSB
-  (`model_composition`).
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
   features not built (formats, CSC, tables, overlap). Seven have no cover
   property yet (`cover_points`).
