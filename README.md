@@ -125,9 +125,10 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
+  formats other than ARGB8888, and A1 masks are not built. Validation now
+  accepts them, and destination formats and A1 masks stop on an assertion in
+  the packer or the mask unpacker, so `dst_formats`, `dst_yuv`, `pd_rules_a1`
+  and the last, legal job of `dst_odd_edge` fail.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
