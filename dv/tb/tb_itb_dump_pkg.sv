@@ -126,6 +126,8 @@ package tb_itb_dump_pkg;
       int fd;
       bit [7:0] after[];
       bit [7:0] flags[];
+      int x1;
+      int y1;
 
       path = $sformatf("%s/%s_%0d_%0d", dir, test, seed, serial);
       void'($system({"mkdir -p ", path}));
@@ -159,8 +161,15 @@ package tb_itb_dump_pkg;
       put_surface(fd, "mask", d.mask);
       put_surface(fd, "dst", d.dst);
 
-      // Surface bytes read by the job
+      // Chroma plane of a two-plane destination as the job left it
       tag = $sformatf("%0d_", serial);
+      x1 = (d.dst.x + d.dst.w < d.dst.width) ? d.dst.x + d.dst.w : d.dst.width;
+      y1 = (d.dst.y + d.dst.h < d.dst.height) ? d.dst.y + d.dst.h : d.dst.height;
+      if (d.dst.fmt == FMT_YUV420_2P && x1 > d.dst.x && y1 > d.dst.y)
+        take({tag, "dst_p1"}, d.dst.base1, d.dst.stride1, d.dst.y >> 1, ((y1 - 1) >> 1) - (d.dst.y >> 1) + 1,
+             64'(d.dst.x >> 1) * 2, 64'((x1 - 1) >> 1) * 2 + 2);
+
+      // Surface bytes read by the job
       foreach (taken[key])
         if (key.len() > tag.len() && key.substr(0, tag.len() - 1) == tag) begin
           name = key.substr(tag.len(), key.len() - 1);
@@ -168,6 +177,25 @@ package tb_itb_dump_pkg;
                   name, taken_lo[key], name, taken_row_bytes[key], name, taken_rows[key]);
           put_bytes({path, "/", name, ".bin"}, taken[key]);
         end
+
+      // Tables in force, in the layout of the table block
+      if (d.tables != null && (d.tables.clut_loaded || d.tables.coef_loaded)) begin
+        bit [7:0] block[];
+        block = new[TBL_BYTES];
+        for (int i = 0; i < 256; i++)
+          for (int b = 0; b < 4; b++) block[TBL_CLUT+4*i+b] = d.tables.clut[i][b*8+:8];
+        for (int p = 0; p < PHASES; p++) begin
+          for (int k = 0; k < HTAPS; k++) {block[TBL_HCOEF+16*p+2*k+1], block[TBL_HCOEF+16*p+2*k]} = 16'(d.tables.hcoef[p][k]);
+          for (int k = 0; k < VTAPS; k++) {block[TBL_VCOEF+8*p+2*k+1], block[TBL_VCOEF+8*p+2*k]} = 16'(d.tables.vcoef[p][k]);
+        end
+        for (int i = 0; i < 9; i++) {block[TBL_CSC_M+2*i+1], block[TBL_CSC_M+2*i]} = 16'(d.tables.csc_m[i]);
+        for (int i = 0; i < 3; i++) begin
+          {block[TBL_CSC_P+2*i+1], block[TBL_CSC_P+2*i]} = 16'(d.tables.csc_p[i]);
+          {block[TBL_CSC_Q+2*i+1], block[TBL_CSC_Q+2*i]} = 16'(d.tables.csc_q[i]);
+        end
+        $fwrite(fd, "tables.file=tables.bin\n");
+        put_bytes({path, "/tables.bin"}, block);
+      end
 
       // Destination region from 64 bytes before the surface to 64 bytes past it
       after = new[snap.size()];
