@@ -138,8 +138,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   estimate from the cycle counts, not a measurement.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
-- Polyphase scaling is built and checked by the scaler unit bench only. No
-  top-level test runs a polyphase job yet.
 - The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
   above 1 needs that many horizontal rows per output row, and the horizontal
   pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
@@ -163,15 +161,11 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   subsampled destination tiles carry (odd `x0` in the packer command).
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
-- The source-side tests of formats, CSC, polyphase and table loads
-  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
-  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
-  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
-  `src_illegal`, `src_random`) and `perf_rotate_420`,
+- The source-side tests of formats and CSC (`src_formats_rgb`,
+  `src_formats_mono`, `src_formats_yuv`, `src_clut`, `src_mono1_offset`,
+  `src_yuv420_split`, `src_csc`, `src_csc_read_back`) and `perf_rotate_420`,
   `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
-  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
-  area only. `src_illegal` gets every rejection right and stops at its legal
-  polyphase job.
+  fail while itb_unpack decodes only ARGB8888 and A8.
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
