@@ -115,10 +115,14 @@ read latency and no back-pressure.
 | Formal proofs (`make formal`) | 12 of 12 pass, several bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 26 of 30 killed, 3 survive, 1 waived | all killed or proved equivalent, at most 2 waived |
 | Synthesis of the whole engine (`make synth`) | 888,558 cells, 119 RAM macros, 142,984 um2 | timed at 600 MHz: not run yet |
+| One itb_scale, synthesis (`make synth UNIT=itb_scale`) | 193,111 cells, 26,148 um2 with the previous area arithmetic and no polyphase; 146,902 cells, 20,368 um2 with the shortened area arithmetic; 254,210 cells, 35,940 um2 (18 RAM macros) with both polyphase engines and the coefficient banks | none set |
 
-The synthesis figure comes from one run of `make synth` on the RTL of this
-release minus the last walker address fix. Timing, placement and routing
-(`make pnr`) have not been run.
+The whole-engine figure comes from one run of `make synth` on the RTL of this
+release minus the last walker address fix, before the scaler's arithmetic was
+shortened and its polyphase engines were added. The itb_scale figures come
+from one run each on the scaler RTL before the change, with the new area
+arithmetic alone, and with the polyphase engines. Timing, placement and
+routing (`make pnr`) have not been run.
 
 ## Known issues
 
