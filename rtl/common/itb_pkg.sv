@@ -270,7 +270,7 @@ package itb_pkg;
     logic                mask_en;
     logic                repeat_en;
     logic                dither;
-    logic                overlap;
+    logic [1:0]          overlap;
     itb_argb_t           fill;
     logic [CHAN_W-1:0]   galpha;
     itb_csc_e            csc1;

@@ -183,7 +183,7 @@ module itb_desc
   logic        [  TAGS-1:0]               retire_wait_nxt;
   logic        [  TAGS-1:0]               waive_r;
   logic        [  TAGS-1:0]               irq_r;
-  logic        [  TAGS-1:0]               overlap_r;
+  logic        [  TAGS-1:0][         1:0] overlap_r;
 
   // Per-queue state
   itb_index_t  [QUEUES-1:0]               head_r;
@@ -318,7 +318,7 @@ module itb_desc
   logic            check_busy;
   logic            check_done;
   itb_syn_e        check_syn;
-  logic            check_overlap;
+  logic     [ 1:0] check_overlap;
   logic            check_result;
 
   assign raw_job = decode_job(raw_r);

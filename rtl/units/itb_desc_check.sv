@@ -6,14 +6,14 @@
 module itb_desc_check
   import itb_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  logic     i_start,
-    input  itb_job_t i_job,
-    output logic     o_busy,
-    output logic     o_done,
-    output itb_syn_e o_syndrome,
-    output logic     o_overlap
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_start,
+    input  itb_job_t       i_job,
+    output logic           o_busy,
+    output logic           o_done,
+    output itb_syn_e       o_syndrome,
+    output logic     [1:0] o_overlap
 );
 
   localparam int unsigned SURFACES = 4;
@@ -232,7 +232,7 @@ module itb_desc_check
   logic       [      2*SURF_DST-1:0]               high_less_r;
   logic       [      2*SURF_DST-1:0]               high_equal_r;
   logic       [      2*SURF_DST-1:0]               low_less_r;
-  logic                                            overlap_r;
+  logic       [                 1:0]               overlap_r;
   itb_syn_e                                        syndrome_r;
 
   always_ff @(posedge i_clk) begin
@@ -361,7 +361,7 @@ module itb_desc_check
       for (int s = 0; s < SURF_DST; s++) meet[s] = active_r[s] && less[2*s] && less[2*s+1];
 
       // A mask meeting the destination is a geometry fault, a source only flags the job
-      overlap_r <= active_r[SURF_DST] && (meet[SURF_SRC1] || meet[SURF_SRC2]);
+      overlap_r <= {meet[SURF_SRC2], meet[SURF_SRC1]} & {2{active_r[SURF_DST]}};
       if (active_r[SURF_DST] && meet[SURF_MASK] &&
           ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
         syndrome_r <= SYN_BAD_GEOMETRY;
