@@ -102,9 +102,10 @@ running keeps its bank until it ends.
 Scheduling
 ==========
 
-itb_sched sees per queue whether the walker has tiles left (``backlog``) and
-whether the pipes that the next tile needs have room (``eligible``), together
-with the class, weight and token bucket from the registers. Real-time queues
+itb_sched sees per queue whether the walker has tiles left (``backlog``),
+whether the pipes that the next tile needs have room (``eligible``) and whether
+a serialized job waits at a tile fence (``fence_wait``), together with the
+class, weight and token bucket from the registers. Real-time queues
 with a non-negative bucket win by strict priority and share among themselves
 by DWRR. Best-effort queues, and real-time queues whose bucket is negative,
 share by DWRR. The deficit is in bytes, each round grants WEIGHT x 1 KB, and a
@@ -112,6 +113,20 @@ tile's bytes (read beats x 32 plus destination pixels x destination bytes per
 pixel) are charged at dispatch. When no backlogged queue of a class has a
 positive deficit, all of them are refilled in the same cycle, so there is no
 search loop.
+
+Every grant the walker takes is charged, a fence or end-of-job marker with
+zero bytes, and a queue is granted again only after its charge has arrived.
+The walker takes a grant only for a queue that is still eligible, so no grant
+goes uncharged. A queue that goes idle drops a positive deficit but keeps a
+negative one. A queue with a stream of short jobs goes idle between every two
+of them, and forgiving its last tile's overdraw each time would give the small
+weights more than their share.
+
+A queue at a tile fence is not eligible and does not count in the refill test,
+so a serialized job waiting for its own write responses neither holds the
+pipes nor stops the other queues of its class from being refilled. It keeps its
+deficit, and a refill gives it a quantum only when that deficit is spent, so it
+never holds more than one quantum.
 
 A pipe takes a new tile while fewer than two tiles sit between dispatch and
 the end of unpack. That is how tiles from two queues are in flight at once:
@@ -167,22 +182,38 @@ Scan order and overlap
 ----------------------
 
 Scan order follows the 2D Composition Engine slides (section "Scan Order
-Determination FlowChart"). VALIDATE flags a job whose source and destination
-planes meet. An unscaled mode-0 translation of one plane runs its slices or
-tile columns right to left when the destination lies to the right and its rows
-bottom up when it lies below. A row that overlaps itself goes through tile
-mode, where itb_rot holds the whole tile before any of it is written. Because
-reads of one stream return in order and a tile's writes follow its own reads,
-no earlier tile then writes what a later tile reads.
+Determination FlowChart"). VALIDATE flags each source whose plane meets a
+destination plane, and the walker works out the walk at job intake. The walk
+position of a queue is the near edge of its next tile on each axis, the left
+or top edge when walking forward and the right or bottom edge when walking
+back, and the far edge is the next grid line cut by the window.
 
-Every other flagged job is serialized. It always runs in tile mode with every
-tile fully buffered in itb_rot, so a tile is completely read before its first
-write, even for a vertical flip that slice mode would otherwise overwrite in
-rows not yet read. Its next tile is dispatched only after every write of its
-earlier tiles has its response. Until then the queue is neither backlogged nor
-eligible, so other queues keep the pipes busy instead of waiting behind it.
-The tile side shrinks with the largest step so that the whole source footprint
-of a tile fits the rotation buffer.
+A translation (one overlapping plane, mode 0, unit steps, no repeat, same base,
+stride and pixel size as the destination) runs its slices or tile columns right
+to left when the destination lies to the right and its rows bottom up when it
+lies below. Reads of one stream return in order and a tile's writes follow its
+own reads, so no earlier tile writes what a later tile reads. Rows inside a
+slice tile still run top down, so a translation that runs bottom up cuts its
+slice tiles to the vertical shift. A shift of one row gives one-row tiles,
+which still fill the pipe because a 512-pixel row takes 128 cycles. A shift to
+the right within the same rows goes through tile mode, where itb_rot holds the
+whole tile before any of it is written.
+
+Every other flagged job is serialized. It runs square tiles on the grid of the
+tile side in surface coordinates, a row of tiles at a time, in the translation
+directions when the overlapping plane shares the destination's base and stride
+(source 2 decides when both overlap). Every tile is fully buffered in itb_rot,
+so a tile is completely read before its first write. After each tile the
+walker sends a fence marker through itb_comp and itb_pack to itb_wdma, and the
+queue's next step waits until itb_wdma answers that marker, which it does once
+every earlier write burst of the tag has its response. The end-of-job marker
+waits for the last fence too, so a job never retires with a fence open. The
+tile side is 32 for steps up to 1 and halves with each doubling of the largest
+step, so the whole source footprint of a tile fits the rotation buffer.
+
+For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
+surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each
+tile's reads leave only after the previous tile's fence is answered.
 
 Read path
 =========
@@ -263,8 +294,9 @@ itb_desc, itb_rdma     itb_dreq_t            Burst               Queue, address,
 itb_desc, itb_walk     itb_job_t             Job                 The validated descriptor with tag, ring index, record address, stream ID, AxPROT and load number
 itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
-itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. A grant for a queue no longer eligible is accepted and ignored
-itb_walk, itb_sched    itb_charge_t          Tile                Bytes moved by the dispatched tile
+itb_walk, itb_sched    fence_wait            Queue               A serialized job waits for its fence answer. The queue is not eligible and holds back no refill
+itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. The walker accepts only a grant whose queue is eligible
+itb_walk, itb_sched    itb_charge_t          Tile or marker      Bytes moved by the dispatched tile, zero for a marker
 itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
 itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag in order per stream, with the space freed when the pipe pops the beat
 itb_walk, unpacks      itb_uprow_t           Source row          Format, offset, bit offset, fetched pixels, left and right replication counts, first and last row of the tile
@@ -273,15 +305,15 @@ itb_walk, itb_scale    itb_sccmd_t           Tile                Input and outpu
 itb_walk, itb_rot      itb_rotcmd_t          Tile                Mode, pass-through, input size
 itb_walk, itb_comp     itb_compcmd_t         Tile or marker      Operation, operand sources, premultiplied flags, fill, alpha, brush, output size
 itb_walk, itb_pack     itb_packcmd_t         Tile or marker      Format, swizzle, dither, CSC, address, stride, scan direction, window, clips
-itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes and last beat of a burst. A marker carries the record address and index
+itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes and last beat of a burst. An end-of-job marker carries the record address and index, a fence marker no strobes
+itb_wdma, itb_walk     fence                 Fence marker        Tag of a fence marker whose earlier write bursts have all responded
 itb_wdma, itb_desc     itb_retire_t          Job                 Job finished: ok with the record written, or aborted and drained
 rdma, wdma to desc     itb_buserr_t          Error               Tag, response and burst address. The first error of a job sets its fault
 =====================  ====================  ==================  ============================================================
 
 The pipes report back only ``tile_done``, a pulse per pipe when the last row
 of a tile has been consumed from its buffer, which the two-tile rule of the
-walker counts. For serialized jobs itb_wdma also tells the walker, per tag,
-when no write of the tag is buffered or outstanding.
+walker counts.
 
 Memories
 ========

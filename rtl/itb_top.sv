@@ -109,6 +109,9 @@ module itb_top
   // Scheduling
   logic         [QUEUES-1:0] backlog;
   logic         [QUEUES-1:0] eligible;
+  logic         [QUEUES-1:0] fence_wait;
+  logic                      fence_valid;
+  itb_tag_t                  fence_tag;
   logic                      grant_valid;
   logic                      grant_ready;
   itb_queue_t                grant_queue;
@@ -259,7 +262,10 @@ module itb_top
       .i_grant_queue    (grant_queue),
       .o_charge_valid   (charge_valid),
       .o_charge         (charge),
+      .o_fence_wait     (fence_wait),
       .i_tile_done      (tile_done),
+      .i_fence_valid    (fence_valid),
+      .i_fence_tag      (fence_tag),
       .o_rdseg_valid    (rdseg_valid),
       .i_rdseg_ready    (rdseg_ready),
       .o_rdseg          (rdseg),
@@ -428,6 +434,8 @@ module itb_top
       .o_beat_ready    (wbeat_ready),
       .i_beat          (wbeat),
       .i_aborted       (aborted),
+      .o_fence_valid   (fence_valid),
+      .o_fence_tag     (fence_tag),
       .o_retire_valid  (retire_valid),
       .o_retire        (retire),
       .o_wr_err_valid  (wr_err_valid),

@@ -1,4 +1,4 @@
-// Per-tag burst counts, retirement and B matching of itb_wdma
+// Per-tag burst counts, retirement, tile fences and B matching of itb_wdma
 module itb_wdma_props
   import itb_pkg::*;
 (
@@ -6,6 +6,7 @@ module itb_wdma_props
     input logic                     i_rst_n,
     input logic                     i_beat_valid,
     input logic                     i_beat_eoj,
+    input logic                     i_beat_fence,
     input logic                     i_beat_last,
     input itb_tag_t                 i_beat_tag,
     input logic      [ADDR_W-8:0]   i_beat_line,
@@ -32,8 +33,9 @@ module itb_wdma_props
   logic        wlast;
 
   // Legal beats: bursts of one tag in one 128-byte line, at most four beats,
-  // end-of-job markers only between bursts, and no beat of a job after its marker
-  // until the job retires. An abort stays set until the job retires.
+  // end-of-job and fence markers only between bursts, no beat of a job after its
+  // end-of-job marker until the job retires, and none after a fence marker until
+  // the fence is answered. An abort stays set until the job retires.
   logic [1:0]  index_r;
   itb_tag_t    burst_tag_r;
   logic [ADDR_W-8:0] burst_line_r;
@@ -41,19 +43,24 @@ module itb_wdma_props
 
   logic        beat_valid;
   logic [TAGS-1:0] closed_r;
+  logic [TAGS-1:0] fenced_r;
+  logic        fence_valid;
+  itb_tag_t    fence_tag;
   logic [TAGS-1:0] aborted_r;
 
   assign mid_burst  = index_r != '0;
-  assign beat_valid = i_beat_valid && !closed_r[tag_index(beat.tag)];
+  assign beat_valid = i_beat_valid && !closed_r[tag_index(beat.tag)] &&
+      !fenced_r[tag_index(beat.tag)];
   assign beat_fire  = beat_valid && beat_ready;
 
   always_comb begin
     beat       = '0;
     beat.eoj   = i_beat_eoj && !mid_burst;
+    beat.fence = i_beat_fence && !i_beat_eoj && !mid_burst;
     beat.tag   = mid_burst ? burst_tag_r : i_beat_tag;
-    beat.last  = !beat.eoj && (i_beat_last || (index_r == 2'd3));
+    beat.last  = !beat.eoj && !beat.fence && (i_beat_last || (index_r == 2'd3));
     beat.addr  = {mid_burst ? burst_line_r : i_beat_line, index_r, 5'd0};
-    beat.strb  = '1;
+    beat.strb  = beat.fence ? '0 : '1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -61,7 +68,7 @@ module itb_wdma_props
       index_r      <= '0;
       burst_tag_r  <= '0;
       burst_line_r <= '0;
-    end else if (beat_fire && !beat.eoj) begin
+    end else if (beat_fire && !beat.eoj && !beat.fence) begin
       index_r <= beat.last ? 2'd0 : index_r + 2'd1;
       if (!mid_burst) begin
         burst_tag_r  <= i_beat_tag;
@@ -91,6 +98,8 @@ module itb_wdma_props
       .o_beat_ready    (beat_ready),
       .i_beat          (beat),
       .i_aborted       (aborted_r),
+      .o_fence_valid   (fence_valid),
+      .o_fence_tag     (fence_tag),
       .o_retire_valid  (retire_valid),
       .o_retire        (retire),
       .o_wr_err_valid  (),
@@ -141,6 +150,15 @@ module itb_wdma_props
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      fenced_r <= '0;
+    end else begin
+      if (fence_valid) fenced_r[tag_index(fence_tag)] <= 1'b0;
+      if (beat_fire && beat.fence) fenced_r[tag_index(beat.tag)] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       closed_r  <= '0;
       aborted_r <= '0;
     end else begin
@@ -166,6 +184,7 @@ module itb_wdma_props
   logic [BURSTS_W-1:0] skip_bursts;
   logic [BURSTS_W-1:0] retire_bursts;
   logic [ COUNT_W-1:0] listed;
+  logic [BURSTS_W-1:0] fence_bursts;
 
   assign resp_valid    = u_wdma.resp_valid;
   assign resp_record   = u_wdma.resp_record;
@@ -176,6 +195,7 @@ module itb_wdma_props
   assign skip_bursts   = u_wdma.bursts_r[tag_index(skip_tag)];
   assign retire_bursts = u_wdma.bursts_r[tag_index(retire.tag)];
   assign listed        = u_wdma.u_track.count_r[i_wr_bid];
+  assign fence_bursts  = u_wdma.bursts_r[tag_index(fence_tag)];
 
 `ifdef FORMAL
   // Reset in the first cycle
@@ -195,6 +215,8 @@ module itb_wdma_props
       if (aw_skip) assert (skip_bursts != '0);
       if (retire_valid) assert (retire_bursts == '0);
       if (bvalid) assert (listed != '0);
+      if (fence_valid) assert (fenced_r[tag_index(fence_tag)]);
+      if (fence_valid) assert (fence_bursts == '0);
     end
   end
 `endif
@@ -208,6 +230,11 @@ module itb_wdma_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_skip |-> skip_bursts != '0);
   p_retire_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_valid |-> retire_bursts == '0);
+  p_fence_answer_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_valid |-> fenced_r[tag_index(fence_tag)]);
+  p_fence_answer_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid |-> fence_bursts == '0);
   p_b_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bvalid |-> listed != '0);
 `endif

@@ -194,6 +194,7 @@ module tb_formal_sva
   // Write DMA
   logic              wd_beat_valid;
   logic              wd_beat_eoj;
+  logic              wd_beat_fence;
   logic              wd_beat_last;
   itb_tag_t          wd_beat_tag;
   logic [ADDR_W-8:0] wd_beat_line;
@@ -209,6 +210,7 @@ module tb_formal_sva
       .i_rst_n     (rst_n),
       .i_beat_valid(wd_beat_valid),
       .i_beat_eoj  (wd_beat_eoj),
+      .i_beat_fence(wd_beat_fence),
       .i_beat_last (wd_beat_last),
       .i_beat_tag  (wd_beat_tag),
       .i_beat_line (wd_beat_line),
@@ -350,6 +352,7 @@ module tb_formal_sva
     wt_watch        = ($urandom % 8) == 0;
     wd_beat_valid   = 1'($urandom);
     wd_beat_eoj     = ($urandom % 8) == 0;
+    wd_beat_fence   = ($urandom % 6) == 0;
     wd_beat_last    = 1'($urandom);
     wd_beat_tag     = itb_tag_t'($urandom % 4);
     wd_beat_line    = (ADDR_W - 7)'($urandom);

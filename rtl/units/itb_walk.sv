@@ -3,6 +3,8 @@
 // The front end finds the tile's destination rectangle and its intermediate
 // tile, itb_walk_plan builds the unit commands, itb_walk_map maps each stream
 // back into its source, and itb_walk_emit sends everything out in dispatch order.
+// A serialized job sends a fence marker after each tile and waits for itb_wdma
+// to report that marker before its next tile reads anything.
 module itb_walk
   import itb_pkg::*;
 (
@@ -25,7 +27,10 @@ module itb_walk
     input  itb_queue_t               i_grant_queue,
     output logic                     o_charge_valid,
     output itb_charge_t              o_charge,
+    output logic        [QUEUES-1:0] o_fence_wait,
     input  logic        [ PIPES-1:0] i_tile_done,
+    input  logic                     i_fence_valid,
+    input  itb_tag_t                 i_fence_tag,
 
     // Read segments and row commands
     output logic                   o_rdseg_valid,
@@ -73,15 +78,19 @@ module itb_walk
     logic [TW_LOG2_W-1:0] tw_log2;
     logic [TH_W-1:0]      th;
     logic [GRID_W-1:0]    grid;
+    logic                 serial;
+    logic                 rev_x;
+    logic                 rev_y;
     itb_coord_t           wprime;
     itb_coord_t           hprime;
   } walk_info_t;
 
   localparam int unsigned INFO_W = $bits(walk_info_t);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FE_IDLE,
     FE_RAM,
+    FE_EDGE,
     FE_GRID,
     FE_CLIP,
     FE_MAP,
@@ -124,6 +133,9 @@ module itb_walk
       .o_tw_log2   (win_info.tw_log2),
       .o_th        (win_info.th),
       .o_grid      (win_info.grid),
+      .o_serial    (win_info.serial),
+      .o_rev_x     (win_info.rev_x),
+      .o_rev_y     (win_info.rev_y),
       .o_wprime    (win_info.wprime),
       .o_hprime    (win_info.hprime)
   );
@@ -176,6 +188,10 @@ module itb_walk
   itb_coord_t [QUEUES-1:0]            pos_x_r;
   itb_coord_t [QUEUES-1:0]            pos_y_r;
   logic       [ PIPES-1:0][      1:0] inflight_r;
+  logic       [QUEUES-1:0]            rev_x_r;
+  logic       [QUEUES-1:0]            rev_y_r;
+  logic       [QUEUES-1:0]            fence_due_r;
+  logic       [QUEUES-1:0]            fence_wait_r;
 
   // Eligibility
   logic       [QUEUES-1:0]            eoj_next;
@@ -189,22 +205,27 @@ module itb_walk
     assign pipe_full[pipe] = inflight_r[pipe] >= 2'(INFLIGHT_MAX);
   end
 
+  // A queue's next step is its fence marker, its end-of-job marker or a tile
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
     assign eoj_next[queue] = last_r[queue] || i_aborted[{QUEUE_W'(queue), parity_r[queue]}];
-    assign needs[queue] = eoj_next[queue] ? '0 :
+    assign needs[queue] = (eoj_next[queue] || fence_due_r[queue]) ? '0 :
         pipes_r[queue] | (paired_r[queue] ? (toggle_r[queue] ? 3'b010 : 3'b001) : 3'b000);
-    assign eligible[queue] = live_r[queue] && ((needs[queue] & pipe_full) == '0);
+    assign eligible[queue] = live_r[queue] && !fence_wait_r[queue] &&
+        ((needs[queue] & pipe_full) == '0);
   end
 
   // The scheduler sees eligibility a cycle late to keep its arbitration off this
-  // path. A grant is checked again against the current state before it acts.
+  // path. A grant is taken only if its queue is still eligible, so every grant
+  // taken leads to exactly one charge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_backlog  <= '0;
-      o_eligible <= '0;
+      o_backlog    <= '0;
+      o_eligible   <= '0;
+      o_fence_wait <= '0;
     end else begin
-      o_backlog  <= live_r;
-      o_eligible <= eligible;
+      o_backlog    <= live_r;
+      o_eligible   <= eligible;
+      o_fence_wait <= fence_wait_r;
     end
   end
 
@@ -214,16 +235,19 @@ module itb_walk
 
   front_state_e fe_state_r;
   itb_queue_t   fe_queue_r;
-  itb_coord_t   fe_x0_r;
-  itb_coord_t   fe_y0_r;
+  itb_coord_t   fe_pos_x_r;
+  itb_coord_t   fe_pos_y_r;
+  itb_coord_t   fe_near_x_r;
+  itb_coord_t   fe_near_y_r;
   logic         fe_toggle_r;
   logic         fe_eoj_r;
+  logic         fe_fence_r;
   logic         emit_room;
   logic         emit_entry;
 
-  assign o_grant_ready = (fe_state_r == FE_IDLE) && emit_room;
+  assign o_grant_ready = (fe_state_r == FE_IDLE) && emit_room && eligible[i_grant_queue];
   assign grant_fire    = i_grant_valid && o_grant_ready;
-  assign act           = grant_fire && eligible[i_grant_queue];
+  assign act           = grant_fire;
   assign ram_ren       = act;
   assign ram_raddr     = i_grant_queue;
 
@@ -233,7 +257,8 @@ module itb_walk
     end else begin
       case (fe_state_r)
         FE_IDLE:  if (act) fe_state_r <= FE_RAM;
-        FE_RAM:   fe_state_r <= FE_GRID;
+        FE_RAM:   fe_state_r <= FE_EDGE;
+        FE_EDGE:  fe_state_r <= FE_GRID;
         FE_GRID:  fe_state_r <= FE_CLIP;
         FE_CLIP:  fe_state_r <= FE_MAP;
         FE_MAP:   fe_state_r <= FE_FEED0;
@@ -247,42 +272,89 @@ module itb_walk
   always_ff @(posedge i_clk) begin
     if (act) begin
       fe_queue_r  <= i_grant_queue;
-      fe_x0_r     <= pos_x_r[i_grant_queue];
-      fe_y0_r     <= pos_y_r[i_grant_queue];
+      fe_pos_x_r  <= pos_x_r[i_grant_queue];
+      fe_pos_y_r  <= pos_y_r[i_grant_queue];
+      fe_near_x_r <= pos_x_r[i_grant_queue] - COORD_W'(rev_x_r[i_grant_queue]);
+      fe_near_y_r <= pos_y_r[i_grant_queue] - COORD_W'(rev_y_r[i_grant_queue]);
       fe_toggle_r <= toggle_r[i_grant_queue];
-      fe_eoj_r    <= eoj_next[i_grant_queue];
+      fe_eoj_r    <= eoj_next[i_grant_queue] && !fence_due_r[i_grant_queue];
+      fe_fence_r  <= fence_due_r[i_grant_queue];
     end
   end
 
-  // Tile edges: next grid column boundary and the window
-  logic       [          2:0] dst_bpp;
-  logic       [   SPAN_W-1:0] lim_x_r;
-  logic       [   SPAN_W-1:0] lim_y_r;
-  itb_coord_t                 x1_r;
-  itb_coord_t                 y1_r;
-  logic       [PACKOFF_W-1:0] rowoff_r;
-  logic       [  COORD_W+2:0] coloff_r;
-
-  assign dst_bpp = fmt_bpp(job_rd.dst.fmt);
+  // Tile edges. The walk position is the tile's near edge on each axis, its
+  // left or top edge when walking forward and its right or bottom edge when
+  // walking back, and the near pixel is the first one inside the tile. The far
+  // edge is the next grid line, cut by the window.
+  logic signed [SPAN_W:0] lim_x_r;
+  logic signed [SPAN_W:0] lim_y_r;
+  itb_coord_t             x0_r;
+  itb_coord_t             x1_r;
+  itb_coord_t             y0_r;
+  itb_coord_t             y1_r;
 
   always_ff @(posedge i_clk) begin
     logic [  GRID_W:0] tile_w;
     logic [GRID_W-1:0] grid_off;
+    logic [  TH_W-1:0] row_off;
     tile_w   = {{GRID_W{1'b0}}, 1'b1} << info_rd.tw_log2;
-    grid_off = (info_rd.grid + fe_x0_r[GRID_W-1:0]) & GRID_W'(tile_w - 1'b1);
+    grid_off = (info_rd.grid + fe_near_x_r[GRID_W-1:0]) & GRID_W'(tile_w - 1'b1);
+    if (info_rd.serial) row_off = fe_near_y_r[TH_W-1:0] & (info_rd.th - 1'b1);
+    else row_off = info_rd.rev_y ? info_rd.th - 1'b1 : '0;
     if (fe_state_r == FE_RAM) begin
-      lim_x_r <= {1'b0, fe_x0_r} + SPAN_W'(tile_w) - SPAN_W'(grid_off);
-      lim_y_r <= {1'b0, fe_y0_r} + SPAN_W'(info_rd.th);
+      if (info_rd.rev_x) lim_x_r <= (SPAN_W + 1)'(fe_near_x_r) - (SPAN_W + 1)'(grid_off);
+      else begin
+        lim_x_r <= (SPAN_W + 1)'(fe_near_x_r) + (SPAN_W + 1)'(tile_w) - (SPAN_W + 1)'(grid_off);
+      end
+      if (info_rd.rev_y) lim_y_r <= (SPAN_W + 1)'(fe_near_y_r) - (SPAN_W + 1)'(row_off);
+      else begin
+        lim_y_r <= (SPAN_W + 1)'(fe_near_y_r) + (SPAN_W + 1)'(info_rd.th) - (SPAN_W + 1)'(row_off);
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fe_state_r == FE_EDGE) begin
+      if (info_rd.rev_x) begin
+        x0_r <= (lim_x_r > $signed(
+            (SPAN_W + 1)'(info_rd.win.x0)
+        )) ? COORD_W'(lim_x_r) : info_rd.win.x0;
+        x1_r <= fe_pos_x_r;
+      end else begin
+        x0_r <= fe_pos_x_r;
+        x1_r <= (lim_x_r < $signed(
+            (SPAN_W + 1)'(info_rd.win.x1)
+        )) ? COORD_W'(lim_x_r) : info_rd.win.x1;
+      end
+      if (info_rd.rev_y) begin
+        y0_r <= (lim_y_r > $signed(
+            (SPAN_W + 1)'(info_rd.win.y0)
+        )) ? COORD_W'(lim_y_r) : info_rd.win.y0;
+        y1_r <= fe_pos_y_r;
+      end else begin
+        y0_r <= fe_pos_y_r;
+        y1_r <= (lim_y_r < $signed(
+            (SPAN_W + 1)'(info_rd.win.y1)
+        )) ? COORD_W'(lim_y_r) : info_rd.win.y1;
+      end
+    end
+  end
+
+  // Row and column offsets of the pack address
+  logic [          2:0] dst_bpp;
+  logic [PACKOFF_W-1:0] rowoff_r;
+  logic [  COORD_W+2:0] coloff_r;
+
+  assign dst_bpp = fmt_bpp(job_rd.dst.fmt);
+
+  always_ff @(posedge i_clk) begin
     if (fe_state_r == FE_GRID) begin
-      x1_r     <= (lim_x_r < SPAN_W'(info_rd.win.x1)) ? COORD_W'(lim_x_r) : info_rd.win.x1;
-      y1_r     <= (lim_y_r < SPAN_W'(info_rd.win.y1)) ? COORD_W'(lim_y_r) : info_rd.win.y1;
-      rowoff_r <= PACKOFF_W'(fe_y0_r) * PACKOFF_W'(job_rd.dst.stride);
+      rowoff_r <= PACKOFF_W'(y0_r) * PACKOFF_W'(job_rd.dst.stride);
       case (dst_bpp)
-        3'd4: coloff_r <= (COORD_W + 3)'(fe_x0_r) << 2;
-        3'd3: coloff_r <= ((COORD_W + 3)'(fe_x0_r) << 1) + (COORD_W + 3)'(fe_x0_r);
-        3'd2: coloff_r <= (COORD_W + 3)'(fe_x0_r) << 1;
-        default: coloff_r <= (COORD_W + 3)'(fe_x0_r);
+        3'd4: coloff_r <= (COORD_W + 3)'(x0_r) << 2;
+        3'd3: coloff_r <= ((COORD_W + 3)'(x0_r) << 1) + (COORD_W + 3)'(x0_r);
+        3'd2: coloff_r <= (COORD_W + 3)'(x0_r) << 1;
+        default: coloff_r <= (COORD_W + 3)'(x0_r);
       endcase
     end
   end
@@ -296,10 +368,10 @@ module itb_walk
 
   always_ff @(posedge i_clk) begin
     if (fe_state_r == FE_CLIP) begin
-      tw_r      <= TILEDIM_W'(x1_r - fe_x0_r);
-      th_r      <= TILEDIM_W'(y1_r - fe_y0_r);
-      dx0_r     <= fe_x0_r - job_rd.dst.x;
-      dy0_r     <= fe_y0_r - job_rd.dst.y;
+      tw_r      <= TILEDIM_W'(x1_r - x0_r);
+      th_r      <= TILEDIM_W'(y1_r - y0_r);
+      dx0_r     <= x0_r - job_rd.dst.x;
+      dy0_r     <= y0_r - job_rd.dst.y;
       packoff_r <= rowoff_r + PACKOFF_W'(coloff_r);
     end
   end
@@ -337,8 +409,8 @@ module itb_walk
       v0_r      <= mode_mv ? info_rd.hprime - b0 - COORD_W'(ih) : b0;
       pack_lo_r <= {1'b0, job_rd.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
       pixels_r  <= CHARGE_W'(tw_r) * CHARGE_W'(th_r);
-      brush_x_r <= fe_x0_r[2:0] + job_rd.brush_org_x;
-      brush_y_r <= fe_y0_r[2:0] + job_rd.brush_org_y;
+      brush_x_r <= x0_r[2:0] + job_rd.brush_org_x;
+      brush_y_r <= y0_r[2:0] + job_rd.brush_org_y;
     end
   end
 
@@ -406,9 +478,10 @@ module itb_walk
       .i_use2       (info_rd.use2),
       .i_usem       (info_rd.usem),
       .i_eoj        (fe_eoj_r),
+      .i_fence      (fe_fence_r),
       .i_toggle     (fe_toggle_r),
-      .i_x0         (fe_x0_r),
-      .i_y0         (fe_y0_r),
+      .i_x0         (x0_r),
+      .i_y0         (y0_r),
       .i_tw         (tw_r),
       .i_th         (th_r),
       .i_dx0        (dx0_r),
@@ -559,8 +632,27 @@ module itb_walk
   // Progress and tiles in flight
   // ---------------------------------------------------------------------------
 
-  logic progress_step;
+  logic       progress_step;
+  logic       tile_step;
+  logic       end_x;
+  logic       end_y;
+  logic       end_inner;
+  itb_coord_t next_x;
+  itb_coord_t next_y;
+  itb_coord_t start_x;
+  itb_coord_t start_y;
+
   assign progress_step = (fe_state_r == FE_CLIP);
+  assign tile_step     = progress_step && !fe_eoj_r && !fe_fence_r;
+
+  // Serialized jobs walk rows of tiles, the others walk columns
+  assign end_x         = info_rd.rev_x ? x0_r == info_rd.win.x0 : x1_r == info_rd.win.x1;
+  assign end_y         = info_rd.rev_y ? y0_r == info_rd.win.y0 : y1_r == info_rd.win.y1;
+  assign end_inner     = info_rd.serial ? end_x : end_y;
+  assign next_x        = info_rd.rev_x ? x0_r : x1_r;
+  assign next_y        = info_rd.rev_y ? y0_r : y1_r;
+  assign start_x       = info_rd.rev_x ? info_rd.win.x1 : info_rd.win.x0;
+  assign start_y       = info_rd.rev_y ? info_rd.win.y1 : info_rd.win.y0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -576,14 +668,8 @@ module itb_walk
         last_r[in_tag.queue] <= win_empty;
       end
 
-      // Down the column, then on to the next column
-      if (progress_step) begin
-        if (fe_eoj_r) begin
-          live_r[fe_queue_r] <= 1'b0;
-        end else if (y1_r == info_rd.win.y1 && x1_r == info_rd.win.x1) begin
-          last_r[fe_queue_r] <= 1'b1;
-        end
-      end
+      if (progress_step && fe_eoj_r) live_r[fe_queue_r] <= 1'b0;
+      if (tile_step && end_x && end_y) last_r[fe_queue_r] <= 1'b1;
 
       if (o_walk_done_valid) busy_r[o_walk_done_tag.queue] <= 1'b0;
 
@@ -599,7 +685,7 @@ module itb_walk
       toggle_r <= '0;
     end else begin
       if (info_wen) toggle_r[in_tag.queue] <= 1'b0;
-      if (progress_step && !fe_eoj_r && info_rd.paired) begin
+      if (tile_step && info_rd.paired) begin
         toggle_r[fe_queue_r] <= !toggle_r[fe_queue_r];
       end
     end
@@ -610,8 +696,12 @@ module itb_walk
       parity_r <= '0;
       paired_r <= '0;
       pipes_r  <= '0;
+      rev_x_r  <= '0;
+      rev_y_r  <= '0;
     end else if (info_wen) begin
       parity_r[in_tag.queue] <= in_tag.parity;
+      rev_x_r[in_tag.queue]  <= win_info.rev_x;
+      rev_y_r[in_tag.queue]  <= win_info.rev_y;
       paired_r[in_tag.queue] <= win_info.paired;
       pipes_r[in_tag.queue]  <= {win_info.usem, win_info.use2, win_info.use1 && !win_info.paired};
     end
@@ -619,16 +709,35 @@ module itb_walk
 
   always_ff @(posedge i_clk) begin
     if (info_wen) begin
-      pos_x_r[in_tag.queue] <= win_info.win.x0;
-      pos_y_r[in_tag.queue] <= win_info.win.y0;
+      pos_x_r[in_tag.queue] <= win_info.rev_x ? win_info.win.x1 : win_info.win.x0;
+      pos_y_r[in_tag.queue] <= win_info.rev_y ? win_info.win.y1 : win_info.win.y0;
     end
-    if (progress_step && !fe_eoj_r) begin
-      if (y1_r == info_rd.win.y1) begin
-        pos_x_r[fe_queue_r] <= x1_r;
-        pos_y_r[fe_queue_r] <= info_rd.win.y0;
+    if (tile_step) begin
+      if (!end_inner) begin
+        if (info_rd.serial) pos_x_r[fe_queue_r] <= next_x;
+        else pos_y_r[fe_queue_r] <= next_y;
+      end else if (info_rd.serial) begin
+        pos_x_r[fe_queue_r] <= start_x;
+        pos_y_r[fe_queue_r] <= next_y;
       end else begin
-        pos_y_r[fe_queue_r] <= y1_r;
+        pos_x_r[fe_queue_r] <= next_x;
+        pos_y_r[fe_queue_r] <= start_y;
       end
+    end
+  end
+
+  // Tile fence of a serialized job: the marker follows each tile, and the queue
+  // then waits until itb_wdma reports every write before the marker answered.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_due_r  <= '0;
+      fence_wait_r <= '0;
+    end else begin
+      if (info_wen) fence_due_r[in_tag.queue] <= 1'b0;
+      if (tile_step && info_rd.serial) fence_due_r[fe_queue_r] <= 1'b1;
+      if (progress_step && fe_fence_r) fence_due_r[fe_queue_r] <= 1'b0;
+      if (act && fence_due_r[i_grant_queue]) fence_wait_r[i_grant_queue] <= 1'b1;
+      if (i_fence_valid) fence_wait_r[i_fence_tag.queue] <= 1'b0;
     end
   end
 
@@ -694,8 +803,24 @@ module itb_walk
       o_walk_done_valid |-> busy_r[o_walk_done_tag.queue] && !live_r[o_walk_done_tag.queue] &&
           o_walk_done_tag.parity == parity_r[o_walk_done_tag.queue]);
   a_tile_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_step |-> !last_r[fe_queue_r]);
+
+  // Fences: one marker per serialized tile, answered once, nothing dispatched meanwhile
+  a_fence_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      progress_step && !fe_eoj_r |-> !last_r[fe_queue_r]);
+      progress_step && fe_fence_r |-> info_rd.serial && !fe_eoj_r);
+  a_fence_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fence_valid |-> fence_wait_r[i_fence_tag.queue] && busy_r[i_fence_tag.queue] &&
+          i_fence_tag.parity == parity_r[i_fence_tag.queue]);
+  a_fence_holds_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> !fence_wait_r[i_grant_queue]);
+  a_fence_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      progress_step && fe_eoj_r |-> !fence_due_r[fe_queue_r] && !fence_wait_r[fe_queue_r]);
+  a_fence_clear_at_intake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      info_wen |-> !fence_wait_r[in_tag.queue]);
 
   // Context RAM ordering
   a_job_to_free_context :
@@ -715,12 +840,18 @@ module itb_walk
   // Tiles stay inside the window and within the read limits
   a_tile_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fe_state_r == FE_MAP && !fe_eoj_r |->
-          fe_x0_r >= info_rd.win.x0 && x1_r <= info_rd.win.x1 && x1_r > fe_x0_r &&
-          fe_y0_r >= info_rd.win.y0 && y1_r <= info_rd.win.y1 && y1_r > fe_y0_r);
+      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r |->
+          x0_r >= info_rd.win.x0 && x1_r <= info_rd.win.x1 && x1_r > x0_r &&
+          y0_r >= info_rd.win.y0 && y1_r <= info_rd.win.y1 && y1_r > y0_r);
+  a_serial_tile_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && info_rd.serial |->
+          ((x0_r ^ (x1_r - 1'b1)) >> info_rd.tw_log2) == '0 &&
+          ((y0_r ^ (y1_r - 1'b1)) >> info_rd.tw_log2) == '0 &&
+          COORD_W'(info_rd.th) == (COORD_W'(1) << info_rd.tw_log2));
   a_tile_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fe_state_r == FE_MAP && !fe_eoj_r && !info_rd.slice |->
+      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && !info_rd.slice |->
           tw_r <= TILEDIM_W'(TILE_DIM) && th_r <= TILEDIM_W'(TILE_DIM));
 `endif
 

@@ -1,7 +1,9 @@
 // Job intake of the tile walker. We take one job every four cycles and work out
 // its window (destination rectangle cut by the surface and by the box around
 // the enabled clip rectangles), whether it walks slices or rotation tiles, and
-// the tile shape, with a small table instead of a divide.
+// the tile shape, with a small table instead of a divide. A job that overlaps
+// its own source also gets its walk directions here, and is either a
+// translation, which runs at full speed, or serialized on square tiles.
 module itb_walk_intake
   import itb_pkg::*;
 #(
@@ -33,6 +35,9 @@ module itb_walk_intake
     output logic       [TW_LOG2_W-1:0] o_tw_log2,
     output logic       [     TH_W-1:0] o_th,
     output logic       [   GRID_W-1:0] o_grid,
+    output logic                       o_serial,
+    output logic                       o_rev_x,
+    output logic                       o_rev_y,
     output itb_coord_t                 o_wprime,
     output itb_coord_t                 o_hprime
 );
@@ -93,7 +98,14 @@ module itb_walk_intake
   logic                       in_use1_r;
   logic                       in_use2_r;
   logic                       in_usem_r;
-  logic                       in_overlap_r;
+  logic          [       1:0] in_overlap_r;
+  itb_coord_t                 in_plane_x_r;
+  itb_coord_t                 in_plane_y_r;
+  logic                       in_same_r;
+  logic                       in_bpp_same_r;
+  logic                       in_plane_unit_r;
+  logic                       in_repeat_r;
+  logic                       in_dst_pairs_r;
   logic                       in_read1_r;
   logic                       in_read2_r;
   logic                       in_readm_r;
@@ -128,30 +140,50 @@ module itb_walk_intake
   // Fields the intake needs
   always_ff @(posedge i_clk) begin
     if (job_fire) begin
-      in_tag_r     <= i_job.tag;
-      in_dst_r     <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
-      in_surf_w_r  <= i_job.dst.surf_w;
-      in_surf_h_r  <= i_job.dst.surf_h;
-      in_grid_r    <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
+      in_tag_r <= i_job.tag;
+      in_dst_r <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
+      in_surf_w_r <= i_job.dst.surf_w;
+      in_surf_h_r <= i_job.dst.surf_h;
+      in_grid_r <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
       in_clip_en_r <= i_job.clip_en;
-      in_clip_r    <= i_job.clip;
-      in_mode_r    <= i_job.mode;
-      in_use1_r    <= i_job.opkind != OP_FILL && i_job.src1_en;
-      in_use2_r    <= i_job.opkind != OP_FILL && i_job.src2_en;
-      in_usem_r    <= i_job.opkind != OP_FILL && i_job.mask_en;
-      in_overlap_r <= i_job.overlap;
-      in_read1_r   <= !i_job.src1.solid;
-      in_read2_r   <= i_job.src2_is_dst || !i_job.src2.solid;
-      in_readm_r   <= !i_job.mask.solid;
-      in_bpp1_r    <= fmt_bpp(i_job.src1.fmt);
-      in_bpp2_r    <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
-      in_bppm_r    <= fmt_bpp(i_job.mask.fmt);
-      in_scale1_r  <= !i_job.src1.solid;
-      in_scale2_r  <= !i_job.src2_is_dst && !i_job.src2.solid;
-      in_s1_h_r    <= i_job.s1_h.step;
-      in_s1_v_r    <= i_job.s1_v.step;
-      in_s2_h_r    <= i_job.s2_h.step;
-      in_s2_v_r    <= i_job.s2_v.step;
+      in_clip_r <= i_job.clip;
+      in_mode_r <= i_job.mode;
+      in_use1_r <= i_job.opkind != OP_FILL && i_job.src1_en;
+      in_use2_r <= i_job.opkind != OP_FILL && i_job.src2_en;
+      in_usem_r <= i_job.opkind != OP_FILL && i_job.mask_en;
+      in_overlap_r <= i_job.overlap & {
+        i_job.opkind != OP_FILL && i_job.src2_en && !i_job.src2_is_dst && !i_job.src2.solid,
+        i_job.opkind != OP_FILL && i_job.src1_en && !i_job.src1.solid
+      };
+      in_repeat_r <= i_job.repeat_en;
+      in_dst_pairs_r <= i_job.dst.fmt == FMT_YUV420_2P;
+
+      // Source 2 decides when both sources overlap
+      if (i_job.overlap[1]) begin
+        in_plane_x_r <= i_job.src2.x;
+        in_plane_y_r <= i_job.src2.y;
+        in_same_r <= i_job.src2.base == i_job.dst.base && i_job.src2.stride == i_job.dst.stride;
+        in_bpp_same_r <= fmt_bpp(i_job.src2.fmt) == fmt_bpp(i_job.dst.fmt);
+        in_plane_unit_r <= i_job.s2_h.step == STEP_ONE && i_job.s2_v.step == STEP_ONE;
+      end else begin
+        in_plane_x_r <= i_job.src1.x;
+        in_plane_y_r <= i_job.src1.y;
+        in_same_r <= i_job.src1.base == i_job.dst.base && i_job.src1.stride == i_job.dst.stride;
+        in_bpp_same_r <= fmt_bpp(i_job.src1.fmt) == fmt_bpp(i_job.dst.fmt);
+        in_plane_unit_r <= i_job.s1_h.step == STEP_ONE && i_job.s1_v.step == STEP_ONE;
+      end
+      in_read1_r  <= !i_job.src1.solid;
+      in_read2_r  <= i_job.src2_is_dst || !i_job.src2.solid;
+      in_readm_r  <= !i_job.mask.solid;
+      in_bpp1_r   <= fmt_bpp(i_job.src1.fmt);
+      in_bpp2_r   <= i_job.src2_is_dst ? fmt_bpp(i_job.dst.fmt) : fmt_bpp(i_job.src2.fmt);
+      in_bppm_r   <= fmt_bpp(i_job.mask.fmt);
+      in_scale1_r <= !i_job.src1.solid;
+      in_scale2_r <= !i_job.src2_is_dst && !i_job.src2.solid;
+      in_s1_h_r   <= i_job.s1_h.step;
+      in_s1_v_r   <= i_job.s1_v.step;
+      in_s2_h_r   <= i_job.s2_h.step;
+      in_s2_v_r   <= i_job.s2_v.step;
     end
   end
 
@@ -163,6 +195,12 @@ module itb_walk_intake
   logic       [2:0] box_exp_h_r;
   logic       [2:0] box_exp_v_r;
   logic       [4:0] box_load_r;
+  logic             box_flagged_r;
+  logic             box_translation_r;
+  logic             box_rev_x_r;
+  logic             box_rev_y_r;
+  logic             box_row_clash_r;
+  itb_coord_t       box_dy_r;
 
   always_ff @(posedge i_clk) begin
     itb_rect_t              clip_box;
@@ -205,6 +243,16 @@ module itb_walk_intake
     box_exp_h_r <= (exp1_h > exp2_h) ? exp1_h : exp2_h;
     box_exp_v_r <= (exp1_v > exp2_v) ? exp1_v : exp2_v;
 
+    // Overlap: directions from the overlapping plane, translation test
+    box_flagged_r <= in_overlap_r != '0;
+    box_translation_r <= (in_overlap_r == 2'b01 || in_overlap_r == 2'b10) &&
+        in_mode_r == MODE_IDENTITY && in_plane_unit_r && !in_repeat_r && in_same_r &&
+        in_bpp_same_r;
+    box_rev_x_r <= in_same_r && in_dst_r.x0 > in_plane_x_r;
+    box_rev_y_r <= in_same_r && in_dst_r.y0 > in_plane_y_r;
+    box_row_clash_r <= in_dst_r.y0 == in_plane_y_r && in_dst_r.x0 > in_plane_x_r;
+    box_dy_r <= in_dst_r.y0 - in_plane_y_r;
+
     // Mask formats below a byte count as one byte per pixel
     box_load_r <= 5'(in_use1_r && in_read1_r ? in_bpp1_r : 3'd0) +
         5'(in_use2_r && in_read2_r ? in_bpp2_r : 3'd0) +
@@ -213,11 +261,17 @@ module itb_walk_intake
 
   // Window, walk mode and tile shape
   always_ff @(posedge i_clk) begin
-    itb_rect_t       win;
-    logic            transposed;
-    logic            slice;
-    logic      [2:0] exp_w;
-    logic      [2:0] exp_h;
+    itb_rect_t             win;
+    logic                  transposed;
+    logic                  slice;
+    logic                  serial;
+    logic                  slice_safe;
+    logic                  short_rise;
+    logic       [     2:0] exp_w;
+    logic       [     2:0] exp_h;
+    logic       [     2:0] exp_max;
+    logic       [TH_W-1:0] slice_th;
+    itb_coord_t            rise;
 
     win.x0 = max_coord(in_dst_r.x0, box_clip_r.x0);
     win.y0 = max_coord(in_dst_r.y0, box_clip_r.y0);
@@ -226,30 +280,51 @@ module itb_walk_intake
     o_win   <= win;
     o_empty <= (win.x0 >= win.x1) || (win.y0 >= win.y1);
 
+    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
+    if (box_load_r <= 5'd4) slice_th = TH_W'(8);
+    else if (box_load_r <= 5'd8) slice_th = TH_W'(4);
+    else slice_th = TH_W'(2);
+
+    // A translation that runs bottom up reads each row before it is overwritten
+    // only if no slice tile is taller than the shift, so the tile height is cut to
+    // the shift (kept even for 4:2:0). A shift to the right within one row is left
+    // to the rotation buffer, which holds the whole tile before writing any of it.
+    rise = in_dst_pairs_r ? {box_dy_r[COORD_W-1:1], 1'b0} : box_dy_r;
+    short_rise = box_rev_y_r && rise < itb_coord_t'(slice_th);
+    slice_safe = !box_row_clash_r && !(short_rise && rise == '0);
+    if (short_rise) slice_th = TH_W'(rise);
+
     transposed = in_mode_r inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
+    serial = box_flagged_r && !box_translation_r;
     slice = (!in_use1_r && !in_use2_r) ||
-        (box_unscaled_r && !in_overlap_r && in_mode_r inside {MODE_IDENTITY, MODE_VFLIP});
+        (box_unscaled_r && in_mode_r inside {MODE_IDENTITY, MODE_VFLIP} &&
+         (!box_flagged_r || (box_translation_r && slice_safe)));
     o_slice  <= slice;
+    o_serial <= serial;
+    o_rev_x  <= box_flagged_r && box_rev_x_r;
+    o_rev_y  <= box_flagged_r && box_rev_y_r;
     o_paired <= !slice && in_use1_r && !in_use2_r;
     o_down   <= slice && in_mode_r == MODE_VFLIP;
     o_use1   <= in_use1_r;
     o_use2   <= in_use2_r;
     o_usem   <= in_usem_r;
 
-    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
-    exp_w = transposed ? box_exp_v_r : box_exp_h_r;
-    exp_h = transposed ? box_exp_h_r : box_exp_v_r;
+    // Serialized tiles are square, sized by the largest step, on the surface grid
+    exp_w   = transposed ? box_exp_v_r : box_exp_h_r;
+    exp_h   = transposed ? box_exp_h_r : box_exp_v_r;
+    exp_max = (box_exp_h_r > box_exp_v_r) ? box_exp_h_r : box_exp_v_r;
     if (slice) begin
       o_tw_log2 <= TW_LOG2_W'(SLICE_LOG2);
-      if (box_load_r <= 5'd4) o_th <= TH_W'(8);
-      else if (box_load_r <= 5'd8) o_th <= TH_W'(4);
-      else o_th <= TH_W'(2);
+      o_th      <= slice_th;
+    end else if (serial) begin
+      o_tw_log2 <= TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_max);
+      o_th      <= TH_W'(TILE_DIM) >> exp_max;
     end else begin
       o_tw_log2 <= TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_w);
       o_th      <= TH_W'(TILE_DIM) >> exp_h;
     end
 
-    o_grid   <= in_grid_r;
+    o_grid   <= serial ? '0 : in_grid_r;
     o_wprime <= transposed ? in_dst_r.y1 : in_dst_r.x1;
     o_hprime <= transposed ? in_dst_r.x1 : in_dst_r.y1;
   end

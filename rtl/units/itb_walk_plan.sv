@@ -21,6 +21,7 @@ module itb_walk_plan
     input logic                        i_use2,
     input logic                        i_usem,
     input logic                        i_eoj,
+    input logic                        i_fence,
     input logic                        i_toggle,
     input itb_coord_t                  i_x0,
     input itb_coord_t                  i_y0,
@@ -84,15 +85,17 @@ module itb_walk_plan
   // Slot sources
   slot_sel_e [PIPES-1:0] sel;
   logic                  on_pipe2;
+  logic                  marker;
 
   assign on_pipe2 = i_paired && i_toggle;
+  assign marker   = i_eoj || i_fence;
 
   always_comb begin
     sel[0] = (i_use1 && !on_pipe2) ? SEL_SRC1 : SEL_NONE;
     if (i_use2) sel[1] = i_job.src2_is_dst ? SEL_DST : SEL_SRC2;
     else sel[1] = on_pipe2 ? SEL_SRC1 : SEL_NONE;
     sel[2] = i_usem ? SEL_MASK : SEL_NONE;
-    if (i_eoj) begin
+    if (marker) begin
       for (int unsigned slot = 0; slot < PIPES; slot++) sel[slot] = SEL_NONE;
     end
   end
@@ -176,7 +179,7 @@ module itb_walk_plan
       3'd2: o_tile_bytes = i_pixels << 1;
       default: o_tile_bytes = i_pixels;
     endcase
-    if (i_eoj) o_tile_bytes = '0;
+    if (marker) o_tile_bytes = '0;
 
     for (int unsigned slot = 0; slot < PIPES; slot++) begin
       o_tile_row_en[slot] = sel[slot] != SEL_NONE;
@@ -229,14 +232,14 @@ module itb_walk_plan
     o_tile_comp = '{
         tag: i_job.tag,
         eoj: i_eoj,
-        fence: 1'b0,
+        fence: i_fence,
         opkind: i_job.opkind,
         pd: i_job.pd,
         rop3: i_job.rop3,
-        s_en: i_use1,
+        s_en: i_use1 && !marker,
         s_pipe: on_pipe2,
-        d_en: i_use2,
-        m_en: i_usem,
+        d_en: i_use2 && !marker,
+        m_en: i_usem && !marker,
         s_premult: i_job.src1.premult,
         d_premult: i_job.src2_is_dst ? i_job.dst.premult : i_job.src2.premult,
         o_premult: i_job.dst.premult,
@@ -247,27 +250,27 @@ module itb_walk_plan
         brush: i_job.brush,
         brush_x: i_brush_x,
         brush_y: i_brush_y,
-        w: i_eoj ? '0 : i_tw,
-        h: i_eoj ? '0 : i_th
+        w: marker ? '0 : i_tw,
+        h: marker ? '0 : i_th
     };
 
     o_tile_pack = '{
         tag: i_job.tag,
         eoj: i_eoj,
-        fence: 1'b0,
+        fence: i_fence,
         fmt: i_job.dst.fmt,
         swizzle: i_job.dst.swizzle,
         dither: i_job.dither,
         csc: i_job.cscd,
         sid: i_job.sid,
         prot: i_job.prot,
-        addr: i_eoj ? i_job.rec_addr : i_pack_addr,
+        addr: marker ? i_job.rec_addr : i_pack_addr,
         stride: i_job.dst.stride,
         yrev: 1'b0,
         x0: i_x0,
         y0: i_y0,
-        w: i_eoj ? '0 : i_tw,
-        h: i_eoj ? '0 : i_th,
+        w: marker ? '0 : i_tw,
+        h: marker ? '0 : i_th,
         win: i_win,
         clip_en: i_job.clip_en,
         clip: i_job.clip,
@@ -327,7 +330,9 @@ module itb_walk_plan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_feed_valid |-> i_feed_slot < 2'(PIPES));
   a_pipe2_single_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_feed_valid && !i_eoj && i_paired |-> !i_use2);
+      i_feed_valid && !marker && i_paired |-> !i_use2);
+  a_one_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_feed_valid |-> !(i_eoj && i_fence));
   a_dst_readback_unscaled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_feed_valid && o_feed_slot == 2'd1 && i_job.src2_is_dst && i_use2 |->

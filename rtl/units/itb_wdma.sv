@@ -2,7 +2,8 @@
 // burst's AW is issued only once all of its data sits in the buffer, so W never
 // waits. Bursts of aborted jobs are dropped before AW. End-of-job markers park
 // per tag until the job's writes have all responded, and the completion record
-// then goes out as a one-beat burst through the same slots.
+// then goes out as a one-beat burst through the same slots. A tile fence marker
+// is answered on o_fence once every earlier write of its tag has responded.
 module itb_wdma
   import itb_pkg::*;
 #(
@@ -14,6 +15,8 @@ module itb_wdma
     output logic                         o_beat_ready,
     input  itb_wbeat_t                   i_beat,
     input  logic        [      TAGS-1:0] i_aborted,
+    output logic                         o_fence_valid,
+    output itb_tag_t                     o_fence_tag,
     output logic                         o_retire_valid,
     output itb_retire_t                  o_retire,
     output logic                         o_wr_err_valid,
@@ -92,6 +95,7 @@ module itb_wdma
   logic                             beat_fire;
   logic                             data_fire;
   logic                             eoj_fire;
+  logic                             fence_fire;
   logic                             burst_drop;
   logic                             commit;
   slot_t                            fill_slot;
@@ -197,8 +201,9 @@ module itb_wdma
   assign rec_ready    = inject;
   assign o_beat_ready = i_rst_n && slot_free && !(rec_valid && (fill_beat_r == '0));
   assign beat_fire    = i_beat_valid && o_beat_ready;
-  assign data_fire    = beat_fire && !i_beat.eoj;
+  assign data_fire    = beat_fire && !i_beat.eoj && !i_beat.fence;
   assign eoj_fire     = beat_fire && i_beat.eoj;
+  assign fence_fire   = beat_fire && i_beat.fence;
   assign burst_drop   = ((fill_beat_r != '0) && fill_drop_r) || stopped[tag_index(i_beat.tag)];
   assign commit       = data_fire && i_beat.last && !burst_drop;
 
@@ -449,6 +454,41 @@ module itb_wdma
     for (int t = 0; t < TAGS; t++) idle[t] = bursts_r[t] == '0;
   end
 
+  // Tile fences. The walker sends nothing more of a job while its fence is open,
+  // so the tag's burst count can only fall until the answer.
+  logic     [TAGS-1:0] fence_r;
+  logic     [TAGS-1:0] fence_ready;
+  itb_tag_t            fence_pick;
+  logic                fence_valid_r;
+  itb_tag_t            fence_tag_r;
+
+  assign fence_ready = fence_r & idle;
+
+  always_comb begin
+    fence_pick = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (fence_ready[t]) fence_pick = itb_tag_t'(t);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_r       <= '0;
+      fence_valid_r <= 1'b0;
+      fence_tag_r   <= '0;
+    end else begin
+      fence_valid_r <= |fence_ready;
+      if (|fence_ready) begin
+        fence_tag_r <= fence_pick;
+        fence_r[tag_index(fence_pick)] <= 1'b0;
+      end
+      if (fence_fire) fence_r[tag_index(i_beat.tag)] <= 1'b1;
+    end
+  end
+
+  assign o_fence_valid = i_rst_n && fence_valid_r;
+  assign o_fence_tag   = fence_tag_r;
+
   // Completion
   itb_wdma_eoj #(
       .SID_W(SID_W)
@@ -560,9 +600,23 @@ module itb_wdma
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_wr_awvalid && !o_wr_wvalid && !o_beat_ready
       && !o_wr_bready);
-  // Tile fence markers are not produced yet
-  a_no_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_fire |-> !i_beat.fence);
+  // Fence markers: alone between bursts, one open per tag, nothing of the tag behind them
+  a_fence_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_fire |-> !i_beat.eoj && i_beat.strb == '0 && fill_beat_r == '0);
+  a_fence_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_fire |-> !fence_r[tag_index(
+      i_beat.tag
+  )]);
+  a_fence_closes_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_fire && !fence_fire |-> !fence_r[tag_index(
+      i_beat.tag
+  )]);
+  a_fence_answer_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid_r |-> bursts_r[tag_index(
+      fence_tag_r
+  )] == '0);
 
 `endif
 

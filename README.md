@@ -133,9 +133,9 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   axis whose step is not 1.0 with BAD_POLYPHASE.
 - CSC presets and the custom matrix, chroma upsampling and downsampling, and
   the 4x4 dither are not built.
-- Overlapped same-surface jobs: the scan orders and the tile-by-tile
-  serialization are not built, so such jobs give wrong results (`overlap`
-  seeds 1 to 3 and `model_overlap` fail).
+- Overlapped same-surface jobs that are serialized send a fence marker after
+  every tile, and itb_comp and itb_pack do not forward it yet, so such jobs
+  stall (`overlap` seeds 1 to 3 and `model_overlap` fail).
 - Source pattern repeat is not built (`repeat` seed 1 and `model_repeat` fail).
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
