@@ -1,4 +1,4 @@
-# Grant legality: unbounded (abc pdr). Progress: bounded (abc bmc3, depth 20), grant within 8 cycles (a bound of 7 fails).
+# Grant legality: unbounded (abc pdr). Progress beside queues at a tile fence: bounded (abc bmc3, depth 20), grant within 8 cycles (a bound of 7 fails).
 [tasks]
 legal
 progress

@@ -1,4 +1,4 @@
-// Grant legality and single-queue progress of itb_sched
+// Grant legality and single-queue progress of itb_sched, beside queues held at a tile fence
 module itb_sched_props
   import itb_pkg::*;
 #(
@@ -11,6 +11,7 @@ module itb_sched_props
     input itb_qcfg_t   [QUEUES-1:0] i_qcfg,
     input logic        [QUEUES-1:0] i_backlog,
     input logic        [QUEUES-1:0] i_eligible,
+    input logic        [QUEUES-1:0] i_fence_wait,
     input logic                     i_grant_ready,
     input logic                     i_charge_valid,
     input itb_charge_t              i_charge,
@@ -22,6 +23,7 @@ module itb_sched_props
 
   logic        [QUEUES-1:0] backlog;
   logic        [QUEUES-1:0] eligible;
+  logic        [QUEUES-1:0] fence_wait;
   logic                     grant_ready;
   logic                     grant_valid;
   itb_queue_t               grant_queue;
@@ -29,15 +31,19 @@ module itb_sched_props
   logic                     charge_valid;
   itb_charge_t              charge;
 
-  // The walker's eligible bits are a subset of its backlog bits
+  // The walker's eligible bits are a subset of its backlog bits, and a queue at
+  // a tile fence is backlogged but never eligible. Progress runs let any other
+  // queue sit at a fence, with whatever deficit it had, or go idle.
   always_comb begin
     if (PROGRESS) begin
-      backlog     = QUEUES'(1) << i_target;
-      eligible    = backlog;
+      fence_wait  = i_fence_wait & ~(QUEUES'(1) << i_target);
+      backlog     = (QUEUES'(1) << i_target) | fence_wait;
+      eligible    = QUEUES'(1) << i_target;
       grant_ready = 1'b1;
     end else begin
+      fence_wait  = i_fence_wait & i_backlog;
       backlog     = i_backlog;
-      eligible    = i_eligible & i_backlog;
+      eligible    = i_eligible & i_backlog & ~fence_wait;
       grant_ready = i_grant_ready;
     end
   end
@@ -48,6 +54,7 @@ module itb_sched_props
       .i_qcfg        (i_qcfg),
       .i_backlog     (backlog),
       .i_eligible    (eligible),
+      .i_fence_wait  (fence_wait),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -63,6 +70,7 @@ module itb_sched_props
   logic [DELAY_W-1:0] charge_wait_r;
   logic               charge_now;
   logic [ 16:0]       quantum;
+  logic [QUEUES-1:0]  owed_r;
 
   assign quantum    = 17'({i_qcfg[i_target].weight, QUANTUM_SHIFT'(0)});
   assign charge_now = charge_due_r && (i_charge_valid || (charge_wait_r == '0));
@@ -87,8 +95,19 @@ module itb_sched_props
       charge.queue = i_target;
       charge.bytes = (i_charge.bytes > quantum) ? quantum : i_charge.bytes;
     end else begin
-      charge_valid = i_charge_valid;
+      charge_valid = i_charge_valid && owed_r[i_charge.queue];
       charge       = i_charge;
+    end
+  end
+
+  // Legality runs charge only a queue whose grant is still uncharged, as the
+  // walker charges every grant it takes once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      if (charge_valid) owed_r[charge.queue] <= 1'b0;
+      if (accept) owed_r[grant_queue] <= 1'b1;
     end
   end
 
@@ -129,6 +148,7 @@ module itb_sched_props
       if (grant_valid) assert (backlog[grant_queue]);
       if (grant_valid) assert (!u_sched.pending_r[grant_queue]);
       if (grant_valid) assert (u_sched.positive[grant_queue]);
+      if (grant_valid) assert (!fence_wait[grant_queue]);
       if (PROGRESS) assert (waited_r < 8'(GRANT_BOUND));
       if (PROGRESS && grant_valid) assert (grant_queue == i_target);
     end
@@ -147,6 +167,8 @@ module itb_sched_props
   p_grant_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_valid |-> u_sched.positive[grant_queue]);
+  p_grant_not_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !fence_wait[grant_queue]);
   p_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       PROGRESS |-> waited_r < 8'(GRANT_BOUND));

@@ -252,6 +252,7 @@ module tb_formal_sva
   logic [QCFG_BITS-1:0] sp_qcfg;
   logic [QUEUES-1:0]    sc_backlog;
   logic [QUEUES-1:0]    sc_eligible;
+  logic [QUEUES-1:0]    sc_fence_wait;
   logic                 sc_grant_ready;
   logic                 sc_charge_valid;
   itb_charge_t          sc_charge;
@@ -265,6 +266,7 @@ module tb_formal_sva
       .i_qcfg        (sc_qcfg),
       .i_backlog     (sc_backlog),
       .i_eligible    (sc_eligible),
+      .i_fence_wait  (sc_fence_wait),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -281,6 +283,7 @@ module tb_formal_sva
       .i_qcfg        (sp_qcfg),
       .i_backlog     (sc_backlog),
       .i_eligible    (sc_eligible),
+      .i_fence_wait  (sc_fence_wait),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -372,6 +375,7 @@ module tb_formal_sva
     ro_px_ready     = ($urandom % 4) != 0;
     sc_backlog      = 16'($urandom);
     sc_eligible     = 16'($urandom);
+    sc_fence_wait   = 16'($urandom) & 16'($urandom);
     sc_grant_ready  = 1'($urandom);
     sc_charge_valid = 1'($urandom);
     sc_charge       = itb_charge_t'($urandom);

@@ -2,7 +2,8 @@
 // best-effort ones by strict priority, and inside each class the queues share by
 // deficit round robin in bytes. We pick from registered state every cycle and show
 // the pick a cycle later, masked by the live eligible bits, so a grant drops as
-// soon as its queue stops being eligible.
+// soon as its queue stops being eligible. A queue whose serialized job waits for
+// its own writes keeps its deficit but holds back no class refill.
 module itb_sched
   import itb_pkg::*;
 (
@@ -14,6 +15,7 @@ module itb_sched
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [QUEUES-1:0] i_backlog,
     input  logic        [QUEUES-1:0] i_eligible,
+    input  logic        [QUEUES-1:0] i_fence_wait,
     output logic                     o_grant_valid,
     input  logic                     i_grant_ready,
     output itb_queue_t               o_grant_queue,
@@ -26,8 +28,6 @@ module itb_sched
   localparam int unsigned QUANTUM_SHIFT = 10;
   localparam int unsigned BUCKET_W = TOKEN_W + 2;
   localparam int unsigned TICK_W = 8;
-  localparam int unsigned WAIT_W = 8;
-  localparam logic [WAIT_W-1:0] CHARGE_WAIT = 8'd255;
 
   // Top-up steps inside each queue's 16-cycle slot of the 256-cycle period
   localparam logic [3:0] STEP_HEADROOM = 4'd0;
@@ -43,8 +43,6 @@ module itb_sched
   bucket_t    [QUEUES-1:0] bucket_nxt;
   logic       [QUEUES-1:0] pending_r;
   logic       [QUEUES-1:0] pending_nxt;
-  logic       [WAIT_W-1:0] wait_r         [QUEUES];
-  logic       [WAIT_W-1:0] wait_nxt       [QUEUES];
   logic       [QUEUES-1:0] refill_r;
   logic       [QUEUES-1:0] refill_nxt;
   logic                    refill_rt_r;
@@ -113,18 +111,21 @@ module itb_sched
   assign candidate    = i_eligible & i_backlog & positive & ~pending_r & ~accept_now;
   assign rt_candidate = candidate & rt_class;
   assign be_candidate = candidate & ~rt_class;
-  assign rt_backlog   = i_backlog & rt_class;
-  assign be_backlog   = i_backlog & ~rt_class;
+  assign rt_backlog   = i_backlog & ~i_fence_wait & rt_class;
+  assign be_backlog   = i_backlog & ~i_fence_wait & ~rt_class;
 
   // Class refill, every backlogged queue of the class at once. The decision is
   // registered and applied a cycle later, so we skip the cycle after a refill to
-  // avoid adding the quantum twice.
+  // avoid adding the quantum twice, also when the queue changes class in between.
+  // A queue at a tile fence is refilled only when its deficit is spent, so it
+  // never gathers more than one quantum.
   assign need_rt = (|rt_backlog) && !(|(rt_backlog & positive)) && !refill_rt_r;
   assign need_be = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      refill_nxt[q] = i_backlog[q] && (rt_class[q] ? need_rt : need_be);
+      refill_nxt[q] = i_backlog[q] && !positive[q] && !refill_r[q] &&
+          (rt_class[q] ? need_rt : need_be);
     end
   end
 
@@ -170,31 +171,29 @@ module itb_sched
       && !pending_r[pick_queue_r] && positive[pick_queue_r];
   assign o_grant_queue = pick_queue_r;
 
-  // Outstanding charge. The walker does not charge an end-of-job marker, so the
-  // block also ends when the queue goes idle, or after CHARGE_WAIT cycles when
-  // the next job is already queued behind the marker.
+  // Outstanding charge. The walker charges every grant it takes, markers with
+  // zero bytes, and a queue that goes idle drops the wait.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       pending_nxt[q] = pending_r[q];
-      wait_nxt[q]    = wait_r[q];
-      if (accept_now[q]) begin
-        pending_nxt[q] = 1'b1;
-        wait_nxt[q]    = CHARGE_WAIT;
-      end else if (pending_r[q]) begin
-        if (charge_now[q] || !i_backlog[q] || (wait_r[q] == '0)) pending_nxt[q] = 1'b0;
-        wait_nxt[q] = wait_r[q] - 1'b1;
-      end
+      if (accept_now[q]) pending_nxt[q] = 1'b1;
+      else if (charge_now[q] || !i_backlog[q]) pending_nxt[q] = 1'b0;
     end
   end
 
-  // Deficits. An idle queue starts its next busy period from zero.
+  // Deficits. An idle queue drops its credit but keeps its debt, because a queue
+  // that goes idle between its jobs would otherwise have its last tile's
+  // overdraw forgiven once per job, which favours the small weights. Only a
+  // marker's zero charge can arrive while the queue is idle.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t charge;
       deficit_t quantum;
-      charge = charge_now[q] ? deficit_t'(i_charge.bytes) : '0;
+      charge  = charge_now[q] ? deficit_t'(i_charge.bytes) : '0;
       quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
-      deficit_nxt[q] = i_backlog[q] ? deficit_r[q] - charge + quantum : '0;
+      if (i_backlog[q]) deficit_nxt[q] = deficit_r[q] - charge + quantum;
+      else if (deficit_r[q][DEFICIT_W-1]) deficit_nxt[q] = deficit_r[q];
+      else deficit_nxt[q] = '0;
     end
   end
 
@@ -237,10 +236,7 @@ module itb_sched
       pending_r   <= '0;
       filled_r    <= 1'b0;
       bucket_r    <= '0;
-      for (int q = 0; q < QUEUES; q++) begin
-        deficit_r[q] <= '0;
-        wait_r[q]    <= '0;
-      end
+      deficit_r   <= '0;
     end else begin
       tick_r      <= tick_r + 1'b1;
       topup_r     <= topup_nxt;
@@ -250,7 +246,6 @@ module itb_sched
       pending_r   <= pending_nxt;
       deficit_r   <= deficit_nxt;
       bucket_r    <= bucket_nxt;
-      wait_r      <= wait_nxt;
       filled_r    <= 1'b1;
 
       // Buckets start full from the depth seen in the first cycle after reset,
@@ -278,6 +273,15 @@ module itb_sched
   a_grant_uncharged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid |-> !pending_r[o_grant_queue]);
+  a_grant_not_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid |-> !i_fence_wait[o_grant_queue]);
+  a_fenced_no_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|(be_backlog & ~positive)) && !(|(be_backlog & positive)) && !refill_be_r |-> need_be);
+  a_refill_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refill_r != '0 |-> (refill_r & positive) == '0);
   a_grant_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid |-> positive[o_grant_queue]);

@@ -552,7 +552,7 @@ module itb_walk_emit
       o_charge_valid    <= 1'b0;
     end else begin
       o_walk_done_valid <= release_entry && plan.eoj;
-      o_charge_valid    <= charge_done && !charge_plan.eoj;
+      o_charge_valid    <= charge_done;
     end
   end
 

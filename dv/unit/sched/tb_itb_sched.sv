@@ -5,13 +5,14 @@ module tb_itb_sched;
   localparam int unsigned FAIR_CYCLES = 300_000;
   localparam int unsigned PRIORITY_CYCLES = 200_000;
   localparam int unsigned RANDOM_CYCLES = 150_000;
+  localparam int unsigned FENCE_CYCLES = 200_000;
+  localparam int unsigned FENCE_QUEUE = 4;
   localparam int unsigned TILE_MIN = 4096;
   localparam int unsigned TILE_MAX = 16384;
   localparam int unsigned STEADY = 8;
   localparam int unsigned STUCK_LIMIT = 24;
   localparam int unsigned DECISION_CYCLES = 4;
   localparam int unsigned STARVE_LIMIT = 4000;
-  localparam int unsigned CHARGE_TIMEOUT = 256;
   localparam longint TOKEN_PERIOD = 256;
   localparam real FAIR_TOLERANCE = 0.05;
   localparam real DEMOTED_TOLERANCE = 0.10;
@@ -19,6 +20,7 @@ module tb_itb_sched;
   typedef enum int {
     PH_FAIR,
     PH_PRIORITY,
+    PH_FENCE,
     PH_RANDOM
   } phase_e;
 
@@ -33,6 +35,7 @@ module tb_itb_sched;
   logic        [QUEUES-1:0] backlog;
   logic        [QUEUES-1:0] base_backlog;
   logic        [QUEUES-1:0] eligible;
+  logic        [QUEUES-1:0] fence_wait;
   logic                     grant_valid;
   logic                     grant_ready;
   itb_queue_t               grant_queue;
@@ -45,6 +48,7 @@ module tb_itb_sched;
       .i_qcfg        (qcfg),
       .i_backlog     (backlog),
       .i_eligible    (eligible),
+      .i_fence_wait  (fence_wait),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -64,7 +68,11 @@ module tb_itb_sched;
   bit            fast_walker;
   charge_event_t charges           [     $];
   bit            outstanding       [QUEUES];
-  longint        no_charge_until   [QUEUES];
+  longint        fence_until;
+  bit            running;
+  bit            fence_armed;
+  longint        fence_grants;
+  longint        fenced_cycles;
   longint        tokens            [QUEUES];
   int            rt_ready_count    [QUEUES];
   int            stuck_count;
@@ -105,6 +113,8 @@ module tb_itb_sched;
     grants = 0;
     be_grants_demoted = 0;
     longest_wait = 0;
+    fence_grants = 0;
+    fenced_cycles = 0;
   endfunction
 
   // Walker model, rule model and checks
@@ -117,9 +127,10 @@ module tb_itb_sched;
       charges.delete();
       stuck_count  = 0;
       starve_count = 0;
+      fence_armed  = 1'b0;
+      fence_until  = 0;
       for (int q = 0; q < QUEUES; q++) begin
         outstanding[q] = 1'b0;
-        no_charge_until[q] = 0;
         tokens[q] = longint'(qcfg[q].tok_depth);
         rt_ready_count[q] = 0;
       end
@@ -147,10 +158,19 @@ module tb_itb_sched;
         end
       end
 
-      // A queue that goes idle drops its charge wait
+      // No queue holds more than one quantum, whichever queues wait at a fence.
+      // The weights change between phases, so only running phases are checked.
       for (int q = 0; q < QUEUES; q++) begin
-        if (!backlog[q]) no_charge_until[q] = 0;
+        logic signed [TILE_BYTES_W+3:0] deficit;
+        deficit = u_dut.deficit_r[q];
+        if (running && longint'(deficit) > longint'(qcfg[q].weight) * 1024) begin
+          fail($sformatf("queue %0d deficit %0d above its quantum", q, deficit));
+        end
       end
+      if (grant_valid && fence_wait[grant_queue]) begin
+        fail($sformatf("grant to queue %0d at a tile fence", grant_queue));
+      end
+      if (fence_wait[FENCE_QUEUE]) fenced_cycles++;
 
       // Accepted grant
       if (accept) begin
@@ -161,8 +181,9 @@ module tb_itb_sched;
         starve_count = 0;
         stuck_count  = 0;
         if (outstanding[granted]) fail($sformatf("queue %0d granted before its charge", granted));
-        if (cycle < no_charge_until[granted]) begin
-          fail($sformatf("queue %0d granted inside its charge wait", granted));
+        if (phase == PH_FENCE && granted == int'(FENCE_QUEUE)) begin
+          fence_grants++;
+          fence_armed = 1'b1;
         end
 
         // Strict priority: nothing that is surely best-effort may pass a real-time
@@ -182,10 +203,9 @@ module tb_itb_sched;
           demoted_bytes[granted] += longint'(tile);
         end
 
+        // Every grant is charged, some with zero bytes as for a marker
         delay = fast_walker ? $urandom_range(40, 1) : $urandom_range(120, 1);
-        if (phase == PH_RANDOM && $urandom_range(19, 0) == 0) begin
-          no_charge_until[granted] = cycle + longint'(CHARGE_TIMEOUT);
-        end else begin
+        begin
           charge_event_t event_new;
           event_new.due = cycle + longint'(delay);
           event_new.charge.queue = itb_queue_t'(granted);
@@ -206,6 +226,13 @@ module tb_itb_sched;
         charge_valid <= 1'b1;
         charge <= event_out.charge;
         outstanding[event_out.charge.queue] = 1'b0;
+
+        // A serialized queue waits for its own writes after every tile
+        if (phase == PH_FENCE && event_out.charge.queue == itb_queue_t'(FENCE_QUEUE) && fence_armed)
+        begin
+          fence_armed = 1'b0;
+          fence_until = cycle + longint'($urandom_range(900, 300));
+        end
       end
 
       grant_ready <= (busy == 0) && !(accept && busy != 0);
@@ -213,8 +240,7 @@ module tb_itb_sched;
 
       // Real-time readiness for the priority check
       for (int q = 0; q < QUEUES; q++) begin
-        if (eligible[q] && backlog[q] && !outstanding[q] && (cycle >= no_charge_until[q])
-            && surely_rt(
+        if (eligible[q] && backlog[q] && !outstanding[q] && surely_rt(
                 q
             )) begin
           rt_ready_count[q]++;
@@ -248,7 +274,14 @@ module tb_itb_sched;
 
   // Traffic of each phase
   always @(posedge clk) begin
-    if (phase == PH_PRIORITY) begin
+    fence_wait <= '0;
+    if (phase == PH_FENCE) begin
+      bit waiting;
+      waiting = rst_n && (cycle < fence_until);
+      fence_wait <= 16'(waiting) << FENCE_QUEUE;
+      backlog <= base_backlog;
+      eligible <= base_backlog & ~(16'(waiting) << FENCE_QUEUE);
+    end else if (phase == PH_PRIORITY) begin
       longint local_cycle;
       bit     burst;
       local_cycle = cycle - phase_start;
@@ -324,6 +357,7 @@ module tb_itb_sched;
 
     cycle = 0;
     errors = 0;
+    running = 1'b0;
     rst_n = 1'b0;
     grant_ready = 1'b0;
     charge_valid = 1'b0;
@@ -342,7 +376,9 @@ module tb_itb_sched;
     apply_reset();
     clear_stats();
     base_backlog = 16'h000f;
+    running = 1'b1;
     repeat (FAIR_CYCLES) @(posedge clk);
+    running = 1'b0;
     report_shares("Fairness over 300,000 cycles", 0, 3, bytes);
     $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
     if (longest_wait >= DECISION_CYCLES) fail("a decision took longer than 4 cycles");
@@ -361,7 +397,9 @@ module tb_itb_sched;
     apply_reset();
     clear_stats();
     base_backlog = 16'h02e0;
+    running = 1'b1;
     repeat (PRIORITY_CYCLES) @(posedge clk);
+    running = 1'b0;
     report_shares("Priority phase", 0, QUEUES - 1, bytes);
     $display("  queue 5 bucket at the end: %0d bytes", tokens[5]);
     if (!surely_be(5)) fail("queue 5 was never demoted");
@@ -369,8 +407,34 @@ module tb_itb_sched;
     report_shares("Demoted queue 5 against best-effort 6 and 7", 5, 7, demoted_bytes);
     check_shares("demoted", demoted_queues, demoted_bytes, DEMOTED_TOLERANCE);
 
-    // Random classes, weights, backlog and eligibility with a fast walker that
-    // sometimes sends no charge
+    // A serialized queue beside the 8:4:2:1 queues: after each of its tiles it is
+    // neither eligible nor counted in the refill test until its writes respond,
+    // so the others keep their shares and every decision stays fast.
+    phase = PH_FENCE;
+    fast_walker = 1'b0;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b0, 8, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 4, 32'h2000, 32'h10_0000);
+    set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(FENCE_QUEUE, 1'b0, 16, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h001f;
+    running = 1'b1;
+    repeat (FENCE_CYCLES) @(posedge clk);
+    running = 1'b0;
+    report_shares("Serialized queue 4 beside 8:4:2:1", 0, 4, bytes);
+    $display("  queue 4: %0d tiles, at a fence %0d of %0d cycles", fence_grants, fenced_cycles,
+             FENCE_CYCLES);
+    $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
+    if (longest_wait >= DECISION_CYCLES) fail("a decision took longer than 4 cycles");
+    if (fence_grants < 100) fail("the serialized queue was starved");
+    check_shares("8:4:2:1 beside a fenced queue", fair_queues, bytes, FAIR_TOLERANCE);
+
+    // Random classes, weights, backlog and eligibility with a fast walker
     phase = PH_RANDOM;
     fast_walker = 1'b1;
     qcfg = '0;
@@ -381,7 +445,9 @@ module tb_itb_sched;
     base_backlog = '0;
     apply_reset();
     clear_stats();
+    running = 1'b1;
     repeat (RANDOM_CYCLES) @(posedge clk);
+    running = 1'b0;
     $display("Random phase: %0d grants", grants);
     if (grants < 1000) fail("too few grants in the random phase");
 
