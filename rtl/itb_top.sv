@@ -92,6 +92,15 @@ module itb_top
   logic                      dbeat_valid;
   itb_dbeat_t                dbeat;
 
+  // Table store clients
+  logic         [TBL_CLIENTS-1:0] treq_valid;
+  logic         [TBL_CLIENTS-1:0] treq_ready;
+  itb_treq_t    [TBL_CLIENTS-1:0] treq;
+  logic         [TBL_CLIENTS-1:0] tbeat_valid;
+  itb_tbeat_t                     tbeat;
+  logic                           tinval_valid;
+  itb_queue_t                     tinval_queue;
+
   // Jobs, aborts and retirement
   logic                      job_valid;
   logic                      job_ready;
@@ -228,8 +237,20 @@ module itb_top
       .i_wr_err_valid   (wr_err_valid),
       .i_wr_err         (wr_err),
       .i_retire_valid   (retire_valid),
-      .i_retire         (retire)
+      .i_retire         (retire),
+      .i_treq_valid     (treq_valid),
+      .o_treq_ready     (treq_ready),
+      .i_treq           (treq),
+      .o_tbeat_valid    (tbeat_valid),
+      .o_tbeat          (tbeat),
+      .o_tinval_valid   (tinval_valid),
+      .o_tinval_queue   (tinval_queue)
   );
+
+  // Table clients not yet connected
+  assign {treq_valid[TBL_CLIENT_SCALE1], treq[TBL_CLIENT_SCALE1]} = '0;
+  assign {treq_valid[TBL_CLIENT_SCALE2], treq[TBL_CLIENT_SCALE2]} = '0;
+  assign {treq_valid[TBL_CLIENT_PACK], treq[TBL_CLIENT_PACK]} = '0;
 
   // Queue scheduler
   itb_sched u_sched (
@@ -287,6 +308,7 @@ module itb_top
       .o_packcmd        (packcmd)
   );
 
+
   // Read DMA
   itb_rdma #(
       .SID_W(SID_W)
@@ -338,6 +360,13 @@ module itb_top
         .i_beat_valid(rbeat_valid[2*pipe+:2]),
         .o_beat_ready(rbeat_ready[2*pipe+:2]),
         .i_beat      (rbeat[2*pipe+:2]),
+        .o_treq_valid  (treq_valid[TBL_CLIENT_UNPACK1+pipe]),
+        .i_treq_ready  (treq_ready[TBL_CLIENT_UNPACK1+pipe]),
+        .o_treq        (treq[TBL_CLIENT_UNPACK1+pipe]),
+        .i_tbeat_valid (tbeat_valid[TBL_CLIENT_UNPACK1+pipe]),
+        .i_tbeat       (tbeat),
+        .i_tinval_valid(tinval_valid),
+        .i_tinval_queue(tinval_queue),
         .o_px_valid  (up_valid[pipe]),
         .i_px_ready  (up_ready[pipe]),
         .o_px        (up_px[pipe]),
@@ -467,6 +496,18 @@ module itb_top
 `ifndef SYNTHESIS
   a_sid_width :
   assert property (@(posedge i_clk) SID_W <= SID_MAX_W);
+  a_tbeat_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tbeat_valid));
+  a_tbeat_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tbeat_valid != '0) |-> !$isunknown(
+      tbeat
+  ));
+  a_treq_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> treq_ready == '0);
+  a_tinval_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tinval_valid |-> !$isunknown(
+      tinval_queue
+  ));
 `endif
 
 endmodule

@@ -54,6 +54,19 @@ module itb_walk_intake
     IN_WRITE
   } intake_state_e;
 
+  // Extra read cost per pixel of a wrapped source, in bytes: every wrapped
+  // segment may start and end in a partial beat, which is 64 / w bytes per pixel
+  // of a w-pixel rect row, rounded up to a power of two.
+  function automatic logic [6:0] wrap_cost(itb_coord_t width);
+    if (width >= 14'd64) return 7'd1;
+    if (width >= 14'd32) return 7'd2;
+    if (width >= 14'd16) return 7'd4;
+    if (width >= 14'd8) return 7'd8;
+    if (width >= 14'd4) return 7'd16;
+    if (width >= 14'd2) return 7'd32;
+    return 7'd64;
+  endfunction
+
   // Step exponent, ceil(log2(step)) above one
   function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] below;
@@ -92,6 +105,10 @@ module itb_walk_intake
   itb_coord_t                 in_surf_w_r;
   itb_coord_t                 in_surf_h_r;
   logic          [GRID_W-1:0] in_grid_r;
+  logic                       in_pair_dst_r;
+  logic                       in_repeat_r;
+  itb_coord_t                 in_w1_r;
+  itb_coord_t                 in_w2_r;
   logic          [       3:0] in_clip_en_r;
   itb_rect_t     [       3:0] in_clip_r;
   itb_mode_e                  in_mode_r;
@@ -104,7 +121,6 @@ module itb_walk_intake
   logic                       in_same_r;
   logic                       in_bpp_same_r;
   logic                       in_plane_unit_r;
-  logic                       in_repeat_r;
   logic                       in_dst_pairs_r;
   logic                       in_read1_r;
   logic                       in_read2_r;
@@ -145,6 +161,10 @@ module itb_walk_intake
       in_surf_w_r <= i_job.dst.surf_w;
       in_surf_h_r <= i_job.dst.surf_h;
       in_grid_r <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
+      in_pair_dst_r <= i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
+      in_repeat_r <= i_job.repeat_en;
+      in_w1_r <= i_job.src1.w;
+      in_w2_r <= i_job.src2.w;
       in_clip_en_r <= i_job.clip_en;
       in_clip_r <= i_job.clip;
       in_mode_r <= i_job.mode;
@@ -155,21 +175,30 @@ module itb_walk_intake
         i_job.opkind != OP_FILL && i_job.src2_en && !i_job.src2_is_dst && !i_job.src2.solid,
         i_job.opkind != OP_FILL && i_job.src1_en && !i_job.src1.solid
       };
-      in_repeat_r <= i_job.repeat_en;
       in_dst_pairs_r <= i_job.dst.fmt == FMT_YUV420_2P;
 
-      // Source 2 decides when both sources overlap
+      // Source 2 decides when both sources overlap. Two-plane surfaces are
+      // never taken as translations, because either of their planes may be the
+      // one that overlaps.
       if (i_job.overlap[1]) begin
         in_plane_x_r <= i_job.src2.x;
         in_plane_y_r <= i_job.src2.y;
         in_same_r <= i_job.src2.base == i_job.dst.base && i_job.src2.stride == i_job.dst.stride;
-        in_bpp_same_r <= fmt_bpp(i_job.src2.fmt) == fmt_bpp(i_job.dst.fmt);
+        in_bpp_same_r <= fmt_bpp(
+            i_job.src2.fmt
+        ) == fmt_bpp(
+            i_job.dst.fmt
+        ) && i_job.src2.fmt != FMT_YUV420_2P && i_job.dst.fmt != FMT_YUV420_2P;
         in_plane_unit_r <= i_job.s2_h.step == STEP_ONE && i_job.s2_v.step == STEP_ONE;
       end else begin
         in_plane_x_r <= i_job.src1.x;
         in_plane_y_r <= i_job.src1.y;
         in_same_r <= i_job.src1.base == i_job.dst.base && i_job.src1.stride == i_job.dst.stride;
-        in_bpp_same_r <= fmt_bpp(i_job.src1.fmt) == fmt_bpp(i_job.dst.fmt);
+        in_bpp_same_r <= fmt_bpp(
+            i_job.src1.fmt
+        ) == fmt_bpp(
+            i_job.dst.fmt
+        ) && i_job.src1.fmt != FMT_YUV420_2P && i_job.dst.fmt != FMT_YUV420_2P;
         in_plane_unit_r <= i_job.s1_h.step == STEP_ONE && i_job.s1_v.step == STEP_ONE;
       end
       in_read1_r  <= !i_job.src1.solid;
@@ -194,7 +223,7 @@ module itb_walk_intake
   logic             box_unscaled_r;
   logic       [2:0] box_exp_h_r;
   logic       [2:0] box_exp_v_r;
-  logic       [4:0] box_load_r;
+  logic       [7:0] box_load_r;
   logic             box_flagged_r;
   logic             box_translation_r;
   logic             box_rev_x_r;
@@ -213,6 +242,8 @@ module itb_walk_intake
     logic      [       2:0] exp1_v;
     logic      [       2:0] exp2_h;
     logic      [       2:0] exp2_v;
+    logic      [       7:0] load1;
+    logic      [       7:0] load2;
 
     mask_bpp = (in_bppm_r == 3'd0) ? 3'd1 : in_bppm_r;
     clip_box = '{x0: '1, y0: '1, x1: '0, y1: '0};
@@ -253,25 +284,33 @@ module itb_walk_intake
     box_row_clash_r <= in_dst_r.y0 == in_plane_y_r && in_dst_r.x0 > in_plane_x_r;
     box_dy_r <= in_dst_r.y0 - in_plane_y_r;
 
-    // Mask formats below a byte count as one byte per pixel
-    box_load_r <= 5'(in_use1_r && in_read1_r ? in_bpp1_r : 3'd0) +
-        5'(in_use2_r && in_read2_r ? in_bpp2_r : 3'd0) +
-        5'(in_usem_r && in_readm_r ? mask_bpp : 3'd0);
+    // Mask formats below a byte count as one byte per pixel. A wrapped source
+    // adds its segment cost and four bytes for the partial segments at the row ends.
+    load1 = (in_use1_r && in_read1_r) ? 8'(in_bpp1_r) : 8'd0;
+    load2 = (in_use2_r && in_read2_r) ? 8'(in_bpp2_r) : 8'd0;
+    if (in_repeat_r && in_use1_r && in_read1_r && in_scale1_r)
+      load1 += 8'(wrap_cost(in_w1_r)) + 8'd4;
+    if (in_repeat_r && in_use2_r && in_read2_r && in_scale2_r)
+      load2 += 8'(wrap_cost(in_w2_r)) + 8'd4;
+    box_load_r <= load1 + load2 + 8'(in_usem_r && in_readm_r ? mask_bpp : 3'd0);
   end
 
   // Window, walk mode and tile shape
   always_ff @(posedge i_clk) begin
-    itb_rect_t             win;
-    logic                  transposed;
-    logic                  slice;
-    logic                  serial;
-    logic                  slice_safe;
-    logic                  short_rise;
-    logic       [     2:0] exp_w;
-    logic       [     2:0] exp_h;
-    logic       [     2:0] exp_max;
-    logic       [TH_W-1:0] slice_th;
-    itb_coord_t            rise;
+    itb_rect_t        win;
+    logic             transposed;
+    logic             slice;
+    logic             serial;
+    logic             slice_safe;
+    logic             short_rise;
+    logic       [2:0] exp_w;
+    logic       [2:0] exp_h;
+    logic       [2:0] exp_max;
+    logic       [2:0] shrink;
+    logic       [3:0] tw_log2;
+    logic       [5:0] th;
+    logic       [5:0] slice_th;
+    itb_coord_t       rise;
 
     win.x0 = max_coord(in_dst_r.x0, box_clip_r.x0);
     win.y0 = max_coord(in_dst_r.y0, box_clip_r.y0);
@@ -281,9 +320,10 @@ module itb_walk_intake
     o_empty <= (win.x0 >= win.x1) || (win.y0 >= win.y1);
 
     // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
-    if (box_load_r <= 5'd4) slice_th = TH_W'(8);
-    else if (box_load_r <= 5'd8) slice_th = TH_W'(4);
-    else slice_th = TH_W'(2);
+    if (box_load_r <= 8'd4) slice_th = 6'd8;
+    else if (box_load_r <= 8'd8) slice_th = 6'd4;
+    else if (box_load_r <= 8'd16) slice_th = 6'd2;
+    else slice_th = 6'd1;
 
     // A translation that runs bottom up reads each row before it is overwritten
     // only if no slice tile is taller than the shift, so the tile height is cut to
@@ -292,7 +332,7 @@ module itb_walk_intake
     rise = in_dst_pairs_r ? {box_dy_r[COORD_W-1:1], 1'b0} : box_dy_r;
     short_rise = box_rev_y_r && rise < itb_coord_t'(slice_th);
     slice_safe = !box_row_clash_r && !(short_rise && rise == '0);
-    if (short_rise) slice_th = TH_W'(rise);
+    if (short_rise) slice_th = 6'(rise);
 
     transposed = in_mode_r inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
     serial = box_flagged_r && !box_translation_r;
@@ -309,24 +349,44 @@ module itb_walk_intake
     o_use2   <= in_use2_r;
     o_usem   <= in_usem_r;
 
-    // Serialized tiles are square, sized by the largest step, on the surface grid
+    // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB.
+    // Subsampled destinations halve the width to make room for the extra chroma
+    // column and keep every tile edge even. A wrapped source shrinks the tile
+    // by its read load, rows first.
     exp_w   = transposed ? box_exp_v_r : box_exp_h_r;
     exp_h   = transposed ? box_exp_h_r : box_exp_v_r;
     exp_max = (box_exp_h_r > box_exp_v_r) ? box_exp_h_r : box_exp_v_r;
+    if (box_load_r <= 8'd8) shrink = 3'd0;
+    else if (box_load_r <= 8'd16) shrink = 3'd1;
+    else if (box_load_r <= 8'd32) shrink = 3'd2;
+    else if (box_load_r <= 8'd64) shrink = 3'd3;
+    else if (box_load_r <= 8'd128) shrink = 3'd4;
+    else shrink = 3'd5;
+    if (!in_repeat_r) shrink = 3'd0;
     if (slice) begin
-      o_tw_log2 <= TW_LOG2_W'(SLICE_LOG2);
-      o_th      <= slice_th;
+      tw_log2 = 4'(SLICE_LOG2) - 4'(in_pair_dst_r);
+      th = slice_th;
+      if (box_load_r > 8'd128) tw_log2 = tw_log2 - 4'd3;
+      else if (box_load_r > 8'd64) tw_log2 = tw_log2 - 4'd2;
+      else if (box_load_r > 8'd32) tw_log2 = tw_log2 - 4'd1;
     end else if (serial) begin
-      o_tw_log2 <= TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_max);
-      o_th      <= TH_W'(TILE_DIM) >> exp_max;
+      // Square tiles sized by the largest step, on the grid of the tile side.
+      // A subsampled destination halves the width to leave room for the extra
+      // chroma column in the rotation buffer.
+      tw_log2 = 4'(TILE_LOG2) - 4'(exp_max) - 4'(in_pair_dst_r);
+      th = 6'(TILE_DIM) >> exp_max;
     end else begin
-      o_tw_log2 <= TW_LOG2_W'(TILE_LOG2) - TW_LOG2_W'(exp_w);
-      o_th      <= TH_W'(TILE_DIM) >> exp_h;
+      tw_log2 = 4'(TILE_LOG2) - 4'(exp_w) - 4'(in_pair_dst_r) - 4'(shrink >> 1);
+      th = 6'(TILE_DIM) >> (4'(exp_h) + 4'((shrink + 3'd1) >> 1));
+      if (tw_log2 > 4'(TILE_LOG2) || tw_log2 < 4'(in_pair_dst_r)) tw_log2 = 4'(in_pair_dst_r);
     end
+    if (th == 6'd0 || (in_pair_dst_r && th < 6'd2)) th = in_pair_dst_r ? 6'd2 : 6'd1;
+    o_tw_log2 <= TW_LOG2_W'(tw_log2);
+    o_th      <= TH_W'(th);
 
-    o_grid   <= serial ? '0 : in_grid_r;
-    o_wprime <= transposed ? in_dst_r.y1 : in_dst_r.x1;
-    o_hprime <= transposed ? in_dst_r.x1 : in_dst_r.y1;
+    o_grid    <= serial ? '0 : {in_grid_r[GRID_W-1:1], in_grid_r[0] && !in_pair_dst_r};
+    o_wprime  <= transposed ? in_dst_r.y1 : in_dst_r.x1;
+    o_hprime  <= transposed ? in_dst_r.x1 : in_dst_r.y1;
   end
 
   assign o_info_valid = (in_state_r == IN_WRITE);

@@ -126,17 +126,21 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
   formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT.
+  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
+  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
   axis whose step is not 1.0 with BAD_POLYPHASE.
 - CSC presets and the custom matrix, chroma upsampling and downsampling, and
   the 4x4 dither are not built.
-- Overlapped same-surface jobs that are serialized send a fence marker after
-  every tile, and itb_comp and itb_pack do not forward it yet, so such jobs
-  stall (`overlap` seeds 1 to 3 and `model_overlap` fail).
-- Source pattern repeat is not built (`repeat` seed 1 and `model_repeat` fail).
+- A serialized overlapped job on a YUV422 or YUV420_2P destination will walk
+  tiles of half the specified width, because every tile but the first of a
+  row carries an extra chroma column and the rotation buffer is 32 pixels
+  wide. The result can then differ from the specified one for rotated or
+  scaled jobs. Such destinations are not built yet, so no test runs this case.
+- Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
+  `model_repeat` fail).
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
@@ -144,10 +148,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 - Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
   bytes against 6.67%, 5.3% above its share, outside the 5% target. Seed 1 is
   within 2.4%.
-- Composition accuracy: the specified 1/255 estimate truncates, and BLEND
-  chains up to four of them, so results fall up to 4 LSB below the NumPy
-  double-precision result where the requirements ask for 1 LSB
-  (`model_composition`).
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
   features not built (formats, CSC, tables, overlap). Seven have no cover
   property yet (`cover_points`).
