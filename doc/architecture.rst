@@ -117,10 +117,12 @@ search loop.
 Every grant the walker takes is charged, a fence or end-of-job marker with
 zero bytes, and a queue is granted again only after its charge has arrived.
 The walker takes a grant only for a queue that is still eligible, so no grant
-goes uncharged. A queue that goes idle drops a positive deficit but keeps a
-negative one. A queue with a stream of short jobs goes idle between every two
-of them, and forgiving its last tile's overdraw each time would give the small
-weights more than their share.
+goes uncharged. A queue that goes idle keeps its deficit. A queue with a stream
+of short jobs goes idle between every two of them, and forgiving its last
+tile's overdraw each time would give the small weights more than their share,
+while dropping its credit would cost the large weights most. A refill only
+tops up a deficit that is spent, so no queue ever holds more than one
+quantum.
 
 A queue at a tile fence is not eligible and does not count in the refill test,
 so a serialized job waiting for its own write responses neither holds the

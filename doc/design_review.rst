@@ -57,8 +57,11 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        and loses a full read latency.
      - Missed target
      - Fixed 16 KB plane-0 and 4 KB plane-1 rings per pipe.
-     - Not yet written (planned: throughput test alternating the two
-       queues, with the gap at each switch measured)
+     - Top-level test ``queue_switch`` (``make test``) measures the write
+       gap at every switch between two queues running ARGB8888 copies (132
+       cycles worst inside jobs, below the 200-cycle read latency). The
+       4:2:0 case, ``perf_alternate_420``, waits for the two-plane 4:2:0
+       source
    * - R5
      - A 1280x720 copy clipped to its left half skips slice 2 entirely. The
        last tile sent was never marked last, so no record is written and the
@@ -90,9 +93,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        order of the flowchart. Every other flagged job is serialized with
        each tile's reads waiting for all earlier writes, and its result is
        defined as the tiles run one after another.
-     - Top-level test ``overlap`` (one-pixel offsets in all eight
-       directions, with rotation, flips and scaling, three seeds). It fails
-       because the scan orders and serialization are not built yet
+     - Top-level tests ``overlap`` (one-pixel offsets in all eight
+       directions, with rotation, flips and scaling, three seeds),
+       ``overlap_dirs``, ``overlap_dirs_fixed``, ``overlap_flip_inplace`` and
+       ``overlap_beside_copy``, and the NumPy check ``model_overlap``
    * - R8
      - A 4:2:0 destination with an odd y0: a tile boundary splits a chroma
        row pair and another queue's tile overwrites the kept chroma row. A

@@ -181,19 +181,19 @@ module itb_sched
     end
   end
 
-  // Deficits. An idle queue drops its credit but keeps its debt, because a queue
-  // that goes idle between its jobs would otherwise have its last tile's
-  // overdraw forgiven once per job, which favours the small weights. Only a
+  // Deficits. An idle queue keeps its deficit, credit and debt alike. A queue
+  // with a stream of short jobs goes idle between every two of them, and
+  // forgiving its last tile's overdraw would favour the small weights, while
+  // dropping its credit would cost the large weights most. A refill never
+  // lifts a deficit above one quantum, so nothing builds up while idle. Only a
   // marker's zero charge can arrive while the queue is idle.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t charge;
       deficit_t quantum;
-      charge  = charge_now[q] ? deficit_t'(i_charge.bytes) : '0;
+      charge = charge_now[q] ? deficit_t'(i_charge.bytes) : '0;
       quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
-      if (i_backlog[q]) deficit_nxt[q] = deficit_r[q] - charge + quantum;
-      else if (deficit_r[q][DEFICIT_W-1]) deficit_nxt[q] = deficit_r[q];
-      else deficit_nxt[q] = '0;
+      deficit_nxt[q] = i_backlog[q] ? deficit_r[q] - charge + quantum : deficit_r[q];
     end
   end
 

@@ -44,6 +44,9 @@ Built and exercised by the top-level tests:
 - Slice mode (up to 512 pixels wide) for unrotated jobs and 32x32 tile mode
   through a four-bank skewed rotation buffer for the eight rotate and mirror
   modes, with paired pipes for single-source jobs.
+- Overlapped same-surface jobs: translations in the scan order the overlap
+  needs at full speed, every other overlapped job serialized tile by tile
+  behind a write fence, beside other queues that keep running.
 - Area scaling from 1/16x to 16x with the 1.24 inverse scale factor and 5.24
   fragment phase.
 - Porter-Duff (13 rules) on premultiplied or straight operands with global and
@@ -101,8 +104,8 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 | not measured, 4:2:0 not built | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.04 / 27.45 / 13.69 / 6.82 %, 32.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, seed 2 | 51.26 / 27.78 / 13.94 / 7.02 %, 29.7 B/clk moved | weight-1 share is 5.3% high (missed) |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.82 / 26.97 / 13.50 / 6.71 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 52.29 / 27.14 / 13.69 / 6.88 %, 29.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
@@ -145,9 +148,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
   until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
-- Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
-  bytes against 6.67%, 5.3% above its share, outside the 5% target. Seed 1 is
-  within 2.4%.
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
   features not built (formats, CSC, tables, overlap). Seven have no cover
   property yet (`cover_points`).
