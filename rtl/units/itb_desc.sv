@@ -195,7 +195,7 @@ module itb_desc
   logic        [  TAGS-1:0]               retire_wait_nxt;
   logic        [  TAGS-1:0]               waive_r;
   logic        [  TAGS-1:0]               irq_r;
-  logic        [  TAGS-1:0]               overlap_r;
+  logic        [  TAGS-1:0][         1:0] overlap_r;
   logic        [  TAGS-1:0]               load_clut_r;
   logic        [  TAGS-1:0]               load_coef_r;
   logic        [  TAGS-1:0][  SLOT_W-1:0] tables_r;
@@ -421,7 +421,7 @@ module itb_desc
   logic            check_busy;
   logic            check_done;
   itb_syn_e        check_syn;
-  logic            check_overlap;
+  logic     [ 1:0] check_overlap;
   logic            check_result;
 
   assign raw_job = decode_job(raw_r);
