@@ -223,7 +223,8 @@ module itb_walk_rows
       if (!seg_more) begin
         if (wrap_r[slot_r]) begin
           if (wrap_now) begin
-            y_r[slot_r] <= down_r[slot_r] ? y_r[slot_r] + wrap_rows_r[slot_r] : y_r[slot_r] - wrap_rows_r[slot_r];
+            y_r[slot_r] <= down_r[slot_r] ? y_r[slot_r] + wrap_rows_r[slot_r] :
+                y_r[slot_r] - wrap_rows_r[slot_r];
             to_wrap_r[slot_r] <= wrap_rows_r[slot_r];
             lo_r[slot_r] <= wrap_addr[LO_W-1:0];
             if (ADDR_KEEP_W > LO_W) hi_r[slot_r] <= HI_W'(wrap_addr >> LO_W);

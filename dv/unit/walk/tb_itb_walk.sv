@@ -11,32 +11,32 @@ module tb_itb_walk;
   always #1 clk = ~clk;
 
   // DUT ports
-  logic                       job_valid;
-  logic                       job_ready;
-  itb_job_t                   job;
-  logic                       walk_done_valid;
-  itb_tag_t                   walk_done_tag;
-  logic         [ QUEUES-1:0] backlog;
-  logic         [ QUEUES-1:0] eligible;
-  logic                       grant_valid;
-  logic                       grant_ready;
-  itb_queue_t                 grant_queue;
-  logic                       charge_valid;
-  itb_charge_t                charge;
-  logic         [  PIPES-1:0] tile_done;
-  logic                       rdseg_valid;
-  itb_rdseg_t                 rdseg;
-  logic         [  PIPES-1:0] uprow_valid;
-  logic         [  PIPES-1:0] uprow_ready;
-  itb_uprow_t   [  PIPES-1:0] uprow;
-  logic         [        1:0] sccmd_valid;
-  itb_sccmd_t   [        1:0] sccmd;
-  logic         [        1:0] rotcmd_valid;
-  itb_rotcmd_t  [        1:0] rotcmd;
-  logic                       compcmd_valid;
-  itb_compcmd_t               compcmd;
-  logic                       packcmd_valid;
-  itb_packcmd_t               packcmd;
+  logic                      job_valid;
+  logic                      job_ready;
+  itb_job_t                  job;
+  logic                      walk_done_valid;
+  itb_tag_t                  walk_done_tag;
+  logic         [QUEUES-1:0] backlog;
+  logic         [QUEUES-1:0] eligible;
+  logic                      grant_valid;
+  logic                      grant_ready;
+  itb_queue_t                grant_queue;
+  logic                      charge_valid;
+  itb_charge_t               charge;
+  logic         [ PIPES-1:0] tile_done;
+  logic                      rdseg_valid;
+  itb_rdseg_t                rdseg;
+  logic         [ PIPES-1:0] uprow_valid;
+  logic         [ PIPES-1:0] uprow_ready;
+  itb_uprow_t   [ PIPES-1:0] uprow;
+  logic         [       1:0] sccmd_valid;
+  itb_sccmd_t   [       1:0] sccmd;
+  logic         [       1:0] rotcmd_valid;
+  itb_rotcmd_t  [       1:0] rotcmd;
+  logic                      compcmd_valid;
+  itb_compcmd_t              compcmd;
+  logic                      packcmd_valid;
+  itb_packcmd_t              packcmd;
 
   itb_walk dut (
       .i_clk            (clk),
@@ -204,13 +204,13 @@ module tb_itb_walk;
     e.in_w = count;
     e.h_phase = phase;
     for (longint k = first; k < first + count; k++)
-      e.xs.push_back(longint'(j.src1.x) + rect_index(k, j.src1.w, j.repeat_en));
+    e.xs.push_back(longint'(j.src1.x) + rect_index(k, j.src1.w, j.repeat_en));
     axis_span(v0, ih, longint'(j.s1_v.step), j.s1_v.poly && j.s1_v.step != STEP_ONE, 1, first,
               count, phase);
     e.in_h = count;
     e.v_phase = phase;
     for (longint k = first; k < first + count; k++)
-      e.ys.push_back(longint'(j.src1.y) + rect_index(k, j.src1.h, j.repeat_en));
+    e.ys.push_back(longint'(j.src1.y) + rect_index(k, j.src1.h, j.repeat_en));
     if (down) e.ys.reverse();
     return e;
   endfunction
@@ -238,23 +238,23 @@ module tb_itb_walk;
   endfunction
 
   // Tile and row state per slot
-  itb_job_t       cur_job;
-  itb_packcmd_t   tile_q    [$];
-  bit             slice_q   [$];
-  bit             cur_slice;
-  itb_rdseg_t     seg_q     [PIPES][$];
-  itb_rdseg_t     chroma_q  [2][$];
-  longint         held      [2][$];
-  bit             taken     [2][longint];
-  itb_sccmd_t     sc_q      [2][$];
-  longint         row_xs    [PIPES][$];
-  longint         tile_ys   [PIPES][$];
-  longint         tile_beats[PIPES];
-  longint         tile_px   [PIPES];
-  bit             in_row    [PIPES];
-  int             tile_id;
-  int             row_tile  [PIPES];
-  int             done_count;
+  itb_job_t     cur_job;
+  itb_packcmd_t tile_q     [    $];
+  bit           slice_q    [    $];
+  bit           cur_slice;
+  itb_rdseg_t   seg_q      [PIPES] [$];
+  itb_rdseg_t   chroma_q   [    2] [$];
+  longint       held       [    2] [$];
+  bit           taken      [    2] [longint];
+  itb_sccmd_t   sc_q       [    2] [$];
+  longint       row_xs     [PIPES] [$];
+  longint       tile_ys    [PIPES] [$];
+  longint       tile_beats [PIPES];
+  longint       tile_px    [PIPES];
+  bit           in_row     [PIPES];
+  int           tile_id;
+  int           row_tile   [PIPES];
+  int           done_count;
 
   // Scheduler: grant the job's queue whenever it may take a tile
   assign grant_valid = backlog[cur_job.tag.queue] && eligible[cur_job.tag.queue];
@@ -270,7 +270,8 @@ module tb_itb_walk;
     if (!rst_n) begin
       tile_done <= '0;
     end else begin
-      for (int p = 0; p < PIPES; p++) tile_done[p] <= uprow_valid[p] && uprow_ready[p] && uprow[p].last;
+      for (int p = 0; p < PIPES; p++)
+      tile_done[p] <= uprow_valid[p] && uprow_ready[p] && uprow[p].last;
     end
   end
 
@@ -278,13 +279,24 @@ module tb_itb_walk;
   task automatic close_row(int p, expect_t e);
     if (p == 2) return;
     if (row_xs[p].size() != e.xs.size()) begin
-      fail($sformatf("tile %0d slot %0d row has %0d pixels, expected %0d", row_tile[p], p,
-                     row_xs[p].size(), e.xs.size()));
+      fail($sformatf(
+           "tile %0d slot %0d row has %0d pixels, expected %0d",
+           row_tile[p],
+           p,
+           row_xs[p].size(),
+           e.xs.size()
+           ));
     end else begin
       foreach (e.xs[k]) begin
         if (row_xs[p][k] != e.xs[k]) begin
-          fail($sformatf("tile %0d slot %0d pixel %0d at column %0d, expected %0d", row_tile[p], p, k,
-                         row_xs[p][k], e.xs[k]));
+          fail($sformatf(
+               "tile %0d slot %0d pixel %0d at column %0d, expected %0d",
+               row_tile[p],
+               p,
+               k,
+               row_xs[p][k],
+               e.xs[k]
+               ));
           break;
         end
       end
@@ -296,13 +308,24 @@ module tb_itb_walk;
   task automatic close_tile(int p, expect_t e);
     if (p == 2) return;
     if (tile_ys[p].size() != e.ys.size()) begin
-      fail($sformatf("tile %0d slot %0d has %0d rows, expected %0d", row_tile[p], p, tile_ys[p].size(),
-                     e.ys.size()));
+      fail($sformatf(
+           "tile %0d slot %0d has %0d rows, expected %0d",
+           row_tile[p],
+           p,
+           tile_ys[p].size(),
+           e.ys.size()
+           ));
     end else begin
       foreach (e.ys[k]) begin
         if (tile_ys[p][k] != e.ys[k]) begin
-          fail($sformatf("tile %0d slot %0d row %0d at %0d, expected %0d", tile_id, p, k,
-                         tile_ys[p][k], e.ys[k]));
+          fail($sformatf(
+               "tile %0d slot %0d row %0d at %0d, expected %0d",
+               tile_id,
+               p,
+               k,
+               tile_ys[p][k],
+               e.ys[k]
+               ));
           break;
         end
       end
@@ -310,8 +333,8 @@ module tb_itb_walk;
     if (tile_px[p] > TILE_MAX_SRC_PX)
       fail($sformatf("tile %0d slot %0d reads %0d pixels", tile_id, p, tile_px[p]));
     if (tile_beats[0] + tile_beats[1] + tile_beats[2] > TILE_MAX_READ_BYTES / 32)
-      fail($sformatf("tile %0d reads %0d beats", tile_id,
-                     tile_beats[0] + tile_beats[1] + tile_beats[2]));
+      fail($sformatf(
+           "tile %0d reads %0d beats", tile_id, tile_beats[0] + tile_beats[1] + tile_beats[2]));
     tiles_checked++;
     tile_ys[p].delete();
     tile_px[p] = 0;
@@ -336,13 +359,13 @@ module tb_itb_walk;
     end
     bpp = bits_per_px(cur_job.dst.fmt) / 8;
     want = longint'(cur_job.dst.base) + longint'(p.y0) * longint'(cur_job.dst.stride) + first * bpp;
-    if (longint'(p.addr) != want)
-      fail($sformatf("packer address %h, expected %h", p.addr, want));
+    if (longint'(p.addr) != want) fail($sformatf("packer address %h, expected %h", p.addr, want));
     if (cur_job.dst.fmt == FMT_YUV420_2P) begin
       if (p.y0[0] || ((longint'(p.y0) + p.h) % 2) != 0)
         fail($sformatf("4:2:0 tile at y0 %0d height %0d has an odd edge", p.y0, p.h));
       want = longint'(cur_job.dst.base1) + longint'(p.y0 / 2) * longint'(cur_job.dst.stride1) + first;
-      if (longint'(p.addr1) != want) fail($sformatf("plane 1 address %h, expected %h", p.addr1, want));
+      if (longint'(p.addr1) != want)
+        fail($sformatf("plane 1 address %h, expected %h", p.addr1, want));
     end
   endtask
 
@@ -360,8 +383,8 @@ module tb_itb_walk;
     kmax = (longint'(cur_job.src1.x) + cur_job.src1.w - 1) / 2;
     need = (x + r.px) / 2;
     if (longint'(r.c_pairs) != (need > kmax ? kmax : need) - x / 2 + 1 || r.c_rep_r != (need > kmax))
-      fail($sformatf("4:2:0 pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x,
-                     r.px));
+      fail($sformatf(
+           "4:2:0 pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x, r.px));
     if (r.odd != x[0]) fail("4:2:0 odd flag");
     for (int k = 0; k < r.c_take; k++) begin
       if (chroma_q[p].size() == 0) begin
@@ -372,7 +395,8 @@ module tb_itb_walk;
       offset = longint'(c.addr) - longint'(cur_job.src1.base1);
       j = offset / longint'(cur_job.src1.stride1);
       pair = (offset % longint'(cur_job.src1.stride1)) / 2;
-      if (pair != x / 2) fail($sformatf("chroma row %0d starts at pair %0d, expected %0d", j, pair, x / 2));
+      if (pair != x / 2)
+        fail($sformatf("chroma row %0d starts at pair %0d, expected %0d", j, pair, x / 2));
       if (longint'(c.bytes) != 2 * longint'(r.c_pairs)) fail("chroma segment bytes");
       if (longint'(k == 0 ? r.c_offset : r.c_offset_next) != longint'(c.addr[4:0]))
         fail("chroma offset field differs from its segment");
@@ -394,8 +418,15 @@ module tb_itb_walk;
       return;
     end else far_row = r.c_near_last ? held[p][0] : held[p][1];
     if (near_row != n || far_row != f)
-      fail($sformatf("tile %0d luma row %0d: near %0d far %0d, expected %0d and %0d", row_tile[p], y,
-                     near_row, far_row, n, f));
+      fail($sformatf(
+           "tile %0d luma row %0d: near %0d far %0d, expected %0d and %0d",
+           row_tile[p],
+           y,
+           near_row,
+           far_row,
+           n,
+           f
+           ));
   endtask
 
   // Unpack rows of each slot waiting for their read segments
@@ -409,81 +440,113 @@ module tb_itb_walk;
   endfunction
 
   task automatic process_row(int p, itb_uprow_t row);
-          itb_uprow_t r;
-          itb_rdseg_t s;
-          itb_sccmd_t c;
-          longint x, y, got_bytes, want_bytes;
-          r = row;
-          if ($test$plusargs("trace"))
-            $display("%0t row %0d off %0d px %0d take %0d nl %0d same %0d co %0d %0d first %0d last %0d",
-                     $time, p, r.offset, r.px, r.c_take, r.c_near_last, r.c_same, r.c_offset,
-                     r.c_offset_next, r.first, r.last);
-          if (r.first && p < 2) begin
-            held[p].delete();
-            taken[p].delete();
-            if (tile_q.size() == 0) begin
-              fail("rows without a packer command");
-            end else begin
-              tile_id++;
-              row_tile[p] = tile_id;
-              cur_expect[p] = tile_expect(cur_job, tile_q.pop_front(),
-                                          slice_q.pop_front() && cur_job.mode == MODE_VFLIP);
-            end
-            if (sc_q[p].size() == 0) begin
-              fail("row without a scaler command");
-            end else begin
-              c = sc_q[p].pop_front();
-              if (longint'(c.in_w) != cur_expect[p].in_w || longint'(c.in_h) != cur_expect[p].in_h)
-                fail($sformatf("tile %0d scaler input %0dx%0d, expected %0dx%0d", tile_id, c.in_w,
-                               c.in_h, cur_expect[p].in_w, cur_expect[p].in_h));
-              if (longint'(c.h_phase) != cur_expect[p].h_phase ||
+    itb_uprow_t r;
+    itb_rdseg_t s;
+    itb_sccmd_t c;
+    longint x, y, got_bytes, want_bytes;
+    r = row;
+    if ($test$plusargs("trace"))
+      $display(
+          "%0t row %0d off %0d px %0d take %0d nl %0d same %0d co %0d %0d first %0d last %0d",
+          $time,
+          p,
+          r.offset,
+          r.px,
+          r.c_take,
+          r.c_near_last,
+          r.c_same,
+          r.c_offset,
+          r.c_offset_next,
+          r.first,
+          r.last
+      );
+    if (r.first && p < 2) begin
+      held[p].delete();
+      taken[p].delete();
+      if (tile_q.size() == 0) begin
+        fail("rows without a packer command");
+      end else begin
+        tile_id++;
+        row_tile[p] = tile_id;
+        cur_expect[p] = tile_expect(cur_job, tile_q.pop_front(),
+                                    slice_q.pop_front() && cur_job.mode == MODE_VFLIP);
+      end
+      if (sc_q[p].size() == 0) begin
+        fail("row without a scaler command");
+      end else begin
+        c = sc_q[p].pop_front();
+        if (longint'(c.in_w) != cur_expect[p].in_w || longint'(c.in_h) != cur_expect[p].in_h)
+          fail($sformatf(
+               "tile %0d scaler input %0dx%0d, expected %0dx%0d",
+               tile_id,
+               c.in_w,
+               c.in_h,
+               cur_expect[p].in_w,
+               cur_expect[p].in_h
+               ));
+        if (longint'(c.h_phase) != cur_expect[p].h_phase ||
                   longint'(c.v_phase) != cur_expect[p].v_phase)
-                fail($sformatf("tile %0d phases %h %h, expected %h %h", tile_id, c.h_phase,
-                               c.v_phase, cur_expect[p].h_phase, cur_expect[p].v_phase));
-            end
-          end
-          if (p < 2 && !r.solid) begin
-            if (seg_q[p].size() == 0) begin
-              fail($sformatf("slot %0d row without a read segment", p));
-            end else begin
-              s = seg_q[p].pop_front();
-              if (r.offset != s.addr[4:0]) fail("row offset differs from its segment");
-              decode(cur_job.src1, s, r, x, y);
-              if (!in_row[p]) tile_ys[p].push_back(y);
-              if (!in_row[p]) repeat (r.rep_l) row_xs[p].push_back(x);
-              for (longint k = 0; k < r.px; k++) row_xs[p].push_back(x + k);
-              if (!r.more) repeat (r.rep_r) row_xs[p].push_back(x + r.px - 1);
-              got_bytes = s.bytes;
-              want_bytes = seg_bytes(cur_job.src1.fmt, x, r.px, r);
-              if (got_bytes != want_bytes)
-                fail($sformatf("tile %0d slot %0d segment at column %0d of %0d px has %0d bytes, expected %0d",
-                               tile_id, p, x, r.px, got_bytes, want_bytes));
-              tile_beats[p] += (longint'(s.addr[4:0]) + got_bytes + 31) / 32;
-              tile_px[p] += r.px;
-              if (cur_job.src1.fmt == FMT_YUV422) begin
-                longint xb, kmax, need;
-                xb = x + r.px;
-                kmax = (longint'(cur_job.src1.x) + cur_job.src1.w - 1) / 2;
-                need = xb / 2;
-                if (r.odd != x[0]) fail("odd flag");
-                if (longint'(r.c_pairs) != (need > kmax ? kmax : need) - x / 2 + 1 ||
+          fail($sformatf(
+               "tile %0d phases %h %h, expected %h %h",
+               tile_id,
+               c.h_phase,
+               c.v_phase,
+               cur_expect[p].h_phase,
+               cur_expect[p].v_phase
+               ));
+      end
+    end
+    if (p < 2 && !r.solid) begin
+      if (seg_q[p].size() == 0) begin
+        fail($sformatf("slot %0d row without a read segment", p));
+      end else begin
+        s = seg_q[p].pop_front();
+        if (r.offset != s.addr[4:0]) fail("row offset differs from its segment");
+        decode(cur_job.src1, s, r, x, y);
+        if (!in_row[p]) tile_ys[p].push_back(y);
+        if (!in_row[p]) repeat (r.rep_l) row_xs[p].push_back(x);
+        for (longint k = 0; k < r.px; k++) row_xs[p].push_back(x + k);
+        if (!r.more) repeat (r.rep_r) row_xs[p].push_back(x + r.px - 1);
+        got_bytes  = s.bytes;
+        want_bytes = seg_bytes(cur_job.src1.fmt, x, r.px, r);
+        if (got_bytes != want_bytes)
+          fail($sformatf(
+               "tile %0d slot %0d segment at column %0d of %0d px has %0d bytes, expected %0d",
+               tile_id,
+               p,
+               x,
+               r.px,
+               got_bytes,
+               want_bytes
+               ));
+        tile_beats[p] += (longint'(s.addr[4:0]) + got_bytes + 31) / 32;
+        tile_px[p] += r.px;
+        if (cur_job.src1.fmt == FMT_YUV422) begin
+          longint xb, kmax, need;
+          xb   = x + r.px;
+          kmax = (longint'(cur_job.src1.x) + cur_job.src1.w - 1) / 2;
+          need = xb / 2;
+          if (r.odd != x[0]) fail("odd flag");
+          if (longint'(r.c_pairs) != (need > kmax ? kmax : need) - x / 2 + 1 ||
                     r.c_rep_r != (need > kmax))
-                  fail($sformatf("pairs %0d rep %0d at column %0d of %0d px", r.c_pairs,
-                                 r.c_rep_r, x, r.px));
-              end
-              if (cur_job.src1.fmt == FMT_YUV420_2P && !in_row[p]) check_chroma(p, r, x, y);
-              in_row[p] = r.more;
-              if (!r.more) close_row(p, cur_expect[p]);
-            end
-          end
-          if (r.last && p < 2 && !r.solid) close_tile(p, cur_expect[p]);
+            fail($sformatf(
+                 "pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x, r.px));
+        end
+        if (cur_job.src1.fmt == FMT_YUV420_2P && !in_row[p]) check_chroma(p, r, x, y);
+        in_row[p] = r.more;
+        if (!r.more) close_row(p, cur_expect[p]);
+      end
+    end
+    if (r.last && p < 2 && !r.solid) close_tile(p, cur_expect[p]);
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
       // Read segments in stream order
       if (rdseg_valid && $test$plusargs("trace"))
-        $display("%0t seg stream %0d addr %h bytes %0d", $time, rdseg.stream, rdseg.addr, rdseg.bytes);
+        $display(
+            "%0t seg stream %0d addr %h bytes %0d", $time, rdseg.stream, rdseg.addr, rdseg.bytes
+        );
       if (rdseg_valid) begin
         job_read += ((longint'(rdseg.addr[4:0]) + rdseg.bytes + 31) / 32) * 32;
         case (rdseg.stream)
@@ -494,7 +557,8 @@ module tb_itb_walk;
           STR_P2_C: chroma_q[1].push_back(rdseg);
           default:  fail($sformatf("segment on stream %0d", rdseg.stream));
         endcase
-        if (rdseg.bytes == 0 || rdseg.bytes > 4096) fail($sformatf("segment of %0d bytes", rdseg.bytes));
+        if (rdseg.bytes == 0 || rdseg.bytes > 4096)
+          fail($sformatf("segment of %0d bytes", rdseg.bytes));
       end
 
       // Tile commands
@@ -513,8 +577,10 @@ module tb_itb_walk;
       // segments of a 4:2:0 row trail its unpack row by the chroma segments
       for (int p = 0; p < PIPES; p++) begin
         if (uprow_valid[p] && uprow_ready[p]) pending[p].push_back(uprow[p]);
-        while (pending[p].size() != 0 && row_ready_to_check(p, pending[p][0]))
-          process_row(p, pending[p].pop_front());
+        while (pending[p].size() != 0 && row_ready_to_check(
+            p, pending[p][0]
+        ))
+        process_row(p, pending[p].pop_front());
       end
       if (walk_done_valid) done_count++;
       if (charge_valid) job_charged += charge.bytes;
@@ -544,7 +610,7 @@ module tb_itb_walk;
   function automatic itb_axis_step_t axis(logic [31:0] step, bit poly);
     itb_axis_step_t a;
     a.step = STEP_W'(step);
-    a.inv = 32'((64'h1 << 48) / step);
+    a.inv  = 32'((64'h1 << 48) / step);
     a.poly = poly;
     return a;
   endfunction
@@ -602,17 +668,22 @@ module tb_itb_walk;
     if (done_count == 0) fail($sformatf("job %s never finished", name));
     repeat (20) @(negedge clk);
     if (job_charged != job_read + job_written)
-      fail($sformatf("job %s charged %0d bytes, moved %0d read and %0d written", name, job_charged,
-                     job_read, job_written));
+      fail($sformatf(
+           "job %s charged %0d bytes, moved %0d read and %0d written",
+           name,
+           job_charged,
+           job_read,
+           job_written
+           ));
     for (int p = 0; p < PIPES; p++) begin
-      if (seg_q[p].size() != 0) fail($sformatf("job %s left %0d segments on slot %0d", name,
-                                              seg_q[p].size(), p));
-      if (pending[p].size() != 0) fail($sformatf("job %s left %0d rows unchecked", name,
-                                                  pending[p].size()));
+      if (seg_q[p].size() != 0)
+        fail($sformatf("job %s left %0d segments on slot %0d", name, seg_q[p].size(), p));
+      if (pending[p].size() != 0)
+        fail($sformatf("job %s left %0d rows unchecked", name, pending[p].size()));
       pending[p].delete();
       seg_q[p].delete();
-      if (p < 2 && chroma_q[p].size() != 0) fail($sformatf("job %s left %0d chroma segments", name,
-                                                           chroma_q[p].size()));
+      if (p < 2 && chroma_q[p].size() != 0)
+        fail($sformatf("job %s left %0d chroma segments", name, chroma_q[p].size()));
       if (p < 2) chroma_q[p].delete();
       row_xs[p].delete();
       tile_ys[p].delete();
@@ -654,14 +725,14 @@ module tb_itb_walk;
             0, 0, "clut8 mirror");
 
     // Sub-byte formats at bit offsets, strides off the 32-byte grid
-    run_job(surface(FMT_MONO1, 120, 20, 19, 3, 2, 37, 9), 60, 20, MODE_IDENTITY, STEP_ONE,
-            STEP_ONE, 0, 0, "mono1 offset");
-    run_job(surface(FMT_MONO2, 120, 20, 35, 5, 2, 50, 9), 60, 20, MODE_ROT90, STEP_ONE, STEP_ONE,
-            0, 0, "mono2 rot90");
-    run_job(surface(FMT_MONO4, 120, 20, 61, 7, 1, 41, 9), 60, 20, MODE_IDENTITY, STEP_ONE,
-            STEP_ONE, 0, 1, "mono4 repeat");
-    run_job(surface(FMT_A1, 120, 20, 17, 1, 1, 101, 9), 130, 12, MODE_IDENTITY, STEP_ONE,
-            STEP_ONE, 0, 0, "a1 offset");
+    run_job(surface(FMT_MONO1, 120, 20, 19, 3, 2, 37, 9), 60, 20, MODE_IDENTITY, STEP_ONE, STEP_ONE,
+            0, 0, "mono1 offset");
+    run_job(surface(FMT_MONO2, 120, 20, 35, 5, 2, 50, 9), 60, 20, MODE_ROT90, STEP_ONE, STEP_ONE, 0,
+            0, "mono2 rot90");
+    run_job(surface(FMT_MONO4, 120, 20, 61, 7, 1, 41, 9), 60, 20, MODE_IDENTITY, STEP_ONE, STEP_ONE,
+            0, 1, "mono4 repeat");
+    run_job(surface(FMT_A1, 120, 20, 17, 1, 1, 101, 9), 130, 12, MODE_IDENTITY, STEP_ONE, STEP_ONE,
+            0, 0, "a1 offset");
 
     // Pair format with odd starts and ends
     run_job(surface(FMT_YUV422, 60, 20, 124, 3, 1, 21, 9), 40, 12, MODE_IDENTITY, STEP_ONE,
@@ -670,8 +741,8 @@ module tb_itb_walk;
             0, 0, "yuv422 rot90");
     run_job(surface(FMT_YUV422, 60, 20, 124, 3, 1, 7, 5), 40, 12, MODE_IDENTITY, STEP_ONE, STEP_ONE,
             0, 1, "yuv422 repeat odd");
-    run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 6, 5), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE,
-            0, 1, "yuv422 repeat rot90");
+    run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 6, 5), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE, 0,
+            1, "yuv422 repeat rot90");
 
     // Two-plane 4:2:0 at odd offsets, flipped, rotated and scaled
     run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 60, 30, MODE_IDENTITY, STEP_ONE,
@@ -684,24 +755,24 @@ module tb_itb_walk;
             STEP_ONE, 0, 0, "420 rot90");
     run_job(surface(FMT_YUV420_2P, 80, 40, 83, 1, 1, 61, 33), 30, 16, MODE_ROT270, 32'h0200_0000,
             32'h0200_0000, 0, 0, "420 2:1 rot270");
-    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 5, 7, 27, 13), 54, 26, MODE_IDENTITY,
-            32'h0080_0000, 32'h0080_0000, 1, 0, "420 poly 2x");
-    run_job(surface(FMT_YUV420_2P, 1100, 40, 1101, 1, 3, 1030, 9), 1030, 9, MODE_IDENTITY,
-            STEP_ONE, STEP_ONE, 0, 0, "420 slice split");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 5, 7, 27, 13), 54, 26, MODE_IDENTITY, 32'h0080_0000,
+            32'h0080_0000, 1, 0, "420 poly 2x");
+    run_job(surface(FMT_YUV420_2P, 1100, 40, 1101, 1, 3, 1030, 9), 1030, 9, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "420 slice split");
 
     // Polyphase reach at the rect edges
-    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 80, 60, MODE_IDENTITY,
-            32'h0080_0000, 32'h0080_0000, 1, 0, "poly 2x");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 80, 60, MODE_IDENTITY, 32'h0080_0000,
+            32'h0080_0000, 1, 0, "poly 2x");
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 20, 15, MODE_ROT90, 32'h0200_0000,
             32'h0200_0000, 1, 0, "poly 2:1 rot90");
-    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 17, 13), 50, 40, MODE_IDENTITY,
-            32'h00C0_0000, 32'h0155_5555, 1, 1, "poly repeat");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 17, 13), 50, 40, MODE_IDENTITY, 32'h00C0_0000,
+            32'h0155_5555, 1, 1, "poly repeat");
 
     // One pixel wide and one line sources at 16x and 1/16
-    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY,
-            32'h0010_0000, STEP_ONE, 0, 0, "1 wide 16x");
-    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY,
-            32'h0010_0000, STEP_ONE, 1, 0, "1 wide 16x poly");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY, 32'h0010_0000,
+            STEP_ONE, 0, 0, "1 wide 16x");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY, 32'h0010_0000,
+            STEP_ONE, 1, 0, "1 wide 16x poly");
     run_job(surface(FMT_ARGB8888, 1100, 4, 4400, 9, 1, 1024, 1), 64, 1, MODE_IDENTITY,
             32'h1000_0000, STEP_ONE, 0, 0, "1 line 1/16");
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 2), 64, 40, MODE_ROT90, STEP_ONE,
@@ -719,11 +790,33 @@ module tb_itb_walk;
       logic [31:0] hs, vs;
       bit poly, wrap;
       itb_mode_e mode;
-      fmts = '{FMT_ARGB8888, FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_A1,
-               FMT_MONO1, FMT_MONO2, FMT_MONO4, FMT_MONO8, FMT_CLUT8, FMT_YUV444, FMT_YUV422,
-               FMT_YUV420_2P};
-      steps = '{STEP_ONE, STEP_ONE, 32'h0200_0000, 32'h0080_0000, 32'h0180_0000, 32'h00C0_0000,
-                32'h0010_0000, 32'h1000_0000};
+      fmts = '{
+          FMT_ARGB8888,
+          FMT_RGB888,
+          FMT_RGB565,
+          FMT_ARGB1555,
+          FMT_ARGB4444,
+          FMT_A8,
+          FMT_A1,
+          FMT_MONO1,
+          FMT_MONO2,
+          FMT_MONO4,
+          FMT_MONO8,
+          FMT_CLUT8,
+          FMT_YUV444,
+          FMT_YUV422,
+          FMT_YUV420_2P
+      };
+      steps = '{
+          STEP_ONE,
+          STEP_ONE,
+          32'h0200_0000,
+          32'h0080_0000,
+          32'h0180_0000,
+          32'h00C0_0000,
+          32'h0010_0000,
+          32'h1000_0000
+      };
       fmt = fmts[$urandom_range(14)];
       bits = bits_per_px(fmt);
       rw = $urandom_range(1, 90);
@@ -733,12 +826,14 @@ module tb_itb_walk;
       sw = rx + rw + $urandom_range(0, 5);
       stride = (sw * bits + 7) / 8 + $urandom_range(0, 40);
       if (bits >= 16) stride = ((stride + 3) / 4) * 4;
-      hs = steps[$urandom_range(7)];
-      vs = steps[$urandom_range(7)];
+      hs   = steps[$urandom_range(7)];
+      vs   = steps[$urandom_range(7)];
       poly = (hs <= 32'h0200_0000 && vs <= 32'h0200_0000) ? 1'($urandom_range(1)) : 1'b0;
       wrap = (fmt == FMT_YUV420_2P) ? 1'b0 : 1'($urandom_range(1));
       mode = itb_mode_e'($urandom_range(7));
-      case ($urandom_range(5))
+      case ($urandom_range(
+          5
+      ))
         0: dfmt = FMT_YUV422;
         1: dfmt = FMT_YUV420_2P;
         2: dfmt = FMT_RGB888;
