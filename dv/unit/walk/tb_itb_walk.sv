@@ -277,7 +277,6 @@ module tb_itb_walk;
 
   // Check a finished row of slot p against the tile's expected columns
   task automatic close_row(int p, expect_t e);
-    if (p == 2) return;
     if (row_xs[p].size() != e.xs.size()) begin
       fail($sformatf(
            "tile %0d slot %0d row has %0d pixels, expected %0d",
@@ -306,7 +305,6 @@ module tb_itb_walk;
   endtask
 
   task automatic close_tile(int p, expect_t e);
-    if (p == 2) return;
     if (tile_ys[p].size() != e.ys.size()) begin
       fail($sformatf(
            "tile %0d slot %0d has %0d rows, expected %0d",
@@ -341,7 +339,23 @@ module tb_itb_walk;
     tile_beats[p] = 0;
   endtask
 
-  expect_t cur_expect[2];
+  expect_t cur_expect[PIPES];
+  itb_packcmd_t mask_q[$];
+
+  // Mask pixels of a tile: destination coordinates clamped to the mask rect
+  function automatic expect_t mask_expect(itb_job_t j, itb_packcmd_t p);
+    expect_t e;
+    longint dx0, dy0, k;
+    dx0 = longint'(p.x0) - longint'(j.dst.x);
+    dy0 = longint'(p.y0) - longint'(j.dst.y);
+    for (k = 0; k < p.w; k++)
+    e.xs.push_back(longint'(j.mask.x) + ((dx0 + k > j.mask.w - 1) ? j.mask.w - 1 : dx0 + k));
+    for (k = 0; k < p.h; k++)
+    e.ys.push_back(longint'(j.mask.y) + ((dy0 + k > j.mask.h - 1) ? j.mask.h - 1 : dy0 + k));
+    e.in_w = p.w;
+    e.in_h = p.h;
+    return e;
+  endfunction
 
   // Packer tile: even edges and the extra chroma column of subsampled
   // destinations, address of the first written pixel
@@ -433,7 +447,7 @@ module tb_itb_walk;
   itb_uprow_t pending[PIPES][$];
 
   function automatic bit row_ready_to_check(int p, itb_uprow_t r);
-    if (p == 2 || r.solid) return 1;
+    if (r.solid) return 1;
     if (seg_q[p].size() == 0) return 0;
     if (cur_job.src1.fmt == FMT_YUV420_2P && chroma_q[p].size() < r.c_take) return 0;
     return 1;
@@ -495,6 +509,28 @@ module tb_itb_walk;
                cur_expect[p].v_phase
                ));
       end
+    end
+    if (r.first && p == 2) begin
+      if (mask_q.size() == 0) fail("mask rows without a packer command");
+      else cur_expect[2] = mask_expect(cur_job, mask_q.pop_front());
+      row_tile[2] = tile_id;
+    end
+    if (p == 2 && !r.solid) begin
+      if (seg_q[2].size() == 0) begin
+        fail("mask row without a read segment");
+      end else begin
+        s = seg_q[2].pop_front();
+        if (r.offset != s.addr[4:0]) fail("mask row offset differs from its segment");
+        decode(cur_job.mask, s, r, x, y);
+        tile_ys[2].push_back(y);
+        for (longint k = 0; k < r.px; k++) row_xs[2].push_back(x + k);
+        repeat (r.rep_r) row_xs[2].push_back(x + r.px - 1);
+        if (longint'(s.bytes) != seg_bytes(cur_job.mask.fmt, x, r.px, r))
+          fail($sformatf("mask segment of %0d px has %0d bytes", r.px, s.bytes));
+        tile_beats[2] += (longint'(s.addr[4:0]) + s.bytes + 31) / 32;
+        close_row(2, cur_expect[2]);
+      end
+      if (r.last) close_tile(2, cur_expect[2]);
     end
     if (p < 2 && !r.solid) begin
       if (seg_q[p].size() == 0) begin
@@ -570,6 +606,7 @@ module tb_itb_walk;
         tile_q.push_back(packcmd);
         slice_q.push_back(cur_slice);
         check_pack(packcmd);
+        if (cur_job.mask_en && !cur_job.mask.solid) mask_q.push_back(packcmd);
         job_written += dst_bytes(packcmd);
       end
 
@@ -630,7 +667,8 @@ module tb_itb_walk;
 
   task automatic run_job(itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep,
                          logic [31:0] vstep, bit poly, bit wrap, string name,
-                         itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0);
+                         itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0,
+                         itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0);
     itb_job_t j;
     int waited;
     j = '0;
@@ -644,6 +682,12 @@ module tb_itb_walk;
     j.mode = mode;
     j.src1_en = 1'b1;
     j.repeat_en = wrap;
+    if (mask_w != 0) begin
+      j.mask_en = 1'b1;
+      j.mask = surface(mask_fmt, mask_w + 9, mask_h + 2, (mask_w + 9 + 7) / 8 * 8 + 13, 5, 1,
+                       mask_w, mask_h);
+      j.mask.base = 40'h60_0003;
+    end
     j.s1_h = axis(hstep, poly);
     j.s1_v = axis(vstep, poly);
     j.s2_h = axis(STEP_ONE, 1'b0);
@@ -682,6 +726,7 @@ module tb_itb_walk;
         fail($sformatf("job %s left %0d rows unchecked", name, pending[p].size()));
       pending[p].delete();
       seg_q[p].delete();
+      mask_q.delete();
       if (p < 2 && chroma_q[p].size() != 0)
         fail($sformatf("job %s left %0d chroma segments", name, chroma_q[p].size()));
       if (p < 2) chroma_q[p].delete();
@@ -852,7 +897,9 @@ module tb_itb_walk;
         dy = dy & ~1;
       end
       run_job(surface(fmt, sw, ry + rh + 2, stride, rx, ry, rw, rh), dw, dh, mode, hs, vs, poly,
-              wrap, $sformatf("random %0d fmt %0d mode %0d", n, fmt, mode), dfmt, dx, dy);
+              wrap, $sformatf("random %0d fmt %0d mode %0d", n, fmt, mode), dfmt, dx, dy,
+              $urandom_range(1) ? FMT_A1 : FMT_A8, $urandom_range(2) == 0 ? 0 : $urandom_range(1, 70
+              ), $urandom_range(1, 30));
     end
 
     if (tiles_checked == 0) fail("no tile checked");
