@@ -3,7 +3,8 @@
 // far row to the rect's chroma rows, and compare them with the two rows the unpack
 // already holds, so each chroma row is taken once per tile in scan order. Taken
 // rows are always next to the newest held row, or next to the first luma row's
-// near row at tile start, so their addresses step by the plane 1 stride.
+// near row at tile start, so their addresses are picked from registers that
+// already hold the neighbours one stride away.
 module itb_walk_chroma
   import itb_pkg::*;
 #(
@@ -41,6 +42,10 @@ module itb_walk_chroma
   itb_coord_t [      SLOTS-1:0]                  newer_r;
   logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_addr_r;
   logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_addr_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_below_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_above_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_below_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_above_r;
   itb_coord_t [      SLOTS-1:0]                  near_r;
   itb_coord_t [      SLOTS-1:0]                  top_r;
   itb_coord_t [      SLOTS-1:0]                  bottom_r;
@@ -55,23 +60,20 @@ module itb_walk_chroma
   itb_coord_t                                    need0;
   itb_coord_t                                    need1;
   itb_coord_t                                    ref_row;
-  logic       [ADDR_KEEP_W-1:0]                  ref_addr;
   logic       [ADDR_KEEP_W-1:0]                  take0_addr;
   itb_coord_t                                    take0_row;
   itb_coord_t                                    newer_after;
 
   assign slot_ok = i_slot < 2'(SLOTS);
   assign sel = slot_ok ? i_slot[0] : 1'b0;
-  // Offset-only trackers keep just the low address bits of the stride
-  // verilator lint_off UNUSEDSIGNAL
-
-  function automatic logic [ADDR_KEEP_W-1:0] row_step(
-      logic [ADDR_KEEP_W-1:0] addr, itb_coord_t from, itb_coord_t to, logic [STRIDE_W-1:0] stride);
-    if (to > from) return addr + ADDR_KEEP_W'(stride);
-    if (to < from) return addr - ADDR_KEEP_W'(stride);
-    return addr;
+  // Neighbour one row up or down, or the row itself
+  function automatic logic [ADDR_KEEP_W-1:0] pick(
+      itb_coord_t from, itb_coord_t to, logic [ADDR_KEEP_W-1:0] below, logic [ADDR_KEEP_W-1:0] same,
+      logic [ADDR_KEEP_W-1:0] above);
+    if (to > from) return above;
+    if (to < from) return below;
+    return same;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     near   = i_y >> 1;
@@ -92,18 +94,19 @@ module itb_walk_chroma
     else if (held_r[sel] != '0 && newer_r[sel] == need0) o_take = 2'd1;
     else o_take = 2'd2;
 
-    // First row taken, next to the newest held row or to the tile's near row
+    // First row taken, next to the newest held row or to the tile's near row.
+    // A second row is taken only at tile start, next to the near row as well.
+    take0_row = (o_take == 2'd2 || o_same) ? need0 : need1;
     if (held_r[sel] != '0) begin
-      ref_row  = newer_r[sel];
-      ref_addr = newer_addr_r[sel];
+      ref_row = newer_r[sel];
+      take0_addr =
+          pick(ref_row, take0_row, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
     end else begin
-      ref_row  = near_r[sel];
-      ref_addr = near_addr_r[sel];
+      ref_row = near_r[sel];
+      take0_addr = pick(ref_row, take0_row, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
     end
-    take0_row  = (o_take == 2'd2 || o_same) ? need0 : need1;
-    take0_addr = row_step(ref_addr, ref_row, take0_row, stride_r[sel]);
-    o_addr0    = take0_addr;
-    o_addr1    = row_step(take0_addr, need0, need1, stride_r[sel]);
+    o_addr0 = take0_addr;
+    o_addr1 = pick(near_r[sel], need1, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
 
     if (o_take == 2'd0) newer_after = newer_r[sel];
     else if (o_take == 2'd1) newer_after = take0_row;
@@ -131,22 +134,28 @@ module itb_walk_chroma
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        near_r[slot]      <= i_near[slot];
-        near_addr_r[slot] <= i_addr[slot];
-        top_r[slot]       <= i_top[slot];
-        bottom_r[slot]    <= i_bottom[slot];
-        stride_r[slot]    <= i_stride[slot];
-        down_r[slot]      <= i_down[slot];
+        near_r[slot]       <= i_near[slot];
+        near_addr_r[slot]  <= i_addr[slot];
+        near_below_r[slot] <= i_addr[slot] - ADDR_KEEP_W'(i_stride[slot]);
+        near_above_r[slot] <= i_addr[slot] + ADDR_KEEP_W'(i_stride[slot]);
+        top_r[slot]        <= i_top[slot];
+        bottom_r[slot]     <= i_bottom[slot];
+        stride_r[slot]     <= i_stride[slot];
+        down_r[slot]       <= i_down[slot];
       end
     end else if (i_valid && i_step && slot_ok && en_r[sel]) begin
       if (o_take == 2'd1) begin
-        older_r[sel]      <= newer_r[sel];
-        newer_r[sel]      <= take0_row;
-        newer_addr_r[sel] <= take0_addr;
+        older_r[sel]       <= newer_r[sel];
+        newer_r[sel]       <= take0_row;
+        newer_addr_r[sel]  <= take0_addr;
+        newer_below_r[sel] <= take0_addr - ADDR_KEEP_W'(stride_r[sel]);
+        newer_above_r[sel] <= take0_addr + ADDR_KEEP_W'(stride_r[sel]);
       end else if (o_take == 2'd2) begin
-        older_r[sel]      <= need0;
-        newer_r[sel]      <= need1;
-        newer_addr_r[sel] <= o_addr1;
+        older_r[sel]       <= need0;
+        newer_r[sel]       <= need1;
+        newer_addr_r[sel]  <= o_addr1;
+        newer_below_r[sel] <= o_addr1 - ADDR_KEEP_W'(stride_r[sel]);
+        newer_above_r[sel] <= o_addr1 + ADDR_KEEP_W'(stride_r[sel]);
       end
     end
   end
@@ -157,6 +166,9 @@ module itb_walk_chroma
       i_valid && i_step && slot_ok && en_r[sel] |->
           near >= top_r[sel] && near <= bottom_r[sel] && far >= top_r[sel] &&
           far <= bottom_r[sel]);
+  a_second_row_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_step && slot_ok && en_r[sel] && o_take == 2'd2 |-> held_r[sel] == '0);
   a_take_next_to_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_step && slot_ok && en_r[sel] && o_take != 2'd0 |->
