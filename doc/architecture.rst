@@ -149,19 +149,25 @@ pipe for more than about 1,024 unpack cycles. Tile shapes come from a per-job
 table indexed by the step exponents and the read load, never from a divide.
 The read load is the sum of the bytes per pixel of the streams the job reads.
 Rotation tiles are 32 pixels on a side, halved once per step exponent on the
-matching axis. Slices are 512 pixels wide, and their height follows the load:
+matching axis. Slices are 512 pixels wide, and their height follows the load.
+Every row of a stream may also start and end inside a beat, which adds up to
+62 bytes per stream, so a full-width slice takes one row fewer than the power
+of two that would fill 16 KB exactly:
 
 =============  ===========  ==============
 Read load      Slice rows   Slice width
 =============  ===========  ==============
-up to 4        8            512
-5 to 8         4            512
-9 to 16        2            512
-17 to 32       1            512
-33 to 64       1            256
-65 to 128      1            128
-above 128      1            64
+up to 4        7            512
+5 to 8         3            512
+9 to 16        1            512
+17 to 32       1            256
+33 to 64       1            128
+65 to 128      1            64
+above 128      1            32
 =============  ===========  ==============
+
+Subsampled destinations halve the width and round the rows down to an even
+count, at least 2.
 
 For REPEAT jobs the load of a wrapped source also counts the short reads of a
 narrow pattern. Every wrapped piece of a row can start and end inside a

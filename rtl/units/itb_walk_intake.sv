@@ -290,13 +290,16 @@ module itb_walk_intake
     if (!in_repeat_r) shrink = 3'd0;
     if (slice) begin
       tw_log2 = 4'(SLICE_LOG2) - 4'(in_pair_dst_r);
-      if (box_load_r <= 8'd4) th = 6'd8;
-      else if (box_load_r <= 8'd8) th = 6'd4;
-      else if (box_load_r <= 8'd16) th = 6'd2;
+      // A row may start and end in partial beats, up to 62 bytes per stream, so
+      // full-width slices take one row fewer than a power of two
+      if (box_load_r <= 8'd4) th = 6'd7;
+      else if (box_load_r <= 8'd8) th = 6'd3;
       else th = 6'd1;
-      if (box_load_r > 8'd128) tw_log2 = tw_log2 - 4'd3;
-      else if (box_load_r > 8'd64) tw_log2 = tw_log2 - 4'd2;
-      else if (box_load_r > 8'd32) tw_log2 = tw_log2 - 4'd1;
+      if (box_load_r > 8'd128) tw_log2 = tw_log2 - 4'd4;
+      else if (box_load_r > 8'd64) tw_log2 = tw_log2 - 4'd3;
+      else if (box_load_r > 8'd32) tw_log2 = tw_log2 - 4'd2;
+      else if (box_load_r > 8'd16) tw_log2 = tw_log2 - 4'd1;
+      if (in_pair_dst_r) th = th & ~6'd1;
     end else begin
       tw_log2 = 4'(TILE_LOG2) - 4'(exp_w) - 4'(in_pair_dst_r) - 4'(shrink >> 1);
       th = 6'(TILE_DIM) >> (4'(exp_h) + 4'((shrink + 3'd1) >> 1));

@@ -330,7 +330,8 @@ module tb_itb_walk;
     end
     if (tile_px[p] > TILE_MAX_SRC_PX)
       fail($sformatf("tile %0d slot %0d reads %0d pixels", tile_id, p, tile_px[p]));
-    if (tile_beats[0] + tile_beats[1] + tile_beats[2] > TILE_MAX_READ_BYTES / 32)
+    if (tile_beats[p] > TILE_MAX_READ_BYTES / 32 ||
+        tile_beats[0] + tile_beats[1] + tile_beats[2] > TILE_MAX_READ_BYTES / 32)
       fail($sformatf(
            "tile %0d reads %0d beats", tile_id, tile_beats[0] + tile_beats[1] + tile_beats[2]));
     tiles_checked++;
@@ -406,6 +407,7 @@ module tb_itb_walk;
         return;
       end
       c = chroma_q[p].pop_front();
+      tile_beats[p] += (longint'(c.addr[4:0]) + c.bytes + 31) / 32;
       offset = longint'(c.addr) - longint'(cur_job.src1.base1);
       j = offset / longint'(cur_job.src1.stride1);
       pair = (offset % longint'(cur_job.src1.stride1)) / 2;
@@ -768,6 +770,12 @@ module tb_itb_walk;
             0, 0, "rgb565 rot270");
     run_job(surface(FMT_CLUT8, 90, 20, 97, 13, 1, 61, 9), 70, 12, MODE_HMIRROR, STEP_ONE, STEP_ONE,
             0, 0, "clut8 mirror");
+
+    // Full-width slices from an unaligned source, against the 16 KB tile limit
+    run_job(surface(FMT_ARGB8888, 700, 30, 2812, 3, 1, 600, 20), 600, 20, MODE_IDENTITY,
+            STEP_ONE, STEP_ONE, 0, 0, "wide slice");
+    run_job(surface(FMT_RGB888, 700, 30, 2111, 5, 1, 600, 20), 600, 20, MODE_VFLIP, STEP_ONE,
+            STEP_ONE, 0, 0, "wide slice rgb888 vflip");
 
     // Sub-byte formats at bit offsets, strides off the 32-byte grid
     run_job(surface(FMT_MONO1, 120, 20, 19, 3, 2, 37, 9), 60, 20, MODE_IDENTITY, STEP_ONE, STEP_ONE,
