@@ -43,7 +43,7 @@ module itb_unpack_csc
   typedef logic [COMPS-1:0][COMPS-1:0][PROD_W-1:0] prods_t;
 
   // Conversion of one selection: the presets of the table, NONE as a permutation
-  function automatic itb_cscm_t preset(itb_csc_e csc, itb_cscm_t custom);
+  function automatic itb_cscm_t preset(itb_csc_e csc, itb_cscm_t loaded);
     itb_cscm_t matrix;
     matrix.q = '0;
     matrix.p = {16'sd128, 16'sd128, 16'sd0};
@@ -130,7 +130,7 @@ module itb_unpack_csc
     if (csc == CSC_BT601_LIMIT || csc == CSC_BT709_LIMIT || csc == CSC_BT2020_LIMIT) begin
       matrix.p[0] = 16'sd16;
     end
-    if (csc == CSC_CUSTOM) matrix = custom;
+    if (csc == CSC_CUSTOM) matrix = loaded;
     return matrix;
   endfunction
 

@@ -18,7 +18,13 @@ module itb_unpack_decode
     input  logic        [  IN_BYTES-1:0][     CHAN_W-1:0] i_bytes,
     input  logic        [           3:0]                  i_n,
     input  logic                                          i_eol,
+    input  logic        [           2:0]                  i_pairs,
+    // The chroma slots of the attributes belong to the chroma rows.
+    // verilator lint_off UNUSEDSIGNAL
     input  itb_upattr_t                                   i_attr,
+    // verilator lint_on UNUSEDSIGNAL
+    // Chroma of YUV420_2P lanes, two stages on
+    input  logic        [     LANES-1:0][   2*CHAN_W-1:0] i_uv,
     // CLUT copies
     output logic                                          o_clut_ren,
     output logic        [CLUT_LANES-1:0][CLUT_ADDR_W-1:0] o_clut_raddr,
@@ -102,7 +108,6 @@ module itb_unpack_decode
       logic [3:0] pair_pos;
       logic [2:0] pair;
       logic [2:0] pair_next;
-      logic [2:0] pair_last;
       logic [PX_W-1:0] pair_word;
       logic [PX_W-1:0] next_word;
       chans_t here;
@@ -118,8 +123,7 @@ module itb_unpack_decode
       // YUV422 pairs: the odd pixel of a pair averages its chroma with the next pair
       pair_pos = 4'(lane) + 4'(i_attr.odd);
       pair = pair_pos[3:1];
-      pair_last = 3'((4'(i_attr.odd) + i_n - 1'b1) >> 1);
-      pair_next = (i_eol && pair == pair_last) ? pair : pair + 1'b1;
+      pair_next = (4'(pair) + 1'b1 >= 4'(i_pairs)) ? pair : pair + 1'b1;
       pair_word = {i_bytes[4*pair+3], i_bytes[4*pair+2], i_bytes[4*pair+1], i_bytes[4*pair]};
       next_word = {
         i_bytes[4*pair_next+3], i_bytes[4*pair_next+2], i_bytes[4*pair_next+1], i_bytes[4*pair_next]
@@ -154,7 +158,7 @@ module itb_unpack_decode
             lane_px[lane][7:0]  = average(here[0], next_bytes[i_attr.swizzle[1:0]]);
           end
         end
-        FMT_YUV420_2P: lane_px[lane] = {8'hFF, i_bytes[lane], 16'h8080};
+        FMT_YUV420_2P: lane_px[lane] = {8'hFF, i_bytes[lane], 16'h0};
         default: lane_px[lane] = '0;
       endcase
 
@@ -279,7 +283,10 @@ module itb_unpack_decode
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s3_px_r <= s2_px_r;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        s3_px_r[lane] <= s2_px_r[lane];
+        if (s2_tail_r.fmt == FMT_YUV420_2P) s3_px_r[lane][2*CHAN_W-1:0] <= i_uv[lane];
+      end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned chan = 0; chan < CHANS; chan++) begin
           s3_mix_r[lane][chan] <=

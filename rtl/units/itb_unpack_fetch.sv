@@ -17,8 +17,8 @@ module itb_unpack_fetch
     input  itb_fmt_e                             i_row_fmt,
     input  logic     [          4:0]             i_row_offset,
     input  logic     [          2:0]             i_row_bitoff,
-    input  logic                                 i_row_odd,
     input  logic     [  ROWPX_W-1:0]             i_row_px,
+    input  logic     [  ROWPX_W-1:0]             i_row_pairs,
     input  logic     [   SIDE_W-1:0]             i_row_side,
     // Read beats
     input  logic                                 i_beat_valid,
@@ -30,6 +30,7 @@ module itb_unpack_fetch
     output logic     [OUT_BYTES-1:0][CHAN_W-1:0] o_bytes,
     output logic     [          3:0]             o_n,
     output logic                                 o_eol,
+    output logic     [          2:0]             o_pairs,
     output logic     [   SIDE_W-1:0]             o_side
 );
 
@@ -53,6 +54,7 @@ module itb_unpack_fetch
     logic [GROUPS_W-1:0] groups;
     logic [3:0]          last_n;
     logic [3:0]          group_px;
+    logic [ROWPX_W-1:0]  pairs;
     logic [SIDE_W-1:0]   side;
   } row_t;
 
@@ -82,15 +84,13 @@ module itb_unpack_fetch
   endfunction
 
   // Row setup. The last byte is counted from the row's first beat, and a YUV422 row
-  // covers whole pair words from the pair of its first pixel.
+  // covers its pair words.
   row_t              row_in;
   logic [SPAN_W-1:0] last_byte;
-  logic [ ROWPX_W:0] pairs;
 
   always_comb begin
-    pairs = ((ROWPX_W + 1)'(i_row_odd) + (ROWPX_W + 1)'(i_row_px) + 1'b1) >> 1;
     if (i_row_fmt == FMT_YUV422) begin
-      last_byte = SPAN_W'(i_row_offset) + (SPAN_W'(pairs) << 2) - 1'b1;
+      last_byte = SPAN_W'(i_row_offset) + (SPAN_W'(i_row_pairs) << 2) - 1'b1;
     end else begin
       last_byte = SPAN_W'(i_row_offset) +
           SPAN_W'((BITS_W'(i_row_bitoff) + row_bits(i_row_fmt, i_row_px) - 1'b1) >> 3);
@@ -102,6 +102,7 @@ module itb_unpack_fetch
     row_in.need = group_step(i_row_fmt) + POS_W'(i_row_bitoff != '0) +
         ((i_row_fmt == FMT_YUV422) ? POS_W'(4) : '0);
     row_in.beats = BEATS_W'((last_byte >> 5) + 1'b1);
+    row_in.pairs = i_row_pairs;
     row_in.side = i_row_side;
     if (i_row_fmt == FMT_CLUT8) begin
       row_in.group_px = 4'd4;
@@ -125,6 +126,7 @@ module itb_unpack_fetch
   logic [     POS_W-1:0] pos_r;
   logic [   BEATS_W-1:0] popped_r;
   logic [  GROUPS_W-1:0] group_r;
+  logic [   ROWPX_W-1:0] pairs_r;
 
   logic                  go;
   logic                  row_end;
@@ -191,13 +193,16 @@ module itb_unpack_fetch
       pos_r       <= '0;
       popped_r    <= '0;
       group_r     <= '0;
+      pairs_r     <= '0;
     end else if (act_load) begin
       act_valid_r <= next_valid_r;
       pos_r       <= next_r.pos;
       popped_r    <= '0;
       group_r     <= '0;
+      pairs_r     <= next_r.pairs;
     end else if (go) begin
       group_r <= group_r + 1'b1;
+      pairs_r <= pairs_r - ROWPX_W'(4);
       popped_r <= popped_r + BEATS_W'(pop_count);
       pos_r <= (pop_count != '0) ? POS_W'(pos_step - (POS_W + 1)'(BEAT_BYTES)) : POS_W'(pos_step);
     end
@@ -261,6 +266,7 @@ module itb_unpack_fetch
       o_bytes <= bytes;
       o_n     <= row_end ? act_r.last_n : act_r.group_px;
       o_eol   <= row_end;
+      o_pairs <= (pairs_r > ROWPX_W'(4)) ? 3'd5 : 3'(pairs_r);
       o_side  <= act_r.side;
     end
   end
