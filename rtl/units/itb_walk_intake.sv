@@ -328,10 +328,13 @@ module itb_walk_intake
     o_empty <= (win.x0 >= win.x1) || (win.y0 >= win.y1);
 
     // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
-    if (box_load_r <= 8'd4) slice_th = 6'd8;
-    else if (box_load_r <= 8'd8) slice_th = 6'd4;
-    else if (box_load_r <= 8'd16) slice_th = 6'd2;
+    // A row may start and end in partial beats, up to 62 bytes per stream, so
+    // full-width slices take one row fewer than a power of two. Subsampled
+    // destinations keep whole row pairs.
+    if (box_load_r <= 8'd4) slice_th = 6'd7;
+    else if (box_load_r <= 8'd8) slice_th = 6'd3;
     else slice_th = 6'd1;
+    if (in_pair_dst_r) slice_th = (slice_th == 6'd1) ? 6'd2 : (slice_th & ~6'd1);
 
     // A translation that runs bottom up reads each row before it is overwritten
     // only if no slice tile is taller than the shift, so the tile height is cut to
@@ -374,9 +377,10 @@ module itb_walk_intake
     if (slice) begin
       tw_log2 = 4'(SLICE_LOG2) - 4'(in_pair_dst_r);
       th = slice_th;
-      if (box_load_r > 8'd128) tw_log2 = tw_log2 - 4'd3;
-      else if (box_load_r > 8'd64) tw_log2 = tw_log2 - 4'd2;
-      else if (box_load_r > 8'd32) tw_log2 = tw_log2 - 4'd1;
+      if (box_load_r > 8'd128) tw_log2 = tw_log2 - 4'd4;
+      else if (box_load_r > 8'd64) tw_log2 = tw_log2 - 4'd3;
+      else if (box_load_r > 8'd32) tw_log2 = tw_log2 - 4'd2;
+      else if (box_load_r > 8'd16) tw_log2 = tw_log2 - 4'd1;
     end else if (serial) begin
       // Square tiles sized by the largest step, on the grid of the tile side.
       // A subsampled destination halves the width to leave room for the extra
