@@ -7,6 +7,7 @@ rtl/units/itb_comp.sv
 rtl/units/itb_desc.sv
 rtl/units/itb_desc_check.sv
 rtl/units/itb_desc_fetch.sv
+rtl/units/itb_desc_tables.sv
 rtl/units/itb_pack.sv
 rtl/units/itb_rdma.sv
 rtl/units/itb_rdma_stream.sv
@@ -34,6 +35,7 @@ rtl/units/itb_walk_intake.sv
 rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_rows.sv
+rtl/units/itb_walk_wrap.sv
 rtl/units/itb_wdma.sv
 rtl/units/itb_wdma_eoj.sv
 rtl/units/itb_wdma_track.sv

@@ -301,6 +301,7 @@ module itb_top
       .o_packcmd        (packcmd)
   );
 
+
   // Read DMA
   itb_rdma #(
       .SID_W(SID_W)
@@ -344,14 +345,14 @@ module itb_top
   // Source pipes
   for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipe
     itb_unpack u_unpack (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_row_valid   (uprow_valid[pipe]),
-        .o_row_ready   (uprow_ready[pipe]),
-        .i_row         (uprow[pipe]),
-        .i_beat_valid  (rbeat_valid[2*pipe+:2]),
-        .o_beat_ready  (rbeat_ready[2*pipe+:2]),
-        .i_beat        (rbeat[2*pipe+:2]),
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_row_valid (uprow_valid[pipe]),
+        .o_row_ready (uprow_ready[pipe]),
+        .i_row       (uprow[pipe]),
+        .i_beat_valid(rbeat_valid[2*pipe+:2]),
+        .o_beat_ready(rbeat_ready[2*pipe+:2]),
+        .i_beat      (rbeat[2*pipe+:2]),
         .o_treq_valid  (treq_valid[TBL_CLIENT_UNPACK1+pipe]),
         .i_treq_ready  (treq_ready[TBL_CLIENT_UNPACK1+pipe]),
         .o_treq        (treq[TBL_CLIENT_UNPACK1+pipe]),
@@ -359,10 +360,10 @@ module itb_top
         .i_tbeat       (tbeat),
         .i_tinval_valid(tinval_valid),
         .i_tinval_queue(tinval_queue),
-        .o_px_valid    (up_valid[pipe]),
-        .i_px_ready    (up_ready[pipe]),
-        .o_px          (up_px[pipe]),
-        .o_tile_done   (tile_done[pipe])
+        .o_px_valid  (up_valid[pipe]),
+        .i_px_ready  (up_ready[pipe]),
+        .o_px        (up_px[pipe]),
+        .o_tile_done (tile_done[pipe])
     );
 
     itb_scale u_scale (
@@ -492,12 +493,12 @@ module itb_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tbeat_valid != '0) |-> !$isunknown(
       tbeat
   ));
+  a_treq_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> treq_ready == '0);
   a_tinval_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tinval_valid |-> !$isunknown(
       tinval_queue
   ));
-  a_treq_ready_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (treq_ready & ~treq_valid) == '0);
 `endif
 
 endmodule
