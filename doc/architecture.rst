@@ -145,18 +145,45 @@ multiply per stage), adds filter support and chroma over-fetch so the tile
 stands alone (section "Chroma Expansion" of the slides), clamps to the source
 rect and wraps it when REPEAT is set, and sizes the tile. A tile reads at most
 16 KB in total and at most 4,096 source pixels per stream, so no tile holds a
-pipe for more than about 1,024 unpack cycles. For REPEAT jobs the tile shape
-is also limited by the source width, counting every wrapped segment of a row
-in whole 32-byte beats, because a narrow pattern otherwise turns one row into
-many short reads. Tile shapes come from a per-job table indexed by the step
-exponents and the format's bytes per pixel, never from a divide.
+pipe for more than about 1,024 unpack cycles. Tile shapes come from a per-job
+table indexed by the step exponents and the read load, never from a divide.
+The read load is the sum of the bytes per pixel of the streams the job reads.
+Rotation tiles are 32 pixels on a side, halved once per step exponent on the
+matching axis. Slices are 512 pixels wide, and their height follows the load:
+
+=============  ===========  ==============
+Read load      Slice rows   Slice width
+=============  ===========  ==============
+up to 4        8            512
+5 to 8         4            512
+9 to 16        2            512
+17 to 32       1            512
+33 to 64       1            256
+65 to 128      1            128
+above 128      1            64
+=============  ===========  ==============
+
+For REPEAT jobs the load of a wrapped source also counts the short reads of a
+narrow pattern. Every wrapped piece of a row can start and end inside a
+32-byte beat, which costs up to 64 bytes per piece, so a source rect ``w``
+pixels wide adds ``64 / w`` bytes per pixel, rounded up to a power of two, and
+4 more for the two partial pieces at the row ends. A rotation tile of a REPEAT
+job halves its height and then its width, in turn, once for each doubling of
+the load above 8. A one-pixel-wide ARGB8888
+pattern therefore counts 72 bytes per pixel, and its rotation tiles shrink to
+8x8 (rows are halved first), so a tile reads at most 128 one-beat pieces.
 
 The tile grid is anchored to the destination's 128-byte grid, so interior rows
 of a tile are whole write bursts. For YUV422 and YUV420_2P destinations tiles
-and slices start and end at even coordinates, and every tile except the first
-of a row carries one extra pixel column on its left. itb_pack uses that column
-only as the left neighbour of the chroma filter and never writes it, so it
-keeps no state from one tile to the next.
+and slices start and end at even coordinates, and every tile that starts right
+of the destination rect's left edge carries one extra pixel column on its
+left. Its packer command then has an odd ``x0`` and counts that column in its
+width, while ``addr`` (and ``addr1`` for the chroma plane) still address the
+first written pixel. itb_pack uses that column only as the left neighbour of
+the chroma filter and never writes it, so it keeps no state from one tile to
+the next. To leave room for the column inside the 32-pixel rotation buffer,
+tiles and slices of these destinations are half as wide, and the grid phase is
+rounded to even.
 
 After a job's last tile the walker always sends an end-of-job marker with no
 pixels through itb_comp and itb_pack to itb_wdma. A job whose tiles were all
@@ -213,6 +240,28 @@ removed a pair. The exact consumer rule is in the ``itb_uprow_t`` comment of
 ``itb_pkg``. Because every tile takes its own chroma rows, a chroma pair that
 serves pixels on both sides of a slice edge is simply read by both slices,
 and the result does not depend on where the job was cut.
+
+Pattern repeat
+--------------
+
+With REPEAT the source index wraps across the rect instead of being clamped,
+so one tile row can cross the rect's right edge several times. The walker
+turns such a row into several read segments: a lead piece from the wrapped
+first index to the rect's edge, then whole rect rows, then a tail. Every piece
+gets its own unpack row command with ``more`` set on all but the last, so the
+unpack joins them into one row. The mapping pipe finds the wrapped first
+column and row with a remainder by the rect size, one dividend bit per stage,
+and the pieces after it need only a running count of the pixels left, so no
+divide is needed per row. Rows wrap the same way, by stepping the row address
+back across the rect when the last rect row is passed.
+
+For example, a 16-pixel-wide rect under a tile row of 40 pixels whose first
+index wraps to 13 is read as pieces of 3, 16, 16 and 5 pixels. Each piece of
+a YUV422 row carries its own pair count, so the last pair of the rect is
+replicated at every wrap. Wrapping a two-plane 4:2:0 source inside a tile is
+not supported yet. Polyphase taps
+and area fragments wrap like every other index, so a tap left of pixel 0 reads
+the rect's last column.
 
 Scan order and overlap
 ----------------------
@@ -352,11 +401,46 @@ clock. Each copy holds both banks as 64 words of eight entries, written one
 table beat per clock. The CSC banks are flops.
 
 itb_scale runs the horizontal pass first and the vertical pass second, so the
-vertical line buffers hold at most 512 output pixels. Area mode is the
-fragment-accumulating scaler of the slides (section "Scaler (Vertical
-Scaler)") with the 1.24 inverse factor and 5.24 fragment phase. Polyphase mode
-uses 64 phases with 8 horizontal and 4 vertical taps and is legal for steps up
-to 2.
+vertical line buffers hold at most 512 output pixels. Each pass has an area
+engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
+pass hands its next tile to the other engine only once the engine it leaves is
+idle. Pixels then stay in order without any tracking, and the two vertical
+engines can share the line buffers.
+
+Area mode is the fragment-accumulating scaler of the slides (section "Scaler
+(Vertical Scaler)") with the 1.24 inverse factor and 5.24 fragment phase, so
+sample positions are exact and only the products are shortened. Each fragment
+becomes a weight with 10 fraction bits, scaled up by the step's octave when we
+upscale, and the accumulator drops low bits by the octave when we downscale.
+A 16-bit accumulator with 7 fraction bits and a 12-bit normalization factor
+then cover every step from 1/16 to 16, with an 8 x 11 fragment multiply and a
+16 x 12 normalization instead of 8 x 25 and 16 x 21. The horizontal engine
+lays out four output boundaries per clock and takes the whole pixels between
+two boundaries from running sums, so only the fragments at a boundary are
+multiplied. The vertical engine keeps the open output row's accumulators in
+line buffers 0 and 1 and replays an input row from buffer 2 when several
+output rows end inside it.
+
+Polyphase mode uses 64 phases with 8 horizontal and 4 vertical taps and is
+legal for steps up to 2. The horizontal engine issues two outputs per clock.
+Their taps come from a window of four input beats, and each output reads its
+phase from its own copy of the coefficient bank. The eight products of a
+channel are summed over three stages, one adder level each. The vertical
+engine writes input row ``i`` into line buffer ``i mod 4``. The output row
+whose last tap is row ``i`` is computed while that row streams in, from the
+three buffers before it and the stream, and further output rows that end on
+the same row replay all four buffers. It computes two pixels per clock, so an
+emitting pass spends two clocks per column word and a row that only fills a
+buffer spends one.
+
+Coefficients are copied per tile from the table store of itb_desc over the
+table bus. Each axis has two banks tagged with queue and load number. When the
+tile waiting in the command queue needs a table that no valid bank holds, the
+table is copied into the bank the running tile does not use, so the copy
+overlaps the running tile and the waiting tile starts once it is complete. An
+invalidate clears the valid bit of every bank of its queue, and a running tile
+keeps its bank to the end. A RAM word holds one table beat, which is two
+horizontal or four vertical phases.
 
 itb_rot serves back-to-back tiles from one 32x32 buffer, written and read in
 alternating orders as in the slides (section "Rotation Engine"). It keeps the
@@ -433,6 +517,10 @@ Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock       2
 Chroma rows        unpack  2 rows x 2 banks x 65 x 64 b (4 pairs per word)    1R1W each, 2 words per row per clock 2
 Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
+
+CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
+Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
+Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock   2
 V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                 1

@@ -18,6 +18,9 @@ rtl/units/itb_scale.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_hgen.sv
 rtl/units/itb_scale_norm.sv
+rtl/units/itb_scale_coef.sv
+rtl/units/itb_scale_vpoly.sv
+rtl/units/itb_scale_hpoly.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
@@ -36,6 +39,7 @@ rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_rows.sv
 rtl/units/itb_walk_wrap.sv
+rtl/units/itb_walk_chroma.sv
 rtl/units/itb_wdma.sv
 rtl/units/itb_wdma_eoj.sv
 rtl/units/itb_wdma_track.sv
