@@ -51,7 +51,7 @@ itb_desc          Job lifecycle per queue, ring prefetch, validation, table load
 itb_sched         Class priority, token buckets, DWRR in bytes                                  One queue decision per tile
 itb_walk          Walk contexts, slices and tiles, scan order, clips, source mapping, sizing    One tile header per 16 cycles, one row segment per cycle
 itb_rdma          Stream buffers with reservation, 96-entry tracker, burst split, caps, errors  One AR per cycle, R always accepted
-itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8, 6.4 for 4:2:0)
+itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8)
 itb_unpack_mask   A1 and A8 extraction                                                          4 pixels per clock
 itb_scale         Horizontal then vertical scaler, area or polyphase per axis                   Area 8 in and 4 out, polyphase 2 out per clock
 itb_rot           32x32 tile buffer, or pass-through in slice mode                              4 pixels per clock in and out
@@ -369,21 +369,22 @@ the last pair, which is the edge replication of ``c_pairs``.
 4:2:0 chroma
 ------------
 
-The unpack holds two chroma rows, the newer and the older, in two slots. Each
-slot keeps four pairs per 64-bit word in an even and an odd bank (65 words
-each, enough for a 1,024-pixel luma row), so a group reads words ``g`` and
-``g + 1`` of both rows in one clock. A take copies one row from the plane 1
-stream into the older slot, eight pairs per clock, through its own fetch, and
-the slot then becomes the newer one. The near and far slots of a row are fixed
-at intake from ``c_near_last`` and ``c_same``.
+The unpack holds the two chroma rows taken last, the newer and the older, in
+three slots, so one slot is always free. Each slot keeps four pairs per 64-bit
+word in an even and an odd bank (65 words each, enough for a 1,024-pixel luma
+row), so a group reads words ``g`` and ``g + 1`` of both rows in one clock. A
+take copies one row from the plane 1 stream into the free slot, eight pairs
+per clock, through its own fetch, and that slot becomes the newer one while the
+older one is released. The near and far slots of a luma row are fixed at
+intake from ``c_near_last`` and ``c_same``.
 
-A take must not overwrite a row that a luma row still reads, so the take
-waits until every 4:2:0 luma row admitted before it has passed its chroma read.
-The luma row that needs the take is admitted only after the take's last word is
-written. Takes and luma rows of one pipe therefore do not overlap. A row of
-``W`` luma pixels takes ``W / 8`` cycles and a chroma row about ``W / 16``, and
-a take comes every second luma row, so a 4:2:0 source runs at about 6.4 input
-pixels per clock instead of 8.
+A counter per slot holds the luma rows between intake and their chroma read. A
+take waits until the free slot's counter is zero, which in a top-down or
+bottom-up scan is already the case when the take is issued, because the rows
+that read that slot came two takes earlier. The luma row that needs the take
+is admitted once the take's last word is written, and the take (``W / 16``
+cycles for ``W`` pixels) runs beside the luma row before it (``W / 8``
+cycles). Only the two takes at the start of a tile add a few cycles.
 
 Tables
 ------
@@ -515,7 +516,7 @@ Mask read buffer   rdma    4 KB                                               1R
 Descriptor store   desc    32 x 256 B                                         1 port                               1
 Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock       2
-Chroma rows        unpack  2 rows x 2 banks x 65 x 64 b (4 pairs per word)    1R1W each, 2 words per row per clock 2
+Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock 2
 Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
 
 CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2

@@ -159,8 +159,10 @@ module itb_unpack
   logic              take_valid;
   logic              take_ready;
   logic              chroma_busy;
-  logic              chroma_newer;
-  logic              near_slot;
+  logic        [1:0] chroma_newer;
+  logic        [1:0] chroma_older;
+  logic        [1:0] near_slot;
+  logic        [1:0] far_slot;
   itb_upattr_t       head_attr;
   win_row_t          head_win;
 
@@ -198,7 +200,8 @@ module itb_unpack
     end
   end
 
-  assign near_slot = row_head.c_near_last ? chroma_newer : !chroma_newer;
+  assign near_slot = row_head.c_near_last ? chroma_newer : chroma_older;
+  assign far_slot  = row_head.c_same ? near_slot : row_head.c_near_last ? chroma_older : chroma_newer;
 
   always_comb begin
     head_attr = '{
@@ -206,7 +209,7 @@ module itb_unpack
         swizzle: row_head.swizzle,
         odd: row_head.odd,
         near: near_slot,
-        far: row_head.c_same ? near_slot : !near_slot,
+        far: far_slot,
         last: row_head.last,
         csc: row_head.csc,
         bank: row_bank,
@@ -314,7 +317,10 @@ module itb_unpack
       .i_take_pairs (row_head.c_pairs),
       .o_busy       (chroma_busy),
       .o_newer      (chroma_newer),
+      .o_older      (chroma_older),
       .i_row_take   (intake && head_chroma),
+      .i_row_near   (near_slot),
+      .i_row_far    (far_slot),
       .i_beat_valid (i_beat_valid[1]),
       .o_beat_ready (o_beat_ready[1]),
       .i_beat_data  (i_beat[1].data),

@@ -1,8 +1,10 @@
-// Chroma rows of two-plane 4:2:0 sources. A take copies one chroma row from the plane 1
-// stream into the slot that holds the older row, which then becomes the newer one. Each
-// slot keeps four pairs per word in two banks of even and odd words, so a luma group of
-// eight pixels reads its five pairs from both rows in one clock. The vertical step is
-// applied as the words come out of the banks and the horizontal step one stage later.
+// Chroma rows of two-plane 4:2:0 sources. Three slots hold the newer row, the older row
+// and a free one. A take copies one chroma row from the plane 1 stream into the free
+// slot while luma rows still read the other two, and the slot then becomes the newer
+// one. Each slot keeps four pairs per word in two banks of even and odd words, so a luma
+// group of eight pixels reads its five pairs from both rows in one clock. The vertical
+// step is applied as the words come out of the banks and the horizontal step one stage
+// later.
 module itb_unpack_chroma
   import itb_pkg::*;
 #(
@@ -17,9 +19,12 @@ module itb_unpack_chroma
     input  logic [        4:0]               i_take_offset,
     input  logic [ROWPX_W-1:0]               i_take_pairs,
     output logic                             o_busy,
-    output logic                             o_newer,
+    output logic [        1:0]               o_newer,
+    output logic [        1:0]               o_older,
     // Luma rows admitted to the fetch, which read chroma later
     input  logic                             i_row_take,
+    input  logic [        1:0]               i_row_near,
+    input  logic [        1:0]               i_row_far,
     // Plane 1 beats
     input  logic                             i_beat_valid,
     output logic                             o_beat_ready,
@@ -28,8 +33,8 @@ module itb_unpack_chroma
     input  logic                             i_en,
     input  logic                             i_valid,
     input  logic                             i_eol,
-    input  logic                             i_near,
-    input  logic                             i_far,
+    input  logic [        1:0]               i_near,
+    input  logic [        1:0]               i_far,
     input  logic                             i_odd,
     input  logic                             i_swap,
     input  logic [        2:0]               i_limit,
@@ -44,6 +49,7 @@ module itb_unpack_chroma
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned TAKE_BYTES = 16;
   localparam int unsigned ROWS_W = 6;
+  localparam int unsigned SLOTS = 3;
 
   typedef logic [WORD_PAIRS-1:0][PAIR_W-1:0] word_t;
 
@@ -52,14 +58,17 @@ module itb_unpack_chroma
   logic                               take_head_ready;
   logic [            4:0]             take_head_offset;
   logic [    ROWPX_W-1:0]             take_head_pairs;
-  logic [     ROWS_W-1:0]             rows_r;
-  logic [            1:0]             writing_r;
+  logic [      SLOTS-1:0][ROWS_W-1:0] users_r;
+  logic                               writing_r;
   logic                               fetch_row_ready;
   logic                               fetch_start;
   logic                               write_valid;
   logic [ TAKE_BYTES-1:0][CHAN_W-1:0] write_bytes;
   logic                               write_eol;
-  logic                               newer_r;
+  logic [            1:0]             newer_r;
+  logic [            1:0]             older_r;
+  logic [            1:0]             free_slot;
+  logic [            1:0]             target_r;
   logic [BANK_ADDR_W-1:0]             write_addr_r;
   // A take writes whole words, so the count of its last group goes unread.
   // verilator lint_off UNUSEDSIGNAL
@@ -84,8 +93,10 @@ module itb_unpack_chroma
       .o_count(take_count)
   );
 
-  // A take starts once no luma row that reads the older slot is still before the reads
-  assign fetch_start     = take_head_valid && fetch_row_ready && rows_r == '0;
+  // A take starts into the free slot once no luma row still has to read that slot, and
+  // after the take before it has written its last word.
+  assign free_slot = 2'd3 - newer_r - older_r;
+  assign fetch_start = take_head_valid && fetch_row_ready && !writing_r && users_r[free_slot] == '0;
   assign take_head_ready = fetch_start;
 
   itb_unpack_fetch #(
@@ -114,39 +125,58 @@ module itb_unpack_chroma
       .o_side      (write_side)
   );
 
-  // Takes in progress, from the queue to the last word written
+  // Take in progress, from its start to the last word written
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      writing_r <= '0;
-    end else begin
-      writing_r <= writing_r + 2'(fetch_start) - 2'(write_valid && write_eol);
+      writing_r <= 1'b0;
+    end else if (fetch_start) begin
+      writing_r <= 1'b1;
+    end else if (write_valid && write_eol) begin
+      writing_r <= 1'b0;
     end
   end
 
-  assign o_busy  = take_head_valid || writing_r != '0;
+  assign o_busy  = take_head_valid || writing_r;
   assign o_newer = newer_r;
+  assign o_older = older_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      newer_r      <= 1'b0;
+      newer_r      <= 2'd0;
+      older_r      <= 2'd1;
+      target_r     <= 2'd2;
       write_addr_r <= '0;
-    end else if (write_valid) begin
-      write_addr_r <= write_eol ? '0 : write_addr_r + 1'b1;
-      if (write_eol) newer_r <= !newer_r;
+    end else begin
+      if (fetch_start) target_r <= free_slot;
+      if (write_valid) begin
+        write_addr_r <= write_eol ? '0 : write_addr_r + 1'b1;
+        if (write_eol) begin
+          older_r <= newer_r;
+          newer_r <= target_r;
+        end
+      end
     end
   end
 
-  // Luma rows between intake and the reads
+  // Luma rows per slot between intake and their reads
+  logic read_done;
+
+  assign read_done = i_en && i_valid && i_eol;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rows_r <= '0;
+      users_r <= '0;
     end else begin
-      rows_r <= rows_r + ROWS_W'(i_row_take) - ROWS_W'(i_en && i_valid && i_eol);
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        users_r[slot] <= users_r[slot] +
+            ROWS_W'(i_row_take && (i_row_near == 2'(slot) || i_row_far == 2'(slot))) -
+            ROWS_W'(read_done && (i_near == 2'(slot) || i_far == 2'(slot)));
+      end
     end
   end
 
-  // Slots: two rows, each in an even and an odd bank
-  logic [            1:0][            1:0][WORD_W-1:0] bank_rdata;
+  // Slots, each row in an even and an odd bank
+  logic [      SLOTS-1:0][            1:0][WORD_W-1:0] bank_rdata;
   logic [BANK_ADDR_W-1:0]                              group_r;
   logic [            1:0][BANK_ADDR_W-1:0]             read_addr;
   logic                                                read_en;
@@ -163,14 +193,14 @@ module itb_unpack_chroma
     end
   end
 
-  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       itb_ram_1r1w #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(WORD_W)
       ) u_row (
           .i_clk  (i_clk),
-          .i_wen  (i_rst_n && write_valid && newer_r != 1'(slot)),
+          .i_wen  (i_rst_n && write_valid && target_r == 2'(slot)),
           .i_waddr(write_addr_r),
           .i_wdata(write_bytes[WORD_W/CHAN_W*bank+:WORD_W/CHAN_W]),
           .i_ren  (i_rst_n && read_en),
@@ -182,8 +212,8 @@ module itb_unpack_chroma
 
   // Stage 1: pick the five pairs of each row, vertical step
   logic       s1_first_odd_r;
-  logic       s1_near_r;
-  logic       s1_far_r;
+  logic [1:0] s1_near_r;
+  logic [1:0] s1_far_r;
   logic       s1_odd_r;
   logic       s1_swap_r;
   logic [2:0] s1_limit_r;
@@ -276,11 +306,19 @@ module itb_unpack_chroma
   a_limit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> i_limit != '0 && i_limit <= 3'(TAP_PAIRS));
-  a_rows_no_underflow :
+  a_users_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en && i_valid && i_eol |-> rows_r != '0 || i_row_take);
+      read_done |-> users_r[i_near] != '0 && users_r[i_far] != '0);
+  a_slots_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      newer_r != older_r && newer_r < 2'(SLOTS) && older_r < 2'(SLOTS));
   a_no_write_while_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid |-> rows_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid |-> users_r[target_r] == '0 && target_r != newer_r && target_r != older_r);
+  a_rows_read_held_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row_take |-> (i_row_near == newer_r || i_row_near == older_r) &&
+      (i_row_far == newer_r || i_row_far == older_r));
 `endif
 
 endmodule

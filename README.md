@@ -128,10 +128,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   formats other than ARGB8888, and A1 masks are not built. Validation rejects
   them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
   `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
-- Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
-  clock per pipe instead of 8, because a pipe does not overlap a chroma row
-  take with its luma rows (architecture, section "4:2:0 chroma"). This is an
-  estimate from the cycle counts, not a measurement.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
