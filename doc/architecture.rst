@@ -99,6 +99,49 @@ load number wraps after 16 loads, a table reload of a queue also clears the
 match-valid bit of that queue's banks in both pipes. A tile that is already
 running keeps its bank until it ends.
 
+Table store
+===========
+
+The table store in itb_desc_tables holds one slot per queue with the table
+block as it sits in memory, one 256-bit word per 32 bytes from 0x000 to 0xA1F:
+the CLUT in words 0 to 31, the horizontal taps in 32 to 63, the vertical taps
+in 64 to 79 and the CSC block in word 80. A slot is 128 words, so the word
+address is the queue number above the block offset and no adder is needed.
+The store is one ``itb_ram_1p`` of 2,048 x 256 bits, which maps onto seven
+2048x39 fakeram macros. Packing the taps to 10 bits would shrink the data to
+about 32 KB, but that still takes the same seven macros, so we keep the
+block's own layout and the clients get exactly the bytes software wrote.
+
+A job with LOAD_CLUT or LOAD_COEF loads in LOAD once it is the oldest job of
+its queue, so every tile of the previous job has retired and no copy can see
+the slot change under it. A fence-waived job with loads therefore waits for
+the older job's record. The load engine takes one queue at a time, real-time
+queues first, pulses ``o_tinval_valid`` for the queue and takes the next load
+number. It then issues the block's bursts into the descriptor fetch, which
+interleaves them with descriptor bursts on ARID 0 and again lets real-time
+traffic go first.
+
+====================  =================  ======  ======================
+Load                  Block bytes        Bursts  Store words
+====================  =================  ======  ======================
+LOAD_CLUT             0x000 to 0x3FF     8       0 to 31
+LOAD_COEF             0x400 to 0xA1F     13      32 to 80
+====================  =================  ======  ======================
+
+The last COEF burst is one beat long. Returning beats carry their queue and
+word offset in the fetch's FIFO of outstanding bursts and are written
+straight into the store, where they always win the port. A read error ends
+the job as a read fault with the burst's address, and the job leaves LOAD
+for HALT only after every burst of its load has returned.
+
+The server gives the five clients one copy each in flight. Copies are
+interleaved one word per cycle, round robin over the busy clients, and each
+word reaches its client two cycles after the store read with its kind, index
+and last flag. A CLUT copy takes 32 cycles when it runs alone and at most 160
+when all five clients copy at once. Assertions check the handshake, the
+index order of every client's beats and that no load writes a queue's slot
+while a copy of that queue runs.
+
 Scheduling
 ==========
 
@@ -296,9 +339,10 @@ Write path
 itb_wdma gathers beats into bursts of at most 128 bytes and issues AW only when
 the burst's data is in its buffer, so W never waits. The 32-entry tracker keeps
 the tag and address of every burst. On a job's end-of-job marker it waits
-until every write of that tag has its response and then writes the record, and
-on the record's response it retires the job to itb_desc, which advances HEAD
-and raises DONE. An aborted job retires without a record once its responses
+until every write of that tag has its response and then writes the record.
+``o_record_valid`` tells itb_desc that the record has started, which moves the
+job from DRAIN to RECORD, and on the record's response itb_wdma retires the
+job to itb_desc, which advances HEAD and raises DONE. An aborted job retires without a record once its responses
 are drained.
 
 Internal commands
@@ -343,7 +387,7 @@ RAM                Unit    Size per instance                                  Po
 Pipe read buffer   rdma    16 KB plane 0 and 4 KB plane 1                     1R1W, 256 b                          2
 Mask read buffer   rdma    4 KB                                               1R1W, 256 b                          1
 Descriptor store   desc    32 x 256 B                                         1 port                               1
-Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
+Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 port, 256 b                        1
 CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
 Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
 Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2

@@ -114,6 +114,8 @@ module itb_top
   itb_buserr_t               wr_err;
   logic                      retire_valid;
   itb_retire_t               retire;
+  logic                      record_valid;
+  itb_tag_t                  record_tag;
 
   // Scheduling
   logic         [QUEUES-1:0] backlog;
@@ -235,6 +237,8 @@ module itb_top
       .i_wr_err         (wr_err),
       .i_retire_valid   (retire_valid),
       .i_retire         (retire),
+      .i_record_valid   (record_valid),
+      .i_record_tag     (record_tag),
       .i_treq_valid     (treq_valid),
       .o_treq_ready     (treq_ready),
       .i_treq           (treq),
@@ -459,6 +463,8 @@ module itb_top
       .i_aborted       (aborted),
       .o_retire_valid  (retire_valid),
       .o_retire        (retire),
+      .o_record_valid  (record_valid),
+      .o_record_tag    (record_tag),
       .o_wr_err_valid  (wr_err_valid),
       .o_wr_err        (wr_err),
       .o_wr_bytes_valid(wr_bytes_valid),

@@ -42,7 +42,14 @@ module itb_cover_points
 
     input logic        [1:0] rotcmd_valid,
     input logic        [1:0] rotcmd_ready,
-    input itb_rotcmd_t [1:0] rotcmd
+    input itb_rotcmd_t [1:0] rotcmd,
+
+    input logic       [1:0] sccmd_valid,
+    input logic       [1:0] sccmd_ready,
+    input itb_sccmd_t [1:0] sccmd,
+
+    input logic        retire_valid,
+    input itb_retire_t retire
 );
 
   localparam logic [STEP_W-1:0] STEP_UP16 = STEP_W'(1) << (FRAC_W - 4);
@@ -324,6 +331,161 @@ module itb_cover_points
 
   cg_queue cg_queue_inst = new();
 
+  // Serialized jobs by tile side, from the largest step of the read sources
+  logic              [STEP_W-1:0] step_max;
+  logic              [       2:0] serial_side;
+  logic                           translation;
+
+  always_comb begin
+    step_max = '0;
+    if (job.src1_en) begin
+      if (job.s1_h.step > step_max) step_max = job.s1_h.step;
+      if (job.s1_v.step > step_max) step_max = job.s1_v.step;
+    end
+    if (job.src2_en && !job.src2_is_dst) begin
+      if (job.s2_h.step > step_max) step_max = job.s2_h.step;
+      if (job.s2_v.step > step_max) step_max = job.s2_v.step;
+    end
+    if (step_max <= STEP_W'(32'h0100_0000)) serial_side = 3'd0;
+    else if (step_max <= STEP_W'(32'h0200_0000)) serial_side = 3'd1;
+    else if (step_max <= STEP_W'(32'h0400_0000)) serial_side = 3'd2;
+    else if (step_max <= STEP_W'(32'h0800_0000)) serial_side = 3'd3;
+    else serial_side = 3'd4;
+    translation = job.src1_en && !job.src2_en && job.mode == MODE_IDENTITY && !job.repeat_en &&
+        job.s1_h.step == STEP_W'(32'h0100_0000) && job.s1_v.step == STEP_W'(32'h0100_0000) &&
+        same_surface && job.src1.fmt == job.dst.fmt;
+  end
+
+  covergroup cg_serial @(negedge i_clk iff (job_go && job.overlap && !translation));
+    side: coverpoint serial_side {bins ts32 = {0}; bins ts16 = {1}; bins ts8 = {2}; bins ts4 = {3};
+                                  bins ts2 = {4};}
+  endgroup
+
+  cg_serial cg_serial_inst = new();
+
+  // Scaler tiles starting inside a source pixel on both axes
+  logic [1:0] phase_edge;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      phase_edge[p] = sccmd_valid[p] && sccmd_ready[p] && !sccmd[p].h_bypass &&
+          !sccmd[p].v_bypass && sccmd[p].h_phase != '0 && sccmd[p].v_phase != '0;
+    end
+  end
+
+  c_phase_edge :
+  cover property (@(posedge i_clk) i_rst_n && phase_edge != '0);
+
+  // Chroma replicated at the right and top edges of a 4:2:0 source rect
+  c_chroma_edge :
+  cover property (@(posedge i_clk) job_go && job.src1_en && job.src1.fmt == FMT_YUV420_2P &&
+                                  !job.src1.y[0] && !(job.src1.x[0] ^ job.src1.w[0]));
+
+  // Jobs in the walker, for the waived fence: the older job of a queue is the
+  // one handed first, and a younger job handed beside it runs with its fence waived
+  logic [TAGS-1:0] in_flight_r;
+  logic [TAGS-1:0] beside_older_r;
+  itb_index_t [TAGS-1:0] flight_index_r;
+  logic [TAGS-1:0] fault_hit;
+  logic [TAGS-1:0] older_fault;
+  logic [TAGS-1:0] younger_fault;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+      beside_older_r <= '0;
+    end else begin
+      if (retire_valid) in_flight_r[tag_index(retire.tag)] <= 1'b0;
+      if (job_go) begin
+        in_flight_r[tag_index(job.tag)] <= 1'b1;
+        beside_older_r[tag_index(job.tag)] <= in_flight_r[tag_index(job.tag)^1];
+        flight_index_r[tag_index(job.tag)] <= job.index;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      fault_hit[t] = fault_valid && in_flight_r[t] && fault.queue == itb_queue_t'(t >> 1) &&
+          fault.index == flight_index_r[t];
+      older_fault[t] = fault_hit[t] && in_flight_r[t^1] && beside_older_r[t^1];
+      younger_fault[t] = fault_hit[t] && beside_older_r[t];
+    end
+  end
+
+  c_waived_older_fault :
+  cover property (@(posedge i_clk) i_rst_n && older_fault != '0);
+  c_waived_younger_fault :
+  cover property (@(posedge i_clk) i_rst_n && younger_fault != '0);
+
+  // Isolation: a stream ID change while the queue runs, and a halted queue beside a running one
+  logic     [QUEUES-1:0] sid_change;
+  logic     [QUEUES-1:0] halted;
+  logic     [QUEUES-1:0] running;
+  itb_sid_t [QUEUES-1:0] sid_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < QUEUES; q++) sid_r[q] <= qcfg[q].sid;
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      sid_change[q] = i_rst_n && rst_n_r && qcfg[q].sid != sid_r[q] && qstat[q].state == JS_RUN;
+      halted[q] = qstat[q].state == JS_HALT;
+      running[q] = qstat[q].state == JS_RUN;
+    end
+  end
+
+  c_sid_change_mid_job :
+  cover property (@(posedge i_clk) sid_change != '0);
+  c_halt_beside_run :
+  cover property (@(posedge i_clk) i_rst_n && halted != '0 && running != '0);
+
+  // Jobs of the performance targets
+  typedef enum logic [2:0] {
+    PERF_NONE,
+    PERF_COPY,
+    PERF_FILL,
+    PERF_SRC_OVER,
+    PERF_ROT420,
+    PERF_RT,
+    PERF_SHARES
+  } perf_e;
+
+  perf_e perf_target;
+  logic  shares_set;
+
+  always_comb begin
+    logic hd;
+    logic [(1 << WEIGHT_W)-1:0] weights_seen;
+    hd = job.dst.w == COORD_W'(1280) && job.dst.h == COORD_W'(720);
+    weights_seen = '0;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (qcfg[q].enable && !qcfg[q].rt) weights_seen[qcfg[q].weight] = 1'b1;
+    end
+    shares_set = weights_seen[8] && weights_seen[4] && weights_seen[2] && weights_seen[1];
+    perf_target = PERF_NONE;
+    if (hd && job.opkind == OP_FILL) perf_target = PERF_FILL;
+    else if (hd && job.opkind == OP_BLEND && job.pd == PD_SRC_OVER && job.src2_en)
+      perf_target = PERF_SRC_OVER;
+    else if (job.src1_en && job.src1.fmt == FMT_YUV420_2P && job.mode == MODE_ROT90 &&
+             job.s1_h.step == STEP_W'(32'h0200_0000))
+      perf_target = PERF_ROT420;
+    else if (hd && job.opkind == OP_BLEND && job.pd == PD_SRC && job.mode == MODE_IDENTITY)
+      perf_target = PERF_COPY;
+    else if (qcfg[job.tag.queue].rt && running != '0) perf_target = PERF_RT;
+    else if (shares_set) perf_target = PERF_SHARES;
+  end
+
+  covergroup cg_perf @(negedge i_clk iff job_go);
+    target: coverpoint perf_target {
+      bins copy = {PERF_COPY}; bins fill = {PERF_FILL}; bins src_over = {PERF_SRC_OVER};
+      bins rot420 = {PERF_ROT420}; bins rt = {PERF_RT}; bins shares = {PERF_SHARES};
+    }
+  endgroup
+
+  cg_perf cg_perf_inst = new();
+
 endmodule
 
 bind itb_top itb_cover_points u_cover_points (
@@ -361,5 +523,10 @@ bind itb_top itb_cover_points u_cover_points (
     .uprow         (uprow),
     .rotcmd_valid  (rotcmd_valid),
     .rotcmd_ready  (rotcmd_ready),
-    .rotcmd        (rotcmd)
+    .rotcmd        (rotcmd),
+    .sccmd_valid   (sccmd_valid),
+    .sccmd_ready   (sccmd_ready),
+    .sccmd         (sccmd),
+    .retire_valid  (retire_valid),
+    .retire        (retire)
 );

@@ -248,6 +248,9 @@ package tb_itb_env_pkg;
     static tb_tables tables[QUEUES];
     static int rd_cap[QUEUES] = '{default: 88};
 
+    // Queues that may show a fault: an expected fault, a wait for one, or an ABORT
+    static bit fault_allowed[QUEUES];
+
     // Write beats at a change of queue, for the switch gap
     static longint unsigned w_last_cycle;
     static int w_last_queue;
@@ -666,6 +669,8 @@ package tb_itb_env_pkg;
       lock.get();
       @(negedge vif.clk);
       w_delay = random_delays ? int'(tb_rng::range(0, 2)) : 0;
+      if (addr / QUEUE_PAGE < QUEUES && addr % QUEUE_PAGE == REG_CTRL && (data & CTRL_ABORT) != 0)
+        tb_scoreboard::fault_allowed[addr/QUEUE_PAGE] = 1;
       vif.awvalid = 1;
       vif.awaddr = AXIL_ADDR_W'(addr);
       vif.awprot = prot;
@@ -825,6 +830,7 @@ package tb_itb_env_pkg;
       job.sid = tb_scoreboard::live_sid[q];
       job.prot = tb_scoreboard::live_prot[q];
       job.expect_fault = expect_fault || rejected;
+      if (job.expect_fault) tb_scoreboard::fault_allowed[q] = 1;
       job.rejected = rejected;
       job.reads_surfaces = !rejected;
       job.check_data = !rejected;
@@ -900,6 +906,22 @@ package tb_itb_env_pkg;
         waited = 0;
         if (tb_run::errors >= tb_run::max_errors) return;
       end
+      check_quiet();
+    endtask
+
+    // Every queue without an allowed fault shows none, running or idle
+    task automatic check_quiet();
+      bit [31:0] syn;
+      bit [31:0] status;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (tb_scoreboard::fault_allowed[q]) continue;
+        rd(q, REG_FAULT_SYN, syn);
+        rd(q, REG_IRQ_STATUS, status);
+        if (tb_scoreboard::fault_allowed[q]) continue;
+        if (syn[7:0] != 0 || (status & IRQ_FAULT) != 0)
+          tb_run::fail($sformatf("%s: queue %0d shows a fault nobody expected (FAULT_SYN 0x%02h, IRQ_STATUS 0x%0h)",
+                                 name, q, syn[7:0], status));
+      end
     endtask
 
     // Wait for the queue to halt and return the fault registers
@@ -914,6 +936,7 @@ package tb_itb_env_pkg;
       syn = -1;
       addr = 0;
       index = -1;
+      tb_scoreboard::fault_allowed[q] = 1;
       forever begin
         while (!vif.irq[q]) begin
           @(posedge vif.clk);

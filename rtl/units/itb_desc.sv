@@ -33,6 +33,8 @@ module itb_desc
     input  itb_buserr_t              i_wr_err,
     input  logic                     i_retire_valid,
     input  itb_retire_t              i_retire,
+    input  logic                     i_record_valid,
+    input  itb_tag_t                 i_record_tag,
 
     // Table store
     input  logic       [TBL_CLIENTS-1:0] i_treq_valid,
@@ -216,7 +218,7 @@ module itb_desc
   endfunction
 
   function automatic logic walker_owns(itb_jstate_e state, logic handed);
-    return handed && ((state == JS_READY) || (state == JS_RUN) || (state == JS_DRAIN));
+    return handed && (state inside {JS_READY, JS_RUN, JS_DRAIN, JS_RECORD});
   endfunction
 
   // Queue views
@@ -591,7 +593,10 @@ module itb_desc
           fault_new_syn[t] = (i_wr_err.resp == RESP_DECERR) ? SYN_WR_DECERR : SYN_WR_SLVERR;
           fault_new_addr[t] = i_wr_err.addr;
         end else if (i_abort[queue] && !halt_r[queue] && (state_r[t] >= JS_FETCH) &&
-                     (state_r[t] <= JS_DRAIN)) begin
+                     (state_r[t] <= JS_DRAIN) &&
+                     !(i_record_valid && (tag_index(
+                i_record_tag
+            ) == TAG_W'(t)))) begin
           fault_new[t] = 1'b1;
           fault_new_syn[t] = SYN_ABORT;
         end
@@ -644,7 +649,7 @@ module itb_desc
   logic [QUEUES-1:0] resume_go;
 
   // Failed retirements. A record write error comes with its retirement or after
-  // it, so a job that is not yet faulted waits in DRAIN until its fault is taken.
+  // it, so a job that is not yet faulted waits in RECORD until its fault is taken.
   logic [  TAGS-1:0] retire_ok;
   logic [  TAGS-1:0] retire_failed;
 
@@ -661,7 +666,7 @@ module itb_desc
   // RESUME, and a fault is dropped so the job runs again. RESUME waits for it.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      record_go[q] = (old_state[q] == JS_RECORD);
+      record_go[q] = (old_state[q] == JS_RECORD) && retire_ok[tag_of(QUEUE_W'(q), old_r[q])];
       halt_go[q]   = report_go && (report_queue == QUEUE_W'(q));
       drop_go[q]   = halt_r[q] && (old_state[q] == JS_HALT);
       resume_go[q] = halt_r[q] && (resume_r[q] || i_resume[q]) && (old_state[q] == JS_IDLE);
@@ -716,18 +721,25 @@ module itb_desc
           else if (job_accept && (tag_index(job_r.tag) == TAG_W'(t))) state_nxt[t] = JS_RUN;
         end
         JS_RUN, JS_DRAIN: begin
-          if (retire_ok[t]) begin
-            state_nxt[t] = JS_RECORD;
-          end else if (retire_failed[t]) begin
+          if (retire_failed[t]) begin
             if (faulted) state_nxt[t] = JS_HALT;
             else retire_wait_nxt[t] = 1'b1;
+          end else if (i_record_valid && (tag_index(i_record_tag) == TAG_W'(t))) begin
+            state_nxt[t] = JS_RECORD;
           end else if (i_walk_done_valid && (tag_index(i_walk_done_tag) == TAG_W'(t))) begin
             state_nxt[t] = JS_DRAIN;
           end
         end
-        JS_RECORD: if (record_go[queue] && is_old) state_nxt[t] = JS_IDLE;
-        JS_HALT:   if ((halt_go[queue] || drop_go[queue]) && is_old) state_nxt[t] = JS_IDLE;
-        default:   state_nxt[t] = JS_IDLE;
+        JS_RECORD: begin
+          if (record_go[queue] && is_old) begin
+            state_nxt[t] = JS_IDLE;
+          end else if (retire_failed[t]) begin
+            if (faulted) state_nxt[t] = JS_HALT;
+            else retire_wait_nxt[t] = 1'b1;
+          end
+        end
+        JS_HALT: if ((halt_go[queue] || drop_go[queue]) && is_old) state_nxt[t] = JS_IDLE;
+        default: state_nxt[t] = JS_IDLE;
       endcase
 
       // The older job halts the queue, and a younger job the walker never saw is dropped
@@ -884,11 +896,18 @@ module itb_desc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fault_valid |-> o_fault.syndrome != SYN_NONE);
   a_retire_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> (state_r[tag_index(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> state_r[tag_index(
       i_retire.tag
-  )] == JS_RUN) || (state_r[tag_index(
+  )] inside {JS_RUN, JS_DRAIN, JS_RECORD});
+  a_retire_ok_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid && i_retire.ok |-> state_r[tag_index(
       i_retire.tag
-  )] == JS_DRAIN));
+  )] == JS_RECORD);
+  a_record_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> state_r[tag_index(
+      i_record_tag
+  )] inside {JS_RUN, JS_DRAIN});
   a_retire_not_ok_faulted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_retire_valid && !i_retire.ok |=> faulted_r[tag_index(
@@ -908,10 +927,10 @@ module itb_desc
     a_halt_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (state_r[t] != JS_HALT) && (state_nxt[t] == JS_HALT) |->
-        (state_r[t] >= JS_FETCH) && (state_r[t] <= JS_DRAIN));
+        (state_r[t] >= JS_FETCH) && (state_r[t] <= JS_RECORD));
     a_retire_wait_walker :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        retire_wait_r[t] |-> !faulted_r[t] && ((state_r[t] == JS_RUN) || (state_r[t] == JS_DRAIN)));
+        retire_wait_r[t] |-> !faulted_r[t] && (state_r[t] inside {JS_RUN, JS_DRAIN, JS_RECORD}));
     a_halt_faulted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[t] == JS_HALT |-> faulted_r[t]);
     a_job_context_free :

@@ -16,6 +16,8 @@ module itb_wdma
     input  logic        [      TAGS-1:0] i_aborted,
     output logic                         o_retire_valid,
     output itb_retire_t                  o_retire,
+    output logic                         o_record_valid,
+    output itb_tag_t                     o_record_tag,
     output logic                         o_wr_err_valid,
     output itb_buserr_t                  o_wr_err,
     output logic                         o_wr_bytes_valid,
@@ -505,6 +507,10 @@ module itb_wdma
 
   assign o_retire_valid = i_rst_n && retire_valid_r;
   assign o_retire       = retire_r;
+
+  // Every write of the job has responded and its record enters the buffer
+  assign o_record_valid = i_rst_n && inject;
+  assign o_record_tag   = rec_tag;
   assign o_wr_err_valid = i_rst_n && err_valid_r;
   assign o_wr_err       = err_r;
 

@@ -43,6 +43,8 @@ module tb_itb_desc;
   itb_tag_t                      walk_done_tag;
   logic        [       TAGS-1:0] aborted;
   logic                          retire_valid;
+  logic                          record_valid;
+  itb_tag_t                      record_tag;
   itb_retire_t                   retire;
   logic        [TBL_CLIENTS-1:0] treq_valid;
   logic        [TBL_CLIENTS-1:0] treq_ready;
@@ -79,6 +81,8 @@ module tb_itb_desc;
       .i_wr_err         ('0),
       .i_retire_valid   (retire_valid),
       .i_retire         (retire),
+      .i_record_valid   (record_valid),
+      .i_record_tag     (record_tag),
       .i_treq_valid     (treq_valid),
       .o_treq_ready     (treq_ready),
       .i_treq           (treq),
@@ -235,10 +239,15 @@ module tb_itb_desc;
   typedef struct {
     longint unsigned due;
     itb_tag_t        tag;
-    bit              retire;
+    int unsigned     step;
   } event_t;
 
   event_t events[$];
+  bit     event_gap = 1'b0;
+
+  localparam int unsigned STEP_WALKED = 0;
+  localparam int unsigned STEP_RECORD = 1;
+  localparam int unsigned STEP_RETIRE = 2;
 
   // Table copies for the clients, each checked beat by beat
   typedef struct {
@@ -333,6 +342,7 @@ module tb_itb_desc;
 
   always @(posedge clk) begin
     walk_done_valid <= 1'b0;
+    record_valid <= 1'b0;
     retire_valid <= 1'b0;
     job_ready <= ($urandom % 100) < 70;
     if (rst_n && job_valid && job_ready) begin
@@ -367,22 +377,42 @@ module tb_itb_desc;
       end
       if (trace) $display("cycle %0d: accept queue %0d job %0d", cycle, q, accepted[q]);
       accepted[q]++;
-      events.push_back('{due: cycle + WALK_CYCLES, tag: job.tag, retire: 1'b0});
-      events.push_back('{due: cycle + WALK_CYCLES + 30, tag: job.tag, retire: 1'b1});
+      events.push_back('{due: cycle + WALK_CYCLES, tag: job.tag, step: STEP_WALKED});
+      events.push_back('{due: cycle + WALK_CYCLES + 10, tag: job.tag, step: STEP_RECORD});
+      events.push_back('{due: cycle + WALK_CYCLES + 30, tag: job.tag, step: STEP_RETIRE});
     end
-    if (events.size() > 0 && events[0].due <= cycle && !(events[0].retire && copying(
-            events[0].tag.queue
-        ))) begin
-      if (trace)
-        $display("cycle %0d: event %0d queue %0d", cycle, events[0].retire, events[0].tag.queue);
-      if (events[0].retire) begin
-        retire_valid <= 1'b1;
-        retire <= '{tag: events[0].tag, ok: 1'b1};
-      end else begin
-        walk_done_valid <= 1'b1;
-        walk_done_tag   <= events[0].tag;
-      end
+    // Events two cycles apart, so each one is seen before the next
+    if (event_gap) begin
+      event_gap = 1'b0;
+    end else if (events.size() > 0 && events[0].due <= cycle &&
+        !(events[0].step == STEP_RECORD && copying(events[0].tag.queue))) begin
+      itb_queue_t q;
+      q = events[0].tag.queue;
+      if (trace) $display("cycle %0d: event %0d queue %0d", cycle, events[0].step, q);
+      case (events[0].step)
+        STEP_WALKED: begin
+          walk_done_valid <= 1'b1;
+          walk_done_tag   <= events[0].tag;
+        end
+        STEP_RECORD: begin
+          record_valid <= 1'b1;
+          record_tag   <= events[0].tag;
+          if (qstat[q].state != JS_DRAIN) begin
+            fail($sformatf("queue %0d: STATUS %0d before the record, DRAIN expected", q,
+                           qstat[q].state));
+          end
+        end
+        default: begin
+          retire_valid <= 1'b1;
+          retire <= '{tag: events[0].tag, ok: 1'b1};
+          if (qstat[q].state != JS_RECORD) begin
+            fail($sformatf("queue %0d: STATUS %0d while the record is written, RECORD expected",
+                           q, qstat[q].state));
+          end
+        end
+      endcase
       void'(events.pop_front());
+      event_gap = 1'b1;
     end
   end
 

@@ -263,6 +263,12 @@ module tb_itb_rdma;
         seg.addr   = {8'h0, 2'b00, 18'($urandom), 12'h000};
         seg.bytes  = 13'd4096;
       end
+      // Long rows on three streams at once, for the grant latency
+      4: begin
+        seg.stream = itb_stream_e'(pick(1, 3));
+        seg.addr   = {8'h0, 2'b00, 30'($urandom)};
+        seg.bytes  = ROWBYTES_W'(pick(1024, 4096));
+      end
       // Long rows on the plane 0 streams only, to fill their 16 KB rings
       3: begin
         seg.stream = chance(50) ? STR_P1_Y : STR_P2_Y;
@@ -344,6 +350,34 @@ module tb_itb_rdma;
         if (u_dut.burst_valid[buffer] && !u_dut.burst_room[buffer]) ring_full_cycles[buffer]++;
       end
       if (32'(u_dut.free_count) <= RD_ENTRIES_DESC) tracker_full_cycles++;
+    end
+  end
+
+  // Grant latency: while a stream keeps requesting, each other stream is granted
+  // at most once before it, so no stream waits for more than BUFFERS - 1 grants
+  int unsigned passed_over        [BUFFERS];
+  int unsigned most_passed_over   [BUFFERS];
+  int unsigned stream_grants      [BUFFERS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) passed_over[buffer] = 0;
+    end else begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (u_dut.grant_pipe[buffer]) stream_grants[buffer]++;
+        if (!u_dut.pipe_request[buffer] || u_dut.grant_pipe[buffer]) begin
+          passed_over[buffer] = 0;
+        end else if (u_dut.grant_pipe != '0) begin
+          passed_over[buffer]++;
+          if (passed_over[buffer] > most_passed_over[buffer]) begin
+            most_passed_over[buffer] = passed_over[buffer];
+          end
+          if (passed_over[buffer] == BUFFERS) begin
+            fail($sformatf("stream %0d requesting through %0d grants of other streams", buffer + 1,
+                           BUFFERS));
+          end
+        end
+      end
     end
   end
 
@@ -758,6 +792,27 @@ module tb_itb_rdma;
     measure("one-beat bursts", 2000, 0);
     drain(20000);
     check_bytes("AR rate");
+
+    // Three streams requesting together, every one granted within two others
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      most_passed_over[buffer] = 0;
+      stream_grants[buffer] = 0;
+    end
+    seg_mode = 4;
+    generate_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    generate_on = 1'b0;
+    for (int buffer = 0; buffer < 3; buffer++) begin
+      $display("three streams: stream %0d granted %0d times, at most %0d other grants first",
+               buffer + 1, stream_grants[buffer], most_passed_over[buffer]);
+      if (stream_grants[buffer] < 100) fail($sformatf("stream %0d starved", buffer + 1));
+      if (most_passed_over[buffer] > 2) begin
+        fail($sformatf("stream %0d waited for %0d grants of two other streams", buffer + 1,
+                       most_passed_over[buffer]));
+      end
+    end
+    drain(20000);
+    check_bytes("three streams");
 
     // R rate: aligned 4 KB rows on stream 1 at 200 cycles of latency
     lat_min = 200;
