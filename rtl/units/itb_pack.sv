@@ -481,16 +481,14 @@ module itb_pack
 
     if (cmd_take && !cmd_marker) begin
       logic lead;
-      logic [2:0] lead_bytes;
-      lead       = subsampled(cmd.fmt) && cmd.x0[0];
-      lead_bytes = (cmd.fmt == FMT_YUV422) ? 3'd2 : 3'd1;
+      lead = subsampled(cmd.fmt) && cmd.x0[0];
       tile_r      <= cmd;
       lead_r      <= lead;
       x_r         <= cmd.x0 + COORD_W'(lead);
       x_start_r   <= cmd.x0 + COORD_W'(lead);
       y_r         <= cmd.y0;
-      row_addr_r  <= cmd.addr + (lead ? ADDR_W'(lead_bytes) : '0);
-      row_addr1_r <= cmd.addr1 + (lead ? ADDR_W'(2) : '0);
+      row_addr_r  <= cmd.addr;
+      row_addr1_r <= cmd.addr1;
       if (!yuv(cmd.fmt)) mat_r <= (cmd.fmt == FMT_MONO8) ? preset(CSC_BT601_FULL) : identity();
       else if (cmd.csc == CSC_CUSTOM) mat_r <= bank_mat_r[head_bank];
       else mat_r <= preset(cmd.csc);
