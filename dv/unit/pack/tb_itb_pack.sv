@@ -305,10 +305,14 @@ module tb_itb_pack;
     int max_h;
     bit two_row;
     bit pairs;
-    pairs = subsampled(job.fmt);
+    pairs   = subsampled(job.fmt);
     two_row = job.fmt == FMT_YUV420_2P;
-    max_w = ($urandom_range(2) == 0) ? 4 : 34;
-    max_h = ($urandom_range(2) == 0) ? 2 : 12;
+    max_w   = ($urandom_range(2) == 0) ? 4 : 34;
+    max_h   = ($urandom_range(2) == 0) ? 2 : 12;
+    if (rate_run) begin
+      max_w = 32;
+      max_h = 32;
+    end
     x = job.wx0;
     while (x < job.wx1) begin
       tile_w = $urandom_range(max_w, 1);
@@ -401,6 +405,9 @@ module tb_itb_pack;
     end
   endtask
 
+  // Rate runs use whole 32x32 tiles and no clips
+  bit   rate_run = 0;
+
   // A job may sit right beside the previous one on the same surface
   job_t last_job;
   bit   have_last = 0;
@@ -431,8 +438,8 @@ module tb_itb_pack;
     job.load_no = 4'(index / QUEUES);
     job.base = longint'(index) * REGION + REGION / 2 + longint'($urandom_range(63));
     job.base1 = job.base + REGION / 4 + longint'($urandom_range(31)) * 2;
-    w = $urandom_range(MAX_W, 1);
-    h = $urandom_range(MAX_H, 1);
+    w = rate_run ? 2 * MAX_W : $urandom_range(MAX_W, 1);
+    h = rate_run ? MAX_H : $urandom_range(MAX_H, 1);
     if (pairs) w = (w + 1) & ~1;
     if (fmt == FMT_YUV420_2P) h = (h + 1) & ~1;
     job.wx0 = $urandom_range(40);
@@ -453,7 +460,7 @@ module tb_itb_pack;
     end
     job.wx1 = job.wx0 + w;
     job.wy1 = job.wy0 + h;
-    job.clip_en = ($urandom_range(2) == 0) ? 4'($urandom()) : 4'h0;
+    job.clip_en = ($urandom_range(2) == 0 && !rate_run) ? 4'($urandom()) : 4'h0;
     for (int k = 0; k < 4; k++) begin
       int cx0, cy0, cx1, cy1;
       cx0 = $urandom_range(job.wx1);
@@ -715,6 +722,28 @@ module tb_itb_pack;
       end
       run_phase("mixed");
     end
+
+    // Rate without back-pressure, pixels per clock from the first pixel to the last byte
+    gap_pct = 0;
+    out_gap_pct = 0;
+    rate_run = 1;
+    foreach (formats[f]) begin
+      int unsigned start;
+      int unsigned pixels;
+      if (f == 10) continue;
+      have_last = 0;
+      make_job(index, formats[f]);
+      pixels = 2 * MAX_W * MAX_H;
+      index++;
+      wait (px_valid);
+      start = cycle;
+      run_phase("rate");
+      $display("PERF pack %s %.2f px/clk", fmt_name(formats[f]),
+               real'(pixels) / real'(cycle - start - 50));
+    end
+    rate_run = 0;
+    gap_pct = 40;
+    out_gap_pct = 40;
 
     // Reset in mid-traffic, then a fresh batch
     for (int round = 0; round < 2; round++) begin
