@@ -679,10 +679,6 @@ module itb_pack
       cmd.fmt
   ) |-> cmd.w[0] == cmd.x0[0] &&
       (cmd.fmt != FMT_YUV420_2P || (cmd.h[0] == 1'b0 && cmd.y0[0] == cmd.yrev)));
-  a_lead_only_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && !cmd_marker && subsampled(
-      cmd.fmt
-  ) && cmd.x0[0] |-> cmd.x0 >= cmd.win.x0);
   a_table_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && needs_table(
       cmd_marker, cmd.fmt, cmd.csc

@@ -124,16 +124,19 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 `make test` as known failures and do not fail CI.
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
+  not built (`pd_rules_a1` fails). Every destination format is built, and
+  `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
+- `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
+  `src_poly`, whose YUV and polyphase sources do not give the specified pixels
+  yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
+  1 LSB of the NumPy model.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
   axis whose step is not 1.0 with BAD_POLYPHASE.
-- CSC presets and the custom matrix, chroma upsampling and downsampling, and
-  the 4x4 dither are not built.
+- Source-side CSC presets and the custom matrix and chroma upsampling are not
+  built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
 - Overlapped same-surface jobs: the scan orders and the tile-by-tile
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
