@@ -1,5 +1,18 @@
 // Top-level tests of source formats, table loads and scaling, included in tb_tests
 
+    // Jobs of a list in order. With +SRC_JOB=<n> only job n of each list runs, which
+    // repeats one failing job of a seed on its own.
+    task automatic run_src_jobs(int q, tb_desc list[$]);
+      int only;
+      tb_desc one[$];
+      if ($value$plusargs("SRC_JOB=%d", only)) begin
+        if (only < list.size()) one.push_back(list[only]);
+        run_jobs(q, one);
+      end else begin
+        run_jobs(q, list);
+      end
+    endtask
+
     // Source surfaces of any format
 
     function int plane_align(int fmt);
@@ -203,7 +216,7 @@
         d.src1.premul = !d.src1.premul;
         list.push_back(src_over(d));
       end
-      run_jobs(1, list);
+      run_src_jobs(1, list);
     endtask
 
     task automatic test_src_formats_mono();
@@ -223,7 +236,7 @@
         d.brush_fg[31:24] = 8'(tb_rng::range(0, 255));
         list.push_back(src_over(d));
       end
-      run_jobs(2, list);
+      run_src_jobs(2, list);
     endtask
 
     task automatic test_src_clut();
@@ -239,7 +252,7 @@
       load_tables(d, 1, 0);
       list.push_back(d);
       list.push_back(src_over(src_job(FMT_CLUT8, 0, 40, 9, 32'h0180_0000, STEP_ONE)));
-      run_jobs(3, list);
+      run_src_jobs(3, list);
     endtask
 
     task automatic test_src_formats_yuv();
@@ -258,7 +271,7 @@
                     32'h0180_0000);
         list.push_back(src_over(d));
       end
-      run_jobs(5, list);
+      run_src_jobs(5, list);
     endtask
 
     // Mono-1 at a bit offset with a stride that is no multiple of 32 bytes, to ARGB8888 and RGB565
@@ -284,7 +297,7 @@
           list.push_back(d);
         end
       end
-      run_jobs(6, list);
+      run_src_jobs(6, list);
     endtask
 
     // Two-plane 4:2:0 with odd rect offsets under a destination x range that crosses 512,
@@ -312,7 +325,7 @@
       d.src1 = with_rect(src_surface(FMT_YUV420_2P, 8, 540, 8'h0), 1, 3, 3, 530);
       d.dst = with_rect(surface(560, 5), 5, 1, 530, 3);
       list.push_back(d);
-      run_jobs(8, list);
+      run_src_jobs(8, list);
     endtask
 
     // Every CSC preset and the custom matrix on every YUV format
@@ -340,7 +353,7 @@
       d.src2 = other.src1;
       d.csc2 = CSC_BT709_FULL;
       list.push_back(d);
-      run_jobs(9, list);
+      run_src_jobs(9, list);
     endtask
 
     // The read back of a YUV destination converts with CSC2
@@ -356,7 +369,7 @@
       d.csc2 = CSC_BT2020_LIMIT;
       d.cscd = CSC_BT2020_LIMIT;
       list.push_back(d);
-      run_jobs(9, list);
+      run_src_jobs(9, list);
     endtask
 
     // Polyphase filtering
@@ -389,7 +402,7 @@
       list.push_back(poly_job(FMT_ARGB8888, 30, 20, 32'h0180_0000, 32'h0080_0000, 2'b10, 2));
       list.push_back(poly_job(FMT_ARGB8888, 30, 20, 32'h0133_3333, 32'h00C0_0000, 2'b11, 3));
       list.push_back(src_over(poly_job(FMT_YUV420_2P, 40, 16, 32'h0180_0000, 32'h0180_0000, 2'b11, 2)));
-      run_jobs(10, list);
+      run_src_jobs(10, list);
     endtask
 
     // 16x upscale of one-pixel-wide and one-line surfaces through the polyphase filter,
@@ -412,7 +425,7 @@
       d = poly_job(FMT_ARGB8888, 64, 48, 32'h0010_0000, 32'h0010_0000, 2'b11, 2, 1);
       d.src1 = with_rect(src_surface(FMT_ARGB8888, 5, 6), 2, 1, 3, 4);
       list.push_back(d);
-      run_jobs(11, list);
+      run_src_jobs(11, list);
     endtask
 
     // Table loads in ring order
@@ -441,14 +454,14 @@
       setup(3);
       setup(13);
       table_jobs(first, 3);
-      run_jobs(3, first);
+      run_src_jobs(3, first);
       if (tb_run::errors > 0) return;
       first.delete();
       table_jobs(first, 4);
       table_jobs(second, 4);
       fork
-        run_jobs(3, first);
-        run_jobs(13, second);
+        run_src_jobs(3, first);
+        run_src_jobs(13, second);
       join
     endtask
 
@@ -478,7 +491,7 @@
         resident.push_back(d);
       end
       fork
-        run_jobs(4, busy);
+        run_src_jobs(4, busy);
         begin
           foreach (resident[i]) begin
             repeat (tb_rng::range(500, 3000)) @(posedge vif.clk);
@@ -491,7 +504,7 @@
       busy.delete();
       repeat (2) busy.push_back(src_job(FMT_CLUT8, 0, 24, 6));
       busy.push_back(src_job(FMT_CLUT8, 0, 24, 6));
-      run_jobs(4, busy);
+      run_src_jobs(4, busy);
       run_one(14, src_job(FMT_CLUT8, 0, 24, 6));
     endtask
 
@@ -551,7 +564,7 @@
       d.src1.base |= 64'h1;
       d.src1.stride |= 1;
       list.push_back(d);
-      run_jobs(12, list);
+      run_src_jobs(12, list);
     endtask
 
     // The reference model alone over jobs of every source format, with each expected
@@ -707,14 +720,14 @@
         begin
           if (video && ui) begin
             fork
-              run_jobs(2, first);
-              run_jobs(7, second);
+              run_src_jobs(2, first);
+              run_src_jobs(7, second);
             join_any
             watching = 0;
             wait fork;
           end else begin
-            if (video) run_jobs(2, first);
-            if (ui) run_jobs(7, second);
+            if (video) run_src_jobs(2, first);
+            if (ui) run_src_jobs(7, second);
             watching = 0;
           end
         end
