@@ -125,9 +125,14 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
+  formats other than ARGB8888, and A1 masks are not built. Validation now
+  accepts them, and destination formats and A1 masks stop on an assertion in
+  the packer or the mask unpacker, so `dst_formats`, `dst_yuv`, `pd_rules_a1`
+  and the last, legal job of `dst_odd_edge` fail.
+- Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
+  clock per pipe instead of 8, because a pipe does not overlap a chroma row
+  take with its luma rows (architecture, section "4:2:0 chroma"). This is an
+  estimate from the cycle counts, not a measurement.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
@@ -138,6 +143,17 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
   `overlap_beside_copy` and `model_overlap` fail).
+- Source pattern repeat: the walker wraps source rows into pieces and rows
+  across the rect, but itb_unpack does not yet join the pieces of one row
+  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
+  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  inside a tile is not built (the pieces after the first get no chroma rows,
+  and wrapped rows break the chroma row order).
+- Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
+  rows and even tile edges of subsampled destinations are built in the walker
+  and checked only by the walker bench, until the formats and filters they
+  serve pass validation. itb_pack must skip the extra left chroma column that
+  subsampled destination tiles carry (odd `x0` in the packer command).
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
 - The source-side tests of formats, CSC, polyphase and table loads
