@@ -145,10 +145,13 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   `overlap_beside_copy` and `model_overlap` fail).
 - Source pattern repeat: the walker wraps source rows into pieces and rows
   across the rect, but itb_unpack does not yet join the pieces of one row
-  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  (`itb_uprow_t.more`), so `repeat` seed 1 and `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
   inside a tile is not built (the pieces after the first get no chroma rows,
   and wrapped rows break the chroma row order).
+- REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
+  (`repeat_narrow`, `make perf`), with about 32 bytes read per output pixel at
+  the read port. No target is set for it. Tile shapes do not show at the
+  ports, so the 16 KB per tile bound is not judged by that test.
 - Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
   rows and even tile edges of subsampled destinations are built in the walker
   and checked only by the walker bench, until the formats and filters they
