@@ -142,6 +142,11 @@ def compare(job, expected, actual, written):
             pre_error = np.maximum(np.abs(repremult - pre_want) - 0.5, 0.0)
             pre_error[..., 0] = np.inf
             error = np.minimum(error, pre_error)
+
+            # Where the stored alpha is 0 the un-premultiply step gives R, G and B of 0, while the
+            # real alpha may lie up to the tolerance above 0 and leave any straight colour
+            zero = (hw[..., 0] == 0) & (expected.argb[..., 0] <= expected.tolerance + 0.5)
+            error[..., 1:] = np.where(zero[..., None], hw[..., 1:], error[..., 1:])
         bad = (error > expected.tolerance) & written[..., None]
         worst = float(np.max(np.where(written[..., None], error, 0.0), initial=0.0))
         detail = f"max error {worst:.2f} LSB, allowed {expected.tolerance}"
@@ -297,6 +302,12 @@ def check_packed(job, expected, written):
     want = expected.argb
     straight = job.op == model.BLEND and not d.premult
     slack = expected.tolerance + 0.5 + (127.5 / np.maximum(want[..., 0], 1.0) if straight else 0.0)
+
+    # Colour expansion is rounded to 8 bits when decoded, which the real-valued model does not
+    # do, and a straight operand carries that half LSB through its premultiply
+    if job.op == model.BLEND and any(fmt in (model.MONO1, model.MONO2, model.MONO4, model.MONO8)
+                                     for fmt in job.formats_used()[1:]):
+        slack = slack + 0.5
     errors = []
 
     if d.fmt in (model.RGB888, model.A8, model.MONO8):
@@ -433,12 +444,12 @@ def job_kind(job):
         return "overlap"
     if job.op == model.ROP:
         return "rop"
+    if job.polyphase(1) or (job.reads_src2() and job.polyphase(2)):
+        return "polyphase"
     if not job.copy_rule():
         return "composition"
     if job.uses_yuv():
         return "csc"
-    if job.polyphase(1):
-        return "polyphase"
     if job.src1.fmt != model.ARGB8888 and not job.src1.solid:
         return "formats"
     return "scaling" if job.scaled(1) and not job.src1.solid else "copy"

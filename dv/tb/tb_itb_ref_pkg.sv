@@ -618,6 +618,32 @@ package tb_itb_ref_pkg;
       return lo < dhi && dlo < hi;
     endfunction
 
+    // Byte span of the chroma plane of a two-plane 4:2:0 surface over a rect
+    static function void span1(tb_surf_t s, int x0, int y0, int x1, int y1, output longint unsigned lo,
+                               output longint unsigned hi);
+      lo = s.base1 + 64'(y0 >> 1) * 64'(s.stride1) + 64'((x0 >> 1) * 2);
+      hi = s.base1 + 64'((y1 - 1) >> 1) * 64'(s.stride1) + 64'(((x1 - 1) >> 1) * 2 + 2);
+    endfunction
+
+    // A chroma plane of a read source or of the destination meets a plane of the other
+    static function bit chroma_meets(tb_desc d, tb_surf_t s, int wx0, int wy0, int wx1, int wy1);
+      longint unsigned lo[2][2];
+      longint unsigned hi[2][2];
+      bit has[2][2];
+      if (s.solid || s.w == 0 || s.h == 0) return 0;
+      has = '{'{1, s.fmt == FMT_YUV420_2P}, '{1, d.dst.fmt == FMT_YUV420_2P}};
+      if (!has[0][1] && !has[1][1]) return 0;
+      span(s, s.x, s.y, s.x + s.w, s.y + s.h, lo[0][0], hi[0][0]);
+      span1(s, s.x, s.y, s.x + s.w, s.y + s.h, lo[0][1], hi[0][1]);
+      span(d.dst, wx0, wy0, wx1, wy1, lo[1][0], hi[1][0]);
+      span1(d.dst, wx0, wy0, wx1, wy1, lo[1][1], hi[1][1]);
+      for (int a = 0; a < 2; a++)
+        for (int b = 0; b < 2; b++)
+          if ((a == 1 || b == 1) && has[0][a] && has[1][b] && lo[0][a] < hi[1][b] && lo[1][b] < hi[0][a])
+            return 1;
+      return 0;
+    endfunction
+
     static function int tile_side(bit [31:0] step);
       if (step <= STEP_ONE) return 32;
       if (step <= 2 * STEP_ONE) return 16;
@@ -672,6 +698,9 @@ package tb_itb_ref_pkg;
       span(d.dst, wx0, wy0, wx1, wy1, dlo, dhi);
       s_read = reads_src1(d);
       d_read = reads_src2(d);
+      if ((s_read && chroma_meets(d, d.src1, wx0, wy0, wx1, wy1)) ||
+          (d_read && chroma_meets(d, d.src2, wx0, wy0, wx1, wy1)))
+        unsupported("overlap that involves a chroma plane");
       flagged = 0;
       largest = 0;
       if (s_read && meets(d.src1, dlo, dhi)) begin
