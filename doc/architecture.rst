@@ -401,11 +401,46 @@ clock. Each copy holds both banks as 64 words of eight entries, written one
 table beat per clock. The CSC banks are flops.
 
 itb_scale runs the horizontal pass first and the vertical pass second, so the
-vertical line buffers hold at most 512 output pixels. Area mode is the
-fragment-accumulating scaler of the slides (section "Scaler (Vertical
-Scaler)") with the 1.24 inverse factor and 5.24 fragment phase. Polyphase mode
-uses 64 phases with 8 horizontal and 4 vertical taps and is legal for steps up
-to 2.
+vertical line buffers hold at most 512 output pixels. Each pass has an area
+engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
+pass hands its next tile to the other engine only once the engine it leaves is
+idle. Pixels then stay in order without any tracking, and the two vertical
+engines can share the line buffers.
+
+Area mode is the fragment-accumulating scaler of the slides (section "Scaler
+(Vertical Scaler)") with the 1.24 inverse factor and 5.24 fragment phase, so
+sample positions are exact and only the products are shortened. Each fragment
+becomes a weight with 10 fraction bits, scaled up by the step's octave when we
+upscale, and the accumulator drops low bits by the octave when we downscale.
+A 16-bit accumulator with 7 fraction bits and a 12-bit normalization factor
+then cover every step from 1/16 to 16, with an 8 x 11 fragment multiply and a
+16 x 12 normalization instead of 8 x 25 and 16 x 21. The horizontal engine
+lays out four output boundaries per clock and takes the whole pixels between
+two boundaries from running sums, so only the fragments at a boundary are
+multiplied. The vertical engine keeps the open output row's accumulators in
+line buffers 0 and 1 and replays an input row from buffer 2 when several
+output rows end inside it.
+
+Polyphase mode uses 64 phases with 8 horizontal and 4 vertical taps and is
+legal for steps up to 2. The horizontal engine issues two outputs per clock.
+Their taps come from a window of four input beats, and each output reads its
+phase from its own copy of the coefficient bank. The eight products of a
+channel are summed over three stages, one adder level each. The vertical
+engine writes input row ``i`` into line buffer ``i mod 4``. The output row
+whose last tap is row ``i`` is computed while that row streams in, from the
+three buffers before it and the stream, and further output rows that end on
+the same row replay all four buffers. It computes two pixels per clock, so an
+emitting pass spends two clocks per column word and a row that only fills a
+buffer spends one.
+
+Coefficients are copied per tile from the table store of itb_desc over the
+table bus. Each axis has two banks tagged with queue and load number. When the
+tile waiting in the command queue needs a table that no valid bank holds, the
+table is copied into the bank the running tile does not use, so the copy
+overlaps the running tile and the waiting tile starts once it is complete. An
+invalidate clears the valid bit of every bank of its queue, and a running tile
+keeps its bank to the end. A RAM word holds one table beat, which is two
+horizontal or four vertical phases.
 
 itb_rot serves back-to-back tiles from one 32x32 buffer, written and read in
 alternating orders as in the slides (section "Rotation Engine"). It keeps the
@@ -415,15 +450,63 @@ through that map combined with its own mode, and a slot is written only after
 it was read. The buffer has four banks skewed so that any four pixels of a row
 or of a column fall in different banks.
 
+Compositor
+----------
+
 itb_comp takes S from pipe 1 (or pipe 2 in paired mode), D from pipe 2 and the
 mask, and applies global and mask alpha, the 13 Porter-Duff rules with the
 1/255 estimate of the slides (section "Porter-Duff Compositing Engine"), ROP2,
-ROP3 with the brush, or fill. Division by alpha for straight output is a
-reciprocal table and a multiply. itb_pack converts RGB to YUV, downsamples
-chroma (keeping one chroma row for 4:2:0), reduces color with the 4x4 ordered
-dither, builds 256-bit beats and sets strobes only for pixels inside the
-window and the clip. Every stage holds at most one multiply, and adder trees
-are split across stages.
+ROP3 with the brush, or fill. It is a fixed 12-stage pipeline: premultiply,
+global alpha, mask alpha, factors, weighted operands, rounded sum and the
+reciprocal multiply for straight output, each multiply followed by its divide
+in the next stage. A beat is popped from every enabled input together and only
+against a credit for the 16-entry output FIFO, so the pipeline never stalls.
+
+The chained 8-bit roundings of the slides' formulation fall up to 4 LSB below
+the exact result, so we carry every component with 8 fraction bits (16 bits,
+0xFF00 for 1.0) from the premultiply to the Porter-Duff sum and round only
+there. That costs 16x8 multipliers for global and mask alpha and 16x16 for the
+factors. FILL and ROP3 use the same stages with unit factors. Each unit factor
+loses at most one unit of the wide value, which the final rounding removes, so
+a fill or an unscaled premultiplied SRC copy comes out exact. The remaining
+error is the one final rounding plus a few units of the wide value. Straight
+results are divided by the rounded 8-bit alpha, so at small alphas they can
+only be held to 1 LSB after multiplying back by alpha, which is how the NumPy
+check of ``make test`` judges them.
+
+Packer
+------
+
+itb_pack turns four composed pixels per clock into destination bytes. Every
+format goes through one 3x3 color conversion of five stages (input offsets,
+nine products, two adder stages, output offset and clamp). RGB formats load the
+identity, MONO8 the BT.601 luma row and YUV formats their CSCD preset or the
+custom block, which the packer copies from itb_desc's table store into one of
+two local banks tagged with queue and load number. A tile that needs a bank it
+does not hold waits at its start for the one-beat copy, and the copy for the
+next command overlaps the running tile.
+
+The format stage after the conversion filters chroma horizontally, reduces
+color with the 4x4 ordered dither and packs the bytes of both planes. The
+first row of each 4:2:0 chroma pair stores its filtered pairs in the pack
+chroma row RAM (64 x 64 b, two beats per word) and the second row averages
+them and emits the plane 1 bytes. For YUV422 and YUV420_2P every tile that
+does not start at the window's left edge carries one extra column on its left.
+The row walk shifts such a row by one pixel so that beats start on a chroma
+pair, sends the extra pixel first as a lead beat that only sets the filter's
+left neighbour, and ends the row with one more beat when the shift leaves
+pixels over. Because tiles of subsampled destinations start and end on whole
+pairs, nothing passes from one tile to the next, which the packer asserts.
+
+Each plane has its own beat assembler that places bytes at their offsets
+inside a two-beat window and emits aligned 32-byte beats. The burst stage
+merges the two planes, staying on one plane while it has beats, and cuts a
+burst at row ends, 128-byte lines, plane changes and beats without strobes.
+End-of-job and fence markers travel the whole pipeline in order and leave as
+single beats without strobes, a marker only after plane 1 has drained. The
+conversion runs against credits for a 12-entry FIFO, so it never stalls.
+Every stage holds at most one multiply, and adder trees are split across
+stages.
 
 Write path
 ==========
@@ -482,6 +565,10 @@ Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock       2
 Chroma rows        unpack  2 rows x 2 banks x 65 x 64 b (4 pairs per word)    1R1W each, 2 words per row per clock 2
 Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
+
+CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
+Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
+Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock   2
 V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                 1
