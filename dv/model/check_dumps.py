@@ -115,6 +115,13 @@ def check_window(job, written):
     return True, f"{int(covered.sum())} bytes in the window written, none changed outside"
 
 
+def expanded_blend(job):
+    """BLEND of a colour-expanded source. The expansion truncates in div255, up to 1 LSB below the
+    real-valued mix of the model, and that error reaches the result through the blend."""
+    return job.op == model.BLEND and any(fmt in (model.MONO1, model.MONO2, model.MONO4, model.MONO8)
+                                         for fmt in job.formats_used()[1:])
+
+
 def compare(job, expected, actual, written):
     """Per component check of the written pixels; returns (ok, detail)."""
     hw = actual.astype(np.int64)
@@ -147,6 +154,8 @@ def compare(job, expected, actual, written):
             # real alpha may lie up to the tolerance above 0 and leave any straight colour
             zero = (hw[..., 0] == 0) & (expected.argb[..., 0] <= expected.tolerance + 0.5)
             error[..., 1:] = np.where(zero[..., None], hw[..., 1:], error[..., 1:])
+        if expanded_blend(job):
+            error = np.minimum(error, np.maximum(np.abs(hw - expected.argb) - 1.5, 0.0))
         bad = (error > expected.tolerance) & written[..., None]
         worst = float(np.max(np.where(written[..., None], error, 0.0), initial=0.0))
         detail = f"max error {worst:.2f} LSB, allowed {expected.tolerance}"
@@ -303,11 +312,8 @@ def check_packed(job, expected, written):
     straight = job.op == model.BLEND and not d.premult
     slack = expected.tolerance + 0.5 + (127.5 / np.maximum(want[..., 0], 1.0) if straight else 0.0)
 
-    # Colour expansion is rounded to 8 bits when decoded, which the real-valued model does not
-    # do, and a straight operand carries that half LSB through its premultiply
-    if job.op == model.BLEND and any(fmt in (model.MONO1, model.MONO2, model.MONO4, model.MONO8)
-                                     for fmt in job.formats_used()[1:]):
-        slack = slack + 0.5
+    if expanded_blend(job):
+        slack = slack + 1.0
     errors = []
 
     if d.fmt in (model.RGB888, model.A8, model.MONO8):

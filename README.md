@@ -124,13 +124,12 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 `make test` as known failures and do not fail CI.
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and destination
-  formats other than ARGB8888 are not built. Validation now accepts them, and
-  destination formats stop on an assertion in the packer, so `dst_formats`,
-  `dst_yuv` and the last, legal job of `dst_odd_edge` fail. The NumPy and
-  ffmpeg checks of destination formats run on the reference model alone
-  (`dst_model_cross`) until the packer builds them, when `dst_formats` and
-  `dst_yuv` join the dumped tests.
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) are not built.
+- YUV422 and YUV420_2P destinations: a tile right of a tile edge is shifted by
+  one pixel pair and writes past the window, and another job stops on the
+  packer assertion a_lead_only_inside (`dst_yuv` seeds 1 and 2 fail). The NumPy
+  and ffmpeg checks of YUV destinations therefore run on the reference model
+  alone (`dst_model_cross`) until `dst_yuv` passes and joins the dumped tests.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
