@@ -130,11 +130,12 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 `make test` as known failures and do not fail CI.
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
-  formats other than ARGB8888, and A1 masks are not built. Validation now
-  accepts them, and destination formats and A1 masks stop on an assertion in
-  the packer or the mask unpacker, so `dst_formats`, `dst_yuv`, `pd_rules_a1`
-  and the last, legal job of `dst_odd_edge` fail.
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) are not built.
+- YUV422 and YUV420_2P destinations: a tile right of a tile edge is shifted by
+  one pixel pair and writes past the window, and another job stops on the
+  packer assertion a_lead_only_inside (`dst_yuv` seeds 1 and 2 fail). The NumPy
+  and ffmpeg checks of YUV destinations therefore run on the reference model
+  alone (`dst_model_cross`) until `dst_yuv` passes and joins the dumped tests.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
@@ -171,10 +172,13 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   `overlap_beside_copy` and `model_overlap` fail).
 - Source pattern repeat: the walker wraps source rows into pieces and rows
   across the rect, but itb_unpack does not yet join the pieces of one row
-  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  (`itb_uprow_t.more`), so `repeat` seed 1 and `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
   inside a tile is not built (the pieces after the first get no chroma rows,
   and wrapped rows break the chroma row order).
+- REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
+  (`repeat_narrow`, `make perf`), with about 32 bytes read per output pixel at
+  the read port. No target is set for it. Tile shapes do not show at the
+  ports, so the 16 KB per tile bound is not judged by that test.
 - Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
   rows and even tile edges of subsampled destinations are built in the walker
   and checked only by the walker bench, until the formats and filters they
