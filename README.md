@@ -147,8 +147,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   formats other than ARGB8888, and A1 masks are not built. Validation rejects
   them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
   `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
 - The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
   above 1 needs that many horizontal rows per output row, and the horizontal
   pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
@@ -158,14 +156,13 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
   not built (`pd_rules_a1` fails). Every destination format is built, and
   `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
-- `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
-  `src_poly`, whose YUV and polyphase sources do not give the specified pixels
-  yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
-  1 LSB of the NumPy model.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
-- Polyphase scaling is not built. Validation rejects a polyphase filter on an
-  axis whose step is not 1.0 with BAD_POLYPHASE.
+- `model_composition` fails on BLEND jobs of `src_formats_yuv`, whose YUV
+  sources do not give the specified pixels yet, and on job 37 of `src_poly`.
+  There the random taps of a vertical polyphase pass magnify the rounding of
+  the area pass before it, so one pixel's alpha is 1 where double precision
+  gives 0, and its straight color is 255 instead of 0. The RTL matches the
+  bit-exact reference model on that job. The BLEND jobs of `blend_rules`,
+  `pd_rules` and `random_mix` are within 1 LSB of the NumPy model.
 - Source-side CSC presets and the custom matrix and chroma upsampling are not
   built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
 - Overlapped same-surface jobs: the scan orders and the tile-by-tile
