@@ -9,6 +9,10 @@ rtl/units/itb_desc_check.sv
 rtl/units/itb_desc_fetch.sv
 rtl/units/itb_desc_tables.sv
 rtl/units/itb_pack.sv
+rtl/units/itb_pack_beat.sv
+rtl/units/itb_pack_burst.sv
+rtl/units/itb_pack_csc.sv
+rtl/units/itb_pack_fmt.sv
 rtl/units/itb_rdma.sv
 rtl/units/itb_rdma_stream.sv
 rtl/units/itb_rdma_track.sv
@@ -18,6 +22,9 @@ rtl/units/itb_scale.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_hgen.sv
 rtl/units/itb_scale_norm.sv
+rtl/units/itb_scale_coef.sv
+rtl/units/itb_scale_vpoly.sv
+rtl/units/itb_scale_hpoly.sv
 rtl/units/itb_scale_v.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
@@ -25,6 +32,8 @@ rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_decode.sv
 rtl/units/itb_unpack_csc.sv
 rtl/units/itb_unpack_table.sv
+rtl/units/itb_unpack_chroma.sv
+rtl/units/itb_unpack_join.sv
 rtl/units/itb_unpack_mask.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_walk.sv
@@ -34,6 +43,7 @@ rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_rows.sv
 rtl/units/itb_walk_wrap.sv
+rtl/units/itb_walk_chroma.sv
 rtl/units/itb_wdma.sv
 rtl/units/itb_wdma_eoj.sv
 rtl/units/itb_wdma_track.sv

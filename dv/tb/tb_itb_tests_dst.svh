@@ -38,13 +38,19 @@
       return addr;
     endfunction
 
-    // One job of each kind onto a destination rect: fill, copy, straight SRC_OVER, A8 copy
-    // and a solid source under global alpha
+    // One job of each kind onto a destination rect: fill, copy, straight SRC_OVER, A8 copy,
+    // a solid source under global alpha, and copies from packed RGB, YUV444 and MONO8 sources
     function tb_desc dst_job(int variant, tb_surf_t dst);
       tb_desc d;
+      tb_surf_t src;
       int mode;
+      int sw;
+      int sh;
+      int formats[4];
+      formats = '{FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_RGB888};
       mode = int'(tb_rng::range(0, 7));
-      case (variant % 5)
+      source_size(mode, dst.w, dst.h, sw, sh);
+      case (variant % 8)
         0: d = fill_job(dst, tb_rng::word());
         1: begin
           d = copy_job(source_for(mode, dst.w, dst.h, any_swizzle()), dst, mode);
@@ -59,11 +65,27 @@
         3: begin
           d = copy_job(with_rect(surface(dst.w + 3, dst.h + 1, SWZ_ARGB, 1, FMT_A8), 2, 1, dst.w, dst.h), dst);
         end
-        default: begin
+        4: begin
           d = blend_job(solid_surf(tb_rng::word(), 1, 1), source_for(0, dst.w, dst.h), dst, PD_SRC_OVER);
           d.src1.premul = 0;
           d.galpha = 8'(tb_rng::range(0, 255));
           d.dst.premul = tb_rng::chance(50);
+        end
+        5: begin
+          src = src_surface(formats[tb_rng::range(0, 3)], sw + 2, sh + 1);
+          d = copy_job(with_rect(src, 1, 1, sw, sh), dst, mode);
+        end
+        6: begin
+          src = src_surface(FMT_YUV444, sw + 1, sh + 2, any_swizzle());
+          d = copy_job(with_rect(src, 1, 0, sw, sh), dst, mode);
+          d.csc1 = 4'(tb_rng::range(1, 6));
+        end
+        default: begin
+          src = src_surface(FMT_MONO8, dst.w + 3, dst.h);
+          d = blend_job(with_rect(src, 3, 0, dst.w, dst.h), source_for(0, dst.w, dst.h, any_swizzle()), dst,
+                        PD_SRC_OVER);
+          d.brush_fg = tb_rng::word();
+          d.brush_bg = tb_rng::word();
         end
       endcase
       return d;
@@ -80,14 +102,14 @@
       formats = '{FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_MONO8, FMT_ARGB8888};
       setup(4);
       foreach (formats[f]) begin
-        for (int variant = 0; variant < 10; variant++) begin
+        for (int variant = 0; variant < 16; variant++) begin
           w = int'(tb_rng::range(5, 45));
           h = int'(tb_rng::range(2, 19));
           dst = dst_surface(formats[f], w + int'(tb_rng::range(0, 6)), h + int'(tb_rng::range(0, 3)), any_swizzle());
           dst = with_rect(dst, int'(tb_rng::range(0, dst.width - w)), int'(tb_rng::range(0, dst.height - h)), w, h);
           d = dst_job(variant, dst);
-          d.dither = variant >= 5;
-          if (variant == 7) d.set_clip(0, dst.x + 1, dst.y, dst.x + w - 2, dst.y + h);
+          d.dither = variant >= 8;
+          if (variant % 5 == 2) d.set_clip(0, dst.x + 1, dst.y, dst.x + w - 2, dst.y + h);
           list.push_back(d);
         end
       end
@@ -484,6 +506,72 @@
         tb_run::fail($sformatf("write traffic stopped for %0d cycles at a queue switch inside both jobs", worst));
     endtask
 
+    // The reference model alone over every destination format, with each expected result
+    // stored as if the engine had written it. With +DUMP_DIR the jobs are dumped for the
+    // NumPy model and ffmpeg, which check the destination side without any RTL.
+    task automatic test_dst_model_cross();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t dst;
+      tb_tables state;
+      bit [7:0] bytes[longint unsigned];
+      bit [7:0] snapshot[];
+      bit no_other[];
+      longint unsigned lo;
+      longint unsigned hi;
+      longint unsigned tables;
+      int formats[9];
+      int w;
+      int h;
+      formats = '{FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_MONO8, FMT_YUV444, FMT_YUV422,
+                  FMT_YUV420_2P};
+      tables = custom_tables();
+      foreach (formats[f]) begin
+        for (int variant = 0; variant < 16; variant++) begin
+          w = 2 * int'(tb_rng::range(2, 20));
+          h = 2 * int'(tb_rng::range(1, 8));
+          dst = dst_surface(formats[f], w + 2 * int'(tb_rng::range(0, 3)), h + 2 * int'(tb_rng::range(0, 2)),
+                            any_swizzle());
+          dst = with_rect(dst, 2 * int'(tb_rng::range(0, (dst.width - w) / 2)),
+                          2 * int'(tb_rng::range(0, (dst.height - h) / 2)), w, h);
+          d = dst_job(variant, dst);
+          d.dither = variant[0];
+          d.cscd = 4'(tb_rng::range(0, 7));
+          if (d.cscd == 7) begin
+            d.load_coef = 1;
+            d.table_addr = tables;
+          end
+          if (variant % 8 == 6 && w > 4) d.set_clip(0, dst.x + 2, dst.y, dst.x + w - 2, dst.y + h);
+          list.push_back(d);
+        end
+      end
+
+      state = new();
+      foreach (list[i]) begin
+        d = list[i];
+        if (d.load_clut || d.load_coef) state = state.loaded(d.table_addr, d.load_clut, d.load_coef);
+        d.tables = state;
+        tb_ref::not_modelled = "";
+        if (tb_itb_dump_pkg::tb_dump::active()) tb_itb_dump_pkg::tb_dump::capture(6000 + i, d);
+        tb_ref::dst_bytes(d, 1, bytes);
+        if (tb_ref::not_modelled != "") begin
+          tb_run::fail($sformatf("reference model, job %0d: %s", i, tb_ref::not_modelled));
+          continue;
+        end
+        lo = d.dst.base - 64;
+        hi = d.dst.base + 64'(d.dst.stride) * 64'(d.dst.height) + 64;
+        snapshot = new[hi - lo];
+        no_other = new[hi - lo];
+        foreach (snapshot[b]) snapshot[b] = tb_memory::rd8(lo + 64'(b));
+        foreach (bytes[a]) begin
+          tb_memory::wr8(a, bytes[a]);
+          if (tb_itb_dump_pkg::tb_dump::active()) tb_itb_dump_pkg::tb_dump::wrote(6000 + i, a, bytes[a]);
+        end
+        if (tb_itb_dump_pkg::tb_dump::active())
+          tb_itb_dump_pkg::tb_dump::finish(tb_run::test_name, tb_run::seed, 6000 + i, 0, i, d, lo, snapshot, no_other);
+      end
+    endtask
+
     task automatic run_dst(string name, output bit known);
       known = 1'b1;
       case (name)
@@ -499,6 +587,7 @@
         "repeat_narrow": test_repeat_narrow();
         "scale_extremes": test_scale_extremes();
         "queue_switch": test_queue_switch();
+        "dst_model_cross": test_dst_model_cross();
         default: known = 1'b0;
       endcase
     endtask

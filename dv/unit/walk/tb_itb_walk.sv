@@ -246,6 +246,9 @@ module tb_itb_walk;
   bit             slice_q   [$];
   bit             cur_slice;
   itb_rdseg_t     seg_q     [PIPES][$];
+  itb_rdseg_t     chroma_q  [2][$];
+  longint         held      [2][$];
+  bit             taken     [2][longint];
   itb_sccmd_t     sc_q      [2][$];
   longint         row_xs    [PIPES][$];
   longint         tile_ys   [PIPES][$];
@@ -320,38 +323,107 @@ module tb_itb_walk;
 
   expect_t cur_expect[2];
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      // Read segments in stream order
-      if (rdseg_valid) begin
-        case (rdseg.stream)
-          STR_P1_Y: seg_q[0].push_back(rdseg);
-          STR_P2_Y: seg_q[1].push_back(rdseg);
-          STR_MASK: seg_q[2].push_back(rdseg);
-          default:  fail($sformatf("segment on stream %0d", rdseg.stream));
-        endcase
-        if (rdseg.bytes == 0 || rdseg.bytes > 4096) fail($sformatf("segment of %0d bytes", rdseg.bytes));
-      end
+  // Packer tile: even edges and the extra chroma column of subsampled
+  // destinations, address of the first written pixel
+  task automatic check_pack(itb_packcmd_t p);
+    longint first, want, bpp;
+    bit pair_dst;
+    pair_dst = cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
+    first = longint'(p.x0) + (pair_dst ? longint'(p.x0[0]) : 0);
+    if (pair_dst) begin
+      if (p.x0[0] != (first > longint'(cur_job.dst.x)))
+        fail($sformatf("tile at x0 %0d: extra chroma column %0d", p.x0, p.x0[0]));
+      if (first[0] || ((longint'(p.x0) + p.w) % 2) != 0)
+        fail($sformatf("tile at x0 %0d width %0d has an odd edge", p.x0, p.w));
+      if (!cur_slice && p.w > TILE_DIM) fail($sformatf("tile width %0d", p.w));
+    end
+    bpp = bits_per_px(cur_job.dst.fmt) / 8;
+    want = longint'(cur_job.dst.base) + longint'(p.y0) * longint'(cur_job.dst.stride) + first * bpp;
+    if (longint'(p.addr) != want)
+      fail($sformatf("packer address %h, expected %h", p.addr, want));
+    if (cur_job.dst.fmt == FMT_YUV420_2P) begin
+      if (p.y0[0] || ((longint'(p.y0) + p.h) % 2) != 0)
+        fail($sformatf("4:2:0 tile at y0 %0d height %0d has an odd edge", p.y0, p.h));
+      want = longint'(cur_job.dst.base1) + longint'(p.y0 / 2) * longint'(cur_job.dst.stride1) + first;
+      if (longint'(p.addr1) != want) fail($sformatf("plane 1 address %h, expected %h", p.addr1, want));
+    end
+  endtask
 
-      // Tile commands
-      for (int p = 0; p < 2; p++) begin
-        if (sccmd_valid[p]) sc_q[p].push_back(sccmd[p]);
-        if (rotcmd_valid[p]) cur_slice = rotcmd[p].pass;
+  // Chroma rows of a 4:2:0 luma row: what is taken, and near and far after it
+  task automatic check_chroma(int p, itb_uprow_t r, longint x, longint y);
+    longint n, f, top, bottom, j, pair, kmax, need, near_row, far_row;
+    itb_rdseg_t c;
+    longint offset;
+    top = longint'(cur_job.src1.y) / 2;
+    bottom = (longint'(cur_job.src1.y) + cur_job.src1.h - 1) / 2;
+    n = y / 2;
+    f = y[0] ? n + 1 : n - 1;
+    if (f < top) f = top;
+    if (f > bottom) f = bottom;
+    kmax = (longint'(cur_job.src1.x) + cur_job.src1.w - 1) / 2;
+    need = (x + r.px) / 2;
+    if (longint'(r.c_pairs) != (need > kmax ? kmax : need) - x / 2 + 1 || r.c_rep_r != (need > kmax))
+      fail($sformatf("4:2:0 pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x,
+                     r.px));
+    if (r.odd != x[0]) fail("4:2:0 odd flag");
+    for (int k = 0; k < r.c_take; k++) begin
+      if (chroma_q[p].size() == 0) begin
+        fail($sformatf("tile %0d slot %0d takes a chroma row that was not read", row_tile[p], p));
+        return;
       end
-      if (packcmd_valid && !packcmd.eoj) begin
-        tile_q.push_back(packcmd);
-        slice_q.push_back(cur_slice);
-      end
+      c = chroma_q[p].pop_front();
+      offset = longint'(c.addr) - longint'(cur_job.src1.base1);
+      j = offset / longint'(cur_job.src1.stride1);
+      pair = (offset % longint'(cur_job.src1.stride1)) / 2;
+      if (pair != x / 2) fail($sformatf("chroma row %0d starts at pair %0d, expected %0d", j, pair, x / 2));
+      if (longint'(c.bytes) != 2 * longint'(r.c_pairs)) fail("chroma segment bytes");
+      if (longint'(k == 0 ? r.c_offset : r.c_offset_next) != longint'(c.addr[4:0]))
+        fail("chroma offset field differs from its segment");
+      if (j < top || j > bottom) fail($sformatf("chroma row %0d outside the rect's rows", j));
+      if (taken[p].exists(j) && !cur_job.repeat_en)
+        fail($sformatf("tile %0d slot %0d reads chroma row %0d twice", row_tile[p], p, j));
+      taken[p][j] = 1;
+      held[p].push_back(j);
+      if (held[p].size() > 2) void'(held[p].pop_front());
+    end
+    if (held[p].size() == 0) begin
+      fail("no chroma row held");
+      return;
+    end
+    near_row = r.c_near_last ? held[p][held[p].size()-1] : held[p][0];
+    if (r.c_same) far_row = near_row;
+    else if (held[p].size() < 2) begin
+      fail("far row missing");
+      return;
+    end else far_row = r.c_near_last ? held[p][0] : held[p][1];
+    if (near_row != n || far_row != f)
+      fail($sformatf("tile %0d luma row %0d: near %0d far %0d, expected %0d and %0d", row_tile[p], y,
+                     near_row, far_row, n, f));
+  endtask
 
-      // Rows
-      for (int p = 0; p < PIPES; p++) begin
-        if (uprow_valid[p] && uprow_ready[p]) begin
+  // Unpack rows of each slot waiting for their read segments
+  itb_uprow_t pending[PIPES][$];
+
+  function automatic bit row_ready_to_check(int p, itb_uprow_t r);
+    if (p == 2 || r.solid) return 1;
+    if (seg_q[p].size() == 0) return 0;
+    if (cur_job.src1.fmt == FMT_YUV420_2P && chroma_q[p].size() < r.c_take) return 0;
+    return 1;
+  endfunction
+
+  task automatic process_row(int p, itb_uprow_t row);
           itb_uprow_t r;
           itb_rdseg_t s;
           itb_sccmd_t c;
           longint x, y, got_bytes, want_bytes;
-          r = uprow[p];
+          r = row;
+          if ($test$plusargs("trace"))
+            $display("%0t row %0d off %0d px %0d take %0d nl %0d same %0d co %0d %0d first %0d last %0d",
+                     $time, p, r.offset, r.px, r.c_take, r.c_near_last, r.c_same, r.c_offset,
+                     r.c_offset_next, r.first, r.last);
           if (r.first && p < 2) begin
+            held[p].delete();
+            taken[p].delete();
             if (tile_q.size() == 0) begin
               fail("rows without a packer command");
             end else begin
@@ -402,14 +474,53 @@ module tb_itb_walk;
                   fail($sformatf("pairs %0d rep %0d at column %0d of %0d px", r.c_pairs,
                                  r.c_rep_r, x, r.px));
               end
+              if (cur_job.src1.fmt == FMT_YUV420_2P && !in_row[p]) check_chroma(p, r, x, y);
               in_row[p] = r.more;
               if (!r.more) close_row(p, cur_expect[p]);
             end
           end
           if (r.last && p < 2 && !r.solid) close_tile(p, cur_expect[p]);
-        end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Read segments in stream order
+      if (rdseg_valid && $test$plusargs("trace"))
+        $display("%0t seg stream %0d addr %h bytes %0d", $time, rdseg.stream, rdseg.addr, rdseg.bytes);
+      if (rdseg_valid) begin
+        job_read += ((longint'(rdseg.addr[4:0]) + rdseg.bytes + 31) / 32) * 32;
+        case (rdseg.stream)
+          STR_P1_Y: seg_q[0].push_back(rdseg);
+          STR_P2_Y: seg_q[1].push_back(rdseg);
+          STR_MASK: seg_q[2].push_back(rdseg);
+          STR_P1_C: chroma_q[0].push_back(rdseg);
+          STR_P2_C: chroma_q[1].push_back(rdseg);
+          default:  fail($sformatf("segment on stream %0d", rdseg.stream));
+        endcase
+        if (rdseg.bytes == 0 || rdseg.bytes > 4096) fail($sformatf("segment of %0d bytes", rdseg.bytes));
+      end
+
+      // Tile commands
+      for (int p = 0; p < 2; p++) begin
+        if (sccmd_valid[p]) sc_q[p].push_back(sccmd[p]);
+        if (rotcmd_valid[p]) cur_slice = rotcmd[p].pass;
+      end
+      if (packcmd_valid && !packcmd.eoj) begin
+        tile_q.push_back(packcmd);
+        slice_q.push_back(cur_slice);
+        check_pack(packcmd);
+        job_written += dst_bytes(packcmd);
+      end
+
+      // Rows wait until their segments have been seen, because the read
+      // segments of a 4:2:0 row trail its unpack row by the chroma segments
+      for (int p = 0; p < PIPES; p++) begin
+        if (uprow_valid[p] && uprow_ready[p]) pending[p].push_back(uprow[p]);
+        while (pending[p].size() != 0 && row_ready_to_check(p, pending[p][0]))
+          process_row(p, pending[p].pop_front());
       end
       if (walk_done_valid) done_count++;
+      if (charge_valid) job_charged += charge.bytes;
     end
   end
 
@@ -419,6 +530,8 @@ module tb_itb_walk;
     itb_surf_t s;
     s = '0;
     s.base = 40'h10_0000;
+    s.base1 = 40'h40_0000;
+    s.stride1 = 16'(((stride + 1) / 2) * 2 + 6);
     s.fmt = fmt;
     s.swizzle = 8'hE4;
     s.stride = 16'(stride);
@@ -440,16 +553,28 @@ module tb_itb_walk;
   endfunction
 
   int job_count = 0;
+  longint job_read = 0;
+  longint job_written = 0;
+  longint job_charged = 0;
+
+  // Destination bytes of a tile, without the extra chroma column
+  function automatic longint dst_bytes(itb_packcmd_t p);
+    longint px;
+    px = (longint'(p.w) - ((cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? p.x0[0] : 0)) * p.h;
+    if (cur_job.dst.fmt == FMT_YUV420_2P) return px + px / 2;
+    return px * bits_per_px(cur_job.dst.fmt) / 8;
+  endfunction
 
   task automatic run_job(itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep,
-                         logic [31:0] vstep, bit poly, bit wrap, string name);
+                         logic [31:0] vstep, bit poly, bit wrap, string name,
+                         itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0);
     itb_job_t j;
     int waited;
     j = '0;
     j.tag.queue = 4'(job_count % QUEUES);
     j.tag.parity = 1'b0;
     j.src1 = src;
-    j.dst = surface(FMT_ARGB8888, dw + 8, dh + 8, (dw + 8) * 4, 0, 0, dw, dh);
+    j.dst = surface(dst_fmt, dx + dw + 8, dy + dh + 8, (dx + dw + 8) * 4, dx, dy, dw, dh);
     j.dst.base = 40'h80_0000;
     j.opkind = OP_BLEND;
     j.pd = PD_SRC;
@@ -463,6 +588,9 @@ module tb_itb_walk;
     job_count++;
     cur_job = j;
     done_count = 0;
+    job_read = 0;
+    job_written = 0;
+    job_charged = 0;
     @(negedge clk);
     job_valid = 1'b1;
     job = j;
@@ -476,10 +604,19 @@ module tb_itb_walk;
     end
     if (done_count == 0) fail($sformatf("job %s never finished", name));
     repeat (20) @(negedge clk);
+    if (job_charged != job_read + job_written)
+      fail($sformatf("job %s charged %0d bytes, moved %0d read and %0d written", name, job_charged,
+                     job_read, job_written));
     for (int p = 0; p < PIPES; p++) begin
       if (seg_q[p].size() != 0) fail($sformatf("job %s left %0d segments on slot %0d", name,
                                               seg_q[p].size(), p));
+      if (pending[p].size() != 0) fail($sformatf("job %s left %0d rows unchecked", name,
+                                                  pending[p].size()));
+      pending[p].delete();
       seg_q[p].delete();
+      if (p < 2 && chroma_q[p].size() != 0) fail($sformatf("job %s left %0d chroma segments", name,
+                                                           chroma_q[p].size()));
+      if (p < 2) chroma_q[p].delete();
       row_xs[p].delete();
       tile_ys[p].delete();
       in_row[p] = 0;
@@ -534,6 +671,26 @@ module tb_itb_walk;
             STEP_ONE, 0, 0, "yuv422 odd");
     run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 21, 9), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE,
             0, 0, "yuv422 rot90");
+    run_job(surface(FMT_YUV422, 60, 20, 124, 3, 1, 7, 5), 40, 12, MODE_IDENTITY, STEP_ONE, STEP_ONE,
+            0, 1, "yuv422 repeat odd");
+    run_job(surface(FMT_YUV422, 60, 20, 124, 4, 1, 6, 5), 40, 12, MODE_ROT90, STEP_ONE, STEP_ONE,
+            0, 1, "yuv422 repeat rot90");
+
+    // Two-plane 4:2:0 at odd offsets, flipped, rotated and scaled
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 60, 30, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "420 odd");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 4, 2, 36, 20), 40, 24, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "420 even");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 37, 21, MODE_VFLIP, STEP_ONE,
+            STEP_ONE, 0, 0, "420 vflip");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 3, 3, 37, 21), 21, 37, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 0, "420 rot90");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 1, 1, 61, 33), 30, 16, MODE_ROT270, 32'h0200_0000,
+            32'h0200_0000, 0, 0, "420 2:1 rot270");
+    run_job(surface(FMT_YUV420_2P, 80, 40, 83, 5, 7, 27, 13), 54, 26, MODE_IDENTITY,
+            32'h0080_0000, 32'h0080_0000, 1, 0, "420 poly 2x");
+    run_job(surface(FMT_YUV420_2P, 1100, 40, 1101, 1, 3, 1030, 9), 1030, 9, MODE_IDENTITY,
+            STEP_ONE, STEP_ONE, 0, 0, "420 slice split");
 
     // Polyphase reach at the rect edges
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 80, 60, MODE_IDENTITY,
@@ -554,6 +711,57 @@ module tb_itb_walk;
             32'h0010_0000, 0, 1, "1 wide repeat rot90");
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 1), 200, 40, MODE_IDENTITY, STEP_ONE,
             STEP_ONE, 0, 1, "1x1 repeat");
+
+    // Random geometry on the seed
+    for (int n = 0; n < 60; n++) begin
+      itb_fmt_e fmts[15];
+      logic [31:0] steps[8];
+      itb_fmt_e fmt;
+      itb_fmt_e dfmt;
+      int bits, rx, ry, rw, rh, sw, stride, dw, dh, dx, dy;
+      logic [31:0] hs, vs;
+      bit poly, wrap;
+      itb_mode_e mode;
+      fmts = '{FMT_ARGB8888, FMT_RGB888, FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_A8, FMT_A1,
+               FMT_MONO1, FMT_MONO2, FMT_MONO4, FMT_MONO8, FMT_CLUT8, FMT_YUV444, FMT_YUV422,
+               FMT_YUV420_2P};
+      steps = '{STEP_ONE, STEP_ONE, 32'h0200_0000, 32'h0080_0000, 32'h0180_0000, 32'h00C0_0000,
+                32'h0010_0000, 32'h1000_0000};
+      fmt = fmts[$urandom_range(14)];
+      bits = bits_per_px(fmt);
+      rw = $urandom_range(1, 90);
+      rh = $urandom_range(1, 40);
+      rx = $urandom_range(0, 21);
+      ry = $urandom_range(0, 9);
+      sw = rx + rw + $urandom_range(0, 5);
+      stride = (sw * bits + 7) / 8 + $urandom_range(0, 40);
+      if (bits >= 16) stride = ((stride + 3) / 4) * 4;
+      hs = steps[$urandom_range(7)];
+      vs = steps[$urandom_range(7)];
+      poly = (hs <= 32'h0200_0000 && vs <= 32'h0200_0000) ? 1'($urandom_range(1)) : 1'b0;
+      wrap = (fmt == FMT_YUV420_2P) ? 1'b0 : 1'($urandom_range(1));
+      mode = itb_mode_e'($urandom_range(7));
+      case ($urandom_range(5))
+        0: dfmt = FMT_YUV422;
+        1: dfmt = FMT_YUV420_2P;
+        2: dfmt = FMT_RGB888;
+        default: dfmt = FMT_ARGB8888;
+      endcase
+      dw = $urandom_range(1, 100);
+      dh = $urandom_range(1, 50);
+      dx = $urandom_range(0, 40);
+      dy = $urandom_range(0, 7);
+      if (dfmt inside {FMT_YUV422, FMT_YUV420_2P}) begin
+        dw = (dw + 1) & ~1;
+        dx = dx & ~1;
+      end
+      if (dfmt == FMT_YUV420_2P) begin
+        dh = (dh + 1) & ~1;
+        dy = dy & ~1;
+      end
+      run_job(surface(fmt, sw, ry + rh + 2, stride, rx, ry, rw, rh), dw, dh, mode, hs, vs, poly,
+              wrap, $sformatf("random %0d fmt %0d mode %0d", n, fmt, mode), dfmt, dx, dy);
+    end
 
     if (tiles_checked == 0) fail("no tile checked");
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);

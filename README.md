@@ -128,9 +128,14 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
+  formats other than ARGB8888, and A1 masks are not built. Validation now
+  accepts them, and destination formats and A1 masks stop on an assertion in
+  the packer or the mask unpacker, so `dst_formats`, `dst_yuv`, `pd_rules_a1`
+  and the last, legal job of `dst_odd_edge` fail.
+- Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
+  clock per pipe instead of 8, because a pipe does not overlap a chroma row
+  take with its luma rows (architecture, section "4:2:0 chroma"). This is an
+  estimate from the cycle counts, not a measurement.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
@@ -142,8 +147,28 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   row carries an extra chroma column and the rotation buffer is 32 pixels
   wide. The result can then differ from the specified one for rotated or
   scaled jobs. Such destinations are not built yet, so no test runs this case.
+- Source pattern repeat: the walker wraps source rows into pieces and rows
+  across the rect, but itb_unpack does not yet join the pieces of one row
+  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
+  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  inside a tile is not built (the pieces after the first get no chroma rows,
+  and wrapped rows break the chroma row order).
+- Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
+  rows and even tile edges of subsampled destinations are built in the walker
+  and checked only by the walker bench, until the formats and filters they
+  serve pass validation. itb_pack must skip the extra left chroma column that
+  subsampled destination tiles carry (odd `x0` in the packer command).
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
+- The source-side tests of formats, CSC, polyphase and table loads
+  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
+  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
+  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
+  `src_illegal`, `src_random`) and `perf_rotate_420`,
+  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
+  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
+  area only. `src_illegal` gets every rejection right and stops at its legal
+  polyphase job.
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
