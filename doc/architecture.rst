@@ -51,7 +51,7 @@ itb_desc          Job lifecycle per queue, ring prefetch, validation, table load
 itb_sched         Class priority, token buckets, DWRR in bytes                                  One queue decision per tile
 itb_walk          Walk contexts, slices and tiles, scan order, clips, source mapping, sizing    One tile header per 16 cycles, one row segment per cycle
 itb_rdma          Stream buffers with reservation, 96-entry tracker, burst split, caps, errors  One AR per cycle, R always accepted
-itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8, 6.4 for 4:2:0)
+itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8)
 itb_unpack_mask   A1 and A8 extraction                                                          4 pixels per clock
 itb_scale         Horizontal then vertical scaler, area or polyphase per axis                   Area 8 in and 4 out, polyphase 2 out per clock
 itb_rot           32x32 tile buffer, or pass-through in slice mode                              4 pixels per clock in and out
@@ -98,6 +98,49 @@ copied from the table store at tile start when the tag differs. Because the
 load number wraps after 16 loads, a table reload of a queue also clears the
 match-valid bit of that queue's banks in both pipes. A tile that is already
 running keeps its bank until it ends.
+
+Table store
+===========
+
+The table store in itb_desc_tables holds one slot per queue with the table
+block as it sits in memory, one 256-bit word per 32 bytes from 0x000 to 0xA1F:
+the CLUT in words 0 to 31, the horizontal taps in 32 to 63, the vertical taps
+in 64 to 79 and the CSC block in word 80. A slot is 128 words, so the word
+address is the queue number above the block offset and no adder is needed.
+The store is one ``itb_ram_1p`` of 2,048 x 256 bits, which maps onto seven
+2048x39 fakeram macros. Packing the taps to 10 bits would shrink the data to
+about 32 KB, but that still takes the same seven macros, so we keep the
+block's own layout and the clients get exactly the bytes software wrote.
+
+A job with LOAD_CLUT or LOAD_COEF loads in LOAD once it is the oldest job of
+its queue, so every tile of the previous job has retired and no copy can see
+the slot change under it. A fence-waived job with loads therefore waits for
+the older job's record. The load engine takes one queue at a time, real-time
+queues first, pulses ``o_tinval_valid`` for the queue and takes the next load
+number. It then issues the block's bursts into the descriptor fetch, which
+interleaves them with descriptor bursts on ARID 0 and again lets real-time
+traffic go first.
+
+====================  =================  ======  ======================
+Load                  Block bytes        Bursts  Store words
+====================  =================  ======  ======================
+LOAD_CLUT             0x000 to 0x3FF     8       0 to 31
+LOAD_COEF             0x400 to 0xA1F     13      32 to 80
+====================  =================  ======  ======================
+
+The last COEF burst is one beat long. Returning beats carry their queue and
+word offset in the fetch's FIFO of outstanding bursts and are written
+straight into the store, where they always win the port. A read error ends
+the job as a read fault with the burst's address, and the job leaves LOAD
+for HALT only after every burst of its load has returned.
+
+The server gives the five clients one copy each in flight. Copies are
+interleaved one word per cycle, round robin over the busy clients, and each
+word reaches its client two cycles after the store read with its kind, index
+and last flag. A CLUT copy takes 32 cycles when it runs alone and at most 160
+when all five clients copy at once. Assertions check the handshake, the
+index order of every client's beats and that no load writes a queue's slot
+while a copy of that queue runs.
 
 Scheduling
 ==========
@@ -166,19 +209,25 @@ pipe for more than about 1,024 unpack cycles. Tile shapes come from a per-job
 table indexed by the step exponents and the read load, never from a divide.
 The read load is the sum of the bytes per pixel of the streams the job reads.
 Rotation tiles are 32 pixels on a side, halved once per step exponent on the
-matching axis. Slices are 512 pixels wide, and their height follows the load:
+matching axis. Slices are 512 pixels wide, and their height follows the load.
+Every row of a stream may also start and end inside a beat, which adds up to
+62 bytes per stream, so a full-width slice takes one row fewer than the power
+of two that would fill 16 KB exactly:
 
 =============  ===========  ==============
 Read load      Slice rows   Slice width
 =============  ===========  ==============
-up to 4        8            512
-5 to 8         4            512
-9 to 16        2            512
-17 to 32       1            512
-33 to 64       1            256
-65 to 128      1            128
-above 128      1            64
+up to 4        7            512
+5 to 8         3            512
+9 to 16        1            512
+17 to 32       1            256
+33 to 64       1            128
+65 to 128      1            64
+above 128      1            32
 =============  ===========  ==============
+
+Subsampled destinations halve the width and round the rows down to an even
+count, at least 2.
 
 For REPEAT jobs the load of a wrapped source also counts the short reads of a
 narrow pattern. Every wrapped piece of a row can start and end inside a
@@ -402,21 +451,22 @@ the last pair, which is the edge replication of ``c_pairs``.
 4:2:0 chroma
 ------------
 
-The unpack holds two chroma rows, the newer and the older, in two slots. Each
-slot keeps four pairs per 64-bit word in an even and an odd bank (65 words
-each, enough for a 1,024-pixel luma row), so a group reads words ``g`` and
-``g + 1`` of both rows in one clock. A take copies one row from the plane 1
-stream into the older slot, eight pairs per clock, through its own fetch, and
-the slot then becomes the newer one. The near and far slots of a row are fixed
-at intake from ``c_near_last`` and ``c_same``.
+The unpack holds the two chroma rows taken last, the newer and the older, in
+three slots, so one slot is always free. Each slot keeps four pairs per 64-bit
+word in an even and an odd bank (65 words each, enough for a 1,024-pixel luma
+row), so a group reads words ``g`` and ``g + 1`` of both rows in one clock. A
+take copies one row from the plane 1 stream into the free slot, eight pairs
+per clock, through its own fetch, and that slot becomes the newer one while the
+older one is released. The near and far slots of a luma row are fixed at
+intake from ``c_near_last`` and ``c_same``.
 
-A take must not overwrite a row that a luma row still reads, so the take
-waits until every 4:2:0 luma row admitted before it has passed its chroma read.
-The luma row that needs the take is admitted only after the take's last word is
-written. Takes and luma rows of one pipe therefore do not overlap. A row of
-``W`` luma pixels takes ``W / 8`` cycles and a chroma row about ``W / 16``, and
-a take comes every second luma row, so a 4:2:0 source runs at about 6.4 input
-pixels per clock instead of 8.
+A counter per slot holds the luma rows between intake and their chroma read. A
+take waits until the free slot's counter is zero, which in a top-down or
+bottom-up scan is already the case when the take is issued, because the rows
+that read that slot came two takes earlier. The luma row that needs the take
+is admitted once the take's last word is written, and the take (``W / 16``
+cycles for ``W`` pixels) runs beside the luma row before it (``W / 8``
+cycles). Only the two takes at the start of a tile add a few cycles.
 
 Tables
 ------
@@ -547,9 +597,10 @@ Write path
 itb_wdma gathers beats into bursts of at most 128 bytes and issues AW only when
 the burst's data is in its buffer, so W never waits. The 32-entry tracker keeps
 the tag and address of every burst. On a job's end-of-job marker it waits
-until every write of that tag has its response and then writes the record, and
-on the record's response it retires the job to itb_desc, which advances HEAD
-and raises DONE. An aborted job retires without a record once its responses
+until every write of that tag has its response and then writes the record.
+``o_record_valid`` tells itb_desc that the record has started, which moves the
+job from DRAIN to RECORD, and on the record's response itb_wdma retires the
+job to itb_desc, which advances HEAD and raises DONE. An aborted job retires without a record once its responses
 are drained.
 
 Internal commands
@@ -597,9 +648,10 @@ Mask read buffer   rdma    4 KB                                               1R
 Descriptor store   desc    32 x 256 B                                         1 port                               1
 Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock       2
-Chroma rows        unpack  2 rows x 2 banks x 65 x 64 b (4 pairs per word)    1R1W each, 2 words per row per clock 2
+Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock 2
 Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
 
+Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 port, 256 b                        1
 CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
 Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
 Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock   2

@@ -481,16 +481,14 @@ module itb_pack
 
     if (cmd_take && !cmd_marker) begin
       logic lead;
-      logic [2:0] lead_bytes;
-      lead       = subsampled(cmd.fmt) && cmd.x0[0];
-      lead_bytes = (cmd.fmt == FMT_YUV422) ? 3'd2 : 3'd1;
+      lead = subsampled(cmd.fmt) && cmd.x0[0];
       tile_r      <= cmd;
       lead_r      <= lead;
       x_r         <= cmd.x0 + COORD_W'(lead);
       x_start_r   <= cmd.x0 + COORD_W'(lead);
       y_r         <= cmd.y0;
-      row_addr_r  <= cmd.addr + (lead ? ADDR_W'(lead_bytes) : '0);
-      row_addr1_r <= cmd.addr1 + (lead ? ADDR_W'(2) : '0);
+      row_addr_r  <= cmd.addr;
+      row_addr1_r <= cmd.addr1;
       if (!yuv(cmd.fmt)) mat_r <= (cmd.fmt == FMT_MONO8) ? preset(CSC_BT601_FULL) : identity();
       else if (cmd.csc == CSC_CUSTOM) mat_r <= bank_mat_r[head_bank];
       else mat_r <= preset(cmd.csc);
@@ -681,10 +679,6 @@ module itb_pack
       cmd.fmt
   ) |-> cmd.w[0] == cmd.x0[0] &&
       (cmd.fmt != FMT_YUV420_2P || (cmd.h[0] == 1'b0 && cmd.y0[0] == cmd.yrev)));
-  a_lead_only_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && !cmd_marker && subsampled(
-      cmd.fmt
-  ) && cmd.x0[0] |-> cmd.x0 >= cmd.win.x0);
   a_table_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && needs_table(
       cmd_marker, cmd.fmt, cmd.csc
