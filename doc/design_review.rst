@@ -58,7 +58,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Missed target
      - Fixed 16 KB plane-0 and 4 KB plane-1 rings per pipe.
      - Top-level test ``queue_switch`` (``make test``) measures the write
-       gap at every switch between two queues running ARGB8888 copies (105
+       gap at every switch between two queues running ARGB8888 copies (177
        cycles worst inside jobs, below the 200-cycle read latency). The
        4:2:0 case, ``perf_alternate_420``, waits for the two-plane 4:2:0
        source

@@ -104,8 +104,8 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 | not measured, 4:2:0 not built | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.78 / 27.04 / 13.51 / 6.67 %, 32.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 52.32 / 27.22 / 13.59 / 6.86 %, 29.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.45 / 27.13 / 13.65 / 6.78 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 52.56 / 27.17 / 13.49 / 6.77 %, 29.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
