@@ -276,6 +276,7 @@ package itb_pkg;
     logic                mask_en;
     logic                repeat_en;
     logic                dither;
+    // Sources with a plane that meets a destination plane, bit 0 for source 1
     logic [1:0]          overlap;
     itb_argb_t           fill;
     logic [CHAN_W-1:0]   galpha;

@@ -104,8 +104,8 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 | not measured, 4:2:0 not built | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.82 / 26.97 / 13.50 / 6.71 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 52.29 / 27.14 / 13.69 / 6.88 %, 29.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.45 / 27.13 / 13.65 / 6.78 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 52.56 / 27.17 / 13.49 / 6.77 %, 29.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
@@ -165,10 +165,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   `pd_rules` and `random_mix` are within 1 LSB of the NumPy model.
 - Source-side CSC presets and the custom matrix and chroma upsampling are not
   built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
-- Overlapped same-surface jobs: the scan orders and the tile-by-tile
-  serialization are not built, so such jobs give wrong results (`overlap`
-  seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
-  `overlap_beside_copy` and `model_overlap` fail).
 - Source pattern repeat: the walker wraps source rows into pieces and rows
   across the rect, but itb_unpack does not yet join the pieces of one row
   (`itb_uprow_t.more`), so `repeat` seed 1 and `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
