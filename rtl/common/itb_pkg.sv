@@ -234,6 +234,12 @@ package itb_pkg;
     itb_addr_t           base1;
   } itb_surf_t;
 
+  // Plane 1 of a two-plane surface
+  typedef struct packed {
+    itb_addr_t           base;
+    logic [STRIDE_W-1:0] stride;
+  } itb_plane_t;
+
   // Rectangle with exclusive right and bottom edges
   typedef struct packed {
     itb_coord_t x0;
@@ -424,6 +430,9 @@ package itb_pkg;
     itb_fmt_e   fmt;
     logic [7:0] swizzle;
     logic       odd;
+    logic       near;
+    logic       far;
+    logic       last;
     itb_csc_e   csc;
     logic       bank;
     itb_argb_t  fg;
@@ -515,8 +524,8 @@ package itb_pkg;
   // column in front, so its x0 is odd and w counts that column; the column is
   // the left chroma neighbour of pixel x0 + 1 and is never written. addr is the
   // address of pixel (x0, y0), or of (x0 + 1, y0) when x0 is odd. For YUV420_2P,
-  // addr1 is the plane 1 address of the chroma pair of that same pixel. With
-  // yrev set, y0 is the tile's bottom row and rows run upward.
+  // addr1 is the plane 1 address of the chroma pair of that same pixel. With yrev
+  // set the addresses are those of the bottom row.
   typedef struct packed {
     itb_tag_t             tag;
     logic                 eoj;

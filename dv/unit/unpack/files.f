@@ -9,5 +9,7 @@ rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_decode.sv
 rtl/units/itb_unpack_csc.sv
 rtl/units/itb_unpack_table.sv
+rtl/units/itb_unpack_chroma.sv
+rtl/units/itb_unpack_join.sv
 rtl/units/itb_unpack_window.sv
 dv/unit/unpack/tb_itb_unpack.sv

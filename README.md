@@ -125,12 +125,17 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
-  not built (`pd_rules_a1` fails). Every destination format is built, and
-  `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
+  not built. Validation now accepts them, and A1 masks stop on an assertion in
+  the mask unpacker, so `pd_rules_a1` fails. Every destination format is
+  built, and `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
 - `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
   `src_poly`, whose YUV and polyphase sources do not give the specified pixels
   yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
   1 LSB of the NumPy model.
+- Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
+  clock per pipe instead of 8, because a pipe does not overlap a chroma row
+  take with its luma rows (architecture, section "4:2:0 chroma"). This is an
+  estimate from the cycle counts, not a measurement.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
@@ -141,8 +146,28 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
   `overlap_beside_copy` and `model_overlap` fail).
+- Source pattern repeat: the walker wraps source rows into pieces and rows
+  across the rect, but itb_unpack does not yet join the pieces of one row
+  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
+  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  inside a tile is not built (the pieces after the first get no chroma rows,
+  and wrapped rows break the chroma row order).
+- Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
+  rows and even tile edges of subsampled destinations are built in the walker
+  and checked only by the walker bench, until the formats and filters they
+  serve pass validation. itb_pack must skip the extra left chroma column that
+  subsampled destination tiles carry (odd `x0` in the packer command).
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
+- The source-side tests of formats, CSC, polyphase and table loads
+  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
+  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
+  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
+  `src_illegal`, `src_random`) and `perf_rotate_420`,
+  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
+  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
+  area only. `src_illegal` gets every rejection right and stops at its legal
+  polyphase job.
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
