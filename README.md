@@ -128,10 +128,13 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   not built. Validation now accepts them, and A1 masks stop on an assertion in
   the mask unpacker, so `pd_rules_a1` fails. Every destination format is
   built, and `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
-- `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
-  `src_poly`, whose YUV and polyphase sources do not give the specified pixels
-  yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
-  1 LSB of the NumPy model.
+- `model_composition` and `model_dst_formats` fail on a few BLEND jobs whose
+  error does not come from the BLEND steps: a MONO8 source's colour expansion
+  truncates in div255 before BLEND (`dst_formats`, `dst_model_cross`), a
+  premultiplied operand whose colour exceeds its alpha gives a straight
+  result of 0 where the alpha rounds to 0, as specified (`pd_rules`), and a
+  polyphase source (`src_poly`). The BLEND jobs of `blend_rules` and
+  `random_mix` are within 1 LSB of the NumPy model.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
