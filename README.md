@@ -140,6 +140,17 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   packer assertion a_lead_only_inside (`dst_yuv` seeds 1 and 2 fail). The NumPy
   and ffmpeg checks of YUV destinations therefore run on the reference model
   alone (`dst_model_cross`) until `dst_yuv` passes and joins the dumped tests.
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
+  not built. Validation now accepts them, and A1 masks stop on an assertion in
+  the mask unpacker, so `pd_rules_a1` fails. Every destination format is
+  built, and `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
+- `model_composition` and `model_dst_formats` fail on a few BLEND jobs whose
+  error does not come from the BLEND steps: a MONO8 source's colour expansion
+  truncates in div255 before BLEND (`dst_formats`, `dst_model_cross`), a
+  premultiplied operand whose colour exceeds its alpha gives a straight
+  result of 0 where the alpha rounds to 0, as specified (`pd_rules`), and a
+  polyphase source (`src_poly`). The BLEND jobs of `blend_rules` and
+  `random_mix` are within 1 LSB of the NumPy model.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
@@ -163,6 +174,10 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   gives 0, and its straight color is 255 instead of 0. The RTL matches the
   bit-exact reference model on that job. The BLEND jobs of `blend_rules`,
   `pd_rules` and `random_mix` are within 1 LSB of the NumPy model.
+- CLUT and coefficient table loads are not built (the load bits are ignored),
+  and neither is the invalidation of a queue's pipe banks on reload.
+- Polyphase scaling is not built. Validation rejects a polyphase filter on an
+  axis whose step is not 1.0 with BAD_POLYPHASE.
 - Source-side CSC presets and the custom matrix and chroma upsampling are not
   built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
 - Source pattern repeat: the walker wraps source rows into pieces and rows
