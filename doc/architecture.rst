@@ -381,10 +381,13 @@ intake from ``c_near_last`` and ``c_same``.
 A counter per slot holds the luma rows between intake and their chroma read. A
 take waits until the free slot's counter is zero, which in a top-down or
 bottom-up scan is already the case when the take is issued, because the rows
-that read that slot came two takes earlier. The luma row that needs the take
-is admitted once the take's last word is written, and the take (``W / 16``
-cycles for ``W`` pixels) runs beside the luma row before it (``W / 8``
-cycles). Only the two takes at the start of a tile add a few cycles.
+that read that slot came two takes earlier. The take (``W / 16`` cycles for
+``W`` pixels) then runs beside the luma row before it (``W / 8`` cycles).
+The luma row that needs the take is admitted as soon as its last take has
+started, with the slots that take will leave. Its groups are held at the fetch
+until the two words they read are written, and because a take writes two
+words per clock and a group reads one new word per clock, the hold only
+bites at the start of a row.
 
 Tables
 ------

@@ -159,6 +159,7 @@ module itb_unpack
   logic              take_valid;
   logic              take_ready;
   logic              chroma_busy;
+  logic              chroma_early;
   logic        [1:0] chroma_newer;
   logic        [1:0] chroma_older;
   logic        [1:0] near_slot;
@@ -189,7 +190,7 @@ module itb_unpack
 
   assign intake = row_head_valid && win_row_room && (row_head.solid || fetch_row_ready) &&
       (!head_need || need_ready) &&
-      (!head_chroma || (takes_r == row_head.c_take && !chroma_busy));
+      (!head_chroma || (takes_r == row_head.c_take && (!chroma_busy || chroma_early)));
   assign row_head_ready = intake;
 
   always_ff @(posedge i_clk) begin
@@ -278,6 +279,22 @@ module itb_unpack
       .o_custom        (custom)
   );
 
+  // Chroma rows of 4:2:0. A group of a row admitted while its take still writes waits
+  // until the two words it reads are in.
+  // Only the format and the chroma slots of the next row are looked at.
+  // verilator lint_off UNUSEDSIGNAL
+  itb_upattr_t               fetch_next_attr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [ROWPX_W-1:0] fetch_next_group;
+  logic                      chroma_writing;
+  logic        [        1:0] chroma_write_slot;
+  logic        [ROWPX_W-1:0] chroma_write_words;
+  logic                      chroma_hold;
+
+  assign chroma_hold = chroma_writing && fetch_next_attr.fmt == FMT_YUV420_2P &&
+      (fetch_next_attr.near == chroma_write_slot || fetch_next_attr.far == chroma_write_slot) &&
+      fetch_next_group + 1'b1 >= chroma_write_words;
+
   // Fetch
   itb_unpack_fetch #(
       .OUT_BYTES(FETCH_BYTES),
@@ -302,10 +319,13 @@ module itb_unpack
       .o_n         (fetch_n),
       .o_eol       (fetch_eol),
       .o_pairs     (fetch_pairs),
-      .o_side      (fetch_attr)
+      .o_side      (fetch_attr),
+      .o_next_side (fetch_next_attr),
+      .o_next_group(fetch_next_group),
+      .i_hold      (chroma_hold)
   );
 
-  // Chroma rows of 4:2:0
+
   logic [LANES-1:0][2*CHAN_W-1:0] chroma_uv;
 
   itb_unpack_chroma u_chroma (
@@ -318,6 +338,10 @@ module itb_unpack
       .o_busy       (chroma_busy),
       .o_newer      (chroma_newer),
       .o_older      (chroma_older),
+      .o_early      (chroma_early),
+      .o_writing    (chroma_writing),
+      .o_write_slot (chroma_write_slot),
+      .o_write_words(chroma_write_words),
       .i_row_take   (intake && head_chroma),
       .i_row_near   (near_slot),
       .i_row_far    (far_slot),

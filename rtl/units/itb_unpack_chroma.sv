@@ -21,6 +21,11 @@ module itb_unpack_chroma
     output logic                             o_busy,
     output logic [        1:0]               o_newer,
     output logic [        1:0]               o_older,
+    // Progress of the take in flight, for luma rows admitted before it ends
+    output logic                             o_early,
+    output logic                             o_writing,
+    output logic [        1:0]               o_write_slot,
+    output logic [ROWPX_W-1:0]               o_write_words,
     // Luma rows admitted to the fetch, which read chroma later
     input  logic                             i_row_take,
     input  logic [        1:0]               i_row_near,
@@ -75,6 +80,8 @@ module itb_unpack_chroma
   logic [            3:0]             write_n;
   logic [            2:0]             write_pairs;
   logic                               write_side;
+  logic                               write_next_side;
+  logic [    ROWPX_W-1:0]             write_next_group;
   logic [            1:0]             take_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -122,7 +129,10 @@ module itb_unpack_chroma
       .o_n         (write_n),
       .o_eol       (write_eol),
       .o_pairs     (write_pairs),
-      .o_side      (write_side)
+      .o_side      (write_side),
+      .o_next_side (write_next_side),
+      .o_next_group(write_next_group),
+      .i_hold      (1'b0)
   );
 
   // Take in progress, from its start to the last word written
@@ -136,9 +146,15 @@ module itb_unpack_chroma
     end
   end
 
-  assign o_busy  = take_head_valid || writing_r;
-  assign o_newer = newer_r;
-  assign o_older = older_r;
+  // While the last take of a row is writing, the row may start; its slots are those
+  // the take will leave, and its groups wait for the words they read.
+  assign o_busy        = take_head_valid || writing_r;
+  assign o_early       = writing_r && !take_head_valid;
+  assign o_writing     = writing_r;
+  assign o_write_slot  = target_r;
+  assign o_write_words = ROWPX_W'({write_addr_r, 1'b0});
+  assign o_newer       = writing_r ? target_r : newer_r;
+  assign o_older       = writing_r ? newer_r : older_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,13 +328,17 @@ module itb_unpack_chroma
   a_slots_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       newer_r != older_r && newer_r < 2'(SLOTS) && older_r < 2'(SLOTS));
-  a_no_write_while_read :
+  a_write_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_valid |-> users_r[target_r] == '0 && target_r != newer_r && target_r != older_r);
+      write_valid |-> target_r != newer_r && target_r != older_r);
   a_rows_read_held_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_take |-> (i_row_near == newer_r || i_row_near == older_r) &&
-      (i_row_far == newer_r || i_row_far == older_r));
+      i_row_take |-> (i_row_near == o_newer || i_row_near == o_older) &&
+      (i_row_far == o_newer || i_row_far == o_older));
+  a_read_written_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_en && writing_r && (i_near == target_r || i_far == target_r) |->
+      32'(group_r) + 1 < 32'(o_write_words));
 `endif
 
 endmodule

@@ -31,7 +31,11 @@ module itb_unpack_fetch
     output logic     [          3:0]             o_n,
     output logic                                 o_eol,
     output logic     [          2:0]             o_pairs,
-    output logic     [   SIDE_W-1:0]             o_side
+    output logic     [   SIDE_W-1:0]             o_side,
+    // Next group: its row and index, and a hold that keeps it back
+    output logic     [   SIDE_W-1:0]             o_next_side,
+    output logic     [  ROWPX_W-1:0]             o_next_group,
+    input  logic                                 i_hold
 );
 
   localparam int unsigned SLOTS = 4;
@@ -173,7 +177,9 @@ module itb_unpack_fetch
     end
   end
 
-  assign go = act_valid_r && (!o_valid || i_ready) && beats_ok;
+  assign go = act_valid_r && (!o_valid || i_ready) && beats_ok && !i_hold;
+  assign o_next_side = act_r.side;
+  assign o_next_group = ROWPX_W'(group_r);
 
   // Pops: one when the pointer crosses a beat, the rest of the row at its end
   always_comb begin

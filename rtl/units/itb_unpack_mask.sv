@@ -128,6 +128,8 @@ module itb_unpack_mask
   logic     [                 3:0]             fetch_n;
   logic                                        fetch_eol;
   logic     [                 2:0]             fetch_pairs;
+  logic     [$bits(itb_fmt_e)-1:0]             fetch_next_side;
+  logic     [         ROWPX_W-1:0]             fetch_next_group;
   // verilator lint_on UNUSEDSIGNAL
 
   itb_unpack_fetch #(
@@ -153,7 +155,10 @@ module itb_unpack_mask
       .o_n         (fetch_n),
       .o_eol       (fetch_eol),
       .o_pairs     (fetch_pairs),
-      .o_side      (fetch_side)
+      .o_side      (fetch_side),
+      .o_next_side (fetch_next_side),
+      .o_next_group(fetch_next_group),
+      .i_hold      (1'b0)
   );
 
   // A1 bits widen to 0 or 255, most significant bit first

@@ -81,6 +81,7 @@ module tb_itb_unpack;
   int unsigned copies = 0;
   int unsigned row_gap_pct = 0;
   int unsigned beat_gap_pct = 0;
+  int unsigned beat1_gap_pct = 0;
   int unsigned out_gap_pct = 0;
   int unsigned fmt_rows[15];
 
@@ -552,7 +553,7 @@ module tb_itb_unpack;
     treq_gap  <= ($urandom_range(0, 3) == 0);
     row_gap   <= ($urandom_range(0, 99) < row_gap_pct);
     beat_gap  <= ($urandom_range(0, 99) < beat_gap_pct);
-    beat1_gap <= ($urandom_range(0, 99) < beat_gap_pct);
+    beat1_gap <= ($urandom_range(0, 99) < beat1_gap_pct);
     out_gap   <= ($urandom_range(0, 99) < out_gap_pct);
   end
 
@@ -735,9 +736,11 @@ module tb_itb_unpack;
 
     for (int phase = 0; phase < PHASES; phase++) begin
       if (phase == 1) load_wrap();
-      row_gap_pct  = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
-      beat_gap_pct = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
-      out_gap_pct  = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
+      row_gap_pct   = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
+      beat_gap_pct  = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
+      // Slow chroma takes on some phases, so luma rows catch up with the words being written
+      beat1_gap_pct = (phase % 3 == 2) ? 85 : beat_gap_pct;
+      out_gap_pct   = (phase % 3 == 0) ? 0 : $urandom_range(0, 60);
 
       // Table reloads between phases, with the invalidate pulse of the table store
       if (phase != 0) begin
