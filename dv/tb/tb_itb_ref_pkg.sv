@@ -618,6 +618,32 @@ package tb_itb_ref_pkg;
       return lo < dhi && dlo < hi;
     endfunction
 
+    // Byte span of the chroma plane of a two-plane 4:2:0 surface over a rect
+    static function void span1(tb_surf_t s, int x0, int y0, int x1, int y1, output longint unsigned lo,
+                               output longint unsigned hi);
+      lo = s.base1 + 64'(y0 >> 1) * 64'(s.stride1) + 64'((x0 >> 1) * 2);
+      hi = s.base1 + 64'((y1 - 1) >> 1) * 64'(s.stride1) + 64'(((x1 - 1) >> 1) * 2 + 2);
+    endfunction
+
+    // A chroma plane of a read source or of the destination meets a plane of the other
+    static function bit chroma_meets(tb_desc d, tb_surf_t s, int wx0, int wy0, int wx1, int wy1);
+      longint unsigned lo[2][2];
+      longint unsigned hi[2][2];
+      bit has[2][2];
+      if (s.solid || s.w == 0 || s.h == 0) return 0;
+      has = '{'{1, s.fmt == FMT_YUV420_2P}, '{1, d.dst.fmt == FMT_YUV420_2P}};
+      if (!has[0][1] && !has[1][1]) return 0;
+      span(s, s.x, s.y, s.x + s.w, s.y + s.h, lo[0][0], hi[0][0]);
+      span1(s, s.x, s.y, s.x + s.w, s.y + s.h, lo[0][1], hi[0][1]);
+      span(d.dst, wx0, wy0, wx1, wy1, lo[1][0], hi[1][0]);
+      span1(d.dst, wx0, wy0, wx1, wy1, lo[1][1], hi[1][1]);
+      for (int a = 0; a < 2; a++)
+        for (int b = 0; b < 2; b++)
+          if ((a == 1 || b == 1) && has[0][a] && has[1][b] && lo[0][a] < hi[1][b] && lo[1][b] < hi[0][a])
+            return 1;
+      return 0;
+    endfunction
+
     static function int tile_side(bit [31:0] step);
       if (step <= STEP_ONE) return 32;
       if (step <= 2 * STEP_ONE) return 16;
@@ -672,6 +698,9 @@ package tb_itb_ref_pkg;
       span(d.dst, wx0, wy0, wx1, wy1, dlo, dhi);
       s_read = reads_src1(d);
       d_read = reads_src2(d);
+      if ((s_read && chroma_meets(d, d.src1, wx0, wy0, wx1, wy1)) ||
+          (d_read && chroma_meets(d, d.src2, wx0, wy0, wx1, wy1)))
+        unsupported("overlap that involves a chroma plane");
       flagged = 0;
       largest = 0;
       if (s_read && meets(d.src1, dlo, dhi)) begin
@@ -833,17 +862,10 @@ package tb_itb_ref_pkg;
     static function int unsigned mask_alpha(tb_desc d, int x, int y);
       int mx;
       int my;
-      longint unsigned bit_addr;
-      bit [7:0] byte_value;
       if (d.mask.solid) return d.mask.base[31:24];
       mx = d.mask.x + ((x > d.mask.w - 1) ? d.mask.w - 1 : x);
       my = d.mask.y + ((y > d.mask.h - 1) ? d.mask.h - 1 : y);
-      if (d.mask.fmt == FMT_A1) begin
-        bit_addr = 8 * (d.mask.base + 64'(my) * 64'(d.mask.stride)) + 64'(mx);
-        byte_value = mem8(bit_addr >> 3);
-        return byte_value[7-int'(bit_addr%8)] ? 255 : 0;
-      end
-      return fetch(d.mask, mx, my) >> 24;
+      return fetch(d.mask, mx, my, d) >> 24;
     endfunction
 
     // Destination packing
@@ -870,36 +892,6 @@ package tb_itb_ref_pkg;
       return raised >> k;
     endfunction
 
-    // RGB-to-YUV matrix, input and output offsets of the CSCD selection
-    static function void dst_matrix(tb_desc d, output int m[9], output int p[3], output int q[3]);
-      p = '{0, 0, 0};
-      q = '{0, 128, 128};
-      case (d.cscd)
-        1: m = '{2449, 4809, 934, -1382, -2714, 4096, 4096, -3430, -666};
-        2: m = '{2104, 4130, 802, -1214, -2384, 3598, 3598, -3013, -585};
-        3: m = '{1742, 5859, 591, -939, -3157, 4096, 4096, -3720, -376};
-        4: m = '{1496, 5032, 508, -824, -2774, 3598, 3598, -3268, -330};
-        5: m = '{2152, 5554, 486, -1144, -2952, 4096, 4096, -3767, -329};
-        6: m = '{1848, 4770, 417, -1005, -2593, 3598, 3598, -3309, -289};
-        7: begin
-          // Tables stay with the queue, so only a job that loads them is modelled
-          if (!d.load_coef) unsupported("custom destination CSC without a table load in the job");
-          for (int i = 0; i < 9; i++)
-            m[i] = int'($signed({mem8(d.table_addr + 64'h0A01 + 64'(2 * i)), mem8(d.table_addr + 64'h0A00 + 64'(2 * i))}));
-          for (int i = 0; i < 3; i++) begin
-            p[i] = int'($signed({mem8(d.table_addr + 64'h0A13 + 64'(2 * i)), mem8(d.table_addr + 64'h0A12 + 64'(2 * i))}));
-            q[i] = int'($signed({mem8(d.table_addr + 64'h0A19 + 64'(2 * i)), mem8(d.table_addr + 64'h0A18 + 64'(2 * i))}));
-          end
-          return;
-        end
-        default: begin
-          m = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
-          if (d.cscd != 0) unsupported($sformatf("destination CSC %0d", d.cscd));
-        end
-      endcase
-      if (d.cscd == 2 || d.cscd == 4 || d.cscd == 6) q[0] = 16;
-    endfunction
-
     // ARGB to {A, Y, U, V}. NONE maps G to Y, B to U and R to V.
     static function bit [31:0] to_yuv(tb_desc d, bit [31:0] argb);
       int m[9];
@@ -910,7 +902,7 @@ package tb_itb_ref_pkg;
       int value;
       bit [31:0] o;
       if (d.cscd == 0) return {argb[31:24], argb[15:8], argb[7:0], argb[23:16]};
-      dst_matrix(d, m, p, q);
+      csc_params(d, d.cscd, 1'b0, m, p, q);
       in = '{int'(argb[23:16]), int'(argb[15:8]), int'(argb[7:0])};
       o[31:24] = argb[31:24];
       for (int i = 0; i < 3; i++) begin

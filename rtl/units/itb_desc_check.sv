@@ -6,14 +6,14 @@
 module itb_desc_check
   import itb_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  logic     i_start,
-    input  itb_job_t i_job,
-    output logic     o_busy,
-    output logic     o_done,
-    output itb_syn_e o_syndrome,
-    output logic     o_overlap
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_start,
+    input  itb_job_t       i_job,
+    output logic           o_busy,
+    output logic           o_done,
+    output itb_syn_e       o_syndrome,
+    output logic     [1:0] o_overlap
 );
 
   localparam int unsigned SURFACES = 4;
@@ -346,7 +346,7 @@ module itb_desc_check
   logic       [    2*PAIRS-1:0]               high_less_r;
   logic       [    2*PAIRS-1:0]               high_equal_r;
   logic       [    2*PAIRS-1:0]               low_less_r;
-  logic                                       overlap_r;
+  logic       [            1:0]               overlap_r;
   itb_syn_e                                   syndrome_r;
 
   always_ff @(posedge i_clk) begin
@@ -481,7 +481,7 @@ module itb_desc_check
       end
 
       // A mask meeting the destination is a geometry fault, a source only flags the job
-      overlap_r <= meet[SPAN_SRC1] || meet[SPAN_SRC1_C] || meet[SPAN_SRC2] || meet[SPAN_SRC2_C];
+      overlap_r <= {meet[SPAN_SRC2] || meet[SPAN_SRC2_C], meet[SPAN_SRC1] || meet[SPAN_SRC1_C]};
       if (meet[SPAN_MASK] && ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
         syndrome_r <= SYN_BAD_GEOMETRY;
       end else begin
