@@ -102,7 +102,7 @@ read latency and no back-pressure.
 | ARGB8888 copy 1280x720 (`make perf`, `perf_copy`) | 3.90 px/clk | 3.6 |
 | ARGB8888 fill 1280x720 (`make perf`, `perf_fill`) | 3.99 px/clk | 3.6 |
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
-| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 | not measured, 4:2:0 not built | 2.8 |
+| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 2.01 px/clk aligned, 1.75 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
 | 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.82 / 26.97 / 13.50 / 6.71 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 2 | 52.29 / 27.14 / 13.69 / 6.88 %, 29.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
@@ -129,50 +129,38 @@ Each line names a failing test, a missed target or a feature not built,
 with its reason. Runs listed in `dv/known_failures.list` are reported by
 `make test` as known failures and do not fail CI.
 
-- Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) are not built.
 - YUV422 and YUV420_2P destinations: a tile right of a tile edge is shifted by
   one pixel pair and writes past the window, and another job stops on the
   packer assertion a_lead_only_inside (`dst_yuv` seeds 1 and 2 fail). The NumPy
   and ffmpeg checks of YUV destinations therefore run on the reference model
   alone (`dst_model_cross`) until `dst_yuv` passes and joins the dumped tests.
-- Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
-  clock per pipe instead of 8, because a pipe does not overlap a chroma row
-  take with its luma rows (architecture, section "4:2:0 chroma"). This is an
-  estimate from the cycle counts, not a measurement.
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
+- Rotation by 90 with 2:1 down from two-plane 4:2:0 reaches 2.01 pixels per
+  clock (`perf_rotate_420`, seed 1) and 1.75 with an unaligned x
+  (`perf_rotate_420_unaligned`) against the target of 2.8. Counters in the
+  unpack show each pipe's chroma take waiting for plane 1 beats on about 42%
+  of the cycles, so the plane 1 read stream is the limit, not the unpack
+  datapath.
 - Polyphase scaling is built and checked by the scaler unit bench only. No
   top-level test runs a polyphase job yet.
 - The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
   above 1 needs that many horizontal rows per output row, and the horizontal
   pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
   tiles the horizontal window refills at every row, which gives 1.86 px/clk.
-- CSC presets and the custom matrix, chroma upsampling and downsampling, and
-  the 4x4 dither are not built.
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
-  not built (`pd_rules_a1` fails). Every destination format is built, and
-  `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
+- Every destination format is built, and `dst_formats`, `dst_yuv` and
+  `dst_odd_edge` pass.
 - `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
   `src_poly`, whose YUV and polyphase sources do not give the specified pixels
   yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
   1 LSB of the NumPy model.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
   axis whose step is not 1.0 with BAD_POLYPHASE.
-- Source-side CSC presets and the custom matrix and chroma upsampling are not
-  built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
 - Overlapped same-surface jobs: the scan orders and the tile-by-tile
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
   `overlap_beside_copy` and `model_overlap` fail).
 - Source pattern repeat: the walker wraps source rows into pieces and rows
-  across the rect, but itb_unpack does not yet join the pieces of one row
-  (`itb_uprow_t.more`), so `repeat` seed 1 and `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  across the rect, and itb_unpack joins the pieces of one row (`repeat` seed 1
+  passes; `model_repeat` has not been rerun since). REPEAT of a YUV420_2P source whose rows or columns wrap
   inside a tile is not built (the pieces after the first get no chroma rows,
   and wrapped rows break the chroma row order).
 - REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
@@ -189,21 +177,11 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   row carries an extra chroma column and the rotation buffer is 32 pixels
   wide. The result can then differ from the specified one for rotated or
   scaled jobs. Such destinations are not built yet, so no test runs this case.
-- Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail).
-- The source-side tests of formats, CSC, polyphase and table loads
-  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
-  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
-  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
-  `src_illegal`, `src_random`) and `perf_rotate_420`,
-  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
-  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
-  area only. `src_illegal` gets every rejection right and stops at its legal
-  polyphase job.
+- `perf_rt_latency_src` passes only with a longer watchdog
+  (`+WATCHDOG=12000000`, 2.24M cycles) because its background 1/16 reads keep
+  the read port busy. Every `src_` test of `dv/tests.list` passes on its seed.
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
-- The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
-  until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
   features not built (formats, CSC, tables, overlap). Seven have no cover
   property yet (`cover_points`).
