@@ -151,15 +151,19 @@ The read load is the sum of the bytes per pixel of the streams the job reads.
 Rotation tiles are 32 pixels on a side, halved once per step exponent on the
 matching axis. Slices are 512 pixels wide, and their height follows the load.
 Every row of a stream may also start and end inside a beat, which adds up to
-62 bytes per stream, so a full-width slice takes one row fewer than the power
-of two that would fill 16 KB exactly:
+62 bytes per stream, so a full-width slice takes the most rows, up to eight,
+for which ``rows * (512 * load + 186)`` stays within 16 KB:
 
 =============  ===========  ==============
 Read load      Slice rows   Slice width
 =============  ===========  ==============
-up to 4        7            512
-5 to 8         3            512
-9 to 16        1            512
+up to 3        8            512
+4              7            512
+5 or 6         5            512
+7              4            512
+8 to 10        3            512
+11 to 15       2            512
+16             1            512
 17 to 32       1            256
 33 to 64       1            128
 65 to 128      1            64

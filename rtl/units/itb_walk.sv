@@ -423,7 +423,6 @@ module itb_walk
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_job        (job_rd),
-      .i_win        (info_rd.win),
       .i_slice      (info_rd.slice),
       .i_paired     (info_rd.paired),
       .i_down       (info_rd.down),

@@ -70,6 +70,21 @@ module itb_walk_intake
     return fmt_bpp(fmt);
   endfunction
 
+  // Rows of a full-width slice: the most rows, up to eight, for which 512 pixels
+  // at the load plus 62 bytes of partial beats for each of three streams stay
+  // within 16 KB, rows * (512 * load + 186) <= 16384
+  function automatic logic [5:0] slice_rows(logic [7:0] load);
+    case (load)
+      8'd0, 8'd1, 8'd2, 8'd3: return 6'd8;
+      8'd4: return 6'd7;
+      8'd5, 8'd6: return 6'd5;
+      8'd7: return 6'd4;
+      8'd8, 8'd9, 8'd10: return 6'd3;
+      8'd11, 8'd12, 8'd13, 8'd14, 8'd15: return 6'd2;
+      default: return 6'd1;
+    endcase
+  endfunction
+
   // Step exponent, ceil(log2(step)) above one
   function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] below;
@@ -290,11 +305,7 @@ module itb_walk_intake
     if (!in_repeat_r) shrink = 3'd0;
     if (slice) begin
       tw_log2 = 4'(SLICE_LOG2) - 4'(in_pair_dst_r);
-      // A row may start and end in partial beats, up to 62 bytes per stream, so
-      // full-width slices take one row fewer than a power of two
-      if (box_load_r <= 8'd4) th = 6'd7;
-      else if (box_load_r <= 8'd8) th = 6'd3;
-      else th = 6'd1;
+      th = slice_rows(box_load_r);
       if (box_load_r > 8'd128) tw_log2 = tw_log2 - 4'd4;
       else if (box_load_r > 8'd64) tw_log2 = tw_log2 - 4'd3;
       else if (box_load_r > 8'd32) tw_log2 = tw_log2 - 4'd2;
@@ -320,6 +331,15 @@ module itb_walk_intake
 `ifndef SYNTHESIS
   a_one_job_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> in_state_r == IN_IDLE);
+  a_slice_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_info_valid && o_slice |->
+          32'(o_th) * ((32'd1 << o_tw_log2) * 32'(box_load_r) + 32'd186) <= TILE_MAX_READ_BYTES);
+  a_slice_most_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_info_valid && o_slice && !in_pair_dst_r && box_load_r <= 8'd16 |->
+          o_th == TH_W'(8) ||
+          32'(o_th + 1'b1) * (32'd512 * 32'(box_load_r) + 32'd186) > TILE_MAX_READ_BYTES);
   a_info_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> ##3 o_info_valid);
 `endif

@@ -13,7 +13,6 @@ module itb_walk_plan
     // The job arrives whole from the context RAM. Table and CSC fields are not tile fields.
     input itb_job_t                    i_job,
     // verilator lint_on UNUSEDSIGNAL
-    input itb_rect_t                   i_win,
     input logic                        i_slice,
     input logic                        i_paired,
     input logic                        i_down,
@@ -170,6 +169,21 @@ module itb_walk_plan
     end
   end
 
+  // The packer gets the window without the clip box, because pixels outside the
+  // clips are still chroma neighbours of a subsampled destination
+  itb_rect_t dst_win;
+  logic [COORD_W:0] dst_x1;
+  logic [COORD_W:0] dst_y1;
+
+  always_comb begin
+    dst_x1 = {1'b0, i_job.dst.x} + {1'b0, i_job.dst.w};
+    dst_y1 = {1'b0, i_job.dst.y} + {1'b0, i_job.dst.h};
+    dst_win.x0 = i_job.dst.x;
+    dst_win.y0 = i_job.dst.y;
+    dst_win.x1 = (dst_x1 > (COORD_W + 1)'(i_job.dst.surf_w)) ? i_job.dst.surf_w : COORD_W'(dst_x1);
+    dst_win.y1 = (dst_y1 > (COORD_W + 1)'(i_job.dst.surf_h)) ? i_job.dst.surf_h : COORD_W'(dst_y1);
+  end
+
   // Destination bytes of the tile, and the per-slot templates
   logic [2:0] dst_bpp;
   assign dst_bpp = fmt_bpp(i_job.dst.fmt);
@@ -275,7 +289,7 @@ module itb_walk_plan
         y0: i_y0,
         w: i_eoj ? '0 : i_tw,
         h: i_eoj ? '0 : i_th,
-        win: i_win,
+        win: dst_win,
         clip_en: i_job.clip_en,
         clip: i_job.clip,
         index: i_job.index,

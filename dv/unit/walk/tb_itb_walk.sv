@@ -372,6 +372,10 @@ module tb_itb_walk;
         fail($sformatf("tile at x0 %0d width %0d has an odd edge", p.x0, p.w));
       if (!cur_slice && p.w > TILE_DIM) fail($sformatf("tile width %0d", p.w));
     end
+    if (longint'(p.win.x0) != cur_job.dst.x || longint'(p.win.y0) != cur_job.dst.y ||
+        longint'(p.win.x1) != longint'(cur_job.dst.x) + cur_job.dst.w ||
+        longint'(p.win.y1) != longint'(cur_job.dst.y) + cur_job.dst.h)
+      fail("packer window is not the destination rect");
     bpp = bits_per_px(cur_job.dst.fmt) / 8;
     want = longint'(cur_job.dst.base) + longint'(p.y0) * longint'(cur_job.dst.stride) + first * bpp;
     if (longint'(p.addr) != want) fail($sformatf("packer address %h, expected %h", p.addr, want));

@@ -143,19 +143,12 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
   `overlap_beside_copy` and `model_overlap` fail).
-- Source pattern repeat: the walker wraps source rows into pieces and rows
-  across the rect, but itb_unpack does not yet join the pieces of one row
-  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+- Source pattern repeat: `repeat_narrow` bounds the source bytes by 16 KB per
+  32x32 destination area. The walker keeps every tile within 16 KB by shrinking
+  it, but a pattern narrower than a beat still costs one read beat per
+  destination pixel. REPEAT of a YUV420_2P source whose rows or columns wrap
   inside a tile is not built (the pieces after the first get no chroma rows,
   and wrapped rows break the chroma row order).
-- Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
-  rows and even tile edges of subsampled destinations are built in the walker
-  and checked only by the walker bench, until the formats and filters they
-  serve pass validation. itb_pack must skip the extra left chroma column that
-  subsampled destination tiles carry (odd `x0` in the packer command).
-- Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail).
 - The source-side tests of formats, CSC, polyphase and table loads
   (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
   `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
