@@ -114,10 +114,15 @@ module itb_top
   itb_buserr_t                    wr_err;
   logic                           retire_valid;
   itb_retire_t                    retire;
+  logic                           record_valid;
+  itb_tag_t                       record_tag;
 
   // Scheduling
   logic         [     QUEUES-1:0] backlog;
   logic         [     QUEUES-1:0] eligible;
+  logic         [     QUEUES-1:0] fence_wait;
+  logic                           fence_valid;
+  itb_tag_t                       fence_tag;
   logic                           grant_valid;
   logic                           grant_ready;
   itb_queue_t                     grant_queue;
@@ -235,6 +240,8 @@ module itb_top
       .i_wr_err         (wr_err),
       .i_retire_valid   (retire_valid),
       .i_retire         (retire),
+      .i_record_valid   (record_valid),
+      .i_record_tag     (record_tag),
       .i_treq_valid     (treq_valid),
       .o_treq_ready     (treq_ready),
       .i_treq           (treq),
@@ -251,6 +258,7 @@ module itb_top
       .i_qcfg        (qcfg),
       .i_backlog     (backlog),
       .i_eligible    (eligible),
+      .i_fence_wait  (fence_wait),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -275,7 +283,10 @@ module itb_top
       .i_grant_queue    (grant_queue),
       .o_charge_valid   (charge_valid),
       .o_charge         (charge),
+      .o_fence_wait     (fence_wait),
       .i_tile_done      (tile_done),
+      .i_fence_valid    (fence_valid),
+      .i_fence_tag      (fence_tag),
       .o_rdseg_valid    (rdseg_valid),
       .i_rdseg_ready    (rdseg_ready),
       .o_rdseg          (rdseg),
@@ -467,8 +478,12 @@ module itb_top
       .o_beat_ready    (wbeat_ready),
       .i_beat          (wbeat),
       .i_aborted       (aborted),
+      .o_fence_valid   (fence_valid),
+      .o_fence_tag     (fence_tag),
       .o_retire_valid  (retire_valid),
       .o_retire        (retire),
+      .o_record_valid  (record_valid),
+      .o_record_tag    (record_tag),
       .o_wr_err_valid  (wr_err_valid),
       .o_wr_err        (wr_err),
       .o_wr_bytes_valid(wr_bytes_valid),

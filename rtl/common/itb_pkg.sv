@@ -276,7 +276,7 @@ package itb_pkg;
     logic                mask_en;
     logic                repeat_en;
     logic                dither;
-    logic                overlap;
+    logic [1:0]          overlap;
     itb_argb_t           fill;
     logic [CHAN_W-1:0]   galpha;
     itb_csc_e            csc1;
@@ -430,8 +430,8 @@ package itb_pkg;
     itb_fmt_e   fmt;
     logic [7:0] swizzle;
     logic       odd;
-    logic       near;
-    logic       far;
+    logic [1:0] near;
+    logic [1:0] far;
     logic       last;
     itb_csc_e   csc;
     logic       bank;
@@ -524,8 +524,8 @@ package itb_pkg;
   // column in front, so its x0 is odd and w counts that column; the column is
   // the left chroma neighbour of pixel x0 + 1 and is never written. addr is the
   // address of pixel (x0, y0), or of (x0 + 1, y0) when x0 is odd. For YUV420_2P,
-  // addr1 is the plane 1 address of the chroma pair of that same pixel. With yrev
-  // set the addresses are those of the bottom row.
+  // addr1 is the plane 1 address of the chroma pair of that same pixel. With
+  // yrev set, y0 is the tile's bottom row and rows run upward.
   typedef struct packed {
     itb_tag_t             tag;
     logic                 eoj;
