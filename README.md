@@ -203,15 +203,13 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   passes; `model_repeat` has not been rerun since). REPEAT of a YUV420_2P source whose rows or columns wrap
   inside a tile is not built (the pieces after the first get no chroma rows,
   and wrapped rows break the chroma row order).
+- REPEAT of a YUV420_2P source whose rows or columns wrap inside a tile is
+  not built (the pieces after the first get no chroma rows, and wrapped rows
+  break the chroma row order).
 - REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
   (`repeat_narrow`, `make perf`), with about 32 bytes read per output pixel at
   the read port. No target is set for it. Tile shapes do not show at the
   ports, so the 16 KB per tile bound is not judged by that test.
-- Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
-  rows and even tile edges of subsampled destinations are built in the walker
-  and checked only by the walker bench, until the formats and filters they
-  serve pass validation. itb_pack must skip the extra left chroma column that
-  subsampled destination tiles carry (odd `x0` in the packer command).
 - A serialized overlapped job on a YUV422 or YUV420_2P destination will walk
   tiles of half the specified width, because every tile but the first of a
   row carries an extra chroma column and the rotation buffer is 32 pixels
@@ -229,6 +227,17 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   the read port busy. Every `src_` test of `dv/tests.list` passes on its seed.
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
+- The source-side tests of formats, CSC, polyphase and table loads
+  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
+  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
+  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
+  `src_illegal`, `src_random`) and `perf_rotate_420`,
+  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
+  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
+  area only. `src_illegal` gets every rejection right and stops at its legal
+  polyphase job.
+- The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
+  until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
   features not built (formats, CSC, tables, overlap). Seven have no cover
   property yet (`cover_points`).
