@@ -48,43 +48,13 @@ module itb_desc
 
   localparam int unsigned WORDS = DESC_BYTES / BEAT_BYTES;
   localparam int unsigned WORD_W = $clog2(WORDS);
-  localparam int unsigned STORE_DEPTH = TAGS * WORDS;
-  localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
-  localparam int unsigned DESC_BITS = DESC_BYTES * 8;
   localparam int unsigned SLOT_W = ADDR_W - 8;
-  localparam int unsigned CTRL_WORD = 32'h80;
-  localparam int unsigned BIT_WAIVE = 24;
-  localparam int unsigned BIT_IRQ = 25;
-  localparam int unsigned BIT_LOAD_CLUT = 27;
-  localparam int unsigned BIT_LOAD_COEF = 28;
-  localparam int unsigned TABLES_WORD = 32'h9C;
   localparam int unsigned BURST_W = 5;
   localparam int unsigned OFFSET_W = BURST_W + 2;
 
   typedef logic [TAG_W-1:0] tag_index_t;
 
-  typedef enum logic [1:0] {
-    READ_IDLE,
-    READ_LOAD,
-    READ_FINISH,
-    READ_CHECK
-  } read_state_e;
-
   // Helpers
-  function automatic logic [TAG_W:0] pick_rr(logic [TAGS-1:0] request, tag_index_t pointer);
-    logic [TAGS-1:0] upper;
-    logic [ TAG_W:0] result;
-    upper  = request & ~((TAGS'(1) << pointer) - 1'b1);
-    result = '0;
-    for (int i = TAGS - 1; i >= 0; i--) begin
-      if (request[i]) result = {1'b1, TAG_W'(i)};
-    end
-    for (int i = TAGS - 1; i >= 0; i--) begin
-      if (upper[i]) result = {1'b1, TAG_W'(i)};
-    end
-    return result;
-  endfunction
-
   function automatic itb_index_t ring_mask(logic [RING_LOG2_W-1:0] log2);
     return ~(itb_index_t'('1) << log2);
   endfunction
@@ -92,91 +62,6 @@ module itb_desc
   function automatic itb_index_t ring_next(itb_index_t index, logic [RING_LOG2_W-1:0] log2);
     return (index + 1'b1) & ring_mask(log2);
   endfunction
-
-  function automatic logic [31:0] desc_word(logic [DESC_BITS-1:0] raw, int unsigned offset);
-    return raw[offset*8+:32];
-  endfunction
-
-  // Reserved descriptor bits are not decoded, and the fence, interrupt and table
-  // load bits are read from the control word directly
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic itb_surf_t decode_surf(logic [DESC_BITS-1:0] raw, int unsigned offset);
-    itb_surf_t surf;
-    logic [31:0] format_word;
-    format_word  = desc_word(raw, offset + 4);
-    surf.base    = {format_word[7:0], desc_word(raw, offset)};
-    surf.fmt     = itb_fmt_e'(format_word[12:8]);
-    surf.premult = format_word[13];
-    surf.solid   = format_word[14];
-    surf.swizzle = format_word[23:16];
-    surf.color   = desc_word(raw, offset);
-    surf.stride  = desc_word(raw, offset + 8) [15:0];
-    surf.stride1 = desc_word(raw, offset + 8) [31:16];
-    surf.surf_w  = desc_word(raw, offset + 12) [COORD_W-1:0];
-    surf.surf_h  = desc_word(raw, offset + 12) [16+:COORD_W];
-    surf.x       = desc_word(raw, offset + 16) [COORD_W-1:0];
-    surf.y       = desc_word(raw, offset + 16) [16+:COORD_W];
-    surf.w       = desc_word(raw, offset + 20) [COORD_W-1:0];
-    surf.h       = desc_word(raw, offset + 20) [16+:COORD_W];
-    surf.base1   = {desc_word(raw, offset + 28) [7:0], desc_word(raw, offset + 24)};
-    return surf;
-  endfunction
-
-  function automatic itb_axis_step_t decode_step(logic [DESC_BITS-1:0] raw, int unsigned offset,
-                                                 logic poly);
-    itb_axis_step_t axis;
-    axis.step = desc_word(raw, offset) [STEP_W-1:0];
-    axis.inv  = desc_word(raw, offset + 16);
-    axis.poly = poly;
-    return axis;
-  endfunction
-
-  // Job fields that come from the descriptor alone
-  function automatic itb_job_t decode_job(logic [DESC_BITS-1:0] raw);
-    itb_job_t job;
-    logic [31:0] ctrl;
-    logic [31:0] misc;
-    ctrl            = desc_word(raw, CTRL_WORD);
-    misc            = desc_word(raw, 32'h88);
-    job             = '0;
-    job.src1        = decode_surf(raw, 32'h00);
-    job.src2        = decode_surf(raw, 32'h20);
-    job.mask        = decode_surf(raw, 32'h40);
-    job.dst         = decode_surf(raw, 32'h60);
-    job.opkind      = itb_opkind_e'(ctrl[1:0]);
-    job.pd          = itb_pd_e'(ctrl[7:4]);
-    job.rop3        = ctrl[15:8];
-    job.mode        = itb_mode_e'(ctrl[18:16]);
-    job.src2_is_dst = ctrl[19];
-    job.src1_en     = ctrl[20];
-    job.src2_en     = ctrl[21];
-    job.mask_en     = ctrl[22];
-    job.repeat_en   = ctrl[23];
-    job.dither      = ctrl[26];
-    job.brush_org_y = ctrl[31:29];
-    job.fill        = desc_word(raw, 32'h84);
-    job.galpha      = misc[7:0];
-    job.csc1        = itb_csc_e'(misc[11:8]);
-    job.csc2        = itb_csc_e'(misc[15:12]);
-    job.cscd        = itb_csc_e'(misc[19:16]);
-    job.clip_en     = misc[23:20];
-    job.brush_org_x = misc[30:28];
-    job.brush_fg    = desc_word(raw, 32'h8C);
-    job.brush_bg    = desc_word(raw, 32'h90);
-    job.brush       = {desc_word(raw, 32'h98), desc_word(raw, 32'h94)};
-    for (int k = 0; k < 4; k++) begin
-      job.clip[k].x0 = desc_word(raw, 32'hA0 + 8 * k) [COORD_W-1:0];
-      job.clip[k].y0 = desc_word(raw, 32'hA0 + 8 * k) [16+:COORD_W];
-      job.clip[k].x1 = desc_word(raw, 32'hA4 + 8 * k) [COORD_W-1:0];
-      job.clip[k].y1 = desc_word(raw, 32'hA4 + 8 * k) [16+:COORD_W];
-    end
-    job.s1_h = decode_step(raw, 32'hC0, misc[24]);
-    job.s1_v = decode_step(raw, 32'hC4, misc[25]);
-    job.s2_h = decode_step(raw, 32'hC8, misc[26]);
-    job.s2_v = decode_step(raw, 32'hCC, misc[27]);
-    return job;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // Per-tag job state
   itb_jstate_e [  TAGS-1:0]               state_r;
@@ -379,84 +264,26 @@ module itb_desc
       .o_tinval_queue    (o_tinval_queue)
   );
 
-  // Descriptor store, beat writes always win the port
-  logic                                       store_en;
-  logic                                       store_we;
-  logic        [STORE_ADDR_W-1:0]             store_addr;
-  logic        [      BEAT_W-1:0]             store_rdata;
-  read_state_e                                read_state_r;
-  logic                                       read_handoff_r;
-  tag_index_t                                 read_tag_r;
-  logic        [        WORD_W:0]             read_issue_r;
-  logic                                       read_pending_r;
-  logic        [      WORD_W-1:0]             read_word_r;
-  logic                                       read_live_r;
-  logic        [       WORDS-1:0][BEAT_W-1:0] raw_r;
-  logic                                       read_slot;
-
-  assign read_slot  = (read_state_r == READ_LOAD) && !read_issue_r[WORD_W] && !store_we;
-  assign store_en   = store_we || read_slot;
-  assign store_we   = i_dbeat_valid && !beat_table;
-  assign store_addr = store_we ? {beat_tag, beat_pos} : {read_tag_r, read_issue_r[WORD_W-1:0]};
-
-  itb_ram_1p #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH(BEAT_W)
-  ) u_store (
-      .i_clk  (i_clk),
-      .i_en   (store_en),
-      .i_we   (store_we),
-      .i_addr (store_addr),
-      .i_wdata(i_dbeat.data),
-      .o_rdata(store_rdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (read_pending_r) raw_r[read_word_r] <= store_rdata;
-    if (read_slot) read_word_r <= read_issue_r[WORD_W-1:0];
-  end
-
-  // Decoded slot and its check
-  itb_job_t        raw_job;
-  logic     [31:0] raw_ctrl;
-  logic            check_start;
-  logic            check_busy;
-  logic            check_done;
-  itb_syn_e        check_syn;
-  logic     [ 1:0] check_overlap;
-  logic            check_result;
-
-  assign raw_job = decode_job(raw_r);
-  assign raw_ctrl = desc_word(raw_r, CTRL_WORD);
-  assign check_start = (read_state_r == READ_FINISH) && !read_handoff_r && read_live_r;
-  assign check_result = (read_state_r == READ_CHECK) && check_done && read_live_r &&
-      (state_r[read_tag_r] == JS_VALIDATE);
-
-  itb_desc_check u_check (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (check_start),
-      .i_job     (raw_job),
-      .o_busy    (check_busy),
-      .o_done    (check_done),
-      .o_syndrome(check_syn),
-      .o_overlap (check_overlap)
-  );
-
-  // Reader selection: a job for the walker first, else a slot to validate
+  // Descriptor store, reader, validation and the job handed to the walker
+  logic                    store_we;
   logic       [QUEUES-1:0] hand_request;
   logic       [QUEUES-1:0] hand_parity;
   logic       [QUEUES-1:0] hand_rt;
-  logic       [   TAG_W:0] hand_pick;
-  tag_index_t              hand_pointer_r;
+  logic       [  TAGS-1:0] validating;
   logic                    hand_go;
   tag_index_t              hand_tag;
-  logic       [  TAGS-1:0] validate_request;
-  logic       [   TAG_W:0] validate_pick;
-  tag_index_t              validate_pointer_r;
-  logic                    validate_go;
-  logic                    job_valid_r;
-  itb_job_t                job_r;
+  logic                    check_result;
+  tag_index_t              read_tag;
+  itb_syn_e                check_syn;
+  logic       [       1:0] check_overlap;
+  logic                    raw_waive;
+  logic                    raw_irq;
+  logic                    raw_load_clut;
+  logic                    raw_load_coef;
+  logic       [SLOT_W-1:0] raw_tables;
+  logic                    job_accept;
+
+  assign store_we = i_dbeat_valid && !beat_table;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
@@ -473,96 +300,50 @@ module itb_desc
       hand_parity[q] = old_ready ? old_r[q] : !old_r[q];
       hand_rt[q] = hand_request[q] && i_qcfg[q].rt;
     end
-    for (int t = 0; t < TAGS; t++) validate_request[t] = (state_r[t] == JS_VALIDATE);
+    for (int t = 0; t < TAGS; t++) validating[t] = (state_r[t] == JS_VALIDATE);
   end
 
-  assign hand_pick = pick_rr(TAGS'((hand_rt != '0) ? hand_rt : hand_request), hand_pointer_r);
-  assign validate_pick = pick_rr(validate_request, validate_pointer_r);
-  assign hand_go = (read_state_r == READ_IDLE) && !check_busy && !job_valid_r && hand_pick[TAG_W];
-  assign hand_tag = {hand_pick[QUEUE_W-1:0], hand_parity[hand_pick[QUEUE_W-1:0]]};
-  assign validate_go = (read_state_r == READ_IDLE) && !check_busy && !hand_go &&
-      validate_pick[TAG_W];
+  itb_desc_read u_read (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_beat_we      (store_we),
+      .i_beat_tag     (beat_tag),
+      .i_beat_pos     (beat_pos),
+      .i_beat_data    (i_dbeat.data),
+      .i_hand_request (hand_request),
+      .i_hand_parity  (hand_parity),
+      .i_hand_rt      (hand_rt),
+      .i_validating   (validating),
+      .o_hand_go      (hand_go),
+      .o_hand_tag     (hand_tag),
+      .o_check_result (check_result),
+      .o_read_tag     (read_tag),
+      .o_check_syn    (check_syn),
+      .o_check_overlap(check_overlap),
+      .o_waive        (raw_waive),
+      .o_irq          (raw_irq),
+      .o_load_clut    (raw_load_clut),
+      .o_load_coef    (raw_load_coef),
+      .o_tables       (raw_tables),
+      .i_index        (index_r),
+      .i_slot         (slot_r),
+      .i_sid          (sid_r),
+      .i_prot         (prot_r),
+      .i_overlap      (overlap_r),
+      .i_load_no      (load_no_r),
+      .o_job_valid    (o_job_valid),
+      .i_job_ready    (i_job_ready),
+      .o_job          (o_job),
+      .o_job_accept   (job_accept)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_state_r       <= READ_IDLE;
-      read_handoff_r     <= 1'b0;
-      read_issue_r       <= '0;
-      read_pending_r     <= 1'b0;
-      read_live_r        <= 1'b0;
-      hand_pointer_r     <= '0;
-      validate_pointer_r <= '0;
-    end else begin
-      read_pending_r <= read_slot;
-      if (read_slot) read_issue_r <= read_issue_r + 1'b1;
-      if (!read_handoff_r && (state_r[read_tag_r] != JS_VALIDATE)) read_live_r <= 1'b0;
-
-      case (read_state_r)
-        READ_IDLE: begin
-          read_issue_r <= '0;
-          if (hand_go) begin
-            read_state_r   <= READ_LOAD;
-            read_handoff_r <= 1'b1;
-            hand_pointer_r <= TAG_W'(hand_pick[QUEUE_W-1:0]) + 1'b1;
-          end else if (validate_go) begin
-            read_state_r       <= READ_LOAD;
-            read_handoff_r     <= 1'b0;
-            read_live_r        <= 1'b1;
-            validate_pointer_r <= validate_pick[TAG_W-1:0] + 1'b1;
-          end
-        end
-        READ_LOAD: begin
-          if (read_pending_r && (read_word_r == WORD_W'(WORDS - 1))) read_state_r <= READ_FINISH;
-        end
-        READ_FINISH: read_state_r <= (check_start ? READ_CHECK : READ_IDLE);
-        READ_CHECK: if (check_done) read_state_r <= READ_IDLE;
-        default: read_state_r <= READ_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hand_go) read_tag_r <= hand_tag;
-    else if (validate_go) read_tag_r <= validate_pick[TAG_W-1:0];
-  end
-
-  // Job handed to the walker
-  logic handoff_done;
-  logic job_accept;
-
-  assign handoff_done = (read_state_r == READ_FINISH) && read_handoff_r;
-  assign job_accept   = job_valid_r && i_job_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      job_valid_r <= 1'b0;
       for (int q = 0; q < QUEUES; q++) load_no_r[q] <= '0;
     end else begin
-      if (job_accept) job_valid_r <= 1'b0;
-      if (handoff_done) job_valid_r <= 1'b1;
       if (load_go) load_no_r[load_go_queue] <= load_no_r[load_go_queue] + 1'b1;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (handoff_done) begin
-      itb_job_t   job;
-      itb_queue_t queue;
-      queue = read_tag_r[TAG_W-1:1];
-      job = raw_job;
-      job.tag = itb_tag_t'(read_tag_r);
-      job.index = index_r[read_tag_r];
-      job.rec_addr = {slot_r[read_tag_r], 8'(RECORD_OFFSET)};
-      job.sid = sid_r[read_tag_r];
-      job.prot = prot_r[read_tag_r];
-      job.overlap = overlap_r[read_tag_r];
-      job.load_no = load_no_r[queue];
-      job_r <= job;
-    end
-  end
-
-  assign o_job_valid = i_rst_n && job_valid_r;
-  assign o_job = job_r;
 
   // Faults raised this cycle, first one per job
   logic      [TAGS-1:0] fault_new;
@@ -702,7 +483,7 @@ module itb_desc
           end
         end
         JS_VALIDATE: begin
-          if (check_result && (read_tag_r == TAG_W'(t))) begin
+          if (check_result && (read_tag == TAG_W'(t))) begin
             if (faulted || (check_syn != SYN_NONE)) state_nxt[t] = JS_HALT;
             else state_nxt[t] = JS_LOAD;
           end
@@ -718,7 +499,7 @@ module itb_desc
         end
         JS_READY: begin
           if (faulted && !handed_nxt[t]) state_nxt[t] = JS_HALT;
-          else if (job_accept && (tag_index(job_r.tag) == TAG_W'(t))) state_nxt[t] = JS_RUN;
+          else if (job_accept && (tag_index(o_job.tag) == TAG_W'(t))) state_nxt[t] = JS_RUN;
         end
         JS_RUN, JS_DRAIN: begin
           if (retire_failed[t]) begin
@@ -775,7 +556,7 @@ module itb_desc
         end
 
         if (fetch_go && (fetch_go_tag == TAG_W'(t))) faulted_r[t] <= 1'b0;
-        else if (fault_new[t] || (check_result && (read_tag_r == TAG_W'(t)) &&
+        else if (fault_new[t] || (check_result && (read_tag == TAG_W'(t)) &&
                                   (check_syn != SYN_NONE))) begin
           faulted_r[t] <= 1'b1;
         end
@@ -804,17 +585,17 @@ module itb_desc
       if (fault_new[t]) begin
         syn_r[t]        <= fault_new_syn[t];
         fault_addr_r[t] <= fault_new_addr[t];
-      end else if (check_result && (read_tag_r == TAG_W'(t)) && !faulted_r[t]) begin
+      end else if (check_result && (read_tag == TAG_W'(t)) && !faulted_r[t]) begin
         syn_r[t]        <= check_syn;
         fault_addr_r[t] <= '0;
       end
-      if (check_result && (read_tag_r == TAG_W'(t))) begin
-        waive_r[t]     <= raw_ctrl[BIT_WAIVE];
-        irq_r[t]       <= raw_ctrl[BIT_IRQ];
+      if (check_result && (read_tag == TAG_W'(t))) begin
+        waive_r[t]     <= raw_waive;
+        irq_r[t]       <= raw_irq;
         overlap_r[t]   <= check_overlap;
-        load_clut_r[t] <= raw_ctrl[BIT_LOAD_CLUT];
-        load_coef_r[t] <= raw_ctrl[BIT_LOAD_COEF];
-        tables_r[t]    <= desc_word(raw_r, TABLES_WORD);
+        load_clut_r[t] <= raw_load_clut;
+        load_coef_r[t] <= raw_load_coef;
+        tables_r[t]    <= raw_tables;
       end
 
       // Table bursts already carry the job's stream ID and PROT
@@ -930,7 +711,8 @@ module itb_desc
         (state_r[t] >= JS_FETCH) && (state_r[t] <= JS_RECORD));
     a_retire_wait_walker :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        retire_wait_r[t] |-> !faulted_r[t] && (state_r[t] inside {JS_RUN, JS_DRAIN, JS_RECORD}));
+        retire_wait_r[t] |->
+        !faulted_r[t] && (state_r[t] inside {JS_RUN, JS_DRAIN, JS_RECORD}));
     a_halt_faulted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[t] == JS_HALT |-> faulted_r[t]);
     a_job_context_free :

@@ -218,7 +218,8 @@ module itb_desc_check
         odd_y = odd_y || i_job.clip[k].y0[0] || i_job.clip[k].y1[0];
       end
     end
-    odd_edge = ((dst_fmt == FMT_YUV422) && odd_x) || ((dst_fmt == FMT_YUV420_2P) && (odd_x || odd_y));
+    odd_edge = ((dst_fmt == FMT_YUV422) && odd_x) ||
+        ((dst_fmt == FMT_YUV420_2P) && (odd_x || odd_y));
 
     // The destination rect may be empty or leave the surface, only its window is written
     for (int s = 0; s < SURFACES; s++) begin

@@ -6,7 +6,9 @@ rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/units/itb_desc_check.sv
+rtl/units/itb_desc_decode.sv
 rtl/units/itb_desc_fetch.sv
+rtl/units/itb_desc_read.sv
 rtl/units/itb_desc_tables.sv
 rtl/units/itb_desc.sv
 dv/unit/desc/tb_itb_desc.sv

@@ -60,8 +60,9 @@ Built and exercised by the top-level tests:
 
 The specification covers every format of the requirements (RGB, YUV, mono,
 CLUT), the CSC presets, polyphase filtering, pattern repeat and the overlap scan
-orders. The RTL rejects the formats and filters it has not built yet with the
-BAD_FORMAT and BAD_POLYPHASE syndromes; see the known issues below.
+orders. Validation accepts every specified format and polyphase filtering up
+to step 2.0, while some of the units that decode, filter and pack them are
+still being built; see the known issues below.
 
 ## Repository
 
@@ -116,7 +117,7 @@ read latency and no back-pressure.
 | Line and branch coverage (`make coverage`) | 98.0% | 90% |
 | Test-plan cover points (`make coverage`) | 15 of 45 hit | all |
 | Formal proofs (`make formal`) | 12 of 12 pass, several bounded (see `dv/formal/README.md`) | all |
-| Mutants (`make mutants`) | 26 of 30 killed, 3 survive, 1 waived | all killed or proved equivalent, at most 2 waived |
+| Mutants (`make mutants`) | 26 of 30 killed, 3 survive, 1 waived in the last full run; the 3 survivors killed since (`bash dv/mutants/run.sh M02 M04 M07 M11`, M11 by hand) | all killed or proved equivalent, at most 2 waived |
 | Synthesis of the whole engine (`make synth`) | 888,558 cells, 119 RAM macros, 142,984 um2 | timed at 600 MHz: not run yet |
 
 The synthesis figure comes from one run of `make synth` on the RTL of this
@@ -140,11 +141,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
   estimate from the cycle counts, not a measurement.
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is built and checked by the scaler unit bench only. No
   top-level test runs a polyphase job yet.
 - The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
@@ -160,10 +156,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   `src_poly`, whose YUV and polyphase sources do not give the specified pixels
   yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
   1 LSB of the NumPy model.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
-- Polyphase scaling is not built. Validation rejects a polyphase filter on an
-  axis whose step is not 1.0 with BAD_POLYPHASE.
 - Source-side CSC presets and the custom matrix and chroma upsampling are not
   built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
 - Overlapped same-surface jobs: the scan orders and the tile-by-tile
@@ -204,16 +196,14 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   subsampled destinations are not yet forced to even coordinates.
 - The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
   until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
-- Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
-  features not built (formats, CSC, tables, overlap). Seven have no cover
-  property yet (`cover_points`).
-- Mutants M02, M07 and M11 survive their tests (an idle queue reported as
-  faulted, a round-robin that starves a third read stream, two-source slices
-  cut into 2-row tiles). Each needs a new check. M22 is waived because it only
-  changes a register that holds don't-care data after reset.
+- Coverage (`make coverage`, last run before the cover properties of seven
+  points were added): 30 of the 45 test-plan cover points are not hit. Most
+  belong to features not built (formats, CSC, tables, overlap) or to tests not
+  written yet (`cover_points`).
+- Mutant M22 is waived because it only changes a register that holds
+  don't-care data after reset. The full mutant run has not been repeated since
+  M02, M07 and M11 got their checks.
 - Formal proofs of the read and write trackers, the write DMA, scheduler
   progress and the rotation buffer are bounded at depths 7 to 20.
-- The STATUS register shows DRAIN, not RECORD, while a completion record is
-  written.
 - Timing at 600 MHz on ASAP7 has not been closed or measured: synthesis ran
   once, and no placement, routing or gate-level run has been done.
