@@ -761,14 +761,21 @@
 
     // A real-time doorbell while the other queues run 1/16 downscales of CLUT8, mono-1, A8
     // and ARGB8888 sources. The sources are never written, so they read the address pattern.
+    // The sources hold 128 KB to 256 KB, so every background queue stays busy through the
+    // doorbells. Mono-1 gets fewer bytes because its unpack time grows with pixels.
     function tb_desc background_job(int kind);
       tb_surf_t src;
       tb_desc d;
       int formats[4];
+      int widths[4];
+      int heights[4];
       formats = '{FMT_CLUT8, FMT_MONO1, FMT_A8, FMT_ARGB8888};
-      src = make_surf(0, formats[kind], 1024, 512, int'(row_bytes(formats[kind], 1024)));
-      src.base = alloc(64'(src.stride) * 512);
-      d = copy_job(src, with_rect(surface(64, 32, SWZ_ARGB, 0), 0, 0, 64, 32));
+      widths = '{1024, 4096, 1024, 512};
+      heights = '{256, 256, 256, 128};
+      src = make_surf(0, formats[kind], widths[kind], heights[kind], int'(row_bytes(formats[kind], widths[kind])));
+      src.base = alloc(64'(src.stride) * 64'(heights[kind]));
+      d = copy_job(src, with_rect(surface(widths[kind] / 16, heights[kind] / 16, SWZ_ARGB, 0), 0, 0,
+                                  widths[kind] / 16, heights[kind] / 16));
       d.hstep1 = 32'h1000_0000;
       d.vstep1 = 32'h1000_0000;
       d.fix_inverses();
@@ -794,19 +801,19 @@
       for (int q = 0; q < QUEUES; q++) setup(q, 2, (q == rt_q) ? 4 : 1, q == rt_q);
       for (int q = 0; q < QUEUES; q++) begin
         if (q == rt_q) continue;
-        repeat (2) background.push_back(host_of(q).submit(q, background_job(q % 4)));
+        background.push_back(host_of(q).submit(q, background_job(q % 4)));
         host_of(q).doorbell(q);
       end
       do begin
         repeat (100) @(posedge vif.clk);
         started = 1;
-        foreach (background[i]) if (i % 2 == 0 && background[i].first_read_cycle == 0) started = 0;
+        foreach (background[i]) if (background[i].first_read_cycle == 0) started = 0;
       end while (!started && tb_run::errors == 0);
 
       for (int n = 0; n < 16 && tb_run::errors == 0; n++) begin
         repeat (tb_rng::range(300, 2500)) @(posedge vif.clk);
         busy = 0;
-        foreach (background[i]) if (i % 2 == 1 && !background[i].record_seen) busy++;
+        foreach (background[i]) if (!background[i].record_seen) busy++;
         if (busy < 12) begin
           tb_run::fail($sformatf("only %0d background queues still busy at doorbell %0d", busy, n));
           break;

@@ -99,11 +99,13 @@ read latency and no back-pressure.
 | ARGB8888 copy 1280x720 (`make perf`, `perf_copy`) | 3.90 px/clk | 3.6 |
 | ARGB8888 fill 1280x720 (`make perf`, `perf_fill`) | 3.99 px/clk | 3.6 |
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
-| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 | not measured, 4:2:0 not built | 2.8 |
+| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 1.80 px/clk aligned, 1.75 at an unaligned x (missed) | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
 | 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.04 / 27.45 / 13.69 / 6.82 %, 32.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, seed 2 | 51.26 / 27.78 / 13.94 / 7.02 %, 29.7 B/clk moved | weight-1 share is 5.3% high (missed) |
 | Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 7 cycles to the descriptor read, 526 to the first surface read, worst of 16 | 2,500 |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.81 px/clk, longest write gap 161 cycles | gap below one read latency (200) |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
 | Area scaler, step 2 (`make test-unit`, scale bench) | 8.0 in, 2.06 out px/clk | 8 in, 4 out |
@@ -156,19 +158,11 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   subsampled destination tiles carry (odd `x0` in the packer command).
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
-- The source-side tests of formats, CSC, polyphase and table loads
-  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
-  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
-  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
-  `src_illegal`, `src_random`) and `perf_rotate_420`,
-  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
-  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
-  area only. `src_illegal` gets every rejection right and stops at its legal
-  polyphase job.
+- The 90-degree rotation with 2:1 downscale from two-plane 4:2:0 runs at 1.80
+  px/clk (1.75 at an unaligned x) against the 2.8 target (`perf_rotate_420`,
+  `perf_rotate_420_unaligned`).
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
-- The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
-  until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
 - Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
   bytes against 6.67%, 5.3% above its share, outside the 5% target. Seed 1 is
   within 2.4%.
