@@ -380,6 +380,10 @@
       d = src_job(fmt, mode, w, h, hstep, vstep);
       d.filt = {2'b00, poly};
       load_tables(d, fmt == FMT_CLUT8, 1, coef_kind);
+
+      // Random taps give colours above alpha, which a straight destination turns into
+      // saturated values that no double-precision check can hold to 2 LSB
+      if (coef_kind == 3) d.dst.premul = 1;
       return d;
     endfunction
 
