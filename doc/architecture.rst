@@ -51,7 +51,7 @@ itb_desc          Job lifecycle per queue, ring prefetch, validation, table load
 itb_sched         Class priority, token buckets, DWRR in bytes                                  One queue decision per tile
 itb_walk          Walk contexts, slices and tiles, scan order, clips, source mapping, sizing    One tile header per 16 cycles, one row segment per cycle
 itb_rdma          Stream buffers with reservation, 96-entry tracker, burst split, caps, errors  One AR per cycle, R always accepted
-itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8, 6.4 for 4:2:0)
+itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8)
 itb_unpack_mask   A1 and A8 extraction                                                          4 pixels per clock
 itb_scale         Horizontal then vertical scaler, area or polyphase per axis                   Area 8 in and 4 out, polyphase 2 out per clock
 itb_rot           32x32 tile buffer, or pass-through in slice mode                              4 pixels per clock in and out
@@ -99,12 +99,56 @@ load number wraps after 16 loads, a table reload of a queue also clears the
 match-valid bit of that queue's banks in both pipes. A tile that is already
 running keeps its bank until it ends.
 
+Table store
+===========
+
+The table store in itb_desc_tables holds one slot per queue with the table
+block as it sits in memory, one 256-bit word per 32 bytes from 0x000 to 0xA1F:
+the CLUT in words 0 to 31, the horizontal taps in 32 to 63, the vertical taps
+in 64 to 79 and the CSC block in word 80. A slot is 128 words, so the word
+address is the queue number above the block offset and no adder is needed.
+The store is one ``itb_ram_1p`` of 2,048 x 256 bits, which maps onto seven
+2048x39 fakeram macros. Packing the taps to 10 bits would shrink the data to
+about 32 KB, but that still takes the same seven macros, so we keep the
+block's own layout and the clients get exactly the bytes software wrote.
+
+A job with LOAD_CLUT or LOAD_COEF loads in LOAD once it is the oldest job of
+its queue, so every tile of the previous job has retired and no copy can see
+the slot change under it. A fence-waived job with loads therefore waits for
+the older job's record. The load engine takes one queue at a time, real-time
+queues first, pulses ``o_tinval_valid`` for the queue and takes the next load
+number. It then issues the block's bursts into the descriptor fetch, which
+interleaves them with descriptor bursts on ARID 0 and again lets real-time
+traffic go first.
+
+====================  =================  ======  ======================
+Load                  Block bytes        Bursts  Store words
+====================  =================  ======  ======================
+LOAD_CLUT             0x000 to 0x3FF     8       0 to 31
+LOAD_COEF             0x400 to 0xA1F     13      32 to 80
+====================  =================  ======  ======================
+
+The last COEF burst is one beat long. Returning beats carry their queue and
+word offset in the fetch's FIFO of outstanding bursts and are written
+straight into the store, where they always win the port. A read error ends
+the job as a read fault with the burst's address, and the job leaves LOAD
+for HALT only after every burst of its load has returned.
+
+The server gives the five clients one copy each in flight. Copies are
+interleaved one word per cycle, round robin over the busy clients, and each
+word reaches its client two cycles after the store read with its kind, index
+and last flag. A CLUT copy takes 32 cycles when it runs alone and at most 160
+when all five clients copy at once. Assertions check the handshake, the
+index order of every client's beats and that no load writes a queue's slot
+while a copy of that queue runs.
+
 Scheduling
 ==========
 
-itb_sched sees per queue whether the walker has tiles left (``backlog``) and
-whether the pipes that the next tile needs have room (``eligible``), together
-with the class, weight and token bucket from the registers. Real-time queues
+itb_sched sees per queue whether the walker has tiles left (``backlog``),
+whether the pipes that the next tile needs have room (``eligible``) and whether
+a serialized job waits at a tile fence (``fence_wait``), together with the
+class, weight and token bucket from the registers. Real-time queues
 with a non-negative bucket win by strict priority and share among themselves
 by DWRR. Best-effort queues, and real-time queues whose bucket is negative,
 share by DWRR. The deficit is in bytes, each round grants WEIGHT x 1 KB, and a
@@ -112,6 +156,22 @@ tile's bytes (read beats x 32 plus destination pixels x destination bytes per
 pixel) are charged at dispatch. When no backlogged queue of a class has a
 positive deficit, all of them are refilled in the same cycle, so there is no
 search loop.
+
+Every grant the walker takes is charged, a fence or end-of-job marker with
+zero bytes, and a queue is granted again only after its charge has arrived.
+The walker takes a grant only for a queue that is still eligible, so no grant
+goes uncharged. A queue that goes idle keeps its deficit. A queue with a stream
+of short jobs goes idle between every two of them, and forgiving its last
+tile's overdraw each time would give the small weights more than their share,
+while dropping its credit would cost the large weights most. A refill only
+tops up a deficit that is spent, so no queue ever holds more than one
+quantum.
+
+A queue at a tile fence is not eligible and does not count in the refill test,
+so a serialized job waiting for its own write responses neither holds the
+pipes nor stops the other queues of its class from being refilled. It keeps its
+deficit, and a refill gives it a quantum only when that deficit is spent, so it
+never holds more than one quantum.
 
 A pipe takes a new tile while fewer than two tiles sit between dispatch and
 the end of unpack. That is how tiles from two queues are in flight at once:
@@ -149,19 +209,25 @@ pipe for more than about 1,024 unpack cycles. Tile shapes come from a per-job
 table indexed by the step exponents and the read load, never from a divide.
 The read load is the sum of the bytes per pixel of the streams the job reads.
 Rotation tiles are 32 pixels on a side, halved once per step exponent on the
-matching axis. Slices are 512 pixels wide, and their height follows the load:
+matching axis. Slices are 512 pixels wide, and their height follows the load.
+Every row of a stream may also start and end inside a beat, which adds up to
+62 bytes per stream, so a full-width slice takes one row fewer than the power
+of two that would fill 16 KB exactly:
 
 =============  ===========  ==============
 Read load      Slice rows   Slice width
 =============  ===========  ==============
-up to 4        8            512
-5 to 8         4            512
-9 to 16        2            512
-17 to 32       1            512
-33 to 64       1            256
-65 to 128      1            128
-above 128      1            64
+up to 4        7            512
+5 to 8         3            512
+9 to 16        1            512
+17 to 32       1            256
+33 to 64       1            128
+65 to 128      1            64
+above 128      1            32
 =============  ===========  ==============
+
+Subsampled destinations halve the width and round the rows down to an even
+count, at least 2.
 
 For REPEAT jobs the load of a wrapped source also counts the short reads of a
 narrow pattern. Every wrapped piece of a row can start and end inside a
@@ -267,22 +333,38 @@ Scan order and overlap
 ----------------------
 
 Scan order follows the 2D Composition Engine slides (section "Scan Order
-Determination FlowChart"). VALIDATE flags a job whose source and destination
-planes meet. An unscaled mode-0 translation of one plane runs its slices or
-tile columns right to left when the destination lies to the right and its rows
-bottom up when it lies below. A row that overlaps itself goes through tile
-mode, where itb_rot holds the whole tile before any of it is written. Because
-reads of one stream return in order and a tile's writes follow its own reads,
-no earlier tile then writes what a later tile reads.
+Determination FlowChart"). VALIDATE flags each source whose plane meets a
+destination plane, and the walker works out the walk at job intake. The walk
+position of a queue is the near edge of its next tile on each axis, the left
+or top edge when walking forward and the right or bottom edge when walking
+back, and the far edge is the next grid line cut by the window.
 
-Every other flagged job is serialized. It always runs in tile mode with every
-tile fully buffered in itb_rot, so a tile is completely read before its first
-write, even for a vertical flip that slice mode would otherwise overwrite in
-rows not yet read. Its next tile is dispatched only after every write of its
-earlier tiles has its response. Until then the queue is neither backlogged nor
-eligible, so other queues keep the pipes busy instead of waiting behind it.
-The tile side shrinks with the largest step so that the whole source footprint
-of a tile fits the rotation buffer.
+A translation (one overlapping plane, mode 0, unit steps, no repeat, same base,
+stride and pixel size as the destination) runs its slices or tile columns right
+to left when the destination lies to the right and its rows bottom up when it
+lies below. Reads of one stream return in order and a tile's writes follow its
+own reads, so no earlier tile writes what a later tile reads. Rows inside a
+slice tile still run top down, so a translation that runs bottom up cuts its
+slice tiles to the vertical shift. A shift of one row gives one-row tiles,
+which still fill the pipe because a 512-pixel row takes 128 cycles. A shift to
+the right within the same rows goes through tile mode, where itb_rot holds the
+whole tile before any of it is written.
+
+Every other flagged job is serialized. It runs square tiles on the grid of the
+tile side in surface coordinates, a row of tiles at a time, in the translation
+directions when the overlapping plane shares the destination's base and stride
+(source 2 decides when both overlap). Every tile is fully buffered in itb_rot,
+so a tile is completely read before its first write. After each tile the
+walker sends a fence marker through itb_comp and itb_pack to itb_wdma, and the
+queue's next step waits until itb_wdma answers that marker, which it does once
+every earlier write burst of the tag has its response. The end-of-job marker
+waits for the last fence too, so a job never retires with a fence open. The
+tile side is 32 for steps up to 1 and halves with each doubling of the largest
+step, so the whole source footprint of a tile fits the rotation buffer.
+
+For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
+surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each
+tile's reads leave only after the previous tile's fence is answered.
 
 Read path
 =========
@@ -369,21 +451,22 @@ the last pair, which is the edge replication of ``c_pairs``.
 4:2:0 chroma
 ------------
 
-The unpack holds two chroma rows, the newer and the older, in two slots. Each
-slot keeps four pairs per 64-bit word in an even and an odd bank (65 words
-each, enough for a 1,024-pixel luma row), so a group reads words ``g`` and
-``g + 1`` of both rows in one clock. A take copies one row from the plane 1
-stream into the older slot, eight pairs per clock, through its own fetch, and
-the slot then becomes the newer one. The near and far slots of a row are fixed
-at intake from ``c_near_last`` and ``c_same``.
+The unpack holds the two chroma rows taken last, the newer and the older, in
+three slots, so one slot is always free. Each slot keeps four pairs per 64-bit
+word in an even and an odd bank (65 words each, enough for a 1,024-pixel luma
+row), so a group reads words ``g`` and ``g + 1`` of both rows in one clock. A
+take copies one row from the plane 1 stream into the free slot, eight pairs
+per clock, through its own fetch, and that slot becomes the newer one while the
+older one is released. The near and far slots of a luma row are fixed at
+intake from ``c_near_last`` and ``c_same``.
 
-A take must not overwrite a row that a luma row still reads, so the take
-waits until every 4:2:0 luma row admitted before it has passed its chroma read.
-The luma row that needs the take is admitted only after the take's last word is
-written. Takes and luma rows of one pipe therefore do not overlap. A row of
-``W`` luma pixels takes ``W / 8`` cycles and a chroma row about ``W / 16``, and
-a take comes every second luma row, so a 4:2:0 source runs at about 6.4 input
-pixels per clock instead of 8.
+A counter per slot holds the luma rows between intake and their chroma read. A
+take waits until the free slot's counter is zero, which in a top-down or
+bottom-up scan is already the case when the take is issued, because the rows
+that read that slot came two takes earlier. The luma row that needs the take
+is admitted once the take's last word is written, and the take (``W / 16``
+cycles for ``W`` pixels) runs beside the luma row before it (``W / 8``
+cycles). Only the two takes at the start of a tile add a few cycles.
 
 Tables
 ------
@@ -514,9 +597,10 @@ Write path
 itb_wdma gathers beats into bursts of at most 128 bytes and issues AW only when
 the burst's data is in its buffer, so W never waits. The 32-entry tracker keeps
 the tag and address of every burst. On a job's end-of-job marker it waits
-until every write of that tag has its response and then writes the record, and
-on the record's response it retires the job to itb_desc, which advances HEAD
-and raises DONE. An aborted job retires without a record once its responses
+until every write of that tag has its response and then writes the record.
+``o_record_valid`` tells itb_desc that the record has started, which moves the
+job from DRAIN to RECORD, and on the record's response itb_wdma retires the
+job to itb_desc, which advances HEAD and raises DONE. An aborted job retires without a record once its responses
 are drained.
 
 Internal commands
@@ -532,8 +616,9 @@ itb_desc, itb_rdma     itb_dreq_t            Burst               Queue, address,
 itb_desc, itb_walk     itb_job_t             Job                 The validated descriptor with tag, ring index, record address, stream ID, AxPROT and load number
 itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
-itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. A grant for a queue no longer eligible is accepted and ignored
-itb_walk, itb_sched    itb_charge_t          Tile                Bytes moved by the dispatched tile
+itb_walk, itb_sched    fence_wait            Queue               A serialized job waits for its fence answer. The queue is not eligible and holds back no refill
+itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. The walker accepts only a grant whose queue is eligible
+itb_walk, itb_sched    itb_charge_t          Tile or marker      Bytes moved by the dispatched tile, zero for a marker
 itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
 itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag in order per stream, with the space freed when the pipe pops the beat
 itb_walk, unpacks      itb_uprow_t           Row segment         Format, offset, bit offset, fetched pixels, left and right replication counts, continuation, chroma rows and pairs, first and last of the tile
@@ -542,15 +627,15 @@ itb_walk, itb_scale    itb_sccmd_t           Tile                Input and outpu
 itb_walk, itb_rot      itb_rotcmd_t          Tile                Mode, pass-through, input size
 itb_walk, itb_comp     itb_compcmd_t         Tile or marker      Operation, operand sources, premultiplied flags, fill, alpha, brush, output size
 itb_walk, itb_pack     itb_packcmd_t         Tile or marker      Format, swizzle, dither, CSC, address, stride, scan direction, window, clips
-itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes and last beat of a burst. A marker carries the record address and index
+itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes and last beat of a burst. An end-of-job marker carries the record address and index, a fence marker no strobes
+itb_wdma, itb_walk     fence                 Fence marker        Tag of a fence marker whose earlier write bursts have all responded
 itb_wdma, itb_desc     itb_retire_t          Job                 Job finished: ok with the record written, or aborted and drained
 rdma, wdma to desc     itb_buserr_t          Error               Tag, response and burst address. The first error of a job sets its fault
 =====================  ====================  ==================  ============================================================
 
 The pipes report back only ``tile_done``, a pulse per pipe when the last row
 of a tile has been consumed from its buffer, which the two-tile rule of the
-walker counts. For serialized jobs itb_wdma also tells the walker, per tag,
-when no write of the tag is buffered or outstanding.
+walker counts.
 
 Memories
 ========
@@ -563,9 +648,10 @@ Mask read buffer   rdma    4 KB                                               1R
 Descriptor store   desc    32 x 256 B                                         1 port                               1
 Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock       2
-Chroma rows        unpack  2 rows x 2 banks x 65 x 64 b (4 pairs per word)    1R1W each, 2 words per row per clock 2
+Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock 2
 Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
 
+Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 port, 256 b                        1
 CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
 Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
 Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock   2

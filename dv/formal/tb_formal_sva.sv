@@ -194,6 +194,7 @@ module tb_formal_sva
   // Write DMA
   logic              wd_beat_valid;
   logic              wd_beat_eoj;
+  logic              wd_beat_fence;
   logic              wd_beat_last;
   itb_tag_t          wd_beat_tag;
   logic [ADDR_W-8:0] wd_beat_line;
@@ -209,6 +210,7 @@ module tb_formal_sva
       .i_rst_n     (rst_n),
       .i_beat_valid(wd_beat_valid),
       .i_beat_eoj  (wd_beat_eoj),
+      .i_beat_fence(wd_beat_fence),
       .i_beat_last (wd_beat_last),
       .i_beat_tag  (wd_beat_tag),
       .i_beat_line (wd_beat_line),
@@ -250,6 +252,7 @@ module tb_formal_sva
   logic [QCFG_BITS-1:0] sp_qcfg;
   logic [QUEUES-1:0]    sc_backlog;
   logic [QUEUES-1:0]    sc_eligible;
+  logic [QUEUES-1:0]    sc_fence_wait;
   logic                 sc_grant_ready;
   logic                 sc_charge_valid;
   itb_charge_t          sc_charge;
@@ -263,6 +266,7 @@ module tb_formal_sva
       .i_qcfg        (sc_qcfg),
       .i_backlog     (sc_backlog),
       .i_eligible    (sc_eligible),
+      .i_fence_wait  (sc_fence_wait),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -279,6 +283,7 @@ module tb_formal_sva
       .i_qcfg        (sp_qcfg),
       .i_backlog     (sc_backlog),
       .i_eligible    (sc_eligible),
+      .i_fence_wait  (sc_fence_wait),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -350,6 +355,7 @@ module tb_formal_sva
     wt_watch        = ($urandom % 8) == 0;
     wd_beat_valid   = 1'($urandom);
     wd_beat_eoj     = ($urandom % 8) == 0;
+    wd_beat_fence   = ($urandom % 6) == 0;
     wd_beat_last    = 1'($urandom);
     wd_beat_tag     = itb_tag_t'($urandom % 4);
     wd_beat_line    = (ADDR_W - 7)'($urandom);
@@ -369,6 +375,7 @@ module tb_formal_sva
     ro_px_ready     = ($urandom % 4) != 0;
     sc_backlog      = 16'($urandom);
     sc_eligible     = 16'($urandom);
+    sc_fence_wait   = 16'($urandom) & 16'($urandom);
     sc_grant_ready  = 1'($urandom);
     sc_charge_valid = 1'($urandom);
     sc_charge       = itb_charge_t'($urandom);

@@ -44,6 +44,9 @@ Built and exercised by the top-level tests:
 - Slice mode (up to 512 pixels wide) for unrotated jobs and 32x32 tile mode
   through a four-bank skewed rotation buffer for the eight rotate and mirror
   modes, with paired pipes for single-source jobs.
+- Overlapped same-surface jobs: translations in the scan order the overlap
+  needs at full speed, every other overlapped job serialized tile by tile
+  behind a write fence, beside other queues that keep running.
 - Area scaling from 1/16x to 16x with the 1.24 inverse scale factor and 5.24
   fragment phase.
 - Porter-Duff (13 rules) on premultiplied or straight operands with global and
@@ -101,14 +104,17 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 1.80 px/clk aligned, 1.75 at an unaligned x (missed) | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.04 / 27.45 / 13.69 / 6.82 %, 32.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, seed 2 | 51.26 / 27.78 / 13.94 / 7.02 %, 29.7 B/clk moved | weight-1 share is 5.3% high (missed) |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.82 / 26.97 / 13.50 / 6.71 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 52.29 / 27.14 / 13.69 / 6.88 %, 29.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 7 cycles to the descriptor read, 526 to the first surface read, worst of 16 | 2,500 |
 | A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.81 px/clk, longest write gap 161 cycles | gap below one read latency (200) |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
 | Area scaler, step 2 (`make test-unit`, scale bench) | 8.0 in, 2.06 out px/clk | 8 in, 4 out |
+| Area scaler, step 1/2 (`make test-unit`, scale bench) | 4.00 out px/clk | 4 out |
+| Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4 (`make test-unit`, scale bench) | 2.00 and 1.86 out px/clk | 2 |
+| Polyphase scaler, step 2 on both axes (`make test-unit`, scale bench) | 1.03 out px/clk | 2 |
 | Line and branch coverage (`make coverage`) | 98.0% | 90% |
 | Test-plan cover points (`make coverage`) | 15 of 45 hit | all |
 | Formal proofs (`make formal`) | 12 of 12 pass, several bounded (see `dv/formal/README.md`) | all |
@@ -126,36 +132,65 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 `make test` as known failures and do not fail CI.
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0), destination
-  formats other than ARGB8888, and A1 masks are not built. Validation now
-  accepts them, and destination formats and A1 masks stop on an assertion in
-  the packer or the mask unpacker, so `dst_formats`, `dst_yuv`, `pd_rules_a1`
-  and the last, legal job of `dst_odd_edge` fail.
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) are not built.
+- YUV422 and YUV420_2P destinations: a tile right of a tile edge is shifted by
+  one pixel pair and writes past the window, and another job stops on the
+  packer assertion a_lead_only_inside (`dst_yuv` seeds 1 and 2 fail). The NumPy
+  and ffmpeg checks of YUV destinations therefore run on the reference model
+  alone (`dst_model_cross`) until `dst_yuv` passes and joins the dumped tests.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
   estimate from the cycle counts, not a measurement.
+  formats other than ARGB8888, and A1 masks are not built. Validation rejects
+  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
+  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
+- CLUT and coefficient table loads are not built (the load bits are ignored),
+  and neither is the invalidation of a queue's pipe banks on reload.
+- Polyphase scaling is built and checked by the scaler unit bench only. No
+  top-level test runs a polyphase job yet.
+- The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
+  above 1 needs that many horizontal rows per output row, and the horizontal
+  pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
+  tiles the horizontal window refills at every row, which gives 1.86 px/clk.
+- CSC presets and the custom matrix, chroma upsampling and downsampling, and
+  the 4x4 dither are not built.
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
+  not built (`pd_rules_a1` fails). Every destination format is built, and
+  `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
+- `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
+  `src_poly`, whose YUV and polyphase sources do not give the specified pixels
+  yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
+  1 LSB of the NumPy model.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
   axis whose step is not 1.0 with BAD_POLYPHASE.
-- CSC presets and the custom matrix, chroma upsampling and downsampling, and
-  the 4x4 dither are not built.
+- Source-side CSC presets and the custom matrix and chroma upsampling are not
+  built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
 - Overlapped same-surface jobs: the scan orders and the tile-by-tile
   serialization are not built, so such jobs give wrong results (`overlap`
   seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
   `overlap_beside_copy` and `model_overlap` fail).
 - Source pattern repeat: the walker wraps source rows into pieces and rows
   across the rect, but itb_unpack does not yet join the pieces of one row
-  (`itb_uprow_t.more`), so `repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
+  (`itb_uprow_t.more`), so `repeat` seed 1 and `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
   inside a tile is not built (the pieces after the first get no chroma rows,
   and wrapped rows break the chroma row order).
+- REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
+  (`repeat_narrow`, `make perf`), with about 32 bytes read per output pixel at
+  the read port. No target is set for it. Tile shapes do not show at the
+  ports, so the 16 KB per tile bound is not judged by that test.
 - Polyphase tap reach, sub-byte and pair-format row segments, 4:2:0 chroma
   rows and even tile edges of subsampled destinations are built in the walker
   and checked only by the walker bench, until the formats and filters they
   serve pass validation. itb_pack must skip the extra left chroma column that
   subsampled destination tiles carry (odd `x0` in the packer command).
+- A serialized overlapped job on a YUV422 or YUV420_2P destination will walk
+  tiles of half the specified width, because every tile but the first of a
+  row carries an extra chroma column and the rotation buffer is 32 pixels
+  wide. The result can then differ from the specified one for rotated or
+  scaled jobs. Such destinations are not built yet, so no test runs this case.
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
 - The 90-degree rotation with 2:1 downscale from two-plane 4:2:0 runs at 1.80
@@ -163,9 +198,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   `perf_rotate_420_unaligned`).
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
-- Fairness: on `perf_fairness` seed 2 the weight-1 queue gets 7.02% of the
-  bytes against 6.67%, 5.3% above its share, outside the 5% target. Seed 1 is
-  within 2.4%.
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
   features not built (formats, CSC, tables, overlap). Seven have no cover
   property yet (`cover_points`).
