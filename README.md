@@ -102,13 +102,13 @@ read latency and no back-pressure.
 | ARGB8888 copy 1280x720 (`make perf`, `perf_copy`) | 3.90 px/clk | 3.6 |
 | ARGB8888 fill 1280x720 (`make perf`, `perf_fill`) | 3.99 px/clk | 3.6 |
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
-| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 1.80 px/clk aligned, 1.75 at an unaligned x (missed) | 2.8 |
+| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 2.01 px/clk aligned, 1.75 at an unaligned x (missed) | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
 | 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.82 / 26.97 / 13.50 / 6.71 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 2 | 52.29 / 27.14 / 13.69 / 6.88 %, 29.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 7 cycles to the descriptor read, 526 to the first surface read, worst of 16 | 2,500 |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.81 px/clk, longest write gap 161 cycles | gap below one read latency (200) |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 7 cycles to the descriptor read, 765 to the first surface read, worst of 16 | 2,500 |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.58 px/clk, longest write gap 250 cycles (missed) | gap below one read latency (200) |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
 | Area scaler, step 2 (`make test-unit`, scale bench) | 8.0 in, 2.06 out px/clk | 8 in, 4 out |
@@ -193,9 +193,12 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   scaled jobs. Such destinations are not built yet, so no test runs this case.
 - Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
   `model_repeat` fail).
-- The 90-degree rotation with 2:1 downscale from two-plane 4:2:0 runs at 1.80
+- The 90-degree rotation with 2:1 downscale from two-plane 4:2:0 runs at 2.01
   px/clk (1.75 at an unaligned x) against the 2.8 target (`perf_rotate_420`,
   `perf_rotate_420_unaligned`).
+- A 4:2:0 queue and an ARGB8888 queue taking turns leave a write gap of up to
+  250 cycles, more than one read latency, so a pipe may still drain at a
+  switch (`perf_alternate_420`).
 - Over-fetch of filter support and chroma is not built, and tile edges of
   subsampled destinations are not yet forced to even coordinates.
 - Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
