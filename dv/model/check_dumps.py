@@ -150,10 +150,12 @@ def compare(job, expected, actual, written):
             pre_error[..., 0] = np.inf
             error = np.minimum(error, pre_error)
 
-            # Where the stored alpha is 0 the un-premultiply step gives R, G and B of 0, while the
-            # real alpha may lie up to the tolerance above 0 and leave any straight colour
-            zero = (hw[..., 0] == 0) & (expected.argb[..., 0] <= expected.tolerance + 0.5)
-            error[..., 1:] = np.where(zero[..., None], hw[..., 1:], error[..., 1:])
+            # A real alpha within the tolerance of 0 leaves the straight colour undetermined, since
+            # a stored alpha of 1 or 2 divides whatever premultiplied value is left. A stored alpha
+            # of 0 must still give R, G and B of 0 by the un-premultiply rule.
+            near = expected.argb[..., 0] <= expected.tolerance + 0.5
+            zero = near & (hw[..., 0] == 0)
+            error[..., 1:] = np.where(near[..., None], np.where(zero[..., None], hw[..., 1:], 0), error[..., 1:])
         if expanded_blend(job):
             error = np.minimum(error, np.maximum(np.abs(hw - expected.argb) - 1.5, 0.0))
         bad = (error > expected.tolerance) & written[..., None]
