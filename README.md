@@ -131,18 +131,10 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 
 - Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
   mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) are not built.
-- YUV422 and YUV420_2P destinations: a tile right of a tile edge is shifted by
-  one pixel pair and writes past the window, and another job stops on the
-  packer assertion a_lead_only_inside (`dst_yuv` seeds 1 and 2 fail). The NumPy
-  and ffmpeg checks of YUV destinations therefore run on the reference model
-  alone (`dst_model_cross`) until `dst_yuv` passes and joins the dumped tests.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
   estimate from the cycle counts, not a measurement.
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is built and checked by the scaler unit bench only. No
@@ -153,28 +145,23 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   tiles the horizontal window refills at every row, which gives 1.86 px/clk.
 - CSC presets and the custom matrix, chroma upsampling and downsampling, and
   the 4x4 dither are not built.
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
-  not built (`pd_rules_a1` fails). Every destination format is built, and
-  `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
-- `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
-  `src_poly`, whose YUV and polyphase sources do not give the specified pixels
-  yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
-  1 LSB of the NumPy model.
+- Every destination format and the A1 mask are built, and `dst_formats`,
+  `dst_yuv`, `dst_odd_edge` and `pd_rules_a1` pass, also against the NumPy
+  model and ffmpeg.
+- `model_composition` passes: every BLEND job of the dumped tests is within
+  1 LSB of the NumPy model, and polyphase jobs are judged as `model_polyphase`.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
   axis whose step is not 1.0 with BAD_POLYPHASE.
 - Source-side CSC presets and the custom matrix and chroma upsampling are not
   built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
-- Overlapped same-surface jobs: the scan orders and the tile-by-tile
-  serialization are not built, so such jobs give wrong results (`overlap`
-  seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
-  `overlap_beside_copy` and `model_overlap` fail).
-- Source pattern repeat: the walker wraps source rows into pieces and rows
-  across the rect, but itb_unpack does not yet join the pieces of one row
-  (`itb_uprow_t.more`), so `repeat` seed 1 and `model_repeat` fail. REPEAT of a YUV420_2P source whose rows or columns wrap
-  inside a tile is not built (the pieces after the first get no chroma rows,
-  and wrapped rows break the chroma row order).
+- Overlapped same-surface jobs run in the specified orders, and `overlap`
+  seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`
+  and `overlap_beside_copy` pass.
+- REPEAT of a YUV420_2P source whose rows or columns wrap inside a tile is
+  not built (the pieces after the first get no chroma rows, and wrapped rows
+  break the chroma row order). `repeat` and `repeat_narrow` pass.
 - REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
   (`repeat_narrow`, `make perf`), with about 32 bytes read per output pixel at
   the read port. No target is set for it. Tile shapes do not show at the
@@ -189,8 +176,6 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   row carries an extra chroma column and the rotation buffer is 32 pixels
   wide. The result can then differ from the specified one for rotated or
   scaled jobs. Such destinations are not built yet, so no test runs this case.
-- Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail).
 - The source-side tests of formats, CSC, polyphase and table loads
   (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
   `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
