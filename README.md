@@ -153,6 +153,8 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   result of 0 where the alpha rounds to 0, as specified (`pd_rules`), and a
   polyphase source (`src_poly`). The BLEND jobs of `blend_rules` and
   `random_mix` are within 1 LSB of the NumPy model.
+- Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
+  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) are not built.
 - Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
   clock per pipe instead of 8, because a pipe does not overlap a chroma row
   take with its luma rows (architecture, section "4:2:0 chroma"). This is an
@@ -166,6 +168,8 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   unpack show each pipe's chroma take waiting for plane 1 beats on about 42%
   of the cycles, so the plane 1 read stream is the limit, not the unpack
   datapath.
+- CLUT and coefficient table loads are not built (the load bits are ignored),
+  and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is built and checked by the scaler unit bench only. No
   top-level test runs a polyphase job yet.
 - The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
@@ -184,6 +188,11 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
   gives 0, and its straight color is 255 instead of 0. The RTL matches the
   bit-exact reference model on that job. The BLEND jobs of `blend_rules`,
   `pd_rules` and `random_mix` are within 1 LSB of the NumPy model.
+- Every destination format and the A1 mask are built, and `dst_formats`,
+  `dst_yuv`, `dst_odd_edge` and `pd_rules_a1` pass, also against the NumPy
+  model and ffmpeg.
+- `model_composition` passes: every BLEND job of the dumped tests is within
+  1 LSB of the NumPy model, and polyphase jobs are judged as `model_polyphase`.
 - CLUT and coefficient table loads are not built (the load bits are ignored),
   and neither is the invalidation of a queue's pipe banks on reload.
 - Polyphase scaling is not built. Validation rejects a polyphase filter on an
@@ -214,6 +223,12 @@ with its reason. Runs listed in `dv/known_failures.list` are reported by
 - REPEAT of a YUV420_2P source whose rows or columns wrap inside a tile is
   not built (the pieces after the first get no chroma rows, and wrapped rows
   break the chroma row order).
+- Overlapped same-surface jobs run in the specified orders, and `overlap`
+  seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`
+  and `overlap_beside_copy` pass.
+- REPEAT of a YUV420_2P source whose rows or columns wrap inside a tile is
+  not built (the pieces after the first get no chroma rows, and wrapped rows
+  break the chroma row order). `repeat` and `repeat_narrow` pass.
 - REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
   (`repeat_narrow`, `make perf`), with about 32 bytes read per output pixel at
   the read port. No target is set for it. Tile shapes do not show at the
