@@ -7,7 +7,7 @@ it: operations meeting on the same state, full queues, errors and resets in
 mid-operation, and the budgets recomputed. Every finding below has been fixed
 in the architecture. Rows R1 to R12 come from that review and rows S1 to S6
 from a second reading of the fixed plan. The last column names the test that
-covers the finding, or the planned test where none has been written yet.
+covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
 
 .. list-table::
@@ -26,9 +26,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Data corruption
      - Pipe banks are tagged with queue and a 4-bit load number that moves on
        every table load, never with the job tag.
-     - Not yet written (planned: three or more back-to-back CLUT8 and
-       polyphase jobs on one queue with distinct tables, alone and
-       interleaved with another queue)
+     - Top-level test ``src_tables_seq`` (back-to-back CLUT8 and polyphase
+       jobs on one queue with distinct tables, alone and interleaved with
+       another queue) and the table-bank checks of the unpack and scaler
+       unit benches
    * - R2
      - Pipe 1 takes queue A's 90-degree tile and then queue B's mirror tile.
        A buffer that simply alternates its order reads B transposed or
@@ -48,9 +49,9 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Missed target
      - A tile also reads at most 4,096 source pixels per stream, about 1,024
        unpack cycles, and real-time fetches go first.
-     - Top-level test ``perf_rt_latency`` (fifteen queues running 1/16
-       ARGB8888 downscales, worst of 16 doorbells). CLUT8 and mono
-       backgrounds are planned with those formats
+     - Top-level tests ``perf_rt_latency`` (fifteen queues on 1/16
+       ARGB8888 downscales, worst of 16 doorbells) and ``perf_rt_latency_src``
+       (the background on CLUT8, mono-1, A8 and ARGB8888 sources)
    * - R4
      - A 4:2:0 video queue and an ARGB8888 queue alternate. A pipe ring
        split into two halves only for 4:2:0 drains the pipe at every switch
@@ -59,9 +60,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Fixed 16 KB plane-0 and 4 KB plane-1 rings per pipe.
      - Top-level test ``queue_switch`` (``make test``) measures the write
        gap at every switch between two queues running ARGB8888 copies (177
-       cycles worst inside jobs, below the 200-cycle read latency). The
-       4:2:0 case, ``perf_alternate_420``, waits for the two-plane 4:2:0
-       source
+       cycles worst inside jobs, below the 200-cycle read latency).
+       ``perf_alternate_420`` alternates a 4:2:0 queue with an ARGB8888
+       queue; its longest write gap exceeds one read latency and is listed
+       in the README
    * - R5
      - A 1280x720 copy clipped to its left half skips slice 2 entirely. The
        last tile sent was never marked last, so no record is written and the
@@ -104,8 +106,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Isolation breach, data corruption
      - Tiles and slices of subsampled destinations cut at even coordinates,
        itb_pack keeps no state across tiles, and VALIDATE rejects odd edges.
-     - Not yet written (planned: 4:2:0 and 4:2:2 destinations interleaved
-       with another queue, slice edges at 512, odd-edge descriptors)
+     - Top-level tests ``dst_yuv`` (4:2:2 and 4:2:0 destinations beside
+       another queue on the same surface, slice edges at 512) and
+       ``dst_odd_edge`` (odd-edge descriptors), and the packer bench's jobs
+       side by side on one surface
    * - R9
      - A 32 Kbit rotation buffer in one 1R1W macro gives one pixel per clock
        in column order, so rotation runs at 1 to 1.6 pixels per clock.
@@ -122,8 +126,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Line buffers hold four pixels per word, H coefficients are duplicated
        or in flops, the chroma row holds four pairs per word, and each CLUT
        bank has four copies.
-     - ``dv/unit/scale/tb_itb_scale.sv`` (area-mode rates). Polyphase,
-       chroma and CLUT rates are planned with those features
+     - ``dv/unit/scale/tb_itb_scale.sv`` (area and polyphase rates; the
+       polyphase shortfalls are listed in the README),
+       ``dv/unit/unpack/tb_itb_unpack.sv`` (CLUT8 at four lookups per clock,
+       4:2:0 chroma rows) and the top-level test ``perf_rotate_420``
    * - R11
      - Rotation by 90 with 2:1 down from 4:2:0 needs 97 to 130 bursts per
        tile, so a cap of 64 gives 2.4 pixels per clock. Unaligned destination
@@ -131,8 +137,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Missed target
      - Per-queue read cap 88 of 96 (four reserved for descriptors),
        destination tile grid on the 128-byte grid, budget counted in bursts.
-     - Top-level tests ``perf_rotate`` and ``perf_rotate_unaligned``, run
-       on an ARGB8888 source until 4:2:0 is built
+     - Top-level tests ``perf_rotate_420`` and
+       ``perf_rotate_420_unaligned`` (two-plane 4:2:0 source; the target is
+       missed and listed in the README), and ``perf_rotate`` and
+       ``perf_rotate_unaligned`` on an ARGB8888 source
    * - R12
      - The secure page's stream ID is read at issue time, so a hypervisor
        write during a job sends the rest of the job under another stream ID.
@@ -146,15 +154,17 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Data corruption
      - A table reload of a queue clears the match-valid bit of that queue's
        banks in both pipes. A running tile keeps its bank until it ends.
-     - Not yet written (planned: 17 or more table loads on one queue while
-       the bank of another queue stays resident)
+     - Top-level test ``src_tables_wrap`` (20 loads on one queue while
+       another queue's CLUT stays resident) and the seventeen-load phase of
+       the scaler unit bench
    * - S2
      - An overlapped vertical flip in slice mode overwrites rows that its own
        tile has not read yet.
      - Data corruption
      - Every overlapped job that needs serialization runs in tile mode with
        the whole tile buffered.
-     - Top-level test ``overlap`` (fails until serialization is built)
+     - Top-level test ``overlap_flip_inplace`` (in-place vertical flip of a
+       512x4 surface, and in-place rotations)
    * - S3
      - A job whose tiles are almost all clipped away keeps the walker busy
        on empty tiles and starves other queues.
@@ -170,16 +180,19 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Missed target
      - The next tile is dispatched only after the earlier write responses
        return, and until then the queue is neither eligible nor backlogged.
-     - Not yet written (planned: serialized job beside a throughput job,
-       the other queue's rate checked)
+     - Top-level test ``overlap_beside_copy`` (copy rate beside a
+       serialized job checked against half its rate alone) and the
+       serialized-queue phase of the scheduler unit bench
    * - S5
      - Pattern repeat of a narrow source turns each row into many wrapped
        segments and breaks the 16 KB tile cap.
      - Missed target
      - For repeat jobs the tile shape is also limited by the source width,
        counting every wrapped segment in whole 32-byte beats.
-     - Not yet written (planned: repeat of 1, 3 and 9 pixel wide sources with
-       the bytes per tile checked)
+     - Top-level test ``repeat_narrow`` (1, 3 and 9 pixel wide sources,
+       read bytes per 32x32 destination block reported) and the walker
+       unit bench, which checks the 16 KB and 4,096-pixel bounds per tile,
+       because tile shapes do not show at the ports
    * - S6
      - Holding the first write of a fence-waived younger job until the older
        job's responses return blocks the shared output path for all queues.
