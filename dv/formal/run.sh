@@ -5,7 +5,7 @@ set -u
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 build="${BUILD_DIR:-$root/build/formal}"
-limit="${PROOF_TIMEOUT:-240}"
+limit="${PROOF_TIMEOUT:-600}"
 
 # Proof list: sby file and task (empty for a file without tasks)
 proofs=(

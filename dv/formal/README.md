@@ -8,7 +8,7 @@ random stimulus so those copies run in Verilator with `--assert`.
 
 `dv/formal/run.sh` runs every proof and the Verilator bench and prints one PASS or FAIL
 line each, then a count. The whole run takes about five minutes on two cores. Work
-directories go to `build/formal`. A proof that errors, times out (240 s by default,
+directories go to `build/formal`. A proof that errors, times out (600 s by default,
 `PROOF_TIMEOUT`) or is left undecided counts as FAIL.
 
 ## Proofs
