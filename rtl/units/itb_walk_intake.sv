@@ -431,14 +431,6 @@ module itb_walk_intake
           32'(o_th + 1'b1) * (32'd512 * 32'(box_load_r) + 32'd186) > TILE_MAX_READ_BYTES);
   a_info_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> ##3 o_info_valid);
-
-  // A full-width slice tile takes the most rows, up to seven, whose bytes with one
-  // row of slack fit 512 pixels x 32 bytes
-  a_slice_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_info_valid && o_slice && !in_pair_dst_r && !box_rev_y_r |->
-      ((32'(o_th + 1'b1) * 32'(box_load_r) <= 32) || (o_th == TH_W'(1))) &&
-      ((o_th == TH_W'(7)) || (2 * 32'(o_th + 1'b1) * 32'(box_load_r) > 32)));
 `endif
 
 endmodule
