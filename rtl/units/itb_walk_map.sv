@@ -124,7 +124,7 @@ module itb_walk_map
   } axis_t;
 
   logic   [STAGES-1:0] valid_r;
-  carry_t              carry_r [STAGES];
+  carry_t [STAGES-1:0] carry_r;
 
   // Valid chain
   always_ff @(posedge i_clk) begin
@@ -301,8 +301,8 @@ module itb_walk_map
   itb_coord_t wrap_last_h;
   // verilator lint_on UNUSEDSIGNAL
   itb_coord_t wrap_first_v;
-  axis_t      h_delay_r    [WRAP_W+1];
-  axis_t      v_delay_r    [WRAP_W+1];
+  axis_t  [WRAP_W:0]  h_delay_r;
+  axis_t  [WRAP_W:0]  v_delay_r;
 
   itb_walk_wrap #(
       .DIVIDEND_W(WRAP_W),
