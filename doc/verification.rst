@@ -6,7 +6,8 @@ We verify the engine at the top level against a transaction-level reference
 model written from the Itabuna-G2D external interface document, by people who
 do not read the RTL. Where the model and the RTL disagree, that document
 decides which one is fixed. Only the hardest units get a bench of their own:
-itb_scale, itb_rot, itb_comp, itb_rdma, itb_sched and itb_walk.
+itb_scale, itb_rot, itb_comp, itb_rdma, itb_sched, itb_walk, itb_unpack and
+its mask expander, itb_pack and itb_desc.
 
 Environment
 ===========
@@ -67,7 +68,14 @@ read segment and unpack row command, the source columns and rows each tile
 delivers. It compares them with the clamping, wrapping, area and polyphase
 rules of the Sampling and Scaling sections, checks the byte counts of every
 format, the 4:2:0 chroma rows taken and their near and far roles, and the
-16 KB and 4,096-pixel tile limits.
+16 KB and 4,096-pixel tile limits. The unpack and mask benches decode every
+source format and the 4:2:0 chroma rows against their own model of the
+Decoding and Chroma subsampling sections, with table copies, invalidation and
+resets in mid-traffic. The packer bench packs every destination format into a
+byte model of the Destination packing and Dither sections, with jobs side by
+side on one surface so a stray byte shows under its neighbour's tag. The desc
+bench checks the bytes each table load reads and every beat the table server
+sends.
 
 Running
 =======
