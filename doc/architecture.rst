@@ -490,6 +490,9 @@ marked valid. The CLUT is kept in four copies so that four lanes look up per
 clock. Each copy holds both banks as 64 words of eight entries, written one
 table beat per clock. The CSC banks are flops.
 
+Scaler
+------
+
 itb_scale runs the horizontal pass first and the vertical pass second, so the
 vertical line buffers hold at most 512 output pixels. Each pass has an area
 engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
@@ -531,6 +534,9 @@ overlaps the running tile and the waiting tile starts once it is complete. An
 invalidate clears the valid bit of every bank of its queue, and a running tile
 keeps its bank to the end. A RAM word holds one table beat, which is two
 horizontal or four vertical phases.
+
+Rotation buffer
+---------------
 
 itb_rot serves back-to-back tiles from one 32x32 buffer, written and read in
 alternating orders as in the slides (section "Rotation Engine"). It keeps the
