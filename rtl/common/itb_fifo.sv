@@ -17,7 +17,7 @@ module itb_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T                   mem_r    [DEPTH];
+  T   [    DEPTH-1:0] mem_r;
   logic [  PTR_W-1:0] rd_ptr_r;
   logic [  PTR_W-1:0] wr_ptr_r;
   logic [COUNT_W-1:0] count_r;

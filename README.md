@@ -31,6 +31,7 @@ ASAP7). What software and the buses see is specified in
                                  retire, faults and interrupts back to itb_desc and itb_regs
 ```
 
+
 ## Features
 
 Built and exercised by the top-level tests:
@@ -44,25 +45,33 @@ Built and exercised by the top-level tests:
 - Slice mode (up to 512 pixels wide) for unrotated jobs and 32x32 tile mode
   through a four-bank skewed rotation buffer for the eight rotate and mirror
   modes, with paired pipes for single-source jobs.
+- Every source format of the specification: ARGB8888 in any component order,
+  RGB888, RGB565, ARGB1555, ARGB4444, A8, MONO1/2/4/8 with color expansion,
+  CLUT8, YUV444, YUV422 and two-plane YUV420_2P, at any byte or bit offset,
+  with chroma upsampling and a 3x4 CSC (BT.601, BT.709 and BT.2020 in full and
+  limited range, or a custom matrix). A1 and A8 masks.
+- Every destination format except the sub-byte and CLUT ones, with RGB-to-YUV
+  conversion, 4:2:2 and 4:2:0 chroma downsampling, the 4x4 ordered dither and
+  exact byte strobes on both planes.
+- Area scaling from 1/16x to 16x with the 1.24 inverse scale factor and 5.24
+  fragment phase, and 64-phase polyphase filtering with 8 horizontal and 4
+  vertical taps up to step 2.0. Filter support and chroma are over-fetched so
+  every tile stands alone.
+- CLUT, filter coefficients and the custom CSC loaded per job into a per-queue
+  table store, copied into pipe banks tagged with queue and load number.
+- Source pattern repeat for every mode and for scaled sources.
 - Overlapped same-surface jobs: translations in the scan order the overlap
   needs at full speed, every other overlapped job serialized tile by tile
   behind a write fence, beside other queues that keep running.
-- Area scaling from 1/16x to 16x with the 1.24 inverse scale factor and 5.24
-  fragment phase.
 - Porter-Duff (13 rules) on premultiplied or straight operands with global and
-  A8 mask alpha, ROP3 with an 8x8 brush, and fill.
-- Up to four clip rectangles, exact write strobes, completion records written
-  only after every write response of the job.
+  mask alpha, held to 1 LSB of double precision, ROP3 with an 8x8 brush, and
+  fill.
+- Up to four clip rectangles, completion records written only after every
+  write response of the job.
 - Read port with 96 outstanding 128-byte bursts and buffer space reserved
   before every request; write port with 32 outstanding bursts.
 - Read and write bus errors, illegal descriptors and software abort end only
   the queue's own job.
-
-The specification covers every format of the requirements (RGB, YUV, mono,
-CLUT), the CSC presets, polyphase filtering, pattern repeat and the overlap scan
-orders. Validation accepts every specified format and polyphase filtering up
-to step 2.0, while some of the units that decode, filter and pack them are
-still being built; see the known issues below.
 
 ## Repository
 
@@ -74,19 +83,23 @@ still being built; see the known issues below.
 | `doc/` | Interface specification, architecture, design review, verification plan |
 | `syn/` | OpenROAD flow configuration, constraints and the elaboration check |
 
+
 ## Running
 
-The test command is `make test`. CI runs `bash .ci/run`, which checks the
-tools, then runs `make lint`, `make elab` and `make test` and prints
-`N passed, N failed`.
+The test command is `make test`. CI runs `bash .ci/run`, which installs what
+the checks use, then runs `make lint`, `make elab`, `make test`, `make formal`,
+`make coverage` and `make mutants` and prints `N passed, N failed`.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped design |
 | `make elab` | Yosys (`read_slang`): no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Unit testbenches and the top-level tests of `dv/tests.list`, with assertions on |
+| `make test` | Unit testbenches and the top-level tests of `dv/tests.list`, with assertions on, and the NumPy and ffmpeg checks of the dumped jobs |
 | `make perf` | The throughput tests of `dv/perf.list` |
-| `make synth`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block |
+| `make formal` | SymbiYosys proofs and the Verilator run of their concurrent copies |
+| `make coverage` | Line, branch and test-plan cover-point coverage |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy |
+| `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block, `make sta` times a synthesized block at both corners before placement |
 
 Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys, Python 3 with NumPy, ffmpeg, OpenROAD-flow-scripts with ASAP7.
@@ -100,190 +113,116 @@ read latency and no back-pressure.
 
 | Measurement (make target, test) | Result | Target |
 | --- | --- | --- |
-| ARGB8888 copy 1280x720 (`make perf`, `perf_copy`) | 3.90 px/clk | 3.6 |
+| ARGB8888 copy 1280x720 (`make perf`, `perf_copy`) | 3.86 px/clk | 3.6 |
 | ARGB8888 fill 1280x720 (`make perf`, `perf_fill`) | 3.99 px/clk | 3.6 |
-| SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.96 px/clk | 3.4 |
-| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 2.01 px/clk aligned, 1.75 at an unaligned x | 2.8 |
+| SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 2.01 px/clk aligned, 1.75 at an unaligned x (missed) | 2.8 |
-| The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 2.00 px/clk aligned, 1.59 at an unaligned x | the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.45 / 27.13 / 13.65 / 6.78 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 52.56 / 27.17 / 13.49 / 6.77 %, 29.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 downscales (`make test`, `perf_rt_latency`) | 498 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 7 cycles to the descriptor read, 765 to the first surface read, worst of 16 | 2,500 |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.58 px/clk, longest write gap 250 cycles (missed) | gap below one read latency (200) |
+| The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.52 / 27.19 / 13.56 / 6.73 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 52.56 / 27.02 / 13.58 / 6.84 %, 30.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 513 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 765 cycles worst of 16 | 2,500 |
+| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 177 cycles over 78 switches inside jobs | below one read latency (200) |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.55 px/clk, longest write gap 219 cycles (missed) | below one read latency (200) |
+| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.51 px/clk, 3.18 alone | half the rate alone |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
-| Area scaler, step 2 (`make test-unit`, scale bench) | 8.0 in, 2.06 out px/clk | 8 in, 4 out |
-| Area scaler, step 1/2 (`make test-unit`, scale bench) | 4.00 out px/clk | 4 out |
-| Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4 (`make test-unit`, scale bench) | 2.00 and 1.86 out px/clk | 2 |
-| Polyphase scaler, step 2 on both axes (`make test-unit`, scale bench) | 1.03 out px/clk | 2 |
-| Line and branch coverage (`make coverage`) | 98.0% | 90% |
-| Test-plan cover points (`make coverage`) | 15 of 45 hit | all |
+| Packer, whole tiles at an unaligned x (`make test-unit`, pack bench) | 3.09 (YUV420_2P) to 3.65 (MONO8) px/clk | 4 |
+| Area scaler, step 2 and step 1/2 (`make test-unit`, scale bench) | 8.0 in and 2.06 out, 4.00 out px/clk | 8 in, 4 out |
+| Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4, step 2 on both axes (`make test-unit`, scale bench) | 2.00, 1.86 and 1.03 out px/clk | 2 |
+| BLEND against double precision (`make test`, `model_composition`) | within 1 LSB on every dumped job, with the allowances under known issues | 1 LSB |
+| CSC and scaling against double precision (`make test`, `model_csc`, `model_polyphase`) | within 2 LSB | 2 LSB |
+| Line and branch coverage (`make coverage`) | 94.7% (2,731 of 2,980 lines, 4,350 of 4,498 branches) | 90% |
+| Test-plan cover points (`make coverage`) | 33 of 46 hit | all |
 | Formal proofs (`make formal`) | 12 of 12 pass, several bounded (see `dv/formal/README.md`) | all |
-| Mutants (`make mutants`) | 26 of 30 killed, 3 survive, 1 waived in the last full run; the 3 survivors killed since (`bash dv/mutants/run.sh M02 M04 M07 M11`, M11 by hand) | all killed or proved equivalent, at most 2 waived |
-| Synthesis of the whole engine (`make synth`) | 888,558 cells, 119 RAM macros, 142,984 um2 | timed at 600 MHz: not run yet |
-| One itb_scale, synthesis (`make synth UNIT=itb_scale`) | 193,111 cells, 26,148 um2 with the previous area arithmetic and no polyphase; 146,902 cells, 20,368 um2 with the shortened area arithmetic; 254,210 cells, 35,940 um2 (18 RAM macros) with both polyphase engines and the coefficient banks | none set |
+| Mutants (`make mutants`) | 28 of 30 killed (M32 by its new test, run by hand), M31 survives, M22 waived | all killed or proved equivalent, at most 2 waived |
 
-The whole-engine figure comes from one run of `make synth` on the RTL of this
-release minus the last walker address fix, before the scaler's arithmetic was
-shortened and its polyphase engines were added. The itb_scale figures come
-from one run each on the scaler RTL before the change, with the new area
-arithmetic alone, and with the polyphase engines. Timing, placement and
-routing (`make pnr`) have not been run.
+Synthesis and static timing of single units on ASAP7 before placement
+(`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, slow corner, 600 MHz,
+the project's constraints with inputs and outputs at 30% of the period, the
+reset left out until it is buffered at placement):
+
+| Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner |
+| --- | --- | --- | --- | --- |
+| itb_regs | 38,755 | 5,094 | 0 | +336 ps |
+| itb_rdma | 63,516 | 21,063 | 45 | +432 ps |
+| itb_rot | 10,010 | 3,621 | 8 | +457 ps |
+| itb_desc | 76,013 | 36,669 | 8 | -296 ps (input `i_qcfg` to the job state registers) |
+| itb_scale | 254,210 | 35,940 | 18 | not timed |
+
+The itb_scale row comes from `make synth UNIT=itb_scale` alone. The other
+units (itb_walk, itb_sched, itb_wdma, itb_unpack, itb_unpack_mask, itb_comp,
+itb_pack) and the whole engine have not been synthesized on this release's
+RTL. The whole engine gave 888,558 cells in the previous release, before the
+scaler arithmetic was shortened and the format, table and polyphase logic was
+added. Placement, routing and the gate-level run (`make pnr`) have not been
+run.
 
 ## Known issues
 
-Each line names a failing test, a missed target or a feature not built,
-with its reason. Runs listed in `dv/known_failures.list` are reported by
-`make test` as known failures and do not fail CI.
+Each line names a failing check, a missed target or a limit of this release,
+with its reason. Checks listed in `dv/known_failures.list` are reported by CI
+as known failures and do not fail it.
 
-- YUV422 and YUV420_2P destinations: a tile right of a tile edge is shifted by
-  one pixel pair and writes past the window, and another job stops on the
-  packer assertion a_lead_only_inside (`dst_yuv` seeds 1 and 2 fail). The NumPy
-  and ffmpeg checks of YUV destinations therefore run on the reference model
-  alone (`dst_model_cross`) until `dst_yuv` passes and joins the dumped tests.
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
-  not built. Validation now accepts them, and A1 masks stop on an assertion in
-  the mask unpacker, so `pd_rules_a1` fails. Every destination format is
-  built, and `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
-- `model_composition` and `model_dst_formats` fail on a few BLEND jobs whose
-  error does not come from the BLEND steps: a MONO8 source's colour expansion
-  truncates in div255 before BLEND (`dst_formats`, `dst_model_cross`), a
-  premultiplied operand whose colour exceeds its alpha gives a straight
-  result of 0 where the alpha rounds to 0, as specified (`pd_rules`), and a
-  polyphase source (`src_poly`). The BLEND jobs of `blend_rules` and
-  `random_mix` are within 1 LSB of the NumPy model.
-- Source formats other than ARGB8888 (RGB888, RGB565, ARGB1555, ARGB4444, A8,
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) are not built.
-- Two-plane 4:2:0 sources are expected to run at about 6.4 input pixels per
-  clock per pipe instead of 8, because a pipe does not overlap a chroma row
-  take with its luma rows (architecture, section "4:2:0 chroma"). This is an
-  estimate from the cycle counts, not a measurement.
-  formats other than ARGB8888, and A1 masks are not built. Validation rejects
-  them with BAD_FORMAT, so `dst_formats`, `dst_yuv`, `pd_rules_a1` and
-  `dst_odd_edge` (which gets BAD_FORMAT ahead of ODD_EDGE) fail.
-- Rotation by 90 with 2:1 down from two-plane 4:2:0 reaches 2.01 pixels per
-  clock (`perf_rotate_420`, seed 1) and 1.75 with an unaligned x
-  (`perf_rotate_420_unaligned`) against the target of 2.8. Counters in the
-  unpack show each pipe's chroma take waiting for plane 1 beats on about 42%
-  of the cycles, so the plane 1 read stream is the limit, not the unpack
-  datapath.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
-- Polyphase scaling is built and checked by the scaler unit bench only. No
-  top-level test runs a polyphase job yet.
-- The polyphase scaler falls short of 2 px/clk in two cases. A vertical step
-  above 1 needs that many horizontal rows per output row, and the horizontal
-  pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
-  tiles the horizontal window refills at every row, which gives 1.86 px/clk.
-- CSC presets and the custom matrix, chroma upsampling and downsampling, and
-  the 4x4 dither are not built.
-  mono 1/2/4/8, CLUT8, YUV 4:4:4, 4:2:2 and two-plane 4:2:0) and A1 masks are
-  not built (`pd_rules_a1` fails). Every destination format is built, and
-  `dst_formats`, `dst_yuv` and `dst_odd_edge` pass.
-- `model_composition` fails on BLEND jobs of `src_formats_yuv`, whose YUV
-  sources do not give the specified pixels yet, and on job 37 of `src_poly`.
-  There the random taps of a vertical polyphase pass magnify the rounding of
-  the area pass before it, so one pixel's alpha is 1 where double precision
-  gives 0, and its straight color is 255 instead of 0. The RTL matches the
-  bit-exact reference model on that job. The BLEND jobs of `blend_rules`,
-  `pd_rules` and `random_mix` are within 1 LSB of the NumPy model.
-- Every destination format and the A1 mask are built, and `dst_formats`,
-  `dst_yuv`, `dst_odd_edge` and `pd_rules_a1` pass, also against the NumPy
-  model and ffmpeg.
-- `model_composition` passes: every BLEND job of the dumped tests is within
-  1 LSB of the NumPy model, and polyphase jobs are judged as `model_polyphase`.
-- CLUT and coefficient table loads are not built (the load bits are ignored),
-  and neither is the invalidation of a queue's pipe banks on reload.
-- Polyphase scaling is not built. Validation rejects a polyphase filter on an
-  axis whose step is not 1.0 with BAD_POLYPHASE.
-- `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
-  `src_poly`, whose YUV and polyphase sources do not give the specified pixels
-  yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
-  1 LSB of the NumPy model.
-- Source-side CSC presets and the custom matrix and chroma upsampling are not
-  built. The destination side (CSC, chroma downsampling, 4x4 dither) is.
-- Every destination format is built, and `dst_formats`, `dst_yuv` and
-  `dst_odd_edge` pass.
-- `model_composition` fails only on BLEND jobs of `src_formats_yuv` and
-  `src_poly`, whose YUV and polyphase sources do not give the specified pixels
-  yet. The BLEND jobs of `blend_rules`, `pd_rules` and `random_mix` are within
-  1 LSB of the NumPy model.
-- Polyphase scaling is not built. Validation rejects a polyphase filter on an
-  axis whose step is not 1.0 with BAD_POLYPHASE.
-- Overlapped same-surface jobs: the scan orders and the tile-by-tile
-  serialization are not built, so such jobs give wrong results (`overlap`
-  seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`,
-  `overlap_beside_copy` and `model_overlap` fail).
-- Source pattern repeat: the walker wraps source rows into pieces and rows
-  across the rect, and itb_unpack joins the pieces of one row (`repeat` seed 1
-  passes; `model_repeat` has not been rerun since). REPEAT of a YUV420_2P source whose rows or columns wrap
-  inside a tile is not built (the pieces after the first get no chroma rows,
-  and wrapped rows break the chroma row order).
-- REPEAT of a YUV420_2P source whose rows or columns wrap inside a tile is
-  not built (the pieces after the first get no chroma rows, and wrapped rows
-  break the chroma row order).
-- Overlapped same-surface jobs run in the specified orders, and `overlap`
-  seeds 1 to 3, `overlap_dirs`, `overlap_dirs_fixed`, `overlap_flip_inplace`
-  and `overlap_beside_copy` pass.
-- REPEAT of a YUV420_2P source whose rows or columns wrap inside a tile is
-  not built (the pieces after the first get no chroma rows, and wrapped rows
-  break the chroma row order). `repeat` and `repeat_narrow` pass.
+- Rotation by 90 with 2:1 down from a two-plane 4:2:0 source runs at 2.01
+  px/clk, and 1.75 at an unaligned x, against the 2.8 target
+  (`perf_rotate_420`, `perf_rotate_420_unaligned`). Counters in the unpack
+  show each pipe's chroma take waiting for plane 1 beats on about 42% of the
+  cycles, so the plane 1 read stream is the limit, not the unpack datapath.
+  The figure is listed as missed after one design pass of the 4:2:0 path.
+- A 4:2:0 queue and an ARGB8888 queue taking turns leave a longest write gap
+  of 219 cycles (`perf_alternate_420`), more than the 200 cycles of one read
+  latency, which is the reading of review row R4 that the test applies.
+- The polyphase scaler misses 2 px/clk in two cases. A vertical step above 1
+  needs that many horizontal rows per output row, and the horizontal pass makes
+  2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32 tiles the
+  horizontal window refills at every row, which gives 1.86 px/clk.
+- The packer reaches 3.09 to 3.65 px/clk on whole tiles at an unaligned x (pack
+  bench) instead of 4, losing a cycle where a row's bytes cross into another
+  beat. The top-level copy and SRC_OVER targets are still met.
 - REPEAT of a 1-pixel-wide source runs at 0.15 to 0.22 px/clk
-  (`repeat_narrow`, `make perf`), with about 32 bytes read per output pixel at
-  the read port. No target is set for it. Tile shapes do not show at the
-  ports, so the 16 KB per tile bound is not judged by that test.
-- A serialized overlapped job on a YUV422 or YUV420_2P destination will walk
+  (`repeat_narrow`), reading about 32 bytes per output pixel. No target is set
+  for it. Tile shapes do not show at the ports, so the 16 KB per tile bound is
+  checked by the walker bench only.
+- REPEAT of a YUV420_2P source whose rows or columns wrap inside a tile is not
+  built (the pieces after the first get no chroma rows, and wrapped rows break
+  the chroma row order). No test runs it.
+- A serialized overlapped job on a YUV422 or YUV420_2P destination walks
   tiles of half the specified width, because every tile but the first of a
   row carries an extra chroma column and the rotation buffer is 32 pixels
   wide. The result can then differ from the specified one for rotated or
-  scaled jobs. Such destinations are not built yet, so no test runs this case.
-- Source pattern repeat is not built (`repeat` seed 1, `repeat_narrow` and
-  `model_repeat` fail).
-- The source-side tests of formats and CSC (`src_formats_rgb`,
-  `src_formats_mono`, `src_formats_yuv`, `src_clut`, `src_mono1_offset`,
-  `src_yuv420_split`, `src_csc`, `src_csc_read_back`) and `perf_rotate_420`,
-  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
-  fail while itb_unpack decodes only ARGB8888 and A8.
-- `perf_rt_latency_src` passes only with a longer watchdog
-  (`+WATCHDOG=12000000`, 2.24M cycles) because its background 1/16 reads keep
-  the read port busy. Every `src_` test of `dv/tests.list` passes on its seed.
-- Over-fetch of filter support and chroma is not built, and tile edges of
-  subsampled destinations are not yet forced to even coordinates.
-- The source-side tests of formats, CSC, polyphase and table loads
-  (`src_formats_rgb`, `src_formats_mono`, `src_formats_yuv`, `src_clut`,
-  `src_mono1_offset`, `src_yuv420_split`, `src_csc`, `src_csc_read_back`,
-  `src_poly`, `src_poly_16x`, `src_tables_seq`, `src_tables_wrap`,
-  `src_illegal`, `src_random`) and `perf_rotate_420`,
-  `perf_rotate_420_unaligned`, `perf_alternate_420` and `perf_rt_latency_src`
-  fail while itb_unpack decodes only ARGB8888 and A8 and itb_scale filters by
-  area only. `src_illegal` gets every rejection right and stops at its legal
-  polyphase job.
-- The rotation target (2.8 px/clk from two-plane 4:2:0) cannot be measured
-  until 4:2:0 is built. The interim ARGB8888 figure is 2.00 px/clk.
-- Coverage (`make coverage`, last run before the cover properties of seven
-  points were added): 30 of the 45 test-plan cover points are not hit. Most
-  belong to features not built (formats, CSC, tables, overlap) or to tests not
-  written yet (`cover_points`).
-- Mutant M22 is waived because it only changes a register that holds
-  don't-care data after reset. The full mutant run has not been repeated since
-  M02, M07 and M11 got their checks.
-- The 90-degree rotation with 2:1 downscale from two-plane 4:2:0 runs at 2.01
-  px/clk (1.75 at an unaligned x) against the 2.8 target (`perf_rotate_420`,
-  `perf_rotate_420_unaligned`).
-- A 4:2:0 queue and an ARGB8888 queue taking turns leave a write gap of up to
-  250 cycles, more than one read latency, so a pipe may still drain at a
-  switch (`perf_alternate_420`).
-- Over-fetch of filter support and chroma is not built, and tile edges of
-  subsampled destinations are not yet forced to even coordinates.
-- Coverage: 30 of the 45 test-plan cover points are not hit. Most belong to
-  features not built (formats, CSC, tables, overlap). Seven have no cover
-  property yet (`cover_points`).
-- Mutants M02, M07 and M11 survive their tests (an idle queue reported as
-  faulted, a round-robin that starves a third read stream, two-source slices
-  cut into 2-row tiles). Each needs a new check. M22 is waived because it only
-  changes a register that holds don't-care data after reset.
-- Formal proofs of the read and write trackers, the write DMA, scheduler
-  progress and the rotation buffer are bounded at depths 7 to 20.
-- Timing at 600 MHz on ASAP7 has not been closed or measured: synthesis ran
-  once, and no placement, routing or gate-level run has been done.
+  scaled jobs. The reference model does not model overlaps that involve a
+  chroma plane, and no test runs this case.
+- The external interface document leaves open: which chroma samples serve the
+  rect of a YUV422 or YUV420_2P destination read back, the queue's tables
+  after a job whose table read faults, whether an A1 surface is a legal
+  source, and how a chroma plane counts in the overlap rules.
+- The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
+  source, because the specified div255 expansion truncates, and does not judge
+  the color of a straight output whose true alpha is within tolerance of 0.
+  ffmpeg checks source YUV conversion on YUV444 copies only, because its
+  4:2:2 and 4:2:0 chroma siting differs from the specified one.
+- A fence-waived job with table loads waits for the older job of its queue to
+  retire before loading, which gives up the overlap the waiver allows.
+- itb_desc has about 612 lines of logic after its split, slightly past the 600
+  of the house rule.
+- Mutant M31 survives every test tried and eqy gives no answer
+  (`dv/mutants/mutants.rst`). M22 stays waived.
+- 13 of the 46 test-plan cover points are missed (`cover_points`): reset
+  during FETCH, width 1, width-1 tiles in one mode, serialized tile sides 8, 4
+  and 2, BLEND rules with global alpha 0 or 255, most job states as seen in
+  STATUS, waived fences with a faulting job, one syndrome code and abort in
+  most states. Line and branch coverage is 94.7%.
+- Timing at 600 MHz is not closed. Before placement itb_desc misses by 296 ps
+  on a path from the queue configuration input to its job state registers, and on an
+  intermediate RTL of this release itb_walk missed by 631 ps (job input to
+  the intake registers) and itb_wdma by 264 ps (abort input to the tracker
+  head); neither was measured again on the final RTL, and no path has been
+  fixed yet. Each failing path starts at an input that arrives 30% into the
+  cycle, so registering those inputs is the first change to try. Placement,
+  routing and the gate-level run have not been done.
+- itb_scale (254,210 cells) and itb_desc (76,013 cells) are above the 60,000
+  cells that the flow here places and routes unit by unit. The scaler's area
+  and polyphase engines never run on the same axis at once, so sharing their
+  multipliers is the change planned for it. itb_walk, itb_comp, itb_pack and
+  itb_unpack have not been synthesized on the final RTL.
