@@ -148,11 +148,11 @@ reset left out until it is buffered at placement):
 | itb_rdma | 63,516 | 21,063 | 45 | +432 ps |
 | itb_rot | 10,010 | 3,621 | 8 | +457 ps |
 | itb_desc | 76,013 | 36,669 | 8 | -296 ps (input `i_qcfg` to the job state registers) |
+| itb_wdma | 46,034 | 6,919 | 7 | -336 ps (input `i_aborted` to the tracker head) |
 | itb_scale | 254,210 | 35,940 | 18 | not timed |
 
 The itb_scale row comes from `make synth UNIT=itb_scale` alone. The other
-units (itb_walk, itb_sched, itb_wdma, itb_unpack, itb_unpack_mask, itb_comp,
-itb_pack) and the whole engine have not been synthesized on this release's
+units (itb_walk, itb_sched, itb_unpack, itb_unpack_mask, itb_comp, itb_pack) and the whole engine have not been synthesized on this release's
 RTL. The whole engine gave 888,558 cells in the previous release, before the
 scaler arithmetic was shortened and the format, table and polyphase logic was
 added. Placement, routing and the gate-level run (`make pnr`) have not been
@@ -214,13 +214,17 @@ as known failures and do not fail it.
   STATUS, waived fences with a faulting job, one syndrome code and abort in
   most states. Line and branch coverage is 94.7%.
 - Timing at 600 MHz is not closed. Before placement itb_desc misses by 296 ps
-  on a path from the queue configuration input to its job state registers, and on an
-  intermediate RTL of this release itb_walk missed by 631 ps (job input to
-  the intake registers) and itb_wdma by 264 ps (abort input to the tracker
-  head); neither was measured again on the final RTL, and no path has been
-  fixed yet. Each failing path starts at an input that arrives 30% into the
+  on a path from the queue configuration input to its job state registers and
+  itb_wdma by 336 ps from the abort input to the tracker head. On an
+  intermediate RTL of this release itb_walk missed by 631 ps (job input to the
+  intake registers); it was not measured again on the final RTL. No path has
+  been fixed yet. Each failing path starts at an input that arrives 30% into the
   cycle, so registering those inputs is the first change to try. Placement,
   routing and the gate-level run have not been done.
+- The first synthesis of itb_walk, itb_pack and itb_unpack on the final RTL
+  stopped on RAMs that synthesis inferred from flop arrays past the flow's
+  4,096-bit limit (the walker's mapping pipe and two deep FIFOs). Those arrays
+  are now packed, but the units have not been synthesized again.
 - itb_scale (254,210 cells) and itb_desc (76,013 cells) are above the 60,000
   cells that the flow here places and routes unit by unit. The scaler's area
   and polyphase engines never run on the same axis at once, so sharing their
