@@ -92,6 +92,30 @@ for the older job's record. If the older job faults, the younger one runs to
 completion and is skipped by RESUME. Holding the younger writes instead would
 block the shared output path behind one queue.
 
+itb_desc itself holds the per-tag state machine and has six submodules.
+itb_desc_fetch issues descriptor and table bursts, itb_desc_read pulls a slot
+out of the descriptor store either for the check or for the job handed to the
+walker, itb_desc_check validates a slot, itb_desc_tables loads and serves the
+table store, itb_desc_fault takes the first fault of every job and sends the
+fault report, and itb_desc_ring holds HEAD, the next index to fetch and which
+tag holds the older job of each queue. Fetch requests, load requests, the
+class bits and the returning read beats are registered on entry, so the queue
+configuration and the AXI inputs never reach a start decision in the same
+cycle. This costs one cycle per fetch and per load.
+
+The check computes every rule in the cycle it starts. The overlap flag needs
+the first and last byte of every plane, and these come out one product per
+cycle through one span unit and one shared multiplier, the destination planes
+first. Each read plane is compared with the two kept destination spans as its
+addresses pass, so no other address is stored, and a slot takes 21 cycles
+to check.
+
+Only one fault syndrome and address per queue is kept. The older job's fault
+always overwrites it, and a younger job's fault is written only while the
+older job has none, because a younger job's fault is reported only when the
+older job retires without one. In every other case the younger job is dropped
+or runs again after RESUME.
+
 Tables are tagged by load, not by job. Every table load takes a new 4-bit load
 number, and the pipes keep two local banks tagged with queue and load number,
 copied from the table store at tile start when the tag differs. Because the

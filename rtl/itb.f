@@ -7,8 +7,10 @@ rtl/units/itb_comp.sv
 rtl/units/itb_desc.sv
 rtl/units/itb_desc_check.sv
 rtl/units/itb_desc_decode.sv
+rtl/units/itb_desc_fault.sv
 rtl/units/itb_desc_fetch.sv
 rtl/units/itb_desc_read.sv
+rtl/units/itb_desc_ring.sv
 rtl/units/itb_desc_tables.sv
 rtl/units/itb_pack.sv
 rtl/units/itb_pack_beat.sv

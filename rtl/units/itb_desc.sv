@@ -3,7 +3,8 @@
 // descriptor store. One fetch engine reads descriptors and table bursts for all
 // queues, one reader pulls a slot out of the store either for itb_desc_check or
 // to build the job handed to the walker, itb_desc_tables loads and serves the
-// tables, and completions and faults are retired per queue strictly in job order.
+// tables, itb_desc_fault collects and reports faults, and completions and faults
+// are retired per queue strictly in job order.
 module itb_desc
   import itb_pkg::*;
 (
@@ -54,22 +55,11 @@ module itb_desc
 
   typedef logic [TAG_W-1:0] tag_index_t;
 
-  // Helpers
-  function automatic itb_index_t ring_mask(logic [RING_LOG2_W-1:0] log2);
-    return ~(itb_index_t'('1) << log2);
-  endfunction
-
-  function automatic itb_index_t ring_next(itb_index_t index, logic [RING_LOG2_W-1:0] log2);
-    return (index + 1'b1) & ring_mask(log2);
-  endfunction
-
   // Per-tag job state
   itb_jstate_e [  TAGS-1:0]               state_r;
   itb_jstate_e [  TAGS-1:0]               state_nxt;
   itb_index_t  [  TAGS-1:0]               index_r;
   logic        [  TAGS-1:0][  SLOT_W-1:0] slot_r;
-  itb_syn_e    [  TAGS-1:0]               syn_r;
-  itb_addr_t   [  TAGS-1:0]               fault_addr_r;
   itb_sid_t    [  TAGS-1:0]               sid_r;
   itb_prot_t   [  TAGS-1:0]               prot_r;
   logic        [  TAGS-1:0]               faulted_r;
@@ -89,21 +79,15 @@ module itb_desc
   logic        [  TAGS-1:0]               load_started_r;
 
   // Per-queue state
-  itb_index_t  [QUEUES-1:0]               head_r;
-  itb_index_t  [QUEUES-1:0]               next_r;
-  logic        [QUEUES-1:0]               old_r;
-  logic        [QUEUES-1:0]               halt_r;
+  itb_index_t  [QUEUES-1:0]               head;
+  itb_index_t  [QUEUES-1:0]               next;
+  logic        [QUEUES-1:0]               oldest;
+  logic        [QUEUES-1:0]               halted;
   logic        [QUEUES-1:0][LOADNO_W-1:0] load_no_r;
-  logic        [QUEUES-1:0]               done_r;
-  logic        [QUEUES-1:0]               skip_r;
-  logic        [QUEUES-1:0]               resume_r;
+  logic        [QUEUES-1:0]               rt_r;
 
   function automatic tag_index_t tag_of(itb_queue_t queue, logic parity);
     return {queue, parity};
-  endfunction
-
-  function automatic logic walker_owns(itb_jstate_e state, logic handed);
-    return handed && (state inside {JS_READY, JS_RUN, JS_DRAIN, JS_RECORD});
   endfunction
 
   // Queue views
@@ -113,15 +97,31 @@ module itb_desc
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      old_state[q]   = state_r[tag_of(QUEUE_W'(q), old_r[q])];
-      young_state[q] = state_r[tag_of(QUEUE_W'(q), !old_r[q])];
+      old_state[q]   = state_r[tag_of(QUEUE_W'(q), oldest[q])];
+      young_state[q] = state_r[tag_of(QUEUE_W'(q), !oldest[q])];
       old_walked[q]  = (old_state[q] == JS_DRAIN) || (old_state[q] == JS_RECORD);
     end
+  end
+
+  // Read beats are registered on entry, because the store macros need more hold
+  // time than an input leaves and the fault decision should start from a flop
+  logic       dbeat_valid_r;
+  itb_dbeat_t dbeat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) dbeat_valid_r <= 1'b0;
+    else dbeat_valid_r <= i_dbeat_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dbeat_valid) dbeat_r <= i_dbeat;
   end
 
   // Descriptor fetch
   logic       [  QUEUES-1:0] fetch_pending;
   logic       [  QUEUES-1:0] fetch_parity;
+  logic       [  QUEUES-1:0] fetch_request_r;
+  logic       [  QUEUES-1:0] fetch_parity_r;
   itb_index_t [  QUEUES-1:0] fetch_next;
   logic                      fetch_go;
   tag_index_t                fetch_go_tag;
@@ -132,7 +132,6 @@ module itb_desc
   logic       [  WORD_W-1:0] beat_pos;
   logic                      beat_error;
   itb_syn_e                  beat_syn;
-  itb_addr_t                 beat_addr;
   logic                      fetch_done;
   logic                      beat_table;
   logic       [OFFSET_W-1:0] beat_offset;
@@ -149,20 +148,37 @@ module itb_desc
       logic one;
       none = (old_state[q] == JS_IDLE);
       one = !none && (young_state[q] == JS_IDLE) && (old_state[q] != JS_FETCH) &&
-          (old_state[q] != JS_HALT) && !faulted_r[tag_of(QUEUE_W'(q), old_r[q])];
-      fetch_next[q] = next_r[q] & ring_mask(i_qcfg[q].ring_log2);
-      fetch_pending[q] = i_qcfg[q].enable && !halt_r[q] && (fetch_next[q] != i_qcfg[q].tail) &&
+          (old_state[q] != JS_HALT) && !faulted_r[tag_of(QUEUE_W'(q), oldest[q])];
+      fetch_next[q] = next[q];
+      fetch_pending[q] = i_qcfg[q].enable && !halted[q] && (fetch_next[q] != i_qcfg[q].tail) &&
           (none || one);
-      fetch_parity[q] = none ? old_r[q] : !old_r[q];
+      fetch_parity[q] = none ? oldest[q] : !oldest[q];
     end
   end
+
+  // Requests and the class are registered to keep the queue configuration off the
+  // start path. A request seen a cycle late is harmless because the engine stays
+  // busy for several cycles after a start, and a state that ends a request, such
+  // as HALT, had no request in the cycle before either.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_request_r <= '0;
+      rt_r <= '0;
+    end else begin
+      fetch_request_r <= fetch_pending;
+      for (int q = 0; q < QUEUES; q++) rt_r[q] <= i_qcfg[q].rt;
+    end
+  end
+
+  always_ff @(posedge i_clk) fetch_parity_r <= fetch_parity;
 
   itb_desc_fetch u_fetch (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_qcfg       (i_qcfg),
-      .i_pending    (fetch_pending),
-      .i_parity     (fetch_parity),
+      .i_rt         (rt_r),
+      .i_pending    (fetch_request_r),
+      .i_parity     (fetch_parity_r),
       .i_next       (fetch_next),
       .o_start      (fetch_go),
       .o_start_tag  (fetch_go_tag),
@@ -177,10 +193,10 @@ module itb_desc
       .i_tload      (tload),
       .i_tload_burst(tload_burst),
       .i_tload_rt   (tload_rt),
-      .i_tload_tag  (tag_of(tload_queue, old_r[tload_queue])),
-      .i_dbeat_valid(i_dbeat_valid),
-      .i_dbeat_resp (i_dbeat.resp),
-      .i_dbeat_last (i_dbeat.last),
+      .i_tload_tag  (tag_of(tload_queue, oldest[tload_queue])),
+      .i_dbeat_valid(dbeat_valid_r),
+      .i_dbeat_resp (dbeat_r.resp),
+      .i_dbeat_last (dbeat_r.last),
       .o_beat_tag   (beat_tag),
       .o_beat_pos   (beat_pos),
       .o_beat_table (beat_table),
@@ -192,17 +208,9 @@ module itb_desc
 
   assign tload_queue = tload.queue;
 
-  // A read fault reports the address of its burst
-  always_comb begin
-    if (beat_table) begin
-      beat_addr = {tables_r[beat_tag], 8'h00} + ADDR_W'({beat_offset[OFFSET_W-1:2], 7'h00});
-    end else begin
-      beat_addr = {slot_r[beat_tag], beat_pos[WORD_W-1], 7'h00};
-    end
-  end
-
   // Table loads and the table server
   logic       [QUEUES-1:0]             load_request;
+  logic       [QUEUES-1:0]             load_request_r;
   logic       [QUEUES-1:0]             load_clut;
   logic       [QUEUES-1:0]             load_coef;
   logic       [QUEUES-1:0][SLOT_W-1:0] load_base;
@@ -210,7 +218,6 @@ module itb_desc
   itb_prot_t  [QUEUES-1:0]             load_prot;
   logic       [QUEUES-1:0]             load_stop;
   logic       [QUEUES-1:0]             load_busy;
-  logic       [QUEUES-1:0]             queue_rt;
   logic                                load_go;
   itb_queue_t                          load_go_queue;
 
@@ -218,7 +225,7 @@ module itb_desc
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       tag_index_t old_tag;
-      old_tag = tag_of(QUEUE_W'(q), old_r[q]);
+      old_tag = tag_of(QUEUE_W'(q), oldest[q]);
       load_request[q] = (state_r[old_tag] == JS_LOAD) && !faulted_r[old_tag] &&
           !load_started_r[old_tag] && (load_clut_r[old_tag] || load_coef_r[old_tag]);
       load_clut[q] = load_clut_r[old_tag];
@@ -227,15 +234,21 @@ module itb_desc
       load_sid[q] = sid_r[old_tag];
       load_prot[q] = prot_r[old_tag];
       load_stop[q] = faulted_r[old_tag];
-      queue_rt[q] = i_qcfg[q].rt;
     end
+  end
+
+  // Registered for timing. A load that starts a cycle after its job faulted
+  // issues no burst, because a faulted job stops the load engine at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) load_request_r <= '0;
+    else load_request_r <= load_request;
   end
 
   itb_desc_tables u_tables (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_rt              (queue_rt),
-      .i_load_request    (load_request),
+      .i_rt              (rt_r),
+      .i_load_request    (load_request_r),
       .i_load_clut       (load_clut),
       .i_load_coef       (load_coef),
       .i_load_base       (load_base),
@@ -250,11 +263,11 @@ module itb_desc
       .o_tload           (tload),
       .o_tload_burst     (tload_burst),
       .o_tload_rt        (tload_rt),
-      .i_tdata_valid     (i_dbeat_valid && beat_table),
+      .i_tdata_valid     (dbeat_valid_r && beat_table),
       .i_tdata_queue     (beat_tag[TAG_W-1:1]),
       .i_tdata_offset    (beat_offset),
-      .i_tdata           (i_dbeat.data),
-      .i_tdata_last      (i_dbeat.last),
+      .i_tdata           (dbeat_r.data),
+      .i_tdata_last      (dbeat_r.last),
       .i_treq_valid      (i_treq_valid),
       .o_treq_ready      (o_treq_ready),
       .i_treq            (i_treq),
@@ -283,7 +296,7 @@ module itb_desc
   logic       [SLOT_W-1:0] raw_tables;
   logic                    job_accept;
 
-  assign store_we = i_dbeat_valid && !beat_table;
+  assign store_we = dbeat_valid_r && !beat_table;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
@@ -291,14 +304,14 @@ module itb_desc
       tag_index_t young_tag;
       logic       old_ready;
       logic       young_ready;
-      old_tag = tag_of(QUEUE_W'(q), old_r[q]);
-      young_tag = tag_of(QUEUE_W'(q), !old_r[q]);
+      old_tag = tag_of(QUEUE_W'(q), oldest[q]);
+      young_tag = tag_of(QUEUE_W'(q), !oldest[q]);
       old_ready = (state_r[old_tag] == JS_READY) && !handed_r[old_tag] && !faulted_r[old_tag];
       young_ready = (state_r[young_tag] == JS_READY) && !handed_r[young_tag] &&
           !faulted_r[young_tag] && old_walked[q];
-      hand_request[q] = !halt_r[q] && (old_ready || young_ready);
-      hand_parity[q] = old_ready ? old_r[q] : !old_r[q];
-      hand_rt[q] = hand_request[q] && i_qcfg[q].rt;
+      hand_request[q] = !halted[q] && (old_ready || young_ready);
+      hand_parity[q] = old_ready ? oldest[q] : !oldest[q];
+      hand_rt[q] = hand_request[q] && rt_r[q];
     end
     for (int t = 0; t < TAGS; t++) validating[t] = (state_r[t] == JS_VALIDATE);
   end
@@ -309,7 +322,7 @@ module itb_desc
       .i_beat_we      (store_we),
       .i_beat_tag     (beat_tag),
       .i_beat_pos     (beat_pos),
-      .i_beat_data    (i_dbeat.data),
+      .i_beat_data    (dbeat_r.data),
       .i_hand_request (hand_request),
       .i_hand_parity  (hand_parity),
       .i_hand_rt      (hand_rt),
@@ -345,89 +358,49 @@ module itb_desc
     end
   end
 
-  // Faults raised this cycle, first one per job
-  logic      [TAGS-1:0] fault_new;
-  itb_syn_e  [TAGS-1:0] fault_new_syn;
-  itb_addr_t [TAGS-1:0] fault_new_addr;
+  // Faults and their report
+  logic       [TAGS-1:0] fault_new;
+  logic                  report_go;
+  itb_queue_t            report_queue;
 
-  always_comb begin
-    for (int t = 0; t < TAGS; t++) begin
-      logic       in_walker;
-      itb_queue_t queue;
-      queue = QUEUE_W'(t >> 1);
-      in_walker = walker_owns(state_r[t], handed_r[t]);
-      fault_new[t] = 1'b0;
-      fault_new_syn[t] = SYN_NONE;
-      fault_new_addr[t] = '0;
-      if (!faulted_r[t]) begin
-        if (beat_error && (beat_tag == TAG_W'(t)) &&
-            (state_r[t] == (beat_table ? JS_LOAD : JS_FETCH))) begin
-          fault_new[t] = 1'b1;
-          fault_new_syn[t] = beat_syn;
-          fault_new_addr[t] = beat_addr;
-        end else if (i_rd_err_valid && (tag_index(i_rd_err.tag) == TAG_W'(t)) && in_walker) begin
-          fault_new[t] = 1'b1;
-          fault_new_syn[t] = (i_rd_err.resp == RESP_DECERR) ? SYN_RD_DECERR : SYN_RD_SLVERR;
-          fault_new_addr[t] = i_rd_err.addr;
-        end else if (i_wr_err_valid && (tag_index(i_wr_err.tag) == TAG_W'(t)) && in_walker) begin
-          fault_new[t] = 1'b1;
-          fault_new_syn[t] = (i_wr_err.resp == RESP_DECERR) ? SYN_WR_DECERR : SYN_WR_SLVERR;
-          fault_new_addr[t] = i_wr_err.addr;
-        end else if (i_abort[queue] && !halt_r[queue] && (state_r[t] >= JS_FETCH) &&
-                     (state_r[t] <= JS_DRAIN) &&
-                     !(i_record_valid && (tag_index(
-                i_record_tag
-            ) == TAG_W'(t)))) begin
-          fault_new[t] = 1'b1;
-          fault_new_syn[t] = SYN_ABORT;
-        end
-      end
-    end
-  end
-
-  // Fault report port, lowest queue first
-  logic       [QUEUES-1:0] report_request;
-  logic                    report_go;
-  itb_queue_t              report_queue;
-  logic                    fault_valid_r;
-  itb_fault_t              fault_r;
-
-  always_comb begin
-    report_go = 1'b0;
-    report_queue = '0;
-    for (int q = 0; q < QUEUES; q++) report_request[q] = !halt_r[q] && (old_state[q] == JS_HALT);
-    for (int q = QUEUES - 1; q >= 0; q--) begin
-      if (report_request[q]) begin
-        report_go = 1'b1;
-        report_queue = QUEUE_W'(q);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fault_valid_r <= 1'b0;
-    else fault_valid_r <= report_go;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (report_go) begin
-      tag_index_t tag;
-      tag = tag_of(report_queue, old_r[report_queue]);
-      fault_r.queue <= report_queue;
-      fault_r.syndrome <= syn_r[tag];
-      fault_r.addr <= fault_addr_r[tag];
-      fault_r.index <= index_r[tag];
-    end
-  end
-
-  assign o_fault_valid = i_rst_n && fault_valid_r;
-  assign o_fault = fault_r;
+  itb_desc_fault u_fault (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_state       (state_r),
+      .i_handed      (handed_r),
+      .i_faulted     (faulted_r),
+      .i_old         (oldest),
+      .i_halt        (halted),
+      .i_head        (head),
+      .i_slot        (slot_r),
+      .i_tables      (tables_r),
+      .i_beat_error  (beat_error),
+      .i_beat_tag    (beat_tag),
+      .i_beat_table  (beat_table),
+      .i_beat_half   (beat_pos[WORD_W-1]),
+      .i_beat_burst  (beat_offset[OFFSET_W-1:2]),
+      .i_beat_syn    (beat_syn),
+      .i_rd_err_valid(i_rd_err_valid),
+      .i_rd_err      (i_rd_err),
+      .i_wr_err_valid(i_wr_err_valid),
+      .i_wr_err      (i_wr_err),
+      .i_abort       (i_abort),
+      .i_record_valid(i_record_valid),
+      .i_record_tag  (i_record_tag),
+      .i_check_result(check_result),
+      .i_check_tag   (read_tag),
+      .i_check_syn   (check_syn),
+      .o_fault_new   (fault_new),
+      .o_report_go   (report_go),
+      .o_report_queue(report_queue),
+      .o_fault_valid (o_fault_valid),
+      .o_fault       (o_fault)
+  );
 
   // Per-tag lifecycle
   logic [QUEUES-1:0] record_go;
   logic [QUEUES-1:0] halt_go;
   logic [QUEUES-1:0] drop_go;
-  logic [QUEUES-1:0] resume_go;
 
   // Failed retirements. A record write error comes with its retirement or after
   // it, so a job that is not yet faulted waits in RECORD until its fault is taken.
@@ -447,10 +420,9 @@ module itb_desc
   // RESUME, and a fault is dropped so the job runs again. RESUME waits for it.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      record_go[q] = (old_state[q] == JS_RECORD) && retire_ok[tag_of(QUEUE_W'(q), old_r[q])];
+      record_go[q] = (old_state[q] == JS_RECORD) && retire_ok[tag_of(QUEUE_W'(q), oldest[q])];
       halt_go[q]   = report_go && (report_queue == QUEUE_W'(q));
-      drop_go[q]   = halt_r[q] && (old_state[q] == JS_HALT);
-      resume_go[q] = halt_r[q] && (resume_r[q] || i_resume[q]) && (old_state[q] == JS_IDLE);
+      drop_go[q]   = halted[q] && (old_state[q] == JS_HALT);
     end
   end
 
@@ -460,7 +432,7 @@ module itb_desc
       logic       is_old;
       logic       faulted;
       queue = QUEUE_W'(t >> 1);
-      is_old = (old_r[queue] == t[0]);
+      is_old = (oldest[queue] == t[0]);
       faulted = faulted_r[t] || fault_new[t];
       state_nxt[t] = state_r[t];
       handed_nxt[t] = handed_r[t] || (hand_go && (hand_tag == TAG_W'(t)));
@@ -551,7 +523,7 @@ module itb_desc
         retire_wait_r[t] <= retire_wait_nxt[t];
 
         if (fetch_go && (fetch_go_tag == TAG_W'(t))) load_started_r[t] <= 1'b0;
-        else if (load_go && (tag_of(load_go_queue, old_r[load_go_queue]) == TAG_W'(t))) begin
+        else if (load_go && (tag_of(load_go_queue, oldest[load_go_queue]) == TAG_W'(t))) begin
           load_started_r[t] <= 1'b1;
         end
 
@@ -582,13 +554,6 @@ module itb_desc
         index_r[t] <= fetch_next[queue];
       end
       if (slot_valid && (slot_tag == TAG_W'(t))) slot_r[t] <= slot;
-      if (fault_new[t]) begin
-        syn_r[t]        <= fault_new_syn[t];
-        fault_addr_r[t] <= fault_new_addr[t];
-      end else if (check_result && (read_tag == TAG_W'(t)) && !faulted_r[t]) begin
-        syn_r[t]        <= check_syn;
-        fault_addr_r[t] <= '0;
-      end
       if (check_result && (read_tag == TAG_W'(t))) begin
         waive_r[t]     <= raw_waive;
         irq_r[t]       <= raw_irq;
@@ -596,75 +561,53 @@ module itb_desc
         load_clut_r[t] <= raw_load_clut;
         load_coef_r[t] <= raw_load_coef;
         tables_r[t]    <= raw_tables;
-      end
 
-      // Table bursts already carry the job's stream ID and PROT
-      if ((load_go && (tag_of(
-              load_go_queue, old_r[load_go_queue]
-          ) == TAG_W'(t))) ||
-              ((state_r[t] == JS_LOAD) && (state_nxt[t] == JS_READY) && !load_started_r[t])) begin
-        sid_r[t]  <= i_qcfg[queue].sid;
-        prot_r[t] <= i_qcfg[queue].prot;
+        // Stream ID and PROT are latched as the job enters LOAD
+        sid_r[t]       <= i_qcfg[queue].sid;
+        prot_r[t]      <= i_qcfg[queue].prot;
       end
     end
   end
 
-  // Per-queue ring state
-  always_ff @(posedge i_clk) begin
-    for (int q = 0; q < QUEUES; q++) begin
-      if (!i_rst_n) begin
-        head_r[q] <= '0;
-        next_r[q] <= '0;
-        old_r[q] <= 1'b0;
-        halt_r[q] <= 1'b0;
-        done_r[q] <= 1'b0;
-        skip_r[q] <= 1'b0;
-        resume_r[q] <= 1'b0;
-      end else begin
-        logic [RING_LOG2_W-1:0] log2;
-        log2 = i_qcfg[q].ring_log2;
-        done_r[q] <= 1'b0;
-
-        if (fetch_go && (fetch_go_tag[TAG_W-1:1] == QUEUE_W'(q))) begin
-          next_r[q] <= ring_next(next_r[q], log2);
-        end
-
-        if (record_go[q]) begin
-          if (halt_r[q]) skip_r[q] <= 1'b1;
-          else head_r[q] <= ring_next(head_r[q], log2);
-          old_r[q]  <= !old_r[q];
-          done_r[q] <= irq_r[tag_of(QUEUE_W'(q), old_r[q])];
-        end
-
-        // HEAD stays on the failed descriptor until RESUME
-        if (halt_go[q]) begin
-          halt_r[q] <= 1'b1;
-          old_r[q]  <= !old_r[q];
-        end
-        if (drop_go[q]) old_r[q] <= !old_r[q];
-
-        if (halt_r[q] && i_resume[q]) resume_r[q] <= 1'b1;
-        if (resume_go[q]) begin
-          itb_index_t restart;
-          restart = (head_r[q] + (skip_r[q] ? 12'd2 : 12'd1)) & ring_mask(log2);
-          halt_r[q]   <= 1'b0;
-          resume_r[q] <= 1'b0;
-          skip_r[q]   <= 1'b0;
-          head_r[q]   <= restart;
-          next_r[q]   <= restart;
-        end
-      end
-    end
-  end
+  // Ring pointers
+  logic [QUEUES-1:0][RING_LOG2_W-1:0] ring_log2;
+  logic [QUEUES-1:0]                  record_irq;
+  logic [QUEUES-1:0]                  old_idle;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      o_qstat[q].head  = head_r[q] & ring_mask(i_qcfg[q].ring_log2);
-      o_qstat[q].state = halt_r[q] ? JS_HALT : old_state[q];
+      ring_log2[q]  = i_qcfg[q].ring_log2;
+      record_irq[q] = irq_r[tag_of(QUEUE_W'(q), oldest[q])];
+      old_idle[q]   = old_state[q] == JS_IDLE;
     end
   end
 
-  assign o_done = i_rst_n ? done_r : '0;
+  itb_desc_ring u_ring (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ring_log2  (ring_log2),
+      .i_fetch_go   (fetch_go),
+      .i_fetch_queue(fetch_go_tag[TAG_W-1:1]),
+      .i_record_go  (record_go),
+      .i_record_irq (record_irq),
+      .i_halt_go    (halt_go),
+      .i_drop_go    (drop_go),
+      .i_old_idle   (old_idle),
+      .i_resume     (i_resume),
+      .o_head       (head),
+      .o_next       (next),
+      .o_old        (oldest),
+      .o_halt       (halted),
+      .o_done       (o_done)
+  );
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      o_qstat[q].head  = head[q];
+      o_qstat[q].state = halted[q] ? JS_HALT : old_state[q];
+    end
+  end
+
   assign o_aborted = i_rst_n ? aborted_r : '0;
 
 `ifndef SYNTHESIS
@@ -673,9 +616,6 @@ module itb_desc
       o_job_valid && !i_job_ready |=> o_job_valid && $stable(
       o_job
   ));
-  a_fault_syndrome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fault_valid |-> o_fault.syndrome != SYN_NONE);
   a_retire_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> state_r[tag_index(
       i_retire.tag
@@ -726,9 +666,9 @@ module itb_desc
         old_state[q] == JS_IDLE |-> young_state[q] == JS_IDLE);
     a_head_is_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !halt_r[q] && (old_state[q] != JS_IDLE) |->
+        !halted[q] && (old_state[q] != JS_IDLE) |->
         index_r[tag_of(
-        QUEUE_W'(q), old_r[q]
+        QUEUE_W'(q), oldest[q]
     )] == o_qstat[q].head);
   end
 `endif

@@ -1,8 +1,9 @@
 // Descriptor validation for itb_desc. The rule checks are computed in the start
-// cycle, and the byte spans of every read plane and of both destination planes
-// are then formed through one shared multiplier, one product per cycle, so the
-// overlap flag costs no divide and one multiply per stage. The caller holds i_job
-// stable from i_start until o_done.
+// cycle, and the byte spans of both destination planes and then of every read
+// plane are formed through one span unit and one shared multiplier, one product
+// per cycle, so the overlap flag costs no divide and one multiply per stage. Each
+// read span is compared with the kept destination spans as its addresses come
+// out. The caller holds i_job stable from i_start until o_done.
 module itb_desc_check
   import itb_pkg::*;
 (
@@ -22,19 +23,18 @@ module itb_desc_check
   localparam int unsigned SURF_MASK = 2;
   localparam int unsigned SURF_DST = 3;
 
-  // Byte spans in product order, the destination planes last
+  // Byte spans in product order, the destination planes first
   localparam int unsigned SPANS = 7;
-  localparam int unsigned SPAN_SRC1 = 0;
-  localparam int unsigned SPAN_SRC1_C = 1;
-  localparam int unsigned SPAN_SRC2 = 2;
-  localparam int unsigned SPAN_SRC2_C = 3;
-  localparam int unsigned SPAN_MASK = 4;
-  localparam int unsigned SPAN_DST = 5;
-  localparam int unsigned SPAN_DST_C = 6;
-  localparam int unsigned READ_SPANS = SPAN_DST;
-  localparam int unsigned DST_SPANS = SPANS - SPAN_DST;
-  localparam int unsigned PAIRS = READ_SPANS * DST_SPANS;
+  localparam int unsigned SPAN_DST = 0;
+  localparam int unsigned SPAN_DST_C = 1;
+  localparam int unsigned SPAN_SRC1 = 2;
+  localparam int unsigned SPAN_SRC1_C = 3;
+  localparam int unsigned SPAN_SRC2 = 4;
+  localparam int unsigned SPAN_SRC2_C = 5;
+  localparam int unsigned SPAN_MASK = 6;
+  localparam int unsigned DST_SPANS = 2;
   localparam int unsigned PRODUCTS = 2 * SPANS;
+  localparam int unsigned READ_SPAN_OF[3] = '{SPAN_SRC1, SPAN_SRC2, SPAN_MASK};
   localparam int unsigned PRODUCT_IW = $clog2(PRODUCTS);
   localparam int unsigned SPAN_IW = $clog2(SPANS);
 
@@ -250,105 +250,39 @@ module itb_desc_check
     bad_mask = used[SURF_MASK] && (mask_fmt != FMT_A8) && (mask_fmt != FMT_A1);
   end
 
-  // Spans of the planes at start: rows, byte offsets, stride and base
-  logic       [SPANS-1:0]               span_active;
-  itb_coord_t [SPANS-1:0]               span_row_first;
-  itb_coord_t [SPANS-1:0]               span_row_last;
-  logic       [SPANS-1:0][XBYTES_W-1:0] span_first_bytes;
-  logic       [SPANS-1:0][XBYTES_W-1:0] span_end_bytes;
-  logic       [SPANS-1:0][STRIDE_W-1:0] span_stride;
-  itb_addr_t  [SPANS-1:0]               span_base;
+  // Spans of the planes. The caller holds i_job, so the span unit selects the
+  // fields of one product per cycle instead of keeping every span in flops.
+  logic       [SPANS-1:0] span_active;
+  itb_coord_t             dst_right_r;
+  itb_coord_t             dst_last_row_r;
+  logic       [SPANS-1:0] active_r;
 
   always_comb begin
+    span_active[SPAN_DST]   = dst_window;
+    span_active[SPAN_DST_C] = dst_window && (i_job.dst.fmt == FMT_YUV420_2P);
     for (int s = 0; s < SURF_DST; s++) begin
-      itb_coord_t             row_last;
-      logic       [COORD_W:0] right;
-      logic                   planar;
-      row_last = surf[s].y + surf[s].h - 1'b1;
-      right = {1'b0, surf[s].x} + {1'b0, surf[s].w};
-      planar = (s != SURF_MASK) && (surf[s].fmt == FMT_YUV420_2P);
-      span_active[2*s] = used[s] && (surf[s].w != '0) && (surf[s].h != '0);
-      span_row_first[2*s] = surf[s].y;
-      span_row_last[2*s] = row_last;
-      span_first_bytes[2*s] = row_bytes({1'b0, surf[s].x}, surf[s].fmt, 1'b0);
-      span_end_bytes[2*s] = row_bytes(right, surf[s].fmt, 1'b1);
-      span_stride[2*s] = surf[s].stride;
-      span_base[2*s] = surf[s].base;
+      span_active[READ_SPAN_OF[s]] = used[s] && (surf[s].w != '0) && (surf[s].h != '0);
       if (s != SURF_MASK) begin
-        span_active[2*s+1] = span_active[2*s] && planar;
-        span_row_first[2*s+1] = surf[s].y >> 1;
-        span_row_last[2*s+1] = row_last >> 1;
-        span_first_bytes[2*s+1] = chroma_bytes({1'b0, surf[s].x}, 1'b0);
-        span_end_bytes[2*s+1] = chroma_bytes(right, 1'b1);
-        span_stride[2*s+1] = surf[s].stride1;
-        span_base[2*s+1] = surf[s].base1;
+        span_active[READ_SPAN_OF[s]+1] =
+            span_active[READ_SPAN_OF[s]] && (surf[s].fmt == FMT_YUV420_2P);
       end
     end
-
-    // The destination spans cover its window only
-    span_active[SPAN_DST] = dst_window;
-    span_row_first[SPAN_DST] = i_job.dst.y;
-    span_row_last[SPAN_DST] = dst_bottom - 1'b1;
-    span_first_bytes[SPAN_DST] = row_bytes({1'b0, i_job.dst.x}, i_job.dst.fmt, 1'b0);
-    span_end_bytes[SPAN_DST] = row_bytes({1'b0, dst_right}, i_job.dst.fmt, 1'b1);
-    span_stride[SPAN_DST] = i_job.dst.stride;
-    span_base[SPAN_DST] = i_job.dst.base;
-    span_active[SPAN_DST_C] = dst_window && (i_job.dst.fmt == FMT_YUV420_2P);
-    span_row_first[SPAN_DST_C] = i_job.dst.y >> 1;
-    span_row_last[SPAN_DST_C] = (dst_bottom - 1'b1) >> 1;
-    span_first_bytes[SPAN_DST_C] = chroma_bytes({1'b0, i_job.dst.x}, 1'b0);
-    span_end_bytes[SPAN_DST_C] = chroma_bytes({1'b0, dst_right}, 1'b1);
-    span_stride[SPAN_DST_C] = i_job.dst.stride1;
-    span_base[SPAN_DST_C] = i_job.dst.base1;
   end
 
   // Control
-  logic                                       busy_r;
-  logic                                       issue_r;
-  logic       [ PRODUCT_IW-1:0]               count_r;
-  logic                                       valid_a_r;
-  logic                                       valid_b_r;
-  logic                                       valid_c_r;
-  logic                                       valid_d_r;
-  logic                                       compare_r;
-  logic                                       combine_r;
-  logic                                       done_r;
-
-  // Rule results and per-span operands
-  itb_syn_e                                   rule_syn_r;
-  logic       [      SPANS-1:0]               active_r;
-  itb_coord_t [      SPANS-1:0]               row_first_r;
-  itb_coord_t [      SPANS-1:0]               row_last_r;
-  logic       [      SPANS-1:0][XBYTES_W-1:0] first_bytes_r;
-  logic       [      SPANS-1:0][XBYTES_W-1:0] end_bytes_r;
-  logic       [      SPANS-1:0][STRIDE_W-1:0] stride_r;
-  itb_addr_t  [      SPANS-1:0]               base_r;
-
-  // Address pipeline
-  logic       [ PRODUCT_IW-1:0]               index_a_r;
-  logic       [ PRODUCT_IW-1:0]               index_b_r;
-  logic       [ PRODUCT_IW-1:0]               index_c_r;
-  logic       [ PRODUCT_IW-1:0]               index_d_r;
-  itb_coord_t                                 row_a_r;
-  logic       [   STRIDE_W-1:0]               stride_a_r;
-  logic       [   XBYTES_W-1:0]               bytes_a_r;
-  logic       [   XBYTES_W-1:0]               bytes_b_r;
-  itb_addr_t                                  base_a_r;
-  itb_addr_t                                  base_b_r;
-  itb_addr_t                                  base_c_r;
-  logic       [  PRODUCT_W-1:0]               product_b_r;
-  logic       [      SUM_W-1:0]               sum_c_r;
-  logic       [        LOW_W:0]               low_d_r;
-  logic       [SUM_W-LOW_W-1:0]               sum_high_d_r;
-  logic       [     HIGH_W-1:0]               base_high_d_r;
-  itb_addr_t  [   PRODUCTS-1:0]               addr_r;
-
-  // Compare results, two per pair of a read span and a destination span
-  logic       [    2*PAIRS-1:0]               high_less_r;
-  logic       [    2*PAIRS-1:0]               high_equal_r;
-  logic       [    2*PAIRS-1:0]               low_less_r;
-  logic       [            1:0]               overlap_r;
-  itb_syn_e                                   syndrome_r;
+  logic                      busy_r;
+  logic                      issue_r;
+  logic     [PRODUCT_IW-1:0] count_r;
+  logic                      valid_a_r;
+  logic                      valid_b_r;
+  logic                      valid_c_r;
+  logic                      valid_d_r;
+  logic                      valid_e_r;
+  logic                      valid_f_r;
+  logic                      combine_r;
+  logic                      done_r;
+  itb_syn_e                  rule_syn_r;
+  logic     [PRODUCT_IW-1:0] index_f_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -359,7 +293,8 @@ module itb_desc_check
       valid_b_r <= 1'b0;
       valid_c_r <= 1'b0;
       valid_d_r <= 1'b0;
-      compare_r <= 1'b0;
+      valid_e_r <= 1'b0;
+      valid_f_r <= 1'b0;
       combine_r <= 1'b0;
       done_r    <= 1'b0;
     end else begin
@@ -375,14 +310,15 @@ module itb_desc_check
       valid_b_r <= valid_a_r;
       valid_c_r <= valid_b_r;
       valid_d_r <= valid_c_r;
-      compare_r <= valid_d_r && (index_d_r == PRODUCT_IW'(PRODUCTS - 1));
-      combine_r <= compare_r;
+      valid_e_r <= valid_d_r;
+      valid_f_r <= valid_e_r;
+      combine_r <= valid_f_r && (index_f_r == PRODUCT_IW'(PRODUCTS - 1));
       done_r    <= combine_r;
       if (combine_r) busy_r <= 1'b0;
     end
   end
 
-  // Start: rules and span operands
+  // Start: rules and the destination window
   always_ff @(posedge i_clk) begin
     if (i_start && !busy_r) begin
       if (bad_format) rule_syn_r <= SYN_BAD_FORMAT;
@@ -397,93 +333,157 @@ module itb_desc_check
       else if (bad_mask) rule_syn_r <= SYN_BAD_MASK;
       else rule_syn_r <= SYN_NONE;
 
-      active_r      <= span_active;
-      row_first_r   <= span_row_first;
-      row_last_r    <= span_row_last;
-      first_bytes_r <= span_first_bytes;
-      end_bytes_r   <= span_end_bytes;
-      stride_r      <= span_stride;
-      base_r        <= span_base;
+      active_r       <= span_active;
+      dst_right_r    <= dst_right;
+      dst_last_row_r <= dst_bottom - 1'b1;
     end
   end
 
-  // Products: even entries are the first byte, odd entries one past the last byte
+  // Span unit: surface fields of the product, then its row and column
+  logic       [PRODUCT_IW-1:0] index_a_r;
+  itb_coord_t                  row_a_r;
+  logic       [     COORD_W:0] column_a_r;
+  itb_fmt_e                    fmt_a_r;
+  logic                        chroma_a_r;
+  logic       [  STRIDE_W-1:0] stride_a_r;
+  itb_addr_t                   base_a_r;
+
   always_ff @(posedge i_clk) begin
-    logic [SPAN_IW-1:0] span;
-    logic               last;
+    logic       [SPAN_IW-1:0] span;
+    logic                     last;
+    logic                     chroma;
+    // verilator lint_off UNUSEDSIGNAL
+    // Color, swizzle and flags of the plane play no part in its span
+    itb_surf_t                plane;
+    // verilator lint_on UNUSEDSIGNAL
+    itb_coord_t               row;
+    logic       [  COORD_W:0] column;
     span = count_r[PRODUCT_IW-1:1];
     last = count_r[0];
+    chroma = (span == SPAN_IW'(SPAN_DST_C)) || (span == SPAN_IW'(SPAN_SRC1_C)) ||
+        (span == SPAN_IW'(SPAN_SRC2_C));
+    case (span)
+      SPAN_IW'(SPAN_SRC1), SPAN_IW'(SPAN_SRC1_C): plane = i_job.src1;
+      SPAN_IW'(SPAN_SRC2), SPAN_IW'(SPAN_SRC2_C): plane = i_job.src2;
+      SPAN_IW'(SPAN_MASK): plane = i_job.mask;
+      default: plane = i_job.dst;
+    endcase
 
-    index_a_r     <= count_r;
-    row_a_r       <= last ? row_last_r[span] : row_first_r[span];
-    stride_a_r    <= stride_r[span];
-    bytes_a_r     <= last ? end_bytes_r[span] : first_bytes_r[span];
-    base_a_r      <= base_r[span];
+    // The destination spans cover its window only
+    if (span <= SPAN_IW'(SPAN_DST_C)) begin
+      row = last ? dst_last_row_r : plane.y;
+      column = last ? {1'b0, dst_right_r} : {1'b0, plane.x};
+    end else begin
+      row = last ? plane.y + plane.h - 1'b1 : plane.y;
+      column = {1'b0, plane.x} + (last ? {1'b0, plane.w} : '0);
+    end
 
-    index_b_r     <= index_a_r;
-    product_b_r   <= row_a_r * stride_a_r;
-    bytes_b_r     <= bytes_a_r;
-    base_b_r      <= base_a_r;
+    index_a_r  <= count_r;
+    row_a_r    <= chroma ? row >> 1 : row;
+    column_a_r <= column;
+    fmt_a_r    <= plane.fmt;
+    chroma_a_r <= chroma;
+    stride_a_r <= chroma ? plane.stride1 : plane.stride;
+    base_a_r   <= chroma ? plane.base1 : plane.base;
+  end
 
-    index_c_r     <= index_b_r;
-    sum_c_r       <= SUM_W'(product_b_r) + SUM_W'(bytes_b_r);
-    base_c_r      <= base_b_r;
+  // Address pipeline: even products are the first byte, odd ones one past the last
+  logic      [ PRODUCT_IW-1:0] index_b_r;
+  logic      [ PRODUCT_IW-1:0] index_c_r;
+  logic      [ PRODUCT_IW-1:0] index_d_r;
+  logic      [ PRODUCT_IW-1:0] index_e_r;
+  logic      [   XBYTES_W-1:0] bytes_b_r;
+  itb_addr_t                   base_b_r;
+  itb_addr_t                   base_c_r;
+  logic      [  PRODUCT_W-1:0] product_b_r;
+  logic      [      SUM_W-1:0] sum_c_r;
+  logic      [        LOW_W:0] low_d_r;
+  logic      [SUM_W-LOW_W-1:0] sum_high_d_r;
+  logic      [     HIGH_W-1:0] base_high_d_r;
+  itb_addr_t                   addr_e_r;
+
+  always_ff @(posedge i_clk) begin
+    logic last;
+    last = index_a_r[0];
+
+    index_b_r <= index_a_r;
+    product_b_r <= row_a_r * stride_a_r;
+    bytes_b_r <= chroma_a_r ? chroma_bytes(column_a_r, last) : row_bytes(column_a_r, fmt_a_r, last);
+    base_b_r <= base_a_r;
+
+    index_c_r <= index_b_r;
+    sum_c_r <= SUM_W'(product_b_r) + SUM_W'(bytes_b_r);
+    base_c_r <= base_b_r;
 
     // The 40-bit add is split at bit 20 over two stages
-    index_d_r     <= index_c_r;
-    low_d_r       <= (LOW_W + 1)'(base_c_r[LOW_W-1:0]) + (LOW_W + 1)'(sum_c_r[LOW_W-1:0]);
-    sum_high_d_r  <= sum_c_r[SUM_W-1:LOW_W];
+    index_d_r <= index_c_r;
+    low_d_r <= (LOW_W + 1)'(base_c_r[LOW_W-1:0]) + (LOW_W + 1)'(sum_c_r[LOW_W-1:0]);
+    sum_high_d_r <= sum_c_r[SUM_W-1:LOW_W];
     base_high_d_r <= base_c_r[ADDR_W-1:LOW_W];
 
-    if (valid_d_r) begin
-      addr_r[index_d_r] <= {
-        base_high_d_r + HIGH_W'(sum_high_d_r) + HIGH_W'(low_d_r[LOW_W]), low_d_r[LOW_W-1:0]
-      };
-    end
+    index_e_r <= index_d_r;
+    addr_e_r <= {
+      base_high_d_r + HIGH_W'(sum_high_d_r) + HIGH_W'(low_d_r[LOW_W]), low_d_r[LOW_W-1:0]
+    };
   end
 
-  // Overlap: start of a read span below the destination span's end and the reverse
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < READ_SPANS; s++) begin
-      for (int d = 0; d < DST_SPANS; d++) begin
-        int unsigned pair;
-        itb_addr_t   read_start;
-        itb_addr_t   read_end;
-        itb_addr_t   dst_start;
-        itb_addr_t   dst_end;
-        pair = 2 * (s * DST_SPANS + d);
-        read_start = addr_r[2*s];
-        read_end = addr_r[2*s+1];
-        dst_start = addr_r[2*(SPAN_DST+d)];
-        dst_end = addr_r[2*(SPAN_DST+d)+1];
+  // Overlap. The destination spans come out first and are kept, and every read
+  // span is compared with them as its two addresses pass: its start below the
+  // destination end, then the destination start below its end. The compares
+  // are split at bit 20 over two stages.
+  itb_addr_t [DST_SPANS-1:0] dst_start_r;
+  itb_addr_t [DST_SPANS-1:0] dst_end_r;
+  logic      [DST_SPANS-1:0] high_less_r;
+  logic      [DST_SPANS-1:0] high_equal_r;
+  logic      [DST_SPANS-1:0] low_less_r;
+  logic      [DST_SPANS-1:0] start_less_r;
+  logic      [    SPANS-1:0] meet_r;
+  logic      [          1:0] overlap_r;
+  itb_syn_e                  syndrome_r;
 
-        high_less_r[pair] <= read_start[ADDR_W-1:LOW_W] < dst_end[ADDR_W-1:LOW_W];
-        high_equal_r[pair] <= read_start[ADDR_W-1:LOW_W] == dst_end[ADDR_W-1:LOW_W];
-        low_less_r[pair] <= read_start[LOW_W-1:0] < dst_end[LOW_W-1:0];
-        high_less_r[pair+1] <= dst_start[ADDR_W-1:LOW_W] < read_end[ADDR_W-1:LOW_W];
-        high_equal_r[pair+1] <= dst_start[ADDR_W-1:LOW_W] == read_end[ADDR_W-1:LOW_W];
-        low_less_r[pair+1] <= dst_start[LOW_W-1:0] < read_end[LOW_W-1:0];
-      end
+  always_ff @(posedge i_clk) begin
+    logic [SPAN_IW-1:0] span_e;
+    logic [SPAN_IW-1:0] span_f;
+    span_e = index_e_r[PRODUCT_IW-1:1];
+    span_f = index_f_r[PRODUCT_IW-1:1];
+
+    if (valid_e_r && (span_e < SPAN_IW'(DST_SPANS))) begin
+      if (index_e_r[0]) dst_end_r[span_e[0]] <= addr_e_r;
+      else dst_start_r[span_e[0]] <= addr_e_r;
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (combine_r) begin
-      logic [2*PAIRS-1:0] less;
-      logic [READ_SPANS-1:0] meet;
+    index_f_r <= index_e_r;
+    for (int d = 0; d < DST_SPANS; d++) begin
+      itb_addr_t left;
+      itb_addr_t right;
+      left  = index_e_r[0] ? dst_start_r[d] : addr_e_r;
+      right = index_e_r[0] ? addr_e_r : dst_end_r[d];
+      high_less_r[d]  <= left[ADDR_W-1:LOW_W] < right[ADDR_W-1:LOW_W];
+      high_equal_r[d] <= left[ADDR_W-1:LOW_W] == right[ADDR_W-1:LOW_W];
+      low_less_r[d]   <= left[LOW_W-1:0] < right[LOW_W-1:0];
+    end
+
+    if (i_start && !busy_r) meet_r <= '0;
+    if (valid_f_r && (span_f >= SPAN_IW'(DST_SPANS))) begin
+      logic [DST_SPANS-1:0] less;
       less = high_less_r | (high_equal_r & low_less_r);
-      meet = '0;
-      for (int s = 0; s < READ_SPANS; s++) begin
+      if (!index_f_r[0]) begin
+        start_less_r <= less;
+      end else begin
         for (int d = 0; d < DST_SPANS; d++) begin
-          int unsigned pair;
-          pair = 2 * (s * DST_SPANS + d);
-          if (active_r[s] && active_r[SPAN_DST+d] && less[pair] && less[pair+1]) meet[s] = 1'b1;
+          if (active_r[span_f] && active_r[d] && start_less_r[d] && less[d]) meet_r[span_f] <= 1'b1;
         end
       end
+    end
+  end
 
-      // A mask meeting the destination is a geometry fault, a source only flags the job
-      overlap_r <= {meet[SPAN_SRC2] || meet[SPAN_SRC2_C], meet[SPAN_SRC1] || meet[SPAN_SRC1_C]};
-      if (meet[SPAN_MASK] && ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
+  // A mask meeting the destination is a geometry fault, a source only flags the job
+  always_ff @(posedge i_clk) begin
+    if (combine_r) begin
+      overlap_r <= {
+        meet_r[SPAN_SRC2] || meet_r[SPAN_SRC2_C], meet_r[SPAN_SRC1] || meet_r[SPAN_SRC1_C]
+      };
+      if (meet_r[SPAN_MASK] && ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
         syndrome_r <= SYN_BAD_GEOMETRY;
       end else begin
         syndrome_r <= rule_syn_r;

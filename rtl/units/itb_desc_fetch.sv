@@ -15,9 +15,10 @@ module itb_desc_fetch
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the ring base, class, stream ID and PROT of each queue are used here
+    // Only the ring base, stream ID and PROT of each queue are used here
     input  itb_qcfg_t  [    QUEUES-1:0] i_qcfg,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic       [    QUEUES-1:0] i_rt,
     input  logic       [    QUEUES-1:0] i_pending,
     input  logic       [    QUEUES-1:0] i_parity,
     input  itb_index_t [    QUEUES-1:0] i_next,
@@ -107,7 +108,7 @@ module itb_desc_fetch
   logic                           table_start;
 
   always_comb begin
-    for (int q = 0; q < QUEUES; q++) pending_rt[q] = i_pending[q] && i_qcfg[q].rt;
+    for (int q = 0; q < QUEUES; q++) pending_rt[q] = i_pending[q] && i_rt[q];
   end
 
   assign pick = pick_rr((pending_rt != '0) ? pending_rt : i_pending, pointer_r);
