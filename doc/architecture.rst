@@ -156,7 +156,9 @@ The last COEF burst is one beat long. Returning beats carry their queue and
 word offset in the fetch's FIFO of outstanding bursts and are written
 straight into the store, where they always win the port. A read error ends
 the job as a read fault with the burst's address, and the job leaves LOAD
-for HALT only after every burst of its load has returned.
+for HALT only after every burst of its load has returned. A fault or an abort
+stops the load at the next burst boundary. A burst already offered to the
+fetch is still issued, because the fetch may have committed to it.
 
 The server gives the five clients one copy each in flight. Copies are
 interleaved one word per cycle, round robin over the busy clients, and each

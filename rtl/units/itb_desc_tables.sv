@@ -116,6 +116,7 @@ module itb_desc_tables
   itb_addr_t                addr_r;
   logic                     tinval_r;
   itb_queue_t               tinval_queue_r;
+  logic                     hold_r;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) request_rt[q] = i_load_request[q] && i_rt[q];
@@ -125,17 +126,22 @@ module itb_desc_tables
   assign load_go = !active_r && load_pick[QUEUE_W];
   assign issue = o_tload_valid && i_tload_ready;
 
+  // A fault stops the load at the next burst boundary. A burst already offered
+  // stays offered until it is taken, because the fetch may have committed to it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r  <= 1'b0;
       pointer_r <= '0;
       tinval_r  <= 1'b0;
+      hold_r    <= 1'b0;
     end else begin
       tinval_r <= load_go;
+      hold_r   <= o_tload_valid && !i_tload_ready;
       if (load_go) begin
         active_r  <= 1'b1;
         pointer_r <= load_pick[QUEUE_W-1:0] + 1'b1;
-      end else if (active_r && (i_load_stop[queue_r] || (issue && (burst_r == burst_last_r)))) begin
+      end else if (active_r && ((i_load_stop[queue_r] && !o_tload_valid) ||
+                                (issue && (burst_r == burst_last_r)))) begin
         active_r <= 1'b0;
       end
     end
@@ -162,7 +168,7 @@ module itb_desc_tables
   assign o_load_start = load_go;
   assign o_load_start_queue = load_pick[QUEUE_W-1:0];
 
-  assign o_tload_valid = i_rst_n && active_r && !i_load_stop[queue_r];
+  assign o_tload_valid = i_rst_n && active_r && (hold_r || !i_load_stop[queue_r]);
   assign o_tload.queue = queue_r;
   assign o_tload.addr = addr_r;
   assign o_tload.len = (burst_r == BURST_LAST) ? 2'd0 : 2'(BURST_BEATS - 1);
