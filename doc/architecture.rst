@@ -70,10 +70,10 @@ Jobs and the job tag
 ====================
 
 itb_desc owns the lifecycle of every queue. It fetches the descriptor at HEAD,
-validates it without touching any surface, waits for the fence, loads the
-tables the job asks for into that queue's slot of the table store and latches
-the queue's stream ID and AxPROT. Only then is the job handed to the walker as
-one ``itb_job_t``. A real-time queue's fetches go ahead of best-effort ones,
+validates it without touching any surface, latches the queue's stream ID and
+AxPROT as the job enters LOAD, waits for the fence and loads the tables the job
+asks for into that queue's slot of the table store. Only then is the job
+handed to the walker as one ``itb_job_t``. A real-time queue's fetches go ahead of best-effort ones,
 and the next descriptor of a queue is fetched and validated while its current
 job runs.
 
