@@ -616,6 +616,13 @@ job from DRAIN to RECORD, and on the record's response itb_wdma retires the
 job to itb_desc, which advances HEAD and raises DONE. An aborted job retires without a record once its responses
 are drained.
 
+Bursts are dropped on a registered copy of ``o_aborted``, which keeps the level
+off the AW and tracker logic at 600 MHz. A burst that reaches AW in the cycle
+the abort rises is therefore still written, as any burst issued before the
+abort would be. The choice between the record and a drop uses the level
+directly, because a record started a cycle after itb_desc raised the abort
+would complete a job that itb_desc has already failed.
+
 Internal commands
 =================
 

@@ -103,6 +103,8 @@ module itb_wdma
   slot_t                            fill_slot;
 
   // Completion record
+  logic                             rec_pending;
+  logic                             rec_turn;
   logic                             rec_valid;
   logic                             rec_ready;
   itb_tag_t                         rec_tag;
@@ -169,7 +171,10 @@ module itb_wdma
   logic                             bytes_record_r;
   logic        [       BYTES_W-1:0] bytes_count_r;
   logic        [          TAGS-1:0] failed_r;
+  logic        [          TAGS-1:0] aborted_r;
+  logic        [          TAGS-1:0] retiring;
   logic        [          TAGS-1:0] stopped;
+  logic        [          TAGS-1:0] dropping;
   logic                             retire_valid_r;
   itb_retire_t                      retire_r;
   logic                             err_valid_r;
@@ -184,7 +189,23 @@ module itb_wdma
 
   // A job stops at its own first write error without waiting for the abort to
   // come back, because its completion record could otherwise slip out first.
-  assign stopped = i_aborted | failed_r;
+  assign stopped  = i_aborted | failed_r;
+
+  // Bursts are dropped on a registered copy of the abort, which keeps the input
+  // off the AW and tracker paths. A burst that slips through in that cycle is
+  // written like any burst issued before the abort. The copy clears with our own
+  // retirement, as the abort input does a cycle later.
+  assign dropping = aborted_r | failed_r;
+
+  always_comb begin
+    retiring = '0;
+    if (retire_valid_r) retiring[tag_index(retire_r.tag)] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) aborted_r <= '0;
+    else aborted_r <= i_aborted & ~retiring;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,17 +217,21 @@ module itb_wdma
   end
 
   // Input. A record takes the buffer's write port only between bursts, and the
-  // packer sees ready low for that cycle.
+  // packer sees ready low for that cycle. The turn is given to any selected
+  // job, and the abort only decides whether the slot is committed, which keeps
+  // the abort input off the ready output and the wide write muxes. A dropped
+  // job's record lands in the free slot and is never read.
   assign fill_slot    = fill_ptr_r[SLOT_W-1:0];
   assign slot_free    = (fill_ptr_r - w_ptr_r) != slot_ptr_t'(SLOTS);
-  assign inject       = rec_valid && slot_free && (fill_beat_r == '0);
+  assign rec_turn     = rec_pending && slot_free && (fill_beat_r == '0);
+  assign inject       = rec_turn && rec_valid;
   assign rec_ready    = inject;
-  assign o_beat_ready = i_rst_n && slot_free && !(rec_valid && (fill_beat_r == '0));
+  assign o_beat_ready = i_rst_n && slot_free && !(rec_pending && (fill_beat_r == '0));
   assign beat_fire    = i_beat_valid && o_beat_ready;
   assign data_fire    = beat_fire && !i_beat.eoj && !i_beat.fence;
   assign eoj_fire     = beat_fire && i_beat.eoj;
   assign fence_fire   = beat_fire && i_beat.fence;
-  assign burst_drop   = ((fill_beat_r != '0) && fill_drop_r) || stopped[tag_index(i_beat.tag)];
+  assign burst_drop   = ((fill_beat_r != '0) && fill_drop_r) || dropping[tag_index(i_beat.tag)];
   assign commit       = data_fire && i_beat.last && !burst_drop;
 
   always_ff @(posedge i_clk) begin
@@ -225,7 +250,7 @@ module itb_wdma
 
   // Slot fields are written while the slot fills, before it is committed
   always_ff @(posedge i_clk) begin
-    if (inject) begin
+    if (rec_turn) begin
       slot_addr_r[fill_slot] <= rec_addr;
       slot_tag_r[fill_slot]  <= rec_tag;
       slot_sid_r[fill_slot]  <= rec_sid;
@@ -251,9 +276,9 @@ module itb_wdma
   end
 
   // Write buffer
-  assign buf_wen   = data_fire || inject;
-  assign buf_waddr = {fill_slot, inject ? beat_idx_t'(0) : fill_beat_r};
-  assign buf_wdata = inject ? {{BEAT_BYTES{1'b1}}, rec_data} : {i_beat.strb, i_beat.data};
+  assign buf_wen   = data_fire || rec_turn;
+  assign buf_waddr = {fill_slot, rec_turn ? beat_idx_t'(0) : fill_beat_r};
+  assign buf_wdata = rec_turn ? {{BEAT_BYTES{1'b1}}, rec_data} : {i_beat.strb, i_beat.data};
 
   itb_ram_1r1w #(
       .DEPTH(BUF_DEPTH),
@@ -271,7 +296,9 @@ module itb_wdma
   // AW. Bursts of a job aborted after they were buffered are skipped here.
   assign aw_slot = aw_ptr_r[SLOT_W-1:0];
   assign aw_pending = aw_ptr_r != fill_ptr_r;
-  assign aw_skip = aw_pending && !slot_record_r[aw_slot] && stopped[tag_index(slot_tag_r[aw_slot])];
+  assign aw_skip = aw_pending && !slot_record_r[aw_slot] && dropping[tag_index(
+      slot_tag_r[aw_slot]
+  )];
   assign aw_fire = aw_valid_r && i_wr_awready;
   assign aw_load = aw_pending && !aw_skip && (!aw_valid_r || i_wr_awready) && track_ready;
 
@@ -510,6 +537,7 @@ module itb_wdma
       .i_bytes        (bytes_count_r),
       .i_retired_valid(resp_valid && resp_record),
       .i_retired_tag  (resp_tag),
+      .o_sel_valid    (rec_pending),
       .o_rec_valid    (rec_valid),
       .i_rec_ready    (rec_ready),
       .o_rec_tag      (rec_tag),
@@ -590,6 +618,8 @@ module itb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid |-> bursts_r[tag_index(
       o_retire.tag
   )] == '0);
+  a_record_turn_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_turn |-> !beat_fire);
   a_eoj_between_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eoj_fire |-> fill_beat_r == '0);
   a_beat_aligned :

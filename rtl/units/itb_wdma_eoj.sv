@@ -25,6 +25,7 @@ module itb_wdma_eoj
     input  logic       [       BYTES_W-1:0] i_bytes,
     input  logic                            i_retired_valid,
     input  itb_tag_t                        i_retired_tag,
+    output logic                            o_sel_valid,
     output logic                            o_rec_valid,
     input  logic                            i_rec_ready,
     output itb_tag_t                        o_rec_tag,
@@ -99,6 +100,7 @@ module itb_wdma_eoj
 
   // Selected slot
   assign aborted      = i_aborted[tag_index(sel_tag_r)];
+  assign o_sel_valid  = sel_valid_r;
   assign o_rec_valid  = sel_valid_r && !aborted;
   assign o_drop_valid = sel_valid_r && aborted;
   assign o_drop_tag   = sel_tag_r;

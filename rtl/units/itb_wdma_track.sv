@@ -52,6 +52,11 @@ module itb_wdma_track
   itb_queue_t              pop_queue;
   payload_t                push_payload;
   payload_t                pop_payload;
+  logic       [QUEUES-1:0] push_here;
+  logic       [QUEUES-1:0] pop_here;
+  logic       [QUEUES-1:0] drained;
+  logic       [QUEUES-1:0] fresh;
+  entry_t     [QUEUES-1:0] popped;
   logic                    link;
 
   logic                    resp_valid_r;
@@ -65,9 +70,19 @@ module itb_wdma_track
   assign push_entry = free_list_r[free_rd_r[ENTRY_W-1:0]];
   assign pop_entry = head_r[pop_queue];
 
-  // A push onto a list that is empty after this cycle's pop becomes its head
-  assign link = (count_r[i_push_tag.queue]
-      - count_t'(pop && (pop_queue == i_push_tag.queue))) != '0;
+  // A push onto a list that is empty after this cycle's pop becomes its head.
+  // The test is made per queue, so the push itself only enables the head load.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      push_here[q] = push && (i_push_tag.queue == itb_queue_t'(q));
+      pop_here[q]  = pop && (pop_queue == itb_queue_t'(q));
+      drained[q]   = (count_r[q] == '0) || ((count_r[q] == count_t'(1)) && pop_here[q]);
+      fresh[q]     = push_here[q] && drained[q];
+      popped[q]    = pop_here[q] ? next_r[head_r[q]] : head_r[q];
+    end
+  end
+
+  assign link = !drained[i_push_tag.queue];
 
   // Free ring
   always_ff @(posedge i_clk) begin
@@ -94,14 +109,11 @@ module itb_wdma_track
       count_r <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
-        logic push_here;
-        logic pop_here;
-        push_here = push && (i_push_tag.queue == itb_queue_t'(q));
-        pop_here  = pop && (pop_queue == itb_queue_t'(q));
-        if (pop_here) head_r[q] <= next_r[head_r[q]];
-        if (push_here && !link) head_r[q] <= push_entry;
-        if (push_here) tail_r[q] <= push_entry;
-        count_r[q] <= count_r[q] + count_t'(push_here) - count_t'(pop_here);
+        // AND-OR rather than a mux: synthesis would otherwise share one 32-way read
+        // between the free ring and the links, with the late push on its select.
+        head_r[q] <= ({ENTRY_W{fresh[q]}} & push_entry) | ({ENTRY_W{!fresh[q]}} & popped[q]);
+        if (push_here[q]) tail_r[q] <= push_entry;
+        count_r[q] <= count_r[q] + count_t'(push_here[q]) - count_t'(pop_here[q]);
       end
     end
   end
