@@ -98,10 +98,9 @@ out of the descriptor store either for the check or for the job handed to the
 walker, itb_desc_check validates a slot, itb_desc_tables loads and serves the
 table store, itb_desc_fault takes the first fault of every job and sends the
 fault report, and itb_desc_ring holds HEAD, the next index to fetch and which
-tag holds the older job of each queue. Fetch requests, load requests, the
-class bits and the returning read beats are registered on entry, so the queue
-configuration and the AXI inputs never reach a start decision in the same
-cycle. This costs one cycle per fetch and per load.
+tag holds the older job of each queue. Fetch requests, load requests and the
+class bits are registered, so the queue configuration never reaches a start
+decision in the same cycle. This costs one cycle per fetch and per load.
 
 The check computes every rule in the cycle it starts. The overlap flag needs
 the first and last byte of every plane, and these come out one product per

@@ -103,20 +103,6 @@ module itb_desc
     end
   end
 
-  // Read beats are registered on entry, because the store macros need more hold
-  // time than an input leaves and the fault decision should start from a flop
-  logic       dbeat_valid_r;
-  itb_dbeat_t dbeat_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) dbeat_valid_r <= 1'b0;
-    else dbeat_valid_r <= i_dbeat_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_dbeat_valid) dbeat_r <= i_dbeat;
-  end
-
   // Descriptor fetch
   logic       [  QUEUES-1:0] fetch_pending;
   logic       [  QUEUES-1:0] fetch_parity;
@@ -194,9 +180,9 @@ module itb_desc
       .i_tload_burst(tload_burst),
       .i_tload_rt   (tload_rt),
       .i_tload_tag  (tag_of(tload_queue, oldest[tload_queue])),
-      .i_dbeat_valid(dbeat_valid_r),
-      .i_dbeat_resp (dbeat_r.resp),
-      .i_dbeat_last (dbeat_r.last),
+      .i_dbeat_valid(i_dbeat_valid),
+      .i_dbeat_resp (i_dbeat.resp),
+      .i_dbeat_last (i_dbeat.last),
       .o_beat_tag   (beat_tag),
       .o_beat_pos   (beat_pos),
       .o_beat_table (beat_table),
@@ -263,11 +249,11 @@ module itb_desc
       .o_tload           (tload),
       .o_tload_burst     (tload_burst),
       .o_tload_rt        (tload_rt),
-      .i_tdata_valid     (dbeat_valid_r && beat_table),
+      .i_tdata_valid     (i_dbeat_valid && beat_table),
       .i_tdata_queue     (beat_tag[TAG_W-1:1]),
       .i_tdata_offset    (beat_offset),
-      .i_tdata           (dbeat_r.data),
-      .i_tdata_last      (dbeat_r.last),
+      .i_tdata           (i_dbeat.data),
+      .i_tdata_last      (i_dbeat.last),
       .i_treq_valid      (i_treq_valid),
       .o_treq_ready      (o_treq_ready),
       .i_treq            (i_treq),
@@ -296,7 +282,7 @@ module itb_desc
   logic       [SLOT_W-1:0] raw_tables;
   logic                    job_accept;
 
-  assign store_we = dbeat_valid_r && !beat_table;
+  assign store_we = i_dbeat_valid && !beat_table;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
@@ -322,7 +308,7 @@ module itb_desc
       .i_beat_we      (store_we),
       .i_beat_tag     (beat_tag),
       .i_beat_pos     (beat_pos),
-      .i_beat_data    (dbeat_r.data),
+      .i_beat_data    (i_dbeat.data),
       .i_hand_request (hand_request),
       .i_hand_parity  (hand_parity),
       .i_hand_rt      (hand_rt),
