@@ -558,6 +558,20 @@ reciprocal multiply for straight output, each multiply followed by its divide
 in the next stage. A beat is popped from every enabled input together and only
 against a credit for the 16-entry output FIFO, so the pipeline never stalls.
 
+The pipeline is split into three submodules along its stages, so that each
+one stays below the size the flow places and routes as a block. itb_comp
+itself keeps the command queue, the beat issue, the control pipeline and the
+output FIFO, and hands every submodule the control fields of the stage that
+uses them.
+
+=================  =======  ====================================================
+Submodule          Stages   Contents
+=================  =======  ====================================================
+itb_comp_alpha     0 to 6   Operands, premultiply, ROP3, global and mask alpha
+itb_comp_blend     7 to 10  Porter-Duff factors, weighted operands, rounded sum
+itb_comp_recip     11, 12   Reciprocal lookup and multiply for straight output
+=================  =======  ====================================================
+
 The chained 8-bit roundings of the slides' formulation fall up to 4 LSB below
 the exact result, so we carry every component with 8 fraction bits (16 bits,
 0xFF00 for 1.0) from the premultiply to the Porter-Duff sum and round only

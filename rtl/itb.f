@@ -3,6 +3,9 @@ rtl/common/itb_fifo.sv
 rtl/common/itb_skid.sv
 rtl/common/itb_ram_1p.sv
 rtl/common/itb_ram_1r1w.sv
+rtl/units/itb_comp_alpha.sv
+rtl/units/itb_comp_blend.sv
+rtl/units/itb_comp_recip.sv
 rtl/units/itb_comp.sv
 rtl/units/itb_desc.sv
 rtl/units/itb_desc_check.sv

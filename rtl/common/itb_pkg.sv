@@ -518,6 +518,31 @@ package itb_pkg;
     logic [TILEDIM_W-1:0] h;
   } itb_compcmd_t;
 
+  // Compositor operands: four lanes of four channels, alpha in channel 3. Wide
+  // components carry 8 fraction bits, so 1.0 is 0xFF00.
+  localparam int unsigned COMP_LANES = 4;
+  localparam int unsigned COMP_CHANS = 4;
+  localparam int unsigned COMP_ALPHA = 3;
+  localparam int unsigned COMP_FRAC_W = CHAN_W;
+  localparam int unsigned COMP_WIDE_W = CHAN_W + COMP_FRAC_W;
+  localparam int unsigned COMP_DIV_IN_W = COMP_WIDE_W + CHAN_W;
+  localparam logic [COMP_WIDE_W-1:0] COMP_WIDE_ONE = {8'hFF, COMP_FRAC_W'(0)};
+
+  typedef logic [CHAN_W-1:0] itb_chan_t;
+  typedef logic [COMP_WIDE_W-1:0] itb_comp_wide_t;
+  typedef itb_chan_t [COMP_CHANS-1:0] itb_comp_px_t;
+  typedef itb_comp_wide_t [COMP_CHANS-1:0] itb_comp_wide_px_t;
+  typedef itb_comp_px_t [COMP_LANES-1:0] itb_comp_beat_t;
+  typedef itb_comp_wide_px_t [COMP_LANES-1:0] itb_comp_wide_beat_t;
+
+  // The compositor 1/255 estimate on inputs below 2**24
+  function automatic itb_comp_wide_t itb_comp_div255(logic [COMP_DIV_IN_W-1:0] value);
+    logic [COMP_DIV_IN_W+CHAN_W:0] sum;
+    sum = {1'b0, value, CHAN_W'(0)} + (COMP_DIV_IN_W + CHAN_W + 1)'(value) +
+        (COMP_DIV_IN_W + CHAN_W + 1)'(256);
+    return COMP_WIDE_W'(sum >> (2 * CHAN_W));
+  endfunction
+
   // Packer tile command. A fence marker carries no pixels and leaves the packer
   // as one beat with no strobes, like an end-of-job marker. Tiles of YUV422 and
   // YUV420_2P destinations start and end on even x (and even y for YUV420_2P).
