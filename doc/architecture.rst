@@ -564,13 +564,22 @@ itself keeps the command queue, the beat issue, the control pipeline and the
 output FIFO, and hands every submodule the control fields of the stage that
 uses them.
 
-=================  =======  ====================================================
-Submodule          Stages   Contents
-=================  =======  ====================================================
-itb_comp_alpha     0 to 6   Operands, premultiply, ROP3, global and mask alpha
-itb_comp_blend     7 to 10  Porter-Duff factors, weighted operands, rounded sum
-itb_comp_recip     11, 12   Reciprocal lookup and multiply for straight output
-=================  =======  ====================================================
+=================  =======  ====================================================  =======  ==========
+Submodule          Stages   Contents                                              Cells    Setup (ps)
+=================  =======  ====================================================  =======  ==========
+itb_comp_alpha     0 to 6   Operands, premultiply, ROP3, global and mask alpha    38,482   +350
+itb_comp_blend     7 to 10  Porter-Duff factors, weighted operands, rounded sum   50,755   +74
+itb_comp_recip     11, 12   Reciprocal lookup and multiply for straight output    17,209   +423
+=================  =======  ====================================================  =======  ==========
+
+The cell counts come from ``make synth UNIT=itb_comp``. The setup slack is
+that of the worst path ending in each submodule, at the slow corner before
+placement, and the blend's +74 ps is also the worst of the unit in
+``make sta``. The whole unit is 122,426 cells, of which the two FIFOs take
+13,256 and the issue and control logic 2,724. Multipliers dominate every
+submodule. Their widths are the ones the arithmetic needs (16x16 for the
+factors, 16x8 for global and mask alpha, 8x24 for the reciprocal), and we
+found no narrower width that keeps every result.
 
 The chained 8-bit roundings of the slides' formulation fall up to 4 LSB below
 the exact result, so we carry every component with 8 fraction bits (16 bits,
