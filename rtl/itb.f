@@ -39,6 +39,10 @@ rtl/units/itb_unpack_join.sv
 rtl/units/itb_unpack_mask.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_walk.sv
+rtl/units/itb_walk_ctx.sv
+rtl/units/itb_walk_front.sv
+rtl/units/itb_walk_fetch.sv
+rtl/units/itb_walk_charge.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk_intake.sv
 rtl/units/itb_walk_map.sv

@@ -705,6 +705,110 @@ package itb_pkg;
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_FAULT = 1;
 
+  // Walker internals
+  localparam int unsigned WALK_GRID_W = 9;
+  localparam int unsigned WALK_TW_LOG2_W = 4;
+  localparam int unsigned WALK_TH_W = 6;
+  localparam int unsigned WALK_SKIP_W = COORD_W + 3;
+  localparam int unsigned WALK_DELTA_W = COORD_W + 1 + STRIDE_W;
+  localparam int unsigned WALK_CHARGE_W = TILE_BYTES_W + 1;
+  localparam int unsigned WALK_INDEX_W = COORD_W + STEP_W - FRAC_W + 2;
+
+  // Walk constants of a job, worked out at intake
+  typedef struct packed {
+    itb_rect_t                 win;
+    logic                      slice;
+    logic                      paired;
+    logic                      down;
+    logic                      use1;
+    logic                      use2;
+    logic                      usem;
+    logic [WALK_TW_LOG2_W-1:0] tw_log2;
+    logic [WALK_TH_W-1:0]      th;
+    logic [WALK_GRID_W-1:0]    grid;
+    logic                      serial;
+    logic                      rev_x;
+    logic                      rev_y;
+    itb_coord_t                wprime;
+    itb_coord_t                hprime;
+  } itb_walk_info_t;
+
+  // Tile plan: unit commands, row templates and each stream's first row
+  typedef struct packed {
+    logic                             eoj;
+    itb_queue_t                       owner;
+    logic                             slice;
+    logic [WALK_CHARGE_W-1:0]         bytes;
+    logic [1:0]                       sc_en;
+    itb_sccmd_t [1:0]                 sccmd;
+    itb_rotcmd_t [1:0]                rotcmd;
+    itb_compcmd_t                     comp;
+    itb_packcmd_t                     pack;
+    logic [PIPES-1:0]                 row_en;
+    itb_uprow_t [PIPES-1:0]           uprow;
+    itb_rdseg_t [PIPES-1:0]           rdseg;
+    logic [PIPES-1:0][STRIDE_W-1:0]   stride;
+    logic [PIPES-1:0]                 down;
+    logic [PIPES-1:0][TILEDIM_W-1:0]  rows;
+    logic [PIPES-1:0][TILEDIM_W-1:0]  hold;
+    logic [PIPES-1:0][TILEDIM_W-1:0]  adv;
+    logic [PIPES-1:0][WALK_SKIP_W-1:0] skip;
+    logic [PIPES-1:0][ROWPX_W-1:0]    first_px;
+    logic [PIPES-1:0][ROWPX_W-1:0]    row_px;
+    itb_coord_t [PIPES-1:0]           wrap_px;
+    logic [PIPES-1:0][ROWBYTES_W-1:0] full_bytes;
+    logic [PIPES-1:0][ROWBYTES_W-1:0] tail_bytes;
+    logic [PIPES-1:0][2:0]            left_bitoff;
+    logic [PIPES-1:0]                 left_odd;
+    logic [PIPES-1:0]                 wrap;
+    itb_coord_t [PIPES-1:0]           to_wrap;
+    itb_coord_t [PIPES-1:0]           wrap_rows;
+    logic [PIPES-1:0][WALK_DELTA_W-1:0] wrap_delta;
+    itb_coord_t [PIPES-1:0]           y;
+    logic [PIPES-1:0]                 c_en;
+    itb_addr_t [PIPES-1:0]            c_addr;
+    itb_coord_t [PIPES-1:0]           c_top;
+    itb_coord_t [PIPES-1:0]           c_bottom;
+    logic [PIPES-1:0][STRIDE_W-1:0]   c_stride;
+    logic [PIPES-1:0][ROWPX_W-1:0]    full_pairs;
+    logic [PIPES-1:0]                 full_pair_rep;
+    logic [PIPES-1:0][ROWPX_W-1:0]    tail_pairs;
+    logic [PIPES-1:0]                 tail_pair_rep;
+  } itb_walk_plan_t;
+
+  // Stream fields carried down the walker's mapping pipe
+  typedef struct packed {
+    logic [1:0]          slot;
+    logic                entry;
+    logic                poly_h;
+    logic                poly_v;
+    itb_coord_t          rect_x;
+    itb_coord_t          rect_y;
+    itb_coord_t          rect_w;
+    itb_coord_t          rect_h;
+    itb_addr_t           base;
+    logic [STRIDE_W-1:0] stride;
+    itb_fmt_e            fmt;
+    logic                down;
+    logic                repeat_en;
+    itb_addr_t           base1;
+    logic [STRIDE_W-1:0] stride1;
+  } itb_walk_carry_t;
+
+  // Source span of one axis in the walker's mapping pipe
+  typedef struct packed {
+    logic signed [WALK_INDEX_W-1:0] first;
+    logic [FRAC_W-1:0]              phase;
+    logic [TILEDIM_W-1:0]           count;
+    itb_coord_t                     first_c;
+    itb_coord_t                     end_c;
+    logic [TILEDIM_W-1:0]           lead;
+    logic [TILEDIM_W-1:0]           fetched;
+    logic [TILEDIM_W-1:0]           rep_lo;
+    logic [TILEDIM_W-1:0]           rep_hi;
+    logic [TILEDIM_W-1:0]           tail;
+  } itb_walk_axis_t;
+
   // Tag helpers
   function automatic logic [TAG_W-1:0] tag_index(itb_tag_t tag);
     return {tag.queue, tag.parity};

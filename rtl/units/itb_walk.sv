@@ -1,8 +1,9 @@
-// Tile walker. We keep one walk context per queue and cut that queue's job
-// into its next slice tile or rotation tile whenever the scheduler grants it.
-// The front end finds the tile's destination rectangle and its intermediate
-// tile, itb_walk_plan builds the unit commands, itb_walk_map maps each stream
-// back into its source, and itb_walk_emit sends everything out in dispatch order.
+// Tile walker. We keep one walk context per queue (itb_walk_ctx) and cut that
+// queue's job into its next slice tile or rotation tile whenever the scheduler
+// grants it. itb_walk_front finds the tile's destination rectangle and its
+// intermediate tile, itb_walk_plan builds the unit commands, itb_walk_map maps
+// each stream back into its source, and itb_walk_emit sends everything out in
+// dispatch order.
 // A serialized job sends a fence marker after each tile and waits for itb_wdma
 // to report that marker before its next tile reads anything.
 module itb_walk
@@ -55,66 +56,17 @@ module itb_walk
     output itb_packcmd_t       o_packcmd
 );
 
-  localparam int unsigned JOB_W = $bits(itb_job_t);
-  localparam int unsigned GRID_W = 9;
-  localparam int unsigned TW_LOG2_W = 4;
-  localparam int unsigned TH_W = 6;
-  localparam int unsigned SPAN_W = COORD_W + 1;
-  localparam int unsigned PACKOFF_W = COORD_W + STRIDE_W + 1;
-  localparam int unsigned ADDR_LO_W = 24;
-  localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
-  localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
-  localparam int unsigned INFLIGHT_MAX = 2;
-  localparam int unsigned SKIP_W = COORD_W + 3;
-  localparam int unsigned DELTA_W = COORD_W + 1 + STRIDE_W;
-
-  // Job constants worked out at intake
-  typedef struct packed {
-    itb_rect_t            win;
-    logic                 slice;
-    logic                 paired;
-    logic                 down;
-    logic                 use1;
-    logic                 use2;
-    logic                 usem;
-    logic [TW_LOG2_W-1:0] tw_log2;
-    logic [TH_W-1:0]      th;
-    logic [GRID_W-1:0]    grid;
-    logic                 serial;
-    logic                 rev_x;
-    logic                 rev_y;
-    itb_coord_t           wprime;
-    itb_coord_t           hprime;
-  } walk_info_t;
-
-  localparam int unsigned INFO_W = $bits(walk_info_t);
-
-  typedef enum logic [3:0] {
-    FE_IDLE,
-    FE_RAM,
-    FE_EDGE,
-    FE_GRID,
-    FE_CLIP,
-    FE_MAP,
-    FE_FEED0,
-    FE_FEED1,
-    FE_FEED2
-  } front_state_e;
-
-  // ---------------------------------------------------------------------------
   // Job intake
-  // ---------------------------------------------------------------------------
-
-  logic       job_fire;
-  logic       info_wen;
-  itb_tag_t   in_tag;
-  walk_info_t win_info;
-  logic       win_empty;
+  logic           job_fire;
+  logic           info_wen;
+  itb_tag_t       in_tag;
+  itb_walk_info_t win_info;
+  logic           win_empty;
 
   itb_walk_intake #(
-      .GRID_W   (GRID_W),
-      .TW_LOG2_W(TW_LOG2_W),
-      .TH_W     (TH_W)
+      .GRID_W   (WALK_GRID_W),
+      .TW_LOG2_W(WALK_TW_LOG2_W),
+      .TH_W     (WALK_TH_W)
   ) u_intake (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -142,354 +94,174 @@ module itb_walk
       .o_hprime    (win_info.hprime)
   );
 
-  // ---------------------------------------------------------------------------
-  // Context RAMs and per-queue progress
-  // ---------------------------------------------------------------------------
-
-  logic       ram_ren;
-  itb_queue_t ram_raddr;
+  // Walk contexts
+  logic           act;
+  logic           grant_ok;
+  itb_coord_t     grant_pos_x;
+  itb_coord_t     grant_pos_y;
+  logic           grant_rev_x;
+  logic           grant_rev_y;
+  logic           grant_toggle;
+  logic           grant_eoj;
+  logic           grant_fence;
   // verilator lint_off UNUSEDSIGNAL
   // The context keeps the whole job, including fields the walker never reads.
-  itb_job_t   job_rd;
+  itb_job_t       job_rd;
   // verilator lint_on UNUSEDSIGNAL
-  walk_info_t info_rd;
+  itb_walk_info_t info_rd;
+  logic           progress_step;
+  itb_queue_t     fe_queue;
+  logic           fe_eoj;
+  logic           fe_fence;
+  logic           fe_toggle;
+  itb_coord_t     x0;
+  itb_coord_t     x1;
+  itb_coord_t     y0;
+  itb_coord_t     y1;
+  logic           done_valid;
+  itb_tag_t       done_tag;
 
-  itb_ram_1r1w #(
-      .DEPTH(QUEUES),
-      .WIDTH(JOB_W)
-  ) u_job_ram (
-      .i_clk  (i_clk),
-      .i_wen  (job_fire),
-      .i_waddr(i_job.tag.queue),
-      .i_wdata(i_job),
-      .i_ren  (ram_ren),
-      .i_raddr(ram_raddr),
-      .o_rdata(job_rd)
+  itb_walk_ctx u_ctx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_valid      (job_fire),
+      .i_job            (i_job),
+      .i_info_valid     (info_wen),
+      .i_tag            (in_tag),
+      .i_info           (win_info),
+      .i_empty          (win_empty),
+      .i_act            (act),
+      .i_queue          (i_grant_queue),
+      .o_grant_ok       (grant_ok),
+      .o_pos_x          (grant_pos_x),
+      .o_pos_y          (grant_pos_y),
+      .o_rev_x          (grant_rev_x),
+      .o_rev_y          (grant_rev_y),
+      .o_toggle         (grant_toggle),
+      .o_eoj            (grant_eoj),
+      .o_fence          (grant_fence),
+      .o_job            (job_rd),
+      .o_info           (info_rd),
+      .i_progress       (progress_step),
+      .i_fe_queue       (fe_queue),
+      .i_fe_eoj         (fe_eoj),
+      .i_fe_fence       (fe_fence),
+      .i_x0             (x0),
+      .i_x1             (x1),
+      .i_y0             (y0),
+      .i_y1             (y1),
+      .i_done_valid     (done_valid),
+      .i_done_tag       (done_tag),
+      .o_walk_done_valid(o_walk_done_valid),
+      .o_walk_done_tag  (o_walk_done_tag),
+      .i_aborted        (i_aborted),
+      .i_tile_done      (i_tile_done),
+      .i_fence_valid    (i_fence_valid),
+      .i_fence_tag      (i_fence_tag),
+      .o_backlog        (o_backlog),
+      .o_eligible       (o_eligible),
+      .o_fence_wait     (o_fence_wait)
   );
 
-  itb_ram_1r1w #(
-      .DEPTH(QUEUES),
-      .WIDTH(INFO_W)
-  ) u_info_ram (
-      .i_clk  (i_clk),
-      .i_wen  (info_wen),
-      .i_waddr(in_tag.queue),
-      .i_wdata(win_info),
-      .i_ren  (ram_ren),
-      .i_raddr(ram_raddr),
-      .o_rdata(info_rd)
-  );
-
-  logic       [QUEUES-1:0]            busy_r;
-  logic       [QUEUES-1:0]            live_r;
-  logic       [QUEUES-1:0]            last_r;
-  logic       [QUEUES-1:0]            parity_r;
-  logic       [QUEUES-1:0]            toggle_r;
-  logic       [QUEUES-1:0]            paired_r;
-  logic       [QUEUES-1:0][PIPES-1:0] pipes_r;
-  itb_coord_t [QUEUES-1:0]            pos_x_r;
-  itb_coord_t [QUEUES-1:0]            pos_y_r;
-  logic       [ PIPES-1:0][      1:0] inflight_r;
-  logic       [QUEUES-1:0]            rev_x_r;
-  logic       [QUEUES-1:0]            rev_y_r;
-  logic       [QUEUES-1:0]            fence_due_r;
-  logic       [QUEUES-1:0]            fence_wait_r;
-
-  // Eligibility
-  logic       [QUEUES-1:0]            eoj_next;
-  logic       [QUEUES-1:0][PIPES-1:0] needs;
-  logic       [ PIPES-1:0]            pipe_full;
-  logic       [QUEUES-1:0]            eligible;
-  logic                               grant_fire;
-  logic                               act;
-
-  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_full
-    assign pipe_full[pipe] = inflight_r[pipe] >= 2'(INFLIGHT_MAX);
-  end
-
-  // A queue's next step is its fence marker, its end-of-job marker or a tile
-  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
-    assign eoj_next[queue] = last_r[queue] || i_aborted[{QUEUE_W'(queue), parity_r[queue]}];
-    assign needs[queue] = (eoj_next[queue] || fence_due_r[queue]) ? '0 :
-        pipes_r[queue] | (paired_r[queue] ? (toggle_r[queue] ? 3'b010 : 3'b001) : 3'b000);
-    assign eligible[queue] = live_r[queue] && !fence_wait_r[queue] &&
-        ((needs[queue] & pipe_full) == '0);
-  end
-
-  // The scheduler sees eligibility a cycle late to keep its arbitration off this
-  // path. A grant is taken only if its queue is still eligible, so every grant
-  // taken leads to exactly one charge.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_backlog    <= '0;
-      o_eligible   <= '0;
-      o_fence_wait <= '0;
-    end else begin
-      o_backlog    <= live_r;
-      o_eligible   <= eligible;
-      o_fence_wait <= fence_wait_r;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Tile front end
-  // ---------------------------------------------------------------------------
+  logic                       emit_room;
+  logic                       emit_entry;
+  logic                       tile_valid;
+  itb_coord_t                 pack_x0;
+  logic       [TILEDIM_W-1:0] tw;
+  logic       [TILEDIM_W-1:0] th;
+  itb_coord_t                 dx0;
+  itb_coord_t                 dy0;
+  logic       [TILEDIM_W-1:0] iw;
+  logic       [TILEDIM_W-1:0] ih;
+  itb_coord_t                 u0;
+  itb_coord_t                 v0;
+  itb_addr_t                  pack_addr;
+  itb_addr_t                  pack_addr1;
+  logic   [WALK_CHARGE_W-1:0] pixels;
+  logic       [          2:0] brush_x;
+  logic       [          2:0] brush_y;
+  logic                       map_in_valid;
+  logic       [          1:0] map_in_slot;
+  logic                       map_entry_r;
 
-  front_state_e fe_state_r;
-  itb_queue_t   fe_queue_r;
-  itb_coord_t   fe_pos_x_r;
-  itb_coord_t   fe_pos_y_r;
-  itb_coord_t   fe_near_x_r;
-  itb_coord_t   fe_near_y_r;
-  logic         fe_toggle_r;
-  logic         fe_eoj_r;
-  logic         fe_fence_r;
-  logic         emit_room;
-  logic         emit_entry;
-
-  assign o_grant_ready = (fe_state_r == FE_IDLE) && emit_room && eligible[i_grant_queue];
-  assign grant_fire    = i_grant_valid && o_grant_ready;
-  assign act           = grant_fire;
-  assign ram_ren       = act;
-  assign ram_raddr     = i_grant_queue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fe_state_r <= FE_IDLE;
-    end else begin
-      case (fe_state_r)
-        FE_IDLE:  if (act) fe_state_r <= FE_RAM;
-        FE_RAM:   fe_state_r <= FE_EDGE;
-        FE_EDGE:  fe_state_r <= FE_GRID;
-        FE_GRID:  fe_state_r <= FE_CLIP;
-        FE_CLIP:  fe_state_r <= FE_MAP;
-        FE_MAP:   fe_state_r <= FE_FEED0;
-        FE_FEED0: fe_state_r <= FE_FEED1;
-        FE_FEED1: fe_state_r <= FE_FEED2;
-        default:  fe_state_r <= FE_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (act) begin
-      fe_queue_r  <= i_grant_queue;
-      fe_pos_x_r  <= pos_x_r[i_grant_queue];
-      fe_pos_y_r  <= pos_y_r[i_grant_queue];
-      fe_near_x_r <= pos_x_r[i_grant_queue] - COORD_W'(rev_x_r[i_grant_queue]);
-      fe_near_y_r <= pos_y_r[i_grant_queue] - COORD_W'(rev_y_r[i_grant_queue]);
-      fe_toggle_r <= toggle_r[i_grant_queue];
-      fe_eoj_r    <= eoj_next[i_grant_queue] && !fence_due_r[i_grant_queue];
-      fe_fence_r  <= fence_due_r[i_grant_queue];
-    end
-  end
-
-  // Tile edges. The walk position is the tile's near edge on each axis, its
-  // left or top edge when walking forward and its right or bottom edge when
-  // walking back, and the near pixel is the first one inside the tile. The far
-  // edge is the next grid line, cut by the window.
-  logic signed [SPAN_W:0] lim_x_r;
-  logic signed [SPAN_W:0] lim_y_r;
-  itb_coord_t             x0_r;
-  itb_coord_t             x1_r;
-  itb_coord_t             y0_r;
-  itb_coord_t             y1_r;
-
-  always_ff @(posedge i_clk) begin
-    logic [  GRID_W:0] tile_w;
-    logic [GRID_W-1:0] grid_off;
-    logic [  TH_W-1:0] row_off;
-    tile_w   = {{GRID_W{1'b0}}, 1'b1} << info_rd.tw_log2;
-    grid_off = (info_rd.grid + fe_near_x_r[GRID_W-1:0]) & GRID_W'(tile_w - 1'b1);
-    if (info_rd.serial) row_off = fe_near_y_r[TH_W-1:0] & (info_rd.th - 1'b1);
-    else row_off = info_rd.rev_y ? info_rd.th - 1'b1 : '0;
-    if (fe_state_r == FE_RAM) begin
-      if (info_rd.rev_x) lim_x_r <= (SPAN_W + 1)'(fe_near_x_r) - (SPAN_W + 1)'(grid_off);
-      else begin
-        lim_x_r <= (SPAN_W + 1)'(fe_near_x_r) + (SPAN_W + 1)'(tile_w) - (SPAN_W + 1)'(grid_off);
-      end
-      if (info_rd.rev_y) lim_y_r <= (SPAN_W + 1)'(fe_near_y_r) - (SPAN_W + 1)'(row_off);
-      else begin
-        lim_y_r <= (SPAN_W + 1)'(fe_near_y_r) + (SPAN_W + 1)'(info_rd.th) - (SPAN_W + 1)'(row_off);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fe_state_r == FE_EDGE) begin
-      if (info_rd.rev_x) begin
-        x0_r <= (lim_x_r > $signed(
-            (SPAN_W + 1)'(info_rd.win.x0)
-        )) ? COORD_W'(lim_x_r) : info_rd.win.x0;
-        x1_r <= fe_pos_x_r;
-      end else begin
-        x0_r <= fe_pos_x_r;
-        x1_r <= (lim_x_r < $signed(
-            (SPAN_W + 1)'(info_rd.win.x1)
-        )) ? COORD_W'(lim_x_r) : info_rd.win.x1;
-      end
-      if (info_rd.rev_y) begin
-        y0_r <= (lim_y_r > $signed(
-            (SPAN_W + 1)'(info_rd.win.y0)
-        )) ? COORD_W'(lim_y_r) : info_rd.win.y0;
-        y1_r <= fe_pos_y_r;
-      end else begin
-        y0_r <= fe_pos_y_r;
-        y1_r <= (lim_y_r < $signed(
-            (SPAN_W + 1)'(info_rd.win.y1)
-        )) ? COORD_W'(lim_y_r) : info_rd.win.y1;
-      end
-    end
-  end
-
-  // Row and column offsets of the pack address
-  logic [          2:0] dst_bpp;
-  logic [PACKOFF_W-1:0] rowoff_r;
-  logic [PACKOFF_W-1:0] rowoff1_r;
-  logic [  COORD_W+2:0] coloff_r;
-
-  assign dst_bpp = fmt_bpp(job_rd.dst.fmt);
-
-  always_ff @(posedge i_clk) begin
-    if (fe_state_r == FE_GRID) begin
-      rowoff_r  <= PACKOFF_W'(y0_r) * PACKOFF_W'(job_rd.dst.stride);
-      rowoff1_r <= PACKOFF_W'(y0_r >> 1) * PACKOFF_W'(job_rd.dst.stride1);
-      case (dst_bpp)
-        3'd4: coloff_r <= (COORD_W + 3)'(x0_r) << 2;
-        3'd3: coloff_r <= ((COORD_W + 3)'(x0_r) << 1) + (COORD_W + 3)'(x0_r);
-        3'd2: coloff_r <= (COORD_W + 3)'(x0_r) << 1;
-        default: coloff_r <= (COORD_W + 3)'(x0_r);
-      endcase
-    end
-  end
-
-  // Tile size, offsets in the destination rectangle, pack offset. A subsampled
-  // destination tile right of the window edge takes the pixel column in front
-  // of it as the left chroma neighbour, which itb_pack never writes.
-  logic       [TILEDIM_W-1:0] tw_r;
-  logic       [TILEDIM_W-1:0] th_r;
-  itb_coord_t                 dx0_r;
-  itb_coord_t                 dy0_r;
-  logic       [PACKOFF_W-1:0] packoff_r;
-  logic       [PACKOFF_W-1:0] packoff1_r;
-  logic                       extra_r;
-  logic                       extra_col;
-
-  assign extra_col = job_rd.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P} && x0_r > job_rd.dst.x;
-
-  always_ff @(posedge i_clk) begin
-    if (fe_state_r == FE_CLIP) begin
-      tw_r       <= TILEDIM_W'(x1_r - x0_r) + TILEDIM_W'(extra_col);
-      th_r       <= TILEDIM_W'(y1_r - y0_r);
-      dx0_r      <= x0_r - job_rd.dst.x - COORD_W'(extra_col);
-      dy0_r      <= y0_r - job_rd.dst.y;
-      packoff_r  <= rowoff_r + PACKOFF_W'(coloff_r);
-      packoff1_r <= rowoff1_r + PACKOFF_W'(x0_r);
-      extra_r    <= extra_col;
-    end
-  end
-
-  // Intermediate tile through the mode, pack address low half, charge
-  logic                       mode_t;
-  logic                       mode_mu;
-  logic                       mode_mv;
-  logic       [TILEDIM_W-1:0] iw_r;
-  logic       [TILEDIM_W-1:0] ih_r;
-  itb_coord_t                 u0_r;
-  itb_coord_t                 v0_r;
-  logic       [  ADDR_LO_W:0] pack_lo_r;
-  logic       [  ADDR_LO_W:0] pack1_lo_r;
-  logic       [ CHARGE_W-1:0] pixels_r;
-  logic       [          2:0] brush_x_r;
-  logic       [          2:0] brush_y_r;
-
-  assign mode_t  = job_rd.mode inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
-  assign mode_mu = job_rd.mode inside {MODE_ROT180, MODE_ROT270, MODE_HMIRROR, MODE_ROT90_MX};
-  assign mode_mv = job_rd.mode inside {MODE_ROT90, MODE_ROT180, MODE_VFLIP, MODE_ROT90_MX};
-
-  always_ff @(posedge i_clk) begin
-    logic       [TILEDIM_W-1:0] iw;
-    logic       [TILEDIM_W-1:0] ih;
-    itb_coord_t                 a0;
-    itb_coord_t                 b0;
-    iw = mode_t ? th_r : tw_r;
-    ih = mode_t ? tw_r : th_r;
-    a0 = mode_t ? dy0_r : dx0_r;
-    b0 = mode_t ? dx0_r : dy0_r;
-    if (fe_state_r == FE_MAP) begin
-      iw_r       <= iw;
-      ih_r       <= ih;
-      u0_r       <= mode_mu ? info_rd.wprime - a0 - COORD_W'(iw) : a0;
-      v0_r       <= mode_mv ? info_rd.hprime - b0 - COORD_W'(ih) : b0;
-      pack_lo_r  <= {1'b0, job_rd.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
-      pack1_lo_r <= {1'b0, job_rd.dst.base1[ADDR_LO_W-1:0]} + {1'b0, packoff1_r[ADDR_LO_W-1:0]};
-      pixels_r   <= CHARGE_W'(tw_r - TILEDIM_W'(extra_r)) * CHARGE_W'(th_r);
-      brush_x_r  <= x0_r[2:0] - 3'(extra_r) + job_rd.brush_org_x;
-      brush_y_r  <= y0_r[2:0] + job_rd.brush_org_y;
-    end
-  end
+  itb_walk_front u_front (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_grant_valid(i_grant_valid),
+      .o_grant_ready(o_grant_ready),
+      .i_grant_queue(i_grant_queue),
+      .i_grant_ok   (grant_ok),
+      .i_room       (emit_room),
+      .o_act        (act),
+      .i_pos_x      (grant_pos_x),
+      .i_pos_y      (grant_pos_y),
+      .i_rev_x      (grant_rev_x),
+      .i_rev_y      (grant_rev_y),
+      .i_toggle     (grant_toggle),
+      .i_eoj        (grant_eoj),
+      .i_fence      (grant_fence),
+      .i_job        (job_rd),
+      .i_info       (info_rd),
+      .o_progress   (progress_step),
+      .o_queue      (fe_queue),
+      .o_eoj        (fe_eoj),
+      .o_fence      (fe_fence),
+      .o_toggle     (fe_toggle),
+      .o_x0         (x0),
+      .o_x1         (x1),
+      .o_y0         (y0),
+      .o_y1         (y1),
+      .o_tile_valid (tile_valid),
+      .i_entry      (emit_entry),
+      .o_pack_x0    (pack_x0),
+      .o_tw         (tw),
+      .o_th         (th),
+      .o_dx0        (dx0),
+      .o_dy0        (dy0),
+      .o_iw         (iw),
+      .o_ih         (ih),
+      .o_u0         (u0),
+      .o_v0         (v0),
+      .o_pack_addr  (pack_addr),
+      .o_pack_addr1 (pack_addr1),
+      .o_pixels     (pixels),
+      .o_brush_x    (brush_x),
+      .o_brush_y    (brush_y),
+      .o_feed_valid (map_in_valid),
+      .o_feed_slot  (map_in_slot),
+      .o_feed_entry (map_entry_r)
+  );
 
   // Tile plan and mapping feed
-  logic                                       tile_valid;
-  logic         [ CHARGE_W-1:0]               tile_bytes;
-  logic         [          1:0]               tile_sc_en;
-  itb_sccmd_t   [          1:0]               tile_sccmd;
-  itb_rotcmd_t  [          1:0]               tile_rotcmd;
-  itb_compcmd_t                               tile_comp;
-  itb_packcmd_t                               tile_pack;
-  logic         [    PIPES-1:0]               tile_row_en;
-  itb_uprow_t   [    PIPES-1:0]               tile_uprow;
-  itb_rdseg_t   [    PIPES-1:0]               tile_rdseg;
-  logic         [    PIPES-1:0][STRIDE_W-1:0] tile_stride;
-  logic         [    PIPES-1:0]               tile_down;
-  itb_addr_t                                  pack_addr;
-  itb_addr_t                                  pack_addr1;
-  logic                                       map_in_valid;
-  logic         [          1:0]               map_in_slot;
-  logic                                       map_entry_r;
-  logic                                       feed_valid;
-  logic         [          1:0]               feed_slot;
-  itb_coord_t                                 feed_u0;
-  itb_coord_t                                 feed_v0;
-  logic         [TILEDIM_W-1:0]               feed_iw;
-  logic         [TILEDIM_W-1:0]               feed_ih;
-  logic         [   STEP_W-1:0]               feed_step_h;
-  logic         [   STEP_W-1:0]               feed_step_v;
-  itb_rect_t                                  feed_rect;
-  itb_addr_t                                  feed_base;
-  logic         [ STRIDE_W-1:0]               feed_stride;
-  itb_fmt_e                                   feed_fmt;
-  logic                                       feed_poly_h;
-  logic                                       feed_poly_v;
-  logic                                       feed_down;
-  logic                                       feed_repeat;
-  itb_plane_t                                 feed_plane1;
-
-  assign tile_valid = (fe_state_r == FE_FEED0);
-  assign pack_addr1 = {
-    job_rd.dst.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff1_r[PACKOFF_W-1:ADDR_LO_W]) +
-        ADDR_HI_W'(pack1_lo_r[ADDR_LO_W]),
-    pack1_lo_r[ADDR_LO_W-1:0]
-  };
-  assign pack_addr = {
-    job_rd.dst.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff_r[PACKOFF_W-1:ADDR_LO_W]) +
-        ADDR_HI_W'(pack_lo_r[ADDR_LO_W]),
-    pack_lo_r[ADDR_LO_W-1:0]
-  };
-
-  always_comb begin
-    case (fe_state_r)
-      FE_FEED1: map_in_slot = 2'd1;
-      FE_FEED2: map_in_slot = 2'd2;
-      default:  map_in_slot = 2'd0;
-    endcase
-  end
-
-  assign map_in_valid = fe_state_r inside {FE_FEED0, FE_FEED1, FE_FEED2};
-
-  always_ff @(posedge i_clk) begin
-    if (tile_valid) map_entry_r <= emit_entry;
-  end
+  logic         [WALK_CHARGE_W-1:0]               tile_bytes;
+  logic         [            1:0]               tile_sc_en;
+  itb_sccmd_t   [            1:0]               tile_sccmd;
+  itb_rotcmd_t  [            1:0]               tile_rotcmd;
+  itb_compcmd_t                                 tile_comp;
+  itb_packcmd_t                                 tile_pack;
+  logic         [      PIPES-1:0]               tile_row_en;
+  itb_uprow_t   [      PIPES-1:0]               tile_uprow;
+  itb_rdseg_t   [      PIPES-1:0]               tile_rdseg;
+  logic         [      PIPES-1:0][STRIDE_W-1:0] tile_stride;
+  logic         [      PIPES-1:0]               tile_down;
+  logic                                         feed_valid;
+  logic         [            1:0]               feed_slot;
+  itb_coord_t                                   feed_u0;
+  itb_coord_t                                   feed_v0;
+  logic         [  TILEDIM_W-1:0]               feed_iw;
+  logic         [  TILEDIM_W-1:0]               feed_ih;
+  logic         [     STEP_W-1:0]               feed_step_h;
+  logic         [     STEP_W-1:0]               feed_step_v;
+  itb_rect_t                                    feed_rect;
+  itb_addr_t                                    feed_base;
+  logic         [   STRIDE_W-1:0]               feed_stride;
+  itb_fmt_e                                     feed_fmt;
+  logic                                         feed_poly_h;
+  logic                                         feed_poly_v;
+  logic                                         feed_down;
+  logic                                         feed_repeat;
+  itb_plane_t                                   feed_plane1;
 
   itb_walk_plan u_plan (
       .i_clk        (i_clk),
@@ -501,24 +273,24 @@ module itb_walk
       .i_use1       (info_rd.use1),
       .i_use2       (info_rd.use2),
       .i_usem       (info_rd.usem),
-      .i_eoj        (fe_eoj_r),
-      .i_fence      (fe_fence_r),
-      .i_toggle     (fe_toggle_r),
-      .i_x0         (x0_r - COORD_W'(extra_r)),
-      .i_y0         (y0_r),
-      .i_tw         (tw_r),
-      .i_th         (th_r),
-      .i_dx0        (dx0_r),
-      .i_dy0        (dy0_r),
-      .i_iw         (iw_r),
-      .i_ih         (ih_r),
-      .i_u0         (u0_r),
-      .i_v0         (v0_r),
+      .i_eoj        (fe_eoj),
+      .i_fence      (fe_fence),
+      .i_toggle     (fe_toggle),
+      .i_x0         (pack_x0),
+      .i_y0         (y0),
+      .i_tw         (tw),
+      .i_th         (th),
+      .i_dx0        (dx0),
+      .i_dy0        (dy0),
+      .i_iw         (iw),
+      .i_ih         (ih),
+      .i_u0         (u0),
+      .i_v0         (v0),
       .i_pack_addr  (pack_addr),
       .i_pack_addr1 (pack_addr1),
-      .i_pixels     (pixels_r),
-      .i_brush_x    (brush_x_r),
-      .i_brush_y    (brush_y_r),
+      .i_pixels     (pixels),
+      .i_brush_x    (brush_x),
+      .i_brush_y    (brush_y),
       .o_tile_bytes (tile_bytes),
       .o_tile_sc_en (tile_sc_en),
       .o_tile_sccmd (tile_sccmd),
@@ -556,7 +328,7 @@ module itb_walk
   logic                        map_entry;
   itb_addr_t                   map_addr;
   logic       [ROWBYTES_W-1:0] map_bytes;
-  logic       [    SKIP_W-1:0] map_skip;
+  logic       [WALK_SKIP_W-1:0] map_skip;
   logic       [   ROWPX_W-1:0] map_row_px;
   itb_coord_t                  map_wrap_px;
   logic       [ROWBYTES_W-1:0] map_full_bytes;
@@ -566,7 +338,7 @@ module itb_walk
   logic                        map_wrap;
   itb_coord_t                  map_to_wrap;
   itb_coord_t                  map_wrap_rows;
-  logic       [   DELTA_W-1:0] map_wrap_delta;
+  logic       [WALK_DELTA_W-1:0] map_wrap_delta;
   itb_coord_t                  map_row_y;
   itb_addr_t                   map_c_addr;
   itb_coord_t                  map_c_top;
@@ -591,8 +363,8 @@ module itb_walk
   logic       [ TILEDIM_W-1:0] map_adv;
 
   itb_walk_map #(
-      .SKIP_W  (SKIP_W),
-      .ROWOFF_W(DELTA_W)
+      .SKIP_W  (WALK_SKIP_W),
+      .ROWOFF_W(WALK_DELTA_W)
   ) u_map (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -657,17 +429,14 @@ module itb_walk
       .o_adv          (map_adv)
   );
 
-  itb_walk_emit #(
-      .SKIP_W (SKIP_W),
-      .DELTA_W(DELTA_W)
-  ) u_emit (
+  itb_walk_emit u_emit (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_tile_valid       (tile_valid),
       .o_tile_room        (emit_room),
       .o_tile_entry       (emit_entry),
-      .i_tile_eoj         (fe_eoj_r),
-      .i_tile_queue       (fe_queue_r),
+      .i_tile_eoj         (fe_eoj),
+      .i_tile_queue       (fe_queue),
       .i_tile_slice       (info_rd.slice),
       .i_tile_bytes       (tile_bytes),
       .i_tile_sc_en       (tile_sc_en),
@@ -718,8 +487,8 @@ module itb_walk
       .i_map_v_phase      (map_v_phase),
       .i_map_hold         (map_hold),
       .i_map_adv          (map_adv),
-      .o_walk_done_valid  (o_walk_done_valid),
-      .o_walk_done_tag    (o_walk_done_tag),
+      .o_done_valid       (done_valid),
+      .o_done_tag         (done_tag),
       .o_charge_valid     (o_charge_valid),
       .o_charge           (o_charge),
       .o_rdseg_valid      (o_rdseg_valid),
@@ -741,119 +510,6 @@ module itb_walk
       .i_packcmd_ready    (i_packcmd_ready),
       .o_packcmd          (o_packcmd)
   );
-
-  // ---------------------------------------------------------------------------
-  // Progress and tiles in flight
-  // ---------------------------------------------------------------------------
-
-  logic       progress_step;
-  logic       tile_step;
-  logic       end_x;
-  logic       end_y;
-  logic       end_inner;
-  itb_coord_t next_x;
-  itb_coord_t next_y;
-  itb_coord_t start_x;
-  itb_coord_t start_y;
-
-  assign progress_step = (fe_state_r == FE_CLIP);
-  assign tile_step     = progress_step && !fe_eoj_r && !fe_fence_r;
-
-  // Serialized jobs walk rows of tiles, the others walk columns
-  assign end_x         = info_rd.rev_x ? x0_r == info_rd.win.x0 : x1_r == info_rd.win.x1;
-  assign end_y         = info_rd.rev_y ? y0_r == info_rd.win.y0 : y1_r == info_rd.win.y1;
-  assign end_inner     = info_rd.serial ? end_x : end_y;
-  assign next_x        = info_rd.rev_x ? x0_r : x1_r;
-  assign next_y        = info_rd.rev_y ? y0_r : y1_r;
-  assign start_x       = info_rd.rev_x ? info_rd.win.x1 : info_rd.win.x0;
-  assign start_y       = info_rd.rev_y ? info_rd.win.y1 : info_rd.win.y0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r     <= '0;
-      live_r     <= '0;
-      last_r     <= '0;
-      inflight_r <= '0;
-    end else begin
-      // New job
-      if (info_wen) begin
-        busy_r[in_tag.queue] <= 1'b1;
-        live_r[in_tag.queue] <= 1'b1;
-        last_r[in_tag.queue] <= win_empty;
-      end
-
-      if (progress_step && fe_eoj_r) live_r[fe_queue_r] <= 1'b0;
-      if (tile_step && end_x && end_y) last_r[fe_queue_r] <= 1'b1;
-
-      if (o_walk_done_valid) busy_r[o_walk_done_tag.queue] <= 1'b0;
-
-      for (int unsigned pipe = 0; pipe < PIPES; pipe++) begin
-        inflight_r[pipe] <= inflight_r[pipe] + 2'(act && needs[i_grant_queue][pipe]) -
-            2'(i_tile_done[pipe]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      toggle_r <= '0;
-    end else begin
-      if (info_wen) toggle_r[in_tag.queue] <= 1'b0;
-      if (tile_step && info_rd.paired) begin
-        toggle_r[fe_queue_r] <= !toggle_r[fe_queue_r];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      parity_r <= '0;
-      paired_r <= '0;
-      pipes_r  <= '0;
-      rev_x_r  <= '0;
-      rev_y_r  <= '0;
-    end else if (info_wen) begin
-      parity_r[in_tag.queue] <= in_tag.parity;
-      rev_x_r[in_tag.queue]  <= win_info.rev_x;
-      rev_y_r[in_tag.queue]  <= win_info.rev_y;
-      paired_r[in_tag.queue] <= win_info.paired;
-      pipes_r[in_tag.queue]  <= {win_info.usem, win_info.use2, win_info.use1 && !win_info.paired};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (info_wen) begin
-      pos_x_r[in_tag.queue] <= win_info.rev_x ? win_info.win.x1 : win_info.win.x0;
-      pos_y_r[in_tag.queue] <= win_info.rev_y ? win_info.win.y1 : win_info.win.y0;
-    end
-    if (tile_step) begin
-      if (!end_inner) begin
-        if (info_rd.serial) pos_x_r[fe_queue_r] <= next_x;
-        else pos_y_r[fe_queue_r] <= next_y;
-      end else if (info_rd.serial) begin
-        pos_x_r[fe_queue_r] <= start_x;
-        pos_y_r[fe_queue_r] <= next_y;
-      end else begin
-        pos_x_r[fe_queue_r] <= next_x;
-        pos_y_r[fe_queue_r] <= start_y;
-      end
-    end
-  end
-
-  // Tile fence of a serialized job: the marker follows each tile, and the queue
-  // then waits until itb_wdma reports every write before the marker answered.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fence_due_r  <= '0;
-      fence_wait_r <= '0;
-    end else begin
-      if (info_wen) fence_due_r[in_tag.queue] <= 1'b0;
-      if (tile_step && info_rd.serial) fence_due_r[fe_queue_r] <= 1'b1;
-      if (progress_step && fe_fence_r) fence_due_r[fe_queue_r] <= 1'b0;
-      if (act && fence_due_r[i_grant_queue]) fence_wait_r[i_grant_queue] <= 1'b1;
-      if (i_fence_valid) fence_wait_r[i_fence_tag.queue] <= 1'b0;
-    end
-  end
 
 `ifndef SYNTHESIS
   // Output handshakes hold until taken
@@ -879,14 +535,6 @@ module itb_walk
         o_uprow_valid[pipe] && !i_uprow_ready[pipe] |=> o_uprow_valid[pipe] && $stable(
         o_uprow[pipe]
     ));
-    a_inflight_at_dispatch :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        act && needs[i_grant_queue][pipe] |-> inflight_r[pipe] < 2'(INFLIGHT_MAX));
-    a_tile_done_has_tile :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_tile_done[pipe] |-> inflight_r[pipe] != '0);
-    a_inflight_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r[pipe] <= 2'(INFLIGHT_MAX));
   end
 
   for (genvar pipe = 0; pipe < 2; pipe++) begin : g_cmd_checks
@@ -901,71 +549,6 @@ module itb_walk
         o_rotcmd[pipe]
     ));
   end
-
-  // Grants act only on backlogged queues, one tile at a time
-  a_grant_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> live_r[i_grant_queue]);
-  a_front_end_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> fe_state_r == FE_IDLE);
-
-  // One end-of-job marker per job
-  a_eoj_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      progress_step && fe_eoj_r |-> live_r[fe_queue_r] && busy_r[fe_queue_r]);
-  a_walk_done_after_eoj :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_walk_done_valid |-> busy_r[o_walk_done_tag.queue] && !live_r[o_walk_done_tag.queue] &&
-          o_walk_done_tag.parity == parity_r[o_walk_done_tag.queue]);
-  a_tile_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_step |-> !last_r[fe_queue_r]);
-
-  // Fences: one marker per serialized tile, answered once, nothing dispatched meanwhile
-  a_fence_serial :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      progress_step && fe_fence_r |-> info_rd.serial && !fe_eoj_r);
-  a_fence_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fence_valid |-> fence_wait_r[i_fence_tag.queue] && busy_r[i_fence_tag.queue] &&
-          i_fence_tag.parity == parity_r[i_fence_tag.queue]);
-  a_fence_holds_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> !fence_wait_r[i_grant_queue]);
-  a_fence_before_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      progress_step && fe_eoj_r |-> !fence_due_r[fe_queue_r] && !fence_wait_r[fe_queue_r]);
-  a_fence_clear_at_intake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      info_wen |-> !fence_wait_r[in_tag.queue]);
-
-  // Context RAM ordering
-  a_job_to_free_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> !busy_r[i_job.tag.queue]);
-  a_job_ram_no_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_fire && ram_ren |-> i_job.tag.queue != ram_raddr);
-  a_info_ram_no_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      info_wen && ram_ren |-> in_tag.queue != ram_raddr);
-  a_read_live_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_ren |-> busy_r[ram_raddr]);
-  a_intake_no_progress_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      info_wen && progress_step |-> in_tag.queue != fe_queue_r);
-
-  // Tiles stay inside the window and within the read limits
-  a_tile_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r |->
-          x0_r >= info_rd.win.x0 && x1_r <= info_rd.win.x1 && x1_r > x0_r &&
-          y0_r >= info_rd.win.y0 && y1_r <= info_rd.win.y1 && y1_r > y0_r);
-  a_serial_tile_on_grid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && info_rd.serial |->
-          ((x0_r ^ (x1_r - 1'b1)) >> info_rd.tw_log2) == '0 &&
-          ((y0_r ^ (y1_r - 1'b1)) & ~(COORD_W'(info_rd.th) - 1'b1)) == '0);
-  a_tile_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && !info_rd.slice |->
-          tw_r <= TILEDIM_W'(TILE_DIM) && th_r <= TILEDIM_W'(TILE_DIM));
 `endif
 
 endmodule

@@ -5,11 +5,15 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/units/itb_walk_intake.sv
+rtl/units/itb_walk_ctx.sv
+rtl/units/itb_walk_front.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_wrap.sv
 rtl/units/itb_walk_chroma.sv
 rtl/units/itb_walk_rows.sv
+rtl/units/itb_walk_fetch.sv
+rtl/units/itb_walk_charge.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk.sv
 dv/unit/walk/tb_itb_walk.sv

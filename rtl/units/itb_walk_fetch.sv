@@ -1,0 +1,207 @@
+// Read segments of the walker's tile plans, in dispatch order and ahead of the
+// unpack rows. We step through a plan's rows with itb_walk_rows, one segment per
+// cycle, and a 4:2:0 luma row first sends the plane 1 rows it takes.
+module itb_walk_fetch
+  import itb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Plan at the fetch pointer
+    // verilator lint_off UNUSEDSIGNAL
+    // Segments need only the stream templates and row fields of a plan.
+    input  itb_walk_plan_t i_plan,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           i_pending,
+    output logic           o_busy,
+    output logic           o_done,
+
+    // Read segments
+    output logic       o_rdseg_valid,
+    input  logic       i_rdseg_ready,
+    output itb_rdseg_t o_rdseg
+);
+
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned MASK_SLOT = 2;
+
+  logic       rdseg_push;
+  logic       rdseg_room;
+  itb_rdseg_t rdseg_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // The occupancy count is not needed.
+  logic [$clog2(OUT_DEPTH + 1)-1:0] rdseg_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  itb_fifo #(
+      .T    (itb_rdseg_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_rdseg_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rdseg_push),
+      .o_ready(rdseg_room),
+      .i_data (rdseg_data),
+      .o_valid(o_rdseg_valid),
+      .i_ready(i_rdseg_ready),
+      .o_data (o_rdseg),
+      .o_count(rdseg_count)
+  );
+
+  // Slots that fetch, and their first rows
+  logic [PIPES-1:0]                 fetch_en;
+  logic [PIPES-1:0][    ADDR_W-1:0] fetch_start;
+  logic [PIPES-1:0][ROWBYTES_W-1:0] fetch_first_bytes;
+
+  for (genvar slot = 0; slot < PIPES; slot++) begin : g_start
+    assign fetch_en[slot]          = i_plan.row_en[slot] && !i_plan.uprow[slot].solid;
+    assign fetch_start[slot]       = i_plan.rdseg[slot].addr;
+    assign fetch_first_bytes[slot] = i_plan.rdseg[slot].bytes;
+  end
+
+  logic                        fetch_busy_r;
+  logic                        fetch_lead;
+  logic                        fetch_chroma;
+  logic       [           1:0] fetch_take;
+  logic       [           1:0] fetch_issued_r;
+  logic                        chroma_push;
+  logic       [           1:0] fetch_c_take;
+  itb_addr_t                   fetch_c_addr0;
+  itb_addr_t                   fetch_c_addr1;
+  itb_coord_t                  fetch_y;
+  logic                        fetch_load;
+  logic                        fetch_step;
+  logic                        fetch_rows;
+  logic       [           1:0] fetch_slot;
+  itb_addr_t                   fetch_addr;
+  logic       [ROWBYTES_W-1:0] fetch_bytes;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read segments need only the take, the addresses and the byte counts.
+  logic                        fetch_c_near_last;
+  logic                        fetch_c_same;
+  logic       [   ROWPX_W-1:0] fetch_px;
+  logic                        fetch_more;
+  logic                        fetch_full;
+  logic                        fetch_first;
+  logic                        fetch_last;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign fetch_load = !fetch_busy_r && i_pending;
+  // A 4:2:0 luma row first sends the chroma rows it takes
+  assign fetch_chroma = fetch_rows && fetch_slot != 2'(MASK_SLOT) && fetch_lead &&
+      i_plan.c_en[fetch_slot];
+  assign fetch_take = fetch_chroma ? fetch_c_take : 2'd0;
+  assign chroma_push = fetch_busy_r && fetch_rows && rdseg_room && fetch_issued_r < fetch_take;
+  assign fetch_step = fetch_busy_r && fetch_rows && rdseg_room && fetch_issued_r >= fetch_take;
+  assign o_done = fetch_busy_r && !fetch_rows;
+  assign o_busy = fetch_busy_r;
+  assign rdseg_push = fetch_step || chroma_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_issued_r <= '0;
+    end else if (fetch_step) begin
+      fetch_issued_r <= '0;
+    end else if (chroma_push) begin
+      fetch_issued_r <= fetch_issued_r + 1'b1;
+    end
+  end
+
+  itb_walk_chroma #(
+      .ADDR_KEEP_W(ADDR_W),
+      .SLOTS      (2)
+  ) u_fetch_chroma (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (fetch_load),
+      .i_en       (i_plan.c_en[1:0]),
+      .i_addr     (i_plan.c_addr[1:0]),
+      .i_near     ({i_plan.y[1] >> 1, i_plan.y[0] >> 1}),
+      .i_top      (i_plan.c_top[1:0]),
+      .i_bottom   (i_plan.c_bottom[1:0]),
+      .i_stride   (i_plan.c_stride[1:0]),
+      .i_down     (i_plan.down[1:0]),
+      .i_valid    (fetch_chroma),
+      .i_slot     (fetch_slot),
+      .i_y        (fetch_y),
+      .i_step     (fetch_step),
+      .o_take     (fetch_c_take),
+      .o_addr0    (fetch_c_addr0),
+      .o_addr1    (fetch_c_addr1),
+      .o_near_last(fetch_c_near_last),
+      .o_same     (fetch_c_same)
+  );
+
+  always_comb begin
+    rdseg_data       = i_plan.rdseg[fetch_slot];
+    rdseg_data.addr  = fetch_addr;
+    rdseg_data.bytes = fetch_bytes;
+    if (chroma_push) begin
+      rdseg_data.stream = fetch_slot[0] ? STR_P2_C : STR_P1_C;
+      rdseg_data.addr   = (fetch_issued_r == '0) ? fetch_c_addr0 : fetch_c_addr1;
+      rdseg_data.bytes  = ROWBYTES_W'(i_plan.uprow[fetch_slot].c_pairs) << 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_busy_r <= 1'b0;
+    end else if (fetch_load) begin
+      fetch_busy_r <= 1'b1;
+    end else if (o_done) begin
+      fetch_busy_r <= 1'b0;
+    end
+  end
+
+  itb_walk_rows #(
+      .ADDR_KEEP_W(ADDR_W),
+      .SKIP_W     (WALK_SKIP_W),
+      .DELTA_W    (WALK_DELTA_W)
+  ) u_fetch_rows (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (fetch_load),
+      .i_en         (fetch_en),
+      .i_rows       (i_plan.rows),
+      .i_hold       (i_plan.hold),
+      .i_adv        (i_plan.adv),
+      .i_addr       (fetch_start),
+      .i_skip       (i_plan.skip),
+      .i_stride     (i_plan.stride),
+      .i_down       (i_plan.down),
+      .i_wrap       (i_plan.wrap),
+      .i_to_wrap    (i_plan.to_wrap),
+      .i_wrap_rows  (i_plan.wrap_rows),
+      .i_wrap_delta (i_plan.wrap_delta),
+      .i_first_px   (i_plan.first_px),
+      .i_first_bytes(fetch_first_bytes),
+      .i_row_px     (i_plan.row_px),
+      .i_wrap_px    (i_plan.wrap_px),
+      .i_full_bytes (i_plan.full_bytes),
+      .i_tail_bytes (i_plan.tail_bytes),
+      .i_y          (i_plan.y),
+      .i_defer_mask (!i_plan.slice),
+      .i_step       (fetch_step),
+      .o_busy       (fetch_rows),
+      .o_slot       (fetch_slot),
+      .o_addr       (fetch_addr),
+      .o_px         (fetch_px),
+      .o_bytes      (fetch_bytes),
+      .o_lead       (fetch_lead),
+      .o_more       (fetch_more),
+      .o_full       (fetch_full),
+      .o_y          (fetch_y),
+      .o_first      (fetch_first),
+      .o_last       (fetch_last)
+  );
+
+`ifndef SYNTHESIS
+  a_segment_is_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rdseg_push |-> !i_plan.uprow[fetch_slot].solid && i_plan.row_en[fetch_slot]);
+  a_row_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rdseg_push |-> rdseg_data.bytes != '0 && 32'(rdseg_data.bytes) <= 4096);
+`endif
+
+endmodule
