@@ -95,8 +95,8 @@ module itb_walk
   );
 
   // Walk contexts
-  logic           act;
   logic           grant_ok;
+  logic           ctx_read;
   itb_coord_t     grant_pos_x;
   itb_coord_t     grant_pos_y;
   logic           grant_rev_x;
@@ -130,9 +130,10 @@ module itb_walk
       .i_tag            (in_tag),
       .i_info           (win_info),
       .i_empty          (win_empty),
-      .i_act            (act),
-      .i_queue          (i_grant_queue),
+      .i_grant_queue    (i_grant_queue),
       .o_grant_ok       (grant_ok),
+      .i_read           (ctx_read),
+      .i_queue          (fe_queue),
       .o_pos_x          (grant_pos_x),
       .o_pos_y          (grant_pos_y),
       .o_rev_x          (grant_rev_x),
@@ -164,26 +165,26 @@ module itb_walk
   );
 
   // Tile front end
-  logic                       emit_room;
-  logic                       emit_entry;
-  logic                       tile_valid;
-  itb_coord_t                 pack_x0;
-  logic       [TILEDIM_W-1:0] tw;
-  logic       [TILEDIM_W-1:0] th;
-  itb_coord_t                 dx0;
-  itb_coord_t                 dy0;
-  logic       [TILEDIM_W-1:0] iw;
-  logic       [TILEDIM_W-1:0] ih;
-  itb_coord_t                 u0;
-  itb_coord_t                 v0;
-  itb_addr_t                  pack_addr;
-  itb_addr_t                  pack_addr1;
-  logic   [WALK_CHARGE_W-1:0] pixels;
-  logic       [          2:0] brush_x;
-  logic       [          2:0] brush_y;
-  logic                       map_in_valid;
-  logic       [          1:0] map_in_slot;
-  logic                       map_entry_r;
+  logic                           emit_room;
+  logic                           emit_entry;
+  logic                           tile_valid;
+  itb_coord_t                     pack_x0;
+  logic       [    TILEDIM_W-1:0] tw;
+  logic       [    TILEDIM_W-1:0] th;
+  itb_coord_t                     dx0;
+  itb_coord_t                     dy0;
+  logic       [    TILEDIM_W-1:0] iw;
+  logic       [    TILEDIM_W-1:0] ih;
+  itb_coord_t                     u0;
+  itb_coord_t                     v0;
+  itb_addr_t                      pack_addr;
+  itb_addr_t                      pack_addr1;
+  logic       [WALK_CHARGE_W-1:0] pixels;
+  logic       [              2:0] brush_x;
+  logic       [              2:0] brush_y;
+  logic                           map_in_valid;
+  logic       [              1:0] map_in_slot;
+  logic                           feed_entry;
 
   itb_walk_front u_front (
       .i_clk        (i_clk),
@@ -193,7 +194,7 @@ module itb_walk
       .i_grant_queue(i_grant_queue),
       .i_grant_ok   (grant_ok),
       .i_room       (emit_room),
-      .o_act        (act),
+      .o_read       (ctx_read),
       .i_pos_x      (grant_pos_x),
       .i_pos_y      (grant_pos_y),
       .i_rev_x      (grant_rev_x),
@@ -230,38 +231,38 @@ module itb_walk
       .o_brush_y    (brush_y),
       .o_feed_valid (map_in_valid),
       .o_feed_slot  (map_in_slot),
-      .o_feed_entry (map_entry_r)
+      .o_feed_entry (feed_entry)
   );
 
   // Tile plan and mapping feed
   logic         [WALK_CHARGE_W-1:0]               tile_bytes;
-  logic         [            1:0]               tile_sc_en;
-  itb_sccmd_t   [            1:0]               tile_sccmd;
-  itb_rotcmd_t  [            1:0]               tile_rotcmd;
-  itb_compcmd_t                                 tile_comp;
-  itb_packcmd_t                                 tile_pack;
-  logic         [      PIPES-1:0]               tile_row_en;
-  itb_uprow_t   [      PIPES-1:0]               tile_uprow;
-  itb_rdseg_t   [      PIPES-1:0]               tile_rdseg;
-  logic         [      PIPES-1:0][STRIDE_W-1:0] tile_stride;
-  logic         [      PIPES-1:0]               tile_down;
-  logic                                         feed_valid;
-  logic         [            1:0]               feed_slot;
-  itb_coord_t                                   feed_u0;
-  itb_coord_t                                   feed_v0;
-  logic         [  TILEDIM_W-1:0]               feed_iw;
-  logic         [  TILEDIM_W-1:0]               feed_ih;
-  logic         [     STEP_W-1:0]               feed_step_h;
-  logic         [     STEP_W-1:0]               feed_step_v;
-  itb_rect_t                                    feed_rect;
-  itb_addr_t                                    feed_base;
-  logic         [   STRIDE_W-1:0]               feed_stride;
-  itb_fmt_e                                     feed_fmt;
-  logic                                         feed_poly_h;
-  logic                                         feed_poly_v;
-  logic                                         feed_down;
-  logic                                         feed_repeat;
-  itb_plane_t                                   feed_plane1;
+  logic         [              1:0]               tile_sc_en;
+  itb_sccmd_t   [              1:0]               tile_sccmd;
+  itb_rotcmd_t  [              1:0]               tile_rotcmd;
+  itb_compcmd_t                                   tile_comp;
+  itb_packcmd_t                                   tile_pack;
+  logic         [        PIPES-1:0]               tile_row_en;
+  itb_uprow_t   [        PIPES-1:0]               tile_uprow;
+  itb_rdseg_t   [        PIPES-1:0]               tile_rdseg;
+  logic         [        PIPES-1:0][STRIDE_W-1:0] tile_stride;
+  logic         [        PIPES-1:0]               tile_down;
+  logic                                           feed_valid;
+  logic         [              1:0]               feed_slot;
+  itb_coord_t                                     feed_u0;
+  itb_coord_t                                     feed_v0;
+  logic         [    TILEDIM_W-1:0]               feed_iw;
+  logic         [    TILEDIM_W-1:0]               feed_ih;
+  logic         [       STEP_W-1:0]               feed_step_h;
+  logic         [       STEP_W-1:0]               feed_step_v;
+  itb_rect_t                                      feed_rect;
+  itb_addr_t                                      feed_base;
+  logic         [     STRIDE_W-1:0]               feed_stride;
+  itb_fmt_e                                       feed_fmt;
+  logic                                           feed_poly_h;
+  logic                                           feed_poly_v;
+  logic                                           feed_down;
+  logic                                           feed_repeat;
+  itb_plane_t                                     feed_plane1;
 
   itb_walk_plan u_plan (
       .i_clk        (i_clk),
@@ -323,44 +324,44 @@ module itb_walk
       .o_feed_plane1(feed_plane1)
   );
 
-  logic                        map_valid;
-  logic       [           1:0] map_slot;
-  logic                        map_entry;
-  itb_addr_t                   map_addr;
-  logic       [ROWBYTES_W-1:0] map_bytes;
-  logic       [WALK_SKIP_W-1:0] map_skip;
-  logic       [   ROWPX_W-1:0] map_row_px;
-  itb_coord_t                  map_wrap_px;
-  logic       [ROWBYTES_W-1:0] map_full_bytes;
-  logic       [ROWBYTES_W-1:0] map_tail_bytes;
-  logic       [           2:0] map_left_bitoff;
-  logic                        map_left_odd;
-  logic                        map_wrap;
-  itb_coord_t                  map_to_wrap;
-  itb_coord_t                  map_wrap_rows;
+  logic                          map_valid;
+  logic       [             1:0] map_slot;
+  logic                          map_entry;
+  itb_addr_t                     map_addr;
+  logic       [  ROWBYTES_W-1:0] map_bytes;
+  logic       [ WALK_SKIP_W-1:0] map_skip;
+  logic       [     ROWPX_W-1:0] map_row_px;
+  itb_coord_t                    map_wrap_px;
+  logic       [  ROWBYTES_W-1:0] map_full_bytes;
+  logic       [  ROWBYTES_W-1:0] map_tail_bytes;
+  logic       [             2:0] map_left_bitoff;
+  logic                          map_left_odd;
+  logic                          map_wrap;
+  itb_coord_t                    map_to_wrap;
+  itb_coord_t                    map_wrap_rows;
   logic       [WALK_DELTA_W-1:0] map_wrap_delta;
-  itb_coord_t                  map_row_y;
-  itb_addr_t                   map_c_addr;
-  itb_coord_t                  map_c_top;
-  itb_coord_t                  map_c_bottom;
-  logic       [  STRIDE_W-1:0] map_c_stride;
-  logic       [   ROWPX_W-1:0] map_full_pairs;
-  logic                        map_full_pair_rep;
-  logic       [   ROWPX_W-1:0] map_tail_pairs;
-  logic                        map_tail_pair_rep;
-  logic       [   ROWPX_W-1:0] map_px;
-  logic       [   ROWPX_W-1:0] map_rep_r;
-  logic       [           2:0] map_bitoff;
-  logic       [           3:0] map_rep_l;
-  logic                        map_odd;
-  logic       [   ROWPX_W-1:0] map_pairs;
-  logic                        map_pair_rep;
-  logic       [ TILEDIM_W-1:0] map_in_w;
-  logic       [ TILEDIM_W-1:0] map_in_h;
-  logic       [    FRAC_W-1:0] map_h_phase;
-  logic       [    FRAC_W-1:0] map_v_phase;
-  logic       [ TILEDIM_W-1:0] map_hold;
-  logic       [ TILEDIM_W-1:0] map_adv;
+  itb_coord_t                    map_row_y;
+  itb_addr_t                     map_c_addr;
+  itb_coord_t                    map_c_top;
+  itb_coord_t                    map_c_bottom;
+  logic       [    STRIDE_W-1:0] map_c_stride;
+  logic       [     ROWPX_W-1:0] map_full_pairs;
+  logic                          map_full_pair_rep;
+  logic       [     ROWPX_W-1:0] map_tail_pairs;
+  logic                          map_tail_pair_rep;
+  logic       [     ROWPX_W-1:0] map_px;
+  logic       [     ROWPX_W-1:0] map_rep_r;
+  logic       [             2:0] map_bitoff;
+  logic       [             3:0] map_rep_l;
+  logic                          map_odd;
+  logic       [     ROWPX_W-1:0] map_pairs;
+  logic                          map_pair_rep;
+  logic       [   TILEDIM_W-1:0] map_in_w;
+  logic       [   TILEDIM_W-1:0] map_in_h;
+  logic       [      FRAC_W-1:0] map_h_phase;
+  logic       [      FRAC_W-1:0] map_v_phase;
+  logic       [   TILEDIM_W-1:0] map_hold;
+  logic       [   TILEDIM_W-1:0] map_adv;
 
   itb_walk_map #(
       .SKIP_W  (WALK_SKIP_W),
@@ -370,7 +371,7 @@ module itb_walk
       .i_rst_n        (i_rst_n),
       .i_valid        (feed_valid),
       .i_slot         (feed_slot),
-      .i_entry        (map_entry_r),
+      .i_entry        (feed_entry),
       .i_u0           (feed_u0),
       .i_v0           (feed_v0),
       .i_iw           (feed_iw),

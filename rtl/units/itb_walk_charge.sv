@@ -1,7 +1,8 @@
 // Scheduler charge of the walker's tile plans, in dispatch order. We walk a
 // plan's rows as the read segments will, count the read beats each segment and
 // its chroma rows touch, add them to the plan's destination bytes and send the
-// sum once the last row is counted.
+// sum once the last row is counted. Rows pass a short pipe (row, chroma take,
+// beats, sum), which nothing waits on except the release of the plan.
 module itb_walk_charge
   import itb_pkg::*;
 (
@@ -40,18 +41,15 @@ module itb_walk_charge
   logic                        charge_busy_r;
   logic                        charge_load;
   logic                        charge_rows;
+  logic                        charge_step;
   logic                        charge_lead;
   logic       [           1:0] charge_slot;
   itb_coord_t                  charge_y;
   logic       [  OFFSET_W-1:0] charge_offset;
   logic       [ROWBYTES_W-1:0] charge_bytes;
-  logic                        charge_chroma;
   logic       [           1:0] charge_c_take;
   logic       [  OFFSET_W-1:0] charge_c_addr0;
   logic       [  OFFSET_W-1:0] charge_c_addr1;
-  logic       [ROWBYTES_W-1:0] chroma_bytes;
-  logic       [  CHARGE_W-1:0] chroma_charge0;
-  logic       [  CHARGE_W-1:0] chroma_charge1;
   logic       [  CHARGE_W-1:0] charge_r;
   logic       [  CHARGE_W-1:0] row_charge;
   // verilator lint_off UNUSEDSIGNAL
@@ -65,20 +63,73 @@ module itb_walk_charge
   logic                        charge_last;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Row pipe: the row as the sequencer gives it, then its chroma take, then the
+  // beats of the row, then the running sum
+  logic                        row_valid_r;
+  logic                        row_chroma_r;
+  logic       [           1:0] row_slot_r;
+  itb_coord_t                  row_y_r;
+  logic       [  OFFSET_W-1:0] row_offset_r;
+  logic       [ROWBYTES_W-1:0] row_bytes_r;
+  logic       [ROWBYTES_W-1:0] row_c_bytes_r;
+  logic                        take_valid_r;
+  logic       [  OFFSET_W-1:0] take_offset_r;
+  logic       [ROWBYTES_W-1:0] take_bytes_r;
+  logic       [ROWBYTES_W-1:0] take_c_bytes_r;
+  logic                        take_c0_r;
+  logic                        take_c1_r;
+  logic       [  OFFSET_W-1:0] take_c_addr0_r;
+  logic       [  OFFSET_W-1:0] take_c_addr1_r;
+  logic                        sum_valid_r;
+  logic                        pipe_busy;
+
+  function automatic logic [CHARGE_W-1:0] beat_bytes(logic [OFFSET_W-1:0] offset,
+                                                     logic [ROWBYTES_W-1:0] bytes);
+    return (CHARGE_W'(offset) + CHARGE_W'(bytes) + CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
+  endfunction
+
   assign charge_load = !charge_busy_r && i_pending;
-  assign o_done = charge_busy_r && !charge_rows;
-  assign o_busy = charge_busy_r;
-  assign charge_chroma = charge_rows && charge_slot != 2'(MASK_SLOT) && charge_lead &&
-      i_plan.c_en[charge_slot];
-  assign chroma_bytes = ROWBYTES_W'(i_plan.uprow[charge_slot].c_pairs) << 1;
-  assign chroma_charge0 = (CHARGE_W'(charge_c_addr0) + CHARGE_W'(chroma_bytes) +
-                           CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
-  assign chroma_charge1 = (CHARGE_W'(charge_c_addr1) + CHARGE_W'(chroma_bytes) +
-                           CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND;
-  assign row_charge = ((CHARGE_W'(charge_offset) + CHARGE_W'(charge_bytes) +
-                        CHARGE_W'(BEAT_BYTES - 1)) & BEAT_ROUND) +
-      ((charge_chroma && charge_c_take != 2'd0) ? chroma_charge0 : '0) +
-      ((charge_chroma && charge_c_take == 2'd2) ? chroma_charge1 : '0);
+  assign charge_step = charge_busy_r && charge_rows;
+  assign pipe_busy   = row_valid_r || take_valid_r || sum_valid_r;
+  assign o_done      = charge_busy_r && !charge_rows && !pipe_busy;
+  assign o_busy      = charge_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r  <= 1'b0;
+      take_valid_r <= 1'b0;
+      sum_valid_r  <= 1'b0;
+    end else begin
+      row_valid_r  <= charge_step;
+      take_valid_r <= row_valid_r;
+      sum_valid_r  <= take_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (charge_step) begin
+      row_chroma_r  <= charge_slot != 2'(MASK_SLOT) && charge_lead && i_plan.c_en[charge_slot];
+      row_slot_r    <= charge_slot;
+      row_y_r       <= charge_y;
+      row_offset_r  <= charge_offset;
+      row_bytes_r   <= charge_bytes;
+      row_c_bytes_r <= ROWBYTES_W'(i_plan.uprow[charge_slot].c_pairs) << 1;
+    end
+    if (row_valid_r) begin
+      take_offset_r  <= row_offset_r;
+      take_bytes_r   <= row_bytes_r;
+      take_c_bytes_r <= row_c_bytes_r;
+      take_c0_r      <= row_chroma_r && charge_c_take != 2'd0;
+      take_c1_r      <= row_chroma_r && charge_c_take == 2'd2;
+      take_c_addr0_r <= charge_c_addr0;
+      take_c_addr1_r <= charge_c_addr1;
+    end
+    if (take_valid_r) begin
+      row_charge <= beat_bytes(take_offset_r, take_bytes_r) +
+          (take_c0_r ? beat_bytes(take_c_addr0_r, take_c_bytes_r) : '0) +
+          (take_c1_r ? beat_bytes(take_c_addr1_r, take_c_bytes_r) : '0);
+    end
+  end
 
   itb_walk_chroma #(
       .ADDR_KEEP_W(OFFSET_W),
@@ -94,10 +145,10 @@ module itb_walk_charge
       .i_bottom   (i_plan.c_bottom[1:0]),
       .i_stride   (i_plan.c_stride[1:0]),
       .i_down     (i_plan.down[1:0]),
-      .i_valid    (charge_chroma),
-      .i_slot     (charge_slot),
-      .i_y        (charge_y),
-      .i_step     (charge_busy_r && charge_rows),
+      .i_valid    (row_chroma_r),
+      .i_slot     (row_slot_r),
+      .i_y        (row_y_r),
+      .i_step     (row_valid_r),
       .o_take     (charge_c_take),
       .o_addr0    (charge_c_addr0),
       .o_addr1    (charge_c_addr1),
@@ -118,7 +169,7 @@ module itb_walk_charge
   always_ff @(posedge i_clk) begin
     if (charge_load) begin
       charge_r <= i_plan.bytes;
-    end else if (charge_busy_r && charge_rows) begin
+    end else if (sum_valid_r) begin
       charge_r <= charge_r + row_charge;
     end
   end
@@ -151,7 +202,7 @@ module itb_walk_charge
       .i_tail_bytes (i_plan.tail_bytes),
       .i_y          (i_plan.y),
       .i_defer_mask (1'b0),
-      .i_step       (charge_busy_r && charge_rows),
+      .i_step       (charge_step),
       .o_busy       (charge_rows),
       .o_slot       (charge_slot),
       .o_addr       (charge_offset),
@@ -180,7 +231,9 @@ module itb_walk_charge
 `ifndef SYNTHESIS
   a_charge_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      charge_busy_r && charge_rows |-> 32'(charge_r) + 32'(row_charge) < (32'd1 << CHARGE_W));
+      sum_valid_r |-> 32'(charge_r) + 32'(row_charge) < (32'd1 << CHARGE_W));
+  a_pipe_in_plan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_busy |-> charge_busy_r);
 `endif
 
 endmodule

@@ -4,12 +4,16 @@
 // already holds, so each chroma row is taken once per tile in scan order. Taken
 // rows are always next to the newest held row, or next to the first luma row's
 // near row at tile start, so their addresses are picked from registers that
-// already hold the neighbours one stride away.
+// already hold the neighbours one stride away. With LATE_NEIGHBOURS those
+// neighbours are worked out a cycle after the row they surround is set, which
+// keeps the wide adders out of the take decision, so the caller must not ask
+// about a slot in the cycle after its load or its last take.
 module itb_walk_chroma
   import itb_pkg::*;
 #(
     parameter int unsigned ADDR_KEEP_W = ADDR_W,
-    parameter int unsigned SLOTS = 2
+    parameter int unsigned SLOTS = 2,
+    parameter bit LATE_NEIGHBOURS = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -131,36 +135,81 @@ module itb_walk_chroma
     end
   end
 
+  logic take_now;
+
+  assign take_now = i_valid && i_step && slot_ok && en_r[sel];
+
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        near_r[slot]       <= i_near[slot];
-        near_addr_r[slot]  <= i_addr[slot];
-        near_below_r[slot] <= i_addr[slot] - ADDR_KEEP_W'(i_stride[slot]);
-        near_above_r[slot] <= i_addr[slot] + ADDR_KEEP_W'(i_stride[slot]);
-        top_r[slot]        <= i_top[slot];
-        bottom_r[slot]     <= i_bottom[slot];
-        stride_r[slot]     <= i_stride[slot];
-        down_r[slot]       <= i_down[slot];
+        near_r[slot]      <= i_near[slot];
+        near_addr_r[slot] <= i_addr[slot];
+        top_r[slot]       <= i_top[slot];
+        bottom_r[slot]    <= i_bottom[slot];
+        stride_r[slot]    <= i_stride[slot];
+        down_r[slot]      <= i_down[slot];
       end
-    end else if (i_valid && i_step && slot_ok && en_r[sel]) begin
+    end else if (take_now) begin
       if (o_take == 2'd1) begin
-        older_r[sel]       <= newer_r[sel];
-        newer_r[sel]       <= take0_row;
-        newer_addr_r[sel]  <= take0_addr;
-        newer_below_r[sel] <= take0_addr - ADDR_KEEP_W'(stride_r[sel]);
-        newer_above_r[sel] <= take0_addr + ADDR_KEEP_W'(stride_r[sel]);
+        older_r[sel]      <= newer_r[sel];
+        newer_r[sel]      <= take0_row;
+        newer_addr_r[sel] <= take0_addr;
       end else if (o_take == 2'd2) begin
-        older_r[sel]       <= need0;
-        newer_r[sel]       <= need1;
-        newer_addr_r[sel]  <= o_addr1;
-        newer_below_r[sel] <= o_addr1 - ADDR_KEEP_W'(stride_r[sel]);
-        newer_above_r[sel] <= o_addr1 + ADDR_KEEP_W'(stride_r[sel]);
+        older_r[sel]      <= need0;
+        newer_r[sel]      <= need1;
+        newer_addr_r[sel] <= o_addr1;
+      end
+    end
+  end
+
+  // Rows one stride up and down
+  if (LATE_NEIGHBOURS) begin : g_late
+    always_ff @(posedge i_clk) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        near_below_r[slot]  <= near_addr_r[slot] - ADDR_KEEP_W'(stride_r[slot]);
+        near_above_r[slot]  <= near_addr_r[slot] + ADDR_KEEP_W'(stride_r[slot]);
+        newer_below_r[slot] <= newer_addr_r[slot] - ADDR_KEEP_W'(stride_r[slot]);
+        newer_above_r[slot] <= newer_addr_r[slot] + ADDR_KEEP_W'(stride_r[slot]);
+      end
+    end
+  end else begin : g_early
+    always_ff @(posedge i_clk) begin
+      if (i_load) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          near_below_r[slot] <= i_addr[slot] - ADDR_KEEP_W'(i_stride[slot]);
+          near_above_r[slot] <= i_addr[slot] + ADDR_KEEP_W'(i_stride[slot]);
+        end
+      end else if (take_now) begin
+        if (o_take == 2'd1) begin
+          newer_below_r[sel] <= take0_addr - ADDR_KEEP_W'(stride_r[sel]);
+          newer_above_r[sel] <= take0_addr + ADDR_KEEP_W'(stride_r[sel]);
+        end else if (o_take == 2'd2) begin
+          newer_below_r[sel] <= o_addr1 - ADDR_KEEP_W'(stride_r[sel]);
+          newer_above_r[sel] <= o_addr1 + ADDR_KEEP_W'(stride_r[sel]);
+        end
       end
     end
   end
 
 `ifndef SYNTHESIS
+  // Late neighbours are ready a cycle after a load or a take of their slot
+  logic             load_seen_r;
+  logic [SLOTS-1:0] taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_seen_r <= 1'b0;
+      taken_r     <= '0;
+    end else begin
+      load_seen_r <= i_load;
+      taken_r     <= '0;
+      if (take_now && o_take != 2'd0) taken_r[sel] <= 1'b1;
+    end
+  end
+
+  a_neighbours_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      LATE_NEIGHBOURS && i_valid && slot_ok && en_r[sel] |-> !load_seen_r && !taken_r[sel]);
   a_rows_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_step && slot_ok && en_r[sel] |->

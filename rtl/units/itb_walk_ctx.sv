@@ -17,10 +17,11 @@ module itb_walk_ctx
     input itb_walk_info_t i_info,
     input logic           i_empty,
 
-    // Grant: context read and the granted queue's state
-    input  logic           i_act,
-    input  itb_queue_t     i_queue,
+    // Grant check, then the context read of the granted queue
+    input  itb_queue_t     i_grant_queue,
     output logic           o_grant_ok,
+    input  logic           i_read,
+    input  itb_queue_t     i_queue,
     output itb_coord_t     o_pos_x,
     output itb_coord_t     o_pos_y,
     output logic           o_rev_x,
@@ -42,17 +43,17 @@ module itb_walk_ctx
     input itb_coord_t i_y1,
 
     // Completion, aborts, pipes and fences
-    input  logic                     i_done_valid,
-    input  itb_tag_t                 i_done_tag,
-    output logic                     o_walk_done_valid,
-    output itb_tag_t                 o_walk_done_tag,
-    input  logic        [  TAGS-1:0] i_aborted,
-    input  logic        [ PIPES-1:0] i_tile_done,
-    input  logic                     i_fence_valid,
-    input  itb_tag_t                 i_fence_tag,
-    output logic        [QUEUES-1:0] o_backlog,
-    output logic        [QUEUES-1:0] o_eligible,
-    output logic        [QUEUES-1:0] o_fence_wait
+    input  logic                  i_done_valid,
+    input  itb_tag_t              i_done_tag,
+    output logic                  o_walk_done_valid,
+    output itb_tag_t              o_walk_done_tag,
+    input  logic     [  TAGS-1:0] i_aborted,
+    input  logic     [ PIPES-1:0] i_tile_done,
+    input  logic                  i_fence_valid,
+    input  itb_tag_t              i_fence_tag,
+    output logic     [QUEUES-1:0] o_backlog,
+    output logic     [QUEUES-1:0] o_eligible,
+    output logic     [QUEUES-1:0] o_fence_wait
 );
 
   localparam int unsigned JOB_W = $bits(itb_job_t);
@@ -62,7 +63,7 @@ module itb_walk_ctx
   // Context RAMs
   logic ram_ren;
 
-  assign ram_ren = i_act;
+  assign ram_ren = i_read;
 
   itb_ram_1r1w #(
       .DEPTH(QUEUES),
@@ -154,7 +155,7 @@ module itb_walk_ctx
   end
 
   // Granted queue
-  assign o_grant_ok = eligible[i_queue];
+  assign o_grant_ok = eligible[i_grant_queue];
   assign o_pos_x    = pos_x_r[i_queue];
   assign o_pos_y    = pos_y_r[i_queue];
   assign o_rev_x    = rev_x_r[i_queue];
@@ -202,7 +203,7 @@ module itb_walk_ctx
       if (o_walk_done_valid) busy_r[o_walk_done_tag.queue] <= 1'b0;
 
       for (int unsigned pipe = 0; pipe < PIPES; pipe++) begin
-        inflight_r[pipe] <= inflight_r[pipe] + 2'(i_act && needs[i_queue][pipe]) -
+        inflight_r[pipe] <= inflight_r[pipe] + 2'(i_read && needs[i_queue][pipe]) -
             2'(i_tile_done[pipe]);
       end
     end
@@ -264,7 +265,7 @@ module itb_walk_ctx
       if (i_info_valid) fence_due_r[i_tag.queue] <= 1'b0;
       if (tile_step && o_info.serial) fence_due_r[i_fe_queue] <= 1'b1;
       if (i_progress && i_fe_fence) fence_due_r[i_fe_queue] <= 1'b0;
-      if (i_act && fence_due_r[i_queue]) fence_wait_r[i_queue] <= 1'b1;
+      if (i_read && fence_due_r[i_queue]) fence_wait_r[i_queue] <= 1'b1;
       if (i_fence_valid) fence_wait_r[i_fence_tag.queue] <= 1'b0;
     end
   end
@@ -273,7 +274,7 @@ module itb_walk_ctx
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe_checks
     a_inflight_at_dispatch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_act && needs[i_queue][pipe] |-> inflight_r[pipe] < 2'(INFLIGHT_MAX));
+        i_read && needs[i_queue][pipe] |-> inflight_r[pipe] < 2'(INFLIGHT_MAX));
     a_tile_done_has_tile :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_tile_done[pipe] |-> inflight_r[pipe] != '0);
@@ -283,7 +284,7 @@ module itb_walk_ctx
 
   // Grants act only on backlogged queues
   a_grant_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act |-> live_r[i_queue]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> live_r[i_queue]);
 
   // One end-of-job marker per job
   a_eoj_once :
@@ -305,7 +306,7 @@ module itb_walk_ctx
       i_fence_valid |-> fence_wait_r[i_fence_tag.queue] && busy_r[i_fence_tag.queue] &&
           i_fence_tag.parity == parity_r[i_fence_tag.queue]);
   a_fence_holds_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act |-> !fence_wait_r[i_queue]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> !fence_wait_r[i_queue]);
   a_fence_before_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_progress && i_fe_eoj |-> !fence_due_r[i_fe_queue] && !fence_wait_r[i_fe_queue]);

@@ -30,44 +30,44 @@ module itb_walk_emit
     input  logic         [     PIPES-1:0]               i_tile_down,
 
     // First rows from the mapping pipe
-    input logic                        i_map_valid,
-    input logic       [           1:0] i_map_slot,
-    input logic                        i_map_entry,
-    input itb_addr_t                   i_map_addr,
-    input logic       [ROWBYTES_W-1:0] i_map_bytes,
-    input logic       [WALK_SKIP_W-1:0] i_map_skip,
-    input logic       [   ROWPX_W-1:0] i_map_row_px,
-    input itb_coord_t                  i_map_wrap_px,
-    input logic       [ROWBYTES_W-1:0] i_map_full_bytes,
-    input logic       [ROWBYTES_W-1:0] i_map_tail_bytes,
-    input logic       [           2:0] i_map_left_bitoff,
-    input logic                        i_map_left_odd,
-    input logic                        i_map_wrap,
-    input itb_coord_t                  i_map_to_wrap,
-    input itb_coord_t                  i_map_wrap_rows,
+    input logic                          i_map_valid,
+    input logic       [             1:0] i_map_slot,
+    input logic                          i_map_entry,
+    input itb_addr_t                     i_map_addr,
+    input logic       [  ROWBYTES_W-1:0] i_map_bytes,
+    input logic       [ WALK_SKIP_W-1:0] i_map_skip,
+    input logic       [     ROWPX_W-1:0] i_map_row_px,
+    input itb_coord_t                    i_map_wrap_px,
+    input logic       [  ROWBYTES_W-1:0] i_map_full_bytes,
+    input logic       [  ROWBYTES_W-1:0] i_map_tail_bytes,
+    input logic       [             2:0] i_map_left_bitoff,
+    input logic                          i_map_left_odd,
+    input logic                          i_map_wrap,
+    input itb_coord_t                    i_map_to_wrap,
+    input itb_coord_t                    i_map_wrap_rows,
     input logic       [WALK_DELTA_W-1:0] i_map_wrap_delta,
-    input itb_coord_t                  i_map_row_y,
-    input itb_addr_t                   i_map_c_addr,
-    input itb_coord_t                  i_map_c_top,
-    input itb_coord_t                  i_map_c_bottom,
-    input logic       [  STRIDE_W-1:0] i_map_c_stride,
-    input logic       [   ROWPX_W-1:0] i_map_full_pairs,
-    input logic                        i_map_full_pair_rep,
-    input logic       [   ROWPX_W-1:0] i_map_tail_pairs,
-    input logic                        i_map_tail_pair_rep,
-    input logic       [   ROWPX_W-1:0] i_map_px,
-    input logic       [   ROWPX_W-1:0] i_map_rep_r,
-    input logic       [           2:0] i_map_bitoff,
-    input logic       [           3:0] i_map_rep_l,
-    input logic                        i_map_odd,
-    input logic       [   ROWPX_W-1:0] i_map_pairs,
-    input logic                        i_map_pair_rep,
-    input logic       [ TILEDIM_W-1:0] i_map_in_w,
-    input logic       [ TILEDIM_W-1:0] i_map_in_h,
-    input logic       [    FRAC_W-1:0] i_map_h_phase,
-    input logic       [    FRAC_W-1:0] i_map_v_phase,
-    input logic       [ TILEDIM_W-1:0] i_map_hold,
-    input logic       [ TILEDIM_W-1:0] i_map_adv,
+    input itb_coord_t                    i_map_row_y,
+    input itb_addr_t                     i_map_c_addr,
+    input itb_coord_t                    i_map_c_top,
+    input itb_coord_t                    i_map_c_bottom,
+    input logic       [    STRIDE_W-1:0] i_map_c_stride,
+    input logic       [     ROWPX_W-1:0] i_map_full_pairs,
+    input logic                          i_map_full_pair_rep,
+    input logic       [     ROWPX_W-1:0] i_map_tail_pairs,
+    input logic                          i_map_tail_pair_rep,
+    input logic       [     ROWPX_W-1:0] i_map_px,
+    input logic       [     ROWPX_W-1:0] i_map_rep_r,
+    input logic       [             2:0] i_map_bitoff,
+    input logic       [             3:0] i_map_rep_l,
+    input logic                          i_map_odd,
+    input logic       [     ROWPX_W-1:0] i_map_pairs,
+    input logic                          i_map_pair_rep,
+    input logic       [   TILEDIM_W-1:0] i_map_in_w,
+    input logic       [   TILEDIM_W-1:0] i_map_in_h,
+    input logic       [      FRAC_W-1:0] i_map_h_phase,
+    input logic       [      FRAC_W-1:0] i_map_v_phase,
+    input logic       [   TILEDIM_W-1:0] i_map_hold,
+    input logic       [   TILEDIM_W-1:0] i_map_adv,
 
     // Job completion and charge
     output logic        o_done_valid,
@@ -236,31 +236,31 @@ module itb_walk_emit
   end
 
   // Output queues
-  logic       [PIPES-1:0] uprow_push;
-  logic       [PIPES-1:0] uprow_room;
-  itb_uprow_t             uprow_data;
-  logic       [      1:0] sccmd_push;
-  logic       [      1:0] sccmd_room;
-  logic       [      1:0] rotcmd_push;
-  logic       [      1:0] rotcmd_room;
-  logic                   compcmd_push;
-  logic                   compcmd_room;
-  logic                   packcmd_push;
-  logic                   packcmd_room;
+  logic           [PIPES-1:0] uprow_push;
+  logic           [PIPES-1:0] uprow_room;
+  itb_uprow_t                 uprow_data;
+  logic           [      1:0] sccmd_push;
+  logic           [      1:0] sccmd_room;
+  logic           [      1:0] rotcmd_push;
+  logic           [      1:0] rotcmd_room;
+  logic                       compcmd_push;
+  logic                       compcmd_room;
+  logic                       packcmd_push;
+  logic                       packcmd_room;
   // verilator lint_off UNUSEDSIGNAL
   // The row sequencer reads only its own part of a plan.
-  itb_walk_plan_t         plan;
+  itb_walk_plan_t             plan;
   // verilator lint_on UNUSEDSIGNAL
-  itb_walk_plan_t         fetch_plan;
-  itb_walk_plan_t         charge_plan;
+  itb_walk_plan_t             fetch_plan;
+  itb_walk_plan_t             charge_plan;
 
   assign plan        = plan_r[rd_ptr_r];
   assign fetch_plan  = plan_r[fetch_ptr_r];
   assign charge_plan = plan_r[charge_ptr_r];
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The occupancy counts of the output queues are not needed.
   logic [PIPES-1:0][$clog2(OUT_DEPTH + 1)-1:0] uprow_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the unpack row queues need their occupancy counts.
   logic [1:0][$clog2(OUT_DEPTH + 1)-1:0] sccmd_count;
   logic [1:0][$clog2(OUT_DEPTH + 1)-1:0] rotcmd_count;
   logic [$clog2(OUT_DEPTH + 1)-1:0] compcmd_count;
@@ -364,14 +364,14 @@ module itb_walk_emit
 
   // Charge in read beats and destination bytes
   itb_walk_charge u_charge (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_plan        (charge_plan),
-      .i_pending     (allocated_r[charge_ptr_r] && mapped_r[charge_ptr_r] && !charged_r[charge_ptr_r]),
-      .o_busy        (charge_busy),
-      .o_done        (charge_done),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_plan(charge_plan),
+      .i_pending(allocated_r[charge_ptr_r] && mapped_r[charge_ptr_r] && !charged_r[charge_ptr_r]),
+      .o_busy(charge_busy),
+      .o_done(charge_done),
       .o_charge_valid(o_charge_valid),
-      .o_charge      (o_charge)
+      .o_charge(o_charge)
   );
 
   // Unpack row starts of the plan at the read pointer
@@ -387,30 +387,38 @@ module itb_walk_emit
   // Unit commands and unpack rows
   // ---------------------------------------------------------------------------
 
-  emit_state_e                state_r;
-  logic                       cmd_room;
-  logic                       cmd_fire;
-  logic                       row_load;
-  logic                       row_fire;
-  logic                       row_busy;
-  logic        [         1:0] row_slot;
-  logic        [OFFSET_W-1:0] row_offset;
-  logic                       row_first;
-  logic                       row_last;
-  logic        [ ROWPX_W-1:0] row_px;
-  logic                       row_lead;
-  logic                       row_more;
-  logic                       row_full;
-  itb_coord_t                 row_y;
-  logic                       row_chroma;
-  logic        [         1:0] row_c_take;
-  logic        [OFFSET_W-1:0] row_c_addr0;
-  logic        [OFFSET_W-1:0] row_c_addr1;
-  logic                       row_c_near_last;
-  logic                       row_c_same;
+  emit_state_e                  state_r;
+  logic                         cmd_room;
+  logic                         cmd_fire;
+  logic                         row_load;
+  logic                         seq_step;
+  logic                         seq_busy;
+  logic        [           1:0] seq_slot;
+  logic        [  OFFSET_W-1:0] seq_offset;
+  logic                         seq_first;
+  logic                         seq_last;
+  logic        [   ROWPX_W-1:0] seq_px;
+  logic                         seq_lead;
+  logic                         seq_more;
+  logic                         seq_full;
+  itb_coord_t                   seq_y;
+  logic        [     PIPES-1:0] seq_room;
+  itb_uprow_t                   seq_row;
+  logic                         row_valid_r;
+  itb_uprow_t                   row_r;
+  logic        [           1:0] row_slot_r;
+  logic                         row_chroma_r;
+  itb_coord_t                   row_y_r;
+  logic                         row_fire;
+  logic        [           1:0] row_slot;
+  logic        [           1:0] row_c_take;
+  logic        [  OFFSET_W-1:0] row_c_addr0;
+  logic        [  OFFSET_W-1:0] row_c_addr1;
+  logic                         row_c_near_last;
+  logic                         row_c_same;
   // verilator lint_off UNUSEDSIGNAL
   // The unpack needs no byte count.
-  logic     [ROWBYTES_W-1:0] row_bytes;
+  logic        [ROWBYTES_W-1:0] seq_bytes;
   // verilator lint_on UNUSEDSIGNAL
 
   assign row_load = (state_r == EM_IDLE) && allocated_r[rd_ptr_r] && mapped_r[rd_ptr_r];
@@ -426,38 +434,68 @@ module itb_walk_emit
   assign compcmd_push = cmd_fire;
   assign packcmd_push = cmd_fire;
 
-  assign row_fire = (state_r == EM_ROWS) && row_busy && uprow_room[row_slot];
+  // A row leaves the sequencer into a register, where its chroma take is added
+  // a cycle later on its way into the queue. A row is let out only if its queue
+  // also has room for the row already in the register.
+  for (genvar slot = 0; slot < PIPES; slot++) begin : g_seq_room
+    assign seq_room[slot] = (row_fire && row_slot == 2'(slot)) ? uprow_count[slot] == '0 :
+        uprow_room[slot];
+  end
+
+  assign seq_step = (state_r == EM_ROWS) && seq_busy && seq_room[seq_slot];
+
+  always_comb begin
+    seq_row        = plan.uprow[seq_slot];
+    seq_row.offset = seq_row.solid ? '0 : seq_offset;
+    seq_row.first  = seq_first;
+    seq_row.last   = seq_last;
+    seq_row.more   = seq_more;
+
+    // Pieces after a wrapped row's lead start at the rect's left edge
+    if (!seq_row.solid) seq_row.px = seq_px;
+    if (!seq_lead) begin
+      seq_row.rep_l   = '0;
+      seq_row.bitoff  = plan.left_bitoff[seq_slot];
+      seq_row.odd     = plan.left_odd[seq_slot];
+      seq_row.c_pairs = seq_full ? plan.full_pairs[seq_slot] : plan.tail_pairs[seq_slot];
+      seq_row.c_rep_r = seq_full ? plan.full_pair_rep[seq_slot] : plan.tail_pair_rep[seq_slot];
+    end
+    if (seq_more) seq_row.rep_r = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r <= 1'b0;
+    end else begin
+      row_valid_r <= seq_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_step) begin
+      row_r        <= seq_row;
+      row_slot_r   <= seq_slot;
+      row_chroma_r <= seq_slot != 2'(MASK_SLOT) && seq_lead && plan.c_en[seq_slot];
+      row_y_r      <= seq_y;
+    end
+  end
+
+  assign row_fire = row_valid_r;
+  assign row_slot = row_slot_r;
   for (genvar slot = 0; slot < PIPES; slot++) begin : g_uprow_push
     assign uprow_push[slot] = row_fire && row_slot == 2'(slot);
   end
 
   always_comb begin
-    uprow_data        = plan.uprow[row_slot];
-    uprow_data.offset = uprow_data.solid ? '0 : row_offset;
-    uprow_data.first  = row_first;
-    uprow_data.last   = row_last;
-    uprow_data.more   = row_more;
-    if (row_chroma) begin
+    uprow_data = row_r;
+    if (row_chroma_r) begin
       uprow_data.c_take        = row_c_take;
       uprow_data.c_near_last   = row_c_near_last;
       uprow_data.c_same        = row_c_same;
       uprow_data.c_offset      = row_c_addr0;
       uprow_data.c_offset_next = row_c_addr1;
     end
-
-    // Pieces after a wrapped row's lead start at the rect's left edge
-    if (!uprow_data.solid) uprow_data.px = row_px;
-    if (!row_lead) begin
-      uprow_data.rep_l  = '0;
-      uprow_data.bitoff = plan.left_bitoff[row_slot];
-      uprow_data.odd    = plan.left_odd[row_slot];
-      uprow_data.c_pairs = row_full ? plan.full_pairs[row_slot] : plan.tail_pairs[row_slot];
-      uprow_data.c_rep_r = row_full ? plan.full_pair_rep[row_slot] : plan.tail_pair_rep[row_slot];
-    end
-    if (row_more) uprow_data.rep_r = '0;
   end
-
-  assign row_chroma = row_busy && row_slot != 2'(MASK_SLOT) && row_lead && plan.c_en[row_slot];
 
   itb_walk_chroma #(
       .ADDR_KEEP_W(OFFSET_W),
@@ -473,9 +511,9 @@ module itb_walk_emit
       .i_bottom   (plan.c_bottom[1:0]),
       .i_stride   (plan.c_stride[1:0]),
       .i_down     (plan.down[1:0]),
-      .i_valid    (row_chroma),
+      .i_valid    (row_chroma_r),
       .i_slot     (row_slot),
-      .i_y        (row_y),
+      .i_y        (row_y_r),
       .i_step     (row_fire),
       .o_take     (row_c_take),
       .o_addr0    (row_c_addr0),
@@ -514,18 +552,18 @@ module itb_walk_emit
       .i_tail_bytes (plan.tail_bytes),
       .i_y          (plan.y),
       .i_defer_mask (!plan.slice),
-      .i_step       (row_fire),
-      .o_busy       (row_busy),
-      .o_slot       (row_slot),
-      .o_addr       (row_offset),
-      .o_px         (row_px),
-      .o_bytes      (row_bytes),
-      .o_lead       (row_lead),
-      .o_more       (row_more),
-      .o_full       (row_full),
-      .o_y          (row_y),
-      .o_first      (row_first),
-      .o_last       (row_last)
+      .i_step       (seq_step),
+      .o_busy       (seq_busy),
+      .o_slot       (seq_slot),
+      .o_addr       (seq_offset),
+      .o_px         (seq_px),
+      .o_bytes      (seq_bytes),
+      .o_lead       (seq_lead),
+      .o_more       (seq_more),
+      .o_full       (seq_full),
+      .o_y          (seq_y),
+      .o_first      (seq_first),
+      .o_last       (seq_last)
   );
 
   always_ff @(posedge i_clk) begin
@@ -535,7 +573,7 @@ module itb_walk_emit
       case (state_r)
         EM_IDLE: if (row_load) state_r <= EM_CMD;
         EM_CMD:  if (cmd_fire) state_r <= EM_ROWS;
-        EM_ROWS: if (!row_busy) state_r <= EM_END;
+        EM_ROWS: if (!seq_busy) state_r <= EM_END;
         default: if (release_entry) state_r <= EM_IDLE;
       endcase
     end
@@ -545,7 +583,7 @@ module itb_walk_emit
   assign release_entry = (state_r == EM_END) && fetched_r[rd_ptr_r] && charged_r[rd_ptr_r];
 
   assign o_done_valid = release_entry && plan.eoj;
-  assign o_done_tag   = plan.comp.tag;
+  assign o_done_tag = plan.comp.tag;
 
 `ifndef SYNTHESIS
   a_map_to_allocated :
@@ -564,7 +602,11 @@ module itb_walk_emit
       charge_busy |-> allocated_r[charge_ptr_r] && mapped_r[charge_ptr_r]);
   a_eoj_no_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == EM_CMD && plan.eoj |-> !row_busy);
+      state_r == EM_CMD && plan.eoj |-> !seq_busy);
+  a_row_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_fire |-> uprow_room[row_slot]);
+  a_row_before_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_load |-> !row_valid_r);
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // Read segments of the walker's tile plans, in dispatch order and ahead of the
 // unpack rows. We step through a plan's rows with itb_walk_rows, one segment per
-// cycle, and a 4:2:0 luma row first sends the plane 1 rows it takes.
+// cycle, through a one-segment register. A 4:2:0 luma row spends one more
+// cycle there to find the plane 1 rows it takes, and sends them first.
 module itb_walk_fetch
   import itb_pkg::*;
 (
@@ -25,12 +26,12 @@ module itb_walk_fetch
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned MASK_SLOT = 2;
 
-  logic       rdseg_push;
-  logic       rdseg_room;
-  itb_rdseg_t rdseg_data;
+  logic                                   rdseg_push;
+  logic                                   rdseg_room;
+  itb_rdseg_t                             rdseg_data;
   // verilator lint_off UNUSEDSIGNAL
   // The occupancy count is not needed.
-  logic [$clog2(OUT_DEPTH + 1)-1:0] rdseg_count;
+  logic       [$clog2(OUT_DEPTH + 1)-1:0] rdseg_count;
   // verilator lint_on UNUSEDSIGNAL
 
   itb_fifo #(
@@ -60,21 +61,17 @@ module itb_walk_fetch
   end
 
   logic                        fetch_busy_r;
-  logic                        fetch_lead;
-  logic                        fetch_chroma;
-  logic       [           1:0] fetch_take;
-  logic       [           1:0] fetch_issued_r;
-  logic                        chroma_push;
-  logic       [           1:0] fetch_c_take;
-  itb_addr_t                   fetch_c_addr0;
-  itb_addr_t                   fetch_c_addr1;
-  itb_coord_t                  fetch_y;
   logic                        fetch_load;
-  logic                        fetch_step;
   logic                        fetch_rows;
+  logic                        rows_step;
   logic       [           1:0] fetch_slot;
   itb_addr_t                   fetch_addr;
   logic       [ROWBYTES_W-1:0] fetch_bytes;
+  logic                        fetch_lead;
+  itb_coord_t                  fetch_y;
+  logic       [           1:0] fetch_c_take;
+  itb_addr_t                   fetch_c_addr0;
+  itb_addr_t                   fetch_c_addr1;
   // verilator lint_off UNUSEDSIGNAL
   // Read segments need only the take, the addresses and the byte counts.
   logic                        fetch_c_near_last;
@@ -86,30 +83,73 @@ module itb_walk_fetch
   logic                        fetch_last;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Segment at hand, taken from the row sequencer. A 4:2:0 luma row first asks
+  // the chroma tracker which plane 1 rows it takes, registers the answer and
+  // sends those rows ahead of its own segment.
+  logic                        seg_valid_r;
+  itb_rdseg_t                  seg_r;
+  logic       [           1:0] seg_slot_r;
+  logic                        seg_chroma_r;
+  itb_coord_t                  seg_y_r;
+  logic       [ROWBYTES_W-1:0] seg_c_bytes_r;
+  logic                        asked_r;
+  logic       [           1:0] take_r;
+  itb_addr_t                   take_addr0_r;
+  itb_addr_t                   take_addr1_r;
+  logic       [           1:0] issued_r;
+  logic                        ask;
+  logic                        chroma_push;
+  logic                        luma_push;
+
   assign fetch_load = !fetch_busy_r && i_pending;
-  // A 4:2:0 luma row first sends the chroma rows it takes
-  assign fetch_chroma = fetch_rows && fetch_slot != 2'(MASK_SLOT) && fetch_lead &&
-      i_plan.c_en[fetch_slot];
-  assign fetch_take = fetch_chroma ? fetch_c_take : 2'd0;
-  assign chroma_push = fetch_busy_r && fetch_rows && rdseg_room && fetch_issued_r < fetch_take;
-  assign fetch_step = fetch_busy_r && fetch_rows && rdseg_room && fetch_issued_r >= fetch_take;
-  assign o_done = fetch_busy_r && !fetch_rows;
+  assign ask = seg_valid_r && seg_chroma_r && !asked_r;
+  assign chroma_push = seg_valid_r && seg_chroma_r && asked_r && issued_r < take_r && rdseg_room;
+  assign luma_push   = seg_valid_r && (!seg_chroma_r || (asked_r && issued_r >= take_r)) &&
+      rdseg_room;
+  assign rows_step = fetch_busy_r && fetch_rows && (!seg_valid_r || luma_push);
+  assign rdseg_push = chroma_push || luma_push;
+  assign o_done = fetch_busy_r && !fetch_rows && !seg_valid_r;
   assign o_busy = fetch_busy_r;
-  assign rdseg_push = fetch_step || chroma_push;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_issued_r <= '0;
-    end else if (fetch_step) begin
-      fetch_issued_r <= '0;
-    end else if (chroma_push) begin
-      fetch_issued_r <= fetch_issued_r + 1'b1;
+      seg_valid_r <= 1'b0;
+      asked_r     <= 1'b0;
+      issued_r    <= '0;
+    end else begin
+      if (rows_step) seg_valid_r <= 1'b1;
+      else if (luma_push) seg_valid_r <= 1'b0;
+      if (luma_push) begin
+        asked_r  <= 1'b0;
+        issued_r <= '0;
+      end else begin
+        if (ask) asked_r <= 1'b1;
+        if (chroma_push) issued_r <= issued_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rows_step) begin
+      seg_r         <= i_plan.rdseg[fetch_slot];
+      seg_r.addr    <= fetch_addr;
+      seg_r.bytes   <= fetch_bytes;
+      seg_slot_r    <= fetch_slot;
+      seg_chroma_r  <= fetch_slot != 2'(MASK_SLOT) && fetch_lead && i_plan.c_en[fetch_slot];
+      seg_y_r       <= fetch_y;
+      seg_c_bytes_r <= ROWBYTES_W'(i_plan.uprow[fetch_slot].c_pairs) << 1;
+    end
+    if (ask) begin
+      take_r       <= fetch_c_take;
+      take_addr0_r <= fetch_c_addr0;
+      take_addr1_r <= fetch_c_addr1;
     end
   end
 
   itb_walk_chroma #(
-      .ADDR_KEEP_W(ADDR_W),
-      .SLOTS      (2)
+      .ADDR_KEEP_W    (ADDR_W),
+      .SLOTS          (2),
+      .LATE_NEIGHBOURS(1'b1)
   ) u_fetch_chroma (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -121,10 +161,10 @@ module itb_walk_fetch
       .i_bottom   (i_plan.c_bottom[1:0]),
       .i_stride   (i_plan.c_stride[1:0]),
       .i_down     (i_plan.down[1:0]),
-      .i_valid    (fetch_chroma),
-      .i_slot     (fetch_slot),
-      .i_y        (fetch_y),
-      .i_step     (fetch_step),
+      .i_valid    (ask),
+      .i_slot     (seg_slot_r),
+      .i_y        (seg_y_r),
+      .i_step     (ask),
       .o_take     (fetch_c_take),
       .o_addr0    (fetch_c_addr0),
       .o_addr1    (fetch_c_addr1),
@@ -133,13 +173,11 @@ module itb_walk_fetch
   );
 
   always_comb begin
-    rdseg_data       = i_plan.rdseg[fetch_slot];
-    rdseg_data.addr  = fetch_addr;
-    rdseg_data.bytes = fetch_bytes;
+    rdseg_data = seg_r;
     if (chroma_push) begin
-      rdseg_data.stream = fetch_slot[0] ? STR_P2_C : STR_P1_C;
-      rdseg_data.addr   = (fetch_issued_r == '0) ? fetch_c_addr0 : fetch_c_addr1;
-      rdseg_data.bytes  = ROWBYTES_W'(i_plan.uprow[fetch_slot].c_pairs) << 1;
+      rdseg_data.stream = seg_slot_r[0] ? STR_P2_C : STR_P1_C;
+      rdseg_data.addr   = (issued_r == '0) ? take_addr0_r : take_addr1_r;
+      rdseg_data.bytes  = seg_c_bytes_r;
     end
   end
 
@@ -181,7 +219,7 @@ module itb_walk_fetch
       .i_tail_bytes (i_plan.tail_bytes),
       .i_y          (i_plan.y),
       .i_defer_mask (!i_plan.slice),
-      .i_step       (fetch_step),
+      .i_step       (rows_step),
       .o_busy       (fetch_rows),
       .o_slot       (fetch_slot),
       .o_addr       (fetch_addr),
@@ -198,7 +236,9 @@ module itb_walk_fetch
 `ifndef SYNTHESIS
   a_segment_is_fetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rdseg_push |-> !i_plan.uprow[fetch_slot].solid && i_plan.row_en[fetch_slot]);
+      rdseg_push |-> !i_plan.uprow[seg_slot_r].solid && i_plan.row_en[seg_slot_r]);
+  a_segment_in_plan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid_r |-> fetch_busy_r);
   a_row_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rdseg_push |-> rdseg_data.bytes != '0 && 32'(rdseg_data.bytes) <= 4096);

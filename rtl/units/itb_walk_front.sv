@@ -2,22 +2,24 @@
 // work out, one step per cycle, the tile's edges on the grid, its cut by the
 // window, its size and destination offsets, the pack address and the
 // intermediate tile through the mode. The tile plan then goes to the emitter
-// and its three streams into the mapping pipe, one per cycle.
+// and its three streams into the mapping pipe, one per cycle. The granted
+// queue is registered before the context is read, so the grant port reaches
+// only a few flops.
 module itb_walk_front
   import itb_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Grant
+    // Grant, and the context read a cycle later
     input  logic       i_grant_valid,
     output logic       o_grant_ready,
     input  itb_queue_t i_grant_queue,
     input  logic       i_grant_ok,
     input  logic       i_room,
-    output logic       o_act,
+    output logic       o_read,
 
-    // Granted queue's context
+    // Context of the queue being read
     input itb_coord_t     i_pos_x,
     input itb_coord_t     i_pos_y,
     input logic           i_rev_x,
@@ -43,22 +45,22 @@ module itb_walk_front
     output itb_coord_t o_y1,
 
     // Tile geometry for the plan
-    output logic                       o_tile_valid,
-    input  logic                       i_entry,
-    output itb_coord_t                 o_pack_x0,
-    output logic       [TILEDIM_W-1:0] o_tw,
-    output logic       [TILEDIM_W-1:0] o_th,
-    output itb_coord_t                 o_dx0,
-    output itb_coord_t                 o_dy0,
-    output logic       [TILEDIM_W-1:0] o_iw,
-    output logic       [TILEDIM_W-1:0] o_ih,
-    output itb_coord_t                 o_u0,
-    output itb_coord_t                 o_v0,
-    output itb_addr_t                  o_pack_addr,
-    output itb_addr_t                  o_pack_addr1,
+    output logic                           o_tile_valid,
+    input  logic                           i_entry,
+    output itb_coord_t                     o_pack_x0,
+    output logic       [    TILEDIM_W-1:0] o_tw,
+    output logic       [    TILEDIM_W-1:0] o_th,
+    output itb_coord_t                     o_dx0,
+    output itb_coord_t                     o_dy0,
+    output logic       [    TILEDIM_W-1:0] o_iw,
+    output logic       [    TILEDIM_W-1:0] o_ih,
+    output itb_coord_t                     o_u0,
+    output itb_coord_t                     o_v0,
+    output itb_addr_t                      o_pack_addr,
+    output itb_addr_t                      o_pack_addr1,
     output logic       [WALK_CHARGE_W-1:0] o_pixels,
-    output logic       [          2:0] o_brush_x,
-    output logic       [          2:0] o_brush_y,
+    output logic       [              2:0] o_brush_x,
+    output logic       [              2:0] o_brush_y,
 
     // Mapping feed
     output logic       o_feed_valid,
@@ -76,6 +78,7 @@ module itb_walk_front
 
   typedef enum logic [3:0] {
     FE_IDLE,
+    FE_READ,
     FE_RAM,
     FE_EDGE,
     FE_GRID,
@@ -96,17 +99,20 @@ module itb_walk_front
   logic         fe_eoj_r;
   logic         fe_fence_r;
   logic         act;
+  logic         read;
 
   assign o_grant_ready = (fe_state_r == FE_IDLE) && i_room && i_grant_ok;
   assign act           = i_grant_valid && o_grant_ready;
-  assign o_act         = act;
+  assign read          = (fe_state_r == FE_READ);
+  assign o_read        = read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fe_state_r <= FE_IDLE;
     end else begin
       case (fe_state_r)
-        FE_IDLE:  if (act) fe_state_r <= FE_RAM;
+        FE_IDLE:  if (act) fe_state_r <= FE_READ;
+        FE_READ:  fe_state_r <= FE_RAM;
         FE_RAM:   fe_state_r <= FE_EDGE;
         FE_EDGE:  fe_state_r <= FE_GRID;
         FE_GRID:  fe_state_r <= FE_CLIP;
@@ -119,9 +125,15 @@ module itb_walk_front
     end
   end
 
+  // The queue's end-of-job and fence state is sampled with the context read,
+  // in the same cycle that its pipes are counted in flight, because an abort
+  // may arrive in between.
   always_ff @(posedge i_clk) begin
-    if (act) begin
-      fe_queue_r  <= i_grant_queue;
+    if (act) fe_queue_r <= i_grant_queue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read) begin
       fe_pos_x_r  <= i_pos_x;
       fe_pos_y_r  <= i_pos_y;
       fe_near_x_r <= i_pos_x - COORD_W'(i_rev_x);
