@@ -370,6 +370,33 @@ For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
 surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each
 tile's reads leave only after the previous tile's fence is answered.
 
+Walker structure
+----------------
+
+The walker is a chain of small modules. itb_walk_intake works out the walk
+constants of a new job, and itb_walk_ctx keeps them with the job in two
+16-entry RAMs. It also holds every queue's walk position, pairing toggle,
+fence state and end-of-job state in flops, so eligibility is known for all
+queues at once. On a grant, itb_walk_front registers the queue, reads its
+context in the next cycle and then works out the tile one step per cycle, ten
+cycles in all. itb_walk_plan turns the tile into unit commands and row
+templates, and the mapping pipe maps each stream back into its source
+(itb_walk_span finds the clamped or wrapped span, itb_walk_map the address and
+byte counts). itb_walk_emit holds two tile plans, and three row sequencers
+(itb_walk_rows) work on them: itb_walk_fetch issues the read segments, the
+emitter itself sends the unit commands and unpack rows, and itb_walk_charge
+counts the read beats for the scheduler.
+
+The chroma tracker (itb_walk_chroma) decides which plane 1 rows a 4:2:0 luma
+row takes, and to meet 600 MHz it works on registered rows. A read segment
+passes a one-segment register, where a luma row of a two-plane source spends
+one extra cycle to get its chroma rows, and an unpack row passes a register
+on its way into its queue. The fetch tracker works out the addresses one
+stride above and below a held row in the cycle after that row is set, which
+is safe because it is never asked about one slot in two consecutive cycles.
+The charge adds up its rows through a short pipe, which delays only the
+release of the plan.
+
 Read path
 =========
 

@@ -45,6 +45,7 @@ rtl/units/itb_walk_fetch.sv
 rtl/units/itb_walk_charge.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk_intake.sv
+rtl/units/itb_walk_span.sv
 rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_rows.sv

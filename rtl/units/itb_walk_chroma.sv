@@ -193,23 +193,26 @@ module itb_walk_chroma
 
 `ifndef SYNTHESIS
   // Late neighbours are ready a cycle after a load or a take of their slot
-  logic             load_seen_r;
-  logic [SLOTS-1:0] taken_r;
+  if (LATE_NEIGHBOURS) begin : g_late_check
+    logic             load_seen_r;
+    logic [SLOTS-1:0] taken_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_seen_r <= 1'b0;
-      taken_r     <= '0;
-    end else begin
-      load_seen_r <= i_load;
-      taken_r     <= '0;
-      if (take_now && o_take != 2'd0) taken_r[sel] <= 1'b1;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        load_seen_r <= 1'b0;
+        taken_r     <= '0;
+      end else begin
+        load_seen_r <= i_load;
+        taken_r     <= '0;
+        if (take_now && o_take != 2'd0) taken_r[sel] <= 1'b1;
+      end
     end
+
+    a_neighbours_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && slot_ok && en_r[sel] |-> !load_seen_r && !taken_r[sel]);
   end
 
-  a_neighbours_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      LATE_NEIGHBOURS && i_valid && slot_ok && en_r[sel] |-> !load_seen_r && !taken_r[sel]);
   a_rows_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_step && slot_ok && en_r[sel] |->

@@ -8,6 +8,7 @@ rtl/units/itb_walk_intake.sv
 rtl/units/itb_walk_ctx.sv
 rtl/units/itb_walk_front.sv
 rtl/units/itb_walk_plan.sv
+rtl/units/itb_walk_span.sv
 rtl/units/itb_walk_map.sv
 rtl/units/itb_walk_wrap.sv
 rtl/units/itb_walk_chroma.sv
