@@ -176,9 +176,10 @@ module itb_walk_intake
     end
   end
 
-  // Fields the intake needs
+  // Fields the intake needs. They load in every idle cycle, the last time with
+  // the accepted job, so the valid input drives only the state and the RAM write.
   always_ff @(posedge i_clk) begin
-    if (job_fire) begin
+    if (o_job_ready) begin
       in_tag_r <= i_job.tag;
       in_dst_r <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
       in_surf_w_r <= i_job.dst.surf_w;
