@@ -28,6 +28,10 @@ rtl/units/itb_scale_coef.sv
 rtl/units/itb_scale_vpoly.sv
 rtl/units/itb_scale_hpoly.sv
 rtl/units/itb_scale_v.sv
+rtl/units/itb_scale_out.sv
+rtl/units/itb_scale_dispatch.sv
+rtl/units/itb_scale_fir.sv
+rtl/units/itb_scale_round.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_fetch.sv

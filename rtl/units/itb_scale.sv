@@ -42,7 +42,6 @@ module itb_scale
   localparam int unsigned COLS = SLICE_MAX_W / LANES;
   localparam int unsigned COL_W = $clog2(COLS);
   localparam int unsigned BUF_W = LANES * PX_W;
-  localparam int unsigned TILES_W = 3;
 
   // Command copies
   logic       h_cmd_in_ready;
@@ -114,9 +113,6 @@ module itb_scale
   logic [PHASE_W-1:0]                         vp_coef_phase;
   logic [ V_TAPS-1:0][  TAP_W-1:0]            vp_coef_taps;
 
-  assign h_poly = h_cmd.h.poly && !h_cmd.h_bypass;
-  assign v_poly = v_cmd.v.poly && !v_cmd.v_bypass;
-
   itb_scale_coef u_coef (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -149,48 +145,64 @@ module itb_scale
       .o_v_taps      (vp_coef_taps)
   );
 
-  // Horizontal dispatch. Input beats go to the engine of the tile they belong to, which
-  // is the selected one while tiles with input outstanding are counted.
-  logic                   h_sel_r;
-  logic                   h_switch_ok;
-  logic                   ha_cmd_valid;
-  logic                   ha_cmd_ready;
-  logic                   ha_idle;
-  logic                   hp_idle;
-  logic     [TILES_W-1:0] h_in_tiles_r;
-  logic                   h_in_open;
-  logic                   ha_px_valid;
-  logic                   ha_px_ready;
-  logic                   hp_px_valid;
-  logic                   hp_px_ready;
-  logic                   h_in_take;
-  logic                   h_out_valid;
-  logic                   h_out_ready;
-  itb_px4_t               h_out_px;
-  logic                   ha_out_valid;
-  itb_px4_t               ha_out_px;
-  logic                   hp_out_valid;
-  itb_px4_t               hp_out_px;
+  // Horizontal pass
+  logic     ha_cmd_valid;
+  logic     ha_cmd_ready;
+  logic     ha_idle;
+  logic     hp_idle;
+  logic     ha_px_valid;
+  logic     ha_px_ready;
+  logic     hp_px_valid;
+  logic     hp_px_ready;
+  logic     h_out_valid;
+  logic     h_out_ready;
+  itb_px4_t h_out_px;
+  logic     ha_out_valid;
+  logic     ha_out_ready;
+  itb_px4_t ha_out_px;
+  logic     hp_out_valid;
+  logic     hp_out_ready;
+  itb_px4_t hp_out_px;
+  // The horizontal engines share no line buffer.
+  // verilator lint_off UNUSEDSIGNAL
+  logic     h_sel;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign h_switch_ok  = (h_poly == h_sel_r) || (h_poly ? ha_idle : hp_idle);
-  assign ha_cmd_valid = h_cmd_valid && !h_poly && h_switch_ok;
-  assign hp_cmd_valid = h_cmd_valid && h_poly && h_switch_ok && h_have;
-  assign h_cmd_ready  = (ha_cmd_valid && ha_cmd_ready) || (hp_cmd_valid && hp_cmd_ready);
-  assign h_in_open    = h_in_tiles_r != '0;
-  assign ha_px_valid  = i_px_valid && h_in_open && !h_sel_r;
-  assign hp_px_valid  = i_px_valid && h_in_open && h_sel_r;
-  assign o_px_ready   = h_in_open && (h_sel_r ? hp_px_ready : ha_px_ready);
-  assign h_in_take    = i_px_valid && o_px_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      h_sel_r      <= 1'b0;
-      h_in_tiles_r <= '0;
-    end else begin
-      if (h_cmd_ready) h_sel_r <= h_poly;
-      h_in_tiles_r <= h_in_tiles_r + TILES_W'(h_cmd_ready) - TILES_W'(h_in_take && i_px.eot);
-    end
-  end
+  itb_scale_dispatch #(
+      .VERTICAL (1'b0),
+      .CMD_DEPTH(CMD_DEPTH)
+  ) u_h_dispatch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cmd_valid     (h_cmd_valid),
+      .o_cmd_ready     (h_cmd_ready),
+      .i_cmd           (h_cmd),
+      .i_cmd_have      (h_have),
+      .o_cmd_poly      (h_poly),
+      .o_area_cmd_valid(ha_cmd_valid),
+      .i_area_cmd_ready(ha_cmd_ready),
+      .o_poly_cmd_valid(hp_cmd_valid),
+      .i_poly_cmd_ready(hp_cmd_ready),
+      .i_area_idle     (ha_idle),
+      .i_poly_idle     (hp_idle),
+      .i_px_valid      (i_px_valid),
+      .i_px_eot        (i_px.eot),
+      .o_px_ready      (o_px_ready),
+      .o_area_px_valid (ha_px_valid),
+      .i_area_px_ready (ha_px_ready),
+      .o_poly_px_valid (hp_px_valid),
+      .i_poly_px_ready (hp_px_ready),
+      .i_area_out_valid(ha_out_valid),
+      .i_area_out      (ha_out_px),
+      .o_area_out_ready(ha_out_ready),
+      .i_poly_out_valid(hp_out_valid),
+      .i_poly_out      (hp_out_px),
+      .o_poly_out_ready(hp_out_ready),
+      .o_px_valid      (h_out_valid),
+      .i_px_ready      (h_out_ready),
+      .o_px            (h_out_px),
+      .o_poly_sel      (h_sel)
+  );
 
   itb_scale_h u_h (
       .i_clk      (i_clk),
@@ -202,7 +214,7 @@ module itb_scale
       .o_px_ready (ha_px_ready),
       .i_px       (i_px),
       .o_px_valid (ha_out_valid),
-      .i_px_ready (h_out_ready && !h_sel_r),
+      .i_px_ready (ha_out_ready),
       .o_px       (ha_out_px),
       .o_idle     (ha_idle)
   );
@@ -218,7 +230,7 @@ module itb_scale
       .o_px_ready  (hp_px_ready),
       .i_px        (i_px),
       .o_px_valid  (hp_out_valid),
-      .i_px_ready  (h_out_ready && h_sel_r),
+      .i_px_ready  (hp_out_ready),
       .o_px        (hp_out_px),
       .o_coef_ren  (hp_coef_ren),
       .o_coef_bank (hp_coef_bank),
@@ -227,47 +239,58 @@ module itb_scale
       .o_idle      (hp_idle)
   );
 
-  assign h_out_valid = h_sel_r ? hp_out_valid : ha_out_valid;
-  assign h_out_px    = h_sel_r ? hp_out_px : ha_out_px;
+  // Vertical pass
+  logic     v_sel;
+  logic     va_cmd_valid;
+  logic     va_cmd_ready;
+  logic     va_idle;
+  logic     vp_idle;
+  logic     va_px_valid;
+  logic     va_px_ready;
+  logic     vp_px_valid;
+  logic     vp_px_ready;
+  logic     va_out_valid;
+  logic     va_out_ready;
+  itb_px4_t va_out_px;
+  logic     vp_out_valid;
+  logic     vp_out_ready;
+  itb_px4_t vp_out_px;
 
-  // Vertical dispatch, the same way
-  logic                   v_sel_r;
-  logic                   v_switch_ok;
-  logic                   va_cmd_valid;
-  logic                   va_cmd_ready;
-  logic                   va_idle;
-  logic                   vp_idle;
-  logic     [TILES_W-1:0] v_in_tiles_r;
-  logic                   v_in_open;
-  logic                   va_px_valid;
-  logic                   va_px_ready;
-  logic                   vp_px_valid;
-  logic                   vp_px_ready;
-  logic                   v_in_take;
-  logic                   va_out_valid;
-  itb_px4_t               va_out_px;
-  logic                   vp_out_valid;
-  itb_px4_t               vp_out_px;
-
-  assign v_switch_ok  = (v_poly == v_sel_r) || (v_poly ? va_idle : vp_idle);
-  assign va_cmd_valid = v_cmd_valid && !v_poly && v_switch_ok;
-  assign vp_cmd_valid = v_cmd_valid && v_poly && v_switch_ok && v_have;
-  assign v_cmd_ready  = (va_cmd_valid && va_cmd_ready) || (vp_cmd_valid && vp_cmd_ready);
-  assign v_in_open    = v_in_tiles_r != '0;
-  assign va_px_valid  = h_out_valid && v_in_open && !v_sel_r;
-  assign vp_px_valid  = h_out_valid && v_in_open && v_sel_r;
-  assign h_out_ready  = v_in_open && (v_sel_r ? vp_px_ready : va_px_ready);
-  assign v_in_take    = h_out_valid && h_out_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      v_sel_r      <= 1'b0;
-      v_in_tiles_r <= '0;
-    end else begin
-      if (v_cmd_ready) v_sel_r <= v_poly;
-      v_in_tiles_r <= v_in_tiles_r + TILES_W'(v_cmd_ready) - TILES_W'(v_in_take && h_out_px.eot);
-    end
-  end
+  itb_scale_dispatch #(
+      .VERTICAL (1'b1),
+      .CMD_DEPTH(CMD_DEPTH)
+  ) u_v_dispatch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cmd_valid     (v_cmd_valid),
+      .o_cmd_ready     (v_cmd_ready),
+      .i_cmd           (v_cmd),
+      .i_cmd_have      (v_have),
+      .o_cmd_poly      (v_poly),
+      .o_area_cmd_valid(va_cmd_valid),
+      .i_area_cmd_ready(va_cmd_ready),
+      .o_poly_cmd_valid(vp_cmd_valid),
+      .i_poly_cmd_ready(vp_cmd_ready),
+      .i_area_idle     (va_idle),
+      .i_poly_idle     (vp_idle),
+      .i_px_valid      (h_out_valid),
+      .i_px_eot        (h_out_px.eot),
+      .o_px_ready      (h_out_ready),
+      .o_area_px_valid (va_px_valid),
+      .i_area_px_ready (va_px_ready),
+      .o_poly_px_valid (vp_px_valid),
+      .i_poly_px_ready (vp_px_ready),
+      .i_area_out_valid(va_out_valid),
+      .i_area_out      (va_out_px),
+      .o_area_out_ready(va_out_ready),
+      .i_poly_out_valid(vp_out_valid),
+      .i_poly_out      (vp_out_px),
+      .o_poly_out_ready(vp_out_ready),
+      .o_px_valid      (o_px_valid),
+      .i_px_ready      (i_px_ready),
+      .o_px            (o_px),
+      .o_poly_sel      (v_sel)
+  );
 
   // Line buffers: the area engine keeps its accumulators in buffers 0 and 1 and its
   // replay row in buffer 2, the polyphase engine uses one buffer per row.
@@ -294,7 +317,7 @@ module itb_scale
   logic [   BUFS-1:0][COL_W-1:0] buf_raddr;
 
   always_comb begin
-    if (v_sel_r) begin
+    if (v_sel) begin
       buf_wen   = vp_buf_wen;
       buf_waddr = {BUFS{vp_buf_waddr}};
       buf_wdata = {BUFS{vp_buf_wdata}};
@@ -334,7 +357,7 @@ module itb_scale
       .o_px_ready (va_px_ready),
       .i_px       (h_out_px),
       .o_px_valid (va_out_valid),
-      .i_px_ready (i_px_ready && !v_sel_r),
+      .i_px_ready (va_out_ready),
       .o_px       (va_out_px),
       .o_acc_wen  (va_acc_wen),
       .o_acc_waddr(va_acc_waddr),
@@ -362,7 +385,7 @@ module itb_scale
       .o_px_ready  (vp_px_ready),
       .i_px        (h_out_px),
       .o_px_valid  (vp_out_valid),
-      .i_px_ready  (i_px_ready && v_sel_r),
+      .i_px_ready  (vp_out_ready),
       .o_px        (vp_out_px),
       .o_coef_ren  (vp_coef_ren),
       .o_coef_bank (vp_coef_bank),
@@ -376,9 +399,6 @@ module itb_scale
       .i_buf_rdata (buf_rdata),
       .o_idle      (vp_idle)
   );
-
-  assign o_px_valid = v_sel_r ? vp_out_valid : va_out_valid;
-  assign o_px       = v_sel_r ? vp_out_px : va_out_px;
 
 `ifndef SYNTHESIS
   if (TBL_CLIENT != TBL_CLIENT_SCALE1 && TBL_CLIENT != TBL_CLIENT_SCALE2) begin : g_bad_client
@@ -402,16 +422,6 @@ module itb_scale
   a_bypass_in_equals_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && i_cmd.h_bypass |-> i_cmd.in_w == i_cmd.out_w);
-  a_h_input_routed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_px_valid && !h_in_open |-> !o_px_ready);
-  a_h_one_engine_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ha_out_valid && hp_out_valid));
-  a_v_one_engine_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(va_out_valid && vp_out_valid));
-  a_tile_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      h_in_tiles_r <= TILES_W'(CMD_DEPTH + 1) && v_in_tiles_r <= TILES_W'(CMD_DEPTH + 1));
 `endif
 
 endmodule

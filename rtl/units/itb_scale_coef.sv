@@ -108,7 +108,8 @@ module itb_scale_coef
   typedef enum logic [1:0] {
     C_IDLE,
     C_REQ,
-    C_COPY
+    C_COPY,
+    C_FILL
   } copy_state_e;
 
   copy_state_e             copy_state_r;
@@ -152,7 +153,8 @@ module itb_scale_coef
           end
         end
         C_REQ:   if (i_treq_ready) copy_state_r <= C_COPY;
-        C_COPY:  if (last_beat) copy_state_r <= C_IDLE;
+        C_COPY:  if (last_beat) copy_state_r <= C_FILL;
+        C_FILL:  copy_state_r <= C_IDLE;
         default: copy_state_r <= C_IDLE;
       endcase
       if (i_tinval_valid && copy_state_r != C_IDLE && i_tinval_queue == copy_queue_r) begin
@@ -169,7 +171,7 @@ module itb_scale_coef
     end
   end
 
-  // Tags: a bank is emptied when its copy starts and filled on the last beat
+  // Tags: a bank is emptied when its copy starts and filled once its last beat is written
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_r        <= '0;
@@ -192,29 +194,45 @@ module itb_scale_coef
         tag_r[start_kind][target].owner   <= want_queue[start_kind];
         tag_r[start_kind][target].load_no <= want_load_no[start_kind];
       end
-      if (last_beat && !copy_stale_r && !(i_tinval_valid && i_tinval_queue == copy_queue_r)) begin
+      if (copy_state_r == C_FILL && !copy_stale_r &&
+          !(i_tinval_valid && i_tinval_queue == copy_queue_r)) begin
         tag_r[copy_kind_r][copy_bank_r].valid <= 1'b1;
       end
     end
   end
 
-  // Beat to RAM word: bits [9:0] of every halfword, phases in index order
-  logic [H_WORD_W-1:0] h_wdata;
-  logic [V_WORD_W-1:0] v_wdata;
-  logic                h_wen;
-  logic                v_wen;
+  // Beat to RAM word: bits [9:0] of every halfword, phases in index order. The word is
+  // registered before the RAMs, so a table beat never goes straight from the input to a
+  // macro pin, and the bank turns valid in C_FILL once the last word is written.
+  logic [H_WORD_W-1:0] h_wdata_r;
+  logic [V_WORD_W-1:0] v_wdata_r;
+  logic [   H_IDX_W:0] h_waddr_r;
+  logic [   V_IDX_W:0] v_waddr_r;
+  logic                h_wen_r;
+  logic                v_wen_r;
 
-  always_comb begin
-    for (int unsigned half = 0; half < H_PER_BEAT * H_TAPS; half++) begin
-      h_wdata[half*TAP_W+:TAP_W] = i_tbeat.data[half*HALF_W+:TAP_W];
-    end
-    for (int unsigned half = 0; half < V_PER_BEAT * V_TAPS; half++) begin
-      v_wdata[half*TAP_W+:TAP_W] = i_tbeat.data[half*HALF_W+:TAP_W];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h_wen_r <= 1'b0;
+      v_wen_r <= 1'b0;
+    end else begin
+      h_wen_r <= (copy_state_r == C_COPY) && i_tbeat_valid && !copy_kind_r;
+      v_wen_r <= (copy_state_r == C_COPY) && i_tbeat_valid && copy_kind_r;
     end
   end
 
-  assign h_wen = (copy_state_r == C_COPY) && i_tbeat_valid && !copy_kind_r;
-  assign v_wen = (copy_state_r == C_COPY) && i_tbeat_valid && copy_kind_r;
+  always_ff @(posedge i_clk) begin
+    if (i_tbeat_valid) begin
+      for (int unsigned half = 0; half < H_PER_BEAT * H_TAPS; half++) begin
+        h_wdata_r[half*TAP_W+:TAP_W] <= i_tbeat.data[half*HALF_W+:TAP_W];
+      end
+      for (int unsigned half = 0; half < V_PER_BEAT * V_TAPS; half++) begin
+        v_wdata_r[half*TAP_W+:TAP_W] <= i_tbeat.data[half*HALF_W+:TAP_W];
+      end
+      h_waddr_r <= {copy_bank_r, i_tbeat.index[H_IDX_W-1:0]};
+      v_waddr_r <= {copy_bank_r, i_tbeat.index[V_IDX_W-1:0]};
+    end
+  end
 
   // Horizontal banks, one copy per read port
   for (genvar port = 0; port < H_PORTS; port++) begin : g_h_port
@@ -226,9 +244,9 @@ module itb_scale_coef
         .WIDTH(H_WORD_W)
     ) u_h_ram (
         .i_clk  (i_clk),
-        .i_wen  (h_wen),
-        .i_waddr({copy_bank_r, i_tbeat.index[H_IDX_W-1:0]}),
-        .i_wdata(h_wdata),
+        .i_wen  (h_wen_r),
+        .i_waddr(h_waddr_r),
+        .i_wdata(h_wdata_r),
         .i_ren  (i_h_ren[port]),
         .i_raddr({i_h_rbank, i_h_rphase[port][PHASE_W-1:H_SEL_W]}),
         .o_rdata(rdata)
@@ -250,9 +268,9 @@ module itb_scale_coef
       .WIDTH(V_WORD_W)
   ) u_v_ram (
       .i_clk  (i_clk),
-      .i_wen  (v_wen),
-      .i_waddr({copy_bank_r, i_tbeat.index[V_IDX_W-1:0]}),
-      .i_wdata(v_wdata),
+      .i_wen  (v_wen_r),
+      .i_waddr(v_waddr_r),
+      .i_wdata(v_wdata_r),
       .i_ren  (i_v_ren),
       .i_raddr({i_v_rbank, i_v_rphase[PHASE_W-1:V_SEL_W]}),
       .o_rdata(v_rdata)
@@ -291,7 +309,8 @@ module itb_scale_coef
       start && held_valid_r[start_kind] |-> target != held_r[start_kind]);
   a_no_reload_under_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tinval_valid && copy_state_r != C_IDLE |-> i_tinval_queue != copy_queue_r);
+      i_tinval_valid && (copy_state_r == C_REQ || copy_state_r == C_COPY) |->
+      i_tinval_queue != copy_queue_r);
 `endif
 
 endmodule

@@ -39,10 +39,8 @@ module itb_scale_h
   localparam int unsigned DOWN_W = 3;
   localparam int unsigned GAIN_W = 2;
   localparam int unsigned FACTOR_W = 12;
-  localparam int unsigned NORM_W = ACC_W + FACTOR_W;
   localparam int unsigned BEAT_IDX_W = TILEDIM_W - 2;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic signed [POS_INT_W-1:0] index_t;
   typedef logic [CHANS-1:0][SUM_W-1:0] sums_t;
@@ -212,14 +210,10 @@ module itb_scale_h
   assign win_count = 2'(win_valid_r[0]) + 2'(win_valid_r[1]) + 2'(win_valid_r[2]);
 
   // Output credit
-  logic                 byp_take;
-  logic [OUT_CNT_W-1:0] inflight_r;
-  logic [OUT_CNT_W-1:0] out_count;
-  logic                 credit_ok;
-  logic                 s4_push;
-  logic                 s0_emit;
-
-  assign credit_ok = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
+  logic               byp_take;
+  logic               credit_ok;
+  logic               out_quiet;
+  logic               s0_emit;
 
   // Lane selection
   logic               area_run;
@@ -530,14 +524,14 @@ module itb_scale_h
     s3_factor_r <= s2_factor_r;
   end
 
-  // Stage 4: normalize by the inverse step
-  logic                                    s4_valid_r;
-  logic [LANES-1:0]                        s4_out_r;
-  logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] s4_norm_r;
-  logic                                    s4_emit_r;
-  logic [      2:0]                        s4_n_r;
-  logic                                    s4_eol_r;
-  logic                                    s4_eot_r;
+  // Stage 4: normalize by the inverse step and round
+  logic                       s4_valid_r;
+  logic [LANES-1:0]           s4_out_r;
+  logic [LANES-1:0][PX_W-1:0] area_px;
+  logic                       s4_emit_r;
+  logic [      2:0]           s4_n_r;
+  logic                       s4_eol_r;
+  logic                       s4_eot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -554,50 +548,15 @@ module itb_scale_h
     s4_n_r   <= s3_n_r;
     s4_eol_r <= s3_eol_r;
     s4_eot_r <= s3_eot_r;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        s4_norm_r[lane][chan] <= s3_acc_r[lane][chan] * s3_factor_r;
-      end
-    end
   end
 
-  // Rounding and assembly of the output beat
-  logic     [LANES-1:0][PX_W-1:0] asm_r;
-  logic     [LANES-1:0][PX_W-1:0] asm_px;
-  itb_px4_t                       area_px;
-
-  function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
-    logic [NORM_W:0] rounded;
-    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1'b1) << 16)) >> 17;
-    return (rounded > (NORM_W + 1)'(8'hFF)) ? 8'hFF : rounded[CHAN_W-1:0];
-  endfunction
-
-  always_comb begin
-    asm_px = asm_r;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        if (s4_out_r[lane]) asm_px[lane][chan*CHAN_W+:CHAN_W] = round_chan(s4_norm_r[lane][chan]);
-      end
-    end
-    area_px.px  = asm_px;
-    area_px.n   = s4_n_r;
-    area_px.eol = s4_eol_r;
-    area_px.eot = s4_eot_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s4_valid_r) asm_r <= asm_px;
-  end
-
-  assign s4_push = s4_emit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
-    end else begin
-      inflight_r <= inflight_r + OUT_CNT_W'(s0_emit) - OUT_CNT_W'(s4_push);
-    end
-  end
+  itb_scale_round u_round (
+      .i_clk   (i_clk),
+      .i_load  (s3_valid_r),
+      .i_acc   (s3_acc_r),
+      .i_factor(s3_factor_r),
+      .o_px    (area_px)
+  );
 
   // Bypass: each input beat leaves as two halves
   logic                     byp_run;
@@ -607,10 +566,10 @@ module itb_scale_h
   logic     [TILEDIM_W-1:0] byp_row_r;
   itb_px4_t                 byp_px;
   logic                     byp_last_row;
-  logic                     out_fifo_ready;
 
   assign byp_run = (state_r == H_RUN) && cmd_r.h_bypass;
-  assign byp_go = byp_run && pre_valid_r && out_fifo_ready && (inflight_r == '0);
+  assign out_quiet = !(s1_emit_r || s2_emit_r || s3_emit_r || s4_emit_r);
+  assign byp_go = byp_run && pre_valid_r && credit_ok && out_quiet;
   assign byp_upper = byp_half_r;
   assign byp_last_row = (byp_row_r == cmd_r.in_h - 1'b1);
 
@@ -642,35 +601,30 @@ module itb_scale_h
   assign tile_done = (byp_take && pre_px_r.eol && byp_last_row) || (group_complete && gen_tile_end);
 
   // Output queue
-  logic     out_push;
-  itb_px4_t out_in;
+  logic out_idle;
 
-  assign out_push = s4_push || byp_go;
-  assign out_in   = s4_push ? area_px : byp_px;
-
-  itb_fifo #(
-      .T    (itb_px4_t),
+  itb_scale_out #(
       .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_fifo_ready),
-      .i_data (out_in),
-      .o_valid(o_px_valid),
-      .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(out_count)
+  ) u_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_claim   (s0_emit || byp_go),
+      .o_credit  (credit_ok),
+      .i_lane_en (byp_go ? '1 : s4_valid_r ? s4_out_r : '0),
+      .i_lane_px (byp_go ? byp_px.px : area_px),
+      .i_push    (s4_emit_r || byp_go),
+      .i_n       (byp_go ? byp_px.n : s4_n_r),
+      .i_eol     (byp_go ? byp_px.eol : s4_eol_r),
+      .i_eot     (byp_go ? byp_px.eot : s4_eot_r),
+      .o_px_valid(o_px_valid),
+      .i_px_ready(i_px_ready),
+      .o_px      (o_px),
+      .o_idle    (out_idle)
   );
 
-  assign o_idle = (state_r == H_IDLE) && (inflight_r == '0) && (out_count == '0);
+  assign o_idle = (state_r == H_IDLE) && out_idle;
 
 `ifndef SYNTHESIS
-  a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd
-  ));
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid && !o_px_ready |=> i_px_valid && $stable(
@@ -682,15 +636,8 @@ module itb_scale_h
   a_input_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid |-> i_px.n != '0 && i_px.n <= 4'(IN_LANES));
-  a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
   a_one_pusher :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s4_push && byp_go));
-  a_eot_with_eol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_in.eot || out_in.eol);
-  a_out_n_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_push |-> out_in.n != '0 && out_in.n <= 3'(LANES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s4_emit_r && byp_go));
   // Pixels received in the current row
   logic [TILEDIM_W-1:0] row_px_r;
 

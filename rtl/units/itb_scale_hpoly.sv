@@ -36,18 +36,13 @@ module itb_scale_hpoly
 
   localparam int unsigned LANES = 4;
   localparam int unsigned IN_LANES = 8;
-  localparam int unsigned CHANS = 4;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned WIN_PX = SLOTS * IN_LANES;
   localparam int unsigned SEL_PX = TAPS + PAIR;
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
   localparam int unsigned POS_W = POS_INT_W + FRAC_W;
   localparam int unsigned BEAT_IDX_W = POS_INT_W - 3;
-  localparam int unsigned PROD_W = TAP_W + CHAN_W;
-  localparam int unsigned SUM_W = PROD_W + 3;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(128);
 
   typedef logic [POS_INT_W-1:0] index_t;
 
@@ -271,159 +266,62 @@ module itb_scale_hpoly
     end
   end
 
-  // Stage 2: one product per tap and channel
-  logic                                                    p2_valid_r;
-  pair_info_t                                              p2_info_r;
-  logic signed [PAIR-1:0][CHANS-1:0][TAPS-1:0][PROD_W-1:0] p2_prod_r;
+  // Stages 2 to 5: products and adder tree
+  logic                            p5_valid_r;
+  pair_info_t                      p5_info_r;
+  logic       [PAIR-1:0][PX_W-1:0] p5_px_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) p2_valid_r <= 1'b0;
-    else p2_valid_r <= p1_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p1_valid_r) begin
-      p2_info_r <= p1_info_r;
-      for (int unsigned out = 0; out < PAIR; out++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          for (int unsigned tap = 0; tap < TAPS; tap++) begin
-            logic signed [TAP_W-1:0] coef;
-            logic signed [ CHAN_W:0] sample;
-            coef   = $signed(i_coef_taps[out][tap]);
-            sample = $signed({1'b0, p1_px_r[out][tap][chan*CHAN_W+:CHAN_W]});
-            p2_prod_r[out][chan][tap] <= PROD_W'(coef * sample);
-          end
-        end
-      end
-    end
-  end
-
-  // Stages 3 to 5: adder tree, one level per stage, with the rounding half in the first
-  logic                                                     p3_valid_r;
-  pair_info_t                                               p3_info_r;
-  logic signed [PAIR-1:0][CHANS-1:0][TAPS/2-1:0][SUM_W-1:0] p3_sum_r;
-  logic                                                     p4_valid_r;
-  pair_info_t                                               p4_info_r;
-  logic signed [PAIR-1:0][CHANS-1:0][TAPS/4-1:0][SUM_W-1:0] p4_sum_r;
-  logic                                                     p5_valid_r;
-  pair_info_t                                               p5_info_r;
-  logic        [PAIR-1:0][CHANS-1:0][CHAN_W-1:0]            p5_px_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p3_valid_r <= 1'b0;
-      p4_valid_r <= 1'b0;
-      p5_valid_r <= 1'b0;
-    end else begin
-      p3_valid_r <= p2_valid_r;
-      p4_valid_r <= p3_valid_r;
-      p5_valid_r <= p4_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p2_valid_r) begin
-      p3_info_r <= p2_info_r;
-      for (int unsigned out = 0; out < PAIR; out++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          for (int unsigned part = 0; part < TAPS / 2; part++) begin
-            p3_sum_r[out][chan][part] <= SUM_W'($signed(p2_prod_r[out][chan][2*part])) +
-                SUM_W'($signed(p2_prod_r[out][chan][2*part+1])) + ((part == 0) ? ROUND_HALF : '0);
-          end
-        end
-      end
-    end
-    if (p3_valid_r) begin
-      p4_info_r <= p3_info_r;
-      for (int unsigned out = 0; out < PAIR; out++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          for (int unsigned part = 0; part < TAPS / 4; part++) begin
-            p4_sum_r[out][chan][part] <= p3_sum_r[out][chan][2*part] +
-                p3_sum_r[out][chan][2*part+1];
-          end
-        end
-      end
-    end
-    if (p4_valid_r) begin
-      p5_info_r <= p4_info_r;
-      for (int unsigned out = 0; out < PAIR; out++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          logic signed [SUM_W-9:0] whole;
-          whole = (SUM_W - 8)'(SUM_W'(p4_sum_r[out][chan][0] + p4_sum_r[out][chan][1]) >>> 8);
-          if (whole < 0) p5_px_r[out][chan] <= '0;
-          else if (whole > 255) p5_px_r[out][chan] <= 8'hFF;
-          else p5_px_r[out][chan] <= whole[CHAN_W-1:0];
-        end
-      end
-    end
-  end
-
-  // Output beats
-  logic     [    LANES-1:0][PX_W-1:0] asm_r;
-  logic     [    LANES-1:0][PX_W-1:0] asm_px;
-  itb_px4_t                           out_in;
-  logic                               out_push;
-  logic     [OUT_CNT_W-1:0]           inflight_r;
-  logic     [OUT_CNT_W-1:0]           out_count;
-  logic                               out_fifo_ready;
-
-  always_comb begin
-    asm_px = asm_r;
-    for (int unsigned out = 0; out < PAIR; out++) begin
-      if (out == 0 || p5_info_r.second) begin
-        asm_px[2*32'(p5_info_r.upper)+out] = p5_px_r[out];
-      end
-    end
-    out_in.px  = asm_px;
-    out_in.n   = p5_info_r.n;
-    out_in.eol = p5_info_r.eol;
-    out_in.eot = p5_info_r.eot;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p5_valid_r) asm_r <= asm_px;
-  end
-
-  assign out_push  = p5_valid_r && p5_info_r.emit;
-  assign credit_ok = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
-    end else begin
-      inflight_r <= inflight_r + OUT_CNT_W'(issue && issue_info.emit) - OUT_CNT_W'(out_push);
-    end
-  end
-
-  itb_fifo #(
-      .T    (itb_px4_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
+  itb_scale_fir #(
+      .OUTS  (PAIR),
+      .TAPS  (TAPS),
+      .TAP_W (TAP_W),
+      .INFO_T(pair_info_t)
+  ) u_fir (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_fifo_ready),
-      .i_data (out_in),
-      .o_valid(o_px_valid),
-      .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(out_count)
+      .i_valid(p1_valid_r),
+      .i_info (p1_info_r),
+      .i_px   (p1_px_r),
+      .i_coef (i_coef_taps),
+      .o_valid(p5_valid_r),
+      .o_info (p5_info_r),
+      .o_px   (p5_px_r)
   );
 
-  assign o_idle = (state_r == P_IDLE) && (inflight_r == '0) && (out_count == '0);
+  // Output beats
+  logic [LANES-1:0] lane_en;
+  logic             out_idle;
+
+  always_comb begin
+    lane_en = '0;
+    if (p5_valid_r) begin
+      lane_en[2*32'(p5_info_r.upper)]   = 1'b1;
+      lane_en[2*32'(p5_info_r.upper)+1] = p5_info_r.second;
+    end
+  end
+
+  itb_scale_out #(
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_claim   (issue && issue_info.emit),
+      .o_credit  (credit_ok),
+      .i_lane_en (lane_en),
+      .i_lane_px ({p5_px_r, p5_px_r}),
+      .i_push    (p5_valid_r && p5_info_r.emit),
+      .i_n       (p5_info_r.n),
+      .i_eol     (p5_info_r.eol),
+      .i_eot     (p5_info_r.eot),
+      .o_px_valid(o_px_valid),
+      .i_px_ready(i_px_ready),
+      .o_px      (o_px),
+      .o_idle    (out_idle)
+  );
+
+  assign o_idle = (state_r == P_IDLE) && out_idle;
 
 `ifndef SYNTHESIS
-  a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd
-  ));
-  a_poly_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && o_cmd_ready |-> i_cmd.h.poly && !i_cmd.h_bypass &&
-      i_cmd.h.step <= STEP_W'(2 << FRAC_W));
-  a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
   a_window_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run && !row_issued_r && win_valid_r[0] |-> 32'(first_tap >> 3) >= 32'(win_beat_r));

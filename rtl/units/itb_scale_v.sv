@@ -53,11 +53,9 @@ module itb_scale_v
   localparam int unsigned DOWN_W = 3;
   localparam int unsigned GAIN_W = 2;
   localparam int unsigned FACTOR_W = 12;
-  localparam int unsigned NORM_W = ACC_W + FACTOR_W;
   localparam int unsigned ACC_WORD_W = LANES * CHANS * ACC_W;
   localparam int unsigned ROW_WORD_W = LANES * PX_W;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned PASS_DEPTH = 4;
   localparam logic [FRAG_W-1:0] FRAG_ONE = FRAG_W'(1) << FRAC_W;
 
@@ -281,9 +279,6 @@ module itb_scale_v
   logic                   credit_ok;
   logic                   issue_ok;
   logic                   issue;
-  logic  [ OUT_CNT_W-1:0] inflight_r;
-  logic  [ OUT_CNT_W-1:0] out_count;
-  logic                   out_push;
 
   logic                   v1_valid_r;
   logic  [     COL_W-1:0] v1_col_r;
@@ -305,7 +300,6 @@ module itb_scale_v
   assign hazard = pass.from_ram &&
       ((v1_valid_r && v1_pass_r.write && v1_col_r == col_r) ||
        (v2_valid_r && v2_write_r && v2_col_r == col_r));
-  assign credit_ok = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
   assign issue_ok = pass_valid && !hazard && (!pass.emit || credit_ok);
   assign issue = issue_ok && (!pass.stream || i_px_valid);
   assign o_px_ready = issue_ok && pass.stream;
@@ -479,14 +473,16 @@ module itb_scale_v
     end
   end
 
-  // Stage 3: normalize by the inverse step
-  logic                                    v4_valid_r;
-  logic                                    v4_bypass_r;
-  logic                                    v4_eol_r;
-  logic                                    v4_eot_r;
-  logic [      2:0]                        v4_n_r;
-  logic [LANES-1:0][ PX_W-1:0]             v4_p_r;
-  logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] v4_norm_r;
+  // Stage 3: normalize by the inverse step and round
+  logic                       v4_valid_r;
+  logic                       v4_bypass_r;
+  logic                       v4_eol_r;
+  logic                       v4_eot_r;
+  logic [      2:0]           v4_n_r;
+  logic [LANES-1:0][PX_W-1:0] v4_p_r;
+  logic [LANES-1:0][PX_W-1:0] area_px;
+  logic [LANES-1:0][PX_W-1:0] out_px;
+  logic                       out_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -503,70 +499,42 @@ module itb_scale_v
       v4_eot_r    <= v3_eot_r;
       v4_n_r      <= v3_n_r;
       v4_p_r      <= v3_p_r;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          v4_norm_r[lane][chan] <= v3_acc_r[lane][chan] * v3_factor_r;
-        end
-      end
     end
   end
 
-  // Rounding
-  itb_px4_t out_in;
-
-  function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
-    logic [NORM_W:0] rounded;
-    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1'b1) << 16)) >> 17;
-    return (rounded > (NORM_W + 1)'(8'hFF)) ? 8'hFF : rounded[CHAN_W-1:0];
-  endfunction
-
-  always_comb begin
-    out_in.n   = v4_n_r;
-    out_in.eol = v4_eol_r;
-    out_in.eot = v4_eot_r;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        out_in.px[lane][chan*CHAN_W+:CHAN_W] = v4_bypass_r ? v4_p_r[lane][chan*CHAN_W+:CHAN_W] :
-            round_chan(v4_norm_r[lane][chan]);
-      end
-    end
-  end
-
-  assign out_push = v4_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
-    end else begin
-      inflight_r <= inflight_r + OUT_CNT_W'(issue && pass.emit) - OUT_CNT_W'(out_push);
-    end
-  end
-
-  logic out_fifo_ready;
-
-  itb_fifo #(
-      .T    (itb_px4_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_fifo_ready),
-      .i_data (out_in),
-      .o_valid(o_px_valid),
-      .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(out_count)
+  itb_scale_round u_round (
+      .i_clk   (i_clk),
+      .i_load  (v3_valid_r),
+      .i_acc   (v3_acc_r),
+      .i_factor(v3_factor_r),
+      .o_px    (area_px)
   );
 
-  assign o_idle = (state_r == V_IDLE) && !pass_valid && (inflight_r == '0) && (out_count == '0);
+  assign out_px = v4_bypass_r ? v4_p_r : area_px;
+
+  // Every beat is whole, so the stored beat is never read.
+  itb_scale_out #(
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_claim   (issue && pass.emit),
+      .o_credit  (credit_ok),
+      .i_lane_en ('1),
+      .i_lane_px (out_px),
+      .i_push    (v4_valid_r),
+      .i_n       (v4_n_r),
+      .i_eol     (v4_eol_r),
+      .i_eot     (v4_eot_r),
+      .o_px_valid(o_px_valid),
+      .i_px_ready(i_px_ready),
+      .o_px      (o_px),
+      .o_idle    (out_idle)
+  );
+
+  assign o_idle = (state_r == V_IDLE) && !pass_valid && out_idle;
 
 `ifndef SYNTHESIS
-  a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd
-  ));
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid && !o_px_ready |=> i_px_valid && $stable(
@@ -584,10 +552,6 @@ module itb_scale_v
   a_col_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pass_valid |-> 32'(col_r) <= 32'(pass.last_col) && 32'(pass.last_col) < COLS);
-  a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
-  a_eot_with_eol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push && out_in.eot |-> out_in.eol);
   a_rows_cover_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gen_fire && gen_row_next && gen_last_row && !cmd_r.v_bypass |->

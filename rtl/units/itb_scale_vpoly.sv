@@ -49,16 +49,11 @@ module itb_scale_vpoly
     output logic                                o_idle
 );
 
-  localparam int unsigned CHANS = 4;
   localparam int unsigned HALF = 2;
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
   localparam int unsigned POS_W = POS_INT_W + FRAC_W;
-  localparam int unsigned PROD_W = TAP_W + CHAN_W;
-  localparam int unsigned SUM_W = PROD_W + 2;
   localparam int unsigned PASS_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(128);
 
   // One pass over the columns: a streamed row, an output row, or both
   typedef struct packed {
@@ -194,21 +189,18 @@ module itb_scale_vpoly
   );
 
   // Column issue, two halves per column word when emitting
-  logic [    COL_W-1:0] col_r;
-  logic                 half_r;
-  logic                 last_col;
-  logic                 last_half;
-  logic                 credit_ok;
-  logic                 issue;
-  logic                 take;
-  logic [OUT_CNT_W-1:0] inflight_r;
-  logic [OUT_CNT_W-1:0] out_count;
-  logic                 emit_beat;
+  logic [COL_W-1:0] col_r;
+  logic             half_r;
+  logic             last_col;
+  logic             last_half;
+  logic             credit_ok;
+  logic             issue;
+  logic             take;
+  logic             emit_beat;
 
   assign last_col   = (col_r == pass.last_col);
   assign last_half  = !pass.emit || half_r || (last_col && pass.last_n <= 3'(HALF));
   assign emit_beat  = pass.emit && last_half;
-  assign credit_ok  = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
   assign issue      = pass_valid && (!pass.stream || i_px_valid) && (!emit_beat || credit_ok);
   assign take       = issue && pass.stream && last_half;
   assign o_px_ready = take;
@@ -267,7 +259,7 @@ module itb_scale_vpoly
     end
   end
 
-  logic [TAPS-1:0][HALF-1:0][PX_W-1:0] v1_taps;
+  logic [HALF-1:0][TAPS-1:0][PX_W-1:0] v1_taps_by_lane;
 
   always_comb begin
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
@@ -277,164 +269,75 @@ module itb_scale_vpoly
       word   = i_buf_rdata[buffer];
       if (tap == TAPS - 1 && v1_stream_r) word = v1_stream_px_r;
       for (int unsigned lane = 0; lane < HALF; lane++) begin
-        v1_taps[tap][lane] = word[HALF*32'(v1_half_r)+lane];
+        v1_taps_by_lane[lane][tap] = word[HALF*32'(v1_half_r)+lane];
       end
     end
   end
 
-  // Stage 2: products
-  logic                                                    v2_valid_r;
-  logic                                                    v2_half_r;
-  logic                                                    v2_emit_r;
-  logic        [     2:0]                                  v2_n_r;
-  logic                                                    v2_eol_r;
-  logic                                                    v2_eot_r;
-  logic signed [HALF-1:0][CHANS-1:0][TAPS-1:0][PROD_W-1:0] v2_prod_r;
+  // Stages 2 to 4: products and adder tree
+  typedef struct packed {
+    logic       half;
+    logic       emit;
+    logic [2:0] n;
+    logic       eol;
+    logic       eot;
+  } half_info_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) v2_valid_r <= 1'b0;
-    else v2_valid_r <= v1_valid_r;
-  end
+  half_info_t                      v1_info;
+  logic                            v4_valid_r;
+  half_info_t                      v4_info_r;
+  logic       [HALF-1:0][PX_W-1:0] v4_px_r;
 
-  always_ff @(posedge i_clk) begin
-    if (v1_valid_r) begin
-      v2_half_r <= v1_half_r;
-      v2_emit_r <= v1_emit_r;
-      v2_n_r    <= v1_n_r;
-      v2_eol_r  <= v1_eol_r;
-      v2_eot_r  <= v1_eot_r;
-      for (int unsigned lane = 0; lane < HALF; lane++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          for (int unsigned tap = 0; tap < TAPS; tap++) begin
-            logic signed [TAP_W-1:0] coef;
-            logic signed [ CHAN_W:0] sample;
-            coef   = $signed(v1_coef_r[tap]);
-            sample = $signed({1'b0, v1_taps[tap][lane][chan*CHAN_W+:CHAN_W]});
-            v2_prod_r[lane][chan][tap] <= PROD_W'(coef * sample);
-          end
-        end
-      end
-    end
-  end
+  assign v1_info = '{
+          half: v1_half_r,
+          emit: v1_emit_r,
+          n: v1_n_r,
+          eol: v1_eol_r,
+          eot: v1_eot_r
+      };
 
-  // Stages 3 and 4: adder tree with the rounding half, then the clamp
-  logic                                                     v3_valid_r;
-  logic                                                     v3_half_r;
-  logic                                                     v3_emit_r;
-  logic        [     2:0]                                   v3_n_r;
-  logic                                                     v3_eol_r;
-  logic                                                     v3_eot_r;
-  logic signed [HALF-1:0][CHANS-1:0][TAPS/2-1:0][SUM_W-1:0] v3_sum_r;
-  logic                                                     v4_valid_r;
-  logic                                                     v4_half_r;
-  logic                                                     v4_emit_r;
-  logic        [     2:0]                                   v4_n_r;
-  logic                                                     v4_eol_r;
-  logic                                                     v4_eot_r;
-  logic        [HALF-1:0][CHANS-1:0][CHAN_W-1:0]            v4_px_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      v3_valid_r <= 1'b0;
-      v4_valid_r <= 1'b0;
-    end else begin
-      v3_valid_r <= v2_valid_r;
-      v4_valid_r <= v3_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (v2_valid_r) begin
-      v3_half_r <= v2_half_r;
-      v3_emit_r <= v2_emit_r;
-      v3_n_r    <= v2_n_r;
-      v3_eol_r  <= v2_eol_r;
-      v3_eot_r  <= v2_eot_r;
-      for (int unsigned lane = 0; lane < HALF; lane++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          for (int unsigned part = 0; part < TAPS / 2; part++) begin
-            v3_sum_r[lane][chan][part] <= SUM_W'($signed(v2_prod_r[lane][chan][2*part])) +
-                SUM_W'($signed(v2_prod_r[lane][chan][2*part+1])) + ((part == 0) ? ROUND_HALF : '0);
-          end
-        end
-      end
-    end
-    if (v3_valid_r) begin
-      v4_half_r <= v3_half_r;
-      v4_emit_r <= v3_emit_r;
-      v4_n_r    <= v3_n_r;
-      v4_eol_r  <= v3_eol_r;
-      v4_eot_r  <= v3_eot_r;
-      for (int unsigned lane = 0; lane < HALF; lane++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          logic signed [SUM_W-9:0] whole;
-          whole = (SUM_W - 8)'(SUM_W'(v3_sum_r[lane][chan][0] + v3_sum_r[lane][chan][1]) >>> 8);
-          if (whole < 0) v4_px_r[lane][chan] <= '0;
-          else if (whole > 255) v4_px_r[lane][chan] <= 8'hFF;
-          else v4_px_r[lane][chan] <= whole[CHAN_W-1:0];
-        end
-      end
-    end
-  end
-
-  // Output beats
-  logic     [LANES-1:0][PX_W-1:0] asm_r;
-  logic     [LANES-1:0][PX_W-1:0] asm_px;
-  itb_px4_t                       out_in;
-  logic                           out_push;
-  logic                           out_fifo_ready;
-
-  always_comb begin
-    asm_px = asm_r;
-    for (int unsigned lane = 0; lane < HALF; lane++)
-    asm_px[HALF*32'(v4_half_r)+lane] = v4_px_r[lane];
-    out_in.px  = asm_px;
-    out_in.n   = v4_n_r;
-    out_in.eol = v4_eol_r;
-    out_in.eot = v4_eot_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (v4_valid_r) asm_r <= asm_px;
-  end
-
-  assign out_push = v4_valid_r && v4_emit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
-    end else begin
-      inflight_r <= inflight_r + OUT_CNT_W'(issue && emit_beat) - OUT_CNT_W'(out_push);
-    end
-  end
-
-  itb_fifo #(
-      .T    (itb_px4_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
+  itb_scale_fir #(
+      .OUTS  (HALF),
+      .TAPS  (TAPS),
+      .TAP_W (TAP_W),
+      .INFO_T(half_info_t)
+  ) u_fir (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_fifo_ready),
-      .i_data (out_in),
-      .o_valid(o_px_valid),
-      .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(out_count)
+      .i_valid(v1_valid_r),
+      .i_info (v1_info),
+      .i_px   (v1_taps_by_lane),
+      .i_coef ({v1_coef_r, v1_coef_r}),
+      .o_valid(v4_valid_r),
+      .o_info (v4_info_r),
+      .o_px   (v4_px_r)
   );
 
-  assign o_idle = (state_r == G_IDLE) && !pass_valid && (inflight_r == '0) && (out_count == '0);
+  // Output beats
+  logic out_idle;
+
+  itb_scale_out #(
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_claim   (issue && emit_beat),
+      .o_credit  (credit_ok),
+      .i_lane_en (v4_valid_r ? (v4_info_r.half ? 4'b1100 : 4'b0011) : 4'b0000),
+      .i_lane_px ({v4_px_r, v4_px_r}),
+      .i_push    (v4_valid_r && v4_info_r.emit),
+      .i_n       (v4_info_r.n),
+      .i_eol     (v4_info_r.eol),
+      .i_eot     (v4_info_r.eot),
+      .o_px_valid(o_px_valid),
+      .i_px_ready(i_px_ready),
+      .o_px      (o_px),
+      .o_idle    (out_idle)
+  );
+
+  assign o_idle = (state_r == G_IDLE) && !pass_valid && out_idle;
 
 `ifndef SYNTHESIS
-  a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd
-  ));
-  a_poly_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && o_cmd_ready |-> i_cmd.v.poly && !i_cmd.v_bypass &&
-      i_cmd.v.step <= STEP_W'(2 << FRAC_W));
   a_out_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && o_cmd_ready |-> i_cmd.out_w != '0 && i_cmd.out_w <= TILEDIM_W'(SLICE_MAX_W));
@@ -449,10 +352,6 @@ module itb_scale_vpoly
   a_input_n :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take |-> i_px.n == (last_col ? pass.last_n : 3'(LANES)));
-  a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
-  a_eot_with_eol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push && out_in.eot |-> out_in.eol);
 `endif
 
 endmodule

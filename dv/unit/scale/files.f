@@ -12,5 +12,9 @@ rtl/units/itb_scale_hpoly.sv
 rtl/units/itb_scale_coef.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_v.sv
+rtl/units/itb_scale_out.sv
+rtl/units/itb_scale_dispatch.sv
+rtl/units/itb_scale_fir.sv
+rtl/units/itb_scale_round.sv
 rtl/units/itb_scale.sv
 dv/unit/scale/tb_itb_scale.sv

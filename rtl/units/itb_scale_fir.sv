@@ -1,0 +1,110 @@
+// Polyphase filter arithmetic for a few output pixels at a time. Each output multiplies its
+// taps by its own coefficients in one stage, then sums them in a tree with one adder level
+// per stage. The last level also drops the eight fraction bits and clamps to 0..255, and
+// the sideband of every output group travels alongside.
+module itb_scale_fir
+  import itb_pkg::*;
+#(
+    parameter int unsigned OUTS = 2,
+    parameter int unsigned TAPS = 8,
+    parameter int unsigned TAP_W = 10,
+    parameter type INFO_T = logic
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_valid,
+    input  INFO_T                                 i_info,
+    input  logic  [OUTS-1:0][TAPS-1:0][ PX_W-1:0] i_px,
+    input  logic  [OUTS-1:0][TAPS-1:0][TAP_W-1:0] i_coef,
+    output logic                                  o_valid,
+    output INFO_T                                 o_info,
+    output logic  [OUTS-1:0][PX_W-1:0]            o_px
+);
+
+  localparam int unsigned CHANS = 4;
+  localparam int unsigned LEVELS = $clog2(TAPS);
+  localparam int unsigned PROD_W = TAP_W + CHAN_W;
+  localparam int unsigned SUM_W = PROD_W + LEVELS;
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(128);
+
+  typedef logic signed [OUTS-1:0][CHANS-1:0][TAPS-1:0][SUM_W-1:0] terms_t;
+
+  // Stage 0 holds the products, stage k the sums of level k
+  logic   [LEVELS-1:0] valid_r;
+  INFO_T  [LEVELS-1:0] info_r;
+  terms_t [LEVELS-1:0] term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      o_valid <= 1'b0;
+    end else begin
+      valid_r <= {valid_r[LEVELS-2:0], i_valid};
+      o_valid <= valid_r[LEVELS-1];
+    end
+  end
+
+  // Products
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      info_r[0] <= i_info;
+      term_r[0] <= '0;
+      for (int unsigned out = 0; out < OUTS; out++) begin
+        for (int unsigned chan = 0; chan < CHANS; chan++) begin
+          for (int unsigned tap = 0; tap < TAPS; tap++) begin
+            logic signed [TAP_W-1:0] coef;
+            logic signed [ CHAN_W:0] sample;
+            coef   = $signed(i_coef[out][tap]);
+            sample = $signed({1'b0, i_px[out][tap][chan*CHAN_W+:CHAN_W]});
+            term_r[0][out][chan][tap] <= SUM_W'($signed(PROD_W'(coef * sample)));
+          end
+        end
+      end
+    end
+  end
+
+  // Adder levels, the rounding half added in the first
+  for (genvar level = 1; level < LEVELS; level++) begin : g_level
+    always_ff @(posedge i_clk) begin
+      if (valid_r[level-1]) begin
+        info_r[level] <= info_r[level-1];
+        term_r[level] <= '0;
+        for (int unsigned out = 0; out < OUTS; out++) begin
+          for (int unsigned chan = 0; chan < CHANS; chan++) begin
+            for (int unsigned part = 0; part < (TAPS >> level); part++) begin
+              term_r[level][out][chan][part] <= term_r[level-1][out][chan][2*part] +
+                  term_r[level-1][out][chan][2*part+1] +
+                  ((level == 1 && part == 0) ? ROUND_HALF : '0);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Last level, scale and clamp
+  always_ff @(posedge i_clk) begin
+    if (valid_r[LEVELS-1]) begin
+      o_info <= info_r[LEVELS-1];
+      for (int unsigned out = 0; out < OUTS; out++) begin
+        for (int unsigned chan = 0; chan < CHANS; chan++) begin
+          logic signed [SUM_W-1:0] sum;
+          logic signed [SUM_W-9:0] whole;
+          sum = term_r[LEVELS-1][out][chan][0] + term_r[LEVELS-1][out][chan][1] +
+              ((LEVELS == 1) ? ROUND_HALF : '0);
+          whole = (SUM_W - 8)'(sum >>> 8);
+          if (whole < 0) o_px[out][chan*CHAN_W+:CHAN_W] <= '0;
+          else if (whole > 255) o_px[out][chan*CHAN_W+:CHAN_W] <= 8'hFF;
+          else o_px[out][chan*CHAN_W+:CHAN_W] <= whole[CHAN_W-1:0];
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (TAPS != (1 << LEVELS) || LEVELS < 2) begin : g_bad_taps
+    $error("itb_scale_fir takes a power of two of at least four taps");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,93 @@
+// Output queue of a scaler engine. The engine claims a place in the queue when it issues
+// the work of a beat and pushes the beat when it leaves the pipeline, so a full queue stalls
+// the engine at issue and never mid-pipeline. Beats are assembled lane by lane, and the
+// lanes not written keep their previous values.
+module itb_scale_out
+  import itb_pkg::*;
+#(
+    parameter  int unsigned DEPTH = 8,
+    localparam int unsigned LANES = 4
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // Places in the queue
+    input  logic                           i_claim,
+    output logic                           o_credit,
+    // Beat assembly
+    input  logic     [LANES-1:0]           i_lane_en,
+    input  logic     [LANES-1:0][PX_W-1:0] i_lane_px,
+    input  logic                           i_push,
+    input  logic     [      2:0]           i_n,
+    input  logic                           i_eol,
+    input  logic                           i_eot,
+    // Output beats
+    output logic                           o_px_valid,
+    input  logic                           i_px_ready,
+    output itb_px4_t                       o_px,
+    output logic                           o_idle
+);
+
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  logic     [COUNT_W-1:0]           inflight_r;
+  logic     [COUNT_W-1:0]           count;
+  logic                             fifo_ready;
+  logic     [  LANES-1:0][PX_W-1:0] asm_r;
+  itb_px4_t                         beat;
+
+  // Credit
+  assign o_credit = (32'(inflight_r) + 32'(count)) < DEPTH;
+  assign o_idle   = (inflight_r == '0) && (count == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+    end else begin
+      inflight_r <= inflight_r + COUNT_W'(i_claim) - COUNT_W'(i_push);
+    end
+  end
+
+  // Assembly
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      beat.px[lane] = i_lane_en[lane] ? i_lane_px[lane] : asm_r[lane];
+    end
+    beat.n   = i_n;
+    beat.eol = i_eol;
+    beat.eot = i_eot;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_lane_en != '0) asm_r <= beat.px;
+  end
+
+  itb_fifo #(
+      .T    (itb_px4_t),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_push),
+      .o_ready(fifo_ready),
+      .i_data (beat),
+      .o_valid(o_px_valid),
+      .i_ready(i_px_ready),
+      .o_data (o_px),
+      .o_count(count)
+  );
+
+`ifndef SYNTHESIS
+  a_claim_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_claim |-> o_credit);
+  a_push_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> inflight_r != '0 || i_claim);
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> fifo_ready);
+  a_eot_with_eol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && i_eot |-> i_eol);
+  a_n_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |-> i_n != '0 && i_n <= 3'(LANES));
+`endif
+
+endmodule
