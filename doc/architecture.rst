@@ -498,7 +498,15 @@ vertical line buffers hold at most 512 output pixels. Each pass has an area
 engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
 pass hands its next tile to the other engine only once the engine it leaves is
 idle. Pixels then stay in order without any tracking, and the two vertical
-engines can share the line buffers.
+engines can share the line buffers. The same dispatch block (itb_scale_dispatch)
+serves both passes. It counts the tiles whose input is still outstanding and
+routes input beats to the engine of the oldest one.
+
+Every engine ends in the same output queue (itb_scale_out), an 8-beat FIFO
+with credits. An engine claims a place when it issues the work of a beat and
+pushes the beat when it leaves the pipeline, so a full queue stalls the engine
+at issue and never in the middle of its pipeline. The queue also assembles
+beats that arrive two lanes at a time.
 
 Area mode is the fragment-accumulating scaler of the slides (section "Scaler
 (Vertical Scaler)") with the 1.24 inverse factor and 5.24 fragment phase, so
@@ -512,13 +520,17 @@ lays out four output boundaries per clock and takes the whole pixels between
 two boundaries from running sums, so only the fragments at a boundary are
 multiplied. The vertical engine keeps the open output row's accumulators in
 line buffers 0 and 1 and replays an input row from buffer 2 when several
-output rows end inside it.
+output rows end inside it. Both engines end in itb_scale_round, which
+multiplies a beat of accumulators by the normalization factor in one stage and
+rounds on the way out.
 
 Polyphase mode uses 64 phases with 8 horizontal and 4 vertical taps and is
 legal for steps up to 2. The horizontal engine issues two outputs per clock.
 Their taps come from a window of four input beats, and each output reads its
 phase from its own copy of the coefficient bank. The eight products of a
-channel are summed over three stages, one adder level each. The vertical
+channel are summed over three stages, one adder level each. The arithmetic of
+both polyphase engines is itb_scale_fir, a product stage followed by an adder
+tree whose last level also scales and clamps. The vertical
 engine writes input row ``i`` into line buffer ``i mod 4``. The output row
 whose last tap is row ``i`` is computed while that row streams in, from the
 three buffers before it and the stream, and further output rows that end on
@@ -533,7 +545,9 @@ table is copied into the bank the running tile does not use, so the copy
 overlaps the running tile and the waiting tile starts once it is complete. An
 invalidate clears the valid bit of every bank of its queue, and a running tile
 keeps its bank to the end. A RAM word holds one table beat, which is two
-horizontal or four vertical phases.
+horizontal or four vertical phases. Table beats are registered before they are
+written, so no input port drives a RAM pin directly, and a bank turns valid
+one clock after its last beat arrives.
 
 Rotation buffer
 ---------------
