@@ -20,6 +20,7 @@ rtl/units/itb_rdma_stream.sv
 rtl/units/itb_rdma_track.sv
 rtl/units/itb_regs.sv
 rtl/units/itb_rot.sv
+rtl/units/itb_scale_pkg.sv
 rtl/units/itb_scale.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_hgen.sv
@@ -32,6 +33,7 @@ rtl/units/itb_scale_out.sv
 rtl/units/itb_scale_dispatch.sv
 rtl/units/itb_scale_fir.sv
 rtl/units/itb_scale_round.sv
+rtl/units/itb_scale_mul.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_fetch.sv

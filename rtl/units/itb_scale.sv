@@ -42,6 +42,11 @@ module itb_scale
   localparam int unsigned COLS = SLICE_MAX_W / LANES;
   localparam int unsigned COL_W = $clog2(COLS);
   localparam int unsigned BUF_W = LANES * PX_W;
+  localparam int unsigned H_MULS = 2 * 4 * H_TAPS;
+  localparam int unsigned V_MULS = 2 * 4 * V_TAPS;
+  localparam int unsigned HA_MULS = 36;
+  localparam int unsigned MUL_COEF_W = 12;
+  localparam int unsigned MUL_PROD_W = MUL_COEF_W + CHAN_W;
 
   // Command copies
   logic       h_cmd_in_ready;
@@ -146,27 +151,31 @@ module itb_scale
   );
 
   // Horizontal pass
-  logic     ha_cmd_valid;
-  logic     ha_cmd_ready;
-  logic     ha_idle;
-  logic     hp_idle;
-  logic     ha_px_valid;
-  logic     ha_px_ready;
-  logic     hp_px_valid;
-  logic     hp_px_ready;
-  logic     h_out_valid;
-  logic     h_out_ready;
-  itb_px4_t h_out_px;
-  logic     ha_out_valid;
-  logic     ha_out_ready;
-  itb_px4_t ha_out_px;
-  logic     hp_out_valid;
-  logic     hp_out_ready;
-  itb_px4_t hp_out_px;
-  // The horizontal engines share no line buffer.
-  // verilator lint_off UNUSEDSIGNAL
-  logic     h_sel;
-  // verilator lint_on UNUSEDSIGNAL
+  logic     [HA_MULS-1:0][MUL_COEF_W-1:0] ha_mul_coef;
+  logic     [HA_MULS-1:0][    CHAN_W-1:0] ha_mul_sample;
+  logic     [ H_MULS-1:0][     TAP_W-1:0] hp_mul_coef;
+  logic     [ H_MULS-1:0][    CHAN_W-1:0] hp_mul_sample;
+  logic     [ H_MULS-1:0][MUL_COEF_W-1:0] h_mul_coef;
+  logic     [ H_MULS-1:0][    CHAN_W-1:0] h_mul_sample;
+  logic     [ H_MULS-1:0][MUL_PROD_W-1:0] h_mul_prod;
+  logic                                   ha_cmd_valid;
+  logic                                   ha_cmd_ready;
+  logic                                   ha_idle;
+  logic                                   hp_idle;
+  logic                                   ha_px_valid;
+  logic                                   ha_px_ready;
+  logic                                   hp_px_valid;
+  logic                                   hp_px_ready;
+  logic                                   h_out_valid;
+  logic                                   h_out_ready;
+  itb_px4_t                               h_out_px;
+  logic                                   ha_out_valid;
+  logic                                   ha_out_ready;
+  itb_px4_t                               ha_out_px;
+  logic                                   hp_out_valid;
+  logic                                   hp_out_ready;
+  itb_px4_t                               hp_out_px;
+  logic                                   h_sel;
 
   itb_scale_dispatch #(
       .VERTICAL (1'b0),
@@ -204,22 +213,29 @@ module itb_scale
       .o_poly_sel      (h_sel)
   );
 
-  itb_scale_h u_h (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cmd_valid(ha_cmd_valid),
-      .o_cmd_ready(ha_cmd_ready),
-      .i_cmd      (h_cmd),
-      .i_px_valid (ha_px_valid),
-      .o_px_ready (ha_px_ready),
-      .i_px       (i_px),
-      .o_px_valid (ha_out_valid),
-      .i_px_ready (ha_out_ready),
-      .o_px       (ha_out_px),
-      .o_idle     (ha_idle)
+  itb_scale_h #(
+      .COEF_W(MUL_COEF_W)
+  ) u_h (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd_valid (ha_cmd_valid),
+      .o_cmd_ready (ha_cmd_ready),
+      .i_cmd       (h_cmd),
+      .i_px_valid  (ha_px_valid),
+      .o_px_ready  (ha_px_ready),
+      .i_px        (i_px),
+      .o_px_valid  (ha_out_valid),
+      .i_px_ready  (ha_out_ready),
+      .o_px        (ha_out_px),
+      .o_mul_coef  (ha_mul_coef),
+      .o_mul_sample(ha_mul_sample),
+      .i_mul_prod  (h_mul_prod[HA_MULS-1:0]),
+      .o_idle      (ha_idle)
   );
 
-  itb_scale_hpoly u_hpoly (
+  itb_scale_hpoly #(
+      .PROD_W(MUL_PROD_W)
+  ) u_hpoly (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cmd_valid (hp_cmd_valid),
@@ -236,25 +252,57 @@ module itb_scale
       .o_coef_bank (hp_coef_bank),
       .o_coef_phase(hp_coef_phase),
       .i_coef_taps (hp_coef_taps),
+      .o_mul_coef  (hp_mul_coef),
+      .o_mul_sample(hp_mul_sample),
+      .i_mul_prod  (h_mul_prod),
       .o_idle      (hp_idle)
   );
 
-  // Vertical pass
-  logic     v_sel;
-  logic     va_cmd_valid;
-  logic     va_cmd_ready;
-  logic     va_idle;
-  logic     vp_idle;
-  logic     va_px_valid;
-  logic     va_px_ready;
-  logic     vp_px_valid;
-  logic     vp_px_ready;
-  logic     va_out_valid;
-  logic     va_out_ready;
-  itb_px4_t va_out_px;
-  logic     vp_out_valid;
-  logic     vp_out_ready;
-  itb_px4_t vp_out_px;
+  always_comb begin
+    for (int unsigned slot = 0; slot < H_MULS; slot++) begin
+      h_mul_coef[slot]   = MUL_COEF_W'($signed(hp_mul_coef[slot]));
+      h_mul_sample[slot] = hp_mul_sample[slot];
+      if (slot < HA_MULS && !h_sel) begin
+        h_mul_coef[slot]   = ha_mul_coef[slot];
+        h_mul_sample[slot] = ha_mul_sample[slot];
+      end
+    end
+  end
+
+  itb_scale_mul #(
+      .N     (H_MULS),
+      .COEF_W(MUL_COEF_W)
+  ) u_h_mul (
+      .i_clk   (i_clk),
+      .i_coef  (h_mul_coef),
+      .i_sample(h_mul_sample),
+      .o_prod  (h_mul_prod)
+  );
+
+  // Vertical pass. The area and polyphase engines share one multiplier bank, which takes
+  // the operands of the selected engine.
+  logic     [V_MULS-1:0][       MUL_COEF_W-1:0] va_mul_coef;
+  logic     [V_MULS-1:0][           CHAN_W-1:0] va_mul_sample;
+  logic     [V_MULS-1:0][            TAP_W-1:0] vp_mul_coef;
+  logic     [V_MULS-1:0][           CHAN_W-1:0] vp_mul_sample;
+  logic     [V_MULS-1:0][       MUL_COEF_W-1:0] v_mul_coef;
+  logic     [V_MULS-1:0][           CHAN_W-1:0] v_mul_sample;
+  logic     [V_MULS-1:0][MUL_COEF_W+CHAN_W-1:0] v_mul_prod;
+  logic                                         v_sel;
+  logic                                         va_cmd_valid;
+  logic                                         va_cmd_ready;
+  logic                                         va_idle;
+  logic                                         vp_idle;
+  logic                                         va_px_valid;
+  logic                                         va_px_ready;
+  logic                                         vp_px_valid;
+  logic                                         vp_px_ready;
+  logic                                         va_out_valid;
+  logic                                         va_out_ready;
+  itb_px4_t                                     va_out_px;
+  logic                                         vp_out_valid;
+  logic                                         vp_out_ready;
+  itb_px4_t                                     vp_out_px;
 
   itb_scale_dispatch #(
       .VERTICAL (1'b1),
@@ -347,34 +395,41 @@ module itb_scale
     );
   end
 
-  itb_scale_v u_v (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cmd_valid(va_cmd_valid),
-      .o_cmd_ready(va_cmd_ready),
-      .i_cmd      (v_cmd),
-      .i_px_valid (va_px_valid),
-      .o_px_ready (va_px_ready),
-      .i_px       (h_out_px),
-      .o_px_valid (va_out_valid),
-      .i_px_ready (va_out_ready),
-      .o_px       (va_out_px),
-      .o_acc_wen  (va_acc_wen),
-      .o_acc_waddr(va_acc_waddr),
-      .o_acc_wdata(va_acc_wdata),
-      .o_acc_ren  (va_acc_ren),
-      .o_acc_raddr(va_acc_raddr),
-      .i_acc_rdata({buf_rdata[1], buf_rdata[0]}),
-      .o_row_wen  (va_row_wen),
-      .o_row_waddr(va_row_waddr),
-      .o_row_wdata(va_row_wdata),
-      .o_row_ren  (va_row_ren),
-      .o_row_raddr(va_row_raddr),
-      .i_row_rdata(buf_rdata[2]),
-      .o_idle     (va_idle)
+  itb_scale_v #(
+      .COEF_W(MUL_COEF_W)
+  ) u_v (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd_valid (va_cmd_valid),
+      .o_cmd_ready (va_cmd_ready),
+      .i_cmd       (v_cmd),
+      .i_px_valid  (va_px_valid),
+      .o_px_ready  (va_px_ready),
+      .i_px        (h_out_px),
+      .o_px_valid  (va_out_valid),
+      .i_px_ready  (va_out_ready),
+      .o_px        (va_out_px),
+      .o_acc_wen   (va_acc_wen),
+      .o_acc_waddr (va_acc_waddr),
+      .o_acc_wdata (va_acc_wdata),
+      .o_acc_ren   (va_acc_ren),
+      .o_acc_raddr (va_acc_raddr),
+      .i_acc_rdata ({buf_rdata[1], buf_rdata[0]}),
+      .o_row_wen   (va_row_wen),
+      .o_row_waddr (va_row_waddr),
+      .o_row_wdata (va_row_wdata),
+      .o_row_ren   (va_row_ren),
+      .o_row_raddr (va_row_raddr),
+      .i_row_rdata (buf_rdata[2]),
+      .o_mul_coef  (va_mul_coef),
+      .o_mul_sample(va_mul_sample),
+      .i_mul_prod  (v_mul_prod),
+      .o_idle      (va_idle)
   );
 
-  itb_scale_vpoly u_vpoly (
+  itb_scale_vpoly #(
+      .PROD_W(MUL_COEF_W + CHAN_W)
+  ) u_vpoly (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cmd_valid (vp_cmd_valid),
@@ -397,7 +452,27 @@ module itb_scale
       .o_buf_ren   (vp_buf_ren),
       .o_buf_raddr (vp_buf_raddr),
       .i_buf_rdata (buf_rdata),
+      .o_mul_coef  (vp_mul_coef),
+      .o_mul_sample(vp_mul_sample),
+      .i_mul_prod  (v_mul_prod),
       .o_idle      (vp_idle)
+  );
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < V_MULS; slot++) begin
+      v_mul_coef[slot]   = v_sel ? MUL_COEF_W'($signed(vp_mul_coef[slot])) : va_mul_coef[slot];
+      v_mul_sample[slot] = v_sel ? vp_mul_sample[slot] : va_mul_sample[slot];
+    end
+  end
+
+  itb_scale_mul #(
+      .N     (V_MULS),
+      .COEF_W(MUL_COEF_W)
+  ) u_v_mul (
+      .i_clk   (i_clk),
+      .i_coef  (v_mul_coef),
+      .i_sample(v_mul_sample),
+      .o_prod  (v_mul_prod)
   );
 
 `ifndef SYNTHESIS

@@ -1,38 +1,45 @@
-// Polyphase filter arithmetic for a few output pixels at a time. Each output multiplies its
-// taps by its own coefficients in one stage, then sums them in a tree with one adder level
-// per stage. The last level also drops the eight fraction bits and clamps to 0..255, and
-// the sideband of every output group travels alongside.
+// Polyphase filter arithmetic for a few output pixels at a time. The taps and coefficients
+// go to the multiplier bank of the axis, and the products come back one clock later to a
+// tree with one adder level per stage. The last level also drops the eight fraction bits
+// and clamps to 0..255, and the sideband of every output group travels alongside.
 module itb_scale_fir
   import itb_pkg::*;
 #(
-    parameter int unsigned OUTS = 2,
-    parameter int unsigned TAPS = 8,
-    parameter int unsigned TAP_W = 10,
-    parameter type INFO_T = logic
+    parameter  int unsigned OUTS   = 2,
+    parameter  int unsigned TAPS   = 8,
+    parameter  int unsigned TAP_W  = 10,
+    parameter  int unsigned PROD_W = TAP_W + CHAN_W,
+    parameter  type         INFO_T = logic,
+    localparam int unsigned MULS   = OUTS * 4 * TAPS
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_valid,
-    input  INFO_T                                 i_info,
-    input  logic  [OUTS-1:0][TAPS-1:0][ PX_W-1:0] i_px,
-    input  logic  [OUTS-1:0][TAPS-1:0][TAP_W-1:0] i_coef,
-    output logic                                  o_valid,
-    output INFO_T                                 o_info,
-    output logic  [OUTS-1:0][PX_W-1:0]            o_px
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_valid,
+    input  INFO_T                                   i_info,
+    input  logic  [OUTS-1:0][  TAPS-1:0][ PX_W-1:0] i_px,
+    input  logic  [OUTS-1:0][  TAPS-1:0][TAP_W-1:0] i_coef,
+    // Multiplier bank
+    output logic  [MULS-1:0][ TAP_W-1:0]            o_mul_coef,
+    output logic  [MULS-1:0][CHAN_W-1:0]            o_mul_sample,
+    input  logic  [MULS-1:0][PROD_W-1:0]            i_mul_prod,
+    // Filtered pixels
+    output logic                                    o_valid,
+    output INFO_T                                   o_info,
+    output logic  [OUTS-1:0][  PX_W-1:0]            o_px
 );
 
   localparam int unsigned CHANS = 4;
   localparam int unsigned LEVELS = $clog2(TAPS);
-  localparam int unsigned PROD_W = TAP_W + CHAN_W;
-  localparam int unsigned SUM_W = PROD_W + LEVELS;
+  localparam int unsigned SUM_W = TAP_W + CHAN_W + LEVELS;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(128);
 
   typedef logic signed [OUTS-1:0][CHANS-1:0][TAPS-1:0][SUM_W-1:0] terms_t;
 
-  // Stage 0 holds the products, stage k the sums of level k
+  // Stage 0 is the product register of the bank, stage k holds the sums of level k
   logic   [LEVELS-1:0] valid_r;
-  INFO_T  [LEVELS-1:0] info_r;
-  terms_t [LEVELS-1:0] term_r;
+  INFO_T               info_r  [    LEVELS];
+  terms_t              prod;
+  terms_t              term_r  [1:LEVELS-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -44,27 +51,34 @@ module itb_scale_fir
     end
   end
 
-  // Products
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      info_r[0] <= i_info;
-      term_r[0] <= '0;
-      for (int unsigned out = 0; out < OUTS; out++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          for (int unsigned tap = 0; tap < TAPS; tap++) begin
-            logic signed [TAP_W-1:0] coef;
-            logic signed [ CHAN_W:0] sample;
-            coef   = $signed(i_coef[out][tap]);
-            sample = $signed({1'b0, i_px[out][tap][chan*CHAN_W+:CHAN_W]});
-            term_r[0][out][chan][tap] <= SUM_W'($signed(PROD_W'(coef * sample)));
-          end
+  // Products, slot (out * 4 + chan) * TAPS + tap
+  always_comb begin
+    prod = '0;
+    for (int unsigned out = 0; out < OUTS; out++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
+        for (int unsigned tap = 0; tap < TAPS; tap++) begin
+          o_mul_coef[(out*CHANS+chan)*TAPS+tap] = i_coef[out][tap];
+          o_mul_sample[(out*CHANS+chan)*TAPS+tap] = i_px[out][tap][chan*CHAN_W+:CHAN_W];
+          prod[out][chan][tap] = SUM_W'($signed(i_mul_prod[(out*CHANS+chan)*TAPS+tap]));
         end
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_valid) info_r[0] <= i_info;
+  end
+
   // Adder levels, the rounding half added in the first
   for (genvar level = 1; level < LEVELS; level++) begin : g_level
+    terms_t below;
+
+    if (level == 1) begin : g_first
+      assign below = prod;
+    end else begin : g_next
+      assign below = term_r[level-1];
+    end
+
     always_ff @(posedge i_clk) begin
       if (valid_r[level-1]) begin
         info_r[level] <= info_r[level-1];
@@ -72,8 +86,8 @@ module itb_scale_fir
         for (int unsigned out = 0; out < OUTS; out++) begin
           for (int unsigned chan = 0; chan < CHANS; chan++) begin
             for (int unsigned part = 0; part < (TAPS >> level); part++) begin
-              term_r[level][out][chan][part] <= term_r[level-1][out][chan][2*part] +
-                  term_r[level-1][out][chan][2*part+1] +
+              term_r[level][out][chan][part] <= below[out][chan][2*part] +
+                  below[out][chan][2*part+1] +
                   ((level == 1 && part == 0) ? ROUND_HALF : '0);
             end
           end
@@ -90,8 +104,7 @@ module itb_scale_fir
         for (int unsigned chan = 0; chan < CHANS; chan++) begin
           logic signed [SUM_W-1:0] sum;
           logic signed [SUM_W-9:0] whole;
-          sum = term_r[LEVELS-1][out][chan][0] + term_r[LEVELS-1][out][chan][1] +
-              ((LEVELS == 1) ? ROUND_HALF : '0);
+          sum   = term_r[LEVELS-1][out][chan][0] + term_r[LEVELS-1][out][chan][1];
           whole = (SUM_W - 8)'(sum >>> 8);
           if (whole < 0) o_px[out][chan*CHAN_W+:CHAN_W] <= '0;
           else if (whole > 255) o_px[out][chan*CHAN_W+:CHAN_W] <= 8'hFF;

@@ -4,24 +4,32 @@
 // between are a difference of running sums. A generator lays out four boundaries per
 // clock, and a three-beat window of the input row serves every boundary that falls in it.
 module itb_scale_h
-  import itb_pkg::*;
-(
-    input  logic       i_clk,
-    input  logic       i_rst_n,
+  import itb_pkg::*, itb_scale_pkg::*;
+#(
+    localparam int unsigned MULS   = 36,
+    parameter  int unsigned COEF_W = 12,
+    localparam int unsigned PROD_W = COEF_W + CHAN_W
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // Tile commands
-    input  logic       i_cmd_valid,
-    output logic       o_cmd_ready,
-    input  itb_sccmd_t i_cmd,
+    input  logic                              i_cmd_valid,
+    output logic                              o_cmd_ready,
+    input  itb_sccmd_t                        i_cmd,
     // Input rows, eight pixels per beat
-    input  logic       i_px_valid,
-    output logic       o_px_ready,
-    input  itb_px8_t   i_px,
+    input  logic                              i_px_valid,
+    output logic                              o_px_ready,
+    input  itb_px8_t                          i_px,
     // Horizontally scaled rows, four pixels per beat
-    output logic       o_px_valid,
-    input  logic       i_px_ready,
-    output itb_px4_t   o_px,
+    output logic                              o_px_valid,
+    input  logic                              i_px_ready,
+    output itb_px4_t                          o_px,
+    // Multiplier bank of the axis
+    output logic       [MULS-1:0][COEF_W-1:0] o_mul_coef,
+    output logic       [MULS-1:0][CHAN_W-1:0] o_mul_sample,
+    input  logic       [MULS-1:0][PROD_W-1:0] i_mul_prod,
     // Nothing in flight
-    output logic       o_idle
+    output logic                              o_idle
 );
 
   localparam int unsigned LANES = 4;
@@ -29,16 +37,7 @@ module itb_scale_h
   localparam int unsigned CHANS = 4;
   localparam int unsigned SLOTS = 3;
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
-  localparam int unsigned FRAG_W = FRAC_W + 1;
   localparam int unsigned SUM_W = 12;
-  localparam int unsigned WEIGHT_FRAC_W = 10;
-  localparam int unsigned WGT_W = WEIGHT_FRAC_W + 1;
-  localparam int unsigned ACC_W = 16;
-  localparam int unsigned ACC_FRAC_W = 7;
-  localparam int unsigned PART_W = ACC_W;
-  localparam int unsigned DOWN_W = 3;
-  localparam int unsigned GAIN_W = 2;
-  localparam int unsigned FACTOR_W = 12;
   localparam int unsigned BEAT_IDX_W = TILEDIM_W - 2;
   localparam int unsigned OUT_DEPTH = 8;
 
@@ -92,14 +91,6 @@ module itb_scale_h
       .o_gain  (gain),
       .o_factor(factor)
   );
-
-  // Weight of a fragment: ((frag << g) + 2**13) >> 14. A whole pixel under a gain
-  // overflows, but no output uses it because upscaled outputs never span a pixel.
-  function automatic logic [WGT_W-1:0] frag_weight(logic [FRAG_W-1:0] frag, logic [GAIN_W-1:0] g);
-    logic [FRAG_W+2:0] shifted;
-    shifted = (FRAG_W + 3)'(frag) << g;
-    return shifted[FRAC_W-WEIGHT_FRAC_W+:WGT_W] + WGT_W'(shifted[FRAC_W-WEIGHT_FRAC_W-1]);
-  endfunction
 
   // Boundary groups
   logic                             gen_start;
@@ -396,24 +387,34 @@ module itb_scale_h
     end
   end
 
-  // Stage 2: fragments of the pixel at each boundary, (p * w) >> (3 + d)
-  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [WGT_W-1:0] w,
-                                                  logic [DOWN_W-1:0] d);
-    logic [CHAN_W+WGT_W-1:0] product;
-    product = (CHAN_W + WGT_W)'(p) * (CHAN_W + WGT_W)'(w);
-    return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
-  endfunction
+  // Stage 2: fragments of the pixel at each boundary, (p * w) >> (3 + d). The products
+  // p * w come from the multiplier bank, slot (lane * 4 + chan) * 2 for the right fragment
+  // and one more for the next, then slot 32 + chan for the row start.
+  localparam int unsigned START_SLOT = 2 * LANES * CHANS;
+
+  always_comb begin
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
+      o_mul_coef[START_SLOT+chan]   = COEF_W'(s1_start_wn_r);
+      o_mul_sample[START_SLOT+chan] = s1_start_px_r[chan*CHAN_W+:CHAN_W];
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        o_mul_coef[(lane*CHANS+chan)*2]     = COEF_W'(s1_f_r[lane]);
+        o_mul_coef[(lane*CHANS+chan)*2+1]   = COEF_W'(s1_wn_r[lane]);
+        o_mul_sample[(lane*CHANS+chan)*2]   = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
+        o_mul_sample[(lane*CHANS+chan)*2+1] = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
+      end
+    end
+  end
 
   logic                                         s2_valid_r;
   logic                                         s2_start_r;
-  parts_t                                       s2_start_next_r;
+  parts_t                                       s2_start_next;
   sums_t                                        s2_start_sum_r;
   logic   [   LANES-1:0]                        s2_lane_r;
   logic   [   LANES-1:0]                        s2_single_r;
   logic   [   LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_r;
   logic   [   LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_next_r;
-  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right_r;
-  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next_r;
+  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right;
+  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next;
   logic                                         s2_emit_r;
   logic   [         2:0]                        s2_n_r;
   logic                                         s2_eol_r;
@@ -435,9 +436,6 @@ module itb_scale_h
     s2_start_r <= s1_start_r;
     s2_lane_r  <= s1_lane_r;
     for (int unsigned chan = 0; chan < CHANS; chan++) begin
-      s2_start_next_r[chan] <= frag_part(
-          s1_start_px_r[chan*CHAN_W+:CHAN_W], s1_start_wn_r, s1_down_r
-      );
       s2_start_sum_r[chan] <= SUM_W'(s1_start_px_r[chan*CHAN_W+:CHAN_W]);
     end
     s2_single_r <= s1_single_r;
@@ -450,8 +448,6 @@ module itb_scale_h
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [CHAN_W-1:0] p;
         p = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
-        s2_right_r[lane][chan]    <= frag_part(p, s1_f_r[lane], s1_down_r);
-        s2_next_r[lane][chan]     <= frag_part(p, s1_wn_r[lane], s1_down_r);
         s2_sum_r[lane][chan]      <= s1_sum_r[lane][chan];
         s2_sum_next_r[lane][chan] <= s1_sum_r[lane][chan] + SUM_W'(p);
       end
@@ -476,9 +472,21 @@ module itb_scale_h
   sums_t                                       s2_last_sum;
 
   always_comb begin
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
+      s2_start_next[chan] = frag_part(i_mul_prod[START_SLOT+chan][FRAG_PROD_W-1:0], s2_down_r);
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        s2_right[lane][chan] =
+            frag_part(i_mul_prod[(lane*CHANS+chan)*2][FRAG_PROD_W-1:0], s2_down_r);
+        s2_next[lane][chan] =
+            frag_part(i_mul_prod[(lane*CHANS+chan)*2+1][FRAG_PROD_W-1:0], s2_down_r);
+      end
+    end
+  end
+
+  always_comb begin
     parts_t prev_next;
     sums_t  prev_sum;
-    prev_next = s2_start_r ? s2_start_next_r : carry_next_r;
+    prev_next = s2_start_r ? s2_start_next : carry_next_r;
     prev_sum  = s2_start_r ? s2_start_sum_r : carry_sum_r;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
@@ -486,12 +494,12 @@ module itb_scale_h
         middle = s2_sum_r[lane][chan] - prev_sum[chan];
         s2_acc_wide[lane][chan] = (ACC_W + 2)'(prev_next[chan]) +
             ((ACC_W + 2)'(middle) << (ACC_FRAC_W - 32'(s2_down_r))) +
-            (ACC_W + 2)'(s2_right_r[lane][chan]);
+            (ACC_W + 2)'(s2_right[lane][chan]);
         s2_acc[lane][chan] = s2_single_r[lane] ? ACC_W'(prev_next[chan]) :
             s2_acc_wide[lane][chan][ACC_W-1:0];
       end
       if (s2_lane_r[lane]) begin
-        prev_next = s2_next_r[lane];
+        prev_next = s2_next[lane];
         prev_sum  = s2_sum_next_r[lane];
       end
     end

@@ -8,7 +8,9 @@ module itb_scale_hpoly
     localparam int unsigned TAPS    = 8,
     localparam int unsigned TAP_W   = 10,
     localparam int unsigned PHASE_W = 6,
-    localparam int unsigned PAIR    = 2
+    localparam int unsigned PAIR    = 2,
+    localparam int unsigned MULS    = PAIR * 4 * TAPS,
+    parameter  int unsigned PROD_W  = TAP_W + CHAN_W
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
@@ -30,6 +32,10 @@ module itb_scale_hpoly
     output logic                                          o_coef_bank,
     output logic       [PAIR-1:0][PHASE_W-1:0]            o_coef_phase,
     input  logic       [PAIR-1:0][   TAPS-1:0][TAP_W-1:0] i_coef_taps,
+    // Multiplier bank of the axis
+    output logic       [MULS-1:0][  TAP_W-1:0]            o_mul_coef,
+    output logic       [MULS-1:0][ CHAN_W-1:0]            o_mul_sample,
+    input  logic       [MULS-1:0][ PROD_W-1:0]            i_mul_prod,
     // Nothing in flight
     output logic                                          o_idle
 );
@@ -275,6 +281,7 @@ module itb_scale_hpoly
       .OUTS  (PAIR),
       .TAPS  (TAPS),
       .TAP_W (TAP_W),
+      .PROD_W(PROD_W),
       .INFO_T(pair_info_t)
   ) u_fir (
       .i_clk  (i_clk),
@@ -283,6 +290,9 @@ module itb_scale_hpoly
       .i_info (p1_info_r),
       .i_px   (p1_px_r),
       .i_coef (i_coef_taps),
+      .o_mul_coef  (o_mul_coef),
+      .o_mul_sample(o_mul_sample),
+      .i_mul_prod  (i_mul_prod),
       .o_valid(p5_valid_r),
       .o_info (p5_info_r),
       .o_px   (p5_px_r)

@@ -5,37 +5,45 @@
 // a second line buffer, one pass per output row. The buffers sit outside, shared with the
 // polyphase engine.
 module itb_scale_v
-  import itb_pkg::*;
-(
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+  import itb_pkg::*, itb_scale_pkg::*;
+#(
+    localparam int unsigned MULS   = 32,
+    parameter  int unsigned COEF_W = 12,
+    localparam int unsigned PROD_W = COEF_W + CHAN_W
+) (
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
     // Tile commands
-    input  logic                                     i_cmd_valid,
-    output logic                                     o_cmd_ready,
-    input  itb_sccmd_t                               i_cmd,
+    input  logic                                                 i_cmd_valid,
+    output logic                                                 o_cmd_ready,
+    input  itb_sccmd_t                                           i_cmd,
     // Horizontally scaled rows
-    input  logic                                     i_px_valid,
-    output logic                                     o_px_ready,
-    input  itb_px4_t                                 i_px,
+    input  logic                                                 i_px_valid,
+    output logic                                                 o_px_ready,
+    input  itb_px4_t                                             i_px,
     // Output rows
-    output logic                                     o_px_valid,
-    input  logic                                     i_px_ready,
-    output itb_px4_t                                 o_px,
+    output logic                                                 o_px_valid,
+    input  logic                                                 i_px_ready,
+    output itb_px4_t                                             o_px,
     // Accumulator and replay row buffers
-    output logic                                     o_acc_wen,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_acc_waddr,
-    output logic       [                 4*4*16-1:0] o_acc_wdata,
-    output logic                                     o_acc_ren,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_acc_raddr,
-    input  logic       [                 4*4*16-1:0] i_acc_rdata,
-    output logic                                     o_row_wen,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_row_waddr,
-    output logic       [                 4*PX_W-1:0] o_row_wdata,
-    output logic                                     o_row_ren,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_row_raddr,
-    input  logic       [                 4*PX_W-1:0] i_row_rdata,
+    output logic                                                 o_acc_wen,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_acc_waddr,
+    output logic       [                 4*4*16-1:0]             o_acc_wdata,
+    output logic                                                 o_acc_ren,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_acc_raddr,
+    input  logic       [                 4*4*16-1:0]             i_acc_rdata,
+    output logic                                                 o_row_wen,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_row_waddr,
+    output logic       [                 4*PX_W-1:0]             o_row_wdata,
+    output logic                                                 o_row_ren,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_row_raddr,
+    input  logic       [                 4*PX_W-1:0]             i_row_rdata,
+    // Multiplier bank of the axis
+    output logic       [                   MULS-1:0][COEF_W-1:0] o_mul_coef,
+    output logic       [                   MULS-1:0][CHAN_W-1:0] o_mul_sample,
+    input  logic       [                   MULS-1:0][PROD_W-1:0] i_mul_prod,
     // Nothing in flight
-    output logic                                     o_idle
+    output logic                                                 o_idle
 );
 
   localparam int unsigned LANES = 4;
@@ -44,15 +52,6 @@ module itb_scale_v
   localparam int unsigned COL_W = $clog2(COLS);
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
   localparam int unsigned POS_W = POS_INT_W + FRAC_W;
-  localparam int unsigned FRAG_W = FRAC_W + 1;
-  localparam int unsigned WEIGHT_FRAC_W = 10;
-  localparam int unsigned WGT_W = WEIGHT_FRAC_W + 1;
-  localparam int unsigned ACC_W = 16;
-  localparam int unsigned ACC_FRAC_W = 7;
-  localparam int unsigned PART_W = ACC_W;
-  localparam int unsigned DOWN_W = 3;
-  localparam int unsigned GAIN_W = 2;
-  localparam int unsigned FACTOR_W = 12;
   localparam int unsigned ACC_WORD_W = LANES * CHANS * ACC_W;
   localparam int unsigned ROW_WORD_W = LANES * PX_W;
   localparam int unsigned OUT_DEPTH = 8;
@@ -60,7 +59,6 @@ module itb_scale_v
   localparam logic [FRAG_W-1:0] FRAG_ONE = FRAG_W'(1) << FRAC_W;
 
   typedef logic [LANES-1:0][CHANS-1:0][ACC_W-1:0] accs_t;
-  typedef logic [LANES-1:0][CHANS-1:0][PART_W-1:0] parts_t;
 
   // One pass over the columns of the tile
   typedef struct packed {
@@ -352,20 +350,8 @@ module itb_scale_v
     end
   end
 
-  // Weight of a fragment, ((frag << g) + 2**13) >> 14, and its part (p * w) >> (3 + d)
-  function automatic logic [WGT_W-1:0] frag_weight(logic [FRAG_W-1:0] frag, logic [GAIN_W-1:0] g);
-    logic [FRAG_W+2:0] shifted;
-    shifted = (FRAG_W + 3)'(frag) << g;
-    return shifted[FRAC_W-WEIGHT_FRAC_W+:WGT_W] + WGT_W'(shifted[FRAC_W-WEIGHT_FRAC_W-1]);
-  endfunction
-
-  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [WGT_W-1:0] w,
-                                                  logic [DOWN_W-1:0] d);
-    logic [CHAN_W+WGT_W-1:0] product;
-    product = (CHAN_W + WGT_W)'(p) * (CHAN_W + WGT_W)'(w);
-    return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
-  endfunction
-
+  // Fragment weights. The parts (p * w) >> (3 + d) take their products from the multiplier
+  // bank one clock later.
   logic [WGT_W-1:0] v1_w_emit_r;
   logic [WGT_W-1:0] v1_w_tail_r;
 
@@ -382,16 +368,27 @@ module itb_scale_v
   assign v1_p      = v1_pass_r.stream ? v1_px_r : row_rdata;
   assign v1_acc_in = v1_pass_r.from_ram ? accs_t'(acc_rdata) : '0;
 
-  logic                            v2_emit_r;
-  logic                            v2_bypass_r;
-  logic                            v2_eol_r;
-  logic                            v2_eot_r;
-  logic   [         2:0]           v2_n_r;
-  logic   [FACTOR_W-1:0]           v2_factor_r;
-  logic   [   LANES-1:0][PX_W-1:0] v2_p_r;
-  accs_t                           v2_acc_in_r;
-  parts_t                          v2_emit_part_r;
-  parts_t                          v2_tail_part_r;
+  // Fragment products, slot (lane * 4 + chan) * 2 for the emitted part and one more for the tail
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
+        o_mul_coef[(lane*CHANS+chan)*2]     = COEF_W'(v1_w_emit_r);
+        o_mul_coef[(lane*CHANS+chan)*2+1]   = COEF_W'(v1_w_tail_r);
+        o_mul_sample[(lane*CHANS+chan)*2]   = v1_p[lane][chan*CHAN_W+:CHAN_W];
+        o_mul_sample[(lane*CHANS+chan)*2+1] = v1_p[lane][chan*CHAN_W+:CHAN_W];
+      end
+    end
+  end
+
+  logic                           v2_emit_r;
+  logic                           v2_bypass_r;
+  logic                           v2_eol_r;
+  logic                           v2_eot_r;
+  logic  [         2:0]           v2_n_r;
+  logic  [FACTOR_W-1:0]           v2_factor_r;
+  logic  [   LANES-1:0][PX_W-1:0] v2_p_r;
+  accs_t                          v2_acc_in_r;
+  logic  [  DOWN_W-1:0]           v2_down_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,14 +412,7 @@ module itb_scale_v
       v2_factor_r     <= v1_pass_r.factor;
       v2_p_r          <= v1_p;
       v2_acc_in_r     <= v1_acc_in;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          logic [CHAN_W-1:0] p;
-          p = v1_p[lane][chan*CHAN_W+:CHAN_W];
-          v2_emit_part_r[lane][chan] <= frag_part(p, v1_w_emit_r, v1_pass_r.down);
-          v2_tail_part_r[lane][chan] <= frag_part(p, v1_w_tail_r, v1_pass_r.down);
-        end
-      end
+      v2_down_r       <= v1_pass_r.down;
     end
   end
 
@@ -435,9 +425,10 @@ module itb_scale_v
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         v2_acc_wide[lane][chan] = (ACC_W + 1)'(v2_acc_in_r[lane][chan]) +
-            (ACC_W + 1)'(v2_emit_part_r[lane][chan]);
+            (ACC_W + 1)'(frag_part(i_mul_prod[(lane*CHANS+chan)*2][FRAG_PROD_W-1:0], v2_down_r));
         v2_acc[lane][chan] = v2_acc_wide[lane][chan][ACC_W-1:0];
-        v2_tail[lane][chan] = ACC_W'(v2_tail_part_r[lane][chan]);
+        v2_tail[lane][chan] =
+            ACC_W'(frag_part(i_mul_prod[(lane*CHANS+chan)*2+1][FRAG_PROD_W-1:0], v2_down_r));
       end
     end
   end

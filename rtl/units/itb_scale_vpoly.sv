@@ -13,40 +13,46 @@ module itb_scale_vpoly
     localparam int unsigned COLS    = SLICE_MAX_W / LANES,
     localparam int unsigned COL_W   = $clog2(COLS),
     localparam int unsigned BUFS    = 4,
-    localparam int unsigned BUF_W   = LANES * PX_W
+    localparam int unsigned BUF_W   = LANES * PX_W,
+    localparam int unsigned MULS    = 2 * 4 * TAPS,
+    parameter  int unsigned PROD_W  = TAP_W + CHAN_W
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // Tile commands
-    input  logic                                i_cmd_valid,
-    output logic                                o_cmd_ready,
-    input  itb_sccmd_t                          i_cmd,
-    input  logic                                i_cmd_bank,
+    input  logic                                 i_cmd_valid,
+    output logic                                 o_cmd_ready,
+    input  itb_sccmd_t                           i_cmd,
+    input  logic                                 i_cmd_bank,
     // Horizontally scaled rows
-    input  logic                                i_px_valid,
-    output logic                                o_px_ready,
+    input  logic                                 i_px_valid,
+    output logic                                 o_px_ready,
     // The tile end is counted from the command rather than taken from the beat.
     // verilator lint_off UNUSEDSIGNAL
-    input  itb_px4_t                            i_px,
+    input  itb_px4_t                             i_px,
     // verilator lint_on UNUSEDSIGNAL
     // Output rows
-    output logic                                o_px_valid,
-    input  logic                                i_px_ready,
-    output itb_px4_t                            o_px,
+    output logic                                 o_px_valid,
+    input  logic                                 i_px_ready,
+    output itb_px4_t                             o_px,
     // Coefficient read, one phase per output row
-    output logic                                o_coef_ren,
-    output logic                                o_coef_bank,
-    output logic       [PHASE_W-1:0]            o_coef_phase,
-    input  logic       [   TAPS-1:0][TAP_W-1:0] i_coef_taps,
+    output logic                                 o_coef_ren,
+    output logic                                 o_coef_bank,
+    output logic       [PHASE_W-1:0]             o_coef_phase,
+    input  logic       [   TAPS-1:0][ TAP_W-1:0] i_coef_taps,
+    // Multiplier bank of the axis
+    output logic       [   MULS-1:0][ TAP_W-1:0] o_mul_coef,
+    output logic       [   MULS-1:0][CHAN_W-1:0] o_mul_sample,
+    input  logic       [   MULS-1:0][PROD_W-1:0] i_mul_prod,
     // Line buffers
-    output logic       [   BUFS-1:0]            o_buf_wen,
-    output logic       [  COL_W-1:0]            o_buf_waddr,
-    output logic       [  BUF_W-1:0]            o_buf_wdata,
-    output logic                                o_buf_ren,
-    output logic       [  COL_W-1:0]            o_buf_raddr,
-    input  logic       [   BUFS-1:0][BUF_W-1:0] i_buf_rdata,
+    output logic       [   BUFS-1:0]             o_buf_wen,
+    output logic       [  COL_W-1:0]             o_buf_waddr,
+    output logic       [  BUF_W-1:0]             o_buf_wdata,
+    output logic                                 o_buf_ren,
+    output logic       [  COL_W-1:0]             o_buf_raddr,
+    input  logic       [   BUFS-1:0][ BUF_W-1:0] i_buf_rdata,
     // Nothing in flight
-    output logic                                o_idle
+    output logic                                 o_idle
 );
 
   localparam int unsigned HALF = 2;
@@ -300,6 +306,7 @@ module itb_scale_vpoly
       .OUTS  (HALF),
       .TAPS  (TAPS),
       .TAP_W (TAP_W),
+      .PROD_W(PROD_W),
       .INFO_T(half_info_t)
   ) u_fir (
       .i_clk  (i_clk),
@@ -308,6 +315,9 @@ module itb_scale_vpoly
       .i_info (v1_info),
       .i_px   (v1_taps_by_lane),
       .i_coef ({v1_coef_r, v1_coef_r}),
+      .o_mul_coef  (o_mul_coef),
+      .o_mul_sample(o_mul_sample),
+      .i_mul_prod  (i_mul_prod),
       .o_valid(v4_valid_r),
       .o_info (v4_info_r),
       .o_px   (v4_px_r)

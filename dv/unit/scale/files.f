@@ -5,6 +5,7 @@ rtl/common/itb_ram_1r1w.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
+rtl/units/itb_scale_pkg.sv
 rtl/units/itb_scale_hgen.sv
 rtl/units/itb_scale_norm.sv
 rtl/units/itb_scale_vpoly.sv
@@ -16,5 +17,6 @@ rtl/units/itb_scale_out.sv
 rtl/units/itb_scale_dispatch.sv
 rtl/units/itb_scale_fir.sv
 rtl/units/itb_scale_round.sv
+rtl/units/itb_scale_mul.sv
 rtl/units/itb_scale.sv
 dv/unit/scale/tb_itb_scale.sv
