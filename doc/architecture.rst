@@ -508,6 +508,16 @@ pushes the beat when it leaves the pipeline, so a full queue stalls the engine
 at issue and never in the middle of its pipeline. The queue also assembles
 beats that arrive two lanes at a time.
 
+Each pass has one multiplier bank (itb_scale_mul), which the area and the
+polyphase engine of the pass share. Because only one of them has work in
+flight, the bank takes the operands of the selected engine and registers
+every product one clock later. A slot multiplies a 12-bit signed factor by an
+8-bit sample, which covers a 10-bit signed coefficient as well as a fragment
+weight of up to 1024. The horizontal bank has 64 slots, of which the area
+engine uses 36 (two fragments for each of four boundaries and four channels,
+and four for the row start). The vertical bank has 32 slots, and the area
+engine uses all of them for the two fragments of every pixel of a column word.
+
 Area mode is the fragment-accumulating scaler of the slides (section "Scaler
 (Vertical Scaler)") with the 1.24 inverse factor and 5.24 fragment phase, so
 sample positions are exact and only the products are shortened. Each fragment
