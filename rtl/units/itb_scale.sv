@@ -2,7 +2,8 @@
 // its own copy of the tile command so the two can work on different tiles. Each pass has
 // an area engine (which also copies unscaled axes) and a polyphase engine. A pass hands
 // its next tile to the other engine only once the engine before it is idle, so pixels
-// stay in order, and the two vertical engines share the four line buffers.
+// stay in order, the two engines of a pass share one multiplier bank, and the two
+// vertical engines share the four line buffers.
 module itb_scale
   import itb_pkg::*;
 #(
@@ -258,6 +259,8 @@ module itb_scale
       .o_idle      (hp_idle)
   );
 
+  // Multiplier bank. The area engine takes the first slots while it is selected, and the
+  // polyphase coefficients are sign-extended to the wider factor.
   always_comb begin
     for (int unsigned slot = 0; slot < H_MULS; slot++) begin
       h_mul_coef[slot]   = MUL_COEF_W'($signed(hp_mul_coef[slot]));
@@ -458,6 +461,7 @@ module itb_scale
       .o_idle      (vp_idle)
   );
 
+  // Multiplier bank
   always_comb begin
     for (int unsigned slot = 0; slot < V_MULS; slot++) begin
       v_mul_coef[slot]   = v_sel ? MUL_COEF_W'($signed(vp_mul_coef[slot])) : va_mul_coef[slot];
