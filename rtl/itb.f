@@ -23,6 +23,7 @@ rtl/units/itb_rdma_stream.sv
 rtl/units/itb_rdma_track.sv
 rtl/units/itb_regs.sv
 rtl/units/itb_rot.sv
+rtl/units/itb_scale_pkg.sv
 rtl/units/itb_scale.sv
 rtl/units/itb_scale_h.sv
 rtl/units/itb_scale_hgen.sv
@@ -31,6 +32,11 @@ rtl/units/itb_scale_coef.sv
 rtl/units/itb_scale_vpoly.sv
 rtl/units/itb_scale_hpoly.sv
 rtl/units/itb_scale_v.sv
+rtl/units/itb_scale_out.sv
+rtl/units/itb_scale_dispatch.sv
+rtl/units/itb_scale_fir.sv
+rtl/units/itb_scale_round.sv
+rtl/units/itb_scale_mul.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_fetch.sv

@@ -2,7 +2,8 @@
 // its own copy of the tile command so the two can work on different tiles. Each pass has
 // an area engine (which also copies unscaled axes) and a polyphase engine. A pass hands
 // its next tile to the other engine only once the engine before it is idle, so pixels
-// stay in order, and the two vertical engines share the four line buffers.
+// stay in order, the two engines of a pass share one multiplier bank, and the two
+// vertical engines share the four line buffers.
 module itb_scale
   import itb_pkg::*;
 #(
@@ -42,7 +43,11 @@ module itb_scale
   localparam int unsigned COLS = SLICE_MAX_W / LANES;
   localparam int unsigned COL_W = $clog2(COLS);
   localparam int unsigned BUF_W = LANES * PX_W;
-  localparam int unsigned TILES_W = 3;
+  localparam int unsigned H_MULS = 2 * 4 * H_TAPS;
+  localparam int unsigned V_MULS = 2 * 4 * V_TAPS;
+  localparam int unsigned HA_MULS = 36;
+  localparam int unsigned MUL_COEF_W = 12;
+  localparam int unsigned MUL_PROD_W = MUL_COEF_W + CHAN_W;
 
   // Command copies
   logic       h_cmd_in_ready;
@@ -114,9 +119,6 @@ module itb_scale
   logic [PHASE_W-1:0]                         vp_coef_phase;
   logic [ V_TAPS-1:0][  TAP_W-1:0]            vp_coef_taps;
 
-  assign h_poly = h_cmd.h.poly && !h_cmd.h_bypass;
-  assign v_poly = v_cmd.v.poly && !v_cmd.v_bypass;
-
   itb_scale_coef u_coef (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -149,65 +151,92 @@ module itb_scale
       .o_v_taps      (vp_coef_taps)
   );
 
-  // Horizontal dispatch. Input beats go to the engine of the tile they belong to, which
-  // is the selected one while tiles with input outstanding are counted.
-  logic                   h_sel_r;
-  logic                   h_switch_ok;
-  logic                   ha_cmd_valid;
-  logic                   ha_cmd_ready;
-  logic                   ha_idle;
-  logic                   hp_idle;
-  logic     [TILES_W-1:0] h_in_tiles_r;
-  logic                   h_in_open;
-  logic                   ha_px_valid;
-  logic                   ha_px_ready;
-  logic                   hp_px_valid;
-  logic                   hp_px_ready;
-  logic                   h_in_take;
-  logic                   h_out_valid;
-  logic                   h_out_ready;
-  itb_px4_t               h_out_px;
-  logic                   ha_out_valid;
-  itb_px4_t               ha_out_px;
-  logic                   hp_out_valid;
-  itb_px4_t               hp_out_px;
+  // Horizontal pass
+  logic     [HA_MULS-1:0][MUL_COEF_W-1:0] ha_mul_coef;
+  logic     [HA_MULS-1:0][    CHAN_W-1:0] ha_mul_sample;
+  logic     [ H_MULS-1:0][     TAP_W-1:0] hp_mul_coef;
+  logic     [ H_MULS-1:0][    CHAN_W-1:0] hp_mul_sample;
+  logic     [ H_MULS-1:0][MUL_COEF_W-1:0] h_mul_coef;
+  logic     [ H_MULS-1:0][    CHAN_W-1:0] h_mul_sample;
+  logic     [ H_MULS-1:0][MUL_PROD_W-1:0] h_mul_prod;
+  logic                                   ha_cmd_valid;
+  logic                                   ha_cmd_ready;
+  logic                                   ha_idle;
+  logic                                   hp_idle;
+  logic                                   ha_px_valid;
+  logic                                   ha_px_ready;
+  logic                                   hp_px_valid;
+  logic                                   hp_px_ready;
+  logic                                   h_out_valid;
+  logic                                   h_out_ready;
+  itb_px4_t                               h_out_px;
+  logic                                   ha_out_valid;
+  logic                                   ha_out_ready;
+  itb_px4_t                               ha_out_px;
+  logic                                   hp_out_valid;
+  logic                                   hp_out_ready;
+  itb_px4_t                               hp_out_px;
+  logic                                   h_sel;
 
-  assign h_switch_ok  = (h_poly == h_sel_r) || (h_poly ? ha_idle : hp_idle);
-  assign ha_cmd_valid = h_cmd_valid && !h_poly && h_switch_ok;
-  assign hp_cmd_valid = h_cmd_valid && h_poly && h_switch_ok && h_have;
-  assign h_cmd_ready  = (ha_cmd_valid && ha_cmd_ready) || (hp_cmd_valid && hp_cmd_ready);
-  assign h_in_open    = h_in_tiles_r != '0;
-  assign ha_px_valid  = i_px_valid && h_in_open && !h_sel_r;
-  assign hp_px_valid  = i_px_valid && h_in_open && h_sel_r;
-  assign o_px_ready   = h_in_open && (h_sel_r ? hp_px_ready : ha_px_ready);
-  assign h_in_take    = i_px_valid && o_px_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      h_sel_r      <= 1'b0;
-      h_in_tiles_r <= '0;
-    end else begin
-      if (h_cmd_ready) h_sel_r <= h_poly;
-      h_in_tiles_r <= h_in_tiles_r + TILES_W'(h_cmd_ready) - TILES_W'(h_in_take && i_px.eot);
-    end
-  end
-
-  itb_scale_h u_h (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cmd_valid(ha_cmd_valid),
-      .o_cmd_ready(ha_cmd_ready),
-      .i_cmd      (h_cmd),
-      .i_px_valid (ha_px_valid),
-      .o_px_ready (ha_px_ready),
-      .i_px       (i_px),
-      .o_px_valid (ha_out_valid),
-      .i_px_ready (h_out_ready && !h_sel_r),
-      .o_px       (ha_out_px),
-      .o_idle     (ha_idle)
+  itb_scale_dispatch #(
+      .VERTICAL (1'b0),
+      .CMD_DEPTH(CMD_DEPTH)
+  ) u_h_dispatch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cmd_valid     (h_cmd_valid),
+      .o_cmd_ready     (h_cmd_ready),
+      .i_cmd           (h_cmd),
+      .i_cmd_have      (h_have),
+      .o_cmd_poly      (h_poly),
+      .o_area_cmd_valid(ha_cmd_valid),
+      .i_area_cmd_ready(ha_cmd_ready),
+      .o_poly_cmd_valid(hp_cmd_valid),
+      .i_poly_cmd_ready(hp_cmd_ready),
+      .i_area_idle     (ha_idle),
+      .i_poly_idle     (hp_idle),
+      .i_px_valid      (i_px_valid),
+      .i_px_eot        (i_px.eot),
+      .o_px_ready      (o_px_ready),
+      .o_area_px_valid (ha_px_valid),
+      .i_area_px_ready (ha_px_ready),
+      .o_poly_px_valid (hp_px_valid),
+      .i_poly_px_ready (hp_px_ready),
+      .i_area_out_valid(ha_out_valid),
+      .i_area_out      (ha_out_px),
+      .o_area_out_ready(ha_out_ready),
+      .i_poly_out_valid(hp_out_valid),
+      .i_poly_out      (hp_out_px),
+      .o_poly_out_ready(hp_out_ready),
+      .o_px_valid      (h_out_valid),
+      .i_px_ready      (h_out_ready),
+      .o_px            (h_out_px),
+      .o_poly_sel      (h_sel)
   );
 
-  itb_scale_hpoly u_hpoly (
+  itb_scale_h #(
+      .COEF_W(MUL_COEF_W)
+  ) u_h (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd_valid (ha_cmd_valid),
+      .o_cmd_ready (ha_cmd_ready),
+      .i_cmd       (h_cmd),
+      .i_px_valid  (ha_px_valid),
+      .o_px_ready  (ha_px_ready),
+      .i_px        (i_px),
+      .o_px_valid  (ha_out_valid),
+      .i_px_ready  (ha_out_ready),
+      .o_px        (ha_out_px),
+      .o_mul_coef  (ha_mul_coef),
+      .o_mul_sample(ha_mul_sample),
+      .i_mul_prod  (h_mul_prod[HA_MULS-1:0]),
+      .o_idle      (ha_idle)
+  );
+
+  itb_scale_hpoly #(
+      .PROD_W(MUL_PROD_W)
+  ) u_hpoly (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cmd_valid (hp_cmd_valid),
@@ -218,56 +247,101 @@ module itb_scale
       .o_px_ready  (hp_px_ready),
       .i_px        (i_px),
       .o_px_valid  (hp_out_valid),
-      .i_px_ready  (h_out_ready && h_sel_r),
+      .i_px_ready  (hp_out_ready),
       .o_px        (hp_out_px),
       .o_coef_ren  (hp_coef_ren),
       .o_coef_bank (hp_coef_bank),
       .o_coef_phase(hp_coef_phase),
       .i_coef_taps (hp_coef_taps),
+      .o_mul_coef  (hp_mul_coef),
+      .o_mul_sample(hp_mul_sample),
+      .i_mul_prod  (h_mul_prod),
       .o_idle      (hp_idle)
   );
 
-  assign h_out_valid = h_sel_r ? hp_out_valid : ha_out_valid;
-  assign h_out_px    = h_sel_r ? hp_out_px : ha_out_px;
-
-  // Vertical dispatch, the same way
-  logic                   v_sel_r;
-  logic                   v_switch_ok;
-  logic                   va_cmd_valid;
-  logic                   va_cmd_ready;
-  logic                   va_idle;
-  logic                   vp_idle;
-  logic     [TILES_W-1:0] v_in_tiles_r;
-  logic                   v_in_open;
-  logic                   va_px_valid;
-  logic                   va_px_ready;
-  logic                   vp_px_valid;
-  logic                   vp_px_ready;
-  logic                   v_in_take;
-  logic                   va_out_valid;
-  itb_px4_t               va_out_px;
-  logic                   vp_out_valid;
-  itb_px4_t               vp_out_px;
-
-  assign v_switch_ok  = (v_poly == v_sel_r) || (v_poly ? va_idle : vp_idle);
-  assign va_cmd_valid = v_cmd_valid && !v_poly && v_switch_ok;
-  assign vp_cmd_valid = v_cmd_valid && v_poly && v_switch_ok && v_have;
-  assign v_cmd_ready  = (va_cmd_valid && va_cmd_ready) || (vp_cmd_valid && vp_cmd_ready);
-  assign v_in_open    = v_in_tiles_r != '0;
-  assign va_px_valid  = h_out_valid && v_in_open && !v_sel_r;
-  assign vp_px_valid  = h_out_valid && v_in_open && v_sel_r;
-  assign h_out_ready  = v_in_open && (v_sel_r ? vp_px_ready : va_px_ready);
-  assign v_in_take    = h_out_valid && h_out_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      v_sel_r      <= 1'b0;
-      v_in_tiles_r <= '0;
-    end else begin
-      if (v_cmd_ready) v_sel_r <= v_poly;
-      v_in_tiles_r <= v_in_tiles_r + TILES_W'(v_cmd_ready) - TILES_W'(v_in_take && h_out_px.eot);
+  // Multiplier bank. The area engine takes the first slots while it is selected, and the
+  // polyphase coefficients are sign-extended to the wider factor.
+  always_comb begin
+    for (int unsigned slot = 0; slot < H_MULS; slot++) begin
+      h_mul_coef[slot]   = MUL_COEF_W'($signed(hp_mul_coef[slot]));
+      h_mul_sample[slot] = hp_mul_sample[slot];
+      if (slot < HA_MULS && !h_sel) begin
+        h_mul_coef[slot]   = ha_mul_coef[slot];
+        h_mul_sample[slot] = ha_mul_sample[slot];
+      end
     end
   end
+
+  itb_scale_mul #(
+      .N     (H_MULS),
+      .COEF_W(MUL_COEF_W)
+  ) u_h_mul (
+      .i_clk   (i_clk),
+      .i_coef  (h_mul_coef),
+      .i_sample(h_mul_sample),
+      .o_prod  (h_mul_prod)
+  );
+
+  // Vertical pass. The area and polyphase engines share one multiplier bank, which takes
+  // the operands of the selected engine.
+  logic     [V_MULS-1:0][       MUL_COEF_W-1:0] va_mul_coef;
+  logic     [V_MULS-1:0][           CHAN_W-1:0] va_mul_sample;
+  logic     [V_MULS-1:0][            TAP_W-1:0] vp_mul_coef;
+  logic     [V_MULS-1:0][           CHAN_W-1:0] vp_mul_sample;
+  logic     [V_MULS-1:0][       MUL_COEF_W-1:0] v_mul_coef;
+  logic     [V_MULS-1:0][           CHAN_W-1:0] v_mul_sample;
+  logic     [V_MULS-1:0][MUL_COEF_W+CHAN_W-1:0] v_mul_prod;
+  logic                                         v_sel;
+  logic                                         va_cmd_valid;
+  logic                                         va_cmd_ready;
+  logic                                         va_idle;
+  logic                                         vp_idle;
+  logic                                         va_px_valid;
+  logic                                         va_px_ready;
+  logic                                         vp_px_valid;
+  logic                                         vp_px_ready;
+  logic                                         va_out_valid;
+  logic                                         va_out_ready;
+  itb_px4_t                                     va_out_px;
+  logic                                         vp_out_valid;
+  logic                                         vp_out_ready;
+  itb_px4_t                                     vp_out_px;
+
+  itb_scale_dispatch #(
+      .VERTICAL (1'b1),
+      .CMD_DEPTH(CMD_DEPTH)
+  ) u_v_dispatch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cmd_valid     (v_cmd_valid),
+      .o_cmd_ready     (v_cmd_ready),
+      .i_cmd           (v_cmd),
+      .i_cmd_have      (v_have),
+      .o_cmd_poly      (v_poly),
+      .o_area_cmd_valid(va_cmd_valid),
+      .i_area_cmd_ready(va_cmd_ready),
+      .o_poly_cmd_valid(vp_cmd_valid),
+      .i_poly_cmd_ready(vp_cmd_ready),
+      .i_area_idle     (va_idle),
+      .i_poly_idle     (vp_idle),
+      .i_px_valid      (h_out_valid),
+      .i_px_eot        (h_out_px.eot),
+      .o_px_ready      (h_out_ready),
+      .o_area_px_valid (va_px_valid),
+      .i_area_px_ready (va_px_ready),
+      .o_poly_px_valid (vp_px_valid),
+      .i_poly_px_ready (vp_px_ready),
+      .i_area_out_valid(va_out_valid),
+      .i_area_out      (va_out_px),
+      .o_area_out_ready(va_out_ready),
+      .i_poly_out_valid(vp_out_valid),
+      .i_poly_out      (vp_out_px),
+      .o_poly_out_ready(vp_out_ready),
+      .o_px_valid      (o_px_valid),
+      .i_px_ready      (i_px_ready),
+      .o_px            (o_px),
+      .o_poly_sel      (v_sel)
+  );
 
   // Line buffers: the area engine keeps its accumulators in buffers 0 and 1 and its
   // replay row in buffer 2, the polyphase engine uses one buffer per row.
@@ -294,7 +368,7 @@ module itb_scale
   logic [   BUFS-1:0][COL_W-1:0] buf_raddr;
 
   always_comb begin
-    if (v_sel_r) begin
+    if (v_sel) begin
       buf_wen   = vp_buf_wen;
       buf_waddr = {BUFS{vp_buf_waddr}};
       buf_wdata = {BUFS{vp_buf_wdata}};
@@ -324,34 +398,41 @@ module itb_scale
     );
   end
 
-  itb_scale_v u_v (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cmd_valid(va_cmd_valid),
-      .o_cmd_ready(va_cmd_ready),
-      .i_cmd      (v_cmd),
-      .i_px_valid (va_px_valid),
-      .o_px_ready (va_px_ready),
-      .i_px       (h_out_px),
-      .o_px_valid (va_out_valid),
-      .i_px_ready (i_px_ready && !v_sel_r),
-      .o_px       (va_out_px),
-      .o_acc_wen  (va_acc_wen),
-      .o_acc_waddr(va_acc_waddr),
-      .o_acc_wdata(va_acc_wdata),
-      .o_acc_ren  (va_acc_ren),
-      .o_acc_raddr(va_acc_raddr),
-      .i_acc_rdata({buf_rdata[1], buf_rdata[0]}),
-      .o_row_wen  (va_row_wen),
-      .o_row_waddr(va_row_waddr),
-      .o_row_wdata(va_row_wdata),
-      .o_row_ren  (va_row_ren),
-      .o_row_raddr(va_row_raddr),
-      .i_row_rdata(buf_rdata[2]),
-      .o_idle     (va_idle)
+  itb_scale_v #(
+      .COEF_W(MUL_COEF_W)
+  ) u_v (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd_valid (va_cmd_valid),
+      .o_cmd_ready (va_cmd_ready),
+      .i_cmd       (v_cmd),
+      .i_px_valid  (va_px_valid),
+      .o_px_ready  (va_px_ready),
+      .i_px        (h_out_px),
+      .o_px_valid  (va_out_valid),
+      .i_px_ready  (va_out_ready),
+      .o_px        (va_out_px),
+      .o_acc_wen   (va_acc_wen),
+      .o_acc_waddr (va_acc_waddr),
+      .o_acc_wdata (va_acc_wdata),
+      .o_acc_ren   (va_acc_ren),
+      .o_acc_raddr (va_acc_raddr),
+      .i_acc_rdata ({buf_rdata[1], buf_rdata[0]}),
+      .o_row_wen   (va_row_wen),
+      .o_row_waddr (va_row_waddr),
+      .o_row_wdata (va_row_wdata),
+      .o_row_ren   (va_row_ren),
+      .o_row_raddr (va_row_raddr),
+      .i_row_rdata (buf_rdata[2]),
+      .o_mul_coef  (va_mul_coef),
+      .o_mul_sample(va_mul_sample),
+      .i_mul_prod  (v_mul_prod),
+      .o_idle      (va_idle)
   );
 
-  itb_scale_vpoly u_vpoly (
+  itb_scale_vpoly #(
+      .PROD_W(MUL_COEF_W + CHAN_W)
+  ) u_vpoly (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cmd_valid (vp_cmd_valid),
@@ -362,7 +443,7 @@ module itb_scale
       .o_px_ready  (vp_px_ready),
       .i_px        (h_out_px),
       .o_px_valid  (vp_out_valid),
-      .i_px_ready  (i_px_ready && v_sel_r),
+      .i_px_ready  (vp_out_ready),
       .o_px        (vp_out_px),
       .o_coef_ren  (vp_coef_ren),
       .o_coef_bank (vp_coef_bank),
@@ -374,11 +455,29 @@ module itb_scale
       .o_buf_ren   (vp_buf_ren),
       .o_buf_raddr (vp_buf_raddr),
       .i_buf_rdata (buf_rdata),
+      .o_mul_coef  (vp_mul_coef),
+      .o_mul_sample(vp_mul_sample),
+      .i_mul_prod  (v_mul_prod),
       .o_idle      (vp_idle)
   );
 
-  assign o_px_valid = v_sel_r ? vp_out_valid : va_out_valid;
-  assign o_px       = v_sel_r ? vp_out_px : va_out_px;
+  // Multiplier bank
+  always_comb begin
+    for (int unsigned slot = 0; slot < V_MULS; slot++) begin
+      v_mul_coef[slot]   = v_sel ? MUL_COEF_W'($signed(vp_mul_coef[slot])) : va_mul_coef[slot];
+      v_mul_sample[slot] = v_sel ? vp_mul_sample[slot] : va_mul_sample[slot];
+    end
+  end
+
+  itb_scale_mul #(
+      .N     (V_MULS),
+      .COEF_W(MUL_COEF_W)
+  ) u_v_mul (
+      .i_clk   (i_clk),
+      .i_coef  (v_mul_coef),
+      .i_sample(v_mul_sample),
+      .o_prod  (v_mul_prod)
+  );
 
 `ifndef SYNTHESIS
   if (TBL_CLIENT != TBL_CLIENT_SCALE1 && TBL_CLIENT != TBL_CLIENT_SCALE2) begin : g_bad_client
@@ -402,16 +501,6 @@ module itb_scale
   a_bypass_in_equals_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && i_cmd.h_bypass |-> i_cmd.in_w == i_cmd.out_w);
-  a_h_input_routed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_px_valid && !h_in_open |-> !o_px_ready);
-  a_h_one_engine_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ha_out_valid && hp_out_valid));
-  a_v_one_engine_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(va_out_valid && vp_out_valid));
-  a_tile_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      h_in_tiles_r <= TILES_W'(CMD_DEPTH + 1) && v_in_tiles_r <= TILES_W'(CMD_DEPTH + 1));
 `endif
 
 endmodule
