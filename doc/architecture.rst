@@ -395,6 +395,33 @@ For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
 surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each
 tile's reads leave only after the previous tile's fence is answered.
 
+Walker structure
+----------------
+
+The walker is a chain of small modules. itb_walk_intake works out the walk
+constants of a new job, and itb_walk_ctx keeps them with the job in two
+16-entry RAMs. It also holds every queue's walk position, pairing toggle,
+fence state and end-of-job state in flops, so eligibility is known for all
+queues at once. On a grant, itb_walk_front registers the queue, reads its
+context in the next cycle and then works out the tile one step per cycle, ten
+cycles in all. itb_walk_plan turns the tile into unit commands and row
+templates, and the mapping pipe maps each stream back into its source
+(itb_walk_span finds the clamped or wrapped span, itb_walk_map the address and
+byte counts). itb_walk_emit holds two tile plans, and three row sequencers
+(itb_walk_rows) work on them: itb_walk_fetch issues the read segments, the
+emitter itself sends the unit commands and unpack rows, and itb_walk_charge
+counts the read beats for the scheduler.
+
+The chroma tracker (itb_walk_chroma) decides which plane 1 rows a 4:2:0 luma
+row takes, and to meet 600 MHz it works on registered rows. A read segment
+passes a one-segment register, where a luma row of a two-plane source spends
+one extra cycle to get its chroma rows, and an unpack row passes a register
+on its way into its queue. The fetch tracker works out the addresses one
+stride above and below a held row in the cycle after that row is set, which
+is safe because it is never asked about one slot in two consecutive cycles.
+The charge adds up its rows through a short pipe, which delays only the
+release of the plan.
+
 Read path
 =========
 
@@ -523,7 +550,25 @@ vertical line buffers hold at most 512 output pixels. Each pass has an area
 engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
 pass hands its next tile to the other engine only once the engine it leaves is
 idle. Pixels then stay in order without any tracking, and the two vertical
-engines can share the line buffers.
+engines can share the line buffers. The same dispatch block (itb_scale_dispatch)
+serves both passes. It counts the tiles whose input is still outstanding and
+routes input beats to the engine of the oldest one.
+
+Every engine ends in the same output queue (itb_scale_out), an 8-beat FIFO
+with credits. An engine claims a place when it issues the work of a beat and
+pushes the beat when it leaves the pipeline, so a full queue stalls the engine
+at issue and never in the middle of its pipeline. The queue also assembles
+beats that arrive two lanes at a time.
+
+Each pass has one multiplier bank (itb_scale_mul), which the area and the
+polyphase engine of the pass share. Because only one of them has work in
+flight, the bank takes the operands of the selected engine and registers
+every product one clock later. A slot multiplies a 12-bit signed factor by an
+8-bit sample, which covers a 10-bit signed coefficient as well as a fragment
+weight of up to 1024. The horizontal bank has 64 slots, of which the area
+engine uses 36 (two fragments for each of four boundaries and four channels,
+and four for the row start). The vertical bank has 32 slots, and the area
+engine uses all of them for the two fragments of every pixel of a column word.
 
 Area mode is the fragment-accumulating scaler of the slides (section "Scaler
 (Vertical Scaler)") with the 1.24 inverse factor and 5.24 fragment phase, so
@@ -537,13 +582,17 @@ lays out four output boundaries per clock and takes the whole pixels between
 two boundaries from running sums, so only the fragments at a boundary are
 multiplied. The vertical engine keeps the open output row's accumulators in
 line buffers 0 and 1 and replays an input row from buffer 2 when several
-output rows end inside it.
+output rows end inside it. Both engines end in itb_scale_round, which
+multiplies a beat of accumulators by the normalization factor in one stage and
+rounds on the way out.
 
 Polyphase mode uses 64 phases with 8 horizontal and 4 vertical taps and is
 legal for steps up to 2. The horizontal engine issues two outputs per clock.
 Their taps come from a window of four input beats, and each output reads its
 phase from its own copy of the coefficient bank. The eight products of a
-channel are summed over three stages, one adder level each. The vertical
+channel are summed over three stages, one adder level each. The arithmetic of
+both polyphase engines is itb_scale_fir, a product stage followed by an adder
+tree whose last level also scales and clamps. The vertical
 engine writes input row ``i`` into line buffer ``i mod 4``. The output row
 whose last tap is row ``i`` is computed while that row streams in, from the
 three buffers before it and the stream, and further output rows that end on
@@ -558,7 +607,9 @@ table is copied into the bank the running tile does not use, so the copy
 overlaps the running tile and the waiting tile starts once it is complete. An
 invalidate clears the valid bit of every bank of its queue, and a running tile
 keeps its bank to the end. A RAM word holds one table beat, which is two
-horizontal or four vertical phases.
+horizontal or four vertical phases. Table beats are registered before they are
+written, so no input port drives a RAM pin directly, and a bank turns valid
+one clock after its last beat arrives.
 
 Rotation buffer
 ---------------
@@ -582,6 +633,29 @@ global alpha, mask alpha, factors, weighted operands, rounded sum and the
 reciprocal multiply for straight output, each multiply followed by its divide
 in the next stage. A beat is popped from every enabled input together and only
 against a credit for the 16-entry output FIFO, so the pipeline never stalls.
+
+The pipeline is split into three submodules along its stages, so that each
+one stays below the size the flow places and routes as a block. itb_comp
+itself keeps the command queue, the beat issue, the control pipeline and the
+output FIFO, and hands every submodule the control fields of the stage that
+uses them.
+
+=================  =======  ====================================================  =======  ==========
+Submodule          Stages   Contents                                              Cells    Setup (ps)
+=================  =======  ====================================================  =======  ==========
+itb_comp_alpha     0 to 6   Operands, premultiply, ROP3, global and mask alpha    38,482   +350
+itb_comp_blend     7 to 10  Porter-Duff factors, weighted operands, rounded sum   50,755   +74
+itb_comp_recip     11, 12   Reciprocal lookup and multiply for straight output    17,209   +423
+=================  =======  ====================================================  =======  ==========
+
+The cell counts come from ``make synth UNIT=itb_comp``. The setup slack is
+that of the worst path ending in each submodule, at the slow corner before
+placement, and the blend's +74 ps is also the worst of the unit in
+``make sta``. The whole unit is 122,426 cells, of which the two FIFOs take
+13,256 and the issue and control logic 2,724. Multipliers dominate every
+submodule. Their widths are the ones the arithmetic needs (16x16 for the
+factors, 16x8 for global and mask alpha, 8x24 for the reciprocal), and we
+found no narrower width that keeps every result.
 
 The chained 8-bit roundings of the slides' formulation fall up to 4 LSB below
 the exact result, so we carry every component with 8 fraction bits (16 bits,
