@@ -120,10 +120,9 @@ module itb_unpack_fetch
   end
 
   // Next and active rows
-  row_t                  next_r;
-  logic                  next_valid_r;
   // The start pointer is read from the next-row copy only.
   // verilator lint_off UNUSEDSIGNAL
+  row_t                  next_row;
   row_t                  act_r;
   // verilator lint_on UNUSEDSIGNAL
   logic                  act_valid_r;
@@ -135,7 +134,6 @@ module itb_unpack_fetch
   logic                  go;
   logic                  row_end;
   logic                  act_load;
-  logic                  take_row;
   logic                  beats_ok;
   logic [   BEATS_W-1:0] beats_left;
   logic [       POS_W:0] pos_step;
@@ -144,25 +142,22 @@ module itb_unpack_fetch
   logic [SLOT_CNT_W-1:0] slot_count_r;
   logic                  push;
 
-  assign row_end     = (group_r == act_r.groups - 1'b1);
-  assign act_load    = !act_valid_r || (go && row_end);
-  assign o_row_ready = !next_valid_r || act_load;
-  assign take_row    = i_row_valid && o_row_ready;
+  assign row_end = (group_r == act_r.groups - 1'b1);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_valid_r <= 1'b0;
-    end else if (take_row) begin
-      next_valid_r <= 1'b1;
-    end else if (act_load) begin
-      next_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_row) next_r <= row_in;
-    if (act_load) act_r <= next_r;
-  end
+  itb_unpack_rows #(
+      .T(row_t)
+  ) u_rows (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_row_valid(i_row_valid),
+      .o_row_ready(o_row_ready),
+      .i_row      (row_in),
+      .i_row_end  (go && row_end),
+      .o_load     (act_load),
+      .o_next     (next_row),
+      .o_act_valid(act_valid_r),
+      .o_act      (act_r)
+  );
 
   // Beat readiness: the group needs the second slot when its bytes cross into it
   assign beats_left = act_r.beats - popped_r;
@@ -195,17 +190,15 @@ module itb_unpack_fetch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_valid_r <= 1'b0;
-      pos_r       <= '0;
-      popped_r    <= '0;
-      group_r     <= '0;
-      pairs_r     <= '0;
+      pos_r    <= '0;
+      popped_r <= '0;
+      group_r  <= '0;
+      pairs_r  <= '0;
     end else if (act_load) begin
-      act_valid_r <= next_valid_r;
-      pos_r       <= next_r.pos;
-      popped_r    <= '0;
-      group_r     <= '0;
-      pairs_r     <= next_r.pairs;
+      pos_r    <= next_row.pos;
+      popped_r <= '0;
+      group_r  <= '0;
+      pairs_r  <= next_row.pairs;
     end else if (go) begin
       group_r <= group_r + 1'b1;
       pairs_r <= pairs_r - ROWPX_W'(4);

@@ -73,10 +73,9 @@ module itb_unpack_window
   } row_t;
 
   row_t                         row_in;
-  row_t                         next_r;
-  logic                         next_valid_r;
   // The start offset is read from the next-row copy only.
   // verilator lint_off UNUSEDSIGNAL
+  row_t                         next_row;
   row_t                         act_r;
   // verilator lint_on UNUSEDSIGNAL
   logic                         act_valid_r;
@@ -88,7 +87,6 @@ module itb_unpack_window
   beat_t       [     SLOTS-1:0] slot_r;
   logic        [SLOT_CNT_W-1:0] slot_count_r;
 
-  logic                         take_row;
   logic                         act_load;
   logic                         out_ready;
   logic                         beats_ok;
@@ -123,23 +121,21 @@ module itb_unpack_window
   end
 
   assign row_end = (out_beat_r == act_r.out_beats - 1'b1);
-  assign act_load = !act_valid_r || (go && row_end);
-  assign o_row_ready = !next_valid_r || act_load;
-  assign take_row = i_row_valid && o_row_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_valid_r <= 1'b0;
-    end else if (take_row) begin
-      next_valid_r <= 1'b1;
-    end else if (act_load) begin
-      next_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_row) next_r <= row_in;
-  end
+  itb_unpack_rows #(
+      .T(row_t)
+  ) u_rows (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_row_valid(i_row_valid),
+      .o_row_ready(o_row_ready),
+      .i_row      (row_in),
+      .i_row_end  (go && row_end),
+      .o_load     (act_load),
+      .o_next     (next_row),
+      .o_act_valid(act_valid_r),
+      .o_act      (act_r)
+  );
 
   // Beat readiness: the highest slot this output beat reads, clipped to the row
   assign beats_left = act_r.beats - wb_r;
@@ -175,17 +171,15 @@ module itb_unpack_window
   // Active row walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_valid_r <= 1'b0;
-      out_pos_r   <= '0;
-      out_beat_r  <= '0;
-      rel_r       <= '0;
-      wb_r        <= '0;
+      out_pos_r  <= '0;
+      out_beat_r <= '0;
+      rel_r      <= '0;
+      wb_r       <= '0;
     end else if (act_load) begin
-      act_valid_r <= next_valid_r;
-      out_pos_r   <= '0;
-      out_beat_r  <= '0;
-      rel_r       <= next_r.rel0;
-      wb_r        <= '0;
+      out_pos_r  <= '0;
+      out_beat_r <= '0;
+      rel_r      <= next_row.rel0;
+      wb_r       <= '0;
     end else if (go) begin
       out_pos_r  <= out_pos_r + LEN_W'(OUT_LANES);
       out_beat_r <= out_beat_r + 1'b1;
@@ -196,10 +190,6 @@ module itb_unpack_window
         rel_r <= rel_step;
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (act_load) act_r <= next_r;
   end
 
   // Beat queue
