@@ -28,7 +28,6 @@ module itb_pack
 
   localparam int unsigned LANES = PACK_LANES;
   localparam int unsigned CLIPS = 4;
-  localparam int unsigned BANKS = 2;
   localparam int unsigned CONV_DEPTH = 12;
   localparam int unsigned CREDIT_W = $clog2(CONV_DEPTH + 1);
   localparam int unsigned HOLD = LANES - 1;
@@ -46,139 +45,6 @@ module itb_pack
 
   function automatic logic subsampled(itb_fmt_e fmt);
     return fmt == FMT_YUV422 || fmt == FMT_YUV420_2P;
-  endfunction
-
-  function automatic logic yuv(itb_fmt_e fmt);
-    return fmt == FMT_YUV444 || fmt == FMT_YUV422 || fmt == FMT_YUV420_2P;
-  endfunction
-
-  function automatic logic needs_table(logic marker, itb_fmt_e fmt, itb_csc_e csc);
-    return !marker && yuv(fmt) && csc == CSC_CUSTOM;
-  endfunction
-
-  typedef logic signed [CSC_COEF_W-1:0] coef_t;
-
-  // Preset matrices of the destination, RGB in and YUV out
-  function automatic itb_csc_mat_t preset(itb_csc_e csc);
-    itb_csc_mat_t mat;
-    coef_t table_value[9];
-    logic limited;
-    case (csc)
-      CSC_BT601_FULL:
-      table_value = '{
-          16'sd2449,
-          16'sd4809,
-          16'sd934,
-          -16'sd1382,
-          -16'sd2714,
-          16'sd4096,
-          16'sd4096,
-          -16'sd3430,
-          -16'sd666
-      };
-      CSC_BT601_LIMIT:
-      table_value = '{
-          16'sd2104,
-          16'sd4130,
-          16'sd802,
-          -16'sd1214,
-          -16'sd2384,
-          16'sd3598,
-          16'sd3598,
-          -16'sd3013,
-          -16'sd585
-      };
-      CSC_BT709_FULL:
-      table_value = '{
-          16'sd1742,
-          16'sd5859,
-          16'sd591,
-          -16'sd939,
-          -16'sd3157,
-          16'sd4096,
-          16'sd4096,
-          -16'sd3720,
-          -16'sd376
-      };
-      CSC_BT709_LIMIT:
-      table_value = '{
-          16'sd1496,
-          16'sd5032,
-          16'sd508,
-          -16'sd824,
-          -16'sd2774,
-          16'sd3598,
-          16'sd3598,
-          -16'sd3268,
-          -16'sd330
-      };
-      CSC_BT2020_FULL:
-      table_value = '{
-          16'sd2152,
-          16'sd5554,
-          16'sd486,
-          -16'sd1144,
-          -16'sd2952,
-          16'sd4096,
-          16'sd4096,
-          -16'sd3767,
-          -16'sd329
-      };
-      CSC_BT2020_LIMIT:
-      table_value = '{
-          16'sd1848,
-          16'sd4770,
-          16'sd417,
-          -16'sd1005,
-          -16'sd2593,
-          16'sd3598,
-          16'sd3598,
-          -16'sd3309,
-          -16'sd289
-      };
-      // No conversion: Y from G, U from B, V from R
-      default:
-      table_value = '{
-          16'sd0,
-          16'sd8192,
-          16'sd0,
-          16'sd0,
-          16'sd0,
-          16'sd8192,
-          16'sd8192,
-          16'sd0,
-          16'sd0
-      };
-    endcase
-    limited = csc == CSC_BT601_LIMIT || csc == CSC_BT709_LIMIT || csc == CSC_BT2020_LIMIT;
-    for (int unsigned row = 0; row < 3; row++) begin
-      for (int unsigned col = 0; col < 3; col++) mat.m[row][col] = table_value[3*row+col];
-      mat.p[row] = '0;
-    end
-    mat.q[0] = limited ? CSC_COEF_W'(16) : CSC_COEF_W'(0);
-    mat.q[1] = (csc == CSC_NONE) ? CSC_COEF_W'(0) : CSC_COEF_W'(128);
-    mat.q[2] = (csc == CSC_NONE) ? CSC_COEF_W'(0) : CSC_COEF_W'(128);
-    return mat;
-  endfunction
-
-  function automatic itb_csc_mat_t identity();
-    itb_csc_mat_t mat;
-    mat = '0;
-    for (int unsigned row = 0; row < 3; row++) mat.m[row][row] = CSC_COEF_W'(8192);
-    return mat;
-  endfunction
-
-  // Custom block of the table store: M, P and Q as little-endian halfwords from byte 0
-  function automatic itb_csc_mat_t unpack_table(logic [BEAT_W-1:0] data);
-    itb_csc_mat_t mat;
-    for (int unsigned row = 0; row < 3; row++) begin
-      for (int unsigned col = 0; col < 3; col++) begin
-        mat.m[row][col] = data[16*(3*row+col)+:CSC_COEF_W];
-      end
-      mat.p[row] = data[16*(9+row)+:CSC_COEF_W];
-      mat.q[row] = data[16*(12+row)+:CSC_COEF_W];
-    end
-    return mat;
   endfunction
 
   // Command queue; its depth is not needed
@@ -207,85 +73,30 @@ module itb_pack
 
   assign cmd_marker = cmd.eoj || cmd.fence;
 
-  // Custom matrix banks, tagged with queue and load number
-  logic         [BANKS-1:0]               bank_valid_r;
-  itb_queue_t   [BANKS-1:0]               bank_queue_r;
-  logic         [BANKS-1:0][LOADNO_W-1:0] bank_load_r;
-  itb_csc_mat_t [BANKS-1:0]               bank_mat_r;
-  logic                                   last_bank_r;
-  logic                                   req_valid_r;
-  logic                                   copy_busy_r;
-  logic                                   copy_bank_r;
-  logic                                   copy_dead_r;
-  logic         [BANKS-1:0]               bank_hit;
-  logic                                   head_hit;
-  logic                                   head_bank;
-  logic                                   table_ready;
-  logic                                   victim;
+  // Conversion matrix and custom banks
+  logic         table_ready;
+  itb_csc_mat_t head_mat;
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      bank_hit[bank] = bank_valid_r[bank] && bank_queue_r[bank] == cmd.tag.queue &&
-          bank_load_r[bank] == cmd.load_no;
-    end
-  end
-
-  assign head_hit = bank_hit != '0;
-  assign head_bank = bank_hit[1];
-  assign table_ready = !needs_table(cmd_marker, cmd.fmt, cmd.csc) || head_hit;
-  assign victim = !last_bank_r;
-  assign o_treq_valid = req_valid_r;
-  assign o_treq = '{queue: cmd.tag.queue, kind: TBL_CSC};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_valid_r <= '0;
-      last_bank_r  <= 1'b0;
-      req_valid_r  <= 1'b0;
-      copy_busy_r  <= 1'b0;
-      copy_bank_r  <= 1'b0;
-      copy_dead_r  <= 1'b0;
-    end else begin
-      if (req_valid_r) begin
-        if (i_treq_ready) begin
-          req_valid_r <= 1'b0;
-          copy_busy_r <= 1'b1;
-          copy_bank_r <= victim;
-          copy_dead_r <= 1'b0;
-        end
-      end else if (cmd_valid && needs_table(
-              cmd_marker, cmd.fmt, cmd.csc
-          ) && !head_hit && !copy_busy_r) begin
-        req_valid_r <= 1'b1;
-      end
-
-      if (i_tinval_valid) begin
-        for (int unsigned bank = 0; bank < BANKS; bank++) begin
-          if (bank_queue_r[bank] == i_tinval_queue) bank_valid_r[bank] <= 1'b0;
-        end
-        if (copy_busy_r && cmd.tag.queue == i_tinval_queue) copy_dead_r <= 1'b1;
-      end
-
-      if (req_valid_r && i_treq_ready) bank_valid_r[victim] <= 1'b0;
-
-      if (i_tbeat_valid && i_tbeat.last) begin
-        copy_busy_r <= 1'b0;
-        bank_valid_r[copy_bank_r] <= !copy_dead_r &&
-            !(i_tinval_valid && cmd.tag.queue == i_tinval_queue);
-        last_bank_r <= copy_bank_r;
-      end
-
-      if (cmd_take && needs_table(cmd_marker, cmd.fmt, cmd.csc)) last_bank_r <= head_bank;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (req_valid_r && i_treq_ready) begin
-      bank_queue_r[victim] <= cmd.tag.queue;
-      bank_load_r[victim]  <= cmd.load_no;
-    end
-    if (i_tbeat_valid) bank_mat_r[copy_bank_r] <= unpack_table(i_tbeat.data);
-  end
+  itb_pack_matrix u_matrix (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (cmd_valid),
+      .i_take        (cmd_take),
+      .i_marker      (cmd_marker),
+      .i_queue       (cmd.tag.queue),
+      .i_fmt         (cmd.fmt),
+      .i_csc         (cmd.csc),
+      .i_load        (cmd.load_no),
+      .o_table_ready (table_ready),
+      .o_mat         (head_mat),
+      .o_treq_valid  (o_treq_valid),
+      .i_treq_ready  (i_treq_ready),
+      .o_treq        (o_treq),
+      .i_tbeat_valid (i_tbeat_valid),
+      .i_tbeat       (i_tbeat),
+      .i_tinval_valid(i_tinval_valid),
+      .i_tinval_queue(i_tinval_queue)
+  );
 
   // Tile in progress and its row walk. The tile keeps the whole command, of which the
   // addresses, position and table fields are used at tile start only.
@@ -489,9 +300,7 @@ module itb_pack
       y_r         <= cmd.y0;
       row_addr_r  <= cmd.addr;
       row_addr1_r <= cmd.addr1;
-      if (!yuv(cmd.fmt)) mat_r <= (cmd.fmt == FMT_MONO8) ? preset(CSC_BT601_FULL) : identity();
-      else if (cmd.csc == CSC_CUSTOM) mat_r <= bank_mat_r[head_bank];
-      else mat_r <= preset(cmd.csc);
+      mat_r       <= head_mat;
     end
   end
 
@@ -679,21 +488,6 @@ module itb_pack
       cmd.fmt
   ) |-> cmd.w[0] == cmd.x0[0] &&
       (cmd.fmt != FMT_YUV420_2P || (cmd.h[0] == 1'b0 && cmd.y0[0] == cmd.yrev)));
-  a_table_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take && needs_table(
-      cmd_marker, cmd.fmt, cmd.csc
-  ) |-> head_hit);
-  a_one_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treq_valid |-> !copy_busy_r);
-  a_treq_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_treq_valid && !i_treq_ready |=> o_treq_valid && $stable(
-      o_treq
-  ));
-  a_tbeat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tbeat_valid |-> copy_busy_r && i_tbeat.kind == TBL_CSC && i_tbeat.index == '0 &&
-      i_tbeat.last);
   // Nothing of a tile survives it: the next tile starts with an empty row walk
   a_tile_starts_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

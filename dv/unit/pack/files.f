@@ -3,6 +3,7 @@ rtl/common/itb_fifo.sv
 rtl/common/itb_ram_1r1w.sv
 rtl/units/itb_pack_csc.sv
 rtl/units/itb_pack_fmt.sv
+rtl/units/itb_pack_matrix.sv
 rtl/units/itb_pack_beat.sv
 rtl/units/itb_pack_burst.sv
 rtl/units/itb_pack.sv
