@@ -40,6 +40,7 @@ rtl/units/itb_unpack_join.sv
 rtl/units/itb_unpack_mask.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_unpack_rows.sv
+rtl/units/itb_unpack_slots.sv
 rtl/units/itb_walk.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk_intake.sv

@@ -38,7 +38,6 @@ module itb_unpack_fetch
     input  logic                                 i_hold
 );
 
-  localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_CNT_W = 3;
   localparam int unsigned POS_W = 6;
   localparam int unsigned BITS_W = ROWPX_W + 6;
@@ -139,8 +138,7 @@ module itb_unpack_fetch
   logic [       POS_W:0] pos_step;
   logic [       POS_W:0] pos_need;
   logic [SLOT_CNT_W-1:0] pop_count;
-  logic [SLOT_CNT_W-1:0] slot_count_r;
-  logic                  push;
+  logic [SLOT_CNT_W-1:0] slot_count;
 
   assign row_end = (group_r == act_r.groups - 1'b1);
 
@@ -166,9 +164,9 @@ module itb_unpack_fetch
 
   always_comb begin
     if (pos_need >= (POS_W + 1)'(BEAT_BYTES) && beats_left > 1) begin
-      beats_ok = (slot_count_r >= 2);
+      beats_ok = (slot_count >= 2);
     end else begin
-      beats_ok = (slot_count_r >= 1);
+      beats_ok = (slot_count >= 1);
     end
   end
 
@@ -208,36 +206,28 @@ module itb_unpack_fetch
   end
 
   // Beat queue
-  beat_t [SLOTS-1:0] slot_r;
+  beat_t first_beat;
+  beat_t second_beat;
 
-  assign o_beat_ready = (slot_count_r < SLOT_CNT_W'(SLOTS));
-  assign push         = i_beat_valid && o_beat_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_count_r <= '0;
-    end else begin
-      slot_count_r <= slot_count_r - pop_count + SLOT_CNT_W'(push);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (push && (SLOT_CNT_W'(slot) == slot_count_r - pop_count)) begin
-        slot_r[slot] <= beat_t'(i_beat_data);
-      end else if (pop_count == SLOT_CNT_W'(1) && slot + 1 < SLOTS) begin
-        slot_r[slot] <= slot_r[slot+1];
-      end else if (pop_count == SLOT_CNT_W'(2) && slot + 2 < SLOTS) begin
-        slot_r[slot] <= slot_r[slot+2];
-      end
-    end
-  end
+  itb_unpack_slots #(
+      .T(beat_t)
+  ) u_slots (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(i_beat_valid),
+      .o_beat_ready(o_beat_ready),
+      .i_beat_data (beat_t'(i_beat_data)),
+      .i_pop       (pop_count),
+      .o_count     (slot_count),
+      .o_first     (first_beat),
+      .o_second    (second_beat)
+  );
 
   // Byte selection and bit alignment, most significant bit first
   logic [2*BEAT_BYTES-1:0][CHAN_W-1:0] window;
   logic [OUT_BYTES-1:0][CHAN_W-1:0] bytes;
 
-  assign window = {slot_r[1], slot_r[0]};
+  assign window = {second_beat, first_beat};
 
   always_comb begin
     for (int unsigned index = 0; index < OUT_BYTES; index++) begin
@@ -280,15 +270,8 @@ module itb_unpack_fetch
   ) && $stable(
       o_eol
   ));
-  a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
-      i_beat_data
-  ));
   a_row_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> i_row_px != '0);
-  a_pop_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count <= slot_count_r);
   a_row_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go && row_end |-> popped_r + BEATS_W'(pop_count) == act_r.beats);

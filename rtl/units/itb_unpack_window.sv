@@ -1,5 +1,5 @@
 // Row extraction from the read-beat stream, shared by the source and mask unpackers.
-// Beats of consecutive rows sit in a three-slot queue, and each output beat takes its
+// Beats of consecutive rows sit in a four-slot queue, and each output beat takes its
 // lanes from the first two slots through a funnel shift that is fixed for the row.
 // Lanes before the fetched pixels repeat the first pixel and lanes after them the last,
 // and a row pops exactly the beats its offset and pixel count span.
@@ -44,7 +44,6 @@ module itb_unpack_window
 
   localparam int unsigned IN_SHIFT = $clog2(IN_LANES);
   localparam int unsigned OUT_SHIFT = $clog2(OUT_LANES);
-  localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_CNT_W = 3;
   localparam int unsigned LEN_W = ROWPX_W + 2;
   localparam int unsigned BEATS_W = ROWPX_W + 1;
@@ -84,8 +83,7 @@ module itb_unpack_window
   logic signed [     REL_W-1:0] rel_r;
   logic        [   BEATS_W-1:0] wb_r;
 
-  beat_t       [     SLOTS-1:0] slot_r;
-  logic        [SLOT_CNT_W-1:0] slot_count_r;
+  logic        [SLOT_CNT_W-1:0] slot_count;
 
   logic                         act_load;
   logic                         out_ready;
@@ -93,7 +91,6 @@ module itb_unpack_window
   logic                         go;
   logic                         row_end;
   logic        [SLOT_CNT_W-1:0] pop_count;
-  logic                         push;
   logic signed [     REL_W-1:0] rel_step;
   logic signed [     REL_W-1:0] high_slot;
   logic        [   BEATS_W-1:0] beats_left;
@@ -145,9 +142,9 @@ module itb_unpack_window
     if (act_r.solid) begin
       beats_ok = 1'b1;
     end else if (high_slot >= 1 && beats_left > 1) begin
-      beats_ok = (slot_count_r >= 2);
+      beats_ok = (slot_count >= 2);
     end else begin
-      beats_ok = (slot_count_r >= 1);
+      beats_ok = (slot_count >= 1);
     end
   end
 
@@ -193,28 +190,22 @@ module itb_unpack_window
   end
 
   // Beat queue
-  assign o_beat_ready = (slot_count_r < SLOT_CNT_W'(SLOTS));
-  assign push = i_beat_valid && o_beat_ready;
+  beat_t first_beat;
+  beat_t second_beat;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_count_r <= '0;
-    end else begin
-      slot_count_r <= slot_count_r - pop_count + SLOT_CNT_W'(push);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (push && (SLOT_CNT_W'(slot) == slot_count_r - pop_count)) begin
-        slot_r[slot] <= beat_t'(i_beat_data);
-      end else if (pop_count == SLOT_CNT_W'(1'b1) && slot + 1 < SLOTS) begin
-        slot_r[slot] <= slot_r[slot+1];
-      end else if (pop_count == SLOT_CNT_W'(2'd2) && slot + 2 < SLOTS) begin
-        slot_r[slot] <= slot_r[slot+2];
-      end
-    end
-  end
+  itb_unpack_slots #(
+      .T(beat_t)
+  ) u_slots (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(i_beat_valid),
+      .o_beat_ready(o_beat_ready),
+      .i_beat_data (beat_t'(i_beat_data)),
+      .i_pop       (pop_count),
+      .o_count     (slot_count),
+      .o_first     (first_beat),
+      .o_second    (second_beat)
+  );
 
   // Lane selection
   logic [2*IN_LANES-1:0][LANE_W-1:0] window;
@@ -222,9 +213,9 @@ module itb_unpack_window
   logic [LANE_W-1:0] last_px;
   logic [OUT_LANES-1:0][LANE_W-1:0] lanes;
 
-  assign window   = {slot_r[1], slot_r[0]};
-  assign first_px = slot_r[0][act_r.first_lane];
-  assign last_px  = (beats_left > 1) ? slot_r[1][act_r.last_lane] : slot_r[0][act_r.last_lane];
+  assign window   = {second_beat, first_beat};
+  assign first_px = first_beat[act_r.first_lane];
+  assign last_px  = (beats_left > 1) ? second_beat[act_r.last_lane] : first_beat[act_r.last_lane];
 
   always_comb begin
     for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
@@ -298,13 +289,6 @@ module itb_unpack_window
   ) && $stable(
       i_row_offset
   ));
-  a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
-      i_beat_data
-  ));
-  a_pop_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count <= slot_count_r);
   a_row_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go && row_end |-> row_pops_r + BEATS_W'(pop_count) == act_r.beats);

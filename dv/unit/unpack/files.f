@@ -6,6 +6,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_rows.sv
+rtl/units/itb_unpack_slots.sv
 rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_decode.sv
 rtl/units/itb_unpack_csc.sv

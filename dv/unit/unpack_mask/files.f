@@ -1,6 +1,7 @@
 rtl/common/itb_pkg.sv
 rtl/common/itb_fifo.sv
 rtl/units/itb_unpack_rows.sv
+rtl/units/itb_unpack_slots.sv
 rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_unpack_mask.sv
