@@ -436,6 +436,12 @@ pops whatever is left of the row, so each row uses exactly the beats its read
 segment brought. A group needs the second slot only when its bytes reach into
 it, one byte more for a bit offset and one pair word more for YUV422.
 
+The fetch and the window are built the same way around two small modules.
+itb_unpack_slots is the four-slot beat queue, which keeps the oldest beat in
+slot 0 and pops up to two beats per clock. itb_unpack_rows holds a next and an
+active row, so the setup of the next row is ready on the cycle the last group
+of the active row leaves and rows follow each other without a gap.
+
 Mono expansion is computed as ``bg * 255 + (fg - bg) * w``, which equals the
 specified ``fg * w + bg * (255 - w)`` with one multiply. Every YUV selection,
 NONE included, runs through the same 3x3 datapath: NONE is the permutation
@@ -580,7 +586,9 @@ identity, MONO8 the BT.601 luma row and YUV formats their CSCD preset or the
 custom block, which the packer copies from itb_desc's table store into one of
 two local banks tagged with queue and load number. A tile that needs a bank it
 does not hold waits at its start for the one-beat copy, and the copy for the
-next command overlaps the running tile.
+next command overlaps the running tile. The banks and the choice of matrix for
+the command at the head of the queue sit in itb_pack_matrix, and the tile
+latches that matrix when it starts.
 
 The format stage after the conversion filters chroma horizontally, reduces
 color with the 4x4 ordered dither and packs the bytes of both planes. The
