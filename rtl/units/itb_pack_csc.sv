@@ -1,7 +1,9 @@
 // Destination color conversion of four pixels per clock. Every destination format goes
 // through the same 3x3 matrix with input and output offsets: RGB formats use the identity,
 // MONO8 the BT.601 luma row and YUV formats their CSCD selection. Alpha passes unchanged. The
-// pipeline has a fixed latency and never stalls, so the packer issues against credits.
+// pipeline has a fixed latency and never stalls, so the packer issues against credits. We
+// multiply the 8-bit components and subtract M * P once per beat, which is exact and halves
+// the lane multipliers.
 module itb_pack_csc
   import itb_pkg::*;
 (
@@ -18,16 +20,16 @@ module itb_pack_csc
 
   localparam int unsigned STAGES = 5;
   localparam int unsigned COMPS = 3;
-  localparam int unsigned DIFF_W = CSC_COEF_W + 2;
-  localparam int unsigned PROD_W = CSC_COEF_W + DIFF_W;
-  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned PROD_W = CSC_COEF_W + CHAN_W + 1;
+  localparam int unsigned BIAS_W = 2 * CSC_COEF_W;
+  localparam int unsigned SUM_W = 2 * CSC_COEF_W + 4;
   localparam int unsigned MAT_FRAC = 13;
   localparam int unsigned SHIFTED_W = SUM_W - MAT_FRAC;
   localparam int unsigned OUT_W = SHIFTED_W + 1;
   localparam logic signed [SUM_W-1:0] MAT_ROUND = 1 <<< (MAT_FRAC - 1);
 
-  typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [BIAS_W-1:0] bias_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [SHIFTED_W-1:0] shifted_t;
   typedef logic signed [OUT_W-1:0] out_t;
@@ -54,16 +56,21 @@ module itb_pack_csc
     end
   end
 
-  // Stage 1: input offsets; the matrix and output offsets move along
-  diff_t [PACK_LANES-1:0][COMPS-1:0] diff1_r;
+  // Stage 1: components and M * P; the matrix and output offsets move along
+  chan_t [PACK_LANES-1:0][COMPS-1:0] in1_r;
+  bias_t [COMPS-1:0][COMPS-1:0] bias1_r;
   logic [2:0][2:0][CSC_COEF_W-1:0] mat1_r;
   logic [STAGES-1:1][2:0][CSC_COEF_W-1:0] qoff_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < PACK_LANES; lane++) begin
       for (int unsigned comp = 0; comp < COMPS; comp++) begin
-        diff1_r[lane][comp] <= diff_t'({1'b0, i_px[lane][(2-comp)*CHAN_W+:CHAN_W]}) -
-            diff_t'(signed'(i_mat.p[comp]));
+        in1_r[lane][comp] <= i_px[lane][(2-comp)*CHAN_W+:CHAN_W];
+      end
+    end
+    for (int unsigned row = 0; row < COMPS; row++) begin
+      for (int unsigned col = 0; col < COMPS; col++) begin
+        bias1_r[row][col] <= bias_t'(signed'(i_mat.m[row][col])) * bias_t'(signed'(i_mat.p[col]));
       end
     end
     mat1_r    <= i_mat.m;
@@ -71,17 +78,22 @@ module itb_pack_csc
     for (int unsigned stage = 2; stage < STAGES; stage++) qoff_r[stage] <= qoff_r[stage-1];
   end
 
-  // Stage 2: one product per matrix entry
+  // Stage 2: one product per matrix entry, and the rounding constant less M * P
   prod_t [PACK_LANES-1:0][COMPS-1:0][COMPS-1:0] prod2_r;
+  sum_t [COMPS-1:0] bias2_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < PACK_LANES; lane++) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
         for (int unsigned col = 0; col < COMPS; col++) begin
           prod2_r[lane][row][col] <= prod_t'(signed'(mat1_r[row][col])) *
-              prod_t'(diff1_r[lane][col]);
+              prod_t'(signed'({1'b0, in1_r[lane][col]}));
         end
       end
+    end
+    for (int unsigned row = 0; row < COMPS; row++) begin
+      bias2_r[row] <= MAT_ROUND - sum_t'(bias1_r[row][0]) - sum_t'(bias1_r[row][1]) -
+          sum_t'(bias1_r[row][2]);
     end
   end
 
@@ -94,7 +106,7 @@ module itb_pack_csc
     for (int unsigned lane = 0; lane < PACK_LANES; lane++) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
         pair3_r[lane][row] <= sum_t'(prod2_r[lane][row][0]) + sum_t'(prod2_r[lane][row][1]);
-        single3_r[lane][row] <= sum_t'(prod2_r[lane][row][2]) + MAT_ROUND;
+        single3_r[lane][row] <= sum_t'(prod2_r[lane][row][2]) + bias2_r[row];
         shifted4_r[lane][row] <= shifted_t'((pair3_r[lane][row] + single3_r[lane][row]) >>>
                                             MAT_FRAC);
       end

@@ -1,8 +1,9 @@
 // YUV to RGB conversion of eight pixels per clock. Every selection, NONE and the presets
 // included, is a 3x3 s2.13 matrix with input and output offsets, so one datapath serves
-// them all: offsets in the first stage, the nine products in the second, the sums split
-// over two stages and the output offset and clamp in the last. Pixels of other formats
-// ride along unchanged.
+// them all: matrix choice in the first stage, the nine products in the second, the sums
+// split over two stages and the output offset and clamp in the last. We multiply the 8-bit
+// components and subtract M * P once per group, which is exact and halves the lane
+// multipliers. Pixels of other formats ride along unchanged.
 module itb_unpack_csc
   import itb_pkg::*;
 #(
@@ -32,14 +33,14 @@ module itb_unpack_csc
 
   localparam int unsigned STAGES = 5;
   localparam int unsigned COEF_W = 16;
-  localparam int unsigned DIFF_W = 17;
-  localparam int unsigned PROD_W = COEF_W + DIFF_W;
-  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned PROD_W = COEF_W + CHAN_W + 1;
+  localparam int unsigned BIAS_W = 2 * COEF_W;
+  localparam int unsigned SUM_W = COEF_W + COEF_W + 3;
   localparam int unsigned OUT_W = SUM_W - 13 + 1;
   localparam int unsigned COMPS = 3;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(4096);
 
-  typedef logic [COMPS-1:0][DIFF_W-1:0] diffs_t;
+  typedef logic [COMPS-1:0][CHAN_W-1:0] comps_t;
   typedef logic [COMPS-1:0][COMPS-1:0][PROD_W-1:0] prods_t;
 
   // Conversion of one selection: the presets of the table, NONE as a permutation
@@ -160,38 +161,45 @@ module itb_unpack_csc
     end
   end
 
-  // Stage 1: input offsets, matrix choice
+  // Stage 1: matrix choice
   itb_cscm_t                           matrix_in;
   logic signed [      8:0][COEF_W-1:0] m1_r;
+  logic signed [      2:0][COEF_W-1:0] p1_r;
   logic signed [      2:0][COEF_W-1:0] q1_r;
-  diffs_t      [LANES-1:0]             diff1_r;
+  comps_t      [LANES-1:0]             in1_r;
 
   assign matrix_in = preset(i_csc, i_custom[i_bank]);
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       m1_r <= matrix_in.m;
+      p1_r <= matrix_in.p;
       q1_r <= matrix_in.q;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned comp = 0; comp < COMPS; comp++) begin
-          diff1_r[lane][comp] <= DIFF_W
-              '($signed({1'b0, i_px[lane][CHAN_W*(2-comp)+:CHAN_W]}) - $signed(matrix_in.p[comp]));
+          in1_r[lane][comp] <= i_px[lane][CHAN_W*(2-comp)+:CHAN_W];
         end
       end
     end
   end
 
-  // Stage 2: products, row i of the matrix on (Y, U, V)
-  prods_t [LANES-1:0]             prod2_r;
-  logic   [COMPS-1:0][COEF_W-1:0] q_r     [3];
+  // Stage 2: products, row i of the matrix on (Y, U, V) and on P
+  prods_t [LANES-1:0]                         prod2_r;
+  logic   [COMPS-1:0][ COMPS-1:0][BIAS_W-1:0] bias2_r;
+  logic   [COMPS-1:0][COEF_W-1:0]             q_r     [3];
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned row = 0; row < COMPS; row++) begin
           for (int unsigned col = 0; col < COMPS; col++) begin
-            prod2_r[lane][row][col] <= $signed(m1_r[3*row+col]) * $signed(diff1_r[lane][col]);
+            prod2_r[lane][row][col] <= $signed(m1_r[3*row+col]) * $signed({1'b0, in1_r[lane][col]});
           end
+        end
+      end
+      for (int unsigned row = 0; row < COMPS; row++) begin
+        for (int unsigned col = 0; col < COMPS; col++) begin
+          bias2_r[row][col] <= $signed(m1_r[3*row+col]) * $signed(p1_r[col]);
         end
       end
       q_r[0] <= q1_r;
@@ -200,22 +208,27 @@ module itb_unpack_csc
     end
   end
 
-  // Stages 3 and 4: split sum with the rounding constant
+  // Stages 3 and 4: lane sums and the shared rounding constant less M * P
   logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] part3_r;
-  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] last3_r;
+  logic [COMPS-1:0][SUM_W-1:0]            bias3_r;
   logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] sum4_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
+      for (int unsigned row = 0; row < COMPS; row++) begin
+        bias3_r[row] <= ROUND - SUM_W'($signed(bias2_r[row][0])) -
+            SUM_W'($signed(bias2_r[row][1])) - SUM_W'($signed(bias2_r[row][2]));
+      end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned row = 0; row < COMPS; row++) begin
           part3_r[lane][row] <= SUM_W'($signed(
               prod2_r[lane][row][0]
           )) + SUM_W'($signed(
               prod2_r[lane][row][1]
+          )) + SUM_W'($signed(
+              prod2_r[lane][row][2]
           ));
-          last3_r[lane][row] <= SUM_W'($signed(prod2_r[lane][row][2])) + ROUND;
-          sum4_r[lane][row] <= part3_r[lane][row] + last3_r[lane][row];
+          sum4_r[lane][row] <= part3_r[lane][row] + bias3_r[row];
         end
       end
     end
