@@ -419,7 +419,7 @@ Decode 1           Lane extraction, widening, swizzle, YUV422 chroma average, CL
 Decode 2           CLUT entry select, mono weight times ``fg - bg``
 Decode 3, 4        Mono sum with ``bg * 255``, then div255
 4:2:0 chroma       Rows read beside decode 1, vertical step, horizontal step, merged at decode 3
-CSC 1 to 5         Input offsets, nine products, two sums, output offset and clamp
+CSC 1 to 5         Matrix choice, nine products and ``M * P``, two sums, output offset and clamp
 Gather             Two CLUT8 groups of four become one group of eight
 Window             ``rep_l`` and ``rep_r`` replication, groups of eight per row segment
 Join               Segments of a REPEAT row packed into full groups
@@ -448,6 +448,13 @@ NONE included, runs through the same 3x3 datapath: NONE is the permutation
 matrix that sends Y to G, U to B and V to R, and the presets are constants.
 Pixels of other formats ride along unchanged. PREMULT is not applied here,
 because the compositor premultiplies straight operands itself.
+
+The conversion multiplies the 8-bit components rather than ``in - P``, and the
+three sums ``M_i0 * P_0 + M_i1 * P_1 + M_i2 * P_2`` are computed once per group
+and subtracted together with the rounding constant. The result is the same,
+and each lane multiplier shrinks from 16 x 17 to 16 x 9 bits. The lanes sit in
+itb_unpack_csc_lanes, four per instance, so each half can be synthesized and
+laid out as a block of its own.
 
 The mask expander reuses the fetch with groups of eight alphas (8 bytes for
 A8, 1 byte and the bit offset for A1) and a window that gives four lanes per
@@ -580,8 +587,9 @@ Packer
 ------
 
 itb_pack turns four composed pixels per clock into destination bytes. Every
-format goes through one 3x3 color conversion of five stages (input offsets,
-nine products, two adder stages, output offset and clamp). RGB formats load the
+format goes through one 3x3 color conversion of five stages (``M * P``, nine
+products, two adder stages, output offset and clamp), built like the source
+conversion with 8-bit components. RGB formats load the
 identity, MONO8 the BT.601 luma row and YUV formats their CSCD preset or the
 custom block, which the packer copies from itb_desc's table store into one of
 two local banks tagged with queue and load number. A tile that needs a bank it

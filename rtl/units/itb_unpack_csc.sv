@@ -33,7 +33,8 @@ module itb_unpack_csc
 
   localparam int unsigned STAGES = 5;
   localparam int unsigned COEF_W = 16;
-  localparam int unsigned PROD_W = COEF_W + CHAN_W + 1;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_LANES = LANES / HALVES;
   localparam int unsigned BIAS_W = 2 * COEF_W;
   localparam int unsigned SUM_W = COEF_W + COEF_W + 3;
   localparam int unsigned OUT_W = SUM_W - 13 + 1;
@@ -41,7 +42,6 @@ module itb_unpack_csc
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(4096);
 
   typedef logic [COMPS-1:0][CHAN_W-1:0] comps_t;
-  typedef logic [COMPS-1:0][COMPS-1:0][PROD_W-1:0] prods_t;
 
   // Conversion of one selection: the presets of the table, NONE as a permutation
   function automatic itb_cscm_t preset(itb_csc_e csc, itb_cscm_t loaded);
@@ -183,20 +183,12 @@ module itb_unpack_csc
     end
   end
 
-  // Stage 2: products, row i of the matrix on (Y, U, V) and on P
-  prods_t [LANES-1:0]                         prod2_r;
-  logic   [COMPS-1:0][ COMPS-1:0][BIAS_W-1:0] bias2_r;
-  logic   [COMPS-1:0][COEF_W-1:0]             q_r     [3];
+  // Stage 2: M * P, shared by the lanes
+  logic [COMPS-1:0][ COMPS-1:0][BIAS_W-1:0] bias2_r;
+  logic [COMPS-1:0][COEF_W-1:0]             q_r     [3];
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned row = 0; row < COMPS; row++) begin
-          for (int unsigned col = 0; col < COMPS; col++) begin
-            prod2_r[lane][row][col] <= $signed(m1_r[3*row+col]) * $signed({1'b0, in1_r[lane][col]});
-          end
-        end
-      end
       for (int unsigned row = 0; row < COMPS; row++) begin
         for (int unsigned col = 0; col < COMPS; col++) begin
           bias2_r[row][col] <= $signed(m1_r[3*row+col]) * $signed(p1_r[col]);
@@ -208,10 +200,8 @@ module itb_unpack_csc
     end
   end
 
-  // Stages 3 and 4: lane sums and the shared rounding constant less M * P
-  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] part3_r;
-  logic [COMPS-1:0][SUM_W-1:0]            bias3_r;
-  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] sum4_r;
+  // Stage 3: the rounding constant less M * P
+  logic [COMPS-1:0][SUM_W-1:0] bias3_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -219,19 +209,23 @@ module itb_unpack_csc
         bias3_r[row] <= ROUND - SUM_W'($signed(bias2_r[row][0])) -
             SUM_W'($signed(bias2_r[row][1])) - SUM_W'($signed(bias2_r[row][2]));
       end
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned row = 0; row < COMPS; row++) begin
-          part3_r[lane][row] <= SUM_W'($signed(
-              prod2_r[lane][row][0]
-          )) + SUM_W'($signed(
-              prod2_r[lane][row][1]
-          )) + SUM_W'($signed(
-              prod2_r[lane][row][2]
-          ));
-          sum4_r[lane][row] <= part3_r[lane][row] + bias3_r[row];
-        end
-      end
     end
+  end
+
+  // Stages 2 to 4 of the lanes, in two halves
+  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] sum4_r;
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
+    itb_unpack_csc_lanes #(
+        .LANES(HALF_LANES)
+    ) u_lanes (
+        .i_clk (i_clk),
+        .i_en  (i_en),
+        .i_m   (m1_r),
+        .i_in  (in1_r[half*HALF_LANES+:HALF_LANES]),
+        .i_bias(bias3_r),
+        .o_sum (sum4_r[half*HALF_LANES+:HALF_LANES])
+    );
   end
 
   // Stage 5: output offset and clamp
