@@ -454,7 +454,7 @@ three sums ``M_i0 * P_0 + M_i1 * P_1 + M_i2 * P_2`` are computed once per group
 and subtracted together with the rounding constant. The result is the same,
 and each lane multiplier shrinks from 16 x 17 to 16 x 9 bits. The lanes sit in
 itb_unpack_csc_lanes, four per instance, so each half can be synthesized and
-laid out as a block of its own.
+laid out as a block of its own (40,593 cells in ``make synth UNIT=itb_unpack``).
 
 The mask expander reuses the fetch with groups of eight alphas (8 bytes for
 A8, 1 byte and the bit offset for A1) and a window that gives four lanes per
