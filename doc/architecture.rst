@@ -471,7 +471,7 @@ Decode 1           Lane extraction, widening, swizzle, YUV422 chroma average, CL
 Decode 2           CLUT entry select, mono weight times ``fg - bg``
 Decode 3, 4        Mono sum with ``bg * 255``, then div255
 4:2:0 chroma       Rows read beside decode 1, vertical step, horizontal step, merged at decode 3
-CSC 1 to 5         Input offsets, nine products, two sums, output offset and clamp
+CSC 1 to 5         Matrix choice, nine products and ``M * P``, two sums, output offset and clamp
 Gather             Two CLUT8 groups of four become one group of eight
 Window             ``rep_l`` and ``rep_r`` replication, groups of eight per row segment
 Join               Segments of a REPEAT row packed into full groups
@@ -488,12 +488,25 @@ pops whatever is left of the row, so each row uses exactly the beats its read
 segment brought. A group needs the second slot only when its bytes reach into
 it, one byte more for a bit offset and one pair word more for YUV422.
 
+The fetch and the window are built the same way around two small modules.
+itb_unpack_slots is the four-slot beat queue, which keeps the oldest beat in
+slot 0 and pops up to two beats per clock. itb_unpack_rows holds a next and an
+active row, so the setup of the next row is ready on the cycle the last group
+of the active row leaves and rows follow each other without a gap.
+
 Mono expansion is computed as ``bg * 255 + (fg - bg) * w``, which equals the
 specified ``fg * w + bg * (255 - w)`` with one multiply. Every YUV selection,
 NONE included, runs through the same 3x3 datapath: NONE is the permutation
 matrix that sends Y to G, U to B and V to R, and the presets are constants.
 Pixels of other formats ride along unchanged. PREMULT is not applied here,
 because the compositor premultiplies straight operands itself.
+
+The conversion multiplies the 8-bit components rather than ``in - P``, and the
+three sums ``M_i0 * P_0 + M_i1 * P_1 + M_i2 * P_2`` are computed once per group
+and subtracted together with the rounding constant. The result is the same,
+and each lane multiplier shrinks from 16 x 17 to 16 x 9 bits. The lanes sit in
+itb_unpack_csc_lanes, four per instance, so each half can be synthesized and
+laid out as a block of its own (40,593 cells in ``make synth UNIT=itb_unpack``).
 
 The mask expander reuses the fetch with groups of eight alphas (8 bytes for
 A8, 1 byte and the bit offset for A1) and a window that gives four lanes per
@@ -673,13 +686,16 @@ Packer
 ------
 
 itb_pack turns four composed pixels per clock into destination bytes. Every
-format goes through one 3x3 color conversion of five stages (input offsets,
-nine products, two adder stages, output offset and clamp). RGB formats load the
+format goes through one 3x3 color conversion of five stages (``M * P``, nine
+products, two adder stages, output offset and clamp), built like the source
+conversion with 8-bit components. RGB formats load the
 identity, MONO8 the BT.601 luma row and YUV formats their CSCD preset or the
 custom block, which the packer copies from itb_desc's table store into one of
 two local banks tagged with queue and load number. A tile that needs a bank it
 does not hold waits at its start for the one-beat copy, and the copy for the
-next command overlaps the running tile.
+next command overlaps the running tile. The banks and the choice of matrix for
+the command at the head of the queue sit in itb_pack_matrix, and the tile
+latches that matrix when it starts.
 
 The format stage after the conversion filters chroma horizontally, reduces
 color with the 4x4 ordered dither and packs the bytes of both planes. The

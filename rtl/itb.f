@@ -20,6 +20,7 @@ rtl/units/itb_pack_beat.sv
 rtl/units/itb_pack_burst.sv
 rtl/units/itb_pack_csc.sv
 rtl/units/itb_pack_fmt.sv
+rtl/units/itb_pack_matrix.sv
 rtl/units/itb_rdma.sv
 rtl/units/itb_rdma_stream.sv
 rtl/units/itb_rdma_track.sv
@@ -44,11 +45,14 @@ rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_decode.sv
 rtl/units/itb_unpack_csc.sv
+rtl/units/itb_unpack_csc_lanes.sv
 rtl/units/itb_unpack_table.sv
 rtl/units/itb_unpack_chroma.sv
 rtl/units/itb_unpack_join.sv
 rtl/units/itb_unpack_mask.sv
 rtl/units/itb_unpack_window.sv
+rtl/units/itb_unpack_rows.sv
+rtl/units/itb_unpack_slots.sv
 rtl/units/itb_walk.sv
 rtl/units/itb_walk_ctx.sv
 rtl/units/itb_walk_front.sv

@@ -1,5 +1,5 @@
 // Row extraction from the read-beat stream, shared by the source and mask unpackers.
-// Beats of consecutive rows sit in a three-slot queue, and each output beat takes its
+// Beats of consecutive rows sit in a four-slot queue, and each output beat takes its
 // lanes from the first two slots through a funnel shift that is fixed for the row.
 // Lanes before the fetched pixels repeat the first pixel and lanes after them the last,
 // and a row pops exactly the beats its offset and pixel count span.
@@ -44,7 +44,6 @@ module itb_unpack_window
 
   localparam int unsigned IN_SHIFT = $clog2(IN_LANES);
   localparam int unsigned OUT_SHIFT = $clog2(OUT_LANES);
-  localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_CNT_W = 3;
   localparam int unsigned LEN_W = ROWPX_W + 2;
   localparam int unsigned BEATS_W = ROWPX_W + 1;
@@ -73,10 +72,9 @@ module itb_unpack_window
   } row_t;
 
   row_t                         row_in;
-  row_t                         next_r;
-  logic                         next_valid_r;
   // The start offset is read from the next-row copy only.
   // verilator lint_off UNUSEDSIGNAL
+  row_t                         next_row;
   row_t                         act_r;
   // verilator lint_on UNUSEDSIGNAL
   logic                         act_valid_r;
@@ -85,17 +83,14 @@ module itb_unpack_window
   logic signed [     REL_W-1:0] rel_r;
   logic        [   BEATS_W-1:0] wb_r;
 
-  beat_t       [     SLOTS-1:0] slot_r;
-  logic        [SLOT_CNT_W-1:0] slot_count_r;
+  logic        [SLOT_CNT_W-1:0] slot_count;
 
-  logic                         take_row;
   logic                         act_load;
   logic                         out_ready;
   logic                         beats_ok;
   logic                         go;
   logic                         row_end;
   logic        [SLOT_CNT_W-1:0] pop_count;
-  logic                         push;
   logic signed [     REL_W-1:0] rel_step;
   logic signed [     REL_W-1:0] high_slot;
   logic        [   BEATS_W-1:0] beats_left;
@@ -123,23 +118,21 @@ module itb_unpack_window
   end
 
   assign row_end = (out_beat_r == act_r.out_beats - 1'b1);
-  assign act_load = !act_valid_r || (go && row_end);
-  assign o_row_ready = !next_valid_r || act_load;
-  assign take_row = i_row_valid && o_row_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_valid_r <= 1'b0;
-    end else if (take_row) begin
-      next_valid_r <= 1'b1;
-    end else if (act_load) begin
-      next_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_row) next_r <= row_in;
-  end
+  itb_unpack_rows #(
+      .T(row_t)
+  ) u_rows (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_row_valid(i_row_valid),
+      .o_row_ready(o_row_ready),
+      .i_row      (row_in),
+      .i_row_end  (go && row_end),
+      .o_load     (act_load),
+      .o_next     (next_row),
+      .o_act_valid(act_valid_r),
+      .o_act      (act_r)
+  );
 
   // Beat readiness: the highest slot this output beat reads, clipped to the row
   assign beats_left = act_r.beats - wb_r;
@@ -149,9 +142,9 @@ module itb_unpack_window
     if (act_r.solid) begin
       beats_ok = 1'b1;
     end else if (high_slot >= 1 && beats_left > 1) begin
-      beats_ok = (slot_count_r >= 2);
+      beats_ok = (slot_count >= 2);
     end else begin
-      beats_ok = (slot_count_r >= 1);
+      beats_ok = (slot_count >= 1);
     end
   end
 
@@ -175,17 +168,15 @@ module itb_unpack_window
   // Active row walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_valid_r <= 1'b0;
-      out_pos_r   <= '0;
-      out_beat_r  <= '0;
-      rel_r       <= '0;
-      wb_r        <= '0;
+      out_pos_r  <= '0;
+      out_beat_r <= '0;
+      rel_r      <= '0;
+      wb_r       <= '0;
     end else if (act_load) begin
-      act_valid_r <= next_valid_r;
-      out_pos_r   <= '0;
-      out_beat_r  <= '0;
-      rel_r       <= next_r.rel0;
-      wb_r        <= '0;
+      out_pos_r  <= '0;
+      out_beat_r <= '0;
+      rel_r      <= next_row.rel0;
+      wb_r       <= '0;
     end else if (go) begin
       out_pos_r  <= out_pos_r + LEN_W'(OUT_LANES);
       out_beat_r <= out_beat_r + 1'b1;
@@ -198,33 +189,23 @@ module itb_unpack_window
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (act_load) act_r <= next_r;
-  end
-
   // Beat queue
-  assign o_beat_ready = (slot_count_r < SLOT_CNT_W'(SLOTS));
-  assign push = i_beat_valid && o_beat_ready;
+  beat_t first_beat;
+  beat_t second_beat;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_count_r <= '0;
-    end else begin
-      slot_count_r <= slot_count_r - pop_count + SLOT_CNT_W'(push);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (push && (SLOT_CNT_W'(slot) == slot_count_r - pop_count)) begin
-        slot_r[slot] <= beat_t'(i_beat_data);
-      end else if (pop_count == SLOT_CNT_W'(1'b1) && slot + 1 < SLOTS) begin
-        slot_r[slot] <= slot_r[slot+1];
-      end else if (pop_count == SLOT_CNT_W'(2'd2) && slot + 2 < SLOTS) begin
-        slot_r[slot] <= slot_r[slot+2];
-      end
-    end
-  end
+  itb_unpack_slots #(
+      .T(beat_t)
+  ) u_slots (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(i_beat_valid),
+      .o_beat_ready(o_beat_ready),
+      .i_beat_data (beat_t'(i_beat_data)),
+      .i_pop       (pop_count),
+      .o_count     (slot_count),
+      .o_first     (first_beat),
+      .o_second    (second_beat)
+  );
 
   // Lane selection
   logic [2*IN_LANES-1:0][LANE_W-1:0] window;
@@ -232,9 +213,9 @@ module itb_unpack_window
   logic [LANE_W-1:0] last_px;
   logic [OUT_LANES-1:0][LANE_W-1:0] lanes;
 
-  assign window   = {slot_r[1], slot_r[0]};
-  assign first_px = slot_r[0][act_r.first_lane];
-  assign last_px  = (beats_left > 1) ? slot_r[1][act_r.last_lane] : slot_r[0][act_r.last_lane];
+  assign window   = {second_beat, first_beat};
+  assign first_px = first_beat[act_r.first_lane];
+  assign last_px  = (beats_left > 1) ? second_beat[act_r.last_lane] : first_beat[act_r.last_lane];
 
   always_comb begin
     for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
@@ -308,13 +289,6 @@ module itb_unpack_window
   ) && $stable(
       i_row_offset
   ));
-  a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
-      i_beat_data
-  ));
-  a_pop_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count <= slot_count_r);
   a_row_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go && row_end |-> row_pops_r + BEATS_W'(pop_count) == act_r.beats);

@@ -5,9 +5,12 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/units/itb_unpack.sv
+rtl/units/itb_unpack_rows.sv
+rtl/units/itb_unpack_slots.sv
 rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_decode.sv
 rtl/units/itb_unpack_csc.sv
+rtl/units/itb_unpack_csc_lanes.sv
 rtl/units/itb_unpack_table.sv
 rtl/units/itb_unpack_chroma.sv
 rtl/units/itb_unpack_join.sv
