@@ -1,0 +1,284 @@
+// Gate-level reset check of a synthesized netlist (itb_top or itb_regs) from X
+`timescale 1ns / 1ps
+
+module tb_gl;
+
+  localparam int RESET_CYCLES = 8;
+  localparam int IDLE_CYCLES = 400;
+  localparam int WAIT_LIMIT = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  bit   checking = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // AXI4-Lite subordinate
+  logic axil_awvalid = 1'b0;
+  logic axil_awready;
+  logic [16:0] axil_awaddr = '0;
+  logic [2:0] axil_awprot = '0;
+  logic axil_wvalid = 1'b0;
+  logic axil_wready;
+  logic [31:0] axil_wdata = '0;
+  logic [3:0] axil_wstrb = '0;
+  logic axil_bvalid;
+  logic axil_bready = 1'b1;
+  logic [1:0] axil_bresp;
+  logic axil_arvalid = 1'b0;
+  logic axil_arready;
+  logic [16:0] axil_araddr = '0;
+  logic [2:0] axil_arprot = '0;
+  logic axil_rvalid;
+  logic axil_rready = 1'b1;
+  logic [31:0] axil_rdata;
+  logic [1:0] axil_rresp;
+
+`ifdef GL_ITB_REGS
+  logic [15:0] abort;
+  logic [15:0] resume;
+  logic [15:0] irq;
+
+  itb_regs u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_axil_awvalid  (axil_awvalid),
+      .o_axil_awready  (axil_awready),
+      .i_axil_awaddr   (axil_awaddr),
+      .i_axil_awprot   (axil_awprot),
+      .i_axil_wvalid   (axil_wvalid),
+      .o_axil_wready   (axil_wready),
+      .i_axil_wdata    (axil_wdata),
+      .i_axil_wstrb    (axil_wstrb),
+      .o_axil_bvalid   (axil_bvalid),
+      .i_axil_bready   (axil_bready),
+      .o_axil_bresp    (axil_bresp),
+      .i_axil_arvalid  (axil_arvalid),
+      .o_axil_arready  (axil_arready),
+      .i_axil_araddr   (axil_araddr),
+      .i_axil_arprot   (axil_arprot),
+      .o_axil_rvalid   (axil_rvalid),
+      .i_axil_rready   (axil_rready),
+      .o_axil_rdata    (axil_rdata),
+      .o_axil_rresp    (axil_rresp),
+      .o_qcfg          (),
+      .o_abort         (abort),
+      .o_resume        (resume),
+      .i_qstat         ('0),
+      .i_done          ('0),
+      .i_fault_valid   (1'b0),
+      .i_fault         ('0),
+      .i_rd_bytes_valid(1'b0),
+      .i_rd_bytes      ('0),
+      .i_wr_bytes_valid(1'b0),
+      .i_wr_bytes      ('0),
+      .o_irq           (irq)
+  );
+
+  // Control outputs
+  wire [ 4:0] handshakes = {axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid};
+  wire [52:0] controls = {handshakes, abort, resume, irq};
+
+  // With idle inputs no response, command or interrupt is raised
+  wire [49:0] requests = {axil_bvalid, axil_rvalid, abort, resume, irq};
+
+`else
+  // AXI4 read manager, idle memory
+  logic rd_arvalid;
+  logic [3:0] rd_arid;
+  logic [39:0] rd_araddr;
+  logic [7:0] rd_arlen;
+  logic [2:0] rd_arsize;
+  logic [1:0] rd_arburst;
+  logic [2:0] rd_arprot;
+  logic [3:0] rd_arcache;
+  logic [15:0] rd_aruser;
+  logic rd_rready;
+
+  // AXI4 write manager, idle memory
+  logic wr_awvalid;
+  logic [3:0] wr_awid;
+  logic [39:0] wr_awaddr;
+  logic [7:0] wr_awlen;
+  logic [2:0] wr_awsize;
+  logic [1:0] wr_awburst;
+  logic [2:0] wr_awprot;
+  logic [3:0] wr_awcache;
+  logic [15:0] wr_awuser;
+  logic wr_wvalid;
+  logic [255:0] wr_wdata;
+  logic [31:0] wr_wstrb;
+  logic wr_wlast;
+  logic wr_bready;
+
+  logic [15:0] irq;
+
+  itb_top u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_axil_awvalid(axil_awvalid),
+      .o_axil_awready(axil_awready),
+      .i_axil_awaddr (axil_awaddr),
+      .i_axil_awprot (axil_awprot),
+      .i_axil_wvalid (axil_wvalid),
+      .o_axil_wready (axil_wready),
+      .i_axil_wdata  (axil_wdata),
+      .i_axil_wstrb  (axil_wstrb),
+      .o_axil_bvalid (axil_bvalid),
+      .i_axil_bready (axil_bready),
+      .o_axil_bresp  (axil_bresp),
+      .i_axil_arvalid(axil_arvalid),
+      .o_axil_arready(axil_arready),
+      .i_axil_araddr (axil_araddr),
+      .i_axil_arprot (axil_arprot),
+      .o_axil_rvalid (axil_rvalid),
+      .i_axil_rready (axil_rready),
+      .o_axil_rdata  (axil_rdata),
+      .o_axil_rresp  (axil_rresp),
+      .o_rd_arvalid  (rd_arvalid),
+      .i_rd_arready  (1'b1),
+      .o_rd_arid     (rd_arid),
+      .o_rd_araddr   (rd_araddr),
+      .o_rd_arlen    (rd_arlen),
+      .o_rd_arsize   (rd_arsize),
+      .o_rd_arburst  (rd_arburst),
+      .o_rd_arprot   (rd_arprot),
+      .o_rd_arcache  (rd_arcache),
+      .o_rd_aruser   (rd_aruser),
+      .i_rd_rvalid   (1'b0),
+      .o_rd_rready   (rd_rready),
+      .i_rd_rid      (4'd0),
+      .i_rd_rdata    (256'd0),
+      .i_rd_rresp    (2'd0),
+      .i_rd_rlast    (1'b0),
+      .o_wr_awvalid  (wr_awvalid),
+      .i_wr_awready  (1'b1),
+      .o_wr_awid     (wr_awid),
+      .o_wr_awaddr   (wr_awaddr),
+      .o_wr_awlen    (wr_awlen),
+      .o_wr_awsize   (wr_awsize),
+      .o_wr_awburst  (wr_awburst),
+      .o_wr_awprot   (wr_awprot),
+      .o_wr_awcache  (wr_awcache),
+      .o_wr_awuser   (wr_awuser),
+      .o_wr_wvalid   (wr_wvalid),
+      .i_wr_wready   (1'b1),
+      .o_wr_wdata    (wr_wdata),
+      .o_wr_wstrb    (wr_wstrb),
+      .o_wr_wlast    (wr_wlast),
+      .i_wr_bvalid   (1'b0),
+      .o_wr_bready   (wr_bready),
+      .i_wr_bid      (4'd0),
+      .i_wr_bresp    (2'd0),
+      .o_irq         (irq)
+  );
+
+  // Control outputs
+  wire [9:0] handshakes = {
+    axil_awready,
+    axil_wready,
+    axil_bvalid,
+    axil_arready,
+    axil_rvalid,
+    rd_arvalid,
+    rd_rready,
+    wr_awvalid,
+    wr_wvalid,
+    wr_bready
+  };
+  wire [25:0] controls = {handshakes, irq};
+
+  // A disabled engine with idle inputs issues nothing and raises no interrupt
+  wire [20:0] requests = {axil_bvalid, axil_rvalid, rd_arvalid, wr_awvalid, wr_wvalid, irq};
+
+`endif
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t %s", $time, what);
+  endfunction
+
+  always @(negedge clk) begin
+    if (checking && ^controls === 1'bx) fail($sformatf("control output unknown %b", controls));
+  end
+
+  // Register access through the AXI4-Lite port, all on the falling edge
+  task automatic axil_write(input logic [16:0] addr, input logic [31:0] data);
+    int waited = 0;
+    bit aw_fire;
+    bit w_fire;
+    @(negedge clk);
+    axil_awvalid = 1'b1;
+    axil_awaddr  = addr;
+    axil_wvalid  = 1'b1;
+    axil_wdata   = data;
+    axil_wstrb   = 4'hf;
+    while (axil_awvalid || axil_wvalid) begin
+      aw_fire = axil_awvalid && axil_awready === 1'b1;
+      w_fire  = axil_wvalid && axil_wready === 1'b1;
+      @(negedge clk);
+      if (aw_fire) axil_awvalid = 1'b0;
+      if (w_fire) axil_wvalid = 1'b0;
+      if (++waited > WAIT_LIMIT) begin
+        fail($sformatf("write 0x%05h not accepted", addr));
+        axil_awvalid = 1'b0;
+        axil_wvalid  = 1'b0;
+      end
+    end
+    waited = 0;
+    while (axil_bvalid !== 1'b1 && waited++ < WAIT_LIMIT) @(negedge clk);
+    if (axil_bvalid !== 1'b1) fail($sformatf("no write response for 0x%05h", addr));
+    else if (axil_bresp !== 2'b00) fail($sformatf("write 0x%05h bresp %b", addr, axil_bresp));
+    @(negedge clk);
+  endtask
+
+  task automatic axil_read(input logic [16:0] addr, input logic [31:0] expected);
+    int waited = 0;
+    @(negedge clk);
+    axil_arvalid = 1'b1;
+    axil_araddr  = addr;
+    while (axil_arready !== 1'b1 && waited++ < WAIT_LIMIT) @(negedge clk);
+    @(negedge clk);
+    axil_arvalid = 1'b0;
+    waited = 0;
+    while (axil_rvalid !== 1'b1 && waited++ < WAIT_LIMIT) @(negedge clk);
+    if (axil_rvalid !== 1'b1) fail($sformatf("no read response for 0x%05h", addr));
+    else if (axil_rresp !== 2'b00 || axil_rdata !== expected)
+      fail($sformatf(
+           "read 0x%05h gave %h resp %b, expected %h", addr, axil_rdata, axil_rresp, expected));
+    else $display("read 0x%05h = %h", addr, axil_rdata);
+    @(negedge clk);
+  endtask
+
+  initial begin
+    // Reset from X
+    repeat (RESET_CYCLES) @(negedge clk);
+    if (^controls === 1'bx) fail($sformatf("control output unknown in reset %b", controls));
+    else if (handshakes !== '0) fail($sformatf("handshake asserted in reset %b", handshakes));
+    rst_n = 1'b1;
+    checking = 1'b1;
+
+    // Idle
+    repeat (IDLE_CYCLES) begin
+      @(negedge clk);
+      if (requests !== '0) fail($sformatf("request or interrupt while idle %b", requests));
+    end
+    $display("%0d idle cycles after reset, controls %b", IDLE_CYCLES, controls);
+
+    // One register written and read back, and one reset value (queue 3 RING_BASE_LO and WEIGHT)
+    axil_read(17'h0_3014, 32'h0000_0001);
+    axil_write(17'h0_3000, 32'ha5a5_5a5a);
+    axil_read(17'h0_3000, 32'ha5a5_5a00);
+    repeat (20) @(negedge clk);
+
+    if (errors == 0) begin
+      $display("GL PASS");
+      $finish;
+    end else begin
+      $display("GL FAIL %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
