@@ -65,14 +65,14 @@ sta:
 pnr:
 	TMPDIR=/tmp $(ORFS)
 
-# Gate-level run of the synthesized netlist from X in Icarus (UNIT itb_top or itb_regs)
+# Gate-level run of the synthesized netlist from X in Icarus (UNIT itb_top, itb_regs or itb_rot)
 GL_NETLIST = $(BUILD)/orfs/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GL_DIR = $(BUILD)/gl/$(UNIT)
 
 .PHONY: gl
 gl:
-	@case $(UNIT) in itb_top | itb_regs) ;; *) echo "no gate-level testbench for $(UNIT)"; exit 1 ;; esac
+	@case $(UNIT) in itb_top | itb_regs | itb_rot) ;; *) echo "no gate-level testbench for $(UNIT)"; exit 1 ;; esac
 	test -f $(GL_NETLIST)
 	mkdir -p $(GL_DIR)
 	iverilog -g2012 -DGL_$(shell echo $(UNIT) | tr a-z A-Z) -s tb_gl -o $(GL_DIR)/tb_gl.vvp \

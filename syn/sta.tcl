@@ -12,5 +12,10 @@ foreach corner $::env(CORNERS) {
   puts "worst setup slack $corner [format %.0f [worst_slack -corner $corner -max]] ps"
   puts "worst hold slack $corner [format %.0f [worst_slack -corner $corner -min]] ps"
 }
+
+# Worst endpoints, one path each, listed twice in the same order for the start points and the slacks
+report_checks -corner WC -path_delay max -group_path_count 40 -endpoint_path_count 1 -format short
+report_checks -corner WC -path_delay max -group_path_count 40 -endpoint_path_count 1 -format end
+report_checks -corner BC -path_delay min -group_path_count 10 -endpoint_path_count 1 -format end
 report_tns
 report_design_area

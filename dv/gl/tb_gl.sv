@@ -1,4 +1,4 @@
-// Gate-level reset check of a synthesized netlist (itb_top or itb_regs) from X
+// Gate-level reset check of a synthesized netlist (itb_top, itb_regs or itb_rot) from X
 `timescale 1ns / 1ps
 
 module tb_gl;
@@ -35,7 +35,31 @@ module tb_gl;
   logic [31:0] axil_rdata;
   logic [1:0] axil_rresp;
 
-`ifdef GL_ITB_REGS
+`ifdef GL_ITB_ROT
+  logic cmd_ready;
+  logic px_ready;
+  logic px_valid;
+
+  itb_rot u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cmd_valid(1'b0),
+      .o_cmd_ready(cmd_ready),
+      .i_cmd      ('0),
+      .i_px_valid (1'b0),
+      .o_px_ready (px_ready),
+      .i_px       ('0),
+      .o_px_valid (px_valid),
+      .i_px_ready (1'b1),
+      .o_px       ()
+  );
+
+  // Control outputs. The unit's input FIFOs are ready in reset, which only the engine's ports must avoid.
+  wire [2:0] controls = {cmd_ready, px_ready, px_valid};
+  wire handshakes = px_valid;
+  wire requests = px_valid;
+
+`elsif GL_ITB_REGS
   logic [15:0] abort;
   logic [15:0] resume;
   logic [15:0] irq;
@@ -266,10 +290,12 @@ module tb_gl;
     end
     $display("%0d idle cycles after reset, controls %b", IDLE_CYCLES, controls);
 
+`ifndef GL_ITB_ROT
     // One register written and read back, and one reset value (queue 3 RING_BASE_LO and WEIGHT)
     axil_read(17'h0_3014, 32'h0000_0001);
     axil_write(17'h0_3000, 32'ha5a5_5a5a);
     axil_read(17'h0_3000, 32'ha5a5_5a00);
+`endif
     repeat (20) @(negedge clk);
 
     if (errors == 0) begin
