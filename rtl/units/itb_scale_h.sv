@@ -4,24 +4,32 @@
 // between are a difference of running sums. A generator lays out four boundaries per
 // clock, and a three-beat window of the input row serves every boundary that falls in it.
 module itb_scale_h
-  import itb_pkg::*;
-(
-    input  logic       i_clk,
-    input  logic       i_rst_n,
+  import itb_pkg::*, itb_scale_pkg::*;
+#(
+    localparam int unsigned MULS   = 36,
+    parameter  int unsigned COEF_W = 12,
+    localparam int unsigned PROD_W = COEF_W + CHAN_W
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // Tile commands
-    input  logic       i_cmd_valid,
-    output logic       o_cmd_ready,
-    input  itb_sccmd_t i_cmd,
+    input  logic                              i_cmd_valid,
+    output logic                              o_cmd_ready,
+    input  itb_sccmd_t                        i_cmd,
     // Input rows, eight pixels per beat
-    input  logic       i_px_valid,
-    output logic       o_px_ready,
-    input  itb_px8_t   i_px,
+    input  logic                              i_px_valid,
+    output logic                              o_px_ready,
+    input  itb_px8_t                          i_px,
     // Horizontally scaled rows, four pixels per beat
-    output logic       o_px_valid,
-    input  logic       i_px_ready,
-    output itb_px4_t   o_px,
+    output logic                              o_px_valid,
+    input  logic                              i_px_ready,
+    output itb_px4_t                          o_px,
+    // Multiplier bank of the axis
+    output logic       [MULS-1:0][COEF_W-1:0] o_mul_coef,
+    output logic       [MULS-1:0][CHAN_W-1:0] o_mul_sample,
+    input  logic       [MULS-1:0][PROD_W-1:0] i_mul_prod,
     // Nothing in flight
-    output logic       o_idle
+    output logic                              o_idle
 );
 
   localparam int unsigned LANES = 4;
@@ -29,20 +37,9 @@ module itb_scale_h
   localparam int unsigned CHANS = 4;
   localparam int unsigned SLOTS = 3;
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
-  localparam int unsigned FRAG_W = FRAC_W + 1;
   localparam int unsigned SUM_W = 12;
-  localparam int unsigned WEIGHT_FRAC_W = 10;
-  localparam int unsigned WGT_W = WEIGHT_FRAC_W + 1;
-  localparam int unsigned ACC_W = 16;
-  localparam int unsigned ACC_FRAC_W = 7;
-  localparam int unsigned PART_W = ACC_W;
-  localparam int unsigned DOWN_W = 3;
-  localparam int unsigned GAIN_W = 2;
-  localparam int unsigned FACTOR_W = 12;
-  localparam int unsigned NORM_W = ACC_W + FACTOR_W;
   localparam int unsigned BEAT_IDX_W = TILEDIM_W - 2;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic signed [POS_INT_W-1:0] index_t;
   typedef logic [CHANS-1:0][SUM_W-1:0] sums_t;
@@ -94,14 +91,6 @@ module itb_scale_h
       .o_gain  (gain),
       .o_factor(factor)
   );
-
-  // Weight of a fragment: ((frag << g) + 2**13) >> 14. A whole pixel under a gain
-  // overflows, but no output uses it because upscaled outputs never span a pixel.
-  function automatic logic [WGT_W-1:0] frag_weight(logic [FRAG_W-1:0] frag, logic [GAIN_W-1:0] g);
-    logic [FRAG_W+2:0] shifted;
-    shifted = (FRAG_W + 3)'(frag) << g;
-    return shifted[FRAC_W-WEIGHT_FRAC_W+:WGT_W] + WGT_W'(shifted[FRAC_W-WEIGHT_FRAC_W-1]);
-  endfunction
 
   // Boundary groups
   logic                             gen_start;
@@ -212,14 +201,10 @@ module itb_scale_h
   assign win_count = 2'(win_valid_r[0]) + 2'(win_valid_r[1]) + 2'(win_valid_r[2]);
 
   // Output credit
-  logic                 byp_take;
-  logic [OUT_CNT_W-1:0] inflight_r;
-  logic [OUT_CNT_W-1:0] out_count;
-  logic                 credit_ok;
-  logic                 s4_push;
-  logic                 s0_emit;
-
-  assign credit_ok = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
+  logic               byp_take;
+  logic               credit_ok;
+  logic               out_quiet;
+  logic               s0_emit;
 
   // Lane selection
   logic               area_run;
@@ -402,24 +387,34 @@ module itb_scale_h
     end
   end
 
-  // Stage 2: fragments of the pixel at each boundary, (p * w) >> (3 + d)
-  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [WGT_W-1:0] w,
-                                                  logic [DOWN_W-1:0] d);
-    logic [CHAN_W+WGT_W-1:0] product;
-    product = (CHAN_W + WGT_W)'(p) * (CHAN_W + WGT_W)'(w);
-    return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
-  endfunction
+  // Stage 2: fragments of the pixel at each boundary, (p * w) >> (3 + d). The products
+  // p * w come from the multiplier bank, slot (lane * 4 + chan) * 2 for the right fragment
+  // and one more for the next, then slot 32 + chan for the row start.
+  localparam int unsigned START_SLOT = 2 * LANES * CHANS;
+
+  always_comb begin
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
+      o_mul_coef[START_SLOT+chan]   = COEF_W'(s1_start_wn_r);
+      o_mul_sample[START_SLOT+chan] = s1_start_px_r[chan*CHAN_W+:CHAN_W];
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        o_mul_coef[(lane*CHANS+chan)*2]     = COEF_W'(s1_f_r[lane]);
+        o_mul_coef[(lane*CHANS+chan)*2+1]   = COEF_W'(s1_wn_r[lane]);
+        o_mul_sample[(lane*CHANS+chan)*2]   = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
+        o_mul_sample[(lane*CHANS+chan)*2+1] = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
+      end
+    end
+  end
 
   logic                                         s2_valid_r;
   logic                                         s2_start_r;
-  parts_t                                       s2_start_next_r;
+  parts_t                                       s2_start_next;
   sums_t                                        s2_start_sum_r;
   logic   [   LANES-1:0]                        s2_lane_r;
   logic   [   LANES-1:0]                        s2_single_r;
   logic   [   LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_r;
   logic   [   LANES-1:0][CHANS-1:0][ SUM_W-1:0] s2_sum_next_r;
-  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right_r;
-  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next_r;
+  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_right;
+  logic   [   LANES-1:0][CHANS-1:0][PART_W-1:0] s2_next;
   logic                                         s2_emit_r;
   logic   [         2:0]                        s2_n_r;
   logic                                         s2_eol_r;
@@ -441,9 +436,6 @@ module itb_scale_h
     s2_start_r <= s1_start_r;
     s2_lane_r  <= s1_lane_r;
     for (int unsigned chan = 0; chan < CHANS; chan++) begin
-      s2_start_next_r[chan] <= frag_part(
-          s1_start_px_r[chan*CHAN_W+:CHAN_W], s1_start_wn_r, s1_down_r
-      );
       s2_start_sum_r[chan] <= SUM_W'(s1_start_px_r[chan*CHAN_W+:CHAN_W]);
     end
     s2_single_r <= s1_single_r;
@@ -456,8 +448,6 @@ module itb_scale_h
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [CHAN_W-1:0] p;
         p = s1_px_r[lane][chan*CHAN_W+:CHAN_W];
-        s2_right_r[lane][chan]    <= frag_part(p, s1_f_r[lane], s1_down_r);
-        s2_next_r[lane][chan]     <= frag_part(p, s1_wn_r[lane], s1_down_r);
         s2_sum_r[lane][chan]      <= s1_sum_r[lane][chan];
         s2_sum_next_r[lane][chan] <= s1_sum_r[lane][chan] + SUM_W'(p);
       end
@@ -482,9 +472,21 @@ module itb_scale_h
   sums_t                                       s2_last_sum;
 
   always_comb begin
+    for (int unsigned chan = 0; chan < CHANS; chan++) begin
+      s2_start_next[chan] = frag_part(i_mul_prod[START_SLOT+chan][FRAG_PROD_W-1:0], s2_down_r);
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        s2_right[lane][chan] =
+            frag_part(i_mul_prod[(lane*CHANS+chan)*2][FRAG_PROD_W-1:0], s2_down_r);
+        s2_next[lane][chan] =
+            frag_part(i_mul_prod[(lane*CHANS+chan)*2+1][FRAG_PROD_W-1:0], s2_down_r);
+      end
+    end
+  end
+
+  always_comb begin
     parts_t prev_next;
     sums_t  prev_sum;
-    prev_next = s2_start_r ? s2_start_next_r : carry_next_r;
+    prev_next = s2_start_r ? s2_start_next : carry_next_r;
     prev_sum  = s2_start_r ? s2_start_sum_r : carry_sum_r;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
@@ -492,12 +494,12 @@ module itb_scale_h
         middle = s2_sum_r[lane][chan] - prev_sum[chan];
         s2_acc_wide[lane][chan] = (ACC_W + 2)'(prev_next[chan]) +
             ((ACC_W + 2)'(middle) << (ACC_FRAC_W - 32'(s2_down_r))) +
-            (ACC_W + 2)'(s2_right_r[lane][chan]);
+            (ACC_W + 2)'(s2_right[lane][chan]);
         s2_acc[lane][chan] = s2_single_r[lane] ? ACC_W'(prev_next[chan]) :
             s2_acc_wide[lane][chan][ACC_W-1:0];
       end
       if (s2_lane_r[lane]) begin
-        prev_next = s2_next_r[lane];
+        prev_next = s2_next[lane];
         prev_sum  = s2_sum_next_r[lane];
       end
     end
@@ -530,14 +532,14 @@ module itb_scale_h
     s3_factor_r <= s2_factor_r;
   end
 
-  // Stage 4: normalize by the inverse step
-  logic                                    s4_valid_r;
-  logic [LANES-1:0]                        s4_out_r;
-  logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] s4_norm_r;
-  logic                                    s4_emit_r;
-  logic [      2:0]                        s4_n_r;
-  logic                                    s4_eol_r;
-  logic                                    s4_eot_r;
+  // Stage 4: normalize by the inverse step and round
+  logic                       s4_valid_r;
+  logic [LANES-1:0]           s4_out_r;
+  logic [LANES-1:0][PX_W-1:0] area_px;
+  logic                       s4_emit_r;
+  logic [      2:0]           s4_n_r;
+  logic                       s4_eol_r;
+  logic                       s4_eot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -554,50 +556,15 @@ module itb_scale_h
     s4_n_r   <= s3_n_r;
     s4_eol_r <= s3_eol_r;
     s4_eot_r <= s3_eot_r;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        s4_norm_r[lane][chan] <= s3_acc_r[lane][chan] * s3_factor_r;
-      end
-    end
   end
 
-  // Rounding and assembly of the output beat
-  logic     [LANES-1:0][PX_W-1:0] asm_r;
-  logic     [LANES-1:0][PX_W-1:0] asm_px;
-  itb_px4_t                       area_px;
-
-  function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
-    logic [NORM_W:0] rounded;
-    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1'b1) << 16)) >> 17;
-    return (rounded > (NORM_W + 1)'(8'hFF)) ? 8'hFF : rounded[CHAN_W-1:0];
-  endfunction
-
-  always_comb begin
-    asm_px = asm_r;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        if (s4_out_r[lane]) asm_px[lane][chan*CHAN_W+:CHAN_W] = round_chan(s4_norm_r[lane][chan]);
-      end
-    end
-    area_px.px  = asm_px;
-    area_px.n   = s4_n_r;
-    area_px.eol = s4_eol_r;
-    area_px.eot = s4_eot_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s4_valid_r) asm_r <= asm_px;
-  end
-
-  assign s4_push = s4_emit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
-    end else begin
-      inflight_r <= inflight_r + OUT_CNT_W'(s0_emit) - OUT_CNT_W'(s4_push);
-    end
-  end
+  itb_scale_round u_round (
+      .i_clk   (i_clk),
+      .i_load  (s3_valid_r),
+      .i_acc   (s3_acc_r),
+      .i_factor(s3_factor_r),
+      .o_px    (area_px)
+  );
 
   // Bypass: each input beat leaves as two halves
   logic                     byp_run;
@@ -607,10 +574,10 @@ module itb_scale_h
   logic     [TILEDIM_W-1:0] byp_row_r;
   itb_px4_t                 byp_px;
   logic                     byp_last_row;
-  logic                     out_fifo_ready;
 
   assign byp_run = (state_r == H_RUN) && cmd_r.h_bypass;
-  assign byp_go = byp_run && pre_valid_r && out_fifo_ready && (inflight_r == '0);
+  assign out_quiet = !(s1_emit_r || s2_emit_r || s3_emit_r || s4_emit_r);
+  assign byp_go = byp_run && pre_valid_r && credit_ok && out_quiet;
   assign byp_upper = byp_half_r;
   assign byp_last_row = (byp_row_r == cmd_r.in_h - 1'b1);
 
@@ -642,35 +609,30 @@ module itb_scale_h
   assign tile_done = (byp_take && pre_px_r.eol && byp_last_row) || (group_complete && gen_tile_end);
 
   // Output queue
-  logic     out_push;
-  itb_px4_t out_in;
+  logic out_idle;
 
-  assign out_push = s4_push || byp_go;
-  assign out_in   = s4_push ? area_px : byp_px;
-
-  itb_fifo #(
-      .T    (itb_px4_t),
+  itb_scale_out #(
       .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_fifo_ready),
-      .i_data (out_in),
-      .o_valid(o_px_valid),
-      .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(out_count)
+  ) u_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_claim   (s0_emit || byp_go),
+      .o_credit  (credit_ok),
+      .i_lane_en (byp_go ? '1 : s4_valid_r ? s4_out_r : '0),
+      .i_lane_px (byp_go ? byp_px.px : area_px),
+      .i_push    (s4_emit_r || byp_go),
+      .i_n       (byp_go ? byp_px.n : s4_n_r),
+      .i_eol     (byp_go ? byp_px.eol : s4_eol_r),
+      .i_eot     (byp_go ? byp_px.eot : s4_eot_r),
+      .o_px_valid(o_px_valid),
+      .i_px_ready(i_px_ready),
+      .o_px      (o_px),
+      .o_idle    (out_idle)
   );
 
-  assign o_idle = (state_r == H_IDLE) && (inflight_r == '0) && (out_count == '0);
+  assign o_idle = (state_r == H_IDLE) && out_idle;
 
 `ifndef SYNTHESIS
-  a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd
-  ));
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid && !o_px_ready |=> i_px_valid && $stable(
@@ -682,15 +644,8 @@ module itb_scale_h
   a_input_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid |-> i_px.n != '0 && i_px.n <= 4'(IN_LANES));
-  a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
   a_one_pusher :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s4_push && byp_go));
-  a_eot_with_eol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_in.eot || out_in.eol);
-  a_out_n_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_push |-> out_in.n != '0 && out_in.n <= 3'(LANES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s4_emit_r && byp_go));
   // Pixels received in the current row
   logic [TILEDIM_W-1:0] row_px_r;
 

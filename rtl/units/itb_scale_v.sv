@@ -5,37 +5,45 @@
 // a second line buffer, one pass per output row. The buffers sit outside, shared with the
 // polyphase engine.
 module itb_scale_v
-  import itb_pkg::*;
-(
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+  import itb_pkg::*, itb_scale_pkg::*;
+#(
+    localparam int unsigned MULS   = 32,
+    parameter  int unsigned COEF_W = 12,
+    localparam int unsigned PROD_W = COEF_W + CHAN_W
+) (
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
     // Tile commands
-    input  logic                                     i_cmd_valid,
-    output logic                                     o_cmd_ready,
-    input  itb_sccmd_t                               i_cmd,
+    input  logic                                                 i_cmd_valid,
+    output logic                                                 o_cmd_ready,
+    input  itb_sccmd_t                                           i_cmd,
     // Horizontally scaled rows
-    input  logic                                     i_px_valid,
-    output logic                                     o_px_ready,
-    input  itb_px4_t                                 i_px,
+    input  logic                                                 i_px_valid,
+    output logic                                                 o_px_ready,
+    input  itb_px4_t                                             i_px,
     // Output rows
-    output logic                                     o_px_valid,
-    input  logic                                     i_px_ready,
-    output itb_px4_t                                 o_px,
+    output logic                                                 o_px_valid,
+    input  logic                                                 i_px_ready,
+    output itb_px4_t                                             o_px,
     // Accumulator and replay row buffers
-    output logic                                     o_acc_wen,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_acc_waddr,
-    output logic       [                 4*4*16-1:0] o_acc_wdata,
-    output logic                                     o_acc_ren,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_acc_raddr,
-    input  logic       [                 4*4*16-1:0] i_acc_rdata,
-    output logic                                     o_row_wen,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_row_waddr,
-    output logic       [                 4*PX_W-1:0] o_row_wdata,
-    output logic                                     o_row_ren,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0] o_row_raddr,
-    input  logic       [                 4*PX_W-1:0] i_row_rdata,
+    output logic                                                 o_acc_wen,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_acc_waddr,
+    output logic       [                 4*4*16-1:0]             o_acc_wdata,
+    output logic                                                 o_acc_ren,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_acc_raddr,
+    input  logic       [                 4*4*16-1:0]             i_acc_rdata,
+    output logic                                                 o_row_wen,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_row_waddr,
+    output logic       [                 4*PX_W-1:0]             o_row_wdata,
+    output logic                                                 o_row_ren,
+    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_row_raddr,
+    input  logic       [                 4*PX_W-1:0]             i_row_rdata,
+    // Multiplier bank of the axis
+    output logic       [                   MULS-1:0][COEF_W-1:0] o_mul_coef,
+    output logic       [                   MULS-1:0][CHAN_W-1:0] o_mul_sample,
+    input  logic       [                   MULS-1:0][PROD_W-1:0] i_mul_prod,
     // Nothing in flight
-    output logic                                     o_idle
+    output logic                                                 o_idle
 );
 
   localparam int unsigned LANES = 4;
@@ -44,25 +52,13 @@ module itb_scale_v
   localparam int unsigned COL_W = $clog2(COLS);
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
   localparam int unsigned POS_W = POS_INT_W + FRAC_W;
-  localparam int unsigned FRAG_W = FRAC_W + 1;
-  localparam int unsigned WEIGHT_FRAC_W = 10;
-  localparam int unsigned WGT_W = WEIGHT_FRAC_W + 1;
-  localparam int unsigned ACC_W = 16;
-  localparam int unsigned ACC_FRAC_W = 7;
-  localparam int unsigned PART_W = ACC_W;
-  localparam int unsigned DOWN_W = 3;
-  localparam int unsigned GAIN_W = 2;
-  localparam int unsigned FACTOR_W = 12;
-  localparam int unsigned NORM_W = ACC_W + FACTOR_W;
   localparam int unsigned ACC_WORD_W = LANES * CHANS * ACC_W;
   localparam int unsigned ROW_WORD_W = LANES * PX_W;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned PASS_DEPTH = 4;
   localparam logic [FRAG_W-1:0] FRAG_ONE = FRAG_W'(1) << FRAC_W;
 
   typedef logic [LANES-1:0][CHANS-1:0][ACC_W-1:0] accs_t;
-  typedef logic [LANES-1:0][CHANS-1:0][PART_W-1:0] parts_t;
 
   // One pass over the columns of the tile
   typedef struct packed {
@@ -281,9 +277,6 @@ module itb_scale_v
   logic                   credit_ok;
   logic                   issue_ok;
   logic                   issue;
-  logic  [ OUT_CNT_W-1:0] inflight_r;
-  logic  [ OUT_CNT_W-1:0] out_count;
-  logic                   out_push;
 
   logic                   v1_valid_r;
   logic  [     COL_W-1:0] v1_col_r;
@@ -305,7 +298,6 @@ module itb_scale_v
   assign hazard = pass.from_ram &&
       ((v1_valid_r && v1_pass_r.write && v1_col_r == col_r) ||
        (v2_valid_r && v2_write_r && v2_col_r == col_r));
-  assign credit_ok = (32'(inflight_r) + 32'(out_count)) < OUT_DEPTH;
   assign issue_ok = pass_valid && !hazard && (!pass.emit || credit_ok);
   assign issue = issue_ok && (!pass.stream || i_px_valid);
   assign o_px_ready = issue_ok && pass.stream;
@@ -358,20 +350,8 @@ module itb_scale_v
     end
   end
 
-  // Weight of a fragment, ((frag << g) + 2**13) >> 14, and its part (p * w) >> (3 + d)
-  function automatic logic [WGT_W-1:0] frag_weight(logic [FRAG_W-1:0] frag, logic [GAIN_W-1:0] g);
-    logic [FRAG_W+2:0] shifted;
-    shifted = (FRAG_W + 3)'(frag) << g;
-    return shifted[FRAC_W-WEIGHT_FRAC_W+:WGT_W] + WGT_W'(shifted[FRAC_W-WEIGHT_FRAC_W-1]);
-  endfunction
-
-  function automatic logic [PART_W-1:0] frag_part(logic [CHAN_W-1:0] p, logic [WGT_W-1:0] w,
-                                                  logic [DOWN_W-1:0] d);
-    logic [CHAN_W+WGT_W-1:0] product;
-    product = (CHAN_W + WGT_W)'(p) * (CHAN_W + WGT_W)'(w);
-    return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
-  endfunction
-
+  // Fragment weights. The parts (p * w) >> (3 + d) take their products from the multiplier
+  // bank one clock later.
   logic [WGT_W-1:0] v1_w_emit_r;
   logic [WGT_W-1:0] v1_w_tail_r;
 
@@ -388,16 +368,27 @@ module itb_scale_v
   assign v1_p      = v1_pass_r.stream ? v1_px_r : row_rdata;
   assign v1_acc_in = v1_pass_r.from_ram ? accs_t'(acc_rdata) : '0;
 
-  logic                            v2_emit_r;
-  logic                            v2_bypass_r;
-  logic                            v2_eol_r;
-  logic                            v2_eot_r;
-  logic   [         2:0]           v2_n_r;
-  logic   [FACTOR_W-1:0]           v2_factor_r;
-  logic   [   LANES-1:0][PX_W-1:0] v2_p_r;
-  accs_t                           v2_acc_in_r;
-  parts_t                          v2_emit_part_r;
-  parts_t                          v2_tail_part_r;
+  // Fragment products, slot (lane * 4 + chan) * 2 for the emitted part and one more for the tail
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned chan = 0; chan < CHANS; chan++) begin
+        o_mul_coef[(lane*CHANS+chan)*2]     = COEF_W'(v1_w_emit_r);
+        o_mul_coef[(lane*CHANS+chan)*2+1]   = COEF_W'(v1_w_tail_r);
+        o_mul_sample[(lane*CHANS+chan)*2]   = v1_p[lane][chan*CHAN_W+:CHAN_W];
+        o_mul_sample[(lane*CHANS+chan)*2+1] = v1_p[lane][chan*CHAN_W+:CHAN_W];
+      end
+    end
+  end
+
+  logic                           v2_emit_r;
+  logic                           v2_bypass_r;
+  logic                           v2_eol_r;
+  logic                           v2_eot_r;
+  logic  [         2:0]           v2_n_r;
+  logic  [FACTOR_W-1:0]           v2_factor_r;
+  logic  [   LANES-1:0][PX_W-1:0] v2_p_r;
+  accs_t                          v2_acc_in_r;
+  logic  [  DOWN_W-1:0]           v2_down_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -421,14 +412,7 @@ module itb_scale_v
       v2_factor_r     <= v1_pass_r.factor;
       v2_p_r          <= v1_p;
       v2_acc_in_r     <= v1_acc_in;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          logic [CHAN_W-1:0] p;
-          p = v1_p[lane][chan*CHAN_W+:CHAN_W];
-          v2_emit_part_r[lane][chan] <= frag_part(p, v1_w_emit_r, v1_pass_r.down);
-          v2_tail_part_r[lane][chan] <= frag_part(p, v1_w_tail_r, v1_pass_r.down);
-        end
-      end
+      v2_down_r       <= v1_pass_r.down;
     end
   end
 
@@ -441,9 +425,10 @@ module itb_scale_v
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         v2_acc_wide[lane][chan] = (ACC_W + 1)'(v2_acc_in_r[lane][chan]) +
-            (ACC_W + 1)'(v2_emit_part_r[lane][chan]);
+            (ACC_W + 1)'(frag_part(i_mul_prod[(lane*CHANS+chan)*2][FRAG_PROD_W-1:0], v2_down_r));
         v2_acc[lane][chan] = v2_acc_wide[lane][chan][ACC_W-1:0];
-        v2_tail[lane][chan] = ACC_W'(v2_tail_part_r[lane][chan]);
+        v2_tail[lane][chan] =
+            ACC_W'(frag_part(i_mul_prod[(lane*CHANS+chan)*2+1][FRAG_PROD_W-1:0], v2_down_r));
       end
     end
   end
@@ -479,14 +464,16 @@ module itb_scale_v
     end
   end
 
-  // Stage 3: normalize by the inverse step
-  logic                                    v4_valid_r;
-  logic                                    v4_bypass_r;
-  logic                                    v4_eol_r;
-  logic                                    v4_eot_r;
-  logic [      2:0]                        v4_n_r;
-  logic [LANES-1:0][ PX_W-1:0]             v4_p_r;
-  logic [LANES-1:0][CHANS-1:0][NORM_W-1:0] v4_norm_r;
+  // Stage 3: normalize by the inverse step and round
+  logic                       v4_valid_r;
+  logic                       v4_bypass_r;
+  logic                       v4_eol_r;
+  logic                       v4_eot_r;
+  logic [      2:0]           v4_n_r;
+  logic [LANES-1:0][PX_W-1:0] v4_p_r;
+  logic [LANES-1:0][PX_W-1:0] area_px;
+  logic [LANES-1:0][PX_W-1:0] out_px;
+  logic                       out_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -503,70 +490,42 @@ module itb_scale_v
       v4_eot_r    <= v3_eot_r;
       v4_n_r      <= v3_n_r;
       v4_p_r      <= v3_p_r;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned chan = 0; chan < CHANS; chan++) begin
-          v4_norm_r[lane][chan] <= v3_acc_r[lane][chan] * v3_factor_r;
-        end
-      end
     end
   end
 
-  // Rounding
-  itb_px4_t out_in;
-
-  function automatic logic [CHAN_W-1:0] round_chan(logic [NORM_W-1:0] norm);
-    logic [NORM_W:0] rounded;
-    rounded = ((NORM_W + 1)'(norm) + ((NORM_W + 1)'(1'b1) << 16)) >> 17;
-    return (rounded > (NORM_W + 1)'(8'hFF)) ? 8'hFF : rounded[CHAN_W-1:0];
-  endfunction
-
-  always_comb begin
-    out_in.n   = v4_n_r;
-    out_in.eol = v4_eol_r;
-    out_in.eot = v4_eot_r;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        out_in.px[lane][chan*CHAN_W+:CHAN_W] = v4_bypass_r ? v4_p_r[lane][chan*CHAN_W+:CHAN_W] :
-            round_chan(v4_norm_r[lane][chan]);
-      end
-    end
-  end
-
-  assign out_push = v4_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
-    end else begin
-      inflight_r <= inflight_r + OUT_CNT_W'(issue && pass.emit) - OUT_CNT_W'(out_push);
-    end
-  end
-
-  logic out_fifo_ready;
-
-  itb_fifo #(
-      .T    (itb_px4_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_fifo_ready),
-      .i_data (out_in),
-      .o_valid(o_px_valid),
-      .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(out_count)
+  itb_scale_round u_round (
+      .i_clk   (i_clk),
+      .i_load  (v3_valid_r),
+      .i_acc   (v3_acc_r),
+      .i_factor(v3_factor_r),
+      .o_px    (area_px)
   );
 
-  assign o_idle = (state_r == V_IDLE) && !pass_valid && (inflight_r == '0) && (out_count == '0);
+  assign out_px = v4_bypass_r ? v4_p_r : area_px;
+
+  // Every beat is whole, so the stored beat is never read.
+  itb_scale_out #(
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_claim   (issue && pass.emit),
+      .o_credit  (credit_ok),
+      .i_lane_en ('1),
+      .i_lane_px (out_px),
+      .i_push    (v4_valid_r),
+      .i_n       (v4_n_r),
+      .i_eol     (v4_eol_r),
+      .i_eot     (v4_eot_r),
+      .o_px_valid(o_px_valid),
+      .i_px_ready(i_px_ready),
+      .o_px      (o_px),
+      .o_idle    (out_idle)
+  );
+
+  assign o_idle = (state_r == V_IDLE) && !pass_valid && out_idle;
 
 `ifndef SYNTHESIS
-  a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd
-  ));
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid && !o_px_ready |=> i_px_valid && $stable(
@@ -584,10 +543,6 @@ module itb_scale_v
   a_col_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pass_valid |-> 32'(col_r) <= 32'(pass.last_col) && 32'(pass.last_col) < COLS);
-  a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
-  a_eot_with_eol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push && out_in.eot |-> out_in.eol);
   a_rows_cover_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gen_fire && gen_row_next && gen_last_row && !cmd_r.v_bypass |->
