@@ -98,6 +98,48 @@ the table above are mapped to cover properties in
 ``dv/coverage/cover_points.txt``. The check needs 90% of lines and branches
 and every cover point hit.
 
+Most cover points are reached by the feature tests. The tests below aim at
+the points those tests left. Each one checks its jobs against the reference
+model and the rules for records, STATUS, syndromes and HEAD, like every other
+top-level test.
+
+=================  ==========================================================================================
+Test               Points and checks
+=================  ==========================================================================================
+cov_reset_fetch    Reset while one queue fetches its descriptor and another queue's copy has writes
+                   outstanding, then HEAD, STATUS, CTRL, FAULT_SYN and ``o_irq`` after reset and normal jobs
+cov_widths         Fill and copy widths 1, 31, 32, 33, 512 and 513, and every mode with one-pixel-wide rects,
+                   edge tiles one pixel wide and 2:1 scaled one-pixel columns
+cov_serial_sides   Self-overlapping scaled copies whose largest step gives tile sides 8, 4 and 2 (steps from 3
+                   to 16 on either axis, one rotation and one blend onto the read back)
+cov_blend_alpha    The 13 Porter-Duff rules with global alpha 0, 255 and one value between, some with an A8
+                   mask
+cov_status         STATUS read back to back through single jobs, one read placed 0 to 7 cycles after the
+                   descriptor's last beat, jobs beside a real-time queue that holds the scheduler, a table
+                   load and a read fault. The states must come in lifecycle order, IDLE only after the
+                   record, and HALTED and BUSY must match the state
+cov_abort_states   ABORT in IDLE and in HALT (no effect, the first fault stays recorded), in FETCH, READY,
+                   RUN and DRAIN and 0 to 7 cycles after the descriptor's last beat (halt with ABORT,
+                   FAULT_ADDR 0 and the job's index, no write burst later than 16 cycles), and in RECORD
+                   (the job completes)
+cov_abort_load     ABORT while a job loads its tables (LOAD)
+cov_waived_faults  A waived fence with the older job faulting (the younger completes and sets DONE while
+                   STATUS shows HALT, HEAD waits at the older job and RESUME moves it past both), with the
+                   younger faulting alone, and with both faulting (only the older fault is reported, and
+                   the younger runs again after RESUME)
+repeat_yuv422      YUV422 sources under REPEAT whose rows wrap inside slices and tiles, with rect x from 0
+                   to 7 and widths 3 to 10, so the wrapped pieces start on even and odd pixels, in modes
+                   0, 1, 4 and 6, unscaled and scaled
+=================  ==========================================================================================
+
+PRIOR_FAULT (0x06) is reserved and never reported, so the syndrome point
+covers the fifteen codes that can be reported, and assertion
+``a_prior_fault_reserved`` in the cover module fails if 0x06 is ever
+reported. The reads of STATUS and the ABORT writes that land in VALIDATE and
+READY, which last only a few cycles when nothing else runs, are placed by
+cycle after the descriptor's last beat, and READY is held open by a real-time
+queue whose bucket never empties.
+
 Formal
 ======
 

@@ -325,11 +325,15 @@ module itb_cover_points
     resume: coverpoint resume_enable iff (resume_go);
     syndrome: coverpoint fault.syndrome iff (i_rst_n && fault_valid) {
       bins code[] = {SYN_RD_SLVERR, SYN_RD_DECERR, SYN_WR_SLVERR, SYN_WR_DECERR, SYN_ABORT,
-                     SYN_PRIOR_FAULT, [SYN_BAD_FORMAT : SYN_BAD_MASK]};
+                     [SYN_BAD_FORMAT : SYN_BAD_MASK]};
     }
   endgroup
 
   cg_queue cg_queue_inst = new();
+
+  // PRIOR_FAULT is reserved and never reported, so it is checked instead of covered
+  a_prior_fault_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_valid |-> fault.syndrome != SYN_PRIOR_FAULT);
 
   // Serialized jobs by tile side, from the largest step of the read sources
   logic              [STEP_W-1:0] step_max;
@@ -381,23 +385,33 @@ module itb_cover_points
   cover property (@(posedge i_clk) job_go && job.src1_en && job.src1.fmt == FMT_YUV420_2P &&
                                   !job.src1.y[0] && !(job.src1.x[0] ^ job.src1.w[0]));
 
-  // Jobs in the walker, for the waived fence: the older job of a queue is the
-  // one handed first, and a younger job handed beside it runs with its fence waived
-  logic [TAGS-1:0] in_flight_r;
-  logic [TAGS-1:0] beside_older_r;
+  // Jobs in the walker, for the waived fence: the older job of a queue is the one
+  // handed first, and a younger job handed beside it runs with its fence waived. The
+  // fault is reported once the job's bursts have drained, which is usually after it has
+  // retired, so the report is matched against the ring index each tag was handed with.
+  logic       [TAGS-1:0] in_flight_r;
+  logic       [TAGS-1:0] handed_r;
+  logic       [TAGS-1:0] beside_older_r;
   itb_index_t [TAGS-1:0] flight_index_r;
-  logic [TAGS-1:0] fault_hit;
-  logic [TAGS-1:0] older_fault;
-  logic [TAGS-1:0] younger_fault;
+  logic       [TAGS-1:0] fault_hit;
+  logic       [TAGS-1:0] older_fault;
+  logic       [TAGS-1:0] younger_fault;
+  itb_index_t            index_mask;
+  itb_index_t            next_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_flight_r <= '0;
+      in_flight_r    <= '0;
+      handed_r       <= '0;
       beside_older_r <= '0;
     end else begin
       if (retire_valid) in_flight_r[tag_index(retire.tag)] <= 1'b0;
+      if (fault_valid) begin
+        for (int t = 0; t < TAGS; t++) if (itb_queue_t'(t >> 1) == fault.queue) handed_r[t] <= 1'b0;
+      end
       if (job_go) begin
-        in_flight_r[tag_index(job.tag)] <= 1'b1;
+        in_flight_r[tag_index(job.tag)]    <= 1'b1;
+        handed_r[tag_index(job.tag)]       <= 1'b1;
         beside_older_r[tag_index(job.tag)] <= in_flight_r[tag_index(job.tag)^1];
         flight_index_r[tag_index(job.tag)] <= job.index;
       end
@@ -405,10 +419,13 @@ module itb_cover_points
   end
 
   always_comb begin
+    index_mask = itb_index_t'((1 << qcfg[fault.queue].ring_log2) - 1);
+    next_index = (fault.index + 1'b1) & index_mask;
     for (int t = 0; t < TAGS; t++) begin
-      fault_hit[t] = fault_valid && in_flight_r[t] && fault.queue == itb_queue_t'(t >> 1) &&
+      fault_hit[t] = fault_valid && handed_r[t] && fault.queue == itb_queue_t'(t >> 1) &&
           fault.index == flight_index_r[t];
-      older_fault[t] = fault_hit[t] && in_flight_r[t^1] && beside_older_r[t^1];
+      older_fault[t] = fault_hit[t] && handed_r[t^1] && beside_older_r[t^1] &&
+          flight_index_r[t^1] == next_index;
       younger_fault[t] = fault_hit[t] && beside_older_r[t];
     end
   end

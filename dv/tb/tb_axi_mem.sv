@@ -207,7 +207,7 @@ module tb_axi_mem
         outstanding_reads--;
         if (read_active.id != 0) outstanding_surface_reads--;
         if (read_active.queue >= 0) queue_reads[read_active.queue]--;
-        tb_scoreboard::read_done(read_active.owner);
+        tb_scoreboard::read_done(read_active.owner, read_active.id, read_active.addr, i_cycle);
       end
     end
     if (o_rvalid && !i_rready) return;

@@ -99,6 +99,8 @@ package tb_itb_env_pkg;
     longint unsigned submit_cycle;
     longint unsigned first_read_cycle;
     longint unsigned record_cycle;
+    longint unsigned desc_read_cycle;
+    longint unsigned desc_done_cycle;
 
     function new();
       serial = next_serial++;
@@ -248,6 +250,10 @@ package tb_itb_env_pkg;
     static tb_tables tables[QUEUES];
     static int rd_cap[QUEUES] = '{default: 88};
 
+    // Bursts on the manager ports still waiting for their last beat or response
+    static int reads_out;
+    static int writes_out;
+
     // Queues that may show a fault: an expected fault, a wait for one, or an ABORT
     static bit fault_allowed[QUEUES];
 
@@ -323,6 +329,8 @@ package tb_itb_env_pkg;
       job.stop_cycle = 0;
       job.record_seen = 0;
       job.first_read_cycle = 0;
+      job.desc_read_cycle = 0;
+      job.desc_done_cycle = 0;
     endfunction
 
     // Another job of the test wrote this byte
@@ -409,6 +417,8 @@ package tb_itb_env_pkg;
       queue_read_bytes[owner.queue] += 64'(beats * 32);
       if (id >= 0 && id < READ_STREAMS) owner.stream_read_bytes[id] += 64'(beats * 32);
       last_owner = owner;
+      if (id == 0 && owner.desc_read_cycle == 0 && addr >= owner.slot && hi <= owner.slot + 64'(DESC_BYTES))
+        owner.desc_read_cycle = cycle;
       if (id == 0) return -1;
       if (owner.first_read_cycle == 0) owner.first_read_cycle = cycle;
 
@@ -424,11 +434,16 @@ package tb_itb_env_pkg;
     // Read bursts in flight per job
 
     static function void read_issued(tb_job job);
+      reads_out++;
       if (job != null) job.outstanding_reads++;
     endfunction
 
-    static function void read_done(tb_job job);
-      if (job != null) job.outstanding_reads--;
+    // The last descriptor burst of a job marks the end of its fetch
+    static function void read_done(tb_job job, int id, longint unsigned addr, longint unsigned cycle);
+      reads_out--;
+      if (job == null) return;
+      job.outstanding_reads--;
+      if (id == 0 && addr >= job.slot && addr < job.slot + 64'(DESC_BYTES)) job.desc_done_cycle = cycle;
     endfunction
 
     // Write bursts in flight per queue, in AW order, for the fence
@@ -436,12 +451,15 @@ package tb_itb_env_pkg;
 
     static function void on_b(int queue);
       tb_job job;
+      writes_out--;
       if (aw_owner[queue].size() == 0) return;
       job = aw_owner[queue].pop_front();
       if (job != null) job.outstanding_writes--;
     endfunction
 
     static function void clear_bus();
+      reads_out = 0;
+      writes_out = 0;
       for (int q = 0; q < QUEUES; q++) aw_owner[q].delete();
     endfunction
 
@@ -462,6 +480,7 @@ package tb_itb_env_pkg;
     static function void on_aw(int queue, longint unsigned addr, int beats, longint unsigned cycle);
       tb_job owner;
       write_bursts++;
+      writes_out++;
       owner = null;
       foreach (jobs[i])
         if (jobs[i].queue == queue && !jobs[i].record_seen &&

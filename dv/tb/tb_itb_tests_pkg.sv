@@ -2174,6 +2174,9 @@ package tb_itb_tests_pkg;
     // Tests of destination formats, composition and the walker's orders
     `include "tb_itb_tests_dst.svh"
 
+    // Tests of the test-plan cover points and wrapped YUV422 rows
+    `include "tb_itb_tests_cov.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2227,6 +2230,7 @@ package tb_itb_tests_pkg;
           bit known;
           run_src(name, known);
           if (!known) run_dst(name, known);
+          if (!known) run_cov(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
