@@ -128,8 +128,9 @@ cov_waived_faults  A waived fence with the older job faulting (the younger compl
                    younger faulting alone, and with both faulting (only the older fault is reported, and
                    the younger runs again after RESUME)
 repeat_yuv422      YUV422 sources under REPEAT whose rows wrap inside slices and tiles, with rect x from 0
-                   to 7 and widths 3 to 10, so the wrapped pieces start on even and odd pixels, in modes
-                   0, 1, 4 and 6, unscaled and scaled
+                   to 7 and widths 1 to 10, so the wrapped pieces start on even and odd pixels, in every
+                   mode, unscaled, scaled by 0.5 and 2.0, with polyphase filters and as both sources of
+                   a blend
 =================  ==========================================================================================
 
 PRIOR_FAULT (0x06) is reserved and never reported, so the syndrome point

@@ -527,15 +527,23 @@
 
     // YUV422 sources under REPEAT whose rows wrap inside a slice or tile, with the tail piece
     // starting on even and odd pixels of the surface. Length is the intermediate row, which
-    // a rotation turns into a destination column.
-    function tb_desc repeat_yuv422_job(int mode, int rx, int rw, int length, bit scaled);
-      tb_desc d;
+    // a rotation turns into a destination column. Kind 1 and 2 scale by 0.5 and 2.0, kind 3
+    // filters by polyphase at 0.75 and kind 4 blends a second wrapped YUV422 source.
+    function tb_surf_t repeat_yuv422_source(int rx, int rw);
       tb_surf_t src;
-      tb_surf_t dst;
       int rh;
+      rh = int'(tb_rng::range(1, 5));
+      src = src_surface(FMT_YUV422, rx + rw + int'(tb_rng::range(0, 3)), rh + 2, src_swizzle(FMT_YUV422));
+      return with_rect(src, rx, int'(tb_rng::range(0, 2)), rw, rh);
+    endfunction
+
+    function tb_desc repeat_yuv422_job(int mode, int rx, int rw, int length, int kind);
+      tb_desc d;
+      tb_surf_t dst;
       int dst_w;
       int dst_h;
-      rh = int'(tb_rng::range(2, 5));
+      bit [31:0] steps[4];
+      steps = '{STEP_ONE, 32'h0080_0000, 32'h0200_0000, 32'h00C0_0000};
       if (mode == 1 || mode == 3 || mode == 6 || mode == 7) begin
         dst_w = int'(tb_rng::range(3, 9));
         dst_h = length;
@@ -543,42 +551,49 @@
         dst_w = length;
         dst_h = int'(tb_rng::range(3, 9));
       end
-      src = src_surface(FMT_YUV422, rx + rw + int'(tb_rng::range(0, 3)), rh + 2, src_swizzle(FMT_YUV422));
-      src = with_rect(src, rx, int'(tb_rng::range(0, 2)), rw, rh);
       dst = surface(dst_w + 6, dst_h + 2, any_swizzle());
       dst = with_rect(dst, int'(tb_rng::range(0, 6)), int'(tb_rng::range(0, 2)), dst_w, dst_h);
       dst.premul = tb_rng::chance(70);
-      d = copy_job(src, dst, mode);
+      d = copy_job(repeat_yuv422_source(rx, rw), dst, mode);
       d.repeat_en = 1;
       d.csc1 = 4'(tb_rng::range(0, 6));
-      if (scaled) begin
-        d.hstep1 = 32'h0080_0000;
+      if (kind >= 1 && kind <= 3) begin
+        d.hstep1 = steps[kind];
         d.vstep1 = tb_rng::chance(50) ? STEP_ONE : 32'h0180_0000;
         d.fix_inverses();
+      end
+      if (kind == 3) begin
+        d.filt = 4'b0011;
+        load_tables(d, 0, 1);
+      end
+      if (kind == 4) begin
+        d.op = OP_BLEND;
+        d.rule = PD_SRC_OVER;
+        d.galpha = 8'(tb_rng::range(40, 200));
+        d.src2 = repeat_yuv422_source(int'(tb_rng::range(0, 7)), int'(tb_rng::range(1, 9)));
+        d.src2_en = 1;
+        d.csc2 = 4'(tb_rng::range(0, 6));
       end
       return d;
     endfunction
 
     task automatic test_repeat_yuv422();
       tb_desc list[$];
-      int modes[4];
-      int widths[6];
-      modes = '{0, 1, 4, 6};
-      widths = '{3, 4, 5, 6, 7, 10};
+      int widths[8];
+      widths = '{1, 2, 3, 4, 5, 6, 7, 10};
       setup(13);
-      foreach (modes[m]) begin
+      for (int mode = 0; mode < 8; mode++) begin
         for (int rx = 0; rx < 4; rx++) begin
-          list.push_back(repeat_yuv422_job(modes[m], rx, widths[tb_rng::range(0, 5)],
-                                           int'(tb_rng::range(9, 80)), 0));
-          list.push_back(repeat_yuv422_job(modes[m], rx + 4 * int'(tb_rng::range(0, 2)),
-                                           widths[tb_rng::range(0, 5)], int'(tb_rng::range(9, 45)), rx % 2 == 1));
+          list.push_back(repeat_yuv422_job(mode, rx, widths[tb_rng::range(0, 7)], int'(tb_rng::range(9, 80)), 0));
+          list.push_back(repeat_yuv422_job(mode, rx + 4 * int'(tb_rng::range(0, 1)), widths[tb_rng::range(0, 7)],
+                                           int'(tb_rng::range(9, 45)), 1 + (mode + rx) % 4));
         end
       end
       list.push_back(repeat_yuv422_job(0, 3, 5, 600, 0));
       list.push_back(repeat_yuv422_job(0, 2, 7, 530, 0));
       list.push_back(repeat_yuv422_job(1, 1, 5, 100, 0));
       list.push_back(repeat_yuv422_job(6, 2, 3, 70, 0));
-      run_jobs(13, list);
+      run_src_jobs(13, list);
     endtask
 
     task automatic run_cov(string name, output bit known);
