@@ -150,7 +150,9 @@
         resume(q);
         $display("NOTE abort %s: %s aborted", what, job.name());
       end else begin
-        if (!must_finish && !may_finish) tb_run::fail($sformatf("%s completed after an ABORT %s", job.name(), what));
+        if (!must_finish && !may_finish)
+          tb_run::fail($sformatf("%s completed after an ABORT %s (IRQ_STATUS 0x%0h, record %s)", job.name(), what,
+                                 status, job.record_seen ? "written" : "not written"));
         host_of(q).wait_idle(q);
         $display("NOTE abort %s: %s completed", what, job.name());
       end
