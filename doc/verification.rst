@@ -108,8 +108,11 @@ Test               Points and checks
 =================  ==========================================================================================
 cov_reset_fetch    Reset while one queue fetches its descriptor and another queue's copy has writes
                    outstanding, then HEAD, STATUS, CTRL, FAULT_SYN and ``o_irq`` after reset and normal jobs
-cov_widths         Fill and copy widths 1, 31, 32, 33, 512 and 513, and every mode with one-pixel-wide rects,
-                   edge tiles one pixel wide and 2:1 scaled one-pixel columns
+cov_widths         Fill and copy widths 1, 31, 32, 33, 512 and 513, every mode with one-pixel-wide rects,
+                   edge tiles one pixel wide and 2:1 scaled one-pixel columns, and a vertical flip in full
+                   32x32 tiles (serialized onto its own surface, and upscaled)
+cov_regs_writes    Writes to every read-only queue register and every partial strobe pattern on TAIL and
+                   CTRL, none of which may change a register
 cov_serial_sides   Self-overlapping scaled copies whose largest step gives tile sides 8, 4 and 2 (steps from 3
                    to 16 on either axis, one rotation and one blend onto the read back)
 cov_blend_alpha    The 13 Porter-Duff rules with global alpha 0, 255 and one value between, some with an A8
@@ -140,6 +143,18 @@ reported. The reads of STATUS and the ABORT writes that land in VALIDATE and
 READY, which last only a few cycles when nothing else runs, are placed by
 cycle after the descriptor's last beat, and READY is held open by a real-time
 queue whose bucket never empties.
+
+``JOBS=2 make coverage`` was run once on commit 92d5cd6, before
+cov_regs_writes and the flip jobs of cov_widths were written. Every bench
+and test ran and left its data, and every test passed except the known
+failure cov_abort_load. Lines and branches of ``rtl/units`` and
+``rtl/common`` reached 94.8% (92 points excluded), against the target of
+90%. 42 of the 46 cover points were hit. The four missed were every
+queue-page register written (six read-only registers were never written),
+every strobe pattern on TAIL and on CTRL (only 0x1 and 0xF were used), and
+the vertical flip with full 32x32 tiles, because a flip runs in slices
+unless it is scaled or serialized. The tests added for them pass, but the
+coverage has not been run again, so these four stay listed as missed.
 
 Formal
 ======

@@ -437,6 +437,7 @@
     task automatic test_cov_widths();
       tb_desc list[$];
       tb_desc d;
+      tb_surf_t s;
       int widths[6];
       widths = '{1, 31, 32, 33, 512, 513};
       setup(4);
@@ -461,7 +462,46 @@
         d.fix_inverses();
         list.push_back(d);
       end
+
+      // Full 32x32 tiles of a vertical flip, serialized onto its own surface and upscaled
+      s = surface(100, 100);
+      list.push_back(copy_job(with_rect(s, 0, 0, 64, 64), with_rect(s, 32, 32, 64, 64), 4));
+      d = copy_job(source_for(0, 32, 32), with_rect(surface(64, 64, SWZ_ARGB, 0), 0, 0, 64, 64), 4);
+      d.hstep1 = 32'h0080_0000;
+      d.vstep1 = 32'h0080_0000;
+      d.fix_inverses();
+      list.push_back(d);
       run_jobs(4, list);
+    endtask
+
+    // Writes to every read-only queue register and every strobe pattern on TAIL and CTRL,
+    // each of which must leave the register as it was
+    task automatic test_cov_regs_writes();
+      int q;
+      int base;
+      int read_only[10];
+      q = 3;
+      base = q * QUEUE_PAGE;
+      read_only = '{REG_HEAD, REG_STATUS, REG_FAULT_SYN, REG_FAULT_ADDR_LO, REG_FAULT_ADDR_HI, REG_FAULT_INDEX,
+                    REG_RD_BYTES_LO, REG_RD_BYTES_HI, REG_WR_BYTES_LO, REG_WR_BYTES_HI};
+      foreach (read_only[i]) begin
+        expect_write(base + read_only[i], 32'hFFFF_FFFF, 4'hF, 3'b010, RESP_OKAY, "read-only register");
+        expect_read(base + read_only[i], 3'b010, 0, RESP_OKAY, $sformatf("read-only register 0x%03h", read_only[i]));
+      end
+      expect_write(base + REG_RING_SIZE, 4, 4'hF, 3'b010, RESP_OKAY, "RING_SIZE");
+      for (int strobe = 0; strobe < 15; strobe++) begin
+        expect_write(base + REG_TAIL, 32'h0000_0909, 4'(strobe), 3'b010, RESP_OKAY, "TAIL partial strobe");
+        expect_read(base + REG_TAIL, 3'b010, 0, RESP_OKAY, $sformatf("TAIL after strobe 0x%0h", strobe));
+        expect_write(base + REG_CTRL, CTRL_ENABLE, 4'(strobe), 3'b010, RESP_OKAY, "CTRL partial strobe");
+        expect_read(base + REG_CTRL, 3'b010, 0, RESP_OKAY, $sformatf("CTRL after strobe 0x%0h", strobe));
+      end
+      expect_write(base + REG_TAIL, 32'h0000_0005, 4'hF, 3'b010, RESP_OKAY, "TAIL");
+      expect_read(base + REG_TAIL, 3'b010, 5, RESP_OKAY, "TAIL with all strobes");
+      expect_write(base + REG_TAIL, 0, 4'hF, 3'b010, RESP_OKAY, "TAIL");
+      expect_write(base + REG_CTRL, 0, 4'hF, 3'b010, RESP_OKAY, "CTRL");
+      expect_read(base + REG_CTRL, 3'b010, 0, RESP_OKAY, "CTRL with all strobes");
+      expect_read(base + REG_STATUS, 3'b010, ST_IDLE, RESP_OKAY, "STATUS after the strobe writes");
+      expect_read(base + REG_HEAD, 3'b010, 0, RESP_OKAY, "HEAD after the strobe writes");
     endtask
 
     // Self-overlapping scaled copies, serialized with tile sides 32, 16, 8, 4 and 2
@@ -607,6 +647,7 @@
         "cov_waived_faults": test_cov_waived_faults();
         "cov_reset_fetch": test_cov_reset_fetch();
         "cov_widths": test_cov_widths();
+        "cov_regs_writes": test_cov_regs_writes();
         "cov_serial_sides": test_cov_serial_sides();
         "cov_blend_alpha": test_cov_blend_alpha();
         "repeat_yuv422": test_repeat_yuv422();
