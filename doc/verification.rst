@@ -153,8 +153,11 @@ failure cov_abort_load. Lines and branches of ``rtl/units`` and
 queue-page register written (six read-only registers were never written),
 every strobe pattern on TAIL and on CTRL (only 0x1 and 0xF were used), and
 the vertical flip with full 32x32 tiles, because a flip runs in slices
-unless it is scaled or serialized. The tests added for them pass, but the
-coverage has not been run again, so these four stay listed as missed.
+unless it is scaled or serialized. cov_regs_writes and the flip jobs of
+cov_widths were added for them. A coverage build of the top-level testbench
+alone, running those two tests on seed 1, hit every bin of the three register
+points and the flip's full-tile bin. ``make coverage`` has not been run
+again, so the four points stay listed as missed until it is.
 
 Formal
 ======
