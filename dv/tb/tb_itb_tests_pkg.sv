@@ -2076,14 +2076,14 @@ package tb_itb_tests_pkg;
       tb_mem_cfg::no_backpressure(200);
       setup(0);
       measure_rate("rot90_down2_argb8888", 0, rotate_down2(0, 0), 2.8,
-                   " (4:2:0 source not built, ARGB8888 reads 16 B per output pixel)");
+                   " (the target is for a 4:2:0 source; ARGB8888 reads 16 B per output pixel)");
     endtask
 
     task automatic test_perf_rotate_unaligned();
       tb_mem_cfg::no_backpressure(200);
       setup(0);
       measure_rate("rot90_down2_argb8888_unaligned_x", 0, rotate_down2(5, 7), 2.8,
-                   " (4:2:0 source not built, ARGB8888 reads 16 B per output pixel)");
+                   " (the target is for a 4:2:0 source; ARGB8888 reads 16 B per output pixel)");
     endtask
 
     // A rotated job on an 8192x8192 destination clipped to one pixel of its last tile,
