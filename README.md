@@ -100,6 +100,7 @@ the checks use, then runs `make lint`, `make elab`, `make test`, `make formal`,
 | `make coverage` | Line, branch and test-plan cover-point coverage |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block, `make sta` times a synthesized block at both corners before placement |
+| `make gl` | Icarus run of a synthesized netlist from X (outside CI): control outputs known after reset and while idle, and a register write and read on itb_top |
 
 Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys, Python 3 with NumPy, ffmpeg, OpenROAD-flow-scripts with ASAP7.
@@ -118,13 +119,13 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 2.01 px/clk aligned, 1.75 at an unaligned x (missed) | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.52 / 27.19 / 13.56 / 6.73 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 52.56 / 27.02 / 13.58 / 6.84 %, 30.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 513 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 765 cycles worst of 16 | 2,500 |
-| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 177 cycles over 78 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.55 px/clk, longest write gap 219 cycles (missed) | below one read latency (200) |
-| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.51 px/clk, 3.18 alone | half the rate alone |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.75 / 27.05 / 13.49 / 6.70 %, 31.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 52.42 / 27.18 / 13.62 / 6.78 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 608 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make perf`, `perf_rt_latency_src`) | 596 cycles worst of 16 | 2,500 |
+| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 179 cycles over 78 switches inside jobs | below one read latency (200) |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.78 px/clk, longest write gap 208 cycles (missed) | below one read latency (200) |
+| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.50 px/clk, 3.18 alone | half the rate alone |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
 | Packer, whole tiles at an unaligned x (`make test-unit`, pack bench) | 3.09 (YUV420_2P) to 3.65 (MONO8) px/clk | 4 |
@@ -140,23 +141,54 @@ read latency and no back-pressure.
 Synthesis and static timing of single units on ASAP7 before placement
 (`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, slow corner, 600 MHz,
 the project's constraints with inputs and outputs at 30% of the period, the
-reset left out until it is buffered at placement):
+reset left out until it is buffered at placement). itb_regs, itb_rdma and
+itb_rot were synthesized on the previous release's RTL, which this release
+does not change.
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner |
 | --- | --- | --- | --- | --- |
 | itb_regs | 38,755 | 5,094 | 0 | +336 ps |
+| itb_desc | 66,044 | 34,926 | 8 | +274 ps |
+| itb_sched | 18,911 | 2,164 | 0 | +44 ps |
+| itb_walk | 161,532 | 27,191 | 38 | +89 ps |
 | itb_rdma | 63,516 | 21,063 | 45 | +432 ps |
+| itb_unpack | 239,610 | 35,361 | 22 | +73 ps |
+| itb_unpack_mask | 27,058 | 3,512 | 0 | +341 ps |
+| itb_scale | 240,883 | 33,945 | 18 | +50 ps |
 | itb_rot | 10,010 | 3,621 | 8 | +457 ps |
-| itb_desc | 76,013 | 36,669 | 8 | -296 ps (input `i_qcfg` to the job state registers) |
-| itb_wdma | 46,034 | 6,919 | 7 | -336 ps (input `i_aborted` to the tracker head) |
-| itb_scale | 254,210 | 35,940 | 18 | not timed |
+| itb_comp | 122,426 | 15,990 | 0 | +74 ps |
+| itb_pack | 148,267 | 20,565 | 0 | +56 ps |
+| itb_wdma | 45,431 | 6,863 | 7 | +228 ps |
 
-The itb_scale row comes from `make synth UNIT=itb_scale` alone. The other
-units (itb_walk, itb_sched, itb_unpack, itb_unpack_mask, itb_comp, itb_pack) and the whole engine have not been synthesized on this release's
-RTL. The whole engine gave 888,558 cells in the previous release, before the
-scaler arithmetic was shortened and the format, table and polyphase logic was
-added. Placement, routing and the gate-level run (`make pnr`) have not been
-run.
+Hold is judged after clock-tree synthesis. Before placement the fast corner
+shows up to 46 ps of hold violation where a flop drives a RAM macro pin
+(the macro's 50 ps hold time plus the 50 ps clock uncertainty on an ideal
+clock), which the flow's hold repair is expected to take.
+
+Units past about 60,000 cells are taken by the flow below the unit level.
+Every module of these units is below 60,000 cells on its own:
+
+| Unit | Largest parts (cells, with their children) | Change that brings the unit down |
+| --- | --- | --- |
+| itb_desc | own logic 18,618, itb_desc_read 15,914, itb_desc_fault 11,468 | per-tag job data into a RAM wrapper |
+| itb_rdma | not broken down on this release | none, it is 6% over |
+| itb_walk | itb_walk_emit 85,325 (own logic 44,214, unit command FIFOs 15,593), itb_walk_map 42,414 | command FIFOs behind the RAM wrappers, emit split per pipe |
+| itb_unpack | two CSC lane halves of 40,593, decode 33,908, row FIFO 31,521 | row FIFO behind a RAM wrapper |
+| itb_scale | horizontal area engine 77,847, its multiplier bank 42,643 | rounding block moved out of the horizontal engine (about 61,000) |
+| itb_comp | itb_comp_blend 50,755, itb_comp_alpha 38,482, itb_comp_recip 17,209 | already split along its pipeline |
+| itb_pack | CSC 56,074, conversion FIFO 29,911, chroma row 21,381 | chroma row (exactly 4,096 bits) onto fakeregfile_64x64, FIFO behind a RAM wrapper |
+
+Layout (`make pnr UNIT=itb_rot`, the only block placed and routed so far):
+every net routed with no DRC violation, worst setup slack +62.5 ps at the
+slow corner, and worst hold slack -9.0 ps at the fast corner on 59 endpoints
+at the rotation buffer's macro pins, so the block does not close hold. A second
+run with a 30 ps hold repair margin stopped at the flow's limit on inserted
+buffers. The gate-level check (`make gl UNIT=itb_rot`) runs the synthesized
+itb_rot netlist from X in Icarus with the ASAP7 cell models and passes: every
+control output is known after reset and over 400 idle cycles. The whole
+engine has not been synthesized on this release (a `make synth` of the
+previous commit ran for more than two and a half hours without finishing), so
+no whole-engine timing, layout or gate-level run exists.
 
 ## Known issues
 
@@ -171,7 +203,7 @@ as known failures and do not fail it.
   cycles, so the plane 1 read stream is the limit, not the unpack datapath.
   The figure is listed as missed after one design pass of the 4:2:0 path.
 - A 4:2:0 queue and an ARGB8888 queue taking turns leave a longest write gap
-  of 219 cycles (`perf_alternate_420`), more than the 200 cycles of one read
+  of 208 cycles (`perf_alternate_420`), more than the 200 cycles of one read
   latency, which is the reading of review row R4 that the test applies.
 - The polyphase scaler misses 2 px/clk in two cases. A vertical step above 1
   needs that many horizontal rows per output row, and the horizontal pass makes
@@ -204,29 +236,21 @@ as known failures and do not fail it.
   4:2:2 and 4:2:0 chroma siting differs from the specified one.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
-- itb_desc has about 612 lines of logic after its split, slightly past the 600
-  of the house rule.
-- Mutant M31 survives every test tried and eqy gives no answer
-  (`dv/mutants/mutants.rst`). M22 stays waived.
 - 13 of the 46 test-plan cover points are missed (`cover_points`): reset
   during FETCH, width 1, width-1 tiles in one mode, serialized tile sides 8, 4
   and 2, BLEND rules with global alpha 0 or 255, most job states as seen in
   STATUS, waived fences with a faulting job, one syndrome code and abort in
   most states. Line and branch coverage is 94.7%.
-- Timing at 600 MHz is not closed. Before placement itb_desc misses by 296 ps
-  on a path from the queue configuration input to its job state registers and
-  itb_wdma by 336 ps from the abort input to the tracker head. On an
-  intermediate RTL of this release itb_walk missed by 631 ps (job input to the
-  intake registers); it was not measured again on the final RTL. No path has
-  been fixed yet. Each failing path starts at an input that arrives 30% into the
-  cycle, so registering those inputs is the first change to try. Placement,
-  routing and the gate-level run have not been done.
-- The first synthesis of itb_walk, itb_pack and itb_unpack on the final RTL
-  stopped on RAMs that synthesis inferred from flop arrays past the flow's
-  4,096-bit limit (the walker's mapping pipe and two deep FIFOs). Those arrays
-  are now packed, but the units have not been synthesized again.
-- itb_scale (254,210 cells) and itb_desc (76,013 cells) are above the 60,000
-  cells that the flow here places and routes unit by unit. The scaler's area
-  and polyphase engines never run on the same axis at once, so sharing their
-  multipliers is the change planned for it. itb_walk, itb_comp, itb_pack and
-  itb_unpack have not been synthesized on the final RTL.
+- Timing at 600 MHz is closed for setup on every unit before placement, but
+  not after layout. itb_rot, the one block placed and routed, misses hold by
+  9 ps on 59 endpoints at its RAM macro pins, and a second run with a larger
+  hold repair margin stopped at the flow's buffer limit. itb_sched keeps only
+  44 ps of setup margin, on the path from its charge input through the
+  bucket and deficit adders.
+- The whole engine has not been synthesized or timed on this release, and no
+  block but itb_rot has been placed and routed. The gate-level run covers the
+  itb_rot netlist only, and no top-level test has run on a netlist.
+- itb_desc, itb_rdma, itb_walk, itb_unpack, itb_scale, itb_comp and itb_pack
+  are above the 60,000 cells that the flow here places and routes in one
+  block. Each module inside them is below it, and the synthesis section lists
+  the change planned for each.
