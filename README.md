@@ -186,9 +186,10 @@ run with a 30 ps hold repair margin stopped at the flow's limit on inserted
 buffers. The gate-level check (`make gl UNIT=itb_rot`) runs the synthesized
 itb_rot netlist from X in Icarus with the ASAP7 cell models and passes: every
 control output is known after reset and over 400 idle cycles. The whole
-engine has not been synthesized on this release (a `make synth` of the
-previous commit ran for more than two and a half hours without finishing), so
-no whole-engine timing, layout or gate-level run exists.
+engine has not been synthesized on this release. A `make synth` of the
+starting commit was still in technology mapping (module 153 of about 186)
+after two hours and twelve minutes when it was stopped, so no whole-engine
+timing, layout or gate-level run exists.
 
 ## Known issues
 
