@@ -108,6 +108,9 @@ Test               Points and checks
 =================  ==========================================================================================
 cov_reset_fetch    Reset while one queue fetches its descriptor and another queue's copy has writes
                    outstanding, then HEAD, STATUS, CTRL, FAULT_SYN and ``o_irq`` after reset and normal jobs
+cov_reset_drain    Reset as a one-tile fill's first write beat lands, so its queue is in DRAIN while another
+                   queue's copy has reads and writes outstanding, then the registers after reset and normal
+                   jobs
 cov_widths         Fill and copy widths 1, 31, 32, 33, 512 and 513, every mode with one-pixel-wide rects,
                    edge tiles one pixel wide and 2:1 scaled one-pixel columns, and a vertical flip in full
                    32x32 tiles (serialized onto its own surface, and upscaled)
@@ -144,20 +147,15 @@ READY, which last only a few cycles when nothing else runs, are placed by
 cycle after the descriptor's last beat, and READY is held open by a real-time
 queue whose bucket never empties.
 
-``JOBS=2 make coverage`` was run once on commit 92d5cd6, before
-cov_regs_writes and the flip jobs of cov_widths were written. Every bench
-and test ran and left its data, and every test passed except the known
-failure cov_abort_load. Lines and branches of ``rtl/units`` and
-``rtl/common`` reached 94.8% (92 points excluded), against the target of
-90%. 42 of the 46 cover points were hit. The four missed were every
-queue-page register written (six read-only registers were never written),
-every strobe pattern on TAIL and on CTRL (only 0x1 and 0xF were used), and
-the vertical flip with full 32x32 tiles, because a flip runs in slices
-unless it is scaled or serialized. cov_regs_writes and the flip jobs of
-cov_widths were added for them. A coverage build of the top-level testbench
-alone, running those two tests on seed 1, hit every bin of the three register
-points and the flip's full-tile bin. ``make coverage`` has not been run
-again, so the four points stay listed as missed until it is.
+``make coverage`` (from ``bash .ci/run``) was last run on the tree before
+cov_reset_drain was written. Every bench and test ran, left its data and
+passed. Lines and branches of ``rtl/units`` and ``rtl/common`` reached 94.8%
+(2,815 of 3,069 lines and 4,516 of 4,666 branches, 92 points excluded),
+against the target of 90%. 45 of the 46 cover points were hit. The one missed
+was reset during DRAIN with reads and writes outstanding. cov_reset_drain
+was written for it, and a coverage build of the top-level testbench running
+that test alone on seed 1 hit the point three times. The full ``make
+coverage`` has not been rerun with it.
 
 Formal
 ======

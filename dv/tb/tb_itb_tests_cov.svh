@@ -432,6 +432,58 @@
       join
     endtask
 
+    // Reset while a one-tile fill drains its writes beside a copy with reads and writes
+    // outstanding
+    task automatic test_cov_reset_drain();
+      tb_job copying;
+      tb_job filling;
+      int times[5];
+      int met;
+      met = 0;
+      for (int round = 0; round < 3; round++) begin
+        tb_mem_cfg::no_backpressure(200 + 100 * round);
+        setup(0);
+        setup(1);
+        copying = host_of(0).submit(0, copy_job(source_for(0, 512, 64), with_rect(surface(512, 64), 0, 0, 512, 64)));
+        host_of(0).doorbell(0);
+        while ((copying.bytes_written == 0 || tb_scoreboard::writes_out == 0) && tb_run::errors == 0)
+          @(posedge vif.clk);
+        filling = host_of(1).submit(1, fill_job(surface(16, 4), tb_rng::word()));
+        host_of(1).doorbell(1);
+        while (filling.bytes_written == 0 && tb_run::errors == 0) @(posedge vif.clk);
+        if (filling.outstanding_writes != 0 && tb_scoreboard::reads_out != 0 && tb_scoreboard::writes_out != 0)
+          met++;
+        $display("NOTE reset at the fill's first write beat, %0d of its writes, %0d reads and %0d writes outstanding",
+                 filling.outstanding_writes, tb_scoreboard::reads_out, tb_scoreboard::writes_out);
+
+        bus.lock.get();
+        @(negedge vif.clk);
+        vif.rst_n = 0;
+        repeat (int'(tb_rng::range(2, 6))) @(negedge vif.clk);
+        tb_scoreboard::jobs.delete();
+        tb_memory::clear_errors();
+        tb_scoreboard::reset_live();
+        present_access(1, times);
+        bus.lock.put();
+        for (int q = 0; q < 2; q++) begin
+          expect_read(q * QUEUE_PAGE + REG_HEAD, 3'b010, 0, RESP_OKAY, "HEAD after reset");
+          expect_read(q * QUEUE_PAGE + REG_STATUS, 3'b010, ST_IDLE, RESP_OKAY, "STATUS after reset");
+          expect_read(q * QUEUE_PAGE + REG_FAULT_SYN, 3'b010, SYN_NONE, RESP_OKAY, "FAULT_SYN after reset");
+        end
+        if (vif.irq != 0) tb_run::fail($sformatf("o_irq 0x%04h after reset", vif.irq));
+      end
+      if (met == 0) tb_run::fail("no round reset a draining fill with reads and writes outstanding");
+
+      // Both queues run normally afterwards
+      tb_mem_cfg::fixed_latency = 0;
+      setup(0);
+      setup(1);
+      fork
+        run_queue_random(0, 3);
+        run_queue_random(1, 3);
+      join
+    endtask
+
     // Fill and copy widths 1, 31, 32, 33, 512 and 513, and every mode with width-1 and
     // partial edge tiles
     task automatic test_cov_widths();
@@ -646,6 +698,7 @@
         "cov_abort_load": test_cov_abort_load();
         "cov_waived_faults": test_cov_waived_faults();
         "cov_reset_fetch": test_cov_reset_fetch();
+        "cov_reset_drain": test_cov_reset_drain();
         "cov_widths": test_cov_widths();
         "cov_regs_writes": test_cov_regs_writes();
         "cov_serial_sides": test_cov_serial_sides();
