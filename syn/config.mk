@@ -30,3 +30,8 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# Hold repair aims 10 ps above zero, because routing parasitics take back
+# about 10 ps from the margin the clock-tree step leaves. A 30 ps margin ran
+# into the flow's limit on inserted buffers.
+export HOLD_SLACK_MARGIN = 10

@@ -179,11 +179,12 @@ Every module of these units is below 60,000 cells on its own:
 | itb_pack | CSC 56,074, conversion FIFO 29,911, chroma row 21,381 | chroma row (exactly 4,096 bits) onto fakeregfile_64x64, FIFO behind a RAM wrapper |
 
 Layout (`make pnr UNIT=itb_rot`, the only block placed and routed so far):
-every net routed with no DRC violation, worst setup slack +62.5 ps at the
-slow corner, and worst hold slack -9.0 ps at the fast corner on 59 endpoints
-at the rotation buffer's macro pins, so the block does not close hold. A second
-run with a 30 ps hold repair margin stopped at the flow's limit on inserted
-buffers. The gate-level check (`make gl UNIT=itb_rot`) runs the synthesized
+every net routed with no DRC violation, worst setup slack +73.3 ps at the
+slow corner and worst hold slack +2.6 ps at the fast corner, with 14,016
+instances. It took three runs. With no hold margin the routed block missed
+hold by 9.0 ps on 59 endpoints at the rotation buffer's macro pins, a 30 ps
+margin stopped at the flow's limit on inserted buffers, and the 10 ps margin
+now in `syn/config.mk` closes. The gate-level check (`make gl UNIT=itb_rot`) runs the synthesized
 itb_rot netlist from X in Icarus with the ASAP7 cell models and passes: every
 control output is known after reset and over 400 idle cycles. The whole
 engine has not been synthesized on this release. A `make synth` of the
@@ -245,12 +246,11 @@ as known failures and do not fail it.
 - `bash .ci/run` takes about 57 minutes on this machine (8 cores), against
   the aim of half an hour. The mutant run alone takes 27 minutes, most of it
   in the 22 builds of the top-level testbench.
-- Timing at 600 MHz is closed for setup on every unit before placement, but
-  not after layout. itb_rot, the one block placed and routed, misses hold by
-  9 ps on 59 endpoints at its RAM macro pins, and a second run with a larger
-  hold repair margin stopped at the flow's buffer limit. itb_sched keeps only
-  44 ps of setup margin, on the path from its charge input through the
-  bucket and deficit adders.
+- Timing at 600 MHz is closed for setup on every unit before placement and
+  after layout on itb_rot, the one block placed and routed (hold +2.6 ps).
+  The other units have not been placed. itb_sched keeps only 44 ps of setup
+  margin, on the path from its charge input through the bucket and deficit
+  adders, which placement may take.
 - The whole engine has not been synthesized or timed on this release, and no
   block but itb_rot has been placed and routed. The gate-level run covers the
   itb_rot netlist only, and no top-level test has run on a netlist.
