@@ -147,15 +147,12 @@ READY, which last only a few cycles when nothing else runs, are placed by
 cycle after the descriptor's last beat, and READY is held open by a real-time
 queue whose bucket never empties.
 
-``make coverage`` (from ``bash .ci/run``) was last run on the tree before
-cov_reset_drain was written. Every bench and test ran, left its data and
-passed. Lines and branches of ``rtl/units`` and ``rtl/common`` reached 94.8%
-(2,815 of 3,069 lines and 4,516 of 4,666 branches, 92 points excluded),
-against the target of 90%. 45 of the 46 cover points were hit. The one missed
-was reset during DRAIN with reads and writes outstanding. cov_reset_drain
-was written for it, and a coverage build of the top-level testbench running
-that test alone on seed 1 hit the point three times. The full ``make
-coverage`` has not been rerun with it.
+``JOBS=6 make coverage`` was run on the final tree. Every bench and test ran,
+left its data and passed. Lines and branches of ``rtl/units`` and
+``rtl/common`` reached 94.8% (2,815 of 3,069 lines and 4,516 of 4,666
+branches, 92 points excluded), against the target of 90%, and all 46 cover
+points were hit. The run before cov_reset_drain was written missed one point,
+reset during DRAIN with reads and writes outstanding.
 
 Formal
 ======

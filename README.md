@@ -134,7 +134,7 @@ read latency and no back-pressure.
 | BLEND against double precision (`make test`, `model_composition`) | within 1 LSB on every dumped job, with the allowances under known issues | 1 LSB |
 | CSC and scaling against double precision (`make test`, `model_csc`, `model_polyphase`) | within 2 LSB | 2 LSB |
 | Line and branch coverage (`make coverage`) | 94.8% (2,815 of 3,069 lines, 4,516 of 4,666 branches) | 90% |
-| Test-plan cover points (`make coverage`) | 45 of 46 hit, reset during DRAIN then hit by `cov_reset_drain` in a coverage build of that test alone | all |
+| Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 12 of 12 pass, several bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 28 of 30 killed, M22 and M31 waived (M31 is equivalent, see `dv/mutants/mutants.rst`) | all killed or proved equivalent, at most 2 waived |
 
@@ -238,11 +238,6 @@ as known failures and do not fail it.
   4:2:2 and 4:2:0 chroma siting differs from the specified one.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
-- `make coverage` has not been run with `cov_reset_drain`, the test that
-  reaches the last test-plan cover point (reset during DRAIN with reads and
-  writes outstanding). The point was hit by that test in a coverage build of
-  the top-level testbench alone, so the cover-point check is no longer listed
-  as a known failure.
 - `bash .ci/run` takes about 57 minutes on this machine (8 cores), against
   the aim of half an hour. The mutant run alone takes 27 minutes, most of it
   in the 22 builds of the top-level testbench.
