@@ -502,6 +502,15 @@ the next load. A job that uses the CLUT, polyphase filtering or CSC_CUSTOM
 without any earlier load of that table by its queue since reset still writes
 exactly its destination pixels, but their values are undefined.
 
+A load that ends in a fault or an abort counts as no load. After such a job,
+the tables of every kind it asked for (LOAD_CLUT, LOAD_COEF) are undefined
+until the queue loads that kind again, and a job that uses them before then
+writes exactly its destination pixels with undefined values. A kind the job
+did not ask for keeps its contents. For example, a job with LOAD_CLUT whose
+table read returns SLVERR halts the queue, and after RESUME a CLUT8 job
+without LOAD_CLUT renders with an undefined palette while the queue's
+polyphase coefficients are still those of its last clean LOAD_COEF.
+
 Pixel formats
 =============
 
@@ -531,6 +540,9 @@ Code  Name            bpp    Destination  Memory layout
 
 Codes 15 to 31 are illegal. Sixteen-bit words are little-endian. The formats
 below 8 bits per pixel are sub-byte formats.
+
+Every code from 0 to 14 is legal for source 1 and source 2, A1 included,
+which decodes to an alpha-only pixel (see `Decoding`_). A mask must be A1 or A8.
 
 Swizzle
 -------
@@ -850,6 +862,13 @@ destination surface pixel ``(dst.x + x, dst.y + y)`` as it was before the job,
 decoded with the destination format, swizzle and PREMULT and the CSC2
 selection.
 
+For a YUV422 or YUV420_2P destination the read back upsamples its chroma as a
+source whose rect is the window (see `Destination writes`_). Only the pairs and
+chroma rows that serve pixels of the window are used, and a neighbour beyond
+them is replaced by the nearest of them. Because the window of these formats
+has even edges, no chroma sample outside the window takes part, even when the
+destination rect extends past the surface.
+
 The mask is in destination coordinates and is never scaled or rotated. Its
 value for image pixel ``(x, y)`` is the mask rect pixel ``(min(x, mw - 1),
 min(y, mh - 1))``, which is A8 as is, A1 as 0 or 255, or for a solid mask the
@@ -1130,15 +1149,24 @@ Overlapping surfaces
 
 VALIDATE flags a job when the bytes of a source plane (source 1 or source 2,
 from the first byte of the rect's first row to the last byte of its last row)
-meet the bytes of a destination plane (the same span over the window). The
+meet the bytes of a destination plane (the same span over the window). A row's
+bytes run from the first byte of the word that holds its first pixel to the
+last byte of the word that holds its last pixel, where a YUV422 word is the
+4-byte pair word. The chroma plane of YUV420_2P is a plane of its own, whose
+rows are the chroma rows ``y >> 1`` to ``(y + h - 1) >> 1`` and whose row
+bytes run from ``2 * (x >> 1)`` to ``2 * ((x + w - 1) >> 1) + 1`` past the
+row start. Every pair of a source plane and a destination plane is compared,
+so a luma plane that meets a chroma plane flags the job too. The
 destination read back never counts, and a mask that meets the destination is
 rejected with BAD_GEOMETRY. How a flagged job runs follows the
 scan-order decision of the 2D Composition Engine slides (section "Scan Order
 Determination FlowChart").
 
 A flagged job is a translation when exactly one source plane overlaps, that
-plane is plane 0 of a source with mode 0, both steps 1.0 and REPEAT clear, and
-it has the same base, stride and bytes per pixel as the destination plane 0.
+plane is plane 0 of a source with mode 0, both steps 1.0 and REPEAT clear, it
+has the same base, stride and bytes per pixel as the destination plane 0, and
+it meets no chroma plane of the destination. A job in which a chroma plane
+overlaps is never a translation.
 A translation runs right to left when ``dst.x > src.x`` and bottom up when
 ``dst.y > src.y``, and otherwise left to right and top down. Its result is the
 same as if the whole source had been read before the first write.
@@ -1160,8 +1188,8 @@ above 8.0              2
 
 The tiles are taken row of tiles by row of tiles. The directions follow the
 translation rule when the overlapping plane has the same base and stride as
-the destination plane (comparing its rect origin with the destination rect
-origin), and are left to right and top down otherwise. When planes of both
+the destination plane it meets (comparing its rect origin with the
+destination rect origin), and are left to right and top down otherwise. When planes of both
 sources overlap, source 2 decides the directions. All reads of a tile
 return before its first write is issued, and the reads of a tile are issued
 only after every write of the earlier tiles has its response. The result is
@@ -1170,6 +1198,16 @@ memory as the earlier tiles left it. For example, an unscaled 64x64 rotation
 by 90 degrees from a rect at (31, 0) to a rect at (32, 0) of the same surface
 runs as four 32x32 tiles, top row first and right tile before left tile within
 a row.
+
+On a YUV422 or YUV420_2P destination every tile of a serialized job is
+subsampled on its own, as if the tile were the window (see `Destination
+packing`_). The left neighbour of a tile's first column is that column itself,
+as at the window's left edge, and the rows of a 4:2:0 chroma pair are averaged
+within the tile. TS is even and the tile grid starts at multiples of TS, so
+every pair and every 2x2 quad lies inside one tile. For example, a 64x32 copy
+scaled 2:1 onto the same YUV422 surface one pair to the right runs as 16x16
+tiles, and the chroma of the pair at destination x = 16 is filtered from
+pixels 16 and 17 only, never from pixel 15.
 
 Scheduling
 ==========
