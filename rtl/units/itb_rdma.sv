@@ -56,7 +56,10 @@ module itb_rdma
   localparam int unsigned IDS = BUFFERS + 1;
   localparam int unsigned ID_W = $clog2(IDS);
   localparam int unsigned PLANE0_BEATS = 16384 / BEAT_BYTES;
-  localparam int unsigned PLANE1_BEATS = 4096 / BEAT_BYTES;
+  localparam int unsigned PLANE1_BEATS = 8192 / BEAT_BYTES;
+  localparam int unsigned MASK_BEATS = 4096 / BEAT_BYTES;
+  localparam int unsigned PLANE_SEG_DEPTH = 8;
+  localparam int unsigned MASK_SEG_DEPTH = 4;
   localparam int unsigned POS_W = $clog2(PLANE0_BEATS);
   localparam int unsigned COUNT_W = $clog2(RD_ENTRIES + 1);
   localparam logic [2:0] ARSIZE_BEAT = 3'($clog2(BEAT_BYTES));
@@ -72,27 +75,46 @@ module itb_rdma
   } ar_t;
 
   // Segment intake
-  logic       seg_valid;
-  logic       seg_ready;
-  itb_rdseg_t seg;
-  logic       seg_skid_ready;
-  logic       seg_legal;
+  // A segment is taken only when its own stream queue will have room for it, so the
+  // intake register always empties in the next cycle and a full stream never holds
+  // back the segments of the others.
+  logic                     seg_valid_r;
+  itb_rdseg_t               seg_r;
+  logic                     seg_legal;
+  logic                     in_legal;
+  logic       [BUFFERS-1:0] seg_ready_buf;
+  logic       [BUFFERS-1:0] seg_room_buf;
+  logic                     in_room;
+  logic                     in_take;
 
-  itb_skid #(
-      .T(itb_rdseg_t)
-  ) u_seg_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_rdseg_valid),
-      .o_ready(seg_skid_ready),
-      .i_data (i_rdseg),
-      .o_valid(seg_valid),
-      .i_ready(seg_ready),
-      .o_data (seg)
-  );
+  assign seg_legal = (seg_r.stream != STR_DESC) && (32'(seg_r.stream) <= BUFFERS);
+  assign in_legal  = (i_rdseg.stream != STR_DESC) && (32'(i_rdseg.stream) <= BUFFERS);
 
-  assign o_rdseg_ready = i_rst_n && seg_skid_ready;
-  assign seg_legal = (seg.stream != STR_DESC) && (32'(seg.stream) <= BUFFERS);
+  // Unknown streams are taken and dropped.
+  always_comb begin
+    in_room = !in_legal;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      if (i_rdseg.stream == itb_stream_e'(buffer + 1)) begin
+        in_room = (seg_valid_r && seg_r.stream == i_rdseg.stream) ? seg_room_buf[buffer] :
+            seg_ready_buf[buffer];
+      end
+    end
+  end
+
+  assign o_rdseg_ready = i_rst_n && in_room;
+  assign in_take = i_rdseg_valid && o_rdseg_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_valid_r <= 1'b0;
+    end else begin
+      seg_valid_r <= in_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_take) seg_r <= i_rdseg;
+  end
 
   // Descriptor request intake
   logic      dreq_valid;
@@ -160,12 +182,13 @@ module itb_rdma
   logic      [BUFFERS-1:0][POS_W-1:0] burst_pos;
   logic      [BUFFERS-1:0]            grant_pipe;
   logic      [BUFFERS-1:0][POS_W-1:0] fill_pos;
-  logic      [BUFFERS-1:0]            seg_ready_buf;
   logic      [BUFFERS-1:0]            beat_valid;
 
   for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_buffer
-    // Streams 1 and 3 carry plane 0 of a pipe, the others a chroma plane or the mask.
-    localparam int unsigned CAP_BEATS = (buffer == 0 || buffer == 2) ? PLANE0_BEATS : PLANE1_BEATS;
+    // Buffers 0 and 2 carry plane 0 of a pipe, 1 and 3 its plane 1, and 4 the mask.
+    localparam int unsigned CAP_BEATS = (buffer == 0 || buffer == 2) ? PLANE0_BEATS :
+        (buffer == 4) ? MASK_BEATS : PLANE1_BEATS;
+    localparam int unsigned SEG_DEPTH = (buffer == 4) ? MASK_SEG_DEPTH : PLANE_SEG_DEPTH;
     localparam int unsigned LOCAL_POS_W = $clog2(CAP_BEATS);
 
     logic [LOCAL_POS_W-1:0] local_burst_pos;
@@ -175,13 +198,15 @@ module itb_rdma
     assign fill_valid = r_valid_r && (r_id_r == ID_W'(buffer + 1));
 
     itb_rdma_stream #(
-        .CAP_BEATS(CAP_BEATS)
+        .CAP_BEATS(CAP_BEATS),
+        .SEG_DEPTH(SEG_DEPTH)
     ) u_stream (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_seg_valid  (seg_valid && (seg.stream == itb_stream_e'(buffer + 1))),
+        .i_seg_valid  (seg_valid_r && (seg_r.stream == itb_stream_e'(buffer + 1))),
         .o_seg_ready  (seg_ready_buf[buffer]),
-        .i_seg        (seg),
+        .o_seg_room   (seg_room_buf[buffer]),
+        .i_seg        (seg_r),
         .o_burst_valid(burst_valid[buffer]),
         .o_burst_room (burst_room[buffer]),
         .o_burst_addr (burst_addr[buffer]),
@@ -205,14 +230,6 @@ module itb_rdma
   end
 
   assign o_rbeat_valid = i_rst_n ? beat_valid : '0;
-
-  // Segments of an unknown stream are taken and dropped.
-  always_comb begin
-    seg_ready = !seg_legal;
-    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-      if (seg.stream == itb_stream_e'(buffer + 1)) seg_ready = seg_ready_buf[buffer];
-    end
-  end
 
   // Queue caps
   logic       [COUNT_W-1:0] queue_count_r  [QUEUES];
@@ -394,6 +411,52 @@ module itb_rdma
   assign o_rd_bytes_valid = i_rst_n && bytes_valid;
 
 `ifndef SYNTHESIS
+  // Intake, tracker and AR counters, printed with +RDMA_STATS
+  longint unsigned stat_cycles;
+  longint unsigned stat_ar_issue;
+  longint unsigned stat_ar_stall;
+  longint unsigned stat_entries_used;
+  longint unsigned stat_entries_short;
+  longint unsigned stat_cap_short;
+  longint unsigned stat_intake_blocked[BUFFERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_cycles <= 0;
+      stat_ar_issue <= 0;
+      stat_ar_stall <= 0;
+      stat_entries_used <= 0;
+      stat_entries_short <= 0;
+      stat_cap_short <= 0;
+      for (int buffer = 0; buffer < BUFFERS; buffer++) stat_intake_blocked[buffer] <= 0;
+    end else begin
+      stat_cycles <= stat_cycles + 1;
+      stat_ar_issue <= stat_ar_issue + longint'(issue_valid);
+      stat_ar_stall <= stat_ar_stall + longint'(o_rd_arvalid && !i_rd_arready);
+      stat_entries_used <= stat_entries_used + longint'(RD_ENTRIES) - longint'(free_count);
+      stat_entries_short <= stat_entries_short + longint'((burst_valid & burst_room) != '0 && !pipe_entries_ok);
+      stat_cap_short <= stat_cap_short + longint'(pipe_entries_ok && (burst_valid & burst_room) != '0 && pipe_request == '0);
+      for (int buffer = 0; buffer < BUFFERS; buffer++)
+      if (i_rdseg_valid && !o_rdseg_ready && i_rdseg.stream == itb_stream_e'(buffer + 1))
+        stat_intake_blocked[buffer] <= stat_intake_blocked[buffer] + 1;
+    end
+  end
+
+  final begin
+    if ($test$plusargs("RDMA_STATS") && stat_cycles != 0) begin
+      $display(
+          "RDMA_STATS %m cycles %0d ar_issue %0d ar_stall %0d entries avg %0.1f entries_short %0d cap_short %0d",
+          stat_cycles, stat_ar_issue, stat_ar_stall, real'(stat_entries_used) / real'(stat_cycles),
+          stat_entries_short, stat_cap_short);
+      for (int buffer = 0; buffer < BUFFERS; buffer++)
+      $display(
+          "RDMA_STATS %m intake blocked by stream %0d: %0d cycles",
+          buffer + 1,
+          stat_intake_blocked[buffer]
+      );
+    end
+  end
+
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_arvalid && !i_rd_arready |=> o_rd_arvalid);
@@ -431,7 +494,10 @@ module itb_rdma
   a_rid_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rvalid |-> r_id_legal);
   a_seg_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid |-> seg_legal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid_r |-> seg_legal);
+  a_seg_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seg_valid_r && seg_legal |-> seg_ready_buf[3'(seg_r.stream) - 3'd1]);
   a_dreq_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dreq_valid |-> (i_dreq.addr[4:0] == '0) && (3'(i_dreq.addr[6:5]) + 3'(i_dreq.len) < 3'(BURST_BEATS)));

@@ -17,6 +17,7 @@ module itb_rdma_stream
     // Segments
     input  logic       i_seg_valid,
     output logic       o_seg_ready,
+    output logic       o_seg_room,
     // verilator lint_off UNUSEDSIGNAL
     // The stream field was decoded by the caller.
     input  itb_rdseg_t i_seg,
@@ -51,6 +52,7 @@ module itb_rdma_stream
   localparam int unsigned LINE_W = ADDR_W - LINE_LSB;
   localparam int unsigned PREFETCH_DEPTH = 3;
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned SEG_COUNT_W = $clog2(SEG_DEPTH + 1);
 
   typedef struct packed {
     logic [LINE_W-1:0]      line;
@@ -68,6 +70,7 @@ module itb_rdma_stream
   logic                         seg_head_valid;
   logic                         seg_pop;
   logic       [SEG_BEATS_W-1:0] seg_in_beats;
+  logic       [SEG_COUNT_W-1:0] seg_count;
 
   assign seg_in_beats = SEG_BEATS_W'(((ROWBYTES_W + 1)'(i_seg.addr[BEAT_LSB-1:0]) +
                                       (ROWBYTES_W + 1)'(i_seg.bytes) +
@@ -82,7 +85,9 @@ module itb_rdma_stream
     seg_in.prot  = i_seg.prot;
   end
 
+  // Room for two segments lets the intake take one while another waits to enter.
   assign o_seg_ready = seg_in_ready;
+  assign o_seg_room  = seg_count < SEG_COUNT_W'(SEG_DEPTH - 1);
 
   // An empty segment has no beats and is dropped at the door.
   itb_fifo #(
@@ -97,10 +102,7 @@ module itb_rdma_stream
       .o_valid(seg_head_valid),
       .i_ready(seg_pop),
       .o_data (seg_head),
-      // verilator lint_off PINCONNECTEMPTY
-      // The segment queue depth is not needed outside.
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count(seg_count)
   );
 
   // Burst splitter
@@ -278,6 +280,77 @@ module itb_rdma_stream
     end else begin
       pending_r <= pending_r + ROOM_W'(grant_beats) - ROOM_W'(i_fill_valid);
     end
+  end
+
+  // Occupancy and stall counters, printed with +RDMA_STATS
+  longint unsigned stat_cycles;
+  longint unsigned stat_occupancy;
+  longint unsigned stat_occupancy_max;
+  longint unsigned stat_pending;
+  longint unsigned stat_bursts;
+  longint unsigned stat_beats;
+  longint unsigned stat_seg_full;
+  longint unsigned stat_no_room;
+  longint unsigned stat_not_granted;
+  longint unsigned stat_wait_in_flight;
+  longint unsigned stat_wait_queued;
+  longint unsigned stat_wait_idle;
+  longint unsigned stat_used;
+
+  assign stat_used = longint'(CAP_BEATS) - longint'(room_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_cycles <= 0;
+      stat_occupancy <= 0;
+      stat_occupancy_max <= 0;
+      stat_pending <= 0;
+      stat_bursts <= 0;
+      stat_beats <= 0;
+      stat_seg_full <= 0;
+      stat_no_room <= 0;
+      stat_not_granted <= 0;
+      stat_wait_in_flight <= 0;
+      stat_wait_queued <= 0;
+      stat_wait_idle <= 0;
+    end else begin
+      stat_cycles <= stat_cycles + 1;
+      stat_occupancy <= stat_occupancy + stat_used;
+      if (stat_used > stat_occupancy_max) stat_occupancy_max <= stat_used;
+      stat_pending <= stat_pending + longint'(pending_r);
+      stat_bursts <= stat_bursts + longint'(i_burst_grant);
+      stat_beats <= stat_beats + longint'(grant_beats);
+      stat_seg_full <= stat_seg_full + longint'(i_seg_valid && !seg_in_ready);
+      stat_no_room <= stat_no_room + longint'(o_burst_valid && !o_burst_room);
+      stat_not_granted <= stat_not_granted + longint'(o_burst_valid && o_burst_room && !i_burst_grant);
+      if (i_beat_ready && !o_beat_valid) begin
+        if (pending_r != '0 || avail_r != '0 || inflight_r)
+          stat_wait_in_flight <= stat_wait_in_flight + 1;
+        else if (seg_head_valid || walk_valid_r || offer_valid_r)
+          stat_wait_queued <= stat_wait_queued + 1;
+        else stat_wait_idle <= stat_wait_idle + 1;
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("RDMA_STATS") && stat_cycles != 0)
+      $display(
+          "RDMA_STATS %m cap %0d cycles %0d occupancy avg %0.1f max %0d in_flight_beats avg %0.1f bursts %0d beats %0d seg_full %0d no_room %0d not_granted %0d pipe_wait in_flight %0d queued %0d idle %0d",
+          CAP_BEATS,
+          stat_cycles,
+          real'(stat_occupancy) / real'(stat_cycles),
+          stat_occupancy_max,
+          real'(stat_pending) / real'(stat_cycles),
+          stat_bursts,
+          stat_beats,
+          stat_seg_full,
+          stat_no_room,
+          stat_not_granted,
+          stat_wait_in_flight,
+          stat_wait_queued,
+          stat_wait_idle
+      );
   end
 
   a_room_in_range :
