@@ -136,6 +136,7 @@ module itb_walk_intake
   itb_rect_t     [       3:0] in_clip_r;
   itb_mode_e                  in_mode_r;
   logic                       in_use1_r;
+  logic                       in_area420_r;
   logic                       in_use2_r;
   logic                       in_usem_r;
   logic          [       1:0] in_overlap_r;
@@ -193,6 +194,7 @@ module itb_walk_intake
       in_clip_r <= i_job.clip;
       in_mode_r <= i_job.mode;
       in_use1_r <= i_job.opkind != OP_FILL && i_job.src1_en;
+      in_area420_r <= i_job.src1.fmt == FMT_YUV420_2P && !i_job.s1_h.poly && !i_job.s1_v.poly;
       in_use2_r <= i_job.opkind != OP_FILL && i_job.src2_en;
       in_usem_r <= i_job.opkind != OP_FILL && i_job.mask_en;
       in_overlap_r <= i_job.overlap & {
@@ -388,6 +390,13 @@ module itb_walk_intake
     else if (box_load_r <= 8'd128) shrink = 3'd4;
     else shrink = 3'd5;
     if (!in_repeat_r) shrink = 3'd0;
+    // An area-scaled 4:2:0 source read alone keeps 64 pixels a side, twice the rows
+    // and row length of the general rule, because its 32-byte rows cost one read
+    // burst each and the outstanding-burst cap then limits the rate.
+    if (in_area420_r && in_use1_r && in_read1_r && box_load_r == 8'd2 && !in_repeat_r) begin
+      if (exp_w != 3'd0) exp_w = exp_w - 3'd1;
+      if (exp_h != 3'd0) exp_h = exp_h - 3'd1;
+    end
     if (slice) begin
       tw_log2 = 4'(SLICE_LOG2) - 4'(in_pair_dst_r);
       th = slice_th;

@@ -819,6 +819,16 @@ module tb_itb_walk;
             32'h0080_0000, 1, 0, "420 poly 2x");
     run_job(surface(FMT_YUV420_2P, 1100, 40, 1101, 1, 3, 1030, 9), 1030, 9, MODE_IDENTITY, STEP_ONE,
             STEP_ONE, 0, 0, "420 slice split");
+    run_job(surface(FMT_YUV420_2P, 300, 200, 301, 5, 3, 260, 140), 70, 130, MODE_ROT90,
+            32'h0200_0000, 32'h0200_0000, 0, 0, "420 2:1 rot90 large tiles");
+    run_job(surface(FMT_YUV420_2P, 300, 200, 301, 5, 3, 201, 131), 87, 134, MODE_ROT90,
+            32'h0180_0000, 32'h0180_0000, 0, 0, "420 3:2 rot90 large tiles");
+    run_job(surface(FMT_YUV420_2P, 300, 200, 301, 5, 3, 260, 140), 70, 130, MODE_ROT90,
+            32'h0200_0000, 32'h0200_0000, 1, 0, "420 poly 2:1 rot90");
+    run_job(surface(FMT_YUV420_2P, 300, 200, 301, 5, 3, 260, 140), 72, 134, MODE_ROT270,
+            32'h01F0_0000, 32'h01F0_0000, 0, 0, "420 31:16 rot270 large tiles");
+    run_job(surface(FMT_YUV420_2P, 300, 200, 301, 7, 1, 280, 190), 48, 71, MODE_ROT90,
+            32'h03E0_0000, 32'h03E0_0000, 0, 0, "420 31:8 rot90 large tiles");
 
     // Polyphase reach at the rect edges
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 80, 60, MODE_IDENTITY, 32'h0080_0000,
