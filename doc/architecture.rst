@@ -234,7 +234,14 @@ pipe for more than about 1,024 unpack cycles. Tile shapes come from a per-job
 table indexed by the step exponents and the read load, never from a divide.
 The read load is the sum of the bytes per pixel of the streams the job reads.
 Rotation tiles are 32 pixels on a side, halved once per step exponent on the
-matching axis. Slices are 512 pixels wide, and their height follows the load.
+matching axis. An area-scaled 4:2:0 source that is the only stream read (read
+load 2, no REPEAT) halves once less, so its tiles keep 64 source pixels a side.
+Its 32-byte rows would otherwise cost one read burst each, and the queue's
+outstanding-burst cap of 88 at a 200-cycle latency would then carry only about
+2.2 output pixels per clock. Such a tile still reads at most 4,096 luma
+pixels, and with its chroma rows stays under 10 KB. Polyphase jobs keep the
+general rule, because their filter support would take the tile past 4,096
+pixels. Slices are 512 pixels wide, and their height follows the load.
 Every row of a stream may also start and end inside a beat, which adds up to
 62 bytes per stream, so a full-width slice takes the most rows, up to eight,
 for which ``rows * (512 * load + 186)`` stays within 16 KB:
@@ -426,11 +433,31 @@ Read path
 =========
 
 itb_rdma owns the read buffers. Each source pipe has a fixed 16 KB ring for
-plane 0 and a fixed 4 KB ring for plane 1, the mask has 4 KB, and descriptor
+plane 0 and a fixed 8 KB ring for plane 1, the mask has 4 KB, and descriptor
 and table data go straight to itb_desc. A switch between one-plane and
 two-plane tiles therefore needs no drain. A burst is issued only after its
 bytes are reserved in the ring it lands in, so RREADY stays high. The unpack
 frees space as it pops beats.
+
+The plane 1 ring is sized for the chroma of a 4:2:0 tile at 2:1 down, which
+is 33 rows of up to three beats (99 beats, about 3 KB). A 4 KB ring held only
+about 1.3 such tiles, so the chroma of a pipe's next tile was requested only
+as the current tile consumed its own, and the chroma take of every tile waited
+for plane 1 data. The 8 KB ring holds about 2.6 tiles, which covers the two
+tiles per pipe that the walker lets run ahead. It is built like the plane 0
+ring, from 1R1W register-file macros behind itb_ram_1r1w, because the ring is
+written and read in the same cycle.
+
+Each stream has its own segment queue (eight entries for the pipe streams,
+four for the mask). The walker's segments pass one intake register, and the
+intake takes a segment only when its own stream's queue will have room for
+it, so the register always empties in the next cycle. A stream whose ring is
+full therefore stops only its own segments. The walker still sends all
+segments in dispatch order, so a segment of a full stream at the walker's
+output waits there and holds back the segments behind it, but only once its
+queue already holds eight segments. An earlier build took segments through a
+skid buffer in dispatch order, where a plane 1 segment waiting for ring room
+stopped the segments of pipe 2 as soon as its queue of four was full.
 
 The read ID is the stream number, and data of one ID returns in order, so each
 ring fills in order and the tracker is a set of per-stream FIFOs over 96
@@ -778,7 +805,7 @@ Memories
 =================  ======  =================================================  ===================================  =========
 RAM                Unit    Size per instance                                  Ports                                Instances
 =================  ======  =================================================  ===================================  =========
-Pipe read buffer   rdma    16 KB plane 0 and 4 KB plane 1                     1R1W, 256 b                          2
+Pipe read buffer   rdma    16 KB plane 0 and 8 KB plane 1                     1R1W, 256 b                          2
 Mask read buffer   rdma    4 KB                                               1R1W, 256 b                          1
 Descriptor store   desc    32 x 256 B                                         1 port                               1
 Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
@@ -809,8 +836,10 @@ Target                                              What limits it              
 ==================================================  ============================================================  ==============================================================
 ARGB8888 copy or fill, 3.6 pixels per clock         16 B per clock read and written, 4 pixels per clock pipe       Slice mode without bubbles at tile or row edges, 25 reads and 25 writes in flight at 200 cycles
 SRC_OVER of two sources, 3.4 pixels per clock       27.2 B per clock of the 32 B read port                        Both pipes in slice mode, 43 reads in flight
-Rotation by 90 with 2:1 down from 4:2:0, 2.8        Luma rows of 64 B and line-crossing chroma give 97 to 130     Paired tile mode at 16 input pixels per clock, cap 88, destination tiles on the 128-byte grid, about 3.3 expected
-                                                    bursts per 1,024 output pixels, so 56 to 75 reads in flight
+Rotation by 90 with 2:1 down from 4:2:0, 2.8        Bursts in flight under the queue cap of 88. Tiles             Paired tile mode at 16 input pixels per clock, 4:2:0 tiles of 64 source pixels
+                                                    of 64 source pixels a side read 117 bursts per 1,024          a side, 8 KB plane 1 rings, segment intake per stream, measured 3.72 aligned
+                                                    output pixels (aligned) and 148 at an unaligned x, so         and 2.90 unaligned (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`)
+                                                    67 to 85 in flight at 200 cycles
 Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings, about 1,800 expected
                                                     at most about 1,024, first data of the queued tile about 250
 Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one quantum (about 17 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved
