@@ -60,7 +60,9 @@ module tb_itb_port_gaps (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_write,
-    input logic i_read
+    input logic i_read,
+    input logic i_desc_read,
+    input logic i_segment
 );
 
   longint unsigned cycle;
@@ -96,6 +98,14 @@ module tb_itb_port_gaps (
         end
         write_last <= cycle;
       end
+      if ($test$plusargs("RDMA_GAPS")) begin
+        if (i_read && read_last != 0 && cycle - read_last > 100)
+          $display("RDMA_GAPS read gap %0d ending at %0d", cycle - read_last, cycle);
+        if (i_write && write_last != 0 && cycle - write_last > 150)
+          $display("RDMA_GAPS write gap %0d ending at %0d", cycle - write_last, cycle);
+        if (i_desc_read) $display("RDMA_GAPS descriptor read at %0d", cycle);
+        if (i_segment) $display("RDMA_GAPS segment at %0d", cycle);
+      end
       if (i_read) begin
         if (read_last != 0 && cycle - read_last > read_gap) begin
           read_gap <= cycle - read_last;
@@ -120,8 +130,10 @@ module tb_itb_port_gaps (
 endmodule
 
 bind itb_top tb_itb_port_gaps u_port_gaps (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_write(o_wr_awvalid && i_wr_awready),
-    .i_read (o_rd_arvalid && i_rd_arready)
+    .i_read(o_rd_arvalid && i_rd_arready),
+    .i_desc_read(o_rd_arvalid && i_rd_arready && o_rd_arid == '0),
+    .i_segment(rdseg_valid && rdseg_ready)
 );
