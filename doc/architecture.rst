@@ -440,24 +440,28 @@ bytes are reserved in the ring it lands in, so RREADY stays high. The unpack
 frees space as it pops beats.
 
 The plane 1 ring is sized for the chroma of a 4:2:0 tile at 2:1 down, which
-is 33 rows of up to three beats (99 beats, about 3 KB). A 4 KB ring held only
-about 1.3 such tiles, so the chroma of a pipe's next tile was requested only
-as the current tile consumed its own, and the chroma take of every tile waited
-for plane 1 data. The 8 KB ring holds about 2.6 tiles, which covers the two
-tiles per pipe that the walker lets run ahead. It is built like the plane 0
-ring, from 1R1W register-file macros behind itb_ram_1r1w, because the ring is
+is up to 33 rows of three beats (99 beats, about 3 KB). 8 KB holds about 2.6
+such tiles, so the two tiles per pipe that the walker lets run ahead always
+fit, where 4 KB held only about 1.3. In ``perf_rotate_420`` the plane 1 rings
+peak at 87 beats, because the queue's cap on outstanding bursts, not ring
+room, bounds how far the reads run ahead. The ring is built like the plane 0
+ring, from 1R1W register-file macros behind itb_ram_1r1w, because it is
 written and read in the same cycle.
 
 Each stream has its own segment queue (eight entries for the pipe streams,
 four for the mask). The walker's segments pass one intake register, and the
 intake takes a segment only when its own stream's queue will have room for
 it, so the register always empties in the next cycle. A stream whose ring is
-full therefore stops only its own segments. The walker still sends all
-segments in dispatch order, so a segment of a full stream at the walker's
-output waits there and holds back the segments behind it, but only once its
-queue already holds eight segments. An earlier build took segments through a
-skid buffer in dispatch order, where a plane 1 segment waiting for ring room
-stopped the segments of pipe 2 as soon as its queue of four was full.
+full therefore stops only its own segments until its queue is full. The walker
+still sends all segments in dispatch order, so from then on a segment of that
+stream waits at the walker's output and holds back the segments behind it.
+In ``perf_rotate_420`` this happens only to the plane 0 streams, whose bursts
+wait for the queue's cap, which the other streams of the queue would wait for
+as well.
+
+In simulation, ``+RDMA_STATS`` prints each stream's ring occupancy, segment
+and burst waits and beats in flight, the intake waits per stream, the tracker
+entries in use and the beat waits of every unpack fetch at the end of a test.
 
 The read ID is the stream number, and data of one ID returns in order, so each
 ring fills in order and the tracker is a set of per-stream FIFOs over 96
