@@ -843,7 +843,7 @@ SRC_OVER of two sources, 3.4 pixels per clock       27.2 B per clock of the 32 B
 Rotation by 90 with 2:1 down from 4:2:0, 2.8        Bursts in flight under the queue cap of 88. Tiles             Paired tile mode at 16 input pixels per clock, 4:2:0 tiles of 64 source pixels
                                                     of 64 source pixels a side read 117 bursts per 1,024          a side, 8 KB plane 1 rings, segment intake per stream, measured 3.72 aligned
                                                     output pixels (aligned) and 148 at an unaligned x, so         and 2.90 unaligned (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`)
-                                                    67 to 85 in flight at 200 cycles
+                                                    64 to 81 in flight at 2.8 and 200 cycles
 Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings, about 1,800 expected
                                                     at most about 1,024, first data of the queued tile about 250
 Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one quantum (about 17 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved
