@@ -71,9 +71,11 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Hang
      - The walker ends every job with an end-of-job marker that flows
        through itb_comp and itb_pack to itb_wdma.
-     - Top-level test ``clip_empty`` (clips that remove trailing slices,
-       leading and trailing slices, or every tile). Planned: a zero-area
-       window
+     - Top-level tests ``clip_empty`` (clips that remove trailing slices,
+       leading and trailing slices, or every tile) and ``zero_area``
+       (destination rects of width 0 and height 0, wholly outside the
+       surface, and clips that remove every pixel, alone and between other
+       jobs of the queue, each writing only its record)
    * - R6
      - Fence waived with jobs A and B of one queue in flight: B's read fails,
        then A's write fails. One syndrome slot, HEAD and resume disagree, and
@@ -200,6 +202,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - The younger job's writes are not held, because one AWID per queue
        keeps them in order. Only its record waits. If the older job faults,
        the younger job completes and is not run again.
-     - Top-level tests ``fence_waive`` and ``perf_fairness`` (fence-waived
-       jobs on four queues). Planned: a slow older job beside a real-time
-       queue
+     - Top-level tests ``fence_waive``, ``perf_fairness`` (fence-waived
+       jobs on four queues) and ``fence_waive_slow`` (a fence-waived copy
+       behind a 1/16 downscale beside a real-time queue: the copy writes
+       before the older job's last write response, and the real-time job
+       reads within 2,500 cycles)

@@ -77,6 +77,60 @@ side on one surface so a stray byte shows under its neighbour's tag. The desc
 bench checks the bytes each table load reads and every beat the table server
 sends.
 
+Subsampled surfaces, table faults and empty windows
+===================================================
+
+The tests below check the rules of the external interface document for A1
+sources, the chroma of a YUV destination read back, tables after a failed load,
+chroma planes in the overlap rules and the per-tile subsampling of serialized
+jobs. Every job is compared with the reference model byte for byte, and every
+byte of the destination surface outside the clip is compared with its value
+before the job.
+
+=====================  ======================================================================================
+Test                   Jobs and checks
+=====================  ======================================================================================
+repeat_yuv_small       YUV422 and YUV420_2P sources of widths and heights 1, 2, 3 and 9 at odd and even rect
+                       x and y under REPEAT across destinations up to 600 pixels wide, in every mode,
+                       unscaled, 2:1 and 1:2 by area, 2:1 or 1:2 by polyphase, and 2:1 across with 1:2 down.
+                       Seed 1 runs at a fixed 200-cycle latency and seed 2 at 50 to 400 cycles
+overlap_yuv            Same-surface copies onto YUV422 and YUV420_2P destinations at one-pixel and
+                       one-pair offsets, rotated, flipped and scaled 2:1, a copy whose source shares only
+                       the destination chroma plane, sources whose plane 0 meets the destination chroma
+                       plane or whose chroma plane meets the destination plane 0, and a blend onto the read
+                       back. The surfaces sit at fixed addresses with the memory's address pattern, so the
+                       printed digest of the results must be the same for seed 1 (fixed latency) and seeds
+                       2 and 3 (random latency)
+repeat_narrow_short    A 1-pixel-wide ARGB8888 pattern repeated across 256x64 in mode 0 and rotated by 90
+                       degrees, with the rate reported
+read_back_yuv          BLEND and ROP onto the read back of YUV422 and YUV420_2P destinations under every CSC
+                       preset, with rects inside the surface, past its right and bottom edges, under clips,
+                       and across the 512-pixel slice edge
+tables_fault           LOAD_CLUT, LOAD_COEF and both at once, each with SLVERR on its table read. The queue
+                       halts with RD_SLVERR, and after RESUME a job that uses an undefined table must write
+                       exactly its destination pixels (values not checked), the kind not asked for still
+                       renders with its last clean load, and a job that loads again renders correctly
+src_a1                 A1 sources at bit offsets 0 to 7 with strides that are not multiples of 32 bytes,
+                       copied, blended as source 1 or source 2 and in a ROP onto ten destination formats,
+                       scaled and repeated
+zero_area              Destination rects of width 0 and height 0, wholly outside the surface (RGB and YUV422
+                       read back), and clips that remove every pixel (also on YUV420_2P). Each completes
+                       with a record of 0 bytes and moves WR_BYTES by exactly the 32 record bytes, alone and
+                       between other jobs of the same queue (review row R5)
+fence_waive_slow       A 1/16 downscale with a fence-waived copy behind it on one queue, beside a real-time
+                       queue at a fixed 200-cycle latency. The copy's first write must come before the last
+                       write response of the older job, the records must keep ring order, and the
+                       real-time job's first surface read must come within 2,500 cycles of its doorbell
+                       (review row S6)
+=====================  ======================================================================================
+
+``perf_repeat_narrow`` (``make perf``) repeats ARGB8888 sources 1, 3, 9 and 64
+pixels wide across a 1280x720 destination in mode 0 and rotated by 90
+degrees, one width per run, at a fixed 200-cycle latency. Every job is checked
+against the reference model, and the rate from the doorbell write to the
+completion interrupt is printed on a ``PERF`` line. The aim for mode 0 is
+2 px/clk at every width, and a rate below it is marked ``MISS``.
+
 Running
 =======
 

@@ -280,7 +280,7 @@ module tb_axi_mem
     // Response
     if (o_bvalid && i_bready) begin
       if (o_bresp != RESP_OKAY) tb_scoreboard::on_write_error(int'(o_bid), b_active.addr, b_active.beats, i_cycle);
-      tb_scoreboard::on_b(int'(o_bid));
+      tb_scoreboard::on_b(int'(o_bid), i_cycle);
       o_bvalid <= 0;
       outstanding_writes--;
     end else if (o_bvalid) begin

@@ -98,6 +98,8 @@ package tb_itb_env_pkg;
     string           mismatch;
     longint unsigned submit_cycle;
     longint unsigned first_read_cycle;
+    longint unsigned first_write_cycle;
+    longint unsigned last_b_cycle;
     longint unsigned record_cycle;
     longint unsigned desc_read_cycle;
     longint unsigned desc_done_cycle;
@@ -312,6 +314,20 @@ package tb_itb_env_pkg;
       if (job.d.dst.height > 0) begin
         lo = (job.d.dst.base >= 64) ? job.d.dst.base - 64 : 0;
         hi = job.d.dst.base + 64'(job.d.dst.stride) * 64'(job.d.dst.height) + 64;
+
+        // The chroma plane of a 4:2:0 destination joins the snapshot when the span stays small
+        if (job.d.dst.fmt == FMT_YUV420_2P && job.d.dst.stride1 > 0) begin
+          longint unsigned lo1;
+          longint unsigned hi1;
+          lo1 = (job.d.dst.base1 >= 64) ? job.d.dst.base1 - 64 : 0;
+          hi1 = job.d.dst.base1 + 64'(job.d.dst.stride1) * 64'((job.d.dst.height + 1) / 2) + 64;
+          if (lo < lo1) lo1 = lo;
+          if (hi > hi1) hi1 = hi;
+          if (hi1 - lo1 <= 64'(max_snapshot)) begin
+            lo = lo1;
+            hi = hi1;
+          end
+        end
         if (hi - lo <= 64'(max_snapshot)) begin
           job.snap_lo = lo;
           job.snap = new[hi - lo];
@@ -329,6 +345,7 @@ package tb_itb_env_pkg;
       job.stop_cycle = 0;
       job.record_seen = 0;
       job.first_read_cycle = 0;
+      job.first_write_cycle = 0;
       job.desc_read_cycle = 0;
       job.desc_done_cycle = 0;
     endfunction
@@ -449,12 +466,17 @@ package tb_itb_env_pkg;
     // Write bursts in flight per queue, in AW order, for the fence
     static tb_job aw_owner[QUEUES][$];
 
-    static function void on_b(int queue);
+    static function void on_b(int queue, longint unsigned cycle = 0);
       tb_job job;
       writes_out--;
       if (aw_owner[queue].size() == 0) return;
       job = aw_owner[queue].pop_front();
-      if (job != null) job.outstanding_writes--;
+      if (job != null) begin
+        job.outstanding_writes--;
+
+        // The record is issued after every data response, so this keeps the last data response
+        if (!job.record_seen) job.last_b_cycle = cycle;
+      end
     endfunction
 
     static function void clear_bus();
@@ -558,6 +580,7 @@ package tb_itb_env_pkg;
           continue;
         end
         prepare(owner);
+        if (owner.first_write_cycle == 0) owner.first_write_cycle = cycle;
         if (!owner.written.exists(a >> 5)) owner.written[a>>5] = 0;
         owner.written[a>>5][a%32] = 1'b1;
         if (tb_dump::active()) tb_dump::wrote(owner.serial, a, data[b*8+:8]);

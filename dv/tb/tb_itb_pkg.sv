@@ -394,6 +394,15 @@ package tb_itb_pkg;
       end
       return t;
     endfunction
+
+    // A copy after a load of these kinds ended in a fault or an abort, which leaves them undefined
+    function tb_tables invalidated(bit clut_kind, bit coef_kind);
+      tb_tables t;
+      t = loaded(0, 1'b0, 1'b0);
+      if (clut_kind) t.clut_loaded = 0;
+      if (coef_kind) t.coef_loaded = 0;
+      return t;
+    endfunction
   endclass
 
   function automatic tb_surf_t make_surf(longint unsigned base, int fmt, int width, int height,

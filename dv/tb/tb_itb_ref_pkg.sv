@@ -601,21 +601,27 @@ package tb_itb_ref_pkg;
       return hit;
     endfunction
 
-    // Byte span of a plane from the first byte of its first row to the last byte of its last row
+    // Byte span of plane 0 over a rect, from the first byte of the word holding the
+    // first pixel of its first row to the end of the word holding the last pixel of its
+    // last row. A YUV422 word is the pair word and a sub-byte word is the byte.
     static function void span(tb_surf_t s, int x0, int y0, int x1, int y1, output longint unsigned lo,
                               output longint unsigned hi);
-      int bpp;
-      bpp = bytes_per_pixel(s.fmt);
-      lo = s.base + 64'(y0) * 64'(s.stride) + 64'(x0 * bpp);
-      hi = s.base + 64'(y1 - 1) * 64'(s.stride) + 64'(x1 * bpp);
-    endfunction
-
-    static function bit meets(tb_surf_t s, longint unsigned dlo, longint unsigned dhi);
-      longint unsigned lo;
-      longint unsigned hi;
-      if (s.solid || s.w == 0 || s.h == 0) return 0;
-      span(s, s.x, s.y, s.x + s.w, s.y + s.h, lo, hi);
-      return lo < dhi && dlo < hi;
+      longint unsigned first;
+      longint unsigned after;
+      int bits;
+      bits = sub_byte_bits(s.fmt);
+      if (s.fmt == FMT_YUV422) begin
+        first = 64'(4 * (x0 >> 1));
+        after = 64'(4 * ((x1 - 1) >> 1) + 4);
+      end else if (bits != 0) begin
+        first = 64'(x0 * bits / 8);
+        after = 64'((x1 * bits - 1) / 8 + 1);
+      end else begin
+        first = 64'(x0 * bytes_per_pixel(s.fmt));
+        after = 64'(x1 * bytes_per_pixel(s.fmt));
+      end
+      lo = s.base + 64'(y0) * 64'(s.stride) + first;
+      hi = s.base + 64'(y1 - 1) * 64'(s.stride) + after;
     endfunction
 
     // Byte span of the chroma plane of a two-plane 4:2:0 surface over a rect
@@ -625,25 +631,43 @@ package tb_itb_ref_pkg;
       hi = s.base1 + 64'((y1 - 1) >> 1) * 64'(s.stride1) + 64'(((x1 - 1) >> 1) * 2 + 2);
     endfunction
 
-    // A chroma plane of a read source or of the destination meets a plane of the other
-    static function bit chroma_meets(tb_desc d, tb_surf_t s, int wx0, int wy0, int wx1, int wy1);
-      longint unsigned lo[2][2];
-      longint unsigned hi[2][2];
-      bit has[2][2];
-      if (s.solid || s.w == 0 || s.h == 0) return 0;
-      has = '{'{1, s.fmt == FMT_YUV420_2P}, '{1, d.dst.fmt == FMT_YUV420_2P}};
-      if (!has[0][1] && !has[1][1]) return 0;
-      span(s, s.x, s.y, s.x + s.w, s.y + s.h, lo[0][0], hi[0][0]);
-      span1(s, s.x, s.y, s.x + s.w, s.y + s.h, lo[0][1], hi[0][1]);
-      span(d.dst, wx0, wy0, wx1, wy1, lo[1][0], hi[1][0]);
-      span1(d.dst, wx0, wy0, wx1, wy1, lo[1][1], hi[1][1]);
-      for (int a = 0; a < 2; a++)
-        for (int b = 0; b < 2; b++)
-          if ((a == 1 || b == 1) && has[0][a] && has[1][b] && lo[0][a] < hi[1][b] && lo[1][b] < hi[0][a])
-            return 1;
-      return 0;
+    // Plane 0 or the chroma plane of a surface over a rect
+    static function void plane_span(tb_surf_t s, int plane, int x0, int y0, int x1, int y1,
+                                    output longint unsigned lo, output longint unsigned hi);
+      if (plane == 0) span(s, x0, y0, x1, y1, lo, hi);
+      else span1(s, x0, y0, x1, y1, lo, hi);
     endfunction
 
+    static function int planes_of(tb_surf_t s);
+      return (s.fmt == FMT_YUV420_2P) ? 2 : 1;
+    endfunction
+
+    // Plane p of a read source meets destination plane dp over the window
+    static function bit plane_meets(tb_desc d, tb_surf_t s, int p, int dp, int wx0, int wy0, int wx1,
+                                    int wy1);
+      longint unsigned lo;
+      longint unsigned hi;
+      longint unsigned dlo;
+      longint unsigned dhi;
+      if (s.solid || s.w == 0 || s.h == 0) return 0;
+      if (p >= planes_of(s) || dp >= planes_of(d.dst)) return 0;
+      plane_span(s, p, s.x, s.y, s.x + s.w, s.y + s.h, lo, hi);
+      plane_span(d.dst, dp, wx0, wy0, wx1, wy1, dlo, dhi);
+      return lo < dhi && dlo < hi;
+    endfunction
+
+    // Base and stride of plane p of a surface
+    static function bit same_plane(tb_surf_t s, int p, tb_surf_t t, int tp);
+      longint unsigned base_s;
+      longint unsigned base_t;
+      int stride_s;
+      int stride_t;
+      base_s = (p == 0) ? s.base : s.base1;
+      stride_s = (p == 0) ? s.stride : s.stride1;
+      base_t = (tp == 0) ? t.base : t.base1;
+      stride_t = (tp == 0) ? t.stride : t.stride1;
+      return base_s == base_t && stride_s == stride_t;
+    endfunction
     static function int tile_side(bit [31:0] step);
       if (step <= STEP_ONE) return 32;
       if (step <= 2 * STEP_ONE) return 16;
@@ -658,21 +682,32 @@ package tb_itb_ref_pkg;
       foreach (result[i]) result[i] = encode(d.dst.swz, result[i]);
     endfunction
 
-    // Computed ARGB of the whole rect, row-major. A job whose read plane meets its
-    // destination and is no plain translation runs as tiles in a fixed order, each
-    // reading memory as the earlier tiles left it.
+    // Computed ARGB of the whole rect, row-major. A job whose read plane meets a
+    // destination plane and is no plain translation runs as tiles in a fixed order, each
+    // reading memory as the earlier tiles left it. Its bytes are then in serial_bytes,
+    // because a subsampled destination is packed tile by tile.
+    static bit serialized;
+    static bit [7:0] serial_bytes[longint unsigned];
+
     static function void render(tb_desc d, ref bit [31:0] result[]);
-      longint unsigned dlo;
-      longint unsigned dhi;
       int wx0;
       int wy0;
       int wx1;
       int wy1;
+      bit read[3];
+      tb_surf_t source[3];
+      bit hits[3][2];
+      bit [1:0] met[3][2];
       int flagged;
+      int only_source;
+      int only_plane;
+      int decider;
+      bit chroma_involved;
       bit translation;
-      tb_surf_t plane;
+      bit same;
       bit [31:0] largest;
       bit [31:0] tile_result[];
+      bit [7:0] tile_bytes[longint unsigned];
       int ts;
       int tx0;
       int ty0;
@@ -682,67 +717,73 @@ package tb_itb_ref_pkg;
       bit bottom_up;
       int bx;
       int by;
-      bit s_read;
-      bit d_read;
 
       overlay.delete();
-      translation = 0;
-      wx0 = d.dst.x;
-      wy0 = d.dst.y;
-      wx1 = (d.dst.x + d.dst.w < d.dst.width) ? d.dst.x + d.dst.w : d.dst.width;
-      wy1 = (d.dst.y + d.dst.h < d.dst.height) ? d.dst.y + d.dst.h : d.dst.height;
+      serial_bytes.delete();
+      serialized = 0;
+      window(d, wx0, wy0, wx1, wy1);
       if (d.op == OP_FILL || wx1 <= wx0 || wy1 <= wy0) begin
         compute_image(d, result);
         return;
       end
-      span(d.dst, wx0, wy0, wx1, wy1, dlo, dhi);
-      s_read = reads_src1(d);
-      d_read = reads_src2(d);
-      if ((s_read && chroma_meets(d, d.src1, wx0, wy0, wx1, wy1)) ||
-          (d_read && chroma_meets(d, d.src2, wx0, wy0, wx1, wy1)))
-        unsupported("overlap that involves a chroma plane");
+
+      // Every plane of a read source against every destination plane
+      read = '{0, reads_src1(d), reads_src2(d)};
+      source = '{d.src1, d.src1, d.src2};
       flagged = 0;
-      largest = 0;
-      if (s_read && meets(d.src1, dlo, dhi)) begin
-        flagged++;
-        plane = d.src1;
-        translation = d.mode == 0 && d.hstep1 == STEP_ONE && d.vstep1 == STEP_ONE;
-      end
-      if (d_read && meets(d.src2, dlo, dhi)) begin
-        flagged++;
-        plane = d.src2;
-        translation = d.mode == 0 && d.hstep2 == STEP_ONE && d.vstep2 == STEP_ONE;
-      end
+      only_source = 0;
+      only_plane = 0;
+      chroma_involved = 0;
+      for (int k = 1; k <= 2; k++)
+        for (int p = 0; p < 2; p++) begin
+          met[k][p] = '0;
+          hits[k][p] = 0;
+          if (!read[k]) continue;
+          for (int dp = 0; dp < 2; dp++) met[k][p][dp] = plane_meets(d, source[k], p, dp, wx0, wy0, wx1, wy1);
+          if (met[k][p] == 0) continue;
+          hits[k][p] = 1;
+          flagged++;
+          only_source = k;
+          only_plane = p;
+          if (p == 1 || met[k][p][1]) chroma_involved = 1;
+        end
       if (flagged == 0) begin
         compute_image(d, result);
         return;
       end
-      translation = translation && flagged == 1 && !d.repeat_en && plane.base == d.dst.base &&
-                    plane.stride == d.dst.stride &&
-                    bytes_per_pixel(plane.fmt) == bytes_per_pixel(d.dst.fmt);
+      translation = flagged == 1 && !chroma_involved && only_plane == 0 && d.mode == 0 && !d.repeat_en &&
+                    source[only_source].base == d.dst.base && source[only_source].stride == d.dst.stride &&
+                    bytes_per_pixel(source[only_source].fmt) == bytes_per_pixel(d.dst.fmt);
+      if (only_source == 1) translation = translation && d.hstep1 == STEP_ONE && d.vstep1 == STEP_ONE;
+      else translation = translation && d.hstep2 == STEP_ONE && d.vstep2 == STEP_ONE;
       if (translation) begin
         compute_image(d, result);
         return;
       end
 
       // Serialized jobs run square tiles on the destination grid, sized by the largest step
-      if (s_read) begin
+      serialized = 1;
+      largest = 0;
+      if (read[1]) begin
         if (d.hstep1 > largest) largest = d.hstep1;
         if (d.vstep1 > largest) largest = d.vstep1;
       end
-      if (d_read) begin
+      if (read[2]) begin
         if (d.hstep2 > largest) largest = d.hstep2;
         if (d.vstep2 > largest) largest = d.vstep2;
       end
       ts = tile_side(largest);
-      if (d.dst.fmt == FMT_YUV422 || d.dst.fmt == FMT_YUV420_2P)
-        unsupported("serialized overlap on a subsampled destination");
-      right_to_left = 0;
-      bottom_up = 0;
-      if (plane.base == d.dst.base && plane.stride == d.dst.stride) begin
-        right_to_left = d.dst.x > plane.x;
-        bottom_up = d.dst.y > plane.y;
-      end
+
+      // Source 2 decides when both overlap. The translation rule applies when an
+      // overlapping plane has the base and stride of the destination plane it meets.
+      decider = (hits[2][0] || hits[2][1]) ? 2 : 1;
+      same = 0;
+      for (int p = 0; p < 2; p++)
+        for (int dp = 0; dp < 2; dp++)
+          if (met[decider][p][dp] && same_plane(source[decider], p, d.dst, dp)) same = 1;
+      right_to_left = same && d.dst.x > source[decider].x;
+      bottom_up = same && d.dst.y > source[decider].y;
+
       tx0 = (wx0 / ts) * ts;
       ty0 = (wy0 / ts) * ts;
       tiles_x = (wx1 - tx0 + ts - 1) / ts;
@@ -757,12 +798,16 @@ package tb_itb_ref_pkg;
             for (int x = bx; x < bx + ts; x++)
               if (x >= wx0 && x < wx1 && y >= wy0 && y < wy1)
                 result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)] = tile_result[(y-d.dst.y)*d.dst.w+(x-d.dst.x)];
-          pack_rect(d, tile_result, bx, by, bx + ts, by + ts, 1, overlay);
+          tile_bytes.delete();
+          pack_rect(d, tile_result, bx, by, bx + ts, by + ts, 1, tile_bytes, 1'b1);
+          foreach (tile_bytes[a]) begin
+            overlay[a] = tile_bytes[a];
+            serial_bytes[a] = tile_bytes[a];
+          end
         end
       end
       overlay.delete();
     endfunction
-
     // The destination rect as it stands, decoded as a source with the CSC2 selection.
     // Chroma of a subsampled destination is upsampled over the window. Pixels
     // outside the surface take the nearest surface pixel, and are never written.
@@ -942,10 +987,12 @@ package tb_itb_ref_pkg;
     endfunction
 
     // Bytes written for the pixels of [x0,x1) x [y0,y1) that the job writes. Without
-    // values only the addresses matter and argb is not read.
+    // values only the addresses matter and argb is not read. With tile_edge the left
+    // chroma neighbour is replaced at x0, as for a tile of a serialized job.
     static function void pack_rect(tb_desc d, const ref bit [31:0] argb[], input int x0, input int y0,
                                    input int x1, input int y1, input bit values,
-                                   ref bit [7:0] bytes[longint unsigned]);
+                                   ref bit [7:0] bytes[longint unsigned], input bit tile_edge = 0);
+      int x_left;
       int wx0;
       int wy0;
       int wx1;
@@ -965,6 +1012,7 @@ package tb_itb_ref_pkg;
       if (x0 < wx0) x0 = wx0;
       if (y0 < wy0) y0 = wy0;
       if (x1 > wx1) x1 = wx1;
+      x_left = tile_edge ? x0 : wx0;
       if (y1 > wy1) y1 = wy1;
       bpp = bytes_per_pixel(d.dst.fmt);
       for (int y = y0; y < y1; y++) begin
@@ -1013,7 +1061,7 @@ package tb_itb_ref_pkg;
               if (values) begin
                 yuv = to_yuv(d, p);
                 next = to_yuv(d, argb[(y-d.dst.y)*d.dst.w+(x+1-d.dst.x)]);
-                top = pair_chroma(d, argb, x, y, wx0);
+                top = pair_chroma(d, argb, x, y, x_left);
                 put32(bytes, addr, encode(d.dst.swz, {yuv[23:16], top[15:8], next[23:16], top[7:0]}));
               end else begin
                 put32(bytes, addr, 32'h0);
@@ -1025,8 +1073,8 @@ package tb_itb_ref_pkg;
               if ((x & 1) == 0 && (y & 1) == 0) begin
                 addr = d.dst.base1 + 64'(y >> 1) * 64'(d.dst.stride1) + 64'(x);
                 if (values) begin
-                  top = pair_chroma(d, argb, x, y, wx0);
-                  bottom = pair_chroma(d, argb, x, y + 1, wx0);
+                  top = pair_chroma(d, argb, x, y, x_left);
+                  bottom = pair_chroma(d, argb, x, y + 1, x_left);
                   word = {8'((top[15:8] + bottom[15:8] + 1) >> 1), 8'((top[7:0] + bottom[7:0] + 1) >> 1)};
                 end else begin
                   word = 16'h0;
@@ -1051,7 +1099,13 @@ package tb_itb_ref_pkg;
       bytes.delete();
       window(d, wx0, wy0, wx1, wy1);
       if (wx1 <= wx0 || wy1 <= wy0) return;
-      if (values) render(d, argb);
+      if (values) begin
+        render(d, argb);
+        if (serialized) begin
+          bytes = serial_bytes;
+          return;
+        end
+      end
       pack_rect(d, argb, wx0, wy0, wx1, wy1, values, bytes);
     endfunction
   endclass

@@ -2177,11 +2177,16 @@ package tb_itb_tests_pkg;
     // Tests of the test-plan cover points and wrapped YUV422 rows
     `include "tb_itb_tests_cov.svh"
 
+    // Tests of YUV repeat, overlap and read back, table faults, A1 sources and zero-area windows
+    `include "tb_itb_tests_edge.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;
+      if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
+      if (name == "overlap_yuv" || name == "read_back_yuv" || name == "fence_waive_slow") return 2_000_000;
       return 500_000;
     endfunction
 
@@ -2231,6 +2236,7 @@ package tb_itb_tests_pkg;
           run_src(name, known);
           if (!known) run_dst(name, known);
           if (!known) run_cov(name, known);
+          if (!known) run_edge(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
