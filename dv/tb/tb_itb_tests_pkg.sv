@@ -1548,6 +1548,27 @@ package tb_itb_tests_pkg;
       check_value("mode 7 row 0", {result[0][7:0], result[1][7:0]}, 16'h0A0D);
       check_value("mode 7 row 1", {result[2][7:0], result[3][7:0]}, 16'h0B0E);
       check_value("mode 7 row 2", {result[4][7:0], result[5][7:0]}, 16'h0C0F);
+
+      // A 64x32 copy scaled 2:1 onto its own YUV422 surface one pair to the right runs as
+      // 16x16 tiles, so the pair at x = 16 is filtered from pixels 16 and 17 only
+      begin
+        bit [7:0] bytes[longint unsigned];
+        bit [31:0] yuv[5];
+        longint unsigned pair;
+        s = surface(96, 40, 8'h1B, 16, FMT_YUV422);
+        d = copy_job(with_rect(s, 8, 4, 64, 32), with_rect(s, 10, 4, 32, 16));
+        d.hstep1 = 32'h0200_0000;
+        d.vstep1 = 32'h0200_0000;
+        d.fix_inverses();
+        tb_ref::dst_bytes(d, 1, bytes);
+        tb_ref::render(d, result);
+        for (int i = 0; i < 5; i++) yuv[i] = tb_ref::to_yuv(d, result[3 + i]);
+        pair = s.base + 64'(4 * s.stride + 4 * 8);
+        check_value("tile-edge pair U", 32'(bytes[pair+1]), (3 * yuv[3][15:8] + yuv[4][15:8] + 2) >> 2);
+        check_value("tile-edge pair V", 32'(bytes[pair+3]), (3 * yuv[3][7:0] + yuv[4][7:0] + 2) >> 2);
+        pair = s.base + 64'(4 * s.stride + 4 * 7);
+        check_value("inner pair U", 32'(bytes[pair+1]), (yuv[0][15:8] + 2 * yuv[1][15:8] + yuv[2][15:8] + 2) >> 2);
+      end
     endtask
 
     // Copies that overlap their source on one surface
