@@ -85,7 +85,15 @@ sources, the chroma of a YUV destination read back, tables after a failed load,
 chroma planes in the overlap rules and the per-tile subsampling of serialized
 jobs. Every job is compared with the reference model byte for byte, and every
 byte of the destination surface outside the clip is compared with its value
-before the job.
+before the job. For a YUV420_2P destination the chroma plane is compared too.
+
+The reference model compares every plane of a read source with every
+destination plane, counting whole words (the YUV422 pair word and the byte of
+a sub-byte format), and runs a flagged job as a translation or as serialized
+tiles as the Overlapping surfaces section sets out. On a YUV422 or YUV420_2P
+destination it packs each serialized tile on its own. Test ``ref_model`` checks
+the worked example of that section, where the pair at the first column of a
+16-pixel tile is filtered from that column and the next one only.
 
 =====================  ======================================================================================
 Test                   Jobs and checks
