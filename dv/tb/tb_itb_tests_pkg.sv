@@ -1548,6 +1548,27 @@ package tb_itb_tests_pkg;
       check_value("mode 7 row 0", {result[0][7:0], result[1][7:0]}, 16'h0A0D);
       check_value("mode 7 row 1", {result[2][7:0], result[3][7:0]}, 16'h0B0E);
       check_value("mode 7 row 2", {result[4][7:0], result[5][7:0]}, 16'h0C0F);
+
+      // A 64x32 copy scaled 2:1 onto its own YUV422 surface one pair to the right runs as
+      // 16x16 tiles, so the pair at x = 16 is filtered from pixels 16 and 17 only
+      begin
+        bit [7:0] bytes[longint unsigned];
+        bit [31:0] yuv[5];
+        longint unsigned pair;
+        s = surface(96, 40, 8'h1B, 16, FMT_YUV422);
+        d = copy_job(with_rect(s, 8, 4, 64, 32), with_rect(s, 10, 4, 32, 16));
+        d.hstep1 = 32'h0200_0000;
+        d.vstep1 = 32'h0200_0000;
+        d.fix_inverses();
+        tb_ref::dst_bytes(d, 1, bytes);
+        tb_ref::render(d, result);
+        for (int i = 0; i < 5; i++) yuv[i] = tb_ref::to_yuv(d, result[3 + i]);
+        pair = s.base + 64'(4 * s.stride + 4 * 8);
+        check_value("tile-edge pair U", 32'(bytes[pair+1]), (3 * yuv[3][15:8] + yuv[4][15:8] + 2) >> 2);
+        check_value("tile-edge pair V", 32'(bytes[pair+3]), (3 * yuv[3][7:0] + yuv[4][7:0] + 2) >> 2);
+        pair = s.base + 64'(4 * s.stride + 4 * 7);
+        check_value("inner pair U", 32'(bytes[pair+1]), (yuv[0][15:8] + 2 * yuv[1][15:8] + yuv[2][15:8] + 2) >> 2);
+      end
     endtask
 
     // Copies that overlap their source on one surface
@@ -2177,11 +2198,16 @@ package tb_itb_tests_pkg;
     // Tests of the test-plan cover points and wrapped YUV422 rows
     `include "tb_itb_tests_cov.svh"
 
+    // Tests of YUV repeat, overlap and read back, table faults, A1 sources and zero-area windows
+    `include "tb_itb_tests_edge.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;
+      if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
+      if (name == "overlap_yuv" || name == "read_back_yuv" || name == "fence_waive_slow") return 2_000_000;
       return 500_000;
     endfunction
 
@@ -2231,6 +2257,7 @@ package tb_itb_tests_pkg;
           run_src(name, known);
           if (!known) run_dst(name, known);
           if (!known) run_cov(name, known);
+          if (!known) run_edge(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
