@@ -709,15 +709,45 @@ left neighbour, and ends the row with one more beat when the shift leaves
 pixels over. Because tiles of subsampled destinations start and end on whole
 pairs, nothing passes from one tile to the next, which the packer asserts.
 
+The conversion runs against credits for a 32-entry FIFO, so it never stalls.
+One entry holds the bytes of both planes of one beat, 307 bits, with the
+control fields kept once because the 4:2:0 chroma bytes share them with the
+luma. The FIFO sits in a 1R1W RAM behind itb_ram_1r1w (seven
+fakeregfile_32x46 macros), and its head entry is the RAM's own read register.
+An entry is read as soon as the head is free or leaving, so the FIFO still
+delivers one entry per clock. In flops, as a 12-entry FIFO with two full
+copies of the control fields, it took about 29,900 cells (``make synth
+UNIT=itb_pack``).
+
 Each plane has its own beat assembler that places bytes at their offsets
-inside a two-beat window and emits aligned 32-byte beats. The burst stage
-merges the two planes, staying on one plane while it has beats, and cuts a
-burst at row ends, 128-byte lines, plane changes and beats without strobes.
-End-of-job and fence markers travel the whole pipeline in order and leave as
-single beats without strobes, a marker only after plane 1 has drained. The
-conversion runs against credits for a 12-entry FIFO, so it never stalls.
-Every stage holds at most one multiply, and adder trees are split across
-stages.
+inside a two-beat window and emits aligned 32-byte beats. When a row ends in
+the beat after the one its last entry started in, that entry completes two
+beats at once. Both enter the assembler's four-beat queue in the same clock,
+and the assembler takes a new entry whenever the queue has room for two, so a
+row that crosses into another beat costs no clock. The assembler used to send
+the second beat one clock later and hold its input meanwhile, which lost a
+clock on most rows at an unaligned x and kept whole tiles at 3.1 to 3.7 pixels
+per clock. The burst stage merges the two planes, staying on one plane while
+it has beats, and cuts a burst at row ends, 128-byte lines, plane changes and
+beats without strobes. End-of-job and fence markers travel the whole pipeline
+in order and leave as single beats without strobes, a marker only after plane
+1 has drained. Every stage holds at most one multiply, and adder trees are
+split across stages.
+
+The packer bench measures the rate on slice rows (256 pixels wide) and on
+32x32 tiles, with the window on and off a 32-byte boundary. It counts the
+cycles from the first to the last pixel beat taken and fails a run in which
+the packer refuses a beat (``make test-unit``, pack bench).
+
+=============================================================  ================
+Case                                                           Pixels per clock
+=============================================================  ================
+Every format, slice rows and 32x32 tiles, aligned or not       4.00
+YUV422 and YUV420_2P, 32x32 tiles right of the window's edge   3.66
+=============================================================  ================
+
+The second row is the bound of the input itself. The extra chroma column
+makes each 32-pixel row of such a tile 33 pixels, which take nine input beats.
 
 Write path
 ==========
@@ -793,6 +823,7 @@ Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 
 V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                 1
+Pack conversion    pack    32 x 307 b                                         1R1W                                 1
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                 1
 =================  ======  =================================================  ===================================  =========
 

@@ -20,6 +20,7 @@ rtl/units/itb_pack_beat.sv
 rtl/units/itb_pack_burst.sv
 rtl/units/itb_pack_csc.sv
 rtl/units/itb_pack_fmt.sv
+rtl/units/itb_pack_conv.sv
 rtl/units/itb_pack_matrix.sv
 rtl/units/itb_rdma.sv
 rtl/units/itb_rdma_stream.sv

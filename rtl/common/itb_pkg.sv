@@ -637,6 +637,27 @@ package itb_pkg;
     logic [$clog2(PACK_BYTES):0]   bytes;
   } itb_pack_bytes_t;
 
+  // Conversion FIFO entry: the bytes of both planes of one beat. The 4:2:0 chroma bytes share
+  // the control fields of plane 0 and count as many bytes as its luma.
+  localparam int unsigned PACK_CHROMA_BYTES = PACK_LANES;
+
+  typedef struct packed {
+    logic                              eoj;
+    logic                              fence;
+    itb_pack_meta_t                    meta;
+    logic                              row_start;
+    logic                              tile_start;
+    logic                              eol;
+    itb_addr_t                         addr;
+    itb_addr_t                         addr1;
+    logic [PACK_BYTES-1:0][7:0]        data;
+    logic [PACK_BYTES-1:0]             strb;
+    logic [$clog2(PACK_BYTES):0]       bytes;
+    logic                              chroma_valid;
+    logic [PACK_CHROMA_BYTES-1:0][7:0] chroma;
+    logic [PACK_CHROMA_BYTES-1:0]      chroma_strb;
+  } itb_pack_conv_t;
+
   // Aligned 32-byte beat of one plane
   typedef struct packed {
     logic                  eoj;

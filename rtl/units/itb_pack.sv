@@ -28,16 +28,9 @@ module itb_pack
 
   localparam int unsigned LANES = PACK_LANES;
   localparam int unsigned CLIPS = 4;
-  localparam int unsigned CONV_DEPTH = 12;
+  localparam int unsigned CONV_DEPTH = 32;
   localparam int unsigned CREDIT_W = $clog2(CONV_DEPTH + 1);
   localparam int unsigned HOLD = LANES - 1;
-
-  // Conversion FIFO entry: both planes of one beat
-  typedef struct packed {
-    itb_pack_bytes_t plane0;
-    logic            plane1_valid;
-    itb_pack_bytes_t plane1;
-  } conv_t;
 
   function automatic logic in_rect(itb_rect_t rect, itb_coord_t x, itb_coord_t y);
     return (x >= rect.x0) && (x < rect.x1) && (y >= rect.y0) && (y < rect.y1);
@@ -305,14 +298,12 @@ module itb_pack
   end
 
   // Conversion
-  logic                                  csc_valid;
-  itb_pack_ctl_t                         csc_ctl;
-  logic            [LANES-1:0][PX_W-1:0] csc_px;
-  logic                                  fmt_valid;
-  logic                                  fmt_lead;
-  itb_pack_bytes_t                       fmt_plane0;
-  logic                                  fmt_plane1_valid;
-  itb_pack_bytes_t                       fmt_plane1;
+  logic                                 csc_valid;
+  itb_pack_ctl_t                        csc_ctl;
+  logic           [LANES-1:0][PX_W-1:0] csc_px;
+  logic                                 fmt_valid;
+  logic                                 fmt_lead;
+  itb_pack_conv_t                       fmt_entry;
 
   itb_pack_csc u_csc (
       .i_clk  (i_clk),
@@ -327,50 +318,67 @@ module itb_pack
   );
 
   itb_pack_fmt u_fmt (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (csc_valid),
-      .i_ctl         (csc_ctl),
-      .i_px          (csc_px),
-      .o_valid       (fmt_valid),
-      .o_lead        (fmt_lead),
-      .o_plane0      (fmt_plane0),
-      .o_plane1_valid(fmt_plane1_valid),
-      .o_plane1      (fmt_plane1)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(csc_valid),
+      .i_ctl  (csc_ctl),
+      .i_px   (csc_px),
+      .o_valid(fmt_valid),
+      .o_lead (fmt_lead),
+      .o_entry(fmt_entry)
   );
 
   // Conversion FIFO sized to the credits; lead beats return theirs at once
-  logic                 conv_ready;
-  logic                 conv_valid;
-  conv_t                conv_in;
-  conv_t                conv_head;
-  logic  [CREDIT_W-1:0] conv_count;
-  logic                 plane0_ready;
-  logic                 plane1_ready;
+  logic                           conv_ready;
+  logic                           conv_valid;
+  itb_pack_conv_t                 conv_head;
+  logic            [CREDIT_W-1:0] conv_count;
+  logic                           plane0_ready;
+  logic                           plane1_ready;
+  itb_pack_bytes_t                plane0;
+  itb_pack_bytes_t                plane1;
 
-  assign conv_in   = '{plane0: fmt_plane0, plane1_valid: fmt_plane1_valid, plane1: fmt_plane1};
   assign lead_drop = fmt_valid && fmt_lead;
 
-  itb_fifo #(
-      .T    (conv_t),
+  itb_pack_conv #(
       .DEPTH(CONV_DEPTH)
   ) u_conv_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(fmt_valid && !fmt_lead),
       .o_ready(conv_ready),
-      .i_data (conv_in),
+      .i_entry(fmt_entry),
       .o_valid(conv_valid),
       .i_ready(conv_pop),
-      .o_data (conv_head),
+      .o_entry(conv_head),
       .o_count(conv_count)
   );
 
-  assign conv_pop = conv_valid && plane0_ready && (!conv_head.plane1_valid || plane1_ready);
+  assign conv_pop = conv_valid && plane0_ready && (!conv_head.chroma_valid || plane1_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) credit_r <= '0;
     else credit_r <= credit_r + CREDIT_W'(issue) - CREDIT_W'(conv_pop) - CREDIT_W'(lead_drop);
+  end
+
+  // Plane views of the head entry
+  always_comb begin
+    plane0 = '{
+        eoj: conv_head.eoj,
+        fence: conv_head.fence,
+        meta: conv_head.meta,
+        addr: conv_head.addr,
+        row_start: conv_head.row_start,
+        tile_start: conv_head.tile_start,
+        eol: conv_head.eol,
+        data: conv_head.data,
+        strb: conv_head.strb,
+        bytes: conv_head.bytes
+    };
+    plane1 = plane0;
+    plane1.addr = conv_head.addr1;
+    plane1.data = (PACK_BYTES * 8)'(conv_head.chroma);
+    plane1.strb = PACK_BYTES'(conv_head.chroma_strb);
   end
 
   // Beat assembly per plane, then bursts
@@ -391,9 +399,9 @@ module itb_pack
   ) u_beat0 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(conv_valid && (!conv_head.plane1_valid || plane1_ready)),
+      .i_valid(conv_valid && (!conv_head.chroma_valid || plane1_ready)),
       .o_ready(plane0_ready),
-      .i_entry(conv_head.plane0),
+      .i_entry(plane0),
       .o_valid(asm0_valid),
       .i_ready(asm0_ready),
       .o_beat (asm0_beat),
@@ -405,9 +413,9 @@ module itb_pack
   ) u_beat1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(conv_valid && conv_head.plane1_valid && plane0_ready),
+      .i_valid(conv_valid && conv_head.chroma_valid && plane0_ready),
       .o_ready(plane1_ready),
-      .i_entry(conv_head.plane1),
+      .i_entry(plane1),
       .o_valid(asm1_valid),
       .i_ready(asm1_ready),
       .o_beat (asm1_beat),
@@ -450,7 +458,7 @@ module itb_pack
   end
 
   // Markers in flight: each command marker leaves as exactly one beat
-  // Bound: the conversion FIFO, both beat queues, the held beat and the output register
+  // Bound: the conversion FIFO, the plane 0 beat queue, the held beat and the output register
   localparam int unsigned MARKERS_MAX = CONV_DEPTH + 6;
   localparam int unsigned MARKERS_W = $clog2(MARKERS_MAX + 1);
   logic [MARKERS_W-1:0] markers_r;
@@ -479,6 +487,10 @@ module itb_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       px_fire |-> i_px.n == (in_row_end ? 3'(in_left) : 3'(LANES)) && i_px.eol == in_row_end &&
       i_px.eot == in_tile_end);
+  // The 4:2:0 chroma bytes of an entry take as many bytes as its luma
+  a_chroma_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      conv_valid && conv_head.chroma_valid |-> 32'(conv_head.bytes) <= PACK_CHROMA_BYTES);
   a_tile_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_take && !cmd_marker |-> cmd.w != '0 && cmd.h != '0);

@@ -1,7 +1,7 @@
 // Beat assembly of one destination plane. The bytes of each entry are placed at their offset
 // inside a two-beat window starting at the row's first byte address, and a beat leaves once it
-// is full or its row ends. An entry that spills past a row's last beat leaves the spill as one
-// more beat in the next cycle. Markers pass as single beats.
+// is full or its row ends. A row's last entry can complete two beats, which enter the beat
+// queue together, so an entry is taken every clock. Markers pass as single beats.
 module itb_pack_beat
   import itb_pkg::*;
 #(
@@ -21,16 +21,14 @@ module itb_pack_beat
   localparam int unsigned POS_W = $clog2(BEAT_BYTES);
   localparam int unsigned END_W = POS_W + 1;
   localparam int unsigned ACC_BYTES = 2 * BEAT_BYTES;
-  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic                               queue_ready;
-  logic                               queue_push;
-  itb_pack_beat_t                     queue_in;
-  logic                               pend_r;
-  itb_pack_beat_t                     pend_beat_r;
-  logic           [     2*BEAT_W-1:0] acc_data_r;
-  logic           [    ACC_BYTES-1:0] acc_strb_r;
+  logic                               take;
+  logic                               marker;
+  logic           [       BEAT_W-1:0] acc_data_r;
+  logic           [   BEAT_BYTES-1:0] acc_strb_r;
   itb_addr_t                          acc_addr_r;
   logic           [        POS_W-1:0] pos_r;
   logic           [     2*BEAT_W-1:0] placed_data;
@@ -40,64 +38,76 @@ module itb_pack_beat
   logic           [        POS_W-1:0] start_pos;
   itb_addr_t                          start_addr;
   logic           [          END_W:0] end_pos;
-  logic                               marker;
-  logic                               take;
-  logic           [QUEUE_COUNT_W-1:0] queue_count;
+  logic                               beat_full;
+  logic                               push_low;
+  logic                               push_high;
+  itb_pack_beat_t                     low_beat;
+  itb_pack_beat_t                     high_beat;
+  itb_pack_beat_t [  QUEUE_DEPTH-1:0] queue_r;
+  logic           [  QUEUE_PTR_W-1:0] wr_ptr_r;
+  logic           [  QUEUE_PTR_W-1:0] rd_ptr_r;
+  logic           [QUEUE_COUNT_W-1:0] count_r;
+  logic                               pop;
 
-  assign marker = i_entry.eoj || i_entry.fence;
-  assign o_ready = queue_ready && !pend_r;
+  // Room for the two beats a row end can complete
+  assign o_ready = count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2);
   assign take = i_valid && o_ready;
+  assign marker = i_entry.eoj || i_entry.fence;
   assign start_pos = i_entry.row_start ? i_entry.addr[POS_W-1:0] : pos_r;
   assign start_addr = i_entry.row_start ? {i_entry.addr[ADDR_W-1:POS_W], POS_W'(0)} : acc_addr_r;
   assign end_pos = (END_W + 1)'(start_pos) + (END_W + 1)'(i_entry.bytes);
+  assign beat_full = end_pos >= (END_W + 1)'(BEAT_BYTES);
 
+  // Placement into the two-beat window
   always_comb begin
     placed_data = (2 * BEAT_W)'(i_entry.data) << {start_pos, 3'b000};
     placed_strb = ACC_BYTES'(i_entry.strb) << start_pos;
-    merged_data = placed_data | (i_entry.row_start ? '0 : acc_data_r);
-    merged_strb = placed_strb | (i_entry.row_start ? '0 : acc_strb_r);
+    merged_data = placed_data | (i_entry.row_start ? '0 : (2 * BEAT_W)'(acc_data_r));
+    merged_strb = placed_strb | (i_entry.row_start ? '0 : ACC_BYTES'(acc_strb_r));
   end
 
+  // Beats completed by this entry: the low one when it fills or the row ends, and the high
+  // one when the row's last bytes spill into it
   always_comb begin
-    queue_push = 1'b0;
-    queue_in = '0;
-    queue_in.plane = PLANE;
-    if (pend_r) begin
-      queue_push = 1'b1;
-      queue_in   = pend_beat_r;
-    end else if (i_valid && marker) begin
-      queue_push     = 1'b1;
-      queue_in.eoj   = i_entry.eoj;
-      queue_in.fence = i_entry.fence;
-      queue_in.meta  = i_entry.meta;
-      queue_in.addr  = i_entry.addr;
-    end else if (i_valid && (i_entry.eol || end_pos >= (END_W + 1)'(BEAT_BYTES))) begin
-      queue_push        = 1'b1;
-      queue_in.row_last = i_entry.eol && end_pos <= (END_W + 1)'(BEAT_BYTES);
-      queue_in.meta     = i_entry.meta;
-      queue_in.addr     = start_addr;
-      queue_in.data     = merged_data[BEAT_W-1:0];
-      queue_in.strb     = merged_strb[BEAT_BYTES-1:0];
+    low_beat       = '0;
+    low_beat.plane = PLANE;
+    low_beat.meta  = i_entry.meta;
+    high_beat      = low_beat;
+    push_low       = 1'b0;
+    push_high      = 1'b0;
+    if (marker) begin
+      push_low       = 1'b1;
+      low_beat.eoj   = i_entry.eoj;
+      low_beat.fence = i_entry.fence;
+      low_beat.addr  = i_entry.addr;
+    end else begin
+      push_low           = i_entry.eol || beat_full;
+      push_high          = i_entry.eol && end_pos > (END_W + 1)'(BEAT_BYTES);
+      low_beat.row_last  = i_entry.eol && !push_high;
+      low_beat.addr      = start_addr;
+      low_beat.data      = merged_data[BEAT_W-1:0];
+      low_beat.strb      = merged_strb[BEAT_BYTES-1:0];
+      high_beat.row_last = 1'b1;
+      high_beat.addr     = start_addr + ADDR_W'(BEAT_BYTES);
+      high_beat.data     = merged_data[2*BEAT_W-1:BEAT_W];
+      high_beat.strb     = merged_strb[ACC_BYTES-1:BEAT_BYTES];
     end
   end
 
+  // Accumulator
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r     <= 1'b0;
       acc_strb_r <= '0;
       pos_r      <= '0;
-    end else if (pend_r) begin
-      if (queue_ready) pend_r <= 1'b0;
     end else if (take && !marker) begin
       if (i_entry.eol) begin
-        pend_r     <= end_pos > (END_W + 1)'(BEAT_BYTES);
         acc_strb_r <= '0;
         pos_r      <= '0;
-      end else if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
-        acc_strb_r <= merged_strb >> BEAT_BYTES;
+      end else if (beat_full) begin
+        acc_strb_r <= merged_strb[ACC_BYTES-1:BEAT_BYTES];
         pos_r      <= POS_W'(end_pos - (END_W + 1)'(BEAT_BYTES));
       end else begin
-        acc_strb_r <= merged_strb;
+        acc_strb_r <= merged_strb[BEAT_BYTES-1:0];
         pos_r      <= POS_W'(end_pos);
       end
     end
@@ -105,38 +115,39 @@ module itb_pack_beat
 
   always_ff @(posedge i_clk) begin
     if (take && !marker) begin
-      if (end_pos >= (END_W + 1)'(BEAT_BYTES)) begin
-        acc_data_r <= merged_data >> BEAT_W;
+      if (beat_full) begin
+        acc_data_r <= merged_data[2*BEAT_W-1:BEAT_W];
         acc_addr_r <= start_addr + ADDR_W'(BEAT_BYTES);
       end else begin
-        acc_data_r <= merged_data;
+        acc_data_r <= merged_data[BEAT_W-1:0];
         acc_addr_r <= start_addr;
       end
-      pend_beat_r.eoj      <= 1'b0;
-      pend_beat_r.fence    <= 1'b0;
-      pend_beat_r.plane    <= PLANE;
-      pend_beat_r.row_last <= 1'b1;
-      pend_beat_r.meta     <= i_entry.meta;
-      pend_beat_r.addr     <= start_addr + ADDR_W'(BEAT_BYTES);
-      pend_beat_r.data     <= merged_data[2*BEAT_W-1:BEAT_W];
-      pend_beat_r.strb     <= merged_strb[ACC_BYTES-1:BEAT_BYTES];
     end
   end
 
-  itb_fifo #(
-      .T    (itb_pack_beat_t),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_beat_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(queue_push && queue_ready),
-      .o_ready(queue_ready),
-      .i_data (queue_in),
-      .o_valid(o_valid),
-      .i_ready(i_ready),
-      .o_data (o_beat),
-      .o_count(queue_count)
-  );
+  // Beat queue taking up to two beats per clock
+  assign pop = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      if (take) wr_ptr_r <= wr_ptr_r + QUEUE_PTR_W'(push_low) + QUEUE_PTR_W'(push_high);
+      if (pop) rd_ptr_r <= rd_ptr_r + 1'b1;
+      count_r <= count_r + QUEUE_COUNT_W'(take && push_low) + QUEUE_COUNT_W'(take && push_high) -
+          QUEUE_COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && push_low) queue_r[wr_ptr_r] <= low_beat;
+    if (take && push_high) queue_r[wr_ptr_r+1'b1] <= high_beat;
+  end
+
+  assign o_valid = count_r != '0;
+  assign o_beat  = queue_r[rd_ptr_r];
 
   // Nothing held: the row in assembly is closed and every beat has left
   logic row_open_r;
@@ -146,12 +157,12 @@ module itb_pack_beat
     else if (take && !marker) row_open_r <= !i_entry.eol;
   end
 
-  assign o_idle = !row_open_r && !pend_r && queue_count == '0;
+  assign o_idle = !row_open_r && count_r == '0;
 
 `ifndef SYNTHESIS
   a_tile_starts_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && i_entry.tile_start |-> !row_open_r && acc_strb_r == '0 && !pend_r);
+      take && i_entry.tile_start |-> !row_open_r && acc_strb_r == '0);
   a_row_starts_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && !marker |-> i_entry.row_start == !row_open_r);
@@ -161,6 +172,15 @@ module itb_pack_beat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_entry.bytes <= ($clog2(
       PACK_BYTES
   ) + 1)'(PACK_BYTES) && (i_entry.strb >> i_entry.bytes) == '0);
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+  a_high_after_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_high |-> push_low);
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_beat
+  ));
 `endif
 
 endmodule

@@ -5,16 +5,14 @@
 module itb_pack_fmt
   import itb_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_valid,
-    input  itb_pack_ctl_t                              i_ctl,
-    input  logic            [PACK_LANES-1:0][PX_W-1:0] i_px,
-    output logic                                       o_valid,
-    output logic                                       o_lead,
-    output itb_pack_bytes_t                            o_plane0,
-    output logic                                       o_plane1_valid,
-    output itb_pack_bytes_t                            o_plane1
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_valid,
+    input  itb_pack_ctl_t                             i_ctl,
+    input  logic           [PACK_LANES-1:0][PX_W-1:0] i_px,
+    output logic                                      o_valid,
+    output logic                                      o_lead,
+    output itb_pack_conv_t                            o_entry
 );
 
   localparam int unsigned LANES = PACK_LANES;
@@ -214,25 +212,21 @@ module itb_pack_fmt
   end
 
   // Stage 3: bytes and strobes of both planes
-  logic            valid3_r;
-  logic            lead3_r;
-  itb_pack_bytes_t plane0_r;
-  logic            plane1_valid_r;
-  itb_pack_bytes_t plane1_r;
-  itb_pack_bytes_t plane0;
-  itb_pack_bytes_t plane1;
+  logic           valid3_r;
+  logic           lead3_r;
+  itb_pack_conv_t entry3_r;
+  itb_pack_conv_t entry;
 
   always_comb begin
-    plane0 = '0;
-    plane0.eoj = ctl2_r.eoj;
-    plane0.fence = ctl2_r.fence;
-    plane0.meta = ctl2_r.meta;
-    plane0.addr = ctl2_r.addr;
-    plane0.row_start = ctl2_r.row_start;
-    plane0.tile_start = ctl2_r.tile_start;
-    plane0.eol = ctl2_r.eol;
-    plane1 = plane0;
-    plane1.addr = ctl2_r.addr1;
+    entry = '0;
+    entry.eoj = ctl2_r.eoj;
+    entry.fence = ctl2_r.fence;
+    entry.meta = ctl2_r.meta;
+    entry.addr = ctl2_r.addr;
+    entry.addr1 = ctl2_r.addr1;
+    entry.row_start = ctl2_r.row_start;
+    entry.tile_start = ctl2_r.tile_start;
+    entry.eol = ctl2_r.eol;
 
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       comps_t value;
@@ -241,8 +235,8 @@ module itb_pack_fmt
       half_word = '0;
       case (ctl2_r.fmt)
         FMT_RGB888: begin
-          plane0.data[3*lane+:3] = {value[C0], value[C1], value[C2]};
-          plane0.strb[3*lane+:3] = {3{ctl2_r.keep[lane]}};
+          entry.data[3*lane+:3] = {value[C0], value[C1], value[C2]};
+          entry.strb[3*lane+:3] = {3{ctl2_r.keep[lane]}};
         end
         FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: begin
           if (ctl2_r.fmt == FMT_RGB565) begin
@@ -252,68 +246,59 @@ module itb_pack_fmt
           end else begin
             half_word = {value[A][7:4], value[C0][3:0], value[C1][3:0], value[C2][3:0]};
           end
-          plane0.data[2*lane+:2] = half_word;
-          plane0.strb[2*lane+:2] = {2{ctl2_r.keep[lane]}};
+          entry.data[2*lane+:2] = half_word;
+          entry.strb[2*lane+:2] = {2{ctl2_r.keep[lane]}};
         end
         FMT_A8, FMT_MONO8, FMT_YUV420_2P: begin
-          plane0.data[lane] = (ctl2_r.fmt == FMT_A8) ? value[A] : value[C0];
-          plane0.strb[lane] = ctl2_r.keep[lane];
+          entry.data[lane] = (ctl2_r.fmt == FMT_A8) ? value[A] : value[C0];
+          entry.strb[lane] = ctl2_r.keep[lane];
         end
         FMT_YUV422: begin
           if (lane % 2 == 0) begin
-            plane0.data[2*lane+:4] = swizzle_word(
+            entry.data[2*lane+:4] = swizzle_word(
               {
                 value[C0], chroma2_r[lane/2][0], comps2_r[lane+1][C0], chroma2_r[lane/2][1]
               },
               ctl2_r.swizzle
             );
-            plane0.strb[2*lane+:4] = {4{ctl2_r.keep[lane]}};
+            entry.strb[2*lane+:4] = {4{ctl2_r.keep[lane]}};
           end
         end
         default: begin
-          plane0.data[4*lane+:4] = swizzle_word(value, ctl2_r.swizzle);
-          plane0.strb[4*lane+:4] = {4{ctl2_r.keep[lane]}};
+          entry.data[4*lane+:4] = swizzle_word(value, ctl2_r.swizzle);
+          entry.strb[4*lane+:4] = {4{ctl2_r.keep[lane]}};
         end
       endcase
     end
 
     case (ctl2_r.fmt)
-      FMT_ARGB8888, FMT_YUV444: plane0.bytes = {ctl2_r.n, 2'b00};
-      FMT_RGB888: plane0.bytes = ($clog2(PACK_BYTES) + 1)'(ctl2_r.n) * 3;
-      FMT_A8, FMT_MONO8, FMT_YUV420_2P: plane0.bytes = ($clog2(PACK_BYTES) + 1)'(ctl2_r.n);
-      default: plane0.bytes = {1'b0, ctl2_r.n, 1'b0};
+      FMT_ARGB8888, FMT_YUV444: entry.bytes = {ctl2_r.n, 2'b00};
+      FMT_RGB888: entry.bytes = ($clog2(PACK_BYTES) + 1)'(ctl2_r.n) * 3;
+      FMT_A8, FMT_MONO8, FMT_YUV420_2P: entry.bytes = ($clog2(PACK_BYTES) + 1)'(ctl2_r.n);
+      default: entry.bytes = {1'b0, ctl2_r.n, 1'b0};
     endcase
 
     for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-      plane1.data[2*pair] = ctl2_r.swizzle[0] ? chroma2_r[pair][1] : chroma2_r[pair][0];
-      plane1.data[2*pair+1] = ctl2_r.swizzle[0] ? chroma2_r[pair][0] : chroma2_r[pair][1];
-      plane1.strb[2*pair+:2] = {2{ctl2_r.keep[2*pair]}};
+      entry.chroma[2*pair] = ctl2_r.swizzle[0] ? chroma2_r[pair][1] : chroma2_r[pair][0];
+      entry.chroma[2*pair+1] = ctl2_r.swizzle[0] ? chroma2_r[pair][0] : chroma2_r[pair][1];
+      entry.chroma_strb[2*pair+:2] = {2{ctl2_r.keep[2*pair]}};
     end
-    plane1.bytes = ($clog2(PACK_BYTES) + 1)'(ctl2_r.n);
+    entry.chroma_valid = ctl2_r.pair_second && !ctl2_r.lead && !ctl2_r.eoj && !ctl2_r.fence;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid3_r       <= 1'b0;
-      plane1_valid_r <= 1'b0;
-    end else begin
-      valid3_r <= valid2_r;
-      plane1_valid_r <= valid2_r && ctl2_r.pair_second && !ctl2_r.lead && !ctl2_r.eoj &&
-          !ctl2_r.fence;
-    end
+    if (!i_rst_n) valid3_r <= 1'b0;
+    else valid3_r <= valid2_r;
   end
 
   always_ff @(posedge i_clk) begin
     lead3_r  <= ctl2_r.lead;
-    plane0_r <= plane0;
-    plane1_r <= plane1;
+    entry3_r <= entry;
   end
 
   assign o_valid = valid3_r;
-  assign o_lead = lead3_r;
-  assign o_plane0 = plane0_r;
-  assign o_plane1_valid = plane1_valid_r;
-  assign o_plane1 = plane1_r;
+  assign o_lead  = lead3_r;
+  assign o_entry = entry3_r;
 
 `ifndef SYNTHESIS
   // A pair-second row reads only words its first row wrote in the same tile

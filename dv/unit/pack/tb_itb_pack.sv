@@ -310,12 +310,12 @@ module tb_itb_pack;
     max_w   = ($urandom_range(2) == 0) ? 4 : 34;
     max_h   = ($urandom_range(2) == 0) ? 2 : 12;
     if (rate_run) begin
-      max_w = 32;
-      max_h = 32;
+      max_w = rate_tile_w;
+      max_h = rate_tile_h;
     end
     x = job.wx0;
     while (x < job.wx1) begin
-      tile_w = $urandom_range(max_w, 1);
+      tile_w = rate_run ? max_w : $urandom_range(max_w, 1);
       if (pairs) tile_w = (tile_w + 1) & ~1;
       if (x + tile_w > job.wx1) tile_w = job.wx1 - x;
       y = job.wy0;
@@ -325,7 +325,7 @@ module tb_itb_pack;
         int x0;
         int y_first;
         bit yrev;
-        tile_h = $urandom_range(max_h, 1);
+        tile_h = rate_run ? max_h : $urandom_range(max_h, 1);
         if (two_row) tile_h = (tile_h + 1) & ~1;
         if (y + tile_h > job.wy1) tile_h = job.wy1 - y;
         lead = (pairs && x > job.wx0) ? 1 : 0;
@@ -378,7 +378,7 @@ module tb_itb_pack;
             px_q.push_back(b);
           end
         end
-        if ($urandom_range(7) == 0) begin
+        if (!rate_run && $urandom_range(7) == 0) begin
           c = '0;
           c.fence = 1'b1;
           c.tag = job.tag;
@@ -405,8 +405,13 @@ module tb_itb_pack;
     end
   endtask
 
-  // Rate runs use whole 32x32 tiles and no clips
+  // Rate runs: whole tiles of one size, no clips, fences or stray invalidations
   bit   rate_run = 0;
+  bit   rate_aligned = 0;
+  int   rate_w;
+  int   rate_h;
+  int   rate_tile_w;
+  int   rate_tile_h;
 
   // A job may sit right beside the previous one on the same surface
   job_t last_job;
@@ -438,18 +443,34 @@ module tb_itb_pack;
     job.load_no = 4'(index / QUEUES);
     job.base = longint'(index) * REGION + REGION / 2 + longint'($urandom_range(63));
     job.base1 = job.base + REGION / 4 + longint'($urandom_range(31)) * 2;
-    w = rate_run ? 2 * MAX_W : $urandom_range(MAX_W, 1);
-    h = rate_run ? MAX_H : $urandom_range(MAX_H, 1);
+    w = rate_run ? rate_w : $urandom_range(MAX_W, 1);
+    h = rate_run ? rate_h : $urandom_range(MAX_H, 1);
     if (pairs) w = (w + 1) & ~1;
     if (fmt == FMT_YUV420_2P) h = (h + 1) & ~1;
     job.wx0 = $urandom_range(40);
     job.wy0 = $urandom_range(20);
     if (pairs) job.wx0 &= ~1;
     if (fmt == FMT_YUV420_2P) job.wy0 &= ~1;
-    job.stride = ((job.wx0 + 2 * MAX_W) * bpp(fmt) + $urandom_range(100)) & ~(pairs ? 3 : 0);
+    job.stride  = ((job.wx0 + 2 * MAX_W) * bpp(fmt) + $urandom_range(100)) & ~(pairs ? 3 : 0);
     job.stride1 = job.wx0 + 2 * MAX_W + 2 * $urandom_range(20);
-    beside = have_last && last_job.fmt == fmt && last_job.wx1 + w <= last_job.wx0 + 2 * MAX_W &&
-        $urandom_range(1) == 1;
+
+    // Rate windows start on a 32-byte boundary of both planes, or off it in plane 0
+    if (rate_run) begin
+      job.wx0   = rate_aligned ? 32 : 32 + 2 * $urandom_range(15) + (pairs ? 0 : 1);
+      job.wy0   = 2;
+      job.base  = longint'(index) * REGION + REGION / 2;
+      job.base1 = job.base + REGION / 4;
+      if (!rate_aligned) begin
+        job.base += longint'($urandom_range(31, 1));
+        if ((job.base + longint'(job.wx0 * bpp(fmt))) % BEAT_BYTES == 0) job.base++;
+        job.base1 += longint'($urandom_range(15)) * 2;
+      end
+      job.stride  = ((job.wx0 + w) * bpp(fmt) + BEAT_BYTES) & ~(BEAT_BYTES - 1);
+      job.stride1 = job.stride;
+      if (!rate_aligned) job.stride += 4 * $urandom_range(7, 1);
+    end
+    beside = !rate_run && have_last && last_job.fmt == fmt &&
+        last_job.wx1 + w <= last_job.wx0 + 2 * MAX_W && $urandom_range(1) == 1;
     if (beside) begin
       job.base = last_job.base;
       job.base1 = last_job.base1;
@@ -540,7 +561,7 @@ module tb_itb_pack;
       tinval_valid <= 1'b0;
       treq_ready   <= !table_busy && $urandom_range(1);
       // Stray invalidations only cost the packer a new copy of the same table
-      if ($urandom_range(63) == 0) begin
+      if (!rate_run && $urandom_range(63) == 0) begin
         tinval_valid <= 1'b1;
         tinval_queue <= QUEUE_W'($urandom());
       end
@@ -592,6 +613,27 @@ module tb_itb_pack;
         end
       end
       beat_ready <= $urandom_range(99) >= out_gap_pct;
+    end
+  end
+
+  // Pixel input of a rate run: beats taken, the span from the first to the last, and the
+  // cycles a beat was offered and refused in between
+  bit          rate_seen = 0;
+  int unsigned rate_first;
+  int unsigned rate_last;
+  int unsigned rate_beats;
+  int unsigned rate_stalls;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_run && px_valid) begin
+      if (px_ready) begin
+        if (!rate_seen) rate_first = cycle;
+        rate_seen = 1;
+        rate_last = cycle;
+        rate_beats++;
+      end else if (rate_seen) begin
+        rate_stalls++;
+      end
     end
   end
 
@@ -723,23 +765,63 @@ module tb_itb_pack;
       run_phase("mixed");
     end
 
-    // Rate without back-pressure, pixels per clock from the first pixel to the last byte
+    // Rate without back-pressure: output pixels per clock over the pixel input, for slice
+    // rows and 32x32 tiles, with the window on and off a 32-byte boundary. Tiles of
+    // subsampled destinations right of the window edge carry the extra chroma column, one
+    // more input beat per row, so there the figure must reach the input's own bound.
     gap_pct = 0;
     out_gap_pct = 0;
     rate_run = 1;
     foreach (formats[f]) begin
-      int unsigned start;
-      int unsigned pixels;
       if (f == 10) continue;
-      have_last = 0;
-      make_job(index, formats[f]);
-      pixels = 2 * MAX_W * MAX_H;
-      index++;
-      wait (px_valid);
-      start = cycle;
-      run_phase("rate");
-      $display("PERF pack %s %.2f px/clk", fmt_name(formats[f]),
-               real'(pixels) / real'(cycle - start - 50));
+      for (int shape = 0; shape < 2; shape++) begin
+        for (int aligned = 1; aligned >= 0; aligned--) begin
+          string name;
+          int unsigned pixels;
+          real rate;
+          real bound;
+          rate_aligned = aligned != 0;
+          if (shape == 0) begin
+            rate_w = 256;
+            rate_h = 16;
+            rate_tile_w = 256;
+            rate_tile_h = 8;
+          end else begin
+            rate_w = 128;
+            rate_h = 64;
+            rate_tile_w = 32;
+            rate_tile_h = 32;
+          end
+          name = $sformatf(
+              "%s %s %s",
+              fmt_name(
+                  formats[f]
+              ),
+              shape == 0 ? "slice" : "tiles",
+              aligned != 0 ? "aligned" : "unaligned"
+          );
+          have_last = 0;
+          rate_seen = 0;
+          rate_beats = 0;
+          rate_stalls = 0;
+          make_job(index, formats[f]);
+          index++;
+          pixels = rate_w * rate_h;
+          run_phase("rate");
+          rate  = real'(pixels) / real'(rate_last - rate_first + 1);
+          bound = real'(pixels) / real'(rate_beats);
+          $display("PERF pack %s %.2f px/clk (%0d px, %0d cycles, %0d stalls, input bound %.2f)",
+                   name, rate, pixels, rate_last - rate_first + 1, rate_stalls, bound);
+          if (rate_stalls != 0 || rate < bound - 0.005) begin
+            $display("ERROR: %s below the input rate", name);
+            errors++;
+          end
+          if ((shape == 0 || !subsampled(formats[f])) && rate < 3.995) begin
+            $display("ERROR: %s below 4 px/clk", name);
+            errors++;
+          end
+        end
+      end
     end
     rate_run = 0;
     gap_pct = 40;
