@@ -700,9 +700,10 @@ latches that matrix when it starts.
 The format stage after the conversion filters chroma horizontally, reduces
 color with the 4x4 ordered dither and packs the bytes of both planes. The
 first row of each 4:2:0 chroma pair stores its filtered pairs in the pack
-chroma row RAM (64 x 64 b, two beats per word) and the second row averages
-them and emits the plane 1 bytes. For YUV422 and YUV420_2P every tile that
-does not start at the window's left edge carries one extra column on its left.
+chroma row RAM (64 x 64 b, two beats per word, one fakeregfile_64x64 macro)
+and the second row averages them and emits the plane 1 bytes. For YUV422 and
+YUV420_2P every tile that does not start at the window's left edge carries one
+extra column on its left.
 The row walk shifts such a row by one pixel so that beats start on a chroma
 pair, sends the extra pixel first as a lead beat that only sets the filter's
 left neighbour, and ends the row with one more beat when the shift leaves
@@ -716,8 +717,13 @@ luma. The FIFO sits in a 1R1W RAM behind itb_ram_1r1w (seven
 fakeregfile_32x46 macros), and its head entry is the RAM's own read register.
 An entry is read as soon as the head is free or leaving, so the FIFO still
 delivers one entry per clock. In flops, as a 12-entry FIFO with two full
-copies of the control fields, it took about 29,900 cells (``make synth
-UNIT=itb_pack``).
+copies of the control fields, it took about 29,900 cells, and the chroma row
+another 21,400. Note that the RAM wrappers keep arrays in flops only below
+4,096 bits, so the chroma row of exactly 4,096 bits is a macro as well. With
+both RAMs on macros the packer synthesizes to 103,976 cells and 14,816 um2,
+down from 148,267 cells (``make synth UNIT=itb_pack``). Its worst setup
+slack at the slow corner before placement is still +56 ps, on a product of
+the conversion (``make sta UNIT=itb_pack``).
 
 Each plane has its own beat assembler that places bytes at their offsets
 inside a two-beat window and emits aligned 32-byte beats. When a row ends in

@@ -1,5 +1,5 @@
-// Single-port RAM with one cycle read latency and no write mask. Arrays above
-// 4,096 bits are built from fakeram7 macros, smaller ones from flops.
+// Single-port RAM with one cycle read latency and no write mask. Arrays of
+// 4,096 bits and more are built from fakeram7 macros, smaller ones from flops.
 module itb_ram_1p #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 256,
@@ -14,7 +14,7 @@ module itb_ram_1p #(
 );
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_MAX_BITS;
+  localparam bit USE_FLOPS = (DEPTH * WIDTH) < FLOP_MAX_BITS;
 
   // Macro choice
   localparam int unsigned MACRO_DEPTH = (DEPTH > 256) ? 2048 : (DEPTH > 64) ? 256 : 64;

@@ -1,5 +1,5 @@
-// One-read one-write RAM with one cycle read latency. Arrays above 4,096 bits
-// are built from fakeregfile macros, smaller ones from flops. A read of the
+// One-read one-write RAM with one cycle read latency. Arrays of 4,096 bits and
+// more are built from fakeregfile macros, smaller ones from flops. A read of the
 // address written in the same cycle returns the old data.
 module itb_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
@@ -16,7 +16,7 @@ module itb_ram_1r1w #(
 );
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_MAX_BITS;
+  localparam bit USE_FLOPS = (DEPTH * WIDTH) < FLOP_MAX_BITS;
 
   // Macro choice
   localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
