@@ -700,12 +700,21 @@ package tb_itb_tests_pkg;
       passenger.wr(14, REG_CTRL, 0);
       wait_until_record(jobs[6]);
 
-      // The next job may have been fetched already, and then it finishes too
-      repeat (3000) @(posedge vif.clk);
-      passenger.rd(14, REG_STATUS, value);
-      if (value != 0) tb_run::fail($sformatf("STATUS is 0x%0h with ENABLE 0 and the running jobs done", value));
+      // The next job may have been fetched already, and then it finishes too,
+      // however long it runs
+      poll_status_idle(14);
       passenger.wr(14, REG_CTRL, CTRL_ENABLE);
       wait_head(14);
+    endtask
+
+    task automatic poll_status_idle(int q, int max_polls = 20000);
+      bit [31:0] status;
+      repeat (max_polls) begin
+        host_of(q).rd(q, REG_STATUS, status);
+        if (status == 0) return;
+        repeat (20) @(posedge vif.clk);
+      end
+      tb_run::fail($sformatf("queue %0d: STATUS is 0x%0h with ENABLE 0 long after the running jobs", q, status));
     endtask
 
     task automatic poll_head(int q, int target, int max_polls = 20000);
