@@ -225,7 +225,9 @@ module itb_walk_front
 
   // Tile size, offsets in the destination rectangle, pack offset. A subsampled
   // destination tile right of the window edge takes the pixel column in front
-  // of it as the left chroma neighbour, which itb_pack never writes.
+  // of it as the left chroma neighbour, which itb_pack never writes. Tiles of a
+  // serialized job take none, because each of them is subsampled as if it were
+  // the window, and that column may already have been overwritten.
   logic       [TILEDIM_W-1:0] tw_r;
   logic       [TILEDIM_W-1:0] th_r;
   itb_coord_t                 dx0_r;
@@ -235,7 +237,8 @@ module itb_walk_front
   logic                       extra_r;
   logic                       extra_col;
 
-  assign extra_col = i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P} && x0_r > i_job.dst.x;
+  assign extra_col = i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P} && x0_r > i_job.dst.x &&
+      !i_info.serial;
 
   always_ff @(posedge i_clk) begin
     if (fe_state_r == FE_CLIP) begin

@@ -397,9 +397,9 @@ module itb_walk_intake
       else if (box_load_r > 8'd16) tw_log2 = tw_log2 - 4'd1;
     end else if (serial) begin
       // Square tiles sized by the largest step, on the grid of the tile side.
-      // A subsampled destination halves the width to leave room for the extra
-      // chroma column in the rotation buffer.
-      tw_log2 = 4'(TILE_LOG2) - 4'(exp_max) - 4'(in_pair_dst_r);
+      // A subsampled destination takes no extra chroma column here, because
+      // every serialized tile is subsampled on its own, so the tile stays square.
+      tw_log2 = 4'(TILE_LOG2) - 4'(exp_max);
       th = 6'(TILE_DIM) >> exp_max;
     end else begin
       tw_log2 = 4'(TILE_LOG2) - 4'(exp_w) - 4'(in_pair_dst_r) - 4'(shrink >> 1);

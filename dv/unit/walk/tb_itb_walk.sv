@@ -37,6 +37,8 @@ module tb_itb_walk;
   itb_compcmd_t              compcmd;
   logic                      packcmd_valid;
   itb_packcmd_t              packcmd;
+  logic                      fence_valid;
+  itb_tag_t                  fence_tag;
 
   itb_walk dut (
       .i_clk            (clk),
@@ -56,8 +58,8 @@ module tb_itb_walk;
       .o_charge         (charge),
       .o_fence_wait     (),
       .i_tile_done      (tile_done),
-      .i_fence_valid    (1'b0),
-      .i_fence_tag      ('0),
+      .i_fence_valid    (fence_valid),
+      .i_fence_tag      (fence_tag),
       .o_rdseg_valid    (rdseg_valid),
       .i_rdseg_ready    (1'b1),
       .o_rdseg          (rdseg),
@@ -259,6 +261,31 @@ module tb_itb_walk;
   int           row_tile   [PIPES];
   int           done_count;
 
+  bit           cur_serial;
+  longint       cur_side;
+  int           serial_tiles = 0;
+  itb_tag_t     fence_q    [    $];
+  int           fence_delay;
+
+  // Write fence: answer every fence marker a few cycles after it leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_valid <= 1'b0;
+      fence_delay <= 0;
+    end else begin
+      fence_valid <= 1'b0;
+      if (fence_q.size() != 0) begin
+        if (fence_delay >= 12) begin
+          fence_valid <= 1'b1;
+          fence_tag   <= fence_q.pop_front();
+          fence_delay <= 0;
+        end else begin
+          fence_delay <= fence_delay + 1;
+        end
+      end
+    end
+  end
+
   // Scheduler: grant the job's queue whenever it may take a tile
   assign grant_valid = backlog[cur_job.tag.queue] && eligible[cur_job.tag.queue];
   assign grant_queue = cur_job.tag.queue;
@@ -368,9 +395,22 @@ module tb_itb_walk;
     bit pair_dst;
     pair_dst = cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
     first = longint'(p.x0) + (pair_dst ? longint'(p.x0[0]) : 0);
-    if (pair_dst) begin
+    if (cur_serial) begin
+      // Serialized tiles: TS x TS on the grid of TS, never an extra column
+      if (p.x0 / cur_side != (longint'(p.x0) + p.w - 1) / cur_side ||
+          p.y0 / cur_side != (longint'(p.y0) + p.h - 1) / cur_side)
+        fail($sformatf("serialized tile at (%0d, %0d) size %0dx%0d leaves its %0d grid cell",
+                       p.x0, p.y0, p.w, p.h, cur_side));
+      if ((p.x0 % cur_side != 0 && longint'(p.x0) != longint'(cur_job.dst.x)) ||
+          (p.y0 % cur_side != 0 && longint'(p.y0) != longint'(cur_job.dst.y)))
+        fail($sformatf("serialized tile at (%0d, %0d) does not start on the grid", p.x0, p.y0));
+      if (pair_dst && p.x0[0]) fail($sformatf("serialized tile at x0 %0d has an extra column", p.x0));
+      serial_tiles++;
+    end else if (pair_dst) begin
       if (p.x0[0] != (first > longint'(cur_job.dst.x)))
         fail($sformatf("tile at x0 %0d: extra chroma column %0d", p.x0, p.x0[0]));
+    end
+    if (pair_dst) begin
       if (first[0] || ((longint'(p.x0) + p.w) % 2) != 0)
         fail($sformatf("tile at x0 %0d width %0d has an odd edge", p.x0, p.w));
       if (!cur_slice && p.w > TILE_DIM) fail($sformatf("tile width %0d", p.w));
@@ -611,7 +651,8 @@ module tb_itb_walk;
         if (sccmd_valid[p]) sc_q[p].push_back(sccmd[p]);
         if (rotcmd_valid[p]) cur_slice = rotcmd[p].pass;
       end
-      if (packcmd_valid && !packcmd.eoj) begin
+      if (packcmd_valid && packcmd.fence) fence_q.push_back(packcmd.tag);
+      if (packcmd_valid && !packcmd.eoj && !packcmd.fence) begin
         tile_q.push_back(packcmd);
         slice_q.push_back(cur_slice);
         check_pack(packcmd);
@@ -677,9 +718,11 @@ module tb_itb_walk;
   task automatic run_job(itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep,
                          logic [31:0] vstep, bit poly, bit wrap, string name,
                          itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0,
-                         itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0);
+                         itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0,
+                         bit serial = 0, bit same_base = 0);
     itb_job_t j;
     int waited;
+    logic [31:0] largest;
     j = '0;
     j.tag.queue = 4'(job_count % QUEUES);
     j.tag.parity = 1'b0;
@@ -701,6 +744,24 @@ module tb_itb_walk;
     j.s1_v = axis(vstep, poly);
     j.s2_h = axis(STEP_ONE, 1'b0);
     j.s2_v = axis(STEP_ONE, 1'b0);
+
+    // A flagged job on another base is never a translation, so it runs serialized
+    if (serial) begin
+      j.overlap = 2'b01;
+      if (same_base) begin
+        j.src1.base = j.dst.base;
+        j.src1.stride = j.dst.stride;
+      end
+    end
+    largest = (hstep > vstep) ? hstep : vstep;
+    cur_serial = serial && !(same_base && mode == MODE_IDENTITY && largest == STEP_ONE &&
+                             bits_per_px(src.fmt) == bits_per_px(dst_fmt) &&
+                             src.fmt != FMT_YUV420_2P && dst_fmt != FMT_YUV420_2P);
+    if (largest <= STEP_ONE) cur_side = 32;
+    else if (largest <= 32'h0200_0000) cur_side = 16;
+    else if (largest <= 32'h0400_0000) cur_side = 8;
+    else if (largest <= 32'h0800_0000) cur_side = 4;
+    else cur_side = 2;
     job_count++;
     cur_job = j;
     done_count = 0;
@@ -828,6 +889,24 @@ module tb_itb_walk;
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 17, 13), 50, 40, MODE_IDENTITY, 32'h00C0_0000,
             32'h0155_5555, 1, 1, "poly repeat");
 
+    // Serialized overlaps onto subsampled destinations: square tiles on the grid
+    run_job(surface(FMT_YUV422, 120, 60, 480, 3, 1, 100, 40), 50, 20, MODE_IDENTITY,
+            32'h0200_0000, 32'h0200_0000, 0, 0, "serial 422 2:1", FMT_YUV422, 2, 1, FMT_A8, 0, 0, 1,
+            1);
+    run_job(surface(FMT_YUV422, 120, 60, 480, 1, 0, 40, 70), 70, 40, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 0, "serial 422 rot90", FMT_YUV422, 2, 0, FMT_A8, 0, 0, 1, 1);
+    run_job(surface(FMT_ARGB8888, 120, 60, 480, 1, 1, 80, 40), 80, 40, MODE_HMIRROR, STEP_ONE,
+            STEP_ONE, 0, 0, "serial argb mirror to 422", FMT_YUV422, 0, 0, FMT_A8, 0, 0, 1, 1);
+    run_job(surface(FMT_YUV420_2P, 120, 60, 120, 1, 1, 70, 40), 70, 40, MODE_VFLIP, STEP_ONE,
+            STEP_ONE, 0, 0, "serial 420 vflip", FMT_YUV420_2P, 0, 2, FMT_A8, 0, 0, 1, 1);
+    run_job(surface(FMT_YUV420_2P, 120, 60, 120, 3, 1, 90, 50), 24, 44, MODE_ROT270,
+            32'h0200_0000, 32'h0200_0000, 0, 0, "serial 420 2:1 rot270", FMT_YUV420_2P, 2, 2,
+            FMT_A8, 0, 0, 1, 1);
+    run_job(surface(FMT_YUV420_2P, 120, 60, 120, 0, 0, 70, 50), 66, 46, MODE_ROT180, STEP_ONE,
+            STEP_ONE, 0, 0, "serial 420 rot180 other base", FMT_YUV420_2P, 2, 2, FMT_A8, 0, 0, 1,
+            0);
+    if (serial_tiles == 0) fail("no serialized tile seen");
+
     // One pixel wide and one line sources at 16x and 1/16
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY, 32'h0010_0000,
             STEP_ONE, 0, 0, "1 wide 16x");
@@ -848,7 +927,7 @@ module tb_itb_walk;
       itb_fmt_e dfmt;
       int bits, rx, ry, rw, rh, sw, stride, dw, dh, dx, dy;
       logic [31:0] hs, vs;
-      bit poly, wrap;
+      bit poly, wrap, serial;
       itb_mode_e mode;
       fmts = '{
           FMT_ARGB8888,
@@ -911,10 +990,11 @@ module tb_itb_walk;
         dh = (dh + 1) & ~1;
         dy = dy & ~1;
       end
+      serial = !wrap && $urandom_range(3) == 0;
       run_job(surface(fmt, sw, ry + rh + 2, stride, rx, ry, rw, rh), dw, dh, mode, hs, vs, poly,
               wrap, $sformatf("random %0d fmt %0d mode %0d", n, fmt, mode), dfmt, dx, dy,
               $urandom_range(1) ? FMT_A1 : FMT_A8, $urandom_range(2) == 0 ? 0 : $urandom_range(1, 70
-              ), $urandom_range(1, 30));
+              ), $urandom_range(1, 30), serial, serial && $urandom_range(1));
     end
 
     if (tiles_checked == 0) fail("no tile checked");
