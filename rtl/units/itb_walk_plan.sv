@@ -312,9 +312,18 @@ module itb_walk_plan
   assign map_surf = slot_surf[i_feed_slot];
 
   // The rect goes as x, y, width and height. Slots that read nothing map a
-  // one-pixel tile onto a one-pixel rectangle.
+  // one-pixel tile onto a one-pixel rectangle. The destination read back maps
+  // onto the window instead of the rect, so the chroma neighbours of a
+  // subsampled destination never reach past the surface.
   always_comb begin
-    if (slot_read[i_feed_slot]) begin
+    if (slot_read[i_feed_slot] && sel[i_feed_slot] == SEL_DST) begin
+      map_rect = '{
+          x0: dst_win.x0,
+          y0: dst_win.y0,
+          x1: (dst_win.x1 > dst_win.x0) ? dst_win.x1 - dst_win.x0 : COORD_W'(1),
+          y1: (dst_win.y1 > dst_win.y0) ? dst_win.y1 - dst_win.y0 : COORD_W'(1)
+      };
+    end else if (slot_read[i_feed_slot]) begin
       map_rect = '{x0: map_surf.x, y0: map_surf.y, x1: map_surf.w, y1: map_surf.h};
     end else begin
       map_rect = '{x0: '0, y0: '0, x1: COORD_W'(1), y1: COORD_W'(1)};
