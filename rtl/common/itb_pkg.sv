@@ -255,6 +255,17 @@ package itb_pkg;
     logic              poly;
   } itb_axis_step_t;
 
+  // Overlap of the read planes with the destination planes, found in VALIDATE.
+  // Bit s of each field is for source s + 1. A source overlaps when any of its
+  // planes meets any destination plane. It meets through chroma when its own
+  // chroma plane meets, or its luma plane meets the destination chroma plane.
+  // It is same-plane when every pair that meets has equal base and stride.
+  typedef struct packed {
+    logic [1:0] chroma;
+    logic [1:0] same;
+    logic [1:0] source;
+  } itb_meets_t;
+
   // Validated job, handed from itb_desc to itb_walk
   typedef struct packed {
     itb_tag_t            tag;
@@ -276,8 +287,7 @@ package itb_pkg;
     logic                mask_en;
     logic                repeat_en;
     logic                dither;
-    // Sources with a plane that meets a destination plane, bit 0 for source 1
-    logic [1:0]          overlap;
+    itb_meets_t          overlap;
     itb_argb_t           fill;
     logic [CHAN_W-1:0]   galpha;
     itb_csc_e            csc1;

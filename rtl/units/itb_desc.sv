@@ -72,7 +72,7 @@ module itb_desc
   logic        [  TAGS-1:0]               retire_wait_nxt;
   logic        [  TAGS-1:0]               waive_r;
   logic        [  TAGS-1:0]               irq_r;
-  logic        [  TAGS-1:0][         1:0] overlap_r;
+  itb_meets_t  [  TAGS-1:0]               overlap_r;
   logic        [  TAGS-1:0]               load_clut_r;
   logic        [  TAGS-1:0]               load_coef_r;
   logic        [  TAGS-1:0][  SLOT_W-1:0] tables_r;
@@ -274,7 +274,7 @@ module itb_desc
   logic                    check_result;
   tag_index_t              read_tag;
   itb_syn_e                check_syn;
-  logic       [       1:0] check_overlap;
+  itb_meets_t              check_overlap;
   logic                    raw_waive;
   logic                    raw_irq;
   logic                    raw_load_clut;

@@ -7,14 +7,14 @@
 module itb_desc_check
   import itb_pkg::*;
 (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  logic           i_start,
-    input  itb_job_t       i_job,
-    output logic           o_busy,
-    output logic           o_done,
-    output itb_syn_e       o_syndrome,
-    output logic     [1:0] o_overlap
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_start,
+    input  itb_job_t   i_job,
+    output logic       o_busy,
+    output logic       o_done,
+    output itb_syn_e   o_syndrome,
+    output itb_meets_t o_overlap
 );
 
   localparam int unsigned SURFACES = 4;
@@ -431,15 +431,15 @@ module itb_desc_check
   // span is compared with them as its two addresses pass: its start below the
   // destination end, then the destination start below its end. The compares
   // are split at bit 20 over two stages.
-  itb_addr_t [DST_SPANS-1:0] dst_start_r;
-  itb_addr_t [DST_SPANS-1:0] dst_end_r;
-  logic      [DST_SPANS-1:0] high_less_r;
-  logic      [DST_SPANS-1:0] high_equal_r;
-  logic      [DST_SPANS-1:0] low_less_r;
-  logic      [DST_SPANS-1:0] start_less_r;
-  logic      [    SPANS-1:0] meet_r;
-  logic      [          1:0] overlap_r;
-  itb_syn_e                  syndrome_r;
+  itb_addr_t  [DST_SPANS-1:0]                dst_start_r;
+  itb_addr_t  [DST_SPANS-1:0]                dst_end_r;
+  logic       [DST_SPANS-1:0]                high_less_r;
+  logic       [DST_SPANS-1:0]                high_equal_r;
+  logic       [DST_SPANS-1:0]                low_less_r;
+  logic       [DST_SPANS-1:0]                start_less_r;
+  logic       [    SPANS-1:0][DST_SPANS-1:0] meet_r;
+  itb_meets_t                                overlap_r;
+  itb_syn_e                                  syndrome_r;
 
   always_ff @(posedge i_clk) begin
     logic [SPAN_IW-1:0] span_e;
@@ -471,7 +471,33 @@ module itb_desc_check
         start_less_r <= less;
       end else begin
         for (int d = 0; d < DST_SPANS; d++) begin
-          if (active_r[span_f] && active_r[d] && start_less_r[d] && less[d]) meet_r[span_f] <= 1'b1;
+          if (active_r[span_f] && active_r[d] && start_less_r[d] && less[d]) begin
+            meet_r[span_f][d] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Every source plane is compared with every destination plane. A source
+  // meets through chroma when its chroma plane meets or its luma plane meets
+  // the destination chroma plane, and it is same-plane when every pair that
+  // meets has equal base and stride, which decides the walk directions.
+  logic [1:0][1:0][DST_SPANS-1:0] plane_equal;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int d = 0; d < DST_SPANS; d++) begin
+          itb_addr_t                src_base;
+          logic      [STRIDE_W-1:0] src_stride;
+          itb_addr_t                dst_base;
+          logic      [STRIDE_W-1:0] dst_stride;
+          src_base = (p == 0) ? surf[s].base : surf[s].base1;
+          src_stride = (p == 0) ? surf[s].stride : surf[s].stride1;
+          dst_base = (d == SPAN_DST) ? i_job.dst.base : i_job.dst.base1;
+          dst_stride = (d == SPAN_DST) ? i_job.dst.stride : i_job.dst.stride1;
+          plane_equal[s][p][d] = (src_base == dst_base) && (src_stride == dst_stride);
         end
       end
     end
@@ -480,10 +506,18 @@ module itb_desc_check
   // A mask meeting the destination is a geometry fault, a source only flags the job
   always_ff @(posedge i_clk) begin
     if (combine_r) begin
-      overlap_r <= {
-        meet_r[SPAN_SRC2] || meet_r[SPAN_SRC2_C], meet_r[SPAN_SRC1] || meet_r[SPAN_SRC1_C]
-      };
-      if (meet_r[SPAN_MASK] && ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
+      for (int s = 0; s < 2; s++) begin
+        logic [DST_SPANS-1:0] luma;
+        logic [DST_SPANS-1:0] chroma;
+        luma   = meet_r[READ_SPAN_OF[s]];
+        chroma = meet_r[READ_SPAN_OF[s]+1];
+        overlap_r.source[s] <= (luma != '0) || (chroma != '0);
+        overlap_r.chroma[s] <= (chroma != '0) || luma[SPAN_DST_C];
+        overlap_r.same[s] <= ((luma != '0) || (chroma != '0)) &&
+            ((luma & ~plane_equal[s][0]) == '0) && ((chroma & ~plane_equal[s][1]) == '0);
+      end
+      if ((meet_r[SPAN_MASK] != '0) &&
+          ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin
         syndrome_r <= SYN_BAD_GEOMETRY;
       end else begin
         syndrome_r <= rule_syn_r;
@@ -505,6 +539,10 @@ module itb_desc_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) combine_r |=> !busy_r && done_r);
   a_done_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);
+  a_overlap_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_r |-> (o_overlap.chroma & ~o_overlap.source) == '0 &&
+          (o_overlap.same & ~o_overlap.source) == '0);
 `endif
 
 endmodule

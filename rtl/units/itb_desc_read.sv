@@ -24,7 +24,7 @@ module itb_desc_read
     output logic                                  o_check_result,
     output logic       [ TAG_W-1:0]               o_read_tag,
     output itb_syn_e                              o_check_syn,
-    output logic       [       1:0]               o_check_overlap,
+    output itb_meets_t                            o_check_overlap,
     output logic                                  o_waive,
     output logic                                  o_irq,
     output logic                                  o_load_clut,
@@ -34,7 +34,7 @@ module itb_desc_read
     input  logic       [  TAGS-1:0][  SLOT_W-1:0] i_slot,
     input  itb_sid_t   [  TAGS-1:0]               i_sid,
     input  itb_prot_t  [  TAGS-1:0]               i_prot,
-    input  logic       [  TAGS-1:0][       1:0]   i_overlap,
+    input  itb_meets_t [  TAGS-1:0]               i_overlap,
     input  logic       [QUEUES-1:0][LOADNO_W-1:0] i_load_no,
     output logic                                  o_job_valid,
     input  logic                                  i_job_ready,
@@ -111,7 +111,7 @@ module itb_desc_read
   logic     check_busy;
   logic     check_done;
   itb_syn_e check_syn;
-  logic     [1:0] check_overlap;
+  itb_meets_t check_overlap;
   logic     check_result;
 
   itb_desc_decode u_decode (

@@ -195,34 +195,38 @@ module itb_walk_intake
       in_use1_r <= i_job.opkind != OP_FILL && i_job.src1_en;
       in_use2_r <= i_job.opkind != OP_FILL && i_job.src2_en;
       in_usem_r <= i_job.opkind != OP_FILL && i_job.mask_en;
-      in_overlap_r <= i_job.overlap & {
+      in_overlap_r <= i_job.overlap.source & {
         i_job.opkind != OP_FILL && i_job.src2_en && !i_job.src2_is_dst && !i_job.src2.solid,
         i_job.opkind != OP_FILL && i_job.src1_en && !i_job.src1.solid
       };
       in_dst_pairs_r <= i_job.dst.fmt == FMT_YUV420_2P;
 
-      // Source 2 decides when both sources overlap. Two-plane surfaces are
-      // never taken as translations, because either of their planes may be the
-      // one that overlaps.
-      if (i_job.overlap[1]) begin
+      // Source 2 decides when both sources overlap. VALIDATE tells whether the
+      // planes that meet have the destination plane's base and stride, which
+      // sets the directions, and whether a chroma plane takes part, which rules
+      // out a translation. A translation also needs plane 0 to match the
+      // destination plane 0 in base, stride and pixel size.
+      if (i_job.overlap.source[1]) begin
         in_plane_x_r <= i_job.src2.x;
         in_plane_y_r <= i_job.src2.y;
-        in_same_r <= i_job.src2.base == i_job.dst.base && i_job.src2.stride == i_job.dst.stride;
+        in_same_r <= i_job.overlap.same[1];
         in_bpp_same_r <= fmt_bpp(
             i_job.src2.fmt
         ) == fmt_bpp(
             i_job.dst.fmt
-        ) && i_job.src2.fmt != FMT_YUV420_2P && i_job.dst.fmt != FMT_YUV420_2P;
+        ) && !i_job.overlap.chroma[1] && i_job.src2.base == i_job.dst.base &&
+            i_job.src2.stride == i_job.dst.stride;
         in_plane_unit_r <= i_job.s2_h.step == STEP_ONE && i_job.s2_v.step == STEP_ONE;
       end else begin
         in_plane_x_r <= i_job.src1.x;
         in_plane_y_r <= i_job.src1.y;
-        in_same_r <= i_job.src1.base == i_job.dst.base && i_job.src1.stride == i_job.dst.stride;
+        in_same_r <= i_job.overlap.same[0];
         in_bpp_same_r <= fmt_bpp(
             i_job.src1.fmt
         ) == fmt_bpp(
             i_job.dst.fmt
-        ) && i_job.src1.fmt != FMT_YUV420_2P && i_job.dst.fmt != FMT_YUV420_2P;
+        ) && !i_job.overlap.chroma[0] && i_job.src1.base == i_job.dst.base &&
+            i_job.src1.stride == i_job.dst.stride;
         in_plane_unit_r <= i_job.s1_h.step == STEP_ONE && i_job.s1_v.step == STEP_ONE;
       end
       in_read1_r  <= !i_job.src1.solid;

@@ -747,10 +747,12 @@ module tb_itb_walk;
 
     // A flagged job on another base is never a translation, so it runs serialized
     if (serial) begin
-      j.overlap = 2'b01;
+      j.overlap.source = 2'b01;
+      j.overlap.chroma = {1'b0, src.fmt == FMT_YUV420_2P || dst_fmt == FMT_YUV420_2P};
       if (same_base) begin
         j.src1.base = j.dst.base;
         j.src1.stride = j.dst.stride;
+        j.overlap.same = 2'b01;
       end
     end
     largest = (hstep > vstep) ? hstep : vstep;
