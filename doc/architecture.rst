@@ -159,6 +159,14 @@ for HALT only after every burst of its load has returned. A fault or an abort
 stops the load at the next burst boundary. A burst already offered to the
 fetch is still issued, because the fetch may have committed to it.
 
+Such a load counts as no load, which needs no extra state. The load number
+is taken and ``o_tinval_valid`` pulses when the load starts, so every pipe bank
+of the queue is already invalid and no bank can carry the new number yet.
+The next job of the queue copies the slot again. A kind the failed job asked
+for then holds whatever part of the block arrived, which the specification
+leaves undefined, and a kind it did not ask for was never written, so its
+copy equals the last clean load.
+
 The server gives the five clients one copy each in flight. Copies are
 interleaved one word per cycle, round robin over the busy clients, and each
 word reaches its client two cycles after the store read with its kind, index
@@ -278,12 +286,25 @@ first written pixel. itb_pack uses that column only as the left neighbour of
 the chroma filter and never writes it, so it keeps no state from one tile to
 the next. To leave room for the column inside the 32-pixel rotation buffer,
 tiles and slices of these destinations are half as wide, and the grid phase is
-rounded to even.
+rounded to even. Serialized overlapped jobs are the exception (see `Scan order
+and overlap`_): their tiles carry no extra column and keep the full tile side.
 
 After a job's last tile the walker always sends an end-of-job marker with no
 pixels through itb_comp and itb_pack to itb_wdma. A job whose tiles were all
 clipped away therefore still completes, and itb_wdma never needs to know which
-tile was last.
+tile was last. A zero-area window (destination width or height 0, a rect
+wholly outside the surface, or a clip box that misses the window) is found at
+intake, so such a job walks no tile at all and sends only the marker. A clip
+set whose box meets the window but whose rectangles miss every pixel walks
+its tiles, and itb_pack writes no byte of them.
+
+The destination read back (source 2 flagged as the destination) is mapped onto
+the window rather than onto the destination rect. Inside the window the two
+are the same, but for a YUV422 or YUV420_2P destination whose rect extends
+past the surface the rect would let a chroma neighbour come from the pair or
+chroma row beyond the surface edge. With the window as the read-back rect the
+last pair and the last chroma row of the window are repeated instead, which
+is how the specification upsamples a read back (section "Geometry").
 
 Source rows and chroma
 ----------------------
@@ -362,15 +383,20 @@ Scan order and overlap
 ----------------------
 
 Scan order follows the 2D Composition Engine slides (section "Scan Order
-Determination FlowChart"). VALIDATE flags each source whose plane meets a
-destination plane, and the walker works out the walk at job intake. The walk
+Determination FlowChart"). VALIDATE compares the byte span of every source
+plane with the span of every destination plane, the YUV420_2P chroma plane
+counting as a plane of its own, and reports per source (``itb_meets_t``)
+whether any of its planes meets, whether a chroma plane takes part (its own
+chroma plane meets, or its luma plane meets the destination chroma plane), and
+whether a pair that meets has equal base and stride. The walker works out
+the walk from these bits at job intake. The walk
 position of a queue is the near edge of its next tile on each axis, the left
 or top edge when walking forward and the right or bottom edge when walking
 back, and the far edge is the next grid line cut by the window.
 
-A translation (one overlapping plane, mode 0, unit steps, no repeat, same base,
-stride and pixel size as the destination) runs its slices or tile columns right
-to left when the destination lies to the right and its rows bottom up when it
+A translation (one overlapping plane, which is plane 0 and meets no chroma
+plane, mode 0, unit steps, no repeat, same base, stride and pixel size as the
+destination plane 0) runs its slices or tile columns right to left when the destination lies to the right and its rows bottom up when it
 lies below. Reads of one stream return in order and a tile's writes follow its
 own reads, so no earlier tile writes what a later tile reads. Rows inside a
 slice tile still run top down, so a translation that runs bottom up cuts its
@@ -381,8 +407,10 @@ whole tile before any of it is written.
 
 Every other flagged job is serialized. It runs square tiles on the grid of the
 tile side in surface coordinates, a row of tiles at a time, in the translation
-directions when the overlapping plane shares the destination's base and stride
-(source 2 decides when both overlap). Every tile is fully buffered in itb_rot,
+directions when an overlapping plane shares base and stride with the
+destination plane it meets (source 2 decides when both overlap). A chroma
+overlap is never a translation, because one chroma pair holds two pixels and
+the translation order only protects whole pixels. Every tile is fully buffered in itb_rot,
 so a tile is completely read before its first write. After each tile the
 walker sends a fence marker through itb_comp and itb_pack to itb_wdma, and the
 queue's next step waits until itb_wdma answers that marker, which it does once
@@ -394,6 +422,19 @@ step, so the whole source footprint of a tile fits the rotation buffer.
 For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
 surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each
 tile's reads leave only after the previous tile's fence is answered.
+
+On a YUV422 or YUV420_2P destination a serialized tile is subsampled as if it
+were the window. Its first column is its own left chroma neighbour, and 4:2:0
+row pairs are averaged inside it, so the tile takes no extra column and stays
+a full TS x TS square. The extra column would be wrong here in any case,
+because the pixel in front of the tile may already have been overwritten by
+an earlier tile. The tile side is even and the grid starts at multiples of it,
+so every pair and 2x2 quad falls inside one tile. For example, a 64x32 copy
+scaled 2:1 onto the same YUV422 surface one pair to the right runs as 16x16
+tiles, and the pair at x = 16 is filtered from pixels 16 and 17 only. Tiles
+halved to 16 pixels with an extra column, as for the other jobs, would give a
+different result for rotated and scaled jobs. Because the tiles stay within
+32 pixels, itb_rot needs no change for them.
 
 Walker structure
 ----------------
@@ -410,7 +451,9 @@ templates, and the mapping pipe maps each stream back into its source
 byte counts). itb_walk_emit holds two tile plans, and three row sequencers
 (itb_walk_rows) work on them: itb_walk_fetch issues the read segments, the
 emitter itself sends the unit commands and unpack rows, and itb_walk_charge
-counts the read beats for the scheduler.
+counts the read beats for the scheduler. The emitter writes the scale, rotate,
+compositor and packer commands of a tile into the tile command store
+(itb_walk_cmds).
 
 The chroma tracker (itb_walk_chroma) decides which plane 1 rows a 4:2:0 luma
 row takes, and to meet 600 MHz it works on registered rows. A read segment
@@ -421,6 +464,23 @@ stride above and below a held row in the cycle after that row is set, which
 is safe because it is never asked about one slot in two consecutive cycles.
 The charge adds up its rows through a short pipe, which delays only the
 release of the plan.
+
+The tile command store replaces the six two-deep command FIFOs of the
+emitter, which took about 15,600 cells of flops and muxes. A tile's commands
+(1,279 bits) are written as one word of a four-word ``itb_ram_1p``, which maps
+onto five fakeram7_64x256 macros. Each of the six consumers (two scalers, two
+rotation buffers, itb_comp and itb_pack) keeps its own read pointer and skips
+the tiles it takes no part in, so a marker costs the scalers nothing. One read
+per cycle is granted to a consumer whose output register is empty, the
+scalers first because they need their command first. A tile therefore costs
+one write and at most six reads of the one port, well inside the sixteen
+cycles of a tile header. The first command reaches its unit three cycles
+after the push instead of one, which the units hide because their pixels
+arrive later still. The store holds four tiles against two before. The
+unpack row FIFOs stay in flops, because they move one row per cycle on each
+of three slots and each is 376 bits. The emitter is not split per pipe. Most
+of its own logic holds the two plan entries, which all three row sequencers
+read, so a split per pipe would copy them rather than divide them.
 
 Read path
 =========
@@ -793,6 +853,7 @@ Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 
 V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                 1
+Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 port                               1
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                 1
 =================  ======  =================================================  ===================================  =========
 

@@ -58,6 +58,7 @@ rtl/units/itb_walk_ctx.sv
 rtl/units/itb_walk_front.sv
 rtl/units/itb_walk_fetch.sv
 rtl/units/itb_walk_charge.sv
+rtl/units/itb_walk_cmds.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk_intake.sv
 rtl/units/itb_walk_span.sv

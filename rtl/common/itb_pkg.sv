@@ -259,7 +259,7 @@ package itb_pkg;
   // Bit s of each field is for source s + 1. A source overlaps when any of its
   // planes meets any destination plane. It meets through chroma when its own
   // chroma plane meets, or its luma plane meets the destination chroma plane.
-  // It is same-plane when every pair that meets has equal base and stride.
+  // It is same-plane when a pair that meets has equal base and stride.
   typedef struct packed {
     logic [1:0] chroma;
     logic [1:0] same;

@@ -481,8 +481,8 @@ module itb_desc_check
 
   // Every source plane is compared with every destination plane. A source
   // meets through chroma when its chroma plane meets or its luma plane meets
-  // the destination chroma plane, and it is same-plane when every pair that
-  // meets has equal base and stride, which decides the walk directions.
+  // the destination chroma plane, and it is same-plane when a pair that meets
+  // has equal base and stride, which decides the walk directions.
   logic [1:0][1:0][DST_SPANS-1:0] plane_equal;
 
   always_comb begin
@@ -513,8 +513,8 @@ module itb_desc_check
         chroma = meet_r[READ_SPAN_OF[s]+1];
         overlap_r.source[s] <= (luma != '0) || (chroma != '0);
         overlap_r.chroma[s] <= (chroma != '0) || luma[SPAN_DST_C];
-        overlap_r.same[s] <= ((luma != '0) || (chroma != '0)) &&
-            ((luma & ~plane_equal[s][0]) == '0) && ((chroma & ~plane_equal[s][1]) == '0);
+        overlap_r.same[s] <= ((luma & plane_equal[s][0]) != '0) ||
+            ((chroma & plane_equal[s][1]) != '0);
       end
       if ((meet_r[SPAN_MASK] != '0) &&
           ((rule_syn_r == SYN_NONE) || (rule_syn_r > SYN_BAD_GEOMETRY))) begin

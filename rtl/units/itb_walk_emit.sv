@@ -239,14 +239,8 @@ module itb_walk_emit
   logic           [PIPES-1:0] uprow_push;
   logic           [PIPES-1:0] uprow_room;
   itb_uprow_t                 uprow_data;
-  logic           [      1:0] sccmd_push;
-  logic           [      1:0] sccmd_room;
-  logic           [      1:0] rotcmd_push;
-  logic           [      1:0] rotcmd_room;
-  logic                       compcmd_push;
-  logic                       compcmd_room;
-  logic                       packcmd_push;
-  logic                       packcmd_room;
+  logic                       cmd_room;
+  logic                       cmd_fire;
   // verilator lint_off UNUSEDSIGNAL
   // The row sequencer reads only its own part of a plan.
   itb_walk_plan_t             plan;
@@ -259,13 +253,6 @@ module itb_walk_emit
   assign charge_plan = plan_r[charge_ptr_r];
 
   logic [PIPES-1:0][$clog2(OUT_DEPTH + 1)-1:0] uprow_count;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the unpack row queues need their occupancy counts.
-  logic [1:0][$clog2(OUT_DEPTH + 1)-1:0] sccmd_count;
-  logic [1:0][$clog2(OUT_DEPTH + 1)-1:0] rotcmd_count;
-  logic [$clog2(OUT_DEPTH + 1)-1:0] compcmd_count;
-  logic [$clog2(OUT_DEPTH + 1)-1:0] packcmd_count;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_uprow
     itb_fifo #(
@@ -284,66 +271,30 @@ module itb_walk_emit
     );
   end
 
-  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipecmd
-    itb_fifo #(
-        .T    (itb_sccmd_t),
-        .DEPTH(OUT_DEPTH)
-    ) u_sccmd_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(sccmd_push[pipe]),
-        .o_ready(sccmd_room[pipe]),
-        .i_data (plan.sccmd[pipe]),
-        .o_valid(o_sccmd_valid[pipe]),
-        .i_ready(i_sccmd_ready[pipe]),
-        .o_data (o_sccmd[pipe]),
-        .o_count(sccmd_count[pipe])
-    );
-
-    itb_fifo #(
-        .T    (itb_rotcmd_t),
-        .DEPTH(OUT_DEPTH)
-    ) u_rotcmd_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(rotcmd_push[pipe]),
-        .o_ready(rotcmd_room[pipe]),
-        .i_data (plan.rotcmd[pipe]),
-        .o_valid(o_rotcmd_valid[pipe]),
-        .i_ready(i_rotcmd_ready[pipe]),
-        .o_data (o_rotcmd[pipe]),
-        .o_count(rotcmd_count[pipe])
-    );
-  end
-
-  itb_fifo #(
-      .T    (itb_compcmd_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_compcmd_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(compcmd_push),
-      .o_ready(compcmd_room),
-      .i_data (plan.comp),
-      .o_valid(o_compcmd_valid),
-      .i_ready(i_compcmd_ready),
-      .o_data (o_compcmd),
-      .o_count(compcmd_count)
-  );
-
-  itb_fifo #(
-      .T    (itb_packcmd_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_packcmd_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(packcmd_push),
-      .o_ready(packcmd_room),
-      .i_data (plan.pack),
-      .o_valid(o_packcmd_valid),
-      .i_ready(i_packcmd_ready),
-      .o_data (o_packcmd),
-      .o_count(packcmd_count)
+  // Tile commands, kept in a RAM until each unit takes its own
+  itb_walk_cmds u_cmds (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (cmd_fire),
+      .o_room         (cmd_room),
+      .i_eoj          (plan.eoj),
+      .i_sc_en        (plan.sc_en),
+      .i_sccmd        (plan.sccmd),
+      .i_rotcmd       (plan.rotcmd),
+      .i_compcmd      (plan.comp),
+      .i_packcmd      (plan.pack),
+      .o_sccmd_valid  (o_sccmd_valid),
+      .i_sccmd_ready  (i_sccmd_ready),
+      .o_sccmd        (o_sccmd),
+      .o_rotcmd_valid (o_rotcmd_valid),
+      .i_rotcmd_ready (i_rotcmd_ready),
+      .o_rotcmd       (o_rotcmd),
+      .o_compcmd_valid(o_compcmd_valid),
+      .i_compcmd_ready(i_compcmd_ready),
+      .o_compcmd      (o_compcmd),
+      .o_packcmd_valid(o_packcmd_valid),
+      .i_packcmd_ready(i_packcmd_ready),
+      .o_packcmd      (o_packcmd)
   );
 
   // Read segments, ahead of the unpack rows
@@ -388,8 +339,6 @@ module itb_walk_emit
   // ---------------------------------------------------------------------------
 
   emit_state_e                  state_r;
-  logic                         cmd_room;
-  logic                         cmd_fire;
   logic                         row_load;
   logic                         seq_step;
   logic                         seq_busy;
@@ -423,16 +372,8 @@ module itb_walk_emit
 
   assign row_load = (state_r == EM_IDLE) && allocated_r[rd_ptr_r] && mapped_r[rd_ptr_r];
 
-  // Command push needs room in every queue the tile uses
-  assign cmd_room = compcmd_room && packcmd_room &&
-      (plan.eoj || ((!plan.sc_en[0] || (sccmd_room[0] && rotcmd_room[0])) &&
-                    (!plan.sc_en[1] || (sccmd_room[1] && rotcmd_room[1]))));
+  // Commands go out as one word when the store has room
   assign cmd_fire = (state_r == EM_CMD) && cmd_room;
-
-  assign sccmd_push = cmd_fire && !plan.eoj ? plan.sc_en : 2'b00;
-  assign rotcmd_push = sccmd_push;
-  assign compcmd_push = cmd_fire;
-  assign packcmd_push = cmd_fire;
 
   // A row leaves the sequencer into a register, where its chroma take is added
   // a cycle later on its way into the queue. A row is let out only if its queue

@@ -320,6 +320,17 @@ module tb_itb_rot;
     end
     run_phase("mode pairs, partial tiles");
 
+    // Serialized overlaps: square tiles of every side from 32 down to 2, and
+    // even edge tiles cut from them, in every mode
+    for (int side = TILE_DIM; side >= 2; side = side / 2) begin
+      for (int m = 0; m < 8; m++) begin
+        add_tile(make_tile(itb_mode_e'(m), 1'b0, side, side));
+        add_tile(make_tile(itb_mode_e'(m), 1'b0, 2 * $urandom_range(side / 2, 1),
+                           2 * $urandom_range(side / 2, 1)));
+      end
+    end
+    run_phase("serialized squares");
+
     // Random sequences with pass tiles and random back-pressure
     for (int unsigned tile = 0; tile < RANDOM_TILES; tile++) begin
       in_gap_pct  = $urandom_range(50);

@@ -1,6 +1,8 @@
 rtl/common/itb_pkg.sv
 rtl/common/itb_fifo.sv
 rtl/common/itb_ram_1r1w.sv
+rtl/common/itb_ram_1p.sv
+rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
@@ -15,6 +17,7 @@ rtl/units/itb_walk_chroma.sv
 rtl/units/itb_walk_rows.sv
 rtl/units/itb_walk_fetch.sv
 rtl/units/itb_walk_charge.sv
+rtl/units/itb_walk_cmds.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk.sv
 dv/unit/walk/tb_itb_walk.sv

@@ -39,6 +39,10 @@ module tb_itb_walk;
   itb_packcmd_t              packcmd;
   logic                      fence_valid;
   itb_tag_t                  fence_tag;
+  logic         [       1:0] sccmd_ready;
+  logic         [       1:0] rotcmd_ready;
+  logic                      compcmd_ready;
+  logic                      packcmd_ready;
 
   itb_walk dut (
       .i_clk            (clk),
@@ -67,16 +71,16 @@ module tb_itb_walk;
       .i_uprow_ready    (uprow_ready),
       .o_uprow          (uprow),
       .o_sccmd_valid    (sccmd_valid),
-      .i_sccmd_ready    (2'b11),
+      .i_sccmd_ready    (sccmd_ready),
       .o_sccmd          (sccmd),
       .o_rotcmd_valid   (rotcmd_valid),
-      .i_rotcmd_ready   (2'b11),
+      .i_rotcmd_ready   (rotcmd_ready),
       .o_rotcmd         (rotcmd),
       .o_compcmd_valid  (compcmd_valid),
-      .i_compcmd_ready  (1'b1),
+      .i_compcmd_ready  (compcmd_ready),
       .o_compcmd        (compcmd),
       .o_packcmd_valid  (packcmd_valid),
-      .i_packcmd_ready  (1'b1),
+      .i_packcmd_ready  (packcmd_ready),
       .o_packcmd        (packcmd)
   );
 
@@ -244,27 +248,27 @@ module tb_itb_walk;
 
   // Tile and row state per slot
   itb_job_t     cur_job;
-  itb_packcmd_t tile_q     [    $];
-  bit           slice_q    [    $];
+  itb_packcmd_t tile_q           [    $];
+  bit           slice_q          [    $];
   bit           cur_slice;
-  itb_rdseg_t   seg_q      [PIPES] [$];
-  itb_rdseg_t   chroma_q   [    2] [$];
-  longint       held       [    2] [$];
-  bit           taken      [    2] [longint];
-  itb_sccmd_t   sc_q       [    2] [$];
-  longint       row_xs     [PIPES] [$];
-  longint       tile_ys    [PIPES] [$];
-  longint       tile_beats [PIPES];
-  longint       tile_px    [PIPES];
-  bit           in_row     [PIPES];
+  itb_rdseg_t   seg_q            [PIPES] [$];
+  itb_rdseg_t   chroma_q         [    2] [$];
+  longint       held             [    2] [$];
+  bit           taken            [    2] [longint];
+  itb_sccmd_t   sc_q             [    2] [$];
+  longint       row_xs           [PIPES] [$];
+  longint       tile_ys          [PIPES] [$];
+  longint       tile_beats       [PIPES];
+  longint       tile_px          [PIPES];
+  bit           in_row           [PIPES];
   int           tile_id;
-  int           row_tile   [PIPES];
+  int           row_tile         [PIPES];
   int           done_count;
 
   bit           cur_serial;
   longint       cur_side;
   int           serial_tiles = 0;
-  itb_tag_t     fence_q    [    $];
+  itb_tag_t     fence_q          [    $];
   int           fence_delay;
 
   // Write fence: answer every fence marker a few cycles after it leaves
@@ -293,6 +297,23 @@ module tb_itb_walk;
   always_ff @(posedge clk) begin
     if (!rst_n) uprow_ready <= '1;
     else uprow_ready <= PIPES'($urandom) | PIPES'($urandom);
+  end
+
+  // Units take their tile commands with random stalls
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sccmd_ready   <= '1;
+      rotcmd_ready  <= '1;
+      compcmd_ready <= 1'b1;
+      packcmd_ready <= 1'b1;
+    end else begin
+      sccmd_ready   <= 2'($urandom) | 2'($urandom);
+      // Rotate commands are taken at once, so the slice flag of a tile is
+      // known when its packer command leaves
+      rotcmd_ready  <= 2'b11;
+      compcmd_ready <= 1'($urandom) | 1'($urandom);
+      packcmd_ready <= 1'($urandom) | 1'($urandom);
+    end
   end
 
   // Tile done when a pipe takes the last row of its tile
@@ -399,12 +420,19 @@ module tb_itb_walk;
       // Serialized tiles: TS x TS on the grid of TS, never an extra column
       if (p.x0 / cur_side != (longint'(p.x0) + p.w - 1) / cur_side ||
           p.y0 / cur_side != (longint'(p.y0) + p.h - 1) / cur_side)
-        fail($sformatf("serialized tile at (%0d, %0d) size %0dx%0d leaves its %0d grid cell",
-                       p.x0, p.y0, p.w, p.h, cur_side));
+        fail($sformatf(
+             "serialized tile at (%0d, %0d) size %0dx%0d leaves its %0d grid cell",
+             p.x0,
+             p.y0,
+             p.w,
+             p.h,
+             cur_side
+             ));
       if ((p.x0 % cur_side != 0 && longint'(p.x0) != longint'(cur_job.dst.x)) ||
           (p.y0 % cur_side != 0 && longint'(p.y0) != longint'(cur_job.dst.y)))
         fail($sformatf("serialized tile at (%0d, %0d) does not start on the grid", p.x0, p.y0));
-      if (pair_dst && p.x0[0]) fail($sformatf("serialized tile at x0 %0d has an extra column", p.x0));
+      if (pair_dst && p.x0[0])
+        fail($sformatf("serialized tile at x0 %0d has an extra column", p.x0));
       serial_tiles++;
     end else if (pair_dst) begin
       if (p.x0[0] != (first > longint'(cur_job.dst.x)))
@@ -496,6 +524,10 @@ module tb_itb_walk;
   itb_uprow_t pending[PIPES][$];
 
   function automatic bit row_ready_to_check(int p, itb_uprow_t r);
+    // The first row of a tile also waits for the tile's commands, which the
+    // units may take later than the rows
+    if (r.first && p < 2 && (tile_q.size() == 0 || sc_q[p].size() == 0)) return 0;
+    if (r.first && p == 2 && mask_q.size() == 0) return 0;
     if (r.solid) return 1;
     if (seg_q[p].size() == 0) return 0;
     if (cur_job.src1.fmt == FMT_YUV420_2P && chroma_q[p].size() < r.c_take) return 0;
@@ -648,11 +680,11 @@ module tb_itb_walk;
 
       // Tile commands
       for (int p = 0; p < 2; p++) begin
-        if (sccmd_valid[p]) sc_q[p].push_back(sccmd[p]);
-        if (rotcmd_valid[p]) cur_slice = rotcmd[p].pass;
+        if (sccmd_valid[p] && sccmd_ready[p]) sc_q[p].push_back(sccmd[p]);
+        if (rotcmd_valid[p] && rotcmd_ready[p]) cur_slice = rotcmd[p].pass;
       end
-      if (packcmd_valid && packcmd.fence) fence_q.push_back(packcmd.tag);
-      if (packcmd_valid && !packcmd.eoj && !packcmd.fence) begin
+      if (packcmd_valid && packcmd_ready && packcmd.fence) fence_q.push_back(packcmd.tag);
+      if (packcmd_valid && packcmd_ready && !packcmd.eoj && !packcmd.fence) begin
         tile_q.push_back(packcmd);
         slice_q.push_back(cur_slice);
         check_pack(packcmd);
@@ -719,7 +751,7 @@ module tb_itb_walk;
                          logic [31:0] vstep, bit poly, bit wrap, string name,
                          itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0,
                          itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0,
-                         bit serial = 0, bit same_base = 0);
+                         bit serial = 0, bit same_base = 0, int empty = 0);
     itb_job_t j;
     int waited;
     logic [31:0] largest;
@@ -758,12 +790,25 @@ module tb_itb_walk;
     largest = (hstep > vstep) ? hstep : vstep;
     cur_serial = serial && !(same_base && mode == MODE_IDENTITY && largest == STEP_ONE &&
                              bits_per_px(src.fmt) == bits_per_px(dst_fmt) &&
-                             src.fmt != FMT_YUV420_2P && dst_fmt != FMT_YUV420_2P);
+        src.fmt != FMT_YUV420_2P && dst_fmt != FMT_YUV420_2P);
     if (largest <= STEP_ONE) cur_side = 32;
     else if (largest <= 32'h0200_0000) cur_side = 16;
     else if (largest <= 32'h0400_0000) cur_side = 8;
     else if (largest <= 32'h0800_0000) cur_side = 4;
     else cur_side = 2;
+
+    // Zero-area windows: no width, no height, a rect beyond the surface, a
+    // clip beside the rect
+    case (empty)
+      1: j.dst.w = '0;
+      2: j.dst.h = '0;
+      3: j.dst.x = j.dst.surf_w + 14'd2;
+      4: begin
+        j.clip_en = 4'b0001;
+        j.clip[0] = '{x0: j.dst.x + j.dst.w, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
+      end
+      default: ;
+    endcase
     job_count++;
     cur_job = j;
     done_count = 0;
@@ -782,6 +827,8 @@ module tb_itb_walk;
       waited++;
     end
     if (done_count == 0) fail($sformatf("job %s never finished", name));
+    if (empty != 0 && (job_read != 0 || job_written != 0 || tile_q.size() != 0))
+      fail($sformatf("empty job %s read %0d and wrote %0d bytes", name, job_read, job_written));
     repeat (20) @(negedge clk);
     if (job_charged != job_read + job_written)
       fail($sformatf(
@@ -842,8 +889,8 @@ module tb_itb_walk;
             0, 0, "clut8 mirror");
 
     // Full-width slices from an unaligned source, against the 16 KB tile limit
-    run_job(surface(FMT_ARGB8888, 700, 30, 2812, 3, 1, 600, 20), 600, 20, MODE_IDENTITY,
-            STEP_ONE, STEP_ONE, 0, 0, "wide slice");
+    run_job(surface(FMT_ARGB8888, 700, 30, 2812, 3, 1, 600, 20), 600, 20, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "wide slice");
     run_job(surface(FMT_RGB888, 700, 30, 2111, 5, 1, 600, 20), 600, 20, MODE_VFLIP, STEP_ONE,
             STEP_ONE, 0, 0, "wide slice rgb888 vflip");
 
@@ -892,22 +939,27 @@ module tb_itb_walk;
             32'h0155_5555, 1, 1, "poly repeat");
 
     // Serialized overlaps onto subsampled destinations: square tiles on the grid
-    run_job(surface(FMT_YUV422, 120, 60, 480, 3, 1, 100, 40), 50, 20, MODE_IDENTITY,
-            32'h0200_0000, 32'h0200_0000, 0, 0, "serial 422 2:1", FMT_YUV422, 2, 1, FMT_A8, 0, 0, 1,
-            1);
-    run_job(surface(FMT_YUV422, 120, 60, 480, 1, 0, 40, 70), 70, 40, MODE_ROT90, STEP_ONE,
-            STEP_ONE, 0, 0, "serial 422 rot90", FMT_YUV422, 2, 0, FMT_A8, 0, 0, 1, 1);
+    run_job(surface(FMT_YUV422, 120, 60, 480, 3, 1, 100, 40), 50, 20, MODE_IDENTITY, 32'h0200_0000,
+            32'h0200_0000, 0, 0, "serial 422 2:1", FMT_YUV422, 2, 1, FMT_A8, 0, 0, 1, 1);
+    run_job(surface(FMT_YUV422, 120, 60, 480, 1, 0, 40, 70), 70, 40, MODE_ROT90, STEP_ONE, STEP_ONE,
+            0, 0, "serial 422 rot90", FMT_YUV422, 2, 0, FMT_A8, 0, 0, 1, 1);
     run_job(surface(FMT_ARGB8888, 120, 60, 480, 1, 1, 80, 40), 80, 40, MODE_HMIRROR, STEP_ONE,
             STEP_ONE, 0, 0, "serial argb mirror to 422", FMT_YUV422, 0, 0, FMT_A8, 0, 0, 1, 1);
     run_job(surface(FMT_YUV420_2P, 120, 60, 120, 1, 1, 70, 40), 70, 40, MODE_VFLIP, STEP_ONE,
             STEP_ONE, 0, 0, "serial 420 vflip", FMT_YUV420_2P, 0, 2, FMT_A8, 0, 0, 1, 1);
-    run_job(surface(FMT_YUV420_2P, 120, 60, 120, 3, 1, 90, 50), 24, 44, MODE_ROT270,
-            32'h0200_0000, 32'h0200_0000, 0, 0, "serial 420 2:1 rot270", FMT_YUV420_2P, 2, 2,
-            FMT_A8, 0, 0, 1, 1);
+    run_job(surface(FMT_YUV420_2P, 120, 60, 120, 3, 1, 90, 50), 24, 44, MODE_ROT270, 32'h0200_0000,
+            32'h0200_0000, 0, 0, "serial 420 2:1 rot270", FMT_YUV420_2P, 2, 2, FMT_A8, 0, 0, 1, 1);
     run_job(surface(FMT_YUV420_2P, 120, 60, 120, 0, 0, 70, 50), 66, 46, MODE_ROT180, STEP_ONE,
             STEP_ONE, 0, 0, "serial 420 rot180 other base", FMT_YUV420_2P, 2, 2, FMT_A8, 0, 0, 1,
             0);
     if (serial_tiles == 0) fail("no serialized tile seen");
+
+    // Zero-area windows complete with nothing read or written
+    for (int kind = 1; kind <= 4; kind++) begin
+      run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 40, 30,
+              kind[0] ? MODE_ROT90 : MODE_IDENTITY, STEP_ONE, STEP_ONE, 0, 0, $sformatf(
+              "zero area %0d", kind), FMT_YUV420_2P, 4, 2, FMT_A8, 20, 20, 0, 0, kind);
+    end
 
     // One pixel wide and one line sources at 16x and 1/16
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 40), 16, 40, MODE_IDENTITY, 32'h0010_0000,
