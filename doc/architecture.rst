@@ -835,27 +835,27 @@ walker counts.
 Memories
 ========
 
-=================  ======  =================================================  ===================================  =========
-RAM                Unit    Size per instance                                  Ports                                Instances
-=================  ======  =================================================  ===================================  =========
-Pipe read buffer   rdma    16 KB plane 0 and 4 KB plane 1                     1R1W, 256 b                          2
-Mask read buffer   rdma    4 KB                                               1R1W, 256 b                          1
-Descriptor store   desc    32 x 256 B                                         1 port                               1
-Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                        1
-CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock       2
-Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock 2
-Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock   2
+=================  ======  =================================================  ====================================  =========
+RAM                Unit    Size per instance                                  Ports                                 Instances
+=================  ======  =================================================  ====================================  =========
+Pipe read buffer   rdma    16 KB plane 0 and 4 KB plane 1                     1R1W, 256 b                           2
+Mask read buffer   rdma    4 KB                                               1R1W, 256 b                           1
+Descriptor store   desc    32 x 256 B                                         1 port                                1
+Table store        desc    16 x (CLUT 1 KB, H 640 B, V 320 B, CSC 30 B)       1 port, 256 b                         1
+CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock        2
+Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock  2
+Coefficient copy   scale   2 banks x (H 64 x 80 b duplicated, V 64 x 40 b)    2 H phases and 1 V phase per clock    2
 
-Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 port, 256 b                        1
-CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                  2
-Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                 2
-Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock   2
-V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                 2
-Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                        2
-Pack chroma row    pack    64 x 64 b                                          1R1W                                 1
-Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 port                               1
-Write buffer       wdma    8 bursts x 128 B                                   1R1W                                 1
-=================  ======  =================================================  ===================================  =========
+Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 port, 256 b                         1
+CLUT copy          unpack  2 banks x 256 x 32 b, four copies per bank         4 lookups per clock                   2
+Chroma row         unpack  128 x 64 b (4 pairs per word)                      1R1W                                  2
+Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock    2
+V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                  2
+Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                         2
+Pack chroma row    pack    64 x 64 b                                          1R1W                                  1
+Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 port                                1
+Write buffer       wdma    8 bursts x 128 B                                   1R1W                                  1
+=================  ======  =================================================  ====================================  =========
 
 Budgets
 =======
