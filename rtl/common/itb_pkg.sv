@@ -255,6 +255,17 @@ package itb_pkg;
     logic              poly;
   } itb_axis_step_t;
 
+  // Overlap of the read planes with the destination planes, found in VALIDATE.
+  // Bit s of each field is for source s + 1. A source overlaps when any of its
+  // planes meets any destination plane. It meets through chroma when its own
+  // chroma plane meets, or its luma plane meets the destination chroma plane.
+  // It is same-plane when a pair that meets has equal base and stride.
+  typedef struct packed {
+    logic [1:0] chroma;
+    logic [1:0] same;
+    logic [1:0] source;
+  } itb_meets_t;
+
   // Validated job, handed from itb_desc to itb_walk
   typedef struct packed {
     itb_tag_t            tag;
@@ -276,8 +287,7 @@ package itb_pkg;
     logic                mask_en;
     logic                repeat_en;
     logic                dither;
-    // Sources with a plane that meets a destination plane, bit 0 for source 1
-    logic [1:0]          overlap;
+    itb_meets_t          overlap;
     itb_argb_t           fill;
     logic [CHAN_W-1:0]   galpha;
     itb_csc_e            csc1;
@@ -548,7 +558,8 @@ package itb_pkg;
   // YUV420_2P destinations start and end on even x (and even y for YUV420_2P).
   // A tile that starts right of the window's left edge carries one extra pixel
   // column in front, so its x0 is odd and w counts that column; the column is
-  // the left chroma neighbour of pixel x0 + 1 and is never written. addr is the
+  // the left chroma neighbour of pixel x0 + 1 and is never written. Tiles of a
+  // serialized overlapped job never carry it, so each is subsampled on its own. addr is the
   // address of pixel (x0, y0), or of (x0 + 1, y0) when x0 is odd. For YUV420_2P,
   // addr1 is the plane 1 address of the chroma pair of that same pixel. With
   // yrev set, y0 is the tile's bottom row and rows run upward.
