@@ -258,15 +258,18 @@ above 128      1            32
 Subsampled destinations halve the width and round the rows down to an even
 count, at least 2.
 
-For REPEAT jobs the load of a wrapped source also counts the short reads of a
-narrow pattern. Every wrapped piece of a row can start and end inside a
-32-byte beat, which costs up to 64 bytes per piece, so a source rect ``w``
-pixels wide adds ``64 / w`` bytes per pixel, rounded up to a power of two, and
-4 more for the two partial pieces at the row ends. A rotation tile of a REPEAT
-job halves its height and then its width, in turn, once for each doubling of
-the load above 8. A one-pixel-wide ARGB8888
-pattern therefore counts 72 bytes per pixel, and its rotation tiles shrink to
-8x8 (rows are halved first), so a tile reads at most 128 one-beat pieces.
+For REPEAT jobs the load of a wrapped source depends on its rect width. A rect
+of at most 64 pixels (``LOOP_MAX_PX``) is read once per tile row and replayed
+by the unpack (see "Pattern repeat" below), so it never reads more than the
+same source without REPEAT and adds nothing to the load. A wider rect is read
+in pieces, and every piece can start and end inside a 32-byte beat. A piece of
+65 or more pixels wastes at most 64 bytes, which is below one byte per pixel,
+and 4 more bytes per pixel cover the partial pieces at the row ends, so such a
+source adds 5. A rotation tile of a REPEAT job halves its height and then its
+width, in turn, once for each doubling of the load above 8. A one-pixel-wide
+ARGB8888 pattern therefore counts 4 bytes per pixel like a plain copy and runs
+slices of 512 pixels and 7 rows, which read 7 beats of the pattern and write
+14 KB.
 
 The tile grid is anchored to the destination's 128-byte grid, so interior rows
 of a tile are whole write bursts. For YUV422 and YUV420_2P destinations tiles
@@ -340,23 +343,47 @@ Pattern repeat
 --------------
 
 With REPEAT the source index wraps across the rect instead of being clamped,
-so one tile row can cross the rect's right edge several times. The walker
-turns such a row into several read segments: a lead piece from the wrapped
-first index to the rect's edge, then whole rect rows, then a tail. Every piece
-gets its own unpack row command with ``more`` set on all but the last, so the
-unpack joins them into one row. The mapping pipe finds the wrapped first
-column and row with a remainder by the rect size, one dividend bit per stage,
-and the pieces after it need only a running count of the pixels left, so no
-divide is needed per row. Rows wrap the same way, by stepping the row address
-back across the rect when the last rect row is passed.
+so one tile row can cross the rect's right edge several times. The mapping
+pipe finds the wrapped first column and row with a remainder by the rect size,
+one dividend bit per stage, and everything after that needs only running
+counts, so no divide is needed per row. Polyphase taps and area fragments wrap
+like every other index, so a tap left of pixel 0 reads the rect's last column.
 
-For example, a 16-pixel-wide rect under a tile row of 40 pixels whose first
-index wraps to 13 is read as pieces of 3, 16, 16 and 5 pixels. Each piece of
-a YUV422 row carries its own pair count, so the last pair of the rect is
-replicated at every wrap. Wrapping a two-plane 4:2:0 source inside a tile is
-not supported yet. Polyphase taps
-and area fragments wrap like every other index, so a tap left of pixel 0 reads
-the rect's last column.
+A rect of at most 64 pixels whose row wraps inside the tile row is read once
+per tile row, as one segment from the rect's left edge to its right edge. Its
+unpack row command sets ``loop`` with the first index (``loop.skip``) and the
+length of the tile row (``loop.px``), and the unpack replays the decoded rect
+row from that index, wrapping at its width. A one-pixel-wide pattern under a
+512-pixel slice row is therefore one 4-byte read and 64 unpack cycles instead
+of 512 one-beat reads. A wider rect is still cut into several read segments: a
+lead piece from the wrapped first index to the rect's edge, then whole rect
+rows, then a tail. Every piece gets its own unpack row command with ``more``
+set on all but the last, so the unpack joins them into one row. For example, an
+80-pixel-wide rect under a tile row of 200 pixels whose first index wraps to
+13 is read as pieces of 67, 80 and 53 pixels.
+
+A looped row and every piece after the lead start at the rect's left edge, so
+they take the left edge's bit offset, ``odd`` flag and pair count. The pair
+count is cut at the rect's last pair, so the last pair of the rect is
+replicated at every wrap and the chroma of a wrapped pattern never comes from
+memory past the rect. The chroma row of a looped 4:2:0 row covers the rect's
+pairs from its left pair, which is why the mapping pipe moves ``c_addr`` to
+that pair when it sees a looped stream.
+
+Rows wrap by stepping the row address back across the rect when the last rect
+row is passed. For 4:2:0 the luma row after a wrap needs chroma rows at the
+other edge of the rect, which are neither held nor next to the newest held row.
+The mapping pipe therefore also gives the plane 1 address of the edge row
+(``c_edge``, the rect's top chroma row, or its bottom one for a bottom-up
+scan), and the chroma tracker takes rows next to that edge row whenever the
+rows it needs are not next to the newest one. For example, a rect at
+``ry = 1`` with ``h = 3`` whose tile starts at luma row 3 takes chroma row 1
+with ``c_same``. After the wrap to luma row 1 it needs rows 0 and 1 and holds
+only row 1, so it takes row 0 next to the held row and row 1 again next to
+the edge row 0. A 4:2:0 rect more than 64 pixels wide is still cut into pieces,
+and the pieces after the lead get no chroma rows, so such a source gives wrong
+chroma where its rows wrap inside a tile row. The README lists this among the
+known issues.
 
 Scan order and overlap
 ----------------------
@@ -407,7 +434,9 @@ context in the next cycle and then works out the tile one step per cycle, ten
 cycles in all. itb_walk_plan turns the tile into unit commands and row
 templates, and the mapping pipe maps each stream back into its source
 (itb_walk_span finds the clamped or wrapped span, itb_walk_map the address and
-byte counts). itb_walk_emit holds two tile plans, and three row sequencers
+byte counts). A stream enters the mapping pipe as one ``itb_walk_feed_t``, which
+itb_walk_map hands to itb_walk_span unchanged, so the two port lists cannot
+drift apart. itb_walk_emit holds two tile plans, and three row sequencers
 (itb_walk_rows) work on them: itb_walk_fetch issues the read segments, the
 emitter itself sends the unit commands and unpack rows, and itb_walk_charge
 counts the read beats for the scheduler.
@@ -455,7 +484,9 @@ Source unpack
 -------------
 
 An unpack works on groups of eight pixels (four for CLUT8) and turns one group
-into ARGB every clock. Row commands queue in a 32-entry FIFO. At its head, a
+into ARGB every clock. Row commands queue in 32 entries of a 1R1W RAM
+(itb_unpack_rowq), which reads three rows ahead into flops, so the head row
+is always in a register and a row can be admitted every clock. At its head, a
 row is admitted once its tile's table is in a local bank and, for 4:2:0, once
 the chroma rows it takes are written. The admitted row goes to the fetch and
 to a small FIFO that the replication window reads later. From the fetch output
@@ -474,6 +505,7 @@ Decode 3, 4        Mono sum with ``bg * 255``, then div255
 CSC 1 to 5         Matrix choice, nine products and ``M * P``, two sums, output offset and clamp
 Gather             Two CLUT8 groups of four become one group of eight
 Window             ``rep_l`` and ``rep_r`` replication, groups of eight per row segment
+Loop               Looped REPEAT rows stored and replayed, other rows passed through
 Join               Segments of a REPEAT row packed into full groups
 =================  ===============================================================
 
@@ -493,6 +525,18 @@ itb_unpack_slots is the four-slot beat queue, which keeps the oldest beat in
 slot 0 and pops up to two beats per clock. itb_unpack_rows holds a next and an
 active row, so the setup of the next row is ready on the cycle the last group
 of the active row leaves and rows follow each other without a gap.
+
+The loop stage (itb_unpack_loop) sits between the window and the joiner. A
+looped row comes out of the window as its rect row of at most 64 pixels, which
+the stage writes into eight rows of eight pixels while it passes no output.
+It then sends ``loop.px`` pixels, eight per clock, starting at ``loop.skip``
+and wrapping at the rect width. An output group reads two buffer rows through
+a funnel at the read position, and the lanes that lie past the wrap come from
+buffer row 0. That works only when the period is at least eight pixels, so a
+rect narrower than eight is stored repeated up to a period of 8 to 14 pixels
+(a 3-pixel rect is stored as 9 pixels, for example). A row that is not looped
+passes through the stage's output register, and the next looped row waits
+until the replay before it has ended.
 
 Mono expansion is computed as ``bg * 255 + (fg - bg) * w``, which equals the
 specified ``fg * w + bg * (255 - w)`` with one multiply. Every YUV selection,
@@ -815,4 +859,6 @@ Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables
                                                     at most about 1,024, first data of the queued tile about 250
 Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one quantum (about 17 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved
                                                     the weight-1 share, needs about 16 B per clock moved
+Pattern repeat of a narrow source, 2 pixels per     Reading every wrapped piece as a segment costs a beat per     Rects up to 64 pixels read once per tile row and replayed by
+clock for ARGB8888 of any width                     output pixel for a 1-pixel source                             the unpack, wider rects in pieces of 65 or more pixels
 ==================================================  ============================================================  ==============================================================

@@ -49,6 +49,8 @@ rtl/units/itb_unpack_csc_lanes.sv
 rtl/units/itb_unpack_table.sv
 rtl/units/itb_unpack_chroma.sv
 rtl/units/itb_unpack_join.sv
+rtl/units/itb_unpack_loop.sv
+rtl/units/itb_unpack_rowq.sv
 rtl/units/itb_unpack_mask.sv
 rtl/units/itb_unpack_window.sv
 rtl/units/itb_unpack_rows.sv

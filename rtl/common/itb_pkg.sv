@@ -371,6 +371,16 @@ package itb_pkg;
     logic              err;
   } itb_rbeat_t;
 
+  // Pattern replay of a narrow REPEAT source row
+  localparam int unsigned LOOP_MAX_PX = 64;
+  localparam int unsigned LOOP_SKIP_W = $clog2(LOOP_MAX_PX);
+
+  typedef struct packed {
+    logic                   en;
+    logic [LOOP_SKIP_W-1:0] skip;
+    logic [ROWPX_W-1:0]     px;
+  } itb_uploop_t;
+
   // Unpack row command: one source row segment of a tile, px pixels fetched from
   // byte offset (and bit offset, MSB first, for sub-byte formats) of the first
   // beat of its read segment, then rep_l copies of the first decoded pixel in
@@ -397,6 +407,11 @@ package itb_pkg;
   // c_near_last is set and the older one otherwise; the far row is the other,
   // or the near row itself when c_same is set. Vertical chroma is then
   // (3 * near + far + 2) >> 2 before the horizontal step above.
+  //
+  // Replay. With loop.en set the px fetched pixels are a whole source rect row
+  // (at most LOOP_MAX_PX), and the row that leaves the unpack is loop.px pixels
+  // long, pixel i being fetched pixel (loop.skip + i) mod px. rep_l, rep_r and
+  // more are then 0.
   typedef struct packed {
     itb_tag_t           tag;
     itb_fmt_e           fmt;
@@ -424,6 +439,7 @@ package itb_pkg;
     logic [ROWPX_W-1:0] c_pairs;
     logic               c_rep_r;
     logic               more;
+    itb_uploop_t        loop;
   } itb_uprow_t;
 
   // Source row attributes that travel with its pixel groups through the unpack
@@ -792,6 +808,7 @@ package itb_pkg;
     itb_coord_t [PIPES-1:0]           y;
     logic [PIPES-1:0]                 c_en;
     itb_addr_t [PIPES-1:0]            c_addr;
+    itb_addr_t [PIPES-1:0]            c_edge;
     itb_coord_t [PIPES-1:0]           c_top;
     itb_coord_t [PIPES-1:0]           c_bottom;
     logic [PIPES-1:0][STRIDE_W-1:0]   c_stride;
@@ -833,6 +850,30 @@ package itb_pkg;
     logic [TILEDIM_W-1:0]           rep_hi;
     logic [TILEDIM_W-1:0]           tail;
   } itb_walk_axis_t;
+
+  // Stream of a tile entering the walker's mapping pipe
+  typedef struct packed {
+    logic [1:0]           slot;
+    logic                 entry;
+    itb_coord_t           u0;
+    itb_coord_t           v0;
+    logic [TILEDIM_W-1:0] iw;
+    logic [TILEDIM_W-1:0] ih;
+    logic [STEP_W-1:0]    step_h;
+    logic [STEP_W-1:0]    step_v;
+    logic                 poly_h;
+    logic                 poly_v;
+    itb_coord_t           rect_x;
+    itb_coord_t           rect_y;
+    itb_coord_t           rect_w;
+    itb_coord_t           rect_h;
+    itb_addr_t            base;
+    logic [STRIDE_W-1:0]  stride;
+    itb_fmt_e             fmt;
+    logic                 down;
+    logic                 repeat_en;
+    itb_plane_t           plane1;
+  } itb_walk_feed_t;
 
   // Tag helpers
   function automatic logic [TAG_W-1:0] tag_index(itb_tag_t tag);

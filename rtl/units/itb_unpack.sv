@@ -67,6 +67,7 @@ module itb_unpack
     logic [4:0]          c_offset;
     logic [4:0]          c_offset_next;
     logic [ROWPX_W-1:0]  c_pairs;
+    itb_uploop_t         loop;
   } row_t;
 
   // Row replication for the window
@@ -78,6 +79,7 @@ module itb_unpack
     logic [ROWPX_W-1:0] rep_r;
     logic               last;
     logic               more;
+    itb_uploop_t        loop;
   } win_row_t;
 
   // Premultiplication belongs to the compositor, the right chroma replication is already
@@ -91,10 +93,6 @@ module itb_unpack
 
   row_t row_in;
   row_t row_head;
-  // The walker keeps its own count of queued rows.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(ROW_DEPTH+1)-1:0] row_count;
-  // verilator lint_on UNUSEDSIGNAL
   logic row_head_valid;
   logic row_head_ready;
 
@@ -123,14 +121,15 @@ module itb_unpack
         c_same: i_row.c_same,
         c_offset: i_row.c_offset,
         c_offset_next: i_row.c_offset_next,
-        c_pairs: i_row.c_pairs
+        c_pairs: i_row.c_pairs,
+        loop: i_row.loop
     };
   end
 
-  itb_fifo #(
+  itb_unpack_rowq #(
       .T    (row_t),
       .DEPTH(ROW_DEPTH)
-  ) u_row_fifo (
+  ) u_row_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_row_valid),
@@ -138,8 +137,7 @@ module itb_unpack
       .i_data (row_in),
       .o_valid(row_head_valid),
       .i_ready(row_head_ready),
-      .o_data (row_head),
-      .o_count(row_count)
+      .o_data (row_head)
   );
 
   // Intake: tables at a tile's first row, chroma takes of a 4:2:0 row
@@ -224,7 +222,8 @@ module itb_unpack
         rep_l: row_head.rep_l,
         rep_r: row_head.rep_r,
         last: row_head.last,
-        more: row_head.more
+        more: row_head.more,
+        loop: row_head.loop
     };
   end
 
@@ -449,22 +448,23 @@ module itb_unpack
   end
 
   // Edge replication
-  win_row_t                                         win_row;
-  logic                                             win_row_valid;
-  logic                                             win_row_ready;
-  logic                                             ext_valid;
-  logic                                             ext_ready;
-  logic     [                  LANES-1:0][PX_W-1:0] ext_lanes;
-  logic     [                COUNT_W-1:0]           ext_n;
-  logic                                             ext_eol;
-  logic                                             ext_eot;
-  logic                                             ext_more;
+  win_row_t                                            win_row;
+  logic                                                win_row_valid;
+  logic                                                win_row_ready;
+  logic                                                ext_valid;
+  logic                                                ext_ready;
+  logic        [                  LANES-1:0][PX_W-1:0] ext_lanes;
+  logic        [                COUNT_W-1:0]           ext_n;
+  logic                                                ext_eol;
+  logic                                                ext_eot;
+  logic                                                ext_more;
+  itb_uploop_t                                         ext_loop;
   // The window passes solid lanes as they are, so its solid flag goes unread, and the
   // tile is reported done before it reaches the window.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                             ext_solid;
-  logic     [$clog2(WIN_ROW_DEPTH+1)-1:0]           win_row_count;
-  logic                                             win_tile_done;
+  logic                                                ext_solid;
+  logic        [$clog2(WIN_ROW_DEPTH+1)-1:0]           win_row_count;
+  logic                                                win_tile_done;
   // verilator lint_on UNUSEDSIGNAL
 
   itb_fifo #(
@@ -486,7 +486,7 @@ module itb_unpack
       .LANE_W   (PX_W),
       .IN_LANES (LANES),
       .OUT_LANES(LANES),
-      .SIDE_W   (1)
+      .SIDE_W   (1 + $bits(itb_uploop_t))
   ) u_window (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -499,7 +499,7 @@ module itb_unpack
       .i_row_solid (win_row.solid),
       .i_row_color (win_row.color),
       .i_row_last  (win_row.last),
-      .i_row_side  (win_row.more),
+      .i_row_side  ({win_row.more, win_row.loop}),
       .i_beat_valid(gather_valid_r),
       .o_beat_ready(win_beat_ready),
       .i_beat_data (gather_px_r),
@@ -510,7 +510,7 @@ module itb_unpack
       .o_eol       (ext_eol),
       .o_eot       (ext_eot),
       .o_solid     (ext_solid),
-      .o_side      (ext_more),
+      .o_side      ({ext_more, ext_loop}),
       .o_row_done  (win_tile_done)
   );
 
@@ -532,8 +532,16 @@ module itb_unpack
     end
   end
 
-  // Segments of a row joined into full groups
-  itb_unpack_join u_join (
+  // Narrow REPEAT rows replayed across the tile row
+  logic                    loop_valid;
+  logic                    loop_ready;
+  itb_argb_t [  LANES-1:0] loop_lanes;
+  logic      [COUNT_W-1:0] loop_n;
+  logic                    loop_eol;
+  logic                    loop_eot;
+  logic                    loop_more;
+
+  itb_unpack_loop u_loop (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(ext_valid),
@@ -543,6 +551,27 @@ module itb_unpack
       .i_eol  (ext_eol),
       .i_eot  (ext_eot),
       .i_more (ext_more),
+      .i_loop (ext_loop),
+      .o_valid(loop_valid),
+      .i_ready(loop_ready),
+      .o_lanes(loop_lanes),
+      .o_n    (loop_n),
+      .o_eol  (loop_eol),
+      .o_eot  (loop_eot),
+      .o_more (loop_more)
+  );
+
+  // Segments of a row joined into full groups
+  itb_unpack_join u_join (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(loop_valid),
+      .o_ready(loop_ready),
+      .i_lanes(loop_lanes),
+      .i_n    (loop_n),
+      .i_eol  (loop_eol),
+      .i_eot  (loop_eot),
+      .i_more (loop_more),
       .o_valid(o_px_valid),
       .i_ready(i_px_ready),
       .o_px   (o_px)

@@ -324,6 +324,32 @@ module itb_walk
       .o_feed_plane1(feed_plane1)
   );
 
+  // Stream fields into the mapping pipe
+  itb_walk_feed_t map_feed;
+
+  assign map_feed = '{
+          slot: feed_slot,
+          entry: feed_entry,
+          u0: feed_u0,
+          v0: feed_v0,
+          iw: feed_iw,
+          ih: feed_ih,
+          step_h: feed_step_h,
+          step_v: feed_step_v,
+          poly_h: feed_poly_h,
+          poly_v: feed_poly_v,
+          rect_x: feed_rect.x0,
+          rect_y: feed_rect.y0,
+          rect_w: feed_rect.x1,
+          rect_h: feed_rect.y1,
+          base: feed_base,
+          stride: feed_stride,
+          fmt: feed_fmt,
+          down: feed_down,
+          repeat_en: feed_repeat,
+          plane1: feed_plane1
+      };
+
   logic                          map_valid;
   logic       [             1:0] map_slot;
   logic                          map_entry;
@@ -342,6 +368,7 @@ module itb_walk
   logic       [WALK_DELTA_W-1:0] map_wrap_delta;
   itb_coord_t                    map_row_y;
   itb_addr_t                     map_c_addr;
+  itb_addr_t                     map_c_edge;
   itb_coord_t                    map_c_top;
   itb_coord_t                    map_c_bottom;
   logic       [    STRIDE_W-1:0] map_c_stride;
@@ -370,26 +397,7 @@ module itb_walk
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_valid        (feed_valid),
-      .i_slot         (feed_slot),
-      .i_entry        (feed_entry),
-      .i_u0           (feed_u0),
-      .i_v0           (feed_v0),
-      .i_iw           (feed_iw),
-      .i_ih           (feed_ih),
-      .i_step_h       (feed_step_h),
-      .i_step_v       (feed_step_v),
-      .i_poly_h       (feed_poly_h),
-      .i_poly_v       (feed_poly_v),
-      .i_rect_x       (feed_rect.x0),
-      .i_rect_y       (feed_rect.y0),
-      .i_rect_w       (feed_rect.x1),
-      .i_rect_h       (feed_rect.y1),
-      .i_base         (feed_base),
-      .i_stride       (feed_stride),
-      .i_fmt          (feed_fmt),
-      .i_down         (feed_down),
-      .i_repeat       (feed_repeat),
-      .i_plane1       (feed_plane1),
+      .i_feed         (map_feed),
       .o_valid        (map_valid),
       .o_slot         (map_slot),
       .o_entry        (map_entry),
@@ -408,6 +416,7 @@ module itb_walk
       .o_wrap_delta   (map_wrap_delta),
       .o_row_y        (map_row_y),
       .o_c_addr       (map_c_addr),
+      .o_c_edge       (map_c_edge),
       .o_c_top        (map_c_top),
       .o_c_bottom     (map_c_bottom),
       .o_c_stride     (map_c_stride),
@@ -468,6 +477,7 @@ module itb_walk
       .i_map_wrap_delta   (map_wrap_delta),
       .i_map_row_y        (map_row_y),
       .i_map_c_addr       (map_c_addr),
+      .i_map_c_edge       (map_c_edge),
       .i_map_c_top        (map_c_top),
       .i_map_c_bottom     (map_c_bottom),
       .i_map_c_stride     (map_c_stride),

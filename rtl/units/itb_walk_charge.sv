@@ -38,50 +38,55 @@ module itb_walk_charge
     assign charge_first_bytes[slot] = i_plan.rdseg[slot].bytes;
   end
 
-  logic                        charge_busy_r;
-  logic                        charge_load;
-  logic                        charge_rows;
-  logic                        charge_step;
-  logic                        charge_lead;
-  logic       [           1:0] charge_slot;
-  itb_coord_t                  charge_y;
-  logic       [  OFFSET_W-1:0] charge_offset;
-  logic       [ROWBYTES_W-1:0] charge_bytes;
-  logic       [           1:0] charge_c_take;
-  logic       [  OFFSET_W-1:0] charge_c_addr0;
-  logic       [  OFFSET_W-1:0] charge_c_addr1;
-  logic       [  CHARGE_W-1:0] charge_r;
-  logic       [  CHARGE_W-1:0] row_charge;
+  logic                         charge_busy_r;
+  logic                         charge_load;
+  logic                         charge_rows;
+  logic                         charge_step;
+  logic                         charge_lead;
+  // Only the loop flag is needed here.
+  // verilator lint_off UNUSEDSIGNAL
+  itb_uploop_t                  charge_loop;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [           1:0] charge_slot;
+  itb_coord_t                   charge_y;
+  logic        [  OFFSET_W-1:0] charge_offset;
+  logic        [ROWBYTES_W-1:0] charge_bytes;
+  logic        [           1:0] charge_c_take;
+  logic        [  OFFSET_W-1:0] charge_c_addr0;
+  logic        [  OFFSET_W-1:0] charge_c_addr1;
+  logic        [  CHARGE_W-1:0] charge_r;
+  logic        [  CHARGE_W-1:0] row_charge;
   // verilator lint_off UNUSEDSIGNAL
   // The charge needs no row flags or pixel counts.
-  logic                        charge_c_near_last;
-  logic                        charge_c_same;
-  logic       [   ROWPX_W-1:0] charge_px;
-  logic                        charge_more;
-  logic                        charge_full;
-  logic                        charge_first;
-  logic                        charge_last;
+  logic                         charge_c_near_last;
+  logic                         charge_c_same;
+  logic        [   ROWPX_W-1:0] charge_px;
+  logic                         charge_more;
+  logic                         charge_left;
+  logic                         charge_full;
+  logic                         charge_first;
+  logic                         charge_last;
   // verilator lint_on UNUSEDSIGNAL
 
   // Row pipe: the row as the sequencer gives it, then its chroma take, then the
   // beats of the row, then the running sum
-  logic                        row_valid_r;
-  logic                        row_chroma_r;
-  logic       [           1:0] row_slot_r;
-  itb_coord_t                  row_y_r;
-  logic       [  OFFSET_W-1:0] row_offset_r;
-  logic       [ROWBYTES_W-1:0] row_bytes_r;
-  logic       [ROWBYTES_W-1:0] row_c_bytes_r;
-  logic                        take_valid_r;
-  logic       [  OFFSET_W-1:0] take_offset_r;
-  logic       [ROWBYTES_W-1:0] take_bytes_r;
-  logic       [ROWBYTES_W-1:0] take_c_bytes_r;
-  logic                        take_c0_r;
-  logic                        take_c1_r;
-  logic       [  OFFSET_W-1:0] take_c_addr0_r;
-  logic       [  OFFSET_W-1:0] take_c_addr1_r;
-  logic                        sum_valid_r;
-  logic                        pipe_busy;
+  logic                         row_valid_r;
+  logic                         row_chroma_r;
+  logic        [           1:0] row_slot_r;
+  itb_coord_t                   row_y_r;
+  logic        [  OFFSET_W-1:0] row_offset_r;
+  logic        [ROWBYTES_W-1:0] row_bytes_r;
+  logic        [ROWBYTES_W-1:0] row_c_bytes_r;
+  logic                         take_valid_r;
+  logic        [  OFFSET_W-1:0] take_offset_r;
+  logic        [ROWBYTES_W-1:0] take_bytes_r;
+  logic        [ROWBYTES_W-1:0] take_c_bytes_r;
+  logic                         take_c0_r;
+  logic                         take_c1_r;
+  logic        [  OFFSET_W-1:0] take_c_addr0_r;
+  logic        [  OFFSET_W-1:0] take_c_addr1_r;
+  logic                         sum_valid_r;
+  logic                         pipe_busy;
 
   function automatic logic [CHARGE_W-1:0] beat_bytes(logic [OFFSET_W-1:0] offset,
                                                      logic [ROWBYTES_W-1:0] bytes);
@@ -108,12 +113,13 @@ module itb_walk_charge
 
   always_ff @(posedge i_clk) begin
     if (charge_step) begin
-      row_chroma_r  <= charge_slot != 2'(MASK_SLOT) && charge_lead && i_plan.c_en[charge_slot];
-      row_slot_r    <= charge_slot;
-      row_y_r       <= charge_y;
-      row_offset_r  <= charge_offset;
-      row_bytes_r   <= charge_bytes;
-      row_c_bytes_r <= ROWBYTES_W'(i_plan.uprow[charge_slot].c_pairs) << 1;
+      row_chroma_r <= charge_slot != 2'(MASK_SLOT) && charge_lead && i_plan.c_en[charge_slot];
+      row_slot_r <= charge_slot;
+      row_y_r <= charge_y;
+      row_offset_r <= charge_offset;
+      row_bytes_r <= charge_bytes;
+      row_c_bytes_r <= ROWBYTES_W'(charge_loop.en ? i_plan.full_pairs[charge_slot] :
+          i_plan.uprow[charge_slot].c_pairs) << 1;
     end
     if (row_valid_r) begin
       take_offset_r  <= row_offset_r;
@@ -140,6 +146,7 @@ module itb_walk_charge
       .i_load     (charge_load),
       .i_en       (i_plan.c_en[1:0]),
       .i_addr     ({i_plan.c_addr[1][OFFSET_W-1:0], i_plan.c_addr[0][OFFSET_W-1:0]}),
+      .i_edge     ({i_plan.c_edge[1][OFFSET_W-1:0], i_plan.c_edge[0][OFFSET_W-1:0]}),
       .i_near     ({i_plan.y[1] >> 1, i_plan.y[0] >> 1}),
       .i_top      (i_plan.c_top[1:0]),
       .i_bottom   (i_plan.c_bottom[1:0]),
@@ -209,6 +216,8 @@ module itb_walk_charge
       .o_px         (charge_px),
       .o_bytes      (charge_bytes),
       .o_lead       (charge_lead),
+      .o_left       (charge_left),
+      .o_loop       (charge_loop),
       .o_more       (charge_more),
       .o_full       (charge_full),
       .o_y          (charge_y),

@@ -2,9 +2,10 @@
 // For the luma row at hand we work out its near and far chroma rows, clamp the
 // far row to the rect's chroma rows, and compare them with the two rows the unpack
 // already holds, so each chroma row is taken once per tile in scan order. Taken
-// rows are always next to the newest held row, or next to the first luma row's
-// near row at tile start, so their addresses are picked from registers that
-// already hold the neighbours one stride away. With LATE_NEIGHBOURS those
+// rows are always next to the newest held row, next to the first luma row's
+// near row at tile start, or next to the edge row where REPEAT rows wrap back
+// across the rect, so their addresses are picked from registers that already
+// hold the neighbours one stride away. With LATE_NEIGHBOURS those
 // neighbours are worked out a cycle after the row they surround is set, which
 // keeps the wide adders out of the take decision, so the caller must not ask
 // about a slot in the cycle after its load or its last take.
@@ -22,6 +23,7 @@ module itb_walk_chroma
     input logic                                    i_load,
     input logic       [SLOTS-1:0]                  i_en,
     input logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] i_addr,
+    input logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] i_edge,
     input itb_coord_t [SLOTS-1:0]                  i_near,
     input itb_coord_t [SLOTS-1:0]                  i_top,
     input itb_coord_t [SLOTS-1:0]                  i_bottom,
@@ -50,6 +52,9 @@ module itb_walk_chroma
   logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_above_r;
   logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_below_r;
   logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_above_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] edge_addr_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] edge_below_r;
+  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] edge_above_r;
   itb_coord_t [      SLOTS-1:0]                  near_r;
   itb_coord_t [      SLOTS-1:0]                  top_r;
   itb_coord_t [      SLOTS-1:0]                  bottom_r;
@@ -67,6 +72,8 @@ module itb_walk_chroma
   logic       [ADDR_KEEP_W-1:0]                  take0_addr;
   itb_coord_t                                    take0_row;
   itb_coord_t                                    newer_after;
+  itb_coord_t                                    edge_row;
+  logic                                          by_newer;
 
   assign slot_ok = i_slot < 2'(SLOTS);
   assign sel = slot_ok ? i_slot[0] : 1'b0;
@@ -98,19 +105,28 @@ module itb_walk_chroma
     else if (held_r[sel] != '0 && newer_r[sel] == need0) o_take = 2'd1;
     else o_take = 2'd2;
 
-    // First row taken, next to the newest held row or to the tile's near row.
-    // A second row is taken only at tile start, next to the near row as well.
+    // First row taken, next to the newest held row, to the tile's near row, or
+    // to the edge row after the rows wrapped. A second row is taken at tile
+    // start, next to the near row as well, or after a wrap, next to the edge row.
     take0_row = (o_take == 2'd2 || o_same) ? need0 : need1;
-    if (held_r[sel] != '0) begin
+    edge_row = down_r[sel] ? bottom_r[sel] : top_r[sel];
+    by_newer = take0_row == newer_r[sel] || take0_row == newer_r[sel] + 1'b1 ||
+        take0_row + 1'b1 == newer_r[sel];
+    if (held_r[sel] == '0) begin
+      ref_row = near_r[sel];
+      take0_addr = pick(ref_row, take0_row, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
+      o_addr1 = pick(ref_row, need1, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
+    end else if (by_newer) begin
       ref_row = newer_r[sel];
       take0_addr =
           pick(ref_row, take0_row, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
+      o_addr1 = pick(edge_row, need1, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
     end else begin
-      ref_row = near_r[sel];
-      take0_addr = pick(ref_row, take0_row, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
+      ref_row = edge_row;
+      take0_addr = pick(ref_row, take0_row, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
+      o_addr1 = pick(ref_row, need1, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
     end
     o_addr0 = take0_addr;
-    o_addr1 = pick(near_r[sel], need1, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
 
     if (o_take == 2'd0) newer_after = newer_r[sel];
     else if (o_take == 2'd1) newer_after = take0_row;
@@ -144,6 +160,7 @@ module itb_walk_chroma
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         near_r[slot]      <= i_near[slot];
         near_addr_r[slot] <= i_addr[slot];
+        edge_addr_r[slot] <= i_edge[slot];
         top_r[slot]       <= i_top[slot];
         bottom_r[slot]    <= i_bottom[slot];
         stride_r[slot]    <= i_stride[slot];
@@ -170,6 +187,8 @@ module itb_walk_chroma
         near_above_r[slot]  <= near_addr_r[slot] + ADDR_KEEP_W'(stride_r[slot]);
         newer_below_r[slot] <= newer_addr_r[slot] - ADDR_KEEP_W'(stride_r[slot]);
         newer_above_r[slot] <= newer_addr_r[slot] + ADDR_KEEP_W'(stride_r[slot]);
+        edge_below_r[slot]  <= edge_addr_r[slot] - ADDR_KEEP_W'(stride_r[slot]);
+        edge_above_r[slot]  <= edge_addr_r[slot] + ADDR_KEEP_W'(stride_r[slot]);
       end
     end
   end else begin : g_early
@@ -178,6 +197,8 @@ module itb_walk_chroma
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           near_below_r[slot] <= i_addr[slot] - ADDR_KEEP_W'(i_stride[slot]);
           near_above_r[slot] <= i_addr[slot] + ADDR_KEEP_W'(i_stride[slot]);
+          edge_below_r[slot] <= i_edge[slot] - ADDR_KEEP_W'(i_stride[slot]);
+          edge_above_r[slot] <= i_edge[slot] + ADDR_KEEP_W'(i_stride[slot]);
         end
       end else if (take_now) begin
         if (o_take == 2'd1) begin
@@ -218,14 +239,15 @@ module itb_walk_chroma
       i_valid && i_step && slot_ok && en_r[sel] |->
           near >= top_r[sel] && near <= bottom_r[sel] && far >= top_r[sel] &&
           far <= bottom_r[sel]);
-  a_second_row_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_step && slot_ok && en_r[sel] && o_take == 2'd2 |-> held_r[sel] == '0);
   a_take_next_to_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_step && slot_ok && en_r[sel] && o_take != 2'd0 |->
           (take0_row == ref_row || take0_row == ref_row + 1'b1 ||
            take0_row + 1'b1 == ref_row));
+  a_second_next_to_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_step && slot_ok && en_r[sel] && o_take == 2'd2 && held_r[sel] != '0 |->
+          (need1 == edge_row || need1 == edge_row + 1'b1 || need1 + 1'b1 == edge_row));
 `endif
 
 endmodule

@@ -48,6 +48,7 @@ module itb_walk_emit
     input logic       [WALK_DELTA_W-1:0] i_map_wrap_delta,
     input itb_coord_t                    i_map_row_y,
     input itb_addr_t                     i_map_c_addr,
+    input itb_addr_t                     i_map_c_edge,
     input itb_coord_t                    i_map_c_top,
     input itb_coord_t                    i_map_c_bottom,
     input logic       [    STRIDE_W-1:0] i_map_c_stride,
@@ -203,6 +204,7 @@ module itb_walk_emit
           !plan_r[i_map_entry].uprow[i_map_slot].solid &&
           plan_r[i_map_entry].uprow[i_map_slot].fmt == FMT_YUV420_2P;
       plan_r[i_map_entry].c_addr[i_map_slot] <= i_map_c_addr;
+      plan_r[i_map_entry].c_edge[i_map_slot] <= i_map_c_edge;
       plan_r[i_map_entry].c_top[i_map_slot] <= i_map_c_top;
       plan_r[i_map_entry].c_bottom[i_map_slot] <= i_map_c_bottom;
       plan_r[i_map_entry].c_stride[i_map_slot] <= i_map_c_stride;
@@ -399,6 +401,8 @@ module itb_walk_emit
   logic                         seq_last;
   logic        [   ROWPX_W-1:0] seq_px;
   logic                         seq_lead;
+  logic                         seq_left;
+  itb_uploop_t                  seq_loop;
   logic                         seq_more;
   logic                         seq_full;
   itb_coord_t                   seq_y;
@@ -450,10 +454,11 @@ module itb_walk_emit
     seq_row.first  = seq_first;
     seq_row.last   = seq_last;
     seq_row.more   = seq_more;
+    seq_row.loop   = seq_loop;
 
-    // Pieces after a wrapped row's lead start at the rect's left edge
+    // Pieces after a wrapped row's lead and looped rows start at the rect's left edge
     if (!seq_row.solid) seq_row.px = seq_px;
-    if (!seq_lead) begin
+    if (seq_left) begin
       seq_row.rep_l   = '0;
       seq_row.bitoff  = plan.left_bitoff[seq_slot];
       seq_row.odd     = plan.left_odd[seq_slot];
@@ -506,6 +511,7 @@ module itb_walk_emit
       .i_load     (row_load),
       .i_en       (plan.c_en[1:0]),
       .i_addr     ({plan.c_addr[1][OFFSET_W-1:0], plan.c_addr[0][OFFSET_W-1:0]}),
+      .i_edge     ({plan.c_edge[1][OFFSET_W-1:0], plan.c_edge[0][OFFSET_W-1:0]}),
       .i_near     ({plan.y[1] >> 1, plan.y[0] >> 1}),
       .i_top      (plan.c_top[1:0]),
       .i_bottom   (plan.c_bottom[1:0]),
@@ -559,6 +565,8 @@ module itb_walk_emit
       .o_px         (seq_px),
       .o_bytes      (seq_bytes),
       .o_lead       (seq_lead),
+      .o_left       (seq_left),
+      .o_loop       (seq_loop),
       .o_more       (seq_more),
       .o_full       (seq_full),
       .o_y          (seq_y),

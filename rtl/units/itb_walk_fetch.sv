@@ -60,46 +60,51 @@ module itb_walk_fetch
     assign fetch_first_bytes[slot] = i_plan.rdseg[slot].bytes;
   end
 
-  logic                        fetch_busy_r;
-  logic                        fetch_load;
-  logic                        fetch_rows;
-  logic                        rows_step;
-  logic       [           1:0] fetch_slot;
-  itb_addr_t                   fetch_addr;
-  logic       [ROWBYTES_W-1:0] fetch_bytes;
-  logic                        fetch_lead;
-  itb_coord_t                  fetch_y;
-  logic       [           1:0] fetch_c_take;
-  itb_addr_t                   fetch_c_addr0;
-  itb_addr_t                   fetch_c_addr1;
+  logic                         fetch_busy_r;
+  logic                         fetch_load;
+  logic                         fetch_rows;
+  logic                         rows_step;
+  logic        [           1:0] fetch_slot;
+  itb_addr_t                    fetch_addr;
+  logic        [ROWBYTES_W-1:0] fetch_bytes;
+  logic                         fetch_lead;
+  // Only the loop flag is needed here.
+  // verilator lint_off UNUSEDSIGNAL
+  itb_uploop_t                  fetch_loop;
+  // verilator lint_on UNUSEDSIGNAL
+  itb_coord_t                   fetch_y;
+  logic        [           1:0] fetch_c_take;
+  itb_addr_t                    fetch_c_addr0;
+  itb_addr_t                    fetch_c_addr1;
   // verilator lint_off UNUSEDSIGNAL
   // Read segments need only the take, the addresses and the byte counts.
-  logic                        fetch_c_near_last;
-  logic                        fetch_c_same;
-  logic       [   ROWPX_W-1:0] fetch_px;
-  logic                        fetch_more;
-  logic                        fetch_full;
-  logic                        fetch_first;
-  logic                        fetch_last;
+  logic                         fetch_c_near_last;
+  logic                         fetch_c_same;
+  logic        [   ROWPX_W-1:0] fetch_px;
+  logic                         fetch_more;
+  logic                         fetch_left;
+  logic                         fetch_full;
+  logic                         fetch_first;
+  logic                         fetch_last;
   // verilator lint_on UNUSEDSIGNAL
 
   // Segment at hand, taken from the row sequencer. A 4:2:0 luma row first asks
   // the chroma tracker which plane 1 rows it takes, registers the answer and
   // sends those rows ahead of its own segment.
-  logic                        seg_valid_r;
-  itb_rdseg_t                  seg_r;
-  logic       [           1:0] seg_slot_r;
-  logic                        seg_chroma_r;
-  itb_coord_t                  seg_y_r;
-  logic       [ROWBYTES_W-1:0] seg_c_bytes_r;
-  logic                        asked_r;
-  logic       [           1:0] take_r;
-  itb_addr_t                   take_addr0_r;
-  itb_addr_t                   take_addr1_r;
-  logic       [           1:0] issued_r;
-  logic                        ask;
-  logic                        chroma_push;
-  logic                        luma_push;
+  logic                         seg_valid_r;
+  itb_rdseg_t                   seg_r;
+  logic        [           1:0] seg_slot_r;
+  logic                         seg_chroma_r;
+  itb_coord_t                   seg_y_r;
+  logic        [ROWBYTES_W-1:0] seg_c_bytes_r;
+  logic                         asked_r;
+  logic        [           1:0] take_r;
+  itb_addr_t                    take_addr0_r;
+  itb_addr_t                    take_addr1_r;
+  logic        [           1:0] issued_r;
+  logic                         ask;
+  logic                         chroma_push;
+  logic                         luma_push;
 
   assign fetch_load = !fetch_busy_r && i_pending;
   assign ask = seg_valid_r && seg_chroma_r && !asked_r;
@@ -131,13 +136,14 @@ module itb_walk_fetch
 
   always_ff @(posedge i_clk) begin
     if (rows_step) begin
-      seg_r         <= i_plan.rdseg[fetch_slot];
-      seg_r.addr    <= fetch_addr;
-      seg_r.bytes   <= fetch_bytes;
-      seg_slot_r    <= fetch_slot;
-      seg_chroma_r  <= fetch_slot != 2'(MASK_SLOT) && fetch_lead && i_plan.c_en[fetch_slot];
-      seg_y_r       <= fetch_y;
-      seg_c_bytes_r <= ROWBYTES_W'(i_plan.uprow[fetch_slot].c_pairs) << 1;
+      seg_r <= i_plan.rdseg[fetch_slot];
+      seg_r.addr <= fetch_addr;
+      seg_r.bytes <= fetch_bytes;
+      seg_slot_r <= fetch_slot;
+      seg_chroma_r <= fetch_slot != 2'(MASK_SLOT) && fetch_lead && i_plan.c_en[fetch_slot];
+      seg_y_r <= fetch_y;
+      seg_c_bytes_r <= ROWBYTES_W'(fetch_loop.en ? i_plan.full_pairs[fetch_slot] :
+          i_plan.uprow[fetch_slot].c_pairs) << 1;
     end
     if (ask) begin
       take_r       <= fetch_c_take;
@@ -156,6 +162,7 @@ module itb_walk_fetch
       .i_load     (fetch_load),
       .i_en       (i_plan.c_en[1:0]),
       .i_addr     (i_plan.c_addr[1:0]),
+      .i_edge     (i_plan.c_edge[1:0]),
       .i_near     ({i_plan.y[1] >> 1, i_plan.y[0] >> 1}),
       .i_top      (i_plan.c_top[1:0]),
       .i_bottom   (i_plan.c_bottom[1:0]),
@@ -226,6 +233,8 @@ module itb_walk_fetch
       .o_px         (fetch_px),
       .o_bytes      (fetch_bytes),
       .o_lead       (fetch_lead),
+      .o_left       (fetch_left),
+      .o_loop       (fetch_loop),
       .o_more       (fetch_more),
       .o_full       (fetch_full),
       .o_y          (fetch_y),

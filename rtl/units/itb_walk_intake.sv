@@ -54,17 +54,13 @@ module itb_walk_intake
     IN_WRITE
   } intake_state_e;
 
-  // Extra read cost per pixel of a wrapped source, in bytes: every wrapped
-  // segment may start and end in a partial beat, which is 64 / w bytes per pixel
-  // of a w-pixel rect row, rounded up to a power of two.
-  function automatic logic [6:0] wrap_cost(itb_coord_t width);
-    if (width >= 14'd64) return 7'd1;
-    if (width >= 14'd32) return 7'd2;
-    if (width >= 14'd16) return 7'd4;
-    if (width >= 14'd8) return 7'd8;
-    if (width >= 14'd4) return 7'd16;
-    if (width >= 14'd2) return 7'd32;
-    return 7'd64;
+  // Extra read cost per pixel of a wrapped source, in bytes. A rect row of at
+  // most LOOP_MAX_PX pixels is read once per tile row and replayed by the unpack,
+  // so it costs nothing extra. A wider one is read in pieces of more than 64
+  // pixels, each of which may start and end in a partial beat, which is below
+  // one byte per pixel, and four bytes more cover the partial pieces at the row ends.
+  function automatic logic [2:0] wrap_cost(itb_coord_t width);
+    return (32'(width) > LOOP_MAX_PX) ? 3'd5 : 3'd0;
   endfunction
 
   // Read bytes per source pixel: sub-byte formats count as one byte, and a
@@ -309,13 +305,11 @@ module itb_walk_intake
     box_dy_r <= in_dst_r.y0 - in_plane_y_r;
 
     // Mask formats below a byte count as one byte per pixel. A wrapped source
-    // adds its segment cost and four bytes for the partial segments at the row ends.
+    // adds the cost of its pieces.
     load1 = (in_use1_r && in_read1_r) ? 8'(in_bpp1_r) : 8'd0;
     load2 = (in_use2_r && in_read2_r) ? 8'(in_bpp2_r) : 8'd0;
-    if (in_repeat_r && in_use1_r && in_read1_r && in_scale1_r)
-      load1 += 8'(wrap_cost(in_w1_r)) + 8'd4;
-    if (in_repeat_r && in_use2_r && in_read2_r && in_scale2_r)
-      load2 += 8'(wrap_cost(in_w2_r)) + 8'd4;
+    if (in_repeat_r && in_use1_r && in_read1_r && in_scale1_r) load1 += 8'(wrap_cost(in_w1_r));
+    if (in_repeat_r && in_use2_r && in_read2_r && in_scale2_r) load2 += 8'(wrap_cost(in_w2_r));
     box_load_r <= load1 + load2 + 8'(in_usem_r && in_readm_r ? mask_bpp : 3'd0);
   end
 

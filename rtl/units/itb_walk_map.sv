@@ -12,27 +12,8 @@ module itb_walk_map
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_valid,
-    input logic       [          1:0] i_slot,
-    input logic                       i_entry,
-    input itb_coord_t                 i_u0,
-    input itb_coord_t                 i_v0,
-    input logic       [TILEDIM_W-1:0] i_iw,
-    input logic       [TILEDIM_W-1:0] i_ih,
-    input logic       [   STEP_W-1:0] i_step_h,
-    input logic       [   STEP_W-1:0] i_step_v,
-    input logic                       i_poly_h,
-    input logic                       i_poly_v,
-    input itb_coord_t                 i_rect_x,
-    input itb_coord_t                 i_rect_y,
-    input itb_coord_t                 i_rect_w,
-    input itb_coord_t                 i_rect_h,
-    input itb_addr_t                  i_base,
-    input logic       [ STRIDE_W-1:0] i_stride,
-    input itb_fmt_e                   i_fmt,
-    input logic                       i_down,
-    input logic                       i_repeat,
-    input itb_plane_t                 i_plane1,
+    input logic           i_valid,
+    input itb_walk_feed_t i_feed,
 
     output logic                        o_valid,
     output logic       [           1:0] o_slot,
@@ -65,6 +46,7 @@ module itb_walk_map
     output logic       [  ROWOFF_W-1:0] o_wrap_delta,
     output itb_coord_t                  o_row_y,
     output itb_addr_t                   o_c_addr,
+    output itb_addr_t                   o_c_edge,
     output itb_coord_t                  o_c_top,
     output itb_coord_t                  o_c_bottom,
     output logic       [  STRIDE_W-1:0] o_c_stride,
@@ -89,33 +71,14 @@ module itb_walk_map
   axis_t  v7_r;
 
   itb_walk_span u_span (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (i_valid),
-      .i_slot  (i_slot),
-      .i_entry (i_entry),
-      .i_u0    (i_u0),
-      .i_v0    (i_v0),
-      .i_iw    (i_iw),
-      .i_ih    (i_ih),
-      .i_step_h(i_step_h),
-      .i_step_v(i_step_v),
-      .i_poly_h(i_poly_h),
-      .i_poly_v(i_poly_v),
-      .i_rect_x(i_rect_x),
-      .i_rect_y(i_rect_y),
-      .i_rect_w(i_rect_w),
-      .i_rect_h(i_rect_h),
-      .i_base  (i_base),
-      .i_stride(i_stride),
-      .i_fmt   (i_fmt),
-      .i_down  (i_down),
-      .i_repeat(i_repeat),
-      .i_plane1(i_plane1),
-      .o_valid (span_valid),
-      .o_carry (span_carry),
-      .o_h     (h7_r),
-      .o_v     (v7_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_feed (i_feed),
+      .o_valid(span_valid),
+      .o_carry(span_carry),
+      .o_h    (h7_r),
+      .o_v    (v7_r)
   );
 
   // Fields carried down the rest of the pipe
@@ -358,43 +321,64 @@ module itb_walk_map
   end
 
   // Plane 1 address of the first luma row's near chroma row, at the segment's
-  // first pair, and the rect's chroma rows
+  // first pair, and the rect's chroma rows. Rows that wrap start again at the
+  // edge row, the rect's top chroma row, or its bottom one when scanning up.
   logic       [        ROWOFF_W-1:0] c_rowoff_r;
   logic       [        COLOFF_W-1:0] c_col_r;
   logic       [          ROWOFF_W:0] c_offset_r;
   logic       [         ADDR_LO_W:0] c_lo_r;
   logic       [ROWOFF_W-ADDR_LO_W:0] c_offset_hi_r;
   itb_addr_t                         c_addr_r;
+  logic       [        ROWOFF_W-1:0] c_edge_rowoff_r;
+  logic       [          ROWOFF_W:0] c_edge_offset_r;
+  logic       [         ADDR_LO_W:0] c_edge_lo_r;
+  logic       [ROWOFF_W-ADDR_LO_W:0] c_edge_offset_hi_r;
+  itb_addr_t                         c_edge_r;
   itb_coord_t [                 3:0] row_y_r;
   itb_coord_t [                 3:0] c_top_r;
   itb_coord_t [                 3:0] c_bottom_r;
 
   always_ff @(posedge i_clk) begin
     // verilator lint_off UNUSEDSIGNAL
-    carry_t carry9;
-    carry_t carry11;
-    carry_t carry12;
+    carry_t             carry9;
+    carry_t             carry11;
+    carry_t             carry12;
     // verilator lint_on UNUSEDSIGNAL
-    logic [COORD_W:0] rect_bottom;
+    logic   [COORD_W:0] rect_bottom;
+    logic               loop_row;
+    logic   [COORD_W:0] chroma_col;
     carry9 = carry_r[0];
     carry11 = carry_r[2];
     carry12 = carry_r[3];
     rect_bottom = {1'b0, carry9.rect_y} + {1'b0, carry9.rect_h} - 1'b1;
 
+    // A looped row takes its chroma from the rect's left pair
+    loop_row = carry9.repeat_en && 32'(carry9.rect_w) <= LOOP_MAX_PX && h8_r.count > h8_r.fetched;
     c_rowoff_r <= ROWOFF_W'(row_r >> 1) * ROWOFF_W'(carry9.stride1);
-    c_col_r <= COLOFF_W'(col_r >> 1) << 1;
+    c_edge_rowoff_r <= ROWOFF_W'(carry9.down ? {1'b0, rect_bottom[COORD_W:1]} : {1'b0, carry9.rect_y >> 1}) *
+        ROWOFF_W'(carry9.stride1);
+    chroma_col = loop_row ? {1'b0, carry9.rect_x} : col_r;
+    c_col_r <= COLOFF_W'(chroma_col >> 1) << 1;
     row_y_r[0] <= COORD_W'(row_r);
     c_top_r[0] <= carry9.rect_y >> 1;
     c_bottom_r[0] <= COORD_W'(rect_bottom >> 1);
 
     c_offset_r <= {1'b0, c_rowoff_r} + (ROWOFF_W + 1)'(c_col_r);
+    c_edge_offset_r <= {1'b0, c_edge_rowoff_r} + (ROWOFF_W + 1)'(c_col_r);
 
     c_lo_r <= {1'b0, carry11.base1[ADDR_LO_W-1:0]} + {1'b0, c_offset_r[ADDR_LO_W-1:0]};
     c_offset_hi_r <= c_offset_r[ROWOFF_W:ADDR_LO_W];
+    c_edge_lo_r <= {1'b0, carry11.base1[ADDR_LO_W-1:0]} + {1'b0, c_edge_offset_r[ADDR_LO_W-1:0]};
+    c_edge_offset_hi_r <= c_edge_offset_r[ROWOFF_W:ADDR_LO_W];
 
     c_addr_r <= {
       carry12.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(c_offset_hi_r) + ADDR_HI_W'(c_lo_r[ADDR_LO_W]),
       c_lo_r[ADDR_LO_W-1:0]
+    };
+    c_edge_r <= {
+      carry12.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(c_edge_offset_hi_r) +
+          ADDR_HI_W'(c_edge_lo_r[ADDR_LO_W]),
+      c_edge_lo_r[ADDR_LO_W-1:0]
     };
 
     for (int unsigned stage = 1; stage < 4; stage++) begin
@@ -512,6 +496,7 @@ module itb_walk_map
   assign o_wrap_delta = wrap_delta_out_r;
   assign o_row_y = row_y_r[3];
   assign o_c_addr = c_addr_r;
+  assign o_c_edge = c_edge_r;
   assign o_c_top = c_top_r[3];
   assign o_c_bottom = c_bottom_r[3];
   assign o_c_stride = carry_out.stride1;

@@ -1,8 +1,10 @@
 // Row segment sequence of one tile, with the rows of up to three streams interleaved.
 // We step through the segments of row 0 of every stream, then row 1, and so on.
-// A row is one segment, or for REPEAT the wrapped pieces of the rect row. Each
-// stream keeps the address of its current row's left rect edge, which holds on
-// rows clamped to the rect and jumps back across the rect when rows wrap.
+// A row is one segment, or for REPEAT the wrapped pieces of the rect row. A rect
+// of at most LOOP_MAX_PX pixels that wraps inside the row is read once as a whole
+// rect row, which the unpack replays. Each stream keeps the address of its current
+// row's left rect edge, which holds on rows clamped to the rect and jumps back
+// across the rect when rows wrap.
 module itb_walk_rows
   import itb_pkg::*;
 #(
@@ -35,18 +37,20 @@ module itb_walk_rows
     input itb_coord_t [PIPES-1:0]                  i_y,
     input logic                                    i_defer_mask,
 
-    input  logic                         i_step,
-    output logic                         o_busy,
-    output logic       [            1:0] o_slot,
-    output logic       [ADDR_KEEP_W-1:0] o_addr,
-    output logic       [    ROWPX_W-1:0] o_px,
-    output logic       [ ROWBYTES_W-1:0] o_bytes,
-    output logic                         o_lead,
-    output logic                         o_more,
-    output logic                         o_full,
-    output itb_coord_t                   o_y,
-    output logic                         o_first,
-    output logic                         o_last
+    input  logic                          i_step,
+    output logic                          o_busy,
+    output logic        [            1:0] o_slot,
+    output logic        [ADDR_KEEP_W-1:0] o_addr,
+    output logic        [    ROWPX_W-1:0] o_px,
+    output logic        [ ROWBYTES_W-1:0] o_bytes,
+    output logic                          o_lead,
+    output logic                          o_left,
+    output itb_uploop_t                   o_loop,
+    output logic                          o_more,
+    output logic                          o_full,
+    output itb_coord_t                    o_y,
+    output logic                          o_first,
+    output logic                          o_last
 );
 
   localparam int unsigned LO_W = (ADDR_KEEP_W > 24) ? 24 : ADDR_KEEP_W;
@@ -61,6 +65,7 @@ module itb_walk_rows
   logic       [PIPES-1:0][      HI_W-1:0] hi_r;
   logic       [PIPES-1:0]                 first_r;
   logic       [PIPES-1:0]                 lead_r;
+  logic       [PIPES-1:0]                 loop_r;
   logic       [PIPES-1:0][   ROWPX_W-1:0] rest_r;
   itb_coord_t [PIPES-1:0]                 to_wrap_r;
   itb_coord_t [PIPES-1:0]                 y_r;
@@ -103,7 +108,8 @@ module itb_walk_rows
     return slot;
   endfunction
 
-  // Current segment: the row's lead segment, then whole rect rows, then the tail
+  // Current segment: the row's lead segment, then whole rect rows, then the tail.
+  // A looped row is one whole rect row.
   logic [ROWPX_W-1:0] seg_px;
   logic [ROWPX_W-1:0] seg_rest;
   logic               seg_more;
@@ -111,7 +117,12 @@ module itb_walk_rows
 
   always_comb begin
     seg_full = 32'(rest_r[slot_r]) > 32'(wrap_px_r[slot_r]);
-    if (lead_r[slot_r]) begin
+    if (loop_r[slot_r]) begin
+      seg_full = 1'b1;
+      seg_px   = ROWPX_W'(wrap_px_r[slot_r]);
+      seg_rest = '0;
+      o_bytes  = full_bytes_r[slot_r];
+    end else if (lead_r[slot_r]) begin
       seg_px   = first_px_r[slot_r];
       seg_rest = row_px_r[slot_r] - first_px_r[slot_r];
       o_bytes  = first_bytes_r[slot_r];
@@ -142,16 +153,23 @@ module itb_walk_rows
     assign row_addr = lo_r[slot_r];
   end
 
-  assign o_busy  = left_r != '0;
-  assign o_slot  = slot_r;
-  assign o_addr  = row_addr + (lead_r[slot_r] ? ADDR_KEEP_W'(skip_r[slot_r]) : '0);
-  assign o_px    = seg_px;
-  assign o_lead  = lead_r[slot_r];
-  assign o_more  = seg_more;
-  assign o_full = !lead_r[slot_r] && seg_full;
+  assign o_busy = left_r != '0;
+  assign o_slot = slot_r;
+  assign o_addr = row_addr + ((lead_r[slot_r] && !loop_r[slot_r]) ?
+      ADDR_KEEP_W'(skip_r[slot_r]) : '0);
+  assign o_px = seg_px;
+  assign o_lead = lead_r[slot_r];
+  assign o_left = !lead_r[slot_r] || loop_r[slot_r];
+  assign o_more = seg_more;
+  assign o_full = (!lead_r[slot_r] || loop_r[slot_r]) && seg_full;
+  assign o_loop = '{
+          en: loop_r[slot_r],
+          skip: LOOP_SKIP_W'(wrap_px_r[slot_r] - itb_coord_t'(first_px_r[slot_r])),
+          px: loop_r[slot_r] ? row_px_r[slot_r] : '0
+      };
   assign o_y = y_r[slot_r];
   assign o_first = first_r[slot_r];
-  assign o_last  = left_r[slot_r] == ONE_ROW && !seg_more;
+  assign o_last = left_r[slot_r] == ONE_ROW && !seg_more;
 
   // Next row address: a stride on, or back across the rect when the rows wrap
   logic                   wrap_now;
@@ -191,27 +209,29 @@ module itb_walk_rows
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       for (int unsigned slot = 0; slot < PIPES; slot++) begin
-        hold_r[slot]        <= i_hold[slot];
-        adv_r[slot]         <= i_adv[slot];
-        lo_r[slot]          <= i_addr[slot][LO_W-1:0];
-        hi_r[slot]          <= (ADDR_KEEP_W > LO_W) ? HI_W'(i_addr[slot] >> LO_W) : '0;
-        first_r[slot]       <= 1'b1;
-        lead_r[slot]        <= 1'b1;
-        rest_r[slot]        <= '0;
-        to_wrap_r[slot]     <= i_to_wrap[slot];
-        y_r[slot]           <= i_y[slot];
-        skip_r[slot]        <= i_skip[slot];
-        stride_r[slot]      <= i_stride[slot];
-        down_r[slot]        <= i_down[slot];
-        wrap_r[slot]        <= i_wrap[slot];
-        wrap_rows_r[slot]   <= i_wrap_rows[slot];
-        delta_r[slot]       <= i_wrap_delta[slot];
-        first_px_r[slot]    <= i_first_px[slot];
+        hold_r[slot] <= i_hold[slot];
+        adv_r[slot] <= i_adv[slot];
+        lo_r[slot] <= i_addr[slot][LO_W-1:0];
+        hi_r[slot] <= (ADDR_KEEP_W > LO_W) ? HI_W'(i_addr[slot] >> LO_W) : '0;
+        first_r[slot] <= 1'b1;
+        lead_r[slot] <= 1'b1;
+        loop_r[slot]        <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= LOOP_MAX_PX &&
+            i_row_px[slot] > i_first_px[slot];
+        rest_r[slot] <= '0;
+        to_wrap_r[slot] <= i_to_wrap[slot];
+        y_r[slot] <= i_y[slot];
+        skip_r[slot] <= i_skip[slot];
+        stride_r[slot] <= i_stride[slot];
+        down_r[slot] <= i_down[slot];
+        wrap_r[slot] <= i_wrap[slot];
+        wrap_rows_r[slot] <= i_wrap_rows[slot];
+        delta_r[slot] <= i_wrap_delta[slot];
+        first_px_r[slot] <= i_first_px[slot];
         first_bytes_r[slot] <= i_first_bytes[slot];
-        row_px_r[slot]      <= i_row_px[slot];
-        wrap_px_r[slot]     <= i_wrap_px[slot];
-        full_bytes_r[slot]  <= i_full_bytes[slot];
-        tail_bytes_r[slot]  <= i_tail_bytes[slot];
+        row_px_r[slot] <= i_row_px[slot];
+        wrap_px_r[slot] <= i_wrap_px[slot];
+        full_bytes_r[slot] <= i_full_bytes[slot];
+        tail_bytes_r[slot] <= i_tail_bytes[slot];
       end
       defer_r <= i_defer_mask;
     end else if (i_step) begin
@@ -253,6 +273,9 @@ module itb_walk_rows
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !o_busy);
   a_slot_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> left_r[slot_r] != '0);
+  a_loop_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy && loop_r[slot_r] |-> lead_r[slot_r] && !seg_more);
   a_rest_fits_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && o_lead |-> first_px_r[slot_r] <= row_px_r[slot_r]);

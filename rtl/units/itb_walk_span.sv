@@ -9,27 +9,8 @@ module itb_walk_span
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_valid,
-    input logic       [          1:0] i_slot,
-    input logic                       i_entry,
-    input itb_coord_t                 i_u0,
-    input itb_coord_t                 i_v0,
-    input logic       [TILEDIM_W-1:0] i_iw,
-    input logic       [TILEDIM_W-1:0] i_ih,
-    input logic       [   STEP_W-1:0] i_step_h,
-    input logic       [   STEP_W-1:0] i_step_v,
-    input logic                       i_poly_h,
-    input logic                       i_poly_v,
-    input itb_coord_t                 i_rect_x,
-    input itb_coord_t                 i_rect_y,
-    input itb_coord_t                 i_rect_w,
-    input itb_coord_t                 i_rect_h,
-    input itb_addr_t                  i_base,
-    input logic       [ STRIDE_W-1:0] i_stride,
-    input itb_fmt_e                   i_fmt,
-    input logic                       i_down,
-    input logic                       i_repeat,
-    input itb_plane_t                 i_plane1,
+    input logic           i_valid,
+    input itb_walk_feed_t i_feed,
 
     output logic            o_valid,
     output itb_walk_carry_t o_carry,
@@ -67,21 +48,21 @@ module itb_walk_span
 
   always_ff @(posedge i_clk) begin
     carry_r[0] <= '{
-        slot: i_slot,
-        entry: i_entry,
-        poly_h: i_poly_h,
-        poly_v: i_poly_v,
-        rect_x: i_rect_x,
-        rect_y: i_rect_y,
-        rect_w: i_rect_w,
-        rect_h: i_rect_h,
-        base: i_base,
-        stride: i_stride,
-        fmt: i_fmt,
-        down: i_down,
-        repeat_en: i_repeat,
-        base1: i_plane1.base,
-        stride1: i_plane1.stride
+        slot: i_feed.slot,
+        entry: i_feed.entry,
+        poly_h: i_feed.poly_h,
+        poly_v: i_feed.poly_v,
+        rect_x: i_feed.rect_x,
+        rect_y: i_feed.rect_y,
+        rect_w: i_feed.rect_w,
+        rect_h: i_feed.rect_h,
+        base: i_feed.base,
+        stride: i_feed.stride,
+        fmt: i_feed.fmt,
+        down: i_feed.down,
+        repeat_en: i_feed.repeat_en,
+        base1: i_feed.plane1.base,
+        stride1: i_feed.plane1.stride
     };
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       carry_r[stage] <= carry_r[stage-1];
@@ -104,18 +85,18 @@ module itb_walk_span
   always_ff @(posedge i_clk) begin
     logic [TILEDIM_W-1:0] span_h;
     logic [TILEDIM_W-1:0] span_v;
-    span_h = i_poly_h ? i_iw - 1'b1 : i_iw;
-    span_v = i_poly_v ? i_ih - 1'b1 : i_ih;
-    pos_h_hi_r <= (COORD_W + STEP_HI_W)'(i_u0) * (COORD_W + STEP_HI_W)'(i_step_h[STEP_W-1:STEP_LO_W]);
-    pos_h_lo_r <= (COORD_W + STEP_LO_W)'(i_u0) * (COORD_W + STEP_LO_W)'(i_step_h[STEP_LO_W-1:0]);
-    pos_v_hi_r <= (COORD_W + STEP_HI_W)'(i_v0) * (COORD_W + STEP_HI_W)'(i_step_v[STEP_W-1:STEP_LO_W]);
-    pos_v_lo_r <= (COORD_W + STEP_LO_W)'(i_v0) * (COORD_W + STEP_LO_W)'(i_step_v[STEP_LO_W-1:0]);
-    ext_h_hi_r <= (TILEDIM_W + STEP_HI_W)'(span_h) * (TILEDIM_W + STEP_HI_W)'(i_step_h[STEP_W-1:STEP_LO_W]);
-    ext_h_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_h) * (TILEDIM_W + STEP_LO_W)'(i_step_h[STEP_LO_W-1:0]);
-    ext_v_hi_r <= (TILEDIM_W + STEP_HI_W)'(span_v) * (TILEDIM_W + STEP_HI_W)'(i_step_v[STEP_W-1:STEP_LO_W]);
-    ext_v_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_v) * (TILEDIM_W + STEP_LO_W)'(i_step_v[STEP_LO_W-1:0]);
-    centre_h_r <= i_poly_h ? i_step_h >> 1 : '0;
-    centre_v_r <= i_poly_v ? i_step_v >> 1 : '0;
+    span_h = i_feed.poly_h ? i_feed.iw - 1'b1 : i_feed.iw;
+    span_v = i_feed.poly_v ? i_feed.ih - 1'b1 : i_feed.ih;
+    pos_h_hi_r <= (COORD_W + STEP_HI_W)'(i_feed.u0) * (COORD_W + STEP_HI_W)'(i_feed.step_h[STEP_W-1:STEP_LO_W]);
+    pos_h_lo_r <= (COORD_W + STEP_LO_W)'(i_feed.u0) * (COORD_W + STEP_LO_W)'(i_feed.step_h[STEP_LO_W-1:0]);
+    pos_v_hi_r <= (COORD_W + STEP_HI_W)'(i_feed.v0) * (COORD_W + STEP_HI_W)'(i_feed.step_v[STEP_W-1:STEP_LO_W]);
+    pos_v_lo_r <= (COORD_W + STEP_LO_W)'(i_feed.v0) * (COORD_W + STEP_LO_W)'(i_feed.step_v[STEP_LO_W-1:0]);
+    ext_h_hi_r <= (TILEDIM_W + STEP_HI_W)'(span_h) * (TILEDIM_W + STEP_HI_W)'(i_feed.step_h[STEP_W-1:STEP_LO_W]);
+    ext_h_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_h) * (TILEDIM_W + STEP_LO_W)'(i_feed.step_h[STEP_LO_W-1:0]);
+    ext_v_hi_r <= (TILEDIM_W + STEP_HI_W)'(span_v) * (TILEDIM_W + STEP_HI_W)'(i_feed.step_v[STEP_W-1:STEP_LO_W]);
+    ext_v_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_v) * (TILEDIM_W + STEP_LO_W)'(i_feed.step_v[STEP_LO_W-1:0]);
+    centre_h_r <= i_feed.poly_h ? i_feed.step_h >> 1 : '0;
+    centre_v_r <= i_feed.poly_v ? i_feed.step_v >> 1 : '0;
   end
 
   // Sum of the partial products

@@ -84,6 +84,7 @@ module tb_itb_unpack;
   int unsigned beat1_gap_pct = 0;
   int unsigned out_gap_pct = 0;
   int unsigned fmt_rows[15];
+  int unsigned loop_rows = 0;
 
   // Table store of the testbench, one image per queue
   logic [31:0] clut_img[16][256];
@@ -318,6 +319,7 @@ module tb_itb_unpack;
 
   // Random geometry of one row segment
   task automatic random_segment(ref itb_uprow_t r);
+    r.loop = '0;
     case (r.fmt)
       FMT_ARGB8888, FMT_YUV444: r.offset = 5'(4 * $urandom_range(0, 7));
       FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_YUV422: r.offset = 5'(2 * $urandom_range(0, 15));
@@ -351,6 +353,31 @@ module tb_itb_unpack;
     end
   endtask
 
+  // A whole narrow rect row, replayed from a random index
+  task automatic loop_segment(ref itb_uprow_t r);
+    r.px = ROWPX_W
+        '(($urandom_range(0, 1) == 0) ? $urandom_range(1, 9) : $urandom_range(10, LOOP_MAX_PX));
+    r.rep_l = '0;
+    r.rep_r = '0;
+    if (r.fmt == FMT_YUV422 || r.fmt == FMT_YUV420_2P) begin
+      r.c_rep_r = ((int'(r.odd) + int'(r.px)) % 2 == 0) ? 1'($urandom_range(0, 1)) : 1'b0;
+      r.c_pairs = ROWPX_W'((int'(r.odd) + int'(r.px)) / 2 + 1 - int'(r.c_rep_r));
+    end
+    r.loop.en = 1'b1;
+    r.loop.skip = LOOP_SKIP_W'($urandom_range(0, int'(r.px) - 1));
+    r.loop.px =
+        ROWPX_W'(($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(17, 700));
+  endtask
+
+  task automatic loop_row(ref itb_argb_t values[$], ref itb_argb_t row_values[$],
+                          input itb_uprow_t r);
+    int source;
+    for (int index = 0; index < int'(r.loop.px); index++) begin
+      source = (int'(r.loop.skip) + index) % int'(r.px);
+      row_values.push_back(values[source]);
+    end
+  endtask
+
   // Pixels of a segment after replication
   task automatic replicate(ref itb_argb_t values[$], ref itb_argb_t row_values[$],
                            input itb_uprow_t r);
@@ -376,10 +403,13 @@ module tb_itb_unpack;
   task automatic make_tile_420(input itb_uprow_t base, input int rows);
     itb_uprow_t r;
     int first_y, chroma_min, chroma_max, older, newer, pairs;
+    bit looped;
     byte unsigned older_data[];
     byte unsigned newer_data[];
     r = base;
     random_segment(r);
+    looped = ($urandom_range(0, 3) == 0);
+    if (looped) loop_segment(r);
     pairs = r.c_pairs;
     first_y = $urandom_range(0, 20);
     chroma_min = $urandom_range(0, first_y / 2);
@@ -436,6 +466,7 @@ module tb_itb_unpack;
       r.last = (row_index == rows - 1);
       row_q.push_back(r);
       fmt_rows[FMT_YUV420_2P]++;
+      if (looped) loop_rows++;
 
       luma_offset = r.offset;
       fetched = r.px;
@@ -462,7 +493,8 @@ module tb_itb_unpack;
         values.push_back(yuv_to_argb(255, luma[luma_offset+index], u, v, r.csc, r.tag.queue));
       end
       row_values = {};
-      replicate(values, row_values, r);
+      if (looped) loop_row(values, row_values, r);
+      else replicate(values, row_values, r);
       push_groups(row_values, r.last, r);
     end
   endtask
@@ -499,19 +531,23 @@ module tb_itb_unpack;
     end
     for (int row_index = 0; row_index < rows; row_index++) begin
       int segments;
+      bit looped;
       itb_argb_t row_values[$];
-      // A REPEAT row comes as several segments
-      segments   = (!solid && $urandom_range(0, 7) == 0) ? $urandom_range(2, 3) : 1;
+      // A REPEAT row comes as several segments, or as one narrow rect row to replay
+      looped = !solid && ($urandom_range(0, 7) == 0);
+      segments = (!solid && !looped && $urandom_range(0, 7) == 0) ? $urandom_range(2, 3) : 1;
       row_values = {};
       for (int segment = 0; segment < segments; segment++) begin
         byte unsigned bytes[];
         itb_argb_t values[$];
         random_segment(r);
+        if (looped) loop_segment(r);
         r.first = (row_index == 0 && segment == 0);
         r.last  = (row_index == rows - 1 && segment == segments - 1);
         r.more  = (segment < segments - 1);
         row_q.push_back(r);
         if (!solid) fmt_rows[fmt]++;
+        if (looped) loop_rows++;
         values = {};
         if (!solid) begin
           bytes = new[((row_span(r) + 31) / 32) * 32 + 8];
@@ -520,7 +556,8 @@ module tb_itb_unpack;
           push_beats(bytes, 0);
           for (int index = 0; index < r.px; index++) values.push_back(decode(bytes, r, index));
         end
-        replicate(values, row_values, r);
+        if (looped) loop_row(values, row_values, r);
+        else replicate(values, row_values, r);
       end
       push_groups(row_values, r.last, r);
     end
@@ -794,6 +831,11 @@ module tb_itb_unpack;
         $display("ERROR: format %0d never ran", fmt);
         errors++;
       end
+    end
+    $display("  looped rows %0d", loop_rows);
+    if (loop_rows == 0) begin
+      $display("ERROR: no looped row");
+      errors++;
     end
     if (copies == 0) begin
       $display("ERROR: no table copy");

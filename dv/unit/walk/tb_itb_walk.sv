@@ -550,7 +550,14 @@ module tb_itb_walk;
         decode(cur_job.src1, s, r, x, y);
         if (!in_row[p]) tile_ys[p].push_back(y);
         if (!in_row[p]) repeat (r.rep_l) row_xs[p].push_back(x);
-        for (longint k = 0; k < r.px; k++) row_xs[p].push_back(x + k);
+        if (r.loop.en) begin
+          if (r.more || r.rep_l != 0 || r.rep_r != 0 || longint'(r.loop.skip) >= r.px)
+            fail($sformatf("tile %0d slot %0d looped row fields", tile_id, p));
+          for (longint k = 0; k < r.loop.px; k++)
+          row_xs[p].push_back(x + (longint'(r.loop.skip) + k) % longint'(r.px));
+        end else begin
+          for (longint k = 0; k < r.px; k++) row_xs[p].push_back(x + k);
+        end
         if (!r.more) repeat (r.rep_r) row_xs[p].push_back(x + r.px - 1);
         got_bytes  = s.bytes;
         want_bytes = seg_bytes(cur_job.src1.fmt, x, r.px, r);
@@ -840,6 +847,42 @@ module tb_itb_walk;
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 9, 3, 1, 1), 200, 40, MODE_IDENTITY, STEP_ONE,
             STEP_ONE, 0, 1, "1x1 repeat");
 
+    // Narrow patterns replayed by the unpack, and the widest pieces that are not
+    run_job(surface(FMT_ARGB8888, 80, 20, 320, 2, 3, 1, 12), 600, 20, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 1, "argb repeat 1 wide");
+    run_job(surface(FMT_ARGB8888, 80, 20, 320, 2, 3, 3, 12), 600, 20, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 1, "argb repeat 3 wide");
+    run_job(surface(FMT_ARGB8888, 80, 20, 320, 5, 3, 9, 12), 300, 40, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 1, "argb repeat 9 wide rot90");
+    run_job(surface(FMT_ARGB8888, 80, 20, 320, 3, 3, 64, 12), 600, 20, MODE_VFLIP, STEP_ONE,
+            STEP_ONE, 0, 1, "argb repeat 64 wide vflip");
+    run_job(surface(FMT_ARGB8888, 80, 20, 320, 3, 3, 65, 12), 600, 20, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 1, "argb repeat 65 wide");
+    run_job(surface(FMT_CLUT8, 80, 20, 97, 3, 3, 5, 12), 300, 20, MODE_HMIRROR, 32'h0200_0000,
+            STEP_ONE, 0, 1, "clut8 repeat 5 wide 2:1");
+
+    // Two-plane 4:2:0 and 4:2:2 patterns wrapping inside a tile
+    for (int n = 0; n < 24; n++) begin
+      int sizes[4];
+      logic [31:0] steps[3];
+      int rw, rh, rx, ry;
+      logic [31:0] hs, vs;
+      itb_fmt_e fmt;
+      sizes = '{1, 2, 3, 9};
+      steps = '{STEP_ONE, 32'h0200_0000, 32'h0080_0000};
+      rw = sizes[n%4];
+      rh = sizes[(n/4)%4];
+      rx = $urandom_range(0, 5);
+      ry = $urandom_range(0, 5);
+      hs = steps[$urandom_range(2)];
+      vs = steps[$urandom_range(2)];
+      fmt = (n % 3 == 2) ? FMT_YUV422 : FMT_YUV420_2P;
+      run_job(surface(fmt, rx + rw + 3, ry + rh + 3, 4 * (rx + rw + 3) + 4, rx, ry, rw, rh),
+              $urandom_range(40, 120), $urandom_range(20, 70), itb_mode_e'(n % 8), hs, vs,
+              1'($urandom_range(1)), 1'b1, $sformatf(
+              "pattern %0dx%0d fmt %0d mode %0d", rw, rh, fmt, n % 8));
+    end
+
     // Random geometry on the seed
     for (int n = 0; n < 60; n++) begin
       itb_fmt_e fmts[15];
@@ -889,7 +932,7 @@ module tb_itb_walk;
       hs   = steps[$urandom_range(7)];
       vs   = steps[$urandom_range(7)];
       poly = (hs <= 32'h0200_0000 && vs <= 32'h0200_0000) ? 1'($urandom_range(1)) : 1'b0;
-      wrap = (fmt == FMT_YUV420_2P) ? 1'b0 : 1'($urandom_range(1));
+      wrap = (fmt == FMT_YUV420_2P && rw > LOOP_MAX_PX) ? 1'b0 : 1'($urandom_range(1));
       mode = itb_mode_e'($urandom_range(7));
       case ($urandom_range(
           5
