@@ -1,16 +1,16 @@
-# Grant legality: unbounded (abc pdr). Progress beside queues at a tile fence: bounded (abc bmc3, depth 20), grant within 8 cycles (a bound of 7 fails).
+# Grant legality (abc pdr) and progress beside queues at a tile fence (k-induction),
+# both unbounded. A grant comes within 8 cycles, and a bound of 7 fails.
 [tasks]
 legal
 progress
 
 [options]
-legal: mode prove
-progress: mode bmc
-progress: depth 20
+mode prove
+progress: depth 10
 
 [engines]
 legal: abc pdr
-progress: abc bmc3
+progress: smtbmc bitwuzla
 
 [script]
 legal: read_slang -D FORMAL -G PROGRESS=0 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv

@@ -20,6 +20,7 @@ module itb_sched_props
 
   localparam int unsigned QUANTUM_SHIFT = 10;
   localparam int unsigned DELAY_W = $clog2(CHARGE_DELAY + 1);
+  localparam int unsigned DEFICIT_W = TILE_BYTES_W + 4;
 
   logic        [QUEUES-1:0] backlog;
   logic        [QUEUES-1:0] eligible;
@@ -151,6 +152,24 @@ module itb_sched_props
       if (grant_valid) assert (!fence_wait[grant_queue]);
       if (PROGRESS) assert (waited_r < 8'(GRANT_BOUND));
       if (PROGRESS && grant_valid) assert (grant_queue == i_target);
+    end
+  end
+
+  // Progress invariants: the target's charge is outstanding exactly while the
+  // wrapper owes it, and its deficit stays within one quantum either side of zero
+  logic signed [DEFICIT_W-1:0] target_deficit;
+  logic signed [DEFICIT_W-1:0] target_quantum;
+
+  assign target_deficit = u_sched.deficit_r[i_target];
+  assign target_quantum = DEFICIT_W'(quantum);
+
+  always_comb begin
+    if (PROGRESS && i_rst_n && !init_r) begin
+      assert (u_sched.pending_r[i_target] == charge_due_r);
+      assert (target_deficit <= target_quantum);
+      assert (target_deficit > -target_quantum);
+      if (charge_due_r) assert (32'(charge_wait_r) < CHARGE_DELAY);
+      if (u_sched.refill_r[i_target]) assert (target_deficit <= 0);
     end
   end
 `endif
