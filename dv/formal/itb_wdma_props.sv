@@ -1,7 +1,11 @@
 // Per-tag burst counts, retirement, tile fences and B matching of itb_wdma
 module itb_wdma_props
   import itb_pkg::*;
-(
+#(
+    parameter bit JOBS = 1'b0,
+    parameter bit INDUCT = 1'b0,
+    parameter int unsigned STIM_QUEUES = QUEUES
+) (
     input logic                     i_clk,
     input logic                     i_rst_n,
     input logic                     i_beat_valid,
@@ -26,6 +30,8 @@ module itb_wdma_props
   logic        beat_fire;
   logic        retire_valid;
   itb_retire_t retire;
+  logic        record_valid;
+  itb_tag_t    record_tag;
   logic        awvalid;
   logic [AXI_ID_W-1:0] awid;
   logic        bvalid;
@@ -48,6 +54,10 @@ module itb_wdma_props
   itb_tag_t    fence_tag;
   logic [TAGS-1:0] aborted_r;
 
+  // Jobs of the first STIM_QUEUES queues only, a power of two
+  itb_tag_t stim_tag;
+
+  assign stim_tag = '{queue: i_beat_tag.queue & itb_queue_t'(STIM_QUEUES - 1), parity: i_beat_tag.parity};
   assign mid_burst  = index_r != '0;
   assign beat_valid = i_beat_valid && !closed_r[tag_index(beat.tag)] &&
       !fenced_r[tag_index(beat.tag)];
@@ -57,7 +67,7 @@ module itb_wdma_props
     beat       = '0;
     beat.eoj   = i_beat_eoj && !mid_burst;
     beat.fence = i_beat_fence && !i_beat_eoj && !mid_burst;
-    beat.tag   = mid_burst ? burst_tag_r : i_beat_tag;
+    beat.tag   = mid_burst ? burst_tag_r : stim_tag;
     beat.last  = !beat.eoj && !beat.fence && (i_beat_last || (index_r == 2'd3));
     beat.addr  = {mid_burst ? burst_line_r : i_beat_line, index_r, 5'd0};
     beat.strb  = beat.fence ? '0 : '1;
@@ -71,7 +81,7 @@ module itb_wdma_props
     end else if (beat_fire && !beat.eoj && !beat.fence) begin
       index_r <= beat.last ? 2'd0 : index_r + 2'd1;
       if (!mid_burst) begin
-        burst_tag_r  <= i_beat_tag;
+        burst_tag_r  <= stim_tag;
         burst_line_r <= i_beat_line;
       end
     end
@@ -102,6 +112,8 @@ module itb_wdma_props
       .o_fence_tag     (fence_tag),
       .o_retire_valid  (retire_valid),
       .o_retire        (retire),
+      .o_record_valid  (record_valid),
+      .o_record_tag    (record_tag),
       .o_wr_err_valid  (),
       .o_wr_err        (),
       .o_wr_bytes_valid(),
@@ -197,6 +209,120 @@ module itb_wdma_props
   assign listed        = u_wdma.u_track.count_r[i_wr_bid];
   assign fence_bursts  = u_wdma.bursts_r[tag_index(fence_tag)];
 
+  // Bursts handed to the tracker and not yet answered, per tag and kind
+  logic               push;
+  itb_tag_t           push_tag;
+  logic               push_record;
+  logic [COUNT_W-1:0] inflight_r    [TAGS];
+  logic [COUNT_W-1:0] rec_inflight_r[TAGS];
+  logic [COUNT_W-1:0] tracked_r;
+
+  assign push        = u_wdma.aw_load;
+  assign push_tag    = u_wdma.slot_tag_r[u_wdma.aw_slot];
+  assign push_record = u_wdma.slot_record_r[u_wdma.aw_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracked_r <= '0;
+      for (int t = 0; t < TAGS; t++) begin
+        inflight_r[t]     <= '0;
+        rec_inflight_r[t] <= '0;
+      end
+    end else begin
+      tracked_r <= tracked_r + COUNT_W'(push) - COUNT_W'(resp_valid);
+      for (int t = 0; t < TAGS; t++) begin
+        inflight_r[t] <= inflight_r[t]
+            + COUNT_W'(push && !push_record && (tag_index(push_tag) == TAG_W'(t)))
+            - COUNT_W'(resp_valid && !resp_record && (tag_index(resp_tag) == TAG_W'(t)));
+        rec_inflight_r[t] <= rec_inflight_r[t]
+            + COUNT_W'(push && push_record && (tag_index(push_tag) == TAG_W'(t)))
+            - COUNT_W'(resp_valid && resp_record && (tag_index(resp_tag) == TAG_W'(t)));
+      end
+    end
+  end
+
+  // Cycles the abort level of each tag has been high, up to two. The unit takes
+  // the abort on its registered copy, so a burst loaded in the cycle the level
+  // rises still reaches AW a cycle later, and no AW of the job is new after that.
+  logic [1:0] abort_age_r[TAGS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < TAGS; t++) abort_age_r[t] <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (!aborted_r[t]) abort_age_r[t] <= '0;
+        else if (abort_age_r[t] != 2'd2) abort_age_r[t] <= abort_age_r[t] + 1'b1;
+      end
+    end
+  end
+
+  // AW and W per job: AWs accepted and not yet closed by their last W beat
+  logic               aw_held_r;
+  logic               aw_new;
+  itb_tag_t           aw_tag;
+  logic               aw_record;
+  logic               aw_fire;
+  logic               w_fire;
+  itb_tag_t           w_tag;
+  logic [COUNT_W-1:0] aw_open_r[TAGS];
+
+  assign aw_new    = awvalid && !aw_held_r;
+  assign aw_tag    = u_wdma.slot_tag_r[u_wdma.aw_slot_r];
+  assign aw_record = u_wdma.slot_record_r[u_wdma.aw_slot_r];
+  assign aw_fire   = awvalid && i_wr_awready;
+  assign w_fire    = wvalid && i_wr_wready;
+  assign w_tag     = u_wdma.wout.tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      for (int t = 0; t < TAGS; t++) aw_open_r[t] <= '0;
+    end else begin
+      aw_held_r <= awvalid && !i_wr_awready;
+      for (int t = 0; t < TAGS; t++) begin
+        aw_open_r[t] <= aw_open_r[t] + COUNT_W'(aw_fire && (tag_index(aw_tag) == TAG_W'(t)))
+            - COUNT_W'(w_fire && wlast && (tag_index(w_tag) == TAG_W'(t)));
+      end
+    end
+  end
+
+  // Jobs whose completion record has started, until they retire
+  logic [TAGS-1:0] recorded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recorded_r <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (retire_valid && (tag_index(retire.tag) == TAG_W'(t))) recorded_r[t] <= 1'b0;
+        else if (record_valid && (tag_index(record_tag) == TAG_W'(t))) recorded_r[t] <= 1'b1;
+      end
+    end
+  end
+
+  // Data bursts of a tag waiting in the slots for their AW
+  logic [COUNT_W-1:0] waiting[TAGS];
+  logic [COUNT_W-1:0] rec_waiting[TAGS];
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      waiting[t]     = '0;
+      rec_waiting[t] = '0;
+    end
+    for (int s = 0; s < 8; s++) begin
+      if (3'(3'(s) - u_wdma.aw_ptr_r[2:0]) < 4'(u_wdma.fill_ptr_r - u_wdma.aw_ptr_r)) begin
+        if (u_wdma.slot_record_r[s]) begin
+          rec_waiting[tag_index(u_wdma.slot_tag_r[s])] += 1'b1;
+        end else begin
+          waiting[tag_index(u_wdma.slot_tag_r[s])] += 1'b1;
+        end
+      end
+    end
+  end
+
+  logic holds_shape;
+
 `ifdef FORMAL
   // Reset in the first cycle
   logic init_r;
@@ -209,8 +335,21 @@ module itb_wdma_props
     if (init_r) assume (!i_rst_n);
   end
 
+  // Tracker contract, for the proof that cuts the tracker's outputs: room while
+  // fewer than 32 bursts are tracked, and a response only for a burst of its own
+  // tag and kind that is still in flight. The itb_wdma_track proof shows more,
+  // the order within each queue, which none of these checks needs.
   always_comb begin
-    if (i_rst_n) begin
+    if (i_rst_n && JOBS) begin
+      assume (u_wdma.track_ready == (tracked_r != COUNT_W'(WR_ENTRIES)));
+      if (resp_valid && resp_record) assume (rec_inflight_r[tag_index(resp_tag)] != '0);
+      if (resp_valid && !resp_record) assume (inflight_r[tag_index(resp_tag)] != '0);
+    end
+  end
+
+  // Burst counts, with the real tracker
+  always_comb begin
+    if (i_rst_n && !JOBS) begin
       if (resp_valid && !resp_record) assert (resp_bursts != '0);
       if (aw_skip) assert (skip_bursts != '0);
       if (retire_valid) assert (retire_bursts == '0);
@@ -219,10 +358,150 @@ module itb_wdma_props
       if (fence_valid) assert (fence_bursts == '0);
     end
   end
+
+  // Job checks, with the tracker by its contract. An inductive run (INDUCT set) adds
+  // the invariants below in one assertion, and the bounded run leaves them to the
+  // Verilator copy, which keeps it short.
+  logic holds_check;
+
+  always_comb begin
+    if (i_rst_n && JOBS) assert (holds_check && (holds_shape || !INDUCT));
+  end
+
+  always_comb begin
+    holds_check = 1'b1;
+    if (i_rst_n) begin
+      // Nothing of a job goes out after its abort is taken
+      if (aw_new && !aw_record) holds_check &= abort_age_r[tag_index(aw_tag)] != 2'd2;
+      if (w_fire) holds_check &= aw_open_r[tag_index(w_tag)] != '0;
+
+      // The record follows every data burst of its job and nothing follows it
+      if (record_valid) holds_check &= inflight_r[tag_index(record_tag)] == '0;
+      if (record_valid) holds_check &= waiting[tag_index(record_tag)] == '0;
+      if (push && !push_record) holds_check &= !recorded_r[tag_index(push_tag)];
+      if (retire_valid && retire.ok) holds_check &= recorded_r[tag_index(retire.tag)];
+    end
+  end
+
 `endif
+
+  // Inductive strengthening
+  logic [COUNT_W-1:0] sent_open[TAGS];
+  logic [3:0]         window;
+  logic [3:0]         unsent;
+  logic [3:0]         unread;
+
+  assign window = u_wdma.fill_ptr_r - u_wdma.w_ptr_r;
+  assign unsent = u_wdma.fill_ptr_r - u_wdma.aw_ptr_r;
+  assign unread = u_wdma.aw_ptr_r - u_wdma.w_ptr_r;
+
+  // AWs accepted whose last W beat has not left: sent slots, the read stage and the W queue
+  logic [COUNT_W+TAG_W-1:0] tracked_sum;
+
+  always_comb begin
+    tracked_sum = '0;
+    for (int t = 0; t < TAGS; t++) tracked_sum += (COUNT_W + TAG_W)'(inflight_r[t]) + (COUNT_W + TAG_W)'(rec_inflight_r[t]);
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) sent_open[t] = '0;
+    for (int s = 0; s < 8; s++) begin
+      if (u_wdma.slot_sent_r[s]) sent_open[tag_index(u_wdma.slot_tag_r[s])] += 1'b1;
+    end
+    if (u_wdma.rd_valid_r && u_wdma.rd_last_r) sent_open[tag_index(u_wdma.rd_tag_r)] += 1'b1;
+    for (int e = 0; e < 4; e++) begin
+      if (3'(e) < u_wdma.u_wout.count_r && u_wdma.u_wout.mem_r[2'(u_wdma.u_wout.rd_ptr_r + 2'(e))].last) begin
+        sent_open[tag_index(u_wdma.u_wout.mem_r[2'(u_wdma.u_wout.rd_ptr_r + 2'(e))].tag)] += 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    holds_shape = 1'b1;
+    if (i_rst_n) begin
+      // Slot pointers and flags
+      holds_shape &= window <= 4'd8;
+      holds_shape &= unread <= window;
+      holds_shape &= u_wdma.fill_beat_r == index_r;
+      holds_shape &= 32'(u_wdma.u_wout.count_r) + 32'(u_wdma.rd_valid_r) <= 4;
+      holds_shape &= u_wdma.u_wout.wr_ptr_r == 2'(u_wdma.u_wout.rd_ptr_r + 2'(u_wdma.u_wout.count_r));
+      if (mid_burst) holds_shape &= u_wdma.slot_tag_r[u_wdma.fill_slot] == burst_tag_r;
+      for (int s = 0; s < 8; s++) begin
+        logic in_unread;
+        in_unread = 3'(3'(s) - u_wdma.w_ptr_r[2:0]) < unread;
+        if (!in_unread) holds_shape &= !u_wdma.slot_sent_r[s] && !u_wdma.slot_skip_r[s];
+        if (u_wdma.aw_valid_r && (3'(s) == u_wdma.aw_slot_r)) begin
+          holds_shape &= in_unread && !u_wdma.slot_sent_r[s] && !u_wdma.slot_skip_r[s];
+        end
+        if (in_unread && !(u_wdma.aw_valid_r && (3'(s) == u_wdma.aw_slot_r))) begin
+          holds_shape &= u_wdma.slot_sent_r[s] || u_wdma.slot_skip_r[s];
+        end
+        if (u_wdma.slot_sent_r[s]) holds_shape &= !u_wdma.slot_skip_r[s];
+      end
+      if (u_wdma.w_beat_r != '0) holds_shape &= unread != '0 && u_wdma.slot_sent_r[u_wdma.w_slot];
+      if (u_wdma.w_beat_r != '0) holds_shape &= u_wdma.w_beat_r <= u_wdma.slot_len_r[u_wdma.w_slot];
+
+      // A W beat that is not last is followed by the rest of its burst: the next
+      // queue entry, the read stage or the slot being read
+      for (int e = 0; e < 4; e++) begin
+        logic [1:0] here;
+        here = 2'(u_wdma.u_wout.rd_ptr_r + 2'(e));
+        if ((3'(e) < u_wdma.u_wout.count_r) && !u_wdma.u_wout.mem_r[here].last) begin
+          if (3'(e + 1) < u_wdma.u_wout.count_r) begin
+            holds_shape &= u_wdma.u_wout.mem_r[2'(here + 1'b1)].tag == u_wdma.u_wout.mem_r[here].tag;
+          end else if (u_wdma.rd_valid_r) begin
+            holds_shape &= u_wdma.rd_tag_r == u_wdma.u_wout.mem_r[here].tag;
+          end else begin
+            holds_shape &= u_wdma.w_beat_r != '0;
+            holds_shape &= u_wdma.slot_tag_r[u_wdma.w_slot] == u_wdma.u_wout.mem_r[here].tag;
+          end
+        end
+      end
+      if (u_wdma.rd_valid_r && !u_wdma.rd_last_r) begin
+        holds_shape &= u_wdma.w_beat_r != '0;
+        holds_shape &= u_wdma.slot_tag_r[u_wdma.w_slot] == u_wdma.rd_tag_r;
+      end
+
+      // Abort copy and tracker counts
+      for (int t = 0; t < TAGS; t++) begin
+        holds_shape &= u_wdma.aborted_r[t] == ((abort_age_r[t] != '0) && aborted_r[t]);
+        holds_shape &= u_wdma.bursts_r[t] == BURSTS_W'(inflight_r[t]) + BURSTS_W'(waiting[t]);
+        holds_shape &= aw_open_r[t] == sent_open[t];
+        if (u_wdma.u_eoj.parked_r[t]) holds_shape &= closed_r[t];
+        if (recorded_r[t]) holds_shape &= closed_r[t] && u_wdma.bursts_r[t] == '0;
+        if (rec_inflight_r[t] != '0 || rec_waiting[t] != '0) begin
+          holds_shape &= recorded_r[t] && u_wdma.u_eoj.parked_r[t] && u_wdma.u_eoj.issued_r[t];
+          holds_shape &= 32'(rec_inflight_r[t]) + 32'(rec_waiting[t]) == 1;
+        end
+        if (closed_r[t] || fenced_r[t]) holds_shape &= !(mid_burst && tag_index(burst_tag_r) == TAG_W'(t));
+        if (u_wdma.fence_r[t]) holds_shape &= fenced_r[t];
+      end
+      holds_shape &= tracked_r <= COUNT_W'(WR_ENTRIES);
+      holds_shape &= (COUNT_W + TAG_W)'(tracked_r) == tracked_sum;
+      if (u_wdma.u_eoj.sel_valid_r) begin
+        holds_shape &= u_wdma.bursts_r[tag_index(u_wdma.u_eoj.sel_tag_r)] == '0;
+        holds_shape &= closed_r[tag_index(u_wdma.u_eoj.sel_tag_r)];
+        holds_shape &= u_wdma.u_eoj.parked_r[tag_index(u_wdma.u_eoj.sel_tag_r)];
+        holds_shape &= !u_wdma.u_eoj.issued_r[tag_index(u_wdma.u_eoj.sel_tag_r)];
+      end
+      if (u_wdma.fence_valid_r) begin
+        holds_shape &= fenced_r[tag_index(u_wdma.fence_tag_r)];
+        holds_shape &= u_wdma.bursts_r[tag_index(u_wdma.fence_tag_r)] == '0;
+      end
+      if (u_wdma.retire_valid_r) begin
+        holds_shape &= u_wdma.bursts_r[tag_index(u_wdma.retire_r.tag)] == '0;
+        holds_shape &= closed_r[tag_index(u_wdma.retire_r.tag)];
+        holds_shape &= !u_wdma.u_eoj.parked_r[tag_index(u_wdma.retire_r.tag)];
+        holds_shape &= !(u_wdma.u_eoj.sel_valid_r && (u_wdma.u_eoj.sel_tag_r == u_wdma.retire_r.tag));
+        if (u_wdma.retire_r.ok) holds_shape &= recorded_r[tag_index(u_wdma.retire_r.tag)];
+      end
+    end
+  end
 
 `ifdef VERILATOR
   // Concurrent copies
+  p_invariants :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holds_shape);
   p_resp_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resp_valid && !resp_record |-> resp_bursts != '0);
@@ -237,6 +516,28 @@ module itb_wdma_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid |-> fence_bursts == '0);
   p_b_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bvalid |-> listed != '0);
+  p_track_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_wdma.track_ready == (tracked_r != COUNT_W'(WR_ENTRIES)));
+  p_resp_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resp_valid |-> (resp_record ? rec_inflight_r[tag_index(resp_tag)]
+      : inflight_r[tag_index(resp_tag)]) != '0);
+  p_no_aw_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_new && !aw_record |-> abort_age_r[tag_index(aw_tag)] != 2'd2);
+  p_w_of_open_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire |-> aw_open_r[tag_index(w_tag)] != '0);
+  p_record_after_responses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_valid |-> inflight_r[tag_index(record_tag)] == '0
+      && waiting[tag_index(record_tag)] == '0);
+  p_no_data_after_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && !push_record |-> !recorded_r[tag_index(push_tag)]);
+  p_retire_ok_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_valid && retire.ok |-> recorded_r[tag_index(retire.tag)]);
 `endif
 
 endmodule

@@ -1,7 +1,9 @@
 // Entry ownership and response matching of itb_wdma_track at its real size
 module itb_wdma_track_props
   import itb_pkg::*;
-(
+#(
+    parameter bit INDUCT = 1'b0
+) (
     input logic                     i_clk,
     input logic                     i_rst_n,
     input logic                     i_push_valid,
@@ -16,6 +18,12 @@ module itb_wdma_track_props
 
   localparam int unsigned ENTRY_W = $clog2(WR_ENTRIES);
   localparam int unsigned COUNT_W = $clog2(WR_ENTRIES + 1);
+
+  typedef struct packed {
+    logic      parity;
+    logic      record;
+    itb_addr_t addr;
+  } entry_payload_t;
 
   logic       push_ready;
   logic       push;
@@ -87,6 +95,35 @@ module itb_wdma_track_props
     end
   end
 
+  // Shadow list of every entry: its queue and its place in that queue's list
+  localparam int unsigned PLACE_W = ENTRY_W;
+
+  itb_queue_t         entry_queue_r[WR_ENTRIES];
+  logic [PLACE_W-1:0] entry_place_r[WR_ENTRIES];
+  logic [COUNT_W-1:0] push_place;
+
+  assign push_place = queued_r[i_push_tag.queue]
+      - COUNT_W'(bvalid && (i_bid == AXI_ID_W'(i_push_tag.queue)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < WR_ENTRIES; e++) begin
+        entry_queue_r[e] <= '0;
+        entry_place_r[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < WR_ENTRIES; e++) begin
+        if (bvalid && owned_r[e] && (entry_queue_r[e] == itb_queue_t'(i_bid))) begin
+          entry_place_r[e] <= entry_place_r[e] - 1'b1;
+        end
+      end
+      if (push) begin
+        entry_queue_r[push_entry] <= i_push_tag.queue;
+        entry_place_r[push_entry] <= PLACE_W'(push_place);
+      end
+    end
+  end
+
   // One watched burst and the bursts ahead of it in its queue
   logic               watch_armed_r;
   logic               watch_live_r;
@@ -135,6 +172,8 @@ module itb_wdma_track_props
     end
   end
 
+  logic holds_shape;
+
 `ifdef FORMAL
   // Reset in the first cycle
   logic init_r;
@@ -147,32 +186,109 @@ module itb_wdma_track_props
     if (init_r) assume (!i_rst_n);
   end
 
+  // An inductive run (INDUCT set) adds the invariants below to the checks in one
+  // assertion. The bounded run leaves them to the Verilator copy, which keeps it short.
+  logic holds_check;
+
   always_comb begin
+    if (i_rst_n) assert (holds_check && (holds_shape || !INDUCT));
+  end
+
+  always_comb begin
+    holds_check = 1'b1;
     if (i_rst_n) begin
       // Counts
-      assert (outstanding_r <= COUNT_W'(WR_ENTRIES));
-      assert (push_ready == (outstanding_r != COUNT_W'(WR_ENTRIES)));
-      assert (u_track.count_r[i_bid] == queued_r[i_bid]);
+      holds_check &= (outstanding_r <= COUNT_W'(WR_ENTRIES));
+      holds_check &= (push_ready == (outstanding_r != COUNT_W'(WR_ENTRIES)));
+      holds_check &= (u_track.count_r[i_bid] == queued_r[i_bid]);
 
       // Exclusive ownership, freed exactly once
-      if (push) assert (!owned_r[push_entry]);
-      if (bvalid) assert (owned_r[pop_entry]);
+      if (push) holds_check &= (!owned_r[push_entry]);
+      if (bvalid) holds_check &= (owned_r[pop_entry]);
 
       // The watched burst's response carries its own tag, address and kind
-      if (watch_due_r) assert (resp_valid);
-      if (watch_due_r) assert (resp_tag == watch_tag_r);
-      if (watch_due_r) assert (resp_addr == watch_addr_r);
-      if (watch_due_r) assert (resp_record == watch_record_r);
-      if (watch_due_r) assert (resp_resp == watch_resp_r);
-      if (watch_live_r) assert (owned_r[watch_entry_r]);
-      if (watch_live_r) assert (watch_ahead_r < queued_r[watch_tag_r.queue]);
-      if (watch_live_r && bvalid) assert (pop_entry != watch_entry_r || watch_ahead_r == '0);
+      if (watch_due_r) holds_check &= (resp_valid);
+      if (watch_due_r) holds_check &= (resp_tag == watch_tag_r);
+      if (watch_due_r) holds_check &= (resp_addr == watch_addr_r);
+      if (watch_due_r) holds_check &= (resp_record == watch_record_r);
+      if (watch_due_r) holds_check &= (resp_resp == watch_resp_r);
+      if (watch_live_r) holds_check &= (owned_r[watch_entry_r]);
+      if (watch_live_r) holds_check &= (watch_ahead_r < queued_r[watch_tag_r.queue]);
+      if (watch_live_r && bvalid) holds_check &= (pop_entry != watch_entry_r || watch_ahead_r == '0);
     end
   end
+
 `endif
+
+  // Inductive strengthening: the free ring holds exactly the entries not owned,
+  // each once, and every queue's list runs from head to tail through owned entries.
+  logic [WR_ENTRIES-1:0] in_ring;
+  entry_payload_t    watch_payload;
+
+  always_comb begin
+    for (int k = 0; k < WR_ENTRIES; k++) begin
+      in_ring[k] = COUNT_W'(ENTRY_W'(ENTRY_W'(k) - u_track.free_rd_r[ENTRY_W-1:0]))
+          < u_track.free_count_r;
+    end
+  end
+
+  always_comb begin
+    holds_shape = 1'b1;
+    if (i_rst_n) begin
+      holds_shape &= (u_track.free_count_r == COUNT_W'(WR_ENTRIES) - outstanding_r);
+      holds_shape &= (COUNT_W'(u_track.free_wr_r - u_track.free_rd_r + COUNT_W'(WR_ENTRIES))
+          == u_track.free_count_r);
+      for (int k = 0; k < WR_ENTRIES; k++) begin
+        if (in_ring[k]) holds_shape &= !owned_r[u_track.free_list_r[k]];
+        for (int j = 0; j < k; j++) begin
+          if (in_ring[j] && in_ring[k]) begin
+            holds_shape &= u_track.free_list_r[j] != u_track.free_list_r[k];
+          end
+        end
+      end
+
+      for (int q = 0; q < QUEUES; q++) begin
+        holds_shape &= (u_track.count_r[q] == queued_r[q]);
+        if (queued_r[q] != '0) begin
+          holds_shape &= (owned_r[u_track.head_r[q]]);
+          holds_shape &= (entry_queue_r[u_track.head_r[q]] == itb_queue_t'(q));
+          holds_shape &= (entry_place_r[u_track.head_r[q]] == '0);
+          holds_shape &= (owned_r[u_track.tail_r[q]]);
+          holds_shape &= (entry_queue_r[u_track.tail_r[q]] == itb_queue_t'(q));
+          holds_shape &= (COUNT_W'(entry_place_r[u_track.tail_r[q]]) == queued_r[q] - 1'b1);
+        end
+      end
+
+      for (int e = 0; e < WR_ENTRIES; e++) begin
+        if (owned_r[e]) begin
+          holds_shape &= (COUNT_W'(entry_place_r[e]) < queued_r[entry_queue_r[e]]);
+          if (COUNT_W'(entry_place_r[e]) + 1'b1 < queued_r[entry_queue_r[e]]) begin
+            holds_shape &= (owned_r[u_track.next_r[e]]);
+            holds_shape &= (entry_queue_r[u_track.next_r[e]] == entry_queue_r[e]);
+            holds_shape &= (entry_place_r[u_track.next_r[e]] == entry_place_r[e] + 1'b1);
+          end
+        end
+        for (int f = 0; f < e; f++) begin
+          if (owned_r[e] && owned_r[f] && (entry_queue_r[e] == entry_queue_r[f])) begin
+            holds_shape &= (entry_place_r[e] != entry_place_r[f]);
+          end
+        end
+      end
+
+      if (watch_live_r) begin
+        holds_shape &= (entry_queue_r[watch_entry_r] == watch_tag_r.queue);
+        holds_shape &= (COUNT_W'(entry_place_r[watch_entry_r]) == watch_ahead_r);
+        holds_shape &= (u_track.u_payload.g_flops.mem_r[watch_entry_r] == watch_payload);
+      end
+    end
+  end
+
+  assign watch_payload = '{parity: watch_tag_r.parity, record: watch_record_r, addr: watch_addr_r};
 
 `ifdef VERILATOR
   // Concurrent copies
+  p_invariants :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holds_shape);
   p_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       outstanding_r <= COUNT_W'(WR_ENTRIES));

@@ -300,6 +300,7 @@ module tb_formal_sva
   int unsigned grants;
   int unsigned progress_grants;
   int unsigned rot_writes;
+  int unsigned records;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -312,13 +313,14 @@ module tb_formal_sva
       grants          <= grants + 32'(u_sched_legal.accept);
       progress_grants <= progress_grants + 32'(u_sched_progress.accept);
       rot_writes      <= rot_writes + 32'(|u_rot.wen);
+      records         <= records + 32'(u_wdma.record_valid);
     end
   end
 
   function automatic bit active();
     return (fifo_reads != 0) && (skid_reads != 0) && (rdma_releases != 0) && (rdma_bursts != 0)
         && (wdma_b != 0) && (wdma_retires != 0) && (grants != 0) && (progress_grants != 0)
-        && (rot_writes != 0);
+        && (rot_writes != 0) && (records != 0);
   endfunction
 
   // Stimulus. Configuration of the progress run changes only in reset.
@@ -403,6 +405,7 @@ module tb_formal_sva
     grants          = 0;
     progress_grants = 0;
     rot_writes      = 0;
+    records         = 0;
     rst_n           = 1'b0;
     configure();
     drive();
@@ -416,9 +419,10 @@ module tb_formal_sva
       end
       drive();
     end
-    $display("reads %0d/%0d, read issues %0d, tracker releases %0d, B %0d, retires %0d, grants %0d/%0d, rot writes %0d",
-             fifo_reads, skid_reads, rdma_bursts, rdma_releases, wdma_b, wdma_retires, grants,
-             progress_grants, rot_writes);
+    $display("reads %0d/%0d, read issues %0d, tracker releases %0d, B %0d", fifo_reads,
+             skid_reads, rdma_bursts, rdma_releases, wdma_b);
+    $display("records %0d, retires %0d, grants %0d/%0d, rot writes %0d", records, wdma_retires,
+             grants, progress_grants, rot_writes);
     if (!active()) $fatal(1, "a wrapper saw no traffic");
     $display("tb_formal_sva: %0d cycles done", CYCLES);
     $finish;
