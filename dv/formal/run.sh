@@ -15,6 +15,8 @@ proofs=(
   "itb_skid.sby"
   "itb_rdma_track.sby"
   "itb_rdma.sby"
+  "itb_rdma_route.sby route"
+  "itb_rdma_route.sby fields"
   "itb_wdma_track.sby"
   "itb_wdma.sby counts"
   "itb_wdma.sby jobs"

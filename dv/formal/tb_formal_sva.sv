@@ -109,6 +109,7 @@ module tb_formal_sva
   logic [BEAT_W-1:0]    rd_rdata;
   logic [1:0]           rd_rresp;
   logic                 rd_rlast;
+  logic                 rd_watch;
 
   itb_rdma_props u_rdma (
       .i_clk        (clk),
@@ -124,7 +125,8 @@ module tb_formal_sva
       .i_rd_rid     (rd_rid),
       .i_rd_rdata   (rd_rdata),
       .i_rd_rresp   (rd_rresp),
-      .i_rd_rlast   (rd_rlast)
+      .i_rd_rlast   (rd_rlast),
+      .i_watch      (rd_watch)
   );
 
   // Accepted ARs are answered in issue order, one beat a cycle
@@ -300,6 +302,7 @@ module tb_formal_sva
   int unsigned grants;
   int unsigned progress_grants;
   int unsigned rot_writes;
+  int unsigned watched_ars;
   int unsigned records;
 
   always @(posedge clk) begin
@@ -313,6 +316,7 @@ module tb_formal_sva
       grants          <= grants + 32'(u_sched_legal.accept);
       progress_grants <= progress_grants + 32'(u_sched_progress.accept);
       rot_writes      <= rot_writes + 32'(|u_rot.wen);
+      watched_ars     <= watched_ars + 32'(u_rdma.watch_ar);
       records         <= records + 32'(u_wdma.record_valid);
     end
   end
@@ -320,7 +324,7 @@ module tb_formal_sva
   function automatic bit active();
     return (fifo_reads != 0) && (skid_reads != 0) && (rdma_releases != 0) && (rdma_bursts != 0)
         && (wdma_b != 0) && (wdma_retires != 0) && (grants != 0) && (progress_grants != 0)
-        && (rot_writes != 0) && (records != 0);
+        && (rot_writes != 0) && (watched_ars != 0) && (records != 0);
   endfunction
 
   // Stimulus. Configuration of the progress run changes only in reset.
@@ -343,6 +347,7 @@ module tb_formal_sva
     rd_rdseg        = itb_rdseg_t'({$urandom, $urandom, $urandom, $urandom});
     rd_rdseg.bytes  = 13'($urandom % 600);
     rd_rbeat_ready  = 5'($urandom);
+    rd_watch        = ($urandom % 8) == 0;
     rd_arready      = 1'($urandom);
     respond         = ($urandom % 3) != 0;
     rd_rdata        = random_beat();
@@ -405,6 +410,7 @@ module tb_formal_sva
     grants          = 0;
     progress_grants = 0;
     rot_writes      = 0;
+    watched_ars     = 0;
     records         = 0;
     rst_n           = 1'b0;
     configure();
@@ -419,8 +425,8 @@ module tb_formal_sva
       end
       drive();
     end
-    $display("reads %0d/%0d, read issues %0d, tracker releases %0d, B %0d", fifo_reads,
-             skid_reads, rdma_bursts, rdma_releases, wdma_b);
+    $display("reads %0d/%0d, read issues %0d, watched ARs %0d, tracker releases %0d, B %0d",
+             fifo_reads, skid_reads, rdma_bursts, watched_ars, rdma_releases, wdma_b);
     $display("records %0d, retires %0d, grants %0d/%0d, rot writes %0d", records, wdma_retires,
              grants, progress_grants, rot_writes);
     if (!active()) $fatal(1, "a wrapper saw no traffic");
