@@ -7,23 +7,30 @@ concurrent SVA under `ifdef VERILATOR`, and `tb_formal_sva.sv` drives every wrap
 random stimulus so those copies run in Verilator with `--assert`.
 
 `dv/formal/run.sh` runs every proof and the Verilator bench and prints one PASS or FAIL
-line each, then a count. The whole run takes about five minutes on two cores. Work
-directories go to `build/formal`. A proof that errors, times out (600 s by default,
-`PROOF_TIMEOUT`) or is left undecided counts as FAIL.
+line each, with its time, then a count. Work directories go to `build/formal`. A proof that
+errors, times out (600 s by default, `PROOF_TIMEOUT`) or is left undecided counts as FAIL.
 
 ## Proofs
 
-| Proof | Unit and size | Engine | Result kind | Properties |
-| --- | --- | --- | --- | --- |
-| `itb_fifo.sby depth2/3/4` | itb_fifo, DEPTH 2, 3, 4, 2-bit data | abc pdr | unbounded | marked entries read once and in order, count equals a reference count and never exceeds DEPTH, valid and ready agree with the count |
-| `itb_skid.sby` | itb_skid, 2-bit data | abc pdr | unbounded | as for the FIFO, with a capacity of two |
-| `itb_rdma_track.sby` | itb_rdma_track, 4 entries, 2 IDs | abc bmc3 | bounded, depth 12 | no entry allocated while owned, every release frees an owned entry, free count plus outstanding bursts equals the entry count, a watched burst releases its own entry and queue one cycle after its last beat and no earlier |
-| `itb_rdma.sby` | itb_rdma, real size | abc pdr | unbounded | a pipe burst is granted only with more than four free entries, a descriptor burst only with one, at most one grant per cycle, every issue is under its queue's cap, no ready or valid in reset |
-| `itb_wdma_track.sby` | itb_wdma_track, real size (32 entries) | smtbmc bitwuzla | bounded, depth 7 | ownership as for the read tracker, per-queue counts match, a B response returns the tag, address, kind and response of the burst it belongs to |
-| `itb_wdma.sby` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | a response or a skip never takes a tag's burst count below zero, a retirement only with the tag's count at zero, every accepted B has a tracked burst |
-| `itb_sched.sby legal` | itb_sched, real size | abc pdr | unbounded | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit |
-| `itb_sched.sby progress` | itb_sched, real size | abc bmc3 | bounded, depth 20 | one backlogged queue that stays eligible with ready high is granted within 8 cycles of its last grant or of reset (7 fails at step 12) |
-| `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | a slot is written only when empty or read in the same cycle, and read only when written |
+Times are wall-clock seconds from one `dv/formal/run.sh` run, which runs one proof at a
+time, on the shared machine under load. The k-induction runs use two processes, one for
+the base case and one for the induction step. The whole run took 609 s, of which 145 s
+were the Verilator bench (build and 100,000 cycles).
+
+| Proof | Unit and size | Engine | Result kind | Time (s) | Properties |
+| --- | --- | --- | --- | --- | --- |
+| `itb_fifo.sby depth2/3/4` | itb_fifo, DEPTH 2, 3, 4, 2-bit data | abc pdr | unbounded | 2, 2, 4 | marked entries read once and in order, count equals a reference count and never exceeds DEPTH, valid and ready agree with the count |
+| `itb_skid.sby` | itb_skid, 2-bit data | abc pdr | unbounded | 1 | as for the FIFO, with a capacity of two |
+| `itb_rdma_track.sby` | itb_rdma_track, 4 entries, 2 IDs | abc bmc3 | bounded, depth 12 | 35 | no entry allocated while owned, every release frees an owned entry, free count plus outstanding bursts equals the entry count, a watched burst releases its own entry and queue one cycle after its last beat and no earlier |
+| `itb_rdma.sby` | itb_rdma, real size | abc pdr | unbounded | 17 | a pipe burst is granted only with more than four free entries, a descriptor burst only with one, at most one grant per cycle, every issue is under its queue's cap, no ready or valid in reset |
+| `itb_rdma_route.sby route` | itb_rdma, real size | abc pdr | unbounded | 5 | every accepted R beat reaches, one cycle later, itb_desc for ID 0 and exactly the ring of stream n for ID n, with its own data and error bit |
+| `itb_rdma_route.sby fields` | itb_rdma, real size, segments below 4 KB and up to 256 bytes | smtbmc bitwuzla | bounded, depth 10 | 51 | every AR of a watched segment carries its stream ID (ARID), AxPROT, stream ID on ARUSER and line address in order, and its tag reaches the tracker, and no AR is issued on a stream without a segment's burst left |
+| `itb_wdma_track.sby` | itb_wdma_track, real size (32 entries) | smtbmc bitwuzla | bounded, depth 7 | 114 | ownership as for the read tracker, per-queue counts match, a B response returns the tag, address, kind and response of the burst it belongs to |
+| `itb_wdma.sby counts` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | 88 | a response or a skip never takes a tag's burst count below zero, a retirement only with the count at zero, a fence answer only for an open fence with the count at zero, every accepted B has a tracked burst |
+| `itb_wdma.sby jobs` | itb_wdma, real size, jobs of two queues, tracker by its contract | abc bmc3 | bounded, depth 7 | 59 | no AW of a job is new later than one cycle after its abort level rose, every W beat belongs to an accepted AW of its own job, a record only with none of the job's data bursts in flight or waiting for AW, no data burst of a job after its record, a clean retirement only after a record |
+| `itb_sched.sby legal` | itb_sched, real size | abc pdr | unbounded | 13 | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit |
+| `itb_sched.sby progress` | itb_sched, real size | smtbmc bitwuzla | unbounded (k-induction, 8 steps) | 71 | one backlogged queue that stays eligible with ready high is granted within 8 cycles of its last grant or of reset (7 fails at step 12) |
+| `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | 22 | a slot is written only when empty or read in the same cycle, and read only when written |
 
 ## How the checks work
 
@@ -44,21 +51,71 @@ In `itb_rdma.sby` the tracker outputs and the stream buffers are cut to free val
 `cutpoint`, so the arbitration checks hold for any free count, release and buffer state at
 the real 96 entries and 16 queues. Together with the tracker's free-count balance this
 gives the descriptor reserve. A pipe burst is only issued with at least four entries left
-after it, so pipe bursts never hold more than 92 entries.
+after it, so pipe bursts never hold more than 92 entries. `itb_rdma_route.sby` reads the
+same wrapper with `CHECK` set to 1 or 2. The route proof cuts the tracker and the ring
+data. The field proof keeps the stream buffers and cuts the tracker, the ring room and
+the queue cap test, so bursts may be granted in any order the arbiter allows. A segment
+starting at byte offset `a` within its 128-byte line with `n` bytes is cut into
+`(a / 32 + ceil((a mod 32 + n) / 32) + 3) / 4` bursts, one per line, which the wrapper
+counts per stream to find the watched segment's bursts among the ARs of its ID.
+
+`itb_wdma.sby jobs` cuts the tracker's outputs and replaces them with its contract: room
+while fewer than 32 bursts are tracked, and a response only for a tag and kind (data or
+record) with a burst in flight. The contract allows responses in any order, which covers
+the per-queue order the tracker proof shows, and the Verilator copy checks it against the
+real tracker. The buffer data and the byte-count wait of itb_wdma_eoj are cut as well, so
+the checks hold for any data and any timing of the byte counts. The abort check counts
+the cycles the abort level of each tag has been high. The unit takes the abort on a
+registered copy, so a burst loaded in the cycle the level rises still shows its AW a
+cycle later, and no AW of the job may be new after that. A W beat must belong to an AW
+of its own job that was accepted and is not yet closed by its last beat, so once the
+abort is taken the job's W beats only finish bursts whose AW went out before.
+
+The write wrappers also carry the invariants that an inductive proof needs, which the
+Verilator copies check in every cycle. For the write tracker these are each entry's
+queue and place in its queue's list: the free ring holds distinct entries that are not
+owned, and each list runs from head to tail through owned entries of its queue at places
+0, 1, 2 and so on. For itb_wdma they tie the wrapper's counts to the unit: per tag, the
+burst count equals the data bursts in flight plus those waiting for AW, the open AWs
+equal the sent slots plus the last beats in the read stage and the W queue, the
+registered abort copy equals the wrapper's view of the level a cycle earlier, and a
+selected, recorded or retiring job is closed with no bursts left.
 
 ## Stimulus rules
 
 Every wrapper asserts reset in the first cycle. The read tracker sees a burst of ID n with
-n + 1 beats and beats only for joined bursts. The write DMA sees bursts inside one 128-byte
-line, end-of-job markers only between bursts, no beat of a job between its marker and its
-retirement, aborts that stay set until retirement, and B responses only after the burst's
-AW and last W beat. The rotation buffer is offered a new beat only while a tile is being
-written, with the beat shape of that position. The progress run holds the configuration
-constant with a nonzero weight and charges every grant within four cycles with at most one
-quantum, because the walker charges a tile at dispatch.
+n + 1 beats and beats only for joined bursts. The read DMA sees descriptor requests inside
+one 128-byte line, nonempty segments of the five pipe streams and R beats of IDs 0 to 5.
+The write DMA sees bursts inside one 128-byte line, end-of-job markers only between bursts,
+no beat of a job between its marker and its retirement, aborts that stay set until
+retirement, and B responses only after the burst's AW and last W beat. The job checks
+take jobs of queues 0 and 1 only, which keeps the bounded run short. The rotation buffer
+is offered a new beat only while a tile is being written, with the beat shape of that
+position. The progress run holds the configuration constant with a nonzero weight and
+charges every grant within four cycles with at most one quantum, because the walker
+charges a tile at dispatch.
 
-## Not covered
+## Bounded proofs
 
-The tracker, write DMA and itb_rot proofs are bounded because the bounded runs grow quickly
-past these depths and PDR did not converge within a few minutes. The itb_rot depth covers
-the first tiles after reset only, and its full tiles run only in the Verilator bench.
+`itb_rdma_track.sby` covers every sequence of 12 cycles from reset, which at 4 entries is
+long enough to fill the pool, release in both IDs and reuse every entry. PDR proves four
+of its checks, but not those of the watched burst within ten minutes, and a strengthening
+would name the tracker's free list and links, which are being reworked.
+
+`itb_rdma_route.sby fields` covers 10 cycles from reset, in which a watched segment can
+follow another segment of its stream and issue its second burst (step 7). An inductive
+proof needs invariants over the stream's segment queue and splitter, which are being
+reworked as well.
+
+`itb_wdma_track.sby` covers 7 cycles, a handful of bursts in flight at 32 entries and
+16 queues. With its invariants in the assertion (`-G INDUCT=1`), neither k-induction
+(bitwuzla, yices) nor PDR decided within ten minutes.
+
+`itb_wdma.sby` covers 9 cycles with the real tracker and 7 cycles for the job checks,
+enough for a short job to write, take its record and retire, or to be aborted between
+its bursts. With its invariants in the assertion, k-induction of the job checks did not
+finish within 15 minutes, and PDR did not converge either.
+
+`itb_rot.sby` covers the first tiles after reset only, and its full tiles run only in the
+Verilator bench. An inductive proof needs the set of full slots as a function of the write
+and read frontiers, maps and tile sizes of up to three tiles, which was not written.
