@@ -162,7 +162,8 @@ module itb_rdma_props
   logic desc_intact;
 
   assign desc_routed = dbeat_valid == (prior_valid_r && (prior_id_r == '0));
-  assign desc_intact = !dbeat_valid || ((dbeat.data == prior_data_r) && (dbeat.resp[1] == prior_err_r));
+  assign desc_intact = !dbeat_valid
+      || ((dbeat.data == prior_data_r) && (dbeat.resp[1] == prior_err_r));
 
   // AR fields: one watched segment and the bursts of its stream ahead of it. A
   // segment is cut at 128-byte lines, so its burst count follows from its first

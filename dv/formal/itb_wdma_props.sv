@@ -57,7 +57,10 @@ module itb_wdma_props
   // Jobs of the first STIM_QUEUES queues only, a power of two
   itb_tag_t stim_tag;
 
-  assign stim_tag = '{queue: i_beat_tag.queue & itb_queue_t'(STIM_QUEUES - 1), parity: i_beat_tag.parity};
+  assign stim_tag = '{
+          queue: i_beat_tag.queue & itb_queue_t'(STIM_QUEUES - 1),
+          parity: i_beat_tag.parity
+      };
   assign mid_burst  = index_r != '0;
   assign beat_valid = i_beat_valid && !closed_r[tag_index(beat.tag)] &&
       !fenced_r[tag_index(beat.tag)];
@@ -400,7 +403,9 @@ module itb_wdma_props
 
   always_comb begin
     tracked_sum = '0;
-    for (int t = 0; t < TAGS; t++) tracked_sum += (COUNT_W + TAG_W)'(inflight_r[t]) + (COUNT_W + TAG_W)'(rec_inflight_r[t]);
+    for (int t = 0; t < TAGS; t++) begin
+      tracked_sum += (COUNT_W + TAG_W)'(inflight_r[t]) + (COUNT_W + TAG_W)'(rec_inflight_r[t]);
+    end
   end
 
   always_comb begin
@@ -410,7 +415,8 @@ module itb_wdma_props
     end
     if (u_wdma.rd_valid_r && u_wdma.rd_last_r) sent_open[tag_index(u_wdma.rd_tag_r)] += 1'b1;
     for (int e = 0; e < 4; e++) begin
-      if (3'(e) < u_wdma.u_wout.count_r && u_wdma.u_wout.mem_r[2'(u_wdma.u_wout.rd_ptr_r + 2'(e))].last) begin
+      if ((3'(e) < u_wdma.u_wout.count_r)
+          && u_wdma.u_wout.mem_r[2'(u_wdma.u_wout.rd_ptr_r + 2'(e))].last) begin
         sent_open[tag_index(u_wdma.u_wout.mem_r[2'(u_wdma.u_wout.rd_ptr_r + 2'(e))].tag)] += 1'b1;
       end
     end
@@ -424,7 +430,8 @@ module itb_wdma_props
       holds_shape &= unread <= window;
       holds_shape &= u_wdma.fill_beat_r == index_r;
       holds_shape &= 32'(u_wdma.u_wout.count_r) + 32'(u_wdma.rd_valid_r) <= 4;
-      holds_shape &= u_wdma.u_wout.wr_ptr_r == 2'(u_wdma.u_wout.rd_ptr_r + 2'(u_wdma.u_wout.count_r));
+      holds_shape &= u_wdma.u_wout.wr_ptr_r
+          == 2'(u_wdma.u_wout.rd_ptr_r + 2'(u_wdma.u_wout.count_r));
       if (mid_burst) holds_shape &= u_wdma.slot_tag_r[u_wdma.fill_slot] == burst_tag_r;
       for (int s = 0; s < 8; s++) begin
         logic in_unread;
@@ -473,7 +480,9 @@ module itb_wdma_props
           holds_shape &= recorded_r[t] && u_wdma.u_eoj.parked_r[t] && u_wdma.u_eoj.issued_r[t];
           holds_shape &= 32'(rec_inflight_r[t]) + 32'(rec_waiting[t]) == 1;
         end
-        if (closed_r[t] || fenced_r[t]) holds_shape &= !(mid_burst && tag_index(burst_tag_r) == TAG_W'(t));
+        if (closed_r[t] || fenced_r[t]) begin
+          holds_shape &= !(mid_burst && (tag_index(burst_tag_r) == TAG_W'(t)));
+        end
         if (u_wdma.fence_r[t]) holds_shape &= fenced_r[t];
       end
       holds_shape &= tracked_r <= COUNT_W'(WR_ENTRIES);

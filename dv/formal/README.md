@@ -14,23 +14,23 @@ errors, times out (600 s by default, `PROOF_TIMEOUT`) or is left undecided count
 
 Times are wall-clock seconds from one `dv/formal/run.sh` run, which runs one proof at a
 time, on the shared machine under load. The k-induction runs use two processes, one for
-the base case and one for the induction step. The whole run took 609 s, of which 145 s
+the base case and one for the induction step. The whole run took 485 s, of which 107 s
 were the Verilator bench (build and 100,000 cycles).
 
 | Proof | Unit and size | Engine | Result kind | Time (s) | Properties |
 | --- | --- | --- | --- | --- | --- |
-| `itb_fifo.sby depth2/3/4` | itb_fifo, DEPTH 2, 3, 4, 2-bit data | abc pdr | unbounded | 2, 2, 4 | marked entries read once and in order, count equals a reference count and never exceeds DEPTH, valid and ready agree with the count |
+| `itb_fifo.sby depth2/3/4` | itb_fifo, DEPTH 2, 3, 4, 2-bit data | abc pdr | unbounded | 2, 2, 3 | marked entries read once and in order, count equals a reference count and never exceeds DEPTH, valid and ready agree with the count |
 | `itb_skid.sby` | itb_skid, 2-bit data | abc pdr | unbounded | 1 | as for the FIFO, with a capacity of two |
-| `itb_rdma_track.sby` | itb_rdma_track, 4 entries, 2 IDs | abc bmc3 | bounded, depth 12 | 35 | no entry allocated while owned, every release frees an owned entry, free count plus outstanding bursts equals the entry count, a watched burst releases its own entry and queue one cycle after its last beat and no earlier |
-| `itb_rdma.sby` | itb_rdma, real size | abc pdr | unbounded | 17 | a pipe burst is granted only with more than four free entries, a descriptor burst only with one, at most one grant per cycle, every issue is under its queue's cap, no ready or valid in reset |
+| `itb_rdma_track.sby` | itb_rdma_track, 4 entries, 2 IDs | abc bmc3 | bounded, depth 12 | 25 | no entry allocated while owned, every release frees an owned entry, free count plus outstanding bursts equals the entry count, a watched burst releases its own entry and queue one cycle after its last beat and no earlier |
+| `itb_rdma.sby` | itb_rdma, real size | abc pdr | unbounded | 12 | a pipe burst is granted only with more than four free entries, a descriptor burst only with one, at most one grant per cycle, every issue is under its queue's cap, no ready or valid in reset |
 | `itb_rdma_route.sby route` | itb_rdma, real size | abc pdr | unbounded | 5 | every accepted R beat reaches, one cycle later, itb_desc for ID 0 and exactly the ring of stream n for ID n, with its own data and error bit |
-| `itb_rdma_route.sby fields` | itb_rdma, real size, segments below 4 KB and up to 256 bytes | smtbmc bitwuzla | bounded, depth 10 | 51 | every AR of a watched segment carries its stream ID (ARID), AxPROT, stream ID on ARUSER and line address in order, and its tag reaches the tracker, and no AR is issued on a stream without a segment's burst left |
-| `itb_wdma_track.sby` | itb_wdma_track, real size (32 entries) | smtbmc bitwuzla | bounded, depth 7 | 114 | ownership as for the read tracker, per-queue counts match, a B response returns the tag, address, kind and response of the burst it belongs to |
-| `itb_wdma.sby counts` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | 88 | a response or a skip never takes a tag's burst count below zero, a retirement only with the count at zero, a fence answer only for an open fence with the count at zero, every accepted B has a tracked burst |
-| `itb_wdma.sby jobs` | itb_wdma, real size, jobs of two queues, tracker by its contract | abc bmc3 | bounded, depth 7 | 59 | no AW of a job is new later than one cycle after its abort level rose, every W beat belongs to an accepted AW of its own job, a record only with none of the job's data bursts in flight or waiting for AW, no data burst of a job after its record, a clean retirement only after a record |
-| `itb_sched.sby legal` | itb_sched, real size | abc pdr | unbounded | 13 | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit |
-| `itb_sched.sby progress` | itb_sched, real size | smtbmc bitwuzla | unbounded (k-induction, 8 steps) | 71 | one backlogged queue that stays eligible with ready high is granted within 8 cycles of its last grant or of reset (7 fails at step 12) |
-| `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | 22 | a slot is written only when empty or read in the same cycle, and read only when written |
+| `itb_rdma_route.sby fields` | itb_rdma, real size, segments below 4 KB and up to 256 bytes | smtbmc bitwuzla | bounded, depth 10 | 42 | every AR of a watched segment carries its stream ID (ARID), AxPROT, stream ID on ARUSER and line address in order, and its tag reaches the tracker, and no AR is issued on a stream without a segment's burst left |
+| `itb_wdma_track.sby` | itb_wdma_track, real size (32 entries) | smtbmc bitwuzla | bounded, depth 7 | 86 | ownership as for the read tracker, per-queue counts match, a B response returns the tag, address, kind and response of the burst it belongs to |
+| `itb_wdma.sby counts` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | 68 | a response or a skip never takes a tag's burst count below zero, a retirement only with the count at zero, a fence answer only for an open fence with the count at zero, every accepted B has a tracked burst |
+| `itb_wdma.sby jobs` | itb_wdma, real size, jobs of two queues, tracker by its contract | abc bmc3 | bounded, depth 7 | 55 | no AW of a job is new later than one cycle after its abort level rose, every W beat belongs to an accepted AW of its own job, a record only with none of the job's data bursts in flight or waiting for AW, no data burst of a job after its record, a clean retirement only after a record |
+| `itb_sched.sby legal` | itb_sched, real size | abc pdr | unbounded | 11 | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit |
+| `itb_sched.sby progress` | itb_sched, real size | smtbmc bitwuzla | unbounded (k-induction, 8 steps) | 52 | one backlogged queue that stays eligible with ready high is granted within 8 cycles of its last grant or of reset (7 fails at step 12) |
+| `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | 14 | a slot is written only when empty or read in the same cycle, and read only when written |
 
 ## How the checks work
 
