@@ -97,24 +97,23 @@ charges a tile at dispatch.
 
 ## Bounded proofs
 
-`itb_rdma_track.sby` covers every sequence of 12 cycles from reset, which at 4 entries is
-long enough to fill the pool, release in both IDs and reuse every entry. PDR proves four
-of its checks, but not those of the watched burst within ten minutes, and a strengthening
-would name the tracker's free list and links, which are being reworked.
+`itb_rdma_track.sby` covers every sequence of 12 cycles from reset at 4 entries and 2 IDs.
+PDR proved four of its checks in a five-minute run, but not those of the watched burst.
+A strengthening would have to name the tracker's free list, recycle queue and links.
 
-`itb_rdma_route.sby fields` covers 10 cycles from reset, in which a watched segment can
-follow another segment of its stream and issue its second burst (step 7). An inductive
-proof needs invariants over the stream's segment queue and splitter, which are being
-reworked as well.
+`itb_rdma_route.sby fields` covers 10 cycles from reset, in which a watched segment
+reaches its second burst from step 7 on. PDR did not converge in a five-minute run, and
+an inductive proof needs invariants over each stream's segment queue and splitter.
 
 `itb_wdma_track.sby` covers 7 cycles, a handful of bursts in flight at 32 entries and
 16 queues. With its invariants in the assertion (`-G INDUCT=1`), neither k-induction
-(bitwuzla, yices) nor PDR decided within ten minutes.
+(bitwuzla, yices) nor PDR decided in runs of three to seven minutes.
 
-`itb_wdma.sby` covers 9 cycles with the real tracker and 7 cycles for the job checks,
-enough for a short job to write, take its record and retire, or to be aborted between
-its bursts. With its invariants in the assertion, k-induction of the job checks did not
-finish within 15 minutes, and PDR did not converge either.
+`itb_wdma.sby counts` covers 9 cycles with the real tracker. `itb_wdma.sby jobs` covers
+7 cycles, in which a record can follow a data response of its job (from step 4) and W
+beats can drain after the job's abort was taken (from step 6). With its invariants in
+the assertion, k-induction of the job checks did not finish within 15 minutes, and PDR
+did not converge in a five-minute run.
 
 `itb_rot.sby` covers the first tiles after reset only, and its full tiles run only in the
 Verilator bench. An inductive proof needs the set of full slots as a function of the write
