@@ -1,6 +1,7 @@
 # Read data routing of itb_rdma (route, abc pdr, unbounded) and AR fields of one watched
-# segment (fields, abc bmc3, bounded). The tracker's count and releases and the ring data
-# are cut to free values.
+# segment (fields, smtbmc bitwuzla, bounded at depth 10). The tracker's count and
+# releases and the ring data are cut to free values, and for fields the ring room and
+# the queue cap test as well.
 [tasks]
 route
 fields
