@@ -50,10 +50,10 @@ clean:
 UNIT ?= itb_top
 FLOW_HOME ?= /opt/orfs/flow
 ORFS = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  ITB_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/orfs/$(UNIT) \
+  ITB_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) WORK_HOME=$(abspath $(BUILD))/orfs/$(UNIT) \
   FLOW_VARIANT=base NUM_CORES=$(JOBS)
 
-.PHONY: synth sta pnr
+.PHONY: synth sta pnr layout-table
 
 synth:
 	TMPDIR=/tmp $(ORFS) synth
@@ -62,18 +62,29 @@ synth:
 sta:
 	TMPDIR=/tmp $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
+# Layout, then slack and clock insertion of the routed block at both corners
 pnr:
 	TMPDIR=/tmp $(ORFS)
+	TMPDIR=/tmp $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/layout.tcl RUN_LOG_NAME_STEM=layout
 
-# Gate-level run of the synthesized netlist from X in Icarus (UNIT itb_top, itb_regs or itb_rot)
-GL_NETLIST = $(BUILD)/orfs/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
+# README rows of the routed blocks named in UNITS
+UNITS ?= $(UNIT)
+layout-table:
+	python3 syn/layout_table.py $(foreach u,$(UNITS),$(abspath $(BUILD))/orfs/$(u))
+
+# Gate-level run from X in Icarus, on the routed netlist where the block has
+# been laid out and on the synthesized one otherwise
+GL_UNITS = itb_top itb_regs itb_rot itb_sched
+GL_RESULTS = $(abspath $(BUILD))/orfs/$(UNIT)/results/asap7/$(UNIT)/base
+GL_NETLIST = $(firstword $(wildcard $(GL_RESULTS)/6_final.v) $(GL_RESULTS)/1_2_yosys.v)
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GL_DIR = $(BUILD)/gl/$(UNIT)
 
 .PHONY: gl
 gl:
-	@case $(UNIT) in itb_top | itb_regs | itb_rot) ;; *) echo "no gate-level testbench for $(UNIT)"; exit 1 ;; esac
+	@case " $(GL_UNITS) " in *" $(UNIT) "*) ;; *) echo "no gate-level testbench for $(UNIT)"; exit 1 ;; esac
 	test -f $(GL_NETLIST)
+	@echo "netlist $(GL_NETLIST)"
 	mkdir -p $(GL_DIR)
 	iverilog -g2012 -DGL_$(shell echo $(UNIT) | tr a-z A-Z) -s tb_gl -o $(GL_DIR)/tb_gl.vvp \
 	  dv/gl/tb_gl.sv $(GL_CELLS) $(MACRO_SRC) $(GL_NETLIST) 2>$(GL_DIR)/iverilog.log \

@@ -1,4 +1,4 @@
-// Gate-level reset check of a synthesized netlist (itb_top, itb_regs or itb_rot) from X
+// Gate-level reset check of a synthesized or routed netlist from X
 `timescale 1ns / 1ps
 
 module tb_gl;
@@ -59,7 +59,32 @@ module tb_gl;
   wire handshakes = px_valid;
   wire requests = px_valid;
 
+`elsif GL_ITB_SCHED
+  logic       grant_valid;
+  logic [3:0] grant_queue;
+
+  // Queues disabled and nothing backlogged
+  itb_sched u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_qcfg        ('0),
+      .i_backlog     (16'h0000),
+      .i_eligible    (16'h0000),
+      .i_fence_wait  (16'h0000),
+      .o_grant_valid (grant_valid),
+      .i_grant_ready (1'b1),
+      .o_grant_queue (grant_queue),
+      .i_charge_valid(1'b0),
+      .i_charge      ('0)
+  );
+
+  // Control outputs
+  wire [4:0] controls = {grant_valid, grant_queue};
+  wire handshakes = grant_valid;
+  wire requests = grant_valid;
+
 `elsif GL_ITB_REGS
+`define GL_AXIL
   logic [15:0] abort;
   logic [15:0] resume;
   logic [15:0] irq;
@@ -108,6 +133,7 @@ module tb_gl;
   wire [49:0] requests = {axil_bvalid, axil_rvalid, abort, resume, irq};
 
 `else
+`define GL_AXIL
   // AXI4 read manager, idle memory
   logic rd_arvalid;
   logic [3:0] rd_arid;
@@ -290,7 +316,7 @@ module tb_gl;
     end
     $display("%0d idle cycles after reset, controls %b", IDLE_CYCLES, controls);
 
-`ifndef GL_ITB_ROT
+`ifdef GL_AXIL
     // One register written and read back, and one reset value (queue 3 RING_BASE_LO and WEIGHT)
     axil_read(17'h0_3014, 32'h0000_0001);
     axil_write(17'h0_3000, 32'ha5a5_5a5a);
