@@ -72,6 +72,25 @@ UNITS ?= $(UNIT)
 layout-table:
 	python3 syn/layout_table.py $(foreach u,$(UNITS),$(abspath $(BUILD))/orfs/$(u))
 
+# Paths between units: every unit's synthesized netlist (make synth) under a
+# netlist of itb_top, timed at the slow corner. The units' parameters are
+# dropped from the top netlist, so both scaler instances take the default
+# table client.
+STITCH_UNITS = itb_regs itb_desc itb_sched itb_walk itb_rdma itb_unpack itb_scale itb_rot \
+  itb_unpack_mask itb_comp itb_pack itb_wdma
+STITCH_DIR = $(abspath $(BUILD))/stitch
+STITCH_NETLISTS = $(foreach u,$(STITCH_UNITS),$(abspath $(BUILD))/orfs/$(u)/results/asap7/$(u)/base/1_2_yosys.v)
+
+.PHONY: stitch
+stitch:
+	mkdir -p $(STITCH_DIR)
+	STITCH_UNITS="$(STITCH_UNITS)" STITCH_TOP=$(STITCH_DIR)/itb_top_params.v TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(STITCH_DIR)/yosys.log -c syn/stitch_top.tcl
+	sed -e '/^  itb_[a-z_]* #($$/,/^  ) /{/^  itb_/s/ #($$//;/^    \./d;s/^  ) /  /}' \
+	  $(STITCH_DIR)/itb_top_params.v > $(STITCH_DIR)/itb_top.v
+	TMPDIR=/tmp STITCH_NETLISTS="$(STITCH_NETLISTS) $(STITCH_DIR)/itb_top.v" \
+	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/stitch.tcl RUN_LOG_NAME_STEM=stitch
+
 # Gate-level run from X in Icarus, on the routed netlist where the block has
 # been laid out and on the synthesized one otherwise
 GL_UNITS = itb_top itb_regs itb_rot itb_sched

@@ -796,6 +796,11 @@ Pack chroma row    pack    64 x 64 b                                          1R
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                 1
 =================  ======  =================================================  ===================================  =========
 
+The per-tag job data of itb_desc (ring index, descriptor address, stream ID,
+AxPROT, overlap flags and table address) stays in flops. It is 97 bits for
+each of the 32 tags, 3,104 bits in all, which is below the 4,096 bits at which
+the wrappers move to a macro, and several readers need it in the same cycle.
+
 Budgets
 =======
 
@@ -816,3 +821,41 @@ Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables
 Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one quantum (about 17 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved
                                                     the weight-1 share, needs about 16 B per clock moved
 ==================================================  ============================================================  ==============================================================
+
+Timing
+======
+
+The engine runs on one 600 MHz clock (1,667 ps, 50 ps uncertainty), and each
+unit is synthesized and laid out as a block of its own from one
+``syn/constraints.sdc``. A path from a flop in one unit to a flop in the next
+is therefore cut at the unit ports, and the constraints split it so that the
+two halves add up to one period less the uncertainty:
+
+=====================================  ========  ===============================================================
+Part of the path                       Budget    Constraint
+=====================================  ========  ===============================================================
+Driving unit, clock to its output      450 ps    output delay 1,167 ps (period less uncertainty less 450 ps)
+Wire between the units                 50 ps     part of the input delay
+Receiving unit, input to its flop      1,117 ps  input delay 500 ps
+=====================================  ========  ===============================================================
+
+A unit that closes its own setup at these delays closes every path it takes
+part in. Note that a combinational path from an input straight to an output
+cannot meet both budgets, so every such path is either registered or its
+driver is known to be a flop. In the second case the input is listed in the
+SDC with an input delay of 170 ps (120 ps of clock to output and the wire).
+Today this holds for ``i_backlog``, ``i_eligible`` and ``i_fence_wait`` of
+itb_sched, which are flops in itb_walk_ctx, because the scheduler masks its
+grant with the live eligible bits. The reset takes no part in these budgets.
+Several outputs are gated with ``i_rst_n`` so that nothing is requested in
+reset, and the flops behind each gate are reset too, so the output cannot
+change when reset is released. The SDC sets a false path from ``i_rst_n`` to
+the outputs for that reason.
+
+For hold, an input cannot change before the driving unit's clock has passed
+its tree and its flop. The minimum input delay is 120 ps, which counts 100 ps
+of clock insertion and 20 ps of clock to output. The insertion must not be
+larger than the least insertion of any routed block at the fast corner, or a
+hold path between units would be hidden. ``make pnr`` reports each block's
+insertion at both corners (``syn/layout.tcl``), and the smallest so far is
+103 ps, itb_sched at the fast corner.

@@ -1,21 +1,61 @@
 # One clock for the engine and both AXI ports, 600 MHz (ASAP7 times in ps)
 set clock_period 1667
-set input_max [expr {0.30 * $clock_period}]
+set clock_uncertainty 50
+
+# Budgets between units. A path from a flop in one unit to a flop in another
+# is split at the ports: the driving unit may spend 450 ps after its clock edge
+# (clock to output and its output logic), the wire between the units 50 ps, and
+# the receiving unit the rest of the period less the uncertainty. The two
+# halves sum to exactly one period less the uncertainty, so each unit closing
+# on its own closes the path between them. The engine's own ports use the same
+# split with the SoC.
+set driver_budget 450
+set wire_budget 50
+set input_max [expr {$driver_budget + $wire_budget}]
+set output_max [expr {$clock_period - $clock_uncertainty - $driver_budget}]
+
 # The units that drive these inputs sit on the same clock tree, so their data
-# cannot launch before the tree's insertion delay (about 250 ps for a block of
-# this size on ASAP7) plus clock to output. We count that in the minimum input
-# delay, because an ideal 20 ps would ask the hold repair to delay every input
-# by the whole tree.
-set clock_insertion 250
+# cannot launch before the tree's insertion delay plus clock to output. We
+# count 100 ps of insertion in the minimum input delay, the least that a routed
+# block has shown at the fast corner (itb_sched, 103 ps), because an ideal
+# 20 ps would ask the hold repair to delay every input by the whole tree. A
+# block laid out with less insertion than this would hide a hold path between
+# units, so every layout reports its own.
+set clock_insertion 100
 set input_min [expr {$clock_insertion + 20}]
-set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks i_clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks i_clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay -clock i_clk -max $input_max $data_inputs
+
+# Inputs that the driving unit takes straight from a flop arrive after clock
+# to output and the wire only, which leaves the receiver room for logic that
+# goes on to an output of its own. Each entry names the driving flop.
+set flop_output_budget 120
+set registered_input_max [expr {$flop_output_budget + $wire_budget}]
+set registered_inputs {
+  itb_sched {
+    i_backlog
+    i_eligible
+    i_fence_wait
+  }
+}
+# The scheduler's three inputs come from o_backlog, o_eligible and o_fence_wait
+# of itb_walk_ctx, which are flops.
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
+  foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
+    set_input_delay -clock i_clk -max $registered_input_max [get_ports $port*]
+  }
+}
 set_input_delay -clock i_clk -min $input_min $data_inputs
 set_output_delay -clock i_clk -max $output_max [all_outputs]
 set_output_delay -clock i_clk -min $output_min [all_outputs]
+
+# Several units gate an output with i_rst_n so that no port raises a request
+# in reset. We leave the reset out of those paths: the flops behind each gate
+# are reset as well, so the output does not change when reset is released,
+# and on entry into reset the receiving unit is in reset too.
+set_false_path -from [get_ports i_rst_n] -to [all_outputs]

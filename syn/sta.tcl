@@ -2,6 +2,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Time against the constraints in the tree, not the copy taken at synthesis
+read_sdc $::env(SDC_FILE)
+
 # The reset net is buffered only at placement, so before placement it is left out
 set_false_path -from [get_ports i_rst_n]
 
@@ -12,6 +15,13 @@ foreach corner $::env(CORNERS) {
   puts "worst setup slack $corner [format %.0f [worst_slack -corner $corner -max]] ps"
   puts "worst hold slack $corner [format %.0f [worst_slack -corner $corner -min]] ps"
 }
+
+# Budget use at the ports
+set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+report_checks -corner WC -path_delay max -from $data_inputs -format end -group_path_count 1
+report_checks -corner WC -path_delay max -to [all_outputs] -format end -group_path_count 1
+report_checks -corner WC -path_delay max -to [all_outputs] -digits 1
+report_checks -corner WC -path_delay max -to [all_outputs] -group_path_count 1000 -endpoint_path_count 1 -format end -slack_max 0
 
 # Worst endpoints, one path each, listed twice in the same order for the start points and the slacks
 report_checks -corner WC -path_delay max -group_path_count 40 -endpoint_path_count 1 -format short
