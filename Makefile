@@ -84,11 +84,12 @@ STITCH_NETLISTS = $(foreach u,$(STITCH_UNITS),$(abspath $(BUILD))/orfs/$(u)/resu
 .PHONY: stitch
 stitch:
 	mkdir -p $(STITCH_DIR)
-	STITCH_UNITS="$(STITCH_UNITS)" STITCH_TOP=$(STITCH_DIR)/itb_top_params.v TMPDIR=/tmp \
+	STITCH_UNITS="$(STITCH_UNITS)" STITCH_TOP=$(STITCH_DIR)/itb_top_params.v \
+	  STITCH_STUBS=$(STITCH_DIR) TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(STITCH_DIR)/yosys.log -c syn/stitch_top.tcl
 	sed -e '/^  itb_[a-z_]* #($$/,/^  ) /{/^  itb_/s/ #($$//;/^    \./d;s/^  ) /  /}' \
 	  $(STITCH_DIR)/itb_top_params.v > $(STITCH_DIR)/itb_top.v
-	TMPDIR=/tmp STITCH_NETLISTS="$(STITCH_NETLISTS) $(STITCH_DIR)/itb_top.v" \
+	TMPDIR=/tmp STITCH_NETLISTS="$(STITCH_NETLISTS) $(STITCH_DIR)/itb_top.v" STITCH_STUBS=$(STITCH_DIR) \
 	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/stitch.tcl RUN_LOG_NAME_STEM=stitch
 
 # Gate-level run from X in Icarus, on the routed netlist where the block has

@@ -10,3 +10,10 @@ yosys hierarchy -top itb_top
 yosys proc
 yosys opt_clean
 yosys write_verilog -noattr -noexpr $::env(STITCH_TOP)
+
+# Port-only copies of the units, which stand in for a unit without a netlist
+foreach unit $::env(STITCH_UNITS) {
+  yosys select =$unit
+  yosys write_verilog -noattr -blackboxes -selected $::env(STITCH_STUBS)/$unit.v
+  yosys select -clear
+}
