@@ -726,8 +726,8 @@ itb_wdma gathers beats into bursts of at most 128 bytes and issues AW only when
 the burst's data is in its buffer, so W never waits. The 32-entry tracker keeps
 the tag and address of every burst. On a job's end-of-job marker it waits
 until every write of that tag has its response and then writes the record.
-``o_record_valid`` tells itb_desc that the record has started, which moves the
-job from DRAIN to RECORD, and on the record's response itb_wdma retires the
+``o_record_valid`` tells itb_desc, a cycle after the record has entered the
+buffer, that the record has started, which moves the job from DRAIN to RECORD, and on the record's response itb_wdma retires the
 job to itb_desc, which advances HEAD and raises DONE. An aborted job retires without a record once its responses
 are drained.
 
@@ -851,6 +851,22 @@ Several outputs are gated with ``i_rst_n`` so that nothing is requested in
 reset, and the flops behind each gate are reset too, so the output cannot
 change when reset is released. The SDC sets a false path from ``i_rst_n`` to
 the outputs for that reason.
+
+The engine's own ports follow the same split with the SoC. Five outputs of
+itb_regs, itb_wdma, itb_sched and itb_desc missed the driver budget when it
+was introduced (``make sta``) and were fixed in the RTL:
+
+- The AXI4-Lite readies of itb_regs depended on the valids of the same cycle.
+  The choice between a read and a write is now taken a cycle ahead, so an
+  access is accepted a cycle after its valid rises.
+- ``o_record_valid`` of itb_wdma went through the abort check and now leaves a
+  cycle after the record enters the buffer.
+- The grant of itb_sched masks a one-hot copy of its pick instead of a mux on
+  the queue number.
+- ``o_qstat`` of itb_desc leaves from flops a cycle late. Software reads it
+  only through the queue page.
+- The stream ID and AxPROT of a table load in ``o_dreq`` are latched when the
+  load starts instead of being selected from the per-tag data on every burst.
 
 For hold, an input cannot change before the driving unit's clock has passed
 its tree and its flop. The minimum input delay is 120 ps, which counts 100 ps

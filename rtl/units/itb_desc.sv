@@ -587,12 +587,22 @@ module itb_desc
       .o_done       (o_done)
   );
 
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      o_qstat[q].head  = head[q];
-      o_qstat[q].state = halted[q] ? JS_HALT : old_state[q];
+  // Queue status leaves from flops, a cycle behind, because the state mux
+  // missed the output budget. Software reads it through the register port only.
+  itb_qstat_t [QUEUES-1:0] qstat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qstat_r <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        qstat_r[q].head  <= head[q];
+        qstat_r[q].state <= halted[q] ? JS_HALT : old_state[q];
+      end
     end
   end
+
+  assign o_qstat   = qstat_r;
 
   assign o_aborted = i_rst_n ? aborted_r : '0;
 
@@ -655,7 +665,7 @@ module itb_desc
         !halted[q] && (old_state[q] != JS_IDLE) |->
         index_r[tag_of(
         QUEUE_W'(q), oldest[q]
-    )] == o_qstat[q].head);
+    )] == head[q]);
   end
 `endif
 

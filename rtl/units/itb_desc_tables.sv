@@ -117,6 +117,8 @@ module itb_desc_tables
   logic                     tinval_r;
   itb_queue_t               tinval_queue_r;
   logic                     hold_r;
+  itb_sid_t                 sid_r;
+  itb_prot_t                prot_r;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) request_rt[q] = i_load_request[q] && i_rt[q];
@@ -156,6 +158,8 @@ module itb_desc_tables
       clut  = i_load_clut[queue];
       queue_r <= queue;
       tinval_queue_r <= queue;
+      sid_r <= i_load_sid[queue];
+      prot_r <= i_load_prot[queue];
       burst_r <= clut ? '0 : BURST_COEF;
       addr_r <= {i_load_base[queue], 8'h00} + (clut ? '0 : ADDR_W'(BURST_COEF) << 7);
       burst_last_r <= !i_load_coef[queue] ? BURST_CLUT_LAST : BURST_LAST;
@@ -172,8 +176,8 @@ module itb_desc_tables
   assign o_tload.queue = queue_r;
   assign o_tload.addr = addr_r;
   assign o_tload.len = (burst_r == BURST_LAST) ? 2'd0 : 2'(BURST_BEATS - 1);
-  assign o_tload.sid = i_load_sid[queue_r];
-  assign o_tload.prot = i_load_prot[queue_r];
+  assign o_tload.sid = sid_r;
+  assign o_tload.prot = prot_r;
   assign o_tload_burst = burst_r;
   assign o_tload_rt = i_rt[queue_r];
 

@@ -114,21 +114,42 @@ module itb_regs
 
   // Handshakes
   logic                                          write_busy;
-  logic                                          read_wins;
+  logic                                          idle;
+  logic                                          read_pick;
+  logic                                          write_pick;
+  logic                                          read_turn_r;
+  logic                                          write_turn_r;
   logic                                          aw_fire;
   logic                                          w_fire;
   logic                                          ar_fire;
   logic                                          write_go;
 
   assign write_busy = aw_have_r || w_have_r || bvalid_r;
-  assign read_wins = !write_busy && !ar_have_r && !rvalid_r && i_axil_arvalid &&
-      (prefer_read_r || !(i_axil_awvalid || i_axil_wvalid));
+  assign idle = !write_busy && !ar_have_r && !rvalid_r;
 
-  assign o_axil_awready = i_rst_n && !aw_have_r && !bvalid_r && !ar_have_r && !rvalid_r &&
-      !read_wins;
-  assign o_axil_wready = i_rst_n && !w_have_r && !bvalid_r && !ar_have_r && !rvalid_r && !read_wins;
-  assign o_axil_arready = i_rst_n && !write_busy && !ar_have_r && !rvalid_r &&
-      (prefer_read_r || !(i_axil_awvalid || i_axil_wvalid));
+  // Arbitration a cycle ahead. The readies come from flops only, so the
+  // decision between a read and a write taken from the live valids goes into
+  // read_turn_r or write_turn_r and the winner is accepted a cycle later. The
+  // valids stay up until accepted, so nothing is lost.
+  assign read_pick = idle && i_axil_arvalid && (prefer_read_r || !(i_axil_awvalid || i_axil_wvalid));
+  assign write_pick = (idle && (i_axil_awvalid || i_axil_wvalid) && !read_pick) ||
+      (aw_have_r != w_have_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_turn_r  <= 1'b0;
+      write_turn_r <= 1'b0;
+    end else begin
+      read_turn_r  <= read_pick && !ar_fire && !aw_fire && !w_fire;
+      write_turn_r <= write_pick;
+    end
+  end
+
+  assign o_axil_awready = i_rst_n && write_turn_r && !aw_have_r && !bvalid_r && !ar_have_r &&
+      !rvalid_r;
+  assign o_axil_wready = i_rst_n && write_turn_r && !w_have_r && !bvalid_r && !ar_have_r &&
+      !rvalid_r;
+  assign o_axil_arready = i_rst_n && read_turn_r && idle;
 
   assign aw_fire = i_axil_awvalid && o_axil_awready;
   assign w_fire = i_axil_wvalid && o_axil_wready;
@@ -553,6 +574,8 @@ module itb_regs
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((aw_have_r || w_have_r || bvalid_r) && (ar_have_r || rvalid_r)));
+  a_one_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_turn_r && write_turn_r));
   a_no_accept_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (bvalid_r || rvalid_r) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);

@@ -58,6 +58,7 @@ module itb_sched
   logic                    pick_valid_r;
   itb_queue_t              pick_queue_r;
   logic                    pick_rt_r;
+  logic       [QUEUES-1:0] pick_select_r;
   logic                    pick_valid_nxt;
   itb_queue_t              pick_queue_nxt;
   logic                    pick_rt_nxt;
@@ -156,19 +157,22 @@ module itb_sched
       pick_valid_r <= 1'b0;
       pick_queue_r <= '0;
       pick_rt_r    <= 1'b0;
+      pick_select_r <= '0;
       rt_pointer_r <= '0;
       be_pointer_r <= '0;
     end else begin
       pick_valid_r <= pick_valid_nxt;
       pick_queue_r <= pick_queue_nxt;
       pick_rt_r    <= pick_rt_nxt;
+      pick_select_r <= pick_valid_nxt ? (QUEUES'(1) << pick_queue_nxt) : '0;
       if (accept && pick_rt_r) rt_pointer_r <= o_grant_queue + 1'b1;
       if (accept && !pick_rt_r) be_pointer_r <= o_grant_queue + 1'b1;
     end
   end
 
-  assign o_grant_valid = i_rst_n && pick_valid_r && i_eligible[pick_queue_r]
-      && !pending_r[pick_queue_r] && positive[pick_queue_r];
+  // The grant masks a one-hot copy of the pick, because a mux on the queue
+  // number after the deficit test missed the output budget.
+  assign o_grant_valid = i_rst_n && (|(pick_select_r & i_eligible & ~pending_r & positive));
   assign o_grant_queue = pick_queue_r;
 
   // Outstanding charge. The walker charges every grant it takes, markers with
@@ -282,6 +286,9 @@ module itb_sched
   a_refill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       refill_r != '0 |-> (refill_r & positive) == '0);
+  a_pick_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_select_r == (pick_valid_r ? (QUEUES'(1) << pick_queue_r) : '0));
   a_grant_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid |-> positive[o_grant_queue]);
