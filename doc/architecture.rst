@@ -873,5 +873,6 @@ its tree and its flop. The minimum input delay is 120 ps, which counts 100 ps
 of clock insertion and 20 ps of clock to output. The insertion must not be
 larger than the least insertion of any routed block at the fast corner, or a
 hold path between units would be hidden. ``make pnr`` reports each block's
-insertion at both corners (``syn/layout.tcl``), and the smallest so far is
-103 ps, itb_sched at the fast corner.
+insertion at both corners (``syn/layout.tcl``). The only figure so far is
+itb_sched after global routing, 103 to 118 ps at the fast corner and 171 to
+194 ps at the slow corner.
