@@ -897,8 +897,8 @@ itb_wdma gathers beats into bursts of at most 128 bytes and issues AW only when
 the burst's data is in its buffer, so W never waits. The 32-entry tracker keeps
 the tag and address of every burst. On a job's end-of-job marker it waits
 until every write of that tag has its response and then writes the record.
-``o_record_valid`` tells itb_desc that the record has started, which moves the
-job from DRAIN to RECORD, and on the record's response itb_wdma retires the
+``o_record_valid`` tells itb_desc, a cycle after the record has entered the
+buffer, that the record has started, which moves the job from DRAIN to RECORD, and on the record's response itb_wdma retires the
 job to itb_desc, which advances HEAD and raises DONE. An aborted job retires without a record once its responses
 are drained.
 
@@ -964,6 +964,11 @@ Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                  1
 =================  ======  =================================================  ====================================  =========
 
+The per-tag job data of itb_desc (ring index, descriptor address, stream ID,
+AxPROT, overlap flags and table address) stays in flops. It is 97 bits for
+each of the 32 tags, 3,104 bits in all, which is below the 4,096 bits at which
+the wrappers move to a macro, and several readers need it in the same cycle.
+
 Budgets
 =======
 
@@ -988,3 +993,58 @@ Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one q
 Pattern repeat of a narrow source, 2 pixels per     Reading every wrapped piece as a segment costs a beat per     Rects up to 64 pixels read once per tile row and replayed by
 clock for ARGB8888 of any width                     output pixel for a 1-pixel source                             the unpack, wider rects in pieces of 65 or more pixels
 ==================================================  ============================================================  ==============================================================
+
+Timing
+======
+
+The engine runs on one 600 MHz clock (1,667 ps, 50 ps uncertainty), and each
+unit is synthesized and laid out as a block of its own from one
+``syn/constraints.sdc``. A path from a flop in one unit to a flop in the next
+is therefore cut at the unit ports, and the constraints split it so that the
+two halves add up to one period less the uncertainty:
+
+=====================================  ========  ===============================================================
+Part of the path                       Budget    Constraint
+=====================================  ========  ===============================================================
+Driving unit, clock to its output      450 ps    output delay 1,167 ps (period less uncertainty less 450 ps)
+Wire between the units                 50 ps     part of the input delay
+Receiving unit, input to its flop      1,117 ps  input delay 500 ps
+=====================================  ========  ===============================================================
+
+A unit that closes its own setup at these delays closes every path it takes
+part in. Note that a combinational path from an input straight to an output
+cannot meet both budgets, so every such path is either registered or its
+driver is known to be a flop. In the second case the input is listed in the
+SDC with an input delay of 170 ps (120 ps of clock to output and the wire).
+Today this holds for ``i_backlog``, ``i_eligible`` and ``i_fence_wait`` of
+itb_sched, which are flops in itb_walk_ctx, because the scheduler masks its
+grant with the live eligible bits. The reset takes no part in these budgets.
+Several outputs are gated with ``i_rst_n`` so that nothing is requested in
+reset, and the flops behind each gate are reset too, so the output cannot
+change when reset is released. The SDC sets a false path from ``i_rst_n`` to
+the outputs for that reason.
+
+The engine's own ports follow the same split with the SoC. Five outputs of
+itb_regs, itb_wdma, itb_sched and itb_desc missed the driver budget when it
+was introduced (``make sta``) and were fixed in the RTL:
+
+- The AXI4-Lite readies of itb_regs depended on the valids of the same cycle.
+  The choice between a read and a write is now taken a cycle ahead, so an
+  access is accepted a cycle after its valid rises.
+- ``o_record_valid`` of itb_wdma went through the abort check and now leaves a
+  cycle after the record enters the buffer.
+- The grant of itb_sched masks a one-hot copy of its pick instead of a mux on
+  the queue number.
+- ``o_qstat`` of itb_desc leaves from flops a cycle late. Software reads it
+  only through the queue page.
+- The stream ID and AxPROT of a table load in ``o_dreq`` are latched when the
+  load starts instead of being selected from the per-tag data on every burst.
+
+For hold, an input cannot change before the driving unit's clock has passed
+its tree and its flop. The minimum input delay is 120 ps, which counts 100 ps
+of clock insertion and 20 ps of clock to output. The insertion must not be
+larger than the least insertion of any routed block at the fast corner, or a
+hold path between units would be hidden. ``make pnr`` reports each block's
+insertion at both corners (``syn/layout.tcl``). The only figure so far is
+itb_sched after global routing, 103 to 118 ps at the fast corner and 171 to
+194 ps at the slow corner.
