@@ -348,6 +348,8 @@ module itb_rot
   logic               rd_last;
   logic [ SIZE_W-1:0] rd_left;
   logic               rd_row_end;
+  logic               rd_tile_end;
+  logic               rd_buffer_issue;
   logic [  LANES-1:0] rd_lane_en;
   logic [        2:0] rd_n;
 
@@ -363,15 +365,18 @@ module itb_rot
   end
 
   assign rd_issue = rd_active_r && rd_can_issue && (!rd_pass_r || bypass_valid);
+  assign rd_buffer_issue = rd_active_r && rd_can_issue && !rd_pass_r;
   assign bypass_take = rd_issue && rd_pass_r;
-  assign rd_last = rd_pass_r ? bypass_px.eot :
-      rd_row_end && (SIZE_W'(rd_y_r) == rd_height_r - 1'b1);
+  assign rd_tile_end = rd_row_end && (SIZE_W'(rd_y_r) == rd_height_r - 1'b1);
+  assign rd_last = rd_pass_r ? bypass_px.eot : rd_tile_end;
   // A tile whose last beat is written in this cycle can be taken at once
   assign info_take = info_valid && (info.pass || full_count_r != '0 || full_inc) &&
       (!rd_active_r || (rd_issue && rd_last));
 
   // Read frontier including the beat issued in this cycle. Its RAM read happens on the same
   // edge as the earliest write accepted now, and the RAM returns the old data in that case.
+  // The frontier looks at buffer reads only, so the bypass FIFO's head stays off the path to
+  // o_px_ready.
   logic             frontier_done;
   logic [POS_W-1:0] frontier_x;
   logic [  POS_W:0] frontier_y;
@@ -380,8 +385,8 @@ module itb_rot
     frontier_done = 1'b0;
     frontier_x    = rd_x_r;
     frontier_y    = {1'b0, rd_y_r};
-    if (rd_issue && !rd_pass_r) begin
-      if (rd_last) begin
+    if (rd_buffer_issue) begin
+      if (rd_tile_end) begin
         frontier_done = 1'b1;
       end else if (rd_row_end) begin
         frontier_x = '0;
