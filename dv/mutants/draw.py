@@ -18,10 +18,10 @@ POOLS = {
     "datapath": ["itb_unpack", "itb_scale", "itb_rot", "itb_comp", "itb_pack"],
 }
 
-# Units with their own testbench run it, the others run a top-level test. A
-# top-level row takes the first test whose pattern matches the line, else the
-# first one without a pattern, from the tests that pass without mutants.
-BENCHES = {"sched", "rdma", "scale", "rot", "comp"}
+# A row runs its unit's own testbench where the bench compiles the file, then a
+# top-level test where the unit has a list below. A top-level row takes the first
+# test whose pattern matches the line, else the first one without a pattern, from
+# the tests that pass without mutants.
 TOP_TESTS = {
     "regs": [
         ("err_read", r"fault|synd|err"),
@@ -362,9 +362,14 @@ def top_tests(root):
     return seeds
 
 
-def choose_test(unit, line, seeds, passing):
-    if unit in BENCHES:
+def bench_of(root, unit, relative):
+    files = root / "dv" / "unit" / unit / "files.f"
+    if files.exists() and relative in files.read_text().split():
         return f"unit_{unit}"
+    return None
+
+
+def top_test(unit, line, seeds, passing):
     usable = [(name, hint) for name, hint in TOP_TESTS[unit]
               if name in seeds and (passing is None or f"{name}_s{seeds[name]}" in passing)]
     if not usable:
@@ -376,6 +381,16 @@ def choose_test(unit, line, seeds, passing):
         if hint is None:
             return f"{name}_s{seeds[name]}"
     return f"{usable[0][0]}_s{seeds[usable[0][0]]}"
+
+
+def choose_tests(root, unit, relative, line, seeds, passing):
+    tests = [bench_of(root, unit, relative)]
+    if unit in TOP_TESTS:
+        tests.append(top_test(unit, line, seeds, passing))
+    tests = [test for test in tests if test]
+    if not tests:
+        sys.exit(f"no test for {relative}")
+    return " ".join(tests)
 
 
 def read_table(path):
@@ -394,6 +409,8 @@ def main():
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "mutants.tsv")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--count", type=int, default=PER_POOL, help="lines per pool")
+    parser.add_argument("--files", nargs="+", help="modules to draw from, instead of every unit file")
+    parser.add_argument("--per-file", type=int, help="lines per module of --files, instead of --count per pool")
     parser.add_argument("--pools", nargs="+", choices=list(POOLS), default=list(POOLS))
     parser.add_argument("--passing", type=Path, help="results.txt of a run without mutants")
     parser.add_argument("--add", action="store_true", help="append a later draw to an existing table")
@@ -419,7 +436,7 @@ def main():
     found = {}
     for path in sorted((root / "rtl" / "units").glob("itb_*.sv")):
         pool = pool_of(path)
-        if pool is None:
+        if pool is None or (args.files and path.stem not in args.files):
             continue
         relative = path.relative_to(root).as_posix()
         for number, old, variants in candidate_lines(path):
@@ -428,6 +445,8 @@ def main():
             key = f"{relative}:{number}"
             pools[pool].append(key)
             found[key] = (path, relative, old, variants)
+    if args.per_file and not args.files:
+        sys.exit("--per-file needs --files")
     if args.list:
         for pool, keys in pools.items():
             for key in keys:
@@ -437,8 +456,16 @@ def main():
     # Draw, then one operator and one site per line
     rows = list(existing)
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
-    for pool in args.pools:
-        for key in shuf(pools[pool], args.count, work, f"lines-{pool}", args.seed):
+    groups = [(pool, pools[pool], args.count, f"lines-{pool}") for pool in args.pools]
+    if args.per_file:
+        groups = []
+        for pool in args.pools:
+            for module in args.files:
+                keys = [key for key in pools[pool] if found[key][0].stem == module]
+                if keys:
+                    groups.append((pool, keys, args.per_file, f"lines-{module}"))
+    for pool, keys, count, label in groups:
+        for key in shuf(keys, count, work, label, args.seed):
             path, relative, old, variants = found[key]
             label = f"{args.seed}-{key}"
             operator = shuf(list(variants), 1, work, f"operator-{label}", args.seed)[0]
@@ -453,7 +480,7 @@ def main():
                 "new": sites[site],
                 "operator": operator,
                 "class": pool,
-                "test": choose_test(unit, old, seeds, passing),
+                "test": choose_tests(root, unit, relative, old, seeds, passing),
                 "status": "not run",
             })
             next_id += 1
