@@ -8,7 +8,7 @@ build=build/test
 mkdir -p "$build"
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-900}
-vflags=(--binary --assert --timing -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique)
+vflags=(--cc --exe --main --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique)
 known=$(grep -v '^#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
 results=$build/results.txt
 : >"$results"
@@ -38,9 +38,11 @@ top_rc=$build/top.build.rc
 rm -f "$top_rc"
 if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   (
-    verilator "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top \
-      -Mdir "$build/top" >"$build/top.build.log" 2>&1
+    start=$SECONDS
+    bash dv/build.sh "$build/top" tb_itb_top "$jobs" "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f \
+      -f dv/tb/files.f >"$build/top.build.log" 2>&1
     echo $? >"$top_rc"
+    echo "top-level testbench built in $((SECONDS - start)) s"
   ) &
   top_pid=$!
 fi
@@ -50,7 +52,7 @@ unit_bench() {
   local list=$1 unit dir
   unit=$(basename "$(dirname "$list")")
   dir=$build/unit_$unit
-  if verilator "${vflags[@]}" -j 2 -f "$list" --top-module "tb_itb_$unit" -Mdir "$dir" >"$build/unit_$unit.build.log" 2>&1; then
+  if bash dv/build.sh "$dir" "tb_itb_$unit" 2 "${vflags[@]}" -f "$list" >"$build/unit_$unit.build.log" 2>&1; then
     run_one "unit_$unit" "$build/unit_$unit.log" "$dir/Vtb_itb_$unit" +verilator+rand+reset+2 +verilator+seed+1
   else
     echo "FAIL unit_$unit (build)" >>"$results"
@@ -73,6 +75,7 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   dir=$build/top
   wait "$top_pid"
   if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
+    # The performance tests run longest, so they start first
     while read -r name seed args; do
       [ -z "${name:-}" ] && continue
       case "$name" in \#*) continue ;; esac
@@ -80,7 +83,7 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
       # shellcheck disable=SC2086
       run_one "${name}_s$seed" "$build/${name}_s$seed.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
         +TEST="$name" +SEED="$seed" $args &
-    done <"$list"
+    done < <(grep '^perf_' "$list"; grep -v '^perf_' "$list")
     wait
   else
     echo "FAIL top (build)" >>"$results"

@@ -9,7 +9,7 @@ timeout_s=${TEST_TIMEOUT:-900}
 target=90
 exclusions=dv/coverage/exclusions.txt
 points=dv/coverage/cover_points.txt
-vflags=(--cc --exe --build --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique
+vflags=(--cc --exe --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique
   --coverage-line --coverage-user)
 
 mode=${1:-all}
@@ -43,28 +43,29 @@ run_one() {
   fi
 }
 
-# The top level takes most of the compile time, so it gets half of the jobs while
-# the unit benches build one after another beside it.
+# The top level builds in the background while the unit benches build two jobs each beside it
 build_all() {
-  top_jobs=$(((jobs + 1) / 2))
-  verilator "${vflags[@]}" -j "$top_jobs" -CFLAGS -DCOV_TOP=Vtb_itb_top \
-    -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f dv/coverage/itb_cover_points.sv \
-    dv/coverage/tb_cov_main.cpp --top-module tb_itb_top -Mdir "$build/top" -o Vtb_itb_top \
-    >"$build/logs/top.build.log" 2>&1 &
-  top_build=$!
+  (
+    bash dv/build.sh "$build/top" tb_itb_top "$jobs" "${vflags[@]}" -CFLAGS -DCOV_TOP=Vtb_itb_top \
+      -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f dv/coverage/itb_cover_points.sv \
+      dv/coverage/tb_cov_main.cpp -o Vtb_itb_top >"$build/logs/top.build.log" 2>&1
+    echo $? >"$build/top.build.rc"
+  ) &
   units=()
   for list in dv/unit/*/files.f; do
     [ -e "$list" ] || continue
-    units+=("$(basename "$(dirname "$list")")")
+    unit=$(basename "$(dirname "$list")")
+    units+=("$unit")
+    pool
+    (
+      bash dv/build.sh "$build/unit_$unit" "tb_itb_$unit" 2 "${vflags[@]}" -CFLAGS -DCOV_TOP="Vtb_itb_$unit" \
+        -f "dv/unit/$unit/files.f" dv/coverage/tb_cov_main.cpp -o "Vtb_itb_$unit" \
+        >"$build/logs/unit_$unit.build.log" 2>&1
+      echo $? >"$build/unit_$unit.build.rc"
+    ) &
   done
-  for unit in "${units[@]}"; do
-    verilator "${vflags[@]}" -j 2 -CFLAGS -DCOV_TOP="Vtb_itb_$unit" -f "dv/unit/$unit/files.f" \
-      dv/coverage/tb_cov_main.cpp --top-module "tb_itb_$unit" -Mdir "$build/unit_$unit" -o "Vtb_itb_$unit" \
-      >"$build/logs/unit_$unit.build.log" 2>&1
-    echo $? >"$build/unit_$unit.build.rc"
-  done
-  wait "$top_build"
-  top_rc=$?
+  wait
+  top_rc=$(cat "$build/top.build.rc" 2>/dev/null)
 }
 
 run_all() {

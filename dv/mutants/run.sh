@@ -23,9 +23,9 @@ shift $((OPTIND - 1))
 [ $# -ge 1 ] || usage
 
 work=build/mutants
-parallel=${MUTANT_PARALLEL:-4}
-jobs=${JOBS:-$(($(nproc) / parallel))}
-[ "$jobs" -ge 1 ] || jobs=1
+jobs=${JOBS:-2}
+parallel=${MUTANT_PARALLEL:-$(($(nproc) / jobs))}
+[ "$parallel" -ge 1 ] || parallel=1
 timeout_s=${MUTANT_TIMEOUT:-900}
 eqy_timeout_s=${MUTANT_EQY_TIMEOUT:-$timeout_s}
 
@@ -60,12 +60,20 @@ target_of() {
   esac
 }
 
+# Object folder of a target, at the same place in every tree as in dv/run_tests.sh
+obj_of() {
+  case $1 in
+    top) echo build/test/top ;;
+    *) echo "build/test/unit_$1" ;;
+  esac
+}
+
 # Copy of the tree, with the row's line replaced when one is given
 make_tree() {
   local dir=$1 file=${2:-} old=${3:-} new=${4:-}
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$source"/rtl "$source"/dv "$dir"/
+  cp -a "$source"/rtl "$source"/dv "$dir"/
   [ -n "$file" ] || return 0
   local count
   count=$(OLD=$old awk 'BEGIN { o = ENVIRON["OLD"] }
@@ -77,18 +85,23 @@ make_tree() {
     "$dir/$file" >"$dir/$file.new" && mv "$dir/$file.new" "$dir/$file"
 }
 
+# Build of one target in a tree. The objects of the base tree (or of the last make test for
+# the base itself) are copied in first, so only the generated files that change are compiled.
 build() {
-  local dir=$1 target=$2
+  local dir=$1 target=$2 seed=$3 obj
+  obj=$(obj_of "$target")
+  if [ -d "$seed/$obj" ] && [ ! -d "$dir/$obj" ]; then
+    mkdir -p "$(dirname "$dir/$obj")"
+    cp -a "$seed/$obj" "$dir/$obj"
+  fi
   (
     cd "$dir" || exit 1
     if [ "$target" = top ]; then
-      verilator "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top \
-        -Mdir obj >build.log 2>&1
+      bash dv/build.sh "$obj" tb_itb_top "$jobs" "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f
     else
-      verilator "${vflags[@]}" -f "dv/unit/$target/files.f" --top-module "tb_itb_$target" -Mdir obj \
-        >build.log 2>&1
+      bash dv/build.sh "$obj" "tb_itb_$target" "$jobs" "${vflags[@]}" -f "dv/unit/$target/files.f"
     fi
-  )
+  ) >"$dir/build_$target.log" 2>&1
 }
 
 # Runs one test in a built tree and prints its verdict and the check that failed
@@ -99,9 +112,9 @@ run_test() {
     local name=${test%_s*} seed=${test##*_s} args
     args=$(awk -v n="$name" -v s="$seed" '$1 == n && $2 == s { $1 = ""; $2 = ""; print; exit }' dv/tests.list)
     # shellcheck disable=SC2206
-    command=("$dir/obj/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" $args)
+    command=("$dir/$(obj_of top)/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" $args)
   else
-    command=("$dir/obj/Vtb_itb_${test#unit_}" +verilator+rand+reset+2 +verilator+seed+1)
+    command=("$dir/$(obj_of "${test#unit_}")/Vtb_itb_${test#unit_}" +verilator+rand+reset+2 +verilator+seed+1)
   fi
   timeout "$timeout_s" "${command[@]}" >"$log" 2>&1
   rc=$?
@@ -135,38 +148,52 @@ run_test() {
 
 # Tree without mutants: every test named in the rows must pass on it
 base_job() {
-  local target=$1 dir=$work/base_$1 start test
-  start=$(date +%s)
-  make_tree "$dir"
-  if ! build "$dir" "$target"; then
-    echo "NOBUILD" >"$dir/verdict"
+  local target=$1 dir=$work/base test
+  if ! build "$dir" "$target" "$root"; then
+    echo "NOBUILD" >"$dir/verdict_$target"
     return
   fi
-  : >"$dir/verdict"
-  for test in $(printf '%s\n' "${row_test[@]}" | sort -u); do
+  : >"$dir/verdict_$target"
+  for test in $(printf '%s\n' "${row_test[@]}" | tr ' ' '\n' | sort -u); do
     [ "$(target_of "$test")" = "$target" ] || continue
-    echo "$test $(run_test "$dir" "$test" "$dir/$test.log")" >>"$dir/verdict"
+    echo "$test $(run_test "$dir" "$test" "$dir/$test.log")" >>"$dir/verdict_$target"
   done
-  echo "$(($(date +%s) - start))" >"$dir/seconds"
 }
 
+base_verdict() {
+  awk -v t="$1" '$1 == t { $1 = ""; sub(/^ /, ""); print }' "$work/base/verdict_$(target_of "$1")" 2>/dev/null
+}
+
+# The row's tests in order, until one kills it. A test that fails without the mutant cannot judge it.
 row_job() {
-  local id=$1 dir=$work/$1 start built ran
-  start=$(date +%s)
+  local id=$1 dir=$work/$1 test verdict start build_s=0 run_s=0
   if ! make_tree "$dir" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}"; then
-    echo "GONE" >"$dir/verdict"
+    echo "- GONE" >"$dir/verdicts"
     echo "0 0" >"$dir/seconds"
     return
   fi
-  if ! build "$dir" "$(target_of "${row_test[$id]}")"; then
-    echo "NOBUILD" >"$dir/verdict"
-    echo "$(($(date +%s) - start)) 0" >"$dir/seconds"
-    return
-  fi
-  built=$(date +%s)
-  run_test "$dir" "${row_test[$id]}" "$dir/test.log" >"$dir/verdict"
-  ran=$(date +%s)
-  echo "$((built - start)) $((ran - built))" >"$dir/seconds"
+  : >"$dir/verdicts"
+  for test in ${row_test[$id]}; do
+    if [ "$(base_verdict "$test")" != PASSED ]; then
+      echo "$test UNJUDGED" >>"$dir/verdicts"
+      continue
+    fi
+    start=$(date +%s)
+    if ! build "$dir" "$(target_of "$test")" "$work/base"; then
+      echo "$test NOBUILD" >>"$dir/verdicts"
+      break
+    fi
+    build_s=$((build_s + $(date +%s) - start))
+    start=$(date +%s)
+    verdict=$(run_test "$dir" "$test" "$dir/$test.log")
+    run_s=$((run_s + $(date +%s) - start))
+    echo "$test $verdict" >>"$dir/verdicts"
+    [ "${verdict%% *}" = FAILED ] && break
+  done
+  echo "$build_s $run_s" >"$dir/seconds"
+
+  # A killed row keeps its logs only
+  grep -q "^[^ ]* FAILED" "$dir/verdicts" && rm -rf "$dir/build" "$dir/rtl" "$dir/dv"
 }
 
 # Status column from build/mutants/status.tsv
@@ -221,71 +248,73 @@ started=$(date +%s)
 source=$work/source
 rm -rf "$source"
 mkdir -p "$source"
-cp -r rtl dv "$source"/
+cp -a rtl dv "$source"/
 
 # Trees without mutants, then the rows
-targets=$(for id in "${ids[@]}"; do target_of "${row_test[$id]}"; done | sort -u | sort -r)
+start=$(date +%s)
+make_tree "$work/base"
+targets=$(for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done | sort -u)
 for target in $targets; do
   pool
   base_job "$target" &
 done
+wait
+echo "base builds and tests $(($(date +%s) - start)) s"
 
-# Top-level builds take longest, so they start first
-for id in $(for id in "${ids[@]}"; do echo "$(target_of "${row_test[$id]}") $id"; done |
-  sort -k1,1 -k2,2 | awk '$1 == "top" { print $2; next } { rest = rest " " $2 } END { print rest }'); do
+for id in "${ids[@]}"; do
   pool
   row_job "$id" &
 done
 wait
 
-# Survivors go to eqy, and one that is equivalent is no test gap
+# Survivors go to eqy, and one that is equivalent is no test gap. Rows already waived or shown
+# equivalent by a check, with the reason in their status, skip it.
 for id in "${ids[@]}"; do
-  [ "$(cat "$work/$id/verdict")" = PASSED ] || continue
+  grep -qv " PASSED$" "$work/$id/verdicts" && continue
+  case ${row_status[$id]%%,*} in waived | equivalent) continue ;; esac
   pool
   equiv_job "$id" &
 done
 wait
 
-# Verdicts. A kill counts only when the same test passes without the mutant.
+# Verdicts
 passed=0
 failed=0
 declare -A status
 for id in "${ids[@]}"; do
-  test=${row_test[$id]}
-  verdict=$(cat "$work/$id/verdict")
-  base=$(awk -v t="$test" '$1 == t { $1 = ""; sub(/^ /, ""); print }' "$work/base_$(target_of "$test")/verdict")
+  verdicts=$work/$id/verdicts
   read -r build_s run_s <"$work/$id/seconds" 2>/dev/null || { build_s=0; run_s=0; }
-  case $verdict in
-    GONE) word=GONE; status[$id]="line gone" ;;
-    NOBUILD) word=NOBUILD; status[$id]="no build" ;;
-    *)
-      if [ "$base" != PASSED ]; then
-        word=UNJUDGED; status[$id]="unjudged, $test fails without the mutant"
-      elif [ "${verdict%% *}" = FAILED ]; then
-        word=KILLED; status[$id]="killed by ${verdict#FAILED }"
-      elif [ "$verdict" = PASSED ]; then
-        equiv=$(cat "$work/$id/equiv/verdict" 2>/dev/null)
-        case $equiv in
-          EQUIVALENT) word=EQUIV; status[$id]="survived, proved equivalent by eqy" ;;
-          DIFFERENT*) word=SURVIVED; status[$id]="survived, eqy fails on ${equiv#DIFFERENT }" ;;
-          *) word=SURVIVED; status[$id]="survived, eqy gives no answer" ;;
-        esac
-        if [ "$word" = SURVIVED ] && [ "${row_status[$id]%%,*}" = waived ]; then
-          word=WAIVED; status[$id]=${row_status[$id]}
-        fi
-      elif [ "$verdict" = TIMEOUT ]; then
-        word=TIMEOUT; status[$id]="timed out after $timeout_s s, no kill"
-      else
-        word=UNCLEAR; status[$id]="unclear, ${verdict#UNCLEAR }"
-      fi
-      ;;
-  esac
+  killer=$(awk '$2 == "FAILED" { print; exit }' "$verdicts")
+  if grep -q " GONE$" "$verdicts"; then
+    word=GONE; status[$id]="line gone"
+  elif grep -q " NOBUILD$" "$verdicts"; then
+    word=NOBUILD; status[$id]="no build"
+  elif [ -n "$killer" ]; then
+    word=KILLED; status[$id]="killed by $(cut -d' ' -f3- <<<"$killer") in ${killer%% *}"
+  elif grep -q " UNJUDGED$" "$verdicts"; then
+    word=UNJUDGED; status[$id]="unjudged, $(awk '$2 == "UNJUDGED" { print $1; exit }' "$verdicts") fails without the mutant"
+  elif grep -q " TIMEOUT$" "$verdicts"; then
+    word=TIMEOUT; status[$id]="timed out after $timeout_s s, no kill"
+  elif grep -q " UNCLEAR" "$verdicts"; then
+    word=UNCLEAR; status[$id]="unclear, $(awk '$2 == "UNCLEAR" { $1 = $2 = ""; print; exit }' "$verdicts")"
+  else
+    equiv=$(cat "$work/$id/equiv/verdict" 2>/dev/null)
+    case $equiv in
+      EQUIVALENT) word=EQUIV; status[$id]="survived, proved equivalent by eqy" ;;
+      DIFFERENT*) word=SURVIVED; status[$id]="survived, eqy fails on ${equiv#DIFFERENT }" ;;
+      *) word=SURVIVED; status[$id]="survived, eqy gives no answer" ;;
+    esac
+    case ${row_status[$id]%%,*} in
+      waived) word=WAIVED; status[$id]=${row_status[$id]} ;;
+      equivalent) word=EQUIV; status[$id]=${row_status[$id]} ;;
+    esac
+  fi
   case $word in
     KILLED) passed=$((passed + 1)) ;;
     GONE | NOBUILD | EQUIV | WAIVED) ;;
     *) failed=$((failed + 1)) ;;
   esac
-  printf '%-8s %s %-12s %-20s build %4s s, run %4s s  %s\n' "$word" "$id" "${row_unit[$id]}" "$test" \
+  printf '%-8s %s %-12s %-28s build %4s s, run %4s s  %s\n' "$word" "$id" "${row_unit[$id]}" "${row_test[$id]// /,}" \
     "$build_s" "$run_s" "${status[$id]}"
 done
 
