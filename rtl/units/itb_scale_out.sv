@@ -88,6 +88,24 @@ module itb_scale_out
   a_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_push |-> i_n != '0 && i_n <= 3'(LANES));
+
+  // Every counted lane of a pushed beat is written after the previous push, so a lane
+  // kept from an earlier beat or from before reset lies past the count
+  logic [LANES-1:0] written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_push) begin
+      written_r <= '0;
+    end else begin
+      written_r <= written_r | i_lane_en;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_counted_lane
+    a_counted_lane_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_push && 3'(lane) < i_n |-> written_r[lane] || i_lane_en[lane]);
+  end
 `endif
 
 endmodule
