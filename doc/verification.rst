@@ -87,6 +87,20 @@ performance tests of ``dv/perf.list``. A test passes when it exits cleanly,
 prints ``TEST PASSED`` and no ``TEST FAILED``. Failing tests that are known
 stay in the suite and are listed with a reason in the README.
 
+Every Verilator build of the unit benches, the top-level testbench and the
+mutants goes through ``dv/build.sh``. It writes one C++ file per generated
+file and copies into the object folder only the files that changed since the
+last build there, so a rebuild compiles just the modules that changed. The
+top-level testbench comes to 92 C++ files, and two timed builds from scratch
+took 680 and 750 CPU seconds to compile them, against 20 seconds to verilate.
+
+CI (``.ci/run``) runs the suites side by side. ``make lint``, ``make elab``
+and ``make formal`` need one or two cores each and start together with ``make
+test``. ``make coverage`` and ``make mutants`` start when ``make test`` ends,
+because the mutant builds begin from its objects. The log shows each suite's
+output in a fixed order, its wall time and the total. CI aims at half an
+hour on eight cores.
+
 Coverage
 ========
 
@@ -170,9 +184,13 @@ Mutants
 =======
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the test named in the row. The rows are deliberate test bugs,
-drawn once with ``shuf`` by ``dv/mutants/draw.py``, half in control logic.
-``dv/mutants/mutants.rst`` explains the table and its results.
+the tree and runs the tests named in the row until one fails. The rows are
+deliberate test bugs, drawn with ``shuf`` by ``dv/mutants/draw.py``, about
+half in control logic. A row of a unit with its own bench runs the bench
+first, and the top-level testbench is rebuilt only for a row that the bench
+does not kill, from the objects of ``make test`` with the mutated module's
+files recompiled. ``dv/mutants/mutants.rst`` explains the table and its
+results.
 
 Double-precision and ffmpeg checks
 ==================================
