@@ -186,7 +186,9 @@ Mutants
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the tests named in the row until one fails. The rows are
 deliberate test bugs, drawn with ``shuf`` by ``dv/mutants/draw.py``, about
-half in control logic. A row of a unit with its own bench runs the bench
+half in control logic. The table holds 53 rows from three draws, the third
+taken by file from the walker, table load, polyphase, unpack, pack and
+compositor files changed after the second. A row of a unit with its own bench runs the bench
 first, and the top-level testbench is rebuilt only for a row that the bench
 does not kill, from the objects of ``make test`` with the mutated module's
 files recompiled. ``dv/mutants/mutants.rst`` explains the table and its
