@@ -154,7 +154,7 @@ base_job() {
     return
   fi
   : >"$dir/verdict_$target"
-  for test in $(printf '%s\n' "${row_test[@]}" | tr ' ' '\n' | sort -u); do
+  for test in $(for id in "${ids[@]}"; do echo "${row_test[$id]}"; done | tr ' ' '\n' | sort -u); do
     [ "$(target_of "$test")" = "$target" ] || continue
     echo "$test $(run_test "$dir" "$test" "$dir/$test.log")" >>"$dir/verdict_$target"
   done
