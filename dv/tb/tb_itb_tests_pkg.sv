@@ -2177,6 +2177,9 @@ package tb_itb_tests_pkg;
     // Tests of the test-plan cover points and wrapped YUV422 rows
     `include "tb_itb_tests_cov.svh"
 
+    // Tests written for mutant survivors
+    `include "tb_itb_tests_mut.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2231,6 +2234,7 @@ package tb_itb_tests_pkg;
           run_src(name, known);
           if (!known) run_dst(name, known);
           if (!known) run_cov(name, known);
+          if (!known) run_mut(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
