@@ -192,7 +192,10 @@ compositor files changed after the second. A row of a unit with its own bench ru
 first, and the top-level testbench is rebuilt only for a row that the bench
 does not kill, from the objects of ``make test`` with the mutated module's
 files recompiled. ``dv/mutants/mutants.rst`` explains the table and its
-results.
+results. Tests written for survivors are in ``dv/tb/tb_itb_tests_mut.svh``.
+So far that is copy_rate, which runs the 1280x720 ARGB8888 copy of
+perf_copy and fails below 3.6 px/clk, because M38 slows the copy without
+changing a byte.
 
 Double-precision and ffmpeg checks
 ==================================
