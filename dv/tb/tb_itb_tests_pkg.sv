@@ -2210,6 +2210,9 @@ package tb_itb_tests_pkg;
     // Tests of YUV repeat, overlap and read back, table faults, A1 sources and zero-area windows
     `include "tb_itb_tests_edge.svh"
 
+    // Tests written for mutant survivors
+    `include "tb_itb_tests_mut.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2267,6 +2270,7 @@ package tb_itb_tests_pkg;
           if (!known) run_dst(name, known);
           if (!known) run_cov(name, known);
           if (!known) run_edge(name, known);
+          if (!known) run_mut(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
