@@ -102,6 +102,13 @@ repeat_yuv_small       YUV422 and YUV420_2P sources of widths and heights 1, 2, 
                        x and y under REPEAT across destinations up to 600 pixels wide, in every mode,
                        unscaled, 2:1 and 1:2 by area, 2:1 or 1:2 by polyphase, and 2:1 across with 1:2 down.
                        Seed 1 runs at a fixed 200-cycle latency and seed 2 at 50 to 400 cycles
+repeat_yuv_wide        YUV422 and YUV420_2P sources 65, 80, 100 and 130 pixels wide and 3, 9 and 40 high at
+                       odd and even rect x and y under REPEAT, in modes 0, 1, 2 and 5, unscaled and 2:1 and
+                       1:2 by area. The pattern runs for at least three rect widths and three periods across
+                       the destination (down it in mode 1), so it wraps inside 32-pixel tiles, and the
+                       other modes' jobs of the 100 and 130 wide rects cross the 512-pixel slice edge. Half
+                       the jobs have two clips. Seed 1 runs at a fixed 200-cycle latency and seed 2 at 50
+                       to 400 cycles
 overlap_yuv            Same-surface copies onto YUV422 and YUV420_2P destinations at one-pixel and
                        one-pair offsets, rotated, flipped and scaled 2:1, a copy whose source shares only
                        the destination chroma plane, sources whose plane 0 meets the destination chroma

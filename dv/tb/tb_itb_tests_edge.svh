@@ -81,6 +81,87 @@
       run_src_jobs(13, list);
     endtask
 
+    // Wide YUV rects under REPEAT
+
+    // A YUV422 or YUV420_2P source rect of sw x sh at (rx, ry) repeated unscaled (kind 0),
+    // 2:1 (kind 1) or 1:2 (kind 2) by area. The intermediate image is at least three rect
+    // widths and three periods wide and one period and a few rows high, so every row wraps
+    // inside 32-pixel tiles. Unrotated rects of 100 pixels and more also cross the 512-pixel
+    // slice edge.
+    function tb_desc repeat_wide_job(int fmt, int mode, int sw, int sh, int rx, int ry, int kind);
+      tb_desc d;
+      tb_surf_t src;
+      tb_surf_t dst;
+      bit [31:0] steps[3];
+      int period_h;
+      int period_v;
+      int wp;
+      int hp;
+      int dst_w;
+      int dst_h;
+      steps = '{STEP_ONE, 32'h0200_0000, 32'h0080_0000};
+      period_h = (kind == 1) ? (sw + 1) / 2 : (kind == 2) ? 2 * sw : sw;
+      period_v = (kind == 1) ? (sh + 1) / 2 : (kind == 2) ? 2 * sh : sh;
+      wp = 3 * ((period_h > sw) ? period_h : sw) + int'(tb_rng::range(1, 40));
+      hp = period_v + int'(tb_rng::range(2, 9));
+      if (sw >= 100 && mode != 1 && wp < 520) wp = 520 + int'(tb_rng::range(0, 60));
+      src = src_surface(fmt, rx + sw + int'(tb_rng::range(0, 3)), ry + sh + int'(tb_rng::range(0, 2)),
+                        src_swizzle(fmt));
+      src = with_rect(src, rx, ry, sw, sh);
+
+      // Modes 1, 3, 6 and 7 lay the intermediate rows down the destination
+      source_size(mode, wp, hp, dst_w, dst_h);
+      dst = surface(dst_w + 6, dst_h + 3, any_swizzle());
+      dst = with_rect(dst, int'(tb_rng::range(0, 6)), int'(tb_rng::range(0, 3)), dst_w, dst_h);
+      dst.premul = tb_rng::chance(70);
+      d = copy_job(src, dst, mode);
+      d.repeat_en = 1;
+      d.csc1 = 4'(tb_rng::range(0, 6));
+      d.hstep1 = steps[kind];
+      d.vstep1 = steps[kind];
+      d.fix_inverses();
+
+      // Two clips on half the jobs, leaving margins and a gap that must keep their old bytes
+      if (tb_rng::chance(50)) begin
+        d.set_clip(0, dst.x + int'(tb_rng::range(0, dst_w / 6)), dst.y + int'(tb_rng::range(0, 2)),
+                   dst.x + dst_w / 2, dst.y + dst_h - int'(tb_rng::range(0, 2)));
+        d.set_clip(1, dst.x + dst_w / 2 + int'(tb_rng::range(1, 1 + dst_w / 8)), dst.y,
+                   dst.x + dst_w - int'(tb_rng::range(0, dst_w / 6)), dst.y + dst_h);
+      end
+      return d;
+    endfunction
+
+    // Widths 65, 80, 100 and 130 and heights 3, 9 and 40 at odd and even rect x and y in
+    // modes 0, 1, 2 and 5. Every format meets every width at every scale.
+    task automatic test_repeat_yuv_wide();
+      tb_desc list[$];
+      int widths[4];
+      int heights[3];
+      int modes[4];
+      int formats[2];
+      int sw;
+      int sh;
+      int rx;
+      int ry;
+      widths = '{65, 80, 100, 130};
+      heights = '{3, 9, 40};
+      modes = '{0, 1, 2, 5};
+      formats = '{FMT_YUV422, FMT_YUV420_2P};
+      setup(13);
+      foreach (formats[f]) begin
+        foreach (modes[m]) begin
+          for (int kind = 0; kind < 3; kind++) begin
+            sw = widths[(m + kind + f) % 4];
+            sh = heights[(m + 2 * kind + f) % 3];
+            rx = (m + kind) % 2 + 2 * int'(tb_rng::range(0, 3));
+            ry = (m / 2 + kind + f) % 2 + 2 * int'(tb_rng::range(0, 2));
+            list.push_back(repeat_wide_job(formats[f], modes[m], sw, sh, rx, ry, kind));
+          end
+        end
+      end
+      run_src_jobs(13, list);
+    endtask
+
     // Overlapped jobs onto YUV destinations
 
     // Surfaces at fixed addresses keep the memory's address pattern, so the data of every
@@ -655,6 +736,7 @@
       known = 1'b1;
       case (name)
         "repeat_yuv_small": test_repeat_yuv_small();
+        "repeat_yuv_wide": test_repeat_yuv_wide();
         "overlap_yuv": test_overlap_yuv();
         "perf_repeat_narrow": test_perf_repeat_narrow();
         "repeat_narrow_short": test_repeat_narrow_short();
