@@ -577,22 +577,11 @@ module itb_wdma
   assign o_retire       = retire_r;
 
   // Every write of the job has responded and its record enters the buffer. The
-  // notice leaves a cycle later from a flop, because the abort check in front of
-  // it goes through a mux on the live abort bits and missed the output budget.
-  logic     record_valid_r;
-  itb_tag_t record_tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) record_valid_r <= 1'b0;
-    else record_valid_r <= inject;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (inject) record_tag_r <= rec_tag;
-  end
-
-  assign o_record_valid = i_rst_n && record_valid_r;
-  assign o_record_tag   = record_tag_r;
+  // notice leaves in the same cycle, because itb_desc must see it in the cycle the
+  // abort check in front of it passes: a notice one cycle later would let an ABORT
+  // of that cycle halt a job whose record is already on its way.
+  assign o_record_valid = i_rst_n && inject;
+  assign o_record_tag   = rec_tag;
   assign o_wr_err_valid = i_rst_n && err_valid_r;
   assign o_wr_err       = err_r;
 
