@@ -4,10 +4,14 @@ Itabuna-G2D design review
 
 The plan was reviewed before design work by working concrete cases through
 it: operations meeting on the same state, full queues, errors and resets in
-mid-operation, and the budgets recomputed. Every finding below has been fixed
-in the architecture. Rows R1 to R12 come from that review and rows S1 to S6
-from a second reading of the fixed plan. The last column names the test that
-covers the finding.
+mid-operation, and the budgets recomputed. Rows R1 to R12 come from that
+review and rows S1 to S6 from a second reading of the fixed plan, and all of
+them have been fixed in the architecture. Rows T1 to T6 come from a reading of
+the changed plan (read path, narrow pattern repeat, serialized jobs on
+subsampled destinations, the RAMs that replaced flops and the timing budgets
+between units), each worked through the architecture and interface documents,
+and they stay open until the fix in their row is made. The last column names
+the test that covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
 
 .. list-table::
@@ -207,3 +211,90 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        behind a 1/16 downscale beside a real-time queue: the copy writes
        before the older job's last write response, and the real-time job
        reads within 2,500 cycles)
+   * - T1
+     - A 4:2:0 source scaled by area at step 3.9 on both axes and read alone
+       (read load 2, no REPEAT). The step exponent of the Scaling section is
+       1, so the general rule gives 16-pixel tiles, and the 4:2:0 rule halves
+       once less and keeps 32 output pixels a side. Such a tile covers about
+       125 luma pixels a side, so it reads about 15,600 luma pixels and 24 to
+       30 KB with its chroma rows, and holds the unpack for about 2,000
+       cycles. A 1/15.9 downscale does the same at exponent 3. The side of 64
+       source pixels holds only at steps that are powers of two.
+     - Missed target (16 KB and 4,096-pixel tile bounds, and about 2,760
+       cycles to a real-time queue's first read beside such a job)
+     - Take the exception from the step rounded up to a power of two, so a
+       side never exceeds 64 source pixels at any step. Steps of exactly 2.0
+       keep their 32x32 output tiles.
+     - Not yet covered. ``perf_rotate_420`` runs at exactly 2:1
+   * - T2
+     - SRC_OVER of two 64x64 ARGB8888 REPEAT sources rotated by 90 degrees,
+       unit steps, rects starting 16 bytes into a beat. The read load is 8,
+       so the tiles stay 32x32. In a tile whose source columns start at
+       index 40 and wrap after 24 pixels, every 32-pixel row is looped and
+       reads the whole rect row, nine beats (288 bytes). The tile reads
+       2 x 32 x 288 = 18,432 bytes, where the same tile without REPEAT reads
+       at most 10,240.
+     - Missed target (16 KB tile bound)
+     - Loop a row only when its tile row is at least as long as the rect. A
+       shorter wrapped row is read as a lead and a tail piece and counted
+       like the pieces of a wider rect.
+     - Not yet covered. ``perf_repeat_narrow`` (width 64, rotated) reads one
+       source, at most 9 KB per tile
+   * - T3
+     - BLEND of an ARGB8888 source onto the read back of a 256x64 YUV420_2P
+       destination, in slices of 4 rows (read load 6, rounded down to even).
+       Slice A writes chroma rows 0 and 1. Slice B starts at luma row 4, whose
+       far chroma row is row 1. When two 1/16 downscale tiles of another queue
+       take the pipes between A and B, B waits for a pipe until the first of
+       them has left unpack, about 1,000 cycles after A, when A's writes have
+       their responses. B's read back then gets A's new chroma row 1 instead
+       of the value before the job. Nothing orders B's read of that row before
+       A's write of it.
+     - Data corruption
+     - Upsample the 4:2:0 chroma of the read back from its near row alone, so
+       a tile reads only chroma rows that it writes itself. This changes the
+       read-back rule of the Geometry section and the reference model.
+     - Not yet covered
+   * - T4
+     - In cycle c itb_wdma has every write response of a job and its
+       end-of-job marker, sees ``o_aborted`` low and puts the record into its
+       buffer. In the same cycle an ABORT reaches itb_desc, which still sees
+       the job in DRAIN, because ``o_record_valid`` now leaves only in c + 1.
+       itb_desc aborts the job and raises ``o_aborted`` from c + 1 (a flop,
+       under the new port budgets). The queue halts with syndrome ABORT, yet
+       the record is written, which the interface forbids for an aborted
+       job.
+     - Wrong completion (record of an aborted job)
+     - itb_wdma issues the record's AW no earlier than the cycle
+       ``o_record_valid`` leaves and drops the record if ``o_aborted`` of its
+       tag is high in that cycle. itb_desc ignores ``o_record_valid`` of a tag
+       that it has aborted.
+     - Not yet covered
+   * - T5
+     - BLEND onto the read back with source 1 on the same YUV422 surface one
+       pair to the right, scaled 2:1, so the job is serialized in 16x16 tiles
+       from right to left. The read back of pixel 15 averages pairs 7 and 8,
+       and pair 8 was rewritten by the tile at x = 16, whose responses
+       returned before these reads. The Geometry section asks for the pixel
+       as it was before the job, and the Overlapping surfaces section for
+       memory as the earlier tiles left it. The documents do not say which
+       rule wins.
+     - Undefined result
+     - State in the Overlapping surfaces section that a serialized read back,
+       chroma neighbours included, reads memory as the earlier tiles left it,
+       which is what the tile order of the plan gives.
+     - ``overlap_yuv`` (its blend onto the read back), once the rule is
+       written down
+   * - T6
+     - A YUV420_2P window 2 to 8 pixels wide, or a serialized job on such a
+       destination with TS of 8 or less. Each row is at most two beats, so
+       row 2j writes its chroma word in cycle c and row 2j + 1 needs that
+       word in cycle c + 1. The pack chroma row is now a 1R1W macro with a
+       registered read, so that read has to be issued in cycle c, while the
+       word is being written. The plan does not say how the read gets the new
+       word.
+     - Open (data corruption without a bypass)
+     - Give the pack chroma row a bypass from the write data to the read
+       register when a read meets a write of the same word, or hold the
+       second row of a pair for one cycle when a row is at most two beats.
+     - Not yet covered
