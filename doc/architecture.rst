@@ -836,7 +836,10 @@ The format stage after the conversion filters chroma horizontally, reduces
 color with the 4x4 ordered dither and packs the bytes of both planes. The
 first row of each 4:2:0 chroma pair stores its filtered pairs in the pack
 chroma row RAM (64 x 64 b, two beats per word, one fakeregfile_64x64 macro)
-and the second row averages them and emits the plane 1 bytes. For YUV422 and
+and the second row averages them and emits the plane 1 bytes. In a window of
+one or two beats the second row reads a word in the cycle the first row writes
+it, and the RAM returns the old word then, so a registered copy of the write
+data is forwarded in its place. For YUV422 and
 YUV420_2P every tile that does not start at the window's left edge carries one
 extra column on its left.
 The row walk shifts such a row by one pixel so that beats start on a chroma

@@ -265,11 +265,13 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        the record is written, which the interface forbids for an aborted
        job.
      - Wrong completion (record of an aborted job)
-     - itb_wdma issues the record's AW no earlier than the cycle
-       ``o_record_valid`` leaves and drops the record if ``o_aborted`` of its
-       tag is high in that cycle. itb_desc ignores ``o_record_valid`` of a tag
-       that it has aborted.
-     - Not yet covered
+     - ``o_record_valid`` leaves itb_wdma again in the cycle the record
+       enters its buffer, so itb_desc sees the notice in the cycle it judges
+       the ABORT and leaves the job to its record. The notice is then
+       combinational from the abort check, and the output budget miss this
+       costs is listed in the README.
+     - ``cov_abort_states`` (ABORT in every job state). No test lands the
+       ABORT in the exact cycle of the record
    * - T5
      - BLEND onto the read back with source 1 on the same YUV422 surface one
        pair to the right, scaled 2:1, so the job is serialized in 16x16 tiles
@@ -280,11 +282,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        memory as the earlier tiles left it. The documents do not say which
        rule wins.
      - Undefined result
-     - State in the Overlapping surfaces section that a serialized read back,
-       chroma neighbours included, reads memory as the earlier tiles left it,
-       which is what the tile order of the plan gives.
-     - ``overlap_yuv`` (its blend onto the read back), once the rule is
-       written down
+     - The Overlapping surfaces section now says that a serialized read
+       back, chroma neighbours included, reads memory as the earlier tiles
+       left it, which is what the tile order of the plan gives.
+     - ``overlap_yuv`` (its blend onto the read back)
    * - T6
      - A YUV420_2P window 2 to 8 pixels wide, or a serialized job on such a
        destination with TS of 8 or less. Each row is at most two beats, so
@@ -294,7 +295,9 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        word is being written. The plan does not say how the read gets the new
        word.
      - Open (data corruption without a bypass)
-     - Give the pack chroma row a bypass from the write data to the read
-       register when a read meets a write of the same word, or hold the
-       second row of a pair for one cycle when a row is at most two beats.
-     - Not yet covered
+     - None needed in the plan. itb_pack_fmt already forwards the word
+       written in the cycle of the read (a registered write-to-read bypass in
+       front of the RAM's output), and the packer section of the
+       architecture now says so.
+     - Pack unit bench (every destination format). No top-level test names a
+       YUV420_2P window of 2 to 8 pixels

@@ -1194,7 +1194,9 @@ sources overlap, source 2 decides the directions. All reads of a tile
 return before its first write is issued, and the reads of a tile are issued
 only after every write of the earlier tiles has its response. The result is
 therefore defined as the tiles executed one after another, each reading
-memory as the earlier tiles left it. For example, an unscaled 64x64 rotation
+memory as the earlier tiles left it. This holds for the destination read back
+too, chroma neighbours included, so in a serialized job the read back of a
+tile sees the pixels that earlier tiles wrote. For example, an unscaled 64x64 rotation
 by 90 degrees from a rect at (31, 0) to a rect at (32, 0) of the same surface
 runs as four 32x32 tiles, top row first and right tile before left tile within
 a row.
