@@ -251,10 +251,13 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        of the value before the job. Nothing orders B's read of that row before
        A's write of it.
      - Data corruption
-     - Upsample the 4:2:0 chroma of the read back from its near row alone, so
-       a tile reads only chroma rows that it writes itself. This changes the
-       read-back rule of the Geometry section and the reference model.
-     - Not yet covered
+     - A job that reads back a YUV422 or YUV420_2P destination runs
+       serialized, so every tile reads after the writes of the tiles before it
+       have their responses, and the result is defined as the tiles executed
+       one after another (interface, Overlapping surfaces). The same race
+       showed at the top level between tiles of one row, where a tile's extra
+       chroma column was read back after the tile to its left had written it.
+     - ``read_back_yuv`` (seeds 1 to 3, latency 5 to 600 cycles)
    * - T4
      - In cycle c itb_wdma has every write response of a job and its
        end-of-job marker, sees ``o_aborted`` low and puts the record into its

@@ -862,7 +862,9 @@ destination surface pixel ``(dst.x + x, dst.y + y)`` as it was before the job,
 decoded with the destination format, swizzle and PREMULT and the CSC2
 selection.
 
-For a YUV422 or YUV420_2P destination the read back upsamples its chroma as a
+For a YUV422 or YUV420_2P destination the job runs serialized (see
+`Overlapping surfaces`_), so the read back of each tile sees the destination
+as the earlier tiles of the job left it, and it upsamples its chroma as a
 source whose rect is the window (see `Destination writes`_). Only the pairs and
 chroma rows that serve pixels of the window are used, and a neighbour beyond
 them is replaced by the nearest of them. Because the window of these formats
@@ -1157,8 +1159,11 @@ rows are the chroma rows ``y >> 1`` to ``(y + h - 1) >> 1`` and whose row
 bytes run from ``2 * (x >> 1)`` to ``2 * ((x + w - 1) >> 1) + 1`` past the
 row start. Every pair of a source plane and a destination plane is compared,
 so a luma plane that meets a chroma plane flags the job too. The
-destination read back never counts, and a mask that meets the destination is
-rejected with BAD_GEOMETRY. How a flagged job runs follows the
+destination read back does not count as an overlap, and a mask that meets the
+destination is rejected with BAD_GEOMETRY. A job that reads back a YUV422 or
+YUV420_2P destination runs serialized all the same (see below), because the
+chroma at a tile edge is filtered from pixels that the neighbouring tile
+writes. How a flagged job runs follows the
 scan-order decision of the 2D Composition Engine slides (section "Scan Order
 Determination FlowChart").
 
@@ -1189,7 +1194,8 @@ above 8.0              2
 The tiles are taken row of tiles by row of tiles. The directions follow the
 translation rule when the overlapping plane has the same base and stride as
 the destination plane it meets (comparing its rect origin with the
-destination rect origin), and are left to right and top down otherwise. When planes of both
+destination rect origin), and are left to right and top down otherwise,
+which includes a serialized read back with no overlapping source. When planes of both
 sources overlap, source 2 decides the directions. All reads of a tile
 return before its first write is issued, and the reads of a tile are issued
 only after every write of the earlier tiles has its response. The result is

@@ -142,6 +142,7 @@ module itb_walk_intake
   logic                       in_bpp_same_r;
   logic                       in_plane_unit_r;
   logic                       in_dst_pairs_r;
+  logic                       in_read_back_pairs_r;
   logic                       in_read1_r;
   logic                       in_read2_r;
   logic                       in_readm_r;
@@ -198,6 +199,8 @@ module itb_walk_intake
         i_job.opkind != OP_FILL && i_job.src1_en && !i_job.src1.solid
       };
       in_dst_pairs_r <= i_job.dst.fmt == FMT_YUV420_2P;
+      in_read_back_pairs_r <= i_job.opkind != OP_FILL && i_job.src2_en && i_job.src2_is_dst &&
+          i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
 
       // Source 2 decides when both sources overlap. VALIDATE tells whether the
       // planes that meet have the destination plane's base and stride, which
@@ -300,8 +303,10 @@ module itb_walk_intake
     box_exp_h_r <= (exp1_h > exp2_h) ? exp1_h : exp2_h;
     box_exp_v_r <= (exp1_v > exp2_v) ? exp1_v : exp2_v;
 
-    // Overlap: directions from the overlapping plane, translation test
-    box_flagged_r <= in_overlap_r != '0;
+    // Overlap: directions from the overlapping plane, translation test. A read
+    // back of a subsampled destination is serialized too, because the chroma
+    // at a tile edge is filtered from pixels that the neighbouring tile writes.
+    box_flagged_r <= (in_overlap_r != '0) || in_read_back_pairs_r;
     box_translation_r <= (in_overlap_r == 2'b01 || in_overlap_r == 2'b10) &&
         in_mode_r == MODE_IDENTITY && in_plane_unit_r && !in_repeat_r && in_same_r &&
         in_bpp_same_r;
