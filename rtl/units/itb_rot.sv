@@ -348,7 +348,6 @@ module itb_rot
   logic               rd_last;
   logic [ SIZE_W-1:0] rd_left;
   logic               rd_row_end;
-  logic               rd_tile_end;
   logic [  LANES-1:0] rd_lane_en;
   logic [        2:0] rd_n;
 
@@ -365,18 +364,36 @@ module itb_rot
 
   assign rd_issue = rd_active_r && rd_can_issue && (!rd_pass_r || bypass_valid);
   assign bypass_take = rd_issue && rd_pass_r;
-  assign rd_tile_end = rd_row_end && (SIZE_W'(rd_y_r) == rd_height_r - 1'b1);
-  assign rd_last = rd_pass_r ? bypass_px.eot : rd_tile_end;
+  assign rd_last = rd_pass_r ? bypass_px.eot :
+      rd_row_end && (SIZE_W'(rd_y_r) == rd_height_r - 1'b1);
   // A tile whose last beat is written in this cycle can be taken at once
   assign info_take = info_valid && (info.pass || full_count_r != '0 || full_inc) &&
       (!rd_active_r || (rd_issue && rd_last));
 
-  // Read frontier of the beats issued before this cycle. A write never waits on a read issued
-  // in the same cycle, which keeps the output FIFO count and the read issue off the path to
-  // o_px_ready. A slot read now is writable one cycle later, which costs one cycle per tile
-  // at most, because the writer then follows the reader one beat behind.
-  assign wr_frontier_ok = (wr_frame_y < rd_y_r) ||
-      ((wr_frame_y == rd_y_r) && (SIZE_W'(wr_frame_x_hi) < SIZE_W'(rd_x_r)));
+  // Read frontier including the beat issued in this cycle. Its RAM read happens on the same
+  // edge as the earliest write accepted now, and the RAM returns the old data in that case.
+  logic             frontier_done;
+  logic [POS_W-1:0] frontier_x;
+  logic [  POS_W:0] frontier_y;
+
+  always_comb begin
+    frontier_done = 1'b0;
+    frontier_x    = rd_x_r;
+    frontier_y    = {1'b0, rd_y_r};
+    if (rd_issue && !rd_pass_r) begin
+      if (rd_last) begin
+        frontier_done = 1'b1;
+      end else if (rd_row_end) begin
+        frontier_x = '0;
+        frontier_y = frontier_y + 1'b1;
+      end else begin
+        frontier_x = rd_x_r + POS_W'(LANES);
+      end
+    end
+  end
+
+  assign wr_frontier_ok = frontier_done || ({1'b0, wr_frame_y} < frontier_y) ||
+      (({1'b0, wr_frame_y} == frontier_y) && (SIZE_W'(wr_frame_x_hi) < SIZE_W'(frontier_x)));
   assign wr_slot_free = (unread == '0) || ((unread == 2'd1) && rd_active_r && !rd_pass_r &&
                                            wr_frontier_ok);
 
