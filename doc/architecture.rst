@@ -394,9 +394,22 @@ A looped row and every piece after the lead start at the rect's left edge, so
 they take the left edge's bit offset, ``odd`` flag and pair count. The pair
 count is cut at the rect's last pair, so the last pair of the rect is
 replicated at every wrap and the chroma of a wrapped pattern never comes from
-memory past the rect. The chroma row of a looped 4:2:0 row covers the rect's
-pairs from its left pair, which is why the mapping pipe moves ``c_addr`` to
-that pair when it sees a looped stream.
+memory past the rect.
+
+The chroma of a 4:2:0 row depends only on its source row, so all pieces of a
+wrapped row read the same chroma rows. When a rect of at most 1,024 pixels
+(``ROW_MAX_PX``) wraps inside the tile row, every chroma row taken covers the
+rect's pairs from its left pair to its last pair, which is why the mapping
+pipe moves ``c_addr`` to the left pair for such a stream. The lead piece takes
+the chroma rows as any other row does and reads them from pair ``c_skip`` on,
+the pair of its first pixel counted from the rect's left pair. The pieces
+after it take nothing, read from pair 0, and carry the lead's ``c_near_last``
+and ``c_same``. For example, an 80-pixel rect at ``rx = 3`` whose tile row
+starts at index 13 holds 41 pairs per chroma row, and its lead piece sets
+``c_skip = 7``. Edge replication then uses only the rect's pairs and rows at
+every wrap, at odd and even rect corners alike. The take reads
+``c_skip + c_pairs`` pairs, at most 513, which fits the unpack's chroma slots
+(see "4:2:0 chroma").
 
 Rows wrap by stepping the row address back across the rect when the last rect
 row is passed. For 4:2:0 the luma row after a wrap needs chroma rows at the
@@ -408,10 +421,10 @@ rows it needs are not next to the newest one. For example, a rect at
 ``ry = 1`` with ``h = 3`` whose tile starts at luma row 3 takes chroma row 1
 with ``c_same``. After the wrap to luma row 1 it needs rows 0 and 1 and holds
 only row 1, so it takes row 0 next to the held row and row 1 again next to
-the edge row 0. A 4:2:0 rect more than 64 pixels wide is still cut into pieces,
-and the pieces after the lead get no chroma rows, so such a source gives wrong
-chroma where its rows wrap inside a tile row. The README lists this among the
-known issues.
+the edge row 0. A 4:2:0 rect more than 1,024 pixels wide that wraps inside a
+tile row does not fit a chroma slot. Its rows keep the chroma of the lead
+piece's span, so the pieces after the lead read the wrong pairs. The README
+lists this among the known issues.
 
 Scan order and overlap
 ----------------------
@@ -670,7 +683,9 @@ bottom-up scan is already the case when the take is issued, because the rows
 that read that slot came two takes earlier. The take (``W / 16`` cycles for
 ``W`` pixels) then runs beside the luma row before it (``W / 8`` cycles).
 The luma row that needs the take is admitted as soon as its last take has
-started, with the slots that take will leave. Its groups are held at the fetch
+started, with the slots that take will leave. A row with ``c_skip`` set starts
+its reads at word ``c_skip / 4`` and shifts the eight pairs of its two words
+by ``c_skip mod 4``, so it still reads both banks once per group. Its groups are held at the fetch
 until the two words they read are written, and because a take writes two
 words per clock and a group reads one new word per clock, the hold only
 bites at the start of a row.

@@ -416,7 +416,9 @@ package itb_pkg;
   // each take moves the newer row to older. The near row is the newer one when
   // c_near_last is set and the older one otherwise; the far row is the other,
   // or the near row itself when c_same is set. Vertical chroma is then
-  // (3 * near + far + 2) >> 2 before the horizontal step above.
+  // (3 * near + far + 2) >> 2 before the horizontal step above. c[0] is pair
+  // c_skip of the held rows, and a take reads c_skip + c_pairs pairs. Only the
+  // lead piece of a wrapped row whose held rows cover the whole rect sets c_skip.
   //
   // Replay. With loop.en set the px fetched pixels are a whole source rect row
   // (at most LOOP_MAX_PX), and the row that leaves the unpack is loop.px pixels
@@ -448,6 +450,7 @@ package itb_pkg;
     logic [4:0]         c_offset_next;
     logic [ROWPX_W-1:0] c_pairs;
     logic               c_rep_r;
+    logic [ROWPX_W-1:0] c_skip;
     logic               more;
     itb_uploop_t        loop;
   } itb_uprow_t;
@@ -459,6 +462,7 @@ package itb_pkg;
     logic       odd;
     logic [1:0] near;
     logic [1:0] far;
+    logic [ROWPX_W-1:0] c_skip;
     logic       last;
     itb_csc_e   csc;
     logic       bank;

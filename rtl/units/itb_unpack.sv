@@ -67,6 +67,7 @@ module itb_unpack
     logic [4:0]          c_offset;
     logic [4:0]          c_offset_next;
     logic [ROWPX_W-1:0]  c_pairs;
+    logic [ROWPX_W-1:0]  c_skip;
     itb_uploop_t         loop;
   } row_t;
 
@@ -122,6 +123,7 @@ module itb_unpack
         c_offset: i_row.c_offset,
         c_offset_next: i_row.c_offset_next,
         c_pairs: i_row.c_pairs,
+        c_skip: i_row.c_skip,
         loop: i_row.loop
     };
   end
@@ -209,6 +211,7 @@ module itb_unpack
         odd: row_head.odd,
         near: near_slot,
         far: far_slot,
+        c_skip: row_head.c_skip,
         last: row_head.last,
         csc: row_head.csc,
         bank: row_bank,
@@ -292,7 +295,7 @@ module itb_unpack
 
   assign chroma_hold = chroma_writing && fetch_next_attr.fmt == FMT_YUV420_2P &&
       (fetch_next_attr.near == chroma_write_slot || fetch_next_attr.far == chroma_write_slot) &&
-      fetch_next_group + 1'b1 >= chroma_write_words;
+      fetch_next_group + (fetch_next_attr.c_skip >> 2) + 1'b1 >= chroma_write_words;
 
   // Fetch
   itb_unpack_fetch #(
@@ -333,7 +336,7 @@ module itb_unpack
       .i_take_valid (take_valid),
       .o_take_ready (take_ready),
       .i_take_offset(takes_r == '0 ? row_head.c_offset : row_head.c_offset_next),
-      .i_take_pairs (row_head.c_pairs),
+      .i_take_pairs (row_head.c_skip + row_head.c_pairs),
       .o_busy       (chroma_busy),
       .o_newer      (chroma_newer),
       .o_older      (chroma_older),
@@ -353,6 +356,7 @@ module itb_unpack
       .i_near       (fetch_attr.near),
       .i_far        (fetch_attr.far),
       .i_odd        (fetch_attr.odd),
+      .i_skip       (fetch_attr.c_skip),
       .i_swap       (fetch_attr.swizzle[0]),
       .i_limit      (fetch_pairs),
       .o_uv         (chroma_uv)

@@ -41,6 +41,7 @@ module itb_unpack_chroma
     input  logic [        1:0]               i_near,
     input  logic [        1:0]               i_far,
     input  logic                             i_odd,
+    input  logic [ROWPX_W-1:0]               i_skip,
     input  logic                             i_swap,
     input  logic [        2:0]               i_limit,
     // U and V of every lane, two stages after the fetch output
@@ -55,8 +56,6 @@ module itb_unpack_chroma
   localparam int unsigned TAKE_BYTES = 16;
   localparam int unsigned ROWS_W = 6;
   localparam int unsigned SLOTS = 3;
-
-  typedef logic [WORD_PAIRS-1:0][PAIR_W-1:0] word_t;
 
   // Take queue and chroma fetch
   logic                               take_head_valid;
@@ -191,15 +190,19 @@ module itb_unpack_chroma
     end
   end
 
-  // Slots, each row in an even and an odd bank
+  // Slots, each row in an even and an odd bank. A row whose first pair lies
+  // i_skip pairs into the held rows reads from word i_skip / 4 on and shifts
+  // the pairs by the rest.
   logic [      SLOTS-1:0][            1:0][WORD_W-1:0] bank_rdata;
   logic [BANK_ADDR_W-1:0]                              group_r;
+  logic [  BANK_ADDR_W:0]                              word;
   logic [            1:0][BANK_ADDR_W-1:0]             read_addr;
   logic                                                read_en;
 
   assign read_en      = i_en && i_valid;
-  assign read_addr[0] = BANK_ADDR_W'((group_r + 1'b1) >> 1);
-  assign read_addr[1] = BANK_ADDR_W'(group_r >> 1);
+  assign word         = (BANK_ADDR_W + 1)'(group_r) + (BANK_ADDR_W + 1)'(i_skip >> 2);
+  assign read_addr[0] = BANK_ADDR_W'((word + 1'b1) >> 1);
+  assign read_addr[1] = BANK_ADDR_W'(word >> 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,6 +231,7 @@ module itb_unpack_chroma
 
   // Stage 1: pick the five pairs of each row, vertical step
   logic       s1_first_odd_r;
+  logic [1:0] s1_shift_r;
   logic [1:0] s1_near_r;
   logic [1:0] s1_far_r;
   logic       s1_odd_r;
@@ -236,7 +240,8 @@ module itb_unpack_chroma
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s1_first_odd_r <= group_r[0];
+      s1_first_odd_r <= word[0];
+      s1_shift_r     <= i_skip[1:0];
       s1_near_r      <= i_near;
       s1_far_r       <= i_far;
       s1_odd_r       <= i_odd;
@@ -245,13 +250,15 @@ module itb_unpack_chroma
     end
   end
 
-  function automatic logic [TAP_PAIRS-1:0][PAIR_W-1:0] row_pairs(logic [1:0][WORD_W-1:0] banks,
-                                                                 logic first_odd);
-    word_t first;
-    logic [PAIR_W-1:0] next;
-    first = first_odd ? banks[1] : banks[0];
-    next  = first_odd ? banks[0][PAIR_W-1:0] : banks[1][PAIR_W-1:0];
-    return {next, first};
+  function automatic logic [TAP_PAIRS-1:0][PAIR_W-1:0] row_pairs(
+      logic [1:0][WORD_W-1:0] banks, logic first_odd, logic [1:0] shift);
+    logic [2*WORD_PAIRS-1:0][PAIR_W-1:0] both;
+    logic [TAP_PAIRS-1:0][PAIR_W-1:0] pairs;
+    both = first_odd ? {banks[0], banks[1]} : {banks[1], banks[0]};
+    for (int unsigned pair = 0; pair < TAP_PAIRS; pair++) begin
+      pairs[pair] = both[3'(pair)+3'(shift)];
+    end
+    return pairs;
   endfunction
 
   function automatic logic [CHAN_W-1:0] vertical(logic [CHAN_W-1:0] near, logic [CHAN_W-1:0] far);
@@ -265,8 +272,8 @@ module itb_unpack_chroma
   logic [TAP_PAIRS-1:0][PAIR_W-1:0] taps;
 
   always_comb begin
-    near_pairs = row_pairs(bank_rdata[s1_near_r], s1_first_odd_r);
-    far_pairs  = row_pairs(bank_rdata[s1_far_r], s1_first_odd_r);
+    near_pairs = row_pairs(bank_rdata[s1_near_r], s1_first_odd_r, s1_shift_r);
+    far_pairs  = row_pairs(bank_rdata[s1_far_r], s1_first_odd_r, s1_shift_r);
     for (int unsigned pair = 0; pair < TAP_PAIRS; pair++) begin
       taps[pair] = {
         vertical(near_pairs[pair][PAIR_W-1-:CHAN_W], far_pairs[pair][PAIR_W-1-:CHAN_W]),
@@ -338,7 +345,10 @@ module itb_unpack_chroma
   a_read_written_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_en && writing_r && (i_near == target_r || i_far == target_r) |->
-      32'(group_r) + 1 < 32'(o_write_words));
+      32'(word) + 1 < 32'(o_write_words));
+  a_read_inside_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_en |-> 32'(word) + 1 < 32'(2 * BANK_DEPTH));
 `endif
 
 endmodule

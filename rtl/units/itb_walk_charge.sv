@@ -43,7 +43,8 @@ module itb_walk_charge
   logic                         charge_rows;
   logic                         charge_step;
   logic                         charge_lead;
-  // Only the loop flag is needed here.
+  logic                         charge_whole;
+  // The charge needs no loop fields.
   // verilator lint_off UNUSEDSIGNAL
   itb_uploop_t                  charge_loop;
   // verilator lint_on UNUSEDSIGNAL
@@ -118,7 +119,7 @@ module itb_walk_charge
       row_y_r <= charge_y;
       row_offset_r <= charge_offset;
       row_bytes_r <= charge_bytes;
-      row_c_bytes_r <= ROWBYTES_W'(charge_loop.en ? i_plan.full_pairs[charge_slot] :
+      row_c_bytes_r <= ROWBYTES_W'(charge_whole ? i_plan.full_pairs[charge_slot] :
           i_plan.uprow[charge_slot].c_pairs) << 1;
     end
     if (row_valid_r) begin
@@ -217,6 +218,7 @@ module itb_walk_charge
       .o_bytes      (charge_bytes),
       .o_lead       (charge_lead),
       .o_left       (charge_left),
+      .o_whole      (charge_whole),
       .o_loop       (charge_loop),
       .o_more       (charge_more),
       .o_full       (charge_full),

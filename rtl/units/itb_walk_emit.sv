@@ -351,6 +351,7 @@ module itb_walk_emit
   logic        [   ROWPX_W-1:0] seq_px;
   logic                         seq_lead;
   logic                         seq_left;
+  logic                         seq_whole;
   itb_uploop_t                  seq_loop;
   logic                         seq_more;
   logic                         seq_full;
@@ -361,6 +362,9 @@ module itb_walk_emit
   itb_uprow_t                   row_r;
   logic        [           1:0] row_slot_r;
   logic                         row_chroma_r;
+  logic                         row_piece_r;
+  logic        [           1:0] lead_near_last_r;
+  logic        [           1:0] lead_same_r;
   itb_coord_t                   row_y_r;
   logic                         row_fire;
   logic        [           1:0] row_slot;
@@ -407,6 +411,13 @@ module itb_walk_emit
       seq_row.c_rep_r = seq_full ? plan.full_pair_rep[seq_slot] : plan.tail_pair_rep[seq_slot];
     end
     if (seq_more) seq_row.rep_r = '0;
+
+    // Lead piece of a wrapped row whose chroma rows start at the rect's left pair
+    seq_row.c_skip = '0;
+    if (seq_lead && seq_whole && !seq_loop.en) begin
+      seq_row.c_skip = ROWPX_W'(({1'b0, plan.wrap_px[seq_slot]} -
+          (COORD_W + 1)'(plan.first_px[seq_slot]) + (COORD_W + 1)'(plan.left_odd[seq_slot])) >> 1);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -422,6 +433,7 @@ module itb_walk_emit
       row_r        <= seq_row;
       row_slot_r   <= seq_slot;
       row_chroma_r <= seq_slot != 2'(MASK_SLOT) && seq_lead && plan.c_en[seq_slot];
+      row_piece_r  <= seq_slot != 2'(MASK_SLOT) && !seq_lead && plan.c_en[seq_slot];
       row_y_r      <= seq_y;
     end
   end
@@ -440,6 +452,20 @@ module itb_walk_emit
       uprow_data.c_same        = row_c_same;
       uprow_data.c_offset      = row_c_addr0;
       uprow_data.c_offset_next = row_c_addr1;
+    end
+
+    // Later pieces read the chroma rows their lead left
+    if (row_piece_r) begin
+      uprow_data.c_take      = '0;
+      uprow_data.c_near_last = lead_near_last_r[row_slot_r[0]];
+      uprow_data.c_same      = lead_same_r[row_slot_r[0]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_fire && row_chroma_r) begin
+      lead_near_last_r[row_slot_r[0]] <= row_c_near_last;
+      lead_same_r[row_slot_r[0]]      <= row_c_same;
     end
   end
 
@@ -507,6 +533,7 @@ module itb_walk_emit
       .o_bytes      (seq_bytes),
       .o_lead       (seq_lead),
       .o_left       (seq_left),
+      .o_whole      (seq_whole),
       .o_loop       (seq_loop),
       .o_more       (seq_more),
       .o_full       (seq_full),

@@ -68,7 +68,8 @@ module itb_walk_fetch
   itb_addr_t                    fetch_addr;
   logic        [ROWBYTES_W-1:0] fetch_bytes;
   logic                         fetch_lead;
-  // Only the loop flag is needed here.
+  logic                         fetch_whole;
+  // Segments need no loop fields.
   // verilator lint_off UNUSEDSIGNAL
   itb_uploop_t                  fetch_loop;
   // verilator lint_on UNUSEDSIGNAL
@@ -142,7 +143,7 @@ module itb_walk_fetch
       seg_slot_r <= fetch_slot;
       seg_chroma_r <= fetch_slot != 2'(MASK_SLOT) && fetch_lead && i_plan.c_en[fetch_slot];
       seg_y_r <= fetch_y;
-      seg_c_bytes_r <= ROWBYTES_W'(fetch_loop.en ? i_plan.full_pairs[fetch_slot] :
+      seg_c_bytes_r <= ROWBYTES_W'(fetch_whole ? i_plan.full_pairs[fetch_slot] :
           i_plan.uprow[fetch_slot].c_pairs) << 1;
     end
     if (ask) begin
@@ -234,6 +235,7 @@ module itb_walk_fetch
       .o_bytes      (fetch_bytes),
       .o_lead       (fetch_lead),
       .o_left       (fetch_left),
+      .o_whole      (fetch_whole),
       .o_loop       (fetch_loop),
       .o_more       (fetch_more),
       .o_full       (fetch_full),

@@ -2,7 +2,9 @@
 // We step through the segments of row 0 of every stream, then row 1, and so on.
 // A row is one segment, or for REPEAT the wrapped pieces of the rect row. A rect
 // of at most LOOP_MAX_PX pixels that wraps inside the row is read once as a whole
-// rect row, which the unpack replays. Each stream keeps the address of its current
+// rect row, which the unpack replays. The chroma rows of a wrapping 4:2:0 row of up
+// to ROW_MAX_PX pixels cover the whole rect (o_whole), so that every piece can use
+// them. Each stream keeps the address of its current
 // row's left rect edge, which holds on rows clamped to the rect and jumps back
 // across the rect when rows wrap.
 module itb_walk_rows
@@ -45,6 +47,7 @@ module itb_walk_rows
     output logic        [ ROWBYTES_W-1:0] o_bytes,
     output logic                          o_lead,
     output logic                          o_left,
+    output logic                          o_whole,
     output itb_uploop_t                   o_loop,
     output logic                          o_more,
     output logic                          o_full,
@@ -66,6 +69,7 @@ module itb_walk_rows
   logic       [PIPES-1:0]                 first_r;
   logic       [PIPES-1:0]                 lead_r;
   logic       [PIPES-1:0]                 loop_r;
+  logic       [PIPES-1:0]                 whole_r;
   logic       [PIPES-1:0][   ROWPX_W-1:0] rest_r;
   itb_coord_t [PIPES-1:0]                 to_wrap_r;
   itb_coord_t [PIPES-1:0]                 y_r;
@@ -160,6 +164,7 @@ module itb_walk_rows
   assign o_px = seg_px;
   assign o_lead = lead_r[slot_r];
   assign o_left = !lead_r[slot_r] || loop_r[slot_r];
+  assign o_whole = whole_r[slot_r];
   assign o_more = seg_more;
   assign o_full = (!lead_r[slot_r] || loop_r[slot_r]) && seg_full;
   assign o_loop = '{
@@ -217,6 +222,8 @@ module itb_walk_rows
         lead_r[slot] <= 1'b1;
         loop_r[slot]        <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= LOOP_MAX_PX &&
             i_row_px[slot] > i_first_px[slot];
+        whole_r[slot]       <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= ROW_MAX_PX &&
+            i_row_px[slot] > i_first_px[slot];
         rest_r[slot] <= '0;
         to_wrap_r[slot] <= i_to_wrap[slot];
         y_r[slot] <= i_y[slot];
@@ -273,6 +280,9 @@ module itb_walk_rows
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !o_busy);
   a_slot_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> left_r[slot_r] != '0);
+  a_loop_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy && loop_r[slot_r] |-> whole_r[slot_r]);
   a_loop_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && loop_r[slot_r] |-> lead_r[slot_r] && !seg_more);

@@ -85,6 +85,7 @@ module tb_itb_unpack;
   int unsigned out_gap_pct = 0;
   int unsigned fmt_rows[15];
   int unsigned loop_rows = 0;
+  int unsigned wide_rows = 0;
 
   // Table store of the testbench, one image per queue
   logic [31:0] clut_img[16][256];
@@ -499,6 +500,139 @@ module tb_itb_unpack;
     end
   endtask
 
+  // Pixels of one piece of a wide 4:2:0 pattern row, chroma from the held pairs
+  task automatic wide_values(ref itb_argb_t row_values[$], ref byte unsigned luma[],
+                             ref byte unsigned near_data[], ref byte unsigned far_data[],
+                             input itb_uprow_t r, input int first_e, input int count,
+                             input int pairs);
+    int e, pair, right, first_byte, second_byte, u, v, luma_byte, luma_offset;
+    luma_offset = r.offset;
+    for (int index = 0; index < count; index++) begin
+      e = first_e + index;
+      pair = e / 2;
+      right = pair + 1;
+      if (pair > pairs - 1) pair = pairs - 1;
+      if (right > pairs - 1) right = pairs - 1;
+      first_byte  = vertical(near_data[2*pair], far_data[2*pair]);
+      second_byte = vertical(near_data[2*pair+1], far_data[2*pair+1]);
+      if (e % 2 == 1) begin
+        first_byte  = (first_byte + vertical(near_data[2*right], far_data[2*right]) + 1) >> 1;
+        second_byte = (second_byte + vertical(near_data[2*right+1], far_data[2*right+1]) + 1) >> 1;
+      end
+      u = r.swizzle[0] ? second_byte : first_byte;
+      v = r.swizzle[0] ? first_byte : second_byte;
+      luma_byte = luma[luma_offset+index];
+      row_values.push_back(yuv_to_argb(255, luma_byte, u, v, r.csc, r.tag.queue));
+    end
+  endtask
+
+  // A 4:2:0 REPEAT rect of 65, 80 or 100 pixels wrapping inside the tile row. The
+  // held chroma rows cover the rect's pairs, the lead piece reads them from its own
+  // pair on and the later pieces from the rect's left pair.
+  task automatic make_tile_420_wide(input itb_uprow_t base, input int rows);
+    itb_uprow_t r;
+    int widths[3];
+    int width, rect_odd, first_index, length, pairs, first_y, chroma_min, chroma_max;
+    int older, newer, luma_offset;
+    int starts[$];
+    int counts[$];
+    byte unsigned older_data[];
+    byte unsigned newer_data[];
+    widths = '{65, 80, 100};
+    width = widths[$urandom_range(0, 2)];
+    rect_odd = $urandom_range(0, 1);
+    first_index = $urandom_range(0, width - 1);
+    length = $urandom_range(width - first_index + 1, width - first_index + 2 * width + 20);
+    pairs = (rect_odd + width - 1) / 2 + 1;
+    starts = '{first_index};
+    counts = '{width - first_index};
+    for (int done = width - first_index; done < length; done += width) begin
+      starts.push_back(0);
+      counts.push_back((length - done < width) ? length - done : width);
+    end
+    first_y = $urandom_range(0, 20);
+    chroma_min = $urandom_range(0, first_y / 2);
+    chroma_max = (first_y + rows - 1) / 2 + $urandom_range(0, 1);
+    older = -1;
+    newer = -1;
+    r = base;
+    r.loop = '0;
+    r.bitoff = '0;
+    r.rep_l = '0;
+    r.rep_r = '0;
+    for (int row_index = 0; row_index < rows; row_index++) begin
+      int y, near, far;
+      int take_rows[$];
+      byte unsigned near_data[];
+      byte unsigned far_data[];
+      itb_argb_t row_values[$];
+      y = first_y + row_index;
+      near = y / 2;
+      far = (y % 2 == 0) ? near - 1 : near + 1;
+      if (far < chroma_min) far = chroma_min;
+      if (far > chroma_max) far = chroma_max;
+      take_rows = {};
+      if (row_index == 0) begin
+        if (far == near) take_rows.push_back(near);
+        else if (far < near) take_rows = '{far, near};
+        else take_rows = '{near, far};
+      end else begin
+        if (near != older && near != newer) take_rows.push_back(near);
+        if (far != older && far != newer && far != near) take_rows.push_back(far);
+        take_rows.sort();
+      end
+      r.c_offset = '0;
+      r.c_offset_next = '0;
+      foreach (take_rows[take]) begin
+        byte unsigned chroma[];
+        int offset;
+        offset = 2 * $urandom_range(0, 15);
+        if (take == 0) r.c_offset = 5'(offset);
+        else r.c_offset_next = 5'(offset);
+        chroma = new[((offset + 2 * pairs + 31) / 32) * 32];
+        foreach (chroma[index]) chroma[index] = 8'($urandom());
+        push_beats(chroma, 1);
+        older = newer;
+        older_data = newer_data;
+        newer = take_rows[take];
+        newer_data = new[2 * pairs];
+        for (int index = 0; index < 2 * pairs; index++) newer_data[index] = chroma[offset+index];
+      end
+      r.c_near_last = (near == newer);
+      r.c_same = (far == near);
+      near_data = (near == newer) ? newer_data : older_data;
+      far_data = (far == newer) ? newer_data : older_data;
+
+      row_values = {};
+      for (int piece = 0; piece < starts.size(); piece++) begin
+        byte unsigned luma[];
+        int first_pair, need_pair;
+        first_pair = (rect_odd + starts[piece]) / 2;
+        need_pair = (rect_odd + starts[piece] + counts[piece]) / 2;
+        r.c_take = (piece == 0) ? 2'(take_rows.size()) : 2'd0;
+        r.px = ROWPX_W'(counts[piece]);
+        r.odd = 1'((rect_odd + starts[piece]) % 2);
+        r.c_skip = ROWPX_W'(first_pair);
+        r.c_rep_r = need_pair > pairs - 1;
+        r.c_pairs = ROWPX_W'(((need_pair > pairs - 1) ? pairs - 1 : need_pair) - first_pair + 1);
+        r.offset = 5'($urandom_range(0, 31));
+        r.first = (row_index == 0 && piece == 0);
+        r.last = (row_index == rows - 1 && piece == starts.size() - 1);
+        r.more = (piece < starts.size() - 1);
+        row_q.push_back(r);
+        fmt_rows[FMT_YUV420_2P]++;
+        wide_rows++;
+        luma_offset = r.offset;
+        luma = new[((luma_offset + counts[piece] + 31) / 32) * 32];
+        foreach (luma[index]) luma[index] = 8'($urandom());
+        push_beats(luma, 0);
+        wide_values(row_values, luma, near_data, far_data, r, rect_odd + starts[piece],
+                    counts[piece], pairs);
+      end
+      push_groups(row_values, r.last, r);
+    end
+  endtask
+
   task automatic make_tile(input int force_fmt = -1, input int force_queue = -1);
     itb_fmt_e fmt;
     int rows;
@@ -525,6 +659,10 @@ module tb_itb_unpack;
     if (pick < 10) r.fg = 32'hFFFF_FFFF;
     if (pick >= 10 && pick < 20) r.bg = 32'h0;
     tiles_sent++;
+    if (fmt == FMT_YUV420_2P && !solid && $urandom_range(0, 2) == 0) begin
+      make_tile_420_wide(r, rows);
+      return;
+    end
     if (fmt == FMT_YUV420_2P && !solid) begin
       make_tile_420(r, rows);
       return;
@@ -832,7 +970,11 @@ module tb_itb_unpack;
         errors++;
       end
     end
-    $display("  looped rows %0d", loop_rows);
+    $display("  looped rows %0d, wide 4:2:0 pieces %0d", loop_rows, wide_rows);
+    if (wide_rows == 0) begin
+      $display("ERROR: no wide 4:2:0 pattern row");
+      errors++;
+    end
     if (loop_rows == 0) begin
       $display("ERROR: no looped row");
       errors++;

@@ -461,9 +461,10 @@ module tb_itb_walk;
 
   // Chroma rows of a 4:2:0 luma row: what is taken, and near and far after it
   task automatic check_chroma(int p, itb_uprow_t r, longint x, longint y);
-    longint n, f, top, bottom, j, pair, kmax, need, near_row, far_row;
+    longint n, f, top, bottom, j, pair, kmax, need, near_row, far_row, start, skip;
     itb_rdseg_t c;
     longint offset;
+    bit whole;
     top = longint'(cur_job.src1.y) / 2;
     bottom = (longint'(cur_job.src1.y) + cur_job.src1.h - 1) / 2;
     n = y / 2;
@@ -476,6 +477,14 @@ module tb_itb_walk;
       fail($sformatf(
            "4:2:0 pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x, r.px));
     if (r.odd != x[0]) fail("4:2:0 odd flag");
+
+    // A row that wraps inside the tile row holds chroma from the rect's left pair
+    whole = cur_job.repeat_en && (r.loop.en || r.more) && cur_job.src1.w <= ROW_MAX_PX;
+    start = whole ? longint'(cur_job.src1.x) / 2 : x / 2;
+    skip = in_row[p] ? 0 : x / 2 - start;
+    if (longint'(r.c_skip) != skip)
+      fail($sformatf("4:2:0 pair skip %0d at column %0d, expected %0d", r.c_skip, x, skip));
+    if (in_row[p] && r.c_take != 0) fail("a later piece of a wrapped row takes chroma");
     for (int k = 0; k < r.c_take; k++) begin
       if (chroma_q[p].size() == 0) begin
         fail($sformatf("tile %0d slot %0d takes a chroma row that was not read", row_tile[p], p));
@@ -486,9 +495,9 @@ module tb_itb_walk;
       offset = longint'(c.addr) - longint'(cur_job.src1.base1);
       j = offset / longint'(cur_job.src1.stride1);
       pair = (offset % longint'(cur_job.src1.stride1)) / 2;
-      if (pair != x / 2)
-        fail($sformatf("chroma row %0d starts at pair %0d, expected %0d", j, pair, x / 2));
-      if (longint'(c.bytes) != 2 * longint'(r.c_pairs)) fail("chroma segment bytes");
+      if (pair != start)
+        fail($sformatf("chroma row %0d starts at pair %0d, expected %0d", j, pair, start));
+      if (longint'(c.bytes) != 2 * (skip + longint'(r.c_pairs))) fail("chroma segment bytes");
       if (longint'(k == 0 ? r.c_offset : r.c_offset_next) != longint'(c.addr[4:0]))
         fail("chroma offset field differs from its segment");
       if (j < top || j > bottom) fail($sformatf("chroma row %0d outside the rect's rows", j));
@@ -656,7 +665,7 @@ module tb_itb_walk;
             fail($sformatf(
                  "pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x, r.px));
         end
-        if (cur_job.src1.fmt == FMT_YUV420_2P && !in_row[p]) check_chroma(p, r, x, y);
+        if (cur_job.src1.fmt == FMT_YUV420_2P) check_chroma(p, r, x, y);
         in_row[p] = r.more;
         if (!r.more) close_row(p, cur_expect[p]);
       end
@@ -1024,6 +1033,26 @@ module tb_itb_walk;
               $urandom_range(40, 120), $urandom_range(20, 70), itb_mode_e'(n % 8), hs, vs,
               1'($urandom_range(1)), 1'b1, $sformatf(
               "pattern %0dx%0d fmt %0d mode %0d", rw, rh, fmt, n % 8));
+    end
+
+    // 4:2:0 rects wider than the replay that wrap inside tile rows, at odd and
+    // even corners, in every mode and scaled 2:1 and 1:2
+    for (int n = 0; n < 12; n++) begin
+      int widths[3];
+      logic [31:0] steps[3];
+      int rw, rh, rx, ry;
+      logic [31:0] hs, vs;
+      widths = '{65, 80, 100};
+      steps = '{STEP_ONE, 32'h0200_0000, 32'h0080_0000};
+      rw = widths[n%3];
+      rh = 5 + n;
+      rx = n % 2 + 2 * (n % 5);
+      ry = (n / 2) % 2 + n % 3;
+      hs = steps[(n / 3) % 3];
+      vs = steps[n%3];
+      run_job(surface(FMT_YUV420_2P, rx + rw + 5, ry + rh + 3, rx + rw + 9, rx, ry, rw, rh),
+              300 - 7 * n, 40 + n, itb_mode_e'(n % 8), hs, vs, 1'(n % 5 == 4), 1'b1, $sformatf(
+              "420 repeat %0d wide at %0d,%0d mode %0d", rw, rx, ry, n % 8));
     end
 
     // Random geometry on the seed
