@@ -268,6 +268,8 @@ module tb_itb_walk;
   bit           cur_serial;
   longint       cur_side;
   int           serial_tiles = 0;
+  int           wide_leads = 0;
+  int           wide_pieces = 0;
   itb_tag_t     fence_q          [    $];
   int           fence_delay;
 
@@ -485,6 +487,8 @@ module tb_itb_walk;
     if (longint'(r.c_skip) != skip)
       fail($sformatf("4:2:0 pair skip %0d at column %0d, expected %0d", r.c_skip, x, skip));
     if (in_row[p] && r.c_take != 0) fail("a later piece of a wrapped row takes chroma");
+    if (whole && !r.loop.en && !in_row[p]) wide_leads++;
+    if (in_row[p]) wide_pieces++;
     for (int k = 0; k < r.c_take; k++) begin
       if (chroma_q[p].size() == 0) begin
         fail($sformatf("tile %0d slot %0d takes a chroma row that was not read", row_tile[p], p));
@@ -1055,6 +1059,14 @@ module tb_itb_walk;
               "420 repeat %0d wide at %0d,%0d mode %0d", rw, rx, ry, n % 8));
     end
 
+    // The widest rects whose chroma rows are held whole, under tall rotation tiles
+    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 3, 1, 1024, 70), 120, 90, MODE_ROT90,
+            32'h0200_0000, 32'h0200_0000, 0, 1, "420 repeat 1024 wide rot90 2:1");
+    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 1000, 60), 300, 70, MODE_ROT270,
+            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1000 wide rot270");
+    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 1, 1, 1024, 9), 1100, 20, MODE_IDENTITY,
+            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1024 wide slices");
+
     // Random geometry on the seed
     for (int n = 0; n < 60; n++) begin
       itb_fmt_e fmts[15];
@@ -1135,6 +1147,8 @@ module tb_itb_walk;
 
     if (tiles_checked == 0) fail("no tile checked");
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
+    $display("wide 4:2:0 pattern rows %0d, later pieces %0d", wide_leads, wide_pieces);
+    if (wide_leads == 0 || wide_pieces == 0) fail("no wide 4:2:0 pattern row wrapped");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
