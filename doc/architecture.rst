@@ -683,12 +683,15 @@ bottom-up scan is already the case when the take is issued, because the rows
 that read that slot came two takes earlier. The take (``W / 16`` cycles for
 ``W`` pixels) then runs beside the luma row before it (``W / 8`` cycles).
 The luma row that needs the take is admitted as soon as its last take has
-started, with the slots that take will leave. A row with ``c_skip`` set starts
-its reads at word ``c_skip / 4`` and shifts the eight pairs of its two words
-by ``c_skip mod 4``, so it still reads both banks once per group. Its groups are held at the fetch
+started, with the slots that take will leave. Its groups are held at the fetch
 until the two words they read are written, and because a take writes two
 words per clock and a group reads one new word per clock, the hold only
 bites at the start of a row.
+
+A row with ``c_skip`` set (the lead piece of a wrapped REPEAT row) starts its
+reads at word ``c_skip / 4`` and shifts the eight pairs of its two words by
+``c_skip mod 4``, so it still reads both banks once per group. The hold then
+compares the word it reads, not the group count, with the words written.
 
 Tables
 ------
