@@ -87,8 +87,12 @@ Built and exercised by the top-level tests:
 ## Running
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what
-the checks use, then runs `make lint`, `make elab`, `make test`, `make formal`,
-`make coverage` and `make mutants` and prints `N passed, N failed`.
+the checks use, runs `make lint`, `make elab` and `make formal` beside
+`make test`, then `make coverage` and `make mutants` side by side, prints each
+suite's output with its wall time and the total, and ends with
+`N passed, N failed`. Verilator builds go through `dv/build.sh`, which
+recompiles only the generated files that changed, so a mutant copy rebuilds
+from the objects of the test build.
 
 | Target | What it runs |
 | --- | --- |
@@ -100,6 +104,8 @@ the checks use, then runs `make lint`, `make elab`, `make test`, `make formal`,
 | `make coverage` | Line, branch and test-plan cover-point coverage |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block, `make sta` times a synthesized block at both corners before placement |
+| `make stitch` | The synthesized units linked under `itb_top` and timed in OpenSTA at the slow corner, for the paths between units (outside CI) |
+| `make layout-table` | The README row of a laid-out block read from the flow's reports (fails on a missing figure) |
 | `make gl` | Icarus run of a synthesized netlist from X (outside CI): control outputs known after reset and while idle, and a register write and read on itb_top |
 
 Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
