@@ -90,7 +90,11 @@ before the job. For a YUV420_2P destination the chroma plane is compared too.
 The reference model compares every plane of a read source with every
 destination plane, counting whole words (the YUV422 pair word and the byte of
 a sub-byte format), and runs a flagged job as a translation or as serialized
-tiles as the Overlapping surfaces section sets out. On a YUV422 or YUV420_2P
+tiles as the Overlapping surfaces section sets out. A job that reads back a
+YUV422 or YUV420_2P destination is serialized in the same way even when no
+source overlaps, and then runs left to right and top down. The model renders
+each tile from memory as the earlier tiles left it, so the read back of a tile,
+its chroma neighbours included, sees their writes. On a YUV422 or YUV420_2P
 destination it packs each serialized tile on its own. Test ``ref_model`` checks
 the worked example of that section, where the pair at the first column of a
 16-pixel tile is filtered from that column and the next one only.

@@ -684,8 +684,10 @@ package tb_itb_ref_pkg;
 
     // Computed ARGB of the whole rect, row-major. A job whose read plane meets a
     // destination plane and is no plain translation runs as tiles in a fixed order, each
-    // reading memory as the earlier tiles left it. Its bytes are then in serial_bytes,
-    // because a subsampled destination is packed tile by tile.
+    // reading memory as the earlier tiles left it. So does a job that reads back a YUV422
+    // or YUV420_2P destination, because the chroma at a tile edge is filtered from pixels
+    // of the neighbouring tile. Its bytes are then in serial_bytes, because a subsampled
+    // destination is packed tile by tile.
     static bit serialized;
     static bit [7:0] serial_bytes[longint unsigned];
 
@@ -703,6 +705,7 @@ package tb_itb_ref_pkg;
       int only_plane;
       int decider;
       bit chroma_involved;
+      bit yuv_back;
       bit translation;
       bit same;
       bit [31:0] largest;
@@ -747,11 +750,12 @@ package tb_itb_ref_pkg;
           only_plane = p;
           if (p == 1 || met[k][p][1]) chroma_involved = 1;
         end
-      if (flagged == 0) begin
+      yuv_back = reads_back(d) && (d.dst.fmt == FMT_YUV422 || d.dst.fmt == FMT_YUV420_2P);
+      if (flagged == 0 && !yuv_back) begin
         compute_image(d, result);
         return;
       end
-      translation = flagged == 1 && !chroma_involved && only_plane == 0 && d.mode == 0 && !d.repeat_en &&
+      translation = flagged == 1 && !yuv_back && !chroma_involved && only_plane == 0 && d.mode == 0 && !d.repeat_en &&
                     source[only_source].base == d.dst.base && source[only_source].stride == d.dst.stride &&
                     bytes_per_pixel(source[only_source].fmt) == bytes_per_pixel(d.dst.fmt);
       if (only_source == 1) translation = translation && d.hstep1 == STEP_ONE && d.vstep1 == STEP_ONE;
@@ -776,6 +780,7 @@ package tb_itb_ref_pkg;
 
       // Source 2 decides when both overlap. The translation rule applies when an
       // overlapping plane has the base and stride of the destination plane it meets.
+      // A YUV read back with no overlapping source runs left to right and top down.
       decider = (hits[2][0] || hits[2][1]) ? 2 : 1;
       same = 0;
       for (int p = 0; p < 2; p++)

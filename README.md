@@ -227,6 +227,14 @@ as known failures and do not fail it.
   wide. The result can then differ from the specified one for rotated or
   scaled jobs. The reference model does not model overlaps that involve a
   chroma plane, and no test runs this case.
+- A BLEND or ROP onto the read back of a YUV422 or YUV420_2P destination
+  differs from the reference model in some jobs of modes 1, 4 and 7
+  (`read_back_yuv`). For YUV422 the first wrong byte lies in the second pair of
+  the window, also in jobs of a single tile, and it is the same at a memory
+  latency of 5, 600 and the default, so it is not the read back race that
+  serialized tiles remove. The model reads the destination unrotated as it
+  stood before the tile, as the Destination read back section sets out, so
+  the design is taken to be at fault.
 - The external interface document leaves open: which chroma samples serve the
   rect of a YUV422 or YUV420_2P destination read back, the queue's tables
   after a job whose table read faults, whether an A1 surface is a legal
