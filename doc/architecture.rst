@@ -211,6 +211,13 @@ the end of unpack. That is how tiles from two queues are in flight at once:
 the next tile's reads are issued while the current tile computes, so a switch
 costs nothing.
 
+The count is in tiles, not in work, even though a short tile then holds a
+whole slot. A third tile per pipe would let a scaler pass take more tile
+commands ahead of their input than ``a_tile_count_range`` in
+itb_scale_dispatch allows (three), and ``multi_queue`` seed 1 reaches four
+that way. The walker instead avoids short slices where it can (see the slice
+rows below).
+
 Walker, slices and tiles
 ========================
 
@@ -272,6 +279,20 @@ above 128      1            32
 
 Subsampled destinations halve the width and round the rows down to an even
 count, at least 2.
+
+A destination rect at most 256 pixels wide never fills a slice row, so its
+slices take the most rows, up to eight, for which ``rows * (256 * load + 186)``
+stays within 16 KB. That gives 8 rows up to load 7, 7 rows at load 8, 6 at 9,
+5 from 10 to 12, 4 from 13 to 15 and 3 at 16. Higher loads keep the table
+above. The reason is the last slice of a job. At 7 rows a 256x64 ARGB8888 copy
+ends in a slice of one row (64 = 9 x 7 + 1), about 67 cycles of unpack. A pipe
+takes a new tile only behind fewer than two tiles, so when the tile ahead of
+that one-row slice left the unpack, the next tile had only those 67 cycles to
+cover its 200-cycle read latency. ``perf_alternate_420`` alternates that copy
+with a 4:2:0 copy of the same size and saw a write gap of 208 cycles. With 8
+rows the copy runs eight full slices, and the gap is 146 cycles. A job wider
+than 256 pixels whose height is not a multiple of its slice rows still ends
+in a short slice that counts as a whole tile in the pipe.
 
 For REPEAT jobs the load of a wrapped source depends on its rect width. A rect
 of at most 64 pixels (``LOOP_MAX_PX``) is read once per tile row and replayed

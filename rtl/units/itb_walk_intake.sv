@@ -86,6 +86,19 @@ module itb_walk_intake
     endcase
   endfunction
 
+  // Rows of a slice at most 256 pixels wide, rows * (256 * load + 186) <= 16384
+  function automatic logic [5:0] narrow_rows(logic [7:0] load);
+    case (load)
+      8'd0, 8'd1, 8'd2, 8'd3, 8'd4, 8'd5, 8'd6, 8'd7: return 6'd8;
+      8'd8: return 6'd7;
+      8'd9: return 6'd6;
+      8'd10, 8'd11, 8'd12: return 6'd5;
+      8'd13, 8'd14, 8'd15: return 6'd4;
+      8'd16: return 6'd3;
+      default: return 6'd1;
+    endcase
+  endfunction
+
   // Step exponent, ceil(log2(step)) above one
   function automatic logic [2:0] step_exp(logic [STEP_W-1:0] step);
     logic [STEP_W-1:0] below;
@@ -256,6 +269,7 @@ module itb_walk_intake
   logic             box_rev_y_r;
   logic             box_row_clash_r;
   itb_coord_t       box_dy_r;
+  logic             box_narrow_r;
 
   always_ff @(posedge i_clk) begin
     itb_rect_t              clip_box;
@@ -309,6 +323,7 @@ module itb_walk_intake
     box_rev_y_r <= in_same_r && in_dst_r.y0 > in_plane_y_r;
     box_row_clash_r <= in_dst_r.y0 == in_plane_y_r && in_dst_r.x0 > in_plane_x_r;
     box_dy_r <= in_dst_r.y0 - in_plane_y_r;
+    box_narrow_r <= in_dst_r.x1 <= itb_coord_t'(SLICE_MAX_W / 2);
 
     // Mask formats below a byte count as one byte per pixel. A wrapped source
     // adds the cost of its pieces.
@@ -345,9 +360,12 @@ module itb_walk_intake
 
     // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB
     // A row may start and end in partial beats, up to 62 bytes per stream, so
-    // full-width slices take one row fewer than a power of two. Subsampled
-    // destinations keep whole row pairs.
-    slice_th = slice_rows(box_load_r);
+    // full-width slices take one row fewer than a power of two. A destination
+    // at most 256 pixels wide never fills a slice row, so it takes the rows of
+    // half a slice. That keeps a 256x64 ARGB8888 job at eight slices of 8 rows,
+    // where 7 rows left a one-row slice that could not cover the read latency
+    // of the tile behind it. Subsampled destinations keep whole row pairs.
+    slice_th = box_narrow_r ? narrow_rows(box_load_r) : slice_rows(box_load_r);
     if (in_pair_dst_r) slice_th = (slice_th == 6'd1) ? 6'd2 : (slice_th & ~6'd1);
 
     // A translation that runs bottom up reads each row before it is overwritten
@@ -431,7 +449,9 @@ module itb_walk_intake
   a_slice_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_info_valid && o_slice |->
-          32'(o_th) * ((32'd1 << o_tw_log2) * 32'(box_load_r) + 32'd186) <= TILE_MAX_READ_BYTES);
+          32'(o_th) * (((box_narrow_r && o_tw_log2 > TW_LOG2_W'(SLICE_LOG2 - 1)) ?
+          32'(SLICE_MAX_W / 2) : (32'd1 << o_tw_log2)) * 32'(box_load_r) + 32'd186) <=
+          TILE_MAX_READ_BYTES);
   a_slice_most_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_info_valid && o_slice && !in_pair_dst_r && !box_rev_y_r && box_load_r <= 8'd16 |->
