@@ -61,13 +61,13 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        split into two halves only for 4:2:0 drains the pipe at every switch
        and loses a full read latency.
      - Missed target
-     - Fixed 16 KB plane-0 and 4 KB plane-1 rings per pipe.
+     - Fixed 16 KB plane-0 and 8 KB plane-1 rings per pipe, with segment
+       intake per stream, so no ring is split at a switch.
      - Top-level test ``queue_switch`` (``make test``) measures the write
-       gap at every switch between two queues running ARGB8888 copies (177
+       gap at every switch between two queues running ARGB8888 copies (178
        cycles worst inside jobs, below the 200-cycle read latency).
-       ``perf_alternate_420`` alternates a 4:2:0 queue with an ARGB8888
-       queue; its longest write gap exceeds one read latency and is listed
-       in the README
+       ``perf_alternate_420`` (``make perf``) alternates a 4:2:0 queue with
+       an ARGB8888 queue (longest write gap 146 cycles)
    * - R5
      - A 1280x720 copy clipped to its left half skips slice 2 entirely. The
        last tile sent was never marked last, so no record is written and the
