@@ -248,6 +248,11 @@ module itb_walk_chroma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_step && slot_ok && en_r[sel] && o_take == 2'd2 && held_r[sel] != '0 |->
           (need1 == edge_row || need1 == edge_row + 1'b1 || need1 + 1'b1 == edge_row));
+
+  // Every caller takes the outputs only on a step of a chroma row and asks then with a
+  // source slot, so the fallback select of an unknown slot never reaches a result.
+  a_slot_given :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_step |-> slot_ok);
 `endif
 
 endmodule
