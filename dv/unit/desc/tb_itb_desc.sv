@@ -93,6 +93,7 @@ module tb_itb_desc;
   );
 
   longint unsigned cycle = 0;
+  longint unsigned last_event_at[QUEUES] = '{default: 0};
   bit trace = 1'b0;
   int unsigned errors = 0;
   int unsigned beats_checked = 0;
@@ -381,11 +382,14 @@ module tb_itb_desc;
       events.push_back('{due: cycle + WALK_CYCLES + 10, tag: job.tag, step: STEP_RECORD});
       events.push_back('{due: cycle + WALK_CYCLES + 30, tag: job.tag, step: STEP_RETIRE});
     end
-    // Events two cycles apart, so each one is seen before the next
+    // Events two cycles apart, so each one is seen before the next. A record or a
+    // retire waits ten cycles after the event before it even when that one went out
+    // late, because STATUS moves on a few cycles after the pulse.
     if (event_gap) begin
       event_gap = 1'b0;
     end else if (events.size() > 0 && events[0].due <= cycle &&
-        !(events[0].step == STEP_RECORD && copying(events[0].tag.queue))) begin
+        !(events[0].step == STEP_RECORD && copying(events[0].tag.queue)) &&
+        cycle >= last_event_at[events[0].tag.queue] + 10) begin
       itb_queue_t q;
       q = events[0].tag.queue;
       if (trace) $display("cycle %0d: event %0d queue %0d", cycle, events[0].step, q);
@@ -411,6 +415,7 @@ module tb_itb_desc;
           end
         end
       endcase
+      last_event_at[q] = cycle;
       void'(events.pop_front());
       event_gap = 1'b1;
     end
@@ -449,6 +454,132 @@ module tb_itb_desc;
         bursts.size() == 0) begin
       sw_resume[FAULT_QUEUE] <= 1'b1;
     end
+  end
+
+  // Load order, on a second load engine driven on its own
+  localparam int unsigned ORDER_ROUNDS = 60;
+  localparam int unsigned ORDER_ROUND_CYCLES = 2000;
+
+  logic       [     QUEUES-1:0] order_request;
+  logic       [     QUEUES-1:0] order_rt;
+  logic                         order_start;
+  itb_queue_t                   order_start_queue;
+  logic       [     QUEUES-1:0] order_busy;
+  logic                         order_tload_valid;
+  itb_dreq_t                    order_tload;
+  logic       [            4:0] order_burst;
+  logic                         order_tload_rt;
+  logic                         order_tdata_valid;
+  itb_queue_t                   order_tdata_queue;
+  logic       [            6:0] order_tdata_offset;
+  logic       [TBL_CLIENTS-1:0] order_treq_ready;
+  logic       [TBL_CLIENTS-1:0] order_tbeat_valid;
+  itb_tbeat_t                   order_tbeat;
+  logic                         order_tinval_valid;
+  itb_queue_t                   order_tinval_queue;
+  itb_queue_t                   order_last;
+  int unsigned                  order_loads = 0;
+  bit                           order_done = 1'b0;
+  int                           order_seed = 17;
+
+  itb_desc_tables u_order (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_rt              (order_rt),
+      .i_load_request    (order_request),
+      .i_load_clut       ('1),
+      .i_load_coef       ('0),
+      .i_load_base       ('0),
+      .i_load_sid        ('0),
+      .i_load_prot       ('0),
+      .i_load_stop       ('0),
+      .o_load_start      (order_start),
+      .o_load_start_queue(order_start_queue),
+      .o_load_busy       (order_busy),
+      .o_tload_valid     (order_tload_valid),
+      .i_tload_ready     (1'b1),
+      .o_tload           (order_tload),
+      .o_tload_burst     (order_burst),
+      .o_tload_rt        (order_tload_rt),
+      .i_tdata_valid     (order_tdata_valid),
+      .i_tdata_queue     (order_tdata_queue),
+      .i_tdata_offset    (order_tdata_offset),
+      .i_tdata           ('0),
+      .i_tdata_last      (1'b1),
+      .i_treq_valid      ('0),
+      .o_treq_ready      (order_treq_ready),
+      .i_treq            ('0),
+      .o_tbeat_valid     (order_tbeat_valid),
+      .o_tbeat           (order_tbeat),
+      .o_tinval_valid    (order_tinval_valid),
+      .o_tinval_queue    (order_tinval_queue)
+  );
+
+  // One beat back per burst, a cycle later
+  always @(posedge clk) begin
+    order_tdata_valid  <= rst_n && order_tload_valid;
+    order_tdata_queue  <= order_tload.queue;
+    order_tdata_offset <= {order_burst, 2'b00};
+  end
+
+  // A load goes to the first asking queue after the one served last, real-time
+  // queues first. After reset the scan starts at queue 0.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_last <= itb_queue_t'(QUEUES - 1);
+    end else if (order_start) begin
+      logic [QUEUES-1:0] asking;
+      int expected;
+      asking = ((order_request & order_rt) != '0) ? (order_request & order_rt) : order_request;
+      expected = -1;
+      for (int step = 1; step <= QUEUES; step++) begin
+        int q;
+        q = (int'(order_last) + step) % QUEUES;
+        if (expected < 0 && asking[q]) expected = q;
+      end
+      if (int'(order_start_queue) != expected) begin
+        fail($sformatf("load order: queue %0d started, expected %0d (asking %h, real-time %h, last %0d)",
+                       order_start_queue, expected, order_request, order_rt, order_last));
+      end
+      order_last <= order_start_queue;
+      order_request[order_start_queue] <= 1'b0;
+      order_loads++;
+    end
+  end
+
+  // Rounds of two or more queues, which ask in the same cycle or a cycle or two apart.
+  // The phase draws from its own seed, so the main traffic keeps its random sequence.
+  initial begin
+    order_request = '0;
+    order_rt = '0;
+    wait (rst_n);
+    for (int round = 0; round < ORDER_ROUNDS; round++) begin
+      logic [QUEUES-1:0] pending;
+      int unsigned waited;
+      pending = '0;
+      while ($countones(pending) < 2) pending = QUEUES'($random(order_seed)) & QUEUES'($random(order_seed));
+      @(posedge clk);
+      order_rt <= (round % 3 == 0) ? QUEUES'($random(order_seed)) & QUEUES'($random(order_seed)) : '0;
+      for (int step = 0; step < 3; step++) begin
+        @(posedge clk);
+        for (int q = 0; q < QUEUES; q++) begin
+          if (pending[q] && (step == 2 || $unsigned($random(order_seed)) % 3 == 0)) begin
+            order_request[q] <= 1'b1;
+            pending[q] = 1'b0;
+          end
+        end
+      end
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while ((order_request != '0 || order_busy != '0) && waited < ORDER_ROUND_CYCLES);
+      if (waited >= ORDER_ROUND_CYCLES) begin
+        fail($sformatf("load order: round %0d did not finish", round));
+        break;
+      end
+    end
+    order_done = 1'b1;
   end
 
   initial begin
@@ -512,6 +643,13 @@ module tb_itb_desc;
       end
     end
     if (!faulted_seen[FAULT_QUEUE]) fail("the table read error was not reported");
+    waited = 0;
+    while (!order_done && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!order_done) fail("load order phase did not finish");
+    $display("%0d loads in the load order phase", order_loads);
     foreach (copies[c]) if (copies[c].busy || want_kind[c].size() > 0) fail("copy left over");
     $display("%0d table beats checked, %0d loads", beats_checked, inval_seen.sum());
     if (errors == 0) $display("TEST PASSED");
