@@ -79,6 +79,7 @@ module tb_itb_unpack;
   int unsigned tiles_sent = 0;
   int unsigned tiles_done = 0;
   int unsigned copies = 0;
+  int unsigned clut_copies[16];
   int unsigned row_gap_pct = 0;
   int unsigned beat_gap_pct = 0;
   int unsigned beat1_gap_pct = 0;
@@ -642,6 +643,7 @@ module tb_itb_unpack;
         tbl_left  <= (treq.kind == TBL_CLUT) ? TBL_CLUT_BEATS : TBL_CSC_BEATS;
         tbl_index <= 0;
         copies++;
+        if (treq.kind == TBL_CLUT) clut_copies[treq.queue]++;
         if (treq.kind != TBL_CLUT && treq.kind != TBL_CSC) begin
           $display("ERROR: table request of kind %0d", treq.kind);
           errors++;
@@ -756,6 +758,50 @@ module tb_itb_unpack;
     tiles_done = 0;
   endtask
 
+  // Reload during a copy: the table store of queue 2 is reloaded with the same block
+  // while a CLUT8 tile of queue 2 copies its CLUT. The bank must stay unmatched, so the
+  // tile copies once more before it runs. A reload with a new palette follows.
+  task automatic reload_under_copy();
+    int unsigned copies_start;
+    int guard;
+    wait_drain();
+    reload(2);
+    pulse_inval(2);
+    copies_start = clut_copies[2];
+    make_tile(FMT_CLUT8, 2);
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!(treq_valid && treq_ready && treq.kind == TBL_CLUT && treq.queue == 2) &&
+               guard < 20000);
+    pulse_inval(2);
+    wait_drain();
+    if (clut_copies[2] != copies_start + 2) begin
+      $display("ERROR: reload during a copy: %0d CLUT copies of queue 2, expected 2",
+               clut_copies[2] - copies_start);
+      errors++;
+    end
+
+    copies_start = clut_copies[2];
+    reload(2);
+    pulse_inval(2);
+    make_tile(FMT_CLUT8, 2);
+    wait_drain();
+    if (clut_copies[2] != copies_start + 1) begin
+      $display("ERROR: tile after the reload: %0d CLUT copies of queue 2, expected 1",
+               clut_copies[2] - copies_start);
+      errors++;
+    end
+    if (tiles_done != tiles_sent) begin
+      $display("ERROR: reload during a copy: %0d tiles sent, %0d tile-done pulses", tiles_sent,
+               tiles_done);
+      errors++;
+    end
+    tiles_sent = 0;
+    tiles_done = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -764,6 +810,7 @@ module tb_itb_unpack;
     tinval_valid = 1'b0;
     tinval_queue = '0;
     foreach (fmt_rows[index]) fmt_rows[index] = 0;
+    foreach (clut_copies[queue]) clut_copies[queue] = 0;
     for (int queue = 0; queue < 16; queue++) begin
       load_no[queue] = '0;
       reload(queue);
@@ -823,6 +870,8 @@ module tb_itb_unpack;
         tiles_done = 0;
       end
     end
+
+    reload_under_copy();
 
     $display("groups %0d, table copies %0d", groups_out, copies);
     for (int fmt = 0; fmt < 15; fmt++) begin
