@@ -259,6 +259,15 @@ So far that is copy_rate, which runs the 1280x720 ARGB8888 copy of
 perf_copy and fails below 3.6 px/clk, because M38 slows the copy without
 changing a byte.
 
+Two bench phases were added for survivors. The desc bench drives a second
+itb_desc_tables on its own with queues that ask for table loads together,
+and every load must go to the first asking queue after the one served last,
+real-time queues first. The unpack bench ends by reloading the table store
+of a queue while a CLUT8 tile of that queue copies its CLUT. The tile must
+copy again before it runs, and the tile after a reload with a new palette
+must render with that palette. Assertion ``a_slot_given`` in
+itb_walk_chroma shows M46 equivalent, as ``dv/mutants/mutants.rst`` explains.
+
 Double-precision and ffmpeg checks
 ==================================
 
