@@ -75,13 +75,24 @@ def check_ffmpeg_filters(results):
 
 
 def region_pixels(job):
-    """For every region byte: its pixel (y, x) inside the destination rect, or -1."""
+    """For every region byte: its pixel (y, x) inside the destination rect, or -1. A chroma byte
+    of YUV420_2P maps to the top left pixel of its 2x2 quad, whose pixels the even edges make
+    agree."""
     d = job.dst
-    offset = job.region_lo + np.arange(job.region_bytes, dtype=np.int64) - d.base
+    address = job.region_lo + np.arange(job.region_bytes, dtype=np.int64)
+    offset = address - d.base
     y = np.where(offset >= 0, offset // max(d.stride, 1), -1)
     column = np.where(offset >= 0, offset % max(d.stride, 1), -1)
     x = column // d.bpp
     inside = (offset >= 0) & (y < d.height) & (column < d.width * d.bpp)
+    if d.fmt == model.YUV420_2P and d.stride1 > 0:
+        offset1 = address - d.base1
+        row1 = np.where(offset1 >= 0, offset1 // d.stride1, -1)
+        column1 = np.where(offset1 >= 0, offset1 % d.stride1, -1)
+        chroma = ~inside & (offset1 >= 0) & (2 * row1 < d.height) & (column1 < d.width)
+        y = np.where(chroma, 2 * row1, y)
+        x = np.where(chroma, column1 // 2 * 2, x)
+        inside |= chroma
     inside &= (x >= d.x) & (x < d.x + d.w) & (y >= d.y) & (y < d.y + d.h)
     return np.where(inside, y - d.y, -1), np.where(inside, x - d.x, -1)
 
