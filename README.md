@@ -146,11 +146,11 @@ read latency and no back-pressure.
 | Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4, step 2 on both axes (`make test-unit`, scale bench) | 2.00, 1.86 and 1.03 out px/clk | 2 |
 | BLEND against double precision (`make test`, `model_composition`) | within 1 LSB on every dumped job, with the allowances under known issues | 1 LSB |
 | CSC and scaling against double precision (`make test`, `model_csc`, `model_polyphase`) | within 2 LSB | 2 LSB |
-| Line and branch coverage (`make coverage`) | 94.8% (2,815 of 3,069 lines, 4,516 of 4,666 branches) on the previous release, not read on this release's tree (CI fails below 90%) | 90% |
-| Test-plan cover points (`make coverage`) | 46 of 46 on the previous release, not read on this release's tree (CI fails on a missed point) | all |
+| Line and branch coverage (`make coverage`) | 95.2% (2,993 of 3,266 lines, 4,790 of 4,912 branches) | 90% |
+| Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 53 rows: 49 killed, M22 and M46 shown equivalent by assertions that hold in every test, M31 and M50 waived with their reasons (`dv/mutants/mutants.rst`) | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` wall time on this machine (8 cores) | lint 52 s, elab 411 s, formal 1,098 s and test 1,236 s side by side, then coverage and mutants, which had not finished after 20 more minutes on a machine also running a layout | 30 minutes |
+| `bash .ci/run` wall time on this machine (8 cores) | lint 52 s, elab 411 s, formal 1,098 s and test 1,236 s side by side, then coverage (about 30 minutes, beside mutants), on a machine also running a layout; mutants had not finished when this was written | 30 minutes |
 
 Synthesis and static timing of single units on ASAP7 before placement
 (`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, slow corner, 600 MHz,
@@ -311,8 +311,8 @@ as known failures and do not fail it.
   per-stream intake and have to be run again on it (`make formal` in CI does).
 - `bash .ci/run` has not been timed to its end on this release. On a machine
   also running a layout, lint, elab, formal and test took 1,236 s side by
-  side, and coverage and mutants were still running 20 minutes later, so the
-  30-minute aim is not shown to hold. `make test` and `make coverage` still
+  side and coverage finished about 30 minutes later beside the mutants, so the
+  30-minute aim is missed there and not shown to hold on an idle machine. `make test` and `make coverage` still
   build and run the top-level tests separately.
 - itb_rot's `o_px_ready` is 268 ps over the driver's 450 ps output budget
   (`make sta UNIT=itb_rot`). The path runs from the output FIFO and the read
