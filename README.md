@@ -150,7 +150,7 @@ read latency and no back-pressure.
 | Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 53 rows: 49 killed, M22 and M46 shown equivalent by assertions that hold in every test, M31 and M50 waived with their reasons (`dv/mutants/mutants.rst`) | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` wall time on this machine (8 cores) | lint 52 s, elab 411 s, formal 1,098 s and test 1,236 s side by side, then coverage (about 30 minutes, beside mutants), on a machine also running a layout; mutants had not finished when this was written | 30 minutes |
+| `bash .ci/run` wall time on this machine (8 cores) | 2,950 s (49 minutes, missed): lint 52 s, elab 411 s, formal 1,098 s and test 1,236 s side by side, then coverage 1,714 s and mutants 1,692 s side by side, with a layout running during the first half | 30 minutes |
 
 Synthesis and static timing of single units on ASAP7 before placement
 (`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, slow corner, 600 MHz,
@@ -309,10 +309,10 @@ as known failures and do not fail it.
   queues 0 and 1 only, and the itb_rdma AR field proof takes segments below
   4 KB of at most 256 bytes. The itb_rdma proofs ran on the read DMA before its
   per-stream intake and have to be run again on it (`make formal` in CI does).
-- `bash .ci/run` has not been timed to its end on this release. On a machine
-  also running a layout, lint, elab, formal and test took 1,236 s side by
-  side and coverage finished about 30 minutes later beside the mutants, so the
-  30-minute aim is missed there and not shown to hold on an idle machine. `make test` and `make coverage` still
+- `bash .ci/run` took 49 minutes on this machine against the 30-minute aim,
+  with a layout running during its first half. Coverage (1,714 s) and the
+  mutants (1,692 s) run side by side after the test suite and take as long as
+  everything before them. It has not been timed on an idle machine. `make test` and `make coverage` still
   build and run the top-level tests separately.
 - itb_rot's `o_px_ready` is 268 ps over the driver's 450 ps output budget
   (`make sta UNIT=itb_rot`). The path runs from the output FIFO and the read
