@@ -255,6 +255,12 @@ as known failures and do not fail it.
   serialized, which removed a race between a tile's read back and the writes of
   the tile beside it, so this is a separate fault in the design that has not
   been found.
+- One dumped job (`src_poly` seed 1, job 39: a YUV420_2P source with CSC
+  selection 3 and polyphase step 1.5 on both axes) is 4 LSB from double
+  precision on 2 pixels, where the check allows 2, while the bit-exact
+  reference model agrees with the design. The cause has not been found. The
+  check kind `model_polyphase` is listed as a known failure, so while it is
+  listed a further polyphase miss would not fail CI either.
 - The NumPy model does not serialize a job that reads back a YUV422 or
   YUV420_2P destination, and it raises "not modelled" for serialized jobs on
   any destination but ARGB8888. No dumped job of its test list is of that kind.
