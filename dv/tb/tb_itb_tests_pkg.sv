@@ -2213,6 +2213,24 @@ package tb_itb_tests_pkg;
     // Tests written for mutant survivors
     `include "tb_itb_tests_mut.svh"
 
+    // Tests of YUV read back and narrow YUV420_2P windows
+    `include "tb_itb_tests_rb.svh"
+
+    // Tests of the 16 KB tile read bound and wide alternating jobs
+    `include "tb_itb_tests_bound.svh"
+
+    // Tests of wide YUV420_2P repeat
+    `include "tb_itb_tests_rep.svh"
+
+    // Tests of polyphase precision on YUV sources
+    `include "tb_itb_tests_poly.svh"
+
+    // Tests of ABORT timing around the completion record
+    `include "tb_itb_tests_abort.svh"
+
+    // Jobs dumped for the NumPy and ffmpeg checks
+    `include "tb_itb_tests_chk.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2272,6 +2290,12 @@ package tb_itb_tests_pkg;
           if (!known) run_cov(name, known);
           if (!known) run_edge(name, known);
           if (!known) run_mut(name, known);
+          if (!known) run_rb(name, known);
+          if (!known) run_bound(name, known);
+          if (!known) run_rep(name, known);
+          if (!known) run_poly(name, known);
+          if (!known) run_abort(name, known);
+          if (!known) run_chk(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
