@@ -127,6 +127,24 @@ module itb_rot
       .o_count(cmd_count)
   );
 
+  // Input skid, so the ready leaves from a flop
+  logic     px_valid;
+  logic     px_ready;
+  itb_px4_t px;
+
+  itb_skid #(
+      .T(itb_px4_t)
+  ) u_in_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_px_valid),
+      .o_ready(o_px_ready),
+      .i_data (i_px),
+      .o_valid(px_valid),
+      .i_ready(px_ready),
+      .o_data (px)
+  );
+
   // Write side state
   logic                  wr_active_r;
   logic                  wr_pass_r;
@@ -206,10 +224,10 @@ module itb_rot
   assign wr_frame_y = wr_y_r + wr_dy_r;
   assign wr_frame_x_hi = wr_frame_x + POS_W'(wr_row_end ? wr_left - 1'b1 : SIZE_W'(LANES - 1));
   assign wr_row_end = wr_left <= SIZE_W'(LANES);
-  assign wr_last = wr_pass_r ? i_px.eot : wr_row_end && (SIZE_W'(wr_y_r) == wr_height_r - 1'b1);
+  assign wr_last = wr_pass_r ? px.eot : wr_row_end && (SIZE_W'(wr_y_r) == wr_height_r - 1'b1);
 
-  assign o_px_ready = wr_active_r && (wr_pass_r ? bypass_ready : wr_slot_free);
-  assign px_fire = i_px_valid && o_px_ready;
+  assign px_ready = wr_active_r && (wr_pass_r ? bypass_ready : wr_slot_free);
+  assign px_fire = px_valid && px_ready;
   assign cmd_take = cmd_valid && info_ready && (!wr_active_r || (px_fire && wr_last));
 
   always_ff @(posedge i_clk) begin
@@ -287,7 +305,7 @@ module itb_rot
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (wr_lane_en[lane] && wr_bank[lane] == LANE_W'(bank)) begin
           ram_waddr_r[bank] <= addr_of(wr_cell[lane]);
-          ram_wdata_r[bank] <= i_px.px[lane];
+          ram_wdata_r[bank] <= px.px[lane];
         end
       end
     end
@@ -332,7 +350,7 @@ module itb_rot
       .i_rst_n(i_rst_n),
       .i_valid(px_fire && wr_pass_r),
       .o_ready(bypass_ready),
-      .i_data (i_px),
+      .i_data (px),
       .o_valid(bypass_valid),
       .i_ready(bypass_take),
       .o_data (bypass_px),
@@ -611,8 +629,8 @@ module itb_rot
       cmd.h <= TILEDIM_W'(TILE_DIM));
   a_beat_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      px_fire && !wr_pass_r |-> i_px.n == (wr_row_end ? 3'(wr_left) : 3'(LANES)) &&
-      i_px.eol == wr_row_end && i_px.eot == wr_last);
+      px_fire && !wr_pass_r |-> px.n == (wr_row_end ? 3'(wr_left) : 3'(LANES)) &&
+      px.eol == wr_row_end && px.eot == wr_last);
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd2_valid_r |-> out_ready);
   a_in_stable :
