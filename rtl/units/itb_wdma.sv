@@ -2,8 +2,10 @@
 // burst's AW is issued only once all of its data sits in the buffer, so W never
 // waits. Bursts of aborted jobs are dropped before AW. End-of-job markers park
 // per tag until the job's writes have all responded, and the completion record
-// then goes out as a one-beat burst through the same slots. A tile fence marker
-// is answered on o_fence once every earlier write of its tag has responded.
+// then goes out as a one-beat burst through the same slots. The record is held in
+// its slot for one cycle and dropped there if the job's abort rises, so the notice
+// to itb_desc can leave from a flop. A tile fence marker is answered on o_fence
+// once every earlier write of its tag has responded.
 module itb_wdma
   import itb_pkg::*;
 #(
@@ -105,6 +107,7 @@ module itb_wdma
   // Completion record
   logic                             rec_pending;
   logic                             rec_turn;
+  logic                             rec_hold_r;
   logic                             rec_valid;
   logic                             rec_ready;
   itb_tag_t                         rec_tag;
@@ -217,15 +220,25 @@ module itb_wdma
   end
 
   // Input. A record takes the buffer's write port only between bursts, and the
-  // packer sees ready low for that cycle. The turn is given to any selected
-  // job, and the abort only decides whether the slot is committed, which keeps
-  // the abort input off the ready output and the wide write muxes. A dropped
-  // job's record lands in the free slot and is never read.
-  assign fill_slot    = fill_ptr_r[SLOT_W-1:0];
-  assign slot_free    = (fill_ptr_r - w_ptr_r) != slot_ptr_t'(SLOTS);
-  assign rec_turn     = rec_pending && slot_free && (fill_beat_r == '0);
-  assign inject       = rec_turn && rec_valid;
-  assign rec_ready    = inject;
+  // packer sees ready low while a job is selected. The turn is given to any
+  // selected job, and the abort only decides whether the slot is committed,
+  // which keeps the abort input off the ready output and the wide write muxes.
+  // A dropped job's record lands in the free slot and is never read.
+  assign fill_slot = fill_ptr_r[SLOT_W-1:0];
+  assign slot_free = (fill_ptr_r - w_ptr_r) != slot_ptr_t'(SLOTS);
+  assign rec_turn  = rec_pending && slot_free && (fill_beat_r == '0);
+
+  // The record is written in the first cycle of its turn and committed in the
+  // second, the cycle of the notice, unless the abort level has risen by then.
+  // itb_desc ignores a notice that meets the abort level, so both sides agree.
+  assign inject    = rec_hold_r && rec_valid;
+  assign rec_ready = rec_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rec_hold_r <= 1'b0;
+    else rec_hold_r <= rec_turn && rec_valid && !rec_hold_r;
+  end
+
   assign o_beat_ready = i_rst_n && slot_free && !(rec_pending && (fill_beat_r == '0));
   assign beat_fire    = i_beat_valid && o_beat_ready;
   assign data_fire    = beat_fire && !i_beat.eoj && !i_beat.fence;
@@ -576,11 +589,8 @@ module itb_wdma
   assign o_retire_valid = i_rst_n && retire_valid_r;
   assign o_retire       = retire_r;
 
-  // Every write of the job has responded and its record enters the buffer. The
-  // notice leaves in the same cycle, because itb_desc must see it in the cycle the
-  // abort check in front of it passes: a notice one cycle later would let an ABORT
-  // of that cycle halt a job whose record is already on its way.
-  assign o_record_valid = i_rst_n && inject;
+  // Notice in the cycle the record is committed or dropped
+  assign o_record_valid = i_rst_n && rec_hold_r;
   assign o_record_tag   = rec_tag;
   assign o_wr_err_valid = i_rst_n && err_valid_r;
   assign o_wr_err       = err_r;
@@ -623,6 +633,8 @@ module itb_wdma
   )] == '0);
   a_record_turn_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_turn |-> !beat_fire);
+  a_record_held_in_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_hold_r |-> rec_turn);
   a_eoj_between_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eoj_fire |-> fill_beat_r == '0);
   a_beat_aligned :
