@@ -26,4 +26,10 @@ interface tb_ctl_if (
   logic [           1:0]               rresp;
   logic [tb_itb_pkg::QUEUES-1:0]       irq;
   longint unsigned                     cycle;
+
+  // Cycles of the latest software abort pulse, completion record write and record
+  // notice of each queue inside itb_top, kept by the testbench top
+  longint unsigned                     abort_cycle[tb_itb_pkg::QUEUES];
+  longint unsigned                     record_in_cycle[tb_itb_pkg::QUEUES];
+  longint unsigned                     notice_cycle[tb_itb_pkg::QUEUES];
 endinterface

@@ -163,6 +163,28 @@ module tb_itb_top;
       .o_bresp  (wr_bresp)
   );
 
+  // Probes of the abort and the completion record. A record enters the write buffer
+  // in the first cycle that itb_wdma writes it, and the notice follows it.
+  logic record_write;
+  logic record_write_prev = 1'b0;
+
+  assign record_write = dut.u_wdma.rec_turn && dut.u_wdma.rec_valid;
+
+  initial begin
+    for (int q = 0; q < QUEUES; q++) begin
+      ctl.abort_cycle[q]     = 0;
+      ctl.record_in_cycle[q] = 0;
+      ctl.notice_cycle[q]    = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    record_write_prev <= record_write;
+    for (int q = 0; q < QUEUES; q++) if (dut.sw_abort[q]) ctl.abort_cycle[q] <= cycle;
+    if (record_write && !record_write_prev) ctl.record_in_cycle[dut.u_wdma.rec_tag.queue] <= cycle;
+    if (dut.record_valid) ctl.notice_cycle[dut.record_tag.queue] <= cycle;
+  end
+
   // Check the register port and interrupts in reset from the second reset edge on,
   // because the flops hold their random initial values until the first one.
   logic reset_edge_seen = 1'b0;

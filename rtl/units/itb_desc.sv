@@ -463,8 +463,9 @@ module itb_desc
           if (retire_failed[t]) begin
             if (faulted) state_nxt[t] = JS_HALT;
             else retire_wait_nxt[t] = 1'b1;
-          end else if (i_record_valid && (tag_index(i_record_tag) == TAG_W'(t)) &&
-                       !aborted_r[t]) begin
+          end else if (i_record_valid && (tag_index(
+                  i_record_tag
+              ) == TAG_W'(t)) && !aborted_r[t]) begin
             // itb_wdma drops a record whose notice meets our abort level
             state_nxt[t] = JS_RECORD;
           end else if (i_walk_done_valid && (tag_index(i_walk_done_tag) == TAG_W'(t))) begin
