@@ -304,6 +304,34 @@ module itb_wdma_props
     end
   end
 
+  // Record notices until retirement, split by the abort level in the notice cycle.
+  // itb_desc moves a job to RECORD only on a notice with the level low, so the
+  // record must go out after exactly those notices and never after the others.
+  logic [TAGS-1:0] notice_clean_r;
+  logic [TAGS-1:0] notice_aborted_r;
+  logic            drop_valid;
+  itb_tag_t        drop_tag;
+
+  assign drop_valid = u_wdma.drop_valid;
+  assign drop_tag   = u_wdma.drop_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_clean_r   <= '0;
+      notice_aborted_r <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (retire_valid && (tag_index(retire.tag) == TAG_W'(t))) begin
+          notice_clean_r[t]   <= 1'b0;
+          notice_aborted_r[t] <= 1'b0;
+        end else if (record_valid && (tag_index(record_tag) == TAG_W'(t))) begin
+          notice_clean_r[t]   <= !aborted_r[t];
+          notice_aborted_r[t] <= aborted_r[t];
+        end
+      end
+    end
+  end
+
   // Data bursts of a tag waiting in the slots for their AW
   logic [COUNT_W-1:0] waiting[TAGS];
   logic [COUNT_W-1:0] rec_waiting[TAGS];
@@ -383,6 +411,10 @@ module itb_wdma_props
       if (record_valid) holds_check &= waiting[tag_index(record_tag)] == '0;
       if (push && !push_record) holds_check &= !recorded_r[tag_index(push_tag)];
       if (retire_valid && retire.ok) holds_check &= recorded_r[tag_index(retire.tag)];
+
+      // A record only after a notice with the abort low, and such a job is never dropped
+      if (push && push_record) holds_check &= notice_clean_r[tag_index(push_tag)];
+      if (drop_valid) holds_check &= !notice_clean_r[tag_index(drop_tag)];
     end
   end
 
@@ -547,6 +579,12 @@ module itb_wdma_props
   p_retire_ok_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       retire_valid && retire.ok |-> recorded_r[tag_index(retire.tag)]);
+  p_record_after_clean_notice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && push_record |-> notice_clean_r[tag_index(push_tag)]);
+  p_clean_notice_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_valid |-> !notice_clean_r[tag_index(drop_tag)]);
 `endif
 
 endmodule

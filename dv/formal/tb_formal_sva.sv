@@ -304,6 +304,7 @@ module tb_formal_sva
   int unsigned rot_writes;
   int unsigned watched_ars;
   int unsigned records;
+  int unsigned dropped_notices;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -318,13 +319,17 @@ module tb_formal_sva
       rot_writes      <= rot_writes + 32'(|u_rot.wen);
       watched_ars     <= watched_ars + 32'(u_rdma.watch_ar);
       records         <= records + 32'(u_wdma.record_valid);
+      dropped_notices <= dropped_notices + 32'(u_wdma.record_valid && u_wdma.aborted_r[tag_index(
+          u_wdma.record_tag
+      )]);
     end
   end
 
   function automatic bit active();
     return (fifo_reads != 0) && (skid_reads != 0) && (rdma_releases != 0) && (rdma_bursts != 0)
         && (wdma_b != 0) && (wdma_retires != 0) && (grants != 0) && (progress_grants != 0)
-        && (rot_writes != 0) && (watched_ars != 0) && (records != 0);
+        && (rot_writes != 0) && (watched_ars != 0) && (records != 0)
+        && (dropped_notices != 0);
   endfunction
 
   // Stimulus. Configuration of the progress run changes only in reset.
@@ -412,6 +417,7 @@ module tb_formal_sva
     rot_writes      = 0;
     watched_ars     = 0;
     records         = 0;
+    dropped_notices = 0;
     rst_n           = 1'b0;
     configure();
     drive();
@@ -427,8 +433,8 @@ module tb_formal_sva
     end
     $display("reads %0d/%0d, read issues %0d, watched ARs %0d, tracker releases %0d, B %0d",
              fifo_reads, skid_reads, rdma_bursts, watched_ars, rdma_releases, wdma_b);
-    $display("records %0d, retires %0d, grants %0d/%0d, rot writes %0d", records, wdma_retires,
-             grants, progress_grants, rot_writes);
+    $display("records %0d (%0d met the abort), retires %0d, grants %0d/%0d, rot writes %0d",
+             records, dropped_notices, wdma_retires, grants, progress_grants, rot_writes);
     if (!active()) $fatal(1, "a wrapper saw no traffic");
     $display("tb_formal_sva: %0d cycles done", CYCLES);
     $finish;
