@@ -809,6 +809,13 @@ through that map combined with its own mode, and a slot is written only after
 it was read. The buffer has four banks skewed so that any four pixels of a row
 or of a column fall in different banks.
 
+Input beats pass a two-entry skid buffer (``itb_skid``) before the write side.
+The write-slot check compares the write position with the read frontier of
+the same cycle, which is too slow to drive ``o_px_ready`` within the output
+budget, so the ready comes from the skid buffer's fill alone. The skid buffer
+keeps one beat per clock, and the rot bench still measures 4.0 pixels per
+clock in and out in every mode (``make test-unit``).
+
 Compositor
 ----------
 
@@ -939,17 +946,56 @@ itb_wdma gathers beats into bursts of at most 128 bytes and issues AW only when
 the burst's data is in its buffer, so W never waits. The 32-entry tracker keeps
 the tag and address of every burst. On a job's end-of-job marker it waits
 until every write of that tag has its response and then writes the record.
-``o_record_valid`` tells itb_desc, a cycle after the record has entered the
-buffer, that the record has started, which moves the job from DRAIN to RECORD, and on the record's response itb_wdma retires the
-job to itb_desc, which advances HEAD and raises DONE. An aborted job retires without a record once its responses
-are drained.
+``o_record_valid`` tells itb_desc that the record has started, which moves the
+job from DRAIN to RECORD, and on the record's response itb_wdma retires the
+job to itb_desc, which advances HEAD and raises DONE. An aborted job retires
+without a record once its responses are drained.
 
 Bursts are dropped on a registered copy of ``o_aborted``, which keeps the level
 off the AW and tracker logic at 600 MHz. A burst that reaches AW in the cycle
 the abort rises is therefore still written, as any burst issued before the
-abort would be. The choice between the record and a drop uses the level
-directly, because a record started a cycle after itb_desc raised the abort
-would complete a job that itb_desc has already failed.
+abort would be. The record is different, because it decides how the job ends.
+
+Record and abort
+----------------
+
+A record and an ABORT can meet in one cycle, and itb_wdma and itb_desc must
+then agree on whether the job completes. The notice has to be a flop to meet
+the output budget, so we hold the record in its buffer slot for one cycle and
+let the abort level at the end of that cycle decide for both units:
+
+- In cycle c itb_wdma writes the record into a free slot, but only if the
+  job's ``o_aborted`` is low. The packer is held off while a job is selected
+  for its record.
+- In cycle c + 1 ``o_record_valid`` is high. If the job's ``o_aborted`` is now
+  high, itb_wdma drops the record and later retires the job without one.
+  Otherwise it commits the slot and the record goes out.
+- itb_desc moves the job from DRAIN to RECORD on a notice only while its own
+  abort level for the tag is low, which is the level itb_wdma sees in the same
+  cycle. An ABORT that arrives together with the notice finds the job
+  recording and is ignored.
+
+An ABORT reaches itb_desc from itb_regs as a one-cycle pulse, and the level
+rises in the cycle after it. Counted from the cycle c in which the record
+enters the buffer, the cases are:
+
+=================  ==========================================  ==================================  ============================
+ABORT in cycle     itb_desc                                    itb_wdma                            Result
+=================  ==========================================  ==================================  ============================
+c - 1 or earlier   Aborts the job, level high by c             Sees the level in c, no record      ABORT syndrome, no record
+c                  Aborts the job, level high in c + 1,        Drops the record in c + 1           ABORT syndrome, no record
+                   ignores the notice of c + 1
+c + 1              Sees the notice, ignores the ABORT          Commits the record in c + 1         Record, no syndrome
+c + 2 or later     Job in RECORD, the ABORT has no effect      Record on its way                   Record, no syndrome
+=================  ==========================================  ==================================  ============================
+
+Any other fault that raises the level in cycle c + 1 is treated like the ABORT.
+A write error of the job itself cannot arrive then, because the record is
+written only when none of the job's bursts is outstanding. The rule costs one
+cycle of the packer's input per record. Top-level test ``abort_record_race``
+places an ABORT in each cycle from c - 4 to c + 4, and the itb_wdma proof
+checks that a record goes out only after a notice with the level low and that
+such a job is never dropped.
 
 Internal commands
 =================
@@ -1066,15 +1112,18 @@ reset, and the flops behind each gate are reset too, so the output cannot
 change when reset is released. The SDC sets a false path from ``i_rst_n`` to
 the outputs for that reason.
 
-The engine's own ports follow the same split with the SoC. Five outputs of
-itb_regs, itb_wdma, itb_sched and itb_desc missed the driver budget when it
-was introduced (``make sta``) and were fixed in the RTL:
+The engine's own ports follow the same split with the SoC. Six outputs of
+itb_regs, itb_wdma, itb_sched, itb_desc and itb_rot missed the driver budget
+when it was introduced (``make sta``) and were fixed in the RTL:
 
 - The AXI4-Lite readies of itb_regs depended on the valids of the same cycle.
   The choice between a read and a write is now taken a cycle ahead, so an
   access is accepted a cycle after its valid rises.
-- ``o_record_valid`` of itb_wdma went through the abort check and now leaves a
-  cycle after the record enters the buffer.
+- ``o_record_valid`` of itb_wdma went through the abort check. The record is
+  now held for a cycle in its slot and the notice is a flop (see Record and
+  abort).
+- ``o_px_ready`` of itb_rot came from the output FIFO, the read frontier and
+  the write-slot check. It now comes from a skid buffer at the input.
 - The grant of itb_sched masks a one-hot copy of its pick instead of a mux on
   the queue number.
 - ``o_qstat`` of itb_desc leaves from flops a cycle late. Software reads it

@@ -268,13 +268,17 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        the record is written, which the interface forbids for an aborted
        job.
      - Wrong completion (record of an aborted job)
-     - ``o_record_valid`` leaves itb_wdma again in the cycle the record
-       enters its buffer, so itb_desc sees the notice in the cycle it judges
-       the ABORT and leaves the job to its record. The notice is then
-       combinational from the abort check, and the output budget miss this
-       costs is listed in the README.
-     - ``cov_abort_states`` (ABORT in every job state). No test lands the
-       ABORT in the exact cycle of the record
+     - itb_wdma holds the record in its buffer slot for one cycle. The notice
+       leaves from a flop in c + 1, and in that cycle itb_wdma drops the
+       record if the job's abort level is high, while itb_desc ignores a
+       notice that meets its own abort level. Both units judge the same
+       level in the same cycle, so an ABORT in c or earlier ends the job with
+       ABORT and no record, and one in c + 1 or later leaves it to its record
+       (architecture, Record and abort).
+     - ``abort_record_race`` (an ABORT in each cycle from 4 before to 4
+       after the record enters the write buffer), ``cov_abort_states`` and
+       the itb_wdma proof (``jobs``, a record only after a notice with the
+       abort level low, and no drop after such a notice)
    * - T5
      - BLEND onto the read back with source 1 on the same YUV422 surface one
        pair to the right, scaled 2:1, so the job is serialized in 16x16 tiles
