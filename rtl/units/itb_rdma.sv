@@ -87,8 +87,13 @@ module itb_rdma
   logic                     in_room;
   logic                     in_take;
 
-  assign seg_legal = (seg_r.stream != STR_DESC) && (32'(seg_r.stream) <= BUFFERS);
-  assign in_legal  = (i_rdseg.stream != STR_DESC) && (32'(i_rdseg.stream) <= BUFFERS);
+  // Pipe and mask streams have a buffer here
+  function automatic logic legal_stream(itb_stream_e stream);
+    return (stream != STR_DESC) && (32'(stream) <= BUFFERS);
+  endfunction
+
+  assign seg_legal = legal_stream(seg_r.stream);
+  assign in_legal  = legal_stream(i_rdseg.stream);
 
   // Unknown streams are taken and dropped.
   always_comb begin
