@@ -418,10 +418,10 @@ replicated at every wrap and the chroma of a wrapped pattern never comes from
 memory past the rect.
 
 The chroma of a 4:2:0 row depends only on its source row, so all pieces of a
-wrapped row read the same chroma rows. When a rect of at most 1,024 pixels
-(``ROW_MAX_PX``) wraps inside the tile row, every chroma row taken covers the
-rect's pairs from its left pair to its last pair, which is why the mapping
-pipe moves ``c_addr`` to the left pair for such a stream. The lead piece takes
+wrapped row read the same chroma rows. The mapping pipe moves ``c_addr`` to the
+rect's left pair for every stream whose rows wrap inside the tile row. When a
+rect of at most 1,024 pixels (``ROW_MAX_PX``) wraps, every chroma row taken
+covers the rect's pairs from its left pair to its last pair. The lead piece takes
 the chroma rows as any other row does and reads them from pair ``c_skip`` on,
 the pair of its first pixel counted from the rect's left pair. The pieces
 after it take nothing, read from pair 0, and carry the lead's ``c_near_last``
@@ -442,10 +442,31 @@ rows it needs are not next to the newest one. For example, a rect at
 ``ry = 1`` with ``h = 3`` whose tile starts at luma row 3 takes chroma row 1
 with ``c_same``. After the wrap to luma row 1 it needs rows 0 and 1 and holds
 only row 1, so it takes row 0 next to the held row and row 1 again next to
-the edge row 0. A 4:2:0 rect more than 1,024 pixels wide that wraps inside a
-tile row does not fit a chroma slot. Its rows keep the chroma of the lead
-piece's span, so the pieces after the lead read the wrong pairs. The README
-lists this among the known issues.
+the edge row 0.
+
+A 4:2:0 rect more than 1,024 pixels wide does not fit a chroma slot. A tile's
+source row is at most 1,024 pixels, so such a row wraps at most once and is
+read as a lead piece and a tail piece. Its rows are split: each piece takes
+every chroma row it needs (one with ``c_same``, two otherwise) for its own
+pairs only, the lead from the pair of its first pixel and the tail from the
+rect's left pair, and neither sets ``c_skip``. The tail therefore takes again
+the rows its lead took, and the next lead takes again the rows the tail left.
+Each take of a piece is next to the newest held row, or next to the edge row
+after the rows wrapped, or next to the near row at tile start. For example, a
+1,100-pixel rect at ``rx = 3`` under a 512-pixel slice row whose first index
+is 900 is read as a lead of 200 pixels and a tail of 312. Before the lead,
+each luma row takes two chroma rows of 101 pairs (surface pairs 451 to 551),
+and before the tail two rows of 157 pairs (pairs 1 to 157).
+
+A split row reads four chroma row pieces per luma row where other rows read
+about one chroma row per two luma rows, and the tail's second take waits until
+the lead has read the slot it refills, which costs a few cycles per piece.
+Only tiles whose rows cross the rect's right edge pay this. Such a stream
+reads at most 3 bytes per source pixel plus the partial beats of six segments
+per row, within the 5 extra bytes of load that a wrapped rect wider than 64
+pixels counts for rows of 512 pixels. A 32-pixel rotation tile row that is
+split reads up to 12 beats, so one such stream reads up to about 12 KB per
+32x32 tile.
 
 Scan order and overlap
 ----------------------
