@@ -927,6 +927,23 @@ package itb_pkg;
     endcase
   endfunction
 
+  // Pairs of every chroma row a row piece takes: the rect's whole row for a wrapped
+  // row that fits a chroma slot, else the piece's own pairs
+  function automatic logic [ROWPX_W-1:0] chroma_pairs(
+      logic [ROWPX_W-1:0] lead_pairs, logic [ROWPX_W-1:0] full_pairs,
+      logic [ROWPX_W-1:0] tail_pairs, logic whole, logic left, logic full);
+    if (whole) return full_pairs;
+    if (left) return full ? full_pairs : tail_pairs;
+    return lead_pairs;
+  endfunction
+
+  // Chroma pairs from a wrapped rect's left pair to the first pair of a row's lead piece
+  function automatic logic [ROWPX_W-1:0] wrap_lead_pairs(itb_coord_t wrap_px,
+                                                         logic [ROWPX_W-1:0] first_px,
+                                                         logic left_odd);
+    return ROWPX_W'(({1'b0, wrap_px} - (COORD_W + 1)'(first_px) + (COORD_W + 1)'(left_odd)) >> 1);
+  endfunction
+
 endpackage
 // verilator lint_on UNUSEDPARAM
 // verilator lint_on SYMRSVDWORD

@@ -44,6 +44,9 @@ module itb_walk_charge
   logic                         charge_step;
   logic                         charge_lead;
   logic                         charge_whole;
+  logic                         charge_split;
+  logic                         charge_left;
+  logic                         charge_full;
   // The charge needs no loop fields.
   // verilator lint_off UNUSEDSIGNAL
   itb_uploop_t                  charge_loop;
@@ -63,8 +66,6 @@ module itb_walk_charge
   logic                         charge_c_same;
   logic        [   ROWPX_W-1:0] charge_px;
   logic                         charge_more;
-  logic                         charge_left;
-  logic                         charge_full;
   logic                         charge_first;
   logic                         charge_last;
   // verilator lint_on UNUSEDSIGNAL
@@ -78,6 +79,8 @@ module itb_walk_charge
   logic        [  OFFSET_W-1:0] row_offset_r;
   logic        [ROWBYTES_W-1:0] row_bytes_r;
   logic        [ROWBYTES_W-1:0] row_c_bytes_r;
+  logic        [  OFFSET_W-1:0] row_c_col_r;
+  logic                         row_split_r;
   logic                         take_valid_r;
   logic        [  OFFSET_W-1:0] take_offset_r;
   logic        [ROWBYTES_W-1:0] take_bytes_r;
@@ -114,13 +117,24 @@ module itb_walk_charge
 
   always_ff @(posedge i_clk) begin
     if (charge_step) begin
-      row_chroma_r <= charge_slot != 2'(MASK_SLOT) && charge_lead && i_plan.c_en[charge_slot];
+      row_chroma_r <= charge_slot != 2'(MASK_SLOT) && (charge_lead || charge_split) &&
+          i_plan.c_en[charge_slot];
+      row_split_r <= charge_split;
+      row_c_col_r <= (charge_split && charge_lead) ? OFFSET_W'(wrap_lead_pairs(
+          i_plan.wrap_px[charge_slot], i_plan.first_px[charge_slot], i_plan.left_odd[charge_slot]
+      ) << 1) : '0;
       row_slot_r <= charge_slot;
       row_y_r <= charge_y;
       row_offset_r <= charge_offset;
       row_bytes_r <= charge_bytes;
-      row_c_bytes_r <= ROWBYTES_W'(charge_whole ? i_plan.full_pairs[charge_slot] :
-          i_plan.uprow[charge_slot].c_pairs) << 1;
+      row_c_bytes_r <= ROWBYTES_W'(chroma_pairs(
+          i_plan.uprow[charge_slot].c_pairs,
+          i_plan.full_pairs[charge_slot],
+          i_plan.tail_pairs[charge_slot],
+          charge_whole,
+          charge_left,
+          charge_full
+      )) << 1;
     end
     if (row_valid_r) begin
       take_offset_r  <= row_offset_r;
@@ -128,8 +142,8 @@ module itb_walk_charge
       take_c_bytes_r <= row_c_bytes_r;
       take_c0_r      <= row_chroma_r && charge_c_take != 2'd0;
       take_c1_r      <= row_chroma_r && charge_c_take == 2'd2;
-      take_c_addr0_r <= charge_c_addr0;
-      take_c_addr1_r <= charge_c_addr1;
+      take_c_addr0_r <= charge_c_addr0 + row_c_col_r;
+      take_c_addr1_r <= charge_c_addr1 + row_c_col_r;
     end
     if (take_valid_r) begin
       row_charge <= beat_bytes(take_offset_r, take_bytes_r) +
@@ -157,6 +171,7 @@ module itb_walk_charge
       .i_slot     (row_slot_r),
       .i_y        (row_y_r),
       .i_step     (row_valid_r),
+      .i_split    (row_split_r),
       .o_take     (charge_c_take),
       .o_addr0    (charge_c_addr0),
       .o_addr1    (charge_c_addr1),
@@ -219,6 +234,7 @@ module itb_walk_charge
       .o_lead       (charge_lead),
       .o_left       (charge_left),
       .o_whole      (charge_whole),
+      .o_split      (charge_split),
       .o_loop       (charge_loop),
       .o_more       (charge_more),
       .o_full       (charge_full),

@@ -5,7 +5,8 @@
 // rows are always next to the newest held row, next to the first luma row's
 // near row at tile start, or next to the edge row where REPEAT rows wrap back
 // across the rect, so their addresses are picked from registers that already
-// hold the neighbours one stride away. With LATE_NEIGHBOURS those
+// hold the neighbours one stride away. A piece of a split row (i_split) takes all
+// the rows it needs again, because the held rows cover another piece's pairs. With LATE_NEIGHBOURS those
 // neighbours are worked out a cycle after the row they surround is set, which
 // keeps the wide adders out of the take decision, so the caller must not ask
 // about a slot in the cycle after its load or its last take.
@@ -35,6 +36,7 @@ module itb_walk_chroma
     input  logic       [            1:0] i_slot,
     input  itb_coord_t                   i_y,
     input  logic                         i_step,
+    input  logic                         i_split,
     output logic       [            1:0] o_take,
     output logic       [ADDR_KEEP_W-1:0] o_addr0,
     output logic       [ADDR_KEEP_W-1:0] o_addr1,
@@ -74,6 +76,7 @@ module itb_walk_chroma
   itb_coord_t                                    newer_after;
   itb_coord_t                                    edge_row;
   logic                                          by_newer;
+  logic                                          near_newer;
 
   assign slot_ok = i_slot < 2'(SLOTS);
   assign sel = slot_ok ? i_slot[0] : 1'b0;
@@ -100,7 +103,8 @@ module itb_walk_chroma
     end
 
     // What the unpack holds decides the take
-    if (o_same) o_take = (held_r[sel] != '0 && newer_r[sel] == near) ? 2'd0 : 2'd1;
+    if (i_split) o_take = o_same ? 2'd1 : 2'd2;
+    else if (o_same) o_take = (held_r[sel] != '0 && newer_r[sel] == near) ? 2'd0 : 2'd1;
     else if (held_r[sel] == 2'd2 && older_r[sel] == need0 && newer_r[sel] == need1) o_take = 2'd0;
     else if (held_r[sel] != '0 && newer_r[sel] == need0) o_take = 2'd1;
     else o_take = 2'd2;
@@ -108,10 +112,14 @@ module itb_walk_chroma
     // First row taken, next to the newest held row, to the tile's near row, or
     // to the edge row after the rows wrapped. A second row is taken at tile
     // start, next to the near row as well, or after a wrap, next to the edge row.
+    // A split piece takes both rows next to the newest held row unless the rows
+    // wrapped.
     take0_row = (o_take == 2'd2 || o_same) ? need0 : need1;
     edge_row = down_r[sel] ? bottom_r[sel] : top_r[sel];
-    by_newer = take0_row == newer_r[sel] || take0_row == newer_r[sel] + 1'b1 ||
-        take0_row + 1'b1 == newer_r[sel];
+    near_newer = need1 == newer_r[sel] || need1 == newer_r[sel] + 1'b1 ||
+        need1 + 1'b1 == newer_r[sel];
+    by_newer = (take0_row == newer_r[sel] || take0_row == newer_r[sel] + 1'b1 ||
+        take0_row + 1'b1 == newer_r[sel]) && (!i_split || near_newer);
     if (held_r[sel] == '0) begin
       ref_row = near_r[sel];
       take0_addr = pick(ref_row, take0_row, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
@@ -120,7 +128,11 @@ module itb_walk_chroma
       ref_row = newer_r[sel];
       take0_addr =
           pick(ref_row, take0_row, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
-      o_addr1 = pick(edge_row, need1, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
+      if (i_split) begin
+        o_addr1 = pick(ref_row, need1, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
+      end else begin
+        o_addr1 = pick(edge_row, need1, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
+      end
     end else begin
       ref_row = edge_row;
       take0_addr = pick(ref_row, take0_row, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
@@ -246,8 +258,12 @@ module itb_walk_chroma
            take0_row + 1'b1 == ref_row));
   a_second_next_to_edge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_step && slot_ok && en_r[sel] && o_take == 2'd2 && held_r[sel] != '0 |->
+      i_valid && i_step && slot_ok && en_r[sel] && o_take == 2'd2 && held_r[sel] != '0 &&
+          !(i_split && by_newer) |->
           (need1 == edge_row || need1 == edge_row + 1'b1 || need1 + 1'b1 == edge_row));
+  a_split_next_to_newer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_step && slot_ok && en_r[sel] && i_split && by_newer |-> near_newer);
 
   // Every caller takes the outputs only on a step of a chroma row and asks then with a
   // source slot, so the fallback select of an unknown slot never reaches a result.

@@ -352,6 +352,8 @@ module itb_walk_emit
   logic                         seq_lead;
   logic                         seq_left;
   logic                         seq_whole;
+  logic                         seq_split;
+  logic        [  OFFSET_W-1:0] seq_c_col;
   itb_uploop_t                  seq_loop;
   logic                         seq_more;
   logic                         seq_full;
@@ -363,6 +365,8 @@ module itb_walk_emit
   logic        [           1:0] row_slot_r;
   logic                         row_chroma_r;
   logic                         row_piece_r;
+  logic                         row_split_r;
+  logic        [  OFFSET_W-1:0] row_c_col_r;
   logic        [           1:0] lead_near_last_r;
   logic        [           1:0] lead_same_r;
   itb_coord_t                   row_y_r;
@@ -415,8 +419,15 @@ module itb_walk_emit
     // Lead piece of a wrapped row whose chroma rows start at the rect's left pair
     seq_row.c_skip = '0;
     if (seq_lead && seq_whole && !seq_loop.en) begin
-      seq_row.c_skip = ROWPX_W'(({1'b0, plan.wrap_px[seq_slot]} -
-          (COORD_W + 1)'(plan.first_px[seq_slot]) + (COORD_W + 1)'(plan.left_odd[seq_slot])) >> 1);
+      seq_row.c_skip =
+          wrap_lead_pairs(plan.wrap_px[seq_slot], plan.first_px[seq_slot], plan.left_odd[seq_slot]);
+    end
+
+    // Lead piece of a split row, whose chroma lies right of the rect's left pair
+    seq_c_col = '0;
+    if (seq_lead && seq_split) begin
+      seq_c_col = OFFSET_W'(wrap_lead_pairs(plan.wrap_px[seq_slot], plan.first_px[seq_slot],
+                                            plan.left_odd[seq_slot]) << 1);
     end
   end
 
@@ -432,8 +443,10 @@ module itb_walk_emit
     if (seq_step) begin
       row_r        <= seq_row;
       row_slot_r   <= seq_slot;
-      row_chroma_r <= seq_slot != 2'(MASK_SLOT) && seq_lead && plan.c_en[seq_slot];
-      row_piece_r  <= seq_slot != 2'(MASK_SLOT) && !seq_lead && plan.c_en[seq_slot];
+      row_chroma_r <= seq_slot != 2'(MASK_SLOT) && (seq_lead || seq_split) && plan.c_en[seq_slot];
+      row_piece_r  <= seq_slot != 2'(MASK_SLOT) && !seq_lead && !seq_split && plan.c_en[seq_slot];
+      row_split_r  <= seq_split;
+      row_c_col_r  <= seq_c_col;
       row_y_r      <= seq_y;
     end
   end
@@ -450,8 +463,8 @@ module itb_walk_emit
       uprow_data.c_take        = row_c_take;
       uprow_data.c_near_last   = row_c_near_last;
       uprow_data.c_same        = row_c_same;
-      uprow_data.c_offset      = row_c_addr0;
-      uprow_data.c_offset_next = row_c_addr1;
+      uprow_data.c_offset      = row_c_addr0 + row_c_col_r;
+      uprow_data.c_offset_next = row_c_addr1 + row_c_col_r;
     end
 
     // Later pieces read the chroma rows their lead left
@@ -488,6 +501,7 @@ module itb_walk_emit
       .i_slot     (row_slot),
       .i_y        (row_y_r),
       .i_step     (row_fire),
+      .i_split    (row_split_r),
       .o_take     (row_c_take),
       .o_addr0    (row_c_addr0),
       .o_addr1    (row_c_addr1),
@@ -534,6 +548,7 @@ module itb_walk_emit
       .o_lead       (seq_lead),
       .o_left       (seq_left),
       .o_whole      (seq_whole),
+      .o_split      (seq_split),
       .o_loop       (seq_loop),
       .o_more       (seq_more),
       .o_full       (seq_full),

@@ -1,7 +1,8 @@
 // Read segments of the walker's tile plans, in dispatch order and ahead of the
 // unpack rows. We step through a plan's rows with itb_walk_rows, one segment per
 // cycle, through a one-segment register. A 4:2:0 luma row spends one more
-// cycle there to find the plane 1 rows it takes, and sends them first.
+// cycle there to find the plane 1 rows it takes, and sends them first. Both
+// pieces of a split REPEAT row take rows, each for its own pairs.
 module itb_walk_fetch
   import itb_pkg::*;
 (
@@ -69,6 +70,7 @@ module itb_walk_fetch
   logic        [ROWBYTES_W-1:0] fetch_bytes;
   logic                         fetch_lead;
   logic                         fetch_whole;
+  logic                         fetch_split;
   // Segments need no loop fields.
   // verilator lint_off UNUSEDSIGNAL
   itb_uploop_t                  fetch_loop;
@@ -77,14 +79,14 @@ module itb_walk_fetch
   logic        [           1:0] fetch_c_take;
   itb_addr_t                    fetch_c_addr0;
   itb_addr_t                    fetch_c_addr1;
+  logic                         fetch_left;
+  logic                         fetch_full;
   // verilator lint_off UNUSEDSIGNAL
   // Read segments need only the take, the addresses and the byte counts.
   logic                         fetch_c_near_last;
   logic                         fetch_c_same;
   logic        [   ROWPX_W-1:0] fetch_px;
   logic                         fetch_more;
-  logic                         fetch_left;
-  logic                         fetch_full;
   logic                         fetch_first;
   logic                         fetch_last;
   // verilator lint_on UNUSEDSIGNAL
@@ -98,6 +100,8 @@ module itb_walk_fetch
   logic                         seg_chroma_r;
   itb_coord_t                   seg_y_r;
   logic        [ROWBYTES_W-1:0] seg_c_bytes_r;
+  logic        [ROWBYTES_W-1:0] seg_c_col_r;
+  logic                         seg_split_r;
   logic                         asked_r;
   logic        [           1:0] take_r;
   itb_addr_t                    take_addr0_r;
@@ -141,10 +145,21 @@ module itb_walk_fetch
       seg_r.addr <= fetch_addr;
       seg_r.bytes <= fetch_bytes;
       seg_slot_r <= fetch_slot;
-      seg_chroma_r <= fetch_slot != 2'(MASK_SLOT) && fetch_lead && i_plan.c_en[fetch_slot];
+      seg_chroma_r <= fetch_slot != 2'(MASK_SLOT) && (fetch_lead || fetch_split) &&
+          i_plan.c_en[fetch_slot];
       seg_y_r <= fetch_y;
-      seg_c_bytes_r <= ROWBYTES_W'(fetch_whole ? i_plan.full_pairs[fetch_slot] :
-          i_plan.uprow[fetch_slot].c_pairs) << 1;
+      seg_c_bytes_r <= ROWBYTES_W'(chroma_pairs(
+          i_plan.uprow[fetch_slot].c_pairs,
+          i_plan.full_pairs[fetch_slot],
+          i_plan.tail_pairs[fetch_slot],
+          fetch_whole,
+          fetch_left,
+          fetch_full
+      )) << 1;
+      seg_c_col_r <= (fetch_split && fetch_lead) ? ROWBYTES_W'(wrap_lead_pairs(
+          i_plan.wrap_px[fetch_slot], i_plan.first_px[fetch_slot], i_plan.left_odd[fetch_slot]
+      )) << 1 : '0;
+      seg_split_r <= fetch_split;
     end
     if (ask) begin
       take_r       <= fetch_c_take;
@@ -173,6 +188,7 @@ module itb_walk_fetch
       .i_slot     (seg_slot_r),
       .i_y        (seg_y_r),
       .i_step     (ask),
+      .i_split    (seg_split_r),
       .o_take     (fetch_c_take),
       .o_addr0    (fetch_c_addr0),
       .o_addr1    (fetch_c_addr1),
@@ -184,7 +200,7 @@ module itb_walk_fetch
     rdseg_data = seg_r;
     if (chroma_push) begin
       rdseg_data.stream = seg_slot_r[0] ? STR_P2_C : STR_P1_C;
-      rdseg_data.addr   = (issued_r == '0) ? take_addr0_r : take_addr1_r;
+      rdseg_data.addr   = ((issued_r == '0) ? take_addr0_r : take_addr1_r) + ADDR_W'(seg_c_col_r);
       rdseg_data.bytes  = seg_c_bytes_r;
     end
   end
@@ -236,6 +252,7 @@ module itb_walk_fetch
       .o_lead       (fetch_lead),
       .o_left       (fetch_left),
       .o_whole      (fetch_whole),
+      .o_split      (fetch_split),
       .o_loop       (fetch_loop),
       .o_more       (fetch_more),
       .o_full       (fetch_full),

@@ -353,7 +353,7 @@ module itb_walk_map
     rect_bottom = {1'b0, carry9.rect_y} + {1'b0, carry9.rect_h} - 1'b1;
 
     // A row that wraps takes its chroma from the rect's left pair
-    loop_row = carry9.repeat_en && 32'(carry9.rect_w) <= ROW_MAX_PX && h8_r.count > h8_r.fetched;
+    loop_row = carry9.repeat_en && h8_r.count > h8_r.fetched;
     c_rowoff_r <= ROWOFF_W'(row_r >> 1) * ROWOFF_W'(carry9.stride1);
     c_edge_rowoff_r <= ROWOFF_W'(carry9.down ? {1'b0, rect_bottom[COORD_W:1]} : {1'b0, carry9.rect_y >> 1}) *
         ROWOFF_W'(carry9.stride1);

@@ -4,7 +4,9 @@
 // of at most LOOP_MAX_PX pixels that wraps inside the row is read once as a whole
 // rect row, which the unpack replays. The chroma rows of a wrapping 4:2:0 row of up
 // to ROW_MAX_PX pixels cover the whole rect (o_whole), so that every piece can use
-// them. Each stream keeps the address of its current
+// them. A wider rect wraps at most once inside the row, and its two pieces are
+// split (o_split): each takes the chroma of its own pairs. Each stream keeps the
+// address of its current
 // row's left rect edge, which holds on rows clamped to the rect and jumps back
 // across the rect when rows wrap.
 module itb_walk_rows
@@ -48,6 +50,7 @@ module itb_walk_rows
     output logic                          o_lead,
     output logic                          o_left,
     output logic                          o_whole,
+    output logic                          o_split,
     output itb_uploop_t                   o_loop,
     output logic                          o_more,
     output logic                          o_full,
@@ -70,6 +73,7 @@ module itb_walk_rows
   logic       [PIPES-1:0]                 lead_r;
   logic       [PIPES-1:0]                 loop_r;
   logic       [PIPES-1:0]                 whole_r;
+  logic       [PIPES-1:0]                 split_r;
   logic       [PIPES-1:0][   ROWPX_W-1:0] rest_r;
   itb_coord_t [PIPES-1:0]                 to_wrap_r;
   itb_coord_t [PIPES-1:0]                 y_r;
@@ -165,6 +169,7 @@ module itb_walk_rows
   assign o_lead = lead_r[slot_r];
   assign o_left = !lead_r[slot_r] || loop_r[slot_r];
   assign o_whole = whole_r[slot_r];
+  assign o_split = split_r[slot_r];
   assign o_more = seg_more;
   assign o_full = (!lead_r[slot_r] || loop_r[slot_r]) && seg_full;
   assign o_loop = '{
@@ -223,6 +228,8 @@ module itb_walk_rows
         loop_r[slot]        <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= LOOP_MAX_PX &&
             i_row_px[slot] > i_first_px[slot];
         whole_r[slot]       <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= ROW_MAX_PX &&
+            i_row_px[slot] > i_first_px[slot];
+        split_r[slot]       <= i_wrap[slot] && 32'(i_wrap_px[slot]) > ROW_MAX_PX &&
             i_row_px[slot] > i_first_px[slot];
         rest_r[slot] <= '0;
         to_wrap_r[slot] <= i_to_wrap[slot];
@@ -286,6 +293,9 @@ module itb_walk_rows
   a_loop_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && loop_r[slot_r] |-> lead_r[slot_r] && !seg_more);
+  a_split_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy && split_r[slot_r] && !lead_r[slot_r] |-> !seg_full && !seg_more);
   a_rest_fits_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && o_lead |-> first_px_r[slot_r] <= row_px_r[slot_r]);
