@@ -270,6 +270,7 @@ module tb_itb_walk;
   int           serial_tiles = 0;
   int           wide_leads = 0;
   int           wide_pieces = 0;
+  int           split_pieces = 0;
   itb_tag_t     fence_q          [    $];
   int           fence_delay;
 
@@ -467,6 +468,7 @@ module tb_itb_walk;
     itb_rdseg_t c;
     longint offset;
     bit whole;
+    bit split;
     top = longint'(cur_job.src1.y) / 2;
     bottom = (longint'(cur_job.src1.y) + cur_job.src1.h - 1) / 2;
     n = y / 2;
@@ -480,15 +482,19 @@ module tb_itb_walk;
            "4:2:0 pairs %0d rep %0d at column %0d of %0d px", r.c_pairs, r.c_rep_r, x, r.px));
     if (r.odd != x[0]) fail("4:2:0 odd flag");
 
-    // A row that wraps inside the tile row holds chroma from the rect's left pair
+    // A row that wraps inside the tile row holds chroma from the rect's left pair.
+    // Wider rects split the row, and every piece takes chroma for its own pairs.
     whole = cur_job.repeat_en && (r.loop.en || r.more) && cur_job.src1.w <= ROW_MAX_PX;
+    split = cur_job.repeat_en && (r.more || in_row[p]) && cur_job.src1.w > ROW_MAX_PX;
     start = whole ? longint'(cur_job.src1.x) / 2 : x / 2;
     skip = in_row[p] ? 0 : x / 2 - start;
     if (longint'(r.c_skip) != skip)
       fail($sformatf("4:2:0 pair skip %0d at column %0d, expected %0d", r.c_skip, x, skip));
-    if (in_row[p] && r.c_take != 0) fail("a later piece of a wrapped row takes chroma");
+    if (in_row[p] && !split && r.c_take != 0) fail("a later piece of a wrapped row takes chroma");
+    if (split && r.c_take != (r.c_same ? 1 : 2)) fail("a piece of a split row keeps held chroma");
     if (whole && !r.loop.en && !in_row[p]) wide_leads++;
-    if (in_row[p]) wide_pieces++;
+    if (in_row[p] && !split) wide_pieces++;
+    if (in_row[p] && split) split_pieces++;
     for (int k = 0; k < r.c_take; k++) begin
       if (chroma_q[p].size() == 0) begin
         fail($sformatf("tile %0d slot %0d takes a chroma row that was not read", row_tile[p], p));
@@ -1067,6 +1073,14 @@ module tb_itb_walk;
     run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 1, 1, 1024, 9), 1100, 20, MODE_IDENTITY,
             STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1024 wide slices");
 
+    // Wider rects, whose wrapped rows are split, down and up the rect
+    run_job(surface(FMT_YUV420_2P, 1110, 20, 1111, 3, 1, 1100, 7), 1920, 10, MODE_IDENTITY,
+            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1100 wide slices");
+    run_job(surface(FMT_YUV420_2P, 1290, 20, 1291, 2, 2, 1279, 5), 1500, 12, MODE_VFLIP,
+            32'h0200_0000, 32'h0200_0000, 0, 1, "420 repeat 1279 wide vflip 2:1");
+    run_job(surface(FMT_YUV420_2P, 1030, 20, 1031, 1, 3, 1025, 8), 14, 1300, MODE_ROT90,
+            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1025 wide rot90");
+
     // Random geometry on the seed
     for (int n = 0; n < 60; n++) begin
       itb_fmt_e fmts[15];
@@ -1149,6 +1163,8 @@ module tb_itb_walk;
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
     $display("wide 4:2:0 pattern rows %0d, later pieces %0d", wide_leads, wide_pieces);
     if (wide_leads == 0 || wide_pieces == 0) fail("no wide 4:2:0 pattern row wrapped");
+    $display("split 4:2:0 pattern pieces %0d", split_pieces);
+    if (split_pieces == 0) fail("no 4:2:0 pattern row split");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
