@@ -670,10 +670,22 @@ matrix that sends Y to G, U to B and V to R, and the presets are constants.
 Pixels of other formats ride along unchanged. PREMULT is not applied here,
 because the compositor premultiplies straight operands itself.
 
-The conversion multiplies the 8-bit components rather than ``in - P``, and the
+Upsampled chroma reaches the CSC with its 3 fraction bits. The pixel word
+keeps the integer part of U and V, and the fractions travel beside it as 6
+bits per lane (``o_uv_frac`` of the decode), set at decode 1 for YUV422 and
+at decode 3 for 4:2:0 and zero for every other format. We carry them because
+an upsampled chroma value rounded to 8 bits, once per step, was up to 0.75
+LSB off, the CSC multiplied that by up to 2.1 and the polyphase taps by up to
+4 more, which put polyphase jobs on 4:2:0 sources several LSB from the
+exact result.
+
+The conversion multiplies the components rather than ``in - P``, and the
 three sums ``M_i0 * P_0 + M_i1 * P_1 + M_i2 * P_2`` are computed once per group
 and subtracted together with the rounding constant. The result is the same,
-and each lane multiplier shrinks from 16 x 17 to 16 x 9 bits. The lanes sit in
+and each lane multiplier shrinks from 16 x 20 to 16 x 9 bits for Y and
+16 x 12 bits for U and V, whose 11-bit inputs hold the fraction. The Y product
+is shifted up by 3 bits to line up with them, so a lane sum has 16 fraction
+bits and the output drops exactly 16. The lanes sit in
 itb_unpack_csc_lanes, four per instance, so each half can be synthesized and
 laid out as a block of its own (40,593 cells in ``make synth UNIT=itb_unpack``).
 

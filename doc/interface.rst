@@ -615,15 +615,24 @@ set means V first (NV21). The other swizzle bits are ignored for this format.
 
 Chroma is upsampled to 4:4:4 before the CSC, using only the chroma samples
 that serve at least one pixel of the source rect. A neighbour beyond them is
-replaced by the nearest of them (edge replication). For 4:2:0 the vertical
-step comes first. For luma row ``y`` the near chroma row is ``y >> 1`` and the
-far one is ``(y >> 1) - 1`` for even ``y`` and ``(y >> 1) + 1`` for odd ``y``::
+replaced by the nearest of them (edge replication). The upsampled chroma is
+exact. It is carried with 3 fraction bits (``8 * c``, 0 to 2040) into the
+CSC and never rounded on the way. For 4:2:0 the vertical step comes first.
+For luma row ``y`` the near chroma row is ``y >> 1`` and the far one is
+``(y >> 1) - 1`` for even ``y`` and ``(y >> 1) + 1`` for odd ``y``::
 
-    c = (3 * near + far + 2) >> 2
+    c4 = 3 * near + far                                     (4 * c)
 
-Then each row is upsampled horizontally. An even pixel ``x`` takes chroma
-sample ``x >> 1`` as is, and an odd pixel takes
-``(c[(x - 1) >> 1] + c[(x + 1) >> 1] + 1) >> 1``.
+For YUV422, which has no vertical step, ``c4`` is 4 times the sample. Then
+each row is upsampled horizontally. An even pixel ``x`` takes
+``c8 = 2 * c4[x >> 1]`` and an odd pixel takes
+``c8 = c4[(x - 1) >> 1] + c4[(x + 1) >> 1]``.
+
+For example, 4:2:0 U samples 100 (near) and 102 (far) give ``c4`` = 402, and
+samples 101 and 103 of the next pair give 406, so the odd pixel between them
+has ``c8`` = 808, exactly 101.0. Rounding each step to 8 bits would give 101
+and 102 and then 102. Such an error is multiplied by a chroma gain of up to 2.1
+in the CSC and again by the polyphase taps, and reaches several LSB.
 
 Destination packing
 -------------------
@@ -695,11 +704,18 @@ where it applies codes 8 to 15 are illegal. With NONE the components map directl
 R, and back), which allows YUV-to-YUV copies. Alpha is never converted.
 
 Every conversion, presets included, is a 3x3 matrix ``M`` of signed s2.13
-values with an input offset ``P`` and an output offset ``Q``. For output
-component ``i``::
+values with an input offset ``P`` and an output offset ``Q``. The inputs
+``in8`` carry 3 fraction bits. They are the upsampled ``c8`` for the chroma of
+YUV422 and YUV420_2P (see `Chroma subsampling`_) and ``8 * in`` for every other
+input. For output component ``i``::
 
-    out_i = clamp(((M_i0 * (in_0 - P_0) + M_i1 * (in_1 - P_1) + M_i2 * (in_2 - P_2)
-                   + 4096) >> 13) + Q_i)
+    out_i = clamp(((M_i0 * (in8_0 - 8 * P_0) + M_i1 * (in8_1 - 8 * P_1)
+                    + M_i2 * (in8_2 - 8 * P_2) + 32768) >> 16) + Q_i)
+
+With inputs of 8 bits this is exactly ``((M * (in - P) + 4096) >> 13) + Q``,
+which is all the destination conversion ever sees. The output is rounded once.
+NONE is the matrix that maps Y to G, U to B and V to R with 8192, so it rounds
+an upsampled chroma value to ``(c8 + 4) >> 3``.
 
 The inputs are (Y, U, V) and the outputs (R, G, B) for a source, and the other
 way round for the destination. The presets below come from the standard Kr and
