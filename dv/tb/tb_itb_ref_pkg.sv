@@ -188,21 +188,32 @@ package tb_itb_ref_pkg;
 
     // Y, U, V of a source pixel {A, Y, U, V} to {A, R, G, B}
     static function bit [31:0] csc_to_rgb(tb_desc d, int code, bit [31:0] ayuv);
+      return csc_wide(d, code, ayuv[31:24], ayuv[23:16], 8 * int'(ayuv[15:8]), 8 * int'(ayuv[7:0]));
+    endfunction
+
+    // The same with U and V carrying 3 fraction bits (0 to 2040), as upsampled
+    static function bit [31:0] csc_wide(tb_desc d, int code, bit [7:0] alpha, bit [7:0] luma, int u8,
+                                        int v8);
       int m[9];
       int p[3];
       int q[3];
       int in_value[3];
-      int acc;
-      int value;
+      longint acc;
+      longint value;
       bit [31:0] o;
-      if (code == CSC_NONE) return {ayuv[31:24], ayuv[7:0], ayuv[23:16], ayuv[15:8]};
-      csc_params(d, code, 1'b1, m, p, q);
-      in_value = '{int'(ayuv[23:16]), int'(ayuv[15:8]), int'(ayuv[7:0])};
-      o[31:24] = ayuv[31:24];
+      if (code == CSC_NONE) begin
+        m = '{0, 0, 8192, 8192, 0, 0, 0, 8192, 0};
+        p = '{0, 0, 0};
+        q = '{0, 0, 0};
+      end else begin
+        csc_params(d, code, 1'b1, m, p, q);
+      end
+      in_value = '{8 * int'(luma), u8, v8};
+      o[31:24] = alpha;
       for (int i = 0; i < 3; i++) begin
-        acc = 4096;
-        for (int k = 0; k < 3; k++) acc += m[i*3+k] * (in_value[k] - p[k]);
-        value = (acc >>> 13) + q[i];
+        acc = 32768;
+        for (int k = 0; k < 3; k++) acc += longint'(m[i*3+k]) * longint'(in_value[k] - 8 * p[k]);
+        value = (acc >>> 16) + longint'(q[i]);
         o[(2-i)*8+:8] = 8'((value < 0) ? 0 : (value > 255) ? 255 : value);
       end
       return o;
@@ -220,11 +231,12 @@ package tb_itb_ref_pkg;
       int y;
       int k;
       int k2;
-      bit [15:0] chroma[];
+      int chroma_u[];
+      int chroma_v[];
       bit [31:0] word;
       bit [7:0] luma;
-      bit [7:0] u;
-      bit [7:0] v;
+      int u;
+      int v;
       longint unsigned row;
       longint unsigned row_near;
       longint unsigned row_far;
@@ -240,12 +252,14 @@ package tb_itb_ref_pkg;
         return;
       end
 
-      // Chroma samples serving the rect, upsampled with edge replication
+      // Chroma samples serving the rect, upsampled with edge replication. Chroma is
+      // held as 4 * c after the vertical step and 8 * c after the horizontal one.
       kx0 = s.x >> 1;
       kx1 = (s.x + s.w - 1) >> 1;
       ky0 = s.y >> 1;
       ky1 = (s.y + s.h - 1) >> 1;
-      chroma = new[kx1 - kx0 + 1];
+      chroma_u = new[kx1 - kx0 + 1];
+      chroma_v = new[kx1 - kx0 + 1];
       first = s.swz[0] ? 1 : 0;
       for (int j = 0; j < s.h; j++) begin
         y = s.y + j;
@@ -253,7 +267,8 @@ package tb_itb_ref_pkg;
         if (s.fmt == FMT_YUV422) begin
           for (k = kx0; k <= kx1; k++) begin
             word = decode(s.swz, mem32(row + 64'(4 * k)));
-            chroma[k-kx0] = {word[23:16], word[7:0]};
+            chroma_u[k-kx0] = 4 * int'(word[23:16]);
+            chroma_v[k-kx0] = 4 * int'(word[7:0]);
           end
         end else begin
           near = y >> 1;
@@ -263,10 +278,10 @@ package tb_itb_ref_pkg;
           row_near = s.base1 + 64'(near) * 64'(s.stride1);
           row_far = s.base1 + 64'(far) * 64'(s.stride1);
           for (k = kx0; k <= kx1; k++) begin
-            u = 8'((3 * int'(mem8(row_near + 64'(2 * k + first))) + int'(mem8(row_far + 64'(2 * k + first))) + 2) >> 2);
-            v = 8'((3 * int'(mem8(row_near + 64'(2 * k + 1 - first))) +
-                    int'(mem8(row_far + 64'(2 * k + 1 - first))) + 2) >> 2);
-            chroma[k-kx0] = {u, v};
+            chroma_u[k-kx0] = 3 * int'(mem8(row_near + 64'(2 * k + first))) +
+                int'(mem8(row_far + 64'(2 * k + first)));
+            chroma_v[k-kx0] = 3 * int'(mem8(row_near + 64'(2 * k + 1 - first))) +
+                int'(mem8(row_far + 64'(2 * k + 1 - first)));
           end
         end
         for (int i = 0; i < s.w; i++) begin
@@ -279,14 +294,14 @@ package tb_itb_ref_pkg;
             luma = mem8(row + 64'(x));
           end
           if (!x[0]) begin
-            u = chroma[k-kx0][15:8];
-            v = chroma[k-kx0][7:0];
+            u = 2 * chroma_u[k-kx0];
+            v = 2 * chroma_v[k-kx0];
           end else begin
             k2 = (k + 1 > kx1) ? kx1 : k + 1;
-            u = 8'((int'(chroma[k-kx0][15:8]) + int'(chroma[k2-kx0][15:8]) + 1) >> 1);
-            v = 8'((int'(chroma[k-kx0][7:0]) + int'(chroma[k2-kx0][7:0]) + 1) >> 1);
+            u = chroma_u[k-kx0] + chroma_u[k2-kx0];
+            v = chroma_v[k-kx0] + chroma_v[k2-kx0];
           end
-          img[j*s.w+i] = csc_to_rgb(d, csc, {8'hFF, luma, u, v});
+          img[j*s.w+i] = csc_wide(d, csc, 8'hFF, luma, u, v);
         end
       end
     endfunction
