@@ -27,6 +27,7 @@ package itb_pkg;
   localparam int unsigned RING_LOG2_MAX = 12;
   localparam int unsigned PX_W = 32;
   localparam int unsigned CHAN_W = 8;
+  localparam int unsigned UV_FRAC_W = 3;
   localparam int unsigned STEP_W = 29;
   localparam int unsigned INV_W = 32;
   localparam int unsigned FRAC_W = 24;
@@ -55,6 +56,8 @@ package itb_pkg;
   typedef logic [ADDR_W-1:0] itb_addr_t;
   typedef logic [COORD_W-1:0] itb_coord_t;
   typedef logic [PX_W-1:0] itb_argb_t;
+  // Fraction bits of upsampled U in [1] and V in [0] beside a YUV pixel
+  typedef logic [1:0][UV_FRAC_W-1:0] itb_uvfrac_t;
   typedef logic [SID_MAX_W-1:0] itb_sid_t;
   typedef logic [PROT_W-1:0] itb_prot_t;
   typedef logic [INDEX_W-1:0] itb_index_t;

@@ -244,6 +244,7 @@ module itb_unpack
   itb_cscm_t   [            1:0]                  custom;
   logic                                           dec_valid;
   itb_argb_t   [      LANES-1:0]                  dec_px;
+  itb_uvfrac_t [      LANES-1:0]                  dec_uv_frac;
   logic        [            3:0]                  dec_n;
   logic                                           dec_eol;
   logic                                           dec_yuv;
@@ -328,7 +329,8 @@ module itb_unpack
   );
 
 
-  logic [LANES-1:0][2*CHAN_W-1:0] chroma_uv;
+  logic        [LANES-1:0][2*CHAN_W-1:0] chroma_uv;
+  itb_uvfrac_t [LANES-1:0]               chroma_uv_frac;
 
   itb_unpack_chroma u_chroma (
       .i_clk        (i_clk),
@@ -359,7 +361,8 @@ module itb_unpack
       .i_skip       (fetch_attr.c_skip),
       .i_swap       (fetch_attr.swizzle[0]),
       .i_limit      (fetch_pairs),
-      .o_uv         (chroma_uv)
+      .o_uv         (chroma_uv),
+      .o_uv_frac    (chroma_uv_frac)
   );
 
   // Decode
@@ -376,11 +379,13 @@ module itb_unpack
       .i_pairs     (fetch_pairs),
       .i_attr      (fetch_attr),
       .i_uv        (chroma_uv),
+      .i_uv_frac   (chroma_uv_frac),
       .o_clut_ren  (clut_ren),
       .o_clut_raddr(clut_raddr),
       .i_clut_rdata(clut_rdata),
       .o_valid     (dec_valid),
       .o_px        (dec_px),
+      .o_uv_frac   (dec_uv_frac),
       .o_n         (dec_n),
       .o_eol       (dec_eol),
       .o_yuv       (dec_yuv),
@@ -397,23 +402,24 @@ module itb_unpack
   itb_fmt_e              csc_fmt;
 
   itb_unpack_csc u_csc (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_en    (en),
-      .i_custom(custom),
-      .i_valid (dec_valid),
-      .i_px    (dec_px),
-      .i_n     (dec_n),
-      .i_eol   (dec_eol),
-      .i_yuv   (dec_yuv),
-      .i_fmt   (dec_fmt),
-      .i_csc   (dec_csc),
-      .i_bank  (dec_bank),
-      .o_valid (csc_valid),
-      .o_px    (csc_px),
-      .o_n     (csc_n),
-      .o_eol   (csc_eol),
-      .o_fmt   (csc_fmt)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (en),
+      .i_custom (custom),
+      .i_valid  (dec_valid),
+      .i_px     (dec_px),
+      .i_uv_frac(dec_uv_frac),
+      .i_n      (dec_n),
+      .i_eol    (dec_eol),
+      .i_yuv    (dec_yuv),
+      .i_fmt    (dec_fmt),
+      .i_csc    (dec_csc),
+      .i_bank   (dec_bank),
+      .o_valid  (csc_valid),
+      .o_px     (csc_px),
+      .o_n      (csc_n),
+      .o_eol    (csc_eol),
+      .o_fmt    (csc_fmt)
   );
 
   // Gather: CLUT8 groups of four pair up into groups of eight

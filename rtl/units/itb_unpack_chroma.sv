@@ -11,44 +11,50 @@ module itb_unpack_chroma
     localparam int unsigned LANES = 8,
     localparam int unsigned TAP_PAIRS = 5
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Takes, one chroma row each
-    input  logic                             i_take_valid,
-    output logic                             o_take_ready,
-    input  logic [        4:0]               i_take_offset,
-    input  logic [ROWPX_W-1:0]               i_take_pairs,
-    output logic                             o_busy,
-    output logic [        1:0]               o_newer,
-    output logic [        1:0]               o_older,
+    input  logic                                    i_take_valid,
+    output logic                                    o_take_ready,
+    input  logic        [        4:0]               i_take_offset,
+    input  logic        [ROWPX_W-1:0]               i_take_pairs,
+    output logic                                    o_busy,
+    output logic        [        1:0]               o_newer,
+    output logic        [        1:0]               o_older,
     // Progress of the take in flight, for luma rows admitted before it ends
-    output logic                             o_early,
-    output logic                             o_writing,
-    output logic [        1:0]               o_write_slot,
-    output logic [ROWPX_W-1:0]               o_write_words,
+    output logic                                    o_early,
+    output logic                                    o_writing,
+    output logic        [        1:0]               o_write_slot,
+    output logic        [ROWPX_W-1:0]               o_write_words,
     // Luma rows admitted to the fetch, which read chroma later
-    input  logic                             i_row_take,
-    input  logic [        1:0]               i_row_near,
-    input  logic [        1:0]               i_row_far,
+    input  logic                                    i_row_take,
+    input  logic        [        1:0]               i_row_near,
+    input  logic        [        1:0]               i_row_far,
     // Plane 1 beats
-    input  logic                             i_beat_valid,
-    output logic                             o_beat_ready,
-    input  logic [ BEAT_W-1:0]               i_beat_data,
+    input  logic                                    i_beat_valid,
+    output logic                                    o_beat_ready,
+    input  logic        [ BEAT_W-1:0]               i_beat_data,
     // Luma groups at the fetch output
-    input  logic                             i_en,
-    input  logic                             i_valid,
-    input  logic                             i_eol,
-    input  logic [        1:0]               i_near,
-    input  logic [        1:0]               i_far,
-    input  logic                             i_odd,
-    input  logic [ROWPX_W-1:0]               i_skip,
-    input  logic                             i_swap,
-    input  logic [        2:0]               i_limit,
+    input  logic                                    i_en,
+    input  logic                                    i_valid,
+    input  logic                                    i_eol,
+    input  logic        [        1:0]               i_near,
+    input  logic        [        1:0]               i_far,
+    input  logic                                    i_odd,
+    input  logic        [ROWPX_W-1:0]               i_skip,
+    input  logic                                    i_swap,
+    input  logic        [        2:0]               i_limit,
     // U and V of every lane, two stages after the fetch output
-    output logic [  LANES-1:0][2*CHAN_W-1:0] o_uv
+    output logic        [  LANES-1:0][2*CHAN_W-1:0] o_uv,
+    output itb_uvfrac_t [  LANES-1:0]               o_uv_frac
 );
 
   localparam int unsigned PAIR_W = 2 * CHAN_W;
+  localparam int unsigned QUAD_W = CHAN_W + 2;
+  localparam int unsigned EIGHTH_W = CHAN_W + UV_FRAC_W;
+
+  typedef logic [1:0][QUAD_W-1:0] quads_t;
+  typedef logic [1:0][EIGHTH_W-1:0] eighths_t;
   localparam int unsigned WORD_PAIRS = 4;
   localparam int unsigned WORD_W = WORD_PAIRS * PAIR_W;
   localparam int unsigned BANK_DEPTH = (ROW_MAX_PX / 2 + 1 + 2 * WORD_PAIRS - 1) / (2 * WORD_PAIRS);
@@ -261,15 +267,15 @@ module itb_unpack_chroma
     return pairs;
   endfunction
 
-  function automatic logic [CHAN_W-1:0] vertical(logic [CHAN_W-1:0] near, logic [CHAN_W-1:0] far);
-    logic [CHAN_W+1:0] sum;
-    sum = ({2'b00, near} << 1) + {2'b00, near} + {2'b00, far} + (CHAN_W + 2)'(2);
-    return CHAN_W'(sum >> 2);
+  // Upsampled chroma stays exact, 4 * c after the vertical step and 8 * c after the
+  // horizontal one, so the CSC rounds it only once.
+  function automatic logic [QUAD_W-1:0] vertical(logic [CHAN_W-1:0] near, logic [CHAN_W-1:0] far);
+    return ({2'b00, near} << 1) + {2'b00, near} + {2'b00, far};
   endfunction
 
   logic [TAP_PAIRS-1:0][PAIR_W-1:0] near_pairs;
   logic [TAP_PAIRS-1:0][PAIR_W-1:0] far_pairs;
-  logic [TAP_PAIRS-1:0][PAIR_W-1:0] taps;
+  quads_t [TAP_PAIRS-1:0] taps;
 
   always_comb begin
     near_pairs = row_pairs(bank_rdata[s1_near_r], s1_first_odd_r, s1_shift_r);
@@ -283,9 +289,9 @@ module itb_unpack_chroma
   end
 
   // Stage 2: edge replication of pairs past the segment, horizontal step
-  logic [TAP_PAIRS-1:0][PAIR_W-1:0] s2_taps_r;
-  logic                             s2_odd_r;
-  logic                             s2_swap_r;
+  quads_t [TAP_PAIRS-1:0] s2_taps_r;
+  logic                   s2_odd_r;
+  logic                   s2_swap_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -297,28 +303,24 @@ module itb_unpack_chroma
     end
   end
 
-  function automatic logic [CHAN_W-1:0] average(logic [CHAN_W-1:0] left, logic [CHAN_W-1:0] right);
-    return CHAN_W'(((CHAN_W + 1)'(left) + (CHAN_W + 1)'(right) + 1'b1) >> 1);
-  endfunction
-
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [3:0] position;
-      logic [PAIR_W-1:0] here;
-      logic [PAIR_W-1:0] right;
-      logic [PAIR_W-1:0] pair;
+      quads_t here;
+      quads_t right;
+      eighths_t pair;
       position = 4'(lane) + 4'(s2_odd_r);
       here = s2_taps_r[position[3:1]];
       right = s2_taps_r[3'(position[3:1]+1'b1)];
-      pair = here;
-      if (position[0]) begin
-        pair = {
-          average(here[PAIR_W-1-:CHAN_W], right[PAIR_W-1-:CHAN_W]),
-          average(here[CHAN_W-1:0], right[CHAN_W-1:0])
-        };
+      for (int unsigned comp = 0; comp < 2; comp++) begin
+        pair[comp] = {here[comp], 1'b0};
+        if (position[0]) pair[comp] = EIGHTH_W'(here[comp]) + EIGHTH_W'(right[comp]);
       end
+
       // Byte 0 of a pair is U for NV12 and V for NV21
-      o_uv[lane] = s2_swap_r ? pair : {pair[CHAN_W-1:0], pair[PAIR_W-1-:CHAN_W]};
+      if (!s2_swap_r) pair = {pair[0], pair[1]};
+      o_uv[lane] = {pair[1][EIGHTH_W-1-:CHAN_W], pair[0][EIGHTH_W-1-:CHAN_W]};
+      o_uv_frac[lane] = {pair[1][UV_FRAC_W-1:0], pair[0][UV_FRAC_W-1:0]};
     end
   end
 

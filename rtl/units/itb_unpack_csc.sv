@@ -1,34 +1,36 @@
 // YUV to RGB conversion of eight pixels per clock. Every selection, NONE and the presets
 // included, is a 3x3 s2.13 matrix with input and output offsets, so one datapath serves
 // them all: matrix choice in the first stage, the nine products in the second, the sums
-// split over two stages and the output offset and clamp in the last. We multiply the 8-bit
-// components and subtract M * P once per group, which is exact and halves the lane
-// multipliers. Pixels of other formats ride along unchanged.
+// split over two stages and the output offset and clamp in the last. U and V come with
+// the 3 fraction bits of upsampling, so the sums carry 16 fraction bits and the output is
+// rounded once. We multiply the components and subtract M * P once per group, which is
+// exact and keeps the lane multipliers narrow. Pixels of other formats ride along unchanged.
 module itb_unpack_csc
   import itb_pkg::*;
 #(
     localparam int unsigned LANES = 8
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_en,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_en,
     // Custom blocks of both banks
-    input  itb_cscm_t [      1:0] i_custom,
+    input  itb_cscm_t   [      1:0] i_custom,
     // Decoded pixels
-    input  logic                  i_valid,
-    input  itb_argb_t [LANES-1:0] i_px,
-    input  logic      [      3:0] i_n,
-    input  logic                  i_eol,
-    input  logic                  i_yuv,
-    input  itb_fmt_e              i_fmt,
-    input  itb_csc_e              i_csc,
-    input  logic                  i_bank,
+    input  logic                    i_valid,
+    input  itb_argb_t   [LANES-1:0] i_px,
+    input  itb_uvfrac_t [LANES-1:0] i_uv_frac,
+    input  logic        [      3:0] i_n,
+    input  logic                    i_eol,
+    input  logic                    i_yuv,
+    input  itb_fmt_e                i_fmt,
+    input  itb_csc_e                i_csc,
+    input  logic                    i_bank,
     // Converted pixels
-    output logic                  o_valid,
-    output itb_argb_t [LANES-1:0] o_px,
-    output logic      [      3:0] o_n,
-    output logic                  o_eol,
-    output itb_fmt_e              o_fmt
+    output logic                    o_valid,
+    output itb_argb_t   [LANES-1:0] o_px,
+    output logic        [      3:0] o_n,
+    output logic                    o_eol,
+    output itb_fmt_e                o_fmt
 );
 
   localparam int unsigned STAGES = 5;
@@ -36,12 +38,14 @@ module itb_unpack_csc
   localparam int unsigned HALVES = 2;
   localparam int unsigned HALF_LANES = LANES / HALVES;
   localparam int unsigned BIAS_W = 2 * COEF_W;
-  localparam int unsigned SUM_W = COEF_W + COEF_W + 3;
-  localparam int unsigned OUT_W = SUM_W - 13 + 1;
+  localparam int unsigned SUM_W = COEF_W + COEF_W + 6;
+  localparam int unsigned SUM_FRAC_W = 13 + UV_FRAC_W;
+  localparam int unsigned OUT_W = SUM_W - SUM_FRAC_W + 1;
   localparam int unsigned COMPS = 3;
-  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(4096);
+  localparam int unsigned EIGHTH_W = CHAN_W + UV_FRAC_W;
+  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (SUM_FRAC_W - 1));
 
-  typedef logic [COMPS-1:0][CHAN_W-1:0] comps_t;
+  typedef logic [1:0][EIGHTH_W-1:0] chroma_t;
 
   // Conversion of one selection: the presets of the table, NONE as a permutation
   function automatic itb_cscm_t preset(itb_csc_e csc, itb_cscm_t loaded);
@@ -166,7 +170,8 @@ module itb_unpack_csc
   logic signed [      8:0][COEF_W-1:0] m1_r;
   logic signed [      2:0][COEF_W-1:0] p1_r;
   logic signed [      2:0][COEF_W-1:0] q1_r;
-  comps_t      [LANES-1:0]             in1_r;
+  logic        [LANES-1:0][CHAN_W-1:0] luma1_r;
+  chroma_t     [LANES-1:0]             chroma1_r;
 
   assign matrix_in = preset(i_csc, i_custom[i_bank]);
 
@@ -176,8 +181,9 @@ module itb_unpack_csc
       p1_r <= matrix_in.p;
       q1_r <= matrix_in.q;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned comp = 0; comp < COMPS; comp++) begin
-          in1_r[lane][comp] <= i_px[lane][CHAN_W*(2-comp)+:CHAN_W];
+        luma1_r[lane] <= i_px[lane][2*CHAN_W+:CHAN_W];
+        for (int unsigned comp = 0; comp < 2; comp++) begin
+          chroma1_r[lane][comp] <= {i_px[lane][CHAN_W*comp+:CHAN_W], i_uv_frac[lane][comp]};
         end
       end
     end
@@ -200,14 +206,14 @@ module itb_unpack_csc
     end
   end
 
-  // Stage 3: the rounding constant less M * P
+  // Stage 3: the rounding constant less M * P, on the scale of the chroma fraction
   logic [COMPS-1:0][SUM_W-1:0] bias3_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
-        bias3_r[row] <= ROUND - SUM_W'($signed(bias2_r[row][0])) -
-            SUM_W'($signed(bias2_r[row][1])) - SUM_W'($signed(bias2_r[row][2]));
+        bias3_r[row] <= ROUND - ((SUM_W'($signed(bias2_r[row][0])) + SUM_W'($signed(bias2_r[row][1])
+                                  ) + SUM_W'($signed(bias2_r[row][2]))) <<< UV_FRAC_W);
       end
     end
   end
@@ -222,7 +228,8 @@ module itb_unpack_csc
         .i_clk (i_clk),
         .i_en  (i_en),
         .i_m   (m1_r),
-        .i_in  (in1_r[half*HALF_LANES+:HALF_LANES]),
+        .i_luma  (luma1_r[half*HALF_LANES+:HALF_LANES]),
+        .i_chroma(chroma1_r[half*HALF_LANES+:HALF_LANES]),
         .i_bias(bias3_r),
         .o_sum (sum4_r[half*HALF_LANES+:HALF_LANES])
     );
@@ -243,7 +250,7 @@ module itb_unpack_csc
       result[lane] = pass_r[STAGES-2][lane];
       for (int unsigned row = 0; row < COMPS; row++) begin
         logic signed [OUT_W-1:0] value;
-        value = OUT_W'($signed(sum4_r[lane][row]) >>> 13) + OUT_W'($signed(q_r[2][row]));
+        value = OUT_W'($signed(sum4_r[lane][row]) >>> SUM_FRAC_W) + OUT_W'($signed(q_r[2][row]));
         if (yuv_r[STAGES-2]) begin
           result[lane][CHAN_W*(2-row)+:CHAN_W] = (value < 0) ? '0 :
               (value > 255) ? 8'hFF : value[CHAN_W-1:0];

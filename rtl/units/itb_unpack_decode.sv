@@ -25,6 +25,7 @@ module itb_unpack_decode
     // verilator lint_on UNUSEDSIGNAL
     // Chroma of YUV420_2P lanes, two stages on
     input  logic        [     LANES-1:0][   2*CHAN_W-1:0] i_uv,
+    input  itb_uvfrac_t [     LANES-1:0]                  i_uv_frac,
     // CLUT copies
     output logic                                          o_clut_ren,
     output logic        [CLUT_LANES-1:0][CLUT_ADDR_W-1:0] o_clut_raddr,
@@ -32,6 +33,7 @@ module itb_unpack_decode
     // Decoded pixels
     output logic                                          o_valid,
     output itb_argb_t   [     LANES-1:0]                  o_px,
+    output itb_uvfrac_t [     LANES-1:0]                  o_uv_frac,
     output logic        [           3:0]                  o_n,
     output logic                                          o_eol,
     output logic                                          o_yuv,
@@ -72,8 +74,9 @@ module itb_unpack_decode
     return CHAN_W'(sum >> 16);
   endfunction
 
-  function automatic logic [CHAN_W-1:0] average(logic [CHAN_W-1:0] left, logic [CHAN_W-1:0] right);
-    return CHAN_W'(((CHAN_W + 1)'(left) + (CHAN_W + 1)'(right) + 1'b1) >> 1);
+  // Sum of two chroma samples, the average with one fraction bit
+  function automatic logic [CHAN_W:0] pair_sum(logic [CHAN_W-1:0] left, logic [CHAN_W-1:0] right);
+    return (CHAN_W + 1)'(left) + (CHAN_W + 1)'(right);
   endfunction
 
   // Attributes past the mono multiply
@@ -84,20 +87,22 @@ module itb_unpack_decode
   } tail_t;
 
   // Stage 1: lane extraction
-  logic                                   s1_valid_r;
-  itb_argb_t [     LANES-1:0]             s1_px_r;
-  logic      [     LANES-1:0][CHAN_W-1:0] s1_weight_r;
-  logic      [CLUT_LANES-1:0][       2:0] s1_entry_r;
-  logic      [     CHANS-1:0][DIFF_W-1:0] s1_diff_r;
-  logic      [           3:0]             s1_n_r;
-  logic                                   s1_eol_r;
-  logic                                   s1_yuv_r;
-  tail_t                                  s1_tail_r;
-  itb_argb_t                              s1_bg_r;
+  logic                                     s1_valid_r;
+  itb_argb_t   [     LANES-1:0]             s1_px_r;
+  itb_uvfrac_t [     LANES-1:0]             s1_frac_r;
+  logic        [     LANES-1:0][CHAN_W-1:0] s1_weight_r;
+  logic        [CLUT_LANES-1:0][       2:0] s1_entry_r;
+  logic        [     CHANS-1:0][DIFF_W-1:0] s1_diff_r;
+  logic        [           3:0]             s1_n_r;
+  logic                                     s1_eol_r;
+  logic                                     s1_yuv_r;
+  tail_t                                    s1_tail_r;
+  itb_argb_t                                s1_bg_r;
 
-  itb_argb_t [     LANES-1:0]             lane_px;
-  logic      [     LANES-1:0][CHAN_W-1:0] lane_weight;
-  logic                                   group_yuv;
+  itb_argb_t   [     LANES-1:0]             lane_px;
+  itb_uvfrac_t [     LANES-1:0]             lane_frac;
+  logic        [     LANES-1:0][CHAN_W-1:0] lane_weight;
+  logic                                     group_yuv;
 
   always_comb begin
     group_yuv = (i_attr.fmt == FMT_YUV444) || (i_attr.fmt == FMT_YUV422) ||
@@ -114,6 +119,8 @@ module itb_unpack_decode
       logic [3:0][CHAN_W-1:0] next_bytes;
       logic [1:0] bits2;
       logic [3:0] bits4;
+      logic [CHAN_W:0] u_sum;
+      logic [CHAN_W:0] v_sum;
 
       word = {i_bytes[4*lane+3], i_bytes[4*lane+2], i_bytes[4*lane+1], i_bytes[4*lane]};
       half = {i_bytes[2*lane+1], i_bytes[2*lane]};
@@ -132,6 +139,9 @@ module itb_unpack_decode
       next_bytes = next_word;
 
       lane_weight[lane] = '0;
+      lane_frac[lane] = '0;
+      u_sum = pair_sum(here[2], next_bytes[i_attr.swizzle[5:4]]);
+      v_sum = pair_sum(here[0], next_bytes[i_attr.swizzle[1:0]]);
       case (i_attr.fmt)
         FMT_ARGB8888, FMT_YUV444: lane_px[lane] = swizzle_word(word, i_attr.swizzle);
         FMT_RGB888: begin
@@ -154,8 +164,9 @@ module itb_unpack_decode
         FMT_YUV422: begin
           lane_px[lane] = {8'hFF, pair_pos[0] ? here[1] : here[3], here[2], here[0]};
           if (pair_pos[0]) begin
-            lane_px[lane][15:8] = average(here[2], next_bytes[i_attr.swizzle[5:4]]);
-            lane_px[lane][7:0]  = average(here[0], next_bytes[i_attr.swizzle[1:0]]);
+            lane_px[lane][15:8] = u_sum[CHAN_W:1];
+            lane_px[lane][7:0]  = v_sum[CHAN_W:1];
+            lane_frac[lane]     = {u_sum[0], 2'b00, v_sum[0], 2'b00};
           end
         end
         FMT_YUV420_2P: lane_px[lane] = {8'hFF, i_bytes[lane], 16'h0};
@@ -192,6 +203,7 @@ module itb_unpack_decode
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       s1_px_r     <= lane_px;
+      s1_frac_r   <= lane_frac;
       s1_weight_r <= lane_weight;
       for (int unsigned lane = 0; lane < CLUT_LANES; lane++) begin
         s1_entry_r[lane] <= i_bytes[lane][2:0];
@@ -209,18 +221,19 @@ module itb_unpack_decode
   end
 
   // Stage 2: CLUT entry select, mono weight multiply
-  logic                                         s2_valid_r;
-  itb_argb_t [LANES-1:0]                        s2_px_r;
-  logic      [LANES-1:0][CHANS-1:0][PROD_W-1:0] s2_prod_r;
-  logic      [CHANS-1:0][MIX_W-1:0]             s2_base_r;
-  logic                                         s2_mono_r;
-  logic      [      3:0]                        s2_n_r;
-  logic                                         s2_eol_r;
-  logic                                         s2_yuv_r;
-  tail_t                                        s2_tail_r;
+  logic                                           s2_valid_r;
+  itb_argb_t   [LANES-1:0]                        s2_px_r;
+  itb_uvfrac_t [LANES-1:0]                        s2_frac_r;
+  logic        [LANES-1:0][CHANS-1:0][PROD_W-1:0] s2_prod_r;
+  logic        [CHANS-1:0][MIX_W-1:0]             s2_base_r;
+  logic                                           s2_mono_r;
+  logic        [      3:0]                        s2_n_r;
+  logic                                           s2_eol_r;
+  logic                                           s2_yuv_r;
+  tail_t                                          s2_tail_r;
 
-  logic                                         s1_mono;
-  itb_argb_t [LANES-1:0]                        s2_px;
+  logic                                           s1_mono;
+  itb_argb_t   [LANES-1:0]                        s2_px;
 
   assign s1_mono = (s1_tail_r.fmt == FMT_MONO1) || (s1_tail_r.fmt == FMT_MONO2) ||
       (s1_tail_r.fmt == FMT_MONO4) || (s1_tail_r.fmt == FMT_MONO8);
@@ -245,7 +258,8 @@ module itb_unpack_decode
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s2_px_r <= s2_px;
+      s2_px_r   <= s2_px;
+      s2_frac_r <= s1_frac_r;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned chan = 0; chan < CHANS; chan++) begin
           s2_prod_r[lane][chan] <= $signed(s1_diff_r[chan]) * $signed({1'b0, s1_weight_r[lane]});
@@ -264,14 +278,15 @@ module itb_unpack_decode
   end
 
   // Stage 3: mono sum, bg * 255 + (fg - bg) * w
-  logic                                        s3_valid_r;
-  itb_argb_t [LANES-1:0]                       s3_px_r;
-  logic      [LANES-1:0][CHANS-1:0][MIX_W-1:0] s3_mix_r;
-  logic                                        s3_mono_r;
-  logic      [      3:0]                       s3_n_r;
-  logic                                        s3_eol_r;
-  logic                                        s3_yuv_r;
-  tail_t                                       s3_tail_r;
+  logic                                          s3_valid_r;
+  itb_argb_t   [LANES-1:0]                       s3_px_r;
+  itb_uvfrac_t [LANES-1:0]                       s3_frac_r;
+  logic        [LANES-1:0][CHANS-1:0][MIX_W-1:0] s3_mix_r;
+  logic                                          s3_mono_r;
+  logic        [      3:0]                       s3_n_r;
+  logic                                          s3_eol_r;
+  logic                                          s3_yuv_r;
+  tail_t                                         s3_tail_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -284,8 +299,12 @@ module itb_unpack_decode
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        s3_px_r[lane] <= s2_px_r[lane];
-        if (s2_tail_r.fmt == FMT_YUV420_2P) s3_px_r[lane][2*CHAN_W-1:0] <= i_uv[lane];
+        s3_px_r[lane]   <= s2_px_r[lane];
+        s3_frac_r[lane] <= s2_frac_r[lane];
+        if (s2_tail_r.fmt == FMT_YUV420_2P) begin
+          s3_px_r[lane][2*CHAN_W-1:0] <= i_uv[lane];
+          s3_frac_r[lane] <= i_uv_frac[lane];
+        end
       end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned chan = 0; chan < CHANS; chan++) begin
@@ -321,6 +340,7 @@ module itb_unpack_decode
           o_px[lane] <= s3_px_r[lane];
         end
       end
+      o_uv_frac <= s3_frac_r;
       o_n    <= s3_n_r;
       o_eol  <= s3_eol_r;
       o_yuv  <= s3_yuv_r;

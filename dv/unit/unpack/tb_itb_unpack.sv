@@ -137,14 +137,15 @@ module tb_itb_unpack;
     return (a << 24) | (r << 16) | (g << 8) | b;
   endfunction
 
+  // U and V in eighths, as upsampled
   function automatic int yuv_to_argb(int a, int y, int u, int v, int csc, int queue);
     longint m[9];
     longint p[3];
     longint q[3];
     int in[3];
     int out[3];
-    in = '{y, u, v};
-    if (csc == 0 || csc > 7) return argb(a, v, y, u);
+    in = '{8 * y, u, v};
+    if (csc == 0 || csc > 7) return argb(a, (v + 4) >> 3, y, (u + 4) >> 3);
     if (csc == 7) begin
       for (int k = 0; k < 9; k++) m[k] = longint'($signed(csc_img[queue][k]));
       for (int k = 0; k < 3; k++) p[k] = longint'($signed(csc_img[queue][9+k]));
@@ -155,9 +156,9 @@ module tb_itb_unpack;
       q = '{0, 0, 0};
     end
     for (int comp = 0; comp < 3; comp++) begin
-      longint sum = 4096;
-      for (int k = 0; k < 3; k++) sum += m[3*comp+k] * (in[k] - p[k]);
-      out[comp] = clamp255((sum >>> 13) + q[comp]);
+      longint sum = 32768;
+      for (int k = 0; k < 3; k++) sum += m[3*comp+k] * (in[k] - 8 * p[k]);
+      out[comp] = clamp255((sum >>> 16) + q[comp]);
     end
     return argb(a, out[0], out[1], out[2]);
   endfunction
@@ -180,7 +181,8 @@ module tb_itb_unpack;
         red = bytes[offset+4*index+sw[1]];
         green = bytes[offset+4*index+sw[2]];
         blue = bytes[offset+4*index+sw[3]];
-        if (r.fmt == FMT_YUV444) return yuv_to_argb(a, red, green, blue, r.csc, r.tag.queue);
+        if (r.fmt == FMT_YUV444)
+          return yuv_to_argb(a, red, 8 * green, 8 * blue, r.csc, r.tag.queue);
         return argb(a, red, green, blue);
       end
       FMT_RGB888: begin
@@ -238,14 +240,14 @@ module tb_itb_unpack;
         pairs = r.c_pairs;
         base = offset + 4 * (x / 2);
         y = bytes[base+((x%2==1)?sw[2] : sw[0])];
-        u = bytes[base+sw[1]];
-        v = bytes[base+sw[3]];
+        u = 8 * int'(bytes[base+sw[1]]);
+        v = 8 * int'(bytes[base+sw[3]]);
         if (x % 2 == 1) begin
           neighbour = (x + 1) / 2;
           if (neighbour > pairs - 1) neighbour = pairs - 1;
           base = offset + 4 * neighbour;
-          u = (u + int'(bytes[base+sw[1]]) + 1) >> 1;
-          v = (v + int'(bytes[base+sw[3]]) + 1) >> 1;
+          u = (u + 8 * int'(bytes[base+sw[1]])) >> 1;
+          v = (v + 8 * int'(bytes[base+sw[3]])) >> 1;
         end
         return yuv_to_argb(255, y, u, v, r.csc, r.tag.queue);
       end
@@ -397,8 +399,9 @@ module tb_itb_unpack;
     end
   endtask
 
+  // Four times the chroma after the vertical step
   function automatic int vertical(int near, int far);
-    return (3 * near + far + 2) >> 2;
+    return 3 * near + far;
   endfunction
 
   // A 4:2:0 tile scanned top down, taking chroma rows the way the walker does
@@ -477,21 +480,20 @@ module tb_itb_unpack;
       foreach (luma[index]) luma[index] = 8'($urandom());
       push_beats(luma, 0);
       for (int index = 0; index < fetched; index++) begin
-        int e, pair, right, first_byte, second_byte, u, v;
+        int e, pair, right, first_chroma, second_chroma, u, v;
         e = odd + index;
         pair = e / 2;
         right = pair + 1;
         if (pair > pairs - 1) pair = pairs - 1;
         if (right > pairs - 1) right = pairs - 1;
-        first_byte  = vertical(near_data[2*pair], far_data[2*pair]);
-        second_byte = vertical(near_data[2*pair+1], far_data[2*pair+1]);
+        first_chroma  = 2 * vertical(near_data[2*pair], far_data[2*pair]);
+        second_chroma = 2 * vertical(near_data[2*pair+1], far_data[2*pair+1]);
         if (e % 2 == 1) begin
-          first_byte = (first_byte + vertical(near_data[2*right], far_data[2*right]) + 1) >> 1;
-          second_byte = (second_byte + vertical(near_data[2*right+1], far_data[2*right+1]) + 1) >>
-              1;
+          first_chroma  = first_chroma / 2 + vertical(near_data[2*right], far_data[2*right]);
+          second_chroma = second_chroma / 2 + vertical(near_data[2*right+1], far_data[2*right+1]);
         end
-        u = r.swizzle[0] ? second_byte : first_byte;
-        v = r.swizzle[0] ? first_byte : second_byte;
+        u = r.swizzle[0] ? second_chroma : first_chroma;
+        v = r.swizzle[0] ? first_chroma : second_chroma;
         values.push_back(yuv_to_argb(255, luma[luma_offset+index], u, v, r.csc, r.tag.queue));
       end
       row_values = {};
@@ -506,7 +508,7 @@ module tb_itb_unpack;
                              ref byte unsigned near_data[], ref byte unsigned far_data[],
                              input itb_uprow_t r, input int first_e, input int count,
                              input int pairs);
-    int e, pair, right, first_byte, second_byte, u, v, luma_byte, luma_offset;
+    int e, pair, right, first_chroma, second_chroma, u, v, luma_byte, luma_offset;
     luma_offset = r.offset;
     for (int index = 0; index < count; index++) begin
       e = first_e + index;
@@ -514,14 +516,14 @@ module tb_itb_unpack;
       right = pair + 1;
       if (pair > pairs - 1) pair = pairs - 1;
       if (right > pairs - 1) right = pairs - 1;
-      first_byte  = vertical(near_data[2*pair], far_data[2*pair]);
-      second_byte = vertical(near_data[2*pair+1], far_data[2*pair+1]);
+      first_chroma  = 2 * vertical(near_data[2*pair], far_data[2*pair]);
+      second_chroma = 2 * vertical(near_data[2*pair+1], far_data[2*pair+1]);
       if (e % 2 == 1) begin
-        first_byte  = (first_byte + vertical(near_data[2*right], far_data[2*right]) + 1) >> 1;
-        second_byte = (second_byte + vertical(near_data[2*right+1], far_data[2*right+1]) + 1) >> 1;
+        first_chroma  = first_chroma / 2 + vertical(near_data[2*right], far_data[2*right]);
+        second_chroma = second_chroma / 2 + vertical(near_data[2*right+1], far_data[2*right+1]);
       end
-      u = r.swizzle[0] ? second_byte : first_byte;
-      v = r.swizzle[0] ? first_byte : second_byte;
+      u = r.swizzle[0] ? second_chroma : first_chroma;
+      v = r.swizzle[0] ? first_chroma : second_chroma;
       luma_byte = luma[luma_offset+index];
       row_values.push_back(yuv_to_argb(255, luma_byte, u, v, r.csc, r.tag.queue));
     end
