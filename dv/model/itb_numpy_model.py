@@ -233,14 +233,13 @@ def chroma_rows(surface, job):
 
 def upsample_columns(chroma, x0, w):
     """Pairs (..., k, 2) serving pixels x0 .. x0 + w - 1 to one value per pixel (..., w, 2).
-    Upsampled chroma is rounded to 8 bits as specified. Left unrounded, its error
-    reaches 3 LSB after the chroma gain of the limited-range matrices."""
+    Upsampled chroma is exact, as specified."""
     x = x0 + np.arange(w)
     k = (x >> 1) - (x0 >> 1)
     last = chroma.shape[-2] - 1
     near = chroma[..., k, :]
     right = chroma[..., np.minimum(k + 1, last), :]
-    return np.where((x % 2 == 0)[:, None], near, np.floor((near + right + 1.0) / 2.0))
+    return np.where((x % 2 == 0)[:, None], near, (near + right) / 2.0)
 
 
 def decode_yuv(surface, rows, job, code):
@@ -264,7 +263,7 @@ def decode_yuv(surface, rows, job, code):
         y = surface.y + np.arange(h)
         j = (y >> 1) - (surface.y >> 1)
         far = np.clip(np.where(y % 2 == 1, j + 1, j - 1), 0, chroma.shape[0] - 1)
-        vertical = np.floor((3.0 * chroma[j] + chroma[far] + 2.0) / 4.0)
+        vertical = (3.0 * chroma[j] + chroma[far]) / 4.0
         yuv = np.concatenate([luma[..., None], upsample_columns(vertical, surface.x, w)], axis=-1)
     out = np.zeros((h, w, 4))
     out[..., 0] = alpha
