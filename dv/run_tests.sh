@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Builds and runs the unit benches and the top-level tests, one line per test and a closing count.
+# The build carries assertions and coverage, and make coverage reads the data of a full run.
 set -u
 mode=${1:-all}
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -8,22 +9,37 @@ build=build/test
 mkdir -p "$build"
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-900}
-vflags=(--cc --exe --main --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique)
+vflags=(--cc --exe --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique --coverage-line --coverage-user)
+top_files=(-f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f dv/coverage/itb_cover_points.sv)
 known=$(grep -v '^#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
 results=$build/results.txt
+seconds=$build/seconds.txt
+cov=$build/cov-$mode
 : >"$results"
+: >"$seconds"
+rm -rf "$cov" "$build"/*.done
+mkdir -p "$cov"
 
 is_known() { grep -qx "$1" <<<"$known"; }
 
-# Run one binary; pass needs exit 0, "TEST PASSED" and no "TEST FAILED"
+# Tree fingerprint, so that make coverage and the mutants know whether this run is current
+tree_hash() {
+  find rtl dv -type f ! -name '*.pyc' | LC_ALL=C sort | xargs md5sum | md5sum | cut -d' ' -f1
+}
+
+# Run one binary into its own coverage file; pass needs exit 0, "TEST PASSED" and no "TEST FAILED"
 run_one() {
-  local name=$1 log=$2
+  local name=$1 log=$2 start=$SECONDS
   shift 2
-  if timeout "$timeout_s" "$@" >"$log" 2>&1 && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+  if timeout "$timeout_s" "$@" +verilator+coverage+file+"$cov/$name.dat" >"$log" 2>&1 &&
+    grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
     echo "PASS $name" >>"$results"
+    echo "pass $name" >>"$cov/runs.txt"
   else
     echo "FAIL $name" >>"$results"
+    echo "fail $name" >>"$cov/runs.txt"
   fi
+  echo "$name $((SECONDS - start))" >>"$seconds"
   grep -h "^PERF " "$log" >>"$build/perf.txt" 2>/dev/null || true
 }
 
@@ -31,28 +47,36 @@ pool() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 }
 
-: >"$build/perf.txt"
+# Verilator build of one testbench with the coverage main, in dv/build.sh's object folder
+build_bench() {
+  local dir=$1 top=$2 make_jobs=$3
+  shift 3
+  bash dv/build.sh "$dir" "$top" "$make_jobs" "${vflags[@]}" -CFLAGS -DCOV_TOP="V$top" \
+    dv/coverage/tb_cov_main.cpp -o "V$top" "$@"
+}
 
-# Top-level testbench build, in the background while the unit benches build and run
+: >"$build/perf.txt"
+echo "$(tree_hash) $mode" >"$build/tree.txt"
+
+# Top-level testbench build first, because the longest chain starts with it
 top_rc=$build/top.build.rc
 rm -f "$top_rc"
 if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   (
     start=$SECONDS
-    bash dv/build.sh "$build/top" tb_itb_top "$jobs" "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f \
-      -f dv/tb/files.f >"$build/top.build.log" 2>&1
+    build_bench "$build/top" tb_itb_top "$jobs" "${top_files[@]}" >"$build/top.build.log" 2>&1
     echo $? >"$top_rc"
     echo "top-level testbench built in $((SECONDS - start)) s"
   ) &
   top_pid=$!
 fi
 
-# Unit benches
+# Unit benches, at lower priority beside the top-level build
 unit_bench() {
   local list=$1 unit dir
   unit=$(basename "$(dirname "$list")")
   dir=$build/unit_$unit
-  if bash dv/build.sh "$dir" "tb_itb_$unit" 2 "${vflags[@]}" -f "$list" >"$build/unit_$unit.build.log" 2>&1; then
+  if build_bench "$dir" "tb_itb_$unit" 2 -f "$list" >"$build/unit_$unit.build.log" 2>&1; then
     run_one "unit_$unit" "$build/unit_$unit.log" "$dir/Vtb_itb_$unit" +verilator+rand+reset+2 +verilator+seed+1
   else
     echo "FAIL unit_$unit (build)" >>"$results"
@@ -63,38 +87,50 @@ if [ "$mode" = all ] || [ "$mode" = unit ]; then
   for list in dv/unit/*/files.f; do
     [ -e "$list" ] || continue
     pool
-    unit_bench "$list" &
+    (
+      renice -n 5 -p "$BASHPID" >/dev/null
+      unit_bench "$list"
+    ) &
   done
   while [ "$(jobs -rp | grep -vx "${top_pid:-none}" | wc -l)" -gt 0 ]; do wait -n; done
+  touch "$build/unit.done"
 fi
 
-# Top-level tests
+# Top-level tests, the longest first (performance, random and cross-model tests)
 if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   list=dv/tests.list
   [ "$mode" = perf ] && list=dv/perf.list
   dir=$build/top
   wait "$top_pid"
   if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
-    # The performance tests run longest, so they start first
+    long='^(perf_|random_mix |src_random |src_model_cross |dst_model_cross |repeat_narrow |overlap_dirs )'
     while read -r name seed args; do
       [ -z "${name:-}" ] && continue
       case "$name" in \#*) continue ;; esac
       pool
       # shellcheck disable=SC2086
-      run_one "${name}_s$seed" "$build/${name}_s$seed.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-        +TEST="$name" +SEED="$seed" $args &
-    done < <(grep '^perf_' "$list"; grep -v '^perf_' "$list")
+      run_one "${name}_s$seed" "$build/${name}_s$seed.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 \
+        +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" $args &
+    done < <(grep -E "$long" "$list"; grep -vE "$long" "$list")
     wait
   else
     echo "FAIL top (build)" >>"$results"
     tail -30 "$build/top.build.log"
   fi
+  touch "$build/top.done"
 fi
 
-# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check
+# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. Their
+# coverage is not kept, because the same tests ran above.
 if [ "$mode" = all ] || [ "$mode" = top ]; then
   if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
-    TB_BINARY="$build/top/Vtb_itb_top" NUMPY_BUILD="$build/numpy" bash dv/model/check.sh >"$build/numpy_model.log" 2>&1
+    printf '#!/bin/sh\nexec "%s" +verilator+coverage+file+/dev/null "$@"\n' "$root/$build/top/Vtb_itb_top" \
+      >"$build/top/model_sim"
+    chmod +x "$build/top/model_sim"
+    start=$SECONDS
+    TB_BINARY="$build/top/model_sim" NUMPY_BUILD="$build/numpy" JOBS=$jobs bash dv/model/check.sh \
+      >"$build/numpy_model.log" 2>&1
+    echo "model_checks $((SECONDS - start))" >>"$seconds"
     if [ -s "$build/numpy/kinds.txt" ]; then
       cat "$build/numpy/kinds.txt" >>"$results"
     else
@@ -123,6 +159,9 @@ while read -r verdict name rest; do
 done < <(sort -k2 "$results")
 grep PASS "$results" | sort -k2 | sed 's/^/  /'
 cat "$build/perf.txt"
+echo "Longest runs (seconds):"
+sort -k2 -rn "$seconds" | head -n 8 | sed 's/^/  /'
 echo "known failures (listed in README known issues, not counted below): $known_failed"
 echo "$passed passed, $failed failed"
+touch "$build/$mode.done"
 [ "$failed" -eq 0 ]

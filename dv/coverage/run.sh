@@ -4,13 +4,10 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 build=build/coverage
-jobs=${JOBS:-$(nproc)}
-timeout_s=${TEST_TIMEOUT:-900}
+tests=build/test
 target=90
 exclusions=dv/coverage/exclusions.txt
 points=dv/coverage/cover_points.txt
-vflags=(--cc --exe --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique
-  --coverage-line --coverage-user)
 
 mode=${1:-all}
 passed=0
@@ -26,100 +23,45 @@ check() {
   fi
 }
 
-pool() {
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+tree_hash() {
+  find rtl dv -type f ! -name '*.pyc' | LC_ALL=C sort | xargs md5sum | md5sum | cut -d' ' -f1
 }
 
-# Run one binary into its own data file; the verdict is only listed, the data is kept either way
-run_one() {
-  local name=$1 bin=$2
-  shift 2
-  local log=$build/logs/$name.log
-  if timeout "$timeout_s" "$bin" +verilator+coverage+file+"$build/data/$name.dat" "$@" >"$log" 2>&1 &&
-    grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    echo "pass $name" >>"$build/runs.txt"
-  else
-    echo "fail $name" >>"$build/runs.txt"
-  fi
-}
-
-# The top level builds in the background while the unit benches build two jobs each beside it
-build_all() {
-  (
-    bash dv/build.sh "$build/top" tb_itb_top "$jobs" "${vflags[@]}" -CFLAGS -DCOV_TOP=Vtb_itb_top \
-      -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f dv/coverage/itb_cover_points.sv \
-      dv/coverage/tb_cov_main.cpp -o Vtb_itb_top >"$build/logs/top.build.log" 2>&1
-    echo $? >"$build/top.build.rc"
-  ) &
-  units=()
-  for list in dv/unit/*/files.f; do
-    [ -e "$list" ] || continue
-    unit=$(basename "$(dirname "$list")")
-    units+=("$unit")
-    pool
-    (
-      bash dv/build.sh "$build/unit_$unit" "tb_itb_$unit" 2 "${vflags[@]}" -CFLAGS -DCOV_TOP="Vtb_itb_$unit" \
-        -f "dv/unit/$unit/files.f" dv/coverage/tb_cov_main.cpp -o "Vtb_itb_$unit" \
-        >"$build/logs/unit_$unit.build.log" 2>&1
-      echo $? >"$build/unit_$unit.build.rc"
-    ) &
-  done
-  wait
-  top_rc=$(cat "$build/top.build.rc" 2>/dev/null)
-}
-
-run_all() {
-  for unit in "${units[@]}"; do
-    if [ "$(cat "$build/unit_$unit.build.rc")" = 0 ]; then
-      pool
-      run_one "unit_$unit" "$build/unit_$unit/Vtb_itb_$unit" +verilator+rand+reset+2 +verilator+seed+1 &
-    else
-      echo "build unit_$unit" >>"$build/runs.txt"
-    fi
-  done
-  if [ "$top_rc" = 0 ]; then
-    while read -r name seed args; do
-      [ -z "${name:-}" ] && continue
-      case "$name" in \#*) continue ;; esac
-      pool
-      # shellcheck disable=SC2086
-      run_one "${name}_s$seed" "$build/top/Vtb_itb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-        +TEST="$name" +SEED="$seed" $args &
-    done <dv/tests.list
-  else
-    echo "build top" >>"$build/runs.txt"
-  fi
-  wait
-}
-
-# With "report" the data of the last run is read again, to try exclusions or the list
+# make test builds with coverage and leaves one data file per run. Its data is used when
+# that run was a full one of this tree, and otherwise the tests run here first. A failing
+# test still contributes its coverage.
 if [ "$mode" != report ]; then
-  rm -rf "$build"
-  mkdir -p "$build/data" "$build/logs"
-  : >"$build/runs.txt"
-  build_all
-  run_all
+  if [ -e "$tests/all.done" ] && [ "$(cat "$tests/tree.txt" 2>/dev/null)" = "$(tree_hash) all" ]; then
+    echo "Coverage data of the last make test run (same tree)"
+  else
+    echo "Running the tests for coverage data"
+    bash dv/run_tests.sh all | grep -E '^(FAIL|KNOWN-FAIL) |^[0-9]+ passed, [0-9]+ failed$' | sed 's/^/  tests: /'
+  fi
 fi
+rm -rf "$build"
+mkdir -p "$build/logs"
+data=$tests/cov-all
 
 # Every build must succeed and every run must leave its data file
 echo "Runs (a failing test still contributes its coverage):"
-sort -k2 "$build/runs.txt" | sed 's/^/  /'
+sort -k2 "$data/runs.txt" 2>/dev/null | sed 's/^/  /'
 missing=0
-if grep -q '^build' "$build/runs.txt"; then
+[ -s "$data/runs.txt" ] || missing=1
+if grep -q '(build)' "$tests/results.txt" 2>/dev/null; then
+  grep '(build)' "$tests/results.txt" | sed 's/^/  /'
   missing=1
 fi
 while read -r verdict name; do
-  [ "$verdict" = build ] && continue
-  [ -s "$build/data/$name.dat" ] || {
+  [ -s "$data/$name.dat" ] || {
     echo "  no coverage data from $name"
     missing=1
   }
-done <"$build/runs.txt"
+done <"$data/runs.txt"
 [ "$missing" = 0 ] && check pass "every build and run left coverage data" ||
   check fail "every build and run left coverage data"
 
 # Merge, then split into RTL line and branch points and user cover points with exclusions applied
-verilator_coverage --write "$build/merged.dat" "$build"/data/*.dat >"$build/logs/merge.log" 2>&1 ||
+verilator_coverage --write "$build/merged.dat" "$data"/*.dat >"$build/logs/merge.log" 2>&1 ||
   check fail "verilator_coverage merge"
 python3 - "$build" "$exclusions" <<'EOF' || check fail "coverage data split and exclusions"
 import re, sys, os

@@ -23,15 +23,18 @@ shift $((OPTIND - 1))
 [ $# -ge 1 ] || usage
 
 work=build/mutants
-jobs=${JOBS:-2}
+tests=$root/build/test
+jobs=${JOBS:-1}
 parallel=${MUTANT_PARALLEL:-$(($(nproc) / jobs))}
 [ "$parallel" -ge 1 ] || parallel=1
 timeout_s=${MUTANT_TIMEOUT:-900}
 eqy_timeout_s=${MUTANT_EQY_TIMEOUT:-$timeout_s}
 
-# The project's own Verilator flags
-eval "$(grep '^vflags=' dv/run_tests.sh)"
-[ "${#vflags[@]}" -gt 0 ] || { echo "no vflags line in dv/run_tests.sh" >&2; exit 2; }
+# The project's own Verilator flags and bench build, so that a row starts from the objects of make test
+eval "$(grep -E '^(vflags|top_files)=' dv/run_tests.sh)"
+eval "$(sed -n '/^build_bench() {$/,/^}$/p' dv/run_tests.sh)"
+[ "${#vflags[@]}" -gt 0 ] && [ "${#top_files[@]}" -gt 0 ] && declare -f build_bench >/dev/null ||
+  { echo "no vflags, top_files or build_bench in dv/run_tests.sh" >&2; exit 2; }
 
 # Table rows
 declare -A row_unit row_file row_old row_new row_test row_status
@@ -97,9 +100,9 @@ build() {
   (
     cd "$dir" || exit 1
     if [ "$target" = top ]; then
-      bash dv/build.sh "$obj" tb_itb_top "$jobs" "${vflags[@]}" -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f
+      build_bench "$obj" tb_itb_top "$jobs" "${top_files[@]}"
     else
-      bash dv/build.sh "$obj" "tb_itb_$target" "$jobs" "${vflags[@]}" -f "dv/unit/$target/files.f"
+      build_bench "$obj" "tb_itb_$target" "$jobs" -f "dv/unit/$target/files.f"
     fi
   ) >"$dir/build_$target.log" 2>&1
 }
@@ -116,6 +119,7 @@ run_test() {
   else
     command=("$dir/$(obj_of "${test#unit_}")/Vtb_itb_${test#unit_}" +verilator+rand+reset+2 +verilator+seed+1)
   fi
+  command+=(+verilator+coverage+file+/dev/null)
   timeout "$timeout_s" "${command[@]}" >"$log" 2>&1
   rc=$?
   if [ "$rc" -eq 124 ]; then
@@ -161,12 +165,30 @@ base_job() {
 }
 
 base_verdict() {
+  if [ "$from_tests" = 1 ]; then
+    awk -v t="$1" '$2 == t { print ($1 == "PASS") ? "PASSED" : "FAILED"; exit }' "$tests/results.txt"
+    return
+  fi
   awk -v t="$1" '$1 == t { $1 = ""; sub(/^ /, ""); print }' "$work/base/verdict_$(target_of "$1")" 2>/dev/null
+}
+
+# With make test of the same tree running beside us (MUTANT_WAIT=1), a row waits for the
+# objects of its target and for the verdict of each of its tests there
+wait_for_tests() {
+  local target=$1 test=$2
+  [ "$from_tests" = 1 ] || return 0
+  while [ ! -e "$tests/$target.done" ]; do
+    if [ "$target" = top ] && [ -e "$tests/top.build.rc" ] &&
+      grep -qE "^(PASS|FAIL) $test\$" "$tests/results.txt" 2>/dev/null; then
+      return 0
+    fi
+    sleep 5
+  done
 }
 
 # The row's tests in order, until one kills it. A test that fails without the mutant cannot judge it.
 row_job() {
-  local id=$1 dir=$work/$1 test verdict start build_s=0 run_s=0
+  local id=$1 dir=$work/$1 test target verdict start build_s=0 run_s=0
   if ! make_tree "$dir" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}"; then
     echo "- GONE" >"$dir/verdicts"
     echo "0 0" >"$dir/seconds"
@@ -174,12 +196,14 @@ row_job() {
   fi
   : >"$dir/verdicts"
   for test in ${row_test[$id]}; do
+    target=$(target_of "$test")
+    [ "$target" = top ] && wait_for_tests top "$test" || wait_for_tests unit "$test"
     if [ "$(base_verdict "$test")" != PASSED ]; then
       echo "$test UNJUDGED" >>"$dir/verdicts"
       continue
     fi
     start=$(date +%s)
-    if ! build "$dir" "$(target_of "$test")" "$work/base"; then
+    if ! build "$dir" "$target" "$base"; then
       echo "$test NOBUILD" >>"$dir/verdicts"
       break
     fi
@@ -250,16 +274,29 @@ rm -rf "$source"
 mkdir -p "$source"
 cp -a rtl dv "$source"/
 
-# Trees without mutants, then the rows
-start=$(date +%s)
-make_tree "$work/base"
-targets=$(for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done | sort -u)
-for target in $targets; do
-  pool
-  base_job "$target" &
-done
-wait
-echo "base builds and tests $(($(date +%s) - start)) s"
+# Trees without mutants. When make test ran (or runs) on this same tree, its objects and
+# verdicts stand for them, and otherwise they are built and run here first.
+tree_hash() {
+  find rtl dv -type f ! -name '*.pyc' | LC_ALL=C sort | xargs md5sum | md5sum | cut -d' ' -f1
+}
+from_tests=0
+base=$work/base
+if [ "$(cat "$tests/tree.txt" 2>/dev/null)" = "$(cd "$source" && tree_hash) all" ] &&
+  { [ -e "$tests/all.done" ] || [ "${MUTANT_WAIT:-0}" = 1 ]; }; then
+  from_tests=1
+  base=$root
+  echo "base verdicts and objects from make test in build/test"
+else
+  start=$(date +%s)
+  make_tree "$work/base"
+  targets=$(for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done | sort -u)
+  for target in $targets; do
+    pool
+    base_job "$target" &
+  done
+  wait
+  echo "base builds and tests $(($(date +%s) - start)) s"
+fi
 
 for id in "${ids[@]}"; do
   pool
