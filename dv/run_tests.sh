@@ -56,6 +56,7 @@ build_bench() {
 }
 
 : >"$build/perf.txt"
+echo $$ >"$build/pid"
 echo "$(tree_hash) $mode" >"$build/tree.txt"
 
 # Top-level testbench build first, because the longest chain starts with it
@@ -96,6 +97,23 @@ if [ "$mode" = all ] || [ "$mode" = unit ]; then
   touch "$build/unit.done"
 fi
 
+# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. They run
+# beside the top-level tests, and their coverage is not kept because the same tests run there.
+model_checks() {
+  local start=$SECONDS
+  printf '#!/bin/sh\nexec "%s" +verilator+coverage+file+/dev/null "$@"\n' "$root/$build/top/Vtb_itb_top" \
+    >"$build/top/model_sim"
+  chmod +x "$build/top/model_sim"
+  TB_BINARY="$build/top/model_sim" NUMPY_BUILD="$build/numpy" JOBS=$(((jobs + 1) / 2)) bash dv/model/check.sh \
+    >"$build/numpy_model.log" 2>&1
+  echo "model_checks $((SECONDS - start))" >>"$seconds"
+  if [ -s "$build/numpy/kinds.txt" ]; then
+    cat "$build/numpy/kinds.txt" >>"$results"
+  else
+    echo "FAIL model_checks (no result)" >>"$results"
+  fi
+}
+
 # Top-level tests, the longest first (performance, random and cross-model tests)
 if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   list=dv/tests.list
@@ -103,6 +121,11 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   dir=$build/top
   wait "$top_pid"
   if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
+    model_pid=none
+    if [ "$mode" = all ] || [ "$mode" = top ]; then
+      model_checks &
+      model_pid=$!
+    fi
     long='^(perf_|random_mix |src_random |src_model_cross |dst_model_cross |repeat_narrow |overlap_dirs )'
     while read -r name seed args; do
       [ -z "${name:-}" ] && continue
@@ -115,30 +138,10 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
     wait
   else
     echo "FAIL top (build)" >>"$results"
+    [ "$mode" = perf ] || echo "FAIL model_checks (no testbench binary)" >>"$results"
     tail -30 "$build/top.build.log"
   fi
   touch "$build/top.done"
-fi
-
-# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. Their
-# coverage is not kept, because the same tests ran above.
-if [ "$mode" = all ] || [ "$mode" = top ]; then
-  if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
-    printf '#!/bin/sh\nexec "%s" +verilator+coverage+file+/dev/null "$@"\n' "$root/$build/top/Vtb_itb_top" \
-      >"$build/top/model_sim"
-    chmod +x "$build/top/model_sim"
-    start=$SECONDS
-    TB_BINARY="$build/top/model_sim" NUMPY_BUILD="$build/numpy" JOBS=$jobs bash dv/model/check.sh \
-      >"$build/numpy_model.log" 2>&1
-    echo "model_checks $((SECONDS - start))" >>"$seconds"
-    if [ -s "$build/numpy/kinds.txt" ]; then
-      cat "$build/numpy/kinds.txt" >>"$results"
-    else
-      echo "FAIL model_checks (no result)" >>"$results"
-    fi
-  else
-    echo "FAIL model_checks (no testbench binary)" >>"$results"
-  fi
 fi
 
 # Summary

@@ -5,6 +5,7 @@ depth3
 depth4
 
 [options]
+timeout 300
 mode prove
 
 [engines]

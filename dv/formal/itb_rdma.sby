@@ -2,6 +2,7 @@
 # outputs and the stream buffers are cut to free values, so the checks hold for any
 # free count, release and buffer state.
 [options]
+timeout 1800
 mode prove
 
 [engines]

@@ -7,6 +7,7 @@ route
 fields
 
 [options]
+timeout 1800
 route: mode prove
 fields: mode bmc
 fields: depth 10

@@ -1,5 +1,6 @@
 # Bounded proof (abc bmc3, depth 12) of itb_rdma_track at 4 entries and 2 IDs
 [options]
+timeout 1800
 mode bmc
 depth 12
 

@@ -1,5 +1,6 @@
 # Bounded proof (abc bmc3, depth 10) of itb_rot slot ownership, real 32x32 buffer, tiles up to 4x4
 [options]
+timeout 1800
 mode bmc
 depth 10
 

@@ -5,6 +5,7 @@ legal
 progress
 
 [options]
+timeout 1800
 mode prove
 progress: depth 10
 

@@ -1,5 +1,6 @@
 # Unbounded proof (abc pdr) of itb_skid
 [options]
+timeout 300
 mode prove
 
 [engines]

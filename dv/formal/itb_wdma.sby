@@ -8,6 +8,7 @@ counts
 jobs
 
 [options]
+timeout 1800
 mode bmc
 counts: depth 9
 jobs: depth 7

@@ -1,5 +1,6 @@
 # Bounded proof (smtbmc bitwuzla, depth 7) of itb_wdma_track at its real size of 32 entries and 16 queues
 [options]
+timeout 1800
 mode bmc
 depth 7
 

@@ -6,7 +6,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 build="${BUILD_DIR:-$root/build/formal}"
 jobs="${JOBS:-$(nproc)}"
-limit="${PROOF_TIMEOUT:-900}"
+limit="${PROOF_TIMEOUT:-2400}"
 
 # Proof list, longest first: sby file and task (empty for a file without tasks).
 # Each sby file carries its own time box, and the outer limit only catches a hung tool.

@@ -177,7 +177,7 @@ base_verdict() {
 wait_for_tests() {
   local target=$1 test=$2
   [ "$from_tests" = 1 ] || return 0
-  while [ ! -e "$tests/$target.done" ]; do
+  while [ ! -e "$tests/$target.done" ] && kill -0 "$(cat "$tests/pid" 2>/dev/null)" 2>/dev/null; do
     if [ "$target" = top ] && [ -e "$tests/top.build.rc" ] &&
       grep -qE "^(PASS|FAIL) $test\$" "$tests/results.txt" 2>/dev/null; then
       return 0

@@ -6,9 +6,11 @@ is the form SymbiYosys takes from `read_slang`. The same properties are repeated
 concurrent SVA under `ifdef VERILATOR`, and `tb_formal_sva.sv` drives every wrapper with
 random stimulus so those copies run in Verilator with `--assert`.
 
-`dv/formal/run.sh` runs every proof and the Verilator bench and prints one PASS or FAIL
-line each, with its time, then a count. Work directories go to `build/formal`. A proof that
-errors, times out (600 s by default, `PROOF_TIMEOUT`) or is left undecided counts as FAIL.
+`dv/formal/run.sh` runs the proofs and the Verilator bench side by side, as many at a time
+as there are cores (`JOBS`), longest first, and prints one PASS or FAIL line each, with its
+time, then a count. Work directories go to `build/formal`. Every sby file sets a time box
+(`timeout` under `[options]`): 300 s for the FIFO and skid proofs and 1,800 s for the
+others. A proof that errors, reaches its time box or is left undecided counts as FAIL.
 
 ## Proofs
 
