@@ -160,6 +160,12 @@ performance tests of ``dv/perf.list``. A test passes when it exits cleanly,
 prints ``TEST PASSED`` and no ``TEST FAILED``. Failing tests that are known
 stay in the suite and are listed with a reason in the README.
 
+The benches are built once, with assertions and with Verilator line and user
+coverage, and every run leaves its coverage data under ``build/test``. The
+same build therefore serves ``make test``, ``make coverage`` and the mutants.
+The top-level tests start with the longest ones (performance, random and
+cross-model tests), and the NumPy and ffmpeg checks run beside them.
+
 Every Verilator build of the unit benches, the top-level testbench and the
 mutants goes through ``dv/build.sh``. It writes one C++ file per generated
 file and copies into the object folder only the files that changed since the
@@ -167,19 +173,24 @@ last build there, so a rebuild compiles just the modules that changed. The
 top-level testbench comes to 92 C++ files, and two timed builds from scratch
 took 680 and 750 CPU seconds to compile them, against 20 seconds to verilate.
 
-CI (``.ci/run``) runs the suites side by side. ``make lint``, ``make elab``
-and ``make formal`` need one or two cores each and start together with ``make
-test``. ``make coverage`` and ``make mutants`` start when ``make test`` ends,
-because the mutant builds begin from its objects. The log shows each suite's
-output in a fixed order, its wall time and the total. CI aims at half an
-hour on eight cores.
+CI (``.ci/run``) starts every suite at once, and each keeps as many jobs
+running as there are cores, so that a machine with two cores stays busy and
+one with more uses them all. The top-level build and tests are the longest
+chain and keep normal priority. Proofs run a little below it because their
+time boxes are wall-clock, and lint, elab and the mutants run at low priority
+in the gaps. The mutants take the objects and verdicts of ``make test`` as
+they appear, and ``make coverage`` reads the data that ``make test`` left, so
+no test runs twice. The log shows each suite's output in a fixed order, its
+wall time and the total. CI aims at half an hour on eight cores and must
+finish within 90 minutes on two.
 
 Coverage
 ========
 
-``make coverage`` builds the unit benches and the top-level testbench with
-Verilator line and user coverage, runs every test, merges the data and counts
-lines and branches of ``rtl/units`` and ``rtl/common``. The exclusions are in
+``make coverage`` reads the coverage data of the last ``make test`` run when
+that run was a full one of the same tree, and otherwise runs ``make test``
+first. It merges the data and counts lines and branches of ``rtl/units`` and
+``rtl/common``. The exclusions are in
 ``dv/coverage/exclusions.txt``, each with its reason, and the cover points of
 the table above are mapped to cover properties in
 ``dv/coverage/cover_points.txt``. The check needs 90% of lines and branches
@@ -264,7 +275,8 @@ taken by file from the walker, table load, polyphase, unpack, pack and
 compositor files changed after the second. A row of a unit with its own bench runs the bench
 first, and the top-level testbench is rebuilt only for a row that the bench
 does not kill, from the objects of ``make test`` with the mutated module's
-files recompiled. ``dv/mutants/mutants.rst`` explains the table and its
+files recompiled. When ``make test`` ran on the same tree, its verdicts stand
+for the tree without mutants. ``dv/mutants/mutants.rst`` explains the table and its
 results. Tests written for survivors are in ``dv/tb/tb_itb_tests_mut.svh``.
 So far that is copy_rate, which runs the 1280x720 ARGB8888 copy of
 perf_copy and fails below 3.6 px/clk, because M38 slows the copy without
