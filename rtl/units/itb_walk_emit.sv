@@ -163,76 +163,95 @@ module itb_walk_emit
   end
 
   // Plan writes
-  always_ff @(posedge i_clk) begin
-    if (i_tile_valid) begin
-      plan_r[wr_ptr_r] <= '{
-          eoj: i_tile_eoj,
-          owner: i_tile_queue,
-          slice: i_tile_slice,
-          bytes: i_tile_bytes,
-          sc_en: i_tile_sc_en,
-          sccmd: i_tile_sccmd,
-          rotcmd: i_tile_rotcmd,
-          comp: i_tile_compcmd,
-          pack: i_tile_packcmd,
-          row_en: i_tile_row_en,
-          uprow: i_tile_uprow,
-          rdseg: i_tile_rdseg,
-          stride: i_tile_stride,
-          down: i_tile_down,
-          default: '0
-      };
+  //
+  // Every entry and slot is written under its own enable with constant
+  // indices. Writing through i_map_entry and i_map_slot directly made Yosys
+  // build a shift of the whole plan for each field, and synthesis did not end.
+  logic [ENTRIES-1:0] tile_write;
+  logic [ENTRIES-1:0][PIPES-1:0] map_write;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_plan_write
+    assign tile_write[entry] = i_tile_valid && wr_ptr_r == 1'(entry);
+    for (genvar slot = 0; slot < PIPES; slot++) begin : g_slot
+      assign map_write[entry][slot] = i_map_valid && i_map_entry == 1'(entry) &&
+          i_map_slot == 2'(slot);
     end
-    if (i_map_valid) begin
-      plan_r[i_map_entry].rows[i_map_slot] <= i_map_in_h;
-      plan_r[i_map_entry].hold[i_map_slot] <= i_map_hold;
-      plan_r[i_map_entry].adv[i_map_slot] <= i_map_adv;
-      plan_r[i_map_entry].rdseg[i_map_slot].addr <= i_map_addr;
-      plan_r[i_map_entry].rdseg[i_map_slot].bytes <= i_map_bytes;
-      plan_r[i_map_entry].skip[i_map_slot] <= i_map_skip;
-      plan_r[i_map_entry].wrap_px[i_map_slot] <= i_map_wrap_px;
-      plan_r[i_map_entry].full_bytes[i_map_slot] <= i_map_full_bytes;
-      plan_r[i_map_entry].tail_bytes[i_map_slot] <= i_map_tail_bytes;
-      plan_r[i_map_entry].left_bitoff[i_map_slot] <= i_map_left_bitoff;
-      plan_r[i_map_entry].left_odd[i_map_slot] <= i_map_left_odd;
-      plan_r[i_map_entry].wrap[i_map_slot] <= i_map_wrap;
-      plan_r[i_map_entry].to_wrap[i_map_slot] <= i_map_to_wrap;
-      plan_r[i_map_entry].wrap_rows[i_map_slot] <= i_map_wrap_rows;
-      plan_r[i_map_entry].wrap_delta[i_map_slot] <= i_map_wrap_delta;
-      plan_r[i_map_entry].y[i_map_slot] <= i_map_row_y;
-      plan_r[i_map_entry].c_en[i_map_slot] <= i_map_slot != 2'(MASK_SLOT) &&
-          !plan_r[i_map_entry].uprow[i_map_slot].solid &&
-          plan_r[i_map_entry].uprow[i_map_slot].fmt == FMT_YUV420_2P;
-      plan_r[i_map_entry].c_addr[i_map_slot] <= i_map_c_addr;
-      plan_r[i_map_entry].c_edge[i_map_slot] <= i_map_c_edge;
-      plan_r[i_map_entry].c_top[i_map_slot] <= i_map_c_top;
-      plan_r[i_map_entry].c_bottom[i_map_slot] <= i_map_c_bottom;
-      plan_r[i_map_entry].c_stride[i_map_slot] <= i_map_c_stride;
-      plan_r[i_map_entry].full_pairs[i_map_slot] <= i_map_full_pairs;
-      plan_r[i_map_entry].full_pair_rep[i_map_slot] <= i_map_full_pair_rep;
-      plan_r[i_map_entry].tail_pairs[i_map_slot] <= i_map_tail_pairs;
-      plan_r[i_map_entry].tail_pair_rep[i_map_slot] <= i_map_tail_pair_rep;
-      if (plan_r[i_map_entry].uprow[i_map_slot].solid) begin
-        plan_r[i_map_entry].uprow[i_map_slot].px <= '0;
-        plan_r[i_map_entry].uprow[i_map_slot].rep_r <= ROWPX_W'(i_map_in_w);
-        plan_r[i_map_entry].first_px[i_map_slot] <= '0;
-        plan_r[i_map_entry].row_px[i_map_slot] <= '0;
-      end else begin
-        plan_r[i_map_entry].first_px[i_map_slot] <= i_map_px;
-        plan_r[i_map_entry].row_px[i_map_slot] <= i_map_row_px;
-        plan_r[i_map_entry].uprow[i_map_slot].px <= i_map_px;
-        plan_r[i_map_entry].uprow[i_map_slot].rep_r <= i_map_rep_r;
-        plan_r[i_map_entry].uprow[i_map_slot].rep_l <= i_map_rep_l;
-        plan_r[i_map_entry].uprow[i_map_slot].bitoff <= i_map_bitoff;
-        plan_r[i_map_entry].uprow[i_map_slot].odd <= i_map_odd;
-        plan_r[i_map_entry].uprow[i_map_slot].c_pairs <= i_map_pairs;
-        plan_r[i_map_entry].uprow[i_map_slot].c_rep_r <= i_map_pair_rep;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (tile_write[entry]) begin
+        plan_r[entry] <= '{
+            eoj: i_tile_eoj,
+            owner: i_tile_queue,
+            slice: i_tile_slice,
+            bytes: i_tile_bytes,
+            sc_en: i_tile_sc_en,
+            sccmd: i_tile_sccmd,
+            rotcmd: i_tile_rotcmd,
+            comp: i_tile_compcmd,
+            pack: i_tile_packcmd,
+            row_en: i_tile_row_en,
+            uprow: i_tile_uprow,
+            rdseg: i_tile_rdseg,
+            stride: i_tile_stride,
+            down: i_tile_down,
+            default: '0
+        };
       end
-      if (i_map_slot != 2'(MASK_SLOT)) begin
-        plan_r[i_map_entry].sccmd[i_map_slot[0]].in_w <= i_map_in_w;
-        plan_r[i_map_entry].sccmd[i_map_slot[0]].in_h <= i_map_in_h;
-        plan_r[i_map_entry].sccmd[i_map_slot[0]].h_phase <= i_map_h_phase;
-        plan_r[i_map_entry].sccmd[i_map_slot[0]].v_phase <= i_map_v_phase;
+
+      for (int slot = 0; slot < PIPES; slot++) begin
+        if (map_write[entry][slot]) begin
+          plan_r[entry].rows[slot] <= i_map_in_h;
+          plan_r[entry].hold[slot] <= i_map_hold;
+          plan_r[entry].adv[slot] <= i_map_adv;
+          plan_r[entry].rdseg[slot].addr <= i_map_addr;
+          plan_r[entry].rdseg[slot].bytes <= i_map_bytes;
+          plan_r[entry].skip[slot] <= i_map_skip;
+          plan_r[entry].wrap_px[slot] <= i_map_wrap_px;
+          plan_r[entry].full_bytes[slot] <= i_map_full_bytes;
+          plan_r[entry].tail_bytes[slot] <= i_map_tail_bytes;
+          plan_r[entry].left_bitoff[slot] <= i_map_left_bitoff;
+          plan_r[entry].left_odd[slot] <= i_map_left_odd;
+          plan_r[entry].wrap[slot] <= i_map_wrap;
+          plan_r[entry].to_wrap[slot] <= i_map_to_wrap;
+          plan_r[entry].wrap_rows[slot] <= i_map_wrap_rows;
+          plan_r[entry].wrap_delta[slot] <= i_map_wrap_delta;
+          plan_r[entry].y[slot] <= i_map_row_y;
+          plan_r[entry].c_en[slot] <= slot != MASK_SLOT && !plan_r[entry].uprow[slot].solid &&
+              plan_r[entry].uprow[slot].fmt == FMT_YUV420_2P;
+          plan_r[entry].c_addr[slot] <= i_map_c_addr;
+          plan_r[entry].c_edge[slot] <= i_map_c_edge;
+          plan_r[entry].c_top[slot] <= i_map_c_top;
+          plan_r[entry].c_bottom[slot] <= i_map_c_bottom;
+          plan_r[entry].c_stride[slot] <= i_map_c_stride;
+          plan_r[entry].full_pairs[slot] <= i_map_full_pairs;
+          plan_r[entry].full_pair_rep[slot] <= i_map_full_pair_rep;
+          plan_r[entry].tail_pairs[slot] <= i_map_tail_pairs;
+          plan_r[entry].tail_pair_rep[slot] <= i_map_tail_pair_rep;
+          if (plan_r[entry].uprow[slot].solid) begin
+            plan_r[entry].uprow[slot].px <= '0;
+            plan_r[entry].uprow[slot].rep_r <= ROWPX_W'(i_map_in_w);
+            plan_r[entry].first_px[slot] <= '0;
+            plan_r[entry].row_px[slot] <= '0;
+          end else begin
+            plan_r[entry].first_px[slot] <= i_map_px;
+            plan_r[entry].row_px[slot] <= i_map_row_px;
+            plan_r[entry].uprow[slot].px <= i_map_px;
+            plan_r[entry].uprow[slot].rep_r <= i_map_rep_r;
+            plan_r[entry].uprow[slot].rep_l <= i_map_rep_l;
+            plan_r[entry].uprow[slot].bitoff <= i_map_bitoff;
+            plan_r[entry].uprow[slot].odd <= i_map_odd;
+            plan_r[entry].uprow[slot].c_pairs <= i_map_pairs;
+            plan_r[entry].uprow[slot].c_rep_r <= i_map_pair_rep;
+          end
+          if (slot != MASK_SLOT) begin
+            plan_r[entry].sccmd[1'(slot)].in_w <= i_map_in_w;
+            plan_r[entry].sccmd[1'(slot)].in_h <= i_map_in_h;
+            plan_r[entry].sccmd[1'(slot)].h_phase <= i_map_h_phase;
+            plan_r[entry].sccmd[1'(slot)].v_phase <= i_map_v_phase;
+          end
+        end
       end
     end
   end
