@@ -220,15 +220,26 @@ def yuv_to_rgb(yuv, code, job):
     return np.clip(np.stack([r, g, b], axis=-1), 0.0, 255.0)
 
 
-def chroma_rows(surface, job):
-    """Chroma plane bytes of a two-plane 4:2:0 rect as (rows, pairs, 2) U, V."""
+def chroma_rows(surface, job, region=None):
+    """Chroma plane bytes of a two-plane 4:2:0 rect as (rows, pairs, 2) U, V. Bytes inside the
+    destination region are taken from region, which holds memory as earlier tiles left it."""
     if surface.chroma_file is None:
         raise NotModelled(f"{surface.name} chroma was not dumped")
     data = np.fromfile(os.path.join(job.path, surface.chroma_file), dtype=np.uint8)
-    data = data.reshape(surface.chroma_rows, surface.chroma_row_bytes // 2, 2).astype(np.float64)
-    if surface.swizzle & 1:
-        data = data[..., ::-1]
-    return data
+    data = data.reshape(surface.chroma_rows, surface.chroma_row_bytes)
+    if region is not None:
+        line = surface.base1 + ((surface.y >> 1) + np.arange(surface.chroma_rows, dtype=np.int64)) * surface.stride1
+        address = line[:, None] + surface.chroma_span_lo + np.arange(surface.chroma_row_bytes, dtype=np.int64)
+        offset = address - job.region_lo
+        inside = (offset >= 0) & (offset < len(region))
+        data = data.copy()
+        data[inside] = region[offset[inside]]
+    return pair_order(data.reshape(surface.chroma_rows, -1, 2).astype(np.float64), surface)
+
+
+def pair_order(data, surface):
+    """U, V of chroma byte pairs, whose order the swizzle bit 0 sets."""
+    return data[..., ::-1] if surface.swizzle & 1 else data
 
 
 def upsample_columns(chroma, x0, w):
@@ -243,7 +254,7 @@ def upsample_columns(chroma, x0, w):
     return np.where((x % 2 == 0)[:, None], near, np.floor((near + right + 1.0) / 2.0))
 
 
-def decode_yuv(surface, rows, job, code):
+def decode_yuv(surface, rows, job, code, chroma=None):
     fmt, h, w = surface.fmt, rows.shape[0], surface.w
     alpha = np.full((h, w), 255.0)
     if fmt == YUV444:
@@ -260,7 +271,6 @@ def decode_yuv(surface, rows, job, code):
         yuv = np.concatenate([luma[..., None], chroma], axis=-1)
     else:
         luma = rows[:, :w].astype(np.float64)
-        chroma = chroma_rows(surface, job)
         y = surface.y + np.arange(h)
         j = (y >> 1) - (surface.y >> 1)
         far = np.clip(np.where(y % 2 == 1, j + 1, j - 1), 0, chroma.shape[0] - 1)
@@ -298,12 +308,13 @@ def swizzle_from_argb(argb, swizzle):
     return raw
 
 
-def decode_rows(surface, rows, job, code=0):
-    """Decode rows (h, row_bytes) of a rect to ARGB values 0..255 as float (h, w, 4)."""
+def decode_rows(surface, rows, job, code=0, chroma=None):
+    """Decode rows (h, row_bytes) of a rect to ARGB values 0..255 as float (h, w, 4). The chroma
+    of a two-plane 4:2:0 rect comes as (rows, pairs, 2) U, V."""
     fmt, h, w = surface.fmt, rows.shape[0], surface.w
     out = np.zeros((h, w, 4))
     if fmt in YUV_FORMATS:
-        return decode_yuv(surface, rows, job, code)
+        return decode_yuv(surface, rows, job, code, chroma)
     if fmt == CLUT8:
         if job.tables is None:
             raise NotModelled("CLUT8 source without a loaded CLUT")
@@ -382,7 +393,8 @@ def source_rows(job, surface, region):
 def decode_source(job, surface, region, code=0):
     if surface.solid:
         return np.broadcast_to(solid_color(surface.base & 0xFFFFFFFF), (1, 1, 4)).copy()
-    return decode_rows(surface, source_rows(job, surface, region), job, code)
+    chroma = chroma_rows(surface, job, region) if surface.fmt == YUV420_2P else None
+    return decode_rows(surface, source_rows(job, surface, region), job, code, chroma)
 
 
 # Scaling
@@ -507,6 +519,22 @@ def compose(job, source, dest, mask):
     return np.minimum(1.0, s * fs[..., None] + d * fd[..., None])
 
 
+def rop_range(job, expected):
+    """Lowest and highest ROP result per component over operands within 2 LSB of the model's
+    real values. The read back is exact unless the destination is a YUV format."""
+    brush, source, dest = expected.rop_inputs
+    base_s = np.rint(source).astype(np.int64)
+    base_d = np.rint(dest).astype(np.int64)
+    inexact_d = (job.src2_en and not job.src2_is_dst) or (job.src2_is_dst and job.dst.fmt in YUV_FORMATS)
+    lo = hi = None
+    for ds in range(-2, 3):
+        for dd in range(-2, 3) if inexact_d else (0,):
+            out = rop3(job.rop3, brush, np.clip(base_s + ds, 0, 255), np.clip(base_d + dd, 0, 255))
+            lo = out if lo is None else np.minimum(lo, out)
+            hi = out if hi is None else np.maximum(hi, out)
+    return lo.astype(np.float64), hi.astype(np.float64)
+
+
 def rop3(code, brush, source, dest):
     """Bitwise ROP3 over ARGB words held as (…, 4) byte arrays."""
     out = np.zeros(np.broadcast(brush, source, dest).shape, dtype=np.int64)
@@ -530,26 +558,46 @@ class Expected:
         self.premult = premult
         self.rop_inputs = rop_inputs
 
+        # Tile side of a serialized job, whose tiles are subsampled on their own
+        self.side = None
+
 
 def dest_pixels(job, region):
-    """Destination rect pixels of the region, decoded, for the read back."""
+    """Destination rect pixels of the region, decoded with the CSC2 selection, for the read back.
+    The window is decoded as a source rect, so a subsampled destination upsamples its chroma
+    over the window only. Pixels outside the surface take the nearest window pixel."""
     d = job.dst
-    if d.fmt in YUV_FORMATS:
-        raise NotModelled("YUV destination (not built)")
-    bpp = d.bpp
-    if bpp == 0:
+    wx0, wy0, wx1, wy1 = job.window()
+    if wx1 <= wx0 or wy1 <= wy0:
+        return np.zeros((d.h, d.w, 4))
+    if d.bpp == 0:
         raise NotModelled(f"destination format {d.fmt}")
-    y = d.y + np.arange(d.h)
-    x = d.x + np.arange(d.w)
-    y = np.minimum(y, d.height - 1)
-    x = np.minimum(x, d.width - 1)
-    address = d.base + y[:, None] * d.stride + x[None, :] * bpp - job.region_lo
-    raw = region[address[..., None] + np.arange(bpp)]
+    if d.fmt == YUV422:
+        first, count = 4 * (wx0 >> 1), 4 * (((wx1 - 1) >> 1) - (wx0 >> 1) + 1)
+    else:
+        first, count = wx0 * d.bpp, (wx1 - wx0) * d.bpp
+    line = d.base + np.arange(wy0, wy1, dtype=np.int64) * d.stride + first
+    rows = take_region(job, region, line[:, None] + np.arange(count, dtype=np.int64))
+    chroma = None
+    if d.fmt == YUV420_2P:
+        first1 = 2 * (wx0 >> 1)
+        count1 = 2 * (((wx1 - 1) >> 1) - (wx0 >> 1) + 1)
+        line1 = d.base1 + np.arange(wy0 >> 1, ((wy1 - 1) >> 1) + 1, dtype=np.int64) * d.stride1 + first1
+        raw1 = take_region(job, region, line1[:, None] + np.arange(count1, dtype=np.int64))
+        chroma = pair_order(raw1.reshape(raw1.shape[0], -1, 2).astype(np.float64), d)
     fake = Surface(job.fields, "dst")
-    fake.x = 0
-    fake.w = d.w
-    fake.span_lo = 0
-    return decode_rows(fake, raw.reshape(d.h, d.w * bpp), job)
+    fake.x, fake.y, fake.w, fake.h = wx0, wy0, wx1 - wx0, wy1 - wy0
+    pixels = decode_rows(fake, rows, job, job.csc[1], chroma)
+    y = np.clip(d.y + np.arange(d.h), wy0, wy1 - 1) - wy0
+    x = np.clip(d.x + np.arange(d.w), wx0, wx1 - 1) - wx0
+    return pixels[np.ix_(y, x)]
+
+
+def take_region(job, region, address):
+    offset = address - job.region_lo
+    if offset.size and (offset.min() < 0 or offset.max() >= len(region)):
+        raise NotModelled("read back outside the dumped destination region")
+    return region[offset]
 
 
 def mask_values(job, region):
@@ -628,94 +676,141 @@ def window_mask(job):
     return written
 
 
-def flagged_planes(job):
-    """Read source planes whose byte span meets that of the destination window."""
+def plane_span(surface, plane, x0, y0, x1, y1):
+    """Bytes [lo, hi) of plane 0 or the chroma plane over a rect, from the word of the first pixel
+    of the first row to the end of the word of the last pixel of the last row. A YUV422 word is
+    the pair word and a sub-byte word is the byte."""
+    if plane == 1:
+        lo = surface.base1 + (y0 >> 1) * surface.stride1 + 2 * (x0 >> 1)
+        hi = surface.base1 + ((y1 - 1) >> 1) * surface.stride1 + 2 * ((x1 - 1) >> 1) + 2
+        return lo, hi
+    if surface.fmt == YUV422:
+        first, after = 4 * (x0 >> 1), 4 * ((x1 - 1) >> 1) + 4
+    elif surface.fmt in SUB_BYTE_BITS:
+        bits = SUB_BYTE_BITS[surface.fmt]
+        first, after = x0 * bits // 8, (x1 * bits - 1) // 8 + 1
+    else:
+        first, after = x0 * surface.bpp, x1 * surface.bpp
+    return surface.base + y0 * surface.stride + first, surface.base + (y1 - 1) * surface.stride + after
+
+
+def plane_count(surface):
+    return 2 if surface.fmt == YUV420_2P else 1
+
+
+def plane_address(surface, plane):
+    return (surface.base, surface.stride) if plane == 0 else (surface.base1, surface.stride1)
+
+
+def overlaps(job):
+    """Every plane of a read source against every destination plane over the window, as a list
+    of (source, surface, plane, destination plane) that meet."""
     d = job.dst
     wx0, wy0, wx1, wy1 = job.window()
-    if job.op == FILL or wx1 <= wx0 or wy1 <= wy0 or d.bpp == 0:
+    if job.op == FILL or wx1 <= wx0 or wy1 <= wy0:
         return []
-    lo = d.base + wy0 * d.stride + wx0 * d.bpp
-    hi = d.base + (wy1 - 1) * d.stride + wx1 * d.bpp
-    flagged = []
+    met = []
     for source, surface, read in ((1, job.src1, job.reads_src1()), (2, job.src2, job.reads_src2())):
-        if not read or surface.bpp == 0:
+        if not read or surface.w == 0 or surface.h == 0:
             continue
-        slo = surface.base + surface.y * surface.stride + surface.x * surface.bpp
-        shi = surface.base + (surface.y + surface.h - 1) * surface.stride + (surface.x + surface.w) * surface.bpp
-        if slo < hi and lo < shi:
-            flagged.append((source, surface))
+        for plane in range(plane_count(surface)):
+            lo, hi = plane_span(surface, plane, surface.x, surface.y, surface.x + surface.w, surface.y + surface.h)
+            for dst_plane in range(plane_count(d)):
+                dlo, dhi = plane_span(d, dst_plane, wx0, wy0, wx1, wy1)
+                if lo < dhi and dlo < hi:
+                    met.append((source, surface, plane, dst_plane))
+    return met
+
+
+def flagged_planes(job):
+    """Read source planes that meet a destination plane, as (source, surface, plane)."""
+    flagged = []
+    for source, surface, plane, _ in overlaps(job):
+        if (source, plane) not in [(f[0], f[2]) for f in flagged]:
+            flagged.append((source, surface, plane))
     return flagged
 
 
+def yuv_read_back(job):
+    return job.reads_back() and job.dst.fmt in (YUV422, YUV420_2P)
+
+
 def tile_order(job):
-    """Overlap handling: None for a plain job or a translation, else the serialized tiles in order."""
+    """None for a job that runs as a whole (no overlap, or a translation), else the serialized
+    tiles (x, y, side) in order. A job that reads back a YUV422 or YUV420_2P destination is
+    serialized even when no source overlaps."""
     d = job.dst
     wx0, wy0, wx1, wy1 = job.window()
+    met = overlaps(job)
     flagged = flagged_planes(job)
-    if not flagged:
+    back = yuv_read_back(job) and wx1 > wx0 and wy1 > wy0
+    if not flagged and not back:
         return None
-    source, plane = flagged[-1]
-    same = plane.base == d.base and plane.stride == d.stride
-    if (len(flagged) == 1 and job.mode == 0 and not job.scaled(source) and not job.repeat
-            and same and plane.bpp == d.bpp):
-        return None
+    if len(flagged) == 1 and not back:
+        source, plane_surface, plane = flagged[0]
+        chroma = plane == 1 or any(m[3] == 1 for m in met)
+        if (not chroma and job.mode == 0 and not job.scaled(source) and not job.repeat
+                and plane_surface.base == d.base and plane_surface.stride == d.stride
+                and plane_surface.bpp == d.bpp):
+            return None
     largest = 0
     for source, read in ((1, job.reads_src1()), (2, job.reads_src2())):
         if read:
             largest = max(largest, *job.steps[source])
-    side = 32
+    side = 2
     for limit, size in ((STEP_ONE, 32), (2 * STEP_ONE, 16), (4 * STEP_ONE, 8), (8 * STEP_ONE, 4)):
         if largest <= limit:
             side = size
             break
-    else:
-        side = 2
-    right_to_left = same and d.x > plane.x
-    bottom_up = same and d.y > plane.y
+
+    # Source 2 decides the directions when planes of both sources overlap
+    decider = 2 if any(m[0] == 2 for m in met) else 1
+    plane_surface = job.src2 if decider == 2 else job.src1
+    same = any(m[0] == decider and plane_address(m[1], m[2]) == plane_address(d, m[3]) for m in met)
     xs = list(range(wx0 // side * side, wx1, side))
     ys = list(range(wy0 // side * side, wy1, side))
-    if right_to_left:
+    if same and d.x > plane_surface.x:
         xs.reverse()
-    if bottom_up:
+    if same and d.y > plane_surface.y:
         ys.reverse()
     return [(x, y, side) for y in ys for x in xs]
 
 
-def rounded_words(job, expected):
-    """Destination bytes of the model's own result, for later tiles of a serialized job."""
-    argb = np.clip(np.floor(expected.argb + 0.5), 0, 255).astype(np.uint8)
-    return swizzle_from_argb(argb, job.dst.swizzle)
-
-
 def compute(job):
-    """Expected image of the whole destination rect, tiles applied in order for overlaps."""
+    """Expected image of the whole destination rect. A serialized job renders every tile from
+    memory as the earlier tiles left it, and packs each tile into the region on its own."""
     region = job.before.copy()
     tiles = tile_order(job)
     if tiles is None:
         return compute_image(job, region)
-    if job.dst.fmt != ARGB8888:
-        raise NotModelled("serialized overlap on a destination other than ARGB8888")
     d = job.dst
+    wx0, wy0, wx1, wy1 = job.window()
     written = window_mask(job)
     result = None
     for tx, ty, side in tiles:
         part = compute_image(job, region)
-        if part.argb is None:
-            raise NotModelled("serialized overlap with a scaled ROP")
         if result is None:
-            result = Expected(np.zeros_like(part.argb), part.tolerance,
-                              None if part.premult is None else np.zeros_like(part.premult))
-        ys = slice(max(ty, d.y) - d.y, min(ty + side, d.y + d.h) - d.y)
-        xs = slice(max(tx, d.x) - d.x, min(tx + side, d.x + d.w) - d.x)
-        result.argb[ys, xs] = part.argb[ys, xs]
+            result = Expected(None if part.argb is None else np.zeros_like(part.argb), part.tolerance,
+                              None if part.premult is None else np.zeros_like(part.premult),
+                              None if part.rop_inputs is None else tuple(np.zeros_like(value)
+                                                                         for value in part.rop_inputs))
+            result.side = side
+        ys = slice(max(ty, wy0) - d.y, min(ty + side, wy1) - d.y)
+        xs = slice(max(tx, wx0) - d.x, min(tx + side, wx1) - d.x)
+        if part.argb is None:
+            # A ROP of inexact operands keeps its operands, and the tile is stored from the
+            # operands rounded
+            brush, source, dest = part.rop_inputs
+            for kept, value in zip(result.rop_inputs, part.rop_inputs):
+                kept[ys, xs] = value[ys, xs]
+            argb = rop3(job.rop3, brush, np.rint(source).astype(np.int64), np.rint(dest).astype(np.int64))
+            argb = argb.astype(np.float64)
+        else:
+            argb = part.argb
+            result.argb[ys, xs] = argb[ys, xs]
         if part.premult is not None:
             result.premult[ys, xs] = part.premult[ys, xs]
-        words = rounded_words(job, part)
-        for y in range(ys.start, ys.stop):
-            for x in range(xs.start, xs.stop):
-                if written[y, x]:
-                    at = d.base + (d.y + y) * d.stride + (d.x + x) * 4 - job.region_lo
-                    region[at:at + 4] = words[y, x]
+        pack_into(job, argb[ys, xs], ys.start + d.y, xs.start + d.x, written[ys, xs], region)
     return result
 
 
@@ -749,11 +844,78 @@ def rgb_to_yuv(rgb, code, job):
     return np.clip(np.stack([luma, cb + 128.0, cr + 128.0], axis=-1), 0.0, 255.0)
 
 
-def subsample(chroma, vertical):
+def subsample(chroma, vertical, x0=0, side=None):
     """Chroma (h, w, 2) of the window to one value per pair (h, w/2, 2), or per quad with vertical.
-    Column 0 is the left edge of the window, where the left neighbour repeats."""
+    Column 0 is the left edge of the window at surface column x0, where the left neighbour
+    repeats. With side set the job was serialized and every tile of that side repeats its own
+    first column too."""
     before = np.concatenate([chroma[:, :1], chroma[:, 1:-1:2]], axis=1)
+    if side is not None:
+        edge = (x0 + np.arange(0, chroma.shape[1], 2)) % side == 0
+        before = np.where(edge[None, :, None], chroma[:, 0::2], before)
     pairs = (before + 2.0 * chroma[:, 0::2] + chroma[:, 1::2]) / 4.0
     if vertical:
         pairs = (pairs[0::2] + pairs[1::2]) / 2.0
     return pairs
+
+
+def byte_values(values):
+    return np.clip(np.floor(values + 0.5), 0, 255).astype(np.uint8)
+
+
+def pack_into(job, argb, y0, x0, written, region):
+    """Store one serialized tile (h, w, 4) at surface pixel (x0, y0) into the region, as the
+    engine packs it, so that later tiles read it."""
+    d = job.dst
+    height, width = written.shape
+    if height == 0 or width == 0:
+        return
+    ys, xs = np.meshgrid(y0 + np.arange(height), x0 + np.arange(width), indexing="ij")
+    stores = []
+    if d.fmt in (ARGB8888, YUV444):
+        values = argb.copy()
+        if d.fmt == YUV444:
+            values[..., 1:] = rgb_to_yuv(argb[..., 1:], job.csc[2], job)
+        data = swizzle_from_argb(byte_values(values), d.swizzle)
+        stores.append((d.base + ys * d.stride + xs * 4, data, written))
+    elif d.fmt == RGB888:
+        data = byte_values(argb[..., [3, 2, 1]])
+        stores.append((d.base + ys * d.stride + xs * 3, data, written))
+    elif d.fmt in (A8, MONO8):
+        value = argb[..., 0] if d.fmt == A8 else 0.299 * argb[..., 1] + 0.587 * argb[..., 2] + 0.114 * argb[..., 3]
+        stores.append((d.base + ys * d.stride + xs, byte_values(value)[..., None], written))
+    elif d.fmt in KEPT_BITS:
+        c = byte_values(argb).astype(np.int64)
+        word = np.zeros((height, width), dtype=np.int64)
+        shift = 16
+        for component, bits in enumerate(KEPT_BITS[d.fmt]):
+            if bits == 0:
+                continue
+            shift -= bits
+            value = c[..., component]
+            if job.dither and component > 0:
+                value = np.minimum(255, value + (DITHER[ys & 3, xs & 3] >> (4 - (8 - bits))))
+            word |= (value >> (8 - bits)) << shift
+        data = np.stack([word & 255, word >> 8], axis=-1).astype(np.uint8)
+        stores.append((d.base + ys * d.stride + xs * 2, data, written))
+    elif d.fmt in (YUV422, YUV420_2P):
+        yuv = rgb_to_yuv(argb[..., 1:], job.csc[2], job)
+        pairs = byte_values(subsample(yuv[..., 1:], d.fmt == YUV420_2P))
+        luma = byte_values(yuv[..., 0])
+        if d.fmt == YUV422:
+            words = np.stack([luma[:, 0::2], pairs[..., 0], luma[:, 1::2], pairs[..., 1]], axis=-1)
+            data = swizzle_from_argb(words, d.swizzle)
+            stores.append((d.base + ys[:, 0::2] * d.stride + xs[:, 0::2] * 2, data, written[:, 0::2]))
+        else:
+            stores.append((d.base + ys * d.stride + xs, luma[..., None], written))
+            chroma = pair_order(pairs, d)
+            at = d.base1 + (ys[0::2, 0::2] >> 1) * d.stride1 + xs[0::2, 0::2]
+            stores.append((at, chroma, written[0::2, 0::2]))
+    else:
+        raise NotModelled(f"serialized job onto destination format {d.fmt}")
+    for address, data, mask in stores:
+        address = address[mask][:, None] + np.arange(data.shape[-1], dtype=np.int64)
+        offset = address - job.region_lo
+        if offset.size and (offset.min() < 0 or offset.max() >= len(region)):
+            raise NotModelled("serialized tile outside the dumped destination region")
+        region[offset] = data[mask]
