@@ -25,19 +25,51 @@ BGRA = [3, 2, 1, 0]
 
 
 class Results:
+    """PASS and FAIL lines. A check of one dumped job is named after its kind and the job
+    (model_polyphase:src_poly_s1_j39), so that a single job can be listed as a known failure.
+    Every kind also gets one line of its own, which fails only on a failure that belongs to no
+    job (a missing tool, an unreadable folder, a kind with no job)."""
+
     def __init__(self):
         self.passed = 0
         self.failed = 0
         self.kinds = {}
+        self.judged = {}
+        self.failed_jobs = {}
 
-    def report(self, ok, name, detail="", kind=None):
+    def report(self, ok, name, detail="", kind=None, job=None):
+        kind = kind or name.split()[0]
+        if job is not None:
+            name = f"model_{kind}:{job}"
+            self.judged[kind] = self.judged.get(kind, 0) + 1
+            if not ok:
+                self.failed_jobs.setdefault(kind, []).append((name, detail))
+            self.kinds.setdefault(kind, True)
+        else:
+            self.kinds[kind] = self.kinds.get(kind, True) and ok
         print(f"{'PASS' if ok else 'FAIL'} {name}{' ' + detail if detail else ''}", flush=True)
         if ok:
             self.passed += 1
         else:
             self.failed += 1
-        kind = kind or name.split()[0]
-        self.kinds[kind] = self.kinds.get(kind, True) and ok
+
+    def kind_lines(self):
+        lines = []
+        for kind, ok in sorted(self.kinds.items()):
+            judged = self.judged.get(kind, 0)
+            failing = self.failed_jobs.get(kind, [])
+            text = f"{judged} jobs judged" if judged else "no job judged"
+            if failing:
+                text += f", {len(failing)} failing on their own lines"
+            lines.append(f"{'PASS' if ok else 'FAIL'} model_{kind} {text}")
+            for name, detail in failing:
+                lines.append(f"FAIL {name} {detail}")
+        return lines
+
+
+def job_id(job):
+    """Result name of a dumped job: test, seed and job number."""
+    return f"{job.fields.get('test', 'unknown')}_s{job.fields.get('seed', '0')}_j{job.fields.get('job', '0')}"
 
 
 def ffmpeg_apply(image, mode):
@@ -210,6 +242,58 @@ def check_ffmpeg(job, raw, written):
 
 YUV_MATRICES = {1: "bt601", 2: "bt601", 3: "bt709", 4: "bt709", 5: "bt2020", 6: "bt2020"}
 
+# Scale filter options of ffmpeg (swscale). Chroma positions are in 1/256 of a luma pixel from
+# the top left luma pixel. Every stage writes 8-bit planes, so rounding falls where the
+# specification rounds: after the vertical and the horizontal upsampling, after the CSC and
+# after each subsampling step.
+EXACT_FLAGS = "accurate_rnd+bitexact+full_chroma_int+full_chroma_inp"
+CO_SITED = "in_h_chr_pos=0:in_v_chr_pos=0:out_h_chr_pos=0:out_v_chr_pos=0"
+UPSAMPLE = {
+    model.YUV422: [f"scale={CO_SITED}:flags=bilinear+{EXACT_FLAGS},format=yuv444p"],
+    model.YUV420_2P: ["scale=in_h_chr_pos=0:in_v_chr_pos=128:out_h_chr_pos=0:out_v_chr_pos=0"
+                      f":flags=bilinear+{EXACT_FLAGS},format=yuv422p",
+                      f"scale={CO_SITED}:flags=bilinear+{EXACT_FLAGS},format=yuv444p"],
+}
+DOWNSAMPLE = {
+    model.YUV422: [f"scale={CO_SITED}:flags=area+{EXACT_FLAGS},format=yuv422p"],
+    model.YUV420_2P: [f"scale={CO_SITED}:flags=area+{EXACT_FLAGS},format=yuv422p",
+                      "scale=in_h_chr_pos=0:in_v_chr_pos=0:out_h_chr_pos=0:out_v_chr_pos=128"
+                      f":flags=area+{EXACT_FLAGS},format=yuv420p"],
+}
+PLANAR = {model.YUV444: "yuv444p", model.YUV422: "yuv422p", model.YUV420_2P: "yuv420p"}
+
+# swscale drops the taps that fall outside the image and renormalizes the rest, and it
+# misplaces chroma on images only a few pixels wide or high. Images are therefore padded by
+# edge replication, which is the specified edge rule, with PAD pixels on the left and top
+# and to at least MIN_SIDE pixels, and cropped after the conversion.
+PAD = 2
+MIN_SIDE = 16
+
+
+def range_name(code):
+    return "full" if code % 2 else "limited"
+
+
+def run_ffmpeg(planes, pix_fmt, width, height, chain, out_fmt, out_bytes):
+    command = ["ffmpeg", "-v", "error", "-nostdin", "-f", "rawvideo", "-pix_fmt", pix_fmt,
+               "-s", f"{width}x{height}", "-i", "-", "-vf", ",".join(chain),
+               "-f", "rawvideo", "-pix_fmt", out_fmt, "-"]
+    data = b"".join(np.ascontiguousarray(plane, dtype=np.uint8).tobytes() for plane in planes)
+    run = subprocess.run(command, input=data, capture_output=True, check=False)
+    if run.returncode != 0:
+        raise RuntimeError(run.stderr.decode(errors="replace").strip())
+    out = np.frombuffer(run.stdout, dtype=np.uint8)
+    if out.size != out_bytes:
+        raise RuntimeError(f"ffmpeg returned {out.size} bytes for {width}x{height} {out_fmt}, not {out_bytes}")
+    return out
+
+
+def padding(size, step):
+    """Pixels added after an image side of size (already padded before by PAD), even and at
+    least enough for MIN_SIDE."""
+    extra = max(MIN_SIDE - size - PAD, step)
+    return extra + (size + PAD + extra) % 2
+
 
 def unclipped_rgb(yuv, code):
     kr, kb = model.KR_KB[code - 1 + (code % 2)]
@@ -223,66 +307,81 @@ def unclipped_rgb(yuv, code):
 
 
 def yuv_eligible(job):
-    """Unscaled copies of a YUV444 source through a preset that ffmpeg also has."""
-    return (job.pure_copy() and job.mode == 0 and not job.src1.solid and not job.repeat
-            and job.src1.fmt == model.YUV444 and job.csc[0] in YUV_MATRICES
+    """Unscaled copies of a YUV source in any mode through a preset that ffmpeg also has, run
+    as a whole."""
+    return (job.pure_copy() and job.mode in (0, *FFMPEG_FILTERS) and not job.src1.solid
+            and not job.repeat and job.src1.fmt in model.YUV_FORMATS and job.csc[0] in YUV_MATRICES
             and job.dst.fmt == model.ARGB8888 and model.tile_order(job) is None)
 
 
-def check_ffmpeg_yuv(job, raw, written):
-    """Convert the source rect with ffmpeg's matrix and range and require R, G, B within 2 codes."""
+def source_planes(job):
+    """Y, U, V planes of the source rect as ffmpeg takes them, with the chroma samples that
+    serve the rect, padded, and the offset of the rect inside the planes."""
     s = job.src1
     rows = model.source_rows(job, s, job.before)
-    ayuv = model.argb_from_swizzle(rows[:, : s.w * 4].reshape(s.h, s.w, 4).astype(np.int64), s.swizzle)
-    planes = np.concatenate([ayuv[..., 1], ayuv[..., 2], ayuv[..., 3]]).astype(np.uint8)
-    code = job.csc[0]
-    scale = (f"scale=in_color_matrix={YUV_MATRICES[code]}:in_range={'full' if code % 2 else 'limited'}"
-             ":flags=accurate_rnd+full_chroma_int+bitexact,format=bgra")
-    command = ["ffmpeg", "-v", "error", "-nostdin", "-f", "rawvideo", "-pix_fmt", "yuv444p",
-               "-s", f"{s.w}x{s.h}", "-i", "-", "-vf", scale, "-f", "rawvideo", "-pix_fmt", "bgra", "-"]
-    run = subprocess.run(command, input=planes.tobytes(), capture_output=True, check=False)
-    if run.returncode != 0:
-        raise RuntimeError(run.stderr.decode(errors="replace").strip())
-    data = np.frombuffer(run.stdout, dtype=np.uint8)
-    if data.size != s.w * s.h * 4:
-        raise RuntimeError(f"ffmpeg returned {data.size} bytes for {s.w}x{s.h}")
-    want = data.reshape(s.h, s.w, 4)[..., [2, 1, 0]].astype(np.int64)
-    width, height = job.dst.w, job.dst.h
-    j = model.sample_index(np.arange(height), s.h, False)
-    i = model.sample_index(np.arange(width), s.w, False)
-    got = model.argb_from_swizzle(raw.astype(np.int64), job.dst.swizzle)[..., 1:]
-    error = np.abs(got - want[np.ix_(j, i)]).max(axis=-1)
+    if s.fmt == model.YUV444:
+        ayuv = model.argb_from_swizzle(rows[:, : s.w * 4].reshape(s.h, s.w, 4).astype(np.int64), s.swizzle)
+        luma, chroma, left, top = ayuv[..., 1], ayuv[..., 2:], 0, 0
+    elif s.fmt == model.YUV422:
+        words = model.argb_from_swizzle(rows.reshape(s.h, -1, 4).astype(np.int64), s.swizzle)
+        luma = np.stack([words[..., 0], words[..., 2]], axis=-1).reshape(s.h, -1)
+        chroma, left, top = words[..., [1, 3]], s.x & 1, 0
+    else:
+        chroma = model.chroma_rows(s, job).astype(np.int64)
+        left, top = s.x & 1, s.y & 1
+        luma = np.zeros((2 * chroma.shape[0], 2 * chroma.shape[1]), dtype=np.int64)
+        luma[top:top + s.h, left:left + s.w] = rows[:, : s.w]
 
-    # swscale wraps some colours far outside the gamut instead of clipping them, so
-    # only colours whose exact conversion stays within 0..255 are judged
-    exact = unclipped_rgb(ayuv[..., 1:].astype(np.float64), code)[np.ix_(j, i)]
-    in_gamut = ((exact >= 0.0) & (exact <= 255.0)).all(axis=-1)
+        # Luma of the pixels beside the rect that share its chroma is never shown
+        luma[:, :left] = luma[:, left:left + 1]
+        luma[:top] = luma[top:top + 1]
+        luma[top + s.h:] = luma[top + s.h - 1:top + s.h]
+        luma[:, left + s.w:] = luma[:, left + s.w - 1:left + s.w]
+    sub_x = 2 if s.fmt != model.YUV444 else 1
+    sub_y = 2 if s.fmt == model.YUV420_2P else 1
+    height, width = luma.shape
+    right, bottom = padding(width, sub_x), padding(height, sub_y)
+    luma = np.pad(luma, ((PAD, bottom), (PAD, right)), mode="edge")
+    chroma = np.pad(chroma, ((PAD // sub_y, bottom // sub_y), (PAD // sub_x, right // sub_x), (0, 0)), mode="edge")
+    return [luma, chroma[..., 0], chroma[..., 1]], PAD + left, PAD + top
+
+
+def check_ffmpeg_yuv(job, raw, written):
+    """Upsample the source chroma with ffmpeg at the specified siting, convert it with ffmpeg's
+    matrix and range, and require R, G, B within 2 codes."""
+    s = job.src1
+    code = job.csc[0]
+    planes, left, top = source_planes(job)
+    height, width = planes[0].shape
+    chain = list(UPSAMPLE.get(s.fmt, []))
+    chain.append(f"scale=in_color_matrix={YUV_MATRICES[code]}:in_range={range_name(code)}"
+                 f":flags={EXACT_FLAGS},format=bgra")
+    chain.append(f"crop={s.w}:{s.h}:{left}:{top}")
+    if job.mode:
+        chain.append(FFMPEG_FILTERS[job.mode])
+    out_w, out_h = job.dst.w, job.dst.h
+    data = run_ffmpeg(planes, PLANAR[s.fmt], width, height, chain, "bgra", out_w * out_h * 4)
+    want = data.reshape(out_h, out_w, 4)[..., [2, 1, 0]].astype(np.int64)
+    got = model.argb_from_swizzle(raw.astype(np.int64), job.dst.swizzle)[..., 1:]
+    error = np.abs(got - want).max(axis=-1)
+
+    # swscale wraps some colours far outside the gamut instead of clipping them, so only
+    # colours whose exact conversion stays within 0..255 are judged. The upsampled Y, U, V for
+    # that choice come from the specified filter (the NONE selection maps V, Y, U to R, G, B).
+    upsampled = model.decode_source(job, s, job.before, 0)[..., [2, 3, 1]]
+    exact = unclipped_rgb(upsampled, code)
+    v, u = model.map_mode(job.mode, out_w, out_h)
+    in_gamut = ((exact >= 0.0) & (exact <= 255.0)).all(axis=-1)[v, u]
     written = written & in_gamut
     bad = (error > 2) & written
     worst = int(np.max(np.where(written, error, 0), initial=0))
+    name = f"{YUV_MATRICES[code]} {range_name(code)} from format {s.fmt} mode {job.mode}"
     if bad.any():
         y, x = np.argwhere(bad)[0]
-        return False, (f"{int(bad.sum())} pixels more than 2 codes from ffmpeg ({YUV_MATRICES[code]} "
-                       f"{'full' if code % 2 else 'limited'}), first at ({job.dst.x + x},{job.dst.y + y}), "
-                       f"worst {worst}")
-    return True, (f"{YUV_MATRICES[code]} {'full' if code % 2 else 'limited'} range within {worst} codes of "
-                  f"ffmpeg over {int(written.sum())} in-gamut pixels")
-
-
-def ffmpeg_rgb_to_yuv(rgb, code):
-    """(h, w, 3) R, G, B bytes to (h, w, 3) Y, U, V through ffmpeg's matrix and range."""
-    height, width = rgb.shape[:2]
-    scale = (f"scale=out_color_matrix={YUV_MATRICES[code]}:out_range={'full' if code % 2 else 'limited'}"
-             ":flags=accurate_rnd+full_chroma_int+bitexact,format=yuv444p")
-    command = ["ffmpeg", "-v", "error", "-nostdin", "-f", "rawvideo", "-pix_fmt", "rgb24",
-               "-s", f"{width}x{height}", "-i", "-", "-vf", scale, "-f", "rawvideo", "-pix_fmt", "yuv444p", "-"]
-    run = subprocess.run(command, input=rgb.astype(np.uint8).tobytes(), capture_output=True, check=False)
-    if run.returncode != 0:
-        raise RuntimeError(run.stderr.decode(errors="replace").strip())
-    data = np.frombuffer(run.stdout, dtype=np.uint8)
-    if data.size != width * height * 3:
-        raise RuntimeError(f"ffmpeg returned {data.size} bytes for {width}x{height}")
-    return np.moveaxis(data.reshape(3, height, width), 0, -1).astype(np.float64)
+        return False, (f"{int(bad.sum())} pixels more than 2 codes from ffmpeg ({name}), first at "
+                       f"({job.dst.x + x},{job.dst.y + y}) actual {','.join(str(int(c)) for c in got[y, x])} "
+                       f"ffmpeg {','.join(str(int(c)) for c in want[y, x])}, worst {worst}")
+    return True, f"{name} within {worst} codes of ffmpeg over {int(written.sum())} in-gamut pixels"
 
 
 class Packed:
@@ -304,24 +403,41 @@ class Packed:
         return self.bytes_at(d.base + self.ys * d.stride + self.xs * d.bpp, count)
 
 
-def interval_error(stored, bits, want, threshold):
-    """Distance of want from the 8-bit values a component kept to bits can stand for."""
+def interval_error(stored, bits, want_lo, want_hi, threshold):
+    """Distance of the wanted range from the 8-bit values a component kept to bits can stand for."""
     k = 8 - bits
     lo = np.maximum((stored << k) - threshold, 0)
     hi = np.where(stored == (1 << bits) - 1, 255, lo + (1 << k) - 1)
-    return np.maximum(np.maximum(lo - want, want - hi), 0.0)
+    return np.maximum(np.maximum(lo - want_hi, want_lo - hi), 0.0)
+
+
+def outside(value, lo, hi):
+    """Distance of a stored value from the wanted range [lo, hi]."""
+    return np.maximum(np.maximum(lo - value, value - hi), 0.0)
+
+
+def corner_range(function, lo, hi):
+    """Range of an affine function of R, G, B (..., 3) over the box [lo, hi], from its corners."""
+    values = []
+    for corner in range(8):
+        pick = np.array([(corner >> bit) & 1 for bit in range(3)], dtype=bool)
+        values.append(function(np.where(pick, hi, lo)))
+    return np.minimum.reduce(values), np.maximum.reduce(values)
 
 
 def check_packed(job, expected, written):
     """Every stored component of the written pixels against the model. A reduced component must
     lie within the tolerance of the interval its stored value stands for, after the dither
     threshold. YUV values are judged within 2 codes, and a straight destination widens each
-    limit by the rounding of the premultiplied value magnified by 255 / alpha."""
+    limit by the rounding of the premultiplied value magnified by 255 / alpha. A ROP of inexact
+    operands is judged against the range of its results over operands within 2 LSB."""
     d = job.dst
-    if expected.argb is None:
-        raise model.NotModelled("scaled ROP onto a packed destination")
     packed = Packed(job)
-    want = expected.argb
+    if expected.argb is None:
+        want_lo, want_hi = model.rop_range(job, expected)
+        want = want_lo
+    else:
+        want = want_lo = want_hi = expected.argb
     straight = job.op == model.BLEND and not d.premult
     slack = expected.tolerance + 0.5 + (127.5 / np.maximum(want[..., 0], 1.0) if straight else 0.0)
 
@@ -329,16 +445,19 @@ def check_packed(job, expected, written):
         slack = slack + 1.0
     errors = []
 
+    def gray(rgb):
+        return 0.299 * rgb[..., 0] + 0.587 * rgb[..., 1] + 0.114 * rgb[..., 2]
+
     if d.fmt in (model.RGB888, model.A8, model.MONO8):
         raw = packed.plane0(d.bpp)
         if d.fmt == model.RGB888:
             for c, at in ((1, 2), (2, 1), (3, 0)):
-                errors.append(("RGB"[c - 1], np.abs(raw[..., at] - want[..., c]) - slack, written))
+                errors.append(("RGB"[c - 1], outside(raw[..., at], want_lo[..., c], want_hi[..., c]) - slack, written))
         elif d.fmt == model.A8:
-            errors.append(("A", np.abs(raw[..., 0] - want[..., 0]) - slack, written))
+            errors.append(("A", outside(raw[..., 0], want_lo[..., 0], want_hi[..., 0]) - slack, written))
         else:
-            gray = 0.299 * want[..., 1] + 0.587 * want[..., 2] + 0.114 * want[..., 3]
-            errors.append(("gray", np.abs(raw[..., 0] - gray) - (slack + 1.0), written))
+            gray_lo, gray_hi = corner_range(gray, want_lo[..., 1:], want_hi[..., 1:])
+            errors.append(("gray", outside(raw[..., 0], gray_lo, gray_hi) - (slack + 1.0), written))
     elif d.fmt in model.KEPT_BITS:
         raw = packed.plane0(2)
         word = raw[..., 0] | (raw[..., 1] << 8)
@@ -351,20 +470,26 @@ def check_packed(job, expected, written):
             threshold = 0
             if job.dither and c > 0:
                 threshold = model.DITHER[packed.ys & 3, packed.xs & 3] >> (4 - (8 - bits))
-            errors.append(("ARGB"[c], interval_error(stored, bits, want[..., c], threshold) - slack, written))
+            errors.append(("ARGB"[c], interval_error(stored, bits, want_lo[..., c], want_hi[..., c], threshold) - slack,
+                           written))
     elif d.fmt in model.YUV_FORMATS:
-        yuv = model.rgb_to_yuv(want[..., 1:], job.csc[2], job)
+        yuv_lo, yuv_hi = corner_range(lambda rgb: model.rgb_to_yuv(rgb, job.csc[2], job),
+                                      want_lo[..., 1:], want_hi[..., 1:])
         limit = slack + 1.5
         if d.fmt == model.YUV444:
             ayuv = model.argb_from_swizzle(packed.plane0(4), d.swizzle)
-            errors.append(("A", np.abs(ayuv[..., 0] - want[..., 0]) - slack, written))
+            errors.append(("A", outside(ayuv[..., 0], want_lo[..., 0], want_hi[..., 0]) - slack, written))
             for c in range(3):
-                errors.append(("YUV"[c], np.abs(ayuv[..., c + 1] - yuv[..., c]) - limit, written))
+                errors.append(("YUV"[c], outside(ayuv[..., c + 1], yuv_lo[..., c], yuv_hi[..., c]) - limit, written,
+                               ayuv[..., c + 1], yuv_lo[..., c], yuv_hi[..., c]))
         else:
             rows, cols = packed.window
-            yuv, limit, written = yuv[rows, cols], np.broadcast_to(limit, want.shape[:2])[rows, cols], written[rows, cols]
+            yuv_lo, yuv_hi = yuv_lo[rows, cols], yuv_hi[rows, cols]
+            limit, written = np.broadcast_to(limit, want.shape[:2])[rows, cols], written[rows, cols]
             ys, xs = packed.ys[rows, cols], packed.xs[rows, cols]
-            chroma_want = model.subsample(yuv[..., 1:], d.fmt == model.YUV420_2P)
+            vertical = d.fmt == model.YUV420_2P
+            chroma_lo, chroma_hi = (model.subsample(values[..., 1:], vertical, job.window()[0], expected.side)
+                                    for values in (yuv_lo, yuv_hi))
             if d.fmt == model.YUV422:
                 words = model.argb_from_swizzle(packed.bytes_at(d.base + ys * d.stride + (xs >> 1) * 4, 4), d.swizzle)
                 luma = np.where(xs % 2 == 0, words[..., 0], words[..., 2])
@@ -373,24 +498,30 @@ def check_packed(job, expected, written):
             else:
                 luma = packed.bytes_at(d.base + ys * d.stride + xs, 1)[..., 0]
                 data = model.chroma_rows(d, job)
-                chroma = data[:chroma_want.shape[0], :chroma_want.shape[1]]
+                chroma = data[:chroma_lo.shape[0], :chroma_lo.shape[1]]
                 pair_written = written[0::2, 0::2]
-            errors.append(("Y", np.abs(luma - yuv[..., 0]) - limit, written))
-            chroma_limit = limit[:pair_written.shape[0] * (2 if d.fmt == model.YUV420_2P else 1):
-                                 (2 if d.fmt == model.YUV420_2P else 1), 0::2][:pair_written.shape[0]]
+            errors.append(("Y", outside(luma, yuv_lo[..., 0], yuv_hi[..., 0]) - limit, written, luma, yuv_lo[..., 0],
+                           yuv_hi[..., 0]))
+            chroma_limit = limit[:pair_written.shape[0] * (2 if vertical else 1):(2 if vertical else 1),
+                                 0::2][:pair_written.shape[0]]
             for c in range(2):
-                errors.append(("UV"[c], np.abs(chroma[..., c] - chroma_want[..., c]) - chroma_limit, pair_written))
+                errors.append(("UV"[c], outside(chroma[..., c], chroma_lo[..., c], chroma_hi[..., c]) - chroma_limit,
+                               pair_written, chroma[..., c], chroma_lo[..., c], chroma_hi[..., c]))
     else:
         raise model.NotModelled(f"destination format {d.fmt}")
 
     worst = -np.inf
-    for name, excess, mask in errors:
+    for name, excess, mask, *values in errors:
         bad = (excess > 0) & mask
         if bad.any():
             y, x = np.argwhere(bad)[0]
+            shown = ""
+            if values:
+                stored, lo, hi = (value[y, x] for value in values)
+                shown = f" (stored {int(stored)}, model {lo:.2f}" + (f" to {hi:.2f})" if hi != lo else ")")
             return False, (f"{int(bad.sum())} {name} values off, first at row {y} column {x} of the "
                            f"{'window pairs' if name in ('U', 'V') and d.fmt != model.YUV444 else 'rect'}, "
-                           f"{float(excess[y, x]):.2f} past its limit")
+                           f"{float(excess[y, x]):.2f} past its limit{shown}")
         if mask.any():
             worst = max(worst, float(np.max(np.where(mask, excess, -np.inf))))
     return True, (f"format {d.fmt}{' dithered' if job.dither else ''}, every component within its limit "
@@ -398,49 +529,77 @@ def check_packed(job, expected, written):
 
 
 def yuv_dst_eligible(job, expected):
-    """YUV destinations through a preset that ffmpeg also has, from RGB the model knows exactly."""
+    """YUV destinations through a preset that ffmpeg also has, from RGB the model knows exactly,
+    run as a whole."""
     exact = job.op == model.FILL or (job.pure_copy() and job.src1.fmt == model.ARGB8888 and not job.src1.solid)
     return (job.dst.fmt in model.YUV_FORMATS and job.csc[2] in YUV_MATRICES and expected.argb is not None
-            and exact)
+            and exact and expected.side is None)
+
+
+def ffmpeg_rgb_to_yuv(job, rgb):
+    """(h, w, 3) R, G, B bytes of the window to Y (h, w) and chroma (h, w, 2), (h, w/2, 2) or
+    (h/2, w/2, 2), converted and subsampled by ffmpeg at the specified siting."""
+    d = job.dst
+    code = job.csc[2]
+    height, width = rgb.shape[:2]
+    bottom, right = padding(height, 2), padding(width, 2)
+    padded = np.pad(rgb, ((PAD, bottom), (PAD, right), (0, 0)), mode="edge")
+    full_h, full_w = padded.shape[:2]
+    chain = [f"scale=out_color_matrix={YUV_MATRICES[code]}:out_range={range_name(code)}"
+             f":flags={EXACT_FLAGS},format=yuv444p"]
+    chain += DOWNSAMPLE.get(d.fmt, [])
+    sub_x = 2 if d.fmt != model.YUV444 else 1
+    sub_y = 2 if d.fmt == model.YUV420_2P else 1
+    chroma_h, chroma_w = full_h // sub_y, full_w // sub_x
+    data = run_ffmpeg([padded], "rgb24", full_w, full_h, chain, PLANAR[d.fmt],
+                      full_h * full_w + 2 * chroma_h * chroma_w)
+    luma = data[:full_h * full_w].reshape(full_h, full_w)[PAD:PAD + height, PAD:PAD + width]
+    chroma = np.stack([data[full_h * full_w + k * chroma_h * chroma_w:
+                            full_h * full_w + (k + 1) * chroma_h * chroma_w].reshape(chroma_h, chroma_w)
+                       for k in range(2)], axis=-1)
+    chroma = chroma[PAD // sub_y:(PAD + height) // sub_y, PAD // sub_x:(PAD + width) // sub_x]
+    return luma.astype(np.int64), chroma.astype(np.int64)
 
 
 def check_ffmpeg_yuv_dst(job, expected, written):
-    """The model's exact RGB through ffmpeg's RGB-to-YUV, subsampled as specified, against the
-    stored Y, U and V within 2 codes."""
+    """The model's exact RGB converted and subsampled by ffmpeg against the stored Y, U and V,
+    within 2 codes."""
     d = job.dst
     packed = Packed(job)
     rows, cols = packed.window
     rgb = np.clip(np.floor(expected.argb[rows, cols, 1:] + 0.5), 0, 255)
-    yuv = ffmpeg_rgb_to_yuv(rgb, job.csc[2])
+    luma_want, chroma_want = ffmpeg_rgb_to_yuv(job, rgb)
     written = written[rows, cols]
     ys, xs = packed.ys[rows, cols], packed.xs[rows, cols]
     if d.fmt == model.YUV444:
         got = model.argb_from_swizzle(packed.bytes_at(d.base + ys * d.stride + xs * 4, 4), d.swizzle)[..., 1:]
-        error = np.abs(got - yuv).max(axis=-1)
-        judged = written
+        luma, chroma, pair_written = got[..., 0], got[..., 1:], written
+    elif d.fmt == model.YUV422:
+        words = model.argb_from_swizzle(packed.bytes_at(d.base + ys * d.stride + (xs >> 1) * 4, 4), d.swizzle)
+        luma = np.where(xs % 2 == 0, words[..., 0], words[..., 2])
+        chroma = words[:, 0::2][..., [1, 3]]
+        pair_written = written[:, 0::2]
     else:
-        chroma = model.subsample(yuv[..., 1:], d.fmt == model.YUV420_2P)
-        if d.fmt == model.YUV422:
-            words = model.argb_from_swizzle(packed.bytes_at(d.base + ys * d.stride + (xs >> 1) * 4, 4), d.swizzle)
-            luma = np.where(xs % 2 == 0, words[..., 0], words[..., 2])
-            got_chroma = words[:, 0::2][..., [1, 3]]
-            pair_written = written[:, 0::2]
-        else:
-            luma = packed.bytes_at(d.base + ys * d.stride + xs, 1)[..., 0]
-            got_chroma = model.chroma_rows(d, job)[:chroma.shape[0], :chroma.shape[1]]
-            pair_written = written[0::2, 0::2]
-        error = np.abs(luma - yuv[..., 0])
-        chroma_error = np.abs(got_chroma - chroma).max(axis=-1)
-        if (chroma_error[pair_written] > 2.5).any():
-            y, x = np.argwhere((chroma_error > 2.5) & pair_written)[0]
-            return False, f"chroma pair {x} of row {y} is {chroma_error[y, x]:.2f} codes from ffmpeg"
-        judged = written
-    bad = (error > 2.5) & judged
+        luma = packed.bytes_at(d.base + ys * d.stride + xs, 1)[..., 0]
+        chroma = model.chroma_rows(d, job)[:chroma_want.shape[0], :chroma_want.shape[1]].astype(np.int64)
+        pair_written = written[0::2, 0::2]
+    label = f"{YUV_MATRICES[job.csc[2]]} {range_name(job.csc[2])} to format {d.fmt}"
+    chroma_error = np.abs(chroma - chroma_want).max(axis=-1)
+    bad = (chroma_error > 2) & pair_written
     if bad.any():
         y, x = np.argwhere(bad)[0]
-        return False, f"{int(bad.sum())} pixels more than 2 codes from ffmpeg, first at ({d.x + x},{d.y + y})"
-    return True, (f"{YUV_MATRICES[job.csc[2]]} {'full' if job.csc[2] % 2 else 'limited'} range within 2 codes "
-                  f"of ffmpeg over {int(judged.sum())} pixels")
+        return False, (f"{int(bad.sum())} chroma samples more than 2 codes from ffmpeg ({label}), first pair "
+                       f"{x} of row {y} actual {','.join(str(int(c)) for c in chroma[y, x])} ffmpeg "
+                       f"{','.join(str(int(c)) for c in chroma_want[y, x])}")
+    error = np.abs(luma - luma_want)
+    bad = (error > 2) & written
+    if bad.any():
+        y, x = np.argwhere(bad)[0]
+        return False, (f"{int(bad.sum())} Y values more than 2 codes from ffmpeg ({label}), first at "
+                       f"({d.x + x},{d.y + y}) actual {int(luma[y, x])} ffmpeg {int(luma_want[y, x])}")
+    worst = max(int(np.max(np.where(written, error, 0), initial=0)),
+                int(np.max(np.where(pair_written, chroma_error, 0), initial=0)))
+    return True, f"{label} within {worst} codes of ffmpeg over {int(written.sum())} pixels"
 
 
 def describe(job):
@@ -468,7 +627,7 @@ def engine_kind(job):
         return "fill"
     if job.repeat:
         return "repeat"
-    if model.flagged_planes(job):
+    if model.flagged_planes(job) or model.tile_order(job) is not None:
         return "overlap"
     if job.op == model.ROP:
         return "rop"
@@ -483,7 +642,23 @@ def engine_kind(job):
     return "scaling" if job.scaled(1) and not job.src1.solid else "copy"
 
 
-def check_packed_job(job, name, results, yuv_checked):
+def packed_kind(job):
+    """Jobs onto other destination formats, the serialized ones (overlaps that are no
+    translation, and every read back of a YUV422 or YUV420_2P destination) apart."""
+    return "dst_serialized" if job.op != model.FILL and model.tile_order(job) is not None else "dst_formats"
+
+
+def run_check(results, kind, job, check, *args):
+    try:
+        ok, detail = check(*args)
+    except model.NotModelled as error:
+        ok, detail = False, f"not modelled: {error}"
+    except (OSError, RuntimeError) as error:
+        ok, detail = False, f"ffmpeg failed: {error}"
+    results.report(ok, kind, detail, kind, job_id(job))
+
+
+def check_packed_job(job, results, yuv_checked):
     """Jobs onto any destination format other than ARGB8888."""
     written = model.window_mask(job)
     label = describe(job)
@@ -493,31 +668,22 @@ def check_packed_job(job, name, results, yuv_checked):
         ok, detail = check_packed(job, expected, written)
     except model.NotModelled as error:
         ok, detail = False, f"not modelled: {error}"
-    results.report(ok, f"numpy {name}", f"({label}) {detail}", "dst_formats")
-
-    ok, detail = check_window(job, written)
-    results.report(ok, f"window {name}", detail)
+    results.report(ok, "numpy", f"({label}) {detail}", packed_kind(job), job_id(job))
+    run_check(results, "window", job, check_window, job, written)
 
     if expected is not None and yuv_dst_eligible(job, expected) and written.any():
-        try:
-            ok, detail = check_ffmpeg_yuv_dst(job, expected, written)
-        except (OSError, RuntimeError) as error:
-            ok, detail = False, f"ffmpeg failed: {error}"
-        results.report(ok, f"ffmpeg-yuv {name}", detail, "yuv")
-        yuv_checked.append(name)
+        run_check(results, "yuv_destination", job, check_ffmpeg_yuv_dst, job, expected, written)
+        yuv_checked.add(("destination", job.dst.fmt))
 
 
-def check_job(path, results, yuv_jobs, yuv_checked):
-    name = os.path.basename(path.rstrip("/"))
+def check_job(path, results, yuv_checked):
     try:
         job = model.Job(path)
     except (OSError, KeyError, ValueError) as error:
-        results.report(False, f"numpy {name}", f"unreadable dump: {error}")
+        results.report(False, "dumps", f"unreadable dump {os.path.basename(path.rstrip('/'))}: {error}")
         return
-    if job.uses_yuv():
-        yuv_jobs.append(name)
     if job.dst.fmt != model.ARGB8888:
-        check_packed_job(job, name, results, yuv_checked)
+        check_packed_job(job, results, yuv_checked)
         return
     actual, raw, other = actual_pixels(job)
     written = model.window_mask(job) & ~other
@@ -528,33 +694,29 @@ def check_job(path, results, yuv_jobs, yuv_checked):
         ok, detail = compare(job, expected, actual, written)
     except model.NotModelled as error:
         ok, detail = False, f"not modelled: {error}"
-    results.report(ok, f"numpy {name}", f"({label}) {detail}", job_kind(job))
-
-    ok, detail = check_window(job, model.window_mask(job))
-    results.report(ok, f"window {name}", detail)
+    results.report(ok, "numpy", f"({label}) {detail}", job_kind(job), job_id(job))
+    run_check(results, "window", job, check_window, job, model.window_mask(job))
 
     if ffmpeg_eligible(job) and written.any():
-        try:
-            ok, detail = check_ffmpeg(job, raw, written)
-        except (OSError, RuntimeError) as error:
-            ok, detail = False, f"ffmpeg failed: {error}"
-        results.report(ok, f"ffmpeg {name}", detail)
+        run_check(results, "ffmpeg", job, check_ffmpeg, job, raw, written)
 
     if yuv_eligible(job) and written.any():
-        try:
-            ok, detail = check_ffmpeg_yuv(job, raw, written)
-        except (OSError, RuntimeError) as error:
-            ok, detail = False, f"ffmpeg failed: {error}"
-        results.report(ok, f"ffmpeg-yuv {name}", detail,
-                       "yuv_reference" if job.fields.get("test") == "src_model_cross" else "yuv")
-        yuv_checked.append(name)
+        kind = "yuv_reference" if job.fields.get("test") == "src_model_cross" else "yuv_source"
+        run_check(results, kind, job, check_ffmpeg_yuv, job, raw, written)
+        yuv_checked.add(("source" if kind == "yuv_source" else "reference", job.src1.fmt))
+
+
+# Kinds that every run of check.sh must judge at least one job of
+REQUIRED_KINDS = ("fill", "copy", "scaling", "polyphase", "composition", "csc", "formats", "rop", "repeat",
+                  "overlap", "dst_formats", "dst_serialized", "window", "ffmpeg", "yuv_source",
+                  "yuv_destination")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dump_dir", help="folder holding one sub-folder per dumped job")
     parser.add_argument("--no-summary", action="store_true", help="leave out the closing count")
-    parser.add_argument("--kinds", help="file to receive one PASS or FAIL line per kind of check")
+    parser.add_argument("--kinds", help="file to receive the result lines of every kind of check")
     args = parser.parse_args()
 
     results = Results()
@@ -567,20 +729,26 @@ def main():
         if os.path.isdir(args.dump_dir) else []
     if not jobs:
         results.report(False, "dumps", f"no job dumps in {args.dump_dir}")
-    yuv_jobs = []
-    yuv_checked = []
+    yuv_checked = set()
     for path in jobs:
-        check_job(path, results, yuv_jobs, yuv_checked)
+        check_job(path, results, yuv_checked)
 
-    # Every kind of YUV job goes through the NumPy model, and ffmpeg needs at least one
-    if not yuv_checked:
-        results.report(False, "yuv", f"no dumped job is an unscaled YUV444 copy through a preset ffmpeg has "
-                       f"({len(yuv_jobs)} YUV jobs dumped)")
+    # ffmpeg must judge every YUV format in both directions
+    for direction in ("source", "destination"):
+        missing = [str(fmt) for fmt in model.YUV_FORMATS if (direction, fmt) not in yuv_checked]
+        if missing:
+            results.report(False, f"yuv_{direction}", f"no dumped job of format {', '.join(missing)} is "
+                           f"eligible for the ffmpeg YUV {direction} check")
+    for kind in REQUIRED_KINDS:
+        if kind not in results.judged:
+            results.report(False, kind, "no dumped job judged")
 
-    if args.kinds:
+    lines = results.kind_lines()
+    if not args.kinds:
+        print("\n".join("  " + line for line in lines))
+    else:
         with open(args.kinds, "w") as handle:
-            for kind, ok in sorted(results.kinds.items()):
-                handle.write(f"{'PASS' if ok else 'FAIL'} model_{kind}\n")
+            handle.write("".join(line + "\n" for line in lines))
     if not args.no_summary:
         print(f"{results.passed} passed, {results.failed} failed")
     return 0 if results.failed == 0 else 1
