@@ -10,7 +10,7 @@ timeout_s=${TEST_TIMEOUT:-600}
 tests=(fill_basic copy_basic modes_paired modes_two_src modes_interleave clip_basic clip_empty blend_rules rop3
   scale_down scale_up scale_edges repeat overlap random_mix src_model_cross src_formats_rgb src_formats_yuv
   dst_model_cross dst_formats dst_yuv pd_rules pd_rules_a1 overlap_dirs scale_extremes repeat_narrow
-  src_clut src_csc src_poly)
+  src_clut src_csc src_poly model_jobs read_back_yuv overlap_yuv)
 mkdir -p "$build"
 kinds=$build/kinds.txt
 : >"$kinds"
@@ -71,8 +71,11 @@ done
 
 # Model and ffmpeg checks over every dumped job
 rm -f "$build/kinds.checks.txt"
-python3 dv/model/check_dumps.py --no-summary --kinds "$build/kinds.checks.txt" "$dumps" | tee "$build/checks.txt"
-status=${PIPESTATUS[0]}
+python3 dv/model/check_dumps.py --no-summary --kinds "$build/kinds.checks.txt" "$dumps" >"$build/checks.txt"
+status=$?
+grep -v '^PASS ' "$build/checks.txt"
+echo "Jobs judged per kind of check (a failing job has its own line):"
+sed 's/^/  /' "$build/kinds.checks.txt" 2>/dev/null
 passed=$((passed + $(grep -c '^PASS' "$build/checks.txt")))
 failed=$((failed + $(grep -c '^FAIL' "$build/checks.txt")))
 if [ "$status" -gt 1 ] || [ ! -s "$build/kinds.checks.txt" ]; then
