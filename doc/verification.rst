@@ -125,6 +125,18 @@ repeat_narrow_short    A 1-pixel-wide ARGB8888 pattern repeated across 256x64 in
 read_back_yuv          BLEND and ROP onto the read back of YUV422 and YUV420_2P destinations under every CSC
                        preset, with rects inside the surface, past its right and bottom edges, under clips,
                        and across the 512-pixel slice edge
+read_back_yuv_unit     BLEND under five Porter-Duff rules and one ROP (S xor D) onto the read back of a
+                       YUV422 and then a YUV420_2P window inside one 32x32 tile, in each of the eight modes,
+                       with the window starting 0 to 3 pairs into the tile and a clip that cuts its first
+                       pair, its last pair or nothing. Before the bytes are judged, the read back leaving
+                       the pipe 2 unpack and the pixels entering itb_pack are compared with the model, so a
+                       failure names the first stage that differs
+yuv420_narrow          YUV420_2P windows 2 to 8 pixels wide at x = 0 and 2 modulo 4, copied, blended over a
+                       second source or clipped, and cut that narrow by the surface edge, with an odd x and
+                       an odd width rejected (ODD_EDGE). Then serialized jobs on tiles of 8, 4 and 2 pixels
+                       (BLEND onto the read back under a 4:1, 8:1 or 12:1 source, some clipped inside a
+                       tile) and a 3:1 copy from the destination surface onto itself, at 50 to 400 cycles
+                       of latency (review row T6)
 tables_fault           LOAD_CLUT, LOAD_COEF and both at once, each with SLVERR on its table read. The queue
                        halts with RD_SLVERR, and after RESUME a job that uses an undefined table must write
                        exactly its destination pixels (values not checked), the kind not asked for still

@@ -198,6 +198,24 @@ module tb_itb_top;
     end
   end
 
+  // Read-back probes: pipe 2 unpack output, packer input and packer commands
+  always @(posedge clk) begin
+    if (tb_tests::rb_probe_on && ctl.rst_n) begin
+      if (dut.up_valid[1] && dut.up_ready[1])
+        for (int lane = 0; lane < 8; lane++)
+          if (lane < int'(dut.up_px[1].n)) tb_tests::rb_probe_back.push_back(dut.up_px[1].px[lane]);
+      if (dut.comp_valid && dut.comp_ready)
+        for (int lane = 0; lane < 4; lane++)
+          if (lane < int'(dut.comp_px.n)) tb_tests::rb_probe_pack.push_back(dut.comp_px.px[lane]);
+      if (dut.packcmd_valid && dut.packcmd_ready && dut.packcmd.w != 0) begin
+        tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.x0));
+        tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.y0));
+        tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.w));
+        tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.h));
+      end
+    end
+  end
+
   // Watchdog and the first error end the test
   always @(posedge clk) begin
     if (cycle > tb_run::watchdog) begin
