@@ -1217,6 +1217,13 @@ scaled 2:1 onto the same YUV422 surface one pair to the right runs as 16x16
 tiles, and the chroma of the pair at destination x = 16 is filtered from
 pixels 16 and 17 only, never from pixel 15.
 
+The tile here is the grid square intersected with the window, and the clips
+take no part in it. Pixels of the tile outside every clip are computed and
+still serve as chroma neighbours, as in `Destination packing`_. For example,
+in a 32x32 tile at x = 32 with a window starting at x = 32 and one clip
+starting at x = 36, the pair at x = 36 is filtered from pixels 35, 36 and 37,
+although pixel 35 is not written.
+
 Scheduling
 ==========
 
