@@ -318,7 +318,8 @@ the chroma filter and never writes it, so it keeps no state from one tile to
 the next. To leave room for the column inside the 32-pixel rotation buffer,
 tiles and slices of these destinations are half as wide, and the grid phase is
 rounded to even. Serialized overlapped jobs are the exception (see `Scan order
-and overlap`_): their tiles carry no extra column and keep the full tile side.
+and overlap`_): their tiles carry no extra column on a grid line and keep the
+full tile side.
 
 After a job's last tile the walker always sends an end-of-job marker with no
 pixels through itb_comp and itb_pack to itb_wdma. A job whose tiles were all
@@ -503,6 +504,13 @@ tiles, and the pair at x = 16 is filtered from pixels 16 and 17 only. Tiles
 halved to 16 pixels with an extra column, as for the other jobs, would give a
 different result for rotated and scaled jobs. Because the tiles stay within
 32 pixels, itb_rot needs no change for them.
+
+The clip box never moves these filter edges. When it cuts a serialized tile
+off its grid line, for example a clip from x = 36 inside the tile from 32 to
+63, the walker starts the tile at 36 and adds the column at 35 as for the
+other jobs. That column belongs to the same tile, so it has not been written
+yet, and the pair at 36 is filtered from pixels 35 to 37 as the model does.
+The tile is then at most TS - 1 pixels wide and still fits itb_rot.
 
 Walker structure
 ----------------

@@ -578,8 +578,9 @@ package itb_pkg;
   // YUV420_2P destinations start and end on even x (and even y for YUV420_2P).
   // A tile that starts right of the window's left edge carries one extra pixel
   // column in front, so its x0 is odd and w counts that column; the column is
-  // the left chroma neighbour of pixel x0 + 1 and is never written. Tiles of a
-  // serialized overlapped job never carry it, so each is subsampled on its own. addr is the
+  // the left chroma neighbour of pixel x0 + 1 and is never written. A tile of a
+  // serialized job carries it only where the clip box cuts the tile off its grid
+  // line, so each tile is subsampled on its own. addr is the
   // address of pixel (x0, y0), or of (x0 + 1, y0) when x0 is odd. For YUV420_2P,
   // addr1 is the plane 1 address of the chroma pair of that same pixel. With
   // yrev set, y0 is the tile's bottom row and rows run upward.

@@ -225,9 +225,10 @@ module itb_walk_front
 
   // Tile size, offsets in the destination rectangle, pack offset. A subsampled
   // destination tile right of the window edge takes the pixel column in front
-  // of it as the left chroma neighbour, which itb_pack never writes. Tiles of a
-  // serialized job take none, because each of them is subsampled as if it were
-  // the window, and that column may already have been overwritten.
+  // of it as the left chroma neighbour, which itb_pack never writes. A tile of a
+  // serialized job is subsampled as if it were the window and takes the column
+  // only where the clip box cuts it off its grid line, because that column lies
+  // in the same tile and has not been written yet.
   logic       [TILEDIM_W-1:0] tw_r;
   logic       [TILEDIM_W-1:0] th_r;
   itb_coord_t                 dx0_r;
@@ -236,9 +237,13 @@ module itb_walk_front
   logic       [PACKOFF_W-1:0] packoff1_r;
   logic                       extra_r;
   logic                       extra_col;
+  itb_coord_t                 grid_mask;
+  logic                       off_grid;
 
+  assign grid_mask = (COORD_W'(1) << i_info.tw_log2) - COORD_W'(1);
+  assign off_grid = (x0_r & grid_mask) != '0;
   assign extra_col = i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P} && x0_r > i_job.dst.x &&
-      !i_info.serial;
+      (!i_info.serial || off_grid);
 
   always_ff @(posedge i_clk) begin
     if (fe_state_r == FE_CLIP) begin

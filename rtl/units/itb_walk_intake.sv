@@ -427,8 +427,9 @@ module itb_walk_intake
       else if (box_load_r > 8'd16) tw_log2 = tw_log2 - 4'd1;
     end else if (serial) begin
       // Square tiles sized by the largest step, on the grid of the tile side.
-      // A subsampled destination takes no extra chroma column here, because
-      // every serialized tile is subsampled on its own, so the tile stays square.
+      // A subsampled destination takes no extra chroma column on the grid line,
+      // because every serialized tile is subsampled on its own. Only a tile that
+      // the clip box cuts takes it, and that tile is narrower than the side.
       tw_log2 = 4'(TILE_LOG2) - 4'(exp_max);
       th = 6'(TILE_DIM) >> exp_max;
     end else begin

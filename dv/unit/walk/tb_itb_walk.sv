@@ -267,6 +267,7 @@ module tb_itb_walk;
 
   bit           cur_serial;
   longint       cur_side;
+  longint       cur_clip_x0;
   int           serial_tiles = 0;
   int           wide_leads = 0;
   int           wide_pieces = 0;
@@ -419,7 +420,8 @@ module tb_itb_walk;
     pair_dst = cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
     first = longint'(p.x0) + (pair_dst ? longint'(p.x0[0]) : 0);
     if (cur_serial) begin
-      // Serialized tiles: TS x TS on the grid of TS, never an extra column
+      // Serialized tiles: TS x TS on the grid of TS. Only a tile that the clip box
+      // cuts off its grid line carries an extra column.
       if (p.x0 / cur_side != (longint'(p.x0) + p.w - 1) / cur_side ||
           p.y0 / cur_side != (longint'(p.y0) + p.h - 1) / cur_side)
         fail($sformatf(
@@ -430,11 +432,11 @@ module tb_itb_walk;
              p.h,
              cur_side
              ));
-      if ((p.x0 % cur_side != 0 && longint'(p.x0) != longint'(cur_job.dst.x)) ||
+      if ((first % cur_side != 0 && first != longint'(cur_job.dst.x) && first != cur_clip_x0) ||
           (p.y0 % cur_side != 0 && longint'(p.y0) != longint'(cur_job.dst.y)))
         fail($sformatf("serialized tile at (%0d, %0d) does not start on the grid", p.x0, p.y0));
-      if (pair_dst && p.x0[0])
-        fail($sformatf("serialized tile at x0 %0d has an extra column", p.x0));
+      if (pair_dst && p.x0[0] != (first % cur_side != 0 && first > longint'(cur_job.dst.x)))
+        fail($sformatf("serialized tile at x0 %0d: extra chroma column %0d", p.x0, p.x0[0]));
       serial_tiles++;
     end else if (pair_dst) begin
       if (p.x0[0] != (first > longint'(cur_job.dst.x)))
@@ -818,7 +820,9 @@ module tb_itb_walk;
     else cur_side = 2;
 
     // Zero-area windows: no width, no height, a rect beyond the surface, a
-    // clip beside the rect
+    // clip beside the rect. Kind 5 is no zero-area window but a clip that starts
+    // three pairs into the rect.
+    cur_clip_x0 = -1;
     case (empty)
       1: j.dst.w = '0;
       2: j.dst.h = '0;
@@ -826,6 +830,11 @@ module tb_itb_walk;
       4: begin
         j.clip_en = 4'b0001;
         j.clip[0] = '{x0: j.dst.x + j.dst.w, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
+      end
+      5: begin
+        j.clip_en = 4'b0001;
+        j.clip[0] = '{x0: j.dst.x + 14'd6, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
+        cur_clip_x0 = longint'(j.dst.x) + 6;
       end
       default: ;
     endcase
@@ -847,7 +856,7 @@ module tb_itb_walk;
       waited++;
     end
     if (done_count == 0) fail($sformatf("job %s never finished", name));
-    if (empty != 0 && (job_read != 0 || job_written != 0 || tile_q.size() != 0))
+    if (empty inside {[1 : 4]} && (job_read != 0 || job_written != 0 || tile_q.size() != 0))
       fail($sformatf("empty job %s read %0d and wrote %0d bytes", name, job_read, job_written));
     repeat (20) @(negedge clk);
     if (job_charged != job_read + job_written)
@@ -982,6 +991,10 @@ module tb_itb_walk;
     run_job(surface(FMT_YUV420_2P, 120, 60, 120, 0, 0, 70, 50), 66, 46, MODE_ROT180, STEP_ONE,
             STEP_ONE, 0, 0, "serial 420 rot180 other base", FMT_YUV420_2P, 2, 2, FMT_A8, 0, 0, 1,
             0);
+    run_job(surface(FMT_YUV422, 120, 60, 480, 3, 1, 100, 40), 50, 20, MODE_IDENTITY, 32'h0200_0000,
+            32'h0200_0000, 0, 0, "serial 422 2:1 clipped", FMT_YUV422, 2, 1, FMT_A8, 0, 0, 1, 1, 5);
+    run_job(surface(FMT_YUV420_2P, 120, 60, 120, 0, 0, 70, 50), 66, 46, MODE_VFLIP, STEP_ONE,
+            STEP_ONE, 0, 0, "serial 420 vflip clipped", FMT_YUV420_2P, 2, 2, FMT_A8, 0, 0, 1, 1, 5);
     if (serial_tiles == 0) fail("no serialized tile seen");
 
     // Zero-area windows complete with nothing read or written
