@@ -36,6 +36,7 @@ class Results:
         self.kinds = {}
         self.judged = {}
         self.failed_jobs = {}
+        self.passed_jobs = set()
 
     def report(self, ok, name, detail="", kind=None, job=None):
         kind = kind or name.split()[0]
@@ -44,6 +45,8 @@ class Results:
             self.judged[kind] = self.judged.get(kind, 0) + 1
             if not ok:
                 self.failed_jobs.setdefault(kind, []).append((name, detail))
+            else:
+                self.passed_jobs.add(name)
             self.kinds.setdefault(kind, True)
         else:
             self.kinds[kind] = self.kinds.get(kind, True) and ok
@@ -53,18 +56,31 @@ class Results:
         else:
             self.failed += 1
 
-    def kind_lines(self):
+    def kind_lines(self, listed=()):
+        """One line per kind and per failing job, and a PASS line for every listed job that
+        passed, so that a known failure that no longer fails shows."""
         lines = []
         for kind, ok in sorted(self.kinds.items()):
             judged = self.judged.get(kind, 0)
             failing = self.failed_jobs.get(kind, [])
-            text = f"{judged} jobs judged" if judged else "no job judged"
+            text = f"{judged} jobs judged" if judged else ""
             if failing:
                 text += f", {len(failing)} failing on their own lines"
-            lines.append(f"{'PASS' if ok else 'FAIL'} model_{kind} {text}")
+            lines.append(f"{'PASS' if ok else 'FAIL'} model_{kind}{' ' + text if text else ''}")
             for name, detail in failing:
                 lines.append(f"FAIL {name} {detail}")
+        failing = {name for jobs in self.failed_jobs.values() for name, _ in jobs}
+        lines += [f"PASS {name}" for name in sorted(self.passed_jobs & set(listed)) if name not in failing]
         return lines
+
+
+def listed_failures():
+    """First column of the known-failure list of the repository."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "known_failures.list")
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
 
 
 def job_id(job):
@@ -743,7 +759,7 @@ def main():
         if kind not in results.judged:
             results.report(False, kind, "no dumped job judged")
 
-    lines = results.kind_lines()
+    lines = results.kind_lines(listed_failures())
     if not args.kinds:
         print("\n".join("  " + line for line in lines))
     else:
