@@ -282,7 +282,149 @@ itb_walk_chroma shows M46 equivalent, as ``dv/mutants/mutants.rst`` explains.
 Double-precision and ffmpeg checks
 ==================================
 
-``make test`` also runs ``dv/model/check.sh``. It reruns a set of top-level
-tests with job dumps, recomputes each job with the NumPy model in
-``dv/model`` (composition within 1 LSB, scaling within 2 LSB, fills and copies
-exactly) and checks rotations and flips against ffmpeg exactly.
+``make test`` also runs ``dv/model/check.sh``. It reruns the top-level tests
+named in the script with ``+DUMP_DIR``, so that every completed job leaves its
+descriptor, the source bytes as the job first read them, the tables and the
+destination region before and after the job. ``dv/model/check_dumps.py`` then
+judges every dumped job with the NumPy model (``dv/model/itb_numpy_model.py``)
+and, where it applies, with ffmpeg. The seed of each test is its first seed in
+``dv/tests.list``. Test ``model_jobs`` exists for these checks only. It runs
+same-surface copies that serialize onto every destination format other than
+ARGB8888 (rotated, and 2:1 scaled onto YUV422 and YUV420_2P), a blend onto the
+read back beside an overlapping source on RGB565, unscaled YUV422 and
+YUV420_2P copies in several modes under each of the six presets, and fills and
+ARGB8888 copies onto YUV444, YUV422 and YUV420_2P under each preset.
+``read_back_yuv`` and ``overlap_yuv`` are dumped as well.
+
+NumPy model
+-----------
+
+The model recomputes each job in double precision from the external interface
+document. Composition must come within 1 LSB, CSC and scaling within 2 LSB,
+and unscaled copies and fills must be exact. It follows the Overlapping
+surfaces section in full. Every plane of a read source (the 4:2:0 chroma plane
+included, with YUV422 pair words) is compared with every destination plane, a
+translation runs from the memory before the job, and every other flagged job
+and every job that reads back a YUV422 or YUV420_2P destination runs as tiles
+of side TS in the specified order. Each tile is computed from the region as the
+earlier tiles left it and then packed into the region in the destination
+format, rounded to the stored bytes, so a later tile reads what the model
+wrote. A YUV422 or YUV420_2P tile is subsampled on its own, and the check of
+the stored chroma repeats the first column of every tile as its left
+neighbour. The read back decodes the window as a source rect with the CSC2
+selection, so its chroma is upsampled from the pairs and rows of the window
+only.
+
+A ROP of operands that the model knows only within 2 LSB (scaled or CSC
+operands, and the read back of a YUV destination) is judged against every
+result that operands within 2 LSB can give. On ARGB8888 the stored word must
+be one of those results. On other formats the stored component must lie within
+the range of the results, which for XOR rules is often most of 0 to 255, so
+such jobs are checked only loosely.
+
+ffmpeg
+------
+
+ffmpeg (``scale`` and ``transpose`` filters) is the independent implementation
+for rotation, flips and YUV conversion. Rotations and flips of ARGB8888 copies
+must match exactly. YUV conversion must come within 2 codes. We run it on
+unscaled copies of YUV444, YUV422 and YUV420_2P sources in any mode onto
+ARGB8888, and on fills and unscaled ARGB8888 copies onto YUV444, YUV422 and
+YUV420_2P destinations, whenever the CSC selection is one of the six presets.
+Each step runs as its own scale stage with 8-bit planes between, so the
+rounding falls where the specification rounds it:
+
+=====================  ==================================================================================
+Case                   Scale stages (all with ``accurate_rnd``, ``bitexact``, ``full_chroma_int`` and ``full_chroma_inp``)
+=====================  ==================================================================================
+YUV422 source          ``bilinear`` to yuv444p with every chroma position 0, then ``in_color_matrix`` and
+                       ``in_range`` to bgra
+YUV420_2P source       ``bilinear`` to yuv422p with ``in_v_chr_pos=128``, ``bilinear`` to yuv444p, then the
+                       matrix to bgra
+YUV444 destination     ``out_color_matrix`` and ``out_range`` to yuv444p
+YUV422 destination     The matrix to yuv444p, then ``area`` to yuv422p with every chroma position 0
+YUV420_2P destination  The matrix to yuv444p, ``area`` to yuv422p, then ``area`` to yuv420p with
+                       ``out_v_chr_pos=128``
+=====================  ==================================================================================
+
+The positions say that chroma is co-sited with the even pixel and, for 4:2:0,
+centred between its two rows. With these positions swscale's bilinear filter
+gives the specified upsampling weights (1/2 and 1/2 across, 3/4 and 1/4 down),
+and its area filter gives the specified subsampling (1, 2, 1 across and the
+mean of two rows down). On random planes from 2x1 to 64x64 pixels, the stages
+above with the padding below give exactly the results of the formulas in the
+Chroma subsampling and Destination packing sections. Three workarounds were
+needed, each found on such planes:
+
+* One stage from yuv420p to yuv444p rounds once, and its chroma is up to 1 code
+  below the specified result, which rounds after each direction. The two stages
+  match it.
+* swscale drops a filter tap that falls outside the image and spreads its
+  weight over the others, where the specification repeats the edge sample. At
+  the left edge of a destination that gives (2 * c0 + c1) / 3 instead of
+  (3 * c0 + c1) / 4. We pad every image by edge replication, 2 pixels to the
+  left and top and to at least 16 pixels a side, and crop after the
+  conversion.
+* On images only a few pixels wide or high, swscale placed chroma wrongly by up
+  to 100 codes, and a yuv422p image of odd width takes its chroma samples as
+  stretched over the whole width instead of sited on the even pixels. The
+  padding above removes the first. For the second we hand ffmpeg the luma from
+  the pair of the first pixel to the pair of the last, so the width is even.
+
+The cases below are not checked by ffmpeg, and the NumPy model judges them
+alone:
+
+* CSC selection CUSTOM (7), because the scale filter takes only the standard
+  matrices, and NONE (0), which converts nothing.
+* Colors whose exact conversion falls outside 0 to 255. swscale wraps some of
+  them instead of clipping, so only pixels whose exact conversion lies in
+  range are judged.
+* Scaled YUV sources, because the area filter and the loaded polyphase taps
+  are not swscale's filters, and YUV jobs that blend, ROP or read back.
+* Serialized jobs onto YUV destinations. Their later tiles read what the
+  earlier tiles stored, so the RGB that ffmpeg would convert is not exact, and
+  swscale cannot restart the subsampling at every tile.
+
+Results
+-------
+
+A check of a dumped job is named after its kind and the job, for example
+``model_polyphase:src_poly_s1_j39`` for test src_poly, seed 1, job 39, and
+the list of known failures names single jobs this way. Every kind also has a
+line of its own with the number of jobs it judged. That line fails when the
+kind judged no job, when a YUV format has no job in one direction of the
+ffmpeg check, or on a failure that belongs to no job (a missing tool or an
+unreadable dump). A known failure that passes gets a PASS line of its own, so
+the list shows when it has gone stale.
+
+The counts below come from ``bash dv/model/check.sh`` as ``make test`` runs
+it, on the testbench of this tree (997 dumped jobs):
+
+====================  =====  ==================================================================
+Kind                  Jobs   Judged by
+====================  =====  ==================================================================
+fill                  39     NumPy, ARGB8888 fills
+copy                  72     NumPy, unscaled ARGB8888 copies
+scaling               34     NumPy, area scaling
+polyphase             34     NumPy, polyphase filtering
+composition           215    NumPy, BLEND
+csc                   42     NumPy, YUV sources onto ARGB8888
+formats               11     NumPy, other source formats
+rop                   36     NumPy, ROP2 and ROP3
+repeat                17     NumPy, REPEAT
+overlap               74     NumPy, translations and serialized jobs onto ARGB8888
+dst_formats           287    NumPy, every other destination format
+dst_serialized        55     NumPy, serialized jobs onto other formats and YUV read backs
+window                997    Bytes written inside the window and clip, none outside
+ffmpeg                31     ffmpeg, rotations and flips
+yuv_source            35     ffmpeg, YUV444, YUV422 and YUV420_2P sources (9, 13 and 13)
+yuv_destination       32     ffmpeg, YUV444, YUV422 and YUV420_2P destinations (10, 10 and 12)
+====================  =====  ==================================================================
+
+The jobs of ``src_model_cross`` judge the reference model itself and have
+kinds of their own with the suffix ``_reference`` (81 jobs, 20 of them also
+through ffmpeg). Every ffmpeg YUV check came within 1 code, 67 of the 87
+within 0. Five jobs fail, and each is listed on its own line in
+``dv/known_failures.list``: job 39 of ``src_poly`` (4 LSB on two pixels
+against the 2 allowed) and jobs 1, 7, 11 and 17 of ``read_back_yuv`` seed 1,
+which the bit-exact reference model finds wrong as well.
