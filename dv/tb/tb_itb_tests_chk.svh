@@ -10,8 +10,8 @@
       return s;
     endfunction
 
-    // Copy of a rect of the surface onto a rect one pixel beside it. Mode 1 and the 2:1 step
-    // keep it from being a translation, so it runs as tiles that read what earlier tiles wrote.
+    // Copy of a rect of the surface onto a rect one pixel beside it. A mode other than 0 or the 2:1
+    // step keeps it from being a translation, so it runs as tiles that read what earlier tiles wrote.
     function tb_desc chk_serial_copy(int fmt, bit [7:0] swz, int mode, bit scaled);
       tb_desc d;
       tb_surf_t s;
