@@ -293,8 +293,10 @@ same-surface copies that serialize onto every destination format other than
 ARGB8888 (rotated, and 2:1 scaled onto YUV422 and YUV420_2P), a blend onto the
 read back beside an overlapping source on RGB565, unscaled YUV422 and
 YUV420_2P copies in several modes under each of the six presets, and fills and
-ARGB8888 copies onto YUV444, YUV422 and YUV420_2P under each preset.
-``read_back_yuv`` and ``overlap_yuv`` are dumped as well.
+ARGB8888 copies onto YUV444, YUV422 and YUV420_2P under each preset. The
+other tests of the list, among them ``read_back_yuv``, ``overlap_yuv``,
+``cov_serial_sides``, ``src_a1`` and ``src_yuv420_split``, are feature tests
+of the plan above.
 
 NumPy model
 -----------
@@ -398,32 +400,32 @@ unreadable dump). A known failure that passes gets a PASS line of its own, so
 the list shows when it has gone stale.
 
 The counts below come from ``bash dv/model/check.sh`` as ``make test`` runs
-it, on the testbench of this tree (997 dumped jobs):
+it, on the testbench of this tree (1,209 dumped jobs):
 
 ====================  =====  ==================================================================
 Kind                  Jobs   Judged by
 ====================  =====  ==================================================================
-fill                  39     NumPy, ARGB8888 fills
-copy                  72     NumPy, unscaled ARGB8888 copies
-scaling               34     NumPy, area scaling
-polyphase             34     NumPy, polyphase filtering
-composition           215    NumPy, BLEND
-csc                   42     NumPy, YUV sources onto ARGB8888
-formats               11     NumPy, other source formats
-rop                   36     NumPy, ROP2 and ROP3
-repeat                17     NumPy, REPEAT
-overlap               74     NumPy, translations and serialized jobs onto ARGB8888
-dst_formats           287    NumPy, every other destination format
-dst_serialized        55     NumPy, serialized jobs onto other formats and YUV read backs
-window                997    Bytes written inside the window and clip, none outside
-ffmpeg                31     ffmpeg, rotations and flips
-yuv_source            35     ffmpeg, YUV444, YUV422 and YUV420_2P sources (9, 13 and 13)
+fill                  45     NumPy, ARGB8888 fills
+copy                  118    NumPy, unscaled ARGB8888 copies
+scaling               43     NumPy, area scaling
+polyphase             38     NumPy, polyphase filtering
+composition           237    NumPy, BLEND
+csc                   43     NumPy, YUV sources onto ARGB8888
+formats               20     NumPy, other source formats
+rop                   37     NumPy, ROP2 and ROP3
+repeat                86     NumPy, REPEAT
+overlap               86     NumPy, translations and serialized jobs onto ARGB8888
+dst_formats           319    NumPy, every other destination format
+dst_serialized        56     NumPy, serialized jobs onto other formats and YUV read backs
+window                1,209  Bytes written inside the window and clip, none outside
+ffmpeg                66     ffmpeg, rotations and flips
+yuv_source            36     ffmpeg, YUV444, YUV422 and YUV420_2P sources (9, 13 and 14)
 yuv_destination       32     ffmpeg, YUV444, YUV422 and YUV420_2P destinations (10, 10 and 12)
 ====================  =====  ==================================================================
 
 The jobs of ``src_model_cross`` judge the reference model itself and have
 kinds of their own with the suffix ``_reference`` (81 jobs, 20 of them also
-through ffmpeg). Every ffmpeg YUV check came within 1 code, 67 of the 87
+through ffmpeg). Every ffmpeg YUV check came within 1 code, 68 of the 88
 within 0. Five jobs fail, and each is listed on its own line in
 ``dv/known_failures.list``: job 39 of ``src_poly`` (4 LSB on two pixels
 against the 2 allowed) and jobs 1, 7, 11 and 17 of ``read_back_yuv`` seed 1,
