@@ -319,9 +319,9 @@ only.
 
 A ROP of operands that the model knows only within 2 LSB (scaled or CSC
 operands, and the read back of a YUV destination) is judged against every
-result that operands within 2 LSB can give. On ARGB8888 the stored word must
-be one of those results. On other formats the stored component must lie within
-the range of the results, which for XOR rules is often most of 0 to 255, so
+result that operands within 2 LSB can give. On ARGB8888 each stored component
+must equal one of those results. On other formats it must lie within the range
+of the results, which for XOR rules is often most of 0 to 255, so
 such jobs are checked only loosely.
 
 ffmpeg
@@ -367,8 +367,8 @@ needed, each found on such planes:
   (3 * c0 + c1) / 4. We pad every image by edge replication, 2 pixels to the
   left and top and to at least 16 pixels a side, and crop after the
   conversion.
-* On images only a few pixels wide or high, swscale placed chroma wrongly by up
-  to 100 codes, and a yuv422p image of odd width takes its chroma samples as
+* On images only a few pixels wide or high, swscale placed chroma wrongly by tens
+  of codes, and a yuv422p image of odd width takes its chroma samples as
   stretched over the whole width instead of sited on the even pixels. The
   padding above removes the first. For the second we hand ffmpeg the luma from
   the pair of the first pixel to the pair of the last, so the width is even.
