@@ -82,12 +82,12 @@
 
       // Scaled serialized jobs, and a blend onto the read back beside an overlapping source
       d = chk_serial_copy(FMT_YUV422, 8'h1B, 0, 1'b1);
-      d.csc1 = CSC_BT709_LIMIT;
-      d.cscd = CSC_BT709_LIMIT;
+      d.csc1 = 4'(CSC_BT709_LIMIT);
+      d.cscd = 4'(CSC_BT709_LIMIT);
       list.push_back(d);
       d = chk_serial_copy(FMT_YUV420_2P, 8'h01, 5, 1'b1);
-      d.csc1 = CSC_BT2020_FULL;
-      d.cscd = CSC_BT2020_FULL;
+      d.csc1 = 4'(CSC_BT2020_FULL);
+      d.cscd = 4'(CSC_BT2020_FULL);
       list.push_back(d);
       d = chk_serial_copy(FMT_RGB565, 8'h00, 2, 1'b0);
       d.rule = PD_SRC_OVER;
@@ -98,8 +98,8 @@
       list.push_back(d);
 
       for (int preset = 1; preset <= 6; preset++) begin
-        list.push_back(chk_yuv_source(FMT_YUV422, preset, (preset % 2) ? 0 : preset));
-        list.push_back(chk_yuv_source(FMT_YUV420_2P, preset, (preset % 2) ? preset : 0));
+        list.push_back(chk_yuv_source(FMT_YUV422, preset, (preset % 2 != 0) ? 0 : preset));
+        list.push_back(chk_yuv_source(FMT_YUV420_2P, preset, (preset % 2 != 0) ? preset : 0));
         foreach (yuv[f]) list.push_back(chk_yuv_destination(yuv[f], preset, (preset + f) % 2 == 0));
       end
       run_src_jobs(6, list);
