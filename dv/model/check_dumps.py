@@ -305,8 +305,8 @@ def run_ffmpeg(planes, pix_fmt, width, height, chain, out_fmt, out_bytes):
 
 
 def padding(size, step):
-    """Pixels added after an image side of size (already padded before by PAD), even and at
-    least enough for MIN_SIDE."""
+    """Pixels added after an image side of size, which gets PAD before it too, so that the
+    padded side is even and at least MIN_SIDE, with at least step pixels added."""
     extra = max(MIN_SIDE - size - PAD, step)
     return extra + (size + PAD + extra) % 2
 
