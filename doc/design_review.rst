@@ -302,5 +302,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        written in the cycle of the read (a registered write-to-read bypass in
        front of the RAM's output), and the packer section of the
        architecture now says so.
-     - Pack unit bench (every destination format). No top-level test names a
-       YUV420_2P window of 2 to 8 pixels
+     - Pack unit bench (every destination format) and top-level test
+       ``yuv420_narrow`` (windows 2 to 8 pixels wide at x = 0 and 2 modulo 4
+       and cut by the surface edge, and serialized jobs onto the read back
+       and onto their own surface on tiles of 8, 4 and 2 pixels, at 50 to 400
+       cycles of latency)
