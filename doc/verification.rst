@@ -68,7 +68,9 @@ read segment and unpack row command, the source columns and rows each tile
 delivers. It compares them with the clamping, wrapping, area and polyphase
 rules of the Sampling and Scaling sections, checks the byte counts of every
 format, the 4:2:0 chroma rows taken and their near and far roles, and the
-16 KB and 4,096-pixel tile limits. The unpack and mask benches decode every
+16 KB and 4,096-pixel tile limits. On subsampled destinations it checks the
+extra chroma column of every tile, including serialized tiles that a clip
+cuts off their grid line. The unpack and mask benches decode every
 source format and the 4:2:0 chroma rows against their own model of the
 Decoding and Chroma subsampling sections, with table copies, invalidation and
 resets in mid-traffic. The packer bench packs every destination format into a
