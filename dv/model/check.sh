@@ -10,7 +10,7 @@ timeout_s=${TEST_TIMEOUT:-600}
 tests=(fill_basic copy_basic modes_paired modes_two_src modes_interleave clip_basic clip_empty blend_rules rop3
   scale_down scale_up scale_edges repeat overlap random_mix src_model_cross src_formats_rgb src_formats_yuv
   dst_model_cross dst_formats dst_yuv pd_rules pd_rules_a1 overlap_dirs scale_extremes repeat_narrow
-  src_clut src_csc src_poly)
+  src_clut src_csc src_poly poly_sweep)
 mkdir -p "$build"
 kinds=$build/kinds.txt
 : >"$kinds"
