@@ -712,8 +712,9 @@ input. For output component ``i``::
     out_i = clamp(((M_i0 * (in8_0 - 8 * P_0) + M_i1 * (in8_1 - 8 * P_1)
                     + M_i2 * (in8_2 - 8 * P_2) + 32768) >> 16) + Q_i)
 
-With inputs of 8 bits this is exactly ``((M * (in - P) + 4096) >> 13) + Q``,
-which is all the destination conversion ever sees. The output is rounded once.
+When no input carries a fraction (``in8 = 8 * in``, as in every destination
+conversion) this is exactly ``((M * (in - P) + 4096) >> 13) + Q``. The
+output is rounded once.
 NONE is the matrix that maps Y to G, U to B and V to R with 8192, so it rounds
 an upsampled chroma value to ``(c8 + 4) >> 3``.
 

@@ -286,3 +286,12 @@ Double-precision and ffmpeg checks
 tests with job dumps, recomputes each job with the NumPy model in
 ``dv/model`` (composition within 1 LSB, scaling within 2 LSB, fills and copies
 exactly) and checks rotations and flips against ffmpeg exactly.
+
+The CSC and the polyphase taps multiply any error of an upsampled chroma value
+or a converted sample, so the ``poly_sweep`` test runs polyphase jobs on both
+axes of YUV422 and YUV420_2P sources through every CSC selection at steps 0.5,
+0.75, 1.5 and 2.0, each with the windowed sinc and with sharpened taps of DC
+gain 1.5 whose largest taps are near 2.0. The reference model checks every job
+bit-exactly, and the NumPy model judges them like any other dumped job. It
+rounds the converted samples and the horizontal pass as the specification does,
+but it converts with the exact Kr and Kb constants.
