@@ -1,7 +1,8 @@
 // Format decode of eight source pixels per clock (four for CLUT8) in four stages. The
 // first stage pulls each lane out of the group's bytes and widens it, the second reads
 // CLUT entries and multiplies the mono weight, and the last two finish the mono mix with
-// div255. YUV pixels leave as AYUV (Y in the red byte, U in green, V in blue) for the CSC.
+// div255. YUV pixels leave as AYUV (Y in the red byte, U in green, V in blue) for the CSC,
+// with the fraction bits of upsampled U and V beside them.
 module itb_unpack_decode
   import itb_pkg::*;
 #(
