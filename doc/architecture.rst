@@ -674,10 +674,10 @@ Upsampled chroma reaches the CSC with its 3 fraction bits. The pixel word
 keeps the integer part of U and V, and the fractions travel beside it as 6
 bits per lane (``o_uv_frac`` of the decode), set at decode 1 for YUV422 and
 at decode 3 for 4:2:0 and zero for every other format. We carry them because
-an upsampled chroma value rounded to 8 bits, once per step, was up to 0.75
-LSB off, the CSC multiplied that by up to 2.1 and the polyphase taps by up to
-4 more, which put polyphase jobs on 4:2:0 sources several LSB from the
-exact result.
+chroma rounded to 8 bits after each step is up to 0.75 LSB off. The CSC
+multiplies that by up to 2.1, and sharp polyphase taps multiply it again by up
+to 4, which put polyphase jobs on 4:2:0 sources several LSB from the exact
+result.
 
 The conversion multiplies the components rather than ``in - P``, and the
 three sums ``M_i0 * P_0 + M_i1 * P_1 + M_i2 * P_2`` are computed once per group
