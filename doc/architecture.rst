@@ -464,9 +464,9 @@ the lead has read the slot it refills, which costs a few cycles per piece.
 Only tiles whose rows cross the rect's right edge pay this. Such a stream
 reads at most 3 bytes per source pixel plus the partial beats of six segments
 per row, within the 5 extra bytes of load that a wrapped rect wider than 64
-pixels counts for rows of 512 pixels. A 32-pixel rotation tile row that is
-split reads up to 12 beats, so one such stream reads up to about 12 KB per
-32x32 tile.
+pixels counts for rows of 512 pixels. Short rows fare worse, because every
+segment can take a partial beat. A split row of 32 pixels reads up to 12
+beats, so a rotation tile of 32 such rows reads up to 12 KB for one stream.
 
 Scan order and overlap
 ----------------------
