@@ -2238,6 +2238,7 @@ package tb_itb_tests_pkg;
       if (name == "clip_sparse") return 1_500_000;
       if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
       if (name == "repeat_yuv_wide") return 3_000_000;
+      if (name == "repeat_yuv_1k") return 1_000_000;
       if (name == "overlap_yuv" || name == "read_back_yuv" || name == "fence_waive_slow") return 2_000_000;
       return 500_000;
     endfunction
