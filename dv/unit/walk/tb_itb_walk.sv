@@ -1080,6 +1080,10 @@ module tb_itb_walk;
             32'h0200_0000, 32'h0200_0000, 0, 1, "420 repeat 1279 wide vflip 2:1");
     run_job(surface(FMT_YUV420_2P, 1030, 20, 1031, 1, 3, 1025, 8), 14, 1300, MODE_ROT90,
             STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1025 wide rot90");
+    run_job(surface(FMT_YUV420_2P, 1210, 20, 1211, 5, 2, 1200, 6), 2600, 14, MODE_ROT180,
+            32'h0080_0000, 32'h0080_0000, 0, 1, "420 repeat 1200 wide rot180 1:2");
+    run_job(surface(FMT_YUV420_2P, 1210, 20, 1211, 4, 1, 1101, 5), 2400, 12, MODE_IDENTITY,
+            32'h0080_0000, 32'h0080_0000, 1, 1, "420 repeat 1101 wide polyphase 1:2");
 
     // Random geometry on the seed
     for (int n = 0; n < 60; n++) begin
