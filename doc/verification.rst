@@ -114,9 +114,9 @@ repeat_yuv_wide        YUV422 and YUV420_2P sources 65, 80, 100 and 130 pixels w
                        the jobs have two clips. Seed 1 runs at a fixed 200-cycle latency and seed 2 at 50
                        to 400 cycles
 repeat_yuv_1k          YUV420_2P sources 1,025, 1,100 and 1,279 pixels wide and 3 to 8 high at odd and even
-                       rect x and y under REPEAT, in modes 0 and 1, unscaled and 2:1 by area, across short
-                       destinations wider than the rect (tall and narrow in mode 1), so some tile rows wrap
-                       from the rect's right edge to its left edge. Then the 1,100-pixel pattern across
+                       rect x and y under REPEAT, in modes 0 and 1, unscaled and 2:1 by area, and one
+                       mode 0 job at 1:2, across short destinations wider than the rect (tall and narrow
+                       in mode 1), so some tile rows wrap from the rect's right edge to its left edge. Then the 1,100-pixel pattern across
                        1,920 destination pixels at an odd and an even rect x, one job at a time, with its
                        bytes read and rate printed. Seed 1 runs at a fixed 200-cycle latency and the
                        other seeds at 50 to 400 cycles

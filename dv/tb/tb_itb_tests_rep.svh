@@ -1,7 +1,7 @@
 // Tests of wide YUV420_2P repeat, included in tb_tests
 
-    // A YUV420_2P source rect of sw x sh at (rx, ry) repeated unscaled (kind 0) or 2:1 by
-    // area (kind 1) across a short destination that is wider than the rect, so the rows
+    // A YUV420_2P source rect of sw x sh at (rx, ry) repeated unscaled (kind 0), 2:1 by
+    // area (kind 1) or 1:2 by area (kind 2) across a short destination that is wider than the rect, so the rows
     // of some tiles wrap from the rect's right edge back to its left edge. Mode 1 lays
     // the source rows down a tall and narrow destination.
     function tb_desc repeat_1k_job(int mode, int sw, int sh, int rx, int ry, int kind, int wide);
@@ -14,7 +14,8 @@
       int dst_h;
       wp = (wide > 0) ? wide : sw + int'(tb_rng::range(200, 900));
       if (kind == 1 && wide == 0) wp = (sw + 1) / 2 + int'(tb_rng::range(300, 1300));
-      hp = ((kind == 1) ? (sh + 1) / 2 : sh) + int'(tb_rng::range(1, 4));
+      if (kind == 2 && wide == 0) wp = 2 * sw + int'(tb_rng::range(200, 600));
+      hp = ((kind == 1) ? (sh + 1) / 2 : (kind == 2) ? 2 * sh : sh) + int'(tb_rng::range(1, 4));
       src = src_surface(FMT_YUV420_2P, rx + sw + int'(tb_rng::range(0, 5)),
                         ry + sh + int'(tb_rng::range(0, 2)), src_swizzle(FMT_YUV420_2P));
       src = with_rect(src, rx, ry, sw, sh);
@@ -29,14 +30,17 @@
       if (kind == 1) begin
         d.hstep1 = 32'h0200_0000;
         d.vstep1 = 32'h0200_0000;
+      end else if (kind == 2) begin
+        d.hstep1 = 32'h0080_0000;
+        d.vstep1 = 32'h0080_0000;
       end
       d.fix_inverses();
       return d;
     endfunction
 
     // Rect widths 1,025, 1,100 and 1,279 at odd and even rect x and y, heights 3, 5 and 8,
-    // modes 0 and 1, unscaled and 2:1. One job is the 1,100-pixel pattern across 1,920
-    // destination pixels.
+    // modes 0 and 1, unscaled and 2:1, and one 1:2 job. Then the 1,100-pixel pattern
+    // across 1,920 destination pixels.
     task automatic test_repeat_yuv_1k();
       tb_desc list[$];
       int widths[3];
@@ -62,6 +66,7 @@
           end
         end
       end
+      list.push_back(repeat_1k_job(0, 1100, 3, 1 + 2 * int'(tb_rng::range(0, 20)), 1, 2, 0));
       run_src_jobs(14, list);
       if (tb_run::errors > 0) return;
 
