@@ -85,6 +85,8 @@
     // all come before the recorded ones.
     task automatic test_abort_record_race();
       int     q;
+      int     w;
+      int     h;
       tb_desc d;
       race_t  first;
       race_t  run;
@@ -93,10 +95,19 @@
       bit     recorded[int];
       int     aborted_runs;
       int     recorded_runs;
-      q = 2;
       bus.random_delays = 0;
       tb_mem_cfg::no_backpressure(60);
-      d = fill_job(with_rect(surface(96, 12, SWZ_ARGB, 0), 0, 0, 96, 12), tb_rng::word());
+
+      // A fill or a copy, so that one read ID or two are in use
+      q = int'(tb_rng::range(0, 4));
+      w = int'(tb_rng::range(8, 160));
+      h = int'(tb_rng::range(1, 16));
+      if (tb_rng::chance(50)) begin
+        d = fill_job(with_rect(surface(w, h, SWZ_ARGB, 0), 0, 0, w, h), tb_rng::word());
+      end else begin
+        d = copy_job(source_for(0, w, h), with_rect(surface(w, h, SWZ_ARGB, 0), 0, 0, w, h));
+      end
+      tb_run::note($sformatf("queue %0d, %s", q, d.describe()));
 
       // The record's cycle from a run without ABORT
       race_run(q, d, 0, 0, first);
