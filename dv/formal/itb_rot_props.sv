@@ -25,6 +25,8 @@ module itb_rot_props
   logic        cmd_valid_r;
   itb_rotcmd_t cmd_r;
   logic        cmd_ready;
+  logic        cmd_offer;
+  logic        cmd_push;
   logic        px_held_r;
   logic        px_eot_r;
   logic        px_valid;
@@ -35,7 +37,7 @@ module itb_rot_props
     if (!i_rst_n) begin
       cmd_valid_r <= 1'b0;
       cmd_r       <= '0;
-    end else if (!cmd_valid_r || cmd_ready) begin
+    end else if (!cmd_valid_r || cmd_push) begin
       cmd_valid_r <= i_cmd_valid;
       cmd_r       <= '0;
       cmd_r.mode  <= i_cmd_mode;
@@ -45,8 +47,65 @@ module itb_rot_props
     end
   end
 
-  // New beats only while a tile is being written, so their shape is known when offered
-  assign px_valid = px_held_r || (i_px_valid && u_rot.wr_active_r);
+  // Beats follow the tiles of the accepted commands in order, as the scaler sends them.
+  // The unit buffers a few beats ahead of its write side, so the shape is kept here
+  // from the commands rather than read from the unit.
+  localparam int unsigned SHAPES = 4;
+
+  typedef struct packed {
+    logic       pass;
+    logic [5:0] width;
+    logic [5:0] height;
+  } shape_t;
+
+  shape_t     shape_r[SHAPES];
+  logic [1:0] shape_head_r;
+  logic [1:0] shape_tail_r;
+  logic [2:0] shape_count_r;
+  logic [5:0] offer_x_r;
+  logic [5:0] offer_y_r;
+  shape_t     head;
+  logic [5:0] left;
+  logic       row_end;
+  logic       px_fire;
+  logic       tile_done;
+
+  assign head      = shape_r[shape_head_r];
+  assign left      = head.width - offer_x_r;
+  assign row_end   = left <= 6'd4;
+  assign cmd_offer = cmd_valid_r && (shape_count_r != 3'(SHAPES));
+  assign cmd_push  = cmd_offer && cmd_ready;
+  assign px_valid  = px_held_r || (i_px_valid && (shape_count_r != '0));
+  assign px_fire   = px_valid && px_ready;
+  assign tile_done = px_fire && px.eot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shape_head_r  <= '0;
+      shape_tail_r  <= '0;
+      shape_count_r <= '0;
+      offer_x_r     <= '0;
+      offer_y_r     <= '0;
+    end else begin
+      if (cmd_push) begin
+        shape_r[shape_tail_r] <= '{pass: cmd_r.pass, width: 6'(cmd_r.w), height: 6'(cmd_r.h)};
+        shape_tail_r <= shape_tail_r + 1'b1;
+      end
+      if (tile_done) shape_head_r <= shape_head_r + 1'b1;
+      shape_count_r <= shape_count_r + 3'(cmd_push) - 3'(tile_done);
+      if (tile_done) begin
+        offer_x_r <= '0;
+        offer_y_r <= '0;
+      end else if (px_fire && !head.pass) begin
+        if (row_end) begin
+          offer_x_r <= '0;
+          offer_y_r <= offer_y_r + 1'b1;
+        end else begin
+          offer_x_r <= offer_x_r + 6'd4;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -58,24 +117,22 @@ module itb_rot_props
     end
   end
 
-  // Beat shape follows the write position of the tile being written. The last beat
-  // is worked out here because the unit's own flag depends on the beat in pass mode.
   always_comb begin
     px = '0;
-    if (u_rot.wr_pass_r) begin
+    if (head.pass) begin
       px.n   = 3'd4;
       px.eot = px_held_r ? px_eot_r : i_px_eot;
     end else begin
-      px.n   = u_rot.wr_row_end ? 3'(u_rot.wr_left) : 3'd4;
-      px.eol = u_rot.wr_row_end;
-      px.eot = u_rot.wr_row_end && (6'(u_rot.wr_y_r) == u_rot.wr_height_r - 6'd1);
+      px.n   = row_end ? 3'(left) : 3'd4;
+      px.eol = row_end;
+      px.eot = row_end && (offer_y_r == head.height - 6'd1);
     end
   end
 
   itb_rot u_rot (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_cmd_valid(cmd_valid_r),
+      .i_cmd_valid(cmd_offer),
       .o_cmd_ready(cmd_ready),
       .i_cmd      (cmd_r),
       .i_px_valid (px_valid),

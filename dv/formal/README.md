@@ -27,7 +27,7 @@ were the Verilator bench (build and 100,000 cycles).
 | `itb_rdma_route.sby fields` | itb_rdma, real size, segments below 4 KB and up to 256 bytes | smtbmc bitwuzla | bounded, depth 10 | 42 | every AR of a watched segment carries its stream ID (ARID), AxPROT, stream ID on ARUSER and line address in order, and its tag reaches the tracker, and no AR is issued on a stream without a segment's burst left |
 | `itb_wdma_track.sby` | itb_wdma_track, real size (32 entries) | smtbmc bitwuzla | bounded, depth 7 | 86 | ownership as for the read tracker, per-queue counts match, a B response returns the tag, address, kind and response of the burst it belongs to |
 | `itb_wdma.sby counts` | itb_wdma, real size | abc bmc3 | bounded, depth 9 | 68 | a response or a skip never takes a tag's burst count below zero, a retirement only with the count at zero, a fence answer only for an open fence with the count at zero, every accepted B has a tracked burst |
-| `itb_wdma.sby jobs` | itb_wdma, real size, jobs of two queues, tracker by its contract | abc bmc3 | bounded, depth 7 | 55 | no AW of a job is new later than one cycle after its abort level rose, every W beat belongs to an accepted AW of its own job, a record only with none of the job's data bursts in flight or waiting for AW, no data burst of a job after its record, a clean retirement only after a record |
+| `itb_wdma.sby jobs` | itb_wdma, real size, jobs of two queues, tracker by its contract | abc bmc3 | bounded, depth 7 | 55 | no AW of a job is new later than one cycle after its abort level rose, every W beat belongs to an accepted AW of its own job, a record only with none of the job's data bursts in flight or waiting for AW, no data burst of a job after its record, a clean retirement only after a record, a record burst only after a notice that met the abort level low, and no drop of a job after such a notice |
 | `itb_sched.sby legal` | itb_sched, real size | abc pdr | unbounded | 11 | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit |
 | `itb_sched.sby progress` | itb_sched, real size | smtbmc bitwuzla | unbounded (k-induction, 8 steps) | 52 | one backlogged queue that stays eligible with ready high is granted within 8 cycles of its last grant or of reset (7 fails at step 12) |
 | `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | 14 | a slot is written only when empty or read in the same cycle, and read only when written |
@@ -90,8 +90,9 @@ The write DMA sees bursts inside one 128-byte line, end-of-job markers only betw
 no beat of a job between its marker and its retirement, aborts that stay set until
 retirement, and B responses only after the burst's AW and last W beat. The job checks
 take jobs of queues 0 and 1 only, which keeps the bounded run short. The rotation buffer
-is offered a new beat only while a tile is being written, with the beat shape of that
-position. The progress run holds the configuration constant with a nonzero weight and
+is offered the beats of its accepted commands in order, each with the shape of its place
+in the tile, as the scaler sends them. The wrapper keeps the shapes of up to four
+commands, because the unit's input skid buffer takes beats ahead of its write side. The progress run holds the configuration constant with a nonzero weight and
 charges every grant within four cycles with at most one quantum, because the walker
 charges a tile at dispatch.
 
@@ -110,11 +111,13 @@ an inductive proof needs invariants over each stream's segment queue and splitte
 (bitwuzla, yices) nor PDR decided in runs of three to seven minutes.
 
 `itb_wdma.sby counts` covers 9 cycles with the real tracker. `itb_wdma.sby jobs` covers
-7 cycles, in which a record can follow a data response of its job (from step 4) and W
-beats can drain after the job's abort was taken (from step 6). With its invariants in
+7 cycles, in which a record can follow a data response of its job (from step 4), a
+record burst reaches the tracker (from step 5) and W beats can drain after the job's
+abort was taken (from step 6). With its invariants in
 the assertion, k-induction of the job checks did not finish within 15 minutes, and PDR
 did not converge in a five-minute run.
 
-`itb_rot.sby` covers the first tiles after reset only, and its full tiles run only in the
+`itb_rot.sby` covers the first tiles after reset only (a write into a slot read in the
+same cycle is reached from step 6), and its full tiles run only in the
 Verilator bench. An inductive proof needs the set of full slots as a function of the write
 and read frontiers, maps and tile sizes of up to three tiles, which was not written.
