@@ -991,8 +991,8 @@ c + 2 or later     Job in RECORD, the ABORT has no effect      Record on its way
 
 Any other fault that raises the level in cycle c + 1 is treated like the ABORT.
 A write error of the job itself cannot arrive then, because the record is
-written only when none of the job's bursts is outstanding. The rule costs one
-cycle of the packer's input per record. Top-level test ``abort_record_race``
+written only when none of the job's bursts is outstanding. The rule holds the
+packer off for one more cycle per record. Top-level test ``abort_record_race``
 places an ABORT in each cycle from c - 4 to c + 4, and the itb_wdma proof
 checks that a record goes out only after a notice with the level low and that
 such a job is never dropped.
