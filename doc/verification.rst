@@ -376,16 +376,18 @@ must match exactly. YUV conversion must come within 2 codes. We run it on
 unscaled copies of YUV444, YUV422 and YUV420_2P sources in any mode onto
 ARGB8888, and on fills and unscaled ARGB8888 copies onto YUV444, YUV422 and
 YUV420_2P destinations, whenever the CSC selection is one of the six presets.
-Each step runs as its own scale stage with 8-bit planes between, so the
-rounding falls where the specification rounds it:
+Each step runs as its own scale stage, so the rounding falls where the
+specification rounds it. Upsampled source chroma is carried unrounded into the
+CSC, so the upsampling stages write 16-bit planes, and every subsampling stage
+writes 8-bit planes:
 
 =====================  ==================================================================================
 Case                   Scale stages (all with ``accurate_rnd``, ``bitexact``, ``full_chroma_int`` and ``full_chroma_inp``)
 =====================  ==================================================================================
-YUV422 source          ``bilinear`` to yuv444p with every chroma position 0, then ``in_color_matrix`` and
-                       ``in_range`` to bgra
-YUV420_2P source       ``bilinear`` to yuv422p with ``in_v_chr_pos=128``, ``bilinear`` to yuv444p, then the
-                       matrix to bgra
+YUV422 source          ``bilinear`` to yuv444p16le with every chroma position 0, then ``in_color_matrix``
+                       and ``in_range`` to bgra
+YUV420_2P source       ``bilinear`` to yuv422p16le with ``in_v_chr_pos=128``, ``bilinear`` to yuv444p16le,
+                       then the matrix to bgra
 YUV444 destination     ``out_color_matrix`` and ``out_range`` to yuv444p
 YUV422 destination     The matrix to yuv444p, then ``area`` to yuv422p with every chroma position 0
 YUV420_2P destination  The matrix to yuv444p, ``area`` to yuv422p, then ``area`` to yuv420p with
@@ -401,9 +403,11 @@ above with the padding below give exactly the results of the formulas in the
 Chroma subsampling and Destination packing sections. Three workarounds were
 needed, each found on such planes:
 
-* One stage from yuv420p to yuv444p rounds once, and its chroma is up to 1 code
-  below the specified result, which rounds after each direction. The two stages
-  match it.
+* One stage from yuv420p to yuv444p gives chroma up to 1 code below the
+  specified separable result. The two stages match it. Between them, and into
+  the CSC, the planes are 16 bits wide, because 8-bit planes there round the
+  chroma that the specification carries exactly, and the CSC gain then put
+  YUV420_2P sources in limited range up to 3 codes away.
 * swscale drops a filter tap that falls outside the image and spreads its
   weight over the others, where the specification repeats the edge sample. At
   the left edge of a destination that gives (2 * c0 + c1) / 3 instead of

@@ -259,20 +259,20 @@ def check_ffmpeg(job, raw, written):
 YUV_MATRICES = {1: "bt601", 2: "bt601", 3: "bt709", 4: "bt709", 5: "bt2020", 6: "bt2020"}
 
 # Scale filter options of ffmpeg (swscale). Chroma positions are in 1/256 of a luma pixel from
-# the top left luma pixel. Every stage writes 8-bit planes, so rounding falls where the
-# specification rounds: after the vertical and the horizontal upsampling, after the CSC and
-# after each subsampling step.
+# the top left luma pixel. Upsampling stages write 16-bit planes, because the specification
+# carries upsampled chroma unrounded into the CSC. Subsampling stages write 8-bit planes,
+# so rounding falls after the CSC and after each subsampling step, as specified.
 EXACT_FLAGS = "accurate_rnd+bitexact+full_chroma_int+full_chroma_inp"
 CO_SITED = "in_h_chr_pos=0:in_v_chr_pos=0:out_h_chr_pos=0:out_v_chr_pos=0"
 UPSAMPLE = {
-    model.YUV422: [f"scale={CO_SITED}:flags=bilinear+{EXACT_FLAGS},format=yuv444p"],
+    model.YUV422: [f"scale={CO_SITED}:flags=bilinear+{EXACT_FLAGS},format=yuv444p16le"],
     model.YUV420_2P: ["scale=in_h_chr_pos=0:in_v_chr_pos=128:out_h_chr_pos=0:out_v_chr_pos=0"
-                      f":flags=bilinear+{EXACT_FLAGS},format=yuv422p",
-                      f"scale={CO_SITED}:flags=bilinear+{EXACT_FLAGS},format=yuv444p"],
+                      f":flags=bilinear+{EXACT_FLAGS},format=yuv422p16le",
+                      f"scale={CO_SITED}:flags=bilinear+{EXACT_FLAGS},format=yuv444p16le"],
 }
 DOWNSAMPLE = {
     model.YUV422: [f"scale={CO_SITED}:flags=area+{EXACT_FLAGS},format=yuv422p"],
-    model.YUV420_2P: [f"scale={CO_SITED}:flags=area+{EXACT_FLAGS},format=yuv422p",
+    model.YUV420_2P: [f"scale={CO_SITED}:flags=area+{EXACT_FLAGS},format=yuv422p16le",
                       "scale=in_h_chr_pos=0:in_v_chr_pos=0:out_h_chr_pos=0:out_v_chr_pos=128"
                       f":flags=area+{EXACT_FLAGS},format=yuv420p"],
 }
