@@ -399,8 +399,11 @@ centred between its two rows. With these positions swscale's bilinear filter
 gives the specified upsampling weights (1/2 and 1/2 across, 3/4 and 1/4 down),
 and its area filter gives the specified subsampling (1, 2, 1 across and the
 mean of two rows down). On random planes from 2x1 to 64x64 pixels, the stages
-above with the padding below give exactly the results of the formulas in the
-Chroma subsampling and Destination packing sections. Three workarounds were
+above with 8-bit planes throughout and the padding below gave exactly the
+results of the formulas in the Chroma subsampling and Destination packing
+sections, as they stood when upsampled chroma was still rounded to 8 bits.
+With 16-bit upsampling planes the dumped YUV source jobs come within 1 code
+(50 of 56 within 0); the random planes were not run again. Three workarounds were
 needed, each found on such planes:
 
 * One stage from yuv420p to yuv444p gives chroma up to 1 code below the
