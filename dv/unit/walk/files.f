@@ -20,4 +20,5 @@ rtl/units/itb_walk_charge.sv
 rtl/units/itb_walk_cmds.sv
 rtl/units/itb_walk_emit.sv
 rtl/units/itb_walk.sv
+dv/tb/tb_itb_tile_bound.sv
 dv/unit/walk/tb_itb_walk.sv
