@@ -869,8 +869,7 @@ package itb_pkg;
     itb_fmt_e            fmt;
     logic                down;
     logic                repeat_en;
-    itb_addr_t           base1;
-    logic [STRIDE_W-1:0] stride1;
+    itb_plane_t          plane1;
   } itb_walk_carry_t;
 
   // Source span of one axis in the walker's mapping pipe
@@ -887,28 +886,16 @@ package itb_pkg;
     logic [TILEDIM_W-1:0]           tail;
   } itb_walk_axis_t;
 
-  // Stream of a tile entering the walker's mapping pipe
+  // Stream of a tile entering the walker's mapping pipe: the tile geometry in
+  // front of the fields that ride along
   typedef struct packed {
-    logic [1:0]           slot;
-    logic                 entry;
     itb_coord_t           u0;
     itb_coord_t           v0;
     logic [TILEDIM_W-1:0] iw;
     logic [TILEDIM_W-1:0] ih;
     logic [STEP_W-1:0]    step_h;
     logic [STEP_W-1:0]    step_v;
-    logic                 poly_h;
-    logic                 poly_v;
-    itb_coord_t           rect_x;
-    itb_coord_t           rect_y;
-    itb_coord_t           rect_w;
-    itb_coord_t           rect_h;
-    itb_addr_t            base;
-    logic [STRIDE_W-1:0]  stride;
-    itb_fmt_e             fmt;
-    logic                 down;
-    logic                 repeat_en;
-    itb_plane_t           plane1;
+    itb_walk_carry_t      carry;
   } itb_walk_feed_t;
 
   // Tag helpers

@@ -328,26 +328,28 @@ module itb_walk
   itb_walk_feed_t map_feed;
 
   assign map_feed = '{
-          slot: feed_slot,
-          entry: feed_entry,
           u0: feed_u0,
           v0: feed_v0,
           iw: feed_iw,
           ih: feed_ih,
           step_h: feed_step_h,
           step_v: feed_step_v,
-          poly_h: feed_poly_h,
-          poly_v: feed_poly_v,
-          rect_x: feed_rect.x0,
-          rect_y: feed_rect.y0,
-          rect_w: feed_rect.x1,
-          rect_h: feed_rect.y1,
-          base: feed_base,
-          stride: feed_stride,
-          fmt: feed_fmt,
-          down: feed_down,
-          repeat_en: feed_repeat,
-          plane1: feed_plane1
+          carry: '{
+              slot: feed_slot,
+              entry: feed_entry,
+              poly_h: feed_poly_h,
+              poly_v: feed_poly_v,
+              rect_x: feed_rect.x0,
+              rect_y: feed_rect.y0,
+              rect_w: feed_rect.x1,
+              rect_h: feed_rect.y1,
+              base: feed_base,
+              stride: feed_stride,
+              fmt: feed_fmt,
+              down: feed_down,
+              repeat_en: feed_repeat,
+              plane1: feed_plane1
+          }
       };
 
   logic                          map_valid;

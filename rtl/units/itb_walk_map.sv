@@ -354,9 +354,9 @@ module itb_walk_map
 
     // A row that wraps takes its chroma from the rect's left pair
     loop_row = carry9.repeat_en && 32'(carry9.rect_w) <= ROW_MAX_PX && h8_r.count > h8_r.fetched;
-    c_rowoff_r <= ROWOFF_W'(row_r >> 1) * ROWOFF_W'(carry9.stride1);
+    c_rowoff_r <= ROWOFF_W'(row_r >> 1) * ROWOFF_W'(carry9.plane1.stride);
     c_edge_rowoff_r <= ROWOFF_W'(carry9.down ? {1'b0, rect_bottom[COORD_W:1]} : {1'b0, carry9.rect_y >> 1}) *
-        ROWOFF_W'(carry9.stride1);
+        ROWOFF_W'(carry9.plane1.stride);
     chroma_col = loop_row ? {1'b0, carry9.rect_x} : col_r;
     c_col_r <= COLOFF_W'(chroma_col >> 1) << 1;
     row_y_r[0] <= COORD_W'(row_r);
@@ -366,17 +366,17 @@ module itb_walk_map
     c_offset_r <= {1'b0, c_rowoff_r} + (ROWOFF_W + 1)'(c_col_r);
     c_edge_offset_r <= {1'b0, c_edge_rowoff_r} + (ROWOFF_W + 1)'(c_col_r);
 
-    c_lo_r <= {1'b0, carry11.base1[ADDR_LO_W-1:0]} + {1'b0, c_offset_r[ADDR_LO_W-1:0]};
+    c_lo_r <= {1'b0, carry11.plane1.base[ADDR_LO_W-1:0]} + {1'b0, c_offset_r[ADDR_LO_W-1:0]};
     c_offset_hi_r <= c_offset_r[ROWOFF_W:ADDR_LO_W];
-    c_edge_lo_r <= {1'b0, carry11.base1[ADDR_LO_W-1:0]} + {1'b0, c_edge_offset_r[ADDR_LO_W-1:0]};
+    c_edge_lo_r <= {1'b0, carry11.plane1.base[ADDR_LO_W-1:0]} + {1'b0, c_edge_offset_r[ADDR_LO_W-1:0]};
     c_edge_offset_hi_r <= c_edge_offset_r[ROWOFF_W:ADDR_LO_W];
 
     c_addr_r <= {
-      carry12.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(c_offset_hi_r) + ADDR_HI_W'(c_lo_r[ADDR_LO_W]),
+      carry12.plane1.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(c_offset_hi_r) + ADDR_HI_W'(c_lo_r[ADDR_LO_W]),
       c_lo_r[ADDR_LO_W-1:0]
     };
     c_edge_r <= {
-      carry12.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(c_edge_offset_hi_r) +
+      carry12.plane1.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(c_edge_offset_hi_r) +
           ADDR_HI_W'(c_edge_lo_r[ADDR_LO_W]),
       c_edge_lo_r[ADDR_LO_W-1:0]
     };
@@ -499,7 +499,7 @@ module itb_walk_map
   assign o_c_edge = c_edge_r;
   assign o_c_top = c_top_r[3];
   assign o_c_bottom = c_bottom_r[3];
-  assign o_c_stride = carry_out.stride1;
+  assign o_c_stride = carry_out.plane1.stride;
   assign {o_full_pair_rep, o_full_pairs, o_tail_pair_rep, o_tail_pairs} = pair_fmt ? pieces_out_r : '0;
 
 `ifndef SYNTHESIS

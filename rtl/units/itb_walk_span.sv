@@ -47,23 +47,7 @@ module itb_walk_span
   end
 
   always_ff @(posedge i_clk) begin
-    carry_r[0] <= '{
-        slot: i_feed.slot,
-        entry: i_feed.entry,
-        poly_h: i_feed.poly_h,
-        poly_v: i_feed.poly_v,
-        rect_x: i_feed.rect_x,
-        rect_y: i_feed.rect_y,
-        rect_w: i_feed.rect_w,
-        rect_h: i_feed.rect_h,
-        base: i_feed.base,
-        stride: i_feed.stride,
-        fmt: i_feed.fmt,
-        down: i_feed.down,
-        repeat_en: i_feed.repeat_en,
-        base1: i_feed.plane1.base,
-        stride1: i_feed.plane1.stride
-    };
+    carry_r[0] <= i_feed.carry;
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       carry_r[stage] <= carry_r[stage-1];
     end
@@ -85,8 +69,8 @@ module itb_walk_span
   always_ff @(posedge i_clk) begin
     logic [TILEDIM_W-1:0] span_h;
     logic [TILEDIM_W-1:0] span_v;
-    span_h = i_feed.poly_h ? i_feed.iw - 1'b1 : i_feed.iw;
-    span_v = i_feed.poly_v ? i_feed.ih - 1'b1 : i_feed.ih;
+    span_h = i_feed.carry.poly_h ? i_feed.iw - 1'b1 : i_feed.iw;
+    span_v = i_feed.carry.poly_v ? i_feed.ih - 1'b1 : i_feed.ih;
     pos_h_hi_r <= (COORD_W + STEP_HI_W)'(i_feed.u0) * (COORD_W + STEP_HI_W)'(i_feed.step_h[STEP_W-1:STEP_LO_W]);
     pos_h_lo_r <= (COORD_W + STEP_LO_W)'(i_feed.u0) * (COORD_W + STEP_LO_W)'(i_feed.step_h[STEP_LO_W-1:0]);
     pos_v_hi_r <= (COORD_W + STEP_HI_W)'(i_feed.v0) * (COORD_W + STEP_HI_W)'(i_feed.step_v[STEP_W-1:STEP_LO_W]);
@@ -95,8 +79,8 @@ module itb_walk_span
     ext_h_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_h) * (TILEDIM_W + STEP_LO_W)'(i_feed.step_h[STEP_LO_W-1:0]);
     ext_v_hi_r <= (TILEDIM_W + STEP_HI_W)'(span_v) * (TILEDIM_W + STEP_HI_W)'(i_feed.step_v[STEP_W-1:STEP_LO_W]);
     ext_v_lo_r <= (TILEDIM_W + STEP_LO_W)'(span_v) * (TILEDIM_W + STEP_LO_W)'(i_feed.step_v[STEP_LO_W-1:0]);
-    centre_h_r <= i_feed.poly_h ? i_feed.step_h >> 1 : '0;
-    centre_v_r <= i_feed.poly_v ? i_feed.step_v >> 1 : '0;
+    centre_h_r <= i_feed.carry.poly_h ? i_feed.step_h >> 1 : '0;
+    centre_v_r <= i_feed.carry.poly_v ? i_feed.step_v >> 1 : '0;
   end
 
   // Sum of the partial products
