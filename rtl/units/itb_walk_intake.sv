@@ -55,12 +55,19 @@ module itb_walk_intake
   } intake_state_e;
 
   // Extra read cost per pixel of a wrapped source, in bytes. A rect row of at
-  // most LOOP_MAX_PX pixels is read once per tile row and replayed by the unpack,
-  // so it costs nothing extra. A wider one is read in pieces of more than 64
-  // pixels, each of which may start and end in a partial beat, which is below
-  // one byte per pixel, and four bytes more cover the partial pieces at the row ends.
-  function automatic logic [2:0] wrap_cost(itb_coord_t width);
-    return (32'(width) > LOOP_MAX_PX) ? 3'd5 : 3'd0;
+  // most LOOP_MAX_PX pixels is read once per tile row and replayed by the unpack.
+  // Under a slice row it costs nothing extra, but a rotation tile row of 32
+  // pixels may read a whole rect row of 64, so there it counts its bytes per
+  // pixel twice. A wider rect is read in pieces of more than 64 pixels, each of
+  // which may start and end in a partial beat, which is below one byte per pixel,
+  // and four bytes more cover the partial pieces at the row ends. The chroma rows
+  // of a wrapped 4:2:0 row cover the whole rect, so a rect above 512 pixels
+  // counts two bytes more, which halves the rows of its rotation tiles.
+  function automatic logic [3:0] wrap_cost(itb_coord_t width, logic yuv420, logic [2:0] bpp,
+                                           logic tile);
+    if (32'(width) <= LOOP_MAX_PX) return tile ? 4'(bpp) : 4'd0;
+    if (yuv420 && 32'(width) > SLICE_MAX_W) return 4'd7;
+    return 4'd5;
   endfunction
 
   // Read bytes per source pixel: sub-byte formats count as one byte, and a
@@ -71,32 +78,21 @@ module itb_walk_intake
     return fmt_bpp(fmt);
   endfunction
 
-  // Rows of a full-width slice: the most rows, up to eight, for which 512 pixels
-  // at the load plus 62 bytes of partial beats for each of three streams stay
-  // within 16 KB, rows * (512 * load + 186) <= 16384
-  function automatic logic [5:0] slice_rows(logic [7:0] load);
-    case (load)
-      8'd0, 8'd1, 8'd2, 8'd3: return 6'd8;
-      8'd4: return 6'd7;
-      8'd5, 8'd6: return 6'd5;
-      8'd7: return 6'd4;
-      8'd8, 8'd9, 8'd10: return 6'd3;
-      8'd11, 8'd12, 8'd13, 8'd14, 8'd15: return 6'd2;
-      default: return 6'd1;
-    endcase
-  endfunction
+  // Slice rows by width class and read load: the most rows, up to eight, for
+  // which a row of 512 (full) or 256 (narrow) pixels at the load plus 62 bytes
+  // of partial beats for each of three streams stays within 16 KB, so
+  // rows * (512 * load + 186) <= 16384 or rows * (256 * load + 186) <= 16384.
+  // Loads above 16 take one row and narrower slices.
+  localparam int unsigned LOAD_CLASSES = 18;
+  localparam logic [3:0] SLICE_ROWS[2][LOAD_CLASSES] = '{
+      '{8, 8, 8, 8, 7, 5, 5, 4, 3, 3, 3, 2, 2, 2, 2, 2, 1, 1},
+      '{8, 8, 8, 8, 8, 8, 8, 8, 7, 6, 5, 5, 5, 4, 4, 4, 3, 1}
+  };
 
-  // Rows of a slice at most 256 pixels wide, rows * (256 * load + 186) <= 16384
-  function automatic logic [5:0] narrow_rows(logic [7:0] load);
-    case (load)
-      8'd0, 8'd1, 8'd2, 8'd3, 8'd4, 8'd5, 8'd6, 8'd7: return 6'd8;
-      8'd8: return 6'd7;
-      8'd9: return 6'd6;
-      8'd10, 8'd11, 8'd12: return 6'd5;
-      8'd13, 8'd14, 8'd15: return 6'd4;
-      8'd16: return 6'd3;
-      default: return 6'd1;
-    endcase
+  function automatic logic [5:0] slice_rows(logic narrow, logic [7:0] load);
+    logic [4:0] index;
+    index = (load >= 8'(LOAD_CLASSES - 1)) ? 5'(LOAD_CLASSES - 1) : 5'(load);
+    return 6'(SLICE_ROWS[narrow][index]);
   endfunction
 
   // Step exponent, ceil(log2(step)) above one
@@ -109,6 +105,20 @@ module itb_walk_intake
     if (below[FRAC_W+2]) return 3'd3;
     if (below[FRAC_W+1]) return 3'd2;
     return 3'd1;
+  endfunction
+
+  // Steps within 1/64 below a power of two, 2**e * 63 / 64 < step < 2**e. An
+  // area tile of 64 >> e output pixels then covers more than 63 source pixels,
+  // which a fractional start spreads over 65.
+  function automatic logic below_power(logic [STEP_W-1:0] step);
+    logic below;
+    below = 1'b0;
+    for (int unsigned e = 1; e <= 4; e++) begin
+      if (step > (STEP_W'(1) << (FRAC_W + e)) - (STEP_W'(1) << (FRAC_W + e - 6)) &&
+          step < (STEP_W'(1) << (FRAC_W + e)))
+        below = 1'b1;
+    end
+    return below;
   endfunction
 
   // Column grid phase in destination pixels
@@ -146,6 +156,8 @@ module itb_walk_intake
   itb_mode_e                  in_mode_r;
   logic                       in_use1_r;
   logic                       in_area420_r;
+  logic                       in_yuv1_r;
+  logic                       in_yuv2_r;
   logic                       in_use2_r;
   logic                       in_usem_r;
   logic          [       1:0] in_overlap_r;
@@ -205,6 +217,8 @@ module itb_walk_intake
       in_mode_r <= i_job.mode;
       in_use1_r <= i_job.opkind != OP_FILL && i_job.src1_en;
       in_area420_r <= i_job.src1.fmt == FMT_YUV420_2P && !i_job.s1_h.poly && !i_job.s1_v.poly;
+      in_yuv1_r <= i_job.src1.fmt == FMT_YUV420_2P;
+      in_yuv2_r <= i_job.src2.fmt == FMT_YUV420_2P;
       in_use2_r <= i_job.opkind != OP_FILL && i_job.src2_en;
       in_usem_r <= i_job.opkind != OP_FILL && i_job.mask_en;
       in_overlap_r <= i_job.overlap.source & {
@@ -265,7 +279,10 @@ module itb_walk_intake
   logic             box_unscaled_r;
   logic       [2:0] box_exp_h_r;
   logic       [2:0] box_exp_v_r;
+  logic             box_wide_h_r;
+  logic             box_wide_v_r;
   logic       [7:0] box_load_r;
+  logic       [7:0] box_tile_load_r;
   logic             box_flagged_r;
   logic             box_translation_r;
   logic             box_rev_x_r;
@@ -287,6 +304,11 @@ module itb_walk_intake
     logic      [       2:0] exp2_v;
     logic      [       7:0] load1;
     logic      [       7:0] load2;
+    logic      [       7:0] loadm;
+    logic      [       7:0] tile1;
+    logic      [       7:0] tile2;
+    logic                   wrap1;
+    logic                   wrap2;
 
     mask_bpp = (in_bppm_r == 3'd0) ? 3'd1 : in_bppm_r;
     clip_box = '{x0: '1, y0: '1, x1: '0, y1: '0};
@@ -316,6 +338,8 @@ module itb_walk_intake
     exp2_v = (in_use2_r && in_scale2_r) ? step_exp(in_s2_v_r) : 3'd0;
     box_exp_h_r <= (exp1_h > exp2_h) ? exp1_h : exp2_h;
     box_exp_v_r <= (exp1_v > exp2_v) ? exp1_v : exp2_v;
+    box_wide_h_r <= !below_power(in_s1_h_r);
+    box_wide_v_r <= !below_power(in_s1_v_r);
 
     // Overlap: directions from the overlapping plane, translation test. A read
     // back of a subsampled destination is serialized too, because the chroma
@@ -331,12 +355,24 @@ module itb_walk_intake
     box_narrow_r <= in_dst_r.x1 <= itb_coord_t'(SLICE_MAX_W / 2);
 
     // Mask formats below a byte count as one byte per pixel. A wrapped source
-    // adds the cost of its pieces.
+    // adds the cost of its pieces, which differs between slices and rotation tiles.
     load1 = (in_use1_r && in_read1_r) ? 8'(in_bpp1_r) : 8'd0;
     load2 = (in_use2_r && in_read2_r) ? 8'(in_bpp2_r) : 8'd0;
-    if (in_repeat_r && in_use1_r && in_read1_r && in_scale1_r) load1 += 8'(wrap_cost(in_w1_r));
-    if (in_repeat_r && in_use2_r && in_read2_r && in_scale2_r) load2 += 8'(wrap_cost(in_w2_r));
-    box_load_r <= load1 + load2 + 8'(in_usem_r && in_readm_r ? mask_bpp : 3'd0);
+    loadm = (in_usem_r && in_readm_r) ? 8'(mask_bpp) : 8'd0;
+    wrap1 = in_repeat_r && in_use1_r && in_read1_r && in_scale1_r;
+    wrap2 = in_repeat_r && in_use2_r && in_read2_r && in_scale2_r;
+    tile1 = load1;
+    tile2 = load2;
+    if (wrap1) begin
+      load1 += 8'(wrap_cost(in_w1_r, in_yuv1_r, in_bpp1_r, 1'b0));
+      tile1 += 8'(wrap_cost(in_w1_r, in_yuv1_r, in_bpp1_r, 1'b1));
+    end
+    if (wrap2) begin
+      load2 += 8'(wrap_cost(in_w2_r, in_yuv2_r, in_bpp2_r, 1'b0));
+      tile2 += 8'(wrap_cost(in_w2_r, in_yuv2_r, in_bpp2_r, 1'b1));
+    end
+    box_load_r <= load1 + load2 + loadm;
+    box_tile_load_r <= tile1 + tile2 + loadm;
   end
 
   // Window, walk mode and tile shape
@@ -351,6 +387,8 @@ module itb_walk_intake
     logic       [2:0] exp_h;
     logic       [2:0] exp_max;
     logic       [2:0] shrink;
+    logic       [2:0] shrink_rows;
+    logic       [2:0] shrink_cols;
     logic       [3:0] tw_log2;
     logic       [5:0] th;
     logic       [5:0] slice_th;
@@ -370,7 +408,7 @@ module itb_walk_intake
     // half a slice. That keeps a 256x64 ARGB8888 job at eight slices of 8 rows,
     // where 7 rows left a one-row slice that could not cover the read latency
     // of the tile behind it. Subsampled destinations keep whole row pairs.
-    slice_th = box_narrow_r ? narrow_rows(box_load_r) : slice_rows(box_load_r);
+    slice_th = slice_rows(box_narrow_r, box_load_r);
     if (in_pair_dst_r) slice_th = (slice_th == 6'd1) ? 6'd2 : (slice_th & ~6'd1);
 
     // A translation that runs bottom up reads each row before it is overwritten
@@ -400,23 +438,28 @@ module itb_walk_intake
     // Slice rows keep each stream under 4,096 pixels and the tile under 16 KB.
     // Subsampled destinations halve the width to make room for the extra chroma
     // column and keep every tile edge even. A wrapped source shrinks the tile
-    // by its read load, rows first.
+    // by its read load, source rows first, because a looped row and the chroma
+    // rows of a wrapped 4:2:0 row cost the whole rect row however short the
+    // tile row is. Under a rotation the source rows run along the tile width.
     exp_w   = transposed ? box_exp_v_r : box_exp_h_r;
     exp_h   = transposed ? box_exp_h_r : box_exp_v_r;
     exp_max = (box_exp_h_r > box_exp_v_r) ? box_exp_h_r : box_exp_v_r;
-    if (box_load_r <= 8'd8) shrink = 3'd0;
-    else if (box_load_r <= 8'd16) shrink = 3'd1;
-    else if (box_load_r <= 8'd32) shrink = 3'd2;
-    else if (box_load_r <= 8'd64) shrink = 3'd3;
-    else if (box_load_r <= 8'd128) shrink = 3'd4;
+    if (box_tile_load_r <= 8'd8) shrink = 3'd0;
+    else if (box_tile_load_r <= 8'd16) shrink = 3'd1;
+    else if (box_tile_load_r <= 8'd32) shrink = 3'd2;
+    else if (box_tile_load_r <= 8'd64) shrink = 3'd3;
+    else if (box_tile_load_r <= 8'd128) shrink = 3'd4;
     else shrink = 3'd5;
     if (!in_repeat_r) shrink = 3'd0;
-    // An area-scaled 4:2:0 source read alone keeps 64 pixels a side, twice the rows
-    // and row length of the general rule, because its 32-byte rows cost one read
-    // burst each and the outstanding-burst cap then limits the rate.
+    shrink_rows = (shrink + 3'd1) >> 1;
+    shrink_cols = shrink >> 1;
+    // An area-scaled 4:2:0 source read alone keeps up to 64 pixels a side, twice
+    // the rows and row length of the general rule, because its 32-byte rows cost
+    // one read burst each and the outstanding-burst cap then limits the rate.
+    // An axis whose step lies just below a power of two keeps the general rule.
     if (in_area420_r && in_use1_r && in_read1_r && box_load_r == 8'd2 && !in_repeat_r) begin
-      if (exp_w != 3'd0) exp_w = exp_w - 3'd1;
-      if (exp_h != 3'd0) exp_h = exp_h - 3'd1;
+      if (exp_w != 3'd0 && (transposed ? box_wide_v_r : box_wide_h_r)) exp_w = exp_w - 3'd1;
+      if (exp_h != 3'd0 && (transposed ? box_wide_h_r : box_wide_v_r)) exp_h = exp_h - 3'd1;
     end
     if (slice) begin
       tw_log2 = 4'(SLICE_LOG2) - 4'(in_pair_dst_r);
@@ -432,8 +475,9 @@ module itb_walk_intake
       tw_log2 = 4'(TILE_LOG2) - 4'(exp_max);
       th = 6'(TILE_DIM) >> exp_max;
     end else begin
-      tw_log2 = 4'(TILE_LOG2) - 4'(exp_w) - 4'(in_pair_dst_r) - 4'(shrink >> 1);
-      th = 6'(TILE_DIM) >> (4'(exp_h) + 4'((shrink + 3'd1) >> 1));
+      tw_log2 = 4'(TILE_LOG2) - 4'(exp_w) - 4'(in_pair_dst_r) -
+          4'(transposed ? shrink_rows : shrink_cols);
+      th = 6'(TILE_DIM) >> (4'(exp_h) + 4'(transposed ? shrink_cols : shrink_rows));
       if (tw_log2 > 4'(TILE_LOG2) || tw_log2 < 4'(in_pair_dst_r)) tw_log2 = 4'(in_pair_dst_r);
     end
     if (th == 6'd0 || (in_pair_dst_r && th < 6'd2)) th = in_pair_dst_r ? 6'd2 : 6'd1;

@@ -1067,6 +1067,20 @@ module tb_itb_walk;
     run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 1, 1, 1024, 9), 1100, 20, MODE_IDENTITY,
             STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1024 wide slices");
 
+    // Tiles at the 16 KB read bound: wide 4:2:0 chroma rows and a 64-pixel
+    // pattern 16 bytes into a beat under rotation tiles, and 4:2:0 area steps
+    // that are not powers of two
+    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 1000, 60), 40, 1100, MODE_ROT90,
+            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1000 wide rot90 wrapping");
+    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 600, 60), 1300, 40, MODE_IDENTITY,
+            32'h0200_0000, STEP_ONE, 0, 1, "420 repeat 600 wide 2:1 wrapping");
+    run_job(surface(FMT_ARGB8888, 80, 40, 320, 4, 2, 64, 30), 96, 96, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 1, "argb repeat 64 wide rot90 mask", FMT_ARGB8888, 0, 0, FMT_A8, 96, 96);
+    run_job(surface(FMT_YUV420_2P, 200, 200, 201, 3, 1, 180, 180), 46, 46, MODE_ROT90,
+            32'h03E6_6666, 32'h03E6_6666, 0, 0, "420 step 3.9 rot90");
+    run_job(surface(FMT_YUV420_2P, 400, 400, 401, 3, 1, 380, 380), 25, 25, MODE_IDENTITY,
+            32'h0FFD_70A4, 32'h0FFD_70A4, 0, 0, "420 step 15.99");
+
     // Random geometry on the seed
     for (int n = 0; n < 60; n++) begin
       itb_fmt_e fmts[15];
