@@ -2,7 +2,8 @@
 // constants sit in two small RAMs read once per grant, and the walk position,
 // pairing toggle, fence state and end-of-job state of every queue sit in flops
 // so eligibility is known for all queues at once. We also count the tiles each
-// pipe has in flight and report each job's end once its marker is issued.
+// pipe has in flight, a short slice as half a tile, and report each job's end
+// once its marker is issued.
 module itb_walk_ctx
   import itb_pkg::*;
 (
@@ -58,7 +59,15 @@ module itb_walk_ctx
 
   localparam int unsigned JOB_W = $bits(itb_job_t);
   localparam int unsigned INFO_W = $bits(itb_walk_info_t);
-  localparam int unsigned INFLIGHT_MAX = 2;
+  // A pipe takes a tile while it holds less than two tiles' worth. A tile counts
+  // two units from its grant, and a slice with fewer than half the job's slice
+  // rows gives one back once its rows are known, because its short unpack time
+  // alone would not cover the read latency of the tile behind it.
+  localparam int unsigned UNIT_W = 3;
+  localparam int unsigned TILE_UNITS = 2;
+  localparam int unsigned INFLIGHT_UNITS = 2 * TILE_UNITS;
+  localparam int unsigned TILES_MAX = INFLIGHT_UNITS;
+  localparam int unsigned COUNT_W = $clog2(TILES_MAX + 1);
 
   // Context RAMs
   logic ram_ren;
@@ -92,29 +101,33 @@ module itb_walk_ctx
   );
 
   // Per-queue progress
-  logic       [QUEUES-1:0]            busy_r;
-  logic       [QUEUES-1:0]            live_r;
-  logic       [QUEUES-1:0]            last_r;
-  logic       [QUEUES-1:0]            parity_r;
-  logic       [QUEUES-1:0]            toggle_r;
-  logic       [QUEUES-1:0]            paired_r;
-  logic       [QUEUES-1:0][PIPES-1:0] pipes_r;
-  itb_coord_t [QUEUES-1:0]            pos_x_r;
-  itb_coord_t [QUEUES-1:0]            pos_y_r;
-  logic       [ PIPES-1:0][      1:0] inflight_r;
-  logic       [QUEUES-1:0]            rev_x_r;
-  logic       [QUEUES-1:0]            rev_y_r;
-  logic       [QUEUES-1:0]            fence_due_r;
-  logic       [QUEUES-1:0]            fence_wait_r;
+  logic       [QUEUES-1:0]                busy_r;
+  logic       [QUEUES-1:0]                live_r;
+  logic       [QUEUES-1:0]                last_r;
+  logic       [QUEUES-1:0]                parity_r;
+  logic       [QUEUES-1:0]                toggle_r;
+  logic       [QUEUES-1:0]                paired_r;
+  logic       [QUEUES-1:0][    PIPES-1:0] pipes_r;
+  itb_coord_t [QUEUES-1:0]                pos_x_r;
+  itb_coord_t [QUEUES-1:0]                pos_y_r;
+  logic       [ PIPES-1:0][   UNIT_W-1:0] inflight_r;
+  logic       [ PIPES-1:0][TILES_MAX-1:0] short_r;
+  logic       [ PIPES-1:0][  COUNT_W-1:0] tiles_r;
+  logic       [ PIPES-1:0]                read_needs_r;
+  logic                                   short_tile;
+  logic       [QUEUES-1:0]                rev_x_r;
+  logic       [QUEUES-1:0]                rev_y_r;
+  logic       [QUEUES-1:0]                fence_due_r;
+  logic       [QUEUES-1:0]                fence_wait_r;
 
   // Eligibility
-  logic       [QUEUES-1:0]            eoj_next;
-  logic       [QUEUES-1:0][PIPES-1:0] needs;
-  logic       [ PIPES-1:0]            pipe_full;
-  logic       [QUEUES-1:0]            eligible;
+  logic       [QUEUES-1:0]                eoj_next;
+  logic       [QUEUES-1:0][    PIPES-1:0] needs;
+  logic       [ PIPES-1:0]                pipe_full;
+  logic       [QUEUES-1:0]                eligible;
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_full
-    assign pipe_full[pipe] = inflight_r[pipe] >= 2'(INFLIGHT_MAX);
+    assign pipe_full[pipe] = inflight_r[pipe] >= UNIT_W'(INFLIGHT_UNITS);
   end
 
   // A queue's next step is its fence marker, its end-of-job marker or a tile
@@ -203,8 +216,44 @@ module itb_walk_ctx
       if (o_walk_done_valid) busy_r[o_walk_done_tag.queue] <= 1'b0;
 
       for (int unsigned pipe = 0; pipe < PIPES; pipe++) begin
-        inflight_r[pipe] <= inflight_r[pipe] + 2'(i_read && needs[i_queue][pipe]) -
-            2'(i_tile_done[pipe]);
+        inflight_r[pipe] <= inflight_r[pipe] +
+            ((i_read && needs[i_queue][pipe]) ? UNIT_W'(TILE_UNITS) : '0) -
+            UNIT_W'(tile_step && read_needs_r[pipe] && short_tile) -
+            (i_tile_done[pipe] ? (short_r[pipe][0] ? UNIT_W'(1) : UNIT_W'(TILE_UNITS)) : '0);
+      end
+    end
+  end
+
+  // Short slices in flight per pipe, oldest first. A tile's flag goes in at its
+  // progress, which always comes before its unpack finishes.
+  assign short_tile = o_info.slice && !o_info.serial &&
+      {1'b0, i_y1 - i_y0, 1'b0} < (COORD_W + 2)'(o_info.th);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) read_needs_r <= '0;
+    else if (i_read) read_needs_r <= needs[i_queue];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_r <= '0;
+      tiles_r <= '0;
+    end else begin
+      for (int unsigned pipe = 0; pipe < PIPES; pipe++) begin
+        logic [TILES_MAX-1:0] flags;
+        logic [  COUNT_W-1:0] count;
+        flags = short_r[pipe];
+        count = tiles_r[pipe];
+        if (i_tile_done[pipe]) begin
+          flags = flags >> 1;
+          count = count - 1'b1;
+        end
+        if (tile_step && read_needs_r[pipe]) begin
+          flags[count[$clog2(TILES_MAX)-1:0]] = short_tile;
+          count = count + 1'b1;
+        end
+        short_r[pipe] <= flags;
+        tiles_r[pipe] <= count;
       end
     end
   end
@@ -274,12 +323,17 @@ module itb_walk_ctx
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe_checks
     a_inflight_at_dispatch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_read && needs[i_queue][pipe] |-> inflight_r[pipe] < 2'(INFLIGHT_MAX));
+        i_read && needs[i_queue][pipe] |-> inflight_r[pipe] < UNIT_W'(INFLIGHT_UNITS));
     a_tile_done_has_tile :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_tile_done[pipe] |-> inflight_r[pipe] != '0);
+        i_tile_done[pipe] |-> inflight_r[pipe] != '0 && tiles_r[pipe] != '0);
     a_inflight_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r[pipe] <= 2'(INFLIGHT_MAX));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        inflight_r[pipe] <= UNIT_W'(INFLIGHT_UNITS + TILE_UNITS - 1));
+    a_short_queue_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tile_step && read_needs_r[pipe] |-> tiles_r[pipe] < COUNT_W'(TILES_MAX) ||
+            i_tile_done[pipe]);
   end
 
   // Grants act only on backlogged queues
