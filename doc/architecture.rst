@@ -211,12 +211,19 @@ the end of unpack. That is how tiles from two queues are in flight at once:
 the next tile's reads are issued while the current tile computes, so a switch
 costs nothing.
 
-The count is in tiles, not in work, even though a short tile then holds a
-whole slot. A third tile per pipe would let a scaler pass take more tile
-commands ahead of their input than ``a_tile_count_range`` in
-itb_scale_dispatch allows (three), and ``multi_queue`` seed 1 reaches four
-that way. The walker instead avoids short slices where it can (see the slice
-rows below).
+The count is in tiles, with one exception. A slice with fewer than half the
+job's slice rows counts as half a tile once the front end knows its rows, so
+a tile behind it is dispatched while the tile ahead of it is still in unpack.
+The walker counts in half tiles, two per tile from the grant, and gives one
+back at the tile's progress when it is short. It keeps a short flag per tile
+in flight and pipe, oldest first, so the unpack's tile-done takes back the
+right amount. A pipe then holds at most three tiles, a short slice between
+two whole ones, or four when short slices follow each other. Other tiles keep
+the count in whole tiles, because a third whole tile per pipe would let a
+scaler pass take more tile commands ahead of their input than
+``a_tile_count_range`` in itb_scale_dispatch allows (three), and
+``multi_queue`` seed 1 reached four that way. The walker also avoids short
+slices where it can (see the slice rows below).
 
 Walker, slices and tiles
 ========================
@@ -249,8 +256,14 @@ pipe for more than about 1,024 unpack cycles. Tile shapes come from a per-job
 table indexed by the step exponents and the read load, never from a divide.
 The read load is the sum of the bytes per pixel of the streams the job reads.
 Rotation tiles are 32 pixels on a side, halved once per step exponent on the
-matching axis. An area-scaled 4:2:0 source that is the only stream read (read
-load 2, no REPEAT) halves once less, so its tiles keep 64 source pixels a side.
+matching axis. The exponent is that of the step rounded up to a power of two
+(2 for a step of 3.9, 3 for 7.5), so a tile side never covers more than 32
+source pixels plus the filter support. An area-scaled 4:2:0 source that is
+the only stream read (read load 2, no REPEAT) halves once less, so its tiles
+keep up to 64 source pixels a side. An axis whose step lies less than 1/64
+below a power of two (1.99 or 15.99, for example) keeps the general rule,
+because 64 >> e output pixels would then cover more than 63 source pixels and
+a fractional start would spread them over 65, past 4,096 pixels per tile.
 Its 32-byte rows would otherwise cost one read burst each, and the queue's
 outstanding-burst cap of 88 at a 200-cycle latency would then carry only about
 2.2 output pixels per clock. Such a tile still reads at most 4,096 luma
@@ -284,7 +297,8 @@ A destination rect at most 256 pixels wide never fills a slice row, so its
 slices take the most rows, up to eight, for which ``rows * (256 * load + 186)``
 stays within 16 KB. That gives 8 rows up to load 7, 7 rows at load 8, 6 at 9,
 5 from 10 to 12, 4 from 13 to 15 and 3 at 16. Higher loads keep the table
-above. The reason is the last slice of a job. At 7 rows a 256x64 ARGB8888 copy
+above. itb_walk_intake holds both row counts in one table indexed by the
+width class (full or at most 256 pixels) and the load. The reason is the last slice of a job. At 7 rows a 256x64 ARGB8888 copy
 ends in a slice of one row (64 = 9 x 7 + 1), about 67 cycles of unpack. A pipe
 takes a new tile only behind fewer than two tiles, so when the tile ahead of
 that one-row slice left the unpack, the next tile had only those 67 cycles to
@@ -292,20 +306,38 @@ cover its 200-cycle read latency. ``perf_alternate_420`` alternates that copy
 with a 4:2:0 copy of the same size and saw a write gap of 208 cycles. With 8
 rows the copy runs eight full slices, and the gap is 146 cycles. A job wider
 than 256 pixels whose height is not a multiple of its slice rows still ends
-in a short slice that counts as a whole tile in the pipe.
+each slice column in a short slice. A 1280x22 ARGB8888 copy, for example,
+takes slices of 7, 7, 7 and 1 rows, and ``alternate_420_wide`` saw a write gap
+of 211 cycles while it took turns with a 4:2:0 queue. Counted as half a tile,
+the one-row slice no longer holds back the tile behind it, and the gap is 149
+cycles.
 
 For REPEAT jobs the load of a wrapped source depends on its rect width. A rect
 of at most 64 pixels (``LOOP_MAX_PX``) is read once per tile row and replayed
-by the unpack (see "Pattern repeat" below), so it never reads more than the
-same source without REPEAT and adds nothing to the load. A wider rect is read
-in pieces, and every piece can start and end inside a 32-byte beat. A piece of
-65 or more pixels wastes at most 64 bytes, which is below one byte per pixel,
-and 4 more bytes per pixel cover the partial pieces at the row ends, so such a
-source adds 5. A rotation tile of a REPEAT job halves its height and then its
-width, in turn, once for each doubling of the load above 8. A one-pixel-wide
-ARGB8888 pattern therefore counts 4 bytes per pixel like a plain copy and runs
-slices of 512 pixels and 7 rows, which read 7 beats of the pattern and write
-14 KB.
+by the unpack (see "Pattern repeat" below). Under a 512-pixel slice row it
+never reads more than the same source without REPEAT and adds nothing to the
+load. A 32-pixel row of a rotation tile can read a whole rect row of 64
+pixels, though, so in tile mode such a source counts its bytes per pixel
+twice. A wider rect is read in pieces, and every piece can start and end
+inside a 32-byte beat. A piece of 65 or more pixels wastes at most 64 bytes,
+which is below one byte per pixel, and 4 more bytes per pixel cover the
+partial pieces at the row ends, so such a source adds 5. A YUV420_2P rect
+wider than 512 pixels adds 7, because every chroma row of a wrapping row
+covers the whole rect (see "Pattern repeat"), and 17 such rows of up to 1 KB
+would not fit a tile of 32 rows.
+
+A rotation tile of a REPEAT job halves its source rows and then its source row
+length, in turn, once for each doubling of the tile load above 8. The source
+rows run down the tile in modes 0, 2, 4 and 5 and across it under the 90 and
+270 degree rotations, so a rotated tile gives up width first. Rows come first
+because a looped row and the chroma rows of a wrapped 4:2:0 row cost the whole
+rect row however short the tile row is. For example, SRC_OVER of two 64-pixel
+ARGB8888 rects rotated by 90 degrees has a tile load of 16, so its tiles are
+16 pixels wide and 32 high. Each tile reads 16 source rows of at most nine
+beats per source, 9,216 bytes, where 32x32 tiles read 18,432. A one-pixel-wide
+ARGB8888 pattern counts 4 bytes per pixel like a plain copy and runs slices of
+512 pixels and 7 rows, which read 7 beats of the pattern and write 14 KB. In
+tile mode it counts 8 and keeps 32x32 tiles.
 
 The tile grid is anchored to the destination's 128-byte grid, so interior rows
 of a tile are whole write bursts. For YUV422 and YUV420_2P destinations tiles
@@ -336,6 +368,27 @@ past the surface the rect would let a chroma neighbour come from the pair or
 chroma row beyond the surface edge. With the window as the read-back rect the
 last pair and the last chroma row of the window are repeated instead, which
 is how the specification upsamples a read back (section "Geometry").
+
+Tile read bound
+---------------
+
+The 16 KB bound counts the bytes a tile reads as the read DMA fetches them.
+Every read segment of the tile is rounded out to whole 32-byte beats, from the
+beat that holds its first byte to the beat that holds its last, and the beats
+of all its segments are added and multiplied by 32. That covers plane 0 and
+the plane 1 chroma rows of both sources, the mask and the destination read
+back. A chroma row counts once, in the row that takes it. A looped REPEAT row
+counts its whole rect row, and each wrapped piece counts as a segment of its
+own. For example, a 32-pixel ARGB8888 row that starts 16 bytes into a beat
+reads 5 beats (160 bytes). These are the read beats the scheduler charges for
+a tile, and no tile may plan more than 16,384 bytes.
+
+itb_walk_charge already walks every plan's rows as the read segments will, so
+in simulation a checker bound into it (``dv/tb/tb_itb_tile_bound.sv``) adds up
+the read bytes of each planned tile and stops the run with an error on a tile
+above 16,384 bytes. Every top-level test and the walker bench therefore check
+the bound on every tile, and ``+TILE_STATS`` prints the number of tiles and
+the worst one at the end.
 
 Source rows and chroma
 ----------------------
@@ -518,10 +571,12 @@ templates, and the mapping pipe maps each stream back into its source
 (itb_walk_span finds the clamped or wrapped span, itb_walk_map the address and
 byte counts). A stream enters the mapping pipe as one ``itb_walk_feed_t``, which
 itb_walk_map hands to itb_walk_span unchanged, so the two port lists cannot
-drift apart. itb_walk_emit holds two tile plans, and three row sequencers
-(itb_walk_rows) work on them: itb_walk_fetch issues the read segments, the
-emitter itself sends the unit commands and unpack rows, and itb_walk_charge
-counts the read beats for the scheduler. The emitter writes the scale, rotate,
+drift apart. The feed is the tile geometry and steps in front of one
+``itb_walk_carry_t``, the stream fields that ride down the pipe beside the
+span, so itb_walk_span takes the carry whole. itb_walk_emit holds two tile
+plans, and three row sequencers (itb_walk_rows) work on them: itb_walk_fetch
+issues the read segments, the emitter itself sends the unit commands and
+unpack rows, and itb_walk_charge counts the read beats for the scheduler. The emitter writes the scale, rotate,
 compositor and packer commands of a tile into the tile command store
 (itb_walk_cmds).
 

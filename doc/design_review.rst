@@ -62,12 +62,18 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        and loses a full read latency.
      - Missed target
      - Fixed 16 KB plane-0 and 8 KB plane-1 rings per pipe, with segment
-       intake per stream, so no ring is split at a switch.
+       intake per stream, so no ring is split at a switch. A slice with fewer
+       than half the job's slice rows counts as half a tile in the
+       two-tiles-per-pipe rule, because the short last slice of a wide job
+       could not cover the read latency of the tile behind it.
      - Top-level test ``queue_switch`` (``make test``) measures the write
        gap at every switch between two queues running ARGB8888 copies (178
        cycles worst inside jobs, below the 200-cycle read latency).
        ``perf_alternate_420`` (``make perf``) alternates a 4:2:0 queue with
-       an ARGB8888 queue (longest write gap 146 cycles)
+       an ARGB8888 queue on 256x64 jobs (longest write gap 144 cycles), and
+       ``alternate_420_wide`` (``make test``) on 1280x22 jobs, whose slice
+       columns end in slices of one and six rows (longest write gap 149
+       cycles, 211 with the short slice counted as a whole tile)
    * - R5
      - A 1280x720 copy clipped to its left half skips slice 2 entirely. The
        last tile sent was never marked last, so no record is written and the
@@ -222,10 +228,18 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        source pixels holds only at steps that are powers of two.
      - Missed target (16 KB and 4,096-pixel tile bounds, and about 2,760
        cycles to a real-time queue's first read beside such a job)
-     - Take the exception from the step rounded up to a power of two, so a
-       side never exceeds 64 source pixels at any step. Steps of exactly 2.0
-       keep their 32x32 output tiles.
-     - Not yet covered. ``perf_rotate_420`` runs at exactly 2:1
+     - The walker already took the exponent from the step rounded up to a
+       power of two, so a tile at step 3.9 is 16 output pixels (at most 64
+       source pixels) a side. A step less than 1/64 below a power of two
+       still broke the 4,096-pixel bound. At 15.99 a 4-pixel tile covers
+       63.96 source pixels, which a fractional start spreads over 65, so
+       4,225 luma pixels. The 4:2:0 exception now skips an axis whose step
+       lies there, and the axis keeps the general rule.
+     - Top-level test ``tile_bound`` (steps 3.9, 7.5 and 15.99 from
+       YUV420_2P, YUV422, RGB888 and unaligned ARGB8888, modes 0 and 1, alone
+       and under a second source and an A8 mask, worst tile 10,624 bytes) and
+       the walker bench jobs ``420 step 3.9 rot90`` and ``420 step 15.99``,
+       whose 4,096-pixel check failed before the change
    * - T2
      - SRC_OVER of two 64x64 ARGB8888 REPEAT sources rotated by 90 degrees,
        unit steps, rects starting 16 bytes into a beat. The read load is 8,
@@ -235,11 +249,18 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        2 x 32 x 288 = 18,432 bytes, where the same tile without REPEAT reads
        at most 10,240.
      - Missed target (16 KB tile bound)
-     - Loop a row only when its tile row is at least as long as the rect. A
-       shorter wrapped row is read as a lead and a tail piece and counted
-       like the pieces of a wider rect.
-     - Not yet covered. ``perf_repeat_narrow`` (width 64, rotated) reads one
-       source, at most 9 KB per tile
+     - Rows stay looped. In rotation tiles a rect of at most 64 pixels counts
+       its bytes per pixel twice in the tile load, and REPEAT tiles shrink
+       their source rows first (the tile width under a 90 or 270 degree
+       rotation). This job has a tile load of 16 and runs 16x32 tiles of
+       9,216 bytes. A YUV420_2P rect wider than 512 pixels adds 7 instead of
+       5, because the chroma rows of its wrapped rows cover the whole rect
+       and 17 of them fill more than 16 KB.
+     - Top-level test ``tile_bound`` (64-pixel rects 16 bytes into a beat
+       repeated in mode 1, one source, two sources and two sources under an
+       A8 mask) and the walker bench jobs ``argb repeat 64 wide rot90 mask``,
+       ``420 repeat 1000 wide rot90 wrapping`` and ``420 repeat 600 wide 2:1
+       wrapping``. ``perf_repeat_narrow`` keeps its 32x32 tiles in mode 1
    * - T3
      - BLEND of an ARGB8888 source onto the read back of a 256x64 YUV420_2P
        destination, in slices of 4 rows (read load 6, rounded down to even).

@@ -150,6 +150,26 @@ against the reference model, and the rate from the doorbell write to the
 completion interrupt is printed on a ``PERF`` line. The aim for mode 0 is
 2 px/clk at every width, and a rate below it is marked ``MISS``.
 
+Every top-level test and the walker bench also check the 16 KB tile read
+bound on every planned tile, through the checker that is bound into the
+walker's charge (architecture document, section "Tile read bound"). Two tests
+aim at the bound and at the short slices of wide jobs:
+
+==================  ====================================================================================
+Test                Jobs and checks
+==================  ====================================================================================
+tile_bound          Area steps 3.9, 7.5 and 15.99 on both axes from YUV420_2P, YUV422, RGB888 and ARGB8888
+                    at an odd rect x, in modes 0 and 1, alone and as SRC_OVER onto a second ARGB8888
+                    source under an A8 mask. Then 64-pixel ARGB8888 rects starting 16 bytes into a beat
+                    repeated in mode 1, alone, as SRC_OVER of two and under an A8 mask. Every job is
+                    checked against the reference model, and the worst planned tile is printed on a
+                    ``PERF`` line
+alternate_420_wide  The 4:2:0 and ARGB8888 queues of ``perf_alternate_420`` on 1280x22 jobs at a fixed
+                    200-cycle latency, whose slice columns end in a slice of one row (ARGB8888) and of six
+                    rows (4:2:0). The longest write gap while both queues have work must stay below 200
+                    cycles (review row R4)
+==================  ====================================================================================
+
 Running
 =======
 
