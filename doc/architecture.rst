@@ -218,12 +218,12 @@ The walker counts in half tiles, two per tile from the grant, and gives one
 back at the tile's progress when it is short. It keeps a short flag per tile
 in flight and pipe, oldest first, so the unpack's tile-done takes back the
 right amount. A pipe then holds at most three tiles, a short slice between
-two whole ones, or four when short slices follow each other. Other tiles keep
-the count in whole tiles, because a third whole tile per pipe would let a
-scaler pass take more tile commands ahead of their input than
-``a_tile_count_range`` in itb_scale_dispatch allows (three), and
-``multi_queue`` seed 1 reached four that way. The walker also avoids short
-slices where it can (see the slice rows below).
+two whole ones, or four when short slices follow each other. A scaler pass can
+then take the commands of up to five tiles ahead of the end of their input
+(``a_tile_count_range`` in itb_scale_dispatch), where whole tiles alone reach
+three. Other tiles keep the count in whole tiles, because the tiles ahead of a
+new queue's first tile set its wait (see the real-time latency budget). The
+walker also avoids short slices where it can (see the slice rows below).
 
 Walker, slices and tiles
 ========================

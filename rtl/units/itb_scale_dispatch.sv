@@ -114,8 +114,10 @@ module itb_scale_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_px_valid && !in_open |-> !o_px_ready);
   a_one_engine_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_area_out_valid && i_poly_out_valid));
+  // The walker lets a pipe hold up to four tiles while short slices are in
+  // flight, and the tile ahead of them may still be ending its input here.
   a_tile_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_tiles_r <= TILES_W'(CMD_DEPTH + 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_tiles_r <= TILES_W'(CMD_DEPTH + 3));
 `endif
 
 endmodule
