@@ -260,14 +260,14 @@ matching axis. The exponent is that of the step rounded up to a power of two
 (2 for a step of 3.9, 3 for 7.5), so a tile side never covers more than 32
 source pixels plus the filter support. An area-scaled 4:2:0 source that is
 the only stream read (read load 2, no REPEAT) halves once less, so its tiles
-keep up to 64 source pixels a side. An axis whose step lies less than 1/64
-below a power of two (1.99 or 15.99, for example) keeps the general rule,
-because 64 >> e output pixels would then cover more than 63 source pixels and
-a fractional start would spread them over 65, past 4,096 pixels per tile.
-Its 32-byte rows would otherwise cost one read burst each, and the queue's
-outstanding-burst cap of 88 at a 200-cycle latency would then carry only about
-2.2 output pixels per clock. Such a tile still reads at most 4,096 luma
-pixels, and with its chroma rows stays under 10 KB. Polyphase jobs keep the
+keep up to 64 source pixels a side. Its 32-byte rows would otherwise cost one
+read burst each, and the queue's outstanding-burst cap of 88 at a 200-cycle
+latency would then carry only about 2.2 output pixels per clock. Such a tile
+still reads at most 4,096 luma pixels, and with its chroma rows stays under
+10 KB. An axis whose step lies less than 1/64 below a power of two (1.99 or
+15.99, for example) keeps the general rule, because 64 >> e output pixels
+would then cover more than 63 source pixels and a fractional start would
+spread them over 65, past 4,096 pixels per tile. Polyphase jobs keep the
 general rule, because their filter support would take the tile past 4,096
 pixels. Slices are 512 pixels wide, and their height follows the load.
 Every row of a stream may also start and end inside a beat, which adds up to
