@@ -390,6 +390,12 @@ above 16,384 bytes. Every top-level test and the walker bench therefore check
 the bound on every tile, and ``+TILE_STATS`` prints the number of tiles and
 the worst one at the end.
 
+Serialized jobs are the exception. Their tiles keep the side TS that the
+specification sets by the largest step (section "Overlapping surfaces"), and
+the REPEAT shrink above does not apply to them. SRC_OVER of two 64-pixel
+ARGB8888 patterns rotated onto a window of their own surface therefore plans
+17,408 bytes in a 32x32 tile (``tile_bound_serial``, a known failure).
+
 Source rows and chroma
 ----------------------
 

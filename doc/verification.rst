@@ -153,7 +153,7 @@ completion interrupt is printed on a ``PERF`` line. The aim for mode 0 is
 Every top-level test and the walker bench also check the 16 KB tile read
 bound on every planned tile, through the checker that is bound into the
 walker's charge (architecture document, section "Tile read bound"). Two tests
-aim at the bound and at the short slices of wide jobs:
+aim at the bound and one at the short slices of wide jobs:
 
 ==================  ====================================================================================
 Test                Jobs and checks
@@ -164,6 +164,9 @@ tile_bound          Area steps 3.9, 7.5 and 15.99 on both axes from YUV420_2P, Y
                     repeated in mode 1, alone, as SRC_OVER of two and under an A8 mask. Every job is
                     checked against the reference model, and the worst planned tile is printed on a
                     ``PERF`` line
+tile_bound_serial   SRC_OVER of two 64-pixel ARGB8888 REPEAT rects rotated by 90 degrees onto a window of
+                    their own surface, so the job is serialized on 32x32 tiles. It stops at the first
+                    tile above the bound and is listed as a known failure
 alternate_420_wide  The 4:2:0 and ARGB8888 queues of ``perf_alternate_420`` on 1280x22 jobs at a fixed
                     200-cycle latency, whose slice columns end in a slice of one row (ARGB8888) and of six
                     rows (4:2:0). The longest write gap while both queues have work must stay below 200

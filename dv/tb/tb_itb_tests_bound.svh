@@ -111,6 +111,28 @@
       if (tb_itb_tile_bound_pkg::tiles == 0) tb_run::fail("no tile was planned");
     endtask
 
+    // A serialized job keeps the square tiles of the specified side, whatever
+    // its read load. SRC_OVER of two 64-pixel REPEAT rects rotated onto a
+    // window of their own surface therefore runs 32x32 tiles whose 32 looped
+    // source rows read nine beats each per source, about 18 KB a tile.
+    task automatic test_tile_bound_serial();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t s;
+      tb_itb_tile_bound_pkg::clear();
+      setup(12);
+      s = surface(100, 100, any_swizzle(), 0);
+      s.premul = 1;
+      d = blend_job(with_rect(s, 4, 2, 64, 30), with_rect(s, 20, 5, 64, 30), with_rect(s, 0, 10, 96, 80),
+                    PD_SRC_OVER, 1);
+      d.repeat_en = 1;
+      list.push_back(d);
+      run_jobs(12, list);
+      $display("PERF tile_bound_serial_worst %0d bytes target 16384 (%0d tiles)%s",
+               tb_itb_tile_bound_pkg::worst_bytes, tb_itb_tile_bound_pkg::tiles,
+               perf_verdict(tb_itb_tile_bound_pkg::worst_bytes <= 16384));
+    endtask
+
     // Copies 1,280 pixels wide whose height leaves a short last slice: 22 rows
     // are three slices of 7 and one of 1 for ARGB8888, two of 8 and one of 6 for
     // 4:2:0
@@ -188,6 +210,7 @@
       known = 1'b1;
       case (name)
         "tile_bound": test_tile_bound();
+        "tile_bound_serial": test_tile_bound_serial();
         "alternate_420_wide": test_alternate_420_wide();
         default: known = 1'b0;
       endcase
