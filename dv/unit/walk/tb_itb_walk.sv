@@ -1070,8 +1070,8 @@ module tb_itb_walk;
     // Tiles at the 16 KB read bound: wide 4:2:0 chroma rows and a 64-pixel
     // pattern 16 bytes into a beat under rotation tiles, and 4:2:0 area steps
     // that are not powers of two
-    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 1000, 60), 40, 1100, MODE_ROT90,
-            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1000 wide rot90 wrapping");
+    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 1000, 60), 40, 1100, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 1, "420 repeat 1000 wide rot90 wrapping");
     run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 600, 60), 1300, 40, MODE_IDENTITY,
             32'h0200_0000, STEP_ONE, 0, 1, "420 repeat 600 wide 2:1 wrapping");
     run_job(surface(FMT_ARGB8888, 80, 40, 320, 4, 2, 64, 30), 96, 96, MODE_ROT90, STEP_ONE,
