@@ -390,11 +390,14 @@ above 16,384 bytes. Every top-level test and the walker bench therefore check
 the bound on every tile, and ``+TILE_STATS`` prints the number of tiles and
 the worst one at the end.
 
-Serialized jobs are the exception. Their tiles keep the side TS that the
-specification sets by the largest step (section "Overlapping surfaces"), and
-the REPEAT shrink above does not apply to them. SRC_OVER of two 64-pixel
-ARGB8888 patterns rotated onto a window of their own surface therefore plans
-17,408 bytes in a 32x32 tile (``tile_bound_serial``, a known failure).
+Serialized jobs keep square tiles of the side TS that the specification sets
+(section "Overlapping surfaces"), so the REPEAT shrink above does not apply to
+them. Instead TS is halved for REPEAT. SRC_OVER of two 64-pixel ARGB8888
+patterns rotated onto a window of their own surface planned 17,408 bytes in a
+32x32 tile, and plans at most 9,216 in its 16x16 tiles. Two YUV420_2P sources
+wider than 512 pixels, both repeated and serialized, could still go past the
+bound, because each of their 16-row tiles takes nine whole chroma rows of up
+to 1 KB per source. No test runs that case.
 
 Source rows and chroma
 ----------------------
@@ -544,7 +547,9 @@ queue's next step waits until itb_wdma answers that marker, which it does once
 every earlier write burst of the tag has its response. The end-of-job marker
 waits for the last fence too, so a job never retires with a fence open. The
 tile side is 32 for steps up to 1 and halves with each doubling of the largest
-step, so the whole source footprint of a tile fits the rotation buffer.
+step, so the whole source footprint of a tile fits the rotation buffer. REPEAT
+halves it once more, down to 2, because a looped row reads its whole rect row
+however short the tile row is.
 
 For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
 surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each

@@ -255,18 +255,16 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        rotation). This job has a tile load of 16 and runs 16x32 tiles of
        9,216 bytes. A YUV420_2P rect wider than 512 pixels adds 7 instead of
        5, because the chroma rows of its wrapped rows cover the whole rect
-       and 17 of them fill more than 16 KB. Serialized jobs are not fixed.
-       Their square tiles have the side TS of the Overlapping surfaces
-       section whatever the read load, so the same job rotated onto a window
-       of its own surface still plans 17,408 bytes in a tile. Fixing that
-       changes TS in the specification and both reference models.
+       and 17 of them fill more than 16 KB. Serialized jobs keep square
+       tiles of the side TS of the Overlapping surfaces section, which is now
+       halved for REPEAT, so the same job rotated onto a window of its own
+       surface runs 16x16 tiles instead of 32x32 ones of 17,408 bytes.
      - Top-level test ``tile_bound`` (64-pixel rects 16 bytes into a beat
        repeated in mode 1, one source, two sources and two sources under an
        A8 mask) and the walker bench jobs ``argb repeat 64 wide rot90 mask``,
        ``420 repeat 1000 wide rot90 wrapping`` and ``420 repeat 600 wide 2:1
-       wrapping``. ``perf_repeat_narrow`` keeps its 32x32 tiles in mode 1.
-       ``tile_bound_serial`` (the serialized case) fails and is listed as a
-       known failure
+       wrapping``, and ``tile_bound_serial`` for the serialized case.
+       ``perf_repeat_narrow`` keeps its 32x32 tiles in mode 1
    * - T3
      - BLEND of an ARGB8888 source onto the read back of a 256x64 YUV420_2P
        destination, in slices of 4 rows (read load 6, rounded down to even).

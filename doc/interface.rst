@@ -1191,6 +1191,9 @@ above 4.0 up to 8.0    4
 above 8.0              2
 =====================  ====
 
+With REPEAT set, TS is half the value in the table and at least 2, because a
+wrapped source row can read its whole rect row however short the tile row is.
+
 The tiles are taken row of tiles by row of tiles. The directions follow the
 translation rule when the overlapping plane has the same base and stride as
 the destination plane it meets (comparing its rect origin with the

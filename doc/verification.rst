@@ -165,8 +165,8 @@ tile_bound          Area steps 3.9, 7.5 and 15.99 on both axes from YUV420_2P, Y
                     checked against the reference model, and the worst planned tile is printed on a
                     ``PERF`` line
 tile_bound_serial   SRC_OVER of two 64-pixel ARGB8888 REPEAT rects rotated by 90 degrees onto a window of
-                    their own surface, so the job is serialized on 32x32 tiles. It stops at the first
-                    tile above the bound and is listed as a known failure
+                    their own surface, so the job is serialized on tiles of half the side TS, checked
+                    against the reference model
 alternate_420_wide  The 4:2:0 and ARGB8888 queues of ``perf_alternate_420`` on 1280x22 jobs at a fixed
                     200-cycle latency, whose slice columns end in a slice of one row (ARGB8888) and of six
                     rows (4:2:0). The longest write gap while both queues have work must stay below 200

@@ -670,6 +670,8 @@ def tile_order(job):
             break
     else:
         side = 2
+    if job.repeat and side > 2:
+        side //= 2
     right_to_left = same and d.x > plane.x
     bottom_up = same and d.y > plane.y
     xs = list(range(wx0 // side * side, wx1, side))

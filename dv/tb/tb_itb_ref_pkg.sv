@@ -777,6 +777,7 @@ package tb_itb_ref_pkg;
         if (d.vstep2 > largest) largest = d.vstep2;
       end
       ts = tile_side(largest);
+      if (d.repeat_en && ts > 2) ts = ts / 2;
 
       // Source 2 decides when both overlap. The translation rule applies when an
       // overlapping plane has the base and stride of the destination plane it meets.

@@ -111,10 +111,9 @@
       if (tb_itb_tile_bound_pkg::tiles == 0) tb_run::fail("no tile was planned");
     endtask
 
-    // A serialized job keeps the square tiles of the specified side, whatever
-    // its read load. SRC_OVER of two 64-pixel REPEAT rects rotated onto a
-    // window of their own surface therefore runs 32x32 tiles whose 32 looped
-    // source rows read nine beats each per source, about 18 KB a tile.
+    // SRC_OVER of two 64-pixel REPEAT rects rotated onto a window of their own
+    // surface is serialized. On 32x32 tiles its 32 looped source rows would read
+    // nine beats each per source, about 18 KB a tile, so REPEAT halves the side.
     task automatic test_tile_bound_serial();
       tb_desc list[$];
       tb_desc d;

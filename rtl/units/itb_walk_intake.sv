@@ -389,6 +389,7 @@ module itb_walk_intake
     logic       [2:0] shrink;
     logic       [2:0] shrink_rows;
     logic       [2:0] shrink_cols;
+    logic       [2:0] serial_log2;
     logic       [3:0] tw_log2;
     logic       [5:0] th;
     logic       [5:0] slice_th;
@@ -472,8 +473,12 @@ module itb_walk_intake
       // Square tiles sized by the largest step, on the grid of the tile side.
       // A subsampled destination takes no extra chroma column here, because
       // every serialized tile is subsampled on its own, so the tile stays square.
-      tw_log2 = 4'(TILE_LOG2) - 4'(exp_max);
-      th = 6'(TILE_DIM) >> exp_max;
+      // REPEAT halves the side, down to 2, because a looped row reads its whole
+      // rect row.
+      serial_log2 = exp_max + 3'(in_repeat_r);
+      if (serial_log2 > 3'(TILE_LOG2 - 1)) serial_log2 = 3'(TILE_LOG2 - 1);
+      tw_log2 = 4'(TILE_LOG2) - 4'(serial_log2);
+      th = 6'(TILE_DIM) >> serial_log2;
     end else begin
       tw_log2 = 4'(TILE_LOG2) - 4'(exp_w) - 4'(in_pair_dst_r) -
           4'(transposed ? shrink_rows : shrink_cols);
