@@ -67,7 +67,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        two-tiles-per-pipe rule, because the short last slice of a wide job
        could not cover the read latency of the tile behind it.
      - Top-level test ``queue_switch`` (``make test``) measures the write
-       gap at every switch between two queues running ARGB8888 copies (178
+       gap at every switch between two queues running ARGB8888 copies (126
        cycles worst inside jobs, below the 200-cycle read latency).
        ``perf_alternate_420`` (``make perf``) alternates a 4:2:0 queue with
        an ARGB8888 queue on 256x64 jobs (longest write gap 144 cycles), and
@@ -258,7 +258,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        and 17 of them fill more than 16 KB. Serialized jobs keep square
        tiles of the side TS of the Overlapping surfaces section, which is now
        halved for REPEAT, so the same job rotated onto a window of its own
-       surface runs 16x16 tiles instead of 32x32 ones of 17,408 bytes.
+       surface runs 16x16 tiles (8,704 bytes worst) instead of 32x32 ones of
+       17,408 bytes.
      - Top-level test ``tile_bound`` (64-pixel rects 16 bytes into a beat
        repeated in mode 1, one source, two sources and two sources under an
        A8 mask) and the walker bench jobs ``argb repeat 64 wide rot90 mask``,
