@@ -304,7 +304,7 @@ takes a new tile only behind fewer than two tiles, so when the tile ahead of
 that one-row slice left the unpack, the next tile had only those 67 cycles to
 cover its 200-cycle read latency. ``perf_alternate_420`` alternates that copy
 with a 4:2:0 copy of the same size and saw a write gap of 208 cycles. With 8
-rows the copy runs eight full slices, and the gap is 146 cycles. A job wider
+rows the copy runs eight full slices, and the gap is 144 cycles. A job wider
 than 256 pixels whose height is not a multiple of its slice rows still ends
 each slice column in a short slice. A 1280x22 ARGB8888 copy, for example,
 takes slices of 7, 7, 7 and 1 rows, and ``alternate_420_wide`` saw a write gap
