@@ -761,6 +761,8 @@ def tile_order(job):
         if largest <= limit:
             side = size
             break
+    if job.repeat and side > 2:
+        side //= 2
 
     # Source 2 decides the directions when planes of both sources overlap
     decider = 2 if any(m[0] == 2 for m in met) else 1
