@@ -339,13 +339,14 @@ itb_walk_chroma shows M46 equivalent, as ``dv/mutants/mutants.rst`` explains.
 Double-precision and ffmpeg checks
 ==================================
 
-``make test`` also runs ``dv/model/check.sh``. It reruns the top-level tests
-named in the script with ``+DUMP_DIR``, so that every completed job leaves its
-descriptor, the source bytes as the job first read them, the tables and the
-destination region before and after the job. ``dv/model/check_dumps.py`` then
-judges every dumped job with the NumPy model (``dv/model/itb_numpy_model.py``)
-and, where it applies, with ffmpeg. The seed of each test is its first seed in
-``dv/tests.list``. Test ``model_jobs`` exists for these checks only. It runs
+``make test`` runs each top-level test named in ``dv/model/dumped.list`` at
+its first seed in ``dv/tests.list`` with ``+DUMP_DIR``, so that every completed
+job leaves its descriptor, the source bytes as the job first read them, the
+tables and the destination region before and after the job. After the last
+test, ``dv/model/check.sh`` has ``dv/model/check_dumps.py`` judge every dumped
+job with the NumPy model (``dv/model/itb_numpy_model.py``) and, where it
+applies, with ffmpeg. Run alone (``make test-model``), the script builds the
+testbench and runs those tests itself. Test ``model_jobs`` exists for these checks only. It runs
 same-surface copies that serialize onto every destination format other than
 ARGB8888 (rotated, and 2:1 scaled onto YUV422 and YUV420_2P), a blend onto the
 read back beside an overlapping source on RGB565, unscaled YUV422 and
@@ -472,8 +473,9 @@ ffmpeg check, or on a failure that belongs to no job (a missing tool or an
 unreadable dump). A known failure that passes gets a PASS line of its own, so
 the list shows when it has gone stale.
 
-The counts below come from ``bash dv/model/check.sh`` as ``make test`` runs
-it, on the testbench of this tree (1,209 dumped jobs):
+The counts below come from ``bash dv/model/check.sh`` run alone on the
+testbench of the tree before the polyphase, tile-bound and read-back changes
+(1,209 dumped jobs):
 
 ====================  =====  ==================================================================
 Kind                  Jobs   Judged by

@@ -97,15 +97,16 @@ if [ "$mode" = all ] || [ "$mode" = unit ]; then
   touch "$build/unit.done"
 fi
 
-# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. They run
-# beside the top-level tests, and their coverage is not kept because the same tests run there.
+# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. The tests of
+# dv/model/dumped.list dump their jobs in their run at their first seed below.
+dumps=$build/numpy/dumps
+dumped=$(grep -v '^#' dv/model/dumped.list)
 model_checks() {
-  local start=$SECONDS
-  printf '#!/bin/sh\nexec "%s" +verilator+coverage+file+/dev/null "$@"\n' "$root/$build/top/Vtb_itb_top" \
-    >"$build/top/model_sim"
-  chmod +x "$build/top/model_sim"
-  TB_BINARY="$build/top/model_sim" NUMPY_BUILD="$build/numpy" JOBS=$(((jobs + 1) / 2)) bash dv/model/check.sh \
-    >"$build/numpy_model.log" 2>&1
+  local start=$SECONDS name
+  for name in $dumped; do
+    grep -q "^$name " dv/tests.list || echo "FAIL run_$name (not in dv/tests.list)" >>"$results"
+  done
+  DUMPS_GIVEN=1 NUMPY_BUILD="$build/numpy" bash dv/model/check.sh >"$build/numpy_model.log" 2>&1
   echo "model_checks $((SECONDS - start))" >>"$seconds"
   if [ -s "$build/numpy/kinds.txt" ]; then
     cat "$build/numpy/kinds.txt" >>"$results"
@@ -121,21 +122,25 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   dir=$build/top
   wait "$top_pid"
   if [ "$(cat "$top_rc" 2>/dev/null)" = 0 ]; then
-    model_pid=none
-    if [ "$mode" = all ] || [ "$mode" = top ]; then
-      model_checks &
-      model_pid=$!
-    fi
+    rm -rf "$dumps"
+    mkdir -p "$dumps"
+    declare -A dump_seed=()
     long='^(perf_|random_mix |src_random |src_model_cross |dst_model_cross |repeat_narrow |overlap_dirs )'
     while read -r name seed args; do
       [ -z "${name:-}" ] && continue
       case "$name" in \#*) continue ;; esac
+      dump=
+      if [ "$mode" != perf ] && [ -z "${dump_seed[$name]:-}" ] && grep -qx "$name" <<<"$dumped"; then
+        dump_seed[$name]=$seed
+        dump=+DUMP_DIR=$root/$dumps
+      fi
       pool
       # shellcheck disable=SC2086
       run_one "${name}_s$seed" "$build/${name}_s$seed.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 \
-        +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" $args &
-    done < <(grep -E "$long" "$list"; grep -vE "$long" "$list")
+        +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" $args $dump &
+    done < <(grep -vE '^#' "$list" | grep -E "$long"; grep -vE '^#' "$list" | grep -vE "$long")
     wait
+    [ "$mode" = perf ] || model_checks
   else
     echo "FAIL top (build)" >>"$results"
     [ "$mode" = perf ] || echo "FAIL model_checks (no testbench binary)" >>"$results"

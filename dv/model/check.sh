@@ -7,13 +7,7 @@ build=${NUMPY_BUILD:-build/numpy}
 binary=${TB_BINARY:-}
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-600}
-tests=(fill_basic copy_basic modes_paired modes_two_src modes_interleave clip_basic clip_empty blend_rules rop3
-  scale_down scale_up scale_edges repeat overlap random_mix src_model_cross src_formats_rgb src_formats_yuv
-  dst_model_cross dst_formats dst_yuv pd_rules pd_rules_a1 overlap_dirs scale_extremes repeat_narrow
-  src_clut src_csc src_poly
-  model_jobs read_back_yuv overlap_yuv cov_serial_sides src_csc_read_back src_yuv420_split src_formats_mono src_a1
-  repeat_yuv422 src_mono1_offset src_poly_16x dst_odd_edge overlap_flip_inplace cov_widths
-  poly_sweep)
+mapfile -t tests < <(grep -v '^#' dv/model/dumped.list)
 mkdir -p "$build"
 kinds=$build/kinds.txt
 : >"$kinds"
@@ -32,8 +26,10 @@ for tool in python3 ffmpeg; do
 done
 if python3 -c "import numpy" 2>/dev/null; then verdict PASS tool-numpy; else verdict FAIL tool-numpy "not installed"; fi
 
-# Testbench build, unless one is given
-if [ -z "$binary" ]; then
+# Testbench build, unless one is given or the dumps are
+if [ -n "${DUMPS_GIVEN:-}" ]; then
+  :
+elif [ -z "$binary" ]; then
   binary=$build/top/Vtb_itb_top
   if ! verilator --binary --assert --timing -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
     -f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f --top-module tb_itb_top -Mdir "$build/top" \
@@ -45,11 +41,15 @@ if [ -z "$binary" ]; then
 fi
 
 # Simulations, each dumping its completed jobs. A test goes on past a scoreboard
-# error so that the model still judges the jobs after it.
+# error so that the model still judges the jobs after it. With DUMPS_GIVEN set,
+# make test has already run these tests into the dump folder and judged them.
 dumps=$build/dumps
-rm -rf "$dumps"
-mkdir -p "$dumps"
+if [ -z "${DUMPS_GIVEN:-}" ]; then
+  rm -rf "$dumps"
+  mkdir -p "$dumps"
+fi
 for name in "${tests[@]}"; do
+  [ -n "${DUMPS_GIVEN:-}" ] && break
   seed=$(awk -v t="$name" '$1 == t { print $2; exit }' dv/tests.list)
   if [ -z "$seed" ]; then
     echo "FAIL run_$name not in dv/tests.list" >"$build/run_$name.verdict"
@@ -68,6 +68,7 @@ for name in "${tests[@]}"; do
 done
 wait
 for name in "${tests[@]}"; do
+  [ -n "${DUMPS_GIVEN:-}" ] && break
   read -r result label rest <"$build/run_$name.verdict"
   verdict "$result" "$label" "$rest"
 done
