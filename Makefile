@@ -94,7 +94,7 @@ stitch:
 
 # Gate-level run from X in Icarus, on the routed netlist where the block has
 # been laid out and on the synthesized one otherwise
-GL_UNITS = itb_top itb_regs itb_rot itb_sched
+GL_UNITS = itb_top itb_regs itb_rot itb_sched itb_wdma
 GL_RESULTS = $(abspath $(BUILD))/orfs/$(UNIT)/results/asap7/$(UNIT)/base
 GL_NETLIST = $(firstword $(wildcard $(GL_RESULTS)/6_final.v) $(GL_RESULTS)/1_2_yosys.v)
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)

@@ -83,6 +83,63 @@ module tb_gl;
   wire handshakes = grant_valid;
   wire requests = grant_valid;
 
+`elsif GL_ITB_WDMA
+  logic beat_ready;
+  logic fence_valid;
+  logic retire_valid;
+  logic record_valid;
+  logic wr_err_valid;
+  logic wr_bytes_valid;
+  logic wr_awvalid;
+  logic wr_wvalid;
+  logic wr_bready;
+
+  // No beats, no aborts and an idle write port
+  itb_wdma u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_beat_valid    (1'b0),
+      .o_beat_ready    (beat_ready),
+      .i_beat          ('0),
+      .i_aborted       ('0),
+      .o_fence_valid   (fence_valid),
+      .o_fence_tag     (),
+      .o_retire_valid  (retire_valid),
+      .o_retire        (),
+      .o_record_valid  (record_valid),
+      .o_record_tag    (),
+      .o_wr_err_valid  (wr_err_valid),
+      .o_wr_err        (),
+      .o_wr_bytes_valid(wr_bytes_valid),
+      .o_wr_bytes      (),
+      .o_wr_awvalid    (wr_awvalid),
+      .i_wr_awready    (1'b1),
+      .o_wr_awid       (),
+      .o_wr_awaddr     (),
+      .o_wr_awlen      (),
+      .o_wr_awsize     (),
+      .o_wr_awburst    (),
+      .o_wr_awprot     (),
+      .o_wr_awcache    (),
+      .o_wr_awuser     (),
+      .o_wr_wvalid     (wr_wvalid),
+      .i_wr_wready     (1'b1),
+      .o_wr_wdata      (),
+      .o_wr_wstrb      (),
+      .o_wr_wlast      (),
+      .i_wr_bvalid     (1'b0),
+      .o_wr_bready     (wr_bready),
+      .i_wr_bid        ('0),
+      .i_wr_bresp      ('0)
+  );
+
+  // Control outputs. Every ready and valid of the unit is held low in reset.
+  wire [6:0] requests = {
+    fence_valid, retire_valid, record_valid, wr_err_valid, wr_bytes_valid, wr_awvalid, wr_wvalid
+  };
+  wire [8:0] handshakes = {beat_ready, wr_bready, requests};
+  wire [8:0] controls = handshakes;
+
 `elsif GL_ITB_REGS
 `define GL_AXIL
   logic [15:0] abort;
