@@ -49,6 +49,17 @@ def row(work):
             fail(f"no clock insertion at {corner} in {layout_log}")
         figures["insertion", corner] = (float(found.group(1)), float(found.group(2)))
 
+    # Slack of the same netlist before placement (make sta), for the change
+    # that placement, clock-tree synthesis and routing make
+    sta_log = logs / "sta.log"
+    if not sta_log.is_file():
+        fail(f"missing report {sta_log} (run make sta on the block)")
+    found = re.search(r"^worst setup slack WC (\S+) ps$", sta_log.read_text(), re.M)
+    if not found:
+        fail(f"no setup slack at WC in {sta_log}")
+    before = float(found.group(1))
+    change = figures["setup", "WC"] - before
+
     def slack(kind, corner):
         return f"{figures[kind, corner]:+.1f} ps"
 
@@ -58,7 +69,7 @@ def row(work):
 
     return (
         f"| {unit} | {cells:,} | {area:,.0f} | {macros} "
-        f"| {slack('setup', 'WC')} | {slack('hold', 'WC')} "
+        f"| {before:+.0f} ps | {slack('setup', 'WC')} | {change:+.0f} ps | {slack('hold', 'WC')} "
         f"| {slack('setup', 'BC')} | {slack('hold', 'BC')} "
         f"| {drc} | {insertion('WC')} | {insertion('BC')} |"
     )
@@ -68,10 +79,11 @@ def main():
     if len(sys.argv) < 2:
         fail("usage: layout_table.py BUILD/orfs/UNIT ...")
     print(
-        "| Block | Cells | Area (um2) | RAM macros | Setup WC | Hold WC "
+        "| Block | Cells | Area (um2) | RAM macros | Setup WC before placement "
+        "| Setup WC | Change | Hold WC "
         "| Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |"
     )
-    print("| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |")
+    print("| --- " * 13 + "|")
     for work in sys.argv[1:]:
         print(row(Path(work)))
 
