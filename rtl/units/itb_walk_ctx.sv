@@ -112,6 +112,9 @@ module itb_walk_ctx
   logic       [QUEUES-1:0][PIPES-1:0] needs;
   logic       [ PIPES-1:0]            pipe_full;
   logic       [QUEUES-1:0]            eligible;
+  logic       [QUEUES-1:0][PIPES-1:0] tile_needs;
+  logic       [QUEUES-1:0]            ready_base;
+  logic       [QUEUES-1:0]            ready_abort;
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_full
     assign pipe_full[pipe] = inflight_r[pipe] >= 2'(INFLIGHT_MAX);
@@ -120,10 +123,17 @@ module itb_walk_ctx
   // A queue's next step is its fence marker, its end-of-job marker or a tile
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
     assign eoj_next[queue] = last_r[queue] || i_aborted[{QUEUE_W'(queue), parity_r[queue]}];
-    assign needs[queue] = (eoj_next[queue] || fence_due_r[queue]) ? '0 :
-        pipes_r[queue] | (paired_r[queue] ? (toggle_r[queue] ? 3'b010 : 3'b001) : 3'b000);
-    assign eligible[queue] = live_r[queue] && !fence_wait_r[queue] &&
-        ((needs[queue] & pipe_full) == '0);
+    assign tile_needs[queue] = pipes_r[queue] |
+        (paired_r[queue] ? (toggle_r[queue] ? 3'b010 : 3'b001) : 3'b000);
+    assign needs[queue] = (eoj_next[queue] || fence_due_r[queue]) ? '0 : tile_needs[queue];
+
+    // Eligibility is split so that the abort input meets the grant check only in
+    // its last gates, because the grant ready leaves the unit in the same cycle.
+    assign ready_base[queue] = live_r[queue] && !fence_wait_r[queue] &&
+        (last_r[queue] || fence_due_r[queue] || ((tile_needs[queue] & pipe_full) == '0));
+    assign ready_abort[queue] = live_r[queue] && !fence_wait_r[queue] &&
+        i_aborted[{QUEUE_W'(queue), parity_r[queue]}];
+    assign eligible[queue] = ready_base[queue] || ready_abort[queue];
   end
 
   // The scheduler sees eligibility a cycle late to keep its arbitration off this
@@ -155,7 +165,7 @@ module itb_walk_ctx
   end
 
   // Granted queue
-  assign o_grant_ok = eligible[i_grant_queue];
+  assign o_grant_ok = ready_base[i_grant_queue] || ready_abort[i_grant_queue];
   assign o_pos_x    = pos_x_r[i_queue];
   assign o_pos_y    = pos_y_r[i_queue];
   assign o_rev_x    = rev_x_r[i_queue];
