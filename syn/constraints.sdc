@@ -16,12 +16,11 @@ set output_max [expr {$clock_period - $clock_uncertainty - $driver_budget}]
 
 # The units that drive these inputs sit on the same clock tree, so their data
 # cannot launch before the tree's insertion delay plus clock to output. We
-# count 100 ps of insertion in the minimum input delay, the least that a routed
-# block has shown at the fast corner (itb_sched, 103 ps), because an ideal
-# 20 ps would ask the hold repair to delay every input by the whole tree. A
-# block laid out with less insertion than this would hide a hold path between
-# units, so every layout reports its own.
-set clock_insertion 100
+# count the least insertion that any routed block has shown at the fast corner
+# (itb_sched, 87 ps), because an ideal 20 ps would ask the hold repair to delay
+# every input by the whole tree. A block laid out with less insertion than this
+# would hide a hold path between units, so every layout reports its own.
+set clock_insertion 87
 set input_min [expr {$clock_insertion + 20}]
 set output_min 20
 
@@ -42,9 +41,15 @@ set registered_inputs {
     i_eligible
     i_fence_wait
   }
+  itb_walk {
+    i_grant_queue
+    i_aborted
+  }
 }
 # The scheduler's three inputs come from o_backlog, o_eligible and o_fence_wait
-# of itb_walk_ctx, which are flops.
+# of itb_walk_ctx, which are flops. The walker's grant queue is pick_queue_r of
+# itb_sched, and its abort flags are aborted_r of itb_desc behind the reset
+# gate. Both feed the walker's grant ready in the same cycle.
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
   foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
     set_input_delay -clock i_clk -max $registered_input_max [get_ports $port*]
