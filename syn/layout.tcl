@@ -1,6 +1,9 @@
 # Slack and clock insertion of a routed block at the slow and fast corners
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+
+# Time against the constraints in the tree, not the copy taken at synthesis
+read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 
 set spef $::env(RESULTS_DIR)/6_final.spef

@@ -29,3 +29,25 @@ report_checks -corner WC -path_delay max -group_path_count 40 -endpoint_path_cou
 report_checks -corner BC -path_delay min -group_path_count 10 -endpoint_path_count 1 -format end
 report_tns
 report_design_area
+
+# Placement margin
+#
+# Placement, clock-tree synthesis and routing move setup slack, and most of all
+# in blocks with RAM macros. itb_rot (8 macros) lost 384 ps between synthesis
+# and layout and itb_wdma (7 macros) 94 ps by clock-tree synthesis, while
+# itb_sched (no macros) gained 19 ps. Wires around the macros and the block's
+# own clock insertion, which delays every output launched from a flop, are not
+# seen before placement. A block is timed a second time with the margin added
+# to the setup uncertainty and must keep positive slack against it before it
+# goes to layout.
+set macro_margin 400
+set logic_margin 50
+if {![info exists clock_uncertainty]} {
+  error "clock_uncertainty is not set by the constraints"
+}
+set macro_cells [get_cells -hierarchical -filter "ref_name =~ fake*"]
+set margin [expr {[llength $macro_cells] > 0 ? $macro_margin : $logic_margin}]
+set_clock_uncertainty -setup [expr {$clock_uncertainty + $margin}] [get_clocks i_clk]
+report_checks -corner WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
+puts "macros [llength $macro_cells]"
+puts "placement margin $margin ps, worst setup slack WC [format %.0f [worst_slack -corner WC -max]] ps"
