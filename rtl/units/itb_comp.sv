@@ -74,6 +74,58 @@ module itb_comp
       .o_count(cmd_count)
   );
 
+  // Input registers. The inputs are joined only behind a skid buffer each,
+  // because a ready that waited for the valids of the other inputs would run
+  // from input to output within the cycle.
+  logic     p1_valid;
+  logic     p1_take;
+  itb_px4_t p1;
+  logic     p2_valid;
+  logic     p2_take;
+  itb_px4_t p2;
+  logic     mask_valid;
+  logic     mask_take;
+  itb_px4_t mask;
+
+  itb_skid #(
+      .T(itb_px4_t)
+  ) u_p1_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_p1_valid),
+      .o_ready(o_p1_ready),
+      .i_data (i_p1),
+      .o_valid(p1_valid),
+      .i_ready(p1_take),
+      .o_data (p1)
+  );
+
+  itb_skid #(
+      .T(itb_px4_t)
+  ) u_p2_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_p2_valid),
+      .o_ready(o_p2_ready),
+      .i_data (i_p2),
+      .o_valid(p2_valid),
+      .i_ready(p2_take),
+      .o_data (p2)
+  );
+
+  itb_skid #(
+      .T(itb_px4_t)
+  ) u_mask_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_mask_valid),
+      .o_ready(o_mask_ready),
+      .i_data (i_mask),
+      .o_valid(mask_valid),
+      .i_ready(mask_take),
+      .o_data (mask)
+  );
+
   // Beat issue: every enabled input together, and only against a free output entry
   logic [ CREDIT_W-1:0] credit_r;
   logic [ CREDIT_W-1:0] out_count;
@@ -89,11 +141,11 @@ module itb_comp
   assign need_p1 = tile_r.s_en && !tile_r.s_pipe;
   assign need_p2 = (tile_r.s_en && tile_r.s_pipe) || tile_r.d_en;
   assign need_mask = tile_r.m_en;
-  assign issue = active_r && (credit_r < CREDIT_W'(OUT_DEPTH)) && (!need_p1 || i_p1_valid) &&
-      (!need_p2 || i_p2_valid) && (!need_mask || i_mask_valid);
-  assign o_p1_ready = issue && need_p1;
-  assign o_p2_ready = issue && need_p2;
-  assign o_mask_ready = issue && need_mask;
+  assign issue = active_r && (credit_r < CREDIT_W'(OUT_DEPTH)) && (!need_p1 || p1_valid) &&
+      (!need_p2 || p2_valid) && (!need_mask || mask_valid);
+  assign p1_take = issue && need_p1;
+  assign p2_take = issue && need_p2;
+  assign mask_take = issue && need_mask;
 
   assign left = tile_r.w - x_r;
   assign row_end = left <= TILEDIM_W'(LANES);
@@ -144,12 +196,12 @@ module itb_comp
                                    tile_r.brush_fg : tile_r.brush_bg);
       if (tile_r.opkind == OP_FILL) issue_src[lane] = itb_comp_px_t'(tile_r.fill);
       else if (!tile_r.s_en) issue_src[lane] = '0;
-      else if (tile_r.s_pipe) issue_src[lane] = itb_comp_px_t'(i_p2.px[lane]);
-      else issue_src[lane] = itb_comp_px_t'(i_p1.px[lane]);
-      if (tile_r.d_en) issue_dst[lane] = itb_comp_px_t'(i_p2.px[lane]);
+      else if (tile_r.s_pipe) issue_src[lane] = itb_comp_px_t'(p2.px[lane]);
+      else issue_src[lane] = itb_comp_px_t'(p1.px[lane]);
+      if (tile_r.d_en) issue_dst[lane] = itb_comp_px_t'(p2.px[lane]);
       else issue_dst[lane] = '0;
       issue_mask[lane] = (tile_r.m_en && tile_r.opkind == OP_BLEND) ?
-          i_mask.px[lane][PX_W-1-:CHAN_W] : OPAQUE;
+          mask.px[lane][PX_W-1-:CHAN_W] : OPAQUE;
     end
     issue_ctl.rop = tile_r.opkind == OP_ROP;
     issue_ctl.straight_out = (tile_r.opkind == OP_BLEND) && !tile_r.o_premult;
@@ -274,23 +326,23 @@ module itb_comp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[12] |-> out_ready);
   a_pop_together_p1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_p1_ready |-> i_p1_valid && (!need_p2 || i_p2_valid) && (!need_mask || i_mask_valid));
+      p1_take |-> p1_valid && (!need_p2 || p2_valid) && (!need_mask || mask_valid));
   a_pop_together_p2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_p2_ready |-> i_p2_valid && (!need_p1 || i_p1_valid) && (!need_mask || i_mask_valid));
+      p2_take |-> p2_valid && (!need_p1 || p1_valid) && (!need_mask || mask_valid));
   a_pop_together_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mask_ready |-> i_mask_valid && (!need_p1 || i_p1_valid) && (!need_p2 || i_p2_valid));
+      mask_take |-> mask_valid && (!need_p1 || p1_valid) && (!need_p2 || p2_valid));
   a_p1_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_p1_ready |-> i_p1.n == issue_ctl.n && i_p1.eol == issue_ctl.eol && i_p1.eot == issue_ctl.eot);
+      p1_take |-> p1.n == issue_ctl.n && p1.eol == issue_ctl.eol && p1.eot == issue_ctl.eot);
   a_p2_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_p2_ready |-> i_p2.n == issue_ctl.n && i_p2.eol == issue_ctl.eol && i_p2.eot == issue_ctl.eot);
+      p2_take |-> p2.n == issue_ctl.n && p2.eol == issue_ctl.eol && p2.eot == issue_ctl.eot);
   a_mask_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mask_ready |-> i_mask.n == issue_ctl.n && i_mask.eol == issue_ctl.eol &&
-      i_mask.eot == issue_ctl.eot);
+      mask_take |-> mask.n == issue_ctl.n && mask.eol == issue_ctl.eol &&
+      mask.eot == issue_ctl.eot);
   a_tile_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_take && !cmd.eoj && !cmd.fence |-> cmd.w != '0 && cmd.h != '0);
