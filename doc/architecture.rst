@@ -1060,7 +1060,9 @@ driver is known to be a flop. In the second case the input is listed in the
 SDC with an input delay of 170 ps (120 ps of clock to output and the wire).
 Today this holds for ``i_backlog``, ``i_eligible`` and ``i_fence_wait`` of
 itb_sched, which are flops in itb_walk_ctx, because the scheduler masks its
-grant with the live eligible bits. The reset takes no part in these budgets.
+grant with the live eligible bits. It also holds for ``i_grant_queue`` and
+``i_aborted`` of itb_walk (``pick_queue_r`` of itb_sched and ``aborted_r`` of
+itb_desc), because the walker answers a grant in the same cycle. The reset takes no part in these budgets.
 Several outputs are gated with ``i_rst_n`` so that nothing is requested in
 reset, and the flops behind each gate are reset too, so the output cannot
 change when reset is released. The SDC sets a false path from ``i_rst_n`` to
@@ -1083,10 +1085,17 @@ was introduced (``make sta``) and were fixed in the RTL:
   load starts instead of being selected from the per-tag data on every burst.
 
 For hold, an input cannot change before the driving unit's clock has passed
-its tree and its flop. The minimum input delay is 120 ps, which counts 100 ps
+its tree and its flop. The minimum input delay is 107 ps, which counts 87 ps
 of clock insertion and 20 ps of clock to output. The insertion must not be
 larger than the least insertion of any routed block at the fast corner, or a
 hold path between units would be hidden. ``make pnr`` reports each block's
-insertion at both corners (``syn/layout.tcl``). The only figure so far is
-itb_sched after global routing, 103 to 118 ps at the fast corner and 171 to
-194 ps at the slow corner.
+insertion at both corners (``syn/layout.tcl``). The least so far is the
+routed itb_sched, 87 to 102 ps at the fast corner.
+
+Setup slack moves between ``make sta`` and the routed block, most of all in
+blocks with RAM macros, whose wires and clock insertion are not seen before
+placement. ``make sta`` therefore also times each block with a placement
+margin added to the setup uncertainty, 400 ps in a block with RAM macros and
+50 ps in one without, and a block should keep positive slack against it
+before it is laid out. The margins come from itb_rot, which lost 384 ps of
+setup through layout, and itb_sched, which gained 19 ps.
