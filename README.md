@@ -61,7 +61,12 @@ Built and exercised by the top-level tests:
   table store, copied into pipe banks tagged with queue and load number.
 - Source pattern repeat for every mode, every source format and scaled
   sources. A rect of up to 64 pixels whose rows wrap inside a tile row is read
-  once per tile row and replayed by the unpack.
+  once per tile row and replayed by the unpack, and a wrapping row of a
+  YUV420_2P rect wider than 1,024 pixels is split so that each piece takes its
+  own chroma rows.
+- Tiles sized so that no tile plans more than 16 KB of reads over all its
+  streams and planes, which a simulation check in the walker sums on every
+  tile of every test.
 - Overlapped same-surface jobs, chroma planes included: translations in the
   scan order the overlap needs at full speed, every other overlapped job (and
   every read back of a YUV422 or YUV420_2P destination) serialized tile by
@@ -70,7 +75,8 @@ Built and exercised by the top-level tests:
   mask alpha, held to 1 LSB of double precision, ROP3 with an 8x8 brush, and
   fill.
 - Up to four clip rectangles, completion records written only after every
-  write response of the job.
+  write response of the job, and an ABORT that meets a record decided by a
+  fixed cycle rule.
 - Read port with 96 outstanding 128-byte bursts and buffer space reserved
   before every request; write port with 32 outstanding bursts.
 - Read and write bus errors, illegal descriptors and software abort end only
@@ -89,10 +95,24 @@ Built and exercised by the top-level tests:
 
 ## Running
 
-The test command is `make test`. CI runs `bash .ci/run`, which installs what
-the checks use, runs `make lint`, `make elab` and `make formal` beside
-`make test`, then `make coverage` and `make mutants` side by side, prints each
-suite's output with its wall time and the total, and ends with
+The test command is `make test`. It builds the unit testbenches and the
+top-level testbench once, with assertions and Verilator line and user
+coverage, runs every unit bench and every test of `dv/tests.list`, the longest
+first, prints one line per test and ends with `N passed, N failed`. The tests
+named in `dv/model/dumped.list` dump their jobs at their first seed, and the
+NumPy and ffmpeg checks judge the dumps after the last test. `make coverage`
+reads the coverage data of the last full `make test` of the same tree and runs
+`make test` first otherwise. The instrumented build runs the top-level tests
+about 1.2 times slower than a plain one, so one build serves both.
+
+CI runs `bash .ci/run`. It installs what the checks use and starts every
+suite at once, each keeping as many jobs as there are cores: `make test`,
+`make formal`, `make lint`, `make elab` and `make mutants`. The tests keep
+normal priority, the proofs run slightly below because their time boxes are
+wall-clock, and lint, elab and the mutants fill the gaps. The mutants take the
+objects and verdicts of `make test` as they appear, and `make coverage`
+follows `make test` and reads its data, so no test runs twice. The log shows
+each suite's output with its wall and CPU time and the total, and ends with
 `N passed, N failed`. Verilator builds go through `dv/build.sh`, which
 recompiles only the generated files that changed, so a mutant copy rebuilds
 from the objects of the test build.
@@ -101,10 +121,10 @@ from the objects of the test build.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped design |
 | `make elab` | Yosys (`read_slang`): no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Unit testbenches and the top-level tests of `dv/tests.list`, with assertions on, and the NumPy and ffmpeg checks of the dumped jobs |
+| `make test` | Unit testbenches and the top-level tests of `dv/tests.list`, with assertions and coverage on, and the NumPy and ffmpeg checks of the dumped jobs |
 | `make perf` | The throughput tests of `dv/perf.list` |
-| `make formal` | SymbiYosys proofs and the Verilator run of their concurrent copies |
-| `make coverage` | Line, branch and test-plan cover-point coverage |
+| `make formal` | SymbiYosys proofs side by side, each with a time box in its sby file, and the Verilator run of their concurrent copies |
+| `make coverage` | Line, branch and test-plan cover-point coverage of the last full `make test` (run first when that run is missing or stale) |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block, `make sta` times a synthesized block at both corners before placement |
 | `make stitch` | The synthesized units linked under `itb_top` and timed in OpenSTA at the slow corner, for the paths between units (outside CI) |
@@ -133,19 +153,27 @@ read latency and no back-pressure.
 | Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 560 cycles worst of 16 | 2,500 |
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`) | 553 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`) | 605 cycles | 2,500 |
-| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 192 cycles over 78 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.67 px/clk, longest write gap 146 cycles | below one read latency (200) |
+| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 126 cycles over 86 switches inside jobs | below one read latency (200) |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.75 px/clk, longest write gap 144 cycles | below one read latency (200) |
+| The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.87 px/clk, longest write gap 149 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.64 px/clk, 3.21 alone | half the rate alone |
-| Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.97, 3.76, 3.97 and 3.82 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
+| Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 0.99 px/clk | 16,384 |
+| Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
+| The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 8,704 bytes | 16,384 |
+| A 1,100-pixel YUV420_2P pattern repeated across 1920x8, rect x odd and even, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1) | 2.87 and 3.03 px/clk, 16,864 luma and 19,904 chroma bytes read (odd x) | none |
+| An ABORT landing in each cycle from 4 before to 4 after the record enters the write buffer (`make test`, `abort_record_race` seeds 1 to 3) | ABORT syndrome and no record up to the cycle of entry, record and no syndrome from the next cycle on | exactly one of the two |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
 | Packer, slice rows and 32x32 tiles of every destination format, aligned and unaligned (`make test-unit`, pack bench) | 4.00 px/clk, 3.66 on YUV422 and YUV420_2P tiles that carry the extra chroma column | 4 |
 | Area scaler, step 2 and step 1/2 (`make test-unit`, scale bench) | 8.0 in and 2.06 out, 4.00 out px/clk | 8 in, 4 out |
 | Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4, step 2 on both axes (`make test-unit`, scale bench) | 2.00, 1.86 and 1.03 out px/clk | 2 |
 | BLEND against double precision (`make test`, `model_composition`) | within 1 LSB on every dumped job, with the allowances under known issues | 1 LSB |
-| CSC and scaling against double precision (`make test`, `model_csc`, `model_polyphase`) | within 2 LSB | 2 LSB |
+| CSC and scaling against double precision (`make test`, `model_csc`, `model_scaling`, `model_polyphase`) | within 2 LSB, except four `poly_sweep` seed 1 jobs with sharpened taps on a preset CSC at 2.5 to 4 LSB (listed) | 2 LSB |
+| Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
+| Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
+| YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
 | Line and branch coverage (`make coverage`) | 95.2% (2,993 of 3,266 lines, 4,790 of 4,912 branches) | 90% |
 | Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
@@ -155,120 +183,167 @@ read latency and no back-pressure.
 Synthesis and static timing of single units on ASAP7 before placement
 (`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, slow corner, 600 MHz,
 the reset left out until it is buffered at placement). The constraints in
-`syn/constraints.sdc` now split every path between two units at the ports:
-the driving unit may spend 450 ps after the clock edge, the wire 50 ps and the
+`syn/constraints.sdc` split every path between two units at the ports: the
+driving unit may spend 450 ps after the clock edge, the wire 50 ps and the
 receiving unit the rest of the period less the uncertainty, so a unit that
-closes on its own also closes the paths into and out of it. Rows marked "30%"
-were timed against the previous constraints (inputs and outputs at 30% of the
-period) and have not been timed again under the new split. The last column
-names the commit of the RTL.
+closes on its own also closes the paths into and out of it. An input that the
+driving unit takes straight from a flop (the scheduler's backlog, eligible and
+fence inputs, the walker's grant queue and abort flags) arrives 170 ps after
+the edge. Rows marked "30%" were timed against the earlier constraints (inputs
+and outputs at 30% of the period) and have not been timed again. The last
+column names the RTL that was synthesized. The walker rows predate the
+tile-bound, short-slice and split-row changes of this release, which touch
+`itb_walk_intake`, `itb_walk_ctx`, `itb_walk_rows`, `itb_walk_chroma`,
+`itb_walk_fetch`, `itb_walk_emit`, `itb_walk_charge` and `itb_walk_map`, and
+the itb_unpack row predates the wider chroma into its CSC (of which
+`itb_unpack_csc` alone was timed, below).
 
-| Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | Constraints | RTL |
-| --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 38,525 | 5,079 | 0 | +136 ps | split | f1a6fa8 |
-| itb_desc | 66,344 | 35,026 | 8 | +83 ps | split | f1a6fa8 |
-| itb_sched | 18,819 | 2,162 | 0 | +24 ps | split | f1a6fa8 |
-| itb_wdma | 45,431 | 6,724 | 7 | -439 ps at `o_record_valid`, +46 ps with the notice registered | split | this release |
-| itb_walk | 161,532 | 27,191 | 38 | +89 ps | 30% | previous release |
-| itb_rdma | 63,516 | 21,063 | 45 | +110 ps | split | previous release |
-| itb_unpack | 239,610 | 35,361 | 22 | +73 ps | 30% | previous release |
-| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | split | previous release |
-| itb_scale | 240,883 | 33,945 | 18 | +50 ps | 30% | previous release |
-| itb_rot | 10,010 | 3,621 | 8 | -268 ps at `o_px_ready` (+457 ps under 30%) | split | previous release, unchanged |
-| itb_comp | 122,426 | 15,990 | 0 | +74 ps | 30% | previous release, unchanged |
-| itb_pack | 103,976 | 14,816 | 8 | +56 ps | 30% | this release |
+| Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Constraints | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps (inferred) | split | earlier release |
+| itb_desc | 67,925 | 35,205 | 8 | +83 ps | -317 ps (inferred) | split | this release |
+| itb_sched | 18,819 | 2,162 | 0 | +24 ps | -26 ps (inferred) | split | earlier release |
+| itb_wdma | 45,829 | 6,772 | 7 | +47 ps (`o_record_valid` +268 ps) | -353 ps (inferred) | split | this release |
+| itb_walk | 165,546 | 35,171 | 43 | -61 ps at `o_grant_ready` | -461 ps | split | before this release's walker changes |
+| itb_rdma | 70,384 | 24,085 | 53 | -457 ps at `o_rdseg_ready`, +110 ps elsewhere | -857 ps | split | this release, before its two legality tests became one function |
+| itb_unpack | 234,545 | 34,710 | 27 | +73 ps | -327 ps | split | before the chroma change |
+| itb_unpack_csc | 125,647 | 15,422 | 0 | +135 ps | +85 ps (inferred) | split | this release |
+| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps (inferred) | split | earlier release |
+| itb_scale | 240,883 | 33,945 | 18 | +50 ps | not timed | 30% | earlier release |
+| itb_rot | 10,810 | 3,731 | 8 | +97 ps (`o_px_ready` +136 ps) | -303 ps (inferred) | split | this release |
+| itb_comp | 124,174 | 16,307 | 0 | -25 ps at `o_px` | -75 ps | split | this release |
+| itb_pack | 103,976 | 14,816 | 8 | +56 ps | -344 ps | split | this release |
 
-The walker, read DMA and unpack changed in this release (per-stream segment
-intake and 8 KB plane 1 rings in itb_rdma, narrow pattern replay and the row
-queue in RAM in itb_unpack, the tile command store in RAM in itb_walk) and
-were not synthesized again. A `make synth UNIT=itb_walk_emit` did not finish
-within 50 minutes on the loaded machine.
+"With placement margin" is the worst setup slack that `make sta` reports
+with the placement margin added to the setup uncertainty (400 ps in a block
+with RAM macros, 50 ps in one without). Rows marked "inferred" subtract the
+margin from the slack of a run without it and were not timed again.
 
-The paths between units were timed once with `make stitch`, which links the
-synthesized unit netlists under `itb_top` and times them in OpenSTA at the
-slow corner. It linked 8 of the 12 units (itb_sched, itb_regs, itb_wdma and
-itb_desc at f1a6fa8, itb_walk, itb_rdma, itb_rot and itb_unpack_mask from
-the previous release), with itb_unpack, itb_scale, itb_comp and itb_pack as
-port-only stand-ins because their synthesis did not finish on the loaded
-machine, so the run reports itself incomplete. Every timed path between two
-units had positive slack, the least +268.7 ps from itb_walk into itb_sched.
+Two outputs that missed the driver's budget now leave from flops. itb_rot
+takes its input beats through a two-entry skid buffer, so `o_px_ready`
+depends on the skid's fill alone, and the rot bench still measures 4.0 px/clk
+in and out in every mode. itb_wdma holds a completion record for one cycle
+and drops it if the abort of its job rises in that cycle, so the record
+notice is a flop (architecture, Record and abort). itb_comp's pixel inputs
+now sit behind skid buffers, which took it from -243 ps at `o_p2_ready` to
+-25 ps at `o_px`.
 
-The minimum input delay counts 100 ps of clock-tree insertion in the
-launching unit, down from the 250 ps assumed before, because the routed
-itb_sched shows 153 to 175 ps at the slow corner and 87 to 102 ps at the fast
-corner.
-
-Hold is judged after clock-tree synthesis. Before placement the fast corner
-shows up to about 50 ps of hold violation where a flop drives a RAM macro pin
-(the macro's 50 ps hold time on an ideal clock), which the flow's hold repair
-is expected to take.
+`make synth UNIT=itb_walk_emit` used not to finish because every field that
+the mapping pipe writes into a tile plan went through two dynamic indices
+(`plan_r[i_map_entry].field[i_map_slot]`). Yosys turned each of these 44
+writes into a demultiplexer and a bitwise multiplexer over the whole
+3,284-bit plan entry, about 660,000 wire bits after `proc` against 33,000 now.
+The plan is now written under one enable per entry and slot with constant
+indices, and `make synth UNIT=itb_walk` finishes in about 9 minutes on a
+loaded machine.
 
 Units past about 60,000 cells are taken by the flow below the unit level.
-Every module of these units is below 60,000 cells on its own:
 
 | Unit | Largest parts (cells, with their children) | Change that brings the unit down |
 | --- | --- | --- |
 | itb_desc | own logic 18,618, itb_desc_read 15,914, itb_desc_fault 11,468 | none in storage: its per-tag job data is 3,104 bits, below the macro limit, so it stays in flops |
-| itb_rdma | not broken down on this release | none, it is 6% over |
-| itb_walk | itb_walk_emit 85,325 before its command FIFOs moved into a RAM (15,593 of them), itb_walk_map 42,414 | emit split per pipe, not done |
-| itb_unpack | two CSC lane halves of 40,593, decode 33,908, row FIFO 31,521 before it moved into a RAM | not measured after the move |
+| itb_rdma | itb_rdma_track 11,050 and one macro, each plane 0 stream buffer about 12,800 with 16 macros | none, it is 17% over |
+| itb_walk | itb_walk_emit 87,035 (own logic 46,176), itb_walk_map 12,041 with itb_walk_span 23,319 | emit split per pipe, not done |
+| itb_unpack | two CSC lane halves of 40,593, decode 33,930, CSC 27,607, loop 21,014 | not done |
 | itb_scale | horizontal area engine 77,847, its multiplier bank 42,643 | rounding block moved out of the horizontal engine (about 61,000) |
 | itb_comp | itb_comp_blend 50,755, itb_comp_alpha 38,482, itb_comp_recip 17,209 | already split along its pipeline |
 | itb_pack | CSC 56,074 | none, the unit is 103,976 cells after its FIFO and chroma row moved into RAMs |
 
-Layout of itb_rot (`make pnr UNIT=itb_rot`, previous release): every net routed with no DRC violation,
-worst setup slack +73.3 ps at the slow corner and worst hold slack +2.6 ps at
-the fast corner, with 14,016 instances, after three runs (no hold margin
-missed hold by 9.0 ps at the rotation buffer's macro pins, a 30 ps margin
-stopped at the flow's limit on inserted buffers, and the 10 ps margin now in
-`syn/config.mk` closes). 
+### Placement margin
 
-itb_sched (`make pnr UNIT=itb_sched`, RTL and constraints of the previous
-release, with inputs and outputs at 30% of the period) was laid out this
-release and closes at both corners; `make layout-table` reads its row:
+Setup slack changes between `make sta` and the routed block. itb_rot (8
+macros) lost 384 ps, itb_sched (no macros) gained 19 ps, and itb_wdma (7
+macros, earlier RTL) went from -439 ps to -533 ps at `o_record_valid` by
+clock-tree synthesis and to -539 ps after global routing, with 633 failing
+endpoints against one before placement. Its worst flop-to-flop path was +6 ps
+after clock-tree synthesis, so the new failures lie on paths through the
+ports, where the launching flops' clock arrives about 400 ps after the clock
+port at the slow corner while the port delays are counted from an ideal
+clock. `make sta` times every block a second time with a placement margin
+added to the setup uncertainty, 400 ps where the block holds RAM macros and
+50 ps where it does not, and a block must keep positive slack against it
+before it goes to layout. The 50 ps figure rests on one block. Against these
+margins every unit with macros falls short, and so does itb_sched. No
+floorplan change (macro placement, halo or utilization) has been tried.
+
+### Hold between blocks
+
+The minimum input delay counts 87 ps of clock insertion, the least that a
+routed block has shown at the fast corner (itb_sched). The routed itb_sched
+(+8.8 ps of hold at the fast corner) and itb_rot (+2.6 ps) were timed with
+100 ps, and they have not been timed again. An input path loses at most 13 ps
+with the new figure, which would leave itb_sched at -4.2 ps and itb_rot at
+-10.4 ps if their worst hold paths start at an input (not measured).
+`syn/layout.tcl` times a routed block against the constraints in the tree.
+
+### Layout
+
+Layout of itb_rot (`make pnr UNIT=itb_rot`, an earlier release): every net
+routed with no DRC violation, worst setup slack +73.3 ps at the slow corner
+and worst hold slack +2.6 ps at the fast corner, with 14,016 instances, after
+three runs (no hold margin missed hold by 9.0 ps at the rotation buffer's
+macro pins, a 30 ps margin stopped at the flow's limit on inserted buffers,
+and the 10 ps margin now in `syn/config.mk` closes).
+
+itb_sched (`make pnr UNIT=itb_sched`, RTL and constraints of an earlier
+release, with inputs and outputs at 30% of the period) closes at both
+corners; `make layout-table` read its row:
 
 | Block | Cells | Area (um2) | RAM macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_sched | 21,210 | 2,337 | 0 | +62.6 ps | +72.3 ps | +432.6 ps | +8.8 ps | 0 | 153 to 175 ps | 87 to 102 ps |
 
 Its setup slack went from +44 ps before placement to +62.6 ps after layout.
-This release's itb_sched RTL has not been laid out.
+`make layout-table` now also prints a block's setup slack before placement
+(`make sta` on the same netlist) and its change.
 
- The gate-level check (`make gl`) runs a
-netlist from X in Icarus with the ASAP7 cell models: the synthesized itb_sched
-and itb_regs netlists of this release and the itb_rot netlist pass (every
-control output known after reset and over 400 idle cycles). The whole engine
-has not been synthesized in one run, so no whole-engine layout or gate-level
-run exists.
+The layout of itb_wdma (`make pnr UNIT=itb_wdma`, the RTL before its record
+notice became a flop) had -539 ps of setup and +9.0 ps of hold after global
+routing and was still in detailed routing when this release was made, so it
+has no row. The layouts of the other blocks with RAM macros (an itb_rdma
+stream buffer, the scaler's line buffers, the unpack row queue and chroma
+slots, the walker's tile command store) have not been started.
+
+The gate-level check (`make gl`) runs a netlist from X in Icarus with the
+ASAP7 cell models. The synthesized itb_sched, itb_regs and itb_wdma netlists
+and the itb_rot netlist pass (every control output known after reset and over
+400 idle cycles). The whole engine has not been synthesized in one run, and
+`make stitch` was not run on this release, because itb_scale, itb_regs,
+itb_sched and itb_unpack_mask were not synthesized again at the current RTL,
+so no whole-engine layout or gate-level run exists.
 
 ## Known issues
 
 Each line names a failing check, a missed target or a limit of this release,
 with its reason. Checks listed in `dv/known_failures.list` are reported by CI
-as known failures and do not fail it.
+as known failures and do not fail it. The list names single tests or single
+dumped jobs, never a whole kind of check.
 
-- A BLEND or ROP onto the read back of a YUV422 or YUV420_2P destination
-  differs from the reference model in some jobs of modes 1, 4 and 7
-  (`read_back_yuv` seeds 1 and 2, listed). For YUV422 the first wrong byte
-  lies in the second pair of the window, also in jobs of a single tile, and it
-  is the same at memory latencies of 5, 200 and 600 cycles. Such jobs now run
-  serialized, which removed a race between a tile's read back and the writes of
-  the tile beside it, so this is a separate fault in the design that has not
-  been found.
-- One dumped job (`src_poly` seed 1, job 39: a YUV420_2P source with CSC
-  selection 3 and polyphase step 1.5 on both axes) is 4 LSB from double
-  precision on 2 pixels, where the check allows 2, while the bit-exact
-  reference model agrees with the design. The cause has not been found. The
-  check kind `model_polyphase` is listed as a known failure, so while it is
-  listed a further polyphase miss would not fail CI either.
-- The NumPy model does not serialize a job that reads back a YUV422 or
-  YUV420_2P destination, and it raises "not modelled" for serialized jobs on
-  any destination but ARGB8888. No dumped job of its test list is of that kind.
-- A slice job on a destination rect wider than 256 pixels whose
-  height is not a multiple of its slice rows ends in a short slice, which the
-  two-tiles-per-pipe rule counts as a whole tile, so a queue taking turns with
-  it can still see a write gap near one read latency. `perf_alternate_420`
-  (256-pixel jobs) measures 146 cycles; no test covers wider jobs.
+- With polyphase taps near 2.0 on both axes, four jobs of `poly_sweep` seed 1
+  (YUV422 and YUV420_2P sources through preset CSCs, listed one by one as
+  `model_polyphase:poly_sweep_s1_j17`, `_j41`, `_j43` and `_j97`) are 2.5 to
+  4 LSB from the NumPy model, where the check allows 2. The converted samples
+  are rounded to 8 bits as specified, and the model rounds values computed
+  with the exact Kr and Kb constants where the design rounds those of the
+  s2.13 presets, so the taps multiply a one-code difference by up to 4.
+  Carrying fraction bits from the CSC into the horizontal filter and between
+  the passes would remove it, but that widens the pixel between unpack and
+  scaler and the vertical line buffers. Jobs with the windowed sinc are within
+  2 LSB on seeds 1 to 3. Seeds 2 and 3 of the sweep (not in the test list)
+  have one and two such jobs.
+- The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
+  source, because the specified div255 expansion truncates, and does not judge
+  the color of a straight output whose true alpha is within tolerance of 0. A
+  ROP of operands known only within 2 LSB onto a destination other than
+  ARGB8888 is checked against the range of results, which for XOR rules is
+  loose. ffmpeg checks YUV conversion on unscaled copies and fills through the
+  six presets. CUSTOM and NONE, scaled YUV sources, YUV blends, ROPs and read
+  backs, and serialized jobs onto YUV destinations are judged by the NumPy
+  model alone, and ffmpeg does not judge colors outside the RGB gamut.
+- The NumPy and ffmpeg checks judge each test of `dv/model/dumped.list` at its
+  first seed only. `repeat_yuv_small`, `repeat_yuv_wide`, `repeat_yuv_1k`,
+  `tile_bound`, `overlap_beside_copy`, `src_random`, `random_mix` seeds 2 to 4
+  and most cover tests are judged by the bit-exact reference model alone.
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
@@ -279,17 +354,17 @@ as known failures and do not fail it.
   eight 128x64 register-file macros, not one 256x256 macro, because it is
   written and read in the same cycle. Neither the area of the rings nor the
   timing of the new segment intake has been measured.
-- REPEAT of a YUV420_2P source rect wider than 1,024 pixels whose rows wrap
-  inside a tile row gives wrong chroma in the pieces after the first, because
-  its chroma rows do not fit the unpack's chroma slots. No test runs it. A
-  tile that starts on a 4:2:0 rect's last luma row and then wraps reads one
+- The walker's tile read check has found no tile above 16 KB in any test, but
+  two planned cases are not run. Under REPEAT, a tile row that crosses the
+  right edge of a YUV420_2P rect wider than 1,024 pixels is split in two, and
+  each piece takes its near and far chroma rows again for its own pairs, so a
+  rotation tile of 32 split rows of 32 pixels reads up to 12 KB for one stream
+  by beat count, and a rotated blend of two such sources can pass the bound.
+  Two YUV420_2P sources wider than 512 pixels, both repeated, in a serialized
+  job take nine whole chroma rows of up to 1 KB per source in each 16-row
+  tile. No test runs either case.
+- A tile that starts on a 4:2:0 rect's last luma row and then wraps reads one
   chroma row it already holds again (correct result, one extra read).
-- Under REPEAT, a 32-pixel tile row of a 64-pixel-wide ARGB8888 rect that
-  wraps is replayed from the whole rect row, so a rotated SRC_OVER of two such
-  sources reads about 18 KB per tile against the 16 KB bound (review row T2).
-  A 4:2:0 source area-scaled at a step that is not a power of two (for example
-  3.9) keeps 32 output pixels a side and reads up to about 30 KB per tile
-  (review row T1). No test runs either case.
 - YUV422 and YUV420_2P tiles that carry the extra chroma column reach 3.66
   px/clk at the packer input instead of 4, because a 32-pixel row then takes
   nine beats (pack bench).
@@ -297,53 +372,61 @@ as known failures and do not fail it.
   needs that many horizontal rows per output row, and the horizontal pass makes
   2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32 tiles the
   horizontal window refills at every row, which gives 1.86 px/clk.
-- The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
-  source, because the specified div255 expansion truncates, and does not judge
-  the color of a straight output whose true alpha is within tolerance of 0.
-  ffmpeg checks source YUV conversion on YUV444 copies only, because its
-  4:2:2 and 4:2:0 chroma siting differs from the specified one.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
+- `abort_record_race` runs one job per run on a queue of its own, and no test
+  places the ABORT in the record's cycle with a fence-waived younger job in
+  flight. Applied to a copy with the record notice a cycle late and the
+  earlier itb_desc, the test still passes, because that itb_desc moved a job
+  it had already aborted to RECORD on the late notice, so the ABORT was lost
+  without trace. It fails (assertion `a_retire_ok_recorded`) on the pairing of
+  a late notice with an itb_desc that ignores notices of aborted jobs.
 - Mutant M50 is waived on a reading of `itb_scale_coef` (it writes the
   coefficient RAM during reset into a bank that is not valid yet), not on a
   tool proof. M22 and M46 are shown equivalent by assertions that held in the
-  tests run, not by eqy.
+  tests run, not by eqy. A mutant of a unit with its own bench runs that bench
+  first and the top-level tests its row names only if the bench leaves it
+  alive, because M01 and M38 survive their benches and are killed by
+  `random_mix` and `copy_rate`. Mutant M24 names the compositor's `mask_take`
+  line, which replaced the `o_mask_ready` line it was drawn on.
 - Formal: the itb_rdma_track (depth 12), itb_wdma_track (7), itb_wdma counts
   (9) and jobs (7), itb_rdma_route fields (10) and itb_rot (10) proofs are
   bounded, because induction did not close within the run budget
-  (`dv/formal/README.md`, Bounded proofs). The itb_wdma job checks feed jobs of
-  queues 0 and 1 only, and the itb_rdma AR field proof takes segments below
-  4 KB of at most 256 bytes. The itb_rdma proofs ran on the read DMA before its
-  per-stream intake and have to be run again on it (`make formal` in CI does).
-- `bash .ci/run` took 49 minutes on this machine against the 30-minute aim,
-  with a layout running during its first half. Coverage (1,714 s) and the
-  mutants (1,692 s) run side by side after the test suite and take as long as
-  everything before them. It has not been timed on an idle machine. `make test` and `make coverage` still
-  build and run the top-level tests separately.
-- itb_rot's `o_px_ready` is 268 ps over the driver's 450 ps output budget
-  (`make sta UNIT=itb_rot`). The path runs from the output FIFO and the read
-  frontier through the write-slot check. Comparing against reads of earlier
-  cycles only cut it to 127 ps over and cost rate (3.985 px/clk in the rot
-  bench), so that change was not kept. Registering the ready needs the write
-  position computed a cycle ahead.
-- itb_wdma's `o_record_valid` leaves in the cycle the record enters the write
-  buffer, combinationally from the abort check, because a notice one cycle
-  later let an ABORT of that cycle halt a job whose record was already on its
-  way (review row T4). That output arrives 889 ps after the clock edge, 439 ps over the driver's 450 ps budget (`make sta UNIT=itb_wdma`), and the path into itb_desc has not been timed with `make stitch` on this RTL. A registered notice needs itb_wdma to hold the record until itb_desc has judged the abort of that cycle.
-- itb_walk, itb_unpack, itb_scale, itb_comp and itb_pack have not been timed
-  under the split budgets, and the walker, read DMA and unpack of this release
-  have not been synthesized. The stitched run left itb_unpack, itb_scale,
-  itb_comp and itb_pack as port-only stand-ins.
-- Only itb_rot and itb_sched have been placed and routed, both on the
-  previous release's RTL and constraints. itb_rot lost 384 ps of setup between
-  synthesis and layout, while itb_sched gained 19 ps. If the units with RAM
-  macros lose what itb_rot lost, itb_walk, itb_unpack, itb_scale and itb_desc
-  would not close (inferred from those two blocks, not measured). The minimum
-  input delay counts 100 ps of clock insertion in the launching unit, but the
-  routed itb_sched shows 87 to 102 ps at the fast corner, so up to 13 ps of a
-  hold path between units can be hidden.
-- itb_desc (66,344 cells), itb_rdma, itb_walk, itb_unpack, itb_scale, itb_comp
-  and itb_pack are above the 60,000 cells that the flow here places and routes
-  in one block. Each module inside them is below it.
-- The whole engine has not been synthesized or timed in one run, and no
-  top-level test has run on a netlist.
+  (`dv/formal/README.md`, Bounded proofs). The itb_wdma job checks, which now
+  include the record and abort rule, feed jobs of queues 0 and 1 only, and the
+  itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
+- `bash .ci/run` was timed on two cores only beside other jobs (see Measured
+  results), where it missed the 90 minutes it must stay under there. It has
+  not been timed on an idle two-core machine. The formal time boxes, the test
+  time-out and the eqy box are wall-clock, so a heavily loaded machine can
+  bring a proof near its box.
+- itb_walk misses the split budget by 61 ps at `o_grant_ready`, which is
+  combinational from `i_aborted` and `i_grant_queue` through the 16-way
+  selection of the granted queue's abort flag (`make sta UNIT=itb_walk`, on
+  the walker before this release's tile-bound, short-slice and split-row
+  changes, which have not been synthesized). Taking the abort flags from a
+  register for the grant check alone would close it and delay a grant by one
+  cycle after an abort.
+- itb_rdma misses it by 457 ps at `o_rdseg_ready`, which is combinational
+  from the stream field of `i_rdseg` (`make sta UNIT=itb_rdma`). A path from an
+  input to an output cannot close under the split budgets.
+- itb_comp misses it by 25 ps at `o_px`, which leaves through the read
+  multiplexer of its output queue (`make sta UNIT=itb_comp`).
+- Against the placement margin (400 ps with RAM macros, 50 ps without) every
+  unit with macros falls short, and so does itb_sched. No floorplan change
+  has been tried. itb_scale has not been timed under the split budgets, and
+  the unpack as a whole not since its wider chroma path.
+- The layout of itb_wdma (earlier RTL) had -539 ps of setup after global
+  routing with 633 endpoints failing, while its worst flop-to-flop path after
+  clock-tree synthesis was +6 ps, because the port delays are counted from an
+  ideal clock while its flops see about 400 ps of insertion. No block with RAM
+  macros other than itb_rot has a finished layout, and itb_rot and itb_sched
+  have not been timed again with 87 ps of insertion in the minimum input
+  delay.
+- itb_desc (67,925 cells), itb_rdma, itb_walk, itb_unpack, itb_scale,
+  itb_comp and itb_pack are above the 60,000 cells that the flow here places
+  and routes in one block. Each module inside them is below it except
+  itb_unpack_csc (125,647 cells once its chroma path widened).
+- The whole engine has not been synthesized or timed in one run,
+  `make stitch` was not run on this release, and no top-level test has run on
+  a netlist.
