@@ -148,18 +148,18 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.67 / 26.99 / 13.53 / 6.81 %, 30.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 52.36 / 27.08 / 13.65 / 6.91 %, 30.2 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 560 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`) | 553 cycles worst of 16 | 2,500 |
-| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`) | 605 cycles | 2,500 |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 52.63 / 27.09 / 13.50 / 6.78 %, 32.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 52.40 / 27.18 / 13.62 / 6.79 %, 30.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 628 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`) | 635 cycles worst of 16 | 2,500 |
+| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`) | 583 cycles | 2,500 |
 | Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 126 cycles over 86 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make perf`, `perf_alternate_420`) | 3.75 px/clk, longest write gap 144 cycles | below one read latency (200) |
-| The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.87 px/clk, longest write gap 149 cycles | below one read latency (200) |
-| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.64 px/clk, 3.21 alone | half the rate alone |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`) | 3.71 px/clk, longest write gap 158 cycles | below one read latency (200) |
+| The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.86 px/clk, longest write gap 189 cycles | below one read latency (200) |
+| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.58 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
-| Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 0.99 px/clk | 16,384 |
+| Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 1.00 px/clk | 16,384 |
 | Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
 | The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 8,704 bytes | 16,384 |
 | A 1,100-pixel YUV420_2P pattern repeated across 1920x8, rect x odd and even, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1) | 2.87 and 3.03 px/clk, 16,864 luma and 19,904 chroma bytes read (odd x) | none |
@@ -174,11 +174,12 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`) | 95.2% (2,993 of 3,266 lines, 4,790 of 4,912 branches) | 90% |
+| Line and branch coverage (`make coverage`) | 95.5% (3,023 of 3,266 lines, 4,877 of 5,004 branches) | 90% |
 | Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 53 rows: 49 killed, M22 and M46 shown equivalent by assertions that hold in every test, M31 and M50 waived with their reasons (`dv/mutants/mutants.rst`) | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` wall time on this machine (8 cores) | 2,950 s (49 minutes, missed): lint 52 s, elab 411 s, formal 1,098 s and test 1,236 s side by side, then coverage 1,714 s and mutants 1,692 s side by side, with a layout running during the first half | 30 minutes |
+| `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true taskset -c 0-5 bash .ci/run` (6 cores, beside a layout and a two-core CI run) | 2,243 s (37 minutes), 8,063 CPU s: test 1,560 s, mutants 2,242 s, elab 646 s, lint 368 s, formal 361 s, coverage 17 s after test, all started together; 252 passed, 0 failed | 30 minutes |
+| The same on two cores, `taskset -c 6,7` instead (cores 0 to 5 carried the 6-core run and a layout) | 3,756 s (63 minutes), 7,429 CPU s: mutants 3,755 s, test 2,881 s, elab 854 s, formal 810 s, lint 305 s, coverage 17 s after test; 252 passed, 0 failed | 90 minutes on two cores |
 
 Synthesis and static timing of single units on ASAP7 before placement
 (`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, slow corner, 600 MHz,
@@ -395,11 +396,10 @@ dumped jobs, never a whole kind of check.
   (`dv/formal/README.md`, Bounded proofs). The itb_wdma job checks, which now
   include the record and abort rule, feed jobs of queues 0 and 1 only, and the
   itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
-- `bash .ci/run` was timed on two cores only beside other jobs (see Measured
-  results), where it missed the 90 minutes it must stay under there. It has
-  not been timed on an idle two-core machine. The formal time boxes, the test
-  time-out and the eqy box are wall-clock, so a heavily loaded machine can
-  bring a proof near its box.
+- `bash .ci/run` took 37 minutes on 6 cores against the 30-minute aim, with
+  a layout and a two-core CI run beside it (see Measured results). The formal
+  time boxes, the test time-out and the eqy box are wall-clock, so a heavily
+  loaded machine can bring a proof near its box.
 - itb_walk misses the split budget by 61 ps at `o_grant_ready`, which is
   combinational from `i_aborted` and `i_grant_queue` through the 16-way
   selection of the granted queue's abort flag (`make sta UNIT=itb_walk`, on
