@@ -1,4 +1,4 @@
-// Two-entry skid buffer: registered ready and data, full throughput
+// Two-entry skid buffer: registered ready and data, full throughput, ready low in reset
 module itb_skid #(
     parameter type T = logic [7:0]
 ) (
@@ -17,7 +17,7 @@ module itb_skid #(
   logic main_valid_r;
   logic skid_valid_r;
 
-  assign o_ready = !skid_valid_r;
+  assign o_ready = i_rst_n && !skid_valid_r;
   assign o_valid = main_valid_r;
   assign o_data  = main_r;
 

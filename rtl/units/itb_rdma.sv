@@ -123,7 +123,6 @@ module itb_rdma
 
   // Descriptor request intake
   logic      dreq_valid;
-  logic      dreq_skid_ready;
   itb_dreq_t dreq;
   logic      grant_desc;
 
@@ -133,14 +132,12 @@ module itb_rdma
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_dreq_valid),
-      .o_ready(dreq_skid_ready),
+      .o_ready(o_dreq_ready),
       .i_data (i_dreq),
       .o_valid(dreq_valid),
       .i_ready(grant_desc),
       .o_data (dreq)
   );
-
-  assign o_dreq_ready = i_rst_n && dreq_skid_ready;
 
   // Read data stage
   logic              r_valid_r;

@@ -127,8 +127,7 @@ module itb_rot
       .o_count(cmd_count)
   );
 
-  // Input skid, so the ready leaves from a flop. The ready is held low in reset.
-  logic     in_ready;
+  // Input skid, so the ready leaves from a flop
   logic     px_valid;
   logic     px_ready;
   itb_px4_t px;
@@ -139,14 +138,12 @@ module itb_rot
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_px_valid),
-      .o_ready(in_ready),
+      .o_ready(o_px_ready),
       .i_data (i_px),
       .o_valid(px_valid),
       .i_ready(px_ready),
       .o_data (px)
   );
-
-  assign o_px_ready = i_rst_n && in_ready;
 
   // Write side state
   logic                  wr_active_r;
