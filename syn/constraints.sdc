@@ -14,21 +14,32 @@ set wire_budget 50
 set input_max [expr {$driver_budget + $wire_budget}]
 set output_max [expr {$clock_period - $clock_uncertainty - $driver_budget}]
 
-# The units that drive these inputs sit on the same clock tree, so their data
-# cannot launch before the tree's insertion delay plus clock to output. We
-# count the least insertion that any routed block has shown at the fast corner
-# (itb_sched, 87 ps), because an ideal 20 ps would ask the hold repair to delay
-# every input by the whole tree. A block laid out with less insertion than this
-# would hide a hold path between units, so every layout reports its own.
-set clock_insertion 87
-set input_min [expr {$clock_insertion + 20}]
+# Port delays count from a virtual clock that stands for the clock at the
+# flops of the neighbouring units. The engine's tree is balanced so that every
+# unit's flops see about the same insertion, so the virtual clock carries the
+# insertion expected of this block. Before clock-tree synthesis i_clk carries
+# the same ideal latency and the two cancel. Once the tree is built, i_clk is
+# propagated and only the virtual clock keeps it, so an output launched from a
+# flop behind the tree is not charged the insertion a second time. syn/layout.tcl
+# times the routed block again with its own measured insertion.
+set expected_insertion {
+  itb_sched 165
+  itb_wdma 400
+}
+set port_latency 300
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $expected_insertion $::env(DESIGN_NAME)]} {
+  set port_latency [dict get $expected_insertion $::env(DESIGN_NAME)]
+}
+set input_min 20
 set output_min 20
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty $clock_uncertainty [get_clocks i_clk]
+create_clock -name port_clk -period $clock_period
+set_clock_latency $port_latency [get_clocks {i_clk port_clk}]
+set_clock_uncertainty $clock_uncertainty [get_clocks {i_clk port_clk}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -clock i_clk -max $input_max $data_inputs
+set_input_delay -clock port_clk -max $input_max $data_inputs
 
 # Inputs that the driving unit takes straight from a flop arrive after clock
 # to output and the wire only, which leaves the receiver room for logic that
@@ -52,12 +63,12 @@ set registered_inputs {
 # gate. Both feed the walker's grant ready in the same cycle.
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
   foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
-    set_input_delay -clock i_clk -max $registered_input_max [get_ports $port*]
+    set_input_delay -clock port_clk -max $registered_input_max [get_ports $port*]
   }
 }
-set_input_delay -clock i_clk -min $input_min $data_inputs
-set_output_delay -clock i_clk -max $output_max [all_outputs]
-set_output_delay -clock i_clk -min $output_min [all_outputs]
+set_input_delay -clock port_clk -min $input_min $data_inputs
+set_output_delay -clock port_clk -max $output_max [all_outputs]
+set_output_delay -clock port_clk -min $output_min [all_outputs]
 
 # Several units gate an output with i_rst_n so that no port raises a request
 # in reset. We leave the reset out of those paths: the flops behind each gate
