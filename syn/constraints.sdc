@@ -17,10 +17,12 @@ set output_max [expr {$clock_period - $clock_uncertainty - $driver_budget}]
 # Port delays count from a virtual clock that stands for the clock at the
 # flops of the neighbouring units. The engine's tree is balanced so that every
 # unit's flops see about the same insertion, so the virtual clock carries the
-# insertion expected of this block. Before clock-tree synthesis i_clk carries
-# the same ideal latency and the two cancel. Once the tree is built, i_clk is
-# propagated and only the virtual clock keeps it, so an output launched from a
-# flop behind the tree is not charged the insertion a second time. syn/layout.tcl
+# insertion expected of this block as source latency, which the flow keeps when
+# it propagates every clock after clock-tree synthesis. Before that, i_clk
+# carries the same figure as ideal latency and the two cancel. Once the tree is
+# built, the ideal latency of i_clk gives way to the propagated one, so an
+# output launched from a flop behind the tree is not charged the insertion a
+# second time. syn/layout.tcl
 # times the routed block again with its own measured insertion.
 set expected_insertion {
   itb_sched 165
@@ -35,7 +37,8 @@ set output_min 20
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 create_clock -name port_clk -period $clock_period
-set_clock_latency $port_latency [get_clocks {i_clk port_clk}]
+set_clock_latency $port_latency [get_clocks i_clk]
+set_clock_latency -source $port_latency [get_clocks port_clk]
 set_clock_uncertainty $clock_uncertainty [get_clocks {i_clk port_clk}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]

@@ -31,7 +31,7 @@ foreach corner $::env(CORNERS) {
   set setup {}
   set hold {}
   foreach insertion [list $low $high] {
-    set_clock_latency $insertion [get_clocks port_clk]
+    set_clock_latency -source $insertion [get_clocks port_clk]
     lappend setup [worst_slack -corner $corner -max]
     lappend hold [worst_slack -corner $corner -min]
     puts "port clock at $insertion ps, $corner"
