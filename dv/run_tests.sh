@@ -97,15 +97,17 @@ if [ "$mode" = all ] || [ "$mode" = unit ]; then
   touch "$build/unit.done"
 fi
 
-# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. The tests of
-# dv/model/dumped.list dump their jobs in their run at their first seed below.
+# Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. A test of
+# dv/model/dumped.list dumps its jobs in its run at the seed its line names, or at its first
+# seed below.
 dumps=$build/numpy/dumps
 dumped=$(grep -v '^#' dv/model/dumped.list)
 model_checks() {
-  local start=$SECONDS name
-  for name in $dumped; do
-    grep -q "^$name " dv/tests.list || echo "FAIL run_$name (not in dv/tests.list)" >>"$results"
-  done
+  local start=$SECONDS name seed
+  while read -r name seed; do
+    grep -qE "^$name ${seed:-[0-9]+}( |$)" dv/tests.list ||
+      echo "FAIL run_$name${seed:+_s$seed} (not in dv/tests.list)" >>"$results"
+  done <<<"$dumped"
   DUMPS_GIVEN=1 NUMPY_BUILD="$build/numpy" bash dv/model/check.sh >"$build/numpy_model.log" 2>&1
   echo "model_checks $((SECONDS - start))" >>"$seconds"
   if [ -s "$build/numpy/kinds.txt" ]; then
@@ -130,9 +132,12 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
       [ -z "${name:-}" ] && continue
       case "$name" in \#*) continue ;; esac
       dump=
-      if [ "$mode" != perf ] && [ -z "${dump_seed[$name]:-}" ] && grep -qx "$name" <<<"$dumped"; then
+      if [ "$mode" != perf ]; then
+        if grep -qx "$name $seed" <<<"$dumped" ||
+          { [ -z "${dump_seed[$name]:-}" ] && grep -qx "$name" <<<"$dumped"; }; then
+          dump=+DUMP_DIR=$root/$dumps
+        fi
         dump_seed[$name]=$seed
-        dump=+DUMP_DIR=$root/$dumps
       fi
       pool
       # shellcheck disable=SC2086

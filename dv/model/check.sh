@@ -48,9 +48,10 @@ if [ -z "${DUMPS_GIVEN:-}" ]; then
   rm -rf "$dumps"
   mkdir -p "$dumps"
 fi
-for name in "${tests[@]}"; do
+for line in "${tests[@]}"; do
   [ -n "${DUMPS_GIVEN:-}" ] && break
-  seed=$(awk -v t="$name" '$1 == t { print $2; exit }' dv/tests.list)
+  read -r name seed <<<"$line"
+  [ -n "$seed" ] || seed=$(awk -v t="$name" '$1 == t { print $2; exit }' dv/tests.list)
   if [ -z "$seed" ]; then
     echo "FAIL run_$name not in dv/tests.list" >"$build/run_$name.verdict"
     continue
@@ -60,16 +61,20 @@ for name in "${tests[@]}"; do
     log=$build/${name}_s$seed.log
     if timeout "$timeout_s" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" \
       +MAX_ERRORS=100 +DUMP_DIR="$dumps" >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
-      echo "PASS run_${name}_s$seed" >"$build/run_$name.verdict"
+      echo "PASS run_${name}_s$seed" >"$build/run_${name}_s$seed.verdict"
     else
-      echo "FAIL run_${name}_s$seed see $log" >"$build/run_$name.verdict"
+      echo "FAIL run_${name}_s$seed see $log" >"$build/run_${name}_s$seed.verdict"
     fi
   ) &
 done
 wait
-for name in "${tests[@]}"; do
+for line in "${tests[@]}"; do
   [ -n "${DUMPS_GIVEN:-}" ] && break
-  read -r result label rest <"$build/run_$name.verdict"
+  read -r name seed <<<"$line"
+  [ -n "$seed" ] || seed=$(awk -v t="$name" '$1 == t { print $2; exit }' dv/tests.list)
+  verdict_file=$build/run_${name}_s$seed.verdict
+  [ -n "$seed" ] || verdict_file=$build/run_$name.verdict
+  read -r result label rest <"$verdict_file"
   verdict "$result" "$label" "$rest"
 done
 
