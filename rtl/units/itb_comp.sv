@@ -284,8 +284,13 @@ module itb_comp
     out_px.eot = ctl_r[12].eot;
   end
 
-  // Output queue sized to the credits
-  logic out_ready;
+  // Output queue sized to the credits, then the output register
+  // The skid keeps the queue's read mux off the output port. Its two entries
+  // lie outside the credits, which count a beat until it leaves the unit.
+  logic     out_ready;
+  logic     out_valid;
+  logic     out_pop;
+  itb_px4_t out_head;
 
   itb_fifo #(
       .T    (itb_px4_t),
@@ -296,10 +301,23 @@ module itb_comp
       .i_valid(valid_r[12]),
       .o_ready(out_ready),
       .i_data (out_px),
+      .o_valid(out_valid),
+      .i_ready(out_pop),
+      .o_data (out_head),
+      .o_count(out_count)
+  );
+
+  itb_skid #(
+      .T(itb_px4_t)
+  ) u_out_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_valid),
+      .o_ready(out_pop),
+      .i_data (out_head),
       .o_valid(o_px_valid),
       .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(out_count)
+      .o_data (o_px)
   );
 
   assign out_fire = o_px_valid && i_px_ready;
@@ -314,14 +332,22 @@ module itb_comp
 
 `ifndef SYNTHESIS
   logic [CREDIT_W-1:0] in_flight;
+  logic [         1:0] held_r;
 
   always_comb begin
     in_flight = '0;
     for (int unsigned stage = 0; stage <= STAGES; stage++) in_flight += CREDIT_W'(valid_r[stage]);
   end
 
+  // Beats in the output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_r <= '0;
+    else held_r <= held_r + 2'(out_valid && out_pop) - 2'(out_fire);
+  end
+
   a_credits_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r == out_count + in_flight);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_r == out_count + in_flight + CREDIT_W'(held_r));
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[12] |-> out_ready);
   a_pop_together_p1 :
