@@ -75,50 +75,41 @@ module itb_rdma
   } ar_t;
 
   // Segment intake
-  // A segment is taken only when its own stream queue will have room for it, so the
-  // intake register always empties in the next cycle and a full stream never holds
-  // back the segments of the others.
-  logic                     seg_valid_r;
-  itb_rdseg_t               seg_r;
+  // The segment skid's ready depends on its fill alone, which keeps the stream
+  // decode off the ready port. A segment for a stream whose queue is full waits
+  // at the head and holds back the segments behind it.
+  logic                     seg_valid;
+  itb_rdseg_t               seg;
   logic                     seg_legal;
-  logic                     in_legal;
+  logic                     seg_take;
   logic       [BUFFERS-1:0] seg_ready_buf;
-  logic       [BUFFERS-1:0] seg_room_buf;
-  logic                     in_room;
-  logic                     in_take;
+
+  itb_skid #(
+      .T(itb_rdseg_t)
+  ) u_seg_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rdseg_valid),
+      .o_ready(o_rdseg_ready),
+      .i_data (i_rdseg),
+      .o_valid(seg_valid),
+      .i_ready(seg_take),
+      .o_data (seg)
+  );
 
   // Pipe and mask streams have a buffer here
   function automatic logic legal_stream(itb_stream_e stream);
     return (stream != STR_DESC) && (32'(stream) <= BUFFERS);
   endfunction
 
-  assign seg_legal = legal_stream(seg_r.stream);
-  assign in_legal  = legal_stream(i_rdseg.stream);
+  assign seg_legal = legal_stream(seg.stream);
 
-  // Unknown streams are taken and dropped.
+  // Unknown streams are taken and dropped
   always_comb begin
-    in_room = !in_legal;
+    seg_take = seg_valid && !seg_legal;
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-      if (i_rdseg.stream == itb_stream_e'(buffer + 1)) begin
-        in_room = (seg_valid_r && seg_r.stream == i_rdseg.stream) ? seg_room_buf[buffer] :
-            seg_ready_buf[buffer];
-      end
+      if (seg.stream == itb_stream_e'(buffer + 1)) seg_take = seg_valid && seg_ready_buf[buffer];
     end
-  end
-
-  assign o_rdseg_ready = i_rst_n && in_room;
-  assign in_take = i_rdseg_valid && o_rdseg_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seg_valid_r <= 1'b0;
-    end else begin
-      seg_valid_r <= in_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_take) seg_r <= i_rdseg;
   end
 
   // Descriptor request intake
@@ -205,10 +196,9 @@ module itb_rdma
     ) u_stream (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_seg_valid  (seg_valid_r && (seg_r.stream == itb_stream_e'(buffer + 1))),
+        .i_seg_valid  (seg_valid && (seg.stream == itb_stream_e'(buffer + 1))),
         .o_seg_ready  (seg_ready_buf[buffer]),
-        .o_seg_room   (seg_room_buf[buffer]),
-        .i_seg        (seg_r),
+        .i_seg        (seg),
         .o_burst_valid(burst_valid[buffer]),
         .o_burst_room (burst_room[buffer]),
         .o_burst_addr (burst_addr[buffer]),
@@ -439,7 +429,7 @@ module itb_rdma
       stat_entries_short <= stat_entries_short + longint'((burst_valid & burst_room) != '0 && !pipe_entries_ok);
       stat_cap_short <= stat_cap_short + longint'(pipe_entries_ok && (burst_valid & burst_room) != '0 && pipe_request == '0);
       for (int buffer = 0; buffer < BUFFERS; buffer++)
-      if (i_rdseg_valid && !o_rdseg_ready && i_rdseg.stream == itb_stream_e'(buffer + 1))
+      if (seg_valid && !seg_take && seg.stream == itb_stream_e'(buffer + 1))
         stat_intake_blocked[buffer] <= stat_intake_blocked[buffer] + 1;
     end
   end
@@ -496,10 +486,7 @@ module itb_rdma
   a_rid_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rvalid |-> r_id_legal);
   a_seg_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid_r |-> seg_legal);
-  a_seg_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seg_valid_r && seg_legal |-> seg_ready_buf[3'(seg_r.stream) - 3'd1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid |-> seg_legal);
   a_dreq_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dreq_valid |-> (i_dreq.addr[4:0] == '0) && (3'(i_dreq.addr[6:5]) + 3'(i_dreq.len) < 3'(BURST_BEATS)));

@@ -17,7 +17,6 @@ module itb_rdma_stream
     // Segments
     input  logic       i_seg_valid,
     output logic       o_seg_ready,
-    output logic       o_seg_room,
     // verilator lint_off UNUSEDSIGNAL
     // The stream field was decoded by the caller.
     input  itb_rdseg_t i_seg,
@@ -70,7 +69,10 @@ module itb_rdma_stream
   logic                         seg_head_valid;
   logic                         seg_pop;
   logic       [SEG_BEATS_W-1:0] seg_in_beats;
+  // verilator lint_off UNUSEDSIGNAL
+  // The segment queue's depth is not needed.
   logic       [SEG_COUNT_W-1:0] seg_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign seg_in_beats = SEG_BEATS_W'(((ROWBYTES_W + 1)'(i_seg.addr[BEAT_LSB-1:0]) +
                                       (ROWBYTES_W + 1)'(i_seg.bytes) +
@@ -85,9 +87,7 @@ module itb_rdma_stream
     seg_in.prot  = i_seg.prot;
   end
 
-  // Room for two segments lets the intake take one while another waits to enter.
   assign o_seg_ready = seg_in_ready;
-  assign o_seg_room  = seg_count < SEG_COUNT_W'(SEG_DEPTH - 1);
 
   // An empty segment has no beats and is dropped at the door.
   itb_fifo #(
