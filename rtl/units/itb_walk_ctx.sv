@@ -126,8 +126,7 @@ module itb_walk_ctx
   logic       [ PIPES-1:0]                pipe_full;
   logic       [QUEUES-1:0]                eligible;
   logic       [QUEUES-1:0][    PIPES-1:0] tile_needs;
-  logic       [QUEUES-1:0]                ready_base;
-  logic       [QUEUES-1:0]                ready_abort;
+  logic       [QUEUES-1:0]                eligible_r;
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_full
     assign pipe_full[pipe] = inflight_r[pipe] >= UNIT_W'(INFLIGHT_UNITS);
@@ -139,30 +138,30 @@ module itb_walk_ctx
     assign tile_needs[queue] = pipes_r[queue] |
         (paired_r[queue] ? (toggle_r[queue] ? 3'b010 : 3'b001) : 3'b000);
     assign needs[queue] = (eoj_next[queue] || fence_due_r[queue]) ? '0 : tile_needs[queue];
-
-    // Eligibility is split so that the abort input meets the grant check only in
-    // its last gates, because the grant ready leaves the unit in the same cycle.
-    assign ready_base[queue] = live_r[queue] && !fence_wait_r[queue] &&
-        (last_r[queue] || fence_due_r[queue] || ((tile_needs[queue] & pipe_full) == '0));
-    assign ready_abort[queue] = live_r[queue] && !fence_wait_r[queue] &&
-        i_aborted[{QUEUE_W'(queue), parity_r[queue]}];
-    assign eligible[queue] = ready_base[queue] || ready_abort[queue];
+    assign eligible[queue] = live_r[queue] && !fence_wait_r[queue] &&
+        (eoj_next[queue] || fence_due_r[queue] || ((tile_needs[queue] & pipe_full) == '0));
   end
 
-  // The scheduler sees eligibility a cycle late to keep its arbitration off this
-  // path. A grant is taken only if its queue is still eligible, so every grant
-  // taken leads to exactly one charge.
+  // Eligibility is registered, for the scheduler and for our own grant check.
+  // The grant ready leaves the unit in the cycle of the grant, so it selects
+  // from these flops and sees an abort a cycle late. Only the front end's own
+  // context read and progress can withdraw eligibility, and both come several
+  // cycles before it takes the next grant. Whether a granted queue gets a tile
+  // or its end-of-job marker is decided at the context read, from the live
+  // abort level.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_backlog    <= '0;
-      o_eligible   <= '0;
+      eligible_r   <= '0;
       o_fence_wait <= '0;
     end else begin
       o_backlog    <= live_r;
-      o_eligible   <= eligible;
+      eligible_r   <= eligible;
       o_fence_wait <= fence_wait_r;
     end
   end
+
+  assign o_eligible = eligible_r;
 
   // Job completion
   always_ff @(posedge i_clk) begin
@@ -178,7 +177,7 @@ module itb_walk_ctx
   end
 
   // Granted queue
-  assign o_grant_ok = ready_base[i_grant_queue] || ready_abort[i_grant_queue];
+  assign o_grant_ok = eligible_r[i_grant_queue];
   assign o_pos_x    = pos_x_r[i_queue];
   assign o_pos_y    = pos_y_r[i_queue];
   assign o_rev_x    = rev_x_r[i_queue];
@@ -346,9 +345,16 @@ module itb_walk_ctx
             i_tile_done[pipe]);
   end
 
-  // Grants act only on backlogged queues
+  // Grants act only on backlogged queues, and the registered check was not stale
   a_grant_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> live_r[i_queue]);
+  a_grant_still_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> eligible_r[i_queue]);
+
+  // A job aborted by its context read gets a marker, never a tile
+  a_abort_at_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read && i_aborted[{i_queue, parity_r[i_queue]}] |-> o_eoj || o_fence);
 
   // One end-of-job marker per job
   a_eoj_once :
