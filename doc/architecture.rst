@@ -620,6 +620,16 @@ unpack rows, and itb_walk_charge counts the read beats for the scheduler. The em
 compositor and packer commands of a tile into the tile command store
 (itb_walk_cmds).
 
+The eligible bits are registered, and the grant ready selects the granted
+queue's bit from those flops, the same ones the scheduler reads. Being a cycle
+late only delays a grant, because only the front end's own context read and
+progress make a queue ineligible, and both lie at least five cycles before its
+next grant. Whether a granted queue gets a tile or its end-of-job marker is
+decided at the context read from the abort level of that cycle, so an abort
+that rises in the cycle before the grant or in the grant's own cycle still
+gives the marker. An abort that rises after the context read lets that one
+tile go out, and itb_wdma drops its writes like those of any tile in flight.
+
 The chroma tracker (itb_walk_chroma) decides which plane 1 rows a 4:2:0 luma
 row takes, and to meet 600 MHz it works on registered rows. A read segment
 passes a one-segment register, where a luma row of a two-plane source spends
@@ -667,12 +677,14 @@ ring, from 1R1W register-file macros behind itb_ram_1r1w, because it is
 written and read in the same cycle.
 
 Each stream has its own segment queue (eight entries for the pipe streams,
-four for the mask). The walker's segments pass one intake register, and the
-intake takes a segment only when its own stream's queue will have room for
-it, so the register always empties in the next cycle. A stream whose ring is
-full therefore stops only its own segments until its queue is full. The walker
+four for the mask). The walker's segments enter through a two-entry skid
+buffer whose ready depends only on its own fill, and the segment at its head
+goes to its stream's queue in the next cycle whenever that queue has room, so
+a segment per cycle passes without a bubble. A stream whose ring is full
+therefore stops only its own segments until its queue is full. The walker
 still sends all segments in dispatch order, so from then on a segment of that
-stream waits at the walker's output and holds back the segments behind it.
+stream waits at the head of the skid buffer and holds back the segments
+behind it.
 In ``perf_rotate_420`` this happens only to the plane 0 streams, whose bursts
 wait for the queue's cap, which the other streams of the queue would wait for
 as well.
@@ -934,6 +946,9 @@ global alpha, mask alpha, factors, weighted operands, rounded sum and the
 reciprocal multiply for straight output, each multiply followed by its divide
 in the next stage. A beat is popped from every enabled input together and only
 against a credit for the 16-entry output FIFO, so the pipeline never stalls.
+The FIFO drains into a two-entry skid buffer, so ``o_px`` and ``o_px_valid``
+come from flops. A credit returns when a beat leaves the skid buffer, and the
+16 credits still cover the 15 cycles from issue to output.
 
 The pipeline is split into three submodules along its stages, so that each
 one stays below the size the flow places and routes as a block. itb_comp
@@ -946,17 +961,17 @@ Submodule          Stages   Contents                                            
 =================  =======  ====================================================  =======  ==========
 itb_comp_alpha     0 to 6   Operands, premultiply, ROP3, global and mask alpha    38,482   +350
 itb_comp_blend     7 to 10  Porter-Duff factors, weighted operands, rounded sum   50,755   +74
-itb_comp_recip     11, 12   Reciprocal lookup and multiply for straight output    17,209   +423
+itb_comp_recip     11, 12   Reciprocal lookup and multiply for straight output    17,252   +326
 =================  =======  ====================================================  =======  ==========
 
 The cell counts come from ``make synth UNIT=itb_comp``. The setup slack is
 that of the worst path ending in each submodule, at the slow corner before
-placement, and the blend's +74 ps is also the worst of the unit in
-``make sta``. The whole unit is 122,426 cells, of which the two FIFOs take
-13,256 and the issue and control logic 2,724. Multipliers dominate every
-submodule. Their widths are the ones the arithmetic needs (16x16 for the
-factors, 16x8 for global and mask alpha, 8x24 for the reciprocal), and we
-found no narrower width that keeps every result.
+placement, and the blend's +74 ps is also the worst of the unit in ``make
+sta``. The whole unit is 126,393 cells, of which the two FIFOs take 13,256 and
+the issue and control logic with the four skid buffers 6,648. Multipliers
+dominate every submodule. Their widths are the ones the arithmetic needs
+(16x16 for the factors, 16x8 for global and mask alpha, 8x24 for the
+reciprocal), and we found no narrower width that keeps every result.
 
 The chained 8-bit roundings of the slides' formulation fall up to 4 LSB below
 the exact result, so we carry every component with 8 fraction bits (16 bits,
@@ -1215,11 +1230,12 @@ Today this holds for ``i_backlog``, ``i_eligible`` and ``i_fence_wait`` of
 itb_sched, which are flops in itb_walk_ctx, because the scheduler masks its
 grant with the live eligible bits. It also holds for ``i_grant_queue`` and
 ``i_aborted`` of itb_walk (``pick_queue_r`` of itb_sched and ``aborted_r`` of
-itb_desc), because the walker answers a grant in the same cycle. The reset takes no part in these budgets.
-Several outputs are gated with ``i_rst_n`` so that nothing is requested in
-reset, and the flops behind each gate are reset too, so the output cannot
-change when reset is released. The SDC sets a false path from ``i_rst_n`` to
-the outputs for that reason.
+itb_desc). The grant queue reaches the walker's grant ready in the same cycle,
+while the abort flags now reach only flops. The reset takes no part in these
+budgets. Several outputs are gated with ``i_rst_n`` so that nothing is
+requested in reset, and the flops behind each gate are reset too, so the
+output cannot change when reset is released. The SDC sets a false path from
+``i_rst_n`` to the outputs for that reason.
 
 The engine's own ports follow the same split with the SoC. Six outputs of
 itb_regs, itb_wdma, itb_sched, itb_desc and itb_rot missed the driver budget
@@ -1239,6 +1255,14 @@ when it was introduced (``make sta``) and were fixed in the RTL:
   only through the queue page.
 - The stream ID and AxPROT of a table load in ``o_dreq`` are latched when the
   load starts instead of being selected from the per-tag data on every burst.
+
+Three more outputs missed it later. ``o_rdseg_ready`` of itb_rdma depended on
+the stream field of the offered segment, and the segments now enter through a
+skid buffer (see Read path). ``o_px`` of itb_comp left through the read mux of
+its output FIFO, which now drains into a skid buffer. ``o_grant_ready`` of
+itb_walk now selects from the registered eligible bits (see Walker
+structure), but the selection by ``i_grant_queue`` alone still misses the
+budget by 33 ps in ``make sta UNIT=itb_walk``.
 
 For hold, an input cannot change before the driving unit's clock has passed
 its tree and its flop. The minimum input delay is 107 ps, which counts 87 ps
