@@ -43,6 +43,7 @@ module tb_itb_walk;
   logic         [       1:0] rotcmd_ready;
   logic                      compcmd_ready;
   logic                      packcmd_ready;
+  logic         [  TAGS-1:0] aborted;
 
   itb_walk dut (
       .i_clk            (clk),
@@ -52,7 +53,7 @@ module tb_itb_walk;
       .i_job            (job),
       .o_walk_done_valid(walk_done_valid),
       .o_walk_done_tag  (walk_done_tag),
-      .i_aborted        ('0),
+      .i_aborted        (aborted),
       .o_backlog        (backlog),
       .o_eligible       (eligible),
       .i_grant_valid    (grant_valid),
@@ -297,6 +298,39 @@ module tb_itb_walk;
   // Scheduler: grant the job's queue whenever it may take a tile
   assign grant_valid = backlog[cur_job.tag.queue] && eligible[cur_job.tag.queue];
   assign grant_queue = cur_job.tag.queue;
+
+  // Abort against the grants. The bench raises an abort between two clock
+  // edges, so the cycle it rises in is the one that ends at the next edge. A
+  // context read that finds the abort must give the end-of-job marker, and the
+  // cases of an abort one cycle before its queue's grant and in the grant's
+  // own cycle are counted.
+  longint cycle_count;
+  longint abort_cycle;
+  longint grant_cycle;
+  int     abort_before_grant = 0;
+  int     abort_at_grant = 0;
+  int     tiles_after_abort = 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count <= 0;
+      abort_cycle <= -1;
+      grant_cycle <= -1;
+    end else begin
+      cycle_count <= cycle_count + 1;
+      if (aborted == '0) abort_cycle <= -1;
+      else if (abort_cycle < 0) abort_cycle <= cycle_count;
+      if (grant_valid && grant_ready) grant_cycle <= cycle_count;
+      if (dut.ctx_read && aborted[{cur_job.tag.queue, cur_job.tag.parity}]) begin
+        if (!dut.grant_eoj && !dut.grant_fence) fail("context read after the abort gives a tile");
+        if (abort_cycle >= 0 && grant_cycle == abort_cycle + 1) abort_before_grant++;
+        if (abort_cycle >= 0 && grant_cycle == abort_cycle) abort_at_grant++;
+      end
+      if (dut.progress_step && !dut.fe_eoj && !dut.fe_fence && aborted != '0) begin
+        tiles_after_abort++;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) uprow_ready <= '1;
@@ -779,8 +813,9 @@ module tb_itb_walk;
                          logic [31:0] vstep, bit poly, bit wrap, string name,
                          itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0,
                          itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0,
-                         bit serial = 0, bit same_base = 0, int empty = 0);
+                         bit serial = 0, bit same_base = 0, int empty = 0, int abort_after = -1);
     itb_job_t j;
+    int tiles_before;
     int waited;
     logic [31:0] largest;
     j = '0;
@@ -838,8 +873,8 @@ module tb_itb_walk;
         j.clip[0] = '{x0: j.dst.x + j.dst.w, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
       end
       5: begin
-        j.clip_en = 4'b0001;
-        j.clip[0] = '{x0: j.dst.x + 14'd6, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
+        j.clip_en   = 4'b0001;
+        j.clip[0]   = '{x0: j.dst.x + 14'd6, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
         cur_clip_x0 = longint'(j.dst.x) + 6;
       end
       default: ;
@@ -857,14 +892,20 @@ module tb_itb_walk;
     @(negedge clk);
     job_valid = 1'b0;
     waited = 0;
+    tiles_before = tiles_after_abort;
     while (done_count == 0 && waited < 400000) begin
+      if (waited == abort_after) aborted[{j.tag.queue, j.tag.parity}] = 1'b1;
       @(negedge clk);
       waited++;
     end
     if (done_count == 0) fail($sformatf("job %s never finished", name));
+    if (tiles_after_abort - tiles_before > 1)
+      fail($sformatf(
+           "job %s went on for %0d tiles after its abort", name, tiles_after_abort - tiles_before));
     if (empty inside {[1 : 4]} && (job_read != 0 || job_written != 0 || tile_q.size() != 0))
       fail($sformatf("empty job %s read %0d and wrote %0d bytes", name, job_read, job_written));
     repeat (20) @(negedge clk);
+    aborted = '0;
     if (job_charged != job_read + job_written)
       fail($sformatf(
            "job %s charged %0d bytes, moved %0d read and %0d written",
@@ -894,6 +935,7 @@ module tb_itb_walk;
   initial begin
     itb_surf_t s;
     rst_n = 1'b0;
+    aborted = '0;
     job_valid = 1'b0;
     job = '0;
     cur_job = '0;
@@ -1071,7 +1113,7 @@ module tb_itb_walk;
       rh = 5 + n;
       rx = n % 2 + 2 * (n % 5);
       ry = (n / 2) % 2 + n % 3;
-      hs = steps[(n / 3) % 3];
+      hs = steps[(n/3)%3];
       vs = steps[n%3];
       run_job(surface(FMT_YUV420_2P, rx + rw + 5, ry + rh + 3, rx + rw + 9, rx, ry, rw, rh),
               300 - 7 * n, 40 + n, itb_mode_e'(n % 8), hs, vs, 1'(n % 5 == 4), 1'b1, $sformatf(
@@ -1081,8 +1123,8 @@ module tb_itb_walk;
     // The widest rects whose chroma rows are held whole, under tall rotation tiles
     run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 3, 1, 1024, 70), 120, 90, MODE_ROT90,
             32'h0200_0000, 32'h0200_0000, 0, 1, "420 repeat 1024 wide rot90 2:1");
-    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 1000, 60), 300, 70, MODE_ROT270,
-            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1000 wide rot270");
+    run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 2, 2, 1000, 60), 300, 70, MODE_ROT270, STEP_ONE,
+            STEP_ONE, 0, 1, "420 repeat 1000 wide rot270");
     run_job(surface(FMT_YUV420_2P, 1040, 80, 1041, 1, 1, 1024, 9), 1100, 20, MODE_IDENTITY,
             STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1024 wide slices");
 
@@ -1091,8 +1133,8 @@ module tb_itb_walk;
             STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1100 wide slices");
     run_job(surface(FMT_YUV420_2P, 1290, 20, 1291, 2, 2, 1279, 5), 1500, 12, MODE_VFLIP,
             32'h0200_0000, 32'h0200_0000, 0, 1, "420 repeat 1279 wide vflip 2:1");
-    run_job(surface(FMT_YUV420_2P, 1030, 20, 1031, 1, 3, 1025, 8), 14, 1300, MODE_ROT90,
-            STEP_ONE, STEP_ONE, 0, 1, "420 repeat 1025 wide rot90");
+    run_job(surface(FMT_YUV420_2P, 1030, 20, 1031, 1, 3, 1025, 8), 14, 1300, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 1, "420 repeat 1025 wide rot90");
     run_job(surface(FMT_YUV420_2P, 1210, 20, 1211, 5, 2, 1200, 6), 2600, 14, MODE_ROT180,
             32'h0080_0000, 32'h0080_0000, 0, 1, "420 repeat 1200 wide rot180 1:2");
     run_job(surface(FMT_YUV420_2P, 1210, 20, 1211, 4, 1, 1101, 5), 2400, 12, MODE_IDENTITY,
@@ -1188,6 +1230,16 @@ module tb_itb_walk;
               $urandom_range(1) ? FMT_A1 : FMT_A8, $urandom_range(2) == 0 ? 0 : $urandom_range(1, 70
               ), $urandom_range(1, 30), serial, serial && $urandom_range(1));
     end
+
+    // Abort in every cycle of the first 120 of a rotated job
+    for (int delay = 0; delay < 120; delay++) begin
+      run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 60, 40), 100, 64, MODE_ROT90, STEP_ONE,
+              STEP_ONE, 0, 0, $sformatf("abort after %0d", delay), FMT_ARGB8888, 0, 0, FMT_A8, 0, 0,
+              0, 0, 0, delay);
+    end
+    $display("abort one cycle before its grant %0d times, in the grant's cycle %0d times",
+             abort_before_grant, abort_at_grant);
+    if (abort_before_grant == 0 || abort_at_grant == 0) fail("abort next to a grant not reached");
 
     if (tiles_checked == 0) fail("no tile checked");
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
