@@ -630,10 +630,10 @@ that rises in the cycle before the grant or in the grant's own cycle still
 gives the marker. An abort that rises after the context read lets that one
 tile go out, and itb_wdma drops its writes like those of any tile in flight.
 The walker bench (``make test-unit``) raises an abort in each of the first 120
-job, which places it one cycle before a grant of the job's queue four times
-and in the grant's own cycle three times at seed 1, and checks that every
-context read after the abort gives the marker (assertion ``a_abort_at_read``
-in itb_walk_ctx).
+cycles of a rotated job, which places it one cycle before a grant of the job's
+queue four times and in the grant's own cycle three times at seed 1, and
+checks that every context read after the abort gives the marker (assertion
+``a_abort_at_read`` in itb_walk_ctx).
 
 The chroma tracker (itb_walk_chroma) decides which plane 1 rows a 4:2:0 luma
 row takes, and to meet 600 MHz it works on registered rows. A read segment
