@@ -71,9 +71,9 @@ rules of the Sampling and Scaling sections, checks the byte counts of every
 format, the 4:2:0 chroma rows taken and their near and far roles, and the
 16 KB and 4,096-pixel tile limits. On subsampled destinations it checks the
 extra chroma column of every tile, including serialized tiles that a clip
-cuts off their grid line. It also raises an abort in each of the first 120 cycles of a
-rotated job and checks that every context read after the abort gives the
-end-of-job marker. The unpack and mask benches decode every
+cuts off their grid line. It also raises an abort in each of the first 120
+cycles of a rotated job and checks that every context read after the abort
+gives the end-of-job marker. The unpack and mask benches decode every
 source format and the 4:2:0 chroma rows against their own model of the
 Decoding and Chroma subsampling sections, with table copies, invalidation and
 resets in mid-traffic. The packer bench packs every destination format into a
