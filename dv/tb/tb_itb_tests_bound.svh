@@ -132,6 +132,232 @@
                perf_verdict(tb_itb_tile_bound_pkg::worst_bytes <= 16384));
     endtask
 
+    // Rotated SRC_OVER of two repeated YUV420_2P rects of width sw at odd x, under mode 1
+    // or 3, unscaled (kind 0), 2:1 by area (kind 1) or by polyphase filters at a step of
+    // 0.99 (kind 2). The intermediate rows run past the period, so the source rows of the
+    // tiles on the wrap cross the rect's right edge. A short rect (four rows at an odd y)
+    // also wraps its rows every few tile rows. The clip keeps the walk to the tiles around
+    // the wrap, which lies at image y = period under mode 1 and at dst_h - period under
+    // mode 3.
+    function tb_desc bound_wrap_job(int sw, int mode, int kind, bit mask, bit clip, bit short_rect = 0);
+      tb_desc d;
+      tb_surf_t src[2];
+      tb_surf_t dst;
+      bit [31:0] step;
+      int period;
+      int sh;
+      int wp;
+      int hp;
+      int dst_w;
+      int dst_h;
+      int at;
+      step = (kind == 1) ? 32'h0200_0000 : (kind == 2) ? 32'h00FD_70A4 : STEP_ONE;
+      period = int'((64'(sw) << 24) / 64'(step));
+      sh = short_rect ? 4 : 40 + int'(tb_rng::range(0, 8));
+      wp = period + 96 + int'(tb_rng::range(0, 64));
+      hp = 40 + int'(tb_rng::range(0, 24));
+      foreach (src[k]) begin
+        src[k] = src_surface(FMT_YUV420_2P, sw + 40, sh + 4, src_swizzle(FMT_YUV420_2P));
+        src[k] = with_rect(src[k], 1 + 2 * int'(tb_rng::range(0, 15)),
+                           short_rect ? 1 : int'(tb_rng::range(0, 3)), sw, sh);
+      end
+      source_size(mode, wp, hp, dst_w, dst_h);
+      dst = surface(dst_w + 6, dst_h + 2, any_swizzle());
+      dst = with_rect(dst, int'(tb_rng::range(0, 6)), int'(tb_rng::range(0, 2)), dst_w, dst_h);
+      dst.premul = tb_rng::chance(50);
+      d = blend_job(src[0], src[1], dst, PD_SRC_OVER, mode);
+      d.repeat_en = 1;
+      d.csc1 = 4'(tb_rng::range(0, 6));
+      d.csc2 = 4'(tb_rng::range(0, 6));
+      d.hstep1 = step;
+      d.vstep1 = step;
+      d.hstep2 = step;
+      d.vstep2 = step;
+      d.fix_inverses();
+      if (kind == 2) begin
+        d.filt = 4'b1111;
+        load_tables(d, 0, 1);
+      end
+      if (mask) begin
+        d.mask = with_rect(surface(dst_w + 7, dst_h + 1, SWZ_ARGB, 0, FMT_A8), 3, 1, dst_w, dst_h);
+        d.mask.base = d.mask.base + 64'd9;
+        d.mask_en = 1;
+      end
+      if (clip) begin
+        at = (mode == 1) ? period : dst_h - period;
+        d.set_clip(0, dst.x, dst.y + at - 48, dst.x + dst_w, dst.y + at + 48);
+      end
+      return d;
+    endfunction
+
+    task automatic report_bound(string name);
+      $display("PERF %s_worst %0d bytes target 16384 (%0d tiles)%s", name, tb_itb_tile_bound_pkg::worst_bytes,
+               tb_itb_tile_bound_pkg::tiles, perf_verdict(tb_itb_tile_bound_pkg::worst_bytes <= 16384));
+      if (tb_itb_tile_bound_pkg::tiles == 0) tb_run::fail("no tile was planned");
+    endtask
+
+    // Rects wider than 1,024 pixels split every source row that wraps, and each piece
+    // takes its own chroma rows. Widths 1,025, 1,100 and 1,279, modes 1 and 3, unscaled
+    // and 2:1, with and without an A8 mask. Two jobs walk the whole window.
+    task automatic test_tile_bound_repeat_split();
+      tb_desc list[$];
+      int widths[3];
+      int index;
+      widths = '{1025, 1100, 1279};
+      tb_itb_tile_bound_pkg::clear();
+      setup(13);
+      index = 0;
+      foreach (widths[w]) begin
+        for (int mode = 1; mode <= 3; mode += 2) begin
+          for (int kind = 0; kind < 2; kind++) begin
+            for (int mask = 0; mask < 2; mask++) begin
+              list.push_back(bound_wrap_job(widths[w], mode, kind, mask[0], index != 5 && index != 18));
+              index++;
+            end
+          end
+        end
+      end
+      run_jobs(13, list);
+      report_bound("tile_bound_repeat_split");
+    endtask
+
+    // The same blends on rects of 128 to 1,024 pixels, whose wrapped rows take chroma
+    // rows that cover the whole rect unless the rows are split. Short rects, polyphase
+    // upscaling and the mask each add to a tile's reads. One job walks the whole window.
+    task automatic test_tile_bound_repeat_wide();
+      tb_desc list[$];
+      int widths[7];
+      widths = '{128, 130, 256, 400, 512, 700, 1024};
+      tb_itb_tile_bound_pkg::clear();
+      setup(13);
+      foreach (widths[w]) begin
+        list.push_back(bound_wrap_job(widths[w], 1, 0, 1, w != 4, 1));
+        list.push_back(bound_wrap_job(widths[w], 3, 1, 0, 1, 0));
+        list.push_back(bound_wrap_job(widths[w], 1, 2, 1, 1, 1));
+        list.push_back(bound_wrap_job(widths[w], 3, 2, 1, 1, 0));
+      end
+      run_jobs(13, list);
+      report_bound("tile_bound_repeat_wide");
+    endtask
+
+    // SRC_OVER of two repeated YUV420_2P rects of width sw onto an ARGB8888 destination
+    // whose rows start in the middle of the luma plane of source 1 (source 2 with over2),
+    // under an A8 mask. The destination meets a source plane, so the job is serialized.
+    // The clip keeps the walk to the tiles around the wrap at intermediate x = period.
+    function tb_desc bound_serial_job(int sw, int mode, int kind, bit over2);
+      tb_desc d;
+      tb_surf_t src[2];
+      tb_surf_t dst;
+      bit [31:0] step;
+      int period;
+      int sh;
+      int wp;
+      int hp;
+      int dst_w;
+      int dst_h;
+      int rows;
+      step = (kind == 1) ? 32'h0200_0000 : STEP_ONE;
+      period = (kind == 1) ? (sw + 1) / 2 : sw;
+      sh = 24 + int'(tb_rng::range(0, 16));
+      wp = period + 64 + int'(tb_rng::range(0, 64));
+      hp = 32 + int'(tb_rng::range(0, 16));
+      source_size(mode, wp, hp, dst_w, dst_h);
+
+      // Source surfaces tall enough to hold the destination below the rect's middle row
+      rows = (dst_w * 4 * dst_h) / (sw + 8) + 8;
+      foreach (src[k]) begin
+        src[k] = src_surface(FMT_YUV420_2P, sw + 8, sh + 4 + rows, src_swizzle(FMT_YUV420_2P));
+        src[k] = with_rect(src[k], 1 + 2 * int'(tb_rng::range(0, 3)), int'(tb_rng::range(0, 3)), sw, sh);
+      end
+      dst = make_surf((src[over2].base + 64'(src[over2].stride * (src[over2].y + sh / 2))) & ~64'h3,
+                      FMT_ARGB8888, dst_w, dst_h, dst_w * 4);
+      dst.swz = any_swizzle();
+      dst.premul = tb_rng::chance(50);
+      d = blend_job(src[0], src[1], dst, PD_SRC_OVER, mode);
+      d.repeat_en = 1;
+      d.csc1 = 4'(tb_rng::range(0, 6));
+      d.csc2 = 4'(tb_rng::range(0, 6));
+      d.hstep1 = step;
+      d.vstep1 = step;
+      d.hstep2 = step;
+      d.vstep2 = step;
+      d.fix_inverses();
+      d.mask = with_rect(surface(dst_w + 5, dst_h + 1, SWZ_ARGB, 0, FMT_A8), 5, 1, dst_w, dst_h);
+      d.mask.base = d.mask.base + 64'd13;
+      d.mask_en = 1;
+      if (mode == 1) d.set_clip(0, 0, period - 40, dst_w, period + 40);
+      else d.set_clip(0, period - 40, 0, period + 40, dst_h);
+      return d;
+    endfunction
+
+    // Serialized tiles keep the side TS, so each 16-row tile of two wrapped rects of 520
+    // to 1,100 pixels takes up to nine chroma rows per source
+    task automatic test_tile_bound_serial_wide();
+      tb_desc list[$];
+      int widths[5];
+      widths = '{520, 700, 900, 1024, 1100};
+      tb_itb_tile_bound_pkg::clear();
+      setup(12);
+      foreach (widths[w]) begin
+        for (int kind = 0; kind < 2; kind++)
+          list.push_back(bound_serial_job(widths[w], (w + kind) % 2, kind, w % 2));
+      end
+      run_jobs(12, list);
+      report_bound("tile_bound_serial_wide");
+    endtask
+
+    // Serialized SRC_OVER of two repeated rects at a step of 15.99 on both axes, where
+    // TS stays at 2 and a tile covers 33 source rows of each source: 64-pixel ARGB8888
+    // rects, whose wrapped rows are read whole and replayed, and YUV420_2P rects of 100
+    // and 700 pixels. The destination rows start in the luma plane of source 1.
+    function tb_desc bound_steep_job(int fmt, int sw);
+      tb_desc d;
+      tb_surf_t src[2];
+      tb_surf_t dst;
+      bit [31:0] step;
+      int sh;
+      int dst_w;
+      int dst_h;
+      int rows;
+      step = bound_step(2);
+      sh = 40 + int'(tb_rng::range(0, 8));
+      dst_w = sw / 16 + 8;
+      dst_h = 6;
+      rows = (dst_w * 4 * dst_h) / (sw + 8) + 8;
+      foreach (src[k]) begin
+        src[k] = src_surface(fmt, sw + 8, sh + 4 + rows, src_swizzle(fmt));
+        src[k] = with_rect(src[k], 1 + 2 * int'(tb_rng::range(0, 3)), int'(tb_rng::range(0, 3)), sw, sh);
+      end
+      dst = make_surf((src[0].base + 64'(src[0].stride * (src[0].y + sh / 2))) & ~64'h3, FMT_ARGB8888,
+                      dst_w, dst_h, dst_w * 4);
+      dst.swz = any_swizzle();
+      d = blend_job(src[0], src[1], dst, PD_SRC_OVER, 0);
+      d.repeat_en = 1;
+      if (is_yuv(fmt)) begin
+        d.csc1 = 4'(tb_rng::range(0, 6));
+        d.csc2 = 4'(tb_rng::range(0, 6));
+      end
+      d.hstep1 = step;
+      d.vstep1 = step;
+      d.hstep2 = step;
+      d.vstep2 = step;
+      d.fix_inverses();
+      d.mask = with_rect(surface(dst_w + 5, dst_h + 1, SWZ_ARGB, 0, FMT_A8), 5, 1, dst_w, dst_h);
+      d.mask_en = 1;
+      return d;
+    endfunction
+
+    task automatic test_tile_bound_serial_steep();
+      tb_desc list[$];
+      tb_itb_tile_bound_pkg::clear();
+      setup(12);
+      list.push_back(bound_steep_job(FMT_ARGB8888, 64));
+      list.push_back(bound_steep_job(FMT_YUV420_2P, 100));
+      list.push_back(bound_steep_job(FMT_YUV420_2P, 700));
+      run_jobs(12, list);
+      report_bound("tile_bound_serial_steep");
+    endtask
+
     // Copies 1,280 pixels wide whose height leaves a short last slice: 22 rows
     // are three slices of 7 and one of 1 for ARGB8888, two of 8 and one of 6 for
     // 4:2:0
@@ -210,6 +436,10 @@
       case (name)
         "tile_bound": test_tile_bound();
         "tile_bound_serial": test_tile_bound_serial();
+        "tile_bound_repeat_split": test_tile_bound_repeat_split();
+        "tile_bound_repeat_wide": test_tile_bound_repeat_wide();
+        "tile_bound_serial_wide": test_tile_bound_serial_wide();
+        "tile_bound_serial_steep": test_tile_bound_serial_steep();
         "alternate_420_wide": test_alternate_420_wide();
         default: known = 1'b0;
       endcase
