@@ -321,10 +321,12 @@ pixels, though, so in tile mode such a source counts its bytes per pixel
 twice. A wider rect is read in pieces, and every piece can start and end
 inside a 32-byte beat. A piece of 65 or more pixels wastes at most 64 bytes,
 which is below one byte per pixel, and 4 more bytes per pixel cover the
-partial pieces at the row ends, so such a source adds 5. A YUV420_2P rect
-wider than 512 pixels adds 7, because every chroma row of a wrapping row
-covers the whole rect (see "Pattern repeat"), and 17 such rows of up to 1 KB
-would not fit a tile of 32 rows.
+partial pieces at the row ends, so such a source adds 5. In slices a
+YUV420_2P rect wider than 512 pixels adds 7, because every chroma row of a
+wrapping row covers the whole rect (see "Pattern repeat"). In rotation tiles
+the rows of a YUV420_2P rect wider than 128 pixels (``TILE_SPLIT_PX``) are
+split, and each piece takes its chroma rows again, so such a rect adds 7
+there as well.
 
 A rotation tile of a REPEAT job halves its source rows and then its source row
 length, in turn, once for each doubling of the tile load above 8. The source
@@ -391,14 +393,30 @@ above 16,384 bytes. Every top-level test and the walker bench therefore check
 the bound on every tile, and ``+TILE_STATS`` prints the number of tiles and
 the worst one at the end.
 
+Rotated SRC_OVER of two repeated YUV420_2P rects plans at most 8,608 bytes
+in a tile for rects of 1,025 to 1,279 pixels (``tile_bound_repeat_split``)
+and 12,128 for rects of 128 to 1,024 pixels, upscaled through the polyphase
+filters or wrapping every four rows (``tile_bound_repeat_wide``).
+
 Serialized jobs keep square tiles of the side TS that the specification sets
 (section "Overlapping surfaces"), so the REPEAT shrink above does not apply to
 them. Instead TS is halved for REPEAT. SRC_OVER of two 64-pixel ARGB8888
 patterns rotated onto a window of their own surface planned 17,408 bytes in a
-32x32 tile, and plans at most 9,216 in its 16x16 tiles. Two YUV420_2P sources
-wider than 512 pixels, both repeated and serialized, could still go past the
-bound, because each of their 16-row tiles takes nine whole chroma rows of up
-to 1 KB per source. No test runs that case.
+32x32 tile, and plans at most 9,216 in its 16x16 tiles. The wrapped rows of
+a YUV420_2P rect wider than 128 pixels are split in serialized tiles as in
+rotation tiles (see "Pattern repeat"). Two such sources of 520 to 1,100
+pixels, both repeated, planned 17,856 bytes in a 16-row tile while the rows
+of rects up to 1,024 pixels took nine whole chroma rows per source, and plan
+at most 8,640 with split rows (``tile_bound_serial_wide``).
+
+Above a step of 8 on the largest axis TS stays at 2 with REPEAT, so a tile
+covers up to 33 source rows of each source, and the bound holds there only
+for one source. Two looped 64-pixel ARGB8888 rows of nine beats each, or two
+wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
+64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in one
+tile (``tile_bound_serial_steep``, a known failure). A tile side of 1 would
+halve those rows, but the specification keeps TS at 2 or more, and a YUV422
+or YUV420_2P destination needs an even side.
 
 Source rows and chroma
 ----------------------
@@ -527,9 +545,25 @@ the lead has read the slot it refills, which costs a few cycles per piece.
 Only tiles whose rows cross the rect's right edge pay this. Such a stream
 reads at most 3 bytes per source pixel plus the partial beats of six segments
 per row, within the 5 extra bytes of load that a wrapped rect wider than 64
-pixels counts for rows of 512 pixels. Short rows fare worse, because every
-segment can take a partial beat. A split row of 32 pixels reads up to 12
-beats, so a rotation tile of 32 such rows reads up to 12 KB for one stream.
+pixels counts for rows of 512 pixels.
+
+Rotation and serialized tiles split the rows of every YUV420_2P rect wider
+than 128 pixels (``TILE_SPLIT_PX``), not only those above 1,024. Their source
+rows are at most 40 pixels (32 output pixels and the polyphase taps), so a row
+wraps at most once, and whole chroma rows would cost such a tile far more than
+the pairs its pieces use. A tile of 35 source rows (32 output rows upscaled
+through the 4-tap vertical filter) takes up to 19 chroma rows, and a rect of
+four rows at an odd y, which wraps every four tile rows, takes three chroma
+rows in every four luma rows, up to 28 in a tile. At 512 pixels that is 28
+rows of 17 beats, about 15 KB for one stream. A split row of up to 40 pixels
+reads at most 15 beats whatever the rect width, five of luma and ten of
+chroma, so a tile of 19 such rows reads at most about 9 KB per stream. The
+tile load of 9 for such a rect keeps a one-source rotation tile at 16 output
+pixels across its source rows and halves a two-source one to 16x16, whose
+rows of at most 24 pixels read at most 12 beats. Rects of 65 to 128 pixels
+keep whole chroma rows of at most 10 beats. Slices keep whole rows up to 1,024
+pixels, because a slice row of 512 pixels can wrap a narrower rect more than
+once, and a slice of at most eight rows takes only about five chroma rows.
 
 Scan order and overlap
 ----------------------

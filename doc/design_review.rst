@@ -253,19 +253,30 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        its bytes per pixel twice in the tile load, and REPEAT tiles shrink
        their source rows first (the tile width under a 90 or 270 degree
        rotation). This job has a tile load of 16 and runs 16x32 tiles of
-       9,216 bytes. A YUV420_2P rect wider than 512 pixels adds 7 instead of
-       5, because the chroma rows of its wrapped rows cover the whole rect
-       and 17 of them fill more than 16 KB. Serialized jobs keep square
-       tiles of the side TS of the Overlapping surfaces section, which is now
-       halved for REPEAT, so the same job rotated onto a window of its own
-       surface runs 16x16 tiles (8,704 bytes worst) instead of 32x32 ones of
-       17,408 bytes.
+       9,216 bytes. In slices a YUV420_2P rect wider than 512 pixels adds 7
+       instead of 5, because the chroma rows of its wrapped rows cover the
+       whole rect. Rotation and serialized tiles split the wrapped rows of a
+       YUV420_2P rect wider than 128 pixels, each piece taking the chroma of
+       its own pairs, because up to 28 whole chroma rows of such a rect fill
+       more than 16 KB, and such a rect adds 7 in rotation tiles. Serialized
+       jobs keep square tiles of the side TS of the Overlapping surfaces
+       section, which is now halved for REPEAT, so the same job rotated onto
+       a window of its own surface runs 16x16 tiles (8,704 bytes worst)
+       instead of 32x32 ones of 17,408 bytes. Two repeated sources above a
+       step of 8 still pass the bound in a serialized job, because TS stays
+       at 2 (listed as a known issue).
      - Top-level test ``tile_bound`` (64-pixel rects 16 bytes into a beat
        repeated in mode 1, one source, two sources and two sources under an
        A8 mask) and the walker bench jobs ``argb repeat 64 wide rot90 mask``,
        ``420 repeat 1000 wide rot90 wrapping`` and ``420 repeat 600 wide 2:1
        wrapping``, and ``tile_bound_serial`` for the serialized case.
-       ``perf_repeat_narrow`` keeps its 32x32 tiles in mode 1
+       ``tile_bound_repeat_split`` and ``tile_bound_repeat_wide`` (rotated
+       SRC_OVER of two repeated YUV420_2P rects of 128 to 1,279 pixels,
+       worst tiles 8,608 and 12,128 bytes), ``tile_bound_serial_wide`` (two
+       such rects of 520 to 1,100 pixels serialized, 17,856 bytes before the
+       split and 8,640 after) and ``tile_bound_serial_steep`` (known
+       failure, 17,472 bytes). ``perf_repeat_narrow`` keeps its 32x32 tiles
+       in mode 1
    * - T3
      - BLEND of an ARGB8888 source onto the read back of a 256x64 YUV420_2P
        destination, in slices of 4 rows (read load 6, rounded down to even).

@@ -388,6 +388,10 @@ package itb_pkg;
   localparam int unsigned LOOP_MAX_PX = 64;
   localparam int unsigned LOOP_SKIP_W = $clog2(LOOP_MAX_PX);
 
+  // Widest YUV420_2P REPEAT rect whose wrapped rows in a rotation or serialized
+  // tile take chroma rows that cover the whole rect. Wider rects split those rows.
+  localparam int unsigned TILE_SPLIT_PX = 128;
+
   typedef struct packed {
     logic                   en;
     logic [LOOP_SKIP_W-1:0] skip;

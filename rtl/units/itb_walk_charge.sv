@@ -225,6 +225,7 @@ module itb_walk_charge
       .i_tail_bytes (i_plan.tail_bytes),
       .i_y          (i_plan.y),
       .i_defer_mask (1'b0),
+      .i_tile       (!i_plan.slice),
       .i_step       (charge_step),
       .o_busy       (charge_rows),
       .o_slot       (charge_slot),

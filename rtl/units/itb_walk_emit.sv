@@ -558,6 +558,7 @@ module itb_walk_emit
       .i_tail_bytes (plan.tail_bytes),
       .i_y          (plan.y),
       .i_defer_mask (!plan.slice),
+      .i_tile       (!plan.slice),
       .i_step       (seq_step),
       .o_busy       (seq_busy),
       .o_slot       (seq_slot),

@@ -243,6 +243,7 @@ module itb_walk_fetch
       .i_tail_bytes (i_plan.tail_bytes),
       .i_y          (i_plan.y),
       .i_defer_mask (!i_plan.slice),
+      .i_tile       (!i_plan.slice),
       .i_step       (rows_step),
       .o_busy       (fetch_rows),
       .o_slot       (fetch_slot),

@@ -61,12 +61,15 @@ module itb_walk_intake
   // pixel twice. A wider rect is read in pieces of more than 64 pixels, each of
   // which may start and end in a partial beat, which is below one byte per pixel,
   // and four bytes more cover the partial pieces at the row ends. The chroma rows
-  // of a wrapped 4:2:0 row cover the whole rect, so a rect above 512 pixels
-  // counts two bytes more, which halves the rows of its rotation tiles.
+  // of a wrapped 4:2:0 row in a slice cover the whole rect, so a rect above 512
+  // pixels counts two bytes more. A rotation tile splits the wrapped rows of a
+  // rect above TILE_SPLIT_PX, and each piece takes its two chroma rows again,
+  // which costs as much, so that rect also counts two bytes more and its tile
+  // rows are halved.
   function automatic logic [3:0] wrap_cost(itb_coord_t width, logic yuv420, logic [2:0] bpp,
                                            logic tile);
     if (32'(width) <= LOOP_MAX_PX) return tile ? 4'(bpp) : 4'd0;
-    if (yuv420 && 32'(width) > SLICE_MAX_W) return 4'd7;
+    if (yuv420 && 32'(width) > (tile ? TILE_SPLIT_PX : SLICE_MAX_W)) return 4'd7;
     return 4'd5;
   endfunction
 

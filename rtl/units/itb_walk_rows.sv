@@ -5,10 +5,12 @@
 // rect row, which the unpack replays. The chroma rows of a wrapping 4:2:0 row of up
 // to ROW_MAX_PX pixels cover the whole rect (o_whole), so that every piece can use
 // them. A wider rect wraps at most once inside the row, and its two pieces are
-// split (o_split): each takes the chroma of its own pairs. Each stream keeps the
-// address of its current
-// row's left rect edge, which holds on rows clamped to the rect and jumps back
-// across the rect when rows wrap.
+// split (o_split): each takes the chroma of its own pairs. Rows of a rotation or
+// serialized tile (i_tile) are split already above TILE_SPLIT_PX. They are at most
+// about 40 pixels long, and up to 28 whole chroma rows of a wider rect (a rect of
+// four rows wraps every four tile rows) would take the tile past its read bound.
+// Each stream keeps the address of its current row's left rect edge, which holds
+// on rows clamped to the rect and jumps back across the rect when rows wrap.
 module itb_walk_rows
   import itb_pkg::*;
 #(
@@ -40,6 +42,7 @@ module itb_walk_rows
     input logic       [PIPES-1:0][ ROWBYTES_W-1:0] i_tail_bytes,
     input itb_coord_t [PIPES-1:0]                  i_y,
     input logic                                    i_defer_mask,
+    input logic                                    i_tile,
 
     input  logic                          i_step,
     output logic                          o_busy,
@@ -216,6 +219,13 @@ module itb_walk_rows
     end
   end
 
+  // Rects whose wrapped rows are split
+  logic [PIPES-1:0] split_wide;
+
+  for (genvar slot = 0; slot < PIPES; slot++) begin : g_split_wide
+    assign split_wide[slot] = 32'(i_wrap_px[slot]) > (i_tile ? TILE_SPLIT_PX : ROW_MAX_PX);
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       for (int unsigned slot = 0; slot < PIPES; slot++) begin
@@ -227,10 +237,8 @@ module itb_walk_rows
         lead_r[slot] <= 1'b1;
         loop_r[slot]        <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= LOOP_MAX_PX &&
             i_row_px[slot] > i_first_px[slot];
-        whole_r[slot]       <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= ROW_MAX_PX &&
-            i_row_px[slot] > i_first_px[slot];
-        split_r[slot]       <= i_wrap[slot] && 32'(i_wrap_px[slot]) > ROW_MAX_PX &&
-            i_row_px[slot] > i_first_px[slot];
+        whole_r[slot] <= i_wrap[slot] && !split_wide[slot] && i_row_px[slot] > i_first_px[slot];
+        split_r[slot] <= i_wrap[slot] && split_wide[slot] && i_row_px[slot] > i_first_px[slot];
         rest_r[slot] <= '0;
         to_wrap_r[slot] <= i_to_wrap[slot];
         y_r[slot] <= i_y[slot];

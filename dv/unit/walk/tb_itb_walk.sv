@@ -263,6 +263,7 @@ module tb_itb_walk;
   bit           in_row           [PIPES];
   int           tile_id;
   int           row_tile         [PIPES];
+  bit           row_slice        [PIPES];
   int           done_count;
 
   bit           cur_serial;
@@ -471,6 +472,7 @@ module tb_itb_walk;
     longint offset;
     bit whole;
     bit split;
+    bit wide;
     top = longint'(cur_job.src1.y) / 2;
     bottom = (longint'(cur_job.src1.y) + cur_job.src1.h - 1) / 2;
     n = y / 2;
@@ -486,10 +488,12 @@ module tb_itb_walk;
 
     // A row that wraps inside the tile row holds chroma from the rect's left pair.
     // Wider rects split the row, and every piece takes chroma for its own pairs.
-    whole = cur_job.repeat_en && (r.loop.en || r.more) && cur_job.src1.w <= ROW_MAX_PX;
-    split = cur_job.repeat_en && (r.more || in_row[p]) && cur_job.src1.w > ROW_MAX_PX;
+    // Rotation and serialized tiles split rects above TILE_SPLIT_PX already.
+    wide  = cur_job.src1.w > (row_slice[p] ? ROW_MAX_PX : TILE_SPLIT_PX);
+    whole = cur_job.repeat_en && (r.loop.en || r.more) && !wide;
+    split = cur_job.repeat_en && (r.more || in_row[p]) && wide;
     start = whole ? longint'(cur_job.src1.x) / 2 : x / 2;
-    skip = in_row[p] ? 0 : x / 2 - start;
+    skip  = in_row[p] ? 0 : x / 2 - start;
     if (longint'(r.c_skip) != skip)
       fail($sformatf("4:2:0 pair skip %0d at column %0d, expected %0d", r.c_skip, x, skip));
     if (in_row[p] && !split && r.c_take != 0) fail("a later piece of a wrapped row takes chroma");
@@ -584,8 +588,9 @@ module tb_itb_walk;
       end else begin
         tile_id++;
         row_tile[p] = tile_id;
-        cur_expect[p] = tile_expect(cur_job, tile_q.pop_front(),
-                                    slice_q.pop_front() && cur_job.mode == MODE_VFLIP);
+        row_slice[p] = slice_q.pop_front();
+        cur_expect[p] =
+            tile_expect(cur_job, tile_q.pop_front(), row_slice[p] && cur_job.mode == MODE_VFLIP);
       end
       if (sc_q[p].size() == 0) begin
         fail("row without a scaler command");
