@@ -396,7 +396,12 @@ the worst one at the end.
 Rotated SRC_OVER of two repeated YUV420_2P rects plans at most 8,608 bytes
 in a tile for rects of 1,025 to 1,279 pixels (``tile_bound_repeat_split``)
 and 12,128 for rects of 128 to 1,024 pixels, upscaled through the polyphase
-filters or wrapping every four rows (``tile_bound_repeat_wide``).
+filters or wrapping every four rows (``tile_bound_repeat_wide``). Without
+REPEAT the tile load does not shrink rotation tiles, and the largest tile is
+SRC_OVER of two ARGB8888 sources upscaled through the polyphase filters under
+an A8 mask. Each source reads 35 rows of up to 39 pixels, at most six beats
+each, and the mask 32 rows of at most two beats, 15,488 bytes at worst. The
+test ``tile_bound_poly`` planned 14,944.
 
 Serialized jobs keep square tiles of the side TS that the specification sets
 (section "Overlapping surfaces"), so the REPEAT shrink above does not apply to
@@ -561,7 +566,7 @@ chroma, so a tile of 19 such rows reads at most about 9 KB per stream. The
 tile load of 9 for such a rect keeps a one-source rotation tile at 16 output
 pixels across its source rows and halves a two-source one to 16x16, whose
 rows of at most 24 pixels read at most 12 beats. Rects of 65 to 128 pixels
-keep whole chroma rows of at most 10 beats. Slices keep whole rows up to 1,024
+keep whole chroma rows of at most 6 beats. Slices keep whole rows up to 1,024
 pixels, because a slice row of 512 pixels can wrap a narrower rect more than
 once, and a slice of at most eight rows takes only about five chroma rows.
 

@@ -174,7 +174,7 @@ completion interrupt is printed on a ``PERF`` line. The aim for mode 0 is
 
 Every top-level test and the walker bench also check the 16 KB tile read
 bound on every planned tile, through the checker that is bound into the
-walker's charge (architecture document, section "Tile read bound"). Six tests
+walker's charge (architecture document, section "Tile read bound"). Seven tests
 aim at the bound and one at the short slices of wide jobs:
 
 =======================  ====================================================================================
@@ -201,6 +201,10 @@ tile_bound_serial_wide   SRC_OVER of two repeated YUV420_2P rects of 520 to 1,10
 tile_bound_serial_steep  The same serialized blend at a step of 15.99, where TS stays at 2, from 64-pixel
                          ARGB8888 rects and from YUV420_2P rects of 100 and 700 pixels. A known failure (see
                          the architecture document, section "Tile read bound")
+tile_bound_poly          SRC_OVER of two ARGB8888 sources at an odd x upscaled through the polyphase filters at
+                         a step of 0.99, in modes 0 and 1, and a blend onto the read back, all under an A8
+                         mask. Without REPEAT the rotation tiles stay 32x32, so each reads 35 rows of up to
+                         39 pixels per source
 alternate_420_wide       The 4:2:0 and ARGB8888 queues of ``perf_alternate_420`` on 1280x22 jobs at a fixed
                          200-cycle latency, whose slice columns end in a slice of one row (ARGB8888) and of
                          six rows (4:2:0). The longest write gap while both queues have work must stay below

@@ -358,6 +358,46 @@
       report_bound("tile_bound_serial_steep");
     endtask
 
+    // Rotation tiles without REPEAT keep 32x32 output pixels at any load. Upscaled
+    // through the polyphase filters at a step of 0.99, a tile reads 35 rows of up to
+    // 39 pixels of each source, and SRC_OVER of two ARGB8888 sources under an A8 mask
+    // comes closest to the bound. Modes 0 and 1, and a blend onto the read back.
+    task automatic test_tile_bound_poly();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t dst;
+      bit [31:0] step;
+      step = 32'h00FD_70A4;
+      tb_itb_tile_bound_pkg::clear();
+      setup(11);
+      for (int variant = 0; variant < 3; variant++) begin
+        dst = surface(70, 68, any_swizzle());
+        dst = with_rect(dst, 1 + int'(tb_rng::range(0, 4)), int'(tb_rng::range(0, 2)), 64, 64);
+        d = copy_job(bound_source(FMT_ARGB8888, variant % 2, 64, 64, step, 1), dst, variant % 2);
+        d.rule = PD_SRC_OVER;
+        d.hstep1 = step;
+        d.vstep1 = step;
+        if (variant < 2) begin
+          d.src2 = bound_source(FMT_ARGB8888, variant % 2, 64, 64, step, 1);
+          d.hstep2 = step;
+          d.vstep2 = step;
+          d.filt = 4'b1111;
+        end else begin
+          d.src2_is_dst = 1;
+          d.filt = 4'b0011;
+        end
+        d.src2_en = 1;
+        d.fix_inverses();
+        load_tables(d, 0, 1);
+        d.mask = with_rect(surface(75, 66, SWZ_ARGB, 0, FMT_A8), 5, 1, 64, 64);
+        d.mask.base = d.mask.base + 64'd17;
+        d.mask_en = 1;
+        list.push_back(d);
+      end
+      run_jobs(11, list);
+      report_bound("tile_bound_poly");
+    endtask
+
     // Copies 1,280 pixels wide whose height leaves a short last slice: 22 rows
     // are three slices of 7 and one of 1 for ARGB8888, two of 8 and one of 6 for
     // 4:2:0
@@ -440,6 +480,7 @@
         "tile_bound_repeat_wide": test_tile_bound_repeat_wide();
         "tile_bound_serial_wide": test_tile_bound_serial_wide();
         "tile_bound_serial_steep": test_tile_bound_serial_steep();
+        "tile_bound_poly": test_tile_bound_poly();
         "alternate_420_wide": test_alternate_420_wide();
         default: known = 1'b0;
       endcase
