@@ -396,9 +396,9 @@ the worst one at the end.
 Rotated SRC_OVER of two repeated YUV420_2P rects plans at most 8,608 bytes
 in a tile for rects of 1,025 to 1,279 pixels (``tile_bound_repeat_split``)
 and 12,128 for rects of 128 to 1,024 pixels, upscaled through the polyphase
-filters or wrapping every four rows (``tile_bound_repeat_wide``), where the
-whole chroma rows of rects up to 512 pixels planned 16,960 before their rows
-were split. Without
+filters or wrapping every four rows (``tile_bound_repeat_wide``). Whole
+chroma rows planned 16,960 in that test before the rows of rects above 128
+pixels were split. Without
 REPEAT the tile load does not shrink rotation tiles, and the largest tile is
 SRC_OVER of two ARGB8888 sources upscaled through the polyphase filters under
 an A8 mask. Each source reads 35 rows of up to 39 pixels, at most six beats
