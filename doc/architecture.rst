@@ -699,6 +699,8 @@ Inside the pipes every pixel is ARGB with 8 bits per component. itb_unpack
 extracts pixels from unaligned and sub-byte positions, decodes the format and
 swizzle, expands mono through the brush colors, looks up the CLUT, upsamples
 chroma from 4:2:0 to 4:2:2 to 4:4:4 and applies the 3x3 CSC with its offsets.
+From the CSC to the vertical polyphase filter a pixel also carries quarter
+values (2 fraction bits), which only the polyphase filter uses.
 
 Source unpack
 -------------
@@ -722,7 +724,7 @@ Decode 1           Lane extraction, widening, swizzle, YUV422 chroma average, CL
 Decode 2           CLUT entry select, mono weight times ``fg - bg``
 Decode 3, 4        Mono sum with ``bg * 255``, then div255
 4:2:0 chroma       Rows read beside decode 1, vertical step, horizontal step, merged at decode 3
-CSC 1 to 5         Matrix choice, nine products and ``M * P``, two sums, output offset and clamp
+CSC 1 to 5         Matrix choice, nine products and ``M * P``, two sums, output offset, clamp and quarter offsets
 Gather             Two CLUT8 groups of four become one group of eight
 Window             ``rep_l`` and ``rep_r`` replication, groups of eight per row segment
 Loop               Looped REPEAT rows stored and replayed, other rows passed through
@@ -773,6 +775,22 @@ chroma rounded to 8 bits after each step is up to 0.75 LSB off. The CSC
 multiplies that by up to 2.1, and sharp polyphase taps multiply it again by up
 to 4, which put polyphase jobs on 4:2:0 sources several LSB from the exact
 result.
+
+Beside the 8-bit result ``out`` the CSC gives each converted component its
+quarter value ``q``, which rounds the same sum at 1/8 instead of 1/2 (the
+rule is in the interface specification, section Color space conversion). We
+carry ``q`` as a 3-bit signed offset from ``4 * out``, 12 bits per pixel
+rather than 40. Before the clamps the offset depends only on the three sum
+bits below the output's LSB: a sum whose dropped fraction is 0.30 gives
+``out`` rounded down and ``q`` one quarter up (offset +1), and a fraction of
+0.55 gives ``out`` rounded up and offset -2. A clamped ``out`` keeps the part
+of the offset that stays inside 0 to 1020 (``out`` 0 takes only positive
+offsets, 255 only negative ones, and a value clamped from outside the range
+has none). Alpha, every format that goes through no CSC, the gather's CLUT8
+lanes and solid colors have offset 0. The offsets travel beside the pixel
+through the gather, the window (whose lanes are 44 bits, so a replicated edge
+pixel keeps its own), the loop buffer and the joiner, and leave in the
+``qoff`` field of ``itb_px8_t``.
 
 The conversion multiplies the components rather than ``in - P``, and the
 three sums ``M_i0 * P_0 + M_i1 * P_1 + M_i2 * P_2`` are computed once per group
@@ -857,9 +875,10 @@ beats that arrive two lanes at a time.
 Each pass has one multiplier bank (itb_scale_mul), which the area and the
 polyphase engine of the pass share. Because only one of them has work in
 flight, the bank takes the operands of the selected engine and registers
-every product one clock later. A slot multiplies a 12-bit signed factor by an
-8-bit sample, which covers a 10-bit signed coefficient as well as a fragment
-weight of up to 1024. The horizontal bank has 64 slots, of which the area
+every product one clock later. A slot multiplies a 12-bit signed factor by a
+10-bit sample, which covers a 10-bit signed coefficient on a quarter value as
+well as a fragment weight of up to 1024 on an 8-bit component, whose product
+is the low 20 bits. The horizontal bank has 64 slots, of which the area
 engine uses 36 (two fragments for each of four boundaries and four channels,
 and four for the row start). The vertical bank has 32 slots, and the area
 engine uses all of them for the two fragments of every pixel of a column word.
@@ -881,13 +900,37 @@ multiplies a beat of accumulators by the normalization factor in one stage and
 rounds on the way out.
 
 Polyphase mode uses 64 phases with 8 horizontal and 4 vertical taps and is
-legal for steps up to 2. The horizontal engine issues two outputs per clock.
+legal for steps up to 2. Sharp taps amplify rounding, so the polyphase filter
+works on quarter values. The pass between the two engines carries four
+10-bit quarter values per pixel (``itb_qpx4_t``), and the engines fill them as
+follows.
+
+==========================  ==============================================================
+Horizontal engine           Quarter values sent to the vertical pass
+==========================  ==============================================================
+Polyphase, vertical poly    ``clamp((sum + 128) >> 8, 0, 1020)``
+Polyphase, vertical other   ``4 * clamp((sum + 512) >> 10, 0, 255)``
+Copy, vertical poly         ``4 * out`` plus the unpack's quarter offset
+Copy, vertical other        ``4 * out``
+Area                        ``4 * out``
+==========================  ==============================================================
+
+The vertical area engine takes the top 8 bits of each value, which is the
+8-bit component in every case it can see, and the vertical polyphase engine
+rounds ``(sum + 512) >> 10`` to 8 bits. "Vertical poly" means the filter bit
+is set and the step is not 1.0, the same test the dispatch makes. The
+horizontal polyphase engine adds the unpack's offsets to ``4 * out`` as input
+beats enter its window, so the window holds quarter values. Because the flag
+and the rounding constant follow each output group through itb_scale_fir, a
+tile can enter the engine while the previous one, of the other kind, still
+drains. The horizontal engine issues two outputs per clock.
 Their taps come from a window of four input beats, and each output reads its
 phase from its own copy of the coefficient bank. The eight products of a
 channel are summed over three stages, one adder level each. The arithmetic of
 both polyphase engines is itb_scale_fir, a product stage followed by an adder
 tree whose last level also scales and clamps. The vertical
-engine writes input row ``i`` into line buffer ``i mod 4``. The output row
+engine writes input row ``i`` into line buffer ``i mod 4`` as quarter values,
+four pixels of 40 bits per 160-bit word. The output row
 whose last tap is row ``i`` is computed while that row streams in, from the
 three buffers before it and the stream, and further output rows that end on
 the same row replay all four buffers. It computes two pixels per clock, so an
@@ -1151,13 +1194,17 @@ Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock        2
 Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock  2
 Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock    2
-V line buffers     scale   4 x 128 x 128 b, or 128 x 256 b accumulators       1R1W                                  2
+V line buffers     scale   4 x 128 x 160 b, or 128 x 256 b accumulators       1R1W                                  2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                         2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                  1
 Pack conversion    pack    32 x 307 b                                         1R1W                                  1
 Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 port                                1
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                  1
 =================  ======  =================================================  ====================================  =========
+
+A V line buffer word holds four pixels of quarter values (160 bits), so each
+buffer is three fakeregfile_128x64 macros wide. The area engine uses the low
+128 bits of buffers 0 and 1 as one 256-bit accumulator word.
 
 The per-tag job data of itb_desc (ring index, descriptor address, stream ID,
 AxPROT, overlap flags and table address) stays in flops. It is 97 bits for

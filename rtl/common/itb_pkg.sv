@@ -28,6 +28,9 @@ package itb_pkg;
   localparam int unsigned PX_W = 32;
   localparam int unsigned CHAN_W = 8;
   localparam int unsigned UV_FRAC_W = 3;
+  localparam int unsigned QCHAN_W = CHAN_W + 2;
+  localparam int unsigned QPX_W = 4 * QCHAN_W;
+  localparam int unsigned QOFF_W = 3;
   localparam int unsigned STEP_W = 29;
   localparam int unsigned INV_W = 32;
   localparam int unsigned FRAC_W = 24;
@@ -58,6 +61,11 @@ package itb_pkg;
   typedef logic [PX_W-1:0] itb_argb_t;
   // Fraction bits of upsampled U in [1] and V in [0] beside a YUV pixel
   typedef logic [1:0][UV_FRAC_W-1:0] itb_uvfrac_t;
+  // Quarter values of A, R, G and B (1020 is 255.0), in the channel order of itb_argb_t
+  typedef logic [3:0][QCHAN_W-1:0] itb_qargb_t;
+  // Signed offsets of a pixel's quarter values from four times its 8-bit components,
+  // -2 to +2, in the channel order of itb_argb_t
+  typedef logic [3:0][QOFF_W-1:0] itb_qoff_t;
   typedef logic [SID_MAX_W-1:0] itb_sid_t;
   typedef logic [PROT_W-1:0] itb_prot_t;
   typedef logic [INDEX_W-1:0] itb_index_t;
@@ -481,9 +489,10 @@ package itb_pkg;
     logic signed [8:0][15:0] m;
   } itb_cscm_t;
 
-  // Eight pixels, unpack to scale
+  // Eight pixels, unpack to scale, with the quarter offsets the polyphase filter takes
   typedef struct packed {
     itb_argb_t [7:0] px;
+    itb_qoff_t [7:0] qoff;
     logic [3:0]      n;
     logic            eol;
     logic            eot;
@@ -496,6 +505,20 @@ package itb_pkg;
     logic            eol;
     logic            eot;
   } itb_px4_t;
+
+  // Four pixels in quarter values, horizontal to vertical scaler pass
+  typedef struct packed {
+    itb_qargb_t [3:0] px;
+    logic [2:0]       n;
+    logic             eol;
+    logic             eot;
+  } itb_qpx4_t;
+
+  // Unpack pixel with its quarter offsets, from the CSC to the unpack output
+  typedef struct packed {
+    itb_qoff_t qoff;
+    itb_argb_t px;
+  } itb_qlane_t;
 
   // Scaler tile command. In area mode the phase is that of the first output's
   // interval start inside input pixel 0. In polyphase mode input pixel 0 is the

@@ -3,9 +3,11 @@
 // an area engine (which also copies unscaled axes) and a polyphase engine. A pass hands
 // its next tile to the other engine only once the engine before it is idle, so pixels
 // stay in order, the two engines of a pass share one multiplier bank, and the two
-// vertical engines share the four line buffers.
+// vertical engines share the four line buffers. Pixels between the passes are quarter
+// values, which only the vertical polyphase engine uses in full.
 module itb_scale
   import itb_pkg::*;
+  import itb_scale_pkg::*;
 #(
     parameter int unsigned TBL_CLIENT = TBL_CLIENT_SCALE1
 ) (
@@ -42,12 +44,14 @@ module itb_scale
   localparam int unsigned BUFS = 4;
   localparam int unsigned COLS = SLICE_MAX_W / LANES;
   localparam int unsigned COL_W = $clog2(COLS);
-  localparam int unsigned BUF_W = LANES * PX_W;
+  localparam int unsigned BUF_W = LANES * QPX_W;
+  localparam int unsigned AREA_BUF_W = LANES * PX_W;
   localparam int unsigned H_MULS = 2 * 4 * H_TAPS;
   localparam int unsigned V_MULS = 2 * 4 * V_TAPS;
   localparam int unsigned HA_MULS = 36;
   localparam int unsigned MUL_COEF_W = 12;
-  localparam int unsigned MUL_PROD_W = MUL_COEF_W + CHAN_W;
+  localparam int unsigned MUL_PROD_W = MUL_COEF_W + QCHAN_W;
+  localparam int unsigned AREA_PROD_W = MUL_COEF_W + CHAN_W;
 
   // Command copies
   logic       h_cmd_in_ready;
@@ -152,35 +156,37 @@ module itb_scale
   );
 
   // Horizontal pass
-  logic     [HA_MULS-1:0][MUL_COEF_W-1:0] ha_mul_coef;
-  logic     [HA_MULS-1:0][    CHAN_W-1:0] ha_mul_sample;
-  logic     [ H_MULS-1:0][     TAP_W-1:0] hp_mul_coef;
-  logic     [ H_MULS-1:0][    CHAN_W-1:0] hp_mul_sample;
-  logic     [ H_MULS-1:0][MUL_COEF_W-1:0] h_mul_coef;
-  logic     [ H_MULS-1:0][    CHAN_W-1:0] h_mul_sample;
-  logic     [ H_MULS-1:0][MUL_PROD_W-1:0] h_mul_prod;
-  logic                                   ha_cmd_valid;
-  logic                                   ha_cmd_ready;
-  logic                                   ha_idle;
-  logic                                   hp_idle;
-  logic                                   ha_px_valid;
-  logic                                   ha_px_ready;
-  logic                                   hp_px_valid;
-  logic                                   hp_px_ready;
-  logic                                   h_out_valid;
-  logic                                   h_out_ready;
-  itb_px4_t                               h_out_px;
-  logic                                   ha_out_valid;
-  logic                                   ha_out_ready;
-  itb_px4_t                               ha_out_px;
-  logic                                   hp_out_valid;
-  logic                                   hp_out_ready;
-  itb_px4_t                               hp_out_px;
-  logic                                   h_sel;
+  logic      [HA_MULS-1:0][ MUL_COEF_W-1:0] ha_mul_coef;
+  logic      [HA_MULS-1:0][     CHAN_W-1:0] ha_mul_sample;
+  logic      [HA_MULS-1:0][AREA_PROD_W-1:0] ha_mul_prod;
+  logic      [ H_MULS-1:0][      TAP_W-1:0] hp_mul_coef;
+  logic      [ H_MULS-1:0][    QCHAN_W-1:0] hp_mul_sample;
+  logic      [ H_MULS-1:0][ MUL_COEF_W-1:0] h_mul_coef;
+  logic      [ H_MULS-1:0][    QCHAN_W-1:0] h_mul_sample;
+  logic      [ H_MULS-1:0][ MUL_PROD_W-1:0] h_mul_prod;
+  logic                                     ha_cmd_valid;
+  logic                                     ha_cmd_ready;
+  logic                                     ha_idle;
+  logic                                     hp_idle;
+  logic                                     ha_px_valid;
+  logic                                     ha_px_ready;
+  logic                                     hp_px_valid;
+  logic                                     hp_px_ready;
+  logic                                     h_out_valid;
+  logic                                     h_out_ready;
+  itb_qpx4_t                                h_out_px;
+  logic                                     ha_out_valid;
+  logic                                     ha_out_ready;
+  itb_qpx4_t                                ha_out_px;
+  logic                                     hp_out_valid;
+  logic                                     hp_out_ready;
+  itb_qpx4_t                                hp_out_px;
+  logic                                     h_sel;
 
   itb_scale_dispatch #(
       .VERTICAL (1'b0),
-      .CMD_DEPTH(CMD_DEPTH)
+      .CMD_DEPTH(CMD_DEPTH),
+      .OUT_T    (itb_qpx4_t)
   ) u_h_dispatch (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -230,7 +236,7 @@ module itb_scale
       .o_px        (ha_out_px),
       .o_mul_coef  (ha_mul_coef),
       .o_mul_sample(ha_mul_sample),
-      .i_mul_prod  (h_mul_prod[HA_MULS-1:0]),
+      .i_mul_prod  (ha_mul_prod),
       .o_idle      (ha_idle)
   );
 
@@ -260,15 +266,19 @@ module itb_scale
   );
 
   // Multiplier bank. The area engine takes the first slots while it is selected, and the
-  // polyphase coefficients are sign-extended to the wider factor.
+  // polyphase coefficients are sign-extended to the wider factor. The area samples are
+  // 8-bit, so the low bits of their products are the whole product.
   always_comb begin
     for (int unsigned slot = 0; slot < H_MULS; slot++) begin
       h_mul_coef[slot]   = MUL_COEF_W'($signed(hp_mul_coef[slot]));
       h_mul_sample[slot] = hp_mul_sample[slot];
       if (slot < HA_MULS && !h_sel) begin
         h_mul_coef[slot]   = ha_mul_coef[slot];
-        h_mul_sample[slot] = ha_mul_sample[slot];
+        h_mul_sample[slot] = QCHAN_W'(ha_mul_sample[slot]);
       end
+    end
+    for (int unsigned slot = 0; slot < HA_MULS; slot++) begin
+      ha_mul_prod[slot] = h_mul_prod[slot][AREA_PROD_W-1:0];
     end
   end
 
@@ -284,28 +294,30 @@ module itb_scale
 
   // Vertical pass. The area and polyphase engines share one multiplier bank, which takes
   // the operands of the selected engine.
-  logic     [V_MULS-1:0][       MUL_COEF_W-1:0] va_mul_coef;
-  logic     [V_MULS-1:0][           CHAN_W-1:0] va_mul_sample;
-  logic     [V_MULS-1:0][            TAP_W-1:0] vp_mul_coef;
-  logic     [V_MULS-1:0][           CHAN_W-1:0] vp_mul_sample;
-  logic     [V_MULS-1:0][       MUL_COEF_W-1:0] v_mul_coef;
-  logic     [V_MULS-1:0][           CHAN_W-1:0] v_mul_sample;
-  logic     [V_MULS-1:0][MUL_COEF_W+CHAN_W-1:0] v_mul_prod;
-  logic                                         v_sel;
-  logic                                         va_cmd_valid;
-  logic                                         va_cmd_ready;
-  logic                                         va_idle;
-  logic                                         vp_idle;
-  logic                                         va_px_valid;
-  logic                                         va_px_ready;
-  logic                                         vp_px_valid;
-  logic                                         vp_px_ready;
-  logic                                         va_out_valid;
-  logic                                         va_out_ready;
-  itb_px4_t                                     va_out_px;
-  logic                                         vp_out_valid;
-  logic                                         vp_out_ready;
-  itb_px4_t                                     vp_out_px;
+  logic     [V_MULS-1:0][ MUL_COEF_W-1:0] va_mul_coef;
+  logic     [V_MULS-1:0][     CHAN_W-1:0] va_mul_sample;
+  logic     [V_MULS-1:0][AREA_PROD_W-1:0] va_mul_prod;
+  logic     [V_MULS-1:0][      TAP_W-1:0] vp_mul_coef;
+  logic     [V_MULS-1:0][    QCHAN_W-1:0] vp_mul_sample;
+  logic     [V_MULS-1:0][ MUL_COEF_W-1:0] v_mul_coef;
+  logic     [V_MULS-1:0][    QCHAN_W-1:0] v_mul_sample;
+  logic     [V_MULS-1:0][ MUL_PROD_W-1:0] v_mul_prod;
+  itb_px4_t                               va_in_px;
+  logic                                   v_sel;
+  logic                                   va_cmd_valid;
+  logic                                   va_cmd_ready;
+  logic                                   va_idle;
+  logic                                   vp_idle;
+  logic                                   va_px_valid;
+  logic                                   va_px_ready;
+  logic                                   vp_px_valid;
+  logic                                   vp_px_ready;
+  logic                                   va_out_valid;
+  logic                                   va_out_ready;
+  itb_px4_t                               va_out_px;
+  logic                                   vp_out_valid;
+  logic                                   vp_out_ready;
+  itb_px4_t                               vp_out_px;
 
   itb_scale_dispatch #(
       .VERTICAL (1'b1),
@@ -343,29 +355,40 @@ module itb_scale
       .o_poly_sel      (v_sel)
   );
 
+  // The area engine works on 8-bit components, and the horizontal pass sends it four
+  // times each component.
+  always_comb begin
+    va_in_px.n   = h_out_px.n;
+    va_in_px.eol = h_out_px.eol;
+    va_in_px.eot = h_out_px.eot;
+    for (int unsigned lane = 0; lane < LANES; lane++)
+    va_in_px.px[lane] = from_quarter(h_out_px.px[lane]);
+  end
+
   // Line buffers: the area engine keeps its accumulators in buffers 0 and 1 and its
-  // replay row in buffer 2, the polyphase engine uses one buffer per row.
-  logic                          va_acc_wen;
-  logic [  COL_W-1:0]            va_acc_waddr;
-  logic [2*BUF_W-1:0]            va_acc_wdata;
-  logic                          va_acc_ren;
-  logic [  COL_W-1:0]            va_acc_raddr;
-  logic                          va_row_wen;
-  logic [  COL_W-1:0]            va_row_waddr;
-  logic [  BUF_W-1:0]            va_row_wdata;
-  logic                          va_row_ren;
-  logic [  COL_W-1:0]            va_row_raddr;
-  logic [   BUFS-1:0]            vp_buf_wen;
-  logic [  COL_W-1:0]            vp_buf_waddr;
-  logic [  BUF_W-1:0]            vp_buf_wdata;
-  logic                          vp_buf_ren;
-  logic [  COL_W-1:0]            vp_buf_raddr;
-  logic [   BUFS-1:0][BUF_W-1:0] buf_rdata;
-  logic [   BUFS-1:0]            buf_wen;
-  logic [   BUFS-1:0][COL_W-1:0] buf_waddr;
-  logic [   BUFS-1:0][BUF_W-1:0] buf_wdata;
-  logic [   BUFS-1:0]            buf_ren;
-  logic [   BUFS-1:0][COL_W-1:0] buf_raddr;
+  // replay row in buffer 2, the polyphase engine uses one buffer per row. A buffer word
+  // holds four pixels of quarter values, and the area engine uses the low 128 bits.
+  logic                               va_acc_wen;
+  logic [       COL_W-1:0]            va_acc_waddr;
+  logic [2*AREA_BUF_W-1:0]            va_acc_wdata;
+  logic                               va_acc_ren;
+  logic [       COL_W-1:0]            va_acc_raddr;
+  logic                               va_row_wen;
+  logic [       COL_W-1:0]            va_row_waddr;
+  logic [  AREA_BUF_W-1:0]            va_row_wdata;
+  logic                               va_row_ren;
+  logic [       COL_W-1:0]            va_row_raddr;
+  logic [        BUFS-1:0]            vp_buf_wen;
+  logic [       COL_W-1:0]            vp_buf_waddr;
+  logic [       BUF_W-1:0]            vp_buf_wdata;
+  logic                               vp_buf_ren;
+  logic [       COL_W-1:0]            vp_buf_raddr;
+  logic [        BUFS-1:0][BUF_W-1:0] buf_rdata;
+  logic [        BUFS-1:0]            buf_wen;
+  logic [        BUFS-1:0][COL_W-1:0] buf_waddr;
+  logic [        BUFS-1:0][BUF_W-1:0] buf_wdata;
+  logic [        BUFS-1:0]            buf_ren;
+  logic [        BUFS-1:0][COL_W-1:0] buf_raddr;
 
   always_comb begin
     if (v_sel) begin
@@ -375,10 +398,15 @@ module itb_scale
       buf_ren   = {BUFS{vp_buf_ren}};
       buf_raddr = {BUFS{vp_buf_raddr}};
     end else begin
-      buf_wen   = {1'b0, va_row_wen, va_acc_wen, va_acc_wen};
+      buf_wen = {1'b0, va_row_wen, va_acc_wen, va_acc_wen};
       buf_waddr = {va_row_waddr, va_row_waddr, va_acc_waddr, va_acc_waddr};
-      buf_wdata = {va_row_wdata, va_row_wdata, va_acc_wdata};
-      buf_ren   = {1'b0, va_row_ren, va_acc_ren, va_acc_ren};
+      buf_wdata = {
+        BUF_W'(va_row_wdata),
+        BUF_W'(va_row_wdata),
+        BUF_W'(va_acc_wdata[AREA_BUF_W+:AREA_BUF_W]),
+        BUF_W'(va_acc_wdata[AREA_BUF_W-1:0])
+      };
+      buf_ren = {1'b0, va_row_ren, va_acc_ren, va_acc_ren};
       buf_raddr = {va_row_raddr, va_row_raddr, va_acc_raddr, va_acc_raddr};
     end
   end
@@ -408,7 +436,7 @@ module itb_scale
       .i_cmd       (v_cmd),
       .i_px_valid  (va_px_valid),
       .o_px_ready  (va_px_ready),
-      .i_px        (h_out_px),
+      .i_px        (va_in_px),
       .o_px_valid  (va_out_valid),
       .i_px_ready  (va_out_ready),
       .o_px        (va_out_px),
@@ -417,21 +445,21 @@ module itb_scale
       .o_acc_wdata (va_acc_wdata),
       .o_acc_ren   (va_acc_ren),
       .o_acc_raddr (va_acc_raddr),
-      .i_acc_rdata ({buf_rdata[1], buf_rdata[0]}),
+      .i_acc_rdata ({buf_rdata[1][AREA_BUF_W-1:0], buf_rdata[0][AREA_BUF_W-1:0]}),
       .o_row_wen   (va_row_wen),
       .o_row_waddr (va_row_waddr),
       .o_row_wdata (va_row_wdata),
       .o_row_ren   (va_row_ren),
       .o_row_raddr (va_row_raddr),
-      .i_row_rdata (buf_rdata[2]),
+      .i_row_rdata (buf_rdata[2][AREA_BUF_W-1:0]),
       .o_mul_coef  (va_mul_coef),
       .o_mul_sample(va_mul_sample),
-      .i_mul_prod  (v_mul_prod),
+      .i_mul_prod  (va_mul_prod),
       .o_idle      (va_idle)
   );
 
   itb_scale_vpoly #(
-      .PROD_W(MUL_COEF_W + CHAN_W)
+      .PROD_W(MUL_PROD_W)
   ) u_vpoly (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -465,7 +493,8 @@ module itb_scale
   always_comb begin
     for (int unsigned slot = 0; slot < V_MULS; slot++) begin
       v_mul_coef[slot]   = v_sel ? MUL_COEF_W'($signed(vp_mul_coef[slot])) : va_mul_coef[slot];
-      v_mul_sample[slot] = v_sel ? vp_mul_sample[slot] : va_mul_sample[slot];
+      v_mul_sample[slot] = v_sel ? vp_mul_sample[slot] : QCHAN_W'(va_mul_sample[slot]);
+      va_mul_prod[slot]  = v_mul_prod[slot][AREA_PROD_W-1:0];
     end
   end
 

@@ -6,7 +6,8 @@ module itb_scale_dispatch
   import itb_pkg::*;
 #(
     parameter bit          VERTICAL  = 1'b0,
-    parameter int unsigned CMD_DEPTH = 2
+    parameter int unsigned CMD_DEPTH = 2,
+    parameter type         OUT_T     = itb_px4_t
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -32,15 +33,15 @@ module itb_scale_dispatch
     input  logic       i_poly_px_ready,
     // Engine outputs
     input  logic       i_area_out_valid,
-    input  itb_px4_t   i_area_out,
+    input  OUT_T       i_area_out,
     output logic       o_area_out_ready,
     input  logic       i_poly_out_valid,
-    input  itb_px4_t   i_poly_out,
+    input  OUT_T       i_poly_out,
     output logic       o_poly_out_ready,
     // Pass output
     output logic       o_px_valid,
     input  logic       i_px_ready,
-    output itb_px4_t   o_px,
+    output OUT_T       o_px,
     // Polyphase engine selected
     output logic       o_poly_sel
 );

@@ -3,6 +3,9 @@
 // output and the left fragment of the next come from that pixel, and the whole pixels in
 // between are a difference of running sums. A generator lays out four boundaries per
 // clock, and a three-beat window of the input row serves every boundary that falls in it.
+// Output pixels are quarter values. An unscaled row passes the quarter offsets of the
+// unpack on when the vertical pass is polyphase, and every other output is four times an
+// 8-bit component.
 module itb_scale_h
   import itb_pkg::*, itb_scale_pkg::*;
 #(
@@ -23,7 +26,7 @@ module itb_scale_h
     // Horizontally scaled rows, four pixels per beat
     output logic                              o_px_valid,
     input  logic                              i_px_ready,
-    output itb_px4_t                          o_px,
+    output itb_qpx4_t                         o_px,
     // Multiplier bank of the axis
     output logic       [MULS-1:0][COEF_W-1:0] o_mul_coef,
     output logic       [MULS-1:0][CHAN_W-1:0] o_mul_sample,
@@ -567,25 +570,32 @@ module itb_scale_h
   );
 
   // Bypass: each input beat leaves as two halves
-  logic                     byp_run;
-  logic                     byp_half_r;
-  logic                     byp_go;
-  logic                     byp_upper;
-  logic     [TILEDIM_W-1:0] byp_row_r;
-  itb_px4_t                 byp_px;
-  logic                     byp_last_row;
+  logic                      byp_run;
+  logic                      byp_half_r;
+  logic                      byp_go;
+  logic                      byp_upper;
+  logic                      byp_quarter;
+  logic      [TILEDIM_W-1:0] byp_row_r;
+  itb_qpx4_t                 byp_px;
+  logic                      byp_last_row;
 
   assign byp_run = (state_r == H_RUN) && cmd_r.h_bypass;
   assign out_quiet = !(s1_emit_r || s2_emit_r || s3_emit_r || s4_emit_r);
   assign byp_go = byp_run && pre_valid_r && credit_ok && out_quiet;
   assign byp_upper = byp_half_r;
   assign byp_last_row = (byp_row_r == cmd_r.in_h - 1'b1);
+  assign byp_quarter = cmd_r.v.poly && !cmd_r.v_bypass;
 
   always_comb begin
     logic last_half;
     last_half = byp_upper || (pre_px_r.n <= 4'(LANES));
-    byp_take = byp_go && last_half;
-    byp_px.px = byp_upper ? pre_px_r.px[2*LANES-1:LANES] : pre_px_r.px[LANES-1:0];
+    byp_take  = byp_go && last_half;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [2:0] src;
+      src = {byp_upper, 2'(lane)};
+      byp_px.px[lane] = byp_quarter ? to_quarter(pre_px_r.px[src], pre_px_r.qoff[src]) :
+          times_four(pre_px_r.px[src]);
+    end
     byp_px.n = byp_upper ? 3'(pre_px_r.n - 4'(LANES)) :
         (pre_px_r.n >= 4'(LANES)) ? 3'(LANES) : 3'(pre_px_r.n);
     byp_px.eol = last_half && pre_px_r.eol;
@@ -611,15 +621,24 @@ module itb_scale_h
   // Output queue
   logic out_idle;
 
+  itb_qargb_t [LANES-1:0] area_quarter;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++)
+    area_quarter[lane] = times_four(area_px[lane]);
+  end
+
   itb_scale_out #(
-      .DEPTH(OUT_DEPTH)
+      .DEPTH (OUT_DEPTH),
+      .LANE_W(QPX_W),
+      .BEAT_T(itb_qpx4_t)
   ) u_out (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_claim   (s0_emit || byp_go),
       .o_credit  (credit_ok),
       .i_lane_en (byp_go ? '1 : s4_valid_r ? s4_out_r : '0),
-      .i_lane_px (byp_go ? byp_px.px : area_px),
+      .i_lane_px (byp_go ? byp_px.px : area_quarter),
       .i_push    (s4_emit_r || byp_go),
       .i_n       (byp_go ? byp_px.n : s4_n_r),
       .i_eol     (byp_go ? byp_px.eol : s4_eol_r),

@@ -1,16 +1,18 @@
 // Horizontal polyphase scaler, two outputs per clock. Each output needs eight neighbouring
 // input pixels from a window of four input beats and one phase of the coefficient bank.
-// The 8 products per channel are summed in a three-level tree over three stages, and
-// pairs of outputs are gathered into four-pixel beats.
+// Input pixels enter the window as quarter values. The 8 products per channel are summed
+// in a three-level tree over three stages, and pairs of outputs are gathered into
+// four-pixel beats, in quarter values when the vertical pass is polyphase too.
 module itb_scale_hpoly
   import itb_pkg::*;
+  import itb_scale_pkg::*;
 #(
     localparam int unsigned TAPS    = 8,
     localparam int unsigned TAP_W   = 10,
     localparam int unsigned PHASE_W = 6,
     localparam int unsigned PAIR    = 2,
     localparam int unsigned MULS    = PAIR * 4 * TAPS,
-    parameter  int unsigned PROD_W  = TAP_W + CHAN_W
+    parameter  int unsigned PROD_W  = TAP_W + QCHAN_W
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
@@ -26,7 +28,7 @@ module itb_scale_hpoly
     // Scaled rows, four pixels per beat
     output logic                                          o_px_valid,
     input  logic                                          i_px_ready,
-    output itb_px4_t                                      o_px,
+    output itb_qpx4_t                                     o_px,
     // Coefficient reads, one phase per output
     output logic       [PAIR-1:0]                         o_coef_ren,
     output logic                                          o_coef_bank,
@@ -34,7 +36,7 @@ module itb_scale_hpoly
     input  logic       [PAIR-1:0][   TAPS-1:0][TAP_W-1:0] i_coef_taps,
     // Multiplier bank of the axis
     output logic       [MULS-1:0][  TAP_W-1:0]            o_mul_coef,
-    output logic       [MULS-1:0][ CHAN_W-1:0]            o_mul_sample,
+    output logic       [MULS-1:0][QCHAN_W-1:0]            o_mul_sample,
     input  logic       [MULS-1:0][ PROD_W-1:0]            i_mul_prod,
     // Nothing in flight
     output logic                                          o_idle
@@ -75,6 +77,7 @@ module itb_scale_hpoly
   itb_sccmd_t             cmd_r;
   // verilator lint_on UNUSEDSIGNAL
   logic                   bank_r;
+  logic                   quarter_r;
   logic       [POS_W-1:0] two_steps_r;
   logic       [POS_W-1:0] start1_r;
 
@@ -89,6 +92,7 @@ module itb_scale_hpoly
 
   always_ff @(posedge i_clk) begin
     if (state_r == P_SETUP) begin
+      quarter_r   <= cmd_r.v.poly && !cmd_r.v_bypass;
       two_steps_r <= POS_W'(cmd_r.h.step) << 1;
       start1_r    <= POS_W'(cmd_r.h_phase) + POS_W'(cmd_r.h.step);
     end
@@ -116,30 +120,30 @@ module itb_scale_hpoly
   );
 
   // Output positions of the pair and the input window
-  logic   [     POS_W-1:0]                         pos0_r;
-  logic   [     POS_W-1:0]                         pos1_r;
-  logic   [ TILEDIM_W-1:0]                         out_x_r;
-  logic   [ TILEDIM_W-1:0]                         row_r;
-  logic                                            row_issued_r;
-  logic   [     SLOTS-1:0]                         win_valid_r;
-  logic   [     SLOTS-1:0][IN_LANES-1:0][PX_W-1:0] win_px_r;
-  logic   [BEAT_IDX_W-1:0]                         win_beat_r;
-  logic                                            row_in_done_r;
-  logic   [           2:0]                         win_count;
-  index_t                                          first_tap;
-  index_t                                          second_tap;
-  index_t                                          last_tap;
-  logic                                            pair_second;
-  logic                                            row_last_pair;
-  logic                                            last_row;
-  logic                                            data_ok;
-  logic                                            near;
-  logic                                            credit_ok;
-  logic                                            issue;
-  logic                                            win_shift;
-  logic                                            row_done;
-  logic                                            win_take;
-  logic                                            run;
+  logic       [     POS_W-1:0]               pos0_r;
+  logic       [     POS_W-1:0]               pos1_r;
+  logic       [ TILEDIM_W-1:0]               out_x_r;
+  logic       [ TILEDIM_W-1:0]               row_r;
+  logic                                      row_issued_r;
+  logic       [     SLOTS-1:0]               win_valid_r;
+  itb_qargb_t [     SLOTS-1:0][IN_LANES-1:0] win_px_r;
+  logic       [BEAT_IDX_W-1:0]               win_beat_r;
+  logic                                      row_in_done_r;
+  logic       [           2:0]               win_count;
+  index_t                                    first_tap;
+  index_t                                    second_tap;
+  index_t                                    last_tap;
+  logic                                      pair_second;
+  logic                                      row_last_pair;
+  logic                                      last_row;
+  logic                                      data_ok;
+  logic                                      near;
+  logic                                      credit_ok;
+  logic                                      issue;
+  logic                                      win_shift;
+  logic                                      row_done;
+  logic                                      win_take;
+  logic                                      run;
 
   assign run = (state_r == P_RUN);
   assign win_count = 3'(win_valid_r[0]) + 3'(win_valid_r[1]) + 3'(win_valid_r[2]) +
@@ -221,19 +225,23 @@ module itb_scale_hpoly
         out_x_r <= out_x_r + TILEDIM_W'(PAIR);
       end
     end
-    if (win_take && (row_done || !row_issued_r)) win_px_r[fill_slot] <= in_px.px;
+    if (win_take && (row_done || !row_issued_r)) begin
+      for (int unsigned lane = 0; lane < IN_LANES; lane++) begin
+        win_px_r[fill_slot][lane] <= to_quarter(in_px.px[lane], in_px.qoff[lane]);
+      end
+    end
     if (state_r == P_SETUP) row_r <= '0;
     else if (row_done) row_r <= row_r + 1'b1;
   end
 
   // Stage 0: taps and coefficient reads
-  logic       [SEL_PX-1:0][PX_W-1:0] sel_px;
-  logic       [       3:0]           offset;
-  logic       [       1:0]           spread;
-  pair_info_t                        issue_info;
+  itb_qargb_t [SEL_PX-1:0] sel_px;
+  logic       [       3:0] offset;
+  logic       [       1:0] spread;
+  pair_info_t              issue_info;
 
   always_comb begin
-    logic [WIN_PX-1:0][PX_W-1:0] flat;
+    itb_qargb_t [WIN_PX-1:0] flat;
     flat   = win_px_r;
     offset = 4'(first_tap - (index_t'(win_beat_r) << 3));
     spread = 2'(second_tap - first_tap);
@@ -253,9 +261,10 @@ module itb_scale_hpoly
   assign o_coef_phase[1] = pos1_r[FRAC_W-1-:PHASE_W];
 
   // Stage 1: pixels of every tap
-  logic                                      p1_valid_r;
-  pair_info_t                                p1_info_r;
-  logic       [PAIR-1:0][TAPS-1:0][PX_W-1:0] p1_px_r;
+  logic                            p1_valid_r;
+  pair_info_t                      p1_info_r;
+  logic                            p1_quarter_r;
+  itb_qargb_t [PAIR-1:0][TAPS-1:0] p1_px_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) p1_valid_r <= 1'b0;
@@ -264,7 +273,8 @@ module itb_scale_hpoly
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      p1_info_r <= issue_info;
+      p1_info_r    <= issue_info;
+      p1_quarter_r <= quarter_r;
       for (int unsigned tap = 0; tap < TAPS; tap++) begin
         p1_px_r[0][tap] <= sel_px[tap];
         p1_px_r[1][tap] <= sel_px[32'(spread)+tap];
@@ -273,9 +283,9 @@ module itb_scale_hpoly
   end
 
   // Stages 2 to 5: products and adder tree
-  logic                            p5_valid_r;
-  pair_info_t                      p5_info_r;
-  logic       [PAIR-1:0][PX_W-1:0] p5_px_r;
+  logic                  p5_valid_r;
+  pair_info_t            p5_info_r;
+  itb_qargb_t [PAIR-1:0] p5_px_r;
 
   itb_scale_fir #(
       .OUTS  (PAIR),
@@ -288,6 +298,7 @@ module itb_scale_hpoly
       .i_rst_n(i_rst_n),
       .i_valid(p1_valid_r),
       .i_info (p1_info_r),
+      .i_quarter(p1_quarter_r),
       .i_px   (p1_px_r),
       .i_coef (i_coef_taps),
       .o_mul_coef  (o_mul_coef),
@@ -311,7 +322,9 @@ module itb_scale_hpoly
   end
 
   itb_scale_out #(
-      .DEPTH(OUT_DEPTH)
+      .DEPTH (OUT_DEPTH),
+      .LANE_W(QPX_W),
+      .BEAT_T(itb_qpx4_t)
   ) u_out (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),

@@ -5,35 +5,37 @@
 module itb_scale_out
   import itb_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 8,
-    localparam int unsigned LANES = 4
+    parameter  int unsigned DEPTH  = 8,
+    parameter  int unsigned LANE_W = PX_W,
+    parameter  type         BEAT_T = itb_px4_t,
+    localparam int unsigned LANES  = 4
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Places in the queue
-    input  logic                           i_claim,
-    output logic                           o_credit,
+    input  logic                          i_claim,
+    output logic                          o_credit,
     // Beat assembly
-    input  logic     [LANES-1:0]           i_lane_en,
-    input  logic     [LANES-1:0][PX_W-1:0] i_lane_px,
-    input  logic                           i_push,
-    input  logic     [      2:0]           i_n,
-    input  logic                           i_eol,
-    input  logic                           i_eot,
+    input  logic  [LANES-1:0]             i_lane_en,
+    input  logic  [LANES-1:0][LANE_W-1:0] i_lane_px,
+    input  logic                          i_push,
+    input  logic  [      2:0]             i_n,
+    input  logic                          i_eol,
+    input  logic                          i_eot,
     // Output beats
-    output logic                           o_px_valid,
-    input  logic                           i_px_ready,
-    output itb_px4_t                       o_px,
-    output logic                           o_idle
+    output logic                          o_px_valid,
+    input  logic                          i_px_ready,
+    output BEAT_T                         o_px,
+    output logic                          o_idle
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  logic     [COUNT_W-1:0]           inflight_r;
-  logic     [COUNT_W-1:0]           count;
-  logic                             fifo_ready;
-  logic     [  LANES-1:0][PX_W-1:0] asm_r;
-  itb_px4_t                         beat;
+  logic  [COUNT_W-1:0]             inflight_r;
+  logic  [COUNT_W-1:0]             count;
+  logic                            fifo_ready;
+  logic  [  LANES-1:0][LANE_W-1:0] asm_r;
+  BEAT_T                           beat;
 
   // Credit
   assign o_credit = (32'(inflight_r) + 32'(count)) < DEPTH;
@@ -62,7 +64,7 @@ module itb_scale_out
   end
 
   itb_fifo #(
-      .T    (itb_px4_t),
+      .T    (BEAT_T),
       .DEPTH(DEPTH)
   ) u_fifo (
       .i_clk  (i_clk),

@@ -27,4 +27,28 @@ package itb_scale_pkg;
     return PART_W'(product >> (WEIGHT_FRAC_W - ACC_FRAC_W + 32'(d)));
   endfunction
 
+  // Quarter values of a pixel, four times each component plus its offset
+  function automatic itb_qargb_t to_quarter(itb_argb_t px, itb_qoff_t qoff);
+    itb_qargb_t quarter;
+    for (int unsigned chan = 0; chan < 4; chan++) begin
+      quarter[chan] = {px[chan*CHAN_W+:CHAN_W], 2'b00} + QCHAN_W'($signed(qoff[chan]));
+    end
+    return quarter;
+  endfunction
+
+  // Quarter values of a pixel that has no offsets
+  function automatic itb_qargb_t times_four(itb_argb_t px);
+    itb_qargb_t quarter;
+    for (int unsigned chan = 0; chan < 4; chan++) quarter[chan] = {px[chan*CHAN_W+:CHAN_W], 2'b00};
+    return quarter;
+  endfunction
+
+  // Components of quarter values that are four times a component
+  function automatic itb_argb_t from_quarter(itb_qargb_t quarter);
+    itb_argb_t px;
+    for (int unsigned chan = 0; chan < 4; chan++)
+    px[chan*CHAN_W+:CHAN_W] = quarter[chan][QCHAN_W-1:2];
+    return px;
+  endfunction
+
 endpackage

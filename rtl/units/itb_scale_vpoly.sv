@@ -2,9 +2,10 @@
 // last tap is row i is computed while row i streams in, from the three buffers before it
 // and the stream. Further output rows with the same last tap replay all four buffers.
 // Emitting passes take two clocks per column word (two pixels per clock), rows that only
-// fill a buffer take one.
+// fill a buffer take one. Rows arrive and are kept as quarter values.
 module itb_scale_vpoly
   import itb_pkg::*;
+  import itb_scale_pkg::*;
 #(
     localparam int unsigned TAPS    = 4,
     localparam int unsigned TAP_W   = 10,
@@ -13,46 +14,46 @@ module itb_scale_vpoly
     localparam int unsigned COLS    = SLICE_MAX_W / LANES,
     localparam int unsigned COL_W   = $clog2(COLS),
     localparam int unsigned BUFS    = 4,
-    localparam int unsigned BUF_W   = LANES * PX_W,
+    localparam int unsigned BUF_W   = LANES * QPX_W,
     localparam int unsigned MULS    = 2 * 4 * TAPS,
-    parameter  int unsigned PROD_W  = TAP_W + CHAN_W
+    parameter  int unsigned PROD_W  = TAP_W + QCHAN_W
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // Tile commands
-    input  logic                                 i_cmd_valid,
-    output logic                                 o_cmd_ready,
-    input  itb_sccmd_t                           i_cmd,
-    input  logic                                 i_cmd_bank,
+    input  logic                                  i_cmd_valid,
+    output logic                                  o_cmd_ready,
+    input  itb_sccmd_t                            i_cmd,
+    input  logic                                  i_cmd_bank,
     // Horizontally scaled rows
-    input  logic                                 i_px_valid,
-    output logic                                 o_px_ready,
+    input  logic                                  i_px_valid,
+    output logic                                  o_px_ready,
     // The tile end is counted from the command rather than taken from the beat.
     // verilator lint_off UNUSEDSIGNAL
-    input  itb_px4_t                             i_px,
+    input  itb_qpx4_t                             i_px,
     // verilator lint_on UNUSEDSIGNAL
     // Output rows
-    output logic                                 o_px_valid,
-    input  logic                                 i_px_ready,
-    output itb_px4_t                             o_px,
+    output logic                                  o_px_valid,
+    input  logic                                  i_px_ready,
+    output itb_px4_t                              o_px,
     // Coefficient read, one phase per output row
-    output logic                                 o_coef_ren,
-    output logic                                 o_coef_bank,
-    output logic       [PHASE_W-1:0]             o_coef_phase,
-    input  logic       [   TAPS-1:0][ TAP_W-1:0] i_coef_taps,
+    output logic                                  o_coef_ren,
+    output logic                                  o_coef_bank,
+    output logic       [PHASE_W-1:0]              o_coef_phase,
+    input  logic       [   TAPS-1:0][  TAP_W-1:0] i_coef_taps,
     // Multiplier bank of the axis
-    output logic       [   MULS-1:0][ TAP_W-1:0] o_mul_coef,
-    output logic       [   MULS-1:0][CHAN_W-1:0] o_mul_sample,
-    input  logic       [   MULS-1:0][PROD_W-1:0] i_mul_prod,
+    output logic       [   MULS-1:0][  TAP_W-1:0] o_mul_coef,
+    output logic       [   MULS-1:0][QCHAN_W-1:0] o_mul_sample,
+    input  logic       [   MULS-1:0][ PROD_W-1:0] i_mul_prod,
     // Line buffers
-    output logic       [   BUFS-1:0]             o_buf_wen,
-    output logic       [  COL_W-1:0]             o_buf_waddr,
-    output logic       [  BUF_W-1:0]             o_buf_wdata,
-    output logic                                 o_buf_ren,
-    output logic       [  COL_W-1:0]             o_buf_raddr,
-    input  logic       [   BUFS-1:0][ BUF_W-1:0] i_buf_rdata,
+    output logic       [   BUFS-1:0]              o_buf_wen,
+    output logic       [  COL_W-1:0]              o_buf_waddr,
+    output logic       [  BUF_W-1:0]              o_buf_wdata,
+    output logic                                  o_buf_ren,
+    output logic       [  COL_W-1:0]              o_buf_raddr,
+    input  logic       [   BUFS-1:0][  BUF_W-1:0] i_buf_rdata,
     // Nothing in flight
-    output logic                                 o_idle
+    output logic                                  o_idle
 );
 
   localparam int unsigned HALF = 2;
@@ -235,16 +236,16 @@ module itb_scale_vpoly
 
   // Stage 1: taps of the two pixels of this half. Tap k lies in row (last - 3 + k), which
   // is buffer (row_buf + 1 + k) mod 4, and the last tap of a streamed pass is the stream.
-  logic                        v1_valid_r;
-  logic                        v1_half_r;
-  logic                        v1_stream_r;
-  logic [      1:0]            v1_row_buf_r;
-  logic [ TAPS-1:0][TAP_W-1:0] v1_coef_r;
-  logic [LANES-1:0][ PX_W-1:0] v1_stream_px_r;
-  logic                        v1_emit_r;
-  logic [      2:0]            v1_n_r;
-  logic                        v1_eol_r;
-  logic                        v1_eot_r;
+  logic                              v1_valid_r;
+  logic                              v1_half_r;
+  logic                              v1_stream_r;
+  logic       [      1:0]            v1_row_buf_r;
+  logic       [ TAPS-1:0][TAP_W-1:0] v1_coef_r;
+  itb_qargb_t [LANES-1:0]            v1_stream_px_r;
+  logic                              v1_emit_r;
+  logic       [      2:0]            v1_n_r;
+  logic                              v1_eol_r;
+  logic                              v1_eot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) v1_valid_r <= 1'b0;
@@ -265,12 +266,12 @@ module itb_scale_vpoly
     end
   end
 
-  logic [HALF-1:0][TAPS-1:0][PX_W-1:0] v1_taps_by_lane;
+  itb_qargb_t [HALF-1:0][TAPS-1:0] v1_taps_by_lane;
 
   always_comb begin
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       logic [1:0] buffer;
-      logic [LANES-1:0][PX_W-1:0] word;
+      itb_qargb_t [LANES-1:0] word;
       buffer = v1_row_buf_r + 2'(1 + tap);
       word   = i_buf_rdata[buffer];
       if (tap == TAPS - 1 && v1_stream_r) word = v1_stream_px_r;
@@ -289,10 +290,11 @@ module itb_scale_vpoly
     logic       eot;
   } half_info_t;
 
-  half_info_t                      v1_info;
-  logic                            v4_valid_r;
-  half_info_t                      v4_info_r;
-  logic       [HALF-1:0][PX_W-1:0] v4_px_r;
+  half_info_t            v1_info;
+  logic                  v4_valid_r;
+  half_info_t            v4_info_r;
+  itb_qargb_t [HALF-1:0] v4_px_r;
+  itb_argb_t  [HALF-1:0] v4_out_px;
 
   assign v1_info = '{
           half: v1_half_r,
@@ -313,6 +315,7 @@ module itb_scale_vpoly
       .i_rst_n(i_rst_n),
       .i_valid(v1_valid_r),
       .i_info (v1_info),
+      .i_quarter(1'b0),
       .i_px   (v1_taps_by_lane),
       .i_coef ({v1_coef_r, v1_coef_r}),
       .o_mul_coef  (o_mul_coef),
@@ -326,6 +329,10 @@ module itb_scale_vpoly
   // Output beats
   logic out_idle;
 
+  always_comb begin
+    for (int unsigned lane = 0; lane < HALF; lane++) v4_out_px[lane] = from_quarter(v4_px_r[lane]);
+  end
+
   itb_scale_out #(
       .DEPTH(OUT_DEPTH)
   ) u_out (
@@ -334,7 +341,7 @@ module itb_scale_vpoly
       .i_claim   (issue && emit_beat),
       .o_credit  (credit_ok),
       .i_lane_en (v4_valid_r ? (v4_info_r.half ? 4'b1100 : 4'b0011) : 4'b0000),
-      .i_lane_px ({v4_px_r, v4_px_r}),
+      .i_lane_px ({v4_out_px, v4_out_px}),
       .i_push    (v4_valid_r && v4_info_r.emit),
       .i_n       (v4_info_r.n),
       .i_eol     (v4_info_r.eol),

@@ -397,6 +397,7 @@ module itb_unpack
   // Color space conversion
   logic                  csc_valid;
   itb_argb_t [LANES-1:0] csc_px;
+  itb_qoff_t [LANES-1:0] csc_qoff;
   logic      [      3:0] csc_n;
   logic                  csc_eol;
   itb_fmt_e              csc_fmt;
@@ -417,16 +418,17 @@ module itb_unpack
       .i_bank   (dec_bank),
       .o_valid  (csc_valid),
       .o_px     (csc_px),
+      .o_qoff   (csc_qoff),
       .o_n      (csc_n),
       .o_eol    (csc_eol),
       .o_fmt    (csc_fmt)
   );
 
   // Gather: CLUT8 groups of four pair up into groups of eight
-  logic                  gather_valid_r;
-  logic                  gather_half_r;
-  itb_argb_t [LANES-1:0] gather_px_r;
-  logic                  win_beat_ready;
+  logic                   gather_valid_r;
+  logic                   gather_half_r;
+  itb_qlane_t [LANES-1:0] gather_px_r;
+  logic                   win_beat_ready;
 
   assign en = !gather_valid_r || win_beat_ready;
 
@@ -449,32 +451,34 @@ module itb_unpack
 
   always_ff @(posedge i_clk) begin
     if (en && csc_valid) begin
-      if (gather_half_r) begin
-        gather_px_r[LANES-1:CLUT_LANES] <= csc_px[CLUT_LANES-1:0];
-      end else begin
-        gather_px_r <= csc_px;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (!gather_half_r) begin
+          gather_px_r[lane] <= '{qoff: csc_qoff[lane], px: csc_px[lane]};
+        end else if (lane >= CLUT_LANES) begin
+          gather_px_r[lane] <= '{qoff: '0, px: csc_px[lane-CLUT_LANES]};
+        end
       end
     end
   end
 
   // Edge replication
-  win_row_t                                            win_row;
-  logic                                                win_row_valid;
-  logic                                                win_row_ready;
-  logic                                                ext_valid;
-  logic                                                ext_ready;
-  logic        [                  LANES-1:0][PX_W-1:0] ext_lanes;
-  logic        [                COUNT_W-1:0]           ext_n;
-  logic                                                ext_eol;
-  logic                                                ext_eot;
-  logic                                                ext_more;
-  itb_uploop_t                                         ext_loop;
+  win_row_t                                  win_row;
+  logic                                      win_row_valid;
+  logic                                      win_row_ready;
+  logic                                      ext_valid;
+  logic                                      ext_ready;
+  itb_qlane_t  [                  LANES-1:0] ext_lanes;
+  logic        [                COUNT_W-1:0] ext_n;
+  logic                                      ext_eol;
+  logic                                      ext_eot;
+  logic                                      ext_more;
+  itb_uploop_t                               ext_loop;
   // The window passes solid lanes as they are, so its solid flag goes unread, and the
   // tile is reported done before it reaches the window.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                                ext_solid;
-  logic        [$clog2(WIN_ROW_DEPTH+1)-1:0]           win_row_count;
-  logic                                                win_tile_done;
+  logic                                      ext_solid;
+  logic        [$clog2(WIN_ROW_DEPTH+1)-1:0] win_row_count;
+  logic                                      win_tile_done;
   // verilator lint_on UNUSEDSIGNAL
 
   itb_fifo #(
@@ -493,7 +497,7 @@ module itb_unpack
   );
 
   itb_unpack_window #(
-      .LANE_W   (PX_W),
+      .LANE_W   ($bits(itb_qlane_t)),
       .IN_LANES (LANES),
       .OUT_LANES(LANES),
       .SIDE_W   (1 + $bits(itb_uploop_t))
@@ -507,7 +511,7 @@ module itb_unpack
       .i_row_rep_l (win_row.rep_l),
       .i_row_rep_r (win_row.rep_r),
       .i_row_solid (win_row.solid),
-      .i_row_color (win_row.color),
+      .i_row_color ({itb_qoff_t'('0), win_row.color}),
       .i_row_last  (win_row.last),
       .i_row_side  ({win_row.more, win_row.loop}),
       .i_beat_valid(gather_valid_r),
@@ -543,13 +547,13 @@ module itb_unpack
   end
 
   // Narrow REPEAT rows replayed across the tile row
-  logic                    loop_valid;
-  logic                    loop_ready;
-  itb_argb_t [  LANES-1:0] loop_lanes;
-  logic      [COUNT_W-1:0] loop_n;
-  logic                    loop_eol;
-  logic                    loop_eot;
-  logic                    loop_more;
+  logic                     loop_valid;
+  logic                     loop_ready;
+  itb_qlane_t [  LANES-1:0] loop_lanes;
+  logic       [COUNT_W-1:0] loop_n;
+  logic                     loop_eol;
+  logic                     loop_eot;
+  logic                     loop_more;
 
   itb_unpack_loop u_loop (
       .i_clk  (i_clk),

@@ -5,6 +5,8 @@
 // the 3 fraction bits of upsampling, so the sums carry 16 fraction bits and the output is
 // rounded once. We multiply the components and subtract M * P once per group, which is
 // exact and keeps the lane multipliers narrow. Pixels of other formats ride along unchanged.
+// Beside each component we give the offset of its quarter value from four times the
+// component, which the polyphase filter adds back.
 module itb_unpack_csc
   import itb_pkg::*;
 #(
@@ -28,6 +30,7 @@ module itb_unpack_csc
     // Converted pixels
     output logic                    o_valid,
     output itb_argb_t   [LANES-1:0] o_px,
+    output itb_qoff_t   [LANES-1:0] o_qoff,
     output logic        [      3:0] o_n,
     output logic                    o_eol,
     output itb_fmt_e                o_fmt
@@ -46,6 +49,19 @@ module itb_unpack_csc
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (SUM_FRAC_W - 1));
 
   typedef logic [1:0][EIGHTH_W-1:0] chroma_t;
+
+  // Quarter value less four times the output, before the clamps, from the top three
+  // fraction bits of the rounded sum. The quarter rounds at 1/8 and the output at 1/2,
+  // so the two differ by at most two quarters.
+  function automatic logic [QOFF_W-1:0] quarter_offset(logic [2:0] top);
+    case (top)
+      3'd0: return -3'sd2;
+      3'd1, 3'd2: return -3'sd1;
+      3'd5, 3'd6: return 3'sd1;
+      3'd7: return 3'sd2;
+      default: return 3'sd0;
+    endcase
+  endfunction
 
   // Conversion of one selection: the presets of the table, NONE as a permutation
   function automatic itb_cscm_t preset(itb_csc_e csc, itb_cscm_t loaded);
@@ -244,23 +260,34 @@ module itb_unpack_csc
   end
 
   itb_argb_t [LANES-1:0] result;
+  itb_qoff_t [LANES-1:0] result_qoff;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       result[lane] = pass_r[STAGES-2][lane];
+      result_qoff[lane] = '0;
       for (int unsigned row = 0; row < COMPS; row++) begin
-        logic signed [OUT_W-1:0] value;
-        value = OUT_W'($signed(sum4_r[lane][row]) >>> SUM_FRAC_W) + OUT_W'($signed(q_r[2][row]));
+        logic signed [ OUT_W-1:0] value;
+        logic signed [QOFF_W-1:0] offset;
+        value  = OUT_W'($signed(sum4_r[lane][row]) >>> SUM_FRAC_W) + OUT_W'($signed(q_r[2][row]));
+        offset = quarter_offset(sum4_r[lane][row][SUM_FRAC_W-1-:3]);
+        if (value == 0 && offset < 0) offset = '0;
+        if (value == 255 && offset > 0) offset = '0;
+        if (value < 0 || value > 255) offset = '0;
         if (yuv_r[STAGES-2]) begin
           result[lane][CHAN_W*(2-row)+:CHAN_W] = (value < 0) ? '0 :
               (value > 255) ? 8'hFF : value[CHAN_W-1:0];
+          result_qoff[lane][2-row] = offset;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_en) o_px <= result;
+    if (i_en) begin
+      o_px   <= result;
+      o_qoff <= result_qoff;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -8,36 +8,36 @@ module itb_unpack_join
     localparam int unsigned LANES   = 8,
     localparam int unsigned COUNT_W = $clog2(LANES + 1)
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // Segment groups
-    input  logic                    i_valid,
-    output logic                    o_ready,
-    input  itb_argb_t [  LANES-1:0] i_lanes,
-    input  logic      [COUNT_W-1:0] i_n,
-    input  logic                    i_eol,
-    input  logic                    i_eot,
-    input  logic                    i_more,
+    input  logic                     i_valid,
+    output logic                     o_ready,
+    input  itb_qlane_t [  LANES-1:0] i_lanes,
+    input  logic       [COUNT_W-1:0] i_n,
+    input  logic                     i_eol,
+    input  logic                     i_eot,
+    input  logic                     i_more,
     // Row groups
-    output logic                    o_valid,
-    input  logic                    i_ready,
-    output itb_px8_t                o_px
+    output logic                     o_valid,
+    input  logic                     i_ready,
+    output itb_px8_t                 o_px
 );
 
   localparam int unsigned HOLD_W = $clog2(LANES);
   localparam int unsigned TOTAL_W = COUNT_W + 1;
 
-  itb_argb_t [  LANES-1:0] hold_r;
-  logic      [ HOLD_W-1:0] hold_n_r;
-  logic                    flush_r;
-  logic                    flush_eot_r;
+  itb_qlane_t [  LANES-1:0] hold_r;
+  logic       [ HOLD_W-1:0] hold_n_r;
+  logic                     flush_r;
+  logic                     flush_eot_r;
 
-  logic                    out_free;
-  logic                    take;
-  logic                    row_end;
-  logic      [TOTAL_W-1:0] total;
-  itb_argb_t [  LANES-1:0] joined;
-  itb_argb_t [  LANES-1:0] rest;
+  logic                     out_free;
+  logic                     take;
+  logic                     row_end;
+  logic       [TOTAL_W-1:0] total;
+  itb_qlane_t [  LANES-1:0] joined;
+  itb_qlane_t [  LANES-1:0] rest;
 
   assign out_free = !o_valid || i_ready;
   assign o_ready  = out_free && !flush_r;
@@ -81,13 +81,19 @@ module itb_unpack_join
   always_ff @(posedge i_clk) begin
     if (flush_r) begin
       if (out_free) begin
-        o_px.px  <= hold_r;
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          o_px.px[lane]   <= hold_r[lane].px;
+          o_px.qoff[lane] <= hold_r[lane].qoff;
+        end
         o_px.n   <= 4'(hold_n_r);
         o_px.eol <= 1'b1;
         o_px.eot <= flush_eot_r;
       end
     end else if (take) begin
-      o_px.px     <= joined;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        o_px.px[lane]   <= joined[lane].px;
+        o_px.qoff[lane] <= joined[lane].qoff;
+      end
       o_px.n      <= (total >= TOTAL_W'(LANES)) ? 4'(LANES) : 4'(total);
       o_px.eol    <= row_end && total <= TOTAL_W'(LANES);
       o_px.eot    <= i_eot && row_end && total <= TOTAL_W'(LANES);

@@ -16,7 +16,7 @@ module itb_unpack_loop
     // Window groups
     input  logic                      i_valid,
     output logic                      o_ready,
-    input  itb_argb_t   [  LANES-1:0] i_lanes,
+    input  itb_qlane_t  [  LANES-1:0] i_lanes,
     input  logic        [COUNT_W-1:0] i_n,
     input  logic                      i_eol,
     input  logic                      i_eot,
@@ -25,7 +25,7 @@ module itb_unpack_loop
     // Groups to the joiner
     output logic                      o_valid,
     input  logic                      i_ready,
-    output itb_argb_t   [  LANES-1:0] o_lanes,
+    output itb_qlane_t  [  LANES-1:0] o_lanes,
     output logic        [COUNT_W-1:0] o_n,
     output logic                      o_eol,
     output logic                      o_eot,
@@ -39,19 +39,19 @@ module itb_unpack_loop
   localparam int unsigned PERIOD_W = LOOP_SKIP_W + 1;
   localparam int unsigned SMALL_ENTRIES = 2 * LANES;
 
-  itb_argb_t [    ROWS-1:0][LANES-1:0] buf_r;
-  logic      [   ROW_W-1:0]            cap_row_r;
-  logic                                replay_r;
-  logic      [   POS_W-1:0]            pos_r;
-  logic      [PERIOD_W-1:0]            period_r;
-  logic      [ ROWPX_W-1:0]            left_r;
-  logic                                eot_r;
+  itb_qlane_t [    ROWS-1:0][LANES-1:0] buf_r;
+  logic       [   ROW_W-1:0]            cap_row_r;
+  logic                                 replay_r;
+  logic       [   POS_W-1:0]            pos_r;
+  logic       [PERIOD_W-1:0]            period_r;
+  logic       [ ROWPX_W-1:0]            left_r;
+  logic                                 eot_r;
 
-  logic                                out_free;
-  logic                                pass_take;
-  logic                                cap_take;
-  logic                                replay_go;
-  logic                                replay_end;
+  logic                                 out_free;
+  logic                                 pass_take;
+  logic                                 cap_take;
+  logic                                 replay_go;
+  logic                                 replay_end;
 
   assign out_free   = !o_valid || i_ready;
   assign o_ready    = !replay_r && (i_loop.en || out_free);
@@ -80,7 +80,7 @@ module itb_unpack_loop
   end
 
   // Capture: whole groups in row order, or one short row spread over two rows
-  itb_argb_t [SMALL_ENTRIES-1:0] spread;
+  itb_qlane_t [SMALL_ENTRIES-1:0] spread;
 
   for (genvar entry = 0; entry < SMALL_ENTRIES; entry++) begin : g_spread
     always_comb begin
@@ -109,12 +109,12 @@ module itb_unpack_loop
   end
 
   // Replay lanes: a funnel over two buffer rows, and row 0 past the wrap
-  logic      [   ROW_W-1:0] row_lo;
-  logic      [   ROW_W-1:0] row_hi;
-  logic      [  LANE_W-1:0] shift;
-  logic      [PERIOD_W-1:0] to_wrap;
-  itb_argb_t [ 2*LANES-1:0] pair;
-  itb_argb_t [   LANES-1:0] replay_lanes;
+  logic       [   ROW_W-1:0] row_lo;
+  logic       [   ROW_W-1:0] row_hi;
+  logic       [  LANE_W-1:0] shift;
+  logic       [PERIOD_W-1:0] to_wrap;
+  itb_qlane_t [ 2*LANES-1:0] pair;
+  itb_qlane_t [   LANES-1:0] replay_lanes;
 
   assign row_lo  = pos_r[POS_W-1:LANE_W];
   assign row_hi  = row_lo + 1'b1;

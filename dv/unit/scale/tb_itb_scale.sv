@@ -18,9 +18,26 @@ module tb_itb_scale;
     int unsigned        in_h;
     int unsigned        out_w;
     int unsigned        out_h;
-    bit          [31:0] in_px [];
-    bit          [31:0] exp_px[];
+    bit          [31:0] in_px  [];
+    bit          [11:0] in_qoff[];
+    bit          [31:0] exp_px [];
   endclass
+
+  // Quarter offsets of a pixel, -2 to +2 per component, whose quarter values stay in 0..1020
+  function automatic bit [11:0] random_qoff(bit [31:0] px);
+    bit [11:0] qoff;
+    for (int chan = 0; chan < 4; chan++) begin
+      int offset = int'($urandom % 5) - 2;
+      if (px[chan*8+:8] == 8'd0 && offset < 0) offset = -offset;
+      if (px[chan*8+:8] == 8'd255 && offset > 0) offset = -offset;
+      qoff[chan*3+:3] = 3'(offset);
+    end
+    return qoff;
+  endfunction
+
+  function automatic int quarter_of(bit [31:0] px, bit [11:0] qoff, int chan);
+    return 4 * int'(px[chan*8+:8]) + int'($signed(qoff[chan*3+:3]));
+  endfunction
 
   logic       clk;
   logic       rst_n;
@@ -189,6 +206,8 @@ module tb_itb_scale;
         default: tile.in_px[i] = $urandom;
       endcase
     end
+    tile.in_qoff = new[tile.in_w * tile.in_h];
+    foreach (tile.in_qoff[i]) tile.in_qoff[i] = random_qoff(tile.in_px[i]);
     model_tile(tile);
     return tile;
   endfunction
@@ -288,12 +307,11 @@ module tb_itb_scale;
     end
   endtask
 
-  // One axis in source coordinates, from the Scaling formulas. Sample indexes outside the
-  // line are clamped, as the walker replicates edges.
-  function automatic void scale_axis_abs(
-      input bit [7:0] src[], input longint start, input int unsigned out_n,
-      input longint unsigned step, input longint unsigned inv, input bit poly,
-      input int coef[PHASES][8], input int taps, output bit [7:0] dst[]);
+  // One area or copy axis in source coordinates, from the Scaling formulas. Sample
+  // indexes outside the line are clamped, as the walker replicates edges.
+  function automatic void scale_axis_abs(input bit [7:0] src[], input longint start,
+                                         input int unsigned out_n, input longint unsigned step,
+                                         input longint unsigned inv, output bit [7:0] dst[]);
     int e = 0;
     int unsigned d;
     int unsigned g;
@@ -310,20 +328,6 @@ module tb_itb_scale;
       longint u = start + longint'(j);
       if (step == ONE) begin
         dst[j] = src[(u>last)?last : u];
-      end else if (poly) begin
-        longint pos = u * longint'(step) + longint'(step >> 1) - (longint'(1) << 23);
-        longint i = pos >>> 24;
-        int unsigned ph = int'((pos >>> 18) & 63);
-        longint sum = 0;
-        longint value;
-        for (int k = 0; k < taps; k++) begin
-          longint index = i - (taps / 2 - 1) + k;
-          if (index < 0) index = 0;
-          if (index > last) index = last;
-          sum += longint'(coef[ph][k]) * longint'(src[index]);
-        end
-        value  = (sum + 128) >>> 8;
-        dst[j] = (value < 0) ? 8'd0 : (value > 255) ? 8'd255 : 8'(value);
       end else begin
         longint unsigned lo_edge = longint'(u) * step;
         longint unsigned hi_edge = lo_edge + step;
@@ -338,6 +342,36 @@ module tb_itb_scale;
         end
         value  = (acc * n + 65536) >> 17;
         dst[j] = (value > 255) ? 8'd255 : value[7:0];
+      end
+    end
+  endfunction
+
+  // One polyphase axis in source coordinates on quarter values. The result is in quarter
+  // values when quarter_out is set and in 8-bit components otherwise.
+  function automatic void poly_axis_abs(
+      input int src[], input longint start, input int unsigned out_n, input longint unsigned step,
+      input int coef[PHASES][8], input int taps, input bit quarter_out, output int dst[]);
+    int last = src.size() - 1;
+    dst = new[out_n];
+    for (int unsigned j = 0; j < out_n; j++) begin
+      longint u = start + longint'(j);
+      longint pos = u * longint'(step) + longint'(step >> 1) - (longint'(1) << 23);
+      longint i = pos >>> 24;
+      int unsigned ph = int'((pos >>> 18) & 63);
+      longint sum = 0;
+      longint value;
+      for (int k = 0; k < taps; k++) begin
+        longint index = i - (taps / 2 - 1) + k;
+        if (index < 0) index = 0;
+        if (index > last) index = last;
+        sum += longint'(coef[ph][k]) * longint'(src[index]);
+      end
+      if (quarter_out) begin
+        value  = (sum + 128) >>> 8;
+        dst[j] = (value < 0) ? 0 : (value > 1020) ? 1020 : int'(value);
+      end else begin
+        value  = (sum + 512) >>> 10;
+        dst[j] = (value < 0) ? 0 : (value > 255) ? 255 : int'(value);
       end
     end
   endfunction
@@ -375,9 +409,14 @@ module tb_itb_scale;
       bit h_poly, bit v_poly, int unsigned queue);
     tile_c tile = new();
     bit [31:0] src[];
+    bit [11:0] src_qoff[];
     bit [7:0] line[];
     bit [7:0] scaled[];
     bit [31:0] mid[];
+    int line_q[];
+    int scaled_q[];
+    int mid_q[];
+    bit v_quarter = v_poly && (v_step != ONE);
     int h_coef[PHASES][8];
     int v_coef[PHASES][8];
     longint h_first;
@@ -387,6 +426,8 @@ module tb_itb_scale;
     tile.name = name;
     src = new[src_w * src_h];
     foreach (src[i]) src[i] = $urandom;
+    src_qoff = new[src_w * src_h];
+    foreach (src_qoff[i]) src_qoff[i] = random_qoff(src[i]);
     for (int ph = 0; ph < PHASES; ph++) begin
       for (int k = 0; k < 8; k++) begin
         h_coef[ph][k] = tap_value(tbl_h[queue][ph][k]);
@@ -415,6 +456,7 @@ module tb_itb_scale;
     tile.cmd.out_w = TILEDIM_W'(out_w);
     tile.cmd.out_h = TILEDIM_W'(out_h);
     tile.in_px = new[tile.in_w * tile.in_h];
+    tile.in_qoff = new[tile.in_w * tile.in_h];
     for (int unsigned y = 0; y < tile.in_h; y++) begin
       for (int unsigned x = 0; x < tile.in_w; x++) begin
         longint sx = h_first + x;
@@ -422,22 +464,53 @@ module tb_itb_scale;
         sx = (sx < 0) ? 0 : (sx >= src_w) ? src_w - 1 : sx;
         sy = (sy < 0) ? 0 : (sy >= src_h) ? src_h - 1 : sy;
         tile.in_px[y*tile.in_w+x] = src[sy*src_w+sx];
+        tile.in_qoff[y*tile.in_w+x] = src_qoff[sy*src_w+sx];
       end
     end
     tile.exp_px = new[out_w * out_h];
     mid = new[out_w * src_h];
+    mid_q = new[out_w * src_h];
+    // Between the passes: the horizontal polyphase result in quarter values when the
+    // vertical pass is polyphase, the source quarter values of a copy, and four times an
+    // area result
     for (int chan = 0; chan < 4; chan++) begin
       for (int unsigned y = 0; y < src_h; y++) begin
-        line = new[src_w];
-        for (int unsigned x = 0; x < src_w; x++) line[x] = src[y*src_w+x][chan*8+:8];
-        scale_axis_abs(line, x0, out_w, h_step, inverse(h_step), h_poly, h_coef, H_TAPS, scaled);
-        for (int unsigned x = 0; x < out_w; x++) mid[y*out_w+x][chan*8+:8] = scaled[x];
+        line   = new[src_w];
+        line_q = new[src_w];
+        for (int unsigned x = 0; x < src_w; x++) begin
+          line[x]   = src[y*src_w+x][chan*8+:8];
+          line_q[x] = quarter_of(src[y*src_w+x], src_qoff[y*src_w+x], chan);
+        end
+        if (h_poly && h_step != ONE) begin
+          poly_axis_abs(line_q, x0, out_w, h_step, h_coef, H_TAPS, v_quarter, scaled_q);
+          for (int unsigned x = 0; x < out_w; x++) begin
+            mid_q[y*out_w+x] = v_quarter ? scaled_q[x] : 4 * scaled_q[x];
+            mid[y*out_w+x][chan*8+:8] = v_quarter ? 8'd0 : 8'(scaled_q[x]);
+          end
+        end else begin
+          scale_axis_abs(line, x0, out_w, h_step, inverse(h_step), scaled);
+          for (int unsigned x = 0; x < out_w; x++) begin
+            longint u = longint'(x0) + longint'(x);
+            mid[y*out_w+x][chan*8+:8] = scaled[x];
+            mid_q[y*out_w+x] = (h_step == ONE) ? line_q[(u>src_w-1)?src_w-1 : u] : 4 * scaled[x];
+          end
+        end
       end
       for (int unsigned x = 0; x < out_w; x++) begin
-        line = new[src_h];
-        for (int unsigned y = 0; y < src_h; y++) line[y] = mid[y*out_w+x][chan*8+:8];
-        scale_axis_abs(line, y0, out_h, v_step, inverse(v_step), v_poly, v_coef, V_TAPS, scaled);
-        for (int unsigned y = 0; y < out_h; y++) tile.exp_px[y*out_w+x][chan*8+:8] = scaled[y];
+        line   = new[src_h];
+        line_q = new[src_h];
+        for (int unsigned y = 0; y < src_h; y++) begin
+          line[y]   = mid[y*out_w+x][chan*8+:8];
+          line_q[y] = mid_q[y*out_w+x];
+        end
+        if (v_quarter) begin
+          poly_axis_abs(line_q, y0, out_h, v_step, v_coef, V_TAPS, 1'b0, scaled_q);
+          for (int unsigned y = 0; y < out_h; y++)
+          tile.exp_px[y*out_w+x][chan*8+:8] = 8'(scaled_q[y]);
+        end else begin
+          scale_axis_abs(line, y0, out_h, v_step, inverse(v_step), scaled);
+          for (int unsigned y = 0; y < out_h; y++) tile.exp_px[y*out_w+x][chan*8+:8] = scaled[y];
+        end
       end
     end
     return tile;
@@ -482,9 +555,14 @@ module tb_itb_scale;
           itb_px8_t beat;
           int unsigned n = (tile.in_w - x >= 8) ? 8 : tile.in_w - x;
           beat = '0;
-          for (int unsigned lane = 0; lane < n; lane++)
-          beat.px[lane] = tile.in_px[y*tile.in_w+x+lane];
-          for (int unsigned lane = n; lane < 8; lane++) beat.px[lane] = $urandom;
+          for (int unsigned lane = 0; lane < n; lane++) begin
+            beat.px[lane]   = tile.in_px[y*tile.in_w+x+lane];
+            beat.qoff[lane] = tile.in_qoff[y*tile.in_w+x+lane];
+          end
+          for (int unsigned lane = n; lane < 8; lane++) begin
+            beat.px[lane]   = $urandom;
+            beat.qoff[lane] = $urandom;
+          end
           beat.n   = 4'(n);
           beat.eol = (x + 8 >= tile.in_w);
           beat.eot = beat.eol && (y == tile.in_h - 1);

@@ -9,6 +9,7 @@ module tb_itb_unpack;
 
   typedef struct packed {
     itb_argb_t [7:0] px;
+    itb_qoff_t [7:0] qoff;
     logic [3:0]      n;
     logic            eol;
     logic            eot;
@@ -137,16 +138,28 @@ module tb_itb_unpack;
     return (a << 24) | (r << 16) | (g << 8) | b;
   endfunction
 
-  // U and V in eighths, as upsampled
-  function automatic int yuv_to_argb(int a, int y, int u, int v, int csc, int queue);
+  // A pixel whose quarter values are four times its components
+  function automatic itb_qlane_t plain(int px);
+    return '{qoff: '0, px: itb_argb_t'(px)};
+  endfunction
+
+  // U and V in eighths, as upsampled. The quarter value of a converted component is
+  // clamp(((S + 8192) >> 14) + 4 * Q, 0, 1020), and the unpack gives it as an offset from
+  // four times the 8-bit result.
+  function automatic itb_qlane_t yuv_to_argb(int a, int y, int u, int v, int csc, int queue);
     longint m[9];
     longint p[3];
     longint q[3];
     int in[3];
     int out[3];
+    int quarter[3];
+    itb_qlane_t result;
     in = '{8 * y, u, v};
-    if (csc == 0 || csc > 7) return argb(a, (v + 4) >> 3, y, (u + 4) >> 3);
-    if (csc == 7) begin
+    if (csc == 0 || csc > 7) begin
+      m = '{0, 0, 8192, 8192, 0, 0, 0, 8192, 0};
+      p = '{0, 0, 0};
+      q = '{0, 0, 0};
+    end else if (csc == 7) begin
       for (int k = 0; k < 9; k++) m[k] = longint'($signed(csc_img[queue][k]));
       for (int k = 0; k < 3; k++) p[k] = longint'($signed(csc_img[queue][9+k]));
       for (int k = 0; k < 3; k++) q[k] = longint'($signed(csc_img[queue][12+k]));
@@ -156,14 +169,21 @@ module tb_itb_unpack;
       q = '{0, 0, 0};
     end
     for (int comp = 0; comp < 3; comp++) begin
-      longint sum = 32768;
+      longint sum = 0;
+      longint value;
       for (int k = 0; k < 3; k++) sum += m[3*comp+k] * (in[k] - 8 * p[k]);
-      out[comp] = clamp255((sum >>> 16) + q[comp]);
+      out[comp] = clamp255(((sum + 32768) >>> 16) + q[comp]);
+      value = ((sum + 8192) >>> 14) + 4 * q[comp];
+      quarter[comp] = (value < 0) ? 0 : (value > 1020) ? 1020 : int'(value);
     end
-    return argb(a, out[0], out[1], out[2]);
+    result.px   = itb_argb_t'(argb(a, out[0], out[1], out[2]));
+    result.qoff = '0;
+    for (int comp = 0; comp < 3; comp++) result.qoff[2-comp] = 3'(quarter[comp] - 4 * out[comp]);
+    return result;
   endfunction
 
-  function automatic int decode(ref byte unsigned bytes[], input itb_uprow_t r, input int index);
+  function automatic itb_qlane_t decode(ref byte unsigned bytes[], input itb_uprow_t r,
+                                        input int index);
     int start;
     int offset;
     int odd;
@@ -183,47 +203,50 @@ module tb_itb_unpack;
         blue = bytes[offset+4*index+sw[3]];
         if (r.fmt == FMT_YUV444)
           return yuv_to_argb(a, red, 8 * green, 8 * blue, r.csc, r.tag.queue);
-        return argb(a, red, green, blue);
+        return plain(argb(a, red, green, blue));
       end
       FMT_RGB888: begin
-        return argb(255, bytes[offset+3*index+2], bytes[offset+3*index+1], bytes[offset+3*index]);
+        return plain(
+            argb(255, bytes[offset+3*index+2], bytes[offset+3*index+1], bytes[offset+3*index]));
       end
       FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: begin
         value = {bytes[offset+2*index+1], bytes[offset+2*index]};
         if (r.fmt == FMT_RGB565) begin
-          return
-              argb(255, widen(value >> 11, 5), widen((value >> 5) & 63, 6), widen(value & 31, 5));
+          return plain(
+              argb(255, widen(value >> 11, 5), widen((value >> 5) & 63, 6), widen(value & 31, 5)));
         end
         if (r.fmt == FMT_ARGB1555) begin
-          return argb(
-              (value >> 15) ? 255 : 0,
-              widen(
-                  (value >> 10) & 31, 5
-              ),
-              widen(
-                  (value >> 5) & 31, 5
-              ),
-              widen(
-                  value & 31, 5)
+          return plain(
+              argb(
+                  (value >> 15) ? 255 : 0,
+                  widen(
+                      (value >> 10) & 31, 5
+                  ),
+                  widen(
+                      (value >> 5) & 31, 5
+                  ),
+                  widen(
+                      value & 31, 5))
           );
         end
-        return argb(
-            widen(
-                value >> 12, 4
-            ),
-            widen(
-                (value >> 8) & 15, 4
-            ),
-            widen(
-                (value >> 4) & 15, 4
-            ),
-            widen(
-                value & 15, 4)
+        return plain(
+            argb(
+                widen(
+                    value >> 12, 4
+                ),
+                widen(
+                    (value >> 8) & 15, 4
+                ),
+                widen(
+                    (value >> 4) & 15, 4
+                ),
+                widen(
+                    value & 15, 4))
         );
       end
-      FMT_A8: return argb(bytes[offset+index], 0, 0, 0);
-      FMT_A1: return argb(stream_bits(bytes, start + index, 1) ? 255 : 0, 0, 0, 0);
-      FMT_CLUT8: return clut_img[r.tag.queue][bytes[offset+index]];
+      FMT_A8: return plain(argb(bytes[offset+index], 0, 0, 0));
+      FMT_A1: return plain(argb(stream_bits(bytes, start + index, 1) ? 255 : 0, 0, 0, 0));
+      FMT_CLUT8: return plain(clut_img[r.tag.queue][bytes[offset+index]]);
       FMT_MONO1, FMT_MONO2, FMT_MONO4, FMT_MONO8: begin
         bits = (r.fmt == FMT_MONO1) ? 1 : (r.fmt == FMT_MONO2) ? 2 : (r.fmt == FMT_MONO4) ? 4 : 8;
         value = stream_bits(bytes, start + index * bits, bits);
@@ -232,7 +255,7 @@ module tb_itb_unpack;
         red = div255(((r.fg >> 16) & 255) * weight + ((r.bg >> 16) & 255) * (255 - weight));
         green = div255(((r.fg >> 8) & 255) * weight + ((r.bg >> 8) & 255) * (255 - weight));
         blue = div255((r.fg & 255) * weight + (r.bg & 255) * (255 - weight));
-        return argb(a, red, green, blue);
+        return plain(argb(a, red, green, blue));
       end
       FMT_YUV422: begin
         int x, pairs, base, y, u, v, neighbour;
@@ -251,7 +274,7 @@ module tb_itb_unpack;
         end
         return yuv_to_argb(255, y, u, v, r.csc, r.tag.queue);
       end
-      default: return 0;
+      default: return '0;
     endcase
   endfunction
 
@@ -284,13 +307,14 @@ module tb_itb_unpack;
   endfunction
 
   // Expected groups of one output row
-  task automatic push_groups(ref itb_argb_t values[$], input logic eot, input itb_uprow_t r);
+  task automatic push_groups(ref itb_qlane_t values[$], input logic eot, input itb_uprow_t r);
     group_t group;
     int out_px;
     out_px = 0;
     group  = '0;
     foreach (values[index]) begin
-      group.px[out_px] = values[index];
+      group.px[out_px]   = values[index].px;
+      group.qoff[out_px] = values[index].qoff;
       out_px++;
       if (out_px == 8 || index == values.size() - 1) begin
         group.n = 4'(out_px);
@@ -373,7 +397,7 @@ module tb_itb_unpack;
         ROWPX_W'(($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(17, 700));
   endtask
 
-  task automatic loop_row(ref itb_argb_t values[$], ref itb_argb_t row_values[$],
+  task automatic loop_row(ref itb_qlane_t values[$], ref itb_qlane_t row_values[$],
                           input itb_uprow_t r);
     int source;
     for (int index = 0; index < int'(r.loop.px); index++) begin
@@ -383,7 +407,7 @@ module tb_itb_unpack;
   endtask
 
   // Pixels of a segment after replication
-  task automatic replicate(ref itb_argb_t values[$], ref itb_argb_t row_values[$],
+  task automatic replicate(ref itb_qlane_t values[$], ref itb_qlane_t row_values[$],
                            input itb_uprow_t r);
     int left;
     int fetched;
@@ -392,7 +416,7 @@ module tb_itb_unpack;
     fetched = int'(r.px);
     total = left + fetched + int'(r.rep_r);
     for (int index = 0; index < total; index++) begin
-      if (r.solid) row_values.push_back(r.color);
+      if (r.solid) row_values.push_back(plain(r.color));
       else if (index < left) row_values.push_back(values[0]);
       else if (index >= left + fetched) row_values.push_back(values[fetched-1]);
       else row_values.push_back(values[index-left]);
@@ -427,8 +451,8 @@ module tb_itb_unpack;
       byte unsigned luma[];
       byte unsigned near_data[];
       byte unsigned far_data[];
-      itb_argb_t values[$];
-      itb_argb_t row_values[$];
+      itb_qlane_t values[$];
+      itb_qlane_t row_values[$];
       y = first_y + row_index;
       near = y / 2;
       far = (y % 2 == 0) ? near - 1 : near + 1;
@@ -504,7 +528,7 @@ module tb_itb_unpack;
   endtask
 
   // Pixels of one piece of a wide 4:2:0 pattern row, chroma from the held pairs
-  task automatic wide_values(ref itb_argb_t row_values[$], ref byte unsigned luma[],
+  task automatic wide_values(ref itb_qlane_t row_values[$], ref byte unsigned luma[],
                              ref byte unsigned near_data[], ref byte unsigned far_data[],
                              input itb_uprow_t r, input int first_e, input int count,
                              input int pairs);
@@ -568,7 +592,7 @@ module tb_itb_unpack;
       int take_rows[$];
       byte unsigned near_data[];
       byte unsigned far_data[];
-      itb_argb_t row_values[$];
+      itb_qlane_t row_values[$];
       y = first_y + row_index;
       near = y / 2;
       far = (y % 2 == 0) ? near - 1 : near + 1;
@@ -673,14 +697,14 @@ module tb_itb_unpack;
     for (int row_index = 0; row_index < rows; row_index++) begin
       int segments;
       bit looped;
-      itb_argb_t row_values[$];
+      itb_qlane_t row_values[$];
       // A REPEAT row comes as several segments, or as one narrow rect row to replay
       looped = !solid && ($urandom_range(0, 7) == 0);
       segments = (!solid && !looped && $urandom_range(0, 7) == 0) ? $urandom_range(2, 3) : 1;
       row_values = {};
       for (int segment = 0; segment < segments; segment++) begin
-        byte unsigned bytes[];
-        itb_argb_t values[$];
+        byte unsigned bytes [];
+        itb_qlane_t   values[$ ];
         random_segment(r);
         if (looped) loop_segment(r);
         r.first = (row_index == 0 && segment == 0);
@@ -833,6 +857,12 @@ module tb_itb_unpack;
                 "  format %0d solid %0d offset %0d bitoff %0d px %0d swizzle %02h csc %0d odd %0d",
                 expected.fmt, expected.solid, expected.offset, expected.bitoff, expected.row_px,
                 expected.swizzle, expected.csc, expected.odd);
+            errors++;
+          end
+          if (lane < int'(expected.n) && px.qoff[lane] !== expected.qoff[lane]) begin
+            $display("ERROR: group %0d lane %0d (%08h) quarter offsets %03h, expected %03h",
+                     groups_out, lane, px.px[lane], px.qoff[lane], expected.qoff[lane]);
+            $display("  format %0d csc %0d", expected.fmt, expected.csc);
             errors++;
           end
         end
