@@ -1166,7 +1166,7 @@ itb_walk, itb_sched    itb_charge_t          Tile or marker      Bytes moved by 
 itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
 itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag in order per stream, with the space freed when the pipe pops the beat
 itb_walk, unpacks      itb_uprow_t           Row segment         Format, offset, bit offset, fetched pixels, left and right replication counts, continuation, chroma rows and pairs, first and last of the tile
-unpack, itb_scale      itb_px8_t             8 pixels            Valid count, end of row, end of tile
+unpack, itb_scale      itb_px8_t             8 pixels            Quarter offsets, valid count, end of row, end of tile
 itb_walk, itb_scale    itb_sccmd_t           Tile                Input and output sizes, steps, start phases, bypass per axis
 itb_walk, itb_rot      itb_rotcmd_t          Tile                Mode, pass-through, input size
 itb_walk, itb_comp     itb_compcmd_t         Tile or marker      Operation, operand sources, premultiplied flags, fill, alpha, brush, output size
