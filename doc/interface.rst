@@ -20,8 +20,9 @@ Engine"), used wherever this document divides by 255::
 
     div255(x) = ((x << 8) + x + 256) >> 16
 
-``clamp(v)`` limits ``v`` to 0..255. Right shifts of signed values are
-arithmetic, so they round toward minus infinity.
+``clamp(v)`` limits ``v`` to 0..255 and ``clamp(v, lo, hi)`` to lo..hi.
+Right shifts of signed values are arithmetic, so they round toward minus
+infinity.
 
 Ports
 =====
@@ -709,14 +710,24 @@ values with an input offset ``P`` and an output offset ``Q``. The inputs
 YUV422 and YUV420_2P (see `Chroma subsampling`_) and ``8 * in`` for every other
 input. For output component ``i``::
 
-    out_i = clamp(((M_i0 * (in8_0 - 8 * P_0) + M_i1 * (in8_1 - 8 * P_1)
-                    + M_i2 * (in8_2 - 8 * P_2) + 32768) >> 16) + Q_i)
+    S_i   = M_i0 * (in8_0 - 8 * P_0) + M_i1 * (in8_1 - 8 * P_1) + M_i2 * (in8_2 - 8 * P_2)
+    out_i = clamp(((S_i + 32768) >> 16) + Q_i)
 
 When no input carries a fraction (``in8 = 8 * in``, as in every destination
 conversion) this is exactly ``((M * (in - P) + 4096) >> 13) + Q``. The
 output is rounded once.
 NONE is the matrix that maps Y to G, U to B and V to R with 8192, so it rounds
 an upsampled chroma value to ``(c8 + 4) >> 3``.
+
+A source conversion also gives each converted component as a quarter value
+with 2 fraction bits, which only the polyphase filter uses (see `Scaling`_)::
+
+    q_i = clamp(((S_i + 8192) >> 14) + 4 * Q_i, 0, 1020)
+
+Every other unit takes ``out_i``. Under NONE the quarter value of an upsampled
+chroma sample is ``(c8 + 1) >> 1`` and that of luma is ``4 * Y``. Alpha, the
+components of a source that goes through no CSC, and any other 8-bit value
+``p`` have the quarter value ``4 * p``.
 
 The inputs are (Y, U, V) and the outputs (R, G, B) for a source, and the other
 way round for the destination. The presets below come from the standard Kr and
@@ -790,12 +801,13 @@ Scaling
 
 The horizontal pass runs first and turns every row of ``S`` into ``W'``
 pixels. The vertical pass then turns every column of that result into ``H'``
-pixels. Each pass handles A, R, G and B alike and rounds to 8 bits. On an axis
-whose step is exactly 1.0 (0x1000000) the pass is a plain copy (output ``u``
-takes index ``u``) whatever the filter selection. Otherwise the filter bit of
-the axis selects area or polyphase filtering. In the formulas ``s`` is the
-step and ``v`` the inverse step of the axis, and ``p_k`` is the sample at index
-``k``.
+pixels. Each pass handles A, R, G and B alike. An area pass gives 8-bit
+values, and so does a polyphase pass except ahead of a vertical polyphase
+pass (see below). On an axis whose step is exactly 1.0 (0x1000000) the pass
+is a plain copy (output ``u`` takes index ``u``) whatever the filter
+selection. Otherwise the filter bit of the axis selects area or polyphase
+filtering. In the formulas ``s`` is the step and ``v`` the inverse step of
+the axis, and ``p_k`` is the sample at index ``k``.
 
 The area filter follows the fragment-accumulating scaler of the 2D Composition
 Engine slides (section "Scaler (Vertical Scaler)"), with a 5.24 fragment
@@ -836,19 +848,57 @@ and ``w`` = 512, so ``c`` = 3200 and 12800, ``acc`` = 16000, ``n`` = 1365 and
 ``out`` = (21840000 + 65536) >> 17 = 167.
 
 The polyphase filter has 64 phases, 8 horizontal taps and 4 vertical taps
-from the table block, and is legal for steps up to 2.0. The centre of output
-pixel ``u`` lies at source position ``pos = u * s + (s >> 1) - 2**23``
-(signed, 2**-24 units)::
+from the table block, and is legal for steps up to 2.0. It filters quarter
+values (2 fraction bits, 0 to 1020) rather than 8-bit samples, because
+sharpening taps can have a gain near 2 on each axis and would multiply a
+rounding to 8 bits ahead of either pass. The centre of output pixel ``u``
+lies at source position ``pos = u * s + (s >> 1) - 2**23`` (signed, 2**-24
+units)::
 
     i     = pos >> 24
     phase = (pos >> 18) & 63
-    sum   = sum over k of C[phase][k] * p_(i - T + k)
-    out   = min(255, max(0, (sum + 128) >> 8))
+    sum   = sum over k of C[phase][k] * q_(i - T + k)
 
 Horizontally ``k`` runs 0 to 7 with ``T = 3``, vertically 0 to 3 with
 ``T = 1``, so at step 1.0 tap 3 (or 1) would weigh sample ``u`` itself. The
 taps ``C`` are the signed values of the table block and the shift of the
-signed ``sum`` rounds towards minus infinity.
+signed ``sum`` rounds towards minus infinity. A pass is polyphase when the
+filter bit of its axis is set and its step is not exactly 1.0. Its input
+``q`` and its result are these:
+
+==========  ============================================  ==========================================
+Pass        Input ``q``                                   Result
+==========  ============================================  ==========================================
+Horizontal  The quarter values of the CSC (see `Color     ``hq = clamp((sum + 128) >> 8, 0, 1020)``
+            space conversion`_), or ``4 * p`` for a       when the vertical pass is polyphase, and
+            source without CSC                            ``clamp((sum + 512) >> 10)`` otherwise
+Vertical    ``hq`` after a horizontal polyphase pass,     ``clamp((sum + 512) >> 10)``
+            the quarter values of the CSC after a
+            horizontal copy, and ``4 * p`` of the 8-bit
+            result of a horizontal area pass
+==========  ============================================  ==========================================
+
+When every input is ``4 * p``, an 8-bit result equals ``clamp((sum_p + 128)
+>> 8)`` of the same taps on the 8-bit samples ``p``.
+
+For example, take three rows of one column of a YUV420_2P source under
+BT709_LIMIT, copied horizontally and filtered vertically with the taps (-64,
+384, -64, 0) at the phase of an output row whose tap 0 falls on the first of
+them. Tap 3 is 0, so the row after them does not matter. For R:
+
+===========================  =============================================
+Step                         Value (rows 0, 1, 2)
+===========================  =============================================
+Y, U ``c8``, V ``c8``        (100, 808, 1203), (102, 808, 1207), (98, 808, 1199)
+``S_0``                      9039002, 9250370, 8827634
+``out_0``                    138, 141, 135
+``q_0``                      552, 565, 539
+``sum``                      -64 * 552 + 384 * 565 - 64 * 539 = 147136
+R                            (147136 + 512) >> 10 = 144
+===========================  =============================================
+
+In real numbers R is 143.57. The same taps on the 8-bit values 138, 141 and
+135 would give (36672 + 128) >> 8 = 143.
 
 Modes
 -----
