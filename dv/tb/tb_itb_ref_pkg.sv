@@ -194,6 +194,14 @@ package tb_itb_ref_pkg;
     // The same with U and V carrying 3 fraction bits (0 to 2040), as upsampled
     static function bit [31:0] csc_wide(tb_desc d, int code, bit [7:0] alpha, bit [7:0] luma, int u8,
                                         int v8);
+      bit [39:0] quarter;
+      return csc_both(d, code, alpha, luma, u8, v8, quarter);
+    endfunction
+
+    // 8-bit result and the quarter values (2 fraction bits, 0 to 1020) of one
+    // conversion. NONE is the matrix that maps Y to G, U to B and V to R.
+    static function bit [31:0] csc_both(tb_desc d, int code, bit [7:0] alpha, bit [7:0] luma, int u8,
+                                        int v8, output bit [39:0] quarter);
       int m[9];
       int p[3];
       int q[3];
@@ -210,17 +218,28 @@ package tb_itb_ref_pkg;
       end
       in_value = '{8 * int'(luma), u8, v8};
       o[31:24] = alpha;
+      quarter[39:30] = 10'(4 * int'(alpha));
       for (int i = 0; i < 3; i++) begin
-        acc = 32768;
+        acc = 0;
         for (int k = 0; k < 3; k++) acc += longint'(m[i*3+k]) * longint'(in_value[k] - 8 * p[k]);
-        value = (acc >>> 16) + longint'(q[i]);
+        value = ((acc + 32768) >>> 16) + longint'(q[i]);
         o[(2-i)*8+:8] = 8'((value < 0) ? 0 : (value > 255) ? 255 : value);
+        value = ((acc + 8192) >>> 14) + 4 * longint'(q[i]);
+        quarter[(2-i)*10+:10] = 10'((value < 0) ? 0 : (value > 1020) ? 1020 : value);
       end
       return o;
     endfunction
 
-    // Decoded source rect of w x h pixels, row-major, as ARGB
-    static function void decode_rect(tb_desc d, tb_surf_t s, int csc, ref bit [31:0] img[]);
+    // Quarter values of an 8-bit pixel that no CSC produced
+    static function bit [39:0] to_quarter(bit [31:0] p);
+      bit [39:0] quarter;
+      for (int c = 0; c < 4; c++) quarter[c*10+:10] = {p[c*8+:8], 2'b00};
+      return quarter;
+    endfunction
+
+    // Decoded source rect of w x h pixels, row-major, as ARGB and as quarter values
+    static function void decode_rect(tb_desc d, tb_surf_t s, int csc, ref bit [31:0] img[],
+                                     ref bit [39:0] quarter[]);
       int kx0;
       int kx1;
       int ky0;
@@ -243,11 +262,18 @@ package tb_itb_ref_pkg;
       int first;
 
       img = new[s.w * s.h];
+      quarter = new[s.w * s.h];
       if (s.fmt != FMT_YUV422 && s.fmt != FMT_YUV420_2P) begin
         for (int j = 0; j < s.h; j++)
           for (int i = 0; i < s.w; i++) begin
-            img[j*s.w+i] = fetch(s, s.x + i, s.y + j, d);
-            if (s.fmt == FMT_YUV444) img[j*s.w+i] = csc_to_rgb(d, csc, img[j*s.w+i]);
+            word = fetch(s, s.x + i, s.y + j, d);
+            if (s.fmt == FMT_YUV444) begin
+              img[j*s.w+i] = csc_both(d, csc, word[31:24], word[23:16], 8 * int'(word[15:8]),
+                                      8 * int'(word[7:0]), quarter[j*s.w+i]);
+            end else begin
+              img[j*s.w+i] = word;
+              quarter[j*s.w+i] = to_quarter(word);
+            end
           end
         return;
       end
@@ -301,7 +327,7 @@ package tb_itb_ref_pkg;
             u = chroma_u[k-kx0] + chroma_u[k2-kx0];
             v = chroma_v[k-kx0] + chroma_v[k2-kx0];
           end
-          img[j*s.w+i] = csc_wide(d, csc, 8'hFF, luma, u, v);
+          img[j*s.w+i] = csc_both(d, csc, 8'hFF, luma, u, v, quarter[j*s.w+i]);
         end
       end
     endfunction
@@ -401,11 +427,12 @@ package tb_itb_ref_pkg;
       end
     endfunction
 
-    // One polyphase pass over a line of n inputs to n_out outputs, taps from the
-    // coefficient table of the axis (8 with T = 3 horizontally, 4 with T = 1 vertically)
-    static function void poly_line(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
+    // One polyphase pass over a line of n quarter values to n_out outputs, taps from the
+    // coefficient table of the axis (8 with T = 3 horizontally, 4 with T = 1 vertically).
+    // The outputs are quarter values with quarter_out, and else 8-bit values times 4.
+    static function void poly_line(const ref bit [39:0] line_in[], input int n, input bit [31:0] step,
                                    input tb_desc d, input bit vertical, input int n_out,
-                                   input bit wrap, ref bit [31:0] line_out[]);
+                                   input bit wrap, input bit quarter_out, ref bit [39:0] line_out[]);
       longint pos;
       longint i;
       int phase;
@@ -413,7 +440,8 @@ package tb_itb_ref_pkg;
       int centre;
       int coef;
       int sum[4];
-      bit [31:0] p;
+      int value;
+      bit [39:0] p;
 
       taps = vertical ? VTAPS : HTAPS;
       centre = vertical ? 1 : 3;
@@ -430,16 +458,31 @@ package tb_itb_ref_pkg;
         for (int k = 0; k < taps; k++) begin
           coef = vertical ? d.tables.vcoef[phase][k] : d.tables.hcoef[phase][k];
           p = line_in[rect_index(int'(i) - centre + k, n, wrap)];
-          for (int c = 0; c < 4; c++) sum[c] += coef * int'(p[c*8+:8]);
+          for (int c = 0; c < 4; c++) sum[c] += coef * int'(p[c*10+:10]);
         end
         for (int c = 0; c < 4; c++) begin
-          sum[c] = (sum[c] + 128) >>> 8;
-          line_out[u][c*8+:8] = 8'((sum[c] < 0) ? 0 : (sum[c] > 255) ? 255 : sum[c]);
+          if (quarter_out) begin
+            value = (sum[c] + 128) >>> 8;
+            value = (value < 0) ? 0 : (value > 1020) ? 1020 : value;
+          end else begin
+            value = (sum[c] + 512) >>> 10;
+            value = 4 * ((value < 0) ? 0 : (value > 255) ? 255 : value);
+          end
+          line_out[u][c*10+:10] = 10'(value);
         end
       end
     endfunction
 
-    // Intermediate image (wp x hp) of source 1 or 2, scaled H first then V
+    static function bit [31:0] from_quarter(bit [39:0] quarter);
+      bit [31:0] p;
+      for (int c = 0; c < 4; c++) p[c*8+:8] = quarter[c*10+2+:8];
+      return p;
+    endfunction
+
+    // Intermediate image (wp x hp) of source 1 or 2, scaled H first then V. A
+    // polyphase pass reads quarter values: the CSC's own on a copied axis, the
+    // horizontal polyphase result when both passes are polyphase, and 4 times
+    // any 8-bit value.
     static function void intermediate(tb_desc d, int source, int wp, int hp, ref bit [31:0] img[]);
       tb_surf_t s;
       bit [31:0] hstep;
@@ -450,10 +493,15 @@ package tb_itb_ref_pkg;
       bit vpoly;
       bit wrap;
       bit [31:0] rect[];
+      bit [39:0] rect_quarter[];
       bit [31:0] rows[][];
+      bit [39:0] rows_quarter[][];
       bit [31:0] line_in[];
+      bit [39:0] line_quarter[];
       bit [31:0] column_in[];
+      bit [39:0] column_quarter[];
       bit [31:0] column_out[];
+      bit [39:0] column_poly[];
 
       if (source == 1) begin
         s = d.src1;
@@ -463,7 +511,7 @@ package tb_itb_ref_pkg;
         vinv = d.vinv1;
         hpoly = d.filt[0];
         vpoly = d.filt[1];
-        if (!s.solid) decode_rect(d, s, d.csc1, rect);
+        if (!s.solid) decode_rect(d, s, d.csc1, rect, rect_quarter);
       end else begin
         s = d.src2;
         hstep = d.hstep2;
@@ -472,7 +520,7 @@ package tb_itb_ref_pkg;
         vinv = d.vinv2;
         hpoly = d.filt[2];
         vpoly = d.filt[3];
-        if (!s.solid) decode_rect(d, s, d.csc2, rect);
+        if (!s.solid) decode_rect(d, s, d.csc2, rect, rect_quarter);
       end
       wrap = d.repeat_en;
       img = new[wp * hp];
@@ -480,31 +528,51 @@ package tb_itb_ref_pkg;
         foreach (img[i]) img[i] = s.base[31:0];
         return;
       end
+      hpoly = hpoly && hstep != STEP_ONE;
+      vpoly = vpoly && vstep != STEP_ONE;
 
       // H pass on every source row of the rect
       rows = new[s.h];
+      rows_quarter = new[s.h];
       line_in = new[s.w];
+      line_quarter = new[s.w];
       for (int j = 0; j < s.h; j++) begin
-        for (int i = 0; i < s.w; i++) line_in[i] = rect[j*s.w+i];
+        for (int i = 0; i < s.w; i++) begin
+          line_in[i] = rect[j*s.w+i];
+          line_quarter[i] = rect_quarter[j*s.w+i];
+        end
+        rows[j] = new[wp];
         if (hstep == STEP_ONE) begin
-          rows[j] = new[wp];
-          for (int u = 0; u < wp; u++) rows[j][u] = line_in[rect_index(u, s.w, wrap)];
+          rows_quarter[j] = new[wp];
+          for (int u = 0; u < wp; u++) begin
+            rows[j][u] = line_in[rect_index(u, s.w, wrap)];
+            rows_quarter[j][u] = line_quarter[rect_index(u, s.w, wrap)];
+          end
         end else if (hpoly) begin
-          poly_line(line_in, s.w, hstep, d, 1'b0, wp, wrap, rows[j]);
+          poly_line(line_quarter, s.w, hstep, d, 1'b0, wp, wrap, vpoly, rows_quarter[j]);
+          for (int u = 0; u < wp; u++) rows[j][u] = from_quarter(rows_quarter[j][u]);
         end else begin
           area_line(line_in, s.w, hstep, hinv, wp, wrap, rows[j]);
+          rows_quarter[j] = new[wp];
+          for (int u = 0; u < wp; u++) rows_quarter[j][u] = to_quarter(rows[j][u]);
         end
       end
 
       // V pass per column
       column_in = new[s.h];
+      column_quarter = new[s.h];
       for (int u = 0; u < wp; u++) begin
-        for (int j = 0; j < s.h; j++) column_in[j] = rows[j][u];
+        for (int j = 0; j < s.h; j++) begin
+          column_in[j] = rows[j][u];
+          column_quarter[j] = rows_quarter[j][u];
+        end
         if (vstep == STEP_ONE) begin
           for (int v = 0; v < hp; v++) img[v*wp+u] = column_in[rect_index(v, s.h, wrap)];
+        end else if (vpoly) begin
+          poly_line(column_quarter, s.h, vstep, d, 1'b1, hp, wrap, 1'b0, column_poly);
+          for (int v = 0; v < hp; v++) img[v*wp+u] = from_quarter(column_poly[v]);
         end else begin
-          if (vpoly) poly_line(column_in, s.h, vstep, d, 1'b1, hp, wrap, column_out);
-          else area_line(column_in, s.h, vstep, vinv, hp, wrap, column_out);
+          area_line(column_in, s.h, vstep, vinv, hp, wrap, column_out);
           for (int v = 0; v < hp; v++) img[v*wp+u] = column_out[v];
         end
       end
@@ -835,6 +903,7 @@ package tb_itb_ref_pkg;
     static function void read_back(tb_desc d, ref bit [31:0] back[]);
       tb_surf_t s;
       bit [31:0] rect[];
+      bit [39:0] rect_quarter[];
       int x1;
       int y1;
       int cx;
@@ -848,7 +917,7 @@ package tb_itb_ref_pkg;
       s.w = (x1 > s.x) ? x1 - s.x : 1;
       s.h = (y1 > s.y) ? y1 - s.y : 1;
       if (s.x < 0 || s.y < 0) return;
-      decode_rect(d, s, d.csc2, rect);
+      decode_rect(d, s, d.csc2, rect, rect_quarter);
       for (int y = 0; y < d.dst.h; y++)
         for (int x = 0; x < d.dst.w; x++) begin
           cx = rect_index(d.dst.x + x - s.x, s.w, 1'b0);
