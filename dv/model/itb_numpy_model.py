@@ -431,10 +431,8 @@ def poly_weights(step, n_out, n_in, wrap, coef, centre):
 
 
 def intermediate(job, surface, source, region):
-    """Source image scaled to the W' x H' intermediate image. Area passes are unrounded.
-    A polyphase pass takes 8-bit samples and clamps, and the horizontal one rounds,
-    because the filter is specified on 8-bit samples and taps with negative lobes
-    amplify any error of their input."""
+    """Source image scaled to the W' x H' intermediate image, unrounded. A polyphase pass
+    clamps to 0..255 as specified, the horizontal one ahead of the vertical pass."""
     wp, hp = job.image_size()
     pixels = decode_source(job, surface, region, job.csc[source - 1])
     if surface.solid:
@@ -444,8 +442,6 @@ def intermediate(job, surface, source, region):
     vpoly = (job.filter >> (2 * (source - 1) + 1)) & 1 and vstep != STEP_ONE
     if (hpoly or vpoly) and job.tables is None:
         raise NotModelled("polyphase filtering without loaded coefficients")
-    if hpoly or vpoly:
-        pixels = np.floor(pixels + 0.5)
     if hpoly:
         horizontal = poly_weights(hstep, wp, surface.w, job.repeat, job.tables.hcoef, 3)
     else:
@@ -456,7 +452,7 @@ def intermediate(job, surface, source, region):
         vertical = area_weights(vstep, hp, surface.h, job.repeat)
     rows = np.einsum("jic,ui->juc", pixels, horizontal)
     if hpoly:
-        rows = np.clip(np.floor(rows + 0.5), 0.0, 255.0)
+        rows = np.clip(rows, 0.0, 255.0)
     image = np.einsum("vj,juc->vuc", vertical, rows)
     return np.clip(image, 0.0, 255.0) if vpoly else image
 
