@@ -360,10 +360,19 @@ The CSC and the polyphase taps multiply any error of an upsampled chroma value
 or a converted sample, so the ``poly_sweep`` test runs polyphase jobs on both
 axes of YUV422 and YUV420_2P sources through every CSC selection at steps 0.5,
 0.75, 1.5 and 2.0, each with the windowed sinc and with sharpened taps of DC
-gain 1.5 whose largest taps are near 2.0. The reference model checks every job
-bit-exactly, and the NumPy model judges them like any other dumped job. It
-rounds the converted samples and the horizontal pass as the specification does,
-but it converts with the exact Kr and Kb constants.
+gain 1.5 whose largest taps are near 2.0. ``poly_quarter`` takes the corners
+of the quarter values of the Scaling section: a horizontal copy, area or
+polyphase pass ahead of a vertical polyphase pass, a horizontal polyphase pass
+ahead of a vertical copy or area pass, NONE and CUSTOM, the alpha of YUV444,
+stripes of 0 and 255 that clamp inside the horizontal pass, and sharpened taps
+on ARGB8888. It also runs the worked example of that section through the
+reference model. The reference model checks every job of both tests
+bit-exactly, and the NumPy model judges them like any other dumped job. The
+NumPy model converts with the exact Kr and Kb constants and carries the
+converted samples and the horizontal result unrounded, clamped to 0..255 where
+the specification clamps. With ``+REF_ONLY`` both tests run their jobs through
+the reference model alone and dump its images, so the NumPy model can judge
+the reference model without the RTL.
 
 NumPy model
 -----------
