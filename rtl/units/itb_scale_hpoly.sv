@@ -275,10 +275,16 @@ module itb_scale_hpoly
     if (issue) begin
       p1_info_r    <= issue_info;
       p1_quarter_r <= quarter_r;
-      for (int unsigned tap = 0; tap < TAPS; tap++) begin
-        p1_px_r[0][tap] <= sel_px[tap];
-        p1_px_r[1][tap] <= sel_px[32'(spread)+tap];
-      end
+    end
+  end
+
+  // The tap registers load every clock, because an enable from the issue decision on
+  // all 640 of them costs a buffer tree on the slowest control net. Only a valid pair
+  // is multiplied.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned tap = 0; tap < TAPS; tap++) begin
+      p1_px_r[0][tap] <= sel_px[tap];
+      p1_px_r[1][tap] <= sel_px[32'(spread)+tap];
     end
   end
 
