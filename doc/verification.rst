@@ -482,9 +482,11 @@ ffmpeg check, or on a failure that belongs to no job (a missing tool or an
 unreadable dump). A known failure that passes gets a PASS line of its own, so
 the list shows when it has gone stale.
 
-The counts below come from ``bash dv/model/check.sh`` run alone on the
-testbench of the tree before the polyphase, tile-bound and read-back changes
-(1,209 dumped jobs):
+The counts below come from ``bash dv/model/check.sh``, the script of ``make
+test-model``, given the testbench binary of ``make test`` through
+``TB_BINARY``. It ran the 45 tests of ``dv/model/dumped.list`` at their first
+seed, and every one of them passed against the reference model (1,354 dumped
+jobs):
 
 ====================  =====  ==================================================================
 Kind                  Jobs   Judged by
@@ -492,7 +494,7 @@ Kind                  Jobs   Judged by
 fill                  45     NumPy, ARGB8888 fills
 copy                  118    NumPy, unscaled ARGB8888 copies
 scaling               43     NumPy, area scaling
-polyphase             38     NumPy, polyphase filtering
+polyphase             183    NumPy, polyphase filtering
 composition           237    NumPy, BLEND
 csc                   43     NumPy, YUV sources onto ARGB8888
 formats               20     NumPy, other source formats
@@ -501,7 +503,7 @@ repeat                86     NumPy, REPEAT
 overlap               86     NumPy, translations and serialized jobs onto ARGB8888
 dst_formats           319    NumPy, every other destination format
 dst_serialized        56     NumPy, serialized jobs onto other formats and YUV read backs
-window                1,209  Bytes written inside the window and clip, none outside
+window                1,354  Bytes written inside the window and clip, none outside
 ffmpeg                66     ffmpeg, rotations and flips
 yuv_source            36     ffmpeg, YUV444, YUV422 and YUV420_2P sources (9, 13 and 14)
 yuv_destination       32     ffmpeg, YUV444, YUV422 and YUV420_2P destinations (10, 10 and 12)
@@ -509,8 +511,14 @@ yuv_destination       32     ffmpeg, YUV444, YUV422 and YUV420_2P destinations (
 
 The jobs of ``src_model_cross`` judge the reference model itself and have
 kinds of their own with the suffix ``_reference`` (81 jobs, 20 of them also
-through ffmpeg). Every ffmpeg YUV check came within 1 code, 68 of the 88
-within 0. Five jobs fail, and each is listed on its own line in
-``dv/known_failures.list``: job 39 of ``src_poly`` (4 LSB on two pixels
-against the 2 allowed) and jobs 1, 7, 11 and 17 of ``read_back_yuv`` seed 1,
-which the bit-exact reference model finds wrong as well.
+through ffmpeg). Every ffmpeg YUV check came within 2 codes, 67 of the 88
+within 0 and one at 2 (job 37 of ``dst_yuv``, a YUV420_2P destination under
+BT601_FULL). No dumped job fails, so ``dv/known_failures.list`` names none.
+With quarter values in the polyphase filter, every job of ``poly_sweep`` on
+seeds 1 to 3 comes within 1 LSB of the NumPy model. Filtering 8-bit samples,
+as the specification did before, put 7 of those 384 jobs 2.5 to 4 LSB from
+the NumPy model of that time, which rounded where that specification rounded,
+and 133 at exactly 2 LSB from the present, unrounded one. The closest job to
+the limit is now a horizontal area pass ahead of a vertical polyphase pass
+(job 37 of ``src_poly`` and job 3 of ``poly_quarter``, 1.9 and 1.7 LSB from
+the real value), whose 8-bit area result the vertical taps amplify.
