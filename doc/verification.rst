@@ -521,4 +521,10 @@ the NumPy model of that time, which rounded where that specification rounded,
 and 133 at exactly 2 LSB from the present, unrounded one. The closest job to
 the limit is now a horizontal area pass ahead of a vertical polyphase pass
 (job 37 of ``src_poly`` and job 3 of ``poly_quarter``, 1.9 and 1.7 LSB from
-the real value), whose 8-bit area result the vertical taps amplify.
+the real value). That pass takes the 8-bit CSC result and gives an 8-bit
+value, and the vertical taps amplify both roundings. Through the reference
+model alone (``+REF_ONLY``) on seeds 2 to 41 of ``poly_quarter`` and 4 to 13
+of ``poly_sweep``, every job passed, but job 3 of ``poly_quarter`` (YUV420_2P,
+area at 2.0 ahead of polyphase at 0.5 with the sharpened taps) came more than
+2.0 LSB from the real value on 17 of the 40 seeds, at most 2.33. The check
+passes it because it compares with the real value rounded to an integer.
