@@ -515,7 +515,9 @@ through ffmpeg). Every ffmpeg YUV check came within 2 codes, 67 of the 88
 within 0 and one at 2 (job 37 of ``dst_yuv``, a YUV420_2P destination under
 BT601_FULL). No dumped job fails, so ``dv/known_failures.list`` names none.
 With quarter values in the polyphase filter, every job of ``poly_sweep`` on
-seeds 1 to 3 comes within 1 LSB of the NumPy model. Filtering 8-bit samples,
+seeds 1 to 3 comes within 1 LSB of the NumPy model. ``make test`` dumps only
+the first seed of a test, so seeds 2 and 3 were dumped by running the
+testbench with ``+DUMP_DIR`` and judged with ``dv/model/check_dumps.py``. Filtering 8-bit samples,
 as the specification did before, put 7 of those 384 jobs 2.5 to 4 LSB from
 the NumPy model of that time, which rounded where that specification rounded,
 and 133 at exactly 2 LSB from the present, unrounded one. The closest job to
