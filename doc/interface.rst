@@ -515,7 +515,8 @@ polyphase coefficients are still those of its last clean LOAD_COEF.
 Pixel formats
 =============
 
-Inside the engine every pixel is ARGB with 8 bits per component. The table
+Inside the engine every pixel is ARGB with 8 bits per component, apart from
+the quarter values that the polyphase filter takes (see `Scaling`_). The table
 gives the format codes, the bytes per pixel (bpp, used for alignment and
 addressing) and whether the format can be a destination.
 
