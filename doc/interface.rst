@@ -870,13 +870,13 @@ filter bit of its axis is set and its step is not exactly 1.0. Its input
 ==========  ============================================  ==========================================
 Pass        Input ``q``                                   Result
 ==========  ============================================  ==========================================
-Horizontal  The quarter values of the CSC (see `Color     ``hq = clamp((sum + 128) >> 8, 0, 1020)``
-            space conversion`_), or ``4 * p`` for a       when the vertical pass is polyphase, and
-            source without CSC                            ``clamp((sum + 512) >> 10)`` otherwise
+Horizontal  The quarter values of the decoded source      ``hq = clamp((sum + 128) >> 8, 0, 1020)``
+            (see `Color space conversion`_)               when the vertical pass is polyphase, and
+                                                          ``clamp((sum + 512) >> 10)`` otherwise
 Vertical    ``hq`` after a horizontal polyphase pass,     ``clamp((sum + 512) >> 10)``
-            the quarter values of the CSC after a
-            horizontal copy, and ``4 * p`` of the 8-bit
-            result of a horizontal area pass
+            the quarter values of the decoded source
+            after a horizontal copy, and ``4 * p`` of
+            the 8-bit result of a horizontal area pass
 ==========  ============================================  ==========================================
 
 When every input is ``4 * p``, an 8-bit result equals ``clamp((sum_p + 128)
