@@ -14,35 +14,37 @@ set wire_budget 50
 set input_max [expr {$driver_budget + $wire_budget}]
 set output_max [expr {$clock_period - $clock_uncertainty - $driver_budget}]
 
-# Port delays count from a virtual clock that stands for the clock at the
-# flops of the neighbouring units. The engine's tree is balanced so that every
-# unit's flops see about the same insertion, so the virtual clock carries the
-# insertion expected of this block as source latency, which the flow keeps when
-# it propagates every clock after clock-tree synthesis. Before that, i_clk
-# carries the same figure as ideal latency and the two cancel. Once the tree is
-# built, the ideal latency of i_clk gives way to the propagated one, so an
-# output launched from a flop behind the tree is not charged the insertion a
-# second time. syn/layout.tcl
-# times the routed block again with its own measured insertion.
-set expected_insertion {
-  itb_sched 165
-  itb_wdma 400
+# Port delays count from the clock at one of the block's own flops. The
+# engine's tree is balanced so that every unit's flops see about the same
+# insertion at each corner, so a neighbouring unit launches and captures when
+# this flop is clocked. Before clock-tree synthesis the clock is ideal and this
+# is the clock edge itself. After it, every corner takes its own insertion at
+# that pin, which an SDC clock latency cannot do: one latency for both corners
+# asked the hold repair to delay outputs by the gap between the slow and the
+# fast tree.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference_pin $pin
+    break
+  }
 }
-set port_latency 300
-if {[info exists ::env(DESIGN_NAME)] && [dict exists $expected_insertion $::env(DESIGN_NAME)]} {
-  set port_latency [dict get $expected_insertion $::env(DESIGN_NAME)]
+proc port_delay {kind delay ports} {
+  global reference_pin
+  if {$reference_pin eq {}} {
+    set_$kind -clock i_clk {*}$delay $ports
+  } else {
+    set_$kind -clock i_clk -reference_pin $reference_pin {*}$delay $ports
+  }
 }
 set input_min 20
 set output_min 20
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
-create_clock -name port_clk -period $clock_period
-set_clock_latency $port_latency [get_clocks i_clk]
-set_clock_latency -source $port_latency [get_clocks port_clk]
-set_clock_uncertainty $clock_uncertainty [get_clocks {i_clk port_clk}]
+set_clock_uncertainty $clock_uncertainty [get_clocks i_clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -clock port_clk -max $input_max $data_inputs
+port_delay input_delay [list -max $input_max] $data_inputs
 
 # Inputs that the driving unit takes straight from a flop arrive after clock
 # to output and the wire only, which leaves the receiver room for logic that
@@ -66,12 +68,12 @@ set registered_inputs {
 # gate. The grant queue feeds the walker's grant ready in the same cycle.
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
   foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
-    set_input_delay -clock port_clk -max $registered_input_max [get_ports $port*]
+    port_delay input_delay [list -max $registered_input_max] [get_ports $port*]
   }
 }
-set_input_delay -clock port_clk -min $input_min $data_inputs
-set_output_delay -clock port_clk -max $output_max [all_outputs]
-set_output_delay -clock port_clk -min $output_min [all_outputs]
+port_delay input_delay [list -min $input_min] $data_inputs
+port_delay output_delay [list -max $output_max] [all_outputs]
+port_delay output_delay [list -min $output_min] [all_outputs]
 
 # Several units gate an output with i_rst_n so that no port raises a request
 # in reset. We leave the reset out of those paths: the flops behind each gate

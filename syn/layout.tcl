@@ -4,7 +4,7 @@ load_design 6_final.odb 6_final.sdc
 
 # Time against the constraints in the tree, not the copy taken at synthesis
 read_sdc $::env(SDC_FILE)
-set_propagated_clock [get_clocks i_clk]
+set_propagated_clock [all_clocks]
 
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {[file exists $spef]} {
@@ -15,11 +15,13 @@ if {[file exists $spef]} {
   puts "parasitics estimated from global routing"
 }
 
-# The port delays count from the neighbouring units' flops, which a balanced
-# tree clocks at this block's own insertion. Each corner is timed with the
-# virtual port clock at the least and at the greatest insertion of the block's
-# flops, and the worse slack of the two is reported.
 foreach corner $::env(CORNERS) {
+  puts "layout setup $corner [format %.1f [worst_slack -corner $corner -max]] ps"
+  puts "layout hold $corner [format %.1f [worst_slack -corner $corner -min]] ps"
+  report_checks -corner $corner -path_delay max -digits 1
+  report_checks -corner $corner -path_delay min -digits 1
+
+  # Insertion from the clock port to the register clock pins, rising edge
   sta::redirect_string_begin
   report_clock_latency -scenes $corner
   set latency [sta::redirect_string_end]
@@ -27,19 +29,6 @@ foreach corner $::env(CORNERS) {
     error "no clock latency for corner $corner"
   }
   puts "layout insertion $corner $low $high ps"
-
-  set setup {}
-  set hold {}
-  foreach insertion [list $low $high] {
-    set_clock_latency -source $insertion [get_clocks port_clk]
-    lappend setup [worst_slack -corner $corner -max]
-    lappend hold [worst_slack -corner $corner -min]
-    puts "port clock at $insertion ps, $corner"
-    report_checks -corner $corner -path_delay max -digits 1
-    report_checks -corner $corner -path_delay min -digits 1
-  }
-  puts "layout setup $corner [format %.1f [tcl::mathfunc::min {*}$setup]] ps"
-  puts "layout hold $corner [format %.1f [tcl::mathfunc::min {*}$hold]] ps"
 }
 
 report_tns

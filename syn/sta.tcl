@@ -47,7 +47,7 @@ if {![info exists clock_uncertainty]} {
 }
 set macro_cells [get_cells -hierarchical -filter "ref_name =~ fake*"]
 set margin [expr {[llength $macro_cells] > 0 ? $macro_margin : $logic_margin}]
-set_clock_uncertainty -setup [expr {$clock_uncertainty + $margin}] [get_clocks {i_clk port_clk}]
+set_clock_uncertainty -setup [expr {$clock_uncertainty + $margin}] [get_clocks i_clk]
 report_checks -corner WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
 puts "macros [llength $macro_cells]"
 puts "placement margin $margin ps, worst setup slack WC [format %.0f [worst_slack -corner WC -max]] ps"
