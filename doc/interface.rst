@@ -802,9 +802,9 @@ Scaling
 
 The horizontal pass runs first and turns every row of ``S`` into ``W'``
 pixels. The vertical pass then turns every column of that result into ``H'``
-pixels. Each pass handles A, R, G and B alike. An area pass gives 8-bit
-values, and so does a polyphase pass except ahead of a vertical polyphase
-pass (see below). On an axis whose step is exactly 1.0 (0x1000000) the pass
+pixels. Each pass handles A, R, G and B alike. Every pass gives 8-bit
+values, except that a horizontal area or polyphase pass ahead of a vertical
+polyphase pass gives quarter values (see below). On an axis whose step is exactly 1.0 (0x1000000) the pass
 is a plain copy (output ``u`` takes index ``u``) whatever the filter
 selection. Otherwise the filter bit of the axis selects area or polyphase
 filtering. In the formulas ``s`` is the step and ``v`` the inverse step of
@@ -864,23 +864,30 @@ Horizontally ``k`` runs 0 to 7 with ``T = 3``, vertically 0 to 3 with
 ``T = 1``, so at step 1.0 tap 3 (or 1) would weigh sample ``u`` itself. The
 taps ``C`` are the signed values of the table block and the shift of the
 signed ``sum`` rounds towards minus infinity. A pass is polyphase when the
-filter bit of its axis is set and its step is not exactly 1.0. Its input
-``q`` and its result are these:
+filter bit of its axis is set and its step is not exactly 1.0. Ahead of a
+vertical polyphase pass the horizontal pass hands on quarter values ``hq``,
+whether it is polyphase or area. The inputs and results are these:
 
-==========  ============================================  ==========================================
-Pass        Input ``q``                                   Result
-==========  ============================================  ==========================================
-Horizontal  The quarter values of the decoded source      ``hq = clamp((sum + 128) >> 8, 0, 1020)``
-            (see `Color space conversion`_)               when the vertical pass is polyphase, and
-                                                          ``clamp((sum + 512) >> 10)`` otherwise
-Vertical    ``hq`` after a horizontal polyphase pass,     ``clamp((sum + 512) >> 10)``
-            the quarter values of the decoded source
-            after a horizontal copy, and ``4 * p`` of
-            the 8-bit result of a horizontal area pass
-==========  ============================================  ==========================================
+====================  ============================================  ============================================
+Pass                  Input                                         Result
+====================  ============================================  ============================================
+Horizontal polyphase  The quarter values ``q`` of the decoded       ``hq = clamp((sum + 128) >> 8, 0, 1020)``
+                      source (see `Color space conversion`_)        when the vertical pass is polyphase, and
+                                                                    ``clamp((sum + 512) >> 10)`` otherwise
+Horizontal area       The 8-bit samples ``p_k`` of the decoded      ``hq = min(1020, (acc * n + 2**14) >> 15)``
+                      source (``out_i`` of a CSC)                   when the vertical pass is polyphase, and
+                                                                    ``out`` otherwise
+Vertical polyphase    ``hq`` after a horizontal polyphase or area   ``clamp((sum + 512) >> 10)``
+                      pass, and the quarter values ``q`` of the
+                      decoded source after a horizontal copy
+====================  ============================================  ============================================
 
-When every input is ``4 * p``, an 8-bit result equals ``clamp((sum_p + 128)
->> 8)`` of the same taps on the 8-bit samples ``p``.
+The area ``hq`` takes the same ``acc`` and ``n`` as ``out`` and keeps 2 more
+fraction bits. For example, the samples 10 and 13 at step 2.0 of the area
+example above give ``hq`` = (1507328 + 16384) >> 15 = 46 (11.5), where
+``out`` is 12. When every input of a polyphase pass is ``4 * p``, an 8-bit
+result equals ``clamp((sum_p + 128) >> 8)`` of the same taps on the 8-bit
+samples ``p``.
 
 For example, take three rows of one column of a YUV420_2P source under
 BT709_LIMIT, copied horizontally and filtered vertically with the taps (-64,
