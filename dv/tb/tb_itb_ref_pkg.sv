@@ -376,11 +376,12 @@ package tb_itb_ref_pkg;
       return -24;
     endfunction
 
-    // One area pass over a line of n inputs to n_out outputs, with weights and the
-    // normalization on the step-dependent scale
-    static function void area_line(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
-                                   input bit [31:0] inv, input int n_out, input bit wrap,
-                                   ref bit [31:0] line_out[]);
+    // Products acc * n of an area pass over a line of n inputs to n_out outputs, four
+    // per output in component order, with weights and the normalization on the
+    // step-dependent scale
+    static function void area_products(const ref bit [31:0] line_in[], input int n,
+                                       input bit [31:0] step, input bit [31:0] inv, input int n_out,
+                                       input bit wrap, ref longint unsigned product[]);
       longint unsigned first;
       longint unsigned last;
       longint unsigned lo;
@@ -389,7 +390,6 @@ package tb_itb_ref_pkg;
       longint unsigned weight;
       longint unsigned norm;
       longint unsigned acc[4];
-      longint unsigned value;
       bit [31:0] p;
       longint unsigned k;
       longint unsigned count;
@@ -404,7 +404,7 @@ package tb_itb_ref_pkg;
       norm = ((64'(inv) << down) + (64'h1 << (13 + gain))) >> (14 + gain);
       if (norm > 4095) norm = 4095;
       count = 64'(n);
-      line_out = new[n_out];
+      product = new[4 * n_out];
       for (int u = 0; u < n_out; u++) begin
         first = 64'(u) * 64'(step);
         last = first + 64'(step);
@@ -421,10 +421,39 @@ package tb_itb_ref_pkg;
         end
         for (int c = 0; c < 4; c++) begin
           if (acc[c] > 64'hFFFF) unsupported("area accumulator above 16 bits");
-          value = (acc[c] * norm + 64'h1_0000) >> 17;
-          line_out[u][c*8+:8] = 8'((value > 255) ? 255 : value);
+          product[4*u+c] = acc[c] * norm;
         end
       end
+    endfunction
+
+    // One area pass with 8-bit outputs
+    static function void area_line(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
+                                   input bit [31:0] inv, input int n_out, input bit wrap,
+                                   ref bit [31:0] line_out[]);
+      longint unsigned product[];
+      longint unsigned value;
+      area_products(line_in, n, step, inv, n_out, wrap, product);
+      line_out = new[n_out];
+      for (int u = 0; u < n_out; u++)
+        for (int c = 0; c < 4; c++) begin
+          value = (product[4*u+c] + 64'h1_0000) >> 17;
+          line_out[u][c*8+:8] = 8'((value > 255) ? 255 : value);
+        end
+    endfunction
+
+    // One area pass with quarter outputs, ahead of a vertical polyphase pass
+    static function void area_quarter_line(const ref bit [31:0] line_in[], input int n,
+                                           input bit [31:0] step, input bit [31:0] inv,
+                                           input int n_out, input bit wrap, ref bit [39:0] line_out[]);
+      longint unsigned product[];
+      longint unsigned value;
+      area_products(line_in, n, step, inv, n_out, wrap, product);
+      line_out = new[n_out];
+      for (int u = 0; u < n_out; u++)
+        for (int c = 0; c < 4; c++) begin
+          value = (product[4*u+c] + 64'h4000) >> 15;
+          line_out[u][c*10+:10] = 10'((value > 1020) ? 1020 : value);
+        end
     endfunction
 
     // One polyphase pass over a line of n quarter values to n_out outputs, taps from the
@@ -479,10 +508,10 @@ package tb_itb_ref_pkg;
       return p;
     endfunction
 
-    // Intermediate image (wp x hp) of source 1 or 2, scaled H first then V. A
-    // polyphase pass reads quarter values: the CSC's own on a copied axis, the
-    // horizontal polyphase result when both passes are polyphase, and 4 times
-    // any 8-bit value.
+    // Intermediate image (wp x hp) of source 1 or 2, scaled H first then V. Both
+    // polyphase passes read quarter values. The horizontal one takes those of the
+    // decoded source, and the vertical one those of the decoded source after a
+    // horizontal copy and the quarter result of any other horizontal pass.
     static function void intermediate(tb_desc d, int source, int wp, int hp, ref bit [31:0] img[]);
       tb_surf_t s;
       bit [31:0] hstep;
@@ -551,6 +580,8 @@ package tb_itb_ref_pkg;
         end else if (hpoly) begin
           poly_line(line_quarter, s.w, hstep, d, 1'b0, wp, wrap, vpoly, rows_quarter[j]);
           for (int u = 0; u < wp; u++) rows[j][u] = from_quarter(rows_quarter[j][u]);
+        end else if (vpoly) begin
+          area_quarter_line(line_in, s.w, hstep, hinv, wp, wrap, rows_quarter[j]);
         end else begin
           area_line(line_in, s.w, hstep, hinv, wp, wrap, rows[j]);
           rows_quarter[j] = new[wp];
