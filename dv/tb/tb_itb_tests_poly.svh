@@ -105,13 +105,15 @@
         end
     endfunction
 
-    // Worked example of the quarter values: three rows of a BT709_LIMIT source
-    // through the vertical taps (-64, 384, -64, 0)
+    // Worked examples of the quarter values: three rows of a BT709_LIMIT source
+    // through the vertical taps (-64, 384, -64, 0), and an area pass at step 2.0
     task automatic poly_quarter_example();
       tb_desc d;
       bit [39:0] quarter[3];
       bit [39:0] column[];
       bit [39:0] filtered[];
+      bit [31:0] line_in[];
+      bit [39:0] area_out[];
       bit [31:0] rgb;
       int luma[3];
       int v8[3];
@@ -139,6 +141,14 @@
       check_value("R of the vertical pass", 32'(filtered[1][29:20]), 4 * 144);
       tb_ref::poly_line(column, 4, STEP_ONE, d, 1'b1, 2, 1'b0, 1'b1, filtered);
       check_value("R quarter of the vertical pass", 32'(filtered[1][29:20]), 575);
+
+      // Samples 10 and 13 at step 2.0, 11.5 as a quarter value
+      line_in = new[2];
+      line_in[0] = {4{8'd10}};
+      line_in[1] = {4{8'd13}};
+      tb_ref::area_quarter_line(line_in, 2, 32'h0200_0000, 32'h0080_0000, 1, 1'b0, area_out);
+      for (int c = 0; c < 4; c++)
+        check_value($sformatf("area quarter %0d at step 2.0", c), 32'(area_out[0][c*10+:10]), 46);
     endtask
 
     // Corner cases of the quarter values: each pass combination on YUV sources, NONE and
@@ -158,7 +168,7 @@
       d.csc1 = 4'(tb_rng::range(CSC_BT601_FULL, CSC_BT2020_LIMIT));
       list.push_back(d);
 
-      // Horizontal area, 8-bit values into the vertical pass
+      // Horizontal area, quarter values into the vertical pass
       d = poly_job(FMT_YUV422, 20, 12, 32'h0180_0000, 32'h00C0_0000, 2'b10, 2);
       d.csc1 = CSC_BT601_LIMIT;
       list.push_back(d);
