@@ -3,9 +3,9 @@
 // output and the left fragment of the next come from that pixel, and the whole pixels in
 // between are a difference of running sums. A generator lays out four boundaries per
 // clock, and a three-beat window of the input row serves every boundary that falls in it.
-// Output pixels are quarter values. An unscaled row passes the quarter offsets of the
-// unpack on when the vertical pass is polyphase, and every other output is four times an
-// 8-bit component.
+// Output pixels are quarter values. When the vertical pass is polyphase, an unscaled row
+// passes the quarter offsets of the unpack on and an area result is rounded to a quarter
+// of a level. Every other output is four times an 8-bit component.
 module itb_scale_h
   import itb_pkg::*, itb_scale_pkg::*;
 #(
@@ -64,8 +64,10 @@ module itb_scale_h
   logic       [  DOWN_W-1:0] down;
   logic       [  GAIN_W-1:0] gain;
   logic       [FACTOR_W-1:0] factor;
+  logic                      v_quarter;
 
   assign o_cmd_ready = (state_r == H_IDLE);
+  assign v_quarter   = cmd_r.v.poly && !cmd_r.v_bypass;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,6 +349,7 @@ module itb_scale_h
   logic                                      s1_eot_r;
   logic [  DOWN_W-1:0]                       s1_down_r;
   logic [FACTOR_W-1:0]                       s1_factor_r;
+  logic                                      s1_quarter_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,11 +371,12 @@ module itb_scale_h
       s1_f_r[lane]  <= frag_weight(gen_f[lane], gain);
       s1_wn_r[lane] <= frag_weight(gen_wn[lane], gain);
     end
-    s1_n_r      <= gen_n;
-    s1_eol_r    <= gen_row_end;
-    s1_eot_r    <= gen_tile_end;
-    s1_down_r   <= down;
-    s1_factor_r <= factor;
+    s1_n_r       <= gen_n;
+    s1_eol_r     <= gen_row_end;
+    s1_eot_r     <= gen_tile_end;
+    s1_down_r    <= down;
+    s1_factor_r  <= factor;
+    s1_quarter_r <= v_quarter;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       index_t k;
       logic [1:0] slot;
@@ -424,6 +428,7 @@ module itb_scale_h
   logic                                         s2_eot_r;
   logic   [  DOWN_W-1:0]                        s2_down_r;
   logic   [FACTOR_W-1:0]                        s2_factor_r;
+  logic                                         s2_quarter_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -441,12 +446,13 @@ module itb_scale_h
     for (int unsigned chan = 0; chan < CHANS; chan++) begin
       s2_start_sum_r[chan] <= SUM_W'(s1_start_px_r[chan*CHAN_W+:CHAN_W]);
     end
-    s2_single_r <= s1_single_r;
-    s2_n_r      <= s1_n_r;
-    s2_eol_r    <= s1_eol_r;
-    s2_eot_r    <= s1_eot_r;
-    s2_down_r   <= s1_down_r;
-    s2_factor_r <= s1_factor_r;
+    s2_single_r  <= s1_single_r;
+    s2_n_r       <= s1_n_r;
+    s2_eol_r     <= s1_eol_r;
+    s2_eot_r     <= s1_eot_r;
+    s2_down_r    <= s1_down_r;
+    s2_factor_r  <= s1_factor_r;
+    s2_quarter_r <= s1_quarter_r;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
         logic [CHAN_W-1:0] p;
@@ -469,6 +475,7 @@ module itb_scale_h
   logic                                        s3_eol_r;
   logic                                        s3_eot_r;
   logic   [FACTOR_W-1:0]                       s3_factor_r;
+  logic                                        s3_quarter_r;
   logic   [   LANES-1:0][CHANS-1:0][ACC_W-1:0] s2_acc;
   logic   [   LANES-1:0][CHANS-1:0][ACC_W+1:0] s2_acc_wide;
   parts_t                                      s2_last_next;
@@ -533,16 +540,17 @@ module itb_scale_h
     s3_eol_r <= s2_eol_r;
     s3_eot_r <= s2_eot_r;
     s3_factor_r <= s2_factor_r;
+    s3_quarter_r <= s2_quarter_r;
   end
 
   // Stage 4: normalize by the inverse step and round
-  logic                       s4_valid_r;
-  logic [LANES-1:0]           s4_out_r;
-  logic [LANES-1:0][PX_W-1:0] area_px;
-  logic                       s4_emit_r;
-  logic [      2:0]           s4_n_r;
-  logic                       s4_eol_r;
-  logic                       s4_eot_r;
+  logic                   s4_valid_r;
+  logic       [LANES-1:0] s4_out_r;
+  itb_qargb_t [LANES-1:0] area_px;
+  logic                   s4_emit_r;
+  logic       [      2:0] s4_n_r;
+  logic                   s4_eol_r;
+  logic                   s4_eot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -562,11 +570,12 @@ module itb_scale_h
   end
 
   itb_scale_round u_round (
-      .i_clk   (i_clk),
-      .i_load  (s3_valid_r),
-      .i_acc   (s3_acc_r),
-      .i_factor(s3_factor_r),
-      .o_px    (area_px)
+      .i_clk    (i_clk),
+      .i_load   (s3_valid_r),
+      .i_quarter(s3_quarter_r),
+      .i_acc    (s3_acc_r),
+      .i_factor (s3_factor_r),
+      .o_px     (area_px)
   );
 
   // Bypass: each input beat leaves as two halves
@@ -574,7 +583,6 @@ module itb_scale_h
   logic                      byp_half_r;
   logic                      byp_go;
   logic                      byp_upper;
-  logic                      byp_quarter;
   logic      [TILEDIM_W-1:0] byp_row_r;
   itb_qpx4_t                 byp_px;
   logic                      byp_last_row;
@@ -584,7 +592,6 @@ module itb_scale_h
   assign byp_go = byp_run && pre_valid_r && credit_ok && out_quiet;
   assign byp_upper = byp_half_r;
   assign byp_last_row = (byp_row_r == cmd_r.in_h - 1'b1);
-  assign byp_quarter = cmd_r.v.poly && !cmd_r.v_bypass;
 
   always_comb begin
     logic last_half;
@@ -593,7 +600,7 @@ module itb_scale_h
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [2:0] src;
       src = {byp_upper, 2'(lane)};
-      byp_px.px[lane] = byp_quarter ? to_quarter(pre_px_r.px[src], pre_px_r.qoff[src]) :
+      byp_px.px[lane] = v_quarter ? to_quarter(pre_px_r.px[src], pre_px_r.qoff[src]) :
           times_four(pre_px_r.px[src]);
     end
     byp_px.n = byp_upper ? 3'(pre_px_r.n - 4'(LANES)) :
@@ -621,13 +628,6 @@ module itb_scale_h
   // Output queue
   logic out_idle;
 
-  itb_qargb_t [LANES-1:0] area_quarter;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++)
-    area_quarter[lane] = times_four(area_px[lane]);
-  end
-
   itb_scale_out #(
       .DEPTH (OUT_DEPTH),
       .LANE_W(QPX_W),
@@ -638,7 +638,7 @@ module itb_scale_h
       .i_claim   (s0_emit || byp_go),
       .o_credit  (credit_ok),
       .i_lane_en (byp_go ? '1 : s4_valid_r ? s4_out_r : '0),
-      .i_lane_px (byp_go ? byp_px.px : area_quarter),
+      .i_lane_px (byp_go ? byp_px.px : area_px),
       .i_push    (s4_emit_r || byp_go),
       .i_n       (byp_go ? byp_px.n : s4_n_r),
       .i_eol     (byp_go ? byp_px.eol : s4_eol_r),

@@ -465,15 +465,16 @@ module itb_scale_v
   end
 
   // Stage 3: normalize by the inverse step and round
-  logic                       v4_valid_r;
-  logic                       v4_bypass_r;
-  logic                       v4_eol_r;
-  logic                       v4_eot_r;
-  logic [      2:0]           v4_n_r;
-  logic [LANES-1:0][PX_W-1:0] v4_p_r;
-  logic [LANES-1:0][PX_W-1:0] area_px;
-  logic [LANES-1:0][PX_W-1:0] out_px;
-  logic                       out_idle;
+  logic                             v4_valid_r;
+  logic                             v4_bypass_r;
+  logic                             v4_eol_r;
+  logic                             v4_eot_r;
+  logic       [      2:0]           v4_n_r;
+  logic       [LANES-1:0][PX_W-1:0] v4_p_r;
+  itb_qargb_t [LANES-1:0]           area_quarter;
+  logic       [LANES-1:0][PX_W-1:0] area_px;
+  logic       [LANES-1:0][PX_W-1:0] out_px;
+  logic                             out_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -494,12 +495,19 @@ module itb_scale_v
   end
 
   itb_scale_round u_round (
-      .i_clk   (i_clk),
-      .i_load  (v3_valid_r),
-      .i_acc   (v3_acc_r),
-      .i_factor(v3_factor_r),
-      .o_px    (area_px)
+      .i_clk    (i_clk),
+      .i_load   (v3_valid_r),
+      .i_quarter(1'b0),
+      .i_acc    (v3_acc_r),
+      .i_factor (v3_factor_r),
+      .o_px     (area_quarter)
   );
+
+  // The vertical pass ends in 8-bit components, so it never rounds to quarters.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++)
+    area_px[lane] = from_quarter(area_quarter[lane]);
+  end
 
   assign out_px = v4_bypass_r ? v4_p_r : area_px;
 
