@@ -308,16 +308,19 @@ module tb_itb_scale;
   endtask
 
   // One area or copy axis in source coordinates, from the Scaling formulas. Sample
-  // indexes outside the line are clamped, as the walker replicates edges.
+  // indexes outside the line are clamped, as the walker replicates edges. Beside the 8-bit
+  // result, dst_q holds the area result in quarter values, min(1020, (acc * n + 2**14) >> 15).
   function automatic void scale_axis_abs(input bit [7:0] src[], input longint start,
                                          input int unsigned out_n, input longint unsigned step,
-                                         input longint unsigned inv, output bit [7:0] dst[]);
+                                         input longint unsigned inv, output bit [7:0] dst[],
+                                         output int dst_q[]);
     int e = 0;
     int unsigned d;
     int unsigned g;
     longint unsigned n;
     int last = src.size() - 1;
-    dst = new[out_n];
+    dst   = new[out_n];
+    dst_q = new[out_n];
     while ((step >> (FRAC_W + e + 1)) != 0) e++;
     while ((step >> (FRAC_W + e)) == 0) e--;
     d = (e > 0) ? e : 0;
@@ -327,7 +330,8 @@ module tb_itb_scale;
     for (int unsigned j = 0; j < out_n; j++) begin
       longint u = start + longint'(j);
       if (step == ONE) begin
-        dst[j] = src[(u>last)?last : u];
+        dst[j]   = src[(u>last)?last : u];
+        dst_q[j] = 4 * int'(dst[j]);
       end else begin
         longint unsigned lo_edge = longint'(u) * step;
         longint unsigned hi_edge = lo_edge + step;
@@ -340,8 +344,10 @@ module tb_itb_scale;
           longint unsigned index = (k > last) ? last : k;
           acc += (longint'(src[index]) * weight) >> (3 + d);
         end
-        value  = (acc * n + 65536) >> 17;
-        dst[j] = (value > 255) ? 8'd255 : value[7:0];
+        value    = (acc * n + 65536) >> 17;
+        dst[j]   = (value > 255) ? 8'd255 : value[7:0];
+        value    = (acc * n + 16384) >> 15;
+        dst_q[j] = (value > 1020) ? 1020 : int'(value);
       end
     end
   endfunction
@@ -406,7 +412,7 @@ module tb_itb_scale;
   function automatic tile_c make_tile_abs(
       string name, int unsigned src_w, int unsigned src_h, int unsigned x0, int unsigned y0,
       int unsigned out_w, int unsigned out_h, longint unsigned h_step, longint unsigned v_step,
-      bit h_poly, bit v_poly, int unsigned queue);
+      bit h_poly, bit v_poly, int unsigned queue, bit saturated = 1'b0);
     tile_c tile = new();
     bit [31:0] src[];
     bit [11:0] src_qoff[];
@@ -425,7 +431,7 @@ module tb_itb_scale;
     longint unsigned v_phase;
     tile.name = name;
     src = new[src_w * src_h];
-    foreach (src[i]) src[i] = $urandom;
+    foreach (src[i]) src[i] = saturated ? 32'hFFFF_FFFF : $urandom;
     src_qoff = new[src_w * src_h];
     foreach (src_qoff[i]) src_qoff[i] = random_qoff(src[i]);
     for (int ph = 0; ph < PHASES; ph++) begin
@@ -470,9 +476,9 @@ module tb_itb_scale;
     tile.exp_px = new[out_w * out_h];
     mid = new[out_w * src_h];
     mid_q = new[out_w * src_h];
-    // Between the passes: the horizontal polyphase result in quarter values when the
-    // vertical pass is polyphase, the source quarter values of a copy, and four times an
-    // area result
+    // Between the passes: when the vertical pass is polyphase, the horizontal polyphase or
+    // area result in quarter values or the source quarter values of a copy, and otherwise
+    // four times an 8-bit result
     for (int chan = 0; chan < 4; chan++) begin
       for (int unsigned y = 0; y < src_h; y++) begin
         line   = new[src_w];
@@ -488,11 +494,12 @@ module tb_itb_scale;
             mid[y*out_w+x][chan*8+:8] = v_quarter ? 8'd0 : 8'(scaled_q[x]);
           end
         end else begin
-          scale_axis_abs(line, x0, out_w, h_step, inverse(h_step), scaled);
+          scale_axis_abs(line, x0, out_w, h_step, inverse(h_step), scaled, scaled_q);
           for (int unsigned x = 0; x < out_w; x++) begin
             longint u = longint'(x0) + longint'(x);
             mid[y*out_w+x][chan*8+:8] = scaled[x];
-            mid_q[y*out_w+x] = (h_step == ONE) ? line_q[(u>src_w-1)?src_w-1 : u] : 4 * scaled[x];
+            mid_q[y*out_w+x] = (h_step == ONE) ? line_q[(u>src_w-1)?src_w-1 : u] :
+                v_quarter ? scaled_q[x] : 4 * scaled[x];
           end
         end
       end
@@ -508,7 +515,7 @@ module tb_itb_scale;
           for (int unsigned y = 0; y < out_h; y++)
           tile.exp_px[y*out_w+x][chan*8+:8] = 8'(scaled_q[y]);
         end else begin
-          scale_axis_abs(line, y0, out_h, v_step, inverse(v_step), scaled);
+          scale_axis_abs(line, y0, out_h, v_step, inverse(v_step), scaled, scaled_q);
           for (int unsigned y = 0; y < out_h; y++) tile.exp_px[y*out_w+x][chan*8+:8] = scaled[y];
         end
       end
@@ -827,6 +834,36 @@ module tb_itb_scale;
                     ));
     tiles.push_back(make_tile_abs("poly step 1 copies", 20, 20, 0, 0, 17, 9, ONE, ONE, 1, 1, 5));
     run_set("polyphase ringing", 0, 0);
+
+    // Area rows in quarter values into a vertical polyphase pass, through identity taps
+    // that show the quarters and ringing taps that amplify them
+    tiles.push_back(make_tile_abs(
+                    "area h 2 id v 1/2", 64, 20, 0, 0, 32, 32, 2 * ONE, ONE / 2, 0, 1, 3));
+    tiles.push_back(make_tile_abs(
+                    "area h 2 ring v 1/2", 64, 20, 0, 3, 32, 32, 2 * ONE, ONE / 2, 0, 1, 5));
+    tiles.push_back(make_tile_abs(
+                    "area h 3.7 ring v 1.5", 200, 60, 5, 7, 40, 32, STEP_3_7, 3 * ONE / 2, 0, 1, 5
+                    ));
+    tiles.push_back(make_tile_abs(
+                    "area h 16 id v 2", 600, 70, 0, 0, 32, 32, 16 * ONE, 2 * ONE, 0, 1, 3));
+    tiles.push_back(make_tile_abs(
+                    "area h 1/3 ring v 3/4", 20, 40, 1, 0, 48, 32, ONE / 3, 3 * ONE / 4, 0, 1, 5));
+    tiles.push_back(make_tile_abs(
+                    "area h 1/16 id v 2", 4, 70, 0, 0, 64, 32, ONE / 16, 2 * ONE, 0, 1, 3));
+    tiles.push_back(make_tile_abs(
+                    "area h 2 v 1 quarter off", 64, 20, 0, 0, 32, 20, 2 * ONE, ONE, 0, 1, 5));
+    tiles.push_back(
+        make_tile_abs(
+        "saturated area h 2 id v 1/2", 64, 20, 0, 0, 32, 32, 2 * ONE, ONE / 2, 0, 1, 3, 1'b1));
+    tiles.push_back(
+        make_tile_abs(
+        "saturated area h 3.7 ring v 1/2", 120, 20, 0, 0, 32, 32, STEP_3_7, ONE / 2, 0, 1, 5, 1'b1
+        ));
+    run_set("area into polyphase", 0, 0);
+    for (int i = 0; i < 4; i++)
+    tiles.push_back(make_tile_abs(
+                    "area h 2 bp", 64, 20, i, i, 1 + 8 * i, 32 - 5 * i, 2 * ONE, ONE / 2, 0, 1, 5));
+    run_set("area into polyphase back-pressure", 40, 40);
 
     // Tile and slice edges: replicated left, right, top and bottom taps
     tiles.push_back(make_tile_abs(
