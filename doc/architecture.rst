@@ -955,7 +955,10 @@ multiplied. The vertical engine keeps the open output row's accumulators in
 line buffers 0 and 1 and replays an input row from buffer 2 when several
 output rows end inside it. Both engines end in itb_scale_round, which
 multiplies a beat of accumulators by the normalization factor in one stage and
-rounds on the way out.
+rounds on the way out. When a vertical polyphase pass follows, the horizontal
+engine rounds the same product to a quarter of a level instead, so the sharp
+vertical taps do not amplify an 8-bit rounding step. The flag travels with
+each output group like the factor, so tiles of both kinds can follow each other.
 
 Polyphase mode uses 64 phases with 8 horizontal and 4 vertical taps and is
 legal for steps up to 2. Sharp taps amplify rounding, so the polyphase filter
@@ -970,7 +973,8 @@ Polyphase, vertical poly    ``clamp((sum + 128) >> 8, 0, 1020)``
 Polyphase, vertical other   ``4 * clamp((sum + 512) >> 10, 0, 255)``
 Copy, vertical poly         ``4 * out`` plus the unpack's quarter offset
 Copy, vertical other        ``4 * out``
-Area                        ``4 * out``
+Area, vertical poly         ``min(1020, (acc * n + 2**14) >> 15)``
+Area, vertical other        ``4 * min(255, (acc * n + 2**16) >> 17)``
 ==========================  ==============================================================
 
 The vertical area engine takes the top 8 bits of each value, which is the
