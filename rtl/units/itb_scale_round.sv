@@ -46,10 +46,8 @@ module itb_scale_round
     half = quarter_r ? (SUM_W'(1) << (QUARTER_SHIFT - 1)) : (SUM_W'(1) << (FULL_SHIFT - 1));
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned chan = 0; chan < CHANS; chan++) begin
-        logic [  SUM_W-1:0] sum;
         logic [STEPS_W-1:0] steps;
-        sum   = SUM_W'(norm_r[lane][chan]) + half;
-        steps = sum[SUM_W-1:QUARTER_SHIFT];
+        steps = STEPS_W'((SUM_W'(norm_r[lane][chan]) + half) >> QUARTER_SHIFT);
         if (quarter_r) begin
           o_px[lane][chan] = (steps > STEPS_W'(QUARTER_MAX)) ? QCHAN_W'(QUARTER_MAX) :
               steps[QCHAN_W-1:0];
