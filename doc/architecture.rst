@@ -677,7 +677,12 @@ checks that every context read after the abort gives the marker (assertion
 ``a_abort_at_read`` in itb_walk_ctx).
 
 The chroma tracker (itb_walk_chroma) decides which plane 1 rows a 4:2:0 luma
-row takes, and to meet 600 MHz it works on registered rows. A read segment
+row takes, and to meet 600 MHz it works on registered rows. It registers each
+row beside its caller's own row register, together with what follows from the
+row alone: the near and far chroma rows in scan order, their neighbours one
+row up and down, and their order against the tile's near row and the edge
+row. In the next cycle the take then only compares these with the rows the
+unpack holds and picks the addresses. A read segment
 passes a one-segment register, where a luma row of a two-plane source spends
 one extra cycle to get its chroma rows, and an unpack row passes a register
 on its way into its queue. The fetch tracker works out the addresses one

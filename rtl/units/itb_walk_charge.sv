@@ -74,8 +74,6 @@ module itb_walk_charge
   // beats of the row, then the running sum
   logic                         row_valid_r;
   logic                         row_chroma_r;
-  logic        [           1:0] row_slot_r;
-  itb_coord_t                   row_y_r;
   logic        [  OFFSET_W-1:0] row_offset_r;
   logic        [ROWBYTES_W-1:0] row_bytes_r;
   logic        [ROWBYTES_W-1:0] row_c_bytes_r;
@@ -123,8 +121,6 @@ module itb_walk_charge
       row_c_col_r <= (charge_split && charge_lead) ? OFFSET_W'(wrap_lead_pairs(
           i_plan.wrap_px[charge_slot], i_plan.first_px[charge_slot], i_plan.left_odd[charge_slot]
       ) << 1) : '0;
-      row_slot_r <= charge_slot;
-      row_y_r <= charge_y;
       row_offset_r <= charge_offset;
       row_bytes_r <= charge_bytes;
       row_c_bytes_r <= ROWBYTES_W'(chroma_pairs(
@@ -167,9 +163,10 @@ module itb_walk_charge
       .i_bottom   (i_plan.c_bottom[1:0]),
       .i_stride   (i_plan.c_stride[1:0]),
       .i_down     (i_plan.down[1:0]),
+      .i_row      (charge_step),
+      .i_row_slot (charge_slot),
+      .i_row_y    (charge_y),
       .i_valid    (row_chroma_r),
-      .i_slot     (row_slot_r),
-      .i_y        (row_y_r),
       .i_step     (row_valid_r),
       .i_split    (row_split_r),
       .o_take     (charge_c_take),

@@ -1,15 +1,16 @@
 // Chroma rows of two-plane 4:2:0 streams, one tracker per source slot.
-// For the luma row at hand we work out its near and far chroma rows, clamp the
-// far row to the rect's chroma rows, and compare them with the two rows the unpack
-// already holds, so each chroma row is taken once per tile in scan order. Taken
-// rows are always next to the newest held row, next to the first luma row's
-// near row at tile start, or next to the edge row where REPEAT rows wrap back
-// across the rect, so their addresses are picked from registers that already
-// hold the neighbours one stride away. A piece of a split row (i_split) takes all
-// the rows it needs again, because the held rows cover another piece's pairs. With LATE_NEIGHBOURS those
-// neighbours are worked out a cycle after the row they surround is set, which
-// keeps the wide adders out of the take decision, so the caller must not ask
-// about a slot in the cycle after its load or its last take.
+// As the caller registers a luma row (i_row) we work out its near and far
+// chroma rows and clamp the far row to the rect's chroma rows. When the row is
+// at hand we compare them with the two rows the unpack already holds, so each
+// chroma row is taken once per tile in scan order. Taken rows are always next
+// to the newest held row, next to the first luma row's near row at tile start,
+// or next to the edge row where REPEAT rows wrap back across the rect, so their
+// addresses are picked from registers that already hold the neighbours one
+// stride away. A piece of a split row (i_split) takes all the rows it needs
+// again, because the held rows cover another piece's pairs. With
+// LATE_NEIGHBOURS those neighbours are worked out a cycle after the row they
+// surround is set, which keeps the wide adders out of the take decision, so the
+// caller must not ask about a slot in the cycle after its load or its last take.
 module itb_walk_chroma
   import itb_pkg::*;
 #(
@@ -31,10 +32,11 @@ module itb_walk_chroma
     input logic       [SLOTS-1:0][   STRIDE_W-1:0] i_stride,
     input logic       [SLOTS-1:0]                  i_down,
 
-    // Luma row at hand
+    // Luma row as the caller registers it, then the row at hand
+    input  logic                         i_row,
+    input  logic       [            1:0] i_row_slot,
+    input  itb_coord_t                   i_row_y,
     input  logic                         i_valid,
-    input  logic       [            1:0] i_slot,
-    input  itb_coord_t                   i_y,
     input  logic                         i_step,
     input  logic                         i_split,
     output logic       [            1:0] o_take,
@@ -44,69 +46,149 @@ module itb_walk_chroma
     output logic                         o_same
 );
 
-  logic       [      SLOTS-1:0]                  en_r;
-  logic       [      SLOTS-1:0][            1:0] held_r;
-  itb_coord_t [      SLOTS-1:0]                  older_r;
-  itb_coord_t [      SLOTS-1:0]                  newer_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_addr_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_addr_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_below_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] near_above_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_below_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] newer_above_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] edge_addr_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] edge_below_r;
-  logic       [      SLOTS-1:0][ADDR_KEEP_W-1:0] edge_above_r;
-  itb_coord_t [      SLOTS-1:0]                  near_r;
-  itb_coord_t [      SLOTS-1:0]                  top_r;
-  itb_coord_t [      SLOTS-1:0]                  bottom_r;
-  logic       [      SLOTS-1:0][   STRIDE_W-1:0] stride_r;
-  logic       [      SLOTS-1:0]                  down_r;
+  logic       [SLOTS-1:0]                  en_r;
+  logic       [SLOTS-1:0][            1:0] held_r;
+  itb_coord_t [SLOTS-1:0]                  older_r;
+  itb_coord_t [SLOTS-1:0]                  newer_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] newer_addr_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] near_addr_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] near_below_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] near_above_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] newer_below_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] newer_above_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] edge_addr_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] edge_below_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] edge_above_r;
+  itb_coord_t [SLOTS-1:0]                  near_r;
+  itb_coord_t [SLOTS-1:0]                  top_r;
+  itb_coord_t [SLOTS-1:0]                  bottom_r;
+  logic       [SLOTS-1:0][   STRIDE_W-1:0] stride_r;
+  logic       [SLOTS-1:0]                  down_r;
 
-  // Rows this luma row needs, in scan order
-  logic                                          slot_ok;
-  logic                                          sel;
-  itb_coord_t                                    near;
-  itb_coord_t                                    far;
-  itb_coord_t                                    need0;
-  itb_coord_t                                    need1;
-  itb_coord_t                                    ref_row;
-  logic       [ADDR_KEEP_W-1:0]                  take0_addr;
-  itb_coord_t                                    take0_row;
-  itb_coord_t                                    newer_after;
-  itb_coord_t                                    edge_row;
-  logic                                          by_newer;
-  logic                                          near_newer;
+  // Rows a luma row needs, in scan order, worked out as the caller registers
+  // the row. They depend only on the row and the rect's chroma rows, so the
+  // take below starts from flops.
+  logic                                    row_ok_nxt;
+  logic                                    row_sel_nxt;
+  itb_coord_t                              row_near_nxt;
+  logic                                    row_same_nxt;
+  itb_coord_t                              row_far_nxt;
+  itb_coord_t                              need0_nxt;
+  itb_coord_t                              need1_nxt;
+  itb_coord_t                              row_edge_nxt;
 
-  assign slot_ok = i_slot < 2'(SLOTS);
-  assign sel = slot_ok ? i_slot[0] : 1'b0;
+  always_comb begin
+    row_ok_nxt = i_row_slot < 2'(SLOTS);
+    row_sel_nxt = row_ok_nxt ? i_row_slot[0] : 1'b0;
+    row_near_nxt = i_row_y >> 1;
+    row_same_nxt = i_row_y[0] ? (row_near_nxt >= bottom_r[row_sel_nxt]) : (row_near_nxt <= top_r[row_sel_nxt]);
+    if (row_same_nxt) row_far_nxt = row_near_nxt;
+    else row_far_nxt = i_row_y[0] ? row_near_nxt + 1'b1 : row_near_nxt - 1'b1;
+    if (down_r[row_sel_nxt] == (row_far_nxt > row_near_nxt)) begin
+      need0_nxt = row_far_nxt;
+      need1_nxt = row_near_nxt;
+    end else begin
+      need0_nxt = row_near_nxt;
+      need1_nxt = row_far_nxt;
+    end
+    row_edge_nxt = down_r[row_sel_nxt] ? bottom_r[row_sel_nxt] : top_r[row_sel_nxt];
+  end
+
+  // Registered row, with its neighbours and its order against the tile's near
+  // row and the edge row, which hold for the whole tile
+  logic             row_ok_r;
+  logic             row_sel_r;
+  itb_coord_t       row_near_r;
+  logic             row_same_r;
+  itb_coord_t       row_far_r;
+  itb_coord_t       need0_r;
+  itb_coord_t       need1_r;
+  itb_coord_t       need0_up_r;
+  itb_coord_t       need0_down_r;
+  itb_coord_t       need1_up_r;
+  itb_coord_t       need1_down_r;
+  itb_coord_t       row_edge_r;
+  logic       [1:0] need0_near_r;
+  logic       [1:0] need1_near_r;
+  logic       [1:0] need0_edge_r;
+  logic       [1:0] need1_edge_r;
+
+  // Order of a row against a reference row, as {after, before}
+  function automatic logic [1:0] order(itb_coord_t from, itb_coord_t to);
+    return {to > from, to < from};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_row) begin
+      row_ok_r     <= row_ok_nxt;
+      row_sel_r    <= row_sel_nxt;
+      row_near_r   <= row_near_nxt;
+      row_same_r   <= row_same_nxt;
+      row_far_r    <= row_far_nxt;
+      need0_r      <= need0_nxt;
+      need1_r      <= need1_nxt;
+      need0_up_r   <= need0_nxt + 1'b1;
+      need0_down_r <= need0_nxt - 1'b1;
+      need1_up_r   <= need1_nxt + 1'b1;
+      need1_down_r <= need1_nxt - 1'b1;
+      row_edge_r   <= row_edge_nxt;
+      need0_near_r <= order(near_r[row_sel_nxt], need0_nxt);
+      need1_near_r <= order(near_r[row_sel_nxt], need1_nxt);
+      need0_edge_r <= order(row_edge_nxt, need0_nxt);
+      need1_edge_r <= order(row_edge_nxt, need1_nxt);
+    end
+  end
+
+  logic       slot_ok;
+  logic       sel;
+  itb_coord_t near;
+  itb_coord_t far;
+  itb_coord_t need0;
+  itb_coord_t need1;
+  itb_coord_t edge_row;
+
+  assign slot_ok  = row_ok_r;
+  assign sel      = row_sel_r;
+  assign near     = row_near_r;
+  assign far      = row_far_r;
+  assign need0    = need0_r;
+  assign need1    = need1_r;
+  assign edge_row = row_edge_r;
+  assign o_same   = row_same_r;
+
+  // Take of the row at hand
+  itb_coord_t                   ref_row;
+  logic       [ADDR_KEEP_W-1:0] take0_addr;
+  itb_coord_t                   take0_row;
+  itb_coord_t                   newer_after;
+  itb_coord_t                   newer;
+  logic                         take_far;
+  logic                         by_newer;
+  logic                         near_newer;
+  logic       [            1:0] need0_newer;
+  logic       [            1:0] need1_newer;
+  logic       [            1:0] take0_order;
+  logic       [            1:0] need1_order;
+
   // Neighbour one row up or down, or the row itself
   function automatic logic [ADDR_KEEP_W-1:0] pick(
-      itb_coord_t from, itb_coord_t to, logic [ADDR_KEEP_W-1:0] below, logic [ADDR_KEEP_W-1:0] same,
+      logic [1:0] to_order, logic [ADDR_KEEP_W-1:0] below, logic [ADDR_KEEP_W-1:0] same,
       logic [ADDR_KEEP_W-1:0] above);
-    if (to > from) return above;
-    if (to < from) return below;
+    if (to_order[1]) return above;
+    if (to_order[0]) return below;
     return same;
   endfunction
 
   always_comb begin
-    near   = i_y >> 1;
-    o_same = i_y[0] ? (near >= bottom_r[sel]) : (near <= top_r[sel]);
-    if (o_same) far = near;
-    else far = i_y[0] ? near + 1'b1 : near - 1'b1;
-    if (down_r[sel] == (far > near)) begin
-      need0 = far;
-      need1 = near;
-    end else begin
-      need0 = near;
-      need1 = far;
-    end
+    newer = newer_r[sel];
+    need0_newer = order(newer, need0);
+    need1_newer = order(newer, need1);
 
     // What the unpack holds decides the take
     if (i_split) o_take = o_same ? 2'd1 : 2'd2;
-    else if (o_same) o_take = (held_r[sel] != '0 && newer_r[sel] == near) ? 2'd0 : 2'd1;
-    else if (held_r[sel] == 2'd2 && older_r[sel] == need0 && newer_r[sel] == need1) o_take = 2'd0;
-    else if (held_r[sel] != '0 && newer_r[sel] == need0) o_take = 2'd1;
+    else if (o_same) o_take = (held_r[sel] != '0 && newer == near) ? 2'd0 : 2'd1;
+    else if (held_r[sel] == 2'd2 && older_r[sel] == need0 && newer == need1) o_take = 2'd0;
+    else if (held_r[sel] != '0 && newer == need0) o_take = 2'd1;
     else o_take = 2'd2;
 
     // First row taken, next to the newest held row, to the tile's near row, or
@@ -114,33 +196,37 @@ module itb_walk_chroma
     // start, next to the near row as well, or after a wrap, next to the edge row.
     // A split piece takes both rows next to the newest held row unless the rows
     // wrapped.
-    take0_row = (o_take == 2'd2 || o_same) ? need0 : need1;
-    edge_row = down_r[sel] ? bottom_r[sel] : top_r[sel];
-    near_newer = need1 == newer_r[sel] || need1 == newer_r[sel] + 1'b1 ||
-        need1 + 1'b1 == newer_r[sel];
-    by_newer = (take0_row == newer_r[sel] || take0_row == newer_r[sel] + 1'b1 ||
-        take0_row + 1'b1 == newer_r[sel]) && (!i_split || near_newer);
+    take_far = o_take == 2'd2 || o_same;
+    take0_row = take_far ? need0 : need1;
+    near_newer = need1 == newer || need1_down_r == newer || need1_up_r == newer;
+    by_newer = (take_far ? (need0 == newer || need0_down_r == newer || need0_up_r == newer) :
+        near_newer) && (!i_split || near_newer);
     if (held_r[sel] == '0) begin
       ref_row = near_r[sel];
-      take0_addr = pick(ref_row, take0_row, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
-      o_addr1 = pick(ref_row, need1, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
+      take0_order = take_far ? need0_near_r : need1_near_r;
+      need1_order = need1_near_r;
+      take0_addr = pick(take0_order, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
+      o_addr1 = pick(need1_order, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
     end else if (by_newer) begin
-      ref_row = newer_r[sel];
-      take0_addr =
-          pick(ref_row, take0_row, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
+      ref_row = newer;
+      take0_order = take_far ? need0_newer : need1_newer;
+      need1_order = i_split ? need1_newer : need1_edge_r;
+      take0_addr = pick(take0_order, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
       if (i_split) begin
-        o_addr1 = pick(ref_row, need1, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
+        o_addr1 = pick(need1_order, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
       end else begin
-        o_addr1 = pick(edge_row, need1, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
+        o_addr1 = pick(need1_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
       end
     end else begin
       ref_row = edge_row;
-      take0_addr = pick(ref_row, take0_row, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
-      o_addr1 = pick(ref_row, need1, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
+      take0_order = take_far ? need0_edge_r : need1_edge_r;
+      need1_order = need1_edge_r;
+      take0_addr = pick(take0_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
+      o_addr1 = pick(need1_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
     end
     o_addr0 = take0_addr;
 
-    if (o_take == 2'd0) newer_after = newer_r[sel];
+    if (o_take == 2'd0) newer_after = newer;
     else if (o_take == 2'd1) newer_after = take0_row;
     else newer_after = need1;
     o_near_last = newer_after == near;
@@ -264,6 +350,10 @@ module itb_walk_chroma
   a_split_next_to_newer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_step && slot_ok && en_r[sel] && i_split && by_newer |-> near_newer);
+
+  // The row's order against the rect's rows is taken from the registers of the last load
+  a_row_apart_from_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row |-> !i_load);
 
   // Every caller takes the outputs only on a step of a chroma row and asks then with a
   // source slot, so the fallback select of an unknown slot never reaches a result.

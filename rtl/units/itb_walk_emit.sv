@@ -388,7 +388,6 @@ module itb_walk_emit
   logic        [  OFFSET_W-1:0] row_c_col_r;
   logic        [           1:0] lead_near_last_r;
   logic        [           1:0] lead_same_r;
-  itb_coord_t                   row_y_r;
   logic                         row_fire;
   logic        [           1:0] row_slot;
   logic        [           1:0] row_c_take;
@@ -466,7 +465,6 @@ module itb_walk_emit
       row_piece_r  <= seq_slot != 2'(MASK_SLOT) && !seq_lead && !seq_split && plan.c_en[seq_slot];
       row_split_r  <= seq_split;
       row_c_col_r  <= seq_c_col;
-      row_y_r      <= seq_y;
     end
   end
 
@@ -516,9 +514,10 @@ module itb_walk_emit
       .i_bottom   (plan.c_bottom[1:0]),
       .i_stride   (plan.c_stride[1:0]),
       .i_down     (plan.down[1:0]),
+      .i_row      (seq_step),
+      .i_row_slot (seq_slot),
+      .i_row_y    (seq_y),
       .i_valid    (row_chroma_r),
-      .i_slot     (row_slot),
-      .i_y        (row_y_r),
       .i_step     (row_fire),
       .i_split    (row_split_r),
       .o_take     (row_c_take),

@@ -98,7 +98,6 @@ module itb_walk_fetch
   itb_rdseg_t                   seg_r;
   logic        [           1:0] seg_slot_r;
   logic                         seg_chroma_r;
-  itb_coord_t                   seg_y_r;
   logic        [ROWBYTES_W-1:0] seg_c_bytes_r;
   logic        [ROWBYTES_W-1:0] seg_c_col_r;
   logic                         seg_split_r;
@@ -147,7 +146,6 @@ module itb_walk_fetch
       seg_slot_r <= fetch_slot;
       seg_chroma_r <= fetch_slot != 2'(MASK_SLOT) && (fetch_lead || fetch_split) &&
           i_plan.c_en[fetch_slot];
-      seg_y_r <= fetch_y;
       seg_c_bytes_r <= ROWBYTES_W'(chroma_pairs(
           i_plan.uprow[fetch_slot].c_pairs,
           i_plan.full_pairs[fetch_slot],
@@ -184,9 +182,10 @@ module itb_walk_fetch
       .i_bottom   (i_plan.c_bottom[1:0]),
       .i_stride   (i_plan.c_stride[1:0]),
       .i_down     (i_plan.down[1:0]),
+      .i_row      (rows_step),
+      .i_row_slot (fetch_slot),
+      .i_row_y    (fetch_y),
       .i_valid    (ask),
-      .i_slot     (seg_slot_r),
-      .i_y        (seg_y_r),
       .i_step     (ask),
       .i_split    (seg_split_r),
       .o_take     (fetch_c_take),
