@@ -661,8 +661,11 @@ unpack rows, and itb_walk_charge counts the read beats for the scheduler. The em
 compositor and packer commands of a tile into the tile command store
 (itb_walk_cmds).
 
-The eligible bits are registered, and the grant ready selects the granted
-queue's bit from those flops, the same ones the scheduler reads. Being a cycle
+The eligible bits are registered, and the scheduler reads those flops. A
+second set of flops holds the same bits masked with the front end's idle and
+room terms of that cycle, which itb_walk_front and itb_walk_emit work out a
+cycle ahead, and the grant ready selects the granted queue's bit from them, so
+the grant queue passes that selection alone on its way out. Being a cycle
 late only delays a grant, because only the front end's own context read and
 progress make a queue ineligible, and both lie at least five cycles before its
 next grant. Whether a granted queue gets a tile or its end-of-job marker is

@@ -96,6 +96,7 @@ module itb_walk
 
   // Walk contexts
   logic           grant_ok;
+  logic           grant_open_next;
   logic           ctx_read;
   itb_coord_t     grant_pos_x;
   itb_coord_t     grant_pos_y;
@@ -131,6 +132,7 @@ module itb_walk
       .i_info           (win_info),
       .i_empty          (win_empty),
       .i_grant_queue    (i_grant_queue),
+      .i_open_next      (grant_open_next),
       .o_grant_ok       (grant_ok),
       .i_read           (ctx_read),
       .i_queue          (fe_queue),
@@ -166,6 +168,7 @@ module itb_walk
 
   // Tile front end
   logic                           emit_room;
+  logic                           emit_room_next;
   logic                           emit_entry;
   logic                           tile_valid;
   itb_coord_t                     pack_x0;
@@ -194,6 +197,8 @@ module itb_walk
       .i_grant_queue(i_grant_queue),
       .i_grant_ok   (grant_ok),
       .i_room       (emit_room),
+      .i_room_next  (emit_room_next),
+      .o_open_next  (grant_open_next),
       .o_read       (ctx_read),
       .i_pos_x      (grant_pos_x),
       .i_pos_y      (grant_pos_y),
@@ -446,6 +451,7 @@ module itb_walk
       .i_rst_n            (i_rst_n),
       .i_tile_valid       (tile_valid),
       .o_tile_room        (emit_room),
+      .o_tile_room_next   (emit_room_next),
       .o_tile_entry       (emit_entry),
       .i_tile_eoj         (fe_eoj),
       .i_tile_queue       (fe_queue),

@@ -13,6 +13,7 @@ module itb_walk_emit
     // Tile plan from the front end
     input  logic                                        i_tile_valid,
     output logic                                        o_tile_room,
+    output logic                                        o_tile_room_next,
     output logic                                        o_tile_entry,
     input  logic                                        i_tile_eoj,
     input  itb_queue_t                                  i_tile_queue,
@@ -126,6 +127,19 @@ module itb_walk_emit
   assign o_tile_room  = !allocated_r[wr_ptr_r];
   assign o_tile_entry = wr_ptr_r;
 
+  // Room in the next cycle, for the front end's grant ready
+  logic [ENTRIES-1:0] allocated_nxt;
+  logic               wr_ptr_nxt;
+
+  always_comb begin
+    allocated_nxt = allocated_r;
+    if (i_tile_valid) allocated_nxt[wr_ptr_r] = 1'b1;
+    if (release_entry) allocated_nxt[rd_ptr_r] = 1'b0;
+  end
+
+  assign wr_ptr_nxt       = wr_ptr_r ^ i_tile_valid;
+  assign o_tile_room_next = !allocated_nxt[wr_ptr_nxt];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       allocated_r  <= '0;
@@ -137,10 +151,8 @@ module itb_walk_emit
       fetch_ptr_r  <= 1'b0;
       charge_ptr_r <= 1'b0;
     end else begin
-      if (i_tile_valid) begin
-        allocated_r[wr_ptr_r] <= 1'b1;
-        wr_ptr_r              <= !wr_ptr_r;
-      end
+      allocated_r <= allocated_nxt;
+      wr_ptr_r    <= wr_ptr_nxt;
       if (i_map_valid && i_map_slot == 2'(MASK_SLOT)) begin
         mapped_r[i_map_entry] <= 1'b1;
       end
@@ -153,11 +165,10 @@ module itb_walk_emit
         charge_ptr_r            <= !charge_ptr_r;
       end
       if (release_entry) begin
-        allocated_r[rd_ptr_r] <= 1'b0;
-        mapped_r[rd_ptr_r]    <= 1'b0;
-        fetched_r[rd_ptr_r]   <= 1'b0;
-        charged_r[rd_ptr_r]   <= 1'b0;
-        rd_ptr_r              <= !rd_ptr_r;
+        mapped_r[rd_ptr_r]  <= 1'b0;
+        fetched_r[rd_ptr_r] <= 1'b0;
+        charged_r[rd_ptr_r] <= 1'b0;
+        rd_ptr_r            <= !rd_ptr_r;
       end
     end
   end

@@ -17,6 +17,8 @@ module itb_walk_front
     input  itb_queue_t i_grant_queue,
     input  logic       i_grant_ok,
     input  logic       i_room,
+    input  logic       i_room_next,
+    output logic       o_open_next,
     output logic       o_read,
 
     // Context of the queue being read
@@ -101,8 +103,11 @@ module itb_walk_front
   logic         act;
   logic         read;
 
-  assign o_grant_ready = (fe_state_r == FE_IDLE) && i_room && i_grant_ok;
+  // The context unit folds our idle and room terms into its ready flops, so
+  // we tell it a cycle ahead whether we can take a grant.
+  assign o_grant_ready = i_grant_ok;
   assign act           = i_grant_valid && o_grant_ready;
+  assign o_open_next   = ((fe_state_r == FE_IDLE && !act) || fe_state_r == FE_FEED2) && i_room_next;
   assign read          = (fe_state_r == FE_READ);
   assign o_read        = read;
 
@@ -353,6 +358,15 @@ module itb_walk_front
 `ifndef SYNTHESIS
   a_front_end_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> fe_state_r == FE_IDLE);
+  a_ready_when_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_ready |-> fe_state_r == FE_IDLE && i_room);
+  a_open_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_open_next |=> fe_state_r == FE_IDLE && i_room);
+  a_closed_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_open_next |=> !(fe_state_r == FE_IDLE && i_room));
   a_fence_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_progress && fe_fence_r |-> i_info.serial && !fe_eoj_r);
