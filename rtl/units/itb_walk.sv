@@ -95,8 +95,6 @@ module itb_walk
   );
 
   // Walk contexts
-  logic           grant_ok;
-  logic           grant_open_next;
   logic           ctx_read;
   itb_coord_t     grant_pos_x;
   itb_coord_t     grant_pos_y;
@@ -131,9 +129,8 @@ module itb_walk
       .i_tag            (in_tag),
       .i_info           (win_info),
       .i_empty          (win_empty),
+      .i_grant_valid    (i_grant_valid),
       .i_grant_queue    (i_grant_queue),
-      .i_open_next      (grant_open_next),
-      .o_grant_ok       (grant_ok),
       .i_read           (ctx_read),
       .i_queue          (fe_queue),
       .o_pos_x          (grant_pos_x),
@@ -195,10 +192,8 @@ module itb_walk
       .i_grant_valid(i_grant_valid),
       .o_grant_ready(o_grant_ready),
       .i_grant_queue(i_grant_queue),
-      .i_grant_ok   (grant_ok),
       .i_room       (emit_room),
       .i_room_next  (emit_room_next),
-      .o_open_next  (grant_open_next),
       .o_read       (ctx_read),
       .i_pos_x      (grant_pos_x),
       .i_pos_y      (grant_pos_y),

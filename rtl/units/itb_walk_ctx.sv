@@ -18,10 +18,9 @@ module itb_walk_ctx
     input itb_walk_info_t i_info,
     input logic           i_empty,
 
-    // Grant check, then the context read of the granted queue
+    // Grant offer, then the context read of the granted queue
+    input  logic           i_grant_valid,
     input  itb_queue_t     i_grant_queue,
-    input  logic           i_open_next,
-    output logic           o_grant_ok,
     input  logic           i_read,
     input  itb_queue_t     i_queue,
     output itb_coord_t     o_pos_x,
@@ -128,7 +127,6 @@ module itb_walk_ctx
   logic       [QUEUES-1:0]                eligible;
   logic       [QUEUES-1:0][    PIPES-1:0] tile_needs;
   logic       [QUEUES-1:0]                eligible_r;
-  logic       [QUEUES-1:0]                ready_r;
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_full
     assign pipe_full[pipe] = inflight_r[pipe] >= UNIT_W'(INFLIGHT_UNITS);
@@ -144,25 +142,21 @@ module itb_walk_ctx
         (eoj_next[queue] || fence_due_r[queue] || ((tile_needs[queue] & pipe_full) == '0));
   end
 
-  // Eligibility is registered, for the scheduler and for our own grant check.
-  // The grant ready leaves the unit in the cycle of the grant, so it selects
-  // from flops and sees an abort a cycle late. Only the front end's own
-  // context read and progress can withdraw eligibility, and both come several
-  // cycles before it takes the next grant. Whether a granted queue gets a tile
-  // or its end-of-job marker is decided at the context read, from the live
-  // abort level. The ready flops hold each eligible bit already masked with the
-  // front end's idle and room terms of the same cycle, so the grant queue
-  // passes only the selection on its way out.
+  // Eligibility is registered for the scheduler, which raises a grant only for
+  // a queue whose bit is set in that cycle, so the front end's grant ready need
+  // not look at the queue. The bits see an abort a cycle late. Only the front
+  // end's own context read and progress can withdraw eligibility, and both come
+  // several cycles before it takes the next grant. Whether a granted queue gets
+  // a tile or its end-of-job marker is decided at the context read, from the
+  // live abort level.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_backlog    <= '0;
       eligible_r   <= '0;
-      ready_r      <= '0;
       o_fence_wait <= '0;
     end else begin
       o_backlog    <= live_r;
       eligible_r   <= eligible;
-      ready_r      <= i_open_next ? eligible : '0;
       o_fence_wait <= fence_wait_r;
     end
   end
@@ -183,14 +177,13 @@ module itb_walk_ctx
   end
 
   // Granted queue
-  assign o_grant_ok = ready_r[i_grant_queue];
-  assign o_pos_x    = pos_x_r[i_queue];
-  assign o_pos_y    = pos_y_r[i_queue];
-  assign o_rev_x    = rev_x_r[i_queue];
-  assign o_rev_y    = rev_y_r[i_queue];
-  assign o_toggle   = toggle_r[i_queue];
-  assign o_eoj      = eoj_next[i_queue] && !fence_due_r[i_queue];
-  assign o_fence    = fence_due_r[i_queue];
+  assign o_pos_x  = pos_x_r[i_queue];
+  assign o_pos_y  = pos_y_r[i_queue];
+  assign o_rev_x  = rev_x_r[i_queue];
+  assign o_rev_y  = rev_y_r[i_queue];
+  assign o_toggle = toggle_r[i_queue];
+  assign o_eoj    = eoj_next[i_queue] && !fence_due_r[i_queue];
+  assign o_fence  = fence_due_r[i_queue];
 
   // Next walk position. Serialized jobs walk rows of tiles, the others walk columns.
   logic       tile_step;
@@ -351,11 +344,13 @@ module itb_walk_ctx
             i_tile_done[pipe]);
   end
 
-  // Grants act only on backlogged queues, and the registered check was not stale
+  // Grants are offered only for eligible queues and act only on backlogged
+  // ones, and the registered eligibility was not stale
+  a_grant_offer_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid |-> eligible_r[i_grant_queue]);
   a_grant_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> live_r[i_queue]);
-  a_ready_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready_r & ~eligible_r) == '0);
   a_grant_still_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> eligible_r[i_queue]);
 

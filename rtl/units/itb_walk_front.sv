@@ -15,10 +15,8 @@ module itb_walk_front
     input  logic       i_grant_valid,
     output logic       o_grant_ready,
     input  itb_queue_t i_grant_queue,
-    input  logic       i_grant_ok,
     input  logic       i_room,
     input  logic       i_room_next,
-    output logic       o_open_next,
     output logic       o_read,
 
     // Context of the queue being read
@@ -103,13 +101,22 @@ module itb_walk_front
   logic         act;
   logic         read;
 
-  // The context unit folds our idle and room terms into its ready flops, so
-  // we tell it a cycle ahead whether we can take a grant.
-  assign o_grant_ready = i_grant_ok;
+  // The grant ready is a flop, set a cycle ahead when we will be idle with room
+  // for a tile plan. It needs no eligibility check, because the scheduler
+  // offers only queues whose registered eligible bit is set.
+  logic         open_nxt;
+  logic         open_r;
+
+  assign open_nxt      = ((fe_state_r == FE_IDLE && !act) || fe_state_r == FE_FEED2) && i_room_next;
+  assign o_grant_ready = open_r;
   assign act           = i_grant_valid && o_grant_ready;
-  assign o_open_next   = ((fe_state_r == FE_IDLE && !act) || fe_state_r == FE_FEED2) && i_room_next;
   assign read          = (fe_state_r == FE_READ);
   assign o_read        = read;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= open_nxt;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -358,15 +365,11 @@ module itb_walk_front
 `ifndef SYNTHESIS
   a_front_end_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> fe_state_r == FE_IDLE);
+  // The ready stays low in the first cycle after reset, when no queue is eligible yet
   a_ready_when_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_grant_ready |-> fe_state_r == FE_IDLE && i_room);
-  a_open_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_open_next |=> fe_state_r == FE_IDLE && i_room);
-  a_closed_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_open_next |=> !(fe_state_r == FE_IDLE && i_room));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_grant_ready == (fe_state_r == FE_IDLE && i_room));
   a_fence_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_progress && fe_fence_r |-> i_info.serial && !fe_eoj_r);
