@@ -661,38 +661,39 @@ unpack rows, and itb_walk_charge counts the read beats for the scheduler. The em
 compositor and packer commands of a tile into the tile command store
 (itb_walk_cmds).
 
-The eligible bits are registered, and the scheduler reads those flops. A
-second set of flops holds the same bits masked with the front end's idle and
-room terms of that cycle, which itb_walk_front and itb_walk_emit work out a
-cycle ahead, and the grant ready selects the granted queue's bit from them, so
-the grant queue passes that selection alone on its way out. Being a cycle
-late only delays a grant, because only the front end's own context read and
-progress make a queue ineligible, and both lie at least five cycles before its
-next grant. Whether a granted queue gets a tile or its end-of-job marker is
-decided at the context read from the abort level of that cycle, so an abort
-that rises in the cycle before the grant or in the grant's own cycle still
-gives the marker. An abort that rises after the context read lets that one
-tile go out, and itb_wdma drops its writes like those of any tile in flight.
-The walker bench (``make test-unit``) raises an abort in each of the first 120
-cycles of a rotated job, which places it one cycle before a grant of the job's
-queue four times and in the grant's own cycle three times at seed 1, and
-checks that every context read after the abort gives the marker (assertion
-``a_abort_at_read`` in itb_walk_ctx).
+The eligible bits are registered, and the scheduler offers a grant only for a
+queue whose bit is set in that cycle, because it masks its pick with these
+same flops. The grant ready therefore does not look at the queue. It is a flop
+of itb_walk_front, set a cycle ahead when the front end will be idle and
+itb_walk_emit will have room for a tile plan, so the grant port reaches only
+flops in the walker. Assertion ``a_grant_offer_eligible`` in itb_walk_ctx
+checks every offer against the eligible bits. Being a cycle late only delays a
+grant, because only the front end's own context read and progress make a queue
+ineligible, and both lie at least five cycles before its next grant. Whether a
+granted queue gets a tile or its end-of-job marker is decided at the context
+read from the abort level of that cycle, so an abort that rises in the cycle
+before the grant or in the grant's own cycle still gives the marker. An abort
+that rises after the context read lets that one tile go out, and itb_wdma
+drops its writes like those of any tile in flight. The walker bench (``make
+test-unit``) raises an abort in each of the first 120 cycles of a rotated job,
+which places it one cycle before a grant of the job's queue three times and in
+the grant's own cycle four times at seed 1, and checks that every context read
+after the abort gives the marker (assertion ``a_abort_at_read`` in
+itb_walk_ctx).
 
 The chroma tracker (itb_walk_chroma) decides which plane 1 rows a 4:2:0 luma
 row takes, and to meet 600 MHz it works on registered rows. It registers each
 row beside its caller's own row register, together with what follows from the
 row alone: the near and far chroma rows in scan order, their neighbours one
-row up and down, and their order against the tile's near row and the edge
-row. In the next cycle the take then only compares these with the rows the
-unpack holds and picks the addresses. A read segment
-passes a one-segment register, where a luma row of a two-plane source spends
-one extra cycle to get its chroma rows, and an unpack row passes a register
-on its way into its queue. The fetch tracker works out the addresses one
-stride above and below a held row in the cycle after that row is set, which
-is safe because it is never asked about one slot in two consecutive cycles.
-The charge adds up its rows through a short pipe, which delays only the
-release of the plan.
+row up and down, and their order against the tile's near row and the edge row.
+In the next cycle the take then only compares these with the rows the unpack
+holds and picks the addresses. A read segment passes a one-segment register,
+where a luma row of a two-plane source spends one extra cycle to get its
+chroma rows, and an unpack row passes a register on its way into its queue.
+The fetch tracker works out the addresses one stride above and below a held
+row in the cycle after that row is set, which is safe because it is never
+asked about one slot in two consecutive cycles. The charge adds up its rows
+through a short pipe, which delays only the release of the plan.
 
 The tile command store replaces the six two-deep command FIFOs of the
 emitter, which took about 15,600 cells of flops and muxes. A tile's commands
@@ -1187,7 +1188,7 @@ itb_desc, itb_walk     itb_job_t             Job                 The validated d
 itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
 itb_walk, itb_sched    fence_wait            Queue               A serialized job waits for its fence answer. The queue is not eligible and holds back no refill
-itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. The walker accepts only a grant whose queue is eligible
+itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. It is offered only for a queue whose registered eligible bit is set, and the walker's ready does not depend on it
 itb_walk, itb_sched    itb_charge_t          Tile or marker      Bytes moved by the dispatched tile, zero for a marker
 itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
 itb_rdma, pipes        itb_rbeat_t           Beat                Data and error flag in order per stream, with the space freed when the pipe pops the beat
@@ -1284,12 +1285,11 @@ Today this holds for ``i_backlog``, ``i_eligible`` and ``i_fence_wait`` of
 itb_sched, which are flops in itb_walk_ctx, because the scheduler masks its
 grant with the live eligible bits. It also holds for ``i_grant_queue`` and
 ``i_aborted`` of itb_walk (``pick_queue_r`` of itb_sched and ``aborted_r`` of
-itb_desc). The grant queue reaches the walker's grant ready in the same cycle,
-while the abort flags now reach only flops. The reset takes no part in these
-budgets. Several outputs are gated with ``i_rst_n`` so that nothing is
-requested in reset, and the flops behind each gate are reset too, so the
-output cannot change when reset is released. The SDC sets a false path from
-``i_rst_n`` to the outputs for that reason.
+itb_desc), although both now reach only flops in the walker. The reset takes
+no part in these budgets. Several outputs are gated with ``i_rst_n`` so that
+nothing is requested in reset, and the flops behind each gate are reset too,
+so the output cannot change when reset is released. The SDC sets a false path
+from ``i_rst_n`` to the outputs for that reason.
 
 The engine's own ports follow the same split with the SoC. Six outputs of
 itb_regs, itb_wdma, itb_sched, itb_desc and itb_rot missed the driver budget
@@ -1314,9 +1314,10 @@ Three more outputs missed it later. ``o_rdseg_ready`` of itb_rdma depended on
 the stream field of the offered segment, and the segments now enter through a
 skid buffer (see Read path). ``o_px`` of itb_comp left through the read mux of
 its output FIFO, which now drains into a skid buffer. ``o_grant_ready`` of
-itb_walk now selects from the registered eligible bits (see Walker
-structure), but the selection by ``i_grant_queue`` alone still misses the
-budget by 33 ps in ``make sta UNIT=itb_walk``.
+itb_walk selected the granted queue's eligible bit, and is now a flop of the
+front end (see Walker structure). With that change and the registered rows of
+the chroma tracker, ``make sta UNIT=itb_walk`` has no negative setup slack at
+either corner, 66 ps at the slow corner.
 
 For hold, an input cannot change before the driving unit's clock has passed
 its tree and its flop. The minimum input delay is 107 ps, which counts 87 ps
