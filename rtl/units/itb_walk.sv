@@ -95,7 +95,6 @@ module itb_walk
   );
 
   // Walk contexts
-  logic           grant_ok;
   logic           ctx_read;
   itb_coord_t     grant_pos_x;
   itb_coord_t     grant_pos_y;
@@ -130,8 +129,8 @@ module itb_walk
       .i_tag            (in_tag),
       .i_info           (win_info),
       .i_empty          (win_empty),
+      .i_grant_valid    (i_grant_valid),
       .i_grant_queue    (i_grant_queue),
-      .o_grant_ok       (grant_ok),
       .i_read           (ctx_read),
       .i_queue          (fe_queue),
       .o_pos_x          (grant_pos_x),
@@ -166,6 +165,7 @@ module itb_walk
 
   // Tile front end
   logic                           emit_room;
+  logic                           emit_room_next;
   logic                           emit_entry;
   logic                           tile_valid;
   itb_coord_t                     pack_x0;
@@ -192,8 +192,8 @@ module itb_walk
       .i_grant_valid(i_grant_valid),
       .o_grant_ready(o_grant_ready),
       .i_grant_queue(i_grant_queue),
-      .i_grant_ok   (grant_ok),
       .i_room       (emit_room),
+      .i_room_next  (emit_room_next),
       .o_read       (ctx_read),
       .i_pos_x      (grant_pos_x),
       .i_pos_y      (grant_pos_y),
@@ -446,6 +446,7 @@ module itb_walk
       .i_rst_n            (i_rst_n),
       .i_tile_valid       (tile_valid),
       .o_tile_room        (emit_room),
+      .o_tile_room_next   (emit_room_next),
       .o_tile_entry       (emit_entry),
       .i_tile_eoj         (fe_eoj),
       .i_tile_queue       (fe_queue),

@@ -18,9 +18,9 @@ module itb_walk_ctx
     input itb_walk_info_t i_info,
     input logic           i_empty,
 
-    // Grant check, then the context read of the granted queue
+    // Grant offer, then the context read of the granted queue
+    input  logic           i_grant_valid,
     input  itb_queue_t     i_grant_queue,
-    output logic           o_grant_ok,
     input  logic           i_read,
     input  itb_queue_t     i_queue,
     output itb_coord_t     o_pos_x,
@@ -142,13 +142,13 @@ module itb_walk_ctx
         (eoj_next[queue] || fence_due_r[queue] || ((tile_needs[queue] & pipe_full) == '0));
   end
 
-  // Eligibility is registered, for the scheduler and for our own grant check.
-  // The grant ready leaves the unit in the cycle of the grant, so it selects
-  // from these flops and sees an abort a cycle late. Only the front end's own
-  // context read and progress can withdraw eligibility, and both come several
-  // cycles before it takes the next grant. Whether a granted queue gets a tile
-  // or its end-of-job marker is decided at the context read, from the live
-  // abort level.
+  // Eligibility is registered for the scheduler, which raises a grant only for
+  // a queue whose bit is set in that cycle, so the front end's grant ready need
+  // not look at the queue. The bits see an abort a cycle late. Only the front
+  // end's own context read and progress can withdraw eligibility, and both come
+  // several cycles before it takes the next grant. Whether a granted queue gets
+  // a tile or its end-of-job marker is decided at the context read, from the
+  // live abort level.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_backlog    <= '0;
@@ -177,14 +177,13 @@ module itb_walk_ctx
   end
 
   // Granted queue
-  assign o_grant_ok = eligible_r[i_grant_queue];
-  assign o_pos_x    = pos_x_r[i_queue];
-  assign o_pos_y    = pos_y_r[i_queue];
-  assign o_rev_x    = rev_x_r[i_queue];
-  assign o_rev_y    = rev_y_r[i_queue];
-  assign o_toggle   = toggle_r[i_queue];
-  assign o_eoj      = eoj_next[i_queue] && !fence_due_r[i_queue];
-  assign o_fence    = fence_due_r[i_queue];
+  assign o_pos_x  = pos_x_r[i_queue];
+  assign o_pos_y  = pos_y_r[i_queue];
+  assign o_rev_x  = rev_x_r[i_queue];
+  assign o_rev_y  = rev_y_r[i_queue];
+  assign o_toggle = toggle_r[i_queue];
+  assign o_eoj    = eoj_next[i_queue] && !fence_due_r[i_queue];
+  assign o_fence  = fence_due_r[i_queue];
 
   // Next walk position. Serialized jobs walk rows of tiles, the others walk columns.
   logic       tile_step;
@@ -345,7 +344,11 @@ module itb_walk_ctx
             i_tile_done[pipe]);
   end
 
-  // Grants act only on backlogged queues, and the registered check was not stale
+  // Grants are offered only for eligible queues and act only on backlogged
+  // ones, and the registered eligibility was not stale
+  a_grant_offer_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid |-> eligible_r[i_grant_queue]);
   a_grant_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> live_r[i_queue]);
   a_grant_still_eligible :
