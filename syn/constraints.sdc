@@ -65,7 +65,7 @@ set registered_inputs {
 # The scheduler's three inputs come from o_backlog, o_eligible and o_fence_wait
 # of itb_walk_ctx, which are flops. The walker's grant queue is pick_queue_r of
 # itb_sched, and its abort flags are aborted_r of itb_desc behind the reset
-# gate. The grant queue feeds the walker's grant ready in the same cycle.
+# gate.
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
   foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
     port_delay input_delay [list -max $registered_input_max] [get_ports $port*]
