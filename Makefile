@@ -92,17 +92,23 @@ stitch:
 	TMPDIR=/tmp STITCH_NETLISTS="$(STITCH_NETLISTS) $(STITCH_DIR)/itb_top.v" STITCH_STUBS=$(STITCH_DIR) \
 	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/stitch.tcl RUN_LOG_NAME_STEM=stitch
 
-# Gate-level run from X in Icarus, on the routed netlist where the block has
-# been laid out and on the synthesized one otherwise
+# Gate-level runs of one unit's netlist, the routed one where the block has been laid out
+# and the synthesized one otherwise: the reset check from X in Icarus (units of GL_UNITS),
+# then the jobs of dv/gl/tests.list on itb_top with the netlist in place of the unit's RTL
 GL_UNITS = itb_top itb_regs itb_rot itb_sched itb_wdma
 GL_RESULTS = $(abspath $(BUILD))/orfs/$(UNIT)/results/asap7/$(UNIT)/base
 GL_NETLIST = $(firstword $(wildcard $(GL_RESULTS)/6_final.v) $(GL_RESULTS)/1_2_yosys.v)
-GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS = $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
 GL_DIR = $(BUILD)/gl/$(UNIT)
 
-.PHONY: gl
+.PHONY: gl gl-reset gl-top
 gl:
-	@case " $(GL_UNITS) " in *" $(UNIT) "*) ;; *) echo "no gate-level testbench for $(UNIT)"; exit 1 ;; esac
+	@case " $(GL_UNITS) $(STITCH_UNITS) " in *" $(UNIT) "*) ;; *) echo "no gate-level run for $(UNIT)"; exit 1 ;; esac
+	@case " $(GL_UNITS) " in *" $(UNIT) "*) $(MAKE) --no-print-directory gl-reset ;; esac
+	@case " $(STITCH_UNITS) " in *" $(UNIT) "*) $(MAKE) --no-print-directory gl-top ;; esac
+
+gl-reset:
 	test -f $(GL_NETLIST)
 	@echo "netlist $(GL_NETLIST)"
 	mkdir -p $(GL_DIR)
@@ -111,6 +117,10 @@ gl:
 	  || { cat $(GL_DIR)/iverilog.log; false; }
 	vvp -n $(GL_DIR)/tb_gl.vvp | tee $(GL_DIR)/tb_gl.log
 	grep -q "^GL PASS" $(GL_DIR)/tb_gl.log
+
+gl-top:
+	@echo "netlist $(GL_NETLIST)"
+	bash dv/gl/top.sh $(UNIT) $(GL_NETLIST) $(abspath $(GL_DIR))/top $(GL_CELL_DIR) $(JOBS)
 
 # NumPy and ffmpeg checks of dumped jobs alone (also part of make test)
 .PHONY: test-model

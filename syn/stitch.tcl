@@ -61,7 +61,30 @@ foreach driver $units {
   }
 }
 
+# Worst path from the engine's inputs into each unit and straight to its outputs
+set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+set worst [dict create]
+foreach path [find_timing_paths -from $data_inputs -path_delay max -group_path_count 2000 \
+                -endpoint_path_count 1] {
+  set end [get_full_name [get_property $path endpoint]]
+  set receiver [lindex [split $end /] 0]
+  if {[llength [split $end /]] == 1} {
+    set receiver ports
+  }
+  set slack [get_property $path slack]
+  if {![dict exists $worst $receiver] || $slack < [lindex [dict get $worst $receiver] 0]} {
+    dict set worst $receiver [list $slack [get_full_name [get_property $path startpoint]] $end]
+  }
+}
+dict for {receiver figures} $worst {
+  lassign $figures slack start end
+  puts "stitch ports to $receiver slack [format %.1f $slack] ps, $start to $end"
+}
+
+# Every failing endpoint, one path each
+report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 -format end -slack_max 0
 report_checks -path_delay max -group_path_count 5 -digits 1
+report_tns
 puts "stitch worst setup slack WC [format %.1f [worst_slack -max]] ps"
 
 if {[llength $missing] > 0} {

@@ -2231,6 +2231,9 @@ package tb_itb_tests_pkg;
     // Jobs dumped for the NumPy and ffmpeg checks
     `include "tb_itb_tests_chk.svh"
 
+    // Short jobs for the gate-level runs
+    `include "tb_itb_tests_gl.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2297,6 +2300,7 @@ package tb_itb_tests_pkg;
           if (!known) run_poly(name, known);
           if (!known) run_abort(name, known);
           if (!known) run_chk(name, known);
+          if (!known) run_gl(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase

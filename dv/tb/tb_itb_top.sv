@@ -167,8 +167,16 @@ module tb_itb_top;
   // in the first cycle that itb_wdma writes it, and the notice follows it.
   logic record_write;
   logic record_write_prev = 1'b0;
+  itb_pkg::itb_queue_t record_queue;
 
+`ifdef GL_ITB_WDMA
+  // A synthesized write DMA has no record probe, which only the ABORT timing tests read
+  assign record_write = 1'b0;
+  assign record_queue = '0;
+`else
   assign record_write = dut.u_wdma.rec_turn && dut.u_wdma.rec_valid;
+  assign record_queue = dut.u_wdma.rec_tag.queue;
+`endif
 
   initial begin
     for (int q = 0; q < QUEUES; q++) begin
@@ -181,7 +189,7 @@ module tb_itb_top;
   always @(posedge clk) begin
     record_write_prev <= record_write;
     for (int q = 0; q < QUEUES; q++) if (dut.sw_abort[q]) ctl.abort_cycle[q] <= cycle;
-    if (record_write && !record_write_prev) ctl.record_in_cycle[dut.u_wdma.rec_tag.queue] <= cycle;
+    if (record_write && !record_write_prev) ctl.record_in_cycle[record_queue] <= cycle;
     if (dut.record_valid) ctl.notice_cycle[dut.record_tag.queue] <= cycle;
   end
 
