@@ -120,7 +120,8 @@ gl-reset:
 
 gl-top:
 	@echo "netlist $(GL_NETLIST)"
-	bash dv/gl/top.sh $(UNIT) $(GL_NETLIST) $(abspath $(GL_DIR))/top $(GL_CELL_DIR) $(JOBS)
+	bash dv/gl/top.sh $(UNIT) $(GL_NETLIST) $(abspath $(GL_DIR))/top $(abspath $(BUILD))/gl/obj \
+	  $(GL_CELL_DIR) $(JOBS)
 
 # NumPy and ffmpeg checks of dumped jobs alone (also part of make test)
 .PHONY: test-model
