@@ -27,58 +27,59 @@ link_design -hier itb_top
 read_sdc $::env(SDC_FILE)
 set_false_path -from [get_ports i_rst_n]
 
-# Worst path from each unit into each other unit and to the engine's outputs
+# Worst path between each pair of units, between the engine's ports and each unit, and
+# from port to port. A path counts for the unit or port that launches it and for every unit
+# that it enters or port that it reaches. The 2,000 worst endpoints are searched once from the
+# outputs of each unit and once into the inputs of each, and the least slack of the two is kept.
 set units {}
 foreach cell [get_cells *] {
   set name [get_full_name $cell]
-  if {[string first / $name] < 0} {
+  if {[string first / $name] < 0 && [llength [get_pins -quiet $name/i_*]] > 0} {
     lappend units $name
   }
 }
-# The worst paths out of a unit, kept per receiving unit (the first part of the
-# endpoint's name, or the engine's port)
-foreach driver $units {
-  set outputs [get_pins -quiet $driver/o_*]
-  if {[llength $outputs] == 0} {
-    continue
-  }
-  set worst [dict create]
-  foreach path [find_timing_paths -through $outputs -path_delay max -group_path_count 2000 \
-                  -endpoint_path_count 1] {
-    set end [get_full_name [get_property $path endpoint]]
-    set receiver [lindex [split $end /] 0]
-    if {[llength [split $end /]] == 1} {
-      set receiver ports
-    }
-    set slack [get_property $path slack]
-    if {![dict exists $worst $receiver] || $slack < [lindex [dict get $worst $receiver] 0]} {
-      dict set worst $receiver [list $slack [get_full_name [get_property $path startpoint]] $end]
-    }
-  }
-  dict for {receiver figures} $worst {
-    lassign $figures slack start end
-    puts "stitch $driver to $receiver slack [format %.1f $slack] ps, $start to $end"
+set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+
+proc owner {name} {
+  set parts [split $name /]
+  expr {[llength $parts] == 1 ? "ports" : [lindex $parts 0]}
+}
+
+set worst [dict create]
+proc keep {driver receiver path} {
+  global worst
+  set slack [get_property $path slack]
+  set key [list $driver $receiver]
+  if {![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0]} {
+    dict set worst $key [list $slack [get_full_name [get_property $path startpoint]] \
+                           [get_full_name [get_property $path endpoint]]]
   }
 }
 
-# Worst path from the engine's inputs into each unit and straight to its outputs
-set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
-set worst [dict create]
-foreach path [find_timing_paths -from $data_inputs -path_delay max -group_path_count 2000 \
-                -endpoint_path_count 1] {
-  set end [get_full_name [get_property $path endpoint]]
-  set receiver [lindex [split $end /] 0]
-  if {[llength [split $end /]] == 1} {
-    set receiver ports
+foreach unit $units {
+  foreach path [find_timing_paths -through [get_pins $unit/o_*] -path_delay max \
+                  -group_path_count 2000 -endpoint_path_count 1] {
+    set end [owner [get_full_name [get_property $path endpoint]]]
+    if {$end ne $unit} {
+      keep $unit $end $path
+    }
   }
-  set slack [get_property $path slack]
-  if {![dict exists $worst $receiver] || $slack < [lindex [dict get $worst $receiver] 0]} {
-    dict set worst $receiver [list $slack [get_full_name [get_property $path startpoint]] $end]
+  foreach path [find_timing_paths -through [get_pins $unit/i_*] -path_delay max \
+                  -group_path_count 2000 -endpoint_path_count 1] {
+    set start [owner [get_full_name [get_property $path startpoint]]]
+    if {$start ne $unit} {
+      keep $start $unit $path
+    }
   }
 }
-dict for {receiver figures} $worst {
-  lassign $figures slack start end
-  puts "stitch ports to $receiver slack [format %.1f $slack] ps, $start to $end"
+foreach path [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max \
+                -group_path_count 1 -endpoint_path_count 1] {
+  keep ports ports $path
+}
+foreach key [lsort [dict keys $worst]] {
+  lassign $key driver receiver
+  lassign [dict get $worst $key] slack start end
+  puts "stitch $driver to $receiver slack [format %.1f $slack] ps, $start to $end"
 }
 
 # Every failing endpoint, one path each
