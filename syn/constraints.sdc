@@ -2,6 +2,16 @@
 set clock_period 1667
 set clock_uncertainty 50
 
+# Hold is checked on one clock edge, so jitter takes no part in it, and after
+# clock-tree synthesis the skew inside a block is timed, not estimated. We keep
+# 20 ps of hold uncertainty and count the skew between two units' trees once,
+# in the minimum input delay of the receiving unit. With the full 50 ps on
+# every hold check, the hold repair of itb_rot and itb_walk_cmds ran into the
+# flow's limit on inserted buffers at their RAM macro pins (50 ps of library
+# hold time).
+set hold_uncertainty 20
+set unit_skew 30
+
 # Budgets between units. A path from a flop in one unit to a flop in another
 # is split at the ports: the driving unit may spend 450 ps after its clock edge
 # (clock to output and its output logic), the wire between the units 50 ps, and
@@ -37,11 +47,12 @@ proc port_delay {kind delay ports} {
     set_$kind -clock i_clk -reference_pin $reference_pin {*}$delay $ports
   }
 }
-set input_min 20
+set input_min [expr {20 + $unit_skew}]
 set output_min 20
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty $clock_uncertainty [get_clocks i_clk]
+set_clock_uncertainty -setup $clock_uncertainty [get_clocks i_clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks i_clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 port_delay input_delay [list -max $input_max] $data_inputs
