@@ -186,10 +186,10 @@ package itb_pkg;
 
   // Table beat, itb_desc to one client
   typedef struct packed {
-    itb_tbl_e                kind;
-    logic [TBL_INDEX_W-1:0]  index;
-    logic                    last;
-    logic [BEAT_W-1:0]       data;
+    itb_tbl_e               kind;
+    logic [TBL_INDEX_W-1:0] index;
+    logic                   last;
+    logic [BEAT_W-1:0]      data;
   } itb_tbeat_t;
 
   // Fault syndromes
@@ -440,49 +440,49 @@ package itb_pkg;
   // long, pixel i being fetched pixel (loop.skip + i) mod px. rep_l, rep_r and
   // more are then 0.
   typedef struct packed {
-    itb_tag_t           tag;
-    itb_fmt_e           fmt;
-    logic [7:0]         swizzle;
-    logic               premult;
-    logic               solid;
-    itb_argb_t          color;
-    itb_argb_t          fg;
-    itb_argb_t          bg;
-    logic [4:0]         offset;
-    logic [2:0]         bitoff;
-    logic [ROWPX_W-1:0] px;
-    logic [3:0]         rep_l;
-    logic [ROWPX_W-1:0] rep_r;
-    logic               first;
-    logic               last;
-    itb_csc_e           csc;
+    itb_tag_t            tag;
+    itb_fmt_e            fmt;
+    logic [7:0]          swizzle;
+    logic                premult;
+    logic                solid;
+    itb_argb_t           color;
+    itb_argb_t           fg;
+    itb_argb_t           bg;
+    logic [4:0]          offset;
+    logic [2:0]          bitoff;
+    logic [ROWPX_W-1:0]  px;
+    logic [3:0]          rep_l;
+    logic [ROWPX_W-1:0]  rep_r;
+    logic                first;
+    logic                last;
+    itb_csc_e            csc;
     logic [LOADNO_W-1:0] load_no;
-    logic               odd;
-    logic [1:0]         c_take;
-    logic               c_near_last;
-    logic               c_same;
-    logic [4:0]         c_offset;
-    logic [4:0]         c_offset_next;
-    logic [ROWPX_W-1:0] c_pairs;
-    logic               c_rep_r;
-    logic [ROWPX_W-1:0] c_skip;
-    logic               more;
-    itb_uploop_t        loop;
+    logic                odd;
+    logic [1:0]          c_take;
+    logic                c_near_last;
+    logic                c_same;
+    logic [4:0]          c_offset;
+    logic [4:0]          c_offset_next;
+    logic [ROWPX_W-1:0]  c_pairs;
+    logic                c_rep_r;
+    logic [ROWPX_W-1:0]  c_skip;
+    logic                more;
+    itb_uploop_t         loop;
   } itb_uprow_t;
 
   // Source row attributes that travel with its pixel groups through the unpack
   typedef struct packed {
-    itb_fmt_e   fmt;
-    logic [7:0] swizzle;
-    logic       odd;
-    logic [1:0] near;
-    logic [1:0] far;
+    itb_fmt_e           fmt;
+    logic [7:0]         swizzle;
+    logic               odd;
+    logic [1:0]         near;
+    logic [1:0]         far;
     logic [ROWPX_W-1:0] c_skip;
-    logic       last;
-    itb_csc_e   csc;
-    logic       bank;
-    itb_argb_t  fg;
-    itb_argb_t  bg;
+    logic               last;
+    itb_csc_e           csc;
+    logic               bank;
+    itb_argb_t          fg;
+    itb_argb_t          bg;
   } itb_upattr_t;
 
   // Custom CSC block in its table layout, M00 (s2.13) in the low halfword, then M01 to
@@ -687,16 +687,16 @@ package itb_pkg;
 
   // Destination bytes of one beat for one plane, packed from the row start
   typedef struct packed {
-    logic                          eoj;
-    logic                          fence;
-    itb_pack_meta_t                meta;
-    itb_addr_t                     addr;
-    logic                          row_start;
-    logic                          tile_start;
-    logic                          eol;
-    logic [PACK_BYTES-1:0][7:0]    data;
-    logic [PACK_BYTES-1:0]         strb;
-    logic [$clog2(PACK_BYTES):0]   bytes;
+    logic                        eoj;
+    logic                        fence;
+    itb_pack_meta_t              meta;
+    itb_addr_t                   addr;
+    logic                        row_start;
+    logic                        tile_start;
+    logic                        eol;
+    logic [PACK_BYTES-1:0][7:0]  data;
+    logic [PACK_BYTES-1:0]       strb;
+    logic [$clog2(PACK_BYTES):0] bytes;
   } itb_pack_bytes_t;
 
   // Conversion FIFO entry: the bytes of both planes of one beat. The 4:2:0 chroma bytes share
@@ -843,46 +843,46 @@ package itb_pkg;
 
   // Tile plan: unit commands, row templates and each stream's first row
   typedef struct packed {
-    logic                             eoj;
-    itb_queue_t                       owner;
-    logic                             slice;
-    logic [WALK_CHARGE_W-1:0]         bytes;
-    logic [1:0]                       sc_en;
-    itb_sccmd_t [1:0]                 sccmd;
-    itb_rotcmd_t [1:0]                rotcmd;
-    itb_compcmd_t                     comp;
-    itb_packcmd_t                     pack;
-    logic [PIPES-1:0]                 row_en;
-    itb_uprow_t [PIPES-1:0]           uprow;
-    itb_rdseg_t [PIPES-1:0]           rdseg;
-    logic [PIPES-1:0][STRIDE_W-1:0]   stride;
-    logic [PIPES-1:0]                 down;
-    logic [PIPES-1:0][TILEDIM_W-1:0]  rows;
-    logic [PIPES-1:0][TILEDIM_W-1:0]  hold;
-    logic [PIPES-1:0][TILEDIM_W-1:0]  adv;
-    logic [PIPES-1:0][WALK_SKIP_W-1:0] skip;
-    logic [PIPES-1:0][ROWPX_W-1:0]    first_px;
-    logic [PIPES-1:0][ROWPX_W-1:0]    row_px;
-    itb_coord_t [PIPES-1:0]           wrap_px;
-    logic [PIPES-1:0][ROWBYTES_W-1:0] full_bytes;
-    logic [PIPES-1:0][ROWBYTES_W-1:0] tail_bytes;
-    logic [PIPES-1:0][2:0]            left_bitoff;
-    logic [PIPES-1:0]                 left_odd;
-    logic [PIPES-1:0]                 wrap;
-    itb_coord_t [PIPES-1:0]           to_wrap;
-    itb_coord_t [PIPES-1:0]           wrap_rows;
+    logic                               eoj;
+    itb_queue_t                         owner;
+    logic                               slice;
+    logic [WALK_CHARGE_W-1:0]           bytes;
+    logic [1:0]                         sc_en;
+    itb_sccmd_t [1:0]                   sccmd;
+    itb_rotcmd_t [1:0]                  rotcmd;
+    itb_compcmd_t                       comp;
+    itb_packcmd_t                       pack;
+    logic [PIPES-1:0]                   row_en;
+    itb_uprow_t [PIPES-1:0]             uprow;
+    itb_rdseg_t [PIPES-1:0]             rdseg;
+    logic [PIPES-1:0][STRIDE_W-1:0]     stride;
+    logic [PIPES-1:0]                   down;
+    logic [PIPES-1:0][TILEDIM_W-1:0]    rows;
+    logic [PIPES-1:0][TILEDIM_W-1:0]    hold;
+    logic [PIPES-1:0][TILEDIM_W-1:0]    adv;
+    logic [PIPES-1:0][WALK_SKIP_W-1:0]  skip;
+    logic [PIPES-1:0][ROWPX_W-1:0]      first_px;
+    logic [PIPES-1:0][ROWPX_W-1:0]      row_px;
+    itb_coord_t [PIPES-1:0]             wrap_px;
+    logic [PIPES-1:0][ROWBYTES_W-1:0]   full_bytes;
+    logic [PIPES-1:0][ROWBYTES_W-1:0]   tail_bytes;
+    logic [PIPES-1:0][2:0]              left_bitoff;
+    logic [PIPES-1:0]                   left_odd;
+    logic [PIPES-1:0]                   wrap;
+    itb_coord_t [PIPES-1:0]             to_wrap;
+    itb_coord_t [PIPES-1:0]             wrap_rows;
     logic [PIPES-1:0][WALK_DELTA_W-1:0] wrap_delta;
-    itb_coord_t [PIPES-1:0]           y;
-    logic [PIPES-1:0]                 c_en;
-    itb_addr_t [PIPES-1:0]            c_addr;
-    itb_addr_t [PIPES-1:0]            c_edge;
-    itb_coord_t [PIPES-1:0]           c_top;
-    itb_coord_t [PIPES-1:0]           c_bottom;
-    logic [PIPES-1:0][STRIDE_W-1:0]   c_stride;
-    logic [PIPES-1:0][ROWPX_W-1:0]    full_pairs;
-    logic [PIPES-1:0]                 full_pair_rep;
-    logic [PIPES-1:0][ROWPX_W-1:0]    tail_pairs;
-    logic [PIPES-1:0]                 tail_pair_rep;
+    itb_coord_t [PIPES-1:0]             y;
+    logic [PIPES-1:0]                   c_en;
+    itb_addr_t [PIPES-1:0]              c_addr;
+    itb_addr_t [PIPES-1:0]              c_edge;
+    itb_coord_t [PIPES-1:0]             c_top;
+    itb_coord_t [PIPES-1:0]             c_bottom;
+    logic [PIPES-1:0][STRIDE_W-1:0]     c_stride;
+    logic [PIPES-1:0][ROWPX_W-1:0]      full_pairs;
+    logic [PIPES-1:0]                   full_pair_rep;
+    logic [PIPES-1:0][ROWPX_W-1:0]      tail_pairs;
+    logic [PIPES-1:0]                   tail_pair_rep;
   } itb_walk_plan_t;
 
   // Stream fields carried down the walker's mapping pipe
@@ -956,9 +956,8 @@ package itb_pkg;
   endfunction
 
   // Chroma pairs from a wrapped rect's left pair to the first pair of a row's lead piece
-  function automatic logic [ROWPX_W-1:0] wrap_lead_pairs(itb_coord_t wrap_px,
-                                                         logic [ROWPX_W-1:0] first_px,
-                                                         logic left_odd);
+  function automatic logic [ROWPX_W-1:0] wrap_lead_pairs(
+      itb_coord_t wrap_px, logic [ROWPX_W-1:0] first_px, logic left_odd);
     return ROWPX_W'(({1'b0, wrap_px} - (COORD_W + 1)'(first_px) + (COORD_W + 1)'(left_odd)) >> 1);
   endfunction
 
