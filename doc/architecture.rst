@@ -611,8 +611,12 @@ every earlier write burst of the tag has its response. The end-of-job marker
 waits for the last fence too, so a job never retires with a fence open. The
 tile side is 32 for steps up to 1 and halves with each doubling of the largest
 step, so the whole source footprint of a tile fits the rotation buffer. REPEAT
-halves it once more, down to 2, because a looped row reads its whole rect row
-however short the tile row is.
+halves it once more, because a looped row reads its whole rect row however
+short the tile row is. Above a step of 8 that leaves a side of 1, so each tile
+is a single destination pixel, except on YUV422 and YUV420_2P destinations.
+Those keep a side of 2, because every pair and 2x2 quad must lie inside one
+tile. itb_walk_intake shifts 32 right by the step exponent plus the REPEAT
+bit and limits the shift to 5, or to 4 on those destinations.
 
 For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
 surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each

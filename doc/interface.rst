@@ -1208,8 +1208,13 @@ above 4.0 up to 8.0    4
 above 8.0              2
 =====================  ====
 
-With REPEAT set, TS is half the value in the table and at least 2, because a
-wrapped source row can read its whole rect row however short the tile row is.
+With REPEAT set, TS is half the value in the table, because a wrapped source
+row can read its whole rect row however short the tile row is. TS is then at
+least 2 on a YUV422 or YUV420_2P destination, whose tiles must hold whole
+pairs and 2x2 quads, and at least 1 on every other destination. For example, a
+serialized REPEAT job whose largest step is above 8.0 runs one destination
+pixel per tile onto an ARGB8888 destination and 2x2 tiles onto a YUV420_2P
+destination.
 
 The tiles are taken row of tiles by row of tiles. The directions follow the
 translation rule when the overlapping plane has the same base and stride as
