@@ -761,8 +761,10 @@ def tile_order(job):
         if largest <= limit:
             side = size
             break
-    if job.repeat and side > 2:
+    if job.repeat:
         side //= 2
+    if d.fmt in (YUV422, YUV420_2P):
+        side = max(side, 2)
 
     # Source 2 decides the directions when planes of both sources overlap
     decider = 2 if any(m[0] == 2 for m in met) else 1

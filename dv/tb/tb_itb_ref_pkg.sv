@@ -792,7 +792,8 @@ package tb_itb_ref_pkg;
         if (d.vstep2 > largest) largest = d.vstep2;
       end
       ts = tile_side(largest);
-      if (d.repeat_en && ts > 2) ts = ts / 2;
+      if (d.repeat_en) ts = ts / 2;
+      if (ts < 2 && (d.dst.fmt == FMT_YUV422 || d.dst.fmt == FMT_YUV420_2P)) ts = 2;
 
       // Source 2 decides when both overlap. The translation rule applies when an
       // overlapping plane has the base and stride of the destination plane it meets.
