@@ -393,6 +393,7 @@ module itb_walk_intake
     logic       [2:0] shrink_rows;
     logic       [2:0] shrink_cols;
     logic       [2:0] serial_log2;
+    logic       [2:0] serial_limit;
     logic       [3:0] tw_log2;
     logic       [5:0] th;
     logic       [5:0] slice_th;
@@ -477,10 +478,13 @@ module itb_walk_intake
       // A subsampled destination takes no extra chroma column on the grid line,
       // because every serialized tile is subsampled on its own. Only a tile that
       // the clip box cuts takes it, and that tile is narrower than the side.
-      // REPEAT halves the side, down to 2, because a looped row reads its whole
-      // rect row.
-      serial_log2 = exp_max + 3'(in_repeat_r);
-      if (serial_log2 > 3'(TILE_LOG2 - 1)) serial_log2 = 3'(TILE_LOG2 - 1);
+      // REPEAT halves the side, because a looped row reads its whole rect row.
+      // It goes down to 1 above a step of 8, where a side of 2 would cover 33
+      // source rows of each source, but a subsampled destination keeps 2 so
+      // that every pair and 2x2 quad lies in one tile.
+      serial_log2  = exp_max + 3'(in_repeat_r);
+      serial_limit = (in_repeat_r && !in_pair_dst_r) ? 3'(TILE_LOG2) : 3'(TILE_LOG2 - 1);
+      if (serial_log2 > serial_limit) serial_log2 = serial_limit;
       tw_log2 = 4'(TILE_LOG2) - 4'(serial_log2);
       th = 6'(TILE_DIM) >> serial_log2;
     end else begin
@@ -515,6 +519,10 @@ module itb_walk_intake
       o_info_valid && o_slice && !in_pair_dst_r && !box_rev_y_r && box_load_r <= 8'd16 |->
           o_th == TH_W'(8) ||
           32'(o_th + 1'b1) * (32'd512 * 32'(box_load_r) + 32'd186) > TILE_MAX_READ_BYTES);
+  // Serialized tiles of a subsampled destination keep whole pairs and 2x2 quads
+  a_serial_pair_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_info_valid && o_serial && in_pair_dst_r |-> o_tw_log2 != '0 && o_th >= TH_W'(2));
   a_info_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> ##3 o_info_valid);
 `endif
