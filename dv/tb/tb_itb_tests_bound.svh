@@ -306,11 +306,13 @@
       report_bound("tile_bound_serial_wide");
     endtask
 
-    // Serialized SRC_OVER of two repeated rects at a step of 15.99 on both axes, where
-    // TS stays at 2 and a tile covers 33 source rows of each source: 64-pixel ARGB8888
-    // rects, whose wrapped rows are read whole and replayed, and YUV420_2P rects of 100
-    // and 700 pixels. The destination rows start in the luma plane of source 1.
-    function tb_desc bound_steep_job(int fmt, int sw);
+    // Serialized SRC_OVER of two repeated rects at a step of 15.99 on both axes:
+    // 64-pixel ARGB8888 rects, whose wrapped rows are read whole and replayed, and
+    // YUV420_2P rects of 100 and 700 pixels. The destination rows start in the luma
+    // plane of source 1. TS is 1 on an ARGB8888 destination, where a tile covers up
+    // to 17 source rows of each source, and 2 on a YUV420_2P destination, where it
+    // covers up to 33. The chroma plane of that destination lies apart.
+    function tb_desc bound_steep_job(int fmt, int sw, int dst_fmt = FMT_ARGB8888);
       tb_desc d;
       tb_surf_t src[2];
       tb_surf_t dst;
@@ -318,25 +320,38 @@
       int sh;
       int dst_w;
       int dst_h;
+      int dst_bpp;
       int rows;
       step = bound_step(2);
       sh = 40 + int'(tb_rng::range(0, 8));
       dst_w = sw / 16 + 8;
       dst_h = 6;
-      rows = (dst_w * 4 * dst_h) / (sw + 8) + 8;
+      dst_bpp = 4;
+      if (dst_fmt == FMT_YUV420_2P) begin
+        dst_w = dst_w & ~1;
+        dst_bpp = 1;
+      end
+      rows = (dst_w * dst_bpp * dst_h) / (sw + 8) + 8;
       foreach (src[k]) begin
         src[k] = src_surface(fmt, sw + 8, sh + 4 + rows, src_swizzle(fmt));
         src[k] = with_rect(src[k], 1 + 2 * int'(tb_rng::range(0, 3)), int'(tb_rng::range(0, 3)), sw, sh);
       end
-      dst = make_surf((src[0].base + 64'(src[0].stride * (src[0].y + sh / 2))) & ~64'h3, FMT_ARGB8888,
-                      dst_w, dst_h, dst_w * 4);
+      dst = make_surf((src[0].base + 64'(src[0].stride * (src[0].y + sh / 2))) & ~64'h3, dst_fmt,
+                      dst_w, dst_h, dst_w * dst_bpp);
       dst.swz = any_swizzle();
+      if (dst_fmt == FMT_YUV420_2P) begin
+        dst.swz = src_swizzle(FMT_YUV420_2P);
+        dst.stride1 = dst_w;
+        dst.base1 = alloc(64'(dst_w * dst_h / 2) + 64);
+        tb_memory::randomize_region(dst.base1, 64'(dst_w * dst_h / 2));
+      end
       d = blend_job(src[0], src[1], dst, PD_SRC_OVER, 0);
       d.repeat_en = 1;
       if (is_yuv(fmt)) begin
         d.csc1 = 4'(tb_rng::range(0, 6));
         d.csc2 = 4'(tb_rng::range(0, 6));
       end
+      if (dst_fmt == FMT_YUV420_2P) d.cscd = 4'(tb_rng::range(0, 6));
       d.hstep1 = step;
       d.vstep1 = step;
       d.hstep2 = step;
@@ -356,6 +371,18 @@
       list.push_back(bound_steep_job(FMT_YUV420_2P, 700));
       run_jobs(12, list);
       report_bound("tile_bound_serial_steep");
+    endtask
+
+    // The same jobs onto a YUV420_2P destination, whose serialized tiles keep TS = 2
+    task automatic test_tile_bound_serial_steep_yuv();
+      tb_desc list[$];
+      tb_itb_tile_bound_pkg::clear();
+      setup(12);
+      list.push_back(bound_steep_job(FMT_ARGB8888, 64, FMT_YUV420_2P));
+      list.push_back(bound_steep_job(FMT_YUV420_2P, 100, FMT_YUV420_2P));
+      list.push_back(bound_steep_job(FMT_YUV420_2P, 700, FMT_YUV420_2P));
+      run_jobs(12, list);
+      report_bound("tile_bound_serial_steep_yuv");
     endtask
 
     // Rotation tiles without REPEAT keep 32x32 output pixels at any load. Upscaled
@@ -480,6 +507,7 @@
         "tile_bound_repeat_wide": test_tile_bound_repeat_wide();
         "tile_bound_serial_wide": test_tile_bound_serial_wide();
         "tile_bound_serial_steep": test_tile_bound_serial_steep();
+        "tile_bound_serial_steep_yuv": test_tile_bound_serial_steep_yuv();
         "tile_bound_poly": test_tile_bound_poly();
         "alternate_420_wide": test_alternate_420_wide();
         default: known = 1'b0;
