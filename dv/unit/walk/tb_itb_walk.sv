@@ -864,6 +864,8 @@ module tb_itb_walk;
     else if (largest <= 32'h0400_0000) cur_side = 8;
     else if (largest <= 32'h0800_0000) cur_side = 4;
     else cur_side = 2;
+    if (wrap) cur_side = cur_side / 2;
+    if (cur_side < 2 && dst_fmt inside {FMT_YUV422, FMT_YUV420_2P}) cur_side = 2;
 
     // Zero-area windows: no width, no height, a rect beyond the surface, a
     // clip beside the rect. Kind 5 is no zero-area window but a clip that starts
@@ -1245,6 +1247,13 @@ module tb_itb_walk;
     $display("abort one cycle before its grant %0d times, in the grant's cycle %0d times",
              abort_before_grant, abort_at_grant);
     if (abort_before_grant == 0 || abort_at_grant == 0) fail("abort next to a grant not reached");
+
+    // Serialized REPEAT above a step of 8: one-pixel tiles, and 2x2 on a subsampled destination
+    run_job(surface(FMT_ARGB8888, 80, 60, 320, 3, 1, 64, 40), 10, 6, MODE_IDENTITY, 32'h0FFD_70A4,
+            32'h0FFD_70A4, 0, 1, "serial repeat 1/16", FMT_ARGB8888, 1, 1, FMT_A8, 0, 0, 1, 0);
+    run_job(surface(FMT_YUV420_2P, 120, 60, 120, 1, 1, 100, 40), 12, 6, MODE_ROT90, 32'h0FFD_70A4,
+            32'h0FFD_70A4, 0, 1, "serial repeat 1/16 rot90 to 422", FMT_YUV422, 2, 0, FMT_A8, 0, 0,
+            1, 0);
 
     if (tiles_checked == 0) fail("no tile checked");
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
