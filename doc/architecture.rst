@@ -416,14 +416,25 @@ pixels, both repeated, planned 17,856 bytes in a 16-row tile while the rows
 of rects up to 1,024 pixels took nine whole chroma rows per source, and plan
 at most 8,640 with split rows (``tile_bound_serial_wide``).
 
-Above a step of 8 on the largest axis TS stays at 2 with REPEAT, so a tile
-covers up to 33 source rows of each source, and the bound holds there only
-for one source. Two looped 64-pixel ARGB8888 rows of nine beats each, or two
-wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
-64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in one
-tile (``tile_bound_serial_steep``, a known failure). A tile side of 1 would
-halve those rows, but the specification keeps TS at 2 or more, and a YUV422
-or YUV420_2P destination needs an even side.
+Above a step of 8 on the largest axis a side of 2 covers up to 33 source rows
+of each source, and two looped 64-pixel ARGB8888 rows of nine beats each, or
+two wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
+64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in such a
+tile. REPEAT therefore halves TS down to 1 there, and a one-pixel tile covers
+at most 17 source rows of each source. The same jobs plan at most 9,280 and
+9,824 bytes on seeds 1 and 2 (``make test``, ``tile_bound_serial_steep``). A
+YUV422 or YUV420_2P destination keeps TS at 2, because its tiles must hold
+whole pairs and 2x2 quads, and there the bound still holds only for one
+source. Onto a YUV420_2P destination the same blends stop the run at a tile
+of 18,368 bytes on seed 1 and 18,496 on seed 2 (``make test``,
+``tile_bound_serial_steep_yuv``, a known failure). A build whose checker
+printed each such tile instead of stopping found 9 of the 114 tiles above the
+bound on each seed, the worst at 19,040 and 19,520 bytes.
+
+The reads of a one-pixel tile wait for the write response of the tile before
+it, so such a job takes a read and a write round trip per pixel. The three
+jobs of ``tile_bound_serial_steep`` write 462 pixels, and the run takes
+397,627 cycles on seed 1 (``make test``).
 
 Source rows and chroma
 ----------------------

@@ -262,9 +262,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        jobs keep square tiles of the side TS of the Overlapping surfaces
        section, which is now halved for REPEAT, so the same job rotated onto
        a window of its own surface runs 16x16 tiles (8,704 bytes worst)
-       instead of 32x32 ones of 17,408 bytes. Two repeated sources above a
-       step of 8 still pass the bound in a serialized job, because TS stays
-       at 2 (listed as a known issue).
+       instead of 32x32 ones of 17,408 bytes. Above a step of 8 the halving
+       takes TS to 1, except on YUV422 and YUV420_2P destinations, where TS
+       stays at 2 and two repeated sources still exceed the bound in a
+       serialized job (listed as a known issue).
      - Top-level test ``tile_bound`` (64-pixel rects 16 bytes into a beat
        repeated in mode 1, one source, two sources and two sources under an
        A8 mask) and the walker bench jobs ``argb repeat 64 wide rot90 mask``,
@@ -274,8 +275,9 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        SRC_OVER of two repeated YUV420_2P rects of 128 to 1,279 pixels,
        worst tiles 8,608 and 12,128 bytes), ``tile_bound_serial_wide`` (two
        such rects of 520 to 1,100 pixels serialized, 17,856 bytes before the
-       split and 8,640 after) and ``tile_bound_serial_steep`` (known
-       failure, 17,472 bytes). ``perf_repeat_narrow`` keeps its 32x32 tiles
+       split and 8,640 after), ``tile_bound_serial_steep`` (17,472 bytes at
+       TS = 2, 9,824 at TS = 1) and ``tile_bound_serial_steep_yuv`` (known
+       failure, up to 19,520 bytes). ``perf_repeat_narrow`` keeps its 32x32 tiles
        in mode 1
    * - T3
      - BLEND of an ARGB8888 source onto the read back of a 256x64 YUV420_2P

@@ -176,42 +176,43 @@ completion interrupt is printed on a ``PERF`` line. The aim for mode 0 is
 
 Every top-level test and the walker bench also check the 16 KB tile read
 bound on every planned tile, through the checker that is bound into the
-walker's charge (architecture document, section "Tile read bound"). Seven tests
+walker's charge (architecture document, section "Tile read bound"). Eight tests
 aim at the bound and one at the short slices of wide jobs:
 
-=======================  ====================================================================================
-Test                     Jobs and checks
-=======================  ====================================================================================
-tile_bound               Area steps 3.9, 7.5 and 15.99 on both axes from YUV420_2P, YUV422, RGB888 and
-                         ARGB8888 at an odd rect x, in modes 0 and 1, alone and as SRC_OVER onto a second
-                         ARGB8888 source under an A8 mask. Then 64-pixel ARGB8888 rects starting 16 bytes
-                         into a beat repeated in mode 1, alone, as SRC_OVER of two and under an A8 mask.
-                         Every job is checked against the reference model, and the worst planned tile is
-                         printed on a ``PERF`` line
-tile_bound_serial        SRC_OVER of two 64-pixel ARGB8888 REPEAT rects rotated by 90 degrees onto a window
-                         of their own surface, so the job is serialized on tiles of half the side TS, checked
-                         against the reference model
-tile_bound_repeat_split  SRC_OVER of two repeated YUV420_2P rects of 1,025, 1,100 and 1,279 pixels at an odd
-                         x in modes 1 and 3, unscaled and 2:1, with and without an A8 mask. The destination
-                         is longer than the period, so the tiles on the wrap split their source rows. A clip
-                         keeps most jobs to the tiles around the wrap
-tile_bound_repeat_wide   The same blends on rects of 128 to 1,024 pixels, also upscaled through polyphase
-                         filters and from rects of four rows that wrap every four tile rows
-tile_bound_serial_wide   SRC_OVER of two repeated YUV420_2P rects of 520 to 1,100 pixels under an A8 mask
-                         onto an ARGB8888 destination that starts in the luma plane of one source, so the job
-                         is serialized
-tile_bound_serial_steep  The same serialized blend at a step of 15.99, where TS stays at 2, from 64-pixel
-                         ARGB8888 rects and from YUV420_2P rects of 100 and 700 pixels. A known failure (see
-                         the architecture document, section "Tile read bound")
-tile_bound_poly          SRC_OVER of two ARGB8888 sources at an odd x upscaled through the polyphase filters at
-                         a step of 0.99, in modes 0 and 1, and a blend onto the read back, all under an A8
-                         mask. Without REPEAT the rotation tiles stay 32x32, so each reads 35 rows of up to
-                         39 pixels per source
-alternate_420_wide       The 4:2:0 and ARGB8888 queues of ``perf_alternate_420`` on 1280x22 jobs at a fixed
-                         200-cycle latency, whose slice columns end in a slice of one row (ARGB8888) and of
-                         six rows (4:2:0). The longest write gap while both queues have work must stay below
-                         200 cycles (review row R4)
-=======================  ====================================================================================
+===========================  ====================================================================================
+Test                         Jobs and checks
+===========================  ====================================================================================
+tile_bound                   Area steps 3.9, 7.5 and 15.99 on both axes from YUV420_2P, YUV422, RGB888 and
+                             ARGB8888 at an odd rect x, in modes 0 and 1, alone and as SRC_OVER onto a second
+                             ARGB8888 source under an A8 mask. Then 64-pixel ARGB8888 rects starting 16 bytes
+                             into a beat repeated in mode 1, alone, as SRC_OVER of two and under an A8 mask.
+                             Every job is checked against the reference model, and the worst planned tile is
+                             printed on a ``PERF`` line
+tile_bound_serial            SRC_OVER of two 64-pixel ARGB8888 REPEAT rects rotated by 90 degrees onto a window
+                             of their own surface, so the job is serialized on tiles of half the side TS, checked
+                             against the reference model
+tile_bound_repeat_split      SRC_OVER of two repeated YUV420_2P rects of 1,025, 1,100 and 1,279 pixels at an odd
+                             x in modes 1 and 3, unscaled and 2:1, with and without an A8 mask. The destination
+                             is longer than the period, so the tiles on the wrap split their source rows. A clip
+                             keeps most jobs to the tiles around the wrap
+tile_bound_repeat_wide       The same blends on rects of 128 to 1,024 pixels, also upscaled through polyphase
+                             filters and from rects of four rows that wrap every four tile rows
+tile_bound_serial_wide       SRC_OVER of two repeated YUV420_2P rects of 520 to 1,100 pixels under an A8 mask
+                             onto an ARGB8888 destination that starts in the luma plane of one source, so the job
+                             is serialized
+tile_bound_serial_steep      The same serialized blend at a step of 15.99, where TS is 1, from 64-pixel
+                             ARGB8888 rects and from YUV420_2P rects of 100 and 700 pixels
+tile_bound_serial_steep_yuv  The same jobs onto a YUV420_2P destination, where TS stays at 2. A known failure
+                             (see the architecture document, section "Tile read bound")
+tile_bound_poly              SRC_OVER of two ARGB8888 sources at an odd x upscaled through the polyphase filters at
+                             a step of 0.99, in modes 0 and 1, and a blend onto the read back, all under an A8
+                             mask. Without REPEAT the rotation tiles stay 32x32, so each reads 35 rows of up to
+                             39 pixels per source
+alternate_420_wide           The 4:2:0 and ARGB8888 queues of ``perf_alternate_420`` on 1280x22 jobs at a fixed
+                             200-cycle latency, whose slice columns end in a slice of one row (ARGB8888) and of
+                             six rows (4:2:0). The longest write gap while both queues have work must stay below
+                             200 cycles (review row R4)
+===========================  ====================================================================================
 
 Running
 =======
