@@ -850,6 +850,13 @@ module tb_itb_walk;
       j.overlap.source = 2'b01;
       j.overlap.chroma = {1'b0, src.fmt == FMT_YUV420_2P || dst_fmt == FMT_YUV420_2P};
       if (same_base) begin
+        // A source rect row longer than the shared stride would run into the
+        // next row, and the row check would then decode its bytes as the next
+        // row's, so the stride grows to hold it
+        if ((int'(src.x) + int'(src.w)) * bits_per_px(src.fmt) > 8 * int'(j.dst.stride)) begin
+          j.dst.stride =
+              STRIDE_W'(((int'(src.x) + int'(src.w)) * bits_per_px(src.fmt) + 31) / 32 * 4);
+        end
         j.src1.base = j.dst.base;
         j.src1.stride = j.dst.stride;
         j.overlap.same = 2'b01;
@@ -1247,6 +1254,11 @@ module tb_itb_walk;
     $display("abort one cycle before its grant %0d times, in the grant's cycle %0d times",
              abort_before_grant, abort_at_grant);
     if (abort_before_grant == 0 || abort_at_grant == 0) fail("abort next to a grant not reached");
+
+    // Serialized mirror on its own base with source rows longer than the destination stride
+    run_job(surface(FMT_ARGB1555, 49, 40, 112, 18, 6, 27, 32), 6, 33, MODE_HMIRROR, 32'h1000_0000,
+            32'h0010_0000, 0, 0, "serial mirror long rows", FMT_ARGB8888, 3, 3, FMT_A8, 38, 17, 1,
+            1);
 
     // Serialized REPEAT above a step of 8: one-pixel tiles, and 2x2 on a subsampled destination
     run_job(surface(FMT_ARGB8888, 80, 60, 320, 3, 1, 64, 40), 10, 6, MODE_IDENTITY, 32'h0FFD_70A4,
