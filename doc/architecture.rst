@@ -432,9 +432,10 @@ printed each such tile instead of stopping found 9 of the 114 tiles above the
 bound on each seed, the worst at 19,040 and 19,520 bytes.
 
 The reads of a one-pixel tile wait for the write response of the tile before
-it, so such a job takes a read and a write round trip per pixel. The three
-jobs of ``tile_bound_serial_steep`` write 462 pixels, and the run takes
-397,627 cycles on seed 1 (``make test``).
+it, so such a job takes a read and a write round trip per pixel. The four
+jobs of ``tile_bound_serial_steep``, the three blends and one source alone
+rotated by 90 degrees, write 534 pixels, and the run takes 455,524 cycles on
+seed 1 (``make test``).
 
 Source rows and chroma
 ----------------------

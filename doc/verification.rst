@@ -201,7 +201,9 @@ tile_bound_serial_wide       SRC_OVER of two repeated YUV420_2P rects of 520 to 
                              onto an ARGB8888 destination that starts in the luma plane of one source, so the job
                              is serialized
 tile_bound_serial_steep      The same serialized blend at a step of 15.99, where TS is 1, from 64-pixel
-                             ARGB8888 rects and from YUV420_2P rects of 100 and 700 pixels
+                             ARGB8888 rects and from YUV420_2P rects of 100 and 700 pixels, and one 64-pixel
+                             ARGB8888 rect alone rotated by 90 degrees, whose one-pixel tiles take turns on
+                             both pipes
 tile_bound_serial_steep_yuv  The same jobs onto a YUV420_2P destination, where TS stays at 2. A known failure
                              (see the architecture document, section "Tile read bound")
 tile_bound_poly              SRC_OVER of two ARGB8888 sources at an odd x upscaled through the polyphase filters at

@@ -311,7 +311,9 @@
     // YUV420_2P rects of 100 and 700 pixels. The destination rows start in the luma
     // plane of source 1. TS is 1 on an ARGB8888 destination, where a tile covers up
     // to 17 source rows of each source, and 2 on a YUV420_2P destination, where it
-    // covers up to 33. The chroma plane of that destination lies apart.
+    // covers up to 33. The chroma plane of that destination lies apart. The ARGB8888
+    // test also runs one source alone rotated by 90 degrees, whose one-pixel tiles
+    // take turns on the two pipes.
     function tb_desc bound_steep_job(int fmt, int sw, int dst_fmt = FMT_ARGB8888);
       tb_desc d;
       tb_surf_t src[2];
@@ -364,11 +366,17 @@
 
     task automatic test_tile_bound_serial_steep();
       tb_desc list[$];
+      tb_desc d;
       tb_itb_tile_bound_pkg::clear();
       setup(12);
       list.push_back(bound_steep_job(FMT_ARGB8888, 64));
       list.push_back(bound_steep_job(FMT_YUV420_2P, 100));
       list.push_back(bound_steep_job(FMT_YUV420_2P, 700));
+      d = bound_steep_job(FMT_ARGB8888, 64);
+      d.rule = PD_SRC;
+      d.src2_en = 0;
+      d.mode = 1;
+      list.push_back(d);
       run_jobs(12, list);
       report_bound("tile_bound_serial_steep");
     endtask
