@@ -416,14 +416,26 @@ pixels, both repeated, planned 17,856 bytes in a 16-row tile while the rows
 of rects up to 1,024 pixels took nine whole chroma rows per source, and plan
 at most 8,640 with split rows (``tile_bound_serial_wide``).
 
-Above a step of 8 on the largest axis TS stays at 2 with REPEAT, so a tile
-covers up to 33 source rows of each source, and the bound holds there only
-for one source. Two looped 64-pixel ARGB8888 rows of nine beats each, or two
-wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
-64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in one
-tile (``tile_bound_serial_steep``, a known failure). A tile side of 1 would
-halve those rows, but the specification keeps TS at 2 or more, and a YUV422
-or YUV420_2P destination needs an even side.
+Above a step of 8 on the largest axis a side of 2 covers up to 33 source rows
+of each source, and two looped 64-pixel ARGB8888 rows of nine beats each, or
+two wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
+64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in such a
+tile. REPEAT therefore halves TS down to 1 there, and a one-pixel tile covers
+at most 17 source rows of each source. The same jobs plan at most 9,280 and
+9,824 bytes on seeds 1 and 2 (``make test``, ``tile_bound_serial_steep``). A
+YUV422 or YUV420_2P destination keeps TS at 2, because its tiles must hold
+whole pairs and 2x2 quads, and there the bound still holds only for one
+source. Onto a YUV420_2P destination the same blends stop the run at a tile
+of 18,368 bytes on seed 1 and 18,496 on seed 2 (``make test``,
+``tile_bound_serial_steep_yuv``, a known failure). A build whose checker
+printed each such tile instead of stopping found 9 of the 114 tiles above the
+bound on each seed, the worst at 19,040 and 19,520 bytes.
+
+The reads of a one-pixel tile wait for the write response of the tile before
+it, so such a job takes a read and a write round trip per pixel. The four
+jobs of ``tile_bound_serial_steep``, the three blends and one source alone
+rotated by 90 degrees, write 534 pixels, and the run takes 455,524 cycles on
+seed 1 (``make test``).
 
 Source rows and chroma
 ----------------------
@@ -611,8 +623,12 @@ every earlier write burst of the tag has its response. The end-of-job marker
 waits for the last fence too, so a job never retires with a fence open. The
 tile side is 32 for steps up to 1 and halves with each doubling of the largest
 step, so the whole source footprint of a tile fits the rotation buffer. REPEAT
-halves it once more, down to 2, because a looped row reads its whole rect row
-however short the tile row is.
+halves it once more, because a looped row reads its whole rect row however
+short the tile row is. Above a step of 8 that leaves a side of 1, so each tile
+is a single destination pixel, except on YUV422 and YUV420_2P destinations.
+Those keep a side of 2, because every pair and 2x2 quad must lie inside one
+tile. itb_walk_intake shifts 32 right by the step exponent plus the REPEAT
+bit and limits the shift to 5, or to 4 on those destinations.
 
 For example, a 64x64 rotation by 90 degrees from (31, 0) to (32, 0) of one
 surface walks the tiles at (64, 0), (32, 0), (64, 32) and (32, 32), and each
