@@ -281,7 +281,6 @@ module itb_scale_vpoly
     end
   end
 
-  // Stages 2 to 4: products and adder tree
   typedef struct packed {
     logic       half;
     logic       emit;
@@ -290,11 +289,7 @@ module itb_scale_vpoly
     logic       eot;
   } half_info_t;
 
-  half_info_t            v1_info;
-  logic                  v4_valid_r;
-  half_info_t            v4_info_r;
-  itb_qargb_t [HALF-1:0] v4_px_r;
-  itb_argb_t  [HALF-1:0] v4_out_px;
+  half_info_t v1_info;
 
   assign v1_info = '{
           half: v1_half_r,
@@ -303,6 +298,37 @@ module itb_scale_vpoly
           eol: v1_eol_r,
           eot: v1_eot_r
       };
+
+  // Stage 2: selected taps. The buffer and half select ahead of a 12 x 10 multiply does not
+  // fit one clock, so the taps are registered and the multiplier bank starts from flops.
+  logic                             v2_valid_r;
+  half_info_t                       v2_info_r;
+  logic       [TAPS-1:0][TAP_W-1:0] v2_coef_r;
+  itb_qargb_t [HALF-1:0][ TAPS-1:0] v2_taps_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) v2_valid_r <= 1'b0;
+    else v2_valid_r <= v1_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (v1_valid_r) begin
+      v2_info_r <= v1_info;
+      v2_coef_r <= v1_coef_r;
+    end
+  end
+
+  // The tap registers load every clock to keep an enable mux off the select path. Only a
+  // valid half is multiplied.
+  always_ff @(posedge i_clk) begin
+    v2_taps_r <= v1_taps_by_lane;
+  end
+
+  // Stages 3 to 5: products and adder tree
+  logic                  v5_valid_r;
+  half_info_t            v5_info_r;
+  itb_qargb_t [HALF-1:0] v5_px_r;
+  itb_argb_t  [HALF-1:0] v5_out_px;
 
   itb_scale_fir #(
       .OUTS  (HALF),
@@ -313,24 +339,24 @@ module itb_scale_vpoly
   ) u_fir (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(v1_valid_r),
-      .i_info (v1_info),
+      .i_valid(v2_valid_r),
+      .i_info (v2_info_r),
       .i_quarter(1'b0),
-      .i_px   (v1_taps_by_lane),
-      .i_coef ({v1_coef_r, v1_coef_r}),
+      .i_px   (v2_taps_r),
+      .i_coef ({v2_coef_r, v2_coef_r}),
       .o_mul_coef  (o_mul_coef),
       .o_mul_sample(o_mul_sample),
       .i_mul_prod  (i_mul_prod),
-      .o_valid(v4_valid_r),
-      .o_info (v4_info_r),
-      .o_px   (v4_px_r)
+      .o_valid(v5_valid_r),
+      .o_info (v5_info_r),
+      .o_px   (v5_px_r)
   );
 
   // Output beats
   logic out_idle;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < HALF; lane++) v4_out_px[lane] = from_quarter(v4_px_r[lane]);
+    for (int unsigned lane = 0; lane < HALF; lane++) v5_out_px[lane] = from_quarter(v5_px_r[lane]);
   end
 
   itb_scale_out #(
@@ -340,12 +366,12 @@ module itb_scale_vpoly
       .i_rst_n   (i_rst_n),
       .i_claim   (issue && emit_beat),
       .o_credit  (credit_ok),
-      .i_lane_en (v4_valid_r ? (v4_info_r.half ? 4'b1100 : 4'b0011) : 4'b0000),
-      .i_lane_px ({v4_out_px, v4_out_px}),
-      .i_push    (v4_valid_r && v4_info_r.emit),
-      .i_n       (v4_info_r.n),
-      .i_eol     (v4_info_r.eol),
-      .i_eot     (v4_info_r.eot),
+      .i_lane_en (v5_valid_r ? (v5_info_r.half ? 4'b1100 : 4'b0011) : 4'b0000),
+      .i_lane_px ({v5_out_px, v5_out_px}),
+      .i_push    (v5_valid_r && v5_info_r.emit),
+      .i_n       (v5_info_r.n),
+      .i_eol     (v5_info_r.eol),
+      .i_eot     (v5_info_r.eot),
       .o_px_valid(o_px_valid),
       .i_px_ready(i_px_ready),
       .o_px      (o_px),
