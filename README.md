@@ -55,18 +55,21 @@ Built and exercised by the top-level tests:
   exact byte strobes on both planes.
 - Area scaling from 1/16x to 16x with the 1.24 inverse scale factor and 5.24
   fragment phase, and 64-phase polyphase filtering with 8 horizontal and 4
-  vertical taps up to step 2.0. Filter support and chroma are over-fetched so
-  every tile stands alone.
+  vertical taps up to step 2.0. The polyphase filter takes quarter values (2
+  fraction bits) from the CSC and from the horizontal pass, so sharpened taps
+  do not amplify 8-bit roundings. Filter support and chroma are over-fetched
+  so every tile stands alone.
 - CLUT, filter coefficients and the custom CSC loaded per job into a per-queue
   table store, copied into pipe banks tagged with queue and load number.
 - Source pattern repeat for every mode, every source format and scaled
   sources. A rect of up to 64 pixels whose rows wrap inside a tile row is read
   once per tile row and replayed by the unpack, and a wrapping row of a
-  YUV420_2P rect wider than 1,024 pixels is split so that each piece takes its
-  own chroma rows.
+  YUV420_2P rect is split so that each piece takes its own chroma rows (rects
+  wider than 1,024 pixels in slices, wider than 128 in rotation and serialized
+  tiles).
 - Tiles sized so that no tile plans more than 16 KB of reads over all its
   streams and planes, which a simulation check in the walker sums on every
-  tile of every test.
+  tile of every test (one listed exception, see known issues).
 - Overlapped same-surface jobs, chroma planes included: translations in the
   scan order the overlap needs at full speed, every other overlapped job (and
   every read back of a YUV422 or YUV420_2P destination) serialized tile by
@@ -99,8 +102,9 @@ The test command is `make test`. It builds the unit testbenches and the
 top-level testbench once, with assertions and Verilator line and user
 coverage, runs every unit bench and every test of `dv/tests.list`, the longest
 first, prints one line per test and ends with `N passed, N failed`. The tests
-named in `dv/model/dumped.list` dump their jobs at their first seed, and the
-NumPy and ffmpeg checks judge the dumps after the last test. `make coverage`
+named in `dv/model/dumped.list` dump their jobs at the seed the line names or
+else at their first seed, and the NumPy and ffmpeg checks judge the dumps
+after the last test. `make coverage`
 reads the coverage data of the last full `make test` of the same tree and runs
 `make test` first otherwise. The instrumented build runs the top-level tests
 about 1.2 times slower than a plain one, so one build serves both.
@@ -129,7 +133,7 @@ from the objects of the test build.
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block, `make sta` times a synthesized block at both corners before placement |
 | `make stitch` | The synthesized units linked under `itb_top` and timed in OpenSTA at the slow corner, for the paths between units (outside CI) |
 | `make layout-table` | The README row of a laid-out block read from the flow's reports (fails on a missing figure) |
-| `make gl` | Icarus run of a synthesized netlist from X (outside CI): control outputs known after reset and while idle, and a register write and read on itb_top |
+| `make gl` | Gate-level runs of one unit's netlist (outside CI): the Icarus run from X (control outputs known after reset and while idle, and a register write and read on itb_top) where `dv/gl/tb_gl.sv` has the unit, then the jobs of `dv/gl/tests.list` on itb_top with the netlist in place of the unit's RTL |
 
 Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys, Python 3 with NumPy, ffmpeg, OpenROAD-flow-scripts with ASAP7.
@@ -162,6 +166,12 @@ read latency and no back-pressure.
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 1.00 px/clk | 16,384 |
 | Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
 | The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 8,704 bytes | 16,384 |
+| The same for rotated SRC_OVER of two repeated YUV420_2P rects of 1,025 to 1,279 pixels at an odd x, modes 1 and 3, unscaled and 2:1, with and without an A8 mask (`make test`, `tile_bound_repeat_split` seeds 1 and 2) | 8,608 bytes | 16,384 |
+| The same for rects of 128 to 1,024 pixels, also upscaled through the polyphase filters and from four-row rects (`make test`, `tile_bound_repeat_wide`) | 12,128 bytes | 16,384 |
+| The same for two such rects of 520 to 1,100 pixels in a serialized job under an A8 mask (`make test`, `tile_bound_serial_wide`) | 8,640 bytes | 16,384 |
+| Two ARGB8888 sources upscaled through the polyphase filters under an A8 mask, without REPEAT (`make test`, `tile_bound_poly` seeds 1 and 2) | 14,944 bytes | 16,384 |
+| Serialized REPEAT blends of two sources at a step of 15.99, on one-pixel tiles (`make test`, `tile_bound_serial_steep` seeds 1 and 2) | 9,824 bytes | 16,384 |
+| The same onto a YUV420_2P destination, whose tiles keep TS = 2 (`make test`, `tile_bound_serial_steep_yuv` seeds 1 and 2, listed) | 18,496 bytes at the tile that stops the run | 16,384 |
 | A 1,100-pixel YUV420_2P pattern repeated across 1920x8, rect x odd and even, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1) | 2.87 and 3.03 px/clk, 16,864 luma and 19,904 chroma bytes read (odd x) | none |
 | An ABORT landing in each cycle from 4 before to 4 after the record enters the write buffer (`make test`, `abort_record_race` seeds 1 to 3) | ABORT syndrome and no record up to the cycle of entry, record and no syndrome from the next cycle on | exactly one of the two |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
@@ -170,7 +180,7 @@ read latency and no back-pressure.
 | Area scaler, step 2 and step 1/2 (`make test-unit`, scale bench) | 8.0 in and 2.06 out, 4.00 out px/clk | 8 in, 4 out |
 | Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4, step 2 on both axes (`make test-unit`, scale bench) | 2.00, 1.86 and 1.03 out px/clk | 2 |
 | BLEND against double precision (`make test`, `model_composition`) | within 1 LSB on every dumped job, with the allowances under known issues | 1 LSB |
-| CSC and scaling against double precision (`make test`, `model_csc`, `model_scaling`, `model_polyphase`) | within 2 LSB, except four `poly_sweep` seed 1 jobs with sharpened taps on a preset CSC at 2.5 to 4 LSB (listed) | 2 LSB |
+| CSC and scaling against double precision (`make test`, `model_csc`, `model_scaling`, `model_polyphase`) | within 2 LSB on every dumped job, `poly_sweep` seeds 1 to 3 (384 polyphase jobs with every CSC selection and sharpened taps) within 1 LSB | 2 LSB |
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
@@ -182,52 +192,66 @@ read latency and no back-pressure.
 | The same on two cores, `taskset -c 6,7` instead (cores 0 to 5 carried the 6-core run and a layout) | 3,756 s (63 minutes), 7,429 CPU s: mutants 3,755 s, test 2,881 s, elab 854 s, formal 810 s, lint 305 s, coverage 17 s after test; 252 passed, 0 failed | 90 minutes on two cores |
 
 Synthesis and static timing of single units on ASAP7 before placement
-(`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, slow corner, 600 MHz,
-the reset left out until it is buffered at placement). The constraints in
+(`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, 600 MHz, the reset left
+out until it is buffered at placement). The constraints in
 `syn/constraints.sdc` split every path between two units at the ports: the
 driving unit may spend 450 ps after the clock edge, the wire 50 ps and the
 receiving unit the rest of the period less the uncertainty, so a unit that
 closes on its own also closes the paths into and out of it. An input that the
 driving unit takes straight from a flop (the scheduler's backlog, eligible and
 fence inputs, the walker's grant queue and abort flags) arrives 170 ps after
-the edge. Rows marked "30%" were timed against the earlier constraints (inputs
-and outputs at 30% of the period) and have not been timed again. The last
-column names the RTL that was synthesized. The walker rows predate the
-tile-bound, short-slice and split-row changes of this release, which touch
-`itb_walk_intake`, `itb_walk_ctx`, `itb_walk_rows`, `itb_walk_chroma`,
-`itb_walk_fetch`, `itb_walk_emit`, `itb_walk_charge` and `itb_walk_map`, and
-the itb_unpack row predates the wider chroma into its CSC (of which
-`itb_unpack_csc` alone was timed, below).
+the edge. Port delays count from the clock at one of the block's own flops,
+which before placement is the ideal clock edge, so these setup figures compare
+with those of earlier releases. Every unit synthesized whole, itb_unpack in 28
+minutes and itb_scale in 20 minutes on a loaded machine. The last column names
+the RTL. Rows at 6f9e139 predate the quarter values of the polyphase filter
+(itb_unpack, itb_scale) and this release's walker, read DMA and compositor
+timing changes, whose units have rows of their own commit.
 
-| Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Constraints | RTL |
+| Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps (inferred) | split | earlier release |
-| itb_desc | 67,925 | 35,205 | 8 | +83 ps | -317 ps (inferred) | split | this release |
-| itb_sched | 18,819 | 2,162 | 0 | +24 ps | -26 ps (inferred) | split | earlier release |
-| itb_wdma | 45,829 | 6,772 | 7 | +47 ps (`o_record_valid` +268 ps) | -353 ps (inferred) | split | this release |
-| itb_walk | 165,546 | 35,171 | 43 | -61 ps at `o_grant_ready` | -461 ps | split | before this release's walker changes |
-| itb_rdma | 70,384 | 24,085 | 53 | -457 ps at `o_rdseg_ready`, +110 ps elsewhere | -857 ps | split | this release, before its two legality tests became one function |
-| itb_unpack | 234,545 | 34,710 | 27 | +73 ps | -327 ps | split | before the chroma change |
-| itb_unpack_csc | 125,647 | 15,422 | 0 | +135 ps | +85 ps (inferred) | split | this release |
-| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps (inferred) | split | earlier release |
-| itb_scale | 240,883 | 33,945 | 18 | +50 ps | not timed | 30% | earlier release |
-| itb_rot | 10,810 | 3,731 | 8 | +97 ps (`o_px_ready` +136 ps) | -303 ps (inferred) | split | this release |
-| itb_comp | 124,174 | 16,307 | 0 | -25 ps at `o_px` | -75 ps | split | this release |
-| itb_pack | 103,976 | 14,816 | 8 | +56 ps | -344 ps | split | this release |
+| itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
+| itb_desc | 67,925 | 35,205 | 8 | +83 ps | -317 ps | -80 ps | 6f9e139 |
+| itb_sched | 18,819 | 2,162 | 0 | +24 ps | -26 ps | -25 ps | 6f9e139 |
+| itb_walk | 167,896 | 35,498 | 43 | +66 ps (`o_grant_ready` +343 ps) | -334 ps | -80 ps | 6e232aa |
+| itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | -290 ps | -52 ps | 2ce26fc |
+| itb_unpack | 251,894 | 36,842 | 27 | +64 ps | -336 ps | -80 ps | 6f9e139 |
+| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
+| itb_scale | 272,690 | 39,225 | 22 | +10 ps | -390 ps | -16 ps (hold constraints of 5fd0048) | 72bd803 |
+| itb_rot | 11,176 | 3,763 | 8 | +97 ps | -303 ps | -49 ps | 6f9e139 |
+| itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
+| itb_pack | 103,976 | 14,816 | 8 | +56 ps | -344 ps | -52 ps | 6f9e139 |
+| itb_wdma | 45,829 | 6,772 | 7 | +47 ps | -353 ps | -62 ps | 6f9e139 |
 
 "With placement margin" is the worst setup slack that `make sta` reports
 with the placement margin added to the setup uncertainty (400 ps in a block
-with RAM macros, 50 ps in one without). Rows marked "inferred" subtract the
-margin from the slack of a run without it and were not timed again.
+with RAM macros, 50 ps in one without). The hold column was timed with the
+earlier hold constraints (50 ps of uncertainty, a 20 ps minimum input delay)
+and no hold buffers. Every worst hold path runs from a flop or an input
+straight into a RAM macro's address or data pin (50 ps of library hold time)
+or into a flop from an input, which clock-tree synthesis repairs with hold
+buffers. The quarter values widen the vertical line buffers of itb_scale from
+128 to 160 bits, which takes it from 18 to 22 macros. At 6f9e139 it had
+241,920 cells and +10 ps. The wider vertical samples then took it to -40 ps
+from the row select into the vertical multiplier bank, and a register stage
+between them (72bd803) brought it back to +10 ps, with its worst path now at
+`o_px` out of the vertical output queue.
 
-Two outputs that missed the driver's budget now leave from flops. itb_rot
-takes its input beats through a two-entry skid buffer, so `o_px_ready`
-depends on the skid's fill alone, and the rot bench still measures 4.0 px/clk
-in and out in every mode. itb_wdma holds a completion record for one cycle
-and drops it if the abort of its job rises in that cycle, so the record
-notice is a flop (architecture, Record and abort). itb_comp's pixel inputs
-now sit behind skid buffers, which took it from -243 ps at `o_p2_ready` to
--25 ps at `o_px`.
+Five outputs that missed the driver's budget now leave from flops or from
+registered state. itb_rot takes its input beats through a two-entry skid
+buffer, so `o_px_ready` depends on the skid's fill alone. itb_wdma holds a
+completion record for one cycle and drops it if the abort of its job rises in
+that cycle, so the record notice is a flop (architecture, Record and abort).
+itb_rdma takes the walker's read segments through a skid buffer, which took
+`o_rdseg_ready` from -457 ps to +144 ps. itb_comp's output FIFO drains into a
+skid buffer, which took `o_px` from -25 ps to +351 ps, with the comp bench at
+4.0 px/clk. The walker's grant ready is a flop set a cycle ahead from the
+front end's idle and room terms, because the scheduler offers only queues
+whose registered eligible bit is set (asserted), and its chroma trackers
+register each row's chroma rows with the row. That took `o_grant_ready` from
+-61 ps to +343 ps and the 20 internal endpoints that missed by up to 37 ps to
+positive slack. `perf_rotate_420`, `perf_src_over` and `perf_alternate_420`
+gave the same figures cycle for cycle before and after.
 
 `make synth UNIT=itb_walk_emit` used not to finish because every field that
 the mapping pipe writes into a tile plan went through two dynamic indices
@@ -235,20 +259,72 @@ the mapping pipe writes into a tile plan went through two dynamic indices
 writes into a demultiplexer and a bitwise multiplexer over the whole
 3,284-bit plan entry, about 660,000 wire bits after `proc` against 33,000 now.
 The plan is now written under one enable per entry and slot with constant
-indices, and `make synth UNIT=itb_walk` finishes in about 9 minutes on a
-loaded machine.
+indices, and `make synth UNIT=itb_walk` finishes in about 12 minutes.
 
-Units past about 60,000 cells are taken by the flow below the unit level.
+### Paths between units
 
-| Unit | Largest parts (cells, with their children) | Change that brings the unit down |
+`make stitch` links the twelve synthesized netlists of commit 6f9e139 (no
+stand-ins) under a netlist of itb_top and times them together at the slow
+corner. The units' parameters are dropped from the top netlist, so both
+scaler instances take the default table client. Every path between two units
+and every path at the engine's ports closes, including the two that missed
+their driver's budget at that commit: the walker's grant ready (abort flags of
+itb_desc through the walker into the scheduler) has +276.7 ps, and the read
+DMA's segment ready (the walker's segment FIFO through itb_rdma and back) has
++799.2 ps. The worst stitched path, -6.7 ps, lies inside the walker's chroma
+tracker (`row_y_r` to `newer_above_r`), and it and three more bits of the same
+register are the only failing endpoints (total -17.2 ps). That path was closed
+later in 6e232aa, which has not been stitched.
+
+| Driver | Receiver | Least slack |
 | --- | --- | --- |
-| itb_desc | own logic 18,618, itb_desc_read 15,914, itb_desc_fault 11,468 | none in storage: its per-tag job data is 3,104 bits, below the macro limit, so it stays in flops |
-| itb_rdma | itb_rdma_track 11,050 and one macro, each plane 0 stream buffer about 12,800 with 16 macros | none, it is 17% over |
-| itb_walk | itb_walk_emit 87,035 (own logic 46,176), itb_walk_map 12,041 with itb_walk_span 23,319 | emit split per pipe, not done |
-| itb_unpack | two CSC lane halves of 40,593, decode 33,930, CSC 27,607, loop 21,014 | not done |
-| itb_scale | horizontal area engine 77,847, its multiplier bank 42,643 | rounding block moved out of the horizontal engine (about 61,000) |
-| itb_comp | itb_comp_blend 50,755, itb_comp_alpha 38,482, itb_comp_recip 17,209 | already split along its pipeline |
-| itb_pack | CSC 56,074 | none, the unit is 103,976 cells after its FIFO and chroma row moved into RAMs |
+| itb_scale | itb_unpack | +209.3 ps |
+| itb_desc | itb_sched (through itb_walk) | +276.7 ps |
+| itb_regs | itb_sched | +479.8 ps |
+| itb_comp | itb_pack | +677.4 ps |
+| itb_rdma | itb_desc | +713.7 ps |
+| itb_wdma | itb_desc | +717.0 ps |
+| itb_comp | itb_unpack_mask | +729.6 ps |
+| itb_pack | itb_wdma | +748.1 ps |
+| itb_wdma | itb_pack | +791.4 ps |
+| itb_walk | itb_rdma and back | +799.2 ps |
+| itb_desc | itb_wdma | +845.5 ps |
+| every other pair | | +918.8 ps or more |
+
+At the engine's ports, with the same split against the SoC, the least slack
+is +46.8 ps from itb_wdma to `o_wr_wdata`, +135.6 ps from itb_regs to
+`o_axil_wready`, +295.4 ps from `i_wr_bid` into itb_wdma and +320.9 ps from
+itb_rdma to `o_rd_arvalid`. No path runs from an input port to an output port
+without a flop.
+
+### Gate-level runs
+
+`make gl UNIT=<unit>` runs the Icarus reset check from X where
+`dv/gl/tb_gl.sv` has the unit, then the jobs of `dv/gl/tests.list` on itb_top
+with the unit's synthesized netlist in place of its RTL, built by Verilator
+with the ASAP7 cell models and the RAM macro models of `rtl/macros`. The flops
+are rebuilt from their port lists, because Verilator does not take their
+UDPs. The jobs are a 64x16 ARGB8888 copy (`gl_copy`), SRC_OVER of two sources
+through an A8 mask (`gl_mask`) and one 32x32 tile of a two-plane 4:2:0 source
+rotated by 90 degrees (`gl_rotate_420`), each checked against the reference
+model from random initial state. They are also in `dv/tests.list`, so they
+run on the RTL in CI.
+
+| Unit (RTL 6f9e139) | Reset check from X (Icarus) | gl_copy, gl_mask, gl_rotate_420 | Testbench build |
+| --- | --- | --- | --- |
+| itb_rot | pass | pass, in the same cycle counts as the RTL | 11 min |
+| itb_sched | pass | pass | 15 min |
+| itb_regs | pass | pass | 16 min |
+| itb_wdma | pass | pass | 21 min |
+| itb_unpack_mask | no bench | pass | 21 min |
+| itb_desc | no bench | pass | 16 min |
+
+With itb_wdma as a netlist the testbench loses its probe of the completion
+record, which only the ABORT timing tests read. itb_walk, itb_rdma,
+itb_unpack, itb_scale, itb_comp and itb_pack have no gate-level run, because
+they were not attempted: a testbench build with one of the netlists above took
+11 to 21 minutes, and these netlists hold 103,976 to 251,894 cells against
+11,176 to 67,925.
 
 ### Placement margin
 
@@ -320,18 +396,6 @@ with its reason. Checks listed in `dv/known_failures.list` are reported by CI
 as known failures and do not fail it. The list names single tests or single
 dumped jobs, never a whole kind of check.
 
-- With polyphase taps near 2.0 on both axes, four jobs of `poly_sweep` seed 1
-  (YUV422 and YUV420_2P sources through preset CSCs, listed one by one as
-  `model_polyphase:poly_sweep_s1_j17`, `_j41`, `_j43` and `_j97`) are 2.5 to
-  4 LSB from the NumPy model, where the check allows 2. The converted samples
-  are rounded to 8 bits as specified, and the model rounds values computed
-  with the exact Kr and Kb constants where the design rounds those of the
-  s2.13 presets, so the taps multiply a one-code difference by up to 4.
-  Carrying fraction bits from the CSC into the horizontal filter and between
-  the passes would remove it, but that widens the pixel between unpack and
-  scaler and the vertical line buffers. Jobs with the windowed sinc are within
-  2 LSB on seeds 1 to 3. Seeds 2 and 3 of the sweep (not in the test list)
-  have one and two such jobs.
 - The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
   source, because the specified div255 expansion truncates, and does not judge
   the color of a straight output whose true alpha is within tolerance of 0. A
@@ -341,29 +405,33 @@ dumped jobs, never a whole kind of check.
   six presets. CUSTOM and NONE, scaled YUV sources, YUV blends, ROPs and read
   backs, and serialized jobs onto YUV destinations are judged by the NumPy
   model alone, and ffmpeg does not judge colors outside the RGB gamut.
-- The NumPy and ffmpeg checks judge each test of `dv/model/dumped.list` at its
-  first seed only. `repeat_yuv_small`, `repeat_yuv_wide`, `repeat_yuv_1k`,
-  `tile_bound`, `overlap_beside_copy`, `src_random`, `random_mix` seeds 2 to 4
-  and most cover tests are judged by the bit-exact reference model alone.
+- The NumPy and ffmpeg checks judge each test of `dv/model/dumped.list` at
+  the seed its line names or else at its first seed only. `repeat_yuv_small`,
+  `repeat_yuv_wide`, `repeat_yuv_1k`, `tile_bound`, `overlap_beside_copy`,
+  `src_random`, `random_mix` seeds 2 to 4 and most cover tests are judged by
+  the bit-exact reference model alone.
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
 - The walker sends read segments through one output in dispatch order, so once
-  a stream's 8-entry segment queue in itb_rdma is full, its next segment holds
-  back the other streams' segments (28% of cycles in `perf_rotate_420`, behind
-  plane 0 bursts waiting for the queue cap). Each plane 1 ring is built from
-  eight 128x64 register-file macros, not one 256x256 macro, because it is
-  written and read in the same cycle. Neither the area of the rings nor the
-  timing of the new segment intake has been measured.
-- The walker's tile read check has found no tile above 16 KB in any test, but
-  two planned cases are not run. Under REPEAT, a tile row that crosses the
-  right edge of a YUV420_2P rect wider than 1,024 pixels is split in two, and
-  each piece takes its near and far chroma rows again for its own pairs, so a
-  rotation tile of 32 split rows of 32 pixels reads up to 12 KB for one stream
-  by beat count, and a rotated blend of two such sources can pass the bound.
-  Two YUV420_2P sources wider than 512 pixels, both repeated, in a serialized
-  job take nine whole chroma rows of up to 1 KB per source in each 16-row
-  tile. No test runs either case.
+  a stream's 8-entry segment queue in itb_rdma is full, its next segment waits
+  at the head of itb_rdma's segment skid buffer and holds back the other
+  streams' segments (29% of cycles in `perf_rotate_420` with `+RDMA_STATS`,
+  behind plane 0 bursts waiting for the queue cap). Each plane 1 ring is built
+  from eight 128x64 register-file macros, not one 256x256 macro, because it is
+  written and read in the same cycle. The area of the rings has not been
+  measured.
+- `tile_bound_serial_steep_yuv` (seeds 1 and 2, listed): a serialized REPEAT
+  job whose largest step is above 8 keeps TS = 2 on a YUV422 or YUV420_2P
+  destination, because its tiles must hold whole pairs and 2x2 quads. A tile
+  then covers up to 33 source rows of each source, and SRC_OVER of two
+  repeated sources plans up to 19,520 bytes (9 of 114 tiles above 16,384,
+  counted by a build whose checker did not stop at the first). One source
+  stays within the bound.
+- Serialized REPEAT jobs above a step of 8 on other destinations run one
+  destination pixel per tile, and each tile's reads wait for the write
+  response of the tile before it. The four jobs of `tile_bound_serial_steep`
+  (534 pixels) take 455,524 cycles on seed 1. No target applies.
 - A tile that starts on a 4:2:0 rect's last luma row and then wraps reads one
   chroma row it already holds again (correct result, one extra read).
 - YUV422 and YUV420_2P tiles that carry the extra chroma column reach 3.66
@@ -400,18 +468,10 @@ dumped jobs, never a whole kind of check.
   a layout and a two-core CI run beside it (see Measured results). The formal
   time boxes, the test time-out and the eqy box are wall-clock, so a heavily
   loaded machine can bring a proof near its box.
-- itb_walk misses the split budget by 61 ps at `o_grant_ready`, which is
-  combinational from `i_aborted` and `i_grant_queue` through the 16-way
-  selection of the granted queue's abort flag (`make sta UNIT=itb_walk`, on
-  the walker before this release's tile-bound, short-slice and split-row
-  changes, which have not been synthesized). Taking the abort flags from a
-  register for the grant check alone would close it and delay a grant by one
-  cycle after an abort.
-- itb_rdma misses it by 457 ps at `o_rdseg_ready`, which is combinational
-  from the stream field of `i_rdseg` (`make sta UNIT=itb_rdma`). A path from an
-  input to an output cannot close under the split budgets.
-- itb_comp misses it by 25 ps at `o_px`, which leaves through the read
-  multiplexer of its output queue (`make sta UNIT=itb_comp`).
+- itb_walk meets the split budgets (`make sta UNIT=itb_walk`, +66 ps) but
+  keeps -334 ps against the 400 ps placement margin. Its worst path is the
+  registered row stage of the fetch chroma tracker, which still holds a slot
+  multiplexer, a compare and an increment in one stage.
 - Against the placement margin (400 ps with RAM macros, 50 ps without) every
   unit with macros falls short, and so does itb_sched. No floorplan change
   has been tried. itb_scale has not been timed under the split budgets, and
