@@ -536,18 +536,18 @@ through ffmpeg). Every ffmpeg YUV check came within 2 codes, 67 of the 88
 within 0 and one at 2 (job 37 of ``dst_yuv``, a YUV420_2P destination under
 BT601_FULL). No dumped job fails, so ``dv/known_failures.list`` names none.
 With quarter values in the polyphase filter, every job of ``poly_sweep`` on
-seeds 1 to 3 comes within 1 LSB of the NumPy model. ``make test`` dumps only
-the first seed of a test, so seeds 2 and 3 were dumped by running the
-testbench with ``+DUMP_DIR`` and judged with ``dv/model/check_dumps.py``. Filtering 8-bit samples,
-as the specification did before, put 7 of those 384 jobs 2.5 to 4 LSB from
-the NumPy model of that time, which rounded where that specification rounded,
-and 133 at exactly 2 LSB from the present, unrounded one. The closest job to
-the limit is now a horizontal area pass ahead of a vertical polyphase pass
-(job 37 of ``src_poly`` and job 3 of ``poly_quarter``, 1.9 and 1.7 LSB from
-the real value). That pass takes the 8-bit CSC result and gives an 8-bit
-value, and the vertical taps amplify both roundings. Through the reference
-model alone (``+REF_ONLY``) on seeds 2 to 41 of ``poly_quarter`` and 4 to 13
-of ``poly_sweep``, every job passed, but job 3 of ``poly_quarter`` (YUV420_2P,
-area at 2.0 ahead of polyphase at 0.5 with the sharpened taps) came more than
-2.0 LSB from the real value on 17 of the 40 seeds, at most 2.33. The check
-passes it because it compares with the real value rounded to an integer.
+seeds 1 to 3 comes within 1 LSB of the NumPy model, and ``make test`` dumps
+seeds 2 and 3 as well (``dv/model/dumped.list`` lines may name a seed).
+Filtering 8-bit samples, as the specification did before, put 7 of those 384
+jobs 2.5 to 4 LSB from the NumPy model of that time, which rounded where that
+specification rounded, and 133 at exactly 2 LSB from the present, unrounded
+one. A horizontal area pass ahead of a vertical polyphase pass now gives
+quarter values as well. Through the reference model alone (``+REF_ONLY``) on
+seeds 1 to 41 of ``poly_quarter`` and 1 to 3 of ``poly_sweep``, job 3 of
+``poly_quarter`` (YUV420_2P, area at 2.0 ahead of polyphase at 0.5 with the
+sharpened taps) comes at most 1.39 LSB from the real value, where 8-bit area
+results put it 2.33 LSB away on seed 19 and above 2.0 LSB on 11 of the 41
+seeds. No job of either test is more than 1.39 LSB from the real value, and
+job 37 of ``src_poly`` seed 1 comes 1.57 LSB from it. These distances from the
+unrounded value were measured with a short script on the dumps, outside
+``check_dumps.py``, which compares with the real value rounded to an integer.
