@@ -33,14 +33,13 @@ report_design_area
 # Placement margin
 #
 # Placement, clock-tree synthesis and routing move setup slack, and most of all
-# in blocks with RAM macros. itb_rot (8 macros) lost 384 ps between synthesis
-# and layout and itb_wdma (7 macros) 94 ps by clock-tree synthesis, while
-# itb_sched (no macros) gained 19 ps. Wires around the macros and the block's
-# own clock insertion, which delays every output launched from a flop, are not
-# seen before placement. A block is timed a second time with the margin added
-# to the setup uncertainty and must keep positive slack against it before it
-# goes to layout.
-set macro_margin 400
+# in blocks with RAM macros, whose wires are not seen before placement. With
+# the port delays counted from the block's own flops, itb_rot (8 macros) lost
+# 80 ps between synthesis and routing, and itb_sched (no macros) gained 19 ps
+# under earlier constraints. A block is timed a second time with the margin
+# added to the setup uncertainty and must keep positive slack against it
+# before it goes to layout.
+set macro_margin 100
 set logic_margin 50
 if {![info exists clock_uncertainty]} {
   error "clock_uncertainty is not set by the constraints"

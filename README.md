@@ -184,12 +184,12 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`) | 95.5% (3,023 of 3,266 lines, 4,877 of 5,004 branches) | 90% |
+| Line and branch coverage (`make coverage`) | 95.4% (3,107 of 3,363 lines, 5,009 of 5,144 branches) | 90% |
 | Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 53 rows: 49 killed, M22 and M46 shown equivalent by assertions that hold in every test, M31 and M50 waived with their reasons (`dv/mutants/mutants.rst`) | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true taskset -c 0-5 bash .ci/run` (6 cores, beside a layout and a two-core CI run) | 2,243 s (37 minutes), 8,063 CPU s: test 1,560 s, mutants 2,242 s, elab 646 s, lint 368 s, formal 361 s, coverage 17 s after test, all started together; 252 passed, 0 failed | 30 minutes |
-| The same on two cores, `taskset -c 6,7` instead (cores 0 to 5 carried the 6-core run and a layout) | 3,756 s (63 minutes), 7,429 CPU s: mutants 3,755 s, test 2,881 s, elab 854 s, formal 810 s, lint 305 s, coverage 17 s after test; 252 passed, 0 failed | 90 minutes on two cores |
+| `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, beside two layouts using up to five threads) | 1,666 s (28 minutes), 9,312 CPU s: mutants 1,653 s, test 1,644 s, elab 424 s, lint 286 s, formal 279 s, coverage 18 s after test, all started together; 265 passed, 0 failed, 2 known failures | 30 minutes |
+| The same on two cores (`taskset -c 6,7`), measured on the previous release | 3,756 s (63 minutes), 7,429 CPU s; 252 passed, 0 failed. Not measured again on this release, whose run takes 25% more CPU time | 90 minutes on two cores |
 
 Synthesis and static timing of single units on ASAP7 before placement
 (`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, 600 MHz, the reset left
@@ -211,21 +211,23 @@ timing changes, whose units have rows of their own commit.
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
-| itb_desc | 67,925 | 35,205 | 8 | +83 ps | -317 ps | -80 ps | 6f9e139 |
+| itb_desc | 67,925 | 35,205 | 8 | +83 ps | -17 ps (inferred) | -80 ps | 6f9e139 |
 | itb_sched | 18,819 | 2,162 | 0 | +24 ps | -26 ps | -25 ps | 6f9e139 |
-| itb_walk | 167,896 | 35,498 | 43 | +66 ps (`o_grant_ready` +343 ps) | -334 ps | -80 ps | 6e232aa |
-| itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | -290 ps | -52 ps | 2ce26fc |
-| itb_unpack | 251,894 | 36,842 | 27 | +64 ps | -336 ps | -80 ps | 6f9e139 |
+| itb_walk | 167,896 | 35,498 | 43 | +66 ps (`o_grant_ready` +343 ps) | -34 ps (inferred) | -80 ps | 6e232aa |
+| itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps (inferred) | -52 ps | 2ce26fc |
+| itb_unpack | 251,894 | 36,842 | 27 | +64 ps | -36 ps (inferred) | -80 ps | 6f9e139 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
-| itb_scale | 272,690 | 39,225 | 22 | +10 ps | -390 ps | -16 ps (hold constraints of 5fd0048) | 72bd803 |
-| itb_rot | 11,176 | 3,763 | 8 | +97 ps | -303 ps | -49 ps | 6f9e139 |
+| itb_scale | 272,690 | 39,225 | 22 | +10 ps | -90 ps (inferred) | -16 ps (hold constraints of 5fd0048) | 72bd803 |
+| itb_rot | 11,176 | 3,763 | 8 | +97 ps | -3 ps | -49 ps | 6f9e139 |
 | itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
-| itb_pack | 103,976 | 14,816 | 8 | +56 ps | -344 ps | -52 ps | 6f9e139 |
-| itb_wdma | 45,829 | 6,772 | 7 | +47 ps | -353 ps | -62 ps | 6f9e139 |
+| itb_pack | 103,976 | 14,816 | 8 | +56 ps | -44 ps (inferred) | -52 ps | 6f9e139 |
+| itb_wdma | 45,829 | 6,772 | 7 | +47 ps | -53 ps (inferred) | -62 ps | 6f9e139 |
 
 "With placement margin" is the worst setup slack that `make sta` reports
-with the placement margin added to the setup uncertainty (400 ps in a block
-with RAM macros, 50 ps in one without). The hold column was timed with the
+with the placement margin added to the setup uncertainty (100 ps in a block
+with RAM macros, 50 ps in one without, see Placement margin). Rows marked
+"inferred" subtract the 100 ps from the slack of a run that counted 400 ps and
+were not timed again. The hold column was timed with the
 earlier hold constraints (50 ps of uncertainty, a 20 ps minimum input delay)
 and no hold buffers. Every worst hold path runs from a flop or an input
 straight into a RAM macro's address or data pin (50 ps of library hold time)
@@ -328,66 +330,64 @@ they were not attempted: a testbench build with one of the netlists above took
 
 ### Placement margin
 
-Setup slack changes between `make sta` and the routed block. itb_rot (8
-macros) lost 384 ps, itb_sched (no macros) gained 19 ps, and itb_wdma (7
-macros, earlier RTL) went from -439 ps to -533 ps at `o_record_valid` by
-clock-tree synthesis and to -539 ps after global routing, with 633 failing
-endpoints against one before placement. Its worst flop-to-flop path was +6 ps
-after clock-tree synthesis, so the new failures lie on paths through the
-ports, where the launching flops' clock arrives about 400 ps after the clock
-port at the slow corner while the port delays are counted from an ideal
-clock. `make sta` times every block a second time with a placement margin
-added to the setup uncertainty, 400 ps where the block holds RAM macros and
-50 ps where it does not, and a block must keep positive slack against it
-before it goes to layout. The 50 ps figure rests on one block. Against these
-margins every unit with macros falls short, and so does itb_sched. No
-floorplan change (macro placement, halo or utilization) has been tried.
+Setup slack changes between `make sta` and the routed block. The first
+layouts counted the port delays from an ideal clock while the block's flops
+saw their own insertion, so every path through a port lost or gained the
+whole tree: itb_rot's 384 ps loss and itb_wdma's -539 ps after global routing
+(worst flop-to-flop path +6 ps) came mostly from that. The port delays now
+count from the clock at one of the block's own flops (an SDC reference pin in
+`syn/constraints.sdc`), which stands for a tree balanced across the units, so
+every corner takes its own insertion at that pin. A first attempt with a
+virtual clock carrying 400 ps of source latency took itb_wdma to -9.9 ps after
+global routing, but one latency for both corners made the hold repair delay
+outputs by the gap between the slow and the fast tree (ten buffers on
+`o_wr_err`), and that layout was stopped.
+
+Under the present constraints itb_rot (8 macros) went from +97 ps before
+placement to +16.7 ps after routing, a loss of 80 ps. `make sta` times every
+block a second time with a placement margin added to the setup uncertainty,
+100 ps where the block holds RAM macros (the itb_rot loss, rounded up) and
+50 ps where it does not (itb_sched gained 19 ps under the earlier
+constraints). Each figure rests on one block.
+Against it, itb_rdma, itb_rot (-3 ps), itb_comp and the blocks without macros
+other than itb_sched pass, and itb_desc, itb_walk, itb_unpack, itb_scale,
+itb_pack and itb_wdma fall short by 17 to 90 ps (inferred from the runs with
+400 ps).
+No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
 
-The minimum input delay counts 87 ps of clock insertion, the least that a
-routed block has shown at the fast corner (itb_sched). The routed itb_sched
-(+8.8 ps of hold at the fast corner) and itb_rot (+2.6 ps) were timed with
-100 ps, and they have not been timed again. An input path loses at most 13 ps
-with the new figure, which would leave itb_sched at -4.2 ps and itb_rot at
--10.4 ps if their worst hold paths start at an input (not measured).
-`syn/layout.tcl` times a routed block against the constraints in the tree.
+Hold keeps 20 ps of clock uncertainty, and the minimum input delay is 50 ps
+from the reference pin: 20 ps of clock to output and wire, and 30 ps for the
+skew between two units' trees. With 50 ps of uncertainty on every hold check
+and a 20 ps minimum input delay, clock-tree synthesis of itb_rot (2,031
+endpoints, -82.6 ps at its register-file address and data pins) and of
+itb_walk_cmds (-74.8 ps at write-data pins that take an input straight)
+stopped at the flow's limit on inserted buffers. With the present figures the
+hold repair of itb_rot inserted 382 buffers and the routed block keeps +6.3 ps
+at the fast corner. itb_sched (+8.8 ps) has not been laid out again.
 
 ### Layout
 
-Layout of itb_rot (`make pnr UNIT=itb_rot`, an earlier release): every net
-routed with no DRC violation, worst setup slack +73.3 ps at the slow corner
-and worst hold slack +2.6 ps at the fast corner, with 14,016 instances, after
-three runs (no hold margin missed hold by 9.0 ps at the rotation buffer's
-macro pins, a 30 ps margin stopped at the flow's limit on inserted buffers,
-and the 10 ps margin now in `syn/config.mk` closes).
+`make pnr UNIT=<block>` lays out one block and `syn/layout.tcl` times it
+against the constraints in the tree, and `make layout-table` reads its row.
 
-itb_sched (`make pnr UNIT=itb_sched`, RTL and constraints of an earlier
-release, with inputs and outputs at 30% of the period) closes at both
-corners; `make layout-table` read its row:
+| Block | Cells | Area (um2) | RAM macros | Setup WC before placement | Setup WC | Change | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| itb_rot | 13,295 | 3,939 | 8 | +97 ps | +16.7 ps | -80 ps | +43.9 ps | +236.8 ps | +6.3 ps | 0 | 160 to 229 ps | 98 to 137 ps |
 
-| Block | Cells | Area (um2) | RAM macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_sched | 21,210 | 2,337 | 0 | +62.6 ps | +72.3 ps | +432.6 ps | +8.8 ps | 0 | 153 to 175 ps | 87 to 102 ps |
-
-Its setup slack went from +44 ps before placement to +62.6 ps after layout.
-`make layout-table` now also prints a block's setup slack before placement
-(`make sta` on the same netlist) and its change.
-
-The layout of itb_wdma (`make pnr UNIT=itb_wdma`, the RTL before its record
-notice became a flop) had -539 ps of setup and +9.0 ps of hold after global
-routing and was still in detailed routing when this release was made, so it
-has no row. The layouts of the other blocks with RAM macros (an itb_rdma
-stream buffer, the scaler's line buffers, the unpack row queue and chroma
-slots, the walker's tile command store) have not been started.
-
-The gate-level check (`make gl`) runs a netlist from X in Icarus with the
-ASAP7 cell models. The synthesized itb_sched, itb_regs and itb_wdma netlists
-and the itb_rot netlist pass (every control output known after reset and over
-400 idle cycles). The whole engine has not been synthesized in one run, and
-`make stitch` was not run on this release, because itb_scale, itb_regs,
-itb_sched and itb_unpack_mask were not synthesized again at the current RTL,
-so no whole-engine layout or gate-level run exists.
+itb_rot was laid out at commit 958ad78 with the constraints of 5fd0048, and
+every net is routed with no DRC violation. itb_sched (`make pnr
+UNIT=itb_sched`, RTL and constraints of an earlier release, with inputs and
+outputs at 30% of the period) closed at both corners with +62.6 ps of setup
+and +8.8 ps of hold.
+itb_walk_cmds (the walker's tile command store, 5 macros) stopped in
+clock-tree synthesis under the earlier hold figures and was laid out again
+under the present ones; it was still in detailed routing when this release
+was made, so it has no row. The layouts of itb_wdma under the present
+constraints, an itb_rdma stream buffer, the scaler's line buffers and the
+unpack row queue and chroma slots have not been run, and no routed netlist
+has been through `make gl`.
 
 ## Known issues
 
@@ -464,29 +464,35 @@ dumped jobs, never a whole kind of check.
   (`dv/formal/README.md`, Bounded proofs). The itb_wdma job checks, which now
   include the record and abort rule, feed jobs of queues 0 and 1 only, and the
   itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
-- `bash .ci/run` took 37 minutes on 6 cores against the 30-minute aim, with
-  a layout and a two-core CI run beside it (see Measured results). The formal
-  time boxes, the test time-out and the eqy box are wall-clock, so a heavily
-  loaded machine can bring a proof near its box.
-- itb_walk meets the split budgets (`make sta UNIT=itb_walk`, +66 ps) but
-  keeps -334 ps against the 400 ps placement margin. Its worst path is the
-  registered row stage of the fetch chroma tracker, which still holds a slot
-  multiplexer, a compare and an increment in one stage.
-- Against the placement margin (400 ps with RAM macros, 50 ps without) every
-  unit with macros falls short, and so does itb_sched. No floorplan change
-  has been tried. itb_scale has not been timed under the split budgets, and
-  the unpack as a whole not since its wider chroma path.
-- The layout of itb_wdma (earlier RTL) had -539 ps of setup after global
-  routing with 633 endpoints failing, while its worst flop-to-flop path after
-  clock-tree synthesis was +6 ps, because the port delays are counted from an
-  ideal clock while its flops see about 400 ps of insertion. No block with RAM
-  macros other than itb_rot has a finished layout, and itb_rot and itb_sched
-  have not been timed again with 87 ps of insertion in the minimum input
-  delay.
+- `bash .ci/run` was not timed on two cores for this release. It took 63
+  minutes there on the previous release, and this release's run takes 25%
+  more CPU time (9,312 CPU s on 8 cores), which puts it near 80 minutes if the
+  proportion holds. The formal time boxes, the test time-out and the eqy box
+  are wall-clock, so a heavily loaded machine can bring a proof near its box.
+- itb_walk meets the split budgets (`make sta UNIT=itb_walk`, +66 ps). Its
+  worst path is the registered row stage of the fetch chroma tracker, which
+  still holds a slot multiplexer, a compare and an increment in one stage.
+- Against the placement margin (100 ps with RAM macros, 50 ps without, each
+  from one laid-out block) itb_desc, itb_walk, itb_unpack, itb_scale,
+  itb_pack, itb_wdma and itb_sched fall short by 17 to 90 ps, most of these
+  figures inferred from runs with the earlier 400 ps. No floorplan change has
+  been tried. itb_scale's multiplier banks keep +158 ps (vertical) and +60 ps
+  (horizontal, from the coefficient RAM read), and it misses hold by 16 ps at
+  the fast corner before placement, from the coefficient write-data register
+  into the horizontal coefficient RAM macros (`make sta UNIT=itb_scale`).
+- Only itb_rot has been laid out under the present constraints (it closes).
+  itb_wdma under a virtual port clock with one latency for both corners
+  reached -9.9 ps after global routing with hold buffers on its outputs, and
+  was stopped. itb_walk_cmds was in detailed routing at this release. No
+  layout of an itb_rdma stream buffer, the scaler's line buffers or the
+  unpack row queue has been run, and no routed netlist has been through
+  `make gl`.
 - itb_desc (67,925 cells), itb_rdma, itb_walk, itb_unpack, itb_scale,
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
   itb_unpack_csc (125,647 cells once its chroma path widened).
-- The whole engine has not been synthesized or timed in one run,
-  `make stitch` was not run on this release, and no top-level test has run on
-  a netlist.
+- `make stitch` ran on the units of 6f9e139, before this release's walker,
+  read DMA, compositor and scaler changes, and has not been run again. Its
+  one failing path (-6.7 ps inside the walker's chroma tracker) was closed
+  later. No top-level test has run with a netlist of itb_walk, itb_rdma,
+  itb_unpack, itb_scale, itb_comp or itb_pack, and none at this release's RTL.
