@@ -172,7 +172,7 @@ read latency and no back-pressure.
 | Two ARGB8888 sources upscaled through the polyphase filters under an A8 mask, without REPEAT (`make test`, `tile_bound_poly` seeds 1 and 2) | 14,944 bytes | 16,384 |
 | Serialized REPEAT blends of two sources at a step of 15.99, on one-pixel tiles (`make test`, `tile_bound_serial_steep` seeds 1 and 2) | 9,824 bytes | 16,384 |
 | The same onto a YUV420_2P destination, whose tiles keep TS = 2 (`make test`, `tile_bound_serial_steep_yuv` seeds 1 and 2, listed) | 18,496 bytes at the tile that stops the run | 16,384 |
-| A 1,100-pixel YUV420_2P pattern repeated across 1920x8, rect x odd and even, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1) | 2.87 and 3.03 px/clk, 16,864 luma and 19,904 chroma bytes read (odd x) | none |
+| A 1,100-pixel YUV420_2P pattern repeated across 1920x8, rect x odd and even, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1) | 2.71 (odd x) and 3.01 px/clk, 14,560 luma and 20,224 chroma bytes read at the odd x (2.87 and 3.03 px/clk on the previous release; the change has not been traced) | none |
 | An ABORT landing in each cycle from 4 before to 4 after the record enters the write buffer (`make test`, `abort_record_race` seeds 1 to 3) | ABORT syndrome and no record up to the cycle of entry, record and no syndrome from the next cycle on | exactly one of the two |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
