@@ -415,8 +415,11 @@ dumped jobs, never a whole kind of check.
   allowed), and the weight-8 queue 51.81% against 53.33. The test reports the
   miss and passes. The same run gave 6.78% before this release's segment
   skid in itb_rdma, output skid in itb_comp and registered grant check in the
-  walker were merged (the three came in one merge, and which of them moves
-  the shares has not been traced). Seed 2 is within the target (6.88%).
+  walker were merged. On copies with one of them reverted the share is 6.83%
+  without the itb_comp output skid and 6.98% without the itb_rdma segment
+  skid, so a cycle of latency on the pixel path is enough to move a share by
+  a few tenths of a percent, and seed 1 sits at the edge of the target. Seed 2
+  is within it (6.88%).
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
