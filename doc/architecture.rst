@@ -1386,18 +1386,24 @@ front end (see Walker structure). With that change and the registered rows of
 the chroma tracker, ``make sta UNIT=itb_walk`` has no negative setup slack at
 either corner, 66 ps at the slow corner.
 
-For hold, an input cannot change before the driving unit's clock has passed
-its tree and its flop. The minimum input delay is 107 ps, which counts 87 ps
-of clock insertion and 20 ps of clock to output. The insertion must not be
-larger than the least insertion of any routed block at the fast corner, or a
-hold path between units would be hidden. ``make pnr`` reports each block's
-insertion at both corners (``syn/layout.tcl``). The least so far is the
-routed itb_sched, 87 to 102 ps at the fast corner.
+Port delays count from the clock at one of the block's own flops (an SDC
+reference pin), not from the clock port. The engine's tree is balanced so that
+every unit's flops see about the same insertion at each corner, so a
+neighbouring unit launches and captures when that flop is clocked. Before
+clock-tree synthesis this is the ideal clock edge. After it, every corner
+takes its own insertion at that pin, which one SDC clock latency cannot do:
+the slow tree is about twice the fast one.
+
+For hold, the uncertainty is 20 ps, because a hold check sees no jitter and
+after clock-tree synthesis the skew inside a block is timed. The skew between
+two units' trees is counted once, in the minimum input delay of the receiving
+unit: 50 ps, of which 20 ps is clock to output and wire and 30 ps is skew.
 
 Setup slack moves between ``make sta`` and the routed block, most of all in
-blocks with RAM macros, whose wires and clock insertion are not seen before
-placement. ``make sta`` therefore also times each block with a placement
-margin added to the setup uncertainty, 400 ps in a block with RAM macros and
-50 ps in one without, and a block should keep positive slack against it
-before it is laid out. The margins come from itb_rot, which lost 384 ps of
-setup through layout, and itb_sched, which gained 19 ps.
+blocks with RAM macros, whose wires are not seen before placement. ``make
+sta`` therefore also times each block with a placement margin added to the
+setup uncertainty, 100 ps in a block with RAM macros and 50 ps in one
+without, and a block should keep positive slack against it before it is laid
+out. The margins come from itb_rot, which lost 80 ps of setup through layout
+with the port delays counted as above, and itb_sched, which gained 19 ps
+under earlier constraints.
