@@ -661,6 +661,11 @@ package itb_pkg;
     logic [2:0][CSC_COEF_W-1:0]      q;
   } itb_csc_mat_t;
 
+  // Rounding constant less M * P per output row, on the scale of the matrix sums
+  localparam int unsigned PACK_MAT_FRAC_W = 13;
+  localparam int unsigned PACK_BIAS_W = 2 * CSC_COEF_W + 4;
+  typedef logic [2:0][PACK_BIAS_W-1:0] itb_pack_bias_t;
+
   // Packer beat control, four pixels aligned to the destination x of lane 0. A lead
   // beat holds only the left chroma neighbour of its row and writes nothing.
   typedef struct packed {

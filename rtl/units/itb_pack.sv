@@ -67,8 +67,9 @@ module itb_pack
   assign cmd_marker = cmd.eoj || cmd.fence;
 
   // Conversion matrix and custom banks
-  logic         table_ready;
-  itb_csc_mat_t head_mat;
+  logic           table_ready;
+  itb_csc_mat_t   head_mat;
+  itb_pack_bias_t head_bias;
 
   itb_pack_matrix u_matrix (
       .i_clk         (i_clk),
@@ -82,6 +83,7 @@ module itb_pack
       .i_load        (cmd.load_no),
       .o_table_ready (table_ready),
       .o_mat         (head_mat),
+      .o_bias        (head_bias),
       .o_treq_valid  (o_treq_valid),
       .i_treq_ready  (i_treq_ready),
       .o_treq        (o_treq),
@@ -94,44 +96,45 @@ module itb_pack
   // Tile in progress and its row walk. The tile keeps the whole command, of which the
   // addresses, position and table fields are used at tile start only.
   // verilator lint_off UNUSEDSIGNAL
-  itb_packcmd_t                         tile_r;
+  itb_packcmd_t                           tile_r;
   // verilator lint_on UNUSEDSIGNAL
-  itb_csc_mat_t                         mat_r;
-  logic                                 active_r;
-  logic                                 lead_r;
-  logic         [        TILEDIM_W-1:0] in_col_r;
-  logic         [        TILEDIM_W-1:0] in_row_r;
-  logic         [        TILEDIM_W-1:0] row_r;
-  itb_coord_t                           x_r;
-  itb_coord_t                           y_r;
-  itb_coord_t                           x_start_r;
-  itb_addr_t                            row_addr_r;
-  itb_addr_t                            row_addr1_r;
-  logic         [PACK_BEAT_INDEX_W-1:0] beat_r;
-  logic                                 row_fresh_r;
-  logic                                 tile_fresh_r;
-  itb_argb_t    [             HOLD-1:0] hold_px_r;
-  logic         [                  1:0] hold_n_r;
-  logic                                 flush_r;
-  logic                                 flush_tile_end_r;
+  itb_csc_mat_t                           mat_r;
+  itb_pack_bias_t                         bias_r;
+  logic                                   active_r;
+  logic                                   lead_r;
+  logic           [        TILEDIM_W-1:0] in_col_r;
+  logic           [        TILEDIM_W-1:0] in_row_r;
+  logic           [        TILEDIM_W-1:0] row_r;
+  itb_coord_t                             x_r;
+  itb_coord_t                             y_r;
+  itb_coord_t                             x_start_r;
+  itb_addr_t                              row_addr_r;
+  itb_addr_t                              row_addr1_r;
+  logic           [PACK_BEAT_INDEX_W-1:0] beat_r;
+  logic                                   row_fresh_r;
+  logic                                   tile_fresh_r;
+  itb_argb_t      [             HOLD-1:0] hold_px_r;
+  logic           [                  1:0] hold_n_r;
+  logic                                   flush_r;
+  logic                                   flush_tile_end_r;
 
   // Issue against credits for the conversion FIFO
-  logic         [         CREDIT_W-1:0] credit_r;
-  logic                                 credit_ok;
-  logic                                 px_fire;
-  logic                                 flush_fire;
-  logic                                 marker_fire;
-  logic                                 issue;
-  logic                                 conv_pop;
-  logic                                 lead_drop;
+  logic           [         CREDIT_W-1:0] credit_r;
+  logic                                   credit_ok;
+  logic                                   px_fire;
+  logic                                   flush_fire;
+  logic                                   marker_fire;
+  logic                                   issue;
+  logic                                   conv_pop;
+  logic                                   lead_drop;
 
-  logic         [        TILEDIM_W-1:0] in_left;
-  logic                                 in_row_end;
-  logic                                 in_tile_end;
-  logic                                 first_in_beat;
-  logic                                 needs_flush;
-  logic                                 row_done;
-  logic                                 tile_done;
+  logic           [        TILEDIM_W-1:0] in_left;
+  logic                                   in_row_end;
+  logic                                   in_tile_end;
+  logic                                   first_in_beat;
+  logic                                   needs_flush;
+  logic                                   row_done;
+  logic                                   tile_done;
 
   assign credit_ok = credit_r < CREDIT_W'(CONV_DEPTH);
   assign in_left = tile_r.w - in_col_r;
@@ -294,6 +297,7 @@ module itb_pack
       row_addr_r  <= cmd.addr;
       row_addr1_r <= cmd.addr1;
       mat_r       <= head_mat;
+      bias_r      <= head_bias;
     end
   end
 
@@ -311,6 +315,7 @@ module itb_pack
       .i_valid(issue),
       .i_ctl  (issue_ctl),
       .i_mat  (mat_r),
+      .i_bias (bias_r),
       .i_px   (issue_px),
       .o_valid(csc_valid),
       .o_ctl  (csc_ctl),

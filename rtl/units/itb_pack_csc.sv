@@ -2,34 +2,36 @@
 // through the same 3x3 matrix with input and output offsets: RGB formats use the identity,
 // MONO8 the BT.601 luma row and YUV formats their CSCD selection. Alpha passes unchanged. The
 // pipeline has a fixed latency and never stalls, so the packer issues against credits. We
-// multiply the 8-bit components and subtract M * P once per beat, which is exact and halves
-// the lane multipliers.
+// multiply the 8-bit components and subtract M * P, which comes with the matrix, once per
+// row. That is exact and halves the lane multipliers.
 module itb_pack_csc
   import itb_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_valid,
-    input  itb_pack_ctl_t                            i_ctl,
-    input  itb_csc_mat_t                             i_mat,
-    input  logic          [PACK_LANES-1:0][PX_W-1:0] i_px,
-    output logic                                     o_valid,
-    output itb_pack_ctl_t                            o_ctl,
-    output logic          [PACK_LANES-1:0][PX_W-1:0] o_px
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_valid,
+    input  itb_pack_ctl_t                             i_ctl,
+    // The input offsets are already in the bias
+    // verilator lint_off UNUSEDSIGNAL
+    input  itb_csc_mat_t                              i_mat,
+    // verilator lint_on UNUSEDSIGNAL
+    input  itb_pack_bias_t                            i_bias,
+    input  logic           [PACK_LANES-1:0][PX_W-1:0] i_px,
+    output logic                                      o_valid,
+    output itb_pack_ctl_t                             o_ctl,
+    output logic           [PACK_LANES-1:0][PX_W-1:0] o_px
 );
 
   localparam int unsigned STAGES = 5;
   localparam int unsigned COMPS = 3;
-  localparam int unsigned PROD_W = CSC_COEF_W + CHAN_W + 1;
-  localparam int unsigned BIAS_W = 2 * CSC_COEF_W;
-  localparam int unsigned SUM_W = 2 * CSC_COEF_W + 4;
-  localparam int unsigned MAT_FRAC = 13;
+  localparam int unsigned NIBBLE_W = CHAN_W / 2;
+  localparam int unsigned PROD_W = CSC_COEF_W + NIBBLE_W + 1;
+  localparam int unsigned SUM_W = PACK_BIAS_W;
+  localparam int unsigned MAT_FRAC = PACK_MAT_FRAC_W;
   localparam int unsigned SHIFTED_W = SUM_W - MAT_FRAC;
   localparam int unsigned OUT_W = SHIFTED_W + 1;
-  localparam logic signed [SUM_W-1:0] MAT_ROUND = 1 <<< (MAT_FRAC - 1);
 
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [BIAS_W-1:0] bias_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [SHIFTED_W-1:0] shifted_t;
   typedef logic signed [OUT_W-1:0] out_t;
@@ -56,9 +58,9 @@ module itb_pack_csc
     end
   end
 
-  // Stage 1: components and M * P; the matrix and output offsets move along
+  // Stage 1: components; the matrix, bias and output offsets move along
   chan_t [PACK_LANES-1:0][COMPS-1:0] in1_r;
-  bias_t [COMPS-1:0][COMPS-1:0] bias1_r;
+  sum_t [COMPS-1:0] bias1_r;
   logic [2:0][2:0][CSC_COEF_W-1:0] mat1_r;
   logic [STAGES-1:1][2:0][CSC_COEF_W-1:0] qoff_r;
 
@@ -68,34 +70,35 @@ module itb_pack_csc
         in1_r[lane][comp] <= i_px[lane][(2-comp)*CHAN_W+:CHAN_W];
       end
     end
-    for (int unsigned row = 0; row < COMPS; row++) begin
-      for (int unsigned col = 0; col < COMPS; col++) begin
-        bias1_r[row][col] <= bias_t'(signed'(i_mat.m[row][col])) * bias_t'(signed'(i_mat.p[col]));
-      end
-    end
+    bias1_r   <= i_bias;
     mat1_r    <= i_mat.m;
     qoff_r[1] <= i_mat.q;
     for (int unsigned stage = 2; stage < STAGES; stage++) qoff_r[stage] <= qoff_r[stage-1];
   end
 
-  // Stage 2: one product per matrix entry, and the rounding constant less M * P
-  prod_t [PACK_LANES-1:0][COMPS-1:0][COMPS-1:0] prod2_r;
+  // Stage 2: each matrix entry times the low and the high half of its component. A
+  // 16 x 8 product in one stage missed the clock, and the halves join the adder tree.
+  prod_t [PACK_LANES-1:0][COMPS-1:0][COMPS-1:0] low2_r;
+  prod_t [PACK_LANES-1:0][COMPS-1:0][COMPS-1:0] high2_r;
   sum_t [COMPS-1:0] bias2_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < PACK_LANES; lane++) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
         for (int unsigned col = 0; col < COMPS; col++) begin
-          prod2_r[lane][row][col] <= prod_t'(signed'(mat1_r[row][col])) *
-              prod_t'(signed'({1'b0, in1_r[lane][col]}));
+          low2_r[lane][row][col] <= prod_t'(signed'(mat1_r[row][col])) *
+              prod_t'(signed'({1'b0, in1_r[lane][col][NIBBLE_W-1:0]}));
+          high2_r[lane][row][col] <= prod_t'(signed'(mat1_r[row][col])) *
+              prod_t'(signed'({1'b0, in1_r[lane][col][CHAN_W-1:NIBBLE_W]}));
         end
       end
     end
-    for (int unsigned row = 0; row < COMPS; row++) begin
-      bias2_r[row] <= MAT_ROUND - sum_t'(bias1_r[row][0]) - sum_t'(bias1_r[row][1]) -
-          sum_t'(bias1_r[row][2]);
-    end
+    bias2_r <= bias1_r;
   end
+
+  function automatic sum_t entry(prod_t low, prod_t high);
+    return sum_t'(low) + (sum_t'(high) <<< NIBBLE_W);
+  endfunction
 
   // Stages 3 and 4: adder tree split in two, then the rounding shift
   sum_t     [PACK_LANES-1:0][COMPS-1:0] pair3_r;
@@ -105,8 +108,12 @@ module itb_pack_csc
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < PACK_LANES; lane++) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
-        pair3_r[lane][row] <= sum_t'(prod2_r[lane][row][0]) + sum_t'(prod2_r[lane][row][1]);
-        single3_r[lane][row] <= sum_t'(prod2_r[lane][row][2]) + bias2_r[row];
+        pair3_r[lane][row] <= entry(
+            low2_r[lane][row][0], high2_r[lane][row][0]
+        ) + entry(
+            low2_r[lane][row][1], high2_r[lane][row][1]
+        );
+        single3_r[lane][row] <= entry(low2_r[lane][row][2], high2_r[lane][row][2]) + bias2_r[row];
         shifted4_r[lane][row] <= shifted_t'((pair3_r[lane][row] + single3_r[lane][row]) >>>
                                             MAT_FRAC);
       end
