@@ -95,7 +95,7 @@ stitch:
 # Gate-level runs of one unit's netlist, the routed one where the block has been laid out
 # and the synthesized one otherwise: the reset check from X in Icarus (units of GL_UNITS),
 # then the jobs of dv/gl/tests.list on itb_top with the netlist in place of the unit's RTL
-GL_UNITS = itb_top itb_regs itb_rot itb_sched itb_wdma
+GL_UNITS = itb_top $(STITCH_UNITS)
 GL_RESULTS = $(abspath $(BUILD))/orfs/$(UNIT)/results/asap7/$(UNIT)/base
 GL_NETLIST = $(firstword $(wildcard $(GL_RESULTS)/6_final.v) $(GL_RESULTS)/1_2_yosys.v)
 GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -103,10 +103,13 @@ GL_CELLS = $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
 GL_DIR = $(BUILD)/gl/$(UNIT)
 
 .PHONY: gl gl-reset gl-top
+# A failing reset check does not stop the top-level jobs, so both results are reported
 gl:
-	@case " $(GL_UNITS) $(STITCH_UNITS) " in *" $(UNIT) "*) ;; *) echo "no gate-level run for $(UNIT)"; exit 1 ;; esac
-	@case " $(GL_UNITS) " in *" $(UNIT) "*) $(MAKE) --no-print-directory gl-reset ;; esac
-	@case " $(STITCH_UNITS) " in *" $(UNIT) "*) $(MAKE) --no-print-directory gl-top ;; esac
+	@case " $(GL_UNITS) " in *" $(UNIT) "*) ;; *) echo "no gate-level run for $(UNIT)"; exit 1 ;; esac
+	@failed=0; \
+	$(MAKE) --no-print-directory gl-reset || failed=1; \
+	case " $(STITCH_UNITS) " in *" $(UNIT) "*) $(MAKE) --no-print-directory gl-top || failed=1 ;; esac; \
+	exit $$failed
 
 gl-reset:
 	test -f $(GL_NETLIST)

@@ -140,6 +140,347 @@ module tb_gl;
   wire [8:0] handshakes = {beat_ready, wr_bready, requests};
   wire [8:0] controls = handshakes;
 
+`elsif GL_ITB_DESC
+  logic [255:0] qstat;
+  logic [15:0] done;
+  logic fault_valid;
+  logic dreq_valid;
+  logic job_valid;
+  logic [31:0] aborted;
+  logic [4:0] treq_ready;
+  logic [4:0] tbeat_valid;
+  logic tinval_valid;
+
+  // Queues disabled, no beats, no errors and no table requests
+  itb_desc u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_qcfg           ('0),
+      .i_abort          (16'h0000),
+      .i_resume         (16'h0000),
+      .o_qstat          (qstat),
+      .o_done           (done),
+      .o_fault_valid    (fault_valid),
+      .o_fault          (),
+      .o_dreq_valid     (dreq_valid),
+      .i_dreq_ready     (1'b1),
+      .o_dreq           (),
+      .i_dbeat_valid    (1'b0),
+      .i_dbeat          ('0),
+      .o_job_valid      (job_valid),
+      .i_job_ready      (1'b1),
+      .o_job            (),
+      .i_walk_done_valid(1'b0),
+      .i_walk_done_tag  ('0),
+      .o_aborted        (aborted),
+      .i_rd_err_valid   (1'b0),
+      .i_rd_err         ('0),
+      .i_wr_err_valid   (1'b0),
+      .i_wr_err         ('0),
+      .i_retire_valid   (1'b0),
+      .i_retire         ('0),
+      .i_record_valid   (1'b0),
+      .i_record_tag     ('0),
+      .i_treq_valid     (5'b00000),
+      .o_treq_ready     (treq_ready),
+      .i_treq           ('0),
+      .o_tbeat_valid    (tbeat_valid),
+      .o_tbeat          (),
+      .o_tinval_valid   (tinval_valid),
+      .o_tinval_queue   ()
+  );
+
+  // Control outputs, with every queue's head and job state
+  wire [8:0] valids = {fault_valid, dreq_valid, job_valid, tbeat_valid, tinval_valid};
+  wire [56:0] requests = {done, aborted, valids};
+  wire [56:0] handshakes = requests;
+  wire [317:0] controls = {qstat, requests, treq_ready};
+
+`elsif GL_ITB_WALK
+  logic job_ready;
+  logic walk_done_valid;
+  logic [15:0] backlog;
+  logic [15:0] eligible;
+  logic grant_ready;
+  logic charge_valid;
+  logic [15:0] fence_wait;
+  logic rdseg_valid;
+  logic [2:0] uprow_valid;
+  logic [1:0] sccmd_valid;
+  logic [1:0] rotcmd_valid;
+  logic compcmd_valid;
+  logic packcmd_valid;
+
+  // No jobs, no grants and every command taken
+  itb_walk u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_job_valid      (1'b0),
+      .o_job_ready      (job_ready),
+      .i_job            ('0),
+      .o_walk_done_valid(walk_done_valid),
+      .o_walk_done_tag  (),
+      .i_aborted        ('0),
+      .o_backlog        (backlog),
+      .o_eligible       (eligible),
+      .i_grant_valid    (1'b0),
+      .o_grant_ready    (grant_ready),
+      .i_grant_queue    ('0),
+      .o_charge_valid   (charge_valid),
+      .o_charge         (),
+      .o_fence_wait     (fence_wait),
+      .i_tile_done      (3'b000),
+      .i_fence_valid    (1'b0),
+      .i_fence_tag      ('0),
+      .o_rdseg_valid    (rdseg_valid),
+      .i_rdseg_ready    (1'b1),
+      .o_rdseg          (),
+      .o_uprow_valid    (uprow_valid),
+      .i_uprow_ready    (3'b111),
+      .o_uprow          (),
+      .o_sccmd_valid    (sccmd_valid),
+      .i_sccmd_ready    (2'b11),
+      .o_sccmd          (),
+      .o_rotcmd_valid   (rotcmd_valid),
+      .i_rotcmd_ready   (2'b11),
+      .o_rotcmd         (),
+      .o_compcmd_valid  (compcmd_valid),
+      .i_compcmd_ready  (1'b1),
+      .o_compcmd        (),
+      .o_packcmd_valid  (packcmd_valid),
+      .i_packcmd_ready  (1'b1),
+      .o_packcmd        ()
+  );
+
+  // Control outputs. With no job no queue is backlogged or waits on a fence.
+  wire [12:0] valids = {
+    walk_done_valid,
+    charge_valid,
+    rdseg_valid,
+    uprow_valid,
+    sccmd_valid,
+    rotcmd_valid,
+    compcmd_valid,
+    packcmd_valid
+  };
+  wire [60:0] requests = {backlog, eligible, fence_wait, valids};
+  wire [60:0] handshakes = requests;
+  wire [62:0] controls = {job_ready, grant_ready, requests};
+
+`elsif GL_ITB_RDMA
+  logic dreq_ready;
+  logic dbeat_valid;
+  logic rdseg_ready;
+  logic [4:0] rbeat_valid;
+  logic rd_err_valid;
+  logic rd_bytes_valid;
+  logic rd_arvalid;
+  logic rd_rready;
+
+  // No requests and an idle read port
+  itb_rdma u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_qcfg          ('0),
+      .i_dreq_valid    (1'b0),
+      .o_dreq_ready    (dreq_ready),
+      .i_dreq          ('0),
+      .o_dbeat_valid   (dbeat_valid),
+      .o_dbeat         (),
+      .i_rdseg_valid   (1'b0),
+      .o_rdseg_ready   (rdseg_ready),
+      .i_rdseg         ('0),
+      .o_rbeat_valid   (rbeat_valid),
+      .i_rbeat_ready   (5'b11111),
+      .o_rbeat         (),
+      .o_rd_err_valid  (rd_err_valid),
+      .o_rd_err        (),
+      .o_rd_bytes_valid(rd_bytes_valid),
+      .o_rd_bytes      (),
+      .o_rd_arvalid    (rd_arvalid),
+      .i_rd_arready    (1'b1),
+      .o_rd_arid       (),
+      .o_rd_araddr     (),
+      .o_rd_arlen      (),
+      .o_rd_arsize     (),
+      .o_rd_arburst    (),
+      .o_rd_arprot     (),
+      .o_rd_arcache    (),
+      .o_rd_aruser     (),
+      .i_rd_rvalid     (1'b0),
+      .o_rd_rready     (rd_rready),
+      .i_rd_rid        (4'd0),
+      .i_rd_rdata      (256'd0),
+      .i_rd_rresp      (2'd0),
+      .i_rd_rlast      (1'b0)
+  );
+
+  // Control outputs. The R channel is an engine port, so its ready stays low in reset.
+  wire [8:0] requests = {dbeat_valid, rbeat_valid, rd_err_valid, rd_bytes_valid, rd_arvalid};
+  wire [9:0] handshakes = {rd_rready, requests};
+  wire [11:0] controls = {dreq_ready, rdseg_ready, handshakes};
+
+`elsif GL_ITB_UNPACK
+  logic row_ready;
+  logic [1:0] beat_ready;
+  logic treq_valid;
+  logic px_valid;
+  logic tile_done;
+
+  // No rows, beats or table traffic
+  itb_unpack u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_row_valid   (1'b0),
+      .o_row_ready   (row_ready),
+      .i_row         ('0),
+      .i_beat_valid  (2'b00),
+      .o_beat_ready  (beat_ready),
+      .i_beat        ('0),
+      .o_treq_valid  (treq_valid),
+      .i_treq_ready  (1'b1),
+      .o_treq        (),
+      .i_tbeat_valid (1'b0),
+      .i_tbeat       ('0),
+      .i_tinval_valid(1'b0),
+      .i_tinval_queue('0),
+      .o_px_valid    (px_valid),
+      .i_px_ready    (1'b1),
+      .o_px          (),
+      .o_tile_done   (tile_done)
+  );
+
+  // Control outputs
+  wire [2:0] requests = {treq_valid, px_valid, tile_done};
+  wire [2:0] handshakes = requests;
+  wire [5:0] controls = {row_ready, beat_ready, requests};
+
+`elsif GL_ITB_UNPACK_MASK
+  logic row_ready;
+  logic beat_ready;
+  logic px_valid;
+  logic tile_done;
+
+  // No rows or beats
+  itb_unpack_mask u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_row_valid (1'b0),
+      .o_row_ready (row_ready),
+      .i_row       ('0),
+      .i_beat_valid(1'b0),
+      .o_beat_ready(beat_ready),
+      .i_beat      ('0),
+      .o_px_valid  (px_valid),
+      .i_px_ready  (1'b1),
+      .o_px        (),
+      .o_tile_done (tile_done)
+  );
+
+  // Control outputs
+  wire [1:0] requests = {px_valid, tile_done};
+  wire [1:0] handshakes = requests;
+  wire [3:0] controls = {row_ready, beat_ready, requests};
+
+`elsif GL_ITB_SCALE
+  logic cmd_ready;
+  logic px_ready;
+  logic px_valid;
+  logic treq_valid;
+
+  // No commands, pixels or table traffic
+  itb_scale u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cmd_valid   (1'b0),
+      .o_cmd_ready   (cmd_ready),
+      .i_cmd         ('0),
+      .i_px_valid    (1'b0),
+      .o_px_ready    (px_ready),
+      .i_px          ('0),
+      .o_px_valid    (px_valid),
+      .i_px_ready    (1'b1),
+      .o_px          (),
+      .o_treq_valid  (treq_valid),
+      .i_treq_ready  (1'b1),
+      .o_treq        (),
+      .i_tbeat_valid (1'b0),
+      .i_tbeat       ('0),
+      .i_tinval_valid(1'b0),
+      .i_tinval_queue('0)
+  );
+
+  // Control outputs
+  wire [1:0] requests = {px_valid, treq_valid};
+  wire [1:0] handshakes = requests;
+  wire [3:0] controls = {cmd_ready, px_ready, requests};
+
+`elsif GL_ITB_COMP
+  logic cmd_ready;
+  logic p1_ready;
+  logic p2_ready;
+  logic mask_ready;
+  logic px_valid;
+
+  // No commands or operands
+  itb_comp u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_cmd_valid (1'b0),
+      .o_cmd_ready (cmd_ready),
+      .i_cmd       ('0),
+      .i_p1_valid  (1'b0),
+      .o_p1_ready  (p1_ready),
+      .i_p1        ('0),
+      .i_p2_valid  (1'b0),
+      .o_p2_ready  (p2_ready),
+      .i_p2        ('0),
+      .i_mask_valid(1'b0),
+      .o_mask_ready(mask_ready),
+      .i_mask      ('0),
+      .o_px_valid  (px_valid),
+      .i_px_ready  (1'b1),
+      .o_px        ()
+  );
+
+  // Control outputs
+  wire requests = px_valid;
+  wire handshakes = px_valid;
+  wire [4:0] controls = {cmd_ready, p1_ready, p2_ready, mask_ready, px_valid};
+
+`elsif GL_ITB_PACK
+  logic cmd_ready;
+  logic px_ready;
+  logic treq_valid;
+  logic beat_valid;
+
+  // No commands, pixels or table traffic, and the write DMA always ready
+  itb_pack u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cmd_valid   (1'b0),
+      .o_cmd_ready   (cmd_ready),
+      .i_cmd         ('0),
+      .i_px_valid    (1'b0),
+      .o_px_ready    (px_ready),
+      .i_px          ('0),
+      .o_treq_valid  (treq_valid),
+      .i_treq_ready  (1'b1),
+      .o_treq        (),
+      .i_tbeat_valid (1'b0),
+      .i_tbeat       ('0),
+      .i_tinval_valid(1'b0),
+      .i_tinval_queue('0),
+      .o_beat_valid  (beat_valid),
+      .i_beat_ready  (1'b1),
+      .o_beat        ()
+  );
+
+  // Control outputs. With no command the packer takes no pixel.
+  wire [2:0] requests = {px_ready, treq_valid, beat_valid};
+  wire [2:0] handshakes = requests;
+  wire [3:0] controls = {cmd_ready, requests};
+
 `elsif GL_ITB_REGS
 `define GL_AXIL
   logic [15:0] abort;
