@@ -409,7 +409,9 @@ Serialized jobs keep square tiles of the side TS that the specification sets
 (section "Overlapping surfaces"), so the REPEAT shrink above does not apply to
 them. Instead TS is halved for REPEAT. SRC_OVER of two 64-pixel ARGB8888
 patterns rotated onto a window of their own surface planned 17,408 bytes in a
-32x32 tile, and plans at most 9,216 in its 16x16 tiles. The wrapped rows of
+32x32 tile. In its 16x16 tiles a wrapping row reads the two pieces it uses
+rather than the whole rect row (see "Pattern repeat"), and the job plans at
+most 3,584 bytes (``tile_bound_serial``). The wrapped rows of
 a YUV420_2P rect wider than 128 pixels are split in serialized tiles as in
 rotation tiles (see "Pattern repeat"). Two such sources of 520 to 1,100
 pixels, both repeated, planned 17,856 bytes in a 16-row tile while the rows
@@ -421,20 +423,34 @@ of each source, and two looped 64-pixel ARGB8888 rows of nine beats each, or
 two wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
 64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in such a
 tile. REPEAT therefore halves TS down to 1 there, and a one-pixel tile covers
-at most 17 source rows of each source. The same jobs plan at most 9,280 and
-9,824 bytes on seeds 1 and 2 (``make test``, ``tile_bound_serial_steep``). A
-YUV422 or YUV420_2P destination keeps TS at 2, because its tiles must hold
-whole pairs and 2x2 quads, and there the bound still holds only for one
-source. Onto a YUV420_2P destination the same blends stop the run at a tile
-of 18,368 bytes on seed 1 and 18,496 on seed 2 (``make test``,
-``tile_bound_serial_steep_yuv``, a known failure). A build whose checker
-printed each such tile instead of stopping found 9 of the 114 tiles above the
-bound on each seed, the worst at 19,040 and 19,520 bytes.
+at most 17 source rows of each source. The same jobs plan at most 7,904 and
+8,192 bytes on seeds 1 and 2 (``make test``, ``tile_bound_serial_steep``).
+
+A YUV422 or YUV420_2P destination keeps TS at 2, because its tiles must hold
+whole pairs and 2x2 quads. A row of such a tile spans at most 33 source pixels,
+so a wrapping row of a 64-pixel ARGB8888 rect is read as two pieces of at most
+7 beats together, and two such sources under an A8 mask plan at most 14,912
+bytes. Onto a YUV420_2P destination the blends of these rects in
+``tile_bound_serial_steep_yuv`` plan at most 12,608, 12,736 and 12,032 bytes
+on seeds 1 to 3, where whole rect rows planned up to 19,072. These figures
+come from a build of the testbench whose tile read check prints every tile
+instead of stopping, because ``make test`` stops this test at a later tile.
+
+Two YUV420_2P rects wider than 128 pixels still break the bound there. A tile
+whose columns cross the rect's right edge splits all 33 of its rows, and each
+piece takes its two chroma rows again, so every luma row reads six segments
+and a source reads about 9.5 KB in the tile. The blends of two 700-pixel rects
+in the same test plan 18,272 to 19,520 bytes in the 3 of 114 tiles that wrap,
+and the tile read check stops the run at the first of them (a known failure).
+The walker cannot avoid these takes, because the unpack holds only the two
+chroma rows taken last, while the pieces of one luma row need the same rows
+for different pairs. One source alone reads about half as much and stays
+within the bound.
 
 The reads of a one-pixel tile wait for the write response of the tile before
 it, so such a job takes a read and a write round trip per pixel. The four
 jobs of ``tile_bound_serial_steep``, the three blends and one source alone
-rotated by 90 degrees, write 534 pixels, and the run takes 455,524 cycles on
+rotated by 90 degrees, write 534 pixels, and the run takes 455,207 cycles on
 seed 1 (``make test``).
 
 Source rows and chroma
@@ -510,6 +526,18 @@ rows, then a tail. Every piece gets its own unpack row command with ``more``
 set on all but the last, so the unpack joins them into one row. For example, an
 80-pixel-wide rect under a tile row of 200 pixels whose first index wraps to
 13 is read as pieces of 67, 80 and 53 pixels.
+
+A tile row shorter than a narrow rect can still wrap once, and then the whole
+rect row costs more than the two pieces the row uses. Such a row is read as
+its lead and tail pieces, like a row of a wider rect, whenever the two pieces
+can touch no more beats than the rect row. The mapping pipe counts each piece
+at its worst offset in the first beat, ``(bytes + 62) / 32`` beats, and the
+rect row at its best, ``(bytes + 31) / 32``, both rounded down, so the pieces
+never read more than the replayed row would. For example, a 33-pixel row of a
+64-pixel ARGB8888 rect touches at most 7 beats as two pieces, where the rect
+row takes 8 or 9. A row that wraps more than once always stays looped, and so
+do most rows of one-byte formats: 33 pixels of a 64-pixel A8 rect can touch 4
+beats as pieces and 2 or 3 as the rect row.
 
 A looped row and every piece after the lead start at the rect's left edge, so
 they take the left edge's bit offset, ``odd`` flag and pair count. The pair

@@ -307,8 +307,8 @@
     endtask
 
     // Serialized SRC_OVER of two repeated rects at a step of 15.99 on both axes:
-    // 64-pixel ARGB8888 rects, whose wrapped rows are read whole and replayed, and
-    // YUV420_2P rects of 100 and 700 pixels. The destination rows start in the luma
+    // 64-pixel ARGB8888 rects, whose wrapped rows are read as the two pieces they
+    // use, and YUV420_2P rects of 100 and 700 pixels. The destination rows start in the luma
     // plane of source 1. TS is 1 on an ARGB8888 destination, where a tile covers up
     // to 17 source rows of each source, and 2 on a YUV420_2P destination, where it
     // covers up to 33. The chroma plane of that destination lies apart. The ARGB8888

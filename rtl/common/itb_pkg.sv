@@ -866,6 +866,7 @@ package itb_pkg;
     itb_coord_t [PIPES-1:0]             wrap_px;
     logic [PIPES-1:0][ROWBYTES_W-1:0]   full_bytes;
     logic [PIPES-1:0][ROWBYTES_W-1:0]   tail_bytes;
+    logic [PIPES-1:0]                   loop;
     logic [PIPES-1:0][2:0]              left_bitoff;
     logic [PIPES-1:0]                   left_odd;
     logic [PIPES-1:0]                   wrap;

@@ -362,6 +362,7 @@ module itb_walk
   itb_coord_t                    map_wrap_px;
   logic       [  ROWBYTES_W-1:0] map_full_bytes;
   logic       [  ROWBYTES_W-1:0] map_tail_bytes;
+  logic                          map_loop;
   logic       [             2:0] map_left_bitoff;
   logic                          map_left_odd;
   logic                          map_wrap;
@@ -410,6 +411,7 @@ module itb_walk
       .o_wrap_px      (map_wrap_px),
       .o_full_bytes   (map_full_bytes),
       .o_tail_bytes   (map_tail_bytes),
+      .o_loop         (map_loop),
       .o_left_bitoff  (map_left_bitoff),
       .o_left_odd     (map_left_odd),
       .o_wrap         (map_wrap),
@@ -472,6 +474,7 @@ module itb_walk
       .i_map_wrap_px      (map_wrap_px),
       .i_map_full_bytes   (map_full_bytes),
       .i_map_tail_bytes   (map_tail_bytes),
+      .i_map_loop         (map_loop),
       .i_map_left_bitoff  (map_left_bitoff),
       .i_map_left_odd     (map_left_odd),
       .i_map_wrap         (map_wrap),

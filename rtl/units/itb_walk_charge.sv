@@ -220,6 +220,7 @@ module itb_walk_charge
       .i_wrap_px    (i_plan.wrap_px),
       .i_full_bytes (i_plan.full_bytes),
       .i_tail_bytes (i_plan.tail_bytes),
+      .i_loop       (i_plan.loop),
       .i_y          (i_plan.y),
       .i_defer_mask (1'b0),
       .i_tile       (!i_plan.slice),

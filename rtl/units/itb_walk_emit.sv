@@ -41,6 +41,7 @@ module itb_walk_emit
     input itb_coord_t                    i_map_wrap_px,
     input logic       [  ROWBYTES_W-1:0] i_map_full_bytes,
     input logic       [  ROWBYTES_W-1:0] i_map_tail_bytes,
+    input logic                          i_map_loop,
     input logic       [             2:0] i_map_left_bitoff,
     input logic                          i_map_left_odd,
     input logic                          i_map_wrap,
@@ -245,9 +246,11 @@ module itb_walk_emit
             plan_r[entry].uprow[slot].rep_r <= ROWPX_W'(i_map_in_w);
             plan_r[entry].first_px[slot] <= '0;
             plan_r[entry].row_px[slot] <= '0;
+            plan_r[entry].loop[slot] <= 1'b0;
           end else begin
             plan_r[entry].first_px[slot] <= i_map_px;
             plan_r[entry].row_px[slot] <= i_map_row_px;
+            plan_r[entry].loop[slot] <= i_map_loop;
             plan_r[entry].uprow[slot].px <= i_map_px;
             plan_r[entry].uprow[slot].rep_r <= i_map_rep_r;
             plan_r[entry].uprow[slot].rep_l <= i_map_rep_l;
@@ -566,6 +569,7 @@ module itb_walk_emit
       .i_wrap_px    (plan.wrap_px),
       .i_full_bytes (plan.full_bytes),
       .i_tail_bytes (plan.tail_bytes),
+      .i_loop       (plan.loop),
       .i_y          (plan.y),
       .i_defer_mask (!plan.slice),
       .i_tile       (!plan.slice),

@@ -38,6 +38,7 @@ module itb_walk_map
     output itb_coord_t                  o_wrap_px,
     output logic       [ROWBYTES_W-1:0] o_full_bytes,
     output logic       [ROWBYTES_W-1:0] o_tail_bytes,
+    output logic                        o_loop,
     output logic       [           2:0] o_left_bitoff,
     output logic                        o_left_odd,
     output logic                        o_wrap,
@@ -295,7 +296,7 @@ module itb_walk_map
     pieces_out_r <= pieces11_r;
   end
 
-  // High half of the address, rows held and advanced in scan order
+  // High half of the address, rows held and advanced in scan order, replay
   // verilator lint_off UNUSEDSIGNAL
   // The output stage keeps whole axis records. Only counts, phases and spans leave.
   axis_t                     h12_r;
@@ -304,6 +305,39 @@ module itb_walk_map
   itb_addr_t                 addr12_r;
   logic      [TILEDIM_W-1:0] hold12_r;
   logic      [TILEDIM_W-1:0] adv12_r;
+  logic                      loop12_r;
+
+  // Byte counts of a rect row of up to LOOP_MAX_PX pixels of up to 4 bytes
+  localparam int unsigned LOOP_BYTES_W = $clog2(LOOP_MAX_PX * 4) + 1;
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned LOOP_BEATS_W = LOOP_BYTES_W - BEAT_SHIFT + 1;
+
+  // Beats a segment touches at the worst and at the best offset in its first beat
+  function automatic logic [LOOP_BEATS_W-1:0] most_beats(logic [LOOP_BYTES_W-1:0] bytes);
+    return LOOP_BEATS_W'((bytes + LOOP_BYTES_W'(2 * BEAT_BYTES - 2)) >> BEAT_SHIFT);
+  endfunction
+
+  function automatic logic [LOOP_BEATS_W-1:0] least_beats(logic [LOOP_BYTES_W-1:0] bytes);
+    return LOOP_BEATS_W'((bytes + LOOP_BYTES_W'(BEAT_BYTES - 1)) >> BEAT_SHIFT);
+  endfunction
+
+  // A narrow rect's wrapped row is read whole and replayed, unless it wraps
+  // only once and its two pieces can touch no more beats than the whole rect
+  // row touches at its best offset
+  logic                    wraps11;
+  logic                    once11;
+  logic [LOOP_BEATS_W-1:0] lead_beats11;
+  logic [LOOP_BEATS_W-1:0] tail_beats11;
+  logic [LOOP_BEATS_W-1:0] full_beats11;
+  logic                    pieces_fit11;
+
+  assign wraps11 = carry_r[3].repeat_en && 32'(carry_r[3].rect_w) <= LOOP_MAX_PX &&
+      h11_r.count > h11_r.fetched;
+  assign once11 = 32'(h11_r.count) <= 32'(carry_r[3].rect_w);
+  assign lead_beats11 = most_beats(bytes11_r[LOOP_BYTES_W-1:0]);
+  assign tail_beats11 = most_beats(tail11_r[LOOP_BYTES_W-1:0]);
+  assign full_beats11 = least_beats(full11_r[LOOP_BYTES_W-1:0]);
+  assign pieces_fit11 = {1'b0, lead_beats11} + {1'b0, tail_beats11} <= {1'b0, full_beats11};
 
   always_ff @(posedge i_clk) begin
     // verilator lint_off UNUSEDSIGNAL
@@ -318,6 +352,7 @@ module itb_walk_map
     };
     hold12_r <= carry.repeat_en ? '0 : carry.down ? v11_r.rep_hi : v11_r.rep_lo;
     adv12_r <= v11_r.fetched - 1'b1;
+    loop12_r <= wraps11 && !(once11 && pieces_fit11);
   end
 
   // Plane 1 address of the first luma row's near chroma row, at the segment's
@@ -488,6 +523,7 @@ module itb_walk_map
   assign o_wrap_px = carry_out.rect_w;
   assign o_full_bytes = full_out_r;
   assign o_tail_bytes = tail_out_r;
+  assign o_loop = loop12_r;
   assign o_left_bitoff = left_bitoff_out_r;
   assign o_left_odd = pair_fmt && left_odd_out_r;
   assign o_wrap = carry_out.repeat_en;
@@ -506,6 +542,10 @@ module itb_walk_map
   a_row_pixels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> 32'(o_row_px) <= ROW_MAX_PX && 32'(o_bytes) <= 4096);
+  a_loop_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_loop |-> o_wrap && 32'(o_wrap_px) <= LOOP_MAX_PX && o_row_px > o_px &&
+          32'(o_full_bytes) < (32'd1 << LOOP_BYTES_W));
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
 // Row segment sequence of one tile, with the rows of up to three streams interleaved.
 // We step through the segments of row 0 of every stream, then row 1, and so on.
-// A row is one segment, or for REPEAT the wrapped pieces of the rect row. A rect
-// of at most LOOP_MAX_PX pixels that wraps inside the row is read once as a whole
-// rect row, which the unpack replays. The chroma rows of a wrapping 4:2:0 row of up
+// A row is one segment, or for REPEAT the wrapped pieces of the rect row. A row
+// that the plan marks as looped (i_loop, a rect of at most LOOP_MAX_PX pixels
+// wrapping inside the row) is read once as a whole rect row, which the unpack
+// replays. The chroma rows of a wrapping 4:2:0 row of up
 // to ROW_MAX_PX pixels cover the whole rect (o_whole), so that every piece can use
 // them. A wider rect wraps at most once inside the row, and its two pieces are
 // split (o_split): each takes the chroma of its own pairs. Rows of a rotation or
@@ -40,6 +41,7 @@ module itb_walk_rows
     input itb_coord_t [PIPES-1:0]                  i_wrap_px,
     input logic       [PIPES-1:0][ ROWBYTES_W-1:0] i_full_bytes,
     input logic       [PIPES-1:0][ ROWBYTES_W-1:0] i_tail_bytes,
+    input logic       [PIPES-1:0]                  i_loop,
     input itb_coord_t [PIPES-1:0]                  i_y,
     input logic                                    i_defer_mask,
     input logic                                    i_tile,
@@ -235,8 +237,7 @@ module itb_walk_rows
         hi_r[slot] <= (ADDR_KEEP_W > LO_W) ? HI_W'(i_addr[slot] >> LO_W) : '0;
         first_r[slot] <= 1'b1;
         lead_r[slot] <= 1'b1;
-        loop_r[slot]        <= i_wrap[slot] && 32'(i_wrap_px[slot]) <= LOOP_MAX_PX &&
-            i_row_px[slot] > i_first_px[slot];
+        loop_r[slot] <= i_loop[slot];
         whole_r[slot] <= i_wrap[slot] && !split_wide[slot] && i_row_px[slot] > i_first_px[slot];
         split_r[slot] <= i_wrap[slot] && split_wide[slot] && i_row_px[slot] > i_first_px[slot];
         rest_r[slot] <= '0;
@@ -295,6 +296,10 @@ module itb_walk_rows
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !o_busy);
   a_slot_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> left_r[slot_r] != '0);
+  a_loop_wraps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy && loop_r[slot_r] |-> wrap_r[slot_r] && 32'(wrap_px_r[slot_r]) <= LOOP_MAX_PX &&
+          row_px_r[slot_r] > first_px_r[slot_r]);
   a_loop_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && loop_r[slot_r] |-> whole_r[slot_r]);

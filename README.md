@@ -63,7 +63,8 @@ Built and exercised by the top-level tests:
   table store, copied into pipe banks tagged with queue and load number.
 - Source pattern repeat for every mode, every source format and scaled
   sources. A rect of up to 64 pixels whose rows wrap inside a tile row is read
-  once per tile row and replayed by the unpack, and a wrapping row of a
+  once per tile row and replayed by the unpack (or as the two pieces a row
+  uses where it wraps once and they read fewer beats), and a wrapping row of a
   YUV420_2P rect is split so that each piece takes its own chroma rows (rects
   wider than 1,024 pixels in slices, wider than 128 in rotation and serialized
   tiles).
@@ -165,13 +166,13 @@ read latency and no back-pressure.
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 1.00 px/clk | 16,384 |
 | Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
-| The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 8,704 bytes | 16,384 |
+| The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 3,584 bytes | 16,384 |
 | The same for rotated SRC_OVER of two repeated YUV420_2P rects of 1,025 to 1,279 pixels at an odd x, modes 1 and 3, unscaled and 2:1, with and without an A8 mask (`make test`, `tile_bound_repeat_split` seeds 1 and 2) | 8,608 bytes | 16,384 |
 | The same for rects of 128 to 1,024 pixels, also upscaled through the polyphase filters and from four-row rects (`make test`, `tile_bound_repeat_wide`) | 12,128 bytes | 16,384 |
 | The same for two such rects of 520 to 1,100 pixels in a serialized job under an A8 mask (`make test`, `tile_bound_serial_wide`) | 8,640 bytes | 16,384 |
 | Two ARGB8888 sources upscaled through the polyphase filters under an A8 mask, without REPEAT (`make test`, `tile_bound_poly` seeds 1 and 2) | 14,944 bytes | 16,384 |
-| Serialized REPEAT blends of two sources at a step of 15.99, on one-pixel tiles (`make test`, `tile_bound_serial_steep` seeds 1 and 2) | 9,824 bytes | 16,384 |
-| The same onto a YUV420_2P destination, whose tiles keep TS = 2 (`make test`, `tile_bound_serial_steep_yuv` seeds 1 and 2, listed) | 18,496 bytes at the tile that stops the run | 16,384 |
+| Serialized REPEAT blends of two sources at a step of 15.99, on one-pixel tiles (`make test`, `tile_bound_serial_steep` seeds 1 and 2) | 8,192 bytes | 16,384 |
+| The same onto a YUV420_2P destination, whose tiles keep TS = 2 (`make test`, `tile_bound_serial_steep_yuv` seeds 1 to 3, listed) | 18,272, 18,464 and 18,528 bytes at the tile that stops the run, in the blend of two 700-pixel YUV420_2P rects; the blends of 64-pixel ARGB8888 rects before it plan at most 12,736 (counted by a build whose check prints every tile instead of stopping) | 16,384 |
 | A 1,100-pixel YUV420_2P pattern repeated across 1920x8, rect x odd and even, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1) | 2.71 (odd x) and 3.01 px/clk, 14,560 luma and 20,224 chroma bytes read at the odd x (2.87 and 3.03 px/clk on the previous release; the change has not been traced) | none |
 | An ABORT landing in each cycle from 4 before to 4 after the record enters the write buffer (`make test`, `abort_record_race` seeds 1 to 3) | ABORT syndrome and no record up to the cycle of entry, record and no syndrome from the next cycle on | exactly one of the two |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
@@ -431,17 +432,21 @@ dumped jobs, never a whole kind of check.
   from eight 128x64 register-file macros, not one 256x256 macro, because it is
   written and read in the same cycle. The area of the rings has not been
   measured.
-- `tile_bound_serial_steep_yuv` (seeds 1 and 2, listed): a serialized REPEAT
+- `tile_bound_serial_steep_yuv` (seeds 1 to 3, listed): a serialized REPEAT
   job whose largest step is above 8 keeps TS = 2 on a YUV422 or YUV420_2P
-  destination, because its tiles must hold whole pairs and 2x2 quads. A tile
-  then covers up to 33 source rows of each source, and SRC_OVER of two
-  repeated sources plans up to 19,520 bytes (9 of 114 tiles above 16,384,
-  counted by a build whose checker did not stop at the first). One source
-  stays within the bound.
+  destination, because its tiles must hold whole pairs and 2x2 quads, so a
+  tile covers up to 33 source rows of each source. SRC_OVER of two repeated
+  YUV420_2P rects wider than 128 pixels plans up to 19,520 bytes in a tile
+  whose columns cross the rect's right edge, because every one of its rows is
+  split and each piece takes its two chroma rows again (3 of 114 tiles above
+  16,384 on each seed, counted by a build whose check did not stop at the
+  first). The walker cannot avoid these takes while the unpack holds only
+  the two chroma rows taken last. One source stays within the bound, and the
+  64-pixel ARGB8888 blends of the same test now do too.
 - Serialized REPEAT jobs above a step of 8 on other destinations run one
   destination pixel per tile, and each tile's reads wait for the write
   response of the tile before it. The four jobs of `tile_bound_serial_steep`
-  (534 pixels) take 455,524 cycles on seed 1. No target applies.
+  (534 pixels) take 455,207 cycles on seed 1. No target applies.
 - A tile that starts on a 4:2:0 rect's last luma row and then wraps reads one
   chroma row it already holds again (correct result, one extra read).
 - YUV422 and YUV420_2P tiles that carry the extra chroma column reach 3.66
