@@ -70,8 +70,8 @@ module itb_sched_props
   logic               charge_due_r;
   logic [DELAY_W-1:0] charge_wait_r;
   logic               charge_now;
-  logic [ 16:0]       quantum;
-  logic [QUEUES-1:0]  owed_r;
+  logic [       16:0] quantum;
+  logic [ QUEUES-1:0] owed_r;
 
   assign quantum    = 17'({i_qcfg[i_target].weight, QUANTUM_SHIFT'(0)});
   assign charge_now = charge_due_r && (i_charge_valid || (charge_wait_r == '0));
@@ -120,6 +120,19 @@ module itb_sched_props
     else if (waited_r != 8'hFF) waited_r <= waited_r + 1'b1;
   end
 
+  // Deficits out of bounds. In progress runs only the target is charged, so a
+  // queue at a fence or idle never goes negative and holds at most five quanta.
+  logic [QUEUES-1:0] deficit_out;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      logic signed [DEFICIT_W-1:0] limit;
+      limit = DEFICIT_W'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) * DEFICIT_W'(5);
+      deficit_out[q] = (u_sched.deficit_r[q] > limit) ||
+          ((q != int'(i_target)) && (u_sched.deficit_r[q] < 0));
+    end
+  end
+
 `ifdef FORMAL
   // Reset in the first cycle, constant configuration in progress runs
   logic init_r;
@@ -156,7 +169,8 @@ module itb_sched_props
   end
 
   // Progress invariants: the target's charge is outstanding exactly while the
-  // wrapper owes it, and its deficit stays within one quantum either side of zero
+  // wrapper owes it, its deficit stays within one quantum either side of zero, and
+  // no deficit is out of bounds
   logic signed [DEFICIT_W-1:0] target_deficit;
   logic signed [DEFICIT_W-1:0] target_quantum;
 
@@ -170,6 +184,7 @@ module itb_sched_props
       assert (target_deficit > -target_quantum);
       if (charge_due_r) assert (32'(charge_wait_r) < CHARGE_DELAY);
       if (u_sched.refill_r[i_target]) assert (target_deficit <= 0);
+      assert (deficit_out == '0);
     end
   end
 `endif
@@ -189,8 +204,9 @@ module itb_sched_props
   p_grant_not_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !fence_wait[grant_queue]);
   p_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      PROGRESS |-> waited_r < 8'(GRANT_BOUND));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) PROGRESS |-> waited_r < 8'(GRANT_BOUND));
+  p_deficit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) PROGRESS |-> deficit_out == '0);
   p_progress_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       PROGRESS && grant_valid |-> grant_queue == i_target);

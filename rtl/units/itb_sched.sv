@@ -2,8 +2,10 @@
 // best-effort ones by strict priority, and inside each class the queues share by
 // deficit round robin in bytes. We pick from registered state every cycle and show
 // the pick a cycle later, masked by the live eligible bits, so a grant drops as
-// soon as its queue stops being eligible. A queue whose serialized job waits for
-// its own writes keeps its deficit but holds back no class refill.
+// soon as its queue stops being eligible. A queue between two jobs keeps taking
+// the refills of its class until it holds four quanta, and a queue whose
+// serialized job waits for its own writes keeps its deficit but holds back no
+// class refill.
 module itb_sched
   import itb_pkg::*;
 (
@@ -26,6 +28,7 @@ module itb_sched
   localparam int unsigned CHARGE_W = TILE_BYTES_W + 1;
   localparam int unsigned DEFICIT_W = TILE_BYTES_W + 4;
   localparam int unsigned QUANTUM_SHIFT = 10;
+  localparam int unsigned BANK_SHIFT = QUANTUM_SHIFT + 2;
   localparam int unsigned BUCKET_W = TOKEN_W + 2;
   localparam int unsigned TICK_W = 8;
 
@@ -67,6 +70,7 @@ module itb_sched
 
   logic       [QUEUES-1:0] rt_class;
   logic       [QUEUES-1:0] positive;
+  logic       [QUEUES-1:0] banked;
   logic       [QUEUES-1:0] accept_now;
   logic       [QUEUES-1:0] charge_now;
   logic       [QUEUES-1:0] candidate;
@@ -104,6 +108,7 @@ module itb_sched
     for (int q = 0; q < QUEUES; q++) begin
       rt_class[q]   = i_qcfg[q].rt && !bucket_r[q][BUCKET_W-1];
       positive[q]   = !deficit_r[q][DEFICIT_W-1] && (|deficit_r[q]);
+      banked[q]     = deficit_r[q] >= deficit_t'({i_qcfg[q].weight, BANK_SHIFT'(0)});
       accept_now[q] = accept && (o_grant_queue == itb_queue_t'(q));
       charge_now[q] = i_charge_valid && (i_charge.queue == itb_queue_t'(q));
     end
@@ -123,9 +128,13 @@ module itb_sched
   assign need_rt = (|rt_backlog) && !(|(rt_backlog & positive)) && !refill_rt_r;
   assign need_be = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
 
+  // A queue without tiles still takes the refill while it holds less than four
+  // quanta. It neither blocks a refill nor would take one otherwise, so the
+  // rounds that fall due between two of its jobs would be lost, most often by
+  // the largest weight, which ends jobs most often.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      refill_nxt[q] = i_backlog[q] && !positive[q] && !refill_r[q] &&
+      refill_nxt[q] = (i_backlog[q] ? !positive[q] : !banked[q]) && !refill_r[q] &&
           (rt_class[q] ? need_rt : need_be);
     end
   end
@@ -185,19 +194,19 @@ module itb_sched
     end
   end
 
-  // Deficits. An idle queue keeps its deficit, credit and debt alike. A queue
-  // with a stream of short jobs goes idle between every two of them, and
-  // forgiving its last tile's overdraw would favour the small weights, while
-  // dropping its credit would cost the large weights most. A refill never
-  // lifts a deficit above one quantum, so nothing builds up while idle. Only a
-  // marker's zero charge can arrive while the queue is idle.
+  // Deficits. An idle queue keeps its deficit, credit and debt alike, and takes
+  // the refills of its class below four quanta. A queue with a stream of short
+  // jobs goes idle between every two of them, and forgiving its last tile's
+  // overdraw would favour the small weights, while dropping its credit or its
+  // rounds would cost the large weights most. Only a marker's zero charge can
+  // arrive while the queue is idle.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t charge;
       deficit_t quantum;
-      charge = charge_now[q] ? deficit_t'(i_charge.bytes) : '0;
+      charge = (charge_now[q] && i_backlog[q]) ? deficit_t'(i_charge.bytes) : '0;
       quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
-      deficit_nxt[q] = i_backlog[q] ? deficit_r[q] - charge + quantum : deficit_r[q];
+      deficit_nxt[q] = deficit_r[q] - charge + quantum;
     end
   end
 
@@ -263,6 +272,13 @@ module itb_sched
 `ifndef SYNTHESIS
   logic [QUEUES-1:0] deficit_low;
   logic [QUEUES-1:0] weight_set;
+  logic [QUEUES-1:0] backlog_r;
+
+  // Backlog at the refill decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) backlog_r <= '0;
+    else backlog_r <= i_backlog;
+  end
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
@@ -285,7 +301,7 @@ module itb_sched
       (|(be_backlog & ~positive)) && !(|(be_backlog & positive)) && !refill_be_r |-> need_be);
   a_refill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      refill_r != '0 |-> (refill_r & positive) == '0);
+      refill_r != '0 |-> (refill_r & positive & backlog_r) == '0);
   a_pick_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_select_r == (pick_valid_r ? (QUEUES'(1) << pick_queue_r) : '0));
@@ -297,7 +313,7 @@ module itb_sched
       pick_valid_nxt && !pick_rt_nxt |-> !(|rt_candidate));
   a_refill_spent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|refill_nxt) |-> !(|(refill_nxt & positive)));
+      (|refill_nxt) |-> !(|(refill_nxt & i_backlog & positive)) && !(|(refill_nxt & banked)));
   a_deficit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_low == '0);
   a_weight_nonzero :

@@ -7,11 +7,20 @@ module tb_itb_sched;
   localparam int unsigned RANDOM_CYCLES = 150_000;
   localparam int unsigned FENCE_CYCLES = 200_000;
   localparam int unsigned FENCE_QUEUE = 4;
+  localparam int unsigned GAP_CYCLES = 300_000;
+  localparam int unsigned JOB_TILES_MIN = 8;
+  localparam int unsigned JOB_TILES_MAX = 16;
+  localparam int unsigned GAP_MIN = 50;
+  localparam int unsigned GAP_MAX = 250;
+  localparam int unsigned IDLE_QUANTA = 5;
   localparam int unsigned TILE_MIN = 4096;
   localparam int unsigned TILE_MAX = 16384;
   localparam int unsigned STEADY = 8;
   localparam int unsigned STUCK_LIMIT = 24;
   localparam int unsigned DECISION_CYCLES = 4;
+  // With the queue that holds credit away, the others can all be deep in debt,
+  // and each refill takes two cycles
+  localparam int unsigned GAP_DECISION_CYCLES = DECISION_CYCLES + 2 * TILE_MAX / 1024;
   localparam int unsigned STARVE_LIMIT = 4000;
   localparam longint TOKEN_PERIOD = 256;
   localparam real FAIR_TOLERANCE = 0.05;
@@ -21,6 +30,7 @@ module tb_itb_sched;
     PH_FAIR,
     PH_PRIORITY,
     PH_FENCE,
+    PH_GAPS,
     PH_RANDOM
   } phase_e;
 
@@ -74,6 +84,11 @@ module tb_itb_sched;
   longint        fence_grants;
   longint        fenced_cycles;
   longint        tokens            [QUEUES];
+  bit            ever_idle         [QUEUES];
+  int            tiles_left        [QUEUES];
+  longint        gap_until         [QUEUES];
+  longint        jobs_ended        [QUEUES];
+  bit            ending            [QUEUES];
   int            rt_ready_count    [QUEUES];
   int            stuck_count;
   int            longest_wait;
@@ -115,6 +130,13 @@ module tb_itb_sched;
     longest_wait = 0;
     fence_grants = 0;
     fenced_cycles = 0;
+    for (int q = 0; q < QUEUES; q++) begin
+      ever_idle[q]  = 1'b0;
+      tiles_left[q] = $urandom_range(JOB_TILES_MAX, JOB_TILES_MIN);
+      gap_until[q]  = 0;
+      jobs_ended[q] = 0;
+      ending[q]     = 1'b0;
+    end
   endfunction
 
   // Walker model, rule model and checks
@@ -158,13 +180,19 @@ module tb_itb_sched;
         end
       end
 
-      // No queue holds more than one quantum, whichever queues wait at a fence.
-      // The weights change between phases, so only running phases are checked.
+      // A queue backlogged since the phase began holds at most one quantum,
+      // whichever queues wait at a fence, and a queue that has been idle less
+      // than five. The weights change between phases, so only running phases are
+      // checked.
       for (int q = 0; q < QUEUES; q++) begin
         logic signed [TILE_BYTES_W+3:0] deficit;
+        longint limit;
         deficit = u_dut.deficit_r[q];
-        if (running && longint'(deficit) > longint'(qcfg[q].weight) * 1024) begin
-          fail($sformatf("queue %0d deficit %0d above its quantum", q, deficit));
+        if (running && !backlog[q]) ever_idle[q] = 1'b1;
+        limit = longint'(qcfg[q].weight) * 1024 * (ever_idle[q] ? IDLE_QUANTA : 1);
+        if (ever_idle[q]) limit--;
+        if (running && longint'(deficit) > limit) begin
+          fail($sformatf("queue %0d deficit %0d above %0d", q, deficit, limit));
         end
       end
       if (grant_valid && fence_wait[grant_queue]) begin
@@ -198,6 +226,20 @@ module tb_itb_sched;
 
         tile = $urandom_range(TILE_MAX, TILE_MIN);
         if (phase == PH_RANDOM && $urandom_range(9, 0) == 0) tile = 0;
+
+        // Jobs closed by a marker, after which the queue has no tiles until its
+        // next job arrives
+        if (phase == PH_GAPS) begin
+          if (tiles_left[granted] == 0) begin
+            tile = 0;
+            tiles_left[granted] = $urandom_range(JOB_TILES_MAX, JOB_TILES_MIN);
+            gap_until[granted] = cycle + longint'($urandom_range(GAP_MAX, GAP_MIN));
+            jobs_ended[granted]++;
+            ending[granted] = 1'b1;
+          end else begin
+            tiles_left[granted]--;
+          end
+        end
         bytes[granted] += longint'(tile);
         if (phase == PH_PRIORITY && !backlog[9] && surely_be(5)) begin
           demoted_bytes[granted] += longint'(tile);
@@ -226,6 +268,7 @@ module tb_itb_sched;
         charge_valid <= 1'b1;
         charge <= event_out.charge;
         outstanding[event_out.charge.queue] = 1'b0;
+        ending[event_out.charge.queue] = 1'b0;
 
         // A serialized queue waits for its own writes after every tile
         if (phase == PH_FENCE && event_out.charge.queue == itb_queue_t'(FENCE_QUEUE) && fence_armed)
@@ -240,9 +283,7 @@ module tb_itb_sched;
 
       // Real-time readiness for the priority check
       for (int q = 0; q < QUEUES; q++) begin
-        if (eligible[q] && backlog[q] && !outstanding[q] && surely_rt(
-                q
-            )) begin
+        if (eligible[q] && backlog[q] && !outstanding[q] && surely_rt(q)) begin
           rt_ready_count[q]++;
         end else begin
           rt_ready_count[q] = 0;
@@ -288,6 +329,13 @@ module tb_itb_sched;
       burst = base_backlog[9] && ((local_cycle % 20000) >= 15000);
       backlog  <= base_backlog & ~16'h0200 | (16'(burst) << 9);
       eligible <= base_backlog & ~16'h0200 | (16'(burst) << 9);
+    end else if (phase == PH_GAPS) begin
+      logic [QUEUES-1:0] present;
+      for (int q = 0; q < QUEUES; q++) begin
+        present[q] = base_backlog[q] && (cycle >= gap_until[q]) && !ending[q];
+      end
+      backlog  <= present;
+      eligible <= present;
     end else if (phase == PH_RANDOM) begin
       for (int q = 0; q < QUEUES; q++) begin
         bit next_backlog;
@@ -433,6 +481,32 @@ module tb_itb_sched;
     if (longest_wait >= DECISION_CYCLES) fail("a decision took longer than 4 cycles");
     if (fence_grants < 100) fail("the serialized queue was starved");
     check_shares("8:4:2:1 beside a fenced queue", fair_queues, bytes, FAIR_TOLERANCE);
+
+    // The 8:4:2:1 queues with a gap between every two jobs, as the walker has
+    // while it waits for the next job of a queue. Refills fall due during the
+    // gaps whenever the queues left are all in debt.
+    phase = PH_GAPS;
+    fast_walker = 1'b0;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b0, 8, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 4, 32'h2000, 32'h10_0000);
+    set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h000f;
+    running = 1'b1;
+    repeat (GAP_CYCLES) @(posedge clk);
+    running = 1'b0;
+    report_shares("8:4:2:1 with gaps between jobs", 0, 3, bytes);
+    $display("  jobs ended: %0d, %0d, %0d, %0d", jobs_ended[0], jobs_ended[1], jobs_ended[2],
+             jobs_ended[3]);
+    $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
+    if (longest_wait >= GAP_DECISION_CYCLES)
+      fail("a decision took longer than a refill per 1 KB of debt");
+    check_shares("8:4:2:1 with gaps", fair_queues, bytes, FAIR_TOLERANCE);
 
     // Random classes, weights, backlog and eligibility with a fast walker
     phase = PH_RANDOM;
