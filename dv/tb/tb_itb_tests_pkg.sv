@@ -1948,11 +1948,17 @@ package tb_itb_tests_pkg;
         total += moved[i];
       end
       foreach (queues[i]) begin
+        bit met;
         share = 100.0 * real'(moved[i]) / real'((total != 0) ? total : 1);
         weighted = 100.0 * real'(weights[i]) / 15.0;
+        met = share >= 0.95 * weighted && share <= 1.05 * weighted;
         $display("PERF fairness_share_w%0d %0.2f %% target %0.2f%s", weights[i], share, weighted,
-                 perf_verdict(share >= 0.95 * weighted && share <= 1.05 * weighted));
+                 perf_verdict(met));
         $display("  queue %0d weight %0d moved %0d bytes in the window", queues[i], weights[i], moved[i]);
+        if (!met) begin
+          tb_run::fail($sformatf("weight-%0d share %0.2f %% is outside 5%% of %0.2f %%", weights[i],
+                                 share, weighted));
+        end
       end
       $display("PERF fairness_moved %0.1f B/clk target 16%s", real'(total) / real'(window),
                perf_verdict(total >= 16 * window));
