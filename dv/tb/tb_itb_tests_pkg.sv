@@ -1915,7 +1915,10 @@ package tb_itb_tests_pkg;
       real share;
       real weighted;
       bit started;
+      // Bytes per clock at which one tile plus five quanta is 5% of the weight-1 share
+      longint unsigned moved_floor;
       window = 300_000;
+      moved_floor = 21;
       tb_mem_cfg::no_backpressure(200);
       foreach (queues[i]) setup(queues[i], 3, weights[i]);
       feeding = 1;
@@ -1960,10 +1963,10 @@ package tb_itb_tests_pkg;
                                  share, weighted));
         end
       end
-      $display("PERF fairness_moved %0.1f B/clk target 16%s", real'(total) / real'(window),
-               perf_verdict(total >= 16 * window));
-      $display("PERF fairness_total_bytes %0d B target %0d%s", total, 16 * window,
-               perf_verdict(total >= 16 * window));
+      $display("PERF fairness_moved %0.1f B/clk target %0d%s", real'(total) / real'(window),
+               moved_floor, perf_verdict(total >= moved_floor * window));
+      $display("PERF fairness_total_bytes %0d B target %0d%s", total, moved_floor * window,
+               perf_verdict(total >= moved_floor * window));
       wait fork;
     endtask
 
