@@ -193,12 +193,25 @@ search loop.
 Every grant the walker takes is charged, a fence or end-of-job marker with
 zero bytes, and a queue is granted again only after its charge has arrived.
 The walker takes a grant only for a queue that is still eligible, so no grant
-goes uncharged. A queue that goes idle keeps its deficit. A queue with a stream
-of short jobs goes idle between every two of them, and forgiving its last
-tile's overdraw each time would give the small weights more than their share,
-while dropping its credit would cost the large weights most. A refill only
-tops up a deficit that is spent, so no queue ever holds more than one
-quantum.
+goes uncharged. A backlogged queue is refilled only when its deficit is spent,
+so it never holds more than one quantum.
+
+A queue that goes idle keeps its deficit, and it keeps taking the refills of
+its class while its deficit is below four quanta, so an idle queue holds less
+than five quanta. This matters for a queue with a stream of jobs, which goes idle
+between every two of them, from its end-of-job marker until the walker takes
+its next job a few hundred cycles later. It leaves with credit, because the
+marker needs a positive deficit like any grant. Present, that credit would
+hold back the class refill until the queue had spent it, but away it holds
+back nothing, so the refills tend to fall due exactly while it is gone.
+Without the bank the largest weight, which ends jobs most often, would lose
+the most, and the shares would move with every cycle of latency in the job
+turnaround. Several refills can fall due in one gap when the queues left are
+deep in debt (a 16 KB tile puts a weight-1 queue sixteen refills behind), so
+the bank holds four quanta rather than one. Gaps that span more refills than
+that, as with jobs of only a few tiles, still cost the large weights share.
+Forgiving a returning queue's last overdraw instead would give the small
+weights more than their share.
 
 A queue at a tile fence is not eligible and does not count in the refill test,
 so a serialized job waiting for its own write responses neither holds the
@@ -1320,8 +1333,8 @@ Rotation by 90 with 2:1 down from 4:2:0, 2.8        Bursts in flight under the q
                                                     64 to 81 in flight at 2.8 and 200 cycles
 Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings, about 1,800 expected
                                                     at most about 1,024, first data of the queued tile about 250
-Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus one quantum (about 17 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved
-                                                    the weight-1 share, needs about 16 B per clock moved
+Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus five quanta (about 21 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved,
+                                                    the weight-1 share, needs about 21 B per clock moved          refills kept by a queue between two jobs
 Pattern repeat of a narrow source, 2 pixels per     Reading every wrapped piece as a segment costs a beat per     Rects up to 64 pixels read once per tile row and replayed by
 clock for ARGB8888 of any width                     output pixel for a 1-pixel source                             the unpack, wider rects in pieces of 65 or more pixels
 ==================================================  ============================================================  ==============================================================

@@ -152,14 +152,16 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 51.81 / 27.30 / 13.86 / 7.03 %, 31.0 B/clk moved; the weight-1 share is 5.4% above its target (missed, listed) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 52.38 / 27.06 / 13.69 / 6.88 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 628 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`) | 561 cycles worst of 16 | 2,500 |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 53.30 / 26.67 / 13.34 / 6.69 %, 29.2 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 53.33 / 26.67 / 13.37 / 6.62 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 3 | 53.36 / 26.65 / 13.29 / 6.70 %, 30.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 4 | 53.34 / 26.74 / 13.30 / 6.62 %, 29.2 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 728 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`) | 533 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`) | 583 cycles | 2,500 |
-| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 126 cycles over 86 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`) | 3.71 px/clk, longest write gap 158 cycles | below one read latency (200) |
-| The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.86 px/clk, longest write gap 150 cycles | below one read latency (200) |
+| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 122 cycles over 86 switches inside jobs | below one read latency (200) |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`) | 3.72 px/clk, longest write gap 141 cycles | below one read latency (200) |
+| The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.88 px/clk, longest write gap 155 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.72 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
@@ -410,16 +412,14 @@ dumped jobs, never a whole kind of check.
   `repeat_yuv_wide`, `repeat_yuv_1k`, `tile_bound`, `overlap_beside_copy`,
   `src_random`, `random_mix` seeds 2 to 4 and most cover tests are judged by
   the bit-exact reference model alone.
-- `perf_fairness` seed 1 misses the 8:4:2:1 target: the weight-1 queue moves
-  7.03% of the bytes against 6.67 (5.4% above its share, where 5% is
-  allowed), and the weight-8 queue 51.81% against 53.33. The test reports the
-  miss and passes. The same run gave 6.78% before this release's segment
-  skid in itb_rdma, output skid in itb_comp and registered grant check in the
-  walker were merged. On copies with one of them reverted the share is 6.83%
-  without the itb_comp output skid and 6.98% without the itb_rdma segment
-  skid, so a cycle of latency on the pixel path is enough to move a share by
-  a few tenths of a percent, and seed 1 sits at the edge of the target. Seed 2
-  is within it (6.88%).
+- A queue between two jobs takes the refills of its class until it holds
+  four quanta, which covers the job gaps of `perf_fairness`. Shorter jobs
+  with longer gaps span more refills than that. On a copy of the scheduler
+  unit bench whose job-gap phase runs jobs of 2 to 6 tiles with gaps of 150
+  to 450 cycles, so that the weight-8 queue is away about a tenth of the time,
+  its share is 9.7 to 10.9% below target and the weight-1 share 32 to 34%
+  above (seeds 1 and 2). An idle queue holds up to five quanta, which it can
+  spend at once when its next job arrives.
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
