@@ -1915,7 +1915,10 @@ package tb_itb_tests_pkg;
       real share;
       real weighted;
       bit started;
+      // Bytes per clock at which one tile plus five quanta is 5% of the weight-1 share
+      longint unsigned moved_floor;
       window = 300_000;
+      moved_floor = 21;
       tb_mem_cfg::no_backpressure(200);
       foreach (queues[i]) setup(queues[i], 3, weights[i]);
       feeding = 1;
@@ -1948,16 +1951,22 @@ package tb_itb_tests_pkg;
         total += moved[i];
       end
       foreach (queues[i]) begin
+        bit met;
         share = 100.0 * real'(moved[i]) / real'((total != 0) ? total : 1);
         weighted = 100.0 * real'(weights[i]) / 15.0;
+        met = share >= 0.95 * weighted && share <= 1.05 * weighted;
         $display("PERF fairness_share_w%0d %0.2f %% target %0.2f%s", weights[i], share, weighted,
-                 perf_verdict(share >= 0.95 * weighted && share <= 1.05 * weighted));
+                 perf_verdict(met));
         $display("  queue %0d weight %0d moved %0d bytes in the window", queues[i], weights[i], moved[i]);
+        if (!met) begin
+          tb_run::fail($sformatf("weight-%0d share %0.2f %% is outside 5%% of %0.2f %%", weights[i],
+                                 share, weighted));
+        end
       end
-      $display("PERF fairness_moved %0.1f B/clk target 16%s", real'(total) / real'(window),
-               perf_verdict(total >= 16 * window));
-      $display("PERF fairness_total_bytes %0d B target %0d%s", total, 16 * window,
-               perf_verdict(total >= 16 * window));
+      $display("PERF fairness_moved %0.1f B/clk target %0d%s", real'(total) / real'(window),
+               moved_floor, perf_verdict(total >= moved_floor * window));
+      $display("PERF fairness_total_bytes %0d B target %0d%s", total, moved_floor * window,
+               perf_verdict(total >= moved_floor * window));
       wait fork;
     endtask
 
