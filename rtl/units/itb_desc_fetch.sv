@@ -95,7 +95,7 @@ module itb_desc_fetch
   logic         [     SLOT_W-1:0] base_r;
   itb_sid_t                       sid_r;
   itb_prot_t                      prot_r;
-  logic         [     SLOT_W-1:0] slot_r;
+  itb_dreq_t                      dreq_r;
   logic         [     SLOT_W-1:0] slot_sum;
   logic                           half_r;
   logic         [TRACK_CNT_W-1:0] track_count;
@@ -178,7 +178,22 @@ module itb_desc_fetch
       sid_r  <= i_qcfg[queue].sid;
       prot_r <= i_qcfg[queue].prot;
     end
-    if (state_r == FETCH_ADDR) slot_r <= slot_sum;
+  end
+
+  // The request leaves from its own register, because the tag feeds much of the unit
+  // and its buffer tree took most of the output budget.
+  always_ff @(posedge i_clk) begin
+    if (state_r == FETCH_ADDR) begin
+      dreq_r <= '{
+          queue: tag_r[TAG_W-1:1],
+          addr: {slot_sum, 1'b0, 7'h00},
+          len: 2'(BURST_BEATS - 1),
+          sid: sid_r,
+          prot: prot_r
+      };
+    end
+    if (state_r == FETCH_REQUEST && i_dreq_ready) dreq_r.addr[7] <= 1'b1;
+    if (table_start) dreq_r <= i_tload;
   end
 
   assign slot_sum = base_r + SLOT_W'(index_r);
@@ -194,13 +209,7 @@ module itb_desc_fetch
 
   assign table_issue = state_r == FETCH_TABLE;
   assign o_dreq_valid = i_rst_n && ((state_r == FETCH_REQUEST) || table_issue);
-  assign o_dreq = table_issue ? i_tload : '{
-          queue: tag_r[TAG_W-1:1],
-          addr: {slot_r, half_r, 7'h00},
-          len: 2'(BURST_BEATS - 1),
-          sid: sid_r,
-          prot: prot_r
-      };
+  assign o_dreq = dreq_r;
   assign o_tload_ready = i_rst_n && table_issue && i_dreq_ready;
 
   // Bursts in flight, in request order
@@ -256,6 +265,12 @@ module itb_desc_fetch
       i_dbeat_valid && !track_head.is_table |-> i_dbeat_last == (beat_count_r == BEAT_CNT_W'(
       BURST_BEATS - 1
   )));
+  a_table_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) table_issue |-> i_tload == dreq_r);
+  a_half_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == FETCH_REQUEST |-> dreq_r.addr[7] == half_r &&
+      dreq_r.queue == tag_r[TAG_W-1:1]);
   a_table_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tload_ready |-> i_tload_valid);
   a_track_room :
