@@ -357,6 +357,83 @@ copy again before it runs, and the tile after a reload with a new palette
 must render with that palette. Assertion ``a_slot_given`` in
 itb_walk_chroma shows M46 equivalent, as ``dv/mutants/mutants.rst`` explains.
 
+Gate-level runs
+===============
+
+``make gl UNIT=<unit>`` checks one unit's netlist, the routed one where the
+block has been laid out and the synthesized one otherwise. It runs a reset
+check from X and then three top-level jobs, and the jobs run even when the
+reset check fails.
+
+The reset check (``dv/gl/tb_gl.sv``) runs in Icarus Verilog with the shipped
+ASAP7 cell models and the RAM macro models of ``rtl/macros``, so every flop and
+every macro output starts at X. The unit's inputs are idle, with every valid
+low and every ready high. Reset is held for 8 cycles and then released for 400
+idle cycles. The control outputs below must be 0 or 1 from the end of reset
+on, the outputs of the second column must be low at the end of reset, and those
+of the third column must stay low while idle. On itb_top the check also reads
+the reset value of one register and writes and reads back another.
+
+================  =============================================  ==============================  ==============================
+Unit              Control outputs                                Low in reset                    Low while idle
+================  =============================================  ==============================  ==============================
+itb_top           Every valid and ready of the three ports,      Every valid and ready           Every valid of a request or
+                  ``o_irq``                                                                      response, ``o_irq``
+itb_regs          AXI4-Lite valids and readies, ``o_abort``,     AXI4-Lite valids and readies    AXI4-Lite responses,
+                  ``o_resume``, ``o_irq``                                                        ``o_abort``, ``o_resume``,
+                                                                                                 ``o_irq``
+itb_desc          Every valid and ready, ``o_done``,             Every valid, ``o_done``,        As in reset
+                  ``o_aborted``, ``o_qstat``                     ``o_aborted``
+itb_sched         ``o_grant_valid``, ``o_grant_queue``           ``o_grant_valid``               ``o_grant_valid``
+itb_walk          Every valid and ready, ``o_backlog``,          Every valid, ``o_backlog``,     As in reset
+                  ``o_eligible``, ``o_fence_wait``               ``o_eligible``,
+                                                                 ``o_fence_wait``
+itb_rdma          Every valid and ready                          Every valid, ``o_rd_rready``    Every valid
+itb_unpack        Every valid and ready, ``o_tile_done``         Every valid, ``o_tile_done``    As in reset
+itb_unpack_mask   Every valid and ready, ``o_tile_done``         Every valid, ``o_tile_done``    As in reset
+itb_scale         Every valid and ready                          Every valid                     Every valid
+itb_rot           Every valid and ready                          ``o_px_valid``                  ``o_px_valid``
+itb_comp          Every valid and ready                          ``o_px_valid``                  ``o_px_valid``
+itb_pack          Every valid and ready                          Every valid, ``o_px_ready``     As in reset
+itb_wdma          Every valid and ready                          Every valid and ready           Every valid
+================  =============================================  ==============================  ==============================
+
+A unit inside the engine may raise a ready in reset, because its sender holds
+its valid low. Only the engine's own ports must refuse a transfer in reset,
+which is why the AXI4 read data ready of itb_rdma and every handshake of
+itb_wdma are checked in reset.
+
+The jobs of ``dv/gl/tests.list`` then run on itb_top with the netlist in place
+of every instance of the unit (``dv/gl/top.sh``): a 64x16 ARGB8888 copy
+(gl_copy), SRC_OVER of two sources through an A8 mask (gl_mask) and one 32x32
+tile of a two-plane 4:2:0 source rotated by 90 degrees (gl_rotate_420). Each
+job is checked against the reference model from random initial state, with
+the assertions of the RTL around the netlist on. The same jobs are in
+``dv/tests.list``, so they also run on the RTL in CI. The netlist was
+synthesized with the unit's default parameters, and the top level passes it
+none. The testbench's ``SID_W`` of 16 is also the units' default, and the one
+parameter that differs, the table client of the second scaler, is read only by
+an assertion.
+
+Verilator reads the netlist as ``dv/gl/netlist.py`` rewrites it. Every cell
+becomes a continuous assignment of its function, taken from the gate
+primitives of the shipped model, and every flop becomes a register of its own.
+With one module per cell, Verilator took 477 seconds and 2.6 GB for the
+testbench around the 126,393 cells of itb_comp, most of it in its inlining
+pass (411 of 592 seconds in a run with ``--stats``). The rewritten netlist
+took 130 seconds and 1.2 GB. The functions of the 169 combinational cells were
+compared with the shipped models over every input combination in Icarus when
+the script was written. Latches, clock gates, scan flops and the flop with
+asynchronous set and reset have no rewrite, and a netlist that uses one stops
+the run. The C++ is compiled at ``-O0``. One netlist file of itb_comp compiled
+in 20 seconds at ``-O0`` and in 78 at ``-Os``, and the jobs still run in 1 to
+26 seconds.
+
+The top-level jobs run two-state, so an X that escapes reset is caught only by
+the reset check. A netlist in the top level takes the testbench's random
+initial state like the RTL does, so a netlist that relies on a register the
+RTL happens to clear would show up only by chance.
+
 Double-precision and ffmpeg checks
 ==================================
 

@@ -191,9 +191,9 @@ module tb_gl;
   );
 
   // Control outputs, with every queue's head and job state
-  wire [8:0] valids = {fault_valid, dreq_valid, job_valid, tbeat_valid, tinval_valid};
-  wire [56:0] requests = {done, aborted, valids};
-  wire [56:0] handshakes = requests;
+  wire [  8:0] valids = {fault_valid, dreq_valid, job_valid, tbeat_valid, tinval_valid};
+  wire [ 56:0] requests = {done, aborted, valids};
+  wire [ 56:0] handshakes = requests;
   wire [317:0] controls = {qstat, requests, treq_ready};
 
 `elsif GL_ITB_WALK
@@ -316,8 +316,8 @@ module tb_gl;
   );
 
   // Control outputs. The R channel is an engine port, so its ready stays low in reset.
-  wire [8:0] requests = {dbeat_valid, rbeat_valid, rd_err_valid, rd_bytes_valid, rd_arvalid};
-  wire [9:0] handshakes = {rd_rready, requests};
+  wire [ 8:0] requests = {dbeat_valid, rbeat_valid, rd_err_valid, rd_bytes_valid, rd_arvalid};
+  wire [ 9:0] handshakes = {rd_rready, requests};
   wire [11:0] controls = {dreq_ready, rdseg_ready, handshakes};
 
 `elsif GL_ITB_UNPACK

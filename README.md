@@ -133,7 +133,7 @@ from the objects of the test build.
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 (outside CI); `UNIT=<module>` selects one block, `make sta` times a synthesized block at both corners before placement |
 | `make stitch` | The synthesized units linked under `itb_top` and timed in OpenSTA at the slow corner, for the paths between units (outside CI) |
 | `make layout-table` | The README row of a laid-out block read from the flow's reports (fails on a missing figure) |
-| `make gl` | Gate-level runs of one unit's netlist (outside CI): the Icarus run from X (control outputs known after reset and while idle, and a register write and read on itb_top) where `dv/gl/tb_gl.sv` has the unit, then the jobs of `dv/gl/tests.list` on itb_top with the netlist in place of the unit's RTL |
+| `make gl` | Gate-level runs of one unit's netlist (outside CI): the Icarus reset check from X (control outputs known after reset and while idle, and a register write and read on itb_top), then the jobs of `dv/gl/tests.list` on itb_top with the netlist in place of the unit's RTL |
 
 Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys, Python 3 with NumPy, ffmpeg, OpenROAD-flow-scripts with ASAP7.
@@ -301,32 +301,52 @@ without a flop.
 
 ### Gate-level runs
 
-`make gl UNIT=<unit>` runs the Icarus reset check from X where
-`dv/gl/tb_gl.sv` has the unit, then the jobs of `dv/gl/tests.list` on itb_top
-with the unit's synthesized netlist in place of its RTL, built by Verilator
-with the ASAP7 cell models and the RAM macro models of `rtl/macros`. The flops
-are rebuilt from their port lists, because Verilator does not take their
-UDPs. The jobs are a 64x16 ARGB8888 copy (`gl_copy`), SRC_OVER of two sources
-through an A8 mask (`gl_mask`) and one 32x32 tile of a two-plane 4:2:0 source
-rotated by 90 degrees (`gl_rotate_420`), each checked against the reference
-model from random initial state. They are also in `dv/tests.list`, so they
-run on the RTL in CI.
+`make gl UNIT=<unit>` runs the reset check from X in Icarus Verilog 13 and
+then the jobs `gl_copy`, `gl_mask` and `gl_rotate_420` on itb_top with the
+unit's netlist in place of its RTL, built by Verilator. The test plan (section
+Gate-level runs) gives the outputs checked for each unit and how the netlist
+is read. Every row below is the synthesized netlist of `make synth
+UNIT=<unit>` at commit f4207bc, the RTL of this release, run by `make gl
+UNIT=<unit> JOBS=2`. Where the jobs pass they take the same cycles and bursts
+as on the RTL (2,105, 2,269 and 2,895 cycles).
 
-| Unit (RTL 6f9e139) | Reset check from X (Icarus) | gl_copy, gl_mask, gl_rotate_420 | Testbench build |
-| --- | --- | --- | --- |
-| itb_rot | pass | pass, in the same cycle counts as the RTL | 11 min |
-| itb_sched | pass | pass | 15 min |
-| itb_regs | pass | pass | 16 min |
-| itb_wdma | pass | pass | 21 min |
-| itb_unpack_mask | no bench | pass | 21 min |
-| itb_desc | no bench | pass | 16 min |
+| Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| itb_comp | 126,393 | f4207bc | pass | pass | pass | pass | 582 s, from an empty object folder |
+| itb_pack | 103,976 | f4207bc | pass | pass | pass | pass | 480 s |
+| itb_rdma | 71,193 | f4207bc | pass | pass | pass | pass | 306 s |
+| itb_walk | 167,894 | f4207bc | pass | pass | fail, see below | fail, see below | 469 s |
+| itb_scale | 272,690 | f4207bc | pass | pass | pass | pass | 1,152 s |
+| itb_unpack | 268,020 | f4207bc | pass | pass | pass | pass | 1,258 s |
+| itb_desc | 67,925 | f4207bc | pass | pass | pass | pass | 294 s |
+| itb_regs | 38,525 | f4207bc | pass | pass | pass | pass | 275 s |
+| itb_sched | 18,819 | f4207bc | pass | pass | pass | pass | 238 s |
+| itb_rot | 11,176 | f4207bc | pass | pass | pass | pass | 193 s |
+| itb_unpack_mask | 27,058 | f4207bc | pass | pass | pass | pass | 245 s |
+| itb_wdma | 45,829 | f4207bc | pass | pass | pass | pass | 224 s |
 
-With itb_wdma as a netlist the testbench loses its probe of the completion
-record, which only the ABORT timing tests read. itb_walk, itb_rdma,
-itb_unpack, itb_scale, itb_comp and itb_pack have no gate-level run, because
-they were not attempted: a testbench build with one of the netlists above took
-11 to 21 minutes, and these netlists hold 103,976 to 251,894 cells against
-11,176 to 67,925.
+The testbench builds shared one object folder, so a build recompiled only the
+files that changed since the unit before it. itb_comp came first, from an
+empty folder, through `dv/gl/top.sh` alone, and its `make gl` run then took
+the same objects and built in 129 s. The machine was shared with other builds
+and layouts at a load of 15 to 19 on 8 cores. The top-level jobs took 1 to 26
+seconds each. With itb_wdma as a netlist the testbench loses its probe of the
+completion record, which only the ABORT timing tests read.
+
+The itb_walk failure is a mismatch between the RTL as Verilator runs it and
+the netlist. `itb_walk_emit` writes the first row of each stream into a plan
+through `sccmd[1'(slot)]`, with `slot` a signed `int`. A size cast keeps the
+signedness, so for slot 1 the index is -1, out of range, and the write has no
+effect. Synthesis follows that rule and drops the writes of `in_w`, `in_h`,
+`h_phase` and `v_phase` to the second pipe's scaler command, while Verilator
+indexes by the bit and writes element 1. We ran both builds side by side from
+zero initial state and compared the ports of every walker submodule cycle by
+cycle. They agree until the plan that `itb_walk_emit` hands to its command
+queue, whose second scaler command carries `in_w` 0 and `in_h` 0 in
+`gl_mask` where the RTL's carries 32 and 6. The scaler of pipe 1 then fails
+its assertion `a_bypass_in_equals_out` at 935 ns. `gl_rotate_420` fails the
+same way (0 and 0 against 1 and 1). Yosys with `read_slang` also leaves the
+second element unwritten in a one-loop module of the same form.
 
 ### Placement margin
 
@@ -504,5 +524,10 @@ dumped jobs, never a whole kind of check.
 - `make stitch` ran on the units of 6f9e139, before this release's walker,
   read DMA, compositor and scaler changes, and has not been run again. Its
   one failing path (-6.7 ps inside the walker's chroma tracker) was closed
-  later. No top-level test has run with a netlist of itb_walk, itb_rdma,
-  itb_unpack, itb_scale, itb_comp or itb_pack, and none at this release's RTL.
+  later.
+- `make gl UNIT=itb_walk` fails `gl_mask` and `gl_rotate_420`. `itb_walk_emit`
+  indexes the second pipe's scaler command with `1'(slot)` of a signed loop
+  variable, which is -1 under the language rules, so the netlist never writes
+  that command's input size and phases while Verilator does (section
+  Gate-level runs). The other eleven units pass `make gl` at this release's
+  RTL. The reset check of a netlist of the whole of itb_top has not been run.
