@@ -260,10 +260,10 @@ module itb_walk_emit
             plan_r[entry].uprow[slot].c_rep_r <= i_map_pair_rep;
           end
           if (slot != MASK_SLOT) begin
-            plan_r[entry].sccmd[1'(slot)].in_w <= i_map_in_w;
-            plan_r[entry].sccmd[1'(slot)].in_h <= i_map_in_h;
-            plan_r[entry].sccmd[1'(slot)].h_phase <= i_map_h_phase;
-            plan_r[entry].sccmd[1'(slot)].v_phase <= i_map_v_phase;
+            plan_r[entry].sccmd[slot[0]].in_w <= i_map_in_w;
+            plan_r[entry].sccmd[slot[0]].in_h <= i_map_in_h;
+            plan_r[entry].sccmd[slot[0]].h_phase <= i_map_h_phase;
+            plan_r[entry].sccmd[slot[0]].v_phase <= i_map_v_phase;
           end
         end
       end
