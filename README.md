@@ -336,20 +336,22 @@ and layouts at a load of 15 to 19 on 8 cores. The top-level jobs took 1 to 26
 seconds each. With itb_wdma as a netlist the testbench loses its probe of the
 completion record, which only the ABORT timing tests read.
 
-The itb_walk failure is a mismatch between the RTL as Verilator runs it and
-the netlist. `itb_walk_emit` writes the first row of each stream into a plan
+The itb_walk failure was a mismatch between the RTL as Verilator runs it and
+the netlist. `itb_walk_emit` wrote the first row of each stream into a plan
 through `sccmd[1'(slot)]`, with `slot` a signed `int`. A size cast keeps the
 signedness, so for slot 1 the index is -1, out of range, and the write has no
-effect. Synthesis follows that rule and drops the writes of `in_w`, `in_h`,
+effect. Synthesis follows that rule and dropped the writes of `in_w`, `in_h`,
 `h_phase` and `v_phase` to the second pipe's scaler command, while Verilator
-indexes by the bit and writes element 1. We ran both builds side by side from
-zero initial state and compared the ports of every walker submodule cycle by
-cycle. They agree until the plan that `itb_walk_emit` hands to its command
-queue, whose second scaler command carries `in_w` 0 and `in_h` 0 in
-`gl_mask` where the RTL's carries 32 and 6. The scaler of pipe 1 then fails
-its assertion `a_bypass_in_equals_out` at 935 ns. `gl_rotate_420` fails the
-same way (0 and 0 against 1 and 1). Yosys with `read_slang` also leaves the
-second element unwritten in a one-loop module of the same form.
+indexes by the bit and writes element 1. Both builds were run side by side
+from zero initial state with the ports of every walker submodule compared
+cycle by cycle. They agreed until the plan that `itb_walk_emit` hands to its
+command queue, whose second scaler command carried `in_w` 0 and `in_h` 0 in
+`gl_mask` where the RTL's carried 32 and 6, and the scaler of pipe 1 then
+failed its assertion `a_bypass_in_equals_out` at 935 ns. The plan is now
+indexed by `slot[0]` (e70cab1). A one-loop module of the same form, read by
+Yosys with `read_slang`, writes the second element with that index and not
+with the cast, but itb_walk has not been synthesized and run through `make gl`
+again since.
 
 ### Placement margin
 
@@ -530,9 +532,11 @@ dumped jobs, never a whole kind of check.
   read DMA, compositor and scaler changes, and has not been run again. Its
   one failing path (-6.7 ps inside the walker's chroma tracker) was closed
   later.
-- `make gl UNIT=itb_walk` fails `gl_mask` and `gl_rotate_420`. `itb_walk_emit`
-  indexes the second pipe's scaler command with `1'(slot)` of a signed loop
-  variable, which is -1 under the language rules, so the netlist never writes
-  that command's input size and phases while Verilator does (section
-  Gate-level runs). The other eleven units pass `make gl` at this release's
-  RTL. The reset check of a netlist of the whole of itb_top has not been run.
+- `make gl UNIT=itb_walk` failed `gl_mask` and `gl_rotate_420` on the netlist
+  of f4207bc, because `itb_walk_emit` indexed the second pipe's scaler command
+  with `1'(slot)` of a signed loop variable, which is -1 under the language
+  rules (section Gate-level runs). The index is the slot's low bit since
+  e70cab1, and the walker netlist has not been run again. The other eleven
+  units pass `make gl` at f4207bc. No grep of the RTL finds another size cast
+  of a signed variable used as an index. The reset check of a netlist of the
+  whole of itb_top has not been run.
