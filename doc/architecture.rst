@@ -196,9 +196,9 @@ The walker takes a grant only for a queue that is still eligible, so no grant
 goes uncharged. A backlogged queue is refilled only when its deficit is spent,
 so it never holds more than one quantum.
 
-A queue that goes idle keeps its deficit, and it keeps taking the refills of
-its class while its deficit is below four quanta, so an idle queue holds less
-than five quanta. This matters for a queue with a stream of jobs, which goes idle
+A queue that goes idle keeps its deficit, and a best-effort queue keeps taking
+the refills of its class while its deficit is below four quanta, so an idle
+queue holds less than five quanta. This matters for a queue with a stream of jobs, which goes idle
 between every two of them, from its end-of-job marker until the walker takes
 its next job a few hundred cycles later. It leaves with credit, because the
 marker needs a positive deficit like any grant. Present, that credit would
@@ -212,6 +212,10 @@ the bank holds four quanta rather than one. Gaps that span more refills than
 that, as with jobs of only a few tiles, still cost the large weights share.
 Forgiving a returning queue's last overdraw instead would give the small
 weights more than their share.
+A real-time queue banks nothing. Its idle credit would come from real-time
+refills, and once its token bucket ran dry it would spend that credit as a
+best-effort queue and hold back the best-effort refills, past the cap the
+bucket sets.
 
 A queue at a tile fence is not eligible and does not count in the refill test,
 so a serialized job waiting for its own write responses neither holds the

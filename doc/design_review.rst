@@ -366,10 +366,12 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        in the best-effort class, at every job of A, where equal weights would
        alternate A and C.
      - Unfair share between classes (bounded at four quanta of A per job)
-     - Open. Cut a queue's deficit to one quantum when its bucket turns
-       negative, so it enters the best-effort class as it did before the
-       bank. One compare at the sign change.
-     - None yet. The fairness tests run best-effort queues only.
+     - Fixed. Real-time queues bank nothing, so an idle real-time queue
+       keeps the deficit it left with and enters the best-effort class with
+       at most one quantum, as before the bank.
+     - Scheduler unit bench and the scheduler progress proof, which cover
+       the bank of best-effort queues. No test places an idle real-time queue
+       beside a real-time queue in debt.
    * - U2
      - Fairness budget recomputed for a window that starts and ends at the
        worst deficits. A tile is charged up to about 20 KB (16 KB of reads

@@ -1319,9 +1319,10 @@ best-effort. Within each class, queues with work share by deficit-weighted
 round robin in bytes with a quantum of WEIGHT x 1024 bytes, so backlogged
 queues of one class get bytes in proportion to their weights. A queue keeps
 its deficit while it has no tile to schedule, for example between two of its
-jobs, and still receives the quantum at every refill of its class while its
-deficit is below four quanta, so the time the engine takes to start the next
-job of a queue costs that queue little share. The engine may switch queues at
+jobs. A best-effort queue (CLASS 0) in that state still receives the quantum
+at every refill of its class while its deficit is below four quanta, so the
+time the engine takes to start the next job of a queue costs that queue little
+share. A real-time queue receives no refill while it has no tile. The engine may switch queues at
 any tile boundary.
 
 Concurrent requests

@@ -2,8 +2,8 @@
 // best-effort ones by strict priority, and inside each class the queues share by
 // deficit round robin in bytes. We pick from registered state every cycle and show
 // the pick a cycle later, masked by the live eligible bits, so a grant drops as
-// soon as its queue stops being eligible. A queue between two jobs keeps taking
-// the refills of its class until it holds four quanta, and a queue whose
+// soon as its queue stops being eligible. A best-effort queue between two jobs
+// keeps taking the refills of its class until it holds four quanta, and a queue whose
 // serialized job waits for its own writes keeps its deficit but holds back no
 // class refill.
 module itb_sched
@@ -133,12 +133,14 @@ module itb_sched
   // A queue without tiles still takes the refill while it holds less than four
   // quanta. It neither blocks a refill nor would take one otherwise, so the
   // rounds that fall due between two of its jobs would be lost, most often by
-  // the largest weight, which ends jobs most often. The bank test reads only the
+  // the largest weight, which ends jobs most often. Real-time queues bank nothing,
+  // because credit banked from real-time refills would be spent in the
+  // best-effort class once the token bucket runs dry. The bank test reads only the
   // deficit bits from four quanta of weight 1 up, because the low bits lie on
   // the grant output path, and comparing on them cost that path 8 ps.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      refill_nxt[q] = (i_backlog[q] ? !positive[q] : !banked[q]) && !refill_r[q] &&
+      refill_nxt[q] = (i_backlog[q] ? !positive[q] : !banked[q] && !i_qcfg[q].rt) && !refill_r[q] &&
           (rt_class[q] ? need_rt : need_be);
     end
   end

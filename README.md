@@ -441,8 +441,15 @@ dumped jobs, never a whole kind of check.
   unit bench whose job-gap phase runs jobs of 2 to 6 tiles with gaps of 150
   to 450 cycles, so that the weight-8 queue is away about a tenth of the time,
   its share is 9.7 to 10.9% below target and the weight-1 share 32 to 34%
-  above (seeds 1 and 2). An idle queue holds up to five quanta, which it can
-  spend at once when its next job arrives.
+  above (seeds 1 and 2). An idle best-effort queue holds up to five quanta,
+  which it can spend at once when its next job arrives, and up to 79 quanta of
+  its new weight when software lowers WEIGHT from 16 to 1 while it is idle
+  (design review U4). Real-time queues bank nothing.
+- A serialized REPEAT blend of two YUV420_2P rects of about 98 to 128 pixels
+  that wrap vertically every four rows, at a step of 16 onto a YUV420_2P
+  destination (TS = 2), plans 16,768 bytes in one tile by the design review's
+  count (U6), because the rect takes three chroma rows in every four and each
+  is read again. No test runs this case, and it is not fixed.
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
