@@ -730,6 +730,12 @@ row takes, and to meet 600 MHz it works on registered rows. It registers each
 row beside its caller's own row register, together with what follows from the
 row alone: the near and far chroma rows in scan order, their neighbours one
 row up and down, and their order against the tile's near row and the edge row.
+It works these out for both source slots at once, each from its own current
+row in the row sequencer, and the slot of the row being registered picks one
+of the two at the end. The far row is the near row or one next to it, so every
+neighbour is the near row plus a constant from -2 to 2, and every order
+follows from one subtraction (the near row minus the reference row) and a
+small offset. No compare therefore waits for an increment or a slot select.
 In the next cycle the take then only compares these with the rows the unpack
 holds and picks the addresses. A read segment passes a one-segment register,
 where a luma row of a two-plane source spends one extra cycle to get its
@@ -1411,8 +1417,16 @@ skid buffer (see Read path). ``o_px`` of itb_comp left through the read mux of
 its output FIFO, which now drains into a skid buffer. ``o_grant_ready`` of
 itb_walk selected the granted queue's eligible bit, and is now a flop of the
 front end (see Walker structure). With that change and the registered rows of
-the chroma tracker, ``make sta UNIT=itb_walk`` has no negative setup slack at
-either corner, 66 ps at the slow corner.
+the chroma tracker, ``make sta UNIT=itb_walk`` had no negative setup slack at
+either corner, 66 ps at the slow corner. Its worst path was still the row
+stage of the fetch chroma tracker, a slot select, a compare and an increment
+in one cycle. The tracker now works the row out for both slots and selects
+at the end (see Walker structure), and the mapping pipe finds the rect's edge
+chroma row a stage before it multiplies it by the stride. That takes the
+block to 128 ps at the slow corner and 28 ps with the 100 ps placement
+margin. The worst path is now the front end's near edge, the granted queue's
+walk position less one on a reversed axis, and the fetch tracker's row stage
+keeps 719 ps.
 
 Port delays count from the clock at one of the block's own flops (an SDC
 reference pin), not from the clock port. The engine's tree is balanced so that

@@ -918,6 +918,26 @@ package itb_pkg;
     logic [TILEDIM_W-1:0]           tail;
   } itb_walk_axis_t;
 
+  // Chroma rows of one 4:2:0 luma row in the walker's chroma trackers: near and
+  // far row, both in scan order with their neighbours, and the order of each
+  // against the tile's near row and the edge row as {after, before}
+  typedef struct packed {
+    itb_coord_t near;
+    logic       same;
+    itb_coord_t far;
+    itb_coord_t need0;
+    itb_coord_t need1;
+    itb_coord_t need0_up;
+    itb_coord_t need0_down;
+    itb_coord_t need1_up;
+    itb_coord_t need1_down;
+    itb_coord_t edge_row;
+    logic [1:0] need0_near;
+    logic [1:0] need1_near;
+    logic [1:0] need0_edge;
+    logic [1:0] need1_edge;
+  } itb_walk_crow_t;
+
   // Stream of a tile entering the walker's mapping pipe: the tile geometry in
   // front of the fields that ride along
   typedef struct packed {

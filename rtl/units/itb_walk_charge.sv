@@ -52,7 +52,10 @@ module itb_walk_charge
   itb_uploop_t                  charge_loop;
   // verilator lint_on UNUSEDSIGNAL
   logic        [           1:0] charge_slot;
-  itb_coord_t                   charge_y;
+  // verilator lint_off UNUSEDSIGNAL
+  // The mask slot reads no chroma rows.
+  itb_coord_t  [     PIPES-1:0] charge_y;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [  OFFSET_W-1:0] charge_offset;
   logic        [ROWBYTES_W-1:0] charge_bytes;
   logic        [           1:0] charge_c_take;
@@ -165,7 +168,7 @@ module itb_walk_charge
       .i_down     (i_plan.down[1:0]),
       .i_row      (charge_step),
       .i_row_slot (charge_slot),
-      .i_row_y    (charge_y),
+      .i_row_y    (charge_y[1:0]),
       .i_valid    (row_chroma_r),
       .i_step     (row_valid_r),
       .i_split    (row_split_r),

@@ -35,7 +35,7 @@ module itb_walk_chroma
     // Luma row as the caller registers it, then the row at hand
     input  logic                         i_row,
     input  logic       [            1:0] i_row_slot,
-    input  itb_coord_t                   i_row_y,
+    input  itb_coord_t [      SLOTS-1:0] i_row_y,
     input  logic                         i_valid,
     input  logic                         i_step,
     input  logic                         i_split,
@@ -61,81 +61,90 @@ module itb_walk_chroma
   logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] edge_above_r;
   itb_coord_t [SLOTS-1:0]                  near_r;
   itb_coord_t [SLOTS-1:0]                  top_r;
+  itb_coord_t [SLOTS-1:0]                  edge_row_r;
   itb_coord_t [SLOTS-1:0]                  bottom_r;
   logic       [SLOTS-1:0][   STRIDE_W-1:0] stride_r;
   logic       [SLOTS-1:0]                  down_r;
 
-  // Rows a luma row needs, in scan order, worked out as the caller registers
-  // the row. They depend only on the row and the rect's chroma rows, so the
-  // take below starts from flops.
-  logic                                    row_ok_nxt;
-  logic                                    row_sel_nxt;
-  itb_coord_t                              row_near_nxt;
-  logic                                    row_same_nxt;
-  itb_coord_t                              row_far_nxt;
-  itb_coord_t                              need0_nxt;
-  itb_coord_t                              need1_nxt;
-  itb_coord_t                              row_edge_nxt;
+  // Rows a luma row needs, in scan order, worked out for every slot from its own
+  // current row as the caller registers the row, so the slot select comes last.
+  // A far row is the near row or one of its neighbours, so the neighbours and
+  // the orders against the tile's near row and the edge row follow from one
+  // offset and one subtraction each, with no compare behind an increment.
+  typedef logic signed [COORD_W:0] diff_t;
 
-  always_comb begin
-    row_ok_nxt = i_row_slot < 2'(SLOTS);
-    row_sel_nxt = row_ok_nxt ? i_row_slot[0] : 1'b0;
-    row_near_nxt = i_row_y >> 1;
-    row_same_nxt = i_row_y[0] ? (row_near_nxt >= bottom_r[row_sel_nxt]) : (row_near_nxt <= top_r[row_sel_nxt]);
-    if (row_same_nxt) row_far_nxt = row_near_nxt;
-    else row_far_nxt = i_row_y[0] ? row_near_nxt + 1'b1 : row_near_nxt - 1'b1;
-    if (down_r[row_sel_nxt] == (row_far_nxt > row_near_nxt)) begin
-      need0_nxt = row_far_nxt;
-      need1_nxt = row_near_nxt;
-    end else begin
-      need0_nxt = row_near_nxt;
-      need1_nxt = row_far_nxt;
-    end
-    row_edge_nxt = down_r[row_sel_nxt] ? bottom_r[row_sel_nxt] : top_r[row_sel_nxt];
+  // Near row and its neighbours two up and two down
+  localparam int unsigned AROUND = 5;
+
+  function automatic logic [2:0] around_index(logic signed [1:0] offset, int step);
+    return 3'(int'(offset) + step + 2);
+  endfunction
+
+  // Order of row near + offset against a reference row, from near minus the reference
+  function automatic logic [1:0] offset_order(diff_t diff, logic signed [1:0] offset);
+    diff_t sum;
+    sum = diff + diff_t'(offset);
+    return {sum > 0, sum < 0};
+  endfunction
+
+  function automatic itb_walk_crow_t row_rows(itb_coord_t y, itb_coord_t top, itb_coord_t bottom,
+                                              logic down, itb_coord_t near_row,
+                                              itb_coord_t edge_row);
+    itb_walk_crow_t              rows;
+    logic                        far_first;
+    logic signed    [       1:0] far_offset;
+    logic signed    [       1:0] offset0;
+    logic signed    [       1:0] offset1;
+    diff_t                       near_diff;
+    diff_t                       edge_diff;
+    itb_coord_t     [AROUND-1:0] around;
+    rows.near = y >> 1;
+    rows.same = y[0] ? (rows.near >= bottom) : (rows.near <= top);
+    for (int unsigned k = 0; k < AROUND; k++) around[k] = rows.near + COORD_W'(k) - COORD_W'(2);
+    far_offset = rows.same ? 2'sd0 : y[0] ? 2'sd1 : -2'sd1;
+    far_first = down == (y[0] && !rows.same);
+    offset0 = far_first ? far_offset : 2'sd0;
+    offset1 = far_first ? 2'sd0 : far_offset;
+    rows.far = around[around_index(far_offset, 0)];
+    rows.need0 = around[around_index(offset0, 0)];
+    rows.need1 = around[around_index(offset1, 0)];
+    rows.need0_up = around[around_index(offset0, 1)];
+    rows.need0_down = around[around_index(offset0, -1)];
+    rows.need1_up = around[around_index(offset1, 1)];
+    rows.need1_down = around[around_index(offset1, -1)];
+    rows.edge_row = edge_row;
+    near_diff = diff_t'({1'b0, rows.near}) - diff_t'({1'b0, near_row});
+    edge_diff = diff_t'({1'b0, rows.near}) - diff_t'({1'b0, edge_row});
+    rows.need0_near = offset_order(near_diff, offset0);
+    rows.need1_near = offset_order(near_diff, offset1);
+    rows.need0_edge = offset_order(edge_diff, offset0);
+    rows.need1_edge = offset_order(edge_diff, offset1);
+    return rows;
+  endfunction
+
+  itb_walk_crow_t [SLOTS-1:0] slot_rows;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_rows
+    assign slot_rows[slot] = row_rows(
+        i_row_y[slot], top_r[slot], bottom_r[slot], down_r[slot], near_r[slot], edge_row_r[slot]
+    );
   end
 
-  // Registered row, with its neighbours and its order against the tile's near
-  // row and the edge row, which hold for the whole tile
-  logic             row_ok_r;
-  logic             row_sel_r;
-  itb_coord_t       row_near_r;
-  logic             row_same_r;
-  itb_coord_t       row_far_r;
-  itb_coord_t       need0_r;
-  itb_coord_t       need1_r;
-  itb_coord_t       need0_up_r;
-  itb_coord_t       need0_down_r;
-  itb_coord_t       need1_up_r;
-  itb_coord_t       need1_down_r;
-  itb_coord_t       row_edge_r;
-  logic       [1:0] need0_near_r;
-  logic       [1:0] need1_near_r;
-  logic       [1:0] need0_edge_r;
-  logic       [1:0] need1_edge_r;
+  // Registered row of the slot the caller names
+  logic           row_ok_nxt;
+  logic           row_sel_nxt;
+  logic           row_ok_r;
+  logic           row_sel_r;
+  itb_walk_crow_t row_r;
 
-  // Order of a row against a reference row, as {after, before}
-  function automatic logic [1:0] order(itb_coord_t from, itb_coord_t to);
-    return {to > from, to < from};
-  endfunction
+  assign row_ok_nxt  = i_row_slot < 2'(SLOTS);
+  assign row_sel_nxt = row_ok_nxt ? i_row_slot[0] : 1'b0;
 
   always_ff @(posedge i_clk) begin
     if (i_row) begin
-      row_ok_r     <= row_ok_nxt;
-      row_sel_r    <= row_sel_nxt;
-      row_near_r   <= row_near_nxt;
-      row_same_r   <= row_same_nxt;
-      row_far_r    <= row_far_nxt;
-      need0_r      <= need0_nxt;
-      need1_r      <= need1_nxt;
-      need0_up_r   <= need0_nxt + 1'b1;
-      need0_down_r <= need0_nxt - 1'b1;
-      need1_up_r   <= need1_nxt + 1'b1;
-      need1_down_r <= need1_nxt - 1'b1;
-      row_edge_r   <= row_edge_nxt;
-      need0_near_r <= order(near_r[row_sel_nxt], need0_nxt);
-      need1_near_r <= order(near_r[row_sel_nxt], need1_nxt);
-      need0_edge_r <= order(row_edge_nxt, need0_nxt);
-      need1_edge_r <= order(row_edge_nxt, need1_nxt);
+      row_ok_r  <= row_ok_nxt;
+      row_sel_r <= row_sel_nxt;
+      row_r     <= slot_rows[row_sel_nxt];
     end
   end
 
@@ -149,12 +158,17 @@ module itb_walk_chroma
 
   assign slot_ok  = row_ok_r;
   assign sel      = row_sel_r;
-  assign near     = row_near_r;
-  assign far      = row_far_r;
-  assign need0    = need0_r;
-  assign need1    = need1_r;
-  assign edge_row = row_edge_r;
-  assign o_same   = row_same_r;
+  assign near     = row_r.near;
+  assign far      = row_r.far;
+  assign need0    = row_r.need0;
+  assign need1    = row_r.need1;
+  assign edge_row = row_r.edge_row;
+  assign o_same   = row_r.same;
+
+  // Order of a row against a reference row, as {after, before}
+  function automatic logic [1:0] order(itb_coord_t from, itb_coord_t to);
+    return {to > from, to < from};
+  endfunction
 
   // Take of the row at hand
   itb_coord_t                   ref_row;
@@ -198,19 +212,19 @@ module itb_walk_chroma
     // wrapped.
     take_far = o_take == 2'd2 || o_same;
     take0_row = take_far ? need0 : need1;
-    near_newer = need1 == newer || need1_down_r == newer || need1_up_r == newer;
-    by_newer = (take_far ? (need0 == newer || need0_down_r == newer || need0_up_r == newer) :
+    near_newer = need1 == newer || row_r.need1_down == newer || row_r.need1_up == newer;
+    by_newer = (take_far ? (need0 == newer || row_r.need0_down == newer || row_r.need0_up == newer) :
         near_newer) && (!i_split || near_newer);
     if (held_r[sel] == '0) begin
       ref_row = near_r[sel];
-      take0_order = take_far ? need0_near_r : need1_near_r;
-      need1_order = need1_near_r;
+      take0_order = take_far ? row_r.need0_near : row_r.need1_near;
+      need1_order = row_r.need1_near;
       take0_addr = pick(take0_order, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
       o_addr1 = pick(need1_order, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
     end else if (by_newer) begin
       ref_row = newer;
       take0_order = take_far ? need0_newer : need1_newer;
-      need1_order = i_split ? need1_newer : need1_edge_r;
+      need1_order = i_split ? need1_newer : row_r.need1_edge;
       take0_addr = pick(take0_order, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
       if (i_split) begin
         o_addr1 = pick(need1_order, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
@@ -219,8 +233,8 @@ module itb_walk_chroma
       end
     end else begin
       ref_row = edge_row;
-      take0_order = take_far ? need0_edge_r : need1_edge_r;
-      need1_order = need1_edge_r;
+      take0_order = take_far ? row_r.need0_edge : row_r.need1_edge;
+      need1_order = row_r.need1_edge;
       take0_addr = pick(take0_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
       o_addr1 = pick(need1_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
     end
@@ -260,6 +274,7 @@ module itb_walk_chroma
         near_addr_r[slot] <= i_addr[slot];
         edge_addr_r[slot] <= i_edge[slot];
         top_r[slot]       <= i_top[slot];
+        edge_row_r[slot]  <= i_down[slot] ? i_bottom[slot] : i_top[slot];
         bottom_r[slot]    <= i_bottom[slot];
         stride_r[slot]    <= i_stride[slot];
         down_r[slot]      <= i_down[slot];

@@ -390,7 +390,10 @@ module itb_walk_emit
   itb_uploop_t                  seq_loop;
   logic                         seq_more;
   logic                         seq_full;
-  itb_coord_t                   seq_y;
+  // verilator lint_off UNUSEDSIGNAL
+  // The mask slot reads no chroma rows.
+  itb_coord_t  [     PIPES-1:0] seq_y;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [     PIPES-1:0] seq_room;
   itb_uprow_t                   seq_row;
   logic                         row_valid_r;
@@ -530,7 +533,7 @@ module itb_walk_emit
       .i_down     (plan.down[1:0]),
       .i_row      (seq_step),
       .i_row_slot (seq_slot),
-      .i_row_y    (seq_y),
+      .i_row_y    (seq_y[1:0]),
       .i_valid    (row_chroma_r),
       .i_step     (row_fire),
       .i_split    (row_split_r),

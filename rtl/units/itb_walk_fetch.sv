@@ -75,7 +75,10 @@ module itb_walk_fetch
   // verilator lint_off UNUSEDSIGNAL
   itb_uploop_t                  fetch_loop;
   // verilator lint_on UNUSEDSIGNAL
-  itb_coord_t                   fetch_y;
+  // verilator lint_off UNUSEDSIGNAL
+  // The mask slot reads no chroma rows.
+  itb_coord_t  [     PIPES-1:0] fetch_y;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [           1:0] fetch_c_take;
   itb_addr_t                    fetch_c_addr0;
   itb_addr_t                    fetch_c_addr1;
@@ -184,7 +187,7 @@ module itb_walk_fetch
       .i_down     (i_plan.down[1:0]),
       .i_row      (rows_step),
       .i_row_slot (fetch_slot),
-      .i_row_y    (fetch_y),
+      .i_row_y    (fetch_y[1:0]),
       .i_valid    (ask),
       .i_step     (ask),
       .i_split    (seg_split_r),

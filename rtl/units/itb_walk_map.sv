@@ -101,7 +101,8 @@ module itb_walk_map
     end
   end
 
-  // Replication behind, first row and column, rows to the wrap
+  // Replication behind, first row and column, rows to the wrap, the rect's
+  // chroma rows
   axis_t                  h8_r;
   axis_t                  v8_r;
   logic       [COORD_W:0] row_r;
@@ -109,12 +110,16 @@ module itb_walk_map
   logic       [COORD_W:0] last_col_r;
   itb_coord_t             to_wrap_r;
   itb_coord_t             wrap_rows_r;
+  itb_coord_t             c_bottom8_r;
+  itb_coord_t             c_edge8_r;
 
   always_ff @(posedge i_clk) begin
     // verilator lint_off UNUSEDSIGNAL
     carry_t carry;
     // verilator lint_on UNUSEDSIGNAL
+    logic [COORD_W:0] rect_bottom;
     carry = span_carry;
+    rect_bottom = {1'b0, carry.rect_y} + {1'b0, carry.rect_h} - 1'b1;
     h8_r <= h7_r;
     v8_r <= v7_r;
     h8_r.rep_hi <= carry.repeat_en ? '0 : h7_r.count - h7_r.rep_lo - h7_r.fetched;
@@ -125,6 +130,8 @@ module itb_walk_map
     last_col_r <= {1'b0, carry.rect_x} + {1'b0, carry.rect_w} - 1'b1;
     to_wrap_r <= carry.down ? v7_r.first_c : carry.rect_h - 1'b1 - v7_r.first_c;
     wrap_rows_r <= carry.rect_h - 1'b1;
+    c_bottom8_r <= COORD_W'(rect_bottom >> 1);
+    c_edge8_r <= carry.down ? COORD_W'(rect_bottom >> 1) : carry.rect_y >> 1;
   end
 
   // Row offsets and column positions in the format
@@ -379,24 +386,21 @@ module itb_walk_map
     carry_t             carry11;
     carry_t             carry12;
     // verilator lint_on UNUSEDSIGNAL
-    logic   [COORD_W:0] rect_bottom;
     logic               loop_row;
     logic   [COORD_W:0] chroma_col;
-    carry9 = carry_r[0];
-    carry11 = carry_r[2];
-    carry12 = carry_r[3];
-    rect_bottom = {1'b0, carry9.rect_y} + {1'b0, carry9.rect_h} - 1'b1;
+    carry9   = carry_r[0];
+    carry11  = carry_r[2];
+    carry12  = carry_r[3];
 
     // A row that wraps takes its chroma from the rect's left pair
     loop_row = carry9.repeat_en && h8_r.count > h8_r.fetched;
     c_rowoff_r <= ROWOFF_W'(row_r >> 1) * ROWOFF_W'(carry9.plane1.stride);
-    c_edge_rowoff_r <= ROWOFF_W'(carry9.down ? {1'b0, rect_bottom[COORD_W:1]} : {1'b0, carry9.rect_y >> 1}) *
-        ROWOFF_W'(carry9.plane1.stride);
+    c_edge_rowoff_r <= ROWOFF_W'(c_edge8_r) * ROWOFF_W'(carry9.plane1.stride);
     chroma_col = loop_row ? {1'b0, carry9.rect_x} : col_r;
     c_col_r <= COLOFF_W'(chroma_col >> 1) << 1;
     row_y_r[0] <= COORD_W'(row_r);
     c_top_r[0] <= carry9.rect_y >> 1;
-    c_bottom_r[0] <= COORD_W'(rect_bottom >> 1);
+    c_bottom_r[0] <= c_bottom8_r;
 
     c_offset_r <= {1'b0, c_rowoff_r} + (ROWOFF_W + 1)'(c_col_r);
     c_edge_offset_r <= {1'b0, c_edge_rowoff_r} + (ROWOFF_W + 1)'(c_col_r);

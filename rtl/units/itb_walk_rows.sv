@@ -59,7 +59,7 @@ module itb_walk_rows
     output itb_uploop_t                   o_loop,
     output logic                          o_more,
     output logic                          o_full,
-    output itb_coord_t                    o_y,
+    output itb_coord_t  [      PIPES-1:0] o_y,
     output logic                          o_first,
     output logic                          o_last
 );
@@ -182,7 +182,7 @@ module itb_walk_rows
           skip: LOOP_SKIP_W'(wrap_px_r[slot_r] - itb_coord_t'(first_px_r[slot_r])),
           px: loop_r[slot_r] ? row_px_r[slot_r] : '0
       };
-  assign o_y = y_r[slot_r];
+  assign o_y = y_r;
   assign o_first = first_r[slot_r];
   assign o_last = left_r[slot_r] == ONE_ROW && !seg_more;
 
