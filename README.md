@@ -214,7 +214,7 @@ timing changes, whose units have rows of their own commit.
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
 | itb_desc | 67,925 | 35,205 | 8 | +83 ps | -17 ps (inferred) | -80 ps | 6f9e139 |
 | itb_sched | 18,819 | 2,162 | 0 | +24 ps | -26 ps | -25 ps | 6f9e139 |
-| itb_walk | 167,896 | 35,498 | 43 | +66 ps (`o_grant_ready` +343 ps) | -34 ps (inferred) | -80 ps | 6e232aa |
+| itb_walk | 171,516 | 35,905 | 43 | +128 ps (`o_grant_ready` +343 ps) | +28 ps | -20 ps (present hold constraints) | 62aa8bc |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps (inferred) | -52 ps | 2ce26fc |
 | itb_unpack | 251,894 | 36,842 | 27 | +64 ps | -36 ps (inferred) | -80 ps | 6f9e139 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
@@ -255,6 +255,22 @@ register each row's chroma rows with the row. That took `o_grant_ready` from
 -61 ps to +343 ps and the 20 internal endpoints that missed by up to 37 ps to
 positive slack. `perf_rotate_420`, `perf_src_over` and `perf_alternate_420`
 gave the same figures cycle for cycle before and after.
+
+The walker's worst path then lay in the row stage of the fetch chroma
+tracker, where a slot select, a compare and an increment shared one cycle
+(+66 ps). Each tracker now works a row out for both source slots from the
+slots' own current rows and selects at the end, and takes the neighbours
+and orders from the near row plus a constant and one subtraction. A first
+run of `make synth UNIT=itb_walk` and `make sta UNIT=itb_walk` with that
+change alone gave +110 ps (+10 ps with the placement margin), with the
+mapping pipe's edge chroma row (an add in front of its multiply) as the
+worst path. With that add moved a stage earlier the block keeps +128 ps and
++28 ps, the tracker's row stage +719 ps, and the worst path is the front
+end's near edge (the granted queue's walk position less one on a reversed
+axis). `perf_copy`, `perf_src_over`, `perf_rotate`, `perf_rotate_420`,
+`perf_rotate_420_unaligned`, `perf_alternate_420`, `repeat_yuv_1k`,
+`tile_bound_repeat_split` and `read_back_yuv`, run one by one on a plain
+build of the testbench, gave the same cycle counts before and after.
 
 `make synth UNIT=itb_walk_emit` used not to finish because every field that
 the mapping pipe writes into a tile plan went through two dynamic indices
@@ -350,10 +366,10 @@ block a second time with a placement margin added to the setup uncertainty,
 100 ps where the block holds RAM macros (the itb_rot loss, rounded up) and
 50 ps where it does not (itb_sched gained 19 ps under the earlier
 constraints). Each figure rests on one block.
-Against it, itb_rdma, itb_rot (-3 ps), itb_comp and the blocks without macros
-other than itb_sched pass, and itb_desc, itb_walk, itb_unpack, itb_scale,
-itb_pack and itb_wdma fall short by 17 to 90 ps (inferred from the runs with
-400 ps).
+Against it, itb_rdma, itb_rot (-3 ps), itb_comp, itb_walk (+28 ps) and the
+blocks without macros other than itb_sched pass, and itb_desc, itb_unpack,
+itb_scale, itb_pack and itb_wdma fall short by 17 to 90 ps (inferred from the
+runs with 400 ps).
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -484,12 +500,9 @@ dumped jobs, never a whole kind of check.
   more CPU time (9,312 CPU s on 8 cores), which puts it near 80 minutes if the
   proportion holds. The formal time boxes, the test time-out and the eqy box
   are wall-clock, so a heavily loaded machine can bring a proof near its box.
-- itb_walk meets the split budgets (`make sta UNIT=itb_walk`, +66 ps). Its
-  worst path is the registered row stage of the fetch chroma tracker, which
-  still holds a slot multiplexer, a compare and an increment in one stage.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_desc, itb_walk, itb_unpack, itb_scale,
-  itb_pack, itb_wdma and itb_sched fall short by 17 to 90 ps, most of these
+  from one laid-out block) itb_desc, itb_unpack, itb_scale, itb_pack,
+  itb_wdma and itb_sched fall short by 17 to 90 ps, most of these
   figures inferred from runs with the earlier 400 ps. No floorplan change has
   been tried. itb_scale's multiplier banks keep +158 ps (vertical) and +60 ps
   (horizontal, from the coefficient RAM read), and it misses hold by 16 ps at
