@@ -266,7 +266,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        more than 16 KB, and such a rect adds 7 in rotation tiles. Serialized
        jobs keep square tiles of the side TS of the Overlapping surfaces
        section, which is now halved for REPEAT, so the same job rotated onto
-       a window of its own surface runs 16x16 tiles (8,704 bytes worst)
+       a window of its own surface runs 16x16 tiles (8,704 bytes worst, 3,584 once
+       narrow wrapped rows are read as their two pieces)
        instead of 32x32 ones of 17,408 bytes. Above a step of 8 the halving
        takes TS to 1, except on YUV422 and YUV420_2P destinations, where TS
        stays at 2 and two repeated sources still exceed the bound in a
@@ -281,7 +282,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        worst tiles 8,608 and 12,128 bytes), ``tile_bound_serial_wide`` (two
        such rects of 520 to 1,100 pixels serialized, 17,856 bytes before the
        split and 8,640 after), ``tile_bound_serial_steep`` (17,472 bytes at
-       TS = 2, 9,824 at TS = 1) and ``tile_bound_serial_steep_yuv`` (known
+       TS = 2, 9,824 at TS = 1, 8,192 with the two pieces) and ``tile_bound_serial_steep_yuv`` (known
        failure, up to 19,520 bytes). ``perf_repeat_narrow`` keeps its 32x32 tiles
        in mode 1
    * - T3
