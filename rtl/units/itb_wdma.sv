@@ -413,48 +413,20 @@ module itb_wdma
           record: rd_record_r
       };
 
-  // W queue. Its head is a register of its own, which a beat enters straight when the
-  // queue behind it is empty, so the W channel leaves from flops with no added latency.
-  localparam int unsigned WBEHIND = WOUT_DEPTH - 1;
-  localparam int unsigned WBEHIND_W = $clog2(WBEHIND + 1);
-
-  logic                  behind_ready;
-  logic                  behind_valid;
-  logic                  behind_push;
-  logic                  behind_pop;
-  wout_t                 behind_head;
-  logic  [WBEHIND_W-1:0] behind_count;
-  logic                  head_free;
-
-  assign head_free   = !wout_valid || i_wr_wready;
-  assign behind_pop  = head_free && behind_valid;
-  assign behind_push = rd_valid_r && (behind_valid || !head_free);
-  assign wout_count  = WOUT_COUNT_W'(behind_count) + WOUT_COUNT_W'(wout_valid);
-  assign wout_ready  = wout_count < WOUT_COUNT_W'(WOUT_DEPTH);
-
   itb_fifo #(
       .T    (wout_t),
-      .DEPTH(WBEHIND)
+      .DEPTH(WOUT_DEPTH)
   ) u_wout (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(behind_push),
-      .o_ready(behind_ready),
+      .i_valid(rd_valid_r),
+      .o_ready(wout_ready),
       .i_data (wout_in),
-      .o_valid(behind_valid),
-      .i_ready(behind_pop),
-      .o_data (behind_head),
-      .o_count(behind_count)
+      .o_valid(wout_valid),
+      .i_ready(i_wr_wready),
+      .o_data (wout),
+      .o_count(wout_count)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wout_valid <= 1'b0;
-    else if (head_free) wout_valid <= behind_valid || rd_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (head_free && (behind_valid || rd_valid_r)) wout <= behind_valid ? behind_head : wout_in;
-  end
 
   assign o_wr_wvalid = i_rst_n && wout_valid;
   assign o_wr_wdata  = wout.data;
@@ -646,10 +618,6 @@ module itb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_wvalid |-> aw_ahead_r != '0);
   a_wout_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> wout_ready);
-  a_wout_behind_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_push |-> behind_ready);
-  a_wout_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_valid |-> wout_valid);
   a_bursts_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resp_valid && !resp_record |-> bursts_r[tag_index(
