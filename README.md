@@ -214,25 +214,26 @@ timing changes, whose units have rows of their own commit.
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
-| itb_desc | 67,925 | 35,205 | 8 | +83 ps | -17 ps (inferred) | -80 ps | 6f9e139 |
-| itb_sched | 18,819 | 2,162 | 0 | +24 ps | -26 ps | -25 ps | 6f9e139 |
+| itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
+| itb_sched | 18,283 | not read | 0 | +33 ps | -17 ps | not read | 2ac31af |
 | itb_walk | 171,516 | 35,905 | 43 | +128 ps (`o_grant_ready` +343 ps) | +28 ps | -20 ps (present hold constraints) | 62aa8bc |
-| itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps (inferred) | -52 ps | 2ce26fc |
-| itb_unpack | 251,894 | 36,842 | 27 | +64 ps | -36 ps (inferred) | -80 ps | 6f9e139 |
+| itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
+| itb_unpack | 268,020 | 39,045 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | f4207bc |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
-| itb_scale | 272,690 | 39,225 | 22 | +10 ps | -90 ps (inferred) | -16 ps (hold constraints of 5fd0048) | 72bd803 |
-| itb_rot | 11,176 | 3,763 | 8 | +97 ps | -3 ps | -49 ps | 6f9e139 |
+| itb_scale | 272,690 | 39,225 | 22 | +10 ps | -90 ps (inferred) | -16 ps (hold constraints of 5fd0048) | 72bd803 (same RTL at f4207bc) |
+| itb_rot | 10,909 | 3,800 | 8 | +103 ps | +3 ps | -19 ps (present hold constraints) | c844898 |
 | itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
-| itb_pack | 103,976 | 14,816 | 8 | +56 ps | -44 ps (inferred) | -52 ps | 6f9e139 |
-| itb_wdma | 45,829 | 6,772 | 7 | +47 ps | -53 ps (inferred) | -62 ps | 6f9e139 |
+| itb_pack | 119,829 | 16,779 | 8 | +126 ps | +26 ps | -22 ps (present hold constraints) | 25b808e |
+| itb_wdma | 45,829 | 6,772 | 7 | +47 ps | -53 ps | -4 ps (present hold constraints) | ca67ab9, whose W head register was taken back, so the RTL is that of f4207bc |
 
 "With placement margin" is the worst setup slack that `make sta` reports
 with the placement margin added to the setup uncertainty (100 ps in a block
 with RAM macros, 50 ps in one without, see Placement margin). Rows marked
 "inferred" subtract the 100 ps from the slack of a run that counted 400 ps and
-were not timed again. The hold column was timed with the
-earlier hold constraints (50 ps of uncertainty, a 20 ps minimum input delay)
-and no hold buffers. Every worst hold path runs from a flop or an input
+were not timed again. Hold figures marked "present hold constraints" were
+timed with 20 ps of hold uncertainty and the 50 ps minimum input delay, and
+the others with the earlier hold constraints (50 ps of uncertainty, a 20 ps
+minimum input delay), all without hold buffers. Every worst hold path runs from a flop or an input
 straight into a RAM macro's address or data pin (50 ps of library hold time)
 or into a flop from an input, which clock-tree synthesis repairs with hold
 buffers. The quarter values widen the vertical line buffers of itb_scale from
@@ -240,7 +241,13 @@ buffers. The quarter values widen the vertical line buffers of itb_scale from
 241,920 cells and +10 ps. The wider vertical samples then took it to -40 ps
 from the row select into the vertical multiplier bank, and a register stage
 between them (72bd803) brought it back to +10 ps, with its worst path now at
-`o_px` out of the vertical output queue.
+`o_px` out of the vertical output queue. A head register on the output
+queues with the horizontal coefficients read a clock earlier took `o_px` off
+the worst list but left the path from the generator FIFO's read pointer into
+the horizontal tap sums at -1.5 ps, so that change was taken back and the
+scaler keeps its 72bd803 figures. The itb_wdma W channel head register was
+taken back too, because the invariants of the write DMA proof read the
+4-entry queue, and the unit's worst path does not run through it.
 
 Five outputs that missed the driver's budget now leave from flops or from
 registered state. itb_rot takes its input beats through a two-entry skid
@@ -390,10 +397,11 @@ block a second time with a placement margin added to the setup uncertainty,
 100 ps where the block holds RAM macros (the itb_rot loss, rounded up) and
 50 ps where it does not (itb_sched gained 19 ps under the earlier
 constraints). Each figure rests on one block.
-Against it, itb_rdma, itb_rot (-3 ps), itb_comp, itb_walk (+28 ps) and the
-blocks without macros other than itb_sched pass, and itb_desc, itb_unpack,
-itb_scale, itb_pack and itb_wdma fall short by 17 to 90 ps (inferred from the
-runs with 400 ps).
+Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
+itb_unpack (+51 ps), itb_rot (+3 ps), itb_comp, itb_pack (+26 ps) and the
+blocks without macros other than itb_sched pass, and itb_sched (-17 ps),
+itb_wdma (-53 ps) and itb_scale (-90 ps, inferred from the run with 400 ps)
+fall short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -530,10 +538,12 @@ dumped jobs, never a whole kind of check.
   proportion holds. The formal time boxes, the test time-out and the eqy box
   are wall-clock, so a heavily loaded machine can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_desc, itb_unpack, itb_scale, itb_pack,
-  itb_wdma and itb_sched fall short by 17 to 90 ps, most of these
-  figures inferred from runs with the earlier 400 ps. No floorplan change has
-  been tried. itb_scale's multiplier banks keep +158 ps (vertical) and +60 ps
+  from one laid-out block) itb_sched (-17 ps at 2ac31af), itb_wdma (-53 ps)
+  and itb_scale (-90 ps, inferred from a run with the earlier 400 ps) fall
+  short (`make sta`). A scaler change that took its output queue and
+  coefficient read paths off the worst list left -1.5 ps before the margin in
+  the horizontal tap sums and was taken back. No floorplan change has been
+  tried. itb_scale's multiplier banks keep +158 ps (vertical) and +60 ps
   (horizontal, from the coefficient RAM read), and it misses hold by 16 ps at
   the fast corner before placement, from the coefficient write-data register
   into the horizontal coefficient RAM macros (`make sta UNIT=itb_scale`).
