@@ -192,7 +192,7 @@ read latency and no back-pressure.
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 53 rows: 49 killed, M22 and M46 shown equivalent by assertions that hold in every test, M31 and M50 waived with their reasons (`dv/mutants/mutants.rst`) | all killed or proved equivalent, at most 2 waived |
 | `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, beside two layouts using up to five threads) | 1,666 s (28 minutes), 9,312 CPU s: mutants 1,653 s, test 1,644 s, elab 424 s, lint 286 s, formal 279 s, coverage 18 s after test, all started together; 265 passed, 0 failed, 2 known failures | 30 minutes |
-| The same on two cores (`taskset -c 6,7`), measured on the previous release | 3,756 s (63 minutes), 7,429 CPU s; 252 passed, 0 failed. Not measured again on this release, whose run takes 25% more CPU time | 90 minutes on two cores |
+| The same on two cores (`taskset -c 6,7`), on a clean clone of f4207bc beside other builds at a load of 15 to 29 on 8 cores | 7,453 s (124 minutes), 8,464 CPU s; 267 passed, 0 failed. Not measured on an idle machine | 90 minutes on two cores |
 
 Synthesis and static timing of single units on ASAP7 before placement
 (`make synth UNIT=<unit>` then `make sta UNIT=<unit>`, 600 MHz, the reset left
@@ -532,11 +532,14 @@ dumped jobs, never a whole kind of check.
   (`dv/formal/README.md`, Bounded proofs). The itb_wdma job checks, which now
   include the record and abort rule, feed jobs of queues 0 and 1 only, and the
   itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
-- `bash .ci/run` was not timed on two cores for this release. It took 63
-  minutes there on the previous release, and this release's run takes 25%
-  more CPU time (9,312 CPU s on 8 cores), which puts it near 80 minutes if the
-  proportion holds. The formal time boxes, the test time-out and the eqy box
-  are wall-clock, so a heavily loaded machine can bring a proof near its box.
+- `bash .ci/run` on two cores (`taskset -c 6,7`) took 7,453 s (124 minutes)
+  and 8,464 CPU s on a clean clone of f4207bc, 267 passed and 0 failed, while
+  other builds and layouts kept the machine at a load of 15 to 29 on its 8
+  cores, so the two cores were shared. That is above the 120 minutes a CI run
+  may take. On two idle cores the CPU time alone would take about 71 minutes.
+  The run was not repeated on an idle machine or at this release's final
+  commit. The formal time boxes, the test time-out and the eqy box are
+  wall-clock, so a heavily loaded machine can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
   from one laid-out block) itb_sched (-17 ps at 2ac31af), itb_wdma (-53 ps)
   and itb_scale (-90 ps, inferred from a run with the earlier 400 ps) fall
