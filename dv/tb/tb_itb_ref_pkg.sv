@@ -426,34 +426,34 @@ package tb_itb_ref_pkg;
       end
     endfunction
 
+    // One area pass, rounded to frac_bits fraction bits and held to 255 in whole units
+    static function void area_pass(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
+                                   input bit [31:0] inv, input int n_out, input bit wrap,
+                                   input int frac_bits, ref bit [39:0] line_out[]);
+      longint unsigned product[];
+      longint unsigned value;
+      longint unsigned top;
+      int shift;
+      area_products(line_in, n, step, inv, n_out, wrap, product);
+      shift = 17 - frac_bits;
+      top = 64'd255 << frac_bits;
+      line_out = new[n_out];
+      for (int u = 0; u < n_out; u++)
+        for (int c = 0; c < 4; c++) begin
+          value = (product[4*u+c] + (64'd1 << (shift - 1))) >> shift;
+          line_out[u][c*10+:10] = 10'((value > top) ? top : value);
+        end
+    endfunction
+
     // One area pass with 8-bit outputs
     static function void area_line(const ref bit [31:0] line_in[], input int n, input bit [31:0] step,
                                    input bit [31:0] inv, input int n_out, input bit wrap,
                                    ref bit [31:0] line_out[]);
-      longint unsigned product[];
-      longint unsigned value;
-      area_products(line_in, n, step, inv, n_out, wrap, product);
+      bit [39:0] wide[];
+      area_pass(line_in, n, step, inv, n_out, wrap, 0, wide);
       line_out = new[n_out];
       for (int u = 0; u < n_out; u++)
-        for (int c = 0; c < 4; c++) begin
-          value = (product[4*u+c] + 64'h1_0000) >> 17;
-          line_out[u][c*8+:8] = 8'((value > 255) ? 255 : value);
-        end
-    endfunction
-
-    // One area pass with quarter outputs, ahead of a vertical polyphase pass
-    static function void area_quarter_line(const ref bit [31:0] line_in[], input int n,
-                                           input bit [31:0] step, input bit [31:0] inv,
-                                           input int n_out, input bit wrap, ref bit [39:0] line_out[]);
-      longint unsigned product[];
-      longint unsigned value;
-      area_products(line_in, n, step, inv, n_out, wrap, product);
-      line_out = new[n_out];
-      for (int u = 0; u < n_out; u++)
-        for (int c = 0; c < 4; c++) begin
-          value = (product[4*u+c] + 64'h4000) >> 15;
-          line_out[u][c*10+:10] = 10'((value > 1020) ? 1020 : value);
-        end
+        for (int c = 0; c < 4; c++) line_out[u][c*8+:8] = wide[u][c*10+:8];
     endfunction
 
     // One polyphase pass over a line of n quarter values to n_out outputs, taps from the
@@ -581,7 +581,7 @@ package tb_itb_ref_pkg;
           poly_line(line_quarter, s.w, hstep, d, 1'b0, wp, wrap, vpoly, rows_quarter[j]);
           for (int u = 0; u < wp; u++) rows[j][u] = from_quarter(rows_quarter[j][u]);
         end else if (vpoly) begin
-          area_quarter_line(line_in, s.w, hstep, hinv, wp, wrap, rows_quarter[j]);
+          area_pass(line_in, s.w, hstep, hinv, wp, wrap, 2, rows_quarter[j]);
         end else begin
           area_line(line_in, s.w, hstep, hinv, wp, wrap, rows[j]);
           rows_quarter[j] = new[wp];

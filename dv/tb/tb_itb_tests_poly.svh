@@ -146,7 +146,7 @@
       line_in = new[2];
       line_in[0] = {4{8'd10}};
       line_in[1] = {4{8'd13}};
-      tb_ref::area_quarter_line(line_in, 2, 32'h0200_0000, 32'h0080_0000, 1, 1'b0, area_out);
+      tb_ref::area_pass(line_in, 2, 32'h0200_0000, 32'h0080_0000, 1, 1'b0, 2, area_out);
       for (int c = 0; c < 4; c++)
         check_value($sformatf("area quarter %0d at step 2.0", c), 32'(area_out[0][c*10+:10]), 46);
     endtask

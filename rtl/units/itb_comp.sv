@@ -77,54 +77,54 @@ module itb_comp
   // Input registers. The inputs are joined only behind a skid buffer each,
   // because a ready that waited for the valids of the other inputs would run
   // from input to output within the cycle.
-  logic     p1_valid;
-  logic     p1_take;
-  itb_px4_t p1;
-  logic     p2_valid;
-  logic     p2_take;
-  itb_px4_t p2;
-  logic     mask_valid;
-  logic     mask_take;
-  itb_px4_t mask;
+  localparam int unsigned INPUTS = 3;
+  localparam int unsigned IN_P1 = 0;
+  localparam int unsigned IN_P2 = 1;
+  localparam int unsigned IN_MASK = 2;
 
-  itb_skid #(
-      .T(itb_px4_t)
-  ) u_p1_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_p1_valid),
-      .o_ready(o_p1_ready),
-      .i_data (i_p1),
-      .o_valid(p1_valid),
-      .i_ready(p1_take),
-      .o_data (p1)
-  );
+  logic     [INPUTS-1:0] in_valid;
+  logic     [INPUTS-1:0] in_ready;
+  itb_px4_t [INPUTS-1:0] in_data;
+  logic     [INPUTS-1:0] skid_valid;
+  logic     [INPUTS-1:0] skid_take;
+  itb_px4_t [INPUTS-1:0] skid_data;
 
-  itb_skid #(
-      .T(itb_px4_t)
-  ) u_p2_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_p2_valid),
-      .o_ready(o_p2_ready),
-      .i_data (i_p2),
-      .o_valid(p2_valid),
-      .i_ready(p2_take),
-      .o_data (p2)
-  );
+  logic                  p1_valid;
+  logic                  p1_take;
+  itb_px4_t              p1;
+  logic                  p2_valid;
+  logic                  p2_take;
+  itb_px4_t              p2;
+  logic                  mask_valid;
+  logic                  mask_take;
+  itb_px4_t              mask;
 
-  itb_skid #(
-      .T(itb_px4_t)
-  ) u_mask_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_mask_valid),
-      .o_ready(o_mask_ready),
-      .i_data (i_mask),
-      .o_valid(mask_valid),
-      .i_ready(mask_take),
-      .o_data (mask)
-  );
+  assign in_valid = {i_mask_valid, i_p2_valid, i_p1_valid};
+  assign in_data = {i_mask, i_p2, i_p1};
+  assign {o_mask_ready, o_p2_ready, o_p1_ready} = in_ready;
+
+  for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_skid
+    itb_skid #(
+        .T(itb_px4_t)
+    ) u_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(in_valid[input_index]),
+        .o_ready(in_ready[input_index]),
+        .i_data (in_data[input_index]),
+        .o_valid(skid_valid[input_index]),
+        .i_ready(skid_take[input_index]),
+        .o_data (skid_data[input_index])
+    );
+  end
+
+  assign p1_valid = skid_valid[IN_P1];
+  assign p1 = skid_data[IN_P1];
+  assign p2_valid = skid_valid[IN_P2];
+  assign p2 = skid_data[IN_P2];
+  assign mask_valid = skid_valid[IN_MASK];
+  assign mask = skid_data[IN_MASK];
+  assign skid_take = {mask_take, p2_take, p1_take};
 
   // Beat issue: every enabled input together, and only against a free output entry
   logic [ CREDIT_W-1:0] credit_r;
