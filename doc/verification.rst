@@ -54,7 +54,8 @@ Tables                            CLUT and coefficient loads on one and several 
 Jobs                              Ring wrap, full ring, fence and waiver, IRQ enable, ENABLE cleared     Each job state seen in STATUS, a waived fence with either job faulting
 Faults                            Read and write errors on each stream, descriptor and record faults,    Each syndrome code, abort in each state and resume with ENABLE 0 and 1
                                   every validation code, abort, resume, abort in each cycle around
-                                  the record's entry into the write buffer
+                                  the record's entry into the write buffer, alone and with a
+                                  fence-waived younger job of the queue writing
 Isolation                         Stream ID changed mid-job, a fault on one queue while others run       Every transaction's stream ID and AxPROT, no stall of other queues
 Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4:2:1 shares on long      Each target of the specification, reported with the bytes moved
                                   waived jobs and on fenced jobs of one to six tiles, real-time
