@@ -469,11 +469,20 @@ dumped jobs, never a whole kind of check.
   which it can spend at once when its next job arrives, and up to 79 quanta of
   its new weight when software lowers WEIGHT from 16 to 1 while it is idle
   (design review U4). Real-time queues bank nothing.
+- `perf_fairness_short` (seeds 1 to 4, listed): four best-effort queues
+  weighted 8:4:2:1 whose rings keep six fenced jobs of one to six tiles each,
+  at a 200-cycle latency, move 31.18 to 35.61, 28.35 to 30.59, 20.47 to 22.58
+  and 14.02 to 17.23 % of the bytes over 300,000 cycles against 53.33, 26.67,
+  13.33 and 6.67 %. The weight-8 queue completes 90 to 105 jobs in the
+  window, about one every 3,000 cycles, and waits at its fence between them.
 - A serialized REPEAT blend of two YUV420_2P rects of about 98 to 128 pixels
   that wrap vertically every four rows, at a step of 16 onto a YUV420_2P
   destination (TS = 2), plans 16,768 bytes in one tile by the design review's
   count (U6), because the rect takes three chroma rows in every four and each
-  is read again. No test runs this case, and it is not fixed.
+  is read again. `tile_bound_u6` runs this case with rects of 127, 98, 112
+  and 128 pixels and passes on seeds 1 and 2 (run alone at commit 207624b),
+  whose worst planned tile is 13,824 bytes. A variant of the test with source
+  1 alone, which is not kept, planned at most 6,912.
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
@@ -511,13 +520,15 @@ dumped jobs, never a whole kind of check.
   horizontal window refills at every row, which gives 1.86 px/clk.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
-- `abort_record_race` runs one job per run on a queue of its own, and no test
-  places the ABORT in the record's cycle with a fence-waived younger job in
-  flight. Applied to a copy with the record notice a cycle late and the
-  earlier itb_desc, the test still passes, because that itb_desc moved a job
-  it had already aborted to RECORD on the late notice, so the ABORT was lost
-  without trace. It fails (assertion `a_retire_ok_recorded`) on the pairing of
-  a late notice with an itb_desc that ignores notices of aborted jobs.
+- `abort_record_race` runs one job per run on a queue of its own. Applied to a
+  copy with the record notice a cycle late and the earlier itb_desc, the test
+  still passes, because that itb_desc moved a job it had already aborted to
+  RECORD on the late notice, so the ABORT was lost without trace. It fails
+  (assertion `a_retire_ok_recorded`) on the pairing of a late notice with an
+  itb_desc that ignores notices of aborted jobs. `abort_record_younger` places
+  the ABORT in each cycle around the older record with a fence-waived younger
+  fill writing and passes on seeds 1 to 3, but its older job was a copy on all
+  three seeds, and no seed puts a copy in the younger place.
 - Mutant M50 is waived on a reading of `itb_scale_coef` (it writes the
   coefficient RAM during reset into a bank that is not valid yet), not on a
   tool proof. M22 and M46 are shown equivalent by assertions that held in the
