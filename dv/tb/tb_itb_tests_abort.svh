@@ -211,7 +211,8 @@
       fork
         while (watching_records) begin
           @(posedge vif.clk);
-          if (record_in == 0 && vif.record_in_cycle[q] > start) record_in = longint'(vif.record_in_cycle[q] - start);
+          if (record_in == 0 && vif.record_in_cycle[q] > start)
+            record_in = longint'(vif.record_in_cycle[q] - start);
           else if (record_in != 0 && younger_record_in == 0 && vif.record_in_cycle[q] > start + 64'(record_in))
             younger_record_in = longint'(vif.record_in_cycle[q] - start);
         end
@@ -244,9 +245,11 @@
           if ((status & IRQ_FAULT) != 0) break;
         end
         cluster.rd(q, REG_STATUS, word);
-        if (word[3:0] != ST_HALT) tb_run::fail($sformatf("queue %0d raised FAULT but STATUS is 0x%0h", q, word));
+        if (word[3:0] != ST_HALT)
+          tb_run::fail($sformatf("queue %0d raised FAULT but STATUS is 0x%0h", q, word));
         cluster.rd(q, REG_FAULT_SYN, syn);
-        if (syn[7:0] != SYN_ABORT) tb_run::fail($sformatf("queue %0d: syndrome 0x%02h, expected ABORT", q, syn[7:0]));
+        if (syn[7:0] != SYN_ABORT)
+          tb_run::fail($sformatf("queue %0d: syndrome 0x%02h, expected ABORT", q, syn[7:0]));
         cluster.rd(q, REG_FAULT_ADDR_LO, word);
         if (word != 0) tb_run::fail($sformatf("queue %0d: FAULT_ADDR 0x%08h after an ABORT", q, word));
         cluster.rd(q, REG_FAULT_INDEX, word);
@@ -309,6 +312,7 @@
       int            lead;
       longint        target;
       bit            recorded[int];
+      string         outcome;
       int            aborted_runs;
       int            recorded_runs;
       bus.random_delays = 0;
@@ -340,8 +344,9 @@
         tb_run::fail("the run without ABORT wrote no record for one of the jobs");
         return;
       end
-      tb_run::note($sformatf("without ABORT: older record in the buffer %0d, younger first write %0d, younger record %0d cycles after the doorbell",
-                             first.record_in, first.younger_first_write, first.younger_record_in));
+      tb_run::note($sformatf({"without ABORT: older record in the buffer %0d, younger first write %0d, ",
+                              "younger record %0d cycles after the doorbell"}, first.record_in,
+                             first.younger_first_write, first.younger_record_in));
       if (first.younger_first_write == 0 || first.younger_first_write >= first.record_in - 4 ||
           first.younger_record_in <= first.record_in + 64) begin
         tb_run::fail("the younger job is not writing around the older job's record");
@@ -375,14 +380,15 @@
         recorded[k] = run.older_recorded;
         if (run.older_recorded) recorded_runs++;
         else aborted_runs++;
+        if (run.older_recorded) outcome = "completed";
+        else outcome = "aborted";
         tb_run::note($sformatf("ABORT at offset %0d: older job %s, younger job aborted after %0d bytes, FAULT_INDEX %0d",
-                               k, run.older_recorded ? "recorded" : "aborted", run.younger_bytes_at_abort,
-                               run.fault_index));
+                               k, outcome, run.younger_bytes_at_abort, run.fault_index));
         if (tb_run::errors != 0) return;
       end
 
       if (aborted_runs == 0 || recorded_runs == 0)
-        tb_run::fail($sformatf("%0d aborted and %0d recorded runs of the older job, the offsets missed the race",
+        tb_run::fail($sformatf("%0d aborted and %0d completed runs of the older job, the offsets missed the race",
                                aborted_runs, recorded_runs));
       for (int k = -3; k <= 4; k++)
         if (recorded[k-1] && !recorded[k])
