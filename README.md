@@ -481,8 +481,9 @@ dumped jobs, never a whole kind of check.
   count (U6), because the rect takes three chroma rows in every four and each
   is read again. `tile_bound_u6` runs this case with rects of 127, 98, 112
   and 128 pixels and passes on seeds 1 and 2 (run alone at commit 207624b),
-  whose worst planned tile is 13,824 bytes. A variant of the test with source
-  1 alone, which is not kept, planned at most 6,912.
+  whose worst planned tile is 13,824 bytes. Variants of the test that are not
+  kept planned at most 6,912 bytes with source 1 alone, and 13,824 over the
+  whole 256x6 window of the 127-pixel rect without the clip.
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
