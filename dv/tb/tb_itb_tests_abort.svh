@@ -328,8 +328,9 @@
       end else begin
         older_d = copy_job(source_for(0, w, h), with_rect(surface(w, h, SWZ_ARGB, 0), 0, 0, w, h));
       end
-      // The younger job is a fill, because a younger copy behind an older copy of 103x12
-      // first wrote 66 cycles after the older job's record had entered the write buffer
+      // The younger job is a fill, because a younger copy first wrote 66 cycles after the
+      // record of an older 103x12 copy had entered the write buffer, and 41 and 33 cycles
+      // after that of an older 118x6 and 30x13 fill
       younger_d = fill_job(with_rect(surface(512, 48, SWZ_ARGB, 0), 0, 0, 512, 48), tb_rng::word());
       younger_d.fence_waive = 1;
       repeat (4) other_list.push_back(random_job(64));
