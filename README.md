@@ -529,7 +529,9 @@ dumped jobs, never a whole kind of check.
   itb_desc that ignores notices of aborted jobs. `abort_record_younger` places
   the ABORT in each cycle around the older record with a fence-waived younger
   fill writing and passes on seeds 1 to 3, but its older job was a copy on all
-  three seeds, and no seed puts a copy in the younger place.
+  three seeds, and the younger job is always a fill. A younger copy started
+  writing 33 to 66 cycles after the older record behind an older 103x12 copy
+  and 118x6 and 30x13 fills, so it was not writing at the ABORT.
 - Mutant M50 is waived on a reading of `itb_scale_coef` (it writes the
   coefficient RAM during reset into a bank that is not valid yet), not on a
   tool proof. M22 and M46 are shown equivalent by assertions that held in the
