@@ -275,7 +275,7 @@ module itb_wdma_props
   assign aw_record = u_wdma.slot_record_r[u_wdma.aw_slot_r];
   assign aw_fire   = awvalid && i_wr_awready;
   assign w_fire    = wvalid && i_wr_wready;
-  assign w_tag     = u_wdma.wout.tag;
+  assign w_tag     = u_wdma.wout_r.tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -430,6 +430,29 @@ module itb_wdma_props
   assign unsent = u_wdma.fill_ptr_r - u_wdma.aw_ptr_r;
   assign unread = u_wdma.aw_ptr_r - u_wdma.w_ptr_r;
 
+  // W queue in order, the head register first and then the entries behind it
+  localparam int unsigned WBEHIND = 3;
+
+  logic     [3:0] wq_valid;
+  itb_tag_t [3:0] wq_tag;
+  logic     [3:0] wq_last;
+
+  always_comb begin
+    wq_valid = '0;
+    wq_tag   = '0;
+    wq_last  = '0;
+    wq_valid[0] = u_wdma.wout_valid_r;
+    wq_tag[0]   = u_wdma.wout_r.tag;
+    wq_last[0]  = u_wdma.wout_r.last;
+    for (int e = 0; e < WBEHIND; e++) begin
+      int unsigned here;
+      here = (32'(u_wdma.u_wout.rd_ptr_r) + e) % WBEHIND;
+      wq_valid[e+1] = 32'(e) < 32'(u_wdma.u_wout.count_r);
+      wq_tag[e+1]   = u_wdma.u_wout.mem_r[here].tag;
+      wq_last[e+1]  = u_wdma.u_wout.mem_r[here].last;
+    end
+  end
+
   // AWs accepted whose last W beat has not left: sent slots, the read stage and the W queue
   logic [COUNT_W+TAG_W-1:0] tracked_sum;
 
@@ -447,10 +470,7 @@ module itb_wdma_props
     end
     if (u_wdma.rd_valid_r && u_wdma.rd_last_r) sent_open[tag_index(u_wdma.rd_tag_r)] += 1'b1;
     for (int e = 0; e < 4; e++) begin
-      if ((3'(e) < u_wdma.u_wout.count_r)
-          && u_wdma.u_wout.mem_r[2'(u_wdma.u_wout.rd_ptr_r + 2'(e))].last) begin
-        sent_open[tag_index(u_wdma.u_wout.mem_r[2'(u_wdma.u_wout.rd_ptr_r + 2'(e))].tag)] += 1'b1;
-      end
+      if (wq_valid[e] && wq_last[e]) sent_open[tag_index(wq_tag[e])] += 1'b1;
     end
   end
 
@@ -461,9 +481,13 @@ module itb_wdma_props
       holds_shape &= window <= 4'd8;
       holds_shape &= unread <= window;
       holds_shape &= u_wdma.fill_beat_r == index_r;
-      holds_shape &= 32'(u_wdma.u_wout.count_r) + 32'(u_wdma.rd_valid_r) <= 4;
-      holds_shape &= u_wdma.u_wout.wr_ptr_r
-          == 2'(u_wdma.u_wout.rd_ptr_r + 2'(u_wdma.u_wout.count_r));
+      holds_shape &= 32'(u_wdma.wout_count) + 32'(u_wdma.rd_valid_r) <= 4;
+      holds_shape &= 32'(u_wdma.u_wout.rd_ptr_r) < WBEHIND;
+      holds_shape &= 32'(u_wdma.u_wout.count_r) <= WBEHIND;
+      holds_shape &= 32'(u_wdma.u_wout.wr_ptr_r)
+          == (32'(u_wdma.u_wout.rd_ptr_r) + 32'(u_wdma.u_wout.count_r)) % WBEHIND;
+      if (u_wdma.u_wout.count_r != '0) holds_shape &= u_wdma.wout_valid_r;
+      holds_shape &= u_wdma.slot_free_r == (window != 4'd8);
       if (mid_burst) holds_shape &= u_wdma.slot_tag_r[u_wdma.fill_slot] == burst_tag_r;
       for (int s = 0; s < 8; s++) begin
         logic in_unread;
@@ -483,16 +507,14 @@ module itb_wdma_props
       // A W beat that is not last is followed by the rest of its burst: the next
       // queue entry, the read stage or the slot being read
       for (int e = 0; e < 4; e++) begin
-        logic [1:0] here;
-        here = 2'(u_wdma.u_wout.rd_ptr_r + 2'(e));
-        if ((3'(e) < u_wdma.u_wout.count_r) && !u_wdma.u_wout.mem_r[here].last) begin
-          if (3'(e + 1) < u_wdma.u_wout.count_r) begin
-            holds_shape &= u_wdma.u_wout.mem_r[2'(here + 1'b1)].tag == u_wdma.u_wout.mem_r[here].tag;
+        if (wq_valid[e] && !wq_last[e]) begin
+          if ((e < 3) && wq_valid[(e+1)%4]) begin
+            holds_shape &= wq_tag[(e+1)%4] == wq_tag[e];
           end else if (u_wdma.rd_valid_r) begin
-            holds_shape &= u_wdma.rd_tag_r == u_wdma.u_wout.mem_r[here].tag;
+            holds_shape &= u_wdma.rd_tag_r == wq_tag[e];
           end else begin
             holds_shape &= u_wdma.w_beat_r != '0;
-            holds_shape &= u_wdma.slot_tag_r[u_wdma.w_slot] == u_wdma.u_wout.mem_r[here].tag;
+            holds_shape &= u_wdma.slot_tag_r[u_wdma.w_slot] == wq_tag[e];
           end
         end
       end

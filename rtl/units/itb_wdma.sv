@@ -56,6 +56,8 @@ module itb_wdma
   localparam int unsigned BUF_W = BEAT_BYTES + BEAT_W;
   localparam int unsigned WOUT_DEPTH = 4;
   localparam int unsigned WOUT_COUNT_W = $clog2(WOUT_DEPTH + 1);
+  localparam int unsigned WBEHIND = WOUT_DEPTH - 1;
+  localparam int unsigned WBEHIND_W = $clog2(WBEHIND + 1);
   localparam int unsigned BURSTS_W = $clog2(SLOTS + WR_ENTRIES + 1);
   localparam int unsigned BYTES_W = $clog2(BEAT_BYTES + 1);
   localparam int unsigned RECORD_BYTES_W = 32;
@@ -95,7 +97,9 @@ module itb_wdma
   logic        [         SLOTS-1:0] slot_sent_r;
 
   // Input
-  logic                             slot_free;
+  logic                             slot_free_r;
+  logic                             slot_taken;
+  logic                             slot_done;
   logic                             beat_fire;
   logic                             data_fire;
   logic                             eoj_fire;
@@ -152,11 +156,18 @@ module itb_wdma
   itb_tag_t                         rd_tag_r;
   logic                             rd_record_r;
   wout_t                            wout_in;
-  wout_t                            wout;
-  logic                             wout_valid;
+  wout_t                            wout_r;
+  logic                             wout_valid_r;
   logic                             wout_ready;
   logic        [  WOUT_COUNT_W-1:0] wout_count;
   logic                             w_fire;
+  logic                             head_free;
+  logic                             behind_ready;
+  logic                             behind_valid;
+  logic                             behind_push;
+  logic                             behind_pop;
+  wout_t                            behind_head;
+  logic        [     WBEHIND_W-1:0] behind_count;
 
   // Responses and counts
   logic                             resp_valid;
@@ -225,8 +236,7 @@ module itb_wdma
   // which keeps the abort input off the ready output and the wide write muxes.
   // A dropped job's record lands in the free slot and is never read.
   assign fill_slot = fill_ptr_r[SLOT_W-1:0];
-  assign slot_free = (fill_ptr_r - w_ptr_r) != slot_ptr_t'(SLOTS);
-  assign rec_turn  = rec_pending && slot_free && (fill_beat_r == '0);
+  assign rec_turn  = rec_pending && slot_free_r && (fill_beat_r == '0);
 
   // The record is written in the first cycle of its turn and committed in the
   // second, the cycle of the notice, unless the abort level has risen by then.
@@ -239,7 +249,7 @@ module itb_wdma
     else rec_hold_r <= rec_turn && rec_valid && !rec_hold_r;
   end
 
-  assign o_beat_ready = i_rst_n && slot_free && !(rec_pending && (fill_beat_r == '0));
+  assign o_beat_ready = i_rst_n && slot_free_r && !(rec_pending && (fill_beat_r == '0));
   assign beat_fire    = i_beat_valid && o_beat_ready;
   assign data_fire    = beat_fire && !i_beat.eoj && !i_beat.fence;
   assign eoj_fire     = beat_fire && i_beat.eoj;
@@ -257,7 +267,19 @@ module itb_wdma
         fill_beat_r <= i_beat.last ? '0 : fill_beat_r + 1'b1;
         fill_drop_r <= burst_drop;
       end
-      if (commit || inject) fill_ptr_r <= fill_ptr_r + 1'b1;
+      if (slot_taken) fill_ptr_r <= fill_ptr_r + 1'b1;
+    end
+  end
+
+  // Free slot flag for the next cycle, so the ready output leaves from a flop
+  assign slot_taken = commit || inject;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_free_r <= 1'b1;
+    end else begin
+      slot_free_r <= (fill_ptr_r - w_ptr_r + slot_ptr_t'(slot_taken) - slot_ptr_t'(slot_done))
+          != slot_ptr_t'(SLOTS);
     end
   end
 
@@ -358,11 +380,11 @@ module itb_wdma
       slot_skip_r   <= '0;
       slot_sent_r   <= '0;
     end else begin
-      if (w_free || (w_read && (w_beat_r == slot_len_r[w_slot]))) begin
+      if (slot_done) begin
         slot_skip_r[w_slot] <= 1'b0;
         slot_sent_r[w_slot] <= 1'b0;
       end
-      if (commit || inject) slot_record_r[fill_slot] <= inject;
+      if (slot_taken) slot_record_r[fill_slot] <= inject;
       if (aw_skip) slot_skip_r[aw_slot] <= 1'b1;
       if (aw_fire) slot_sent_r[aw_slot_r] <= 1'b1;
     end
@@ -374,6 +396,7 @@ module itb_wdma
   assign w_free = (w_ptr_r != aw_ptr_r) && slot_skip_r[w_slot];
   assign w_read = (w_ptr_r != aw_ptr_r) && slot_sent_r[w_slot]
       && ((32'(wout_count) + 32'(rd_valid_r)) < WOUT_DEPTH);
+  assign slot_done = w_free || (w_read && (w_beat_r == slot_len_r[w_slot]));
   assign buf_ren = w_read;
   assign buf_raddr = {w_slot, w_beat_r};
 
@@ -413,25 +436,42 @@ module itb_wdma
           record: rd_record_r
       };
 
+  // W queue. Its head is a register of its own, which a beat enters straight when
+  // the queue behind it is empty, so the W channel leaves from flops at no extra latency.
+  assign head_free = !wout_valid_r || i_wr_wready;
+  assign behind_pop = head_free && behind_valid;
+  assign behind_push = rd_valid_r && (behind_valid || !head_free);
+  assign wout_count = WOUT_COUNT_W'(behind_count) + WOUT_COUNT_W'(wout_valid_r);
+  assign wout_ready = wout_count < WOUT_COUNT_W'(WOUT_DEPTH);
+
   itb_fifo #(
       .T    (wout_t),
-      .DEPTH(WOUT_DEPTH)
+      .DEPTH(WBEHIND)
   ) u_wout (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rd_valid_r),
-      .o_ready(wout_ready),
+      .i_valid(behind_push),
+      .o_ready(behind_ready),
       .i_data (wout_in),
-      .o_valid(wout_valid),
-      .i_ready(i_wr_wready),
-      .o_data (wout),
-      .o_count(wout_count)
+      .o_valid(behind_valid),
+      .i_ready(behind_pop),
+      .o_data (behind_head),
+      .o_count(behind_count)
   );
 
-  assign o_wr_wvalid = i_rst_n && wout_valid;
-  assign o_wr_wdata  = wout.data;
-  assign o_wr_wstrb  = wout.strb;
-  assign o_wr_wlast  = wout.last;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wout_valid_r <= 1'b0;
+    else if (head_free) wout_valid_r <= behind_valid || rd_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_free && (behind_valid || rd_valid_r)) wout_r <= behind_valid ? behind_head : wout_in;
+  end
+
+  assign o_wr_wvalid = i_rst_n && wout_valid_r;
+  assign o_wr_wdata  = wout_r.data;
+  assign o_wr_wstrb  = wout_r.strb;
+  assign o_wr_wlast  = wout_r.last;
   assign w_fire      = o_wr_wvalid && i_wr_wready;
 
   // Byte counts per W beat
@@ -444,9 +484,9 @@ module itb_wdma
     end else begin
       bytes_valid_r <= w_fire;
       if (w_fire) begin
-        bytes_tag_r    <= wout.tag;
-        bytes_record_r <= wout.record;
-        bytes_count_r  <= count_ones(wout.strb);
+        bytes_tag_r    <= wout_r.tag;
+        bytes_record_r <= wout_r.record;
+        bytes_count_r  <= count_ones(wout_r.strb);
       end
     end
   end
@@ -618,6 +658,10 @@ module itb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_wvalid |-> aw_ahead_r != '0);
   a_wout_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> wout_ready);
+  a_wout_behind_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_push |-> behind_ready);
+  a_wout_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_valid |-> wout_valid_r);
   a_bursts_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resp_valid && !resp_record |-> bursts_r[tag_index(
@@ -631,6 +675,9 @@ module itb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid |-> bursts_r[tag_index(
       o_retire.tag
   )] == '0);
+  a_slot_free_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_free_r == ((fill_ptr_r - w_ptr_r) != slot_ptr_t'(SLOTS)));
   a_record_turn_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_turn |-> !beat_fire);
   a_record_held_in_turn :
