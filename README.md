@@ -224,7 +224,7 @@ timing changes, whose units have rows of their own commit.
 | itb_rot | 10,909 | 3,800 | 8 | +103 ps | +3 ps | -19 ps (present hold constraints) | c844898 |
 | itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
 | itb_pack | 119,829 | 16,779 | 8 | +126 ps | +26 ps | -22 ps (present hold constraints) | 25b808e |
-| itb_wdma | 45,829 | 6,772 | 7 | +47 ps | -53 ps | -4 ps (present hold constraints) | ca67ab9, whose W head register was taken back, so the RTL is that of f4207bc |
+| itb_wdma | 45,331 | 6,747 | 7 | +244 ps | +144 ps | -4 ps (present hold constraints) | 50c7639 |
 
 "With placement margin" is the worst setup slack that `make sta` reports
 with the placement margin added to the setup uncertainty (100 ps in a block
@@ -245,9 +245,15 @@ between them (72bd803) brought it back to +10 ps, with its worst path now at
 queues with the horizontal coefficients read a clock earlier took `o_px` off
 the worst list but left the path from the generator FIFO's read pointer into
 the horizontal tap sums at -1.5 ps, so that change was taken back and the
-scaler keeps its 72bd803 figures. The itb_wdma W channel head register was
-taken back too, because the invariants of the write DMA proof read the
-4-entry queue, and the unit's worst path does not run through it.
+scaler keeps its 72bd803 figures. At f4207bc itb_wdma had +47 ps (-53 ps
+with the margin), and its worst paths were `o_wr_wdata` out of the W queue's
+read mux and `o_beat_ready` through the slot pointer compare. A first W head
+register (ca67ab9) was taken back because the invariants of the write DMA
+proof read the 4-entry queue. In 50c7639 the head register is back, with the
+invariants walking it and the three entries behind it, and `o_beat_ready`
+comes from a free-slot flag worked out a cycle ahead. That gives +244 ps
+(+144 ps with the margin), with `o_beat_ready` (206 ps after the edge) still
+the worst path and the tracker's payload read from `i_wr_bid` next (+304 ps).
 
 Five outputs that missed the driver's budget now leave from flops or from
 registered state. itb_rot takes its input beats through a two-entry skid
@@ -399,9 +405,9 @@ block a second time with a placement margin added to the setup uncertainty,
 constraints). Each figure rests on one block.
 Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
 itb_unpack (+51 ps), itb_rot (+3 ps), itb_comp, itb_pack (+26 ps) and the
-blocks without macros other than itb_sched pass, and itb_sched (-17 ps),
-itb_wdma (-53 ps) and itb_scale (-90 ps, inferred from the run with 400 ps)
-fall short.
+blocks without macros other than itb_sched pass, and so does itb_wdma
+(+144 ps at 50c7639). itb_sched (-17 ps) and itb_scale (-90 ps, inferred
+from the run with 400 ps) fall short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -541,9 +547,9 @@ dumped jobs, never a whole kind of check.
   commit. The formal time boxes, the test time-out and the eqy box are
   wall-clock, so a heavily loaded machine can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_sched (-17 ps at 2ac31af), itb_wdma (-53 ps)
-  and itb_scale (-90 ps, inferred from a run with the earlier 400 ps) fall
-  short (`make sta`). A scaler change that took its output queue and
+  from one laid-out block) itb_sched (-17 ps at 2ac31af) and itb_scale
+  (-90 ps, inferred from a run with the earlier 400 ps) fall short
+  (`make sta`). A scaler change that took its output queue and
   coefficient read paths off the worst list left -1.5 ps before the margin in
   the horizontal tap sums and was taken back. No floorplan change has been
   tried. itb_scale's multiplier banks keep +158 ps (vertical) and +60 ps
