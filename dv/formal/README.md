@@ -79,9 +79,11 @@ queue and place in its queue's list: the free ring holds distinct entries that a
 owned, and each list runs from head to tail through owned entries of its queue at places
 0, 1, 2 and so on. For itb_wdma they tie the wrapper's counts to the unit: per tag, the
 burst count equals the data bursts in flight plus those waiting for AW, the open AWs
-equal the sent slots plus the last beats in the read stage and the W queue, the
-registered abort copy equals the wrapper's view of the level a cycle earlier, and a
-selected, recorded or retiring job is closed with no bursts left.
+equal the sent slots plus the last beats in the read stage, the W head register and the
+three entries queued behind it, the registered abort copy equals the wrapper's view of
+the level a cycle earlier, and a selected, recorded or retiring job is closed with no
+bursts left. The W queue is walked in order from its head register, which holds a beat
+whenever an entry waits behind it, and the free-slot flag must match the slot pointers.
 
 ## Stimulus rules
 
