@@ -338,8 +338,8 @@ then the jobs `gl_copy`, `gl_mask` and `gl_rotate_420` on itb_top with the
 unit's netlist in place of its RTL, built by Verilator. The test plan (section
 Gate-level runs) gives the outputs checked for each unit and how the netlist
 is read. Every row below is the synthesized netlist of `make synth
-UNIT=<unit>` at commit f4207bc, the RTL of this release, run by `make gl
-UNIT=<unit> JOBS=2`. Where the jobs pass they take the same cycles and bursts
+UNIT=<unit>` at commit f4207bc, run by `make gl UNIT=<unit> JOBS=2`, except
+itb_wdma's, which is the netlist of 50c7639 with the W head register. Where the jobs pass they take the same cycles and bursts
 as on the RTL (2,105, 2,269 and 2,895 cycles).
 
 | Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
@@ -355,14 +355,16 @@ as on the RTL (2,105, 2,269 and 2,895 cycles).
 | itb_sched | 18,819 | f4207bc | pass | pass | pass | pass | 238 s |
 | itb_rot | 11,176 | f4207bc | pass | pass | pass | pass | 193 s |
 | itb_unpack_mask | 27,058 | f4207bc | pass | pass | pass | pass | 245 s |
-| itb_wdma | 45,829 | f4207bc | pass | pass | pass | pass | 224 s |
+| itb_wdma | 45,331 | 50c7639 | pass | pass | pass | pass | 286 s, from an empty object folder |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
 empty folder, through `dv/gl/top.sh` alone, and its `make gl` run then took
 the same objects and built in 129 s. The machine was shared with other builds
 and layouts at a load of 15 to 19 on 8 cores. The top-level jobs took 1 to 26
-seconds each. With itb_wdma as a netlist the testbench loses its probe of the
+seconds each. The itb_wdma run of 50c7639 built alone in an empty folder at
+a load of about 22, and its jobs took the same cycles and bursts as on the
+RTL. With itb_wdma as a netlist the testbench loses its probe of the
 completion record, which only the ABORT timing tests read.
 
 The itb_walk failure was a mismatch between the RTL as Verilator runs it and
