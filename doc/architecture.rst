@@ -1247,13 +1247,13 @@ off the AW and tracker logic at 600 MHz. A burst that reaches AW in the cycle
 the abort rises is therefore still written, as any burst issued before the
 abort would be. The record is different, because it decides how the job ends.
 
-Both channels toward the neighbours leave from flops. The W beats pass a head
-register with three entries queued behind it, four in all, and a beat read
-from the buffer goes straight into the head when nothing waits behind it, so it
-still reaches W two cycles after its read. The packer's ready comes from a
-free-slot flag that is worked out a cycle ahead from the same pointer steps.
-Before placement both paths had been 53 ps short of the placement margin, one
-through the queue's read mux and one through the slot pointer compare.
+The W channel and the packer's ready both leave from flops, because through
+the W queue's read mux and the slot pointer compare they were 53 ps short of
+the placement margin. The W beats pass a head register with three entries
+queued behind it, four in all, and a beat read from the buffer goes straight
+into the head when nothing waits behind it, so it still reaches W two cycles
+after its read. The packer's ready comes from a free-slot flag that is worked
+out a cycle ahead from the same pointer steps.
 
 Record and abort
 ----------------
