@@ -476,4 +476,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - None
      - ``abort_record_race`` for T4. The throughput rows of the README and
        the write gaps of ``queue_switch`` were measured on a tree without
-       these registers and have not been run again.
+       these registers. With the itb_wdma W head register alone (50c7639),
+       ``perf_copy``, ``perf_fill``, ``perf_src_over`` and ``queue_switch``
+       gave the same figures (3.86, 3.99 and 3.88 px/clk, a 122-cycle gap),
+       and ``abort_record_race`` seeds 1 to 3 and ``abort_record_younger``
+       seeds 1 to 3 passed. The other registers have not been run again.
