@@ -1,7 +1,9 @@
 // Output queue of a scaler engine. The engine claims a place in the queue when it issues
 // the work of a beat and pushes the beat when it leaves the pipeline, so a full queue stalls
 // the engine at issue and never mid-pipeline. Beats are assembled lane by lane, and the
-// lanes not written keep their previous values.
+// lanes not written keep their previous values. The head of the queue is a register of its
+// own, which a beat enters straight when the queue behind it is empty, so the output leaves
+// from a flop with no added latency.
 module itb_scale_out
   import itb_pkg::*;
 #(
@@ -30,22 +32,33 @@ module itb_scale_out
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned BEHIND = DEPTH - 1;
+  localparam int unsigned BEHIND_W = $clog2(BEHIND + 1);
 
-  logic  [COUNT_W-1:0]             inflight_r;
-  logic  [COUNT_W-1:0]             count;
-  logic                            fifo_ready;
-  logic  [  LANES-1:0][LANE_W-1:0] asm_r;
-  BEAT_T                           beat;
+  logic  [ COUNT_W-1:0]             used_r;
+  logic                             fifo_ready;
+  logic                             fifo_valid;
+  logic                             fifo_push;
+  logic                             fifo_pop;
+  BEAT_T                            fifo_head;
+  logic  [BEHIND_W-1:0]             fifo_count;
+  logic                             head_valid_r;
+  BEAT_T                            head_r;
+  logic                             head_free;
+  logic                             head_load;
+  logic  [   LANES-1:0][LANE_W-1:0] asm_r;
+  BEAT_T                            beat;
 
-  // Credit
-  assign o_credit = (32'(inflight_r) + 32'(count)) < DEPTH;
-  assign o_idle   = (inflight_r == '0) && (count == '0);
+  // Credit. Places claimed and beats queued are counted together, so the engine's issue
+  // decision sees one compare on a flop.
+  assign o_credit = (32'(used_r) < DEPTH);
+  assign o_idle   = (used_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inflight_r <= '0;
+      used_r <= '0;
     end else begin
-      inflight_r <= inflight_r + COUNT_W'(i_claim) - COUNT_W'(i_push);
+      used_r <= used_r + COUNT_W'(i_claim) - COUNT_W'(o_px_valid && i_px_ready);
     end
   end
 
@@ -63,28 +76,67 @@ module itb_scale_out
     if (i_lane_en != '0) asm_r <= beat.px;
   end
 
+  // Queue behind the head, then the head
+  assign head_free = !head_valid_r || i_px_ready;
+  assign head_load = head_free && (fifo_valid || i_push);
+  assign fifo_pop  = head_free && fifo_valid;
+  assign fifo_push = i_push && (fifo_valid || !head_free);
+
   itb_fifo #(
       .T    (BEAT_T),
-      .DEPTH(DEPTH)
+      .DEPTH(BEHIND)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_push),
+      .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data (beat),
-      .o_valid(o_px_valid),
-      .i_ready(i_px_ready),
-      .o_data (o_px),
-      .o_count(count)
+      .o_valid(fifo_valid),
+      .i_ready(fifo_pop),
+      .o_data (fifo_head),
+      .o_count(fifo_count)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) head_valid_r <= 1'b0;
+    else if (head_free) head_valid_r <= fifo_valid || i_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) head_r <= fifo_valid ? fifo_head : beat;
+  end
+
+  assign o_px_valid = head_valid_r;
+  assign o_px       = head_r;
+
 `ifndef SYNTHESIS
+  // Places claimed and not pushed yet
+  logic [COUNT_W-1:0] inflight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+    end else begin
+      inflight_r <= inflight_r + COUNT_W'(i_claim) - COUNT_W'(i_push);
+    end
+  end
+
+  a_used_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(used_r) == 32'(inflight_r) + 32'(fifo_count) + 32'(head_valid_r));
   a_claim_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_claim |-> o_credit);
   a_push_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> inflight_r != '0 || i_claim);
   a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
+  a_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_valid |-> head_valid_r);
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_px_valid && !i_px_ready |=> o_px_valid && $stable(
+      o_px
+  ));
   a_eot_with_eol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && i_eot |-> i_eol);
   a_n_range :
