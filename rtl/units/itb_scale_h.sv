@@ -141,6 +141,7 @@ module itb_scale_h
   // Input stage: running sums inside the beat
   logic                                          in_valid;
   logic                                          in_ready;
+  logic                                          skid_ready;
   itb_px8_t                                      in_px;
   logic                                          pre_valid_r;
   // The tile end is counted from the command rather than taken from the beat.
@@ -158,7 +159,7 @@ module itb_scale_h
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_px_valid),
-      .o_ready(o_px_ready),
+      .o_ready(skid_ready),
       .i_data (i_px),
       .o_valid(in_valid),
       .i_ready(in_ready),
@@ -167,6 +168,18 @@ module itb_scale_h
 
   assign pre_advance = !pre_valid_r || pre_take;
   assign in_ready    = pre_advance;
+
+  // The skid's ready flop also enables its data flops, and the buffer tree behind it took
+  // most of the driver's budget at the port. The port takes a copy of it instead, with
+  // the skid's own next state.
+  logic in_ready_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) in_ready_copy_r <= 1'b1;
+    else in_ready_copy_r <= !(in_valid && !in_ready && (i_px_valid || !in_ready_copy_r));
+  end
+
+  assign o_px_ready = i_rst_n && in_ready_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -652,6 +665,8 @@ module itb_scale_h
   assign o_idle = (state_r == H_IDLE) && out_idle;
 
 `ifndef SYNTHESIS
+  a_ready_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_px_ready == skid_ready);
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid && !o_px_ready |=> i_px_valid && $stable(

@@ -101,6 +101,7 @@ module itb_scale_hpoly
   // Input skid
   logic     in_valid;
   logic     in_ready;
+  logic     skid_ready;
   // The tile end is counted from the command rather than taken from the beat.
   // verilator lint_off UNUSEDSIGNAL
   itb_px8_t in_px;
@@ -112,7 +113,7 @@ module itb_scale_hpoly
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_px_valid),
-      .o_ready(o_px_ready),
+      .o_ready(skid_ready),
       .i_data (i_px),
       .o_valid(in_valid),
       .i_ready(in_ready),
@@ -175,6 +176,18 @@ module itb_scale_hpoly
 
   assign in_ready = win_take;
 
+  // The skid's ready flop also enables its data flops, and the buffer tree behind it took
+  // most of the driver's budget at the port. The port takes a copy of it instead, with
+  // the skid's own next state.
+  logic in_ready_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) in_ready_copy_r <= 1'b1;
+    else in_ready_copy_r <= !(in_valid && !in_ready && (i_px_valid || !in_ready_copy_r));
+  end
+
+  assign o_px_ready = i_rst_n && in_ready_copy_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= P_IDLE;
@@ -206,24 +219,36 @@ module itb_scale_hpoly
     end
   end
 
+  // Positions of the next pair
+  logic [POS_W-1:0] pos0_nxt;
+  logic [POS_W-1:0] pos1_nxt;
+
+  always_comb begin
+    pos0_nxt = pos0_r;
+    pos1_nxt = pos1_r;
+    if (state_r == P_SETUP || row_done) begin
+      pos0_nxt = POS_W'(cmd_r.h_phase);
+      pos1_nxt = (state_r == P_SETUP) ? POS_W'(cmd_r.h_phase) + POS_W'(cmd_r.h.step) : start1_r;
+    end else if (issue) begin
+      pos0_nxt = pos0_r + two_steps_r;
+      pos1_nxt = pos1_r + two_steps_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     logic [1:0] fill_slot;
     fill_slot = (state_r == P_SETUP || row_done) ? '0 : 2'(win_count - 3'(win_shift));
+    pos0_r <= pos0_nxt;
+    pos1_r <= pos1_nxt;
     if (state_r == P_SETUP || row_done) begin
       win_beat_r <= '0;
-      pos0_r     <= POS_W'(cmd_r.h_phase);
-      pos1_r     <= (state_r == P_SETUP) ? POS_W'(cmd_r.h_phase) + POS_W'(cmd_r.h.step) : start1_r;
       out_x_r    <= '0;
     end else begin
       if (win_shift) begin
         win_beat_r <= win_beat_r + 1'b1;
         for (int unsigned slot = 0; slot < SLOTS - 1; slot++) win_px_r[slot] <= win_px_r[slot+1];
       end
-      if (issue) begin
-        pos0_r  <= pos0_r + two_steps_r;
-        pos1_r  <= pos1_r + two_steps_r;
-        out_x_r <= out_x_r + TILEDIM_W'(PAIR);
-      end
+      if (issue) out_x_r <= out_x_r + TILEDIM_W'(PAIR);
     end
     if (win_take && (row_done || !row_issued_r)) begin
       for (int unsigned lane = 0; lane < IN_LANES; lane++) begin
@@ -255,16 +280,20 @@ module itb_scale_hpoly
     issue_info.eot = row_last_pair && last_row;
   end
 
-  assign o_coef_ren      = issue ? {pair_second, 1'b1} : '0;
+  // The coefficients of a pair are read a clock ahead, at the positions the pair will
+  // hold, and registered in stage 1 beside its pixels. The RAM macro's clock to output
+  // and the multiply together do not fit in one clock.
+  assign o_coef_ren      = {PAIR{state_r == P_SETUP || run}};
   assign o_coef_bank     = bank_r;
-  assign o_coef_phase[0] = pos0_r[FRAC_W-1-:PHASE_W];
-  assign o_coef_phase[1] = pos1_r[FRAC_W-1-:PHASE_W];
+  assign o_coef_phase[0] = pos0_nxt[FRAC_W-1-:PHASE_W];
+  assign o_coef_phase[1] = pos1_nxt[FRAC_W-1-:PHASE_W];
 
-  // Stage 1: pixels of every tap
-  logic                            p1_valid_r;
-  pair_info_t                      p1_info_r;
-  logic                            p1_quarter_r;
-  itb_qargb_t [PAIR-1:0][TAPS-1:0] p1_px_r;
+  // Stage 1: pixels and coefficients of every tap
+  logic                                       p1_valid_r;
+  pair_info_t                                 p1_info_r;
+  logic                                       p1_quarter_r;
+  itb_qargb_t [PAIR-1:0][TAPS-1:0]            p1_px_r;
+  logic       [PAIR-1:0][TAPS-1:0][TAP_W-1:0] p1_coef_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) p1_valid_r <= 1'b0;
@@ -286,6 +315,7 @@ module itb_scale_hpoly
       p1_px_r[0][tap] <= sel_px[tap];
       p1_px_r[1][tap] <= sel_px[32'(spread)+tap];
     end
+    p1_coef_r <= i_coef_taps;
   end
 
   // Stages 2 to 5: products and adder tree
@@ -306,7 +336,7 @@ module itb_scale_hpoly
       .i_info (p1_info_r),
       .i_quarter(p1_quarter_r),
       .i_px   (p1_px_r),
-      .i_coef (i_coef_taps),
+      .i_coef (p1_coef_r),
       .o_mul_coef  (o_mul_coef),
       .o_mul_sample(o_mul_sample),
       .i_mul_prod  (i_mul_prod),
@@ -351,6 +381,8 @@ module itb_scale_hpoly
   assign o_idle = (state_r == P_IDLE) && out_idle;
 
 `ifndef SYNTHESIS
+  a_ready_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_px_ready == skid_ready);
   a_window_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run && !row_issued_r && win_valid_r[0] |-> 32'(first_tap >> 3) >= 32'(win_beat_r));
