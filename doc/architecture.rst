@@ -1004,7 +1004,10 @@ Every engine ends in the same output queue (itb_scale_out), an 8-beat FIFO
 with credits. An engine claims a place when it issues the work of a beat and
 pushes the beat when it leaves the pipeline, so a full queue stalls the engine
 at issue and never in the middle of its pipeline. The queue also assembles
-beats that arrive two lanes at a time.
+beats that arrive two lanes at a time. Its head is a register, which a beat
+enters straight when nothing waits behind it, so the pass output leaves from
+flops without an added clock. One counter holds the claimed places and the
+queued beats together, and the credit is a compare on that counter.
 
 Each pass has one multiplier bank (itb_scale_mul), which the area and the
 polyphase engine of the pass share. Because only one of them has work in
@@ -1027,7 +1030,9 @@ then cover every step from 1/16 to 16, with an 8 x 11 fragment multiply and a
 16 x 12 normalization instead of 8 x 25 and 16 x 21. The horizontal engine
 lays out four output boundaries per clock and takes the whole pixels between
 two boundaries from running sums, so only the fragments at a boundary are
-multiplied. The vertical engine keeps the open output row's accumulators in
+multiplied. The generator's queue of boundary groups also ends in a head
+register, because the window select and the lane checks behind it take the
+whole clock. The vertical engine keeps the open output row's accumulators in
 line buffers 0 and 1 and replays an input row from buffer 2 when several
 output rows end inside it. Both engines end in itb_scale_round, which
 multiplies a beat of accumulators by the normalization factor in one stage and
@@ -1063,7 +1068,10 @@ and the rounding constant follow each output group through itb_scale_fir, a
 tile can enter the engine while the previous one, of the other kind, still
 drains. The horizontal engine issues two outputs per clock.
 Their taps come from a window of four input beats, and each output reads its
-phase from its own copy of the coefficient bank. The eight products of a
+phase from its own copy of the coefficient bank. The coefficients of a pair
+are read a clock ahead, at the positions the pair will hold, and registered
+beside its taps, so the multiplier bank starts from flops and not from the
+RAM macro's output. The eight products of a
 channel are summed over three stages, one adder level each. The arithmetic of
 both polyphase engines is itb_scale_fir, a product stage followed by an adder
 tree whose last level also scales and clamps. The vertical
