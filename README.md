@@ -220,7 +220,7 @@ timing changes, whose units have rows of their own commit.
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
 | itb_unpack | 268,020 | 39,045 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | f4207bc |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
-| itb_scale | 272,690 | 39,225 | 22 | +10 ps | -90 ps (inferred) | -16 ps (hold constraints of 5fd0048) | 72bd803 (same RTL at f4207bc) |
+| itb_scale | 266,440 | 38,990 | 22 | +104 ps | +4 ps | -16 ps (present hold constraints) | b9c2cb7 |
 | itb_rot | 10,909 | 3,800 | 8 | +103 ps | +3 ps | -19 ps (present hold constraints) | c844898 |
 | itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
 | itb_pack | 119,829 | 16,779 | 8 | +126 ps | +26 ps | -22 ps (present hold constraints) | 25b808e |
@@ -241,11 +241,21 @@ buffers. The quarter values widen the vertical line buffers of itb_scale from
 241,920 cells and +10 ps. The wider vertical samples then took it to -40 ps
 from the row select into the vertical multiplier bank, and a register stage
 between them (72bd803) brought it back to +10 ps, with its worst path now at
-`o_px` out of the vertical output queue. A head register on the output
-queues with the horizontal coefficients read a clock earlier took `o_px` off
-the worst list but left the path from the generator FIFO's read pointer into
-the horizontal tap sums at -1.5 ps, so that change was taken back and the
-scaler keeps its 72bd803 figures. The itb_wdma W channel head register was
+`o_px` out of the vertical output queue. Timed again under the present
+constraints, that RTL gave +10 ps and -90 ps with the placement margin, with
+`o_px` at 440 ps of its 450 ps budget and the horizontal multiplier bank at
++60 ps from the coefficient RAM read. The output queues now leave from a head
+register, the horizontal coefficients are read a clock ahead and registered
+beside the taps, and the boundary generator's group FIFO ends in a head
+register too. Those three changes gave +68 ps (-32 ps with the margin), with
+`o_px_ready` the worst path, because the horizontal engines' skid ready flop
+also enables the skid's data flops. Each horizontal engine now drives that port
+from a copy of the flop, and the output queue counts claimed places and queued
+beats in one counter. At b9c2cb7 the block has +104 ps (+4 ps with the
+margin), `o_px` +132 ps and `o_px_ready` above +200 ps. Its worst path runs
+from the horizontal dispatch's engine select through the operand multiplexer
+into the horizontal multiplier bank, and no path out of the generator is
+among the 60 worst endpoints. The itb_wdma W channel head register was
 taken back too, because the invariants of the write DMA proof read the
 4-entry queue, and the unit's worst path does not run through it.
 
@@ -398,10 +408,9 @@ block a second time with a placement margin added to the setup uncertainty,
 50 ps where it does not (itb_sched gained 19 ps under the earlier
 constraints). Each figure rests on one block.
 Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
-itb_unpack (+51 ps), itb_rot (+3 ps), itb_comp, itb_pack (+26 ps) and the
-blocks without macros other than itb_sched pass, and itb_sched (-17 ps),
-itb_wdma (-53 ps) and itb_scale (-90 ps, inferred from the run with 400 ps)
-fall short.
+itb_unpack (+51 ps), itb_scale (+4 ps), itb_rot (+3 ps), itb_comp, itb_pack
+(+26 ps) and the blocks without macros other than itb_sched pass, and
+itb_sched (-17 ps) and itb_wdma (-53 ps) fall short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -541,15 +550,17 @@ dumped jobs, never a whole kind of check.
   commit. The formal time boxes, the test time-out and the eqy box are
   wall-clock, so a heavily loaded machine can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_sched (-17 ps at 2ac31af), itb_wdma (-53 ps)
-  and itb_scale (-90 ps, inferred from a run with the earlier 400 ps) fall
-  short (`make sta`). A scaler change that took its output queue and
-  coefficient read paths off the worst list left -1.5 ps before the margin in
-  the horizontal tap sums and was taken back. No floorplan change has been
-  tried. itb_scale's multiplier banks keep +158 ps (vertical) and +60 ps
-  (horizontal, from the coefficient RAM read), and it misses hold by 16 ps at
-  the fast corner before placement, from the coefficient write-data register
-  into the horizontal coefficient RAM macros (`make sta UNIT=itb_scale`).
+  from one laid-out block) itb_sched (-17 ps at 2ac31af) and itb_wdma
+  (-53 ps) fall short (`make sta`). No floorplan change has been tried.
+  itb_scale passes it by 4 ps only (b9c2cb7), on the path from the horizontal
+  dispatch's engine select into the multiplier bank, and has not been laid
+  out.
+- itb_scale misses hold by 16 ps at the fast corner before placement on all
+  400 write-data pins of its coefficient RAM macros (318 horizontal, 82
+  vertical), which the coefficient write-data register drives straight. The
+  same pins keep +1,439 ps of setup at the slow corner, so hold buffers at
+  clock-tree synthesis are expected to repair them, but no layout of the
+  block has been run to show it (`make sta UNIT=itb_scale`).
 - Only itb_rot has been laid out under the present constraints (it closes).
   itb_wdma under a virtual port clock with one latency for both corners
   reached -9.9 ps after global routing with hold buffers on its outputs, and
