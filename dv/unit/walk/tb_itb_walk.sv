@@ -276,6 +276,7 @@ module tb_itb_walk;
   int           split_pieces = 0;
   itb_tag_t     fence_q          [    $];
   int           fence_delay;
+  longint       slice_rows_seen;
 
   // Write fence: answer every fence marker a few cycles after it leaves
   always_ff @(posedge clk) begin
@@ -754,6 +755,7 @@ module tb_itb_walk;
       if (packcmd_valid && packcmd_ready && !packcmd.eoj && !packcmd.fence) begin
         tile_q.push_back(packcmd);
         slice_q.push_back(cur_slice);
+        if (cur_slice && longint'(packcmd.h) > slice_rows_seen) slice_rows_seen = longint'(packcmd.h);
         check_pack(packcmd);
         if (cur_job.mask_en && !cur_job.mask.solid) mask_q.push_back(packcmd);
         job_written += dst_bytes(packcmd);
@@ -814,11 +816,34 @@ module tb_itb_walk;
     return px * bits_per_px(cur_job.dst.fmt) / 8;
   endfunction
 
+  // Read bytes per pixel of a source: sub-byte formats count one, 4:2:0 two
+  function automatic int read_load(itb_fmt_e fmt);
+    if (fmt == FMT_YUV420_2P) return 2;
+    if (bits_per_px(fmt) < 8) return 1;
+    return bits_per_px(fmt) / 8;
+  endfunction
+
+  // Slice rows of an unscaled single-source job without REPEAT whose window is
+  // its whole destination rect: the most rows, up to eight, for which a row of 512 (or
+  // 256 for a rect at most 256 wide) pixels at the read load plus 186 bytes of
+  // partial beats stays within 16 KB, and one row above a load of 16
+  function automatic int spec_slice_rows(itb_job_t j);
+    int load, width, rows;
+    load = read_load(j.src1.fmt);
+    if (j.mask_en && !j.mask.solid) load += read_load(j.mask.fmt);
+    if (load > 16) return 1;
+    width = (j.dst.w <= 256) ? 256 : 512;
+    rows = 8;
+    while (rows > 1 && rows * (width * load + 186) > 16384) rows--;
+    return rows;
+  endfunction
+
   task automatic run_job(itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep,
                          logic [31:0] vstep, bit poly, bit wrap, string name,
                          itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0,
                          itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0,
-                         bit serial = 0, bit same_base = 0, int empty = 0, int abort_after = -1);
+                         bit serial = 0, bit same_base = 0, int empty = 0, int abort_after = -1,
+                         bit same_queue = 0, bit check_rows = 0, bit src2_off = 0);
     itb_job_t j;
     int tiles_before;
     int waited;
@@ -826,6 +851,11 @@ module tb_itb_walk;
     j = '0;
     j.tag.queue = 4'(job_count % QUEUES);
     j.tag.parity = 1'b0;
+    // The next job of the last job's queue, with the tag parity toggled
+    if (same_queue) begin
+      j.tag.queue  = cur_job.tag.queue;
+      j.tag.parity = !cur_job.tag.parity;
+    end
     j.src1 = src;
     j.dst = surface(dst_fmt, dx + dw + 8, dy + dh + 8, (dx + dw + 8) * 4, dx, dy, dw, dh);
     j.dst.base = 40'h80_0000;
@@ -844,6 +874,13 @@ module tb_itb_walk;
     j.s1_v = axis(vstep, poly);
     j.s2_h = axis(STEP_ONE, 1'b0);
     j.s2_v = axis(STEP_ONE, 1'b0);
+
+    // A second source that is described but not enabled, which must add
+    // nothing to the read load
+    if (src2_off) begin
+      j.src2 = surface(FMT_ARGB8888, 64, 64, 256, 0, 0, 64, 64);
+      j.src2.base = 40'h50_0000;
+    end
 
     // A flagged job on another base is never a translation, so it runs serialized
     if (serial) begin
@@ -899,6 +936,7 @@ module tb_itb_walk;
     job_read = 0;
     job_written = 0;
     job_charged = 0;
+    slice_rows_seen = 0;
     @(negedge clk);
     job_valid = 1'b1;
     job = j;
@@ -920,6 +958,9 @@ module tb_itb_walk;
       fail($sformatf("empty job %s read %0d and wrote %0d bytes", name, job_read, job_written));
     repeat (20) @(negedge clk);
     aborted = '0;
+    if (check_rows && slice_rows_seen != spec_slice_rows(j))
+      fail($sformatf(
+           "job %s slices of %0d rows, expected %0d", name, slice_rows_seen, spec_slice_rows(j)));
     if (job_charged != job_read + job_written)
       fail($sformatf(
            "job %s charged %0d bytes, moved %0d read and %0d written",
@@ -1254,6 +1295,25 @@ module tb_itb_walk;
     $display("abort one cycle before its grant %0d times, in the grant's cycle %0d times",
              abort_before_grant, abort_at_grant);
     if (abort_before_grant == 0 || abort_at_grant == 0) fail("abort next to a grant not reached");
+
+    // Slice rows by read load, full width and narrow, with a second source that
+    // is described but not enabled
+    run_job(surface(FMT_ARGB8888, 700, 30, 2812, 3, 1, 600, 24), 600, 24, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "rows argb wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1, 1);
+    run_job(surface(FMT_ARGB8888, 300, 30, 1212, 3, 1, 200, 24), 200, 24, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "rows argb narrow", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1,
+            1);
+    run_job(surface(FMT_RGB565, 700, 30, 1404, 3, 1, 600, 24), 600, 24, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "rows rgb565 wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1,
+            1);
+    run_job(surface(FMT_RGB888, 700, 30, 2103, 3, 1, 600, 24), 600, 24, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "rows rgb888 wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1);
+
+    // Two jobs in a row on one queue, the second after the first one's walk done
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 40, 30, MODE_IDENTITY, STEP_ONE,
+            STEP_ONE, 0, 0, "queue reuse first");
+    run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 40, 30, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 0, "queue reuse second", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 1);
 
     // Serialized mirror on its own base with source rows longer than the destination stride
     run_job(surface(FMT_ARGB1555, 49, 40, 112, 18, 6, 27, 32), 6, 33, MODE_HMIRROR, 32'h1000_0000,
