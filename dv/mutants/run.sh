@@ -29,6 +29,7 @@ parallel=${MUTANT_PARALLEL:-$(($(nproc) / jobs))}
 [ "$parallel" -ge 1 ] || parallel=1
 timeout_s=${MUTANT_TIMEOUT:-900}
 eqy_timeout_s=${MUTANT_EQY_TIMEOUT:-$timeout_s}
+proof_timeout_s=${MUTANT_PROOF_TIMEOUT:-600}
 
 # The project's own Verilator flags and bench build, so that a row starts from the objects of make test
 eval "$(grep -E '^(vflags|top_files)=' dv/run_tests.sh)"
@@ -59,6 +60,7 @@ fi
 target_of() {
   case $1 in
     unit_*) echo "${1#unit_}" ;;
+    eqy) echo proof ;;
     *) echo top ;;
   esac
 }
@@ -197,6 +199,20 @@ row_job() {
   : >"$dir/verdicts"
   for test in ${row_test[$id]}; do
     target=$(target_of "$test")
+
+    # A row whose test is eqy is judged by the proof alone
+    if [ "$target" = proof ]; then
+      start=$(date +%s)
+      equiv_job "$id" "$proof_timeout_s"
+      run_s=$((run_s + $(date +%s) - start))
+      case $(cat "$dir/equiv/verdict") in
+        EQUIVALENT) echo "eqy PROVED" >>"$dir/verdicts" ;;
+        GONE) echo "eqy GONE" >>"$dir/verdicts" ;;
+        *) echo "eqy $(cat "$dir/equiv/verdict")" >>"$dir/verdicts" ;;
+      esac
+      continue
+    fi
+
     [ "$target" = top ] && wait_for_tests top "$test" || wait_for_tests unit "$test"
     if [ "$(base_verdict "$test")" != PASSED ]; then
       echo "$test UNJUDGED" >>"$dir/verdicts"
@@ -216,8 +232,10 @@ row_job() {
   done
   echo "$build_s $run_s" >"$dir/seconds"
 
-  # A killed row keeps its logs only
-  grep -q "^[^ ]* FAILED" "$dir/verdicts" && rm -rf "$dir/build" "$dir/rtl" "$dir/dv"
+  # A killed or proved row keeps its logs only
+  if grep -q "^[^ ]* \(FAILED\|PROVED\)" "$dir/verdicts"; then
+    rm -rf "$dir/build" "$dir/rtl" "$dir/dv" "$dir/equiv/gold" "$dir/equiv/gate"
+  fi
 }
 
 # Status column from build/mutants/status.tsv
@@ -232,7 +250,7 @@ pool() {
 
 # Equivalence of the mutated module with the original, read without assertions
 equiv_job() {
-  local id=$1 dir=$work/$1/equiv file=${row_file[$1]} top side unit sources
+  local id=$1 limit=${2:-$eqy_timeout_s} dir=$work/$1/equiv file=${row_file[$1]} top side unit sources
   top=$(basename "$file" .sv)
   unit=${row_unit[$id]}
   rm -rf "$dir"
@@ -256,7 +274,7 @@ equiv_job() {
     printf '[strategy sat]\nuse sat\ndepth 5\n\n'
     printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
   } >"$dir/$id.eqy"
-  if (cd "$dir" && timeout "$eqy_timeout_s" eqy -f -j "$jobs" "$id.eqy" >eqy.log 2>&1); then
+  if (cd "$dir" && timeout "$limit" eqy -f -j "$jobs" "$id.eqy" >eqy.log 2>&1); then
     echo "EQUIVALENT" >"$dir/verdict"
   elif grep -q "Failed to prove equivalence of partition" "$dir/eqy.log"; then
     echo "DIFFERENT $(grep -m1 "Failed to prove equivalence of partition" "$dir/eqy.log" | awk '{print $NF}')" \
@@ -289,7 +307,8 @@ if [ "$(cat "$tests/tree.txt" 2>/dev/null)" = "$(cd "$source" && tree_hash) all"
 else
   start=$(date +%s)
   make_tree "$work/base"
-  targets=$(for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done | sort -u)
+  targets=$(for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done |
+    grep -vx proof | sort -u)
   for target in $targets; do
     pool
     base_job "$target" &
@@ -308,6 +327,7 @@ wait
 # equivalent by a check, with the reason in their status, skip it.
 for id in "${ids[@]}"; do
   grep -qv " PASSED$" "$work/$id/verdicts" && continue
+  [ -e "$work/$id/equiv/verdict" ] && continue
   case ${row_status[$id]%%,*} in waived | equivalent) continue ;; esac
   pool
   equiv_job "$id" &
@@ -317,7 +337,7 @@ wait
 # Verdicts
 passed=0
 failed=0
-declare -A status
+declare -A status count
 for id in "${ids[@]}"; do
   verdicts=$work/$id/verdicts
   read -r build_s run_s <"$work/$id/seconds" 2>/dev/null || { build_s=0; run_s=0; }
@@ -326,6 +346,8 @@ for id in "${ids[@]}"; do
     word=GONE; status[$id]="line gone"
   elif grep -q " NOBUILD$" "$verdicts"; then
     word=NOBUILD; status[$id]="no build"
+  elif grep -q "^eqy PROVED$" "$verdicts"; then
+    word=PROVED; status[$id]="proved equivalent by eqy"
   elif [ -n "$killer" ]; then
     word=KILLED; status[$id]="killed by $(cut -d' ' -f3- <<<"$killer") in ${killer%% *}"
   elif grep -q " UNJUDGED$" "$verdicts"; then
@@ -346,8 +368,9 @@ for id in "${ids[@]}"; do
       equivalent) word=EQUIV; status[$id]=${row_status[$id]} ;;
     esac
   fi
+  count[$word]=$((${count[$word]:-0} + 1))
   case $word in
-    KILLED) passed=$((passed + 1)) ;;
+    KILLED | PROVED) passed=$((passed + 1)) ;;
     GONE | NOBUILD | EQUIV | WAIVED) ;;
     *) failed=$((failed + 1)) ;;
   esac
@@ -361,5 +384,9 @@ if [ "$record" -eq 1 ]; then
 fi
 
 echo "total $(($(date +%s) - started)) s"
+echo "rows ${#ids[@]}: killed ${count[KILLED]:-0}, proved ${count[PROVED]:-0}," \
+  "shown equivalent by assertion ${count[EQUIV]:-0}, waived ${count[WAIVED]:-0}," \
+  "survived ${count[SURVIVED]:-0}, other $((${#ids[@]} - ${count[KILLED]:-0} - ${count[PROVED]:-0} -
+    ${count[EQUIV]:-0} - ${count[WAIVED]:-0} - ${count[SURVIVED]:-0}))"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
