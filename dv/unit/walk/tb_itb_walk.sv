@@ -755,7 +755,8 @@ module tb_itb_walk;
       if (packcmd_valid && packcmd_ready && !packcmd.eoj && !packcmd.fence) begin
         tile_q.push_back(packcmd);
         slice_q.push_back(cur_slice);
-        if (cur_slice && longint'(packcmd.h) > slice_rows_seen) slice_rows_seen = longint'(packcmd.h);
+        if (cur_slice && longint'(packcmd.h) > slice_rows_seen)
+          slice_rows_seen = longint'(packcmd.h);
         check_pack(packcmd);
         if (cur_job.mask_en && !cur_job.mask.solid) mask_q.push_back(packcmd);
         job_written += dst_bytes(packcmd);
@@ -833,7 +834,7 @@ module tb_itb_walk;
     if (j.mask_en && !j.mask.solid) load += read_load(j.mask.fmt);
     if (load > 16) return 1;
     width = (j.dst.w <= 256) ? 256 : 512;
-    rows = 8;
+    rows  = 8;
     while (rows > 1 && rows * (width * load + 186) > 16384) rows--;
     return rows;
   endfunction
@@ -1299,7 +1300,8 @@ module tb_itb_walk;
     // Slice rows by read load, full width and narrow, with a second source that
     // is described but not enabled
     run_job(surface(FMT_ARGB8888, 700, 30, 2812, 3, 1, 600, 24), 600, 24, MODE_IDENTITY, STEP_ONE,
-            STEP_ONE, 0, 0, "rows argb wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1, 1);
+            STEP_ONE, 0, 0, "rows argb wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1,
+            1);
     run_job(surface(FMT_ARGB8888, 300, 30, 1212, 3, 1, 200, 24), 200, 24, MODE_IDENTITY, STEP_ONE,
             STEP_ONE, 0, 0, "rows argb narrow", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1,
             1);
@@ -1307,7 +1309,8 @@ module tb_itb_walk;
             STEP_ONE, 0, 0, "rows rgb565 wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1,
             1);
     run_job(surface(FMT_RGB888, 700, 30, 2103, 3, 1, 600, 24), 600, 24, MODE_IDENTITY, STEP_ONE,
-            STEP_ONE, 0, 0, "rows rgb888 wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0, 1);
+            STEP_ONE, 0, 0, "rows rgb888 wide", FMT_ARGB8888, 0, 0, FMT_A8, 0, 0, 0, 0, 0, -1, 0,
+            1);
 
     // Two jobs in a row on one queue, the second after the first one's walk done
     run_job(surface(FMT_ARGB8888, 64, 64, 256, 2, 3, 40, 30), 40, 30, MODE_IDENTITY, STEP_ONE,
