@@ -60,7 +60,7 @@ fi
 target_of() {
   case $1 in
     unit_*) echo "${1#unit_}" ;;
-    eqy) echo proof ;;
+    eqy | sby:*) echo proof ;;
     *) echo top ;;
   esac
 }
@@ -200,15 +200,18 @@ row_job() {
   for test in ${row_test[$id]}; do
     target=$(target_of "$test")
 
-    # A row whose test is eqy is judged by the proof alone
+    # A row whose test is eqy or a SymbiYosys miter is judged by the proof alone
     if [ "$target" = proof ]; then
       start=$(date +%s)
-      equiv_job "$id" "$proof_timeout_s"
+      if [ "$test" = eqy ]; then
+        equiv_job "$id" "$proof_timeout_s"
+      else
+        sby_job "$id" "${test#sby:}"
+      fi
       run_s=$((run_s + $(date +%s) - start))
       case $(cat "$dir/equiv/verdict") in
-        EQUIVALENT) echo "eqy PROVED" >>"$dir/verdicts" ;;
-        GONE) echo "eqy GONE" >>"$dir/verdicts" ;;
-        *) echo "eqy $(cat "$dir/equiv/verdict")" >>"$dir/verdicts" ;;
+        EQUIVALENT) echo "$test PROVED" >>"$dir/verdicts" ;;
+        *) echo "$test $(cat "$dir/equiv/verdict")" >>"$dir/verdicts" ;;
       esac
       continue
     fi
@@ -284,6 +287,36 @@ equiv_job() {
   fi
 }
 
+# SymbiYosys miter of a row: the original module (gold.sv) and the mutated one, renamed
+# with _gate (gate.sv), side by side from a common state, in dv/mutants/proofs/<name>.sby.
+# The miter states what must match and any contract of the callers it assumes.
+sby_job() {
+  local id=$1 name=$2 dir=$work/$1/equiv file=${row_file[$1]} top
+  top=$(basename "$file" .sv)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! make_tree "$dir/tree" "$file" "${row_old[$id]}" "${row_new[$id]}"; then
+    echo "GONE" >"$dir/verdict"
+    return
+  fi
+  cp "$source/rtl/common/itb_pkg.sv" "$dir/"
+  cp "$source/$file" "$dir/gold.sv"
+  sed -E "s/^module $top( |\$)/module ${top}_gate\1/" "$dir/tree/$file" >"$dir/gate.sv"
+  rm -rf "$dir/tree"
+  cp "$source/dv/mutants/proofs/$name".* "$source/dv/mutants/proofs/${name}_"* "$dir/" 2>/dev/null
+  if [ ! -e "$dir/$name.sby" ]; then
+    echo "UNPROVEN" >"$dir/verdict"
+    return
+  fi
+  if (cd "$dir" && timeout "$proof_timeout_s" sby -f "$name.sby" >sby.log 2>&1); then
+    echo "EQUIVALENT" >"$dir/verdict"
+  elif grep -q "DONE (FAIL" "$dir/sby.log"; then
+    echo "DIFFERENT $(grep -m1 "failed assertion" "$dir/sby.log" | awk '{print $NF}')" >"$dir/verdict"
+  else
+    echo "UNPROVEN" >"$dir/verdict"
+  fi
+}
+
 # One snapshot of the tree, so that edits made during the run reach no row
 mkdir -p "$work"
 started=$(date +%s)
@@ -348,6 +381,9 @@ for id in "${ids[@]}"; do
     word=NOBUILD; status[$id]="no build"
   elif grep -q "^eqy PROVED$" "$verdicts"; then
     word=PROVED; status[$id]="proved equivalent by eqy"
+  elif grep -q "^sby:[^ ]* PROVED$" "$verdicts"; then
+    word=PROVED
+    status[$id]="proved equivalent by SymbiYosys, dv/mutants/proofs/$(awk '$2 == "PROVED" { print substr($1, 5); exit }' "$verdicts").sby"
   elif [ -n "$killer" ]; then
     word=KILLED; status[$id]="killed by $(cut -d' ' -f3- <<<"$killer") in ${killer%% *}"
   elif grep -q " UNJUDGED$" "$verdicts"; then
