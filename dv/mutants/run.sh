@@ -60,7 +60,7 @@ fi
 target_of() {
   case $1 in
     unit_*) echo "${1#unit_}" ;;
-    eqy | sby:*) echo proof ;;
+    eqy | miter | sby:*) echo proof ;;
     *) echo top ;;
   esac
 }
@@ -205,6 +205,8 @@ row_job() {
       start=$(date +%s)
       if [ "$test" = eqy ]; then
         equiv_job "$id" "$proof_timeout_s"
+      elif [ "$test" = miter ]; then
+        miter_job "$id"
       else
         sby_job "$id" "${test#sby:}"
       fi
@@ -317,6 +319,48 @@ sby_job() {
   fi
 }
 
+# Miter of the row's module and its mutated copy, written by miter.py, which asks that
+# every register and output stay the same in both from a common state. SymbiYosys proves
+# it by k-induction (depth 2), so a pass shows the copies equal from any common state.
+miter_job() {
+  local id=$1 dir=$work/$1/equiv file=${row_file[$1]} top unit name src=$root/$source
+  local -a files
+  top=$(basename "$file" .sv)
+  unit=${row_unit[$id]}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! make_tree "$dir/tree" "$file" "${row_old[$id]}" "${row_new[$id]}"; then
+    echo "GONE" >"$dir/verdict"
+    return
+  fi
+  sed -E "s/^module $top( |\$)/module ${top}_gate\1/" "$dir/tree/$file" >"$dir/gate.sv"
+  rm -rf "$dir/tree"
+  mapfile -t files < <(cd "$source" && printf "%s\n" rtl/common/itb_pkg.sv rtl/common/*.sv rtl/macros/*.sv \
+    rtl/units/"$unit"*.sv | awk '!seen[$0]++')
+  (
+    cd "$dir" || exit 1
+    echo "read_slang -D SYNTHESIS --top $top ${files[*]/#/$src/}" >gold.ys
+    printf 'prep -flatten -top %s\nmemory_map\nopt_clean\nwrite_json gold.json\n' "$top" >>gold.ys
+    timeout "$proof_timeout_s" yosys -q -l gold.log gold.ys >/dev/null 2>&1 &&
+      python3 "$src/dv/mutants/miter.py" --json gold.json --top "$top" --out miter.sv >miter.log 2>&1
+  ) || { echo "UNPROVEN" >"$dir/verdict"; return; }
+  {
+    printf '[options]\nmode prove\ndepth 2\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n'
+    echo "read_slang -D SYNTHESIS --top itb_mut_miter $(for name in "${files[@]}"; do basename "$name"; done |
+      tr '\n' ' ')gate.sv miter.sv"
+    printf 'prep -top itb_mut_miter\n\n[files]\n'
+    for name in "${files[@]}"; do echo "$src/$name"; done
+    printf 'gate.sv\nmiter.sv\n'
+  } >"$dir/miter.sby"
+  if (cd "$dir" && timeout "$proof_timeout_s" sby -f miter.sby >sby.log 2>&1); then
+    echo "EQUIVALENT" >"$dir/verdict"
+  elif grep -q "DONE (FAIL" "$dir/sby.log"; then
+    echo "DIFFERENT $(grep -m1 "failed assertion" "$dir/sby.log" | awk '{print $NF}')" >"$dir/verdict"
+  else
+    echo "UNPROVEN" >"$dir/verdict"
+  fi
+}
+
 # One snapshot of the tree, so that edits made during the run reach no row
 mkdir -p "$work"
 started=$(date +%s)
@@ -381,6 +425,8 @@ for id in "${ids[@]}"; do
     word=NOBUILD; status[$id]="no build"
   elif grep -q "^eqy PROVED$" "$verdicts"; then
     word=PROVED; status[$id]="proved equivalent by eqy"
+  elif grep -q "^miter PROVED$" "$verdicts"; then
+    word=PROVED; status[$id]="proved equivalent by SymbiYosys on a miter from dv/mutants/miter.py"
   elif grep -q "^sby:[^ ]* PROVED$" "$verdicts"; then
     word=PROVED
     status[$id]="proved equivalent by SymbiYosys, dv/mutants/proofs/$(awk '$2 == "PROVED" { print substr($1, 5); exit }' "$verdicts").sby"
