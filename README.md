@@ -190,7 +190,7 @@ read latency and no back-pressure.
 | Line and branch coverage (`make coverage`) | 95.4% (3,107 of 3,363 lines, 5,009 of 5,144 branches) | 90% |
 | Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
-| Mutants (`make mutants`) | 54 rows: 49 killed, M60 proved equivalent by eqy, M22 and M46 shown equivalent by assertions but by no tool, M31 and M50 waived (`dv/mutants/mutants.rst`). Only M01 and M38 (walker bench, commit 9c1b8e0) and M60 (eqy, commit b328e5c) were rerun for this figure, with `bash dv/mutants/run.sh -t <table> <rows>`, and the other rows keep the status of their last run | all killed or proved equivalent, at most 2 waived |
+| Mutants (`make mutants`) | 54 rows: 49 killed, 3 proved equivalent (M60 by eqy, M31 and M46 by SymbiYosys miters), M22 and M50 waived with their reasons (`dv/mutants/mutants.rst`). Only M01 and M38 (walker bench), M60, M46 and M31 were rerun for this figure, with `bash dv/mutants/run.sh -t <table> <rows>` on commit 0f9505f, and the other rows keep the status of their last run | all killed or proved equivalent, at most 2 waived |
 | `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, beside two layouts using up to five threads) | 1,666 s (28 minutes), 9,312 CPU s: mutants 1,653 s, test 1,644 s, elab 424 s, lint 286 s, formal 279 s, coverage 18 s after test, all started together; 265 passed, 0 failed, 2 known failures | 30 minutes |
 | The same on two cores (`taskset -c 6,7`), on a clean clone of f4207bc beside other builds at a load of 15 to 29 on 8 cores | 7,453 s (124 minutes), 8,464 CPU s; 267 passed, 0 failed. Not measured on an idle machine | 90 minutes on two cores |
 
@@ -518,23 +518,19 @@ dumped jobs, never a whole kind of check.
   it had already aborted to RECORD on the late notice, so the ABORT was lost
   without trace. It fails (assertion `a_retire_ok_recorded`) on the pairing of
   a late notice with an itb_desc that ignores notices of aborted jobs.
-- Mutants: four rows are neither killed nor proved by a tool, two more than
-  the two waivers allowed. M22 and M46 are shown equivalent only by
-  assertions that held in the tests run (`a_counted_lane_written`,
-  `a_slot_given`), and each changes an output that its users ignore (a lane
-  past the pixel count, the select of an unknown chroma slot), so eqy on the
-  module's ports cannot prove them and no sequential proof with those care
-  conditions has been written. M50 is waived on a reading of
-  `itb_scale_coef` (it writes the coefficient RAM during reset into a bank
-  that is not valid yet), and M31 on a reading of `piece_pairs`, whose
-  module eqy does not finish. `make mutants` counts these four neither as
-  passed nor as failed. M60 brings back the fault of M11 on the line that now
-  picks the slice-row class, where the fault is equivalent and eqy proves it,
-  so the row tests nothing of the slice-row table. The rows of M04 and M11
-  were once moved to other lines when their own went, instead of leaving the
-  table (`dv/mutants/mutants.rst`, Rows rewritten, redrawn and brought back).
-  Mutant M24 names the compositor's `mask_take` line, which replaced the
-  `o_mask_ready` line it was drawn on.
+- Mutants M22 and M50 are waived. M22 is shown equivalent only by
+  assertion `a_counted_lane_written`, which is checked in simulation, and
+  M50 by a reading of `itb_scale_coef` (it writes the coefficient RAM during
+  reset into a bank that is not valid yet). Both change state that reaches
+  the module's ports, so neither eqy nor the generated miter can prove them.
+  M60 brings back the fault of M11 on the line that now picks the slice-row
+  class, where the fault is equivalent and eqy proves it, so the row tests
+  nothing of the slice-row table. The M46 proof assumes the callers' side of
+  `a_slot_given` (a step follows a row with a source slot). The rows of M04
+  and M11 were once moved to other lines when their own went, instead of
+  leaving the table (`dv/mutants/mutants.rst`, Rows rewritten, redrawn and
+  brought back). Mutant M24 names the compositor's `mask_take` line, which
+  replaced the `o_mask_ready` line it was drawn on.
 - Formal: the itb_rdma_track (depth 12), itb_wdma_track (7), itb_wdma counts
   (9) and jobs (7), itb_rdma_route fields (10) and itb_rot (10) proofs are
   bounded, because induction did not close within the run budget
