@@ -336,9 +336,10 @@ Mutants
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the tests named in the row until one fails. The rows are
 deliberate test bugs, drawn with ``shuf`` by ``dv/mutants/draw.py``, about
-half in control logic. The table holds 53 rows from three draws, the third
+half in control logic. The table holds 54 rows: three draws, the third
 taken by file from the walker, table load, polyphase, unpack, pack and
-compositor files changed after the second. A row of a unit with its own bench runs the bench
+compositor files changed after the second, and M60, which brings back the
+fault of a first-draw row whose line had gone before the script killed it. A row of a unit with its own bench runs the bench
 first, and the top-level testbench is rebuilt only for a row that the bench
 does not kill, from the objects of ``make test`` with the mutated module's
 files recompiled. When ``make test`` ran on the same tree, its verdicts stand
@@ -354,8 +355,19 @@ and every load must go to the first asking queue after the one served last,
 real-time queues first. The unpack bench ends by reloading the table store
 of a queue while a CLUT8 tile of that queue copies its CLUT. The tile must
 copy again before it runs, and the tile after a reload with a new palette
-must render with that palette. Assertion ``a_slot_given`` in
-itb_walk_chroma shows M46 equivalent, as ``dv/mutants/mutants.rst`` explains.
+must render with that palette. The walker bench checks the slice rows of
+single-source jobs against the load rule of the architecture and runs two
+jobs in a row on one queue, which kills M38 and M01 there.
+
+A row whose fault changes no output is proved instead of tested. Its test
+column names ``eqy``, ``miter`` or ``sby:<name>``. eqy compares the original
+and mutated module with registers matched by name. ``miter`` runs
+SymbiYosys on a miter that ``dv/mutants/miter.py`` writes from the module's
+registers and ports, which asks that both copies keep every register and
+output the same from a common state. ``sby:<name>`` runs a miter written for
+one row in ``dv/mutants/proofs``, for a fault whose changed outputs are not
+used, and states when the outputs must match. M60, M31 and M46 are proved
+this way. M22 and M50 are the two waivers.
 
 Gate-level runs
 ===============
