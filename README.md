@@ -190,7 +190,7 @@ read latency and no back-pressure.
 | Line and branch coverage (`make coverage`) | 95.4% (3,107 of 3,363 lines, 5,009 of 5,144 branches) | 90% |
 | Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
 | Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
-| Mutants (`make mutants`) | 54 rows: 49 killed, 3 proved equivalent (M60 by eqy, M31 and M46 by SymbiYosys miters), M22 and M50 waived with their reasons (`dv/mutants/mutants.rst`). Only M01 and M38 (walker bench), M60, M46 and M31 were rerun for this figure, with `bash dv/mutants/run.sh -t <table> <rows>` on commit 0f9505f, and the other rows keep the status of their last run | all killed or proved equivalent, at most 2 waived |
+| Mutants (`make mutants`) | 54 rows: 49 killed, 3 proved equivalent (M60 by eqy, M31 and M46 by SymbiYosys miters), M22 and M50 waived with their reasons (`dv/mutants/mutants.rst`). M01 and M38 (walker bench only), M31, M46 and M60 were rerun on commit 5c81c6f with `bash dv/mutants/run.sh -t <table> <rows>`: 2 killed, 3 proved, 277 s with three rows at a time. The whole table was not rerun, and the other rows keep the status of their last run | all killed or proved equivalent, at most 2 waived |
 | `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, beside two layouts using up to five threads) | 1,666 s (28 minutes), 9,312 CPU s: mutants 1,653 s, test 1,644 s, elab 424 s, lint 286 s, formal 279 s, coverage 18 s after test, all started together; 265 passed, 0 failed, 2 known failures | 30 minutes |
 | The same on two cores (`taskset -c 6,7`), on a clean clone of f4207bc beside other builds at a load of 15 to 29 on 8 cores | 7,453 s (124 minutes), 8,464 CPU s; 267 passed, 0 failed. Not measured on an idle machine | 90 minutes on two cores |
 
