@@ -7,21 +7,21 @@ module itb_mut_m46_miter
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                            i_load,
-    input logic       [1:0]                i_en,
-    input logic       [1:0][   ADDR_W-1:0] i_addr,
-    input logic       [1:0][   ADDR_W-1:0] i_edge,
-    input itb_coord_t [1:0]                i_near,
-    input itb_coord_t [1:0]                i_top,
-    input itb_coord_t [1:0]                i_bottom,
-    input logic       [1:0][ STRIDE_W-1:0] i_stride,
-    input logic       [1:0]                i_down,
-    input logic                            i_row,
-    input logic       [1:0]                i_row_slot,
-    input itb_coord_t [1:0]                i_row_y,
-    input logic                            i_valid,
-    input logic                            i_step,
-    input logic                            i_split
+    input logic                           i_load,
+    input logic       [1:0]               i_en,
+    input logic       [1:0][  ADDR_W-1:0] i_addr,
+    input logic       [1:0][  ADDR_W-1:0] i_edge,
+    input itb_coord_t [1:0]               i_near,
+    input itb_coord_t [1:0]               i_top,
+    input itb_coord_t [1:0]               i_bottom,
+    input logic       [1:0][STRIDE_W-1:0] i_stride,
+    input logic       [1:0]               i_down,
+    input logic                           i_row,
+    input logic       [1:0]               i_row_slot,
+    input itb_coord_t [1:0]               i_row_y,
+    input logic                           i_valid,
+    input logic                           i_step,
+    input logic                           i_split
 );
 
   // The fetch instance keeps whole addresses and late neighbours, the charge and
@@ -125,7 +125,8 @@ module itb_mut_m46_miter
       gold.down_r == gate.down_r && gold.row_ok_r == gate.row_ok_r;
 
   always_comb begin
-    if (first_r) assume (state_same && gold.row_sel_r == gate.row_sel_r && gold.row_r == gate.row_r);
+    if (first_r)
+      assume (state_same && gold.row_sel_r == gate.row_sel_r && gold.row_r == gate.row_r);
   end
 
   // The selected row differs only while no source slot is named, and every
