@@ -290,7 +290,8 @@ equiv_job() {
 }
 
 # SymbiYosys miter of a row: the original module (gold.sv) and the mutated one, renamed
-# with _gate (gate.sv), side by side from a common state, in dv/mutants/proofs/<name>.sby.
+# with _gate (gate.sv), side by side from a common state, in dv/mutants/proofs/<name>.sby,
+# with the common files and macro models beside them.
 # The miter states what must match and any contract of the callers it assumes.
 sby_job() {
   local id=$1 name=$2 dir=$work/$1/equiv file=${row_file[$1]} top
@@ -301,7 +302,7 @@ sby_job() {
     echo "GONE" >"$dir/verdict"
     return
   fi
-  cp "$source/rtl/common/itb_pkg.sv" "$dir/"
+  cp "$source"/rtl/common/*.sv "$source"/rtl/macros/*.sv "$dir/"
   cp "$source/$file" "$dir/gold.sv"
   sed -E "s/^module $top( |\$)/module ${top}_gate\1/" "$dir/tree/$file" >"$dir/gate.sv"
   rm -rf "$dir/tree"
