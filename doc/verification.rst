@@ -366,8 +366,8 @@ SymbiYosys on a miter that ``dv/mutants/miter.py`` writes from the module's
 registers and ports, which asks that both copies keep every register and
 output the same from a common state. ``sby:<name>`` runs a miter written for
 one row in ``dv/mutants/proofs``, for a fault whose changed outputs are not
-used, and states when the outputs must match. M60, M31 and M46 are proved
-this way. M22 and M50 are the two waivers.
+used, and states when the outputs must match and what it assumes of the
+callers. M60, M31, M46 and M50 are proved this way. M22 is the one waiver.
 
 Gate-level runs
 ===============
