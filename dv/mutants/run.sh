@@ -29,6 +29,7 @@ parallel=${MUTANT_PARALLEL:-$(($(nproc) / jobs))}
 [ "$parallel" -ge 1 ] || parallel=1
 timeout_s=${MUTANT_TIMEOUT:-900}
 eqy_timeout_s=${MUTANT_EQY_TIMEOUT:-$timeout_s}
+proof_timeout_s=${MUTANT_PROOF_TIMEOUT:-600}
 
 # The project's own Verilator flags and bench build, so that a row starts from the objects of make test
 eval "$(grep -E '^(vflags|top_files)=' dv/run_tests.sh)"
@@ -59,6 +60,7 @@ fi
 target_of() {
   case $1 in
     unit_*) echo "${1#unit_}" ;;
+    eqy | miter | sby:*) echo proof ;;
     *) echo top ;;
   esac
 }
@@ -197,6 +199,25 @@ row_job() {
   : >"$dir/verdicts"
   for test in ${row_test[$id]}; do
     target=$(target_of "$test")
+
+    # A row whose test is eqy or a SymbiYosys miter is judged by the proof alone
+    if [ "$target" = proof ]; then
+      start=$(date +%s)
+      if [ "$test" = eqy ]; then
+        equiv_job "$id" "$proof_timeout_s"
+      elif [ "$test" = miter ]; then
+        miter_job "$id"
+      else
+        sby_job "$id" "${test#sby:}"
+      fi
+      run_s=$((run_s + $(date +%s) - start))
+      case $(cat "$dir/equiv/verdict") in
+        EQUIVALENT) echo "$test PROVED" >>"$dir/verdicts" ;;
+        *) echo "$test $(cat "$dir/equiv/verdict")" >>"$dir/verdicts" ;;
+      esac
+      continue
+    fi
+
     [ "$target" = top ] && wait_for_tests top "$test" || wait_for_tests unit "$test"
     if [ "$(base_verdict "$test")" != PASSED ]; then
       echo "$test UNJUDGED" >>"$dir/verdicts"
@@ -216,8 +237,10 @@ row_job() {
   done
   echo "$build_s $run_s" >"$dir/seconds"
 
-  # A killed row keeps its logs only
-  grep -q "^[^ ]* FAILED" "$dir/verdicts" && rm -rf "$dir/build" "$dir/rtl" "$dir/dv"
+  # A killed or proved row keeps its logs only
+  if grep -q "^[^ ]* \(FAILED\|PROVED\)" "$dir/verdicts"; then
+    rm -rf "$dir/build" "$dir/rtl" "$dir/dv" "$dir/equiv/gold" "$dir/equiv/gate"
+  fi
 }
 
 # Status column from build/mutants/status.tsv
@@ -232,7 +255,7 @@ pool() {
 
 # Equivalence of the mutated module with the original, read without assertions
 equiv_job() {
-  local id=$1 dir=$work/$1/equiv file=${row_file[$1]} top side unit sources
+  local id=$1 limit=${2:-$eqy_timeout_s} dir=$work/$1/equiv file=${row_file[$1]} top side unit sources
   top=$(basename "$file" .sv)
   unit=${row_unit[$id]}
   rm -rf "$dir"
@@ -256,11 +279,84 @@ equiv_job() {
     printf '[strategy sat]\nuse sat\ndepth 5\n\n'
     printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
   } >"$dir/$id.eqy"
-  if (cd "$dir" && timeout "$eqy_timeout_s" eqy -f -j "$jobs" "$id.eqy" >eqy.log 2>&1); then
+  if (cd "$dir" && timeout "$limit" eqy -f -j "$jobs" "$id.eqy" >eqy.log 2>&1); then
     echo "EQUIVALENT" >"$dir/verdict"
   elif grep -q "Failed to prove equivalence of partition" "$dir/eqy.log"; then
     echo "DIFFERENT $(grep -m1 "Failed to prove equivalence of partition" "$dir/eqy.log" | awk '{print $NF}')" \
       >"$dir/verdict"
+  else
+    echo "UNPROVEN" >"$dir/verdict"
+  fi
+}
+
+# SymbiYosys miter of a row: the original module (gold.sv) and the mutated one, renamed
+# with _gate (gate.sv), side by side from a common state, in dv/mutants/proofs/<name>.sby,
+# with the common files and macro models beside them.
+# The miter states what must match and any contract of the callers it assumes.
+sby_job() {
+  local id=$1 name=$2 dir=$work/$1/equiv file=${row_file[$1]} top
+  top=$(basename "$file" .sv)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! make_tree "$dir/tree" "$file" "${row_old[$id]}" "${row_new[$id]}"; then
+    echo "GONE" >"$dir/verdict"
+    return
+  fi
+  cp "$source"/rtl/common/*.sv "$source"/rtl/macros/*.sv "$dir/"
+  cp "$source/$file" "$dir/gold.sv"
+  sed -E "s/^module $top( |\$)/module ${top}_gate\1/" "$dir/tree/$file" >"$dir/gate.sv"
+  rm -rf "$dir/tree"
+  cp "$source/dv/mutants/proofs/$name".* "$source/dv/mutants/proofs/${name}_"* "$dir/" 2>/dev/null
+  if [ ! -e "$dir/$name.sby" ]; then
+    echo "UNPROVEN" >"$dir/verdict"
+    return
+  fi
+  if (cd "$dir" && timeout "$proof_timeout_s" sby -f "$name.sby" >sby.log 2>&1); then
+    echo "EQUIVALENT" >"$dir/verdict"
+  elif grep -q "DONE (FAIL" "$dir/sby.log"; then
+    echo "DIFFERENT $(grep -m1 "failed assertion" "$dir/sby.log" | awk '{print $NF}')" >"$dir/verdict"
+  else
+    echo "UNPROVEN" >"$dir/verdict"
+  fi
+}
+
+# Miter of the row's module and its mutated copy, written by miter.py, which asks that
+# every register and output stay the same in both from a common state. SymbiYosys proves
+# it by k-induction (depth 2), so a pass shows the copies equal from any common state.
+miter_job() {
+  local id=$1 dir=$work/$1/equiv file=${row_file[$1]} top unit name src=$root/$source
+  local -a files
+  top=$(basename "$file" .sv)
+  unit=${row_unit[$id]}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! make_tree "$dir/tree" "$file" "${row_old[$id]}" "${row_new[$id]}"; then
+    echo "GONE" >"$dir/verdict"
+    return
+  fi
+  sed -E "s/^module $top( |\$)/module ${top}_gate\1/" "$dir/tree/$file" >"$dir/gate.sv"
+  rm -rf "$dir/tree"
+  mapfile -t files < <(cd "$source" && printf "%s\n" rtl/common/itb_pkg.sv rtl/common/*.sv rtl/macros/*.sv \
+    rtl/units/"$unit"*.sv | awk '!seen[$0]++')
+  (
+    cd "$dir" || exit 1
+    echo "read_slang -D SYNTHESIS --top $top ${files[*]/#/$src/}" >gold.ys
+    printf 'prep -flatten -top %s\nmemory_map\nopt_clean\nwrite_json gold.json\n' "$top" >>gold.ys
+    timeout "$proof_timeout_s" yosys -q -l gold.log gold.ys >/dev/null 2>&1 &&
+      python3 "$src/dv/mutants/miter.py" --json gold.json --top "$top" --out miter.sv >miter.log 2>&1
+  ) || { echo "UNPROVEN" >"$dir/verdict"; return; }
+  {
+    printf '[options]\nmode prove\ndepth 2\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n'
+    echo "read_slang -D SYNTHESIS --top itb_mut_miter $(for name in "${files[@]}"; do basename "$name"; done |
+      tr '\n' ' ')gate.sv miter.sv"
+    printf 'prep -top itb_mut_miter\n\n[files]\n'
+    for name in "${files[@]}"; do echo "$src/$name"; done
+    printf 'gate.sv\nmiter.sv\n'
+  } >"$dir/miter.sby"
+  if (cd "$dir" && timeout "$proof_timeout_s" sby -f miter.sby >sby.log 2>&1); then
+    echo "EQUIVALENT" >"$dir/verdict"
+  elif grep -q "DONE (FAIL" "$dir/sby.log"; then
+    echo "DIFFERENT $(grep -m1 "failed assertion" "$dir/sby.log" | awk '{print $NF}')" >"$dir/verdict"
   else
     echo "UNPROVEN" >"$dir/verdict"
   fi
@@ -289,7 +385,8 @@ if [ "$(cat "$tests/tree.txt" 2>/dev/null)" = "$(cd "$source" && tree_hash) all"
 else
   start=$(date +%s)
   make_tree "$work/base"
-  targets=$(for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done | sort -u)
+  targets=$(for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done |
+    grep -vx proof | sort -u)
   for target in $targets; do
     pool
     base_job "$target" &
@@ -308,6 +405,7 @@ wait
 # equivalent by a check, with the reason in their status, skip it.
 for id in "${ids[@]}"; do
   grep -qv " PASSED$" "$work/$id/verdicts" && continue
+  [ -e "$work/$id/equiv/verdict" ] && continue
   case ${row_status[$id]%%,*} in waived | equivalent) continue ;; esac
   pool
   equiv_job "$id" &
@@ -317,7 +415,7 @@ wait
 # Verdicts
 passed=0
 failed=0
-declare -A status
+declare -A status count
 for id in "${ids[@]}"; do
   verdicts=$work/$id/verdicts
   read -r build_s run_s <"$work/$id/seconds" 2>/dev/null || { build_s=0; run_s=0; }
@@ -326,6 +424,13 @@ for id in "${ids[@]}"; do
     word=GONE; status[$id]="line gone"
   elif grep -q " NOBUILD$" "$verdicts"; then
     word=NOBUILD; status[$id]="no build"
+  elif grep -q "^eqy PROVED$" "$verdicts"; then
+    word=PROVED; status[$id]="proved equivalent by eqy"
+  elif grep -q "^miter PROVED$" "$verdicts"; then
+    word=PROVED; status[$id]="proved equivalent by SymbiYosys on a miter from dv/mutants/miter.py"
+  elif grep -q "^sby:[^ ]* PROVED$" "$verdicts"; then
+    word=PROVED
+    status[$id]="proved equivalent by SymbiYosys, dv/mutants/proofs/$(awk '$2 == "PROVED" { print substr($1, 5); exit }' "$verdicts").sby"
   elif [ -n "$killer" ]; then
     word=KILLED; status[$id]="killed by $(cut -d' ' -f3- <<<"$killer") in ${killer%% *}"
   elif grep -q " UNJUDGED$" "$verdicts"; then
@@ -346,8 +451,9 @@ for id in "${ids[@]}"; do
       equivalent) word=EQUIV; status[$id]=${row_status[$id]} ;;
     esac
   fi
+  count[$word]=$((${count[$word]:-0} + 1))
   case $word in
-    KILLED) passed=$((passed + 1)) ;;
+    KILLED | PROVED) passed=$((passed + 1)) ;;
     GONE | NOBUILD | EQUIV | WAIVED) ;;
     *) failed=$((failed + 1)) ;;
   esac
@@ -361,5 +467,9 @@ if [ "$record" -eq 1 ]; then
 fi
 
 echo "total $(($(date +%s) - started)) s"
+echo "rows ${#ids[@]}: killed ${count[KILLED]:-0}, proved ${count[PROVED]:-0}," \
+  "shown equivalent by assertion ${count[EQUIV]:-0}, waived ${count[WAIVED]:-0}," \
+  "survived ${count[SURVIVED]:-0}, other $((${#ids[@]} - ${count[KILLED]:-0} - ${count[PROVED]:-0} -
+    ${count[EQUIV]:-0} - ${count[WAIVED]:-0} - ${count[SURVIVED]:-0}))"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
