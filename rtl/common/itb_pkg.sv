@@ -400,6 +400,16 @@ package itb_pkg;
   // tile take chroma rows that cover the whole rect. Wider rects split those rows.
   localparam int unsigned TILE_SPLIT_PX = 128;
 
+  // The tail of a split row holds its chroma pairs from the lead's pair count
+  // plus one such step, rounded down to a multiple of it. Its takes then write
+  // whole pairs of bank words, and the last group of the lead, which reads one
+  // word past its own pairs, never reads a word that the tail's take writes.
+  localparam int unsigned CHROMA_FILL_ALIGN = 8;
+
+  function automatic logic [ROWPX_W-1:0] chroma_fill_from(logic [ROWPX_W-1:0] lead_pairs);
+    return (lead_pairs + ROWPX_W'(2 * CHROMA_FILL_ALIGN - 1)) & ~ROWPX_W'(CHROMA_FILL_ALIGN - 1);
+  endfunction
+
   typedef struct packed {
     logic                   en;
     logic [LOOP_SKIP_W-1:0] skip;
@@ -421,19 +431,23 @@ package itb_pkg;
   // odd e. c_pairs + c_rep_r is ((odd + px) >> 1) + 1, and c_rep_r (0 or 1)
   // counts the pair past the source rect's last pair that is replicated. For
   // YUV422 the pairs are the segment's own 32-bit pair words (offset is that
-  // of the first word) and c_take, c_near_last, c_same and the c_offset fields
-  // are 0.
+  // of the first word) and c_take, c_near, c_far, c_fill and the c_offset
+  // fields are 0.
   //
-  // YUV420_2P. The unpack keeps the last two chroma rows taken from the
-  // plane 1 stream, the newer and the older. Before this row it takes c_take
-  // rows (0 to 2), each one a read segment of c_pairs pairs at byte offset
-  // c_offset (first row taken) or c_offset_next (second row) of its first beat;
-  // each take moves the newer row to older. The near row is the newer one when
-  // c_near_last is set and the older one otherwise; the far row is the other,
-  // or the near row itself when c_same is set. Vertical chroma is then
-  // (3 * near + far + 2) >> 2 before the horizontal step above. c[0] is pair
-  // c_skip of the held rows, and a take reads c_skip + c_pairs pairs. Only the
-  // lead piece of a wrapped row whose held rows cover the whole rect sets c_skip.
+  // YUV420_2P. The unpack keeps the last three chroma rows taken from the
+  // plane 1 stream, each known by its age (0 for the newest). Before this row
+  // it takes c_take rows (0 to 2), each one a read segment of c_pairs pairs at
+  // byte offset c_offset (first row taken) or c_offset_next (second row) of its
+  // first beat. A take writes its pairs from pair 0 on and becomes the newest
+  // row. With c_fill set the takes instead write from pair c_skip on into the
+  // rows that the row before took, in the same order, and no age changes. The
+  // near row is the row of age c_near and the far row the row of age c_far,
+  // which is the near row itself where the far row is clamped onto it.
+  // Vertical chroma is then (3 * near + far + 2) >> 2 before the horizontal
+  // step above. c[0] is pair c_skip of the held rows, and a take without c_fill
+  // reads c_skip + c_pairs pairs. c_skip is set by the lead piece of a wrapped
+  // row whose held rows cover the whole rect, and by the tail piece of a split
+  // row (c_fill), whose pairs are held behind the lead's from a multiple of 8.
   //
   // Replay. With loop.en set the px fetched pixels are a whole source rect row
   // (at most LOOP_MAX_PX), and the row that leaves the unpack is loop.px pixels
@@ -459,8 +473,9 @@ package itb_pkg;
     logic [LOADNO_W-1:0] load_no;
     logic                odd;
     logic [1:0]          c_take;
-    logic                c_near_last;
-    logic                c_same;
+    logic [1:0]          c_near;
+    logic [1:0]          c_far;
+    logic                c_fill;
     logic [4:0]          c_offset;
     logic [4:0]          c_offset_next;
     logic [ROWPX_W-1:0]  c_pairs;

@@ -62,8 +62,9 @@ module itb_unpack
     logic [LOADNO_W-1:0] load_no;
     logic                odd;
     logic [1:0]          c_take;
-    logic                c_near_last;
-    logic                c_same;
+    logic [1:0]          c_near;
+    logic [1:0]          c_far;
+    logic                c_fill;
     logic [4:0]          c_offset;
     logic [4:0]          c_offset_next;
     logic [ROWPX_W-1:0]  c_pairs;
@@ -118,8 +119,9 @@ module itb_unpack
         load_no: i_row.load_no,
         odd: i_row.odd,
         c_take: i_row.c_take,
-        c_near_last: i_row.c_near_last,
-        c_same: i_row.c_same,
+        c_near: i_row.c_near,
+        c_far: i_row.c_far,
+        c_fill: i_row.c_fill,
         c_offset: i_row.c_offset,
         c_offset_next: i_row.c_offset_next,
         c_pairs: i_row.c_pairs,
@@ -162,6 +164,7 @@ module itb_unpack
   logic              chroma_early;
   logic        [1:0] chroma_newer;
   logic        [1:0] chroma_older;
+  logic        [1:0] chroma_oldest;
   logic        [1:0] near_slot;
   logic        [1:0] far_slot;
   itb_upattr_t       head_attr;
@@ -201,8 +204,17 @@ module itb_unpack
     end
   end
 
-  assign near_slot = row_head.c_near_last ? chroma_newer : chroma_older;
-  assign far_slot  = row_head.c_same ? near_slot : row_head.c_near_last ? chroma_older : chroma_newer;
+  // Held chroma rows by age
+  function automatic logic [1:0] age_slot(logic [1:0] age, logic [1:0] newer, logic [1:0] older,
+                                          logic [1:0] oldest);
+    if (age == 2'd0) return newer;
+    if (age == 2'd1) return older;
+    return oldest;
+  endfunction
+
+  assign chroma_oldest = 2'd3 - chroma_newer - chroma_older;
+  assign near_slot = age_slot(row_head.c_near, chroma_newer, chroma_older, chroma_oldest);
+  assign far_slot = age_slot(row_head.c_far, chroma_newer, chroma_older, chroma_oldest);
 
   always_comb begin
     head_attr = '{
@@ -338,7 +350,10 @@ module itb_unpack
       .i_take_valid (take_valid),
       .o_take_ready (take_ready),
       .i_take_offset(takes_r == '0 ? row_head.c_offset : row_head.c_offset_next),
-      .i_take_pairs (row_head.c_skip + row_head.c_pairs),
+      .i_take_pairs (row_head.c_fill ? row_head.c_pairs : row_head.c_skip + row_head.c_pairs),
+      .i_take_fill  (row_head.c_fill),
+      .i_take_older (row_head.c_take == 2'd2 && takes_r == '0),
+      .i_take_from  (row_head.c_skip),
       .o_busy       (chroma_busy),
       .o_newer      (chroma_newer),
       .o_older      (chroma_older),

@@ -1,10 +1,11 @@
 // Chroma rows of two-plane 4:2:0 sources. Three slots hold the newer row, the older row
-// and a free one. A take copies one chroma row from the plane 1 stream into the free
-// slot while luma rows still read the other two, and the slot then becomes the newer
-// one. Each slot keeps four pairs per word in two banks of even and odd words, so a luma
-// group of eight pixels reads its five pairs from both rows in one clock. The vertical
-// step is applied as the words come out of the banks and the horizontal step one stage
-// later.
+// and the oldest one. A take copies one chroma row from the plane 1 stream into the
+// oldest slot while luma rows still read the other two, and the slot then becomes the
+// newer one. A fill take writes the tail pairs of a split row behind the lead's pairs
+// in a slot the lead's take just wrote, and moves no slot. Each slot keeps four pairs
+// per word in two banks of even and odd words, so a luma group of eight pixels reads
+// its five pairs from both rows in one clock. The vertical step is applied as the words
+// come out of the banks and the horizontal step one stage later.
 module itb_unpack_chroma
   import itb_pkg::*;
 #(
@@ -18,6 +19,9 @@ module itb_unpack_chroma
     output logic                                    o_take_ready,
     input  logic        [        4:0]               i_take_offset,
     input  logic        [ROWPX_W-1:0]               i_take_pairs,
+    input  logic                                    i_take_fill,
+    input  logic                                    i_take_older,
+    input  logic        [ROWPX_W-1:0]               i_take_from,
     output logic                                    o_busy,
     output logic        [        1:0]               o_newer,
     output logic        [        1:0]               o_older,
@@ -63,11 +67,18 @@ module itb_unpack_chroma
   localparam int unsigned ROWS_W = 6;
   localparam int unsigned SLOTS = 3;
 
+  localparam int unsigned TAKE_W = 5 + ROWPX_W + 2 + BANK_ADDR_W;
+
   // Take queue and chroma fetch
   logic                               take_head_valid;
   logic                               take_head_ready;
   logic [            4:0]             take_head_offset;
   logic [    ROWPX_W-1:0]             take_head_pairs;
+  logic                               take_head_fill;
+  logic                               take_head_older;
+  logic [BANK_ADDR_W-1:0]             take_head_addr;
+  logic [BANK_ADDR_W-1:0]             take_from_addr;
+  logic                               fill_r;
   logic [      SLOTS-1:0][ROWS_W-1:0] users_r;
   logic                               writing_r;
   logic                               fetch_row_ready;
@@ -90,25 +101,32 @@ module itb_unpack_chroma
   logic [            1:0]             take_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  // A fill starts at a bank word pair, pair i_take_from / 8
+  assign take_from_addr = BANK_ADDR_W'(i_take_from >> 3);
+
   itb_fifo #(
-      .T    (logic [5+ROWPX_W-1:0]),
+      .T    (logic [TAKE_W-1:0]),
       .DEPTH(2)
   ) u_take_fifo (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_take_valid),
       .o_ready(o_take_ready),
-      .i_data ({i_take_offset, i_take_pairs}),
+      .i_data({
+        i_take_offset, i_take_pairs, i_take_fill, i_take_older, i_take_fill ? take_from_addr : '0
+      }),
       .o_valid(take_head_valid),
       .i_ready(take_head_ready),
-      .o_data ({take_head_offset, take_head_pairs}),
+      .o_data({take_head_offset, take_head_pairs, take_head_fill, take_head_older, take_head_addr}),
       .o_count(take_count)
   );
 
-  // A take starts into the free slot once no luma row still has to read that slot, and
-  // after the take before it has written its last word.
+  // A take starts into the oldest slot once no luma row still has to read that slot,
+  // and after the take before it has written its last word. A fill writes only pairs
+  // that no row admitted before its lead reads, so it waits for no row.
   assign free_slot = 2'd3 - newer_r - older_r;
-  assign fetch_start = take_head_valid && fetch_row_ready && !writing_r && users_r[free_slot] == '0;
+  assign fetch_start = take_head_valid && fetch_row_ready && !writing_r &&
+      (take_head_fill || users_r[free_slot] == '0);
   assign take_head_ready = fetch_start;
 
   itb_unpack_fetch #(
@@ -144,8 +162,10 @@ module itb_unpack_chroma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       writing_r <= 1'b0;
+      fill_r    <= 1'b0;
     end else if (fetch_start) begin
       writing_r <= 1'b1;
+      fill_r    <= take_head_fill;
     end else if (write_valid && write_eol) begin
       writing_r <= 1'b0;
     end
@@ -158,8 +178,8 @@ module itb_unpack_chroma
   assign o_writing     = writing_r;
   assign o_write_slot  = target_r;
   assign o_write_words = ROWPX_W'({write_addr_r, 1'b0});
-  assign o_newer       = writing_r ? target_r : newer_r;
-  assign o_older       = writing_r ? newer_r : older_r;
+  assign o_newer       = (writing_r && !fill_r) ? target_r : newer_r;
+  assign o_older       = (writing_r && !fill_r) ? newer_r : older_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,10 +188,13 @@ module itb_unpack_chroma
       target_r     <= 2'd2;
       write_addr_r <= '0;
     end else begin
-      if (fetch_start) target_r <= free_slot;
+      if (fetch_start) begin
+        target_r     <= !take_head_fill ? free_slot : take_head_older ? older_r : newer_r;
+        write_addr_r <= take_head_addr;
+      end
       if (write_valid) begin
-        write_addr_r <= write_eol ? '0 : write_addr_r + 1'b1;
-        if (write_eol) begin
+        write_addr_r <= write_addr_r + 1'b1;
+        if (write_eol && !fill_r) begin
           older_r <= newer_r;
           newer_r <= target_r;
         end
@@ -339,11 +362,18 @@ module itb_unpack_chroma
       newer_r != older_r && newer_r < 2'(SLOTS) && older_r < 2'(SLOTS));
   a_write_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_valid |-> target_r != newer_r && target_r != older_r);
+      write_valid && !fill_r |-> target_r != newer_r && target_r != older_r);
+  a_write_held_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid && fill_r |-> target_r == newer_r || target_r == older_r);
+  a_fill_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take_valid && i_take_fill |->
+      32'(i_take_from) % 8 == 0 && 32'(i_take_from) + 32'(i_take_pairs) <=
+      32'(2 * WORD_PAIRS * BANK_DEPTH));
   a_rows_read_held_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_take |-> (i_row_near == o_newer || i_row_near == o_older) &&
-      (i_row_far == o_newer || i_row_far == o_older));
+      i_row_take |-> i_row_near < 2'(SLOTS) && i_row_far < 2'(SLOTS));
   a_read_written_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_en && writing_r && (i_near == target_r || i_far == target_r) |->

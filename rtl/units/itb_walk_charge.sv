@@ -65,8 +65,8 @@ module itb_walk_charge
   logic        [  CHARGE_W-1:0] row_charge;
   // verilator lint_off UNUSEDSIGNAL
   // The charge needs no row flags or pixel counts.
-  logic                         charge_c_near_last;
-  logic                         charge_c_same;
+  logic        [           1:0] charge_c_near;
+  logic        [           1:0] charge_c_far;
   logic        [   ROWPX_W-1:0] charge_px;
   logic                         charge_more;
   logic                         charge_first;
@@ -81,7 +81,7 @@ module itb_walk_charge
   logic        [ROWBYTES_W-1:0] row_bytes_r;
   logic        [ROWBYTES_W-1:0] row_c_bytes_r;
   logic        [  OFFSET_W-1:0] row_c_col_r;
-  logic                         row_split_r;
+  logic                         row_fill_r;
   logic                         take_valid_r;
   logic        [  OFFSET_W-1:0] take_offset_r;
   logic        [ROWBYTES_W-1:0] take_bytes_r;
@@ -120,7 +120,7 @@ module itb_walk_charge
     if (charge_step) begin
       row_chroma_r <= charge_slot != 2'(MASK_SLOT) && (charge_lead || charge_split) &&
           i_plan.c_en[charge_slot];
-      row_split_r <= charge_split;
+      row_fill_r <= charge_split && !charge_lead;
       row_c_col_r <= (charge_split && charge_lead) ? OFFSET_W'(wrap_lead_pairs(
           i_plan.wrap_px[charge_slot], i_plan.first_px[charge_slot], i_plan.left_odd[charge_slot]
       ) << 1) : '0;
@@ -155,28 +155,28 @@ module itb_walk_charge
       .ADDR_KEEP_W(OFFSET_W),
       .SLOTS      (2)
   ) u_charge_chroma (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_load     (charge_load),
-      .i_en       (i_plan.c_en[1:0]),
-      .i_addr     ({i_plan.c_addr[1][OFFSET_W-1:0], i_plan.c_addr[0][OFFSET_W-1:0]}),
-      .i_edge     ({i_plan.c_edge[1][OFFSET_W-1:0], i_plan.c_edge[0][OFFSET_W-1:0]}),
-      .i_near     ({i_plan.y[1] >> 1, i_plan.y[0] >> 1}),
-      .i_top      (i_plan.c_top[1:0]),
-      .i_bottom   (i_plan.c_bottom[1:0]),
-      .i_stride   (i_plan.c_stride[1:0]),
-      .i_down     (i_plan.down[1:0]),
-      .i_row      (charge_step),
-      .i_row_slot (charge_slot),
-      .i_row_y    (charge_y[1:0]),
-      .i_valid    (row_chroma_r),
-      .i_step     (row_valid_r),
-      .i_split    (row_split_r),
-      .o_take     (charge_c_take),
-      .o_addr0    (charge_c_addr0),
-      .o_addr1    (charge_c_addr1),
-      .o_near_last(charge_c_near_last),
-      .o_same     (charge_c_same)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (charge_load),
+      .i_en      (i_plan.c_en[1:0]),
+      .i_addr    ({i_plan.c_addr[1][OFFSET_W-1:0], i_plan.c_addr[0][OFFSET_W-1:0]}),
+      .i_edge    ({i_plan.c_edge[1][OFFSET_W-1:0], i_plan.c_edge[0][OFFSET_W-1:0]}),
+      .i_near    ({i_plan.y[1] >> 1, i_plan.y[0] >> 1}),
+      .i_top     (i_plan.c_top[1:0]),
+      .i_bottom  (i_plan.c_bottom[1:0]),
+      .i_stride  (i_plan.c_stride[1:0]),
+      .i_down    (i_plan.down[1:0]),
+      .i_row     (charge_step),
+      .i_row_slot(charge_slot),
+      .i_row_y   (charge_y[1:0]),
+      .i_valid   (row_chroma_r),
+      .i_step    (row_valid_r),
+      .i_fill    (row_fill_r),
+      .o_take    (charge_c_take),
+      .o_addr0   (charge_c_addr0),
+      .o_addr1   (charge_c_addr1),
+      .o_near    (charge_c_near),
+      .o_far     (charge_c_far)
   );
 
   always_ff @(posedge i_clk) begin

@@ -1,16 +1,19 @@
 // Chroma rows of two-plane 4:2:0 streams, one tracker per source slot.
 // As the caller registers a luma row (i_row) we work out its near and far
 // chroma rows and clamp the far row to the rect's chroma rows. When the row is
-// at hand we compare them with the two rows the unpack already holds, so each
-// chroma row is taken once per tile in scan order. Taken rows are always next
-// to the newest held row, next to the first luma row's near row at tile start,
-// or next to the edge row where REPEAT rows wrap back across the rect, so their
-// addresses are picked from registers that already hold the neighbours one
-// stride away. A piece of a split row (i_split) takes all the rows it needs
-// again, because the held rows cover another piece's pairs. With
-// LATE_NEIGHBOURS those neighbours are worked out a cycle after the row they
-// surround is set, which keeps the wide adders out of the take decision, so the
-// caller must not ask about a slot in the cycle after its load or its last take.
+// at hand we compare them with the rows the unpack already holds, so each
+// chroma row is taken once per tile in scan order. The unpack holds the two
+// rows taken last, or all three rows of a rect of at most three chroma rows,
+// so a rect that wraps every few rows stops taking once it has them. Taken
+// rows are always next to the newest held row, next to the first luma row's
+// near row at tile start, or next to the edge row where REPEAT rows wrap back
+// across the rect, so their addresses are picked from registers that already
+// hold the neighbours one stride away. The tail piece of a split row (i_fill)
+// takes the rows its lead took, for its own pairs, so it repeats the lead's
+// answer and changes nothing. With LATE_NEIGHBOURS those neighbours are worked
+// out a cycle after the row they surround is set, which keeps the wide adders
+// out of the take decision, so the caller must not ask about a slot in the
+// cycle after its load or its last take.
 module itb_walk_chroma
   import itb_pkg::*;
 #(
@@ -38,18 +41,28 @@ module itb_walk_chroma
     input  itb_coord_t [      SLOTS-1:0] i_row_y,
     input  logic                         i_valid,
     input  logic                         i_step,
-    input  logic                         i_split,
+    input  logic                         i_fill,
     output logic       [            1:0] o_take,
     output logic       [ADDR_KEEP_W-1:0] o_addr0,
     output logic       [ADDR_KEEP_W-1:0] o_addr1,
-    output logic                         o_near_last,
-    output logic                         o_same
+    output logic       [            1:0] o_near,
+    output logic       [            1:0] o_far
 );
+
+  // Rows a rect may have for the unpack to hold all of them
+  localparam int unsigned HOLD_ALL_ROWS = 3;
 
   logic       [SLOTS-1:0]                  en_r;
   logic       [SLOTS-1:0][            1:0] held_r;
+  logic       [SLOTS-1:0]                  hold_all_r;
+  itb_coord_t [SLOTS-1:0]                  oldest_r;
   itb_coord_t [SLOTS-1:0]                  older_r;
   itb_coord_t [SLOTS-1:0]                  newer_r;
+  logic       [SLOTS-1:0][            1:0] last_take_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] last_addr0_r;
+  logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] last_addr1_r;
+  logic       [SLOTS-1:0][            1:0] last_near_r;
+  logic       [SLOTS-1:0][            1:0] last_far_r;
   logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] newer_addr_r;
   logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] near_addr_r;
   logic       [SLOTS-1:0][ADDR_KEEP_W-1:0] near_below_r;
@@ -155,6 +168,7 @@ module itb_walk_chroma
   itb_coord_t need0;
   itb_coord_t need1;
   itb_coord_t edge_row;
+  logic       row_same;
 
   assign slot_ok  = row_ok_r;
   assign sel      = row_sel_r;
@@ -163,19 +177,32 @@ module itb_walk_chroma
   assign need0    = row_r.need0;
   assign need1    = row_r.need1;
   assign edge_row = row_r.edge_row;
-  assign o_same   = row_r.same;
+  assign row_same = row_r.same;
 
   // Order of a row against a reference row, as {after, before}
   function automatic logic [1:0] order(itb_coord_t from, itb_coord_t to);
     return {to > from, to < from};
   endfunction
 
+  // Age of a row among the rows held after the take
+  function automatic logic [1:0] age(itb_coord_t row, itb_coord_t newest, itb_coord_t middle);
+    if (row == newest) return 2'd0;
+    if (row == middle) return 2'd1;
+    return 2'd2;
+  endfunction
+
   // Take of the row at hand
   itb_coord_t                   ref_row;
   logic       [ADDR_KEEP_W-1:0] take0_addr;
+  logic       [ADDR_KEEP_W-1:0] addr1;
+  logic       [            1:0] take;
   itb_coord_t                   take0_row;
   itb_coord_t                   newer_after;
+  itb_coord_t                   older_after;
   itb_coord_t                   newer;
+  logic                         hold_all;
+  logic                         has0;
+  logic                         has1;
   logic                         take_far;
   logic                         by_newer;
   logic                         near_newer;
@@ -195,56 +222,83 @@ module itb_walk_chroma
 
   always_comb begin
     newer = newer_r[sel];
+    hold_all = hold_all_r[sel];
     need0_newer = order(newer, need0);
     need1_newer = order(newer, need1);
 
+    // Rows held among the three of a short rect
+    has0 = (held_r[sel] != '0 && need0 == newer) || (held_r[sel] >= 2'd2 && need0 == older_r[sel]) ||
+        (held_r[sel] == 2'd3 && need0 == oldest_r[sel]);
+    has1 = (held_r[sel] != '0 && need1 == newer) || (held_r[sel] >= 2'd2 && need1 == older_r[sel]) ||
+        (held_r[sel] == 2'd3 && need1 == oldest_r[sel]);
+
     // What the unpack holds decides the take
-    if (i_split) o_take = o_same ? 2'd1 : 2'd2;
-    else if (o_same) o_take = (held_r[sel] != '0 && newer == near) ? 2'd0 : 2'd1;
-    else if (held_r[sel] == 2'd2 && older_r[sel] == need0 && newer == need1) o_take = 2'd0;
-    else if (held_r[sel] != '0 && newer == need0) o_take = 2'd1;
-    else o_take = 2'd2;
+    if (hold_all) take = 2'(!has0) + 2'(!has1 && !row_same);
+    else if (row_same) take = (held_r[sel] != '0 && newer == near) ? 2'd0 : 2'd1;
+    else if (held_r[sel] == 2'd2 && older_r[sel] == need0 && newer == need1) take = 2'd0;
+    else if (held_r[sel] != '0 && newer == need0) take = 2'd1;
+    else take = 2'd2;
 
     // First row taken, next to the newest held row, to the tile's near row, or
     // to the edge row after the rows wrapped. A second row is taken at tile
     // start, next to the near row as well, or after a wrap, next to the edge row.
-    // A split piece takes both rows next to the newest held row unless the rows
-    // wrapped.
-    take_far = o_take == 2'd2 || o_same;
+    take_far = hold_all ? !has0 : (take == 2'd2 || row_same);
     take0_row = take_far ? need0 : need1;
     near_newer = need1 == newer || row_r.need1_down == newer || row_r.need1_up == newer;
-    by_newer = (take_far ? (need0 == newer || row_r.need0_down == newer || row_r.need0_up == newer) :
-        near_newer) && (!i_split || near_newer);
+    by_newer = take_far ? (need0 == newer || row_r.need0_down == newer || row_r.need0_up == newer) :
+        near_newer;
     if (held_r[sel] == '0) begin
       ref_row = near_r[sel];
       take0_order = take_far ? row_r.need0_near : row_r.need1_near;
       need1_order = row_r.need1_near;
       take0_addr = pick(take0_order, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
-      o_addr1 = pick(need1_order, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
+      addr1 = pick(need1_order, near_below_r[sel], near_addr_r[sel], near_above_r[sel]);
     end else if (by_newer) begin
       ref_row = newer;
       take0_order = take_far ? need0_newer : need1_newer;
-      need1_order = i_split ? need1_newer : row_r.need1_edge;
+      need1_order = row_r.need1_edge;
       take0_addr = pick(take0_order, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
-      if (i_split) begin
-        o_addr1 = pick(need1_order, newer_below_r[sel], newer_addr_r[sel], newer_above_r[sel]);
-      end else begin
-        o_addr1 = pick(need1_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
-      end
+      addr1 = pick(need1_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
     end else begin
       ref_row = edge_row;
       take0_order = take_far ? row_r.need0_edge : row_r.need1_edge;
       need1_order = row_r.need1_edge;
       take0_addr = pick(take0_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
-      o_addr1 = pick(need1_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
+      addr1 = pick(need1_order, edge_below_r[sel], edge_addr_r[sel], edge_above_r[sel]);
     end
-    o_addr0 = take0_addr;
 
-    if (o_take == 2'd0) newer_after = newer;
-    else if (o_take == 2'd1) newer_after = take0_row;
-    else newer_after = need1;
-    o_near_last = newer_after == near;
+    if (take == 2'd0) begin
+      newer_after = newer;
+      older_after = older_r[sel];
+    end else if (take == 2'd1) begin
+      newer_after = take0_row;
+      older_after = newer;
+    end else begin
+      newer_after = need1;
+      older_after = need0;
+    end
+
+    // The tail of a split row repeats its lead
+    if (i_fill) begin
+      o_take  = last_take_r[sel];
+      o_addr0 = last_addr0_r[sel];
+      o_addr1 = last_addr1_r[sel];
+      o_near  = last_near_r[sel];
+      o_far   = last_far_r[sel];
+    end else begin
+      o_take  = take;
+      o_addr0 = take0_addr;
+      o_addr1 = addr1;
+      o_near  = age(near, newer_after, older_after);
+      o_far   = age(far, newer_after, older_after);
+    end
   end
+
+  logic       take_now;
+  logic [1:0] held_most;
+
+  assign take_now  = i_valid && i_step && slot_ok && en_r[sel] && !i_fill;
+  assign held_most = hold_all ? 2'd3 : 2'd2;
 
   // Held rows after the take
   always_ff @(posedge i_clk) begin
@@ -254,18 +308,14 @@ module itb_walk_chroma
     end else if (i_load) begin
       held_r <= '0;
       en_r   <= i_en;
-    end else if (i_valid && i_step && slot_ok && en_r[sel]) begin
-      case (o_take)
-        2'd1: held_r[sel] <= (held_r[sel] == 2'd0) ? 2'd1 : 2'd2;
-        2'd2: held_r[sel] <= 2'd2;
+    end else if (take_now) begin
+      case (take)
+        2'd1: held_r[sel] <= (held_r[sel] == held_most) ? held_most : held_r[sel] + 2'd1;
+        2'd2: held_r[sel] <= (held_r[sel] == 2'd0) ? 2'd2 : held_most;
         default: ;
       endcase
     end
   end
-
-  logic take_now;
-
-  assign take_now = i_valid && i_step && slot_ok && en_r[sel];
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
@@ -274,20 +324,28 @@ module itb_walk_chroma
         near_addr_r[slot] <= i_addr[slot];
         edge_addr_r[slot] <= i_edge[slot];
         top_r[slot]       <= i_top[slot];
+        hold_all_r[slot]  <= i_bottom[slot] - i_top[slot] < COORD_W'(HOLD_ALL_ROWS);
         edge_row_r[slot]  <= i_down[slot] ? i_bottom[slot] : i_top[slot];
         bottom_r[slot]    <= i_bottom[slot];
         stride_r[slot]    <= i_stride[slot];
         down_r[slot]      <= i_down[slot];
       end
     end else if (take_now) begin
-      if (o_take == 2'd1) begin
+      last_take_r[sel]  <= take;
+      last_addr0_r[sel] <= take0_addr;
+      last_addr1_r[sel] <= addr1;
+      last_near_r[sel]  <= o_near;
+      last_far_r[sel]   <= o_far;
+      if (take == 2'd1) begin
+        oldest_r[sel]     <= older_r[sel];
         older_r[sel]      <= newer_r[sel];
         newer_r[sel]      <= take0_row;
         newer_addr_r[sel] <= take0_addr;
-      end else if (o_take == 2'd2) begin
+      end else if (take == 2'd2) begin
+        oldest_r[sel]     <= newer_r[sel];
         older_r[sel]      <= need0;
         newer_r[sel]      <= need1;
-        newer_addr_r[sel] <= o_addr1;
+        newer_addr_r[sel] <= addr1;
       end
     end
   end
@@ -314,12 +372,12 @@ module itb_walk_chroma
           edge_above_r[slot] <= i_edge[slot] + ADDR_KEEP_W'(i_stride[slot]);
         end
       end else if (take_now) begin
-        if (o_take == 2'd1) begin
+        if (take == 2'd1) begin
           newer_below_r[sel] <= take0_addr - ADDR_KEEP_W'(stride_r[sel]);
           newer_above_r[sel] <= take0_addr + ADDR_KEEP_W'(stride_r[sel]);
-        end else if (o_take == 2'd2) begin
-          newer_below_r[sel] <= o_addr1 - ADDR_KEEP_W'(stride_r[sel]);
-          newer_above_r[sel] <= o_addr1 + ADDR_KEEP_W'(stride_r[sel]);
+        end else if (take == 2'd2) begin
+          newer_below_r[sel] <= addr1 - ADDR_KEEP_W'(stride_r[sel]);
+          newer_above_r[sel] <= addr1 + ADDR_KEEP_W'(stride_r[sel]);
         end
       end
     end
@@ -338,13 +396,13 @@ module itb_walk_chroma
       end else begin
         load_seen_r <= i_load;
         taken_r     <= '0;
-        if (take_now && o_take != 2'd0) taken_r[sel] <= 1'b1;
+        if (take_now && take != 2'd0) taken_r[sel] <= 1'b1;
       end
     end
 
     a_neighbours_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid && slot_ok && en_r[sel] |-> !load_seen_r && !taken_r[sel]);
+        i_valid && slot_ok && en_r[sel] && !i_fill |-> !load_seen_r && !taken_r[sel]);
   end
 
   a_rows_inside :
@@ -354,17 +412,21 @@ module itb_walk_chroma
           far <= bottom_r[sel]);
   a_take_next_to_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_step && slot_ok && en_r[sel] && o_take != 2'd0 |->
+      take_now && take != 2'd0 |->
           (take0_row == ref_row || take0_row == ref_row + 1'b1 ||
            take0_row + 1'b1 == ref_row));
   a_second_next_to_edge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_step && slot_ok && en_r[sel] && o_take == 2'd2 && held_r[sel] != '0 &&
-          !(i_split && by_newer) |->
+      take_now && take == 2'd2 && held_r[sel] != '0 |->
           (need1 == edge_row || need1 == edge_row + 1'b1 || need1 + 1'b1 == edge_row));
-  a_split_next_to_newer :
+
+  // Near and far are among the rows held after the take, the third only for a short rect
+  a_rows_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_step && slot_ok && en_r[sel] && i_split && by_newer |-> near_newer);
+      take_now |-> (o_near != 2'd2 || (hold_all && 3'(held_r[sel]) + 3'(take) > 3'd2)) &&
+          (o_far != 2'd2 || (hold_all && 3'(held_r[sel]) + 3'(take) > 3'd2)) &&
+          (o_near == 2'd2 || near == (o_near == 2'd0 ? newer_after : older_after)) &&
+          (o_far == 2'd2 || far == (o_far == 2'd0 ? newer_after : older_after)));
 
   // The row's order against the rect's rows is taken from the registers of the last load
   a_row_apart_from_load :

@@ -401,17 +401,17 @@ module itb_walk_emit
   logic        [           1:0] row_slot_r;
   logic                         row_chroma_r;
   logic                         row_piece_r;
-  logic                         row_split_r;
+  logic                         row_fill_r;
   logic        [  OFFSET_W-1:0] row_c_col_r;
-  logic        [           1:0] lead_near_last_r;
-  logic        [           1:0] lead_same_r;
+  logic        [           1:0] lead_near_r  [2];
+  logic        [           1:0] lead_far_r   [2];
   logic                         row_fire;
   logic        [           1:0] row_slot;
   logic        [           1:0] row_c_take;
   logic        [  OFFSET_W-1:0] row_c_addr0;
   logic        [  OFFSET_W-1:0] row_c_addr1;
-  logic                         row_c_near_last;
-  logic                         row_c_same;
+  logic        [           1:0] row_c_near;
+  logic        [           1:0] row_c_far;
   // verilator lint_off UNUSEDSIGNAL
   // The unpack needs no byte count.
   logic        [ROWBYTES_W-1:0] seq_bytes;
@@ -453,9 +453,16 @@ module itb_walk_emit
 
     // Lead piece of a wrapped row whose chroma rows start at the rect's left pair
     seq_row.c_skip = '0;
+    seq_row.c_fill = 1'b0;
     if (seq_lead && seq_whole && !seq_loop.en) begin
       seq_row.c_skip =
           wrap_lead_pairs(plan.wrap_px[seq_slot], plan.first_px[seq_slot], plan.left_odd[seq_slot]);
+    end
+
+    // Tail of a split row, whose pairs go behind the lead's in the same held rows
+    if (!seq_lead && seq_split) begin
+      seq_row.c_skip = chroma_fill_from(plan.uprow[seq_slot].c_pairs);
+      seq_row.c_fill = 1'b1;
     end
 
     // Lead piece of a split row, whose chroma lies right of the rect's left pair
@@ -480,7 +487,7 @@ module itb_walk_emit
       row_slot_r   <= seq_slot;
       row_chroma_r <= seq_slot != 2'(MASK_SLOT) && (seq_lead || seq_split) && plan.c_en[seq_slot];
       row_piece_r  <= seq_slot != 2'(MASK_SLOT) && !seq_lead && !seq_split && plan.c_en[seq_slot];
-      row_split_r  <= seq_split;
+      row_fill_r   <= seq_split && !seq_lead;
       row_c_col_r  <= seq_c_col;
     end
   end
@@ -495,24 +502,24 @@ module itb_walk_emit
     uprow_data = row_r;
     if (row_chroma_r) begin
       uprow_data.c_take        = row_c_take;
-      uprow_data.c_near_last   = row_c_near_last;
-      uprow_data.c_same        = row_c_same;
+      uprow_data.c_near        = row_c_near;
+      uprow_data.c_far         = row_c_far;
       uprow_data.c_offset      = row_c_addr0 + row_c_col_r;
       uprow_data.c_offset_next = row_c_addr1 + row_c_col_r;
     end
 
     // Later pieces read the chroma rows their lead left
     if (row_piece_r) begin
-      uprow_data.c_take      = '0;
-      uprow_data.c_near_last = lead_near_last_r[row_slot_r[0]];
-      uprow_data.c_same      = lead_same_r[row_slot_r[0]];
+      uprow_data.c_take = '0;
+      uprow_data.c_near = lead_near_r[row_slot_r[0]];
+      uprow_data.c_far  = lead_far_r[row_slot_r[0]];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (row_fire && row_chroma_r) begin
-      lead_near_last_r[row_slot_r[0]] <= row_c_near_last;
-      lead_same_r[row_slot_r[0]]      <= row_c_same;
+      lead_near_r[row_slot_r[0]] <= row_c_near;
+      lead_far_r[row_slot_r[0]]  <= row_c_far;
     end
   end
 
@@ -520,28 +527,28 @@ module itb_walk_emit
       .ADDR_KEEP_W(OFFSET_W),
       .SLOTS      (2)
   ) u_unpack_chroma (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_load     (row_load),
-      .i_en       (plan.c_en[1:0]),
-      .i_addr     ({plan.c_addr[1][OFFSET_W-1:0], plan.c_addr[0][OFFSET_W-1:0]}),
-      .i_edge     ({plan.c_edge[1][OFFSET_W-1:0], plan.c_edge[0][OFFSET_W-1:0]}),
-      .i_near     ({plan.y[1] >> 1, plan.y[0] >> 1}),
-      .i_top      (plan.c_top[1:0]),
-      .i_bottom   (plan.c_bottom[1:0]),
-      .i_stride   (plan.c_stride[1:0]),
-      .i_down     (plan.down[1:0]),
-      .i_row      (seq_step),
-      .i_row_slot (seq_slot),
-      .i_row_y    (seq_y[1:0]),
-      .i_valid    (row_chroma_r),
-      .i_step     (row_fire),
-      .i_split    (row_split_r),
-      .o_take     (row_c_take),
-      .o_addr0    (row_c_addr0),
-      .o_addr1    (row_c_addr1),
-      .o_near_last(row_c_near_last),
-      .o_same     (row_c_same)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (row_load),
+      .i_en      (plan.c_en[1:0]),
+      .i_addr    ({plan.c_addr[1][OFFSET_W-1:0], plan.c_addr[0][OFFSET_W-1:0]}),
+      .i_edge    ({plan.c_edge[1][OFFSET_W-1:0], plan.c_edge[0][OFFSET_W-1:0]}),
+      .i_near    ({plan.y[1] >> 1, plan.y[0] >> 1}),
+      .i_top     (plan.c_top[1:0]),
+      .i_bottom  (plan.c_bottom[1:0]),
+      .i_stride  (plan.c_stride[1:0]),
+      .i_down    (plan.down[1:0]),
+      .i_row     (seq_step),
+      .i_row_slot(seq_slot),
+      .i_row_y   (seq_y[1:0]),
+      .i_valid   (row_chroma_r),
+      .i_step    (row_fire),
+      .i_fill    (row_fill_r),
+      .o_take    (row_c_take),
+      .o_addr0   (row_c_addr0),
+      .o_addr1   (row_c_addr1),
+      .o_near    (row_c_near),
+      .o_far     (row_c_far)
   );
 
   // Mask rows wait for the source rows in tile mode, because the rot buffers

@@ -86,8 +86,8 @@ module itb_walk_fetch
   logic                         fetch_full;
   // verilator lint_off UNUSEDSIGNAL
   // Read segments need only the take, the addresses and the byte counts.
-  logic                         fetch_c_near_last;
-  logic                         fetch_c_same;
+  logic        [           1:0] fetch_c_near;
+  logic        [           1:0] fetch_c_far;
   logic        [   ROWPX_W-1:0] fetch_px;
   logic                         fetch_more;
   logic                         fetch_first;
@@ -103,7 +103,7 @@ module itb_walk_fetch
   logic                         seg_chroma_r;
   logic        [ROWBYTES_W-1:0] seg_c_bytes_r;
   logic        [ROWBYTES_W-1:0] seg_c_col_r;
-  logic                         seg_split_r;
+  logic                         seg_fill_r;
   logic                         asked_r;
   logic        [           1:0] take_r;
   itb_addr_t                    take_addr0_r;
@@ -160,7 +160,7 @@ module itb_walk_fetch
       seg_c_col_r <= (fetch_split && fetch_lead) ? ROWBYTES_W'(wrap_lead_pairs(
           i_plan.wrap_px[fetch_slot], i_plan.first_px[fetch_slot], i_plan.left_odd[fetch_slot]
       )) << 1 : '0;
-      seg_split_r <= fetch_split;
+      seg_fill_r <= fetch_split && !fetch_lead;
     end
     if (ask) begin
       take_r       <= fetch_c_take;
@@ -174,28 +174,28 @@ module itb_walk_fetch
       .SLOTS          (2),
       .LATE_NEIGHBOURS(1'b1)
   ) u_fetch_chroma (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_load     (fetch_load),
-      .i_en       (i_plan.c_en[1:0]),
-      .i_addr     (i_plan.c_addr[1:0]),
-      .i_edge     (i_plan.c_edge[1:0]),
-      .i_near     ({i_plan.y[1] >> 1, i_plan.y[0] >> 1}),
-      .i_top      (i_plan.c_top[1:0]),
-      .i_bottom   (i_plan.c_bottom[1:0]),
-      .i_stride   (i_plan.c_stride[1:0]),
-      .i_down     (i_plan.down[1:0]),
-      .i_row      (rows_step),
-      .i_row_slot (fetch_slot),
-      .i_row_y    (fetch_y[1:0]),
-      .i_valid    (ask),
-      .i_step     (ask),
-      .i_split    (seg_split_r),
-      .o_take     (fetch_c_take),
-      .o_addr0    (fetch_c_addr0),
-      .o_addr1    (fetch_c_addr1),
-      .o_near_last(fetch_c_near_last),
-      .o_same     (fetch_c_same)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (fetch_load),
+      .i_en      (i_plan.c_en[1:0]),
+      .i_addr    (i_plan.c_addr[1:0]),
+      .i_edge    (i_plan.c_edge[1:0]),
+      .i_near    ({i_plan.y[1] >> 1, i_plan.y[0] >> 1}),
+      .i_top     (i_plan.c_top[1:0]),
+      .i_bottom  (i_plan.c_bottom[1:0]),
+      .i_stride  (i_plan.c_stride[1:0]),
+      .i_down    (i_plan.down[1:0]),
+      .i_row     (rows_step),
+      .i_row_slot(fetch_slot),
+      .i_row_y   (fetch_y[1:0]),
+      .i_valid   (ask),
+      .i_step    (ask),
+      .i_fill    (seg_fill_r),
+      .o_take    (fetch_c_take),
+      .o_addr0   (fetch_c_addr0),
+      .o_addr1   (fetch_c_addr1),
+      .o_near    (fetch_c_near),
+      .o_far     (fetch_c_far)
   );
 
   always_comb begin

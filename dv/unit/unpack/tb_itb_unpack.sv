@@ -88,6 +88,7 @@ module tb_itb_unpack;
   int unsigned fmt_rows[15];
   int unsigned loop_rows = 0;
   int unsigned wide_rows = 0;
+  int unsigned split_rows = 0;
 
   // Table store of the testbench, one image per queue
   logic [31:0] clut_img[16][256];
@@ -486,8 +487,9 @@ module tb_itb_unpack;
         newer_data = new[2 * pairs];
         for (int index = 0; index < 2 * pairs; index++) newer_data[index] = chroma[offset+index];
       end
-      r.c_near_last = (near == newer);
-      r.c_same = (far == near);
+      r.c_near = (near == newer) ? 2'd0 : 2'd1;
+      r.c_far = (far == newer) ? 2'd0 : 2'd1;
+      r.c_fill = 1'b0;
       near_data = (near == newer) ? newer_data : older_data;
       far_data = (far == newer) ? newer_data : older_data;
       r.offset = 5'($urandom_range(0, 31));
@@ -625,8 +627,9 @@ module tb_itb_unpack;
         newer_data = new[2 * pairs];
         for (int index = 0; index < 2 * pairs; index++) newer_data[index] = chroma[offset+index];
       end
-      r.c_near_last = (near == newer);
-      r.c_same = (far == near);
+      r.c_near = (near == newer) ? 2'd0 : 2'd1;
+      r.c_far = (far == newer) ? 2'd0 : 2'd1;
+      r.c_fill = 1'b0;
       near_data = (near == newer) ? newer_data : older_data;
       far_data = (far == newer) ? newer_data : older_data;
 
@@ -660,6 +663,135 @@ module tb_itb_unpack;
     end
   endtask
 
+  // A 4:2:0 REPEAT rect wider than TILE_SPLIT_PX whose rows wrap once and wrap
+  // vertically every few rows. Each row is a lead piece that takes the rows it
+  // lacks for its own pairs, and a tail that takes the same rows again for its
+  // pairs behind the lead's (c_fill). A rect of at most three chroma rows keeps
+  // all three, so near and far may be the oldest row.
+  function automatic int held_age(int held[$], int row);
+    for (int index = 0; index < held.size(); index++)
+      if (held[index] == row) return held.size() - 1 - index;
+    return -1;
+  endfunction
+
+  task automatic make_tile_420_split(input itb_uprow_t base);
+    itb_uprow_t r;
+    int width, rect_odd, first_index, lead_px, tail_px, pairs, rect_y, rect_h, first_row, rows;
+    int top, bottom, depth, lead_first, lead_need, lead_pairs, tail_need, tail_pairs, tail_from;
+    int held[$];
+    byte unsigned chroma_mem[int][];
+    width = $urandom_range(TILE_SPLIT_PX + 1, 300);
+    rect_odd = $urandom_range(0, 1);
+    first_index = $urandom_range(1, width - 1);
+    lead_px = width - first_index;
+    tail_px = $urandom_range(1, 40);
+    pairs = (rect_odd + width - 1) / 2 + 1;
+    rect_y = $urandom_range(0, 9);
+    rect_h = $urandom_range(1, 8);
+    first_row = $urandom_range(0, rect_h - 1);
+    rows = $urandom_range(2, 12);
+    top = rect_y / 2;
+    bottom = (rect_y + rect_h - 1) / 2;
+    depth = (bottom - top < 3) ? 3 : 2;
+    lead_first = (rect_odd + first_index) / 2;
+    lead_need = (rect_odd + first_index + lead_px) / 2;
+    lead_pairs = ((lead_need > pairs - 1) ? pairs - 1 : lead_need) - lead_first + 1;
+    tail_need = (rect_odd + tail_px) / 2;
+    tail_pairs = ((tail_need > pairs - 1) ? pairs - 1 : tail_need) + 1;
+    tail_from = ((lead_pairs + 2 * CHROMA_FILL_ALIGN - 1) / CHROMA_FILL_ALIGN) * CHROMA_FILL_ALIGN;
+    r = base;
+    r.loop = '0;
+    r.bitoff = '0;
+    r.rep_l = '0;
+    r.rep_r = '0;
+    for (int row_index = 0; row_index < rows; row_index++) begin
+      int y, near, far, lost;
+      int take_rows[$];
+      int offsets[$];
+      itb_qlane_t row_values[$];
+      y = rect_y + (first_row + row_index) % rect_h;
+      near = y / 2;
+      far = (y % 2 == 0) ? near - 1 : near + 1;
+      if (far < top) far = top;
+      if (far > bottom) far = bottom;
+
+      // Rows the unpack lacks, in scan order; a take that would push out a row
+      // the luma row needs takes both rows instead
+      take_rows = {};
+      if (far < near) begin
+        if (held_age(held, far) < 0) take_rows.push_back(far);
+        if (held_age(held, near) < 0) take_rows.push_back(near);
+      end else begin
+        if (held_age(held, near) < 0) take_rows.push_back(near);
+        if (far != near && held_age(held, far) < 0) take_rows.push_back(far);
+      end
+      lost = held.size() + take_rows.size() - depth;
+      for (int index = 0; index < lost; index++) begin
+        if (held[index] == near || held[index] == far) begin
+          take_rows = (far < near) ? '{far, near} : (far == near) ? '{near} : '{near, far};
+          break;
+        end
+      end
+      foreach (take_rows[take]) begin
+        if (!chroma_mem.exists(take_rows[take])) begin
+          chroma_mem[take_rows[take]] = new[2 * pairs];
+          foreach (chroma_mem[take_rows[take]][index])
+            chroma_mem[take_rows[take]][index] = 8'($urandom());
+        end
+        held.push_back(take_rows[take]);
+        if (held.size() > depth) void'(held.pop_front());
+      end
+
+      for (int piece = 0; piece < 2; piece++) begin
+        byte unsigned luma[];
+        byte unsigned near_data[];
+        byte unsigned far_data[];
+        int first_e, count, from, piece_pairs;
+        first_e = (piece == 0) ? rect_odd + first_index : rect_odd;
+        count = (piece == 0) ? lead_px : tail_px;
+        from = (piece == 0) ? lead_first : 0;
+        piece_pairs = (piece == 0) ? lead_pairs : tail_pairs;
+        r.c_take = 2'(take_rows.size());
+        r.c_fill = (piece == 1);
+        r.c_skip = (piece == 0) ? '0 : ROWPX_W'(tail_from);
+        r.c_pairs = ROWPX_W'(piece_pairs);
+        r.c_rep_r = (piece == 0) ? lead_need > pairs - 1 : tail_need > pairs - 1;
+        r.odd = 1'(first_e % 2);
+        r.px = ROWPX_W'(count);
+        r.offset = 5'($urandom_range(0, 31));
+        r.first = (row_index == 0 && piece == 0);
+        r.last = (row_index == rows - 1 && piece == 1);
+        r.more = (piece == 0);
+        r.c_offset = '0;
+        r.c_offset_next = '0;
+        foreach (take_rows[take]) begin
+          byte unsigned chroma[];
+          int offset;
+          offset = 2 * $urandom_range(0, 15);
+          if (take == 0) r.c_offset = 5'(offset);
+          else r.c_offset_next = 5'(offset);
+          chroma = new[((offset + 2 * piece_pairs + 31) / 32) * 32];
+          foreach (chroma[index]) chroma[index] = 8'($urandom());
+          for (int index = 0; index < 2 * piece_pairs; index++)
+            chroma[offset+index] = chroma_mem[take_rows[take]][2*from+index];
+          push_beats(chroma, 1);
+        end
+        r.c_near = 2'(held_age(held, near));
+        r.c_far = 2'(held_age(held, far));
+        row_q.push_back(r);
+        fmt_rows[FMT_YUV420_2P]++;
+        split_rows++;
+        luma = new[((int'(r.offset) + count + 31) / 32) * 32];
+        foreach (luma[index]) luma[index] = 8'($urandom());
+        push_beats(luma, 0);
+        near_data = chroma_mem[near];
+        far_data = chroma_mem[far];
+        wide_values(row_values, luma, near_data, far_data, r, first_e, count, pairs);
+      end
+      push_groups(row_values, r.last, r);
+    end
+  endtask
+
   task automatic make_tile(input int force_fmt = -1, input int force_queue = -1);
     itb_fmt_e fmt;
     int rows;
@@ -686,6 +818,10 @@ module tb_itb_unpack;
     if (pick < 10) r.fg = 32'hFFFF_FFFF;
     if (pick >= 10 && pick < 20) r.bg = 32'h0;
     tiles_sent++;
+    if (fmt == FMT_YUV420_2P && !solid && $urandom_range(0, 3) == 0) begin
+      make_tile_420_split(r);
+      return;
+    end
     if (fmt == FMT_YUV420_2P && !solid && $urandom_range(0, 2) == 0) begin
       make_tile_420_wide(r, rows);
       return;
@@ -1058,6 +1194,11 @@ module tb_itb_unpack;
     end
     if (loop_rows == 0) begin
       $display("ERROR: no looped row");
+      errors++;
+    end
+    $display("  split 4:2:0 pieces %0d", split_rows);
+    if (split_rows == 0) begin
+      $display("ERROR: no split 4:2:0 pattern row");
       errors++;
     end
     if (copies == 0) begin

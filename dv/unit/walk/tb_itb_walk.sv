@@ -255,6 +255,10 @@ module tb_itb_walk;
   itb_rdseg_t   seg_q            [PIPES] [$];
   itb_rdseg_t   chroma_q         [    2] [$];
   longint       held             [    2] [$];
+  longint       lead_rows        [    2] [$];
+  longint       lead_pairs       [    2];
+  int           lead_near        [    2];
+  int           lead_far         [    2];
   bit           taken            [    2] [longint];
   itb_sccmd_t   sc_q             [    2] [$];
   longint       row_xs           [PIPES] [$];
@@ -507,6 +511,10 @@ module tb_itb_walk;
     bit whole;
     bit split;
     bit wide;
+    bit fill;
+    int hold_rows;
+    int near_index;
+    int far_index;
     top = longint'(cur_job.src1.y) / 2;
     bottom = (longint'(cur_job.src1.y) + cur_job.src1.h - 1) / 2;
     n = y / 2;
@@ -528,13 +536,28 @@ module tb_itb_walk;
     split = cur_job.repeat_en && (r.more || in_row[p]) && wide;
     start = whole ? longint'(cur_job.src1.x) / 2 : x / 2;
     skip  = in_row[p] ? 0 : x / 2 - start;
+
+    // The tail of a split row takes its lead's rows again for its own pairs and
+    // holds them behind the lead's pairs
+    fill  = split && in_row[p];
+    if (fill) skip = ((lead_pairs[p] + 2 * CHROMA_FILL_ALIGN - 1) / CHROMA_FILL_ALIGN) * CHROMA_FILL_ALIGN;
     if (longint'(r.c_skip) != skip)
       fail($sformatf("4:2:0 pair skip %0d at column %0d, expected %0d", r.c_skip, x, skip));
+    if (r.c_fill != fill) fail($sformatf("4:2:0 fill flag %0d at column %0d", r.c_fill, x));
     if (in_row[p] && !split && r.c_take != 0) fail("a later piece of a wrapped row takes chroma");
-    if (split && r.c_take != (r.c_same ? 1 : 2)) fail("a piece of a split row keeps held chroma");
+    if (fill && r.c_take != lead_rows[p].size()) fail("the tail of a split row takes other rows");
+    if (fill && (r.c_near != lead_near[p] || r.c_far != lead_far[p]))
+      fail("the tail of a split row reads other held rows than its lead");
     if (whole && !r.loop.en && !in_row[p]) wide_leads++;
     if (in_row[p] && !split) wide_pieces++;
     if (in_row[p] && split) split_pieces++;
+    if (!in_row[p]) begin
+      lead_rows[p].delete();
+      lead_pairs[p] = r.c_pairs;
+      lead_near[p]  = r.c_near;
+      lead_far[p]   = r.c_far;
+    end
+    hold_rows = (bottom - top < 3) ? 3 : 2;
     for (int k = 0; k < r.c_take; k++) begin
       if (chroma_q[p].size() == 0) begin
         fail($sformatf("tile %0d slot %0d takes a chroma row that was not read", row_tile[p], p));
@@ -547,26 +570,35 @@ module tb_itb_walk;
       pair = (offset % longint'(cur_job.src1.stride1)) / 2;
       if (pair != start)
         fail($sformatf("chroma row %0d starts at pair %0d, expected %0d", j, pair, start));
-      if (longint'(c.bytes) != 2 * (skip + longint'(r.c_pairs))) fail("chroma segment bytes");
+      if (longint'(c.bytes) != 2 * ((fill ? 0 : skip) + longint'(r.c_pairs)))
+        fail("chroma segment bytes");
       if (longint'(k == 0 ? r.c_offset : r.c_offset_next) != longint'(c.addr[4:0]))
         fail("chroma offset field differs from its segment");
       if (j < top || j > bottom) fail($sformatf("chroma row %0d outside the rect's rows", j));
       if (taken[p].exists(j) && !cur_job.repeat_en)
         fail($sformatf("tile %0d slot %0d reads chroma row %0d twice", row_tile[p], p, j));
+      if (fill) begin
+        if (k >= lead_rows[p].size() || lead_rows[p][k] != j)
+          fail($sformatf("tail of a split row takes chroma row %0d its lead did not", j));
+        continue;
+      end
+      if (split) lead_rows[p].push_back(j);
+      if (taken[p].exists(j) && bottom - top < 3)
+        fail($sformatf("tile %0d slot %0d takes chroma row %0d of a short rect again",
+                       row_tile[p], p, j));
       taken[p][j] = 1;
       held[p].push_back(j);
-      if (held[p].size() > 2) void'(held[p].pop_front());
+      if (held[p].size() > hold_rows) void'(held[p].pop_front());
     end
-    if (held[p].size() == 0) begin
-      fail("no chroma row held");
+    if (r.c_near >= held[p].size() || r.c_far >= held[p].size()) begin
+      fail($sformatf("near age %0d or far age %0d past the %0d rows held", r.c_near, r.c_far,
+                     held[p].size()));
       return;
     end
-    near_row = r.c_near_last ? held[p][held[p].size()-1] : held[p][0];
-    if (r.c_same) far_row = near_row;
-    else if (held[p].size() < 2) begin
-      fail("far row missing");
-      return;
-    end else far_row = r.c_near_last ? held[p][0] : held[p][1];
+    near_index = held[p].size() - 1 - int'(r.c_near);
+    far_index = held[p].size() - 1 - int'(r.c_far);
+    near_row = held[p][near_index];
+    far_row = held[p][far_index];
     if (near_row != n || far_row != f)
       fail($sformatf(
            "tile %0d luma row %0d: near %0d far %0d, expected %0d and %0d",
@@ -601,14 +633,14 @@ module tb_itb_walk;
     r = row;
     if ($test$plusargs("trace"))
       $display(
-          "%0t row %0d off %0d px %0d take %0d nl %0d same %0d co %0d %0d first %0d last %0d",
+          "%0t row %0d off %0d px %0d take %0d near %0d far %0d co %0d %0d first %0d last %0d",
           $time,
           p,
           r.offset,
           r.px,
           r.c_take,
-          r.c_near_last,
-          r.c_same,
+          r.c_near,
+          r.c_far,
           r.c_offset,
           r.c_offset_next,
           r.first,
@@ -1153,6 +1185,13 @@ module tb_itb_walk;
             32'h0080_0000, 32'h0080_0000, 0, 1, "420 repeat 1200 wide rot180 1:2");
     run_job(surface(FMT_YUV420_2P, 1210, 20, 1211, 4, 1, 1101, 5), 2400, 12, MODE_IDENTITY,
             32'h0080_0000, 32'h0080_0000, 1, 1, "420 repeat 1101 wide polyphase 1:2");
+    // Rects of four rows at an odd y, whose three chroma rows stay held, whole and split
+    run_job(surface(FMT_YUV420_2P, 140, 20, 160, 2, 1, 127, 4), 40, 300, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 1, "420 repeat 127x4 rot90");
+    run_job(surface(FMT_YUV420_2P, 720, 20, 721, 3, 3, 700, 4), 30, 900, MODE_ROT90, STEP_ONE,
+            STEP_ONE, 0, 1, "420 repeat 700x4 split rot90");
+    run_job(surface(FMT_YUV420_2P, 720, 20, 721, 3, 3, 700, 6), 40, 760, MODE_ROT270, STEP_ONE,
+            STEP_ONE, 0, 1, "420 repeat 700x6 split rot270");
     // Tiles at the 16 KB read bound: wide 4:2:0 chroma rows and a 64-pixel
     // pattern 16 bytes into a beat under rotation tiles, and 4:2:0 area steps
     // that are not powers of two
