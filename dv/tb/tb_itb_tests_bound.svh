@@ -446,6 +446,54 @@
       report_bound("tile_bound_u6");
     endtask
 
+    // The jobs of tile_bound_u6 on rects of six rows at an odd y, whose four chroma rows
+    // are one more than the unpack keeps for a short rect, so a tile takes two of them
+    // again after every wrap
+    function tb_desc bound_six_rows_job(int sw);
+      tb_desc d;
+      tb_surf_t s;
+      int dst_x;
+      int dst_w;
+      int stride;
+      longint unsigned bytes;
+      dst_x = 136;
+      dst_w = 256;
+      stride = ((dst_x + dst_w) + 31) & ~31;
+      s = make_surf(0, FMT_YUV420_2P, dst_x + dst_w, 16, stride);
+      bytes = 64'(stride) * 16;
+      s.base = alloc(bytes + 64);
+      tb_memory::randomize_region(s.base, bytes);
+      s.stride1 = stride;
+      s.base1 = alloc(bytes / 2 + 64) + 64'd28;
+      tb_memory::randomize_region(s.base1, bytes / 2);
+      s.swz = src_swizzle(FMT_YUV420_2P);
+      s.premul = tb_rng::chance(50);
+      d = blend_job(with_rect(s, 2, 1, sw, 6), with_rect(s, 2, 9, sw, 6),
+                    with_rect(s, dst_x, 2, dst_w, 6), PD_SRC_OVER, 0);
+      d.repeat_en = 1;
+      d.csc1 = 4'(tb_rng::range(0, 6));
+      d.csc2 = 4'(tb_rng::range(0, 6));
+      d.cscd = 4'(tb_rng::range(0, 6));
+      d.hstep1 = 32'h1000_0000;
+      d.vstep1 = 32'h1000_0000;
+      d.hstep2 = 32'h1000_0000;
+      d.vstep2 = 32'h1000_0000;
+      d.fix_inverses();
+      d.set_clip(0, dst_x + 224, 2, dst_x + dst_w, 8);
+      return d;
+    endfunction
+
+    task automatic test_tile_bound_six_rows();
+      tb_desc list[$];
+      int widths[4];
+      widths = '{127, 98, 112, 128};
+      tb_itb_tile_bound_pkg::clear();
+      setup(12);
+      foreach (widths[w]) list.push_back(bound_six_rows_job(widths[w]));
+      run_jobs(12, list);
+      report_bound("tile_bound_six_rows");
+    endtask
+
     // Rotation tiles without REPEAT keep 32x32 output pixels at any load. Upscaled
     // through the polyphase filters at a step of 0.99, a tile reads 35 rows of up to
     // 39 pixels of each source, and SRC_OVER of two ARGB8888 sources under an A8 mask
@@ -571,6 +619,7 @@
         "tile_bound_serial_steep_yuv": test_tile_bound_serial_steep_yuv();
         "tile_bound_poly": test_tile_bound_poly();
         "tile_bound_u6": test_tile_bound_u6();
+        "tile_bound_six_rows": test_tile_bound_six_rows();
         "alternate_420_wide": test_alternate_420_wide();
         default: known = 1'b0;
       endcase
