@@ -27,10 +27,12 @@ module tb_itb_tile_bound #(
     input logic                i_add,
     input logic [CHARGE_W-1:0] i_bytes,
     input logic                i_done,
+    input logic                i_eoj,
     input logic [         3:0] i_queue
 );
 
   longint unsigned sum;
+  longint unsigned job_worst[16];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -44,6 +46,19 @@ module tb_itb_tile_bound #(
 
   // The figures are shared with the tests, which clear them, so they take
   // blocking assignments
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (job_worst[queue]) job_worst[queue] = 0;
+    end else if (i_done && i_eoj) begin
+      // +TILE_JOBS gives the worst tile of every job at its end-of-job marker
+      if ($test$plusargs("TILE_JOBS"))
+        $display("TILE_JOB %m queue %0d worst %0d read bytes", i_queue, job_worst[i_queue]);
+      job_worst[i_queue] = 0;
+    end else if (i_done && sum > job_worst[i_queue]) begin
+      job_worst[i_queue] = sum;
+    end
+  end
+
   always @(posedge i_clk) begin
     if (i_rst_n && i_done) begin
       tb_itb_tile_bound_pkg::tiles++;
@@ -77,5 +92,6 @@ bind itb_walk_charge tb_itb_tile_bound #(
     .i_add  (sum_valid_r),
     .i_bytes(row_charge),
     .i_done (o_done),
+    .i_eoj  (i_plan.eoj),
     .i_queue(i_plan.owner)
 );
