@@ -342,8 +342,8 @@ partial pieces at the row ends, so such a source adds 5. In slices a
 YUV420_2P rect wider than 512 pixels adds 7, because every chroma row of a
 wrapping row covers the whole rect (see "Pattern repeat"). In rotation tiles
 the rows of a YUV420_2P rect wider than 128 pixels (``TILE_SPLIT_PX``) are
-split, and each piece takes its chroma rows again, so such a rect adds 7
-there as well.
+split, and each piece reads its own part of every chroma row, so such a rect
+adds 7 there as well.
 
 A rotation tile of a REPEAT job halves its source rows and then its source row
 length, in turn, once for each doubling of the tile load above 8. The source
@@ -407,15 +407,17 @@ itb_walk_charge already walks every plan's rows as the read segments will, so
 in simulation a checker bound into it (``dv/tb/tb_itb_tile_bound.sv``) adds up
 the read bytes of each planned tile and stops the run with an error on a tile
 above 16,384 bytes. Every top-level test and the walker bench therefore check
-the bound on every tile, and ``+TILE_STATS`` prints the number of tiles and
-the worst one at the end.
+the bound on every tile. ``+TILE_STATS`` prints the number of tiles and the
+worst one at the end, and ``+TILE_JOBS`` prints the worst tile of every job
+when its end-of-job marker passes the charge.
 
-Rotated SRC_OVER of two repeated YUV420_2P rects plans at most 8,608 bytes
+Rotated SRC_OVER of two repeated YUV420_2P rects plans at most 4,736 bytes
 in a tile for rects of 1,025 to 1,279 pixels (``tile_bound_repeat_split``)
-and 12,128 for rects of 128 to 1,024 pixels, upscaled through the polyphase
+and 9,152 for rects of 128 to 1,024 pixels, upscaled through the polyphase
 filters or wrapping every four rows (``tile_bound_repeat_wide``). Whole
 chroma rows planned 16,960 in that test before the rows of rects above 128
-pixels were split. Without
+pixels were split, and 8,608 and 12,128 were planned while each piece of a
+split row and each wrap of a four-row rect took its chroma rows again. Without
 REPEAT the tile load does not shrink rotation tiles, and the largest tile is
 SRC_OVER of two ARGB8888 sources upscaled through the polyphase filters under
 an A8 mask. Each source reads 35 rows of up to 39 pixels, at most six beats
@@ -433,15 +435,15 @@ a YUV420_2P rect wider than 128 pixels are split in serialized tiles as in
 rotation tiles (see "Pattern repeat"). Two such sources of 520 to 1,100
 pixels, both repeated, planned 17,856 bytes in a 16-row tile while the rows
 of rects up to 1,024 pixels took nine whole chroma rows per source, and plan
-at most 8,640 with split rows (``tile_bound_serial_wide``).
+at most 5,184 with split rows (``tile_bound_serial_wide``).
 
 Above a step of 8 on the largest axis a side of 2 covers up to 33 source rows
 of each source, and two looped 64-pixel ARGB8888 rows of nine beats each, or
 two wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
 64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in such a
 tile. REPEAT therefore halves TS down to 1 there, and a one-pixel tile covers
-at most 17 source rows of each source. The same jobs plan at most 7,904 and
-8,192 bytes on seeds 1 and 2 (``make test``, ``tile_bound_serial_steep``).
+at most 17 source rows of each source. The same jobs plan at most 5,632 and
+5,952 bytes on seeds 1 and 2 (``make test``, ``tile_bound_serial_steep``).
 
 A YUV422 or YUV420_2P destination keeps TS at 2, because its tiles must hold
 whole pairs and 2x2 quads. A row of such a tile spans at most 33 source pixels,
@@ -449,20 +451,24 @@ so a wrapping row of a 64-pixel ARGB8888 rect is read as two pieces of at most
 7 beats together, and two such sources under an A8 mask plan at most 14,912
 bytes. Onto a YUV420_2P destination the blends of these rects in
 ``tile_bound_serial_steep_yuv`` plan at most 12,608, 12,736 and 12,032 bytes
-on seeds 1 to 3, where whole rect rows planned up to 19,072. These figures
-come from a build of the testbench whose tile read check prints every tile
-instead of stopping, because ``make test`` stops this test at a later tile.
+on seeds 1 to 3, where whole rect rows planned up to 19,072.
 
-Two YUV420_2P rects wider than 128 pixels still break the bound there. A tile
-whose columns cross the rect's right edge splits all 33 of its rows, and each
-piece takes its two chroma rows again, so every luma row reads six segments
-and a source reads about 9.5 KB in the tile. The blends of two 700-pixel rects
-in the same test plan 18,272 to 19,520 bytes in the 3 of 114 tiles that wrap,
-and the tile read check stops the run at the first of them (a known failure).
-The walker cannot avoid these takes, because the unpack holds only the two
-chroma rows taken last, while the pieces of one luma row need the same rows
-for different pairs. One source alone reads about half as much and stays
-within the bound.
+Two YUV420_2P rects wider than 128 pixels split all 33 rows of a tile whose
+columns cross the rect's right edge. While each piece took its two chroma rows
+again, every luma row read six segments, and the blends of two 700-pixel rects
+in the same test planned 18,272 to 19,520 bytes in the 3 of 114 tiles that
+wrap. The held rows now keep the pairs of both pieces (see "Pattern repeat"),
+so each piece reads a chroma row once, and these blends plan 10,080 to
+10,208 bytes at worst on seeds 1 to 3 (``+TILE_JOBS``). The worst tiles of
+the test, 12,032 to 12,736 bytes, are those of the 64-pixel ARGB8888 blends
+above, and the blends of 100-pixel YUV420_2P rects plan 11,040 to 11,328.
+
+Short rects wrap every few rows of such a tile. Two rects of 98 to 128 pixels
+and four rows at an odd y, whose chroma rows all stay held, plan at most 7,104
+bytes (``tile_bound_u6``, seeds 1 and 2, the case of design review U6), where
+each wrap used to take three chroma rows again. Rects of six rows at an odd y
+have four chroma rows, take two of them again after every wrap and plan at
+most 13,184 bytes (``tile_bound_six_rows``, seeds 1 and 2).
 
 The reads of a one-pixel tile wait for the write response of the tile before
 it, so such a job takes a read and a write round trip per pixel. The four
@@ -493,27 +499,31 @@ last pair. In that case ``c_rep_r`` is set and the unpack repeats the last pair.
 For YUV420_2P the luma row ``y`` needs the near chroma row ``n = y >> 1`` and
 the far row ``n - 1`` (even ``y``) or ``n + 1`` (odd ``y``). The far row is
 clamped to the chroma rows that serve the rect, ``ry >> 1`` to
-``(ry + h - 1) >> 1``, and when the clamp lands on ``n`` itself the command
-sets ``c_same``. The walker takes chroma rows from plane 1 in the scan order
+``(ry + h - 1) >> 1``, and when the clamp lands on ``n`` itself the far row
+is the near row. The walker takes chroma rows from plane 1 in the scan order
 of the tile and only when the unpack does not already hold them, so each one
-is read once per tile. Its plane 1 read segments go out just before the luma
-segment of the row that first needs them, on ARID 2 for pipe 1 and ARID 4 for
-pipe 2. The table shows a tile covering luma rows 5 to 8 of a rect at
+is read once per tile. The unpack row command names the near and far rows by
+their age among the held rows (``c_near`` and ``c_far``, 0 for the row taken
+last). The plane 1 read segments go out just before the luma segment of the
+row that first needs them, on ARID 2 for pipe 1 and ARID 4 for pipe 2. The table shows a tile covering luma rows 5 to 8 of a rect at
 ``ry = 3`` with ``h = 10``, scanned top down.
 
-==========  ====  ===  ==============  ==========  ===========  ======
-Luma row    Near  Far  Rows taken      Held rows   c_near_last  c_same
-==========  ====  ===  ==============  ==========  ===========  ======
-5           2     3    2, 3            2, 3        0            0
-6           3     2    none            2, 3        1            0
-7           3     4    4               3, 4        0            0
-8           4     3    none            3, 4        1            0
-==========  ====  ===  ==============  ==========  ===========  ======
+==========  ====  ===  ==============  ==========  ========  =======
+Luma row    Near  Far  Rows taken      Held rows   c_near    c_far
+==========  ====  ===  ==============  ==========  ========  =======
+5           2     3    2, 3            2, 3        1         0
+6           3     2    none            2, 3        0         1
+7           3     4    4               3, 4        1         0
+8           4     3    none            3, 4        0         1
+==========  ====  ===  ==============  ==========  ========  =======
 
 A rect that starts on an even row, for example ``ry = 2``, gives its first
 luma row a far row below the rect's chroma, so that row takes only chroma row
-1 with ``c_same`` set. A vertical flip scans the rows bottom up, and the rows
-are taken bottom up as well. The horizontal span of the chroma segment follows
+1, and ``c_near`` and ``c_far`` both name it. The unpack holds the two rows
+taken last, which is all that a top-down or bottom-up scan needs. A rect of at
+most three chroma rows keeps all three instead (see "Pattern repeat"). A
+vertical flip scans the rows bottom up, and the rows are taken bottom up as
+well. The horizontal span of the chroma segment follows
 the luma segment: pair ``xa >> 1`` to pair ``xb >> 1`` for luma pixels ``xa``
 to ``xb - 1``, cut at the rect's last pair, with ``c_rep_r`` set when the cut
 removed a pair. The exact consumer rule is in the ``itb_uprow_t`` comment of
@@ -569,8 +579,8 @@ rect of at most 1,024 pixels (``ROW_MAX_PX``) wraps, every chroma row taken
 covers the rect's pairs from its left pair to its last pair. The lead piece takes
 the chroma rows as any other row does and reads them from pair ``c_skip`` on,
 the pair of its first pixel counted from the rect's left pair. The pieces
-after it take nothing, read from pair 0, and carry the lead's ``c_near_last``
-and ``c_same``. For example, an 80-pixel rect at ``rx = 3`` whose tile row
+after it take nothing, read from pair 0, and carry the lead's ``c_near`` and
+``c_far``. For example, an 80-pixel rect at ``rx = 3`` whose tile row
 starts at index 13 holds 41 pairs per chroma row, and its lead piece sets
 ``c_skip = 7``. Edge replication then uses only the rect's pairs and rows at
 every wrap, at odd and even rect corners alike. The take reads
@@ -583,33 +593,50 @@ other edge of the rect, which are neither held nor next to the newest held row.
 The mapping pipe therefore also gives the plane 1 address of the edge row
 (``c_edge``, the rect's top chroma row, or its bottom one for a bottom-up
 scan), and the chroma tracker takes rows next to that edge row whenever the
-rows it needs are not next to the newest one. For example, a rect at
-``ry = 1`` with ``h = 3`` whose tile starts at luma row 3 takes chroma row 1
-with ``c_same``. After the wrap to luma row 1 it needs rows 0 and 1 and holds
-only row 1, so it takes row 0 next to the held row and row 1 again next to
-the edge row 0.
+rows it needs are not next to the newest one.
+
+A rect of few rows wraps every few tile rows, and with two held rows it would
+take most of its chroma rows again after every wrap. A rect of four rows at an
+odd y, for example, needs three chroma rows and would take three in every four
+luma rows. The walker therefore keeps every chroma row of a rect of at most
+three chroma rows (``c_bottom - c_top < 3``) in the unpack's three slots and
+takes each of them once per tile. The third row is the oldest, which the
+unpack otherwise treats as its free slot, and a row command names it with age
+2. For example, a rect at ``ry = 1`` with ``h = 4`` (chroma rows 0 to 2) whose
+tile starts at luma row 3 takes rows 1 and 2, and after the wrap to luma row 1
+it takes only row 0, next to the edge row. From then on every luma row finds
+its rows held. A rect of four or more chroma rows keeps two held rows, because
+its scan passes each row before it needs the next one, and takes at most two
+rows again after a wrap.
 
 A 4:2:0 rect more than 1,024 pixels wide does not fit a chroma slot. A tile's
 source row is at most 1,024 pixels, so such a row wraps at most once and is
-read as a lead piece and a tail piece. Its rows are split: each piece takes
-every chroma row it needs (one with ``c_same``, two otherwise) for its own
-pairs only, the lead from the pair of its first pixel and the tail from the
-rect's left pair, and neither sets ``c_skip``. The tail therefore takes again
-the rows its lead took, and the next lead takes again the rows the tail left.
-Each take of a piece is next to the newest held row, or next to the edge row
-after the rows wrapped, or next to the near row at tile start. For example, a
-1,100-pixel rect at ``rx = 3`` under a 512-pixel slice row whose first index
-is 900 is read as a lead of 200 pixels and a tail of 312. Before the lead,
-each luma row takes two chroma rows of 101 pairs (surface pairs 451 to 551),
-and before the tail two rows of 157 pairs (pairs 1 to 157).
+read as a lead piece and a tail piece. Its rows are split, and the held rows
+keep the pairs of both pieces. The lead takes the chroma rows the unpack
+lacks, as any row does, but only its own pairs, from the pair of its first
+pixel on. The tail then takes the same rows again for its own pairs, from the
+rect's left pair on. Its unpack row command sets ``c_fill``, so the unpack
+writes these pairs into the slots the lead's takes just wrote, behind the
+lead's pairs from pair ``c_skip`` on, and the tail reads them from there.
+``c_skip`` is the lead's pair count plus 8, rounded down to a multiple of 8
+(``CHROMA_FILL_ALIGN``), so the fill writes whole bank word pairs and the
+lead's last group, which reads one word past the lead's pairs, never reads a
+word that the fill writes. All
+pieces of a tile start at the same columns, so the rows held for one luma row
+serve both pieces of the next. The walker's trackers register the lead's
+answer and give it again for the tail, which therefore takes nothing the lead
+did not. For example, a 1,100-pixel rect at ``rx = 3`` under a 512-pixel slice
+row whose first index is 900 is read as a lead of 200 pixels and a tail of
+312. A luma row that lacks two chroma rows takes both with 101 pairs (surface
+pairs 451 to 551) before the lead, and again with 157 pairs (pairs 1 to 157)
+before the tail, and the tail's pairs are held from pair 112 on.
 
-A split row reads four chroma row pieces per luma row where other rows read
-about one chroma row per two luma rows, and the tail's second take waits until
-the lead has read the slot it refills, which costs a few cycles per piece.
-Only tiles whose rows cross the rect's right edge pay this. Such a stream
-reads at most 3 bytes per source pixel plus the partial beats of six segments
-per row, within the 5 extra bytes of load that a wrapped rect wider than 64
-pixels counts for rows of 512 pixels.
+A split row thus takes each chroma row once per piece, about one chroma row
+piece per luma row and piece, like an unsplit row. Only tiles whose rows cross
+the rect's right edge pay the extra segments. Such a stream reads at most 3
+bytes per source pixel plus the partial beats of six segments per row, within
+the 5 extra bytes of load that a wrapped rect wider than 64 pixels counts for
+rows of 512 pixels.
 
 Rotation and serialized tiles split the rows of every YUV420_2P rect wider
 than 128 pixels (``TILE_SPLIT_PX``), not only those above 1,024. Their source
@@ -617,14 +644,13 @@ rows are at most 40 pixels (32 output pixels and the polyphase taps), so a row
 wraps at most once, and whole chroma rows would cost such a tile far more than
 the pairs its pieces use. A tile of 35 source rows (32 output rows upscaled
 through the 4-tap vertical filter) takes up to 19 chroma rows, and a rect of
-four rows at an odd y, which wraps every four tile rows, takes three chroma
-rows in every four luma rows, up to 28 in a tile. At 512 pixels that is 28
-rows of 17 beats, about 15 KB for one stream. A split row of up to 40 pixels
-reads at most 15 beats whatever the rect width, five of luma and ten of
-chroma, so a tile of 19 such rows reads at most about 9 KB per stream. The
-tile load of 9 for such a rect keeps a one-source rotation tile at 16 output
-pixels across its source rows and halves a two-source one to 16x16, whose
-rows of at most 24 pixels read at most 12 beats. Rects of 65 to 128 pixels
+six rows at an odd y, whose four chroma rows are more than the unpack keeps,
+takes four in every six luma rows, up to 24 in a tile. Whole chroma rows of a
+512-pixel rect would then cost 24 rows of 17 beats, about 13 KB for one
+stream. A split row of up to 40 pixels reads at most five beats of luma, and
+a chroma row costs it at most six beats over its two pieces whatever the rect
+width. The tile load of 9 for such a rect keeps a one-source rotation tile at
+16 output pixels across its source rows and halves a two-source one to 16x16. Rects of 65 to 128 pixels
 keep whole chroma rows of at most 6 beats. Slices keep whole rows up to 1,024
 pixels, because a slice row of 512 pixels can wrap a narrower rect more than
 once, and a slice of at most eight rows takes only about five chroma rows.
@@ -754,7 +780,10 @@ neighbour is the near row plus a constant from -2 to 2, and every order
 follows from one subtraction (the near row minus the reference row) and a
 small offset. No compare therefore waits for an increment or a slot select.
 In the next cycle the take then only compares these with the rows the unpack
-holds and picks the addresses. A read segment passes a one-segment register,
+holds and picks the addresses. The compares with a third held row are made
+only for a rect of at most three chroma rows, which the tracker marks at tile
+load, and the tail of a split row takes the answer registered for its lead
+without a compare. A read segment passes a one-segment register,
 where a luma row of a two-plane source spends one extra cycle to get its
 chroma rows, and an unpack row passes a register on its way into its queue.
 The fetch tracker works out the addresses one stride above and below a held
@@ -948,17 +977,19 @@ the last pair, which is the edge replication of ``c_pairs``.
 4:2:0 chroma
 ------------
 
-The unpack holds the two chroma rows taken last, the newer and the older, in
-three slots, so one slot is always free. Each slot keeps four pairs per 64-bit
-word in an even and an odd bank (65 words each, enough for a 1,024-pixel luma
-row), so a group reads words ``g`` and ``g + 1`` of both rows in one clock. A
-take copies one row from the plane 1 stream into the free slot, eight pairs
-per clock, through its own fetch, and that slot becomes the newer one while the
-older one is released. The near and far slots of a luma row are fixed at
-intake from ``c_near_last`` and ``c_same``.
+The unpack holds the three chroma rows taken last, the newer, the older and
+the oldest, in three slots. Each slot keeps four pairs per 64-bit word in an
+even and an odd bank (65 words each, enough for a 1,024-pixel luma row), so a
+group reads words ``g`` and ``g + 1`` of both rows in one clock. A take copies
+one row from the plane 1 stream into the oldest slot, eight pairs per clock,
+through its own fetch, and that slot becomes the newer one. The near and far
+slots of a luma row are fixed at intake from their ages ``c_near`` and
+``c_far``. Only a rect of at most three chroma rows reads the oldest row, and
+its rows are never taken again in the tile, so for every other rect the oldest
+slot is simply the free one.
 
 A counter per slot holds the luma rows between intake and their chroma read. A
-take waits until the free slot's counter is zero, which in a top-down or
+take waits until the oldest slot's counter is zero, which in a top-down or
 bottom-up scan is already the case when the take is issued, because the rows
 that read that slot came two takes earlier. The take (``W / 16`` cycles for
 ``W`` pixels) then runs beside the luma row before it (``W / 8`` cycles).
@@ -972,6 +1003,15 @@ A row with ``c_skip`` set (the lead piece of a wrapped REPEAT row) starts its
 reads at word ``c_skip / 4`` and shifts the eight pairs of its two words by
 ``c_skip mod 4``, so it still reads both banks once per group. The hold then
 compares the word it reads, not the group count, with the words written.
+
+The takes of the tail of a split row (``c_fill``) go into the slots that the
+lead's takes just wrote, the first of two into the older slot and the last
+into the newer one, from word ``c_skip / 4`` on, and move no slot. The lead's
+take into a slot already waited for every earlier reader of it, and the lead
+reads only the words below ``c_skip / 4``, so a fill waits for no counter. It
+starts once the take before it has written its last word, like any take. For
+example, a lead of 11 pairs and a tail of 9 hold their pairs at words 0 to 2
+and 6 to 8 of both rows, and the tail reads from word 6.
 
 Tables
 ------

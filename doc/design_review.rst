@@ -15,8 +15,9 @@ a reading of three later changes: the refills an idle queue keeps between
 jobs, the split reads of once-wrapping narrow REPEAT rows, and the output
 registers of itb_scale, itb_rot, itb_wdma and the descriptor fetch. They were
 worked from the architecture and interface documents alone, and nothing was
-built or run for them. The last column names the test that covers the
-finding.
+built or run for them. Row U8 comes from the change that fixed U6, worked
+through the RTL and then run on the benches and tests it names. The last
+column names the test that covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
 
 .. list-table::
@@ -451,14 +452,14 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        262 beats, and the two read 16,768 bytes. Rects from about 98 pixels
        up break the bound too, not only those above 128.
      - Missed target (16 KB tile bound)
-     - None in the plan yet. It belongs with the known failure of
-       ``tile_bound_serial_steep_yuv``, whose text should name rects of about
-       98 to 128 pixels as well. Splitting these rows would only add chroma
-       takes. The fix has to cut the chroma retakes of a vertically wrapping
-       rect, for example by holding all chroma rows of a rect of at most
-       three chroma rows in the unpack.
-     - None yet. ``tile_bound_serial_steep_yuv`` uses 64-pixel and 700-pixel
-       rects.
+     - Fixed (row U8). The unpack now holds all three chroma rows of a rect
+       of at most three chroma rows, and the walker takes each of them once
+       per tile. By the same count one source then reads 33 x 4 + 3 x 5 =
+       147 beats, and the two 9,408 bytes.
+     - ``tile_bound_u6`` seeds 1 and 2 (the 127-pixel case as given here and
+       rects of 98, 112 and 128 pixels, against the reference model at random
+       latency) plan at most 7,104 bytes in a tile, where the same test
+       planned 13,824 on the RTL of 207624b, before the fix.
    * - U7
      - Output registers of itb_scale, itb_rot and the itb_wdma W queue, and
        the registered read request of the descriptor fetch. The record rule
@@ -477,3 +478,30 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - ``abort_record_race`` for T4. The throughput rows of the README and
        the write gaps of ``queue_switch`` were measured on a tree without
        these registers and have not been run again.
+   * - U8
+     - Chroma rows held for both pieces of a split 4:2:0 row and for rects of
+       at most three chroma rows (the fix of U6 and of the known failure of
+       ``tile_bound_serial_steep_yuv``). The tail of a split row takes its
+       lead's rows again for its own pairs, and the unpack writes them into
+       the lead's slots from pair ``c_skip`` on. With ``c_skip`` at the lead's
+       pair count rounded up to a multiple of 8, a lead of 8 pairs ends its
+       last group on words 1 and 2, and the tail's pairs start at word 2. The
+       lead's last group was let out by a hold decided in the cycle before the
+       tail's fill started, so it read word 2 while the fill was about to
+       write it. The pair it read lies past ``c_pairs`` and is replaced by
+       the last pair, so the result was right, but the unpack bench stopped
+       on ``a_read_written_words`` at seed 1. A rect of four chroma rows (six
+       rows at an odd y) still takes two rows again after every wrap, 4 in
+       every 6 luma rows. In the geometry of U6 that is 33 x 4 + 22 x 5 = 242
+       beats per source by count, 15,488 bytes for two.
+     - None for the result (a stalled group and a failed assertion). The
+       four-row rects stay within the bound with 896 bytes to spare by count.
+     - ``c_skip`` of the tail is the lead's pair count plus 8, rounded down
+       to a multiple of 8, so the lead never reads a word that a fill writes.
+       None for the four-row rects. A fourth chroma slot would hold them
+       whole if a later change takes the margin.
+     - Unpack bench (split rows with fills and wrapped rects of up to three
+       chroma rows, seeds 1 to 3), walker bench (127x4 and split 700x4 and
+       700x6 rects, and a check that no short rect takes a row twice),
+       ``tile_bound_serial_steep_yuv`` seeds 1 to 3, ``tile_bound_u6`` and
+       ``tile_bound_six_rows`` (the four-row rects, 13,184 bytes worst).

@@ -176,7 +176,7 @@ completion interrupt is printed on a ``PERF`` line. The aim for mode 0 is
 
 Every top-level test and the walker bench also check the 16 KB tile read
 bound on every planned tile, through the checker that is bound into the
-walker's charge (architecture document, section "Tile read bound"). Nine tests
+walker's charge (architecture document, section "Tile read bound"). Ten tests
 aim at the bound and one at the short slices of wide jobs:
 
 ===========================  ====================================================================================
@@ -204,14 +204,17 @@ tile_bound_serial_steep      The same serialized blend at a step of 15.99, where
                              ARGB8888 rects and from YUV420_2P rects of 100 and 700 pixels, and one 64-pixel
                              ARGB8888 rect alone rotated by 90 degrees, whose one-pixel tiles take turns on
                              both pipes
-tile_bound_serial_steep_yuv  The same jobs onto a YUV420_2P destination, where TS stays at 2. A known failure
-                             (see the architecture document, section "Tile read bound")
+tile_bound_serial_steep_yuv  The same jobs onto a YUV420_2P destination, where TS stays at 2, so the tiles that
+                             cross the 700-pixel rect's edge split all 33 of their rows
 tile_bound_u6                SRC_OVER at a step of 16 of two repeated YUV420_2P rects four rows high at an odd y
                              and x = 2, onto a 256x6 window of their own surface, so the job is serialized with
                              TS = 2 (review row U6). The luma base and stride lie on beats and the chroma base 28
                              bytes into one. A clip keeps the walk to the last 32 window columns, where the
                              127-pixel rect wraps inside a tile. Rects of 127, 98, 112 and 128 pixels, one job
                              each, checked against the reference model at 50 to 400 cycles of latency
+tile_bound_six_rows          The jobs of ``tile_bound_u6`` on rects six rows high at an odd y, whose four chroma
+                             rows are more than the unpack keeps for a short rect, so a tile takes two of them
+                             again after every wrap (review row U8)
 tile_bound_poly              SRC_OVER of two ARGB8888 sources at an odd x upscaled through the polyphase filters at
                              a step of 0.99, in modes 0 and 1, and a blend onto the read back, all under an A8
                              mask. Without REPEAT the rotation tiles stay 32x32, so each reads 35 rows of up to

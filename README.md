@@ -169,13 +169,15 @@ read latency and no back-pressure.
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 1.00 px/clk | 16,384 |
 | Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
 | The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 3,584 bytes | 16,384 |
-| The same for rotated SRC_OVER of two repeated YUV420_2P rects of 1,025 to 1,279 pixels at an odd x, modes 1 and 3, unscaled and 2:1, with and without an A8 mask (`make test`, `tile_bound_repeat_split` seeds 1 and 2) | 8,608 bytes | 16,384 |
-| The same for rects of 128 to 1,024 pixels, also upscaled through the polyphase filters and from four-row rects (`make test`, `tile_bound_repeat_wide`) | 12,128 bytes | 16,384 |
-| The same for two such rects of 520 to 1,100 pixels in a serialized job under an A8 mask (`make test`, `tile_bound_serial_wide`) | 8,640 bytes | 16,384 |
+| The same for rotated SRC_OVER of two repeated YUV420_2P rects of 1,025 to 1,279 pixels at an odd x, modes 1 and 3, unscaled and 2:1, with and without an A8 mask (`make test`, `tile_bound_repeat_split` seeds 1 and 2, at 1c0dcc8) | 4,736 bytes (8,608 while each piece of a split row took its chroma rows again) | 16,384 |
+| The same for rects of 128 to 1,024 pixels, also upscaled through the polyphase filters and from four-row rects (`make test`, `tile_bound_repeat_wide`, at 1c0dcc8) | 9,152 bytes (12,128 while four-row rects took their chroma rows again at every wrap) | 16,384 |
+| The same for two such rects of 520 to 1,100 pixels in a serialized job under an A8 mask (`make test`, `tile_bound_serial_wide`, at 1c0dcc8) | 5,184 bytes | 16,384 |
 | Two ARGB8888 sources upscaled through the polyphase filters under an A8 mask, without REPEAT (`make test`, `tile_bound_poly` seeds 1 and 2) | 14,944 bytes | 16,384 |
-| Serialized REPEAT blends of two sources at a step of 15.99, on one-pixel tiles (`make test`, `tile_bound_serial_steep` seeds 1 and 2) | 8,192 bytes | 16,384 |
-| The same onto a YUV420_2P destination, whose tiles keep TS = 2 (`make test`, `tile_bound_serial_steep_yuv` seeds 1 to 3, listed) | 18,272, 18,464 and 18,528 bytes at the tile that stops the run, in the blend of two 700-pixel YUV420_2P rects; the blends of 64-pixel ARGB8888 rects before it plan at most 12,736 (counted by a build whose check prints every tile instead of stopping) | 16,384 |
-| A 1,100-pixel YUV420_2P pattern repeated across 1920x8, rect x odd and even, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1) | 2.71 (odd x) and 3.01 px/clk, 14,560 luma and 20,224 chroma bytes read at the odd x (2.87 and 3.03 px/clk on the previous release; the change has not been traced) | none |
+| Serialized REPEAT blends of two sources at a step of 15.99, on one-pixel tiles (`make test`, `tile_bound_serial_steep` seeds 1 and 2, at 1c0dcc8) | 5,632 and 5,952 bytes | 16,384 |
+| The same onto a YUV420_2P destination, whose tiles keep TS = 2 (`make test`, `tile_bound_serial_steep_yuv` seeds 1 to 3, at 1c0dcc8) | 12,608, 12,736 and 12,032 bytes, in the blends of 64-pixel ARGB8888 rects; the blends of two 700-pixel YUV420_2P rects plan 10,080, 10,208 and 10,080 (`+TILE_JOBS`), where they planned up to 19,520 while each piece of a split row took its chroma rows again | 16,384 |
+| The same for two repeated YUV420_2P rects of 127, 98, 112 and 128 pixels, four rows high at an odd y, at step 16 onto their own YUV420_2P surface (`make test`, `tile_bound_u6` seeds 1 and 2, at 1c0dcc8) | 7,104 bytes (127 pixels), 6,912, 5,056 and 4,480 | 16,384 |
+| The same jobs on rects six rows high, whose four chroma rows are taken again after each wrap (`make test`, `tile_bound_six_rows` seeds 1 and 2, at 1c0dcc8) | 13,184 bytes (127 pixels), 11,776, 11,136 and 6,912 | 16,384 |
+| A 1,100-pixel YUV420_2P pattern repeated across 1920x8 at rect x 7 and 1920x10 at x 6, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1, at 1c0dcc8) | 2.81 (odd x) and 3.05 px/clk, 16,864 luma and 17,152 chroma bytes read at the odd x (2.71 and 3.01 px/clk and 20,224 chroma bytes before the tail of a split row kept its chroma rows beside the lead's, in a row that named neither the rect x nor the second height, which the run draws at random) | none |
 | An ABORT landing in each cycle from 4 before to 4 after the record enters the write buffer (`make test`, `abort_record_race` seeds 1 to 3) | ABORT syndrome and no record up to the cycle of entry, record and no syndrome from the next cycle on | exactly one of the two |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
@@ -209,7 +211,16 @@ with those of earlier releases. Every unit synthesized whole, itb_unpack in 28
 minutes and itb_scale in 20 minutes on a loaded machine. The last column names
 the RTL. Rows at 6f9e139 predate the quarter values of the polyphase filter
 (itb_unpack, itb_scale) and this release's walker, read DMA and compositor
-timing changes, whose units have rows of their own commit.
+timing changes, whose units have rows of their own commit. The itb_walk and
+itb_unpack rows predate the chroma holding of ec296bb, and neither unit has
+been synthesized whole since. The two blocks it changed most were synthesized
+alone on the tree before and after it, with their default parameters and the
+unit port budgets (`make synth` and `make sta` with `UNIT=itb_walk_chroma` and
+`UNIT=itb_unpack_chroma`). Their worst setup slack at the slow corner moved
+from -709 to -684 ps and from -365 to -350 ps. Both worst paths end at output
+ports, which inside the units feed registers through little logic, so only the
+comparison counts: the tracker's last output arrives 1,184 ps after the clock
+edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -469,11 +480,12 @@ dumped jobs, never a whole kind of check.
   which it can spend at once when its next job arrives, and up to 79 quanta of
   its new weight when software lowers WEIGHT from 16 to 1 while it is idle
   (design review U4). Real-time queues bank nothing.
-- A serialized REPEAT blend of two YUV420_2P rects of about 98 to 128 pixels
-  that wrap vertically every four rows, at a step of 16 onto a YUV420_2P
-  destination (TS = 2), plans 16,768 bytes in one tile by the design review's
-  count (U6), because the rect takes three chroma rows in every four and each
-  is read again. No test runs this case, and it is not fixed.
+- A REPEAT YUV420_2P rect of four or more chroma rows that wraps inside a
+  tile still takes two chroma rows again after every wrap, because the unpack
+  keeps all chroma rows only of rects of at most three. Rects of six rows at
+  an odd y take four chroma rows in every six luma rows, and the blends of
+  `tile_bound_six_rows` plan up to 13,184 bytes in a tile, within the bound
+  (design review U8).
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
   on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
@@ -485,23 +497,10 @@ dumped jobs, never a whole kind of check.
   from eight 128x64 register-file macros, not one 256x256 macro, because it is
   written and read in the same cycle. The area of the rings has not been
   measured.
-- `tile_bound_serial_steep_yuv` (seeds 1 to 3, listed): a serialized REPEAT
-  job whose largest step is above 8 keeps TS = 2 on a YUV422 or YUV420_2P
-  destination, because its tiles must hold whole pairs and 2x2 quads, so a
-  tile covers up to 33 source rows of each source. SRC_OVER of two repeated
-  YUV420_2P rects wider than 128 pixels plans up to 19,520 bytes in a tile
-  whose columns cross the rect's right edge, because every one of its rows is
-  split and each piece takes its two chroma rows again (3 of 114 tiles above
-  16,384 on each seed, counted by a build whose check did not stop at the
-  first). The walker cannot avoid these takes while the unpack holds only
-  the two chroma rows taken last. One source stays within the bound, and the
-  64-pixel ARGB8888 blends of the same test now do too.
 - Serialized REPEAT jobs above a step of 8 on other destinations run one
   destination pixel per tile, and each tile's reads wait for the write
   response of the tile before it. The four jobs of `tile_bound_serial_steep`
   (534 pixels) take 455,207 cycles on seed 1. No target applies.
-- A tile that starts on a 4:2:0 rect's last luma row and then wraps reads one
-  chroma row it already holds again (correct result, one extra read).
 - YUV422 and YUV420_2P tiles that carry the extra chroma column reach 3.66
   px/clk at the packer input instead of 4, because a 32-pixel row then takes
   nine beats (pack bench).
