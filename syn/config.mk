@@ -31,6 +31,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
+# Detailed routing stops after ten iterations, so that a block's layout ends
+# in about two hours on four threads. A block left with violations is
+# reported with their count and is not closed.
+export DETAILED_ROUTE_END_ITERATION ?= 10
+
 # Hold repair aims 10 ps above zero, because routing parasitics take back
 # about 10 ps from the margin the clock-tree step leaves. A 30 ps margin ran
 # into the flow's limit on inserted buffers.
