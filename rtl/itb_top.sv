@@ -259,6 +259,7 @@ module itb_top
       .i_backlog     (backlog),
       .i_eligible    (eligible),
       .i_fence_wait  (fence_wait),
+      .i_qstat       (qstat),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),

@@ -67,14 +67,16 @@ set registered_inputs {
     i_backlog
     i_eligible
     i_fence_wait
+    i_qstat
   }
   itb_walk {
     i_grant_queue
     i_aborted
   }
 }
-# The scheduler's three inputs come from o_backlog, o_eligible and o_fence_wait
-# of itb_walk_ctx, which are flops. The walker's grant queue is pick_queue_r of
+# The scheduler's backlog, eligible and fence inputs come from o_backlog,
+# o_eligible and o_fence_wait of itb_walk_ctx, which are flops, and its queue
+# status is qstat_r of itb_desc. The walker's grant queue is pick_queue_r of
 # itb_sched, and its abort flags are aborted_r of itb_desc behind the reset
 # gate.
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {

@@ -1,8 +1,9 @@
-// Grant legality and single-queue progress of itb_sched, beside queues held at a tile fence
+// Grant legality, deficit caps and single-queue progress of itb_sched, beside queues held at a tile fence
 module itb_sched_props
   import itb_pkg::*;
 #(
     parameter bit PROGRESS = 1'b0,
+    parameter bit CAP = 1'b0,
     parameter int unsigned CHARGE_DELAY = 4,
     parameter int unsigned GRANT_BOUND = 8
 ) (
@@ -12,6 +13,7 @@ module itb_sched_props
     input logic        [QUEUES-1:0] i_backlog,
     input logic        [QUEUES-1:0] i_eligible,
     input logic        [QUEUES-1:0] i_fence_wait,
+    input itb_qstat_t  [QUEUES-1:0] i_qstat,
     input logic                     i_grant_ready,
     input logic                     i_charge_valid,
     input itb_charge_t              i_charge,
@@ -21,6 +23,7 @@ module itb_sched_props
   localparam int unsigned QUANTUM_SHIFT = 10;
   localparam int unsigned DELAY_W = $clog2(CHARGE_DELAY + 1);
   localparam int unsigned DEFICIT_W = TILE_BYTES_W + 4;
+  localparam int unsigned CEILING = 1 << (DEFICIT_W - 2);
 
   logic        [QUEUES-1:0] backlog;
   logic        [QUEUES-1:0] eligible;
@@ -56,6 +59,7 @@ module itb_sched_props
       .i_backlog     (backlog),
       .i_eligible    (eligible),
       .i_fence_wait  (fence_wait),
+      .i_qstat       (i_qstat),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -120,16 +124,46 @@ module itb_sched_props
     else if (waited_r != 8'hFF) waited_r <= waited_r + 1'b1;
   end
 
+  // Ring state and weight of the cycle before
+  logic    [QUEUES-1:0]               empty_r;
+  logic    [QUEUES-1:0]               reweight_r;
+  logic    [QUEUES-1:0][WEIGHT_W-1:0] weight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      empty_r    <= '0;
+      reweight_r <= '0;
+      weight_r   <= '0;
+    end else begin
+      empty_r <= ~u_sched.ring_r;
+      for (int q = 0; q < QUEUES; q++) begin
+        reweight_r[q] <= u_sched.weight_r[q] != i_qcfg[q].weight;
+        weight_r[q]   <= i_qcfg[q].weight;
+      end
+    end
+  end
+
   // Deficits out of bounds. In progress runs only the target is charged, so a
-  // queue at a fence or idle never goes negative and holds at most five quanta.
+  // queue at a fence or idle never goes negative. It holds less than five quanta
+  // once its ring has been empty for a cycle, and otherwise less than the bank
+  // ceiling plus a quantum.
   logic [QUEUES-1:0] deficit_out;
+  logic [QUEUES-1:0] over_cap;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       logic signed [DEFICIT_W-1:0] limit;
-      limit = DEFICIT_W'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) * DEFICIT_W'(5);
-      deficit_out[q] = (u_sched.deficit_r[q] > limit) ||
+      logic signed [DEFICIT_W-1:0] cap;
+      cap = DEFICIT_W'({weight_r[q], QUANTUM_SHIFT'(0)}) * DEFICIT_W'(5);
+      limit = (empty_r[q] && !u_sched.ring_r[q]) ?
+          DEFICIT_W'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) * DEFICIT_W'(5) :
+          DEFICIT_W'(CEILING) + DEFICIT_W'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)});
+      deficit_out[q] = (u_sched.deficit_r[q] >= limit) ||
           ((q != int'(i_target)) && (u_sched.deficit_r[q] < 0));
+      // After a WEIGHT write, or with the ring empty for two cycles, below five
+      // quanta of the weight of the cycle before
+      over_cap[q] = (reweight_r[q] || (empty_r[q] && !u_sched.ring_r[q])) &&
+          (u_sched.deficit_r[q] > 0) && (u_sched.deficit_r[q] >= cap);
     end
   end
 
@@ -158,13 +192,14 @@ module itb_sched_props
 
   always_comb begin
     if (i_rst_n) begin
-      if (grant_valid) assert (eligible[grant_queue]);
-      if (grant_valid) assert (backlog[grant_queue]);
-      if (grant_valid) assert (!u_sched.pending_r[grant_queue]);
-      if (grant_valid) assert (u_sched.positive[grant_queue]);
-      if (grant_valid) assert (!fence_wait[grant_queue]);
+      if (!CAP && grant_valid) assert (eligible[grant_queue]);
+      if (!CAP && grant_valid) assert (backlog[grant_queue]);
+      if (!CAP && grant_valid) assert (!u_sched.pending_r[grant_queue]);
+      if (!CAP && grant_valid) assert (u_sched.positive[grant_queue]);
+      if (!CAP && grant_valid) assert (!fence_wait[grant_queue]);
       if (PROGRESS) assert (waited_r < 8'(GRANT_BOUND));
       if (PROGRESS && grant_valid) assert (grant_queue == i_target);
+      if (CAP && !init_r) assert (over_cap == '0);
     end
   end
 
@@ -207,6 +242,8 @@ module itb_sched_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) PROGRESS |-> waited_r < 8'(GRANT_BOUND));
   p_deficit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) PROGRESS |-> deficit_out == '0);
+  p_weight_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !PROGRESS |-> over_cap == '0);
   p_progress_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       PROGRESS && grant_valid |-> grant_queue == i_target);

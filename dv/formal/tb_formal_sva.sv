@@ -255,6 +255,7 @@ module tb_formal_sva
   logic [QUEUES-1:0]    sc_backlog;
   logic [QUEUES-1:0]    sc_eligible;
   logic [QUEUES-1:0]    sc_fence_wait;
+  itb_qstat_t [QUEUES-1:0] sc_qstat;
   logic                 sc_grant_ready;
   logic                 sc_charge_valid;
   itb_charge_t          sc_charge;
@@ -269,6 +270,7 @@ module tb_formal_sva
       .i_backlog     (sc_backlog),
       .i_eligible    (sc_eligible),
       .i_fence_wait  (sc_fence_wait),
+      .i_qstat       (sc_qstat),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -286,6 +288,7 @@ module tb_formal_sva
       .i_backlog     (sc_backlog),
       .i_eligible    (sc_eligible),
       .i_fence_wait  (sc_fence_wait),
+      .i_qstat       (sc_qstat),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -394,6 +397,10 @@ module tb_formal_sva
     qcfg            = random_qcfg();
     for (int q = 0; q < QUEUES; q++) if (qcfg[q].weight == '0) qcfg[q].weight = 5'd1;
     sc_qcfg = qcfg;
+    for (int q = 0; q < QUEUES; q++) begin
+      sc_qstat[q].head  = $urandom_range(1, 0) ? qcfg[q].tail : itb_index_t'($urandom);
+      sc_qstat[q].state = (($urandom % 8) == 0) ? JS_HALT : JS_RUN;
+    end
   endtask
 
   task automatic configure();

@@ -71,6 +71,7 @@ module tb_gl;
       .i_backlog     (16'h0000),
       .i_eligible    (16'h0000),
       .i_fence_wait  (16'h0000),
+      .i_qstat       ('0),
       .o_grant_valid (grant_valid),
       .i_grant_ready (1'b1),
       .o_grant_queue (grant_queue),

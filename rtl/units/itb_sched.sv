@@ -2,22 +2,24 @@
 // best-effort ones by strict priority, and inside each class the queues share by
 // deficit round robin in bytes. We pick from registered state every cycle and show
 // the pick a cycle later, masked by the live eligible bits, so a grant drops as
-// soon as its queue stops being eligible. A best-effort queue between two jobs
-// keeps taking the refills of its class until it holds four quanta, and a queue whose
-// serialized job waits for its own writes keeps its deficit but holds back no
-// class refill.
+// soon as its queue stops being eligible. A best-effort queue whose ring still
+// holds work keeps every refill of its class while it has no tile and keeps the
+// turn while its deficit is positive, and one whose ring is empty holds less
+// than five quanta. A queue whose serialized job waits for its own writes keeps
+// its deficit but holds back no class refill.
 module itb_sched
   import itb_pkg::*;
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only class, weight and the token fields are used here.
+    // Only the ring state, class, weight and the token fields are used here.
     input  itb_qcfg_t   [QUEUES-1:0] i_qcfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [QUEUES-1:0] i_backlog,
     input  logic        [QUEUES-1:0] i_eligible,
     input  logic        [QUEUES-1:0] i_fence_wait,
+    input  itb_qstat_t  [QUEUES-1:0] i_qstat,
     output logic                     o_grant_valid,
     input  logic                     i_grant_ready,
     output itb_queue_t               o_grant_queue,
@@ -30,6 +32,7 @@ module itb_sched
   localparam int unsigned QUANTUM_SHIFT = 10;
   localparam int unsigned BANK_SHIFT = QUANTUM_SHIFT + 2;
   localparam int unsigned BANKED_W = DEFICIT_W - 1 - BANK_SHIFT;
+  localparam int unsigned CEILING_BIT = DEFICIT_W - 2;
   localparam int unsigned BUCKET_W = TOKEN_W + 2;
   localparam int unsigned TICK_W = 8;
 
@@ -40,6 +43,7 @@ module itb_sched
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic signed [BUCKET_W-1:0] bucket_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
 
   deficit_t   [QUEUES-1:0] deficit_r;
   deficit_t   [QUEUES-1:0] deficit_nxt;
@@ -49,6 +53,9 @@ module itb_sched
   logic       [QUEUES-1:0] pending_nxt;
   logic       [QUEUES-1:0] refill_r;
   logic       [QUEUES-1:0] refill_nxt;
+  logic       [QUEUES-1:0] ring_r;
+  logic       [QUEUES-1:0] ring_nxt;
+  weight_t    [QUEUES-1:0] weight_r;
   logic                    refill_rt_r;
   logic                    refill_be_r;
   logic                    filled_r;
@@ -72,6 +79,8 @@ module itb_sched
   logic       [QUEUES-1:0] rt_class;
   logic       [QUEUES-1:0] positive;
   logic       [QUEUES-1:0] banked;
+  logic       [QUEUES-1:0] below_ceiling;
+  logic       [QUEUES-1:0] clamp;
   logic       [QUEUES-1:0] accept_now;
   logic       [QUEUES-1:0] charge_now;
   logic       [QUEUES-1:0] candidate;
@@ -111,6 +120,7 @@ module itb_sched
       positive[q] = !deficit_r[q][DEFICIT_W-1] && (|deficit_r[q]);
       banked[q]     = !deficit_r[q][DEFICIT_W-1] &&
           (deficit_r[q][DEFICIT_W-2:BANK_SHIFT] >= BANKED_W'(i_qcfg[q].weight));
+      below_ceiling[q] = deficit_r[q][DEFICIT_W-1] || !deficit_r[q][CEILING_BIT];
       accept_now[q] = accept && (o_grant_queue == itb_queue_t'(q));
       charge_now[q] = i_charge_valid && (i_charge.queue == itb_queue_t'(q));
     end
@@ -130,18 +140,40 @@ module itb_sched
   assign need_rt = (|rt_backlog) && !(|(rt_backlog & positive)) && !refill_rt_r;
   assign need_be = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
 
-  // A queue without tiles still takes the refill while it holds less than four
-  // quanta. It neither blocks a refill nor would take one otherwise, so the
-  // rounds that fall due between two of its jobs would be lost, most often by
-  // the largest weight, which ends jobs most often. Real-time queues bank nothing,
-  // because credit banked from real-time refills would be spent in the
-  // best-effort class once the token bucket runs dry. The bank test reads only the
-  // deficit bits from four quanta of weight 1 up, because the low bits lie on
-  // the grant output path, and comparing on them cost that path 8 ps.
+  // Ring state, a cycle late. The ring holds work from the doorbell until the
+  // record of its last job, and a halted or disabled queue counts as empty,
+  // because it would otherwise bank without end.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      refill_nxt[q] = (i_backlog[q] ? !positive[q] : !banked[q] && !i_qcfg[q].rt) && !refill_r[q] &&
+      ring_nxt[q] = i_qcfg[q].enable && (i_qcfg[q].tail != i_qstat[q].head) &&
+          (i_qstat[q].state != JS_HALT);
+    end
+  end
+
+  // A best-effort queue without tiles neither blocks a refill nor would take
+  // one otherwise, so the rounds that fall due while it waits for its next job
+  // would be lost, most often by the largest weight, which ends jobs most often.
+  // While its ring holds work it takes every refill up to 256 KB, a ceiling
+  // only a stalled queue reaches, and with an empty ring it takes them below
+  // four quanta. Real-time queues bank nothing, because credit banked from
+  // real-time refills would be spent in the best-effort class once the token
+  // bucket runs dry. The bank test reads only the deficit bits from four quanta
+  // of weight 1 up, because the low bits lie on the grant output path.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      logic idle_take;
+      idle_take = !i_qcfg[q].rt && (ring_r[q] ? below_ceiling[q] : !banked[q]);
+      refill_nxt[q] = (i_backlog[q] ? !positive[q] : idle_take) && !refill_r[q] &&
           (rt_class[q] ? need_rt : need_be);
+    end
+  end
+
+  // A bank at or above four quanta is cut to exactly four quanta once the ring
+  // is empty, and at a WEIGHT write in quanta of the new weight, so a lowered
+  // weight cannot leave a queue with many of its new quanta.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      clamp[q] = banked[q] && (!ring_r[q] || (weight_r[q] != i_qcfg[q].weight));
     end
   end
 
@@ -180,8 +212,11 @@ module itb_sched
       pick_queue_r <= pick_queue_nxt;
       pick_rt_r    <= pick_rt_nxt;
       pick_select_r <= pick_valid_nxt ? (QUEUES'(1) << pick_queue_nxt) : '0;
+      // A best-effort queue keeps the turn until its deficit is spent, so a
+      // bank is spent before the weights of the others count again. Real-time
+      // queues bank nothing and move on after every tile.
       if (accept && pick_rt_r) rt_pointer_r <= o_grant_queue + 1'b1;
-      if (accept && !pick_rt_r) be_pointer_r <= o_grant_queue + 1'b1;
+      if (accept && !pick_rt_r) be_pointer_r <= o_grant_queue;
     end
   end
 
@@ -200,19 +235,20 @@ module itb_sched
     end
   end
 
-  // Deficits. An idle queue keeps its deficit, credit and debt alike, and takes
-  // the refills of its class below four quanta. A queue with a stream of short
-  // jobs goes idle between every two of them, and forgiving its last tile's
-  // overdraw would favour the small weights, while dropping its credit or its
-  // rounds would cost the large weights most. Only a marker's zero charge can
-  // arrive while the queue is idle.
+  // Deficits. An idle queue keeps its deficit, credit and debt alike. A queue
+  // with a stream of short jobs goes idle between every two of them, and
+  // forgiving its last tile's overdraw would favour the small weights. Only a
+  // marker's zero charge can arrive while the queue is idle. A clamp wins over a
+  // refill that lands with it.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t charge;
       deficit_t quantum;
+      deficit_t base;
       charge = (charge_now[q] && i_backlog[q]) ? deficit_t'(i_charge.bytes) : '0;
       quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
-      deficit_nxt[q] = deficit_r[q] - charge + quantum;
+      base = clamp[q] ? deficit_t'({i_qcfg[q].weight, BANK_SHIFT'(0)}) : deficit_r[q] + quantum;
+      deficit_nxt[q] = base - charge;
     end
   end
 
@@ -250,6 +286,8 @@ module itb_sched
       tick_r      <= '0;
       topup_r     <= '0;
       refill_r    <= '0;
+      ring_r      <= '0;
+      weight_r    <= '0;
       refill_rt_r <= 1'b0;
       refill_be_r <= 1'b0;
       pending_r   <= '0;
@@ -257,9 +295,11 @@ module itb_sched
       bucket_r    <= '0;
       deficit_r   <= '0;
     end else begin
-      tick_r      <= tick_r + 1'b1;
-      topup_r     <= topup_nxt;
-      refill_r    <= refill_nxt;
+      tick_r   <= tick_r + 1'b1;
+      topup_r  <= topup_nxt;
+      refill_r <= refill_nxt;
+      ring_r   <= ring_nxt;
+      for (int q = 0; q < QUEUES; q++) weight_r[q] <= i_qcfg[q].weight;
       refill_rt_r <= need_rt;
       refill_be_r <= need_be;
       pending_r   <= pending_nxt;
@@ -279,11 +319,31 @@ module itb_sched
   logic [QUEUES-1:0] deficit_low;
   logic [QUEUES-1:0] weight_set;
   logic [QUEUES-1:0] backlog_r;
+  logic [QUEUES-1:0] deficit_high;
+  logic [QUEUES-1:0] ring_empty_r;
+  logic [QUEUES-1:0] empty_over_cap;
 
   // Backlog at the refill decision
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) backlog_r <= '0;
-    else backlog_r <= i_backlog;
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+      ring_empty_r <= '0;
+    end else begin
+      backlog_r <= i_backlog;
+      ring_empty_r <= ~ring_r;
+    end
+  end
+
+  // Below five quanta of the weight at the last decision once the ring has
+  // been empty for a cycle, and below the ceiling plus a quantum of weight 16
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      deficit_t cap;
+      cap = deficit_t'({weight_r[q], QUANTUM_SHIFT'(0)}) * deficit_t'(5);
+      deficit_high[q] = deficit_r[q] >= deficit_t'((1 << CEILING_BIT) + (16 << QUANTUM_SHIFT));
+      empty_over_cap[q] = ring_empty_r[q] && !ring_r[q] && (deficit_r[q] >= cap) &&
+          (deficit_r[q] > 0);
+    end
   end
 
   always_comb begin
@@ -319,7 +379,12 @@ module itb_sched
       pick_valid_nxt && !pick_rt_nxt |-> !(|rt_candidate));
   a_refill_spent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|refill_nxt) |-> !(|(refill_nxt & i_backlog & positive)) && !(|(refill_nxt & banked)));
+      (|refill_nxt) |-> !(|(refill_nxt & i_backlog & positive)) &&
+      !(|(refill_nxt & banked & ~ring_r)) && !(|(refill_nxt & ~below_ceiling)));
+  a_deficit_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_high == '0);
+  a_empty_ring_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_over_cap == '0);
   a_deficit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_low == '0);
   a_weight_nonzero :

@@ -8,11 +8,14 @@ module tb_itb_sched;
   localparam int unsigned FENCE_CYCLES = 200_000;
   localparam int unsigned FENCE_QUEUE = 4;
   localparam int unsigned GAP_CYCLES = 300_000;
-  localparam int unsigned JOB_TILES_MIN = 8;
-  localparam int unsigned JOB_TILES_MAX = 16;
-  localparam int unsigned GAP_MIN = 50;
-  localparam int unsigned GAP_MAX = 250;
+  localparam int unsigned WEIGHT_CYCLES = 20_000;
+  localparam int unsigned RT_IDLE_CYCLES = 200_000;
   localparam int unsigned IDLE_QUANTA = 5;
+  localparam int unsigned CAP_QUANTA = 4;
+  // A queue whose ring holds work banks every refill up to 256 KB
+  localparam longint BANK_CEILING = 64'd262_144;
+  // Cycles from a ring or WEIGHT change at the inputs to the clamped deficit
+  localparam int unsigned CLAMP_CYCLES = 3;
   localparam int unsigned TILE_MIN = 4096;
   localparam int unsigned TILE_MAX = 16384;
   localparam int unsigned STEADY = 8;
@@ -31,6 +34,9 @@ module tb_itb_sched;
     PH_PRIORITY,
     PH_FENCE,
     PH_GAPS,
+    PH_SHORT_GAPS,
+    PH_WEIGHT,
+    PH_RT_IDLE,
     PH_RANDOM
   } phase_e;
 
@@ -46,6 +52,10 @@ module tb_itb_sched;
   logic        [QUEUES-1:0] base_backlog;
   logic        [QUEUES-1:0] eligible;
   logic        [QUEUES-1:0] fence_wait;
+  itb_qstat_t  [QUEUES-1:0] qstat;
+  logic        [QUEUES-1:0] ring;
+  logic        [QUEUES-1:0] base_ring;
+  logic        [QUEUES-1:0] halted;
   logic                     grant_valid;
   logic                     grant_ready;
   itb_queue_t               grant_queue;
@@ -59,6 +69,7 @@ module tb_itb_sched;
       .i_backlog     (backlog),
       .i_eligible    (eligible),
       .i_fence_wait  (fence_wait),
+      .i_qstat       (qstat),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -70,33 +81,44 @@ module tb_itb_sched;
   always #1 clk = !clk;
 
   // Bench state
-  phase_e        phase;
-  longint        cycle;
-  longint        phase_start;
-  int            errors;
-  int            busy;
-  bit            fast_walker;
-  charge_event_t charges           [     $];
-  bit            outstanding       [QUEUES];
-  longint        fence_until;
-  bit            running;
-  bit            fence_armed;
-  longint        fence_grants;
-  longint        fenced_cycles;
-  longint        tokens            [QUEUES];
-  bit            ever_idle         [QUEUES];
-  int            tiles_left        [QUEUES];
-  longint        gap_until         [QUEUES];
-  longint        jobs_ended        [QUEUES];
-  bit            ending            [QUEUES];
-  int            rt_ready_count    [QUEUES];
-  int            stuck_count;
-  int            longest_wait;
-  int            starve_count;
-  longint        bytes             [QUEUES];
-  longint        demoted_bytes     [QUEUES];
-  longint        grants;
-  longint        be_grants_demoted;
+  phase_e                           phase;
+  longint                           cycle;
+  longint                           phase_start;
+  int                               errors;
+  int                               busy;
+  bit                               fast_walker;
+  charge_event_t                    charges           [     $];
+  bit                               outstanding       [QUEUES];
+  longint                           fence_until;
+  bit                               running;
+  bit                               fence_armed;
+  longint                           fence_grants;
+  longint                           fenced_cycles;
+  longint                           tokens            [QUEUES];
+  bit                               ever_idle         [QUEUES];
+  int                               tiles_left        [QUEUES];
+  longint                           gap_until         [QUEUES];
+  longint                           jobs_ended        [QUEUES];
+  bit                               ending            [QUEUES];
+  int                               rt_ready_count    [QUEUES];
+  int                               stuck_count;
+  int                               longest_wait;
+  int                               starve_count;
+  longint                           bytes             [QUEUES];
+  longint                           demoted_bytes     [QUEUES];
+  longint                           grants;
+  longint                           be_grants_demoted;
+  int                               job_tiles_min;
+  int                               job_tiles_max;
+  int                               gap_min;
+  int                               gap_max;
+  int                               ring_quiet        [QUEUES];
+  int                               weight_quiet      [QUEUES];
+  int                               weight_seen       [QUEUES];
+  int                               idle_cycles       [QUEUES];
+  longint                           deficit_max       [QUEUES];
+  longint                           idle_rises;
+  logic signed   [TILE_BYTES_W+3:0] deficit_seen      [QUEUES];
 
   function automatic void fail(string text);
     errors++;
@@ -113,11 +135,19 @@ module tb_itb_sched;
     return !qcfg[q].rt || (tokens[q] + longint'(qcfg[q].tok_rate) < 0);
   endfunction
 
+  function automatic longint deficit_of(int q);
+    logic signed [TILE_BYTES_W+3:0] deficit;
+    deficit = u_dut.deficit_r[q];
+    return longint'(deficit);
+  endfunction
+
   function automatic void set_queue(int q, bit rt, int weight, int rate, int depth);
     qcfg[q].rt        = rt;
     qcfg[q].weight    = WEIGHT_W'(weight);
     qcfg[q].tok_rate  = TOKEN_W'(rate);
     qcfg[q].tok_depth = TOKEN_W'(depth);
+    qcfg[q].enable    = 1'b1;
+    qcfg[q].tail      = itb_index_t'(1);
   endfunction
 
   function automatic void clear_stats();
@@ -130,12 +160,14 @@ module tb_itb_sched;
     longest_wait = 0;
     fence_grants = 0;
     fenced_cycles = 0;
+    idle_rises = 0;
     for (int q = 0; q < QUEUES; q++) begin
-      ever_idle[q]  = 1'b0;
-      tiles_left[q] = $urandom_range(JOB_TILES_MAX, JOB_TILES_MIN);
-      gap_until[q]  = 0;
-      jobs_ended[q] = 0;
-      ending[q]     = 1'b0;
+      ever_idle[q]   = 1'b0;
+      deficit_max[q] = 0;
+      tiles_left[q]  = $urandom_range(job_tiles_max, job_tiles_min);
+      gap_until[q]   = 0;
+      jobs_ended[q]  = 0;
+      ending[q]      = 1'b0;
     end
   endfunction
 
@@ -181,19 +213,38 @@ module tb_itb_sched;
       end
 
       // A queue backlogged since the phase began holds at most one quantum,
-      // whichever queues wait at a fence, and a queue that has been idle less
-      // than five. The weights change between phases, so only running phases are
-      // checked.
+      // whichever queues wait at a fence. A queue that has been idle holds less
+      // than five quanta once its ring has been empty for a few cycles, and
+      // otherwise less than the bank ceiling and a quantum. A real-time queue
+      // never gains while it has been idle for two cycles. The weights change
+      // between phases, so only running phases are checked.
       for (int q = 0; q < QUEUES; q++) begin
         logic signed [TILE_BYTES_W+3:0] deficit;
         longint limit;
         deficit = u_dut.deficit_r[q];
+        if (longint'(deficit) > deficit_max[q]) deficit_max[q] = longint'(deficit);
         if (running && !backlog[q]) ever_idle[q] = 1'b1;
-        limit = longint'(qcfg[q].weight) * 1024 * (ever_idle[q] ? IDLE_QUANTA : 1);
-        if (ever_idle[q]) limit--;
-        if (running && longint'(deficit) > limit) begin
+        ring_quiet[q]   = (ring[q] && !halted[q]) ? 0 : ring_quiet[q] + 1;
+        idle_cycles[q]  = backlog[q] ? 0 : idle_cycles[q] + 1;
+        weight_quiet[q] = (int'(qcfg[q].weight) == weight_seen[q]) ? weight_quiet[q] + 1 : 0;
+        weight_seen[q]  = int'(qcfg[q].weight);
+        if (!ever_idle[q]) begin
+          limit = longint'(qcfg[q].weight) * 1024;
+        end else if (ring_quiet[q] >= CLAMP_CYCLES || qcfg[q].rt) begin
+          limit = longint'(qcfg[q].weight) * 1024 * IDLE_QUANTA - 1;
+        end else begin
+          limit = BANK_CEILING + 16 * 1024 - 1;
+        end
+        if (running && weight_quiet[q] >= CLAMP_CYCLES && longint'(deficit) > limit) begin
           fail($sformatf("queue %0d deficit %0d above %0d", q, deficit, limit));
         end
+        if (running && qcfg[q].rt && idle_cycles[q] >= 3 &&
+            longint'(deficit) > longint'(deficit_seen[q])) begin
+          idle_rises++;
+          fail($sformatf(
+               "idle real-time queue %0d gained from %0d to %0d", q, deficit_seen[q], deficit));
+        end
+        deficit_seen[q] = deficit;
       end
       if (grant_valid && fence_wait[grant_queue]) begin
         fail($sformatf("grant to queue %0d at a tile fence", grant_queue));
@@ -229,11 +280,12 @@ module tb_itb_sched;
 
         // Jobs closed by a marker, after which the queue has no tiles until its
         // next job arrives
-        if (phase == PH_GAPS) begin
+        if (phase == PH_GAPS || phase == PH_SHORT_GAPS || (phase == PH_RT_IDLE && granted == 0))
+        begin
           if (tiles_left[granted] == 0) begin
             tile = 0;
-            tiles_left[granted] = $urandom_range(JOB_TILES_MAX, JOB_TILES_MIN);
-            gap_until[granted] = cycle + longint'($urandom_range(GAP_MAX, GAP_MIN));
+            tiles_left[granted] = $urandom_range(job_tiles_max, job_tiles_min);
+            gap_until[granted] = cycle + longint'($urandom_range(gap_max, gap_min));
             jobs_ended[granted]++;
             ending[granted] = 1'b1;
           end else begin
@@ -296,7 +348,10 @@ module tb_itb_sched;
         stuck_count++;
         starve_count++;
       end
-      if (phase != PH_RANDOM && stuck_count > STUCK_LIMIT) begin
+      // A lone real-time queue of weight 1 in debt after a 16 KB tile takes a
+      // refill every two cycles, and the best-effort class waits meanwhile
+      if (phase != PH_RANDOM &&
+          stuck_count > (phase == PH_RT_IDLE ? STUCK_LIMIT + 2 * TILE_MAX / 1024 : STUCK_LIMIT)) begin
         fail("no grant while an eligible queue waits");
         stuck_count = 0;
       end
@@ -312,6 +367,28 @@ module tb_itb_sched;
     for (int q = 0; q < QUEUES; q++) vector[q] = outstanding[q];
     return vector;
   endfunction
+
+  // Ring state at the queue status inputs. TAIL is 1 and HEAD 0 while the ring
+  // holds work. The random phase also halts queues with work in their ring.
+  always @(posedge clk) begin
+    if (phase == PH_RANDOM && rst_n) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if ($urandom_range(499, 0) == 0) ring[q] <= !ring[q];
+        if ($urandom_range(999, 0) == 0) halted[q] <= 1'b1;
+        else if ($urandom_range(99, 0) == 0) halted[q] <= 1'b0;
+      end
+    end else begin
+      ring   <= base_ring;
+      halted <= '0;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      qstat[q].head  = ring[q] ? itb_index_t'(0) : itb_index_t'(1);
+      qstat[q].state = halted[q] ? JS_HALT : JS_RUN;
+    end
+  end
 
   // Traffic of each phase
   always @(posedge clk) begin
@@ -329,10 +406,11 @@ module tb_itb_sched;
       burst = base_backlog[9] && ((local_cycle % 20000) >= 15000);
       backlog  <= base_backlog & ~16'h0200 | (16'(burst) << 9);
       eligible <= base_backlog & ~16'h0200 | (16'(burst) << 9);
-    end else if (phase == PH_GAPS) begin
+    end else if (phase == PH_GAPS || phase == PH_SHORT_GAPS || phase == PH_RT_IDLE) begin
       logic [QUEUES-1:0] present;
       for (int q = 0; q < QUEUES; q++) begin
         present[q] = base_backlog[q] && (cycle >= gap_until[q]) && !ending[q];
+        if (phase == PH_RT_IDLE && q != 0) present[q] = base_backlog[q];
       end
       backlog  <= present;
       eligible <= present;
@@ -411,6 +489,18 @@ module tb_itb_sched;
     charge_valid = 1'b0;
     charge = '0;
     base_backlog = '0;
+    base_ring = '0;
+    job_tiles_min = 8;
+    job_tiles_max = 16;
+    gap_min = 50;
+    gap_max = 250;
+    for (int q = 0; q < QUEUES; q++) begin
+      ring_quiet[q]   = 0;
+      weight_quiet[q] = 0;
+      weight_seen[q]  = 0;
+      idle_cycles[q]  = 0;
+      deficit_seen[q] = '0;
+    end
     qcfg = '0;
     for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
 
@@ -424,6 +514,7 @@ module tb_itb_sched;
     apply_reset();
     clear_stats();
     base_backlog = 16'h000f;
+    base_ring = 16'h000f;
     running = 1'b1;
     repeat (FAIR_CYCLES) @(posedge clk);
     running = 1'b0;
@@ -442,9 +533,11 @@ module tb_itb_sched;
     set_queue(7, 1'b0, 2, 32'h2000, 32'h10_0000);
     set_queue(9, 1'b1, 4, 32'h2000, 32'h10_0000);
     base_backlog = '0;
+    base_ring = '0;
     apply_reset();
     clear_stats();
     base_backlog = 16'h02e0;
+    base_ring = 16'h02e0;
     running = 1'b1;
     repeat (PRIORITY_CYCLES) @(posedge clk);
     running = 1'b0;
@@ -468,9 +561,11 @@ module tb_itb_sched;
     set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
     set_queue(FENCE_QUEUE, 1'b0, 16, 32'h2000, 32'h10_0000);
     base_backlog = '0;
+    base_ring = '0;
     apply_reset();
     clear_stats();
     base_backlog = 16'h001f;
+    base_ring = 16'h001f;
     running = 1'b1;
     repeat (FENCE_CYCLES) @(posedge clk);
     running = 1'b0;
@@ -483,8 +578,9 @@ module tb_itb_sched;
     check_shares("8:4:2:1 beside a fenced queue", fair_queues, bytes, FAIR_TOLERANCE);
 
     // The 8:4:2:1 queues with a gap between every two jobs, as the walker has
-    // while it waits for the next job of a queue. Refills fall due during the
-    // gaps whenever the queues left are all in debt.
+    // while it waits for the next job of a queue. Their rings hold further jobs
+    // throughout. Refills fall due during the gaps whenever the queues left are
+    // all in debt.
     phase = PH_GAPS;
     fast_walker = 1'b0;
     qcfg = '0;
@@ -494,9 +590,11 @@ module tb_itb_sched;
     set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
     set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
     base_backlog = '0;
+    base_ring = '0;
     apply_reset();
     clear_stats();
     base_backlog = 16'h000f;
+    base_ring = 16'h000f;
     running = 1'b1;
     repeat (GAP_CYCLES) @(posedge clk);
     running = 1'b0;
@@ -508,6 +606,127 @@ module tb_itb_sched;
       fail("a decision took longer than a refill per 1 KB of debt");
     check_shares("8:4:2:1 with gaps", fair_queues, bytes, FAIR_TOLERANCE);
 
+    // The same with jobs of 2 to 6 tiles and gaps of 150 to 450 cycles, so that
+    // a gap spans more refills than four quanta hold
+    phase = PH_SHORT_GAPS;
+    job_tiles_min = 2;
+    job_tiles_max = 6;
+    gap_min = 150;
+    gap_max = 450;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b0, 8, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 4, 32'h2000, 32'h10_0000);
+    set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    base_ring = '0;
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h000f;
+    base_ring = 16'h000f;
+    running = 1'b1;
+    repeat (GAP_CYCLES) @(posedge clk);
+    running = 1'b0;
+    report_shares("8:4:2:1 with short jobs and long gaps", 0, 3, bytes);
+    $display("  jobs ended: %0d, %0d, %0d, %0d", jobs_ended[0], jobs_ended[1], jobs_ended[2],
+             jobs_ended[3]);
+    $display("  largest deficits: %0d, %0d, %0d, %0d bytes", deficit_max[0], deficit_max[1],
+             deficit_max[2], deficit_max[3]);
+    $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
+    if (longest_wait >= GAP_DECISION_CYCLES)
+      fail("a decision took longer than a refill per 1 KB of debt");
+    check_shares("8:4:2:1 with short jobs", fair_queues, bytes, FAIR_TOLERANCE);
+    job_tiles_min = 8;
+    job_tiles_max = 16;
+    gap_min = 50;
+    gap_max = 250;
+
+    // WEIGHT rewritten from 16 to 1 while queue 0 is banked, once with work in
+    // its ring and once with an empty ring. Queue 1 runs alone meanwhile, so
+    // every refill of the class reaches queue 0. Its weight is 16 because each
+    // refill of a lone queue takes two cycles.
+    phase = PH_WEIGHT;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b0, 16, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 16, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    base_ring = '0;
+    apply_reset();
+    clear_stats();
+    running = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      bit keep_ring;
+      keep_ring = (round == 0);
+      @(negedge clk);
+      qcfg[0].weight = WEIGHT_W'(16);
+      base_backlog = 16'h0002;
+      base_ring = 16'h0003;
+      repeat (WEIGHT_CYCLES) @(posedge clk);
+      $display("Weight change, ring %s: queue 0 banked %0d bytes at weight 16",
+               keep_ring ? "with work" : "empty", deficit_of(0));
+      if (deficit_of(0) <= (longint'(CAP_QUANTA) + 1) * 16 * 1024) begin
+        fail("queue 0 did not keep the refills of its wait");
+      end
+
+      // Queue 1 stops, so no refill lands beside the clamp
+      @(negedge clk);
+      base_backlog = '0;
+      if (!keep_ring) base_ring = '0;
+      repeat (200) @(posedge clk);
+      if (!keep_ring) begin
+        $display("  after the ring emptied: %0d bytes", deficit_of(0));
+        if (deficit_of(0) != longint'(CAP_QUANTA) * 16 * 1024) begin
+          fail("an empty ring did not cut the bank to four quanta");
+        end
+      end
+      @(negedge clk);
+      qcfg[0].weight = WEIGHT_W'(1);
+      repeat (CLAMP_CYCLES) @(posedge clk);
+      $display("  after WEIGHT 16 to 1: %0d bytes", deficit_of(0));
+      if (deficit_of(0) != longint'(CAP_QUANTA) * 1024) begin
+        fail("a WEIGHT write did not cut the bank to four quanta of the new weight");
+      end
+      repeat (100) @(posedge clk);
+    end
+    running = 1'b0;
+
+    // Real-time queue 0 (weight 16, a 16 KB bucket) runs short jobs with long
+    // gaps and work left in its ring, beside real-time queue 1 (weight 1), which
+    // runs out of tokens and goes into debt with 16 KB tiles, and best-effort
+    // queue 2 (weight 16). Queue 0 must bank nothing while it waits, which the
+    // deficit checks above judge every cycle.
+    phase = PH_RT_IDLE;
+    job_tiles_min = 2;
+    job_tiles_max = 4;
+    gap_min = 1000;
+    gap_max = 3000;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b1, 16, 32'h400, 32'h4000);
+    set_queue(1, 1'b1, 1, 32'h1000, 32'h1_0000);
+    set_queue(2, 1'b0, 16, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    base_ring = '0;
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h0007;
+    base_ring = 16'h0007;
+    running = 1'b1;
+    repeat (RT_IDLE_CYCLES) @(posedge clk);
+    running = 1'b0;
+    report_shares("Idle real-time queue 0 beside real-time queue 1 in debt", 0, 2, bytes);
+    $display("  jobs ended by queue 0: %0d, largest deficits %0d, %0d, %0d bytes", jobs_ended[0],
+             deficit_max[0], deficit_max[1], deficit_max[2]);
+    if (jobs_ended[0] < 20) fail("queue 0 ran too few jobs");
+    if (bytes[2] == 0) fail("best-effort queue 2 starved");
+    if (idle_rises != 0) fail("an idle real-time queue gained credit");
+    job_tiles_min = 8;
+    job_tiles_max = 16;
+    gap_min = 50;
+    gap_max = 250;
+
     // Random classes, weights, backlog and eligibility with a fast walker
     phase = PH_RANDOM;
     fast_walker = 1'b1;
@@ -517,6 +736,7 @@ module tb_itb_sched;
                 32'h4000, 32'h40), $urandom_range(32'h10_0000, 32'h4000));
     end
     base_backlog = '0;
+    base_ring = '0;
     apply_reset();
     clear_stats();
     running = 1'b1;
