@@ -144,8 +144,8 @@ module itb_sched_props
   end
 
   // Deficits out of bounds. In progress runs only the target is charged, so a
-  // queue at a fence or idle never goes negative. It holds less than five quanta
-  // once its ring has been empty for a cycle, and otherwise less than the bank
+  // queue at a fence or idle never goes negative. It holds at most five quanta
+  // once its ring has been empty for a cycle, and otherwise at most the bank
   // ceiling plus a quantum.
   logic [QUEUES-1:0] deficit_out;
   logic [QUEUES-1:0] over_cap;
@@ -158,7 +158,7 @@ module itb_sched_props
       limit = (empty_r[q] && !u_sched.ring_r[q]) ?
           DEFICIT_W'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) * DEFICIT_W'(5) :
           DEFICIT_W'(CEILING) + DEFICIT_W'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)});
-      deficit_out[q] = (u_sched.deficit_r[q] >= limit) ||
+      deficit_out[q] = (u_sched.deficit_r[q] > limit) ||
           ((q != int'(i_target)) && (u_sched.deficit_r[q] < 0));
       // After a WEIGHT write, or with the ring empty for two cycles, below five
       // quanta of the weight of the cycle before

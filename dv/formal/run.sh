@@ -20,6 +20,7 @@ proofs=(
   "itb_rdma_track.sby"
   "itb_rot.sby"
   "itb_sched.sby progress"
+  "itb_sched.sby cap"
   "itb_sched.sby legal"
   "itb_fifo.sby depth4"
   "itb_fifo.sby depth3"
