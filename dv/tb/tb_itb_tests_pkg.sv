@@ -1970,6 +1970,178 @@ package tb_itb_tests_pkg;
       wait fork;
     endtask
 
+    // The operations of mixed_job cut to one to six tiles, with the fence kept. Slices of
+    // at most 256 pixels hold 8 rows for a fill or copy and 7 for SRC_OVER, rotation tiles
+    // are 32x32 and downscaled tiles 16x16 at steps 1.5 and 2 and 8x8 at step 4.
+    function tb_desc short_mixed_job();
+      tb_desc d;
+      tb_surf_t dst;
+      tb_surf_t src;
+      int kind;
+      int tiles;
+      int across;
+      int side;
+      int rows;
+      int w;
+      int h;
+      int mode;
+      int sw;
+      int sh;
+      bit [31:0] step;
+      bit [31:0] steps[3];
+      int sides[3];
+      int modes[6];
+      steps = '{32'h0180_0000, 32'h0200_0000, 32'h0400_0000};
+      sides = '{16, 16, 8};
+      modes = '{1, 2, 3, 5, 6, 7};
+      step = STEP_ONE;
+      kind = int'(tb_rng::range(0, 4));
+      tiles = int'(tb_rng::range(1, 6));
+      if (kind == 3 || kind == 4) begin
+        // Tile mode, one or two tiles across
+        across = (tiles % 2 == 0 && tb_rng::chance(50)) ? 2 : 1;
+        if (tiles == 5) across = 1;
+        side = 32;
+        if (kind == 4) begin
+          step = steps[tb_rng::range(0, 2)];
+          side = (step == steps[2]) ? sides[2] : sides[0];
+        end
+        w = side * across;
+        h = side * (tiles / across);
+      end else begin
+        // Slice mode, one slice across
+        rows = (kind == 2) ? 7 : 8;
+        w = int'(tb_rng::range(2, 8)) * 32;
+        h = rows * tiles;
+      end
+      dst = surface(w, h, any_swizzle());
+      dst = with_rect(dst, 0, 0, w, h);
+      case (kind)
+        0: d = copy_job(source_for(0, w, h, any_swizzle()), dst);
+        1: d = fill_job(dst, tb_rng::word());
+        2: begin
+          d = blend_job(source_for(0, w, h, any_swizzle()), source_for(0, w, h, any_swizzle()), dst,
+                        PD_SRC_OVER);
+          d.src1.premul = tb_rng::chance(50);
+          d.galpha = 8'(tb_rng::range(0, 255));
+        end
+        3: begin
+          // Vertical flip runs in slices, so it is left out
+          mode = modes[tb_rng::range(0, 5)];
+          d = copy_job(source_for(mode, w, h, any_swizzle()), dst, mode);
+        end
+        default: begin
+          sw = int'((64'(w) * 64'(step)) >> 24);
+          sh = int'((64'(h) * 64'(step)) >> 24);
+          src = surface(sw, sh, any_swizzle());
+          d = copy_job(with_rect(src, 0, 0, sw, sh), dst);
+          d.hstep1 = step;
+          d.vstep1 = step;
+          d.fix_inverses();
+        end
+      endcase
+      return d;
+    endfunction
+
+    // Keep depth short jobs on the ring while feeding is set, then let the queue drain
+    task automatic feed_short(int q, int depth);
+      tb_host h;
+      bit [31:0] status;
+      bit [31:0] index;
+      bit added;
+      h = host_of(q);
+      while (feeding && tb_run::errors == 0) begin
+        added = 0;
+        while (h.queues[q].open.size() < depth) begin
+          fed[q].push_back(h.submit(q, short_mixed_job()));
+          added = 1;
+        end
+        if (added) h.doorbell(q);
+        while (!vif.irq[q] && feeding) @(posedge vif.clk);
+        if (!vif.irq[q]) break;
+        h.rd(q, REG_IRQ_STATUS, status);
+        h.wr(q, REG_IRQ_STATUS, status);
+        if ((status & IRQ_FAULT) != 0) begin
+          h.rd(q, REG_FAULT_INDEX, index);
+          h.rd(q, REG_FAULT_SYN, status);
+          tb_run::fail($sformatf("queue %0d faulted with syndrome 0x%02h at index %0d", q, status[7:0],
+                                 index));
+          return;
+        end
+        h.collect(q);
+      end
+      h.wait_idle(q);
+    endtask
+
+    // Four best-effort queues weighted 8:4:2:1 whose rings keep six short jobs each. Every
+    // job waits at its fence for the writes of the one before, so each queue goes without
+    // a tile for a while between two of its jobs.
+    task automatic test_perf_fairness_short();
+      int queues[4] = '{1, 6, 12, 14};
+      int weights[4] = '{8, 4, 2, 1};
+      longint unsigned start_bytes[4];
+      longint unsigned end_bytes[4];
+      longint unsigned moved[4];
+      longint unsigned jobs_done[4];
+      longint unsigned total;
+      longint unsigned start;
+      longint unsigned window;
+      real share;
+      real weighted;
+      bit started;
+      window = 300_000;
+      tb_mem_cfg::no_backpressure(200);
+      foreach (queues[i]) setup(queues[i], 3, weights[i]);
+      feeding = 1;
+      foreach (queues[i]) begin
+        automatic int q = queues[i];
+        fork
+          feed_short(q, 6);
+        join_none
+      end
+
+      // Window opens once every queue has completed a job
+      do begin
+        repeat (100) @(posedge vif.clk);
+        started = 1;
+        foreach (queues[i]) if (host_of(queues[i]).queues[queues[i]].completed == 0) started = 0;
+      end while (!started && tb_run::errors == 0);
+      repeat (2000) @(posedge vif.clk);
+      start = vif.cycle;
+      foreach (queues[i]) begin
+        moved_bytes(queues[i], start_bytes[i]);
+        jobs_done[i] = host_of(queues[i]).queues[queues[i]].completed;
+      end
+      while (vif.cycle < start + window && tb_run::errors == 0) @(posedge vif.clk);
+      foreach (queues[i]) begin
+        moved_bytes(queues[i], end_bytes[i]);
+        jobs_done[i] = host_of(queues[i]).queues[queues[i]].completed - jobs_done[i];
+      end
+      feeding = 0;
+
+      total = 0;
+      foreach (queues[i]) begin
+        moved[i] = end_bytes[i] - start_bytes[i];
+        total += moved[i];
+      end
+      foreach (queues[i]) begin
+        bit met;
+        share = 100.0 * real'(moved[i]) / real'((total != 0) ? total : 1);
+        weighted = 100.0 * real'(weights[i]) / 15.0;
+        met = share >= 0.95 * weighted && share <= 1.05 * weighted;
+        $display("PERF fairness_short_share_w%0d %0.2f %% target %0.2f%s", weights[i], share, weighted,
+                 perf_verdict(met));
+        $display("  queue %0d weight %0d moved %0d bytes in %0d jobs in the window", queues[i],
+                 weights[i], moved[i], jobs_done[i]);
+        if (!met) begin
+          tb_run::fail($sformatf("weight-%0d share %0.2f %% is outside 5%% of %0.2f %%", weights[i],
+                                 share, weighted));
+        end
+      end
+      $display("PERF fairness_short_moved %0.1f B/clk", real'(total) / real'(window));
+      wait fork;
+    endtask
+
     // Ring the doorbell and return the cycle in which the TAIL write was taken
     task automatic timed_doorbell(int q, output longint unsigned at);
       int tail_addr;
@@ -2292,6 +2464,7 @@ package tb_itb_tests_pkg;
         "perf_fill": test_perf_fill();
         "perf_src_over": test_perf_src_over();
         "perf_fairness": test_perf_fairness();
+        "perf_fairness_short": test_perf_fairness_short();
         "perf_rt_latency": test_perf_rt_latency();
         "perf_rotate": test_perf_rotate();
         "perf_rotate_unaligned": test_perf_rotate_unaligned();
