@@ -56,8 +56,9 @@ Faults                            Read and write errors on each stream, descript
                                   every validation code, abort, resume, abort in each cycle around
                                   the record's entry into the write buffer
 Isolation                         Stream ID changed mid-job, a fault on one queue while others run       Every transaction's stream ID and AxPROT, no stall of other queues
-Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4:2:1 shares,             Each target of the specification, reported with the bytes moved
-                                  real-time latency under 1/16 downscales
+Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4:2:1 shares on long      Each target of the specification, reported with the bytes moved
+                                  waived jobs and on fenced jobs of one to six tiles, real-time
+                                  latency under 1/16 downscales
 ================================  =====================================================================  ============================================================================
 
 The unit benches in ``dv/unit`` cover itb_rot (every ordered pair of modes
