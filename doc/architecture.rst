@@ -181,7 +181,8 @@ Scheduling
 itb_sched sees per queue whether the walker has tiles left (``backlog``),
 whether the pipes that the next tile needs have room (``eligible``) and whether
 a serialized job waits at a tile fence (``fence_wait``), together with the
-class, weight and token bucket from the registers. Real-time queues
+class, weight, token bucket and TAIL from the registers and HEAD and the job
+state from itb_desc. Real-time queues
 with a non-negative bucket win by strict priority and share among themselves
 by DWRR. Best-effort queues, and real-time queues whose bucket is negative,
 share by DWRR. The deficit is in bytes, each round grants WEIGHT x 1 KB, and a
@@ -196,26 +197,46 @@ The walker takes a grant only for a queue that is still eligible, so no grant
 goes uncharged. A backlogged queue is refilled only when its deficit is spent,
 so it never holds more than one quantum.
 
-A queue that goes idle keeps its deficit, and a best-effort queue keeps taking
-the refills of its class while its deficit is below four quanta, so an idle
-queue holds less than five quanta. This matters for a queue with a stream of jobs, which goes idle
-between every two of them, from its end-of-job marker until the walker takes
-its next job a few hundred cycles later. It leaves with credit, because the
-marker needs a positive deficit like any grant. Present, that credit would
-hold back the class refill until the queue had spent it, but away it holds
-back nothing, so the refills tend to fall due exactly while it is gone.
-Without the bank the largest weight, which ends jobs most often, would lose
-the most, and the shares would move with every cycle of latency in the job
-turnaround. Several refills can fall due in one gap when the queues left are
-deep in debt (a 16 KB tile puts a weight-1 queue sixteen refills behind), so
-the bank holds four quanta rather than one. Gaps that span more refills than
-that, as with jobs of only a few tiles, still cost the large weights share.
+A queue that goes idle keeps its deficit. This matters for a queue with a
+stream of jobs, which goes idle between every two of them, from its
+end-of-job marker until the walker takes its next job, while that job waits
+for the previous job's writes and its descriptor and tables load. It leaves
+with credit, because the marker needs a positive deficit like any grant.
+Present, that credit would hold back the class refill until the queue had
+spent it, but away it holds back nothing, so the refills tend to fall due
+exactly while it is gone. Software still sees such a queue as backlogged,
+because its ring holds further descriptors. A best-effort queue whose ring
+holds work (TAIL differs from HEAD, ENABLE is set and the queue is not halted)
+therefore takes every refill of its class while it has no tile. One gap can
+span many refills when the queues left are deep in debt, because a 16 KB tile
+puts a weight-1 queue sixteen refills behind. With a bank of four quanta,
+rings of jobs of 2 to 6 tiles with gaps of 150 to 450 cycles gave the weight-8
+queue about a tenth less than its share in the scheduler unit bench.
 Forgiving a returning queue's last overdraw instead would give the small
 weights more than their share.
-A real-time queue banks nothing. Its idle credit would come from real-time
-refills, and once its token bucket ran dry it would spend that credit as a
-best-effort queue and hold back the best-effort refills, past the cap the
-bucket sets.
+
+A returning queue can hold many quanta, and so can the other queues of a ring
+of short jobs. If every queue with credit took one tile per turn, the weights
+would stop mattering until the banks ran out, and with short jobs they never
+do. The best-effort class therefore keeps the turn on the granted queue while
+its deficit is positive, as in the classic form of DRR, and moves on only
+once that queue is spent, idle or still waiting for its charge. Every refill
+still waits until no backlogged queue of the class is positive, so a bank
+delays the other queues by at most its own size. The bank stops at 256 KB, a
+ceiling that only a queue stalled with work in its ring reaches, so the
+deficit cannot overflow.
+
+The scheduler compares TAIL with the HEAD of the queue status in a register of
+its own, so the bank follows the ring a cycle late. Once the ring is empty, or
+the queue is halted or disabled, a bank of four quanta or more is cut to
+exactly four quanta, and the queue takes refills only while below four quanta,
+so an idle queue with an empty ring holds less than five quanta. A WEIGHT
+write cuts the bank the same way in quanta of the new weight, so lowering the
+weight of a banked queue cannot leave it with many of its new quanta. A
+real-time queue banks nothing and takes its turns tile by tile. Its idle
+credit would come from real-time refills, and once its token bucket ran dry
+it would spend that credit as a best-effort queue and hold back the
+best-effort refills, past the cap the bucket sets.
 
 A queue at a tile fence is not eligible and does not count in the refill test,
 so a serialized job waiting for its own write responses neither holds the
@@ -1371,8 +1392,12 @@ Rotation by 90 with 2:1 down from 4:2:0, 2.8        Bursts in flight under the q
                                                     64 to 81 in flight at 2.8 and 200 cycles
 Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings, about 1,800 expected
                                                     at most about 1,024, first data of the queued tile about 250
-Shares 8:4:2:1 within 5% over 300,000 cycles        Error of one tile plus five quanta (about 21 KB) against      Exact byte charge at dispatch, tiles near 16 KB moved,
-                                                    the weight-1 share, needs about 21 B per clock moved          refills kept by a queue between two jobs
+Shares 8:4:2:1 within 5% over 300,000 cycles        A queue's error is the change of its deficit over the         Exact byte charge at dispatch, tiles near 16 KB moved,
+                                                    window. The weight-1 queue's is up to 25 KB (a 16 KB read     every refill kept by a queue whose ring holds work, the
+                                                    tile with 4 KB of writes, and a quantum), and the other       turn kept while the deficit is positive, shares measured
+                                                    queues move the total by about 130 KB, so about 32 B per      directly
+                                                    clock must be moved. Banks of rings of short jobs move
+                                                    the total further
 Pattern repeat of a narrow source, 2 pixels per     Reading every wrapped piece as a segment costs a beat per     Rects up to 64 pixels read once per tile row and replayed by
 clock for ARGB8888 of any width                     output pixel for a 1-pixel source                             the unpack, wider rects in pieces of 65 or more pixels
 ==================================================  ============================================================  ==============================================================

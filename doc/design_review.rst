@@ -370,9 +370,12 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Fixed. Real-time queues bank nothing, so an idle real-time queue
        keeps the deficit it left with and enters the best-effort class with
        at most one quantum, as before the bank.
-     - Scheduler unit bench and the scheduler progress proof, which cover
-       the bank of best-effort queues. No test places an idle real-time queue
-       beside a real-time queue in debt.
+     - Idle real-time phase of the scheduler unit bench: real-time queue 0
+       (weight 16, TOK_DEPTH 16 KB) runs jobs of 2 to 4 tiles with gaps of
+       1,000 to 3,000 cycles and work left in its ring, beside real-time
+       queue 1 (weight 1) in debt after 16 KB tiles and best-effort queue 2
+       (weight 16). The bench fails if the deficit of a real-time queue idle
+       for two cycles ever rises, in this phase and every other.
    * - U2
      - Fairness budget recomputed for a window that starts and ends at the
        worst deficits. A tile is charged up to about 20 KB (16 KB of reads
@@ -382,10 +385,12 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        32 B per clock moved (28 with 16 KB tiles), not the 21 of the Budgets
        table. The runs moved 29.2 to 31.3 B per clock.
      - Budget understated (the target is still measured directly)
-     - Open. The Budgets row should count the other queues and a tile's
-       writes. The 21 B per clock floor of ``perf_fairness`` is then a sanity
-       check and not the bound, because the test judges the shares
-       themselves.
+     - Fixed in the Budgets table of the architecture, whose row now counts a
+       tile's writes and the other queues' deficits and names about 32 B per
+       clock. Banks of rings of short jobs move the total further (up to
+       about 190 KB for the weight-8 queue in the scheduler bench), so the
+       shares are judged directly. The 21 B per clock floor of
+       ``perf_fairness`` stays a sanity check and not the bound.
      - ``perf_fairness`` seeds 1 to 4 (shares checked, not the bound)
    * - U3
      - A ring of jobs of 2 to 6 tiles on the weight-8 queue, with the other
@@ -396,11 +401,16 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        32 to 34% more. The plan states this limit, but such a ring is still
        backlogged as software sees it.
      - Missed target (shares) for rings of short jobs
-     - None in the plan. Listed in the README known issues. A fix would let a
-       queue whose ring holds a further descriptor keep every refill of its
-       gap, with the cap only for a queue whose ring is empty.
-     - None yet. The committed job-gap phase of the scheduler bench uses
-       longer jobs, and the copy above is not in CI.
+     - Fixed. A best-effort queue whose ring holds work keeps every refill of
+       its gap up to 256 KB, and the cap of four quanta holds only once its
+       ring is empty. Keeping the refills alone left the weight-8 queue 5.7%
+       short on seed 1 of the bench phase below, because every queue of such
+       rings then held a bank and took one tile per turn. The best-effort
+       class therefore also keeps the turn on a queue while its deficit is
+       positive.
+     - Short-job phase of the scheduler unit bench (jobs of 2 to 6 tiles,
+       gaps of 150 to 450 cycles, rings never empty, fails outside 5%), and
+       ``perf_fairness_short`` at the top level.
    * - U4
      - An idle weight-16 queue holds 79 KB when software rewrites WEIGHT to 1.
        It then holds 79 quanta, where the architecture says an idle queue
@@ -416,10 +426,14 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        quantum at the first refill of its class).
      - Low (statement inexact, one bounded burst of a queue whose own
        software chose both weights)
-     - None in the design. The documents should give the bound in quanta of
-       the weight at the last refill, which stays below 80 KB.
-     - None yet for the weight change. Scheduler bench job-gap phase and the
-       progress proof for the rest.
+     - Fixed. A WEIGHT write cuts a bank of four quanta or more to four quanta
+       of the new weight, and an empty ring cuts it the same way, so the
+       interface gives the bound in quanta of the present weight.
+     - Weight phase of the scheduler unit bench (WEIGHT from 16 to 1 with a
+       bank of 256 KB and work in the ring, and with 64 KB after the ring
+       emptied, 4,096 bytes after the write in both), and the cap proof of
+       ``itb_sched.sby`` (below five quanta of the previous weight one cycle
+       after a WEIGHT write or an empty ring).
    * - U5
      - Split reads of once-wrapping rows of rects of at most 64 pixels. Each
        piece counted at its worst offset, ``(bytes + 62) / 32``, against the

@@ -1319,11 +1319,17 @@ best-effort. Within each class, queues with work share by deficit-weighted
 round robin in bytes with a quantum of WEIGHT x 1024 bytes, so backlogged
 queues of one class get bytes in proportion to their weights. A queue keeps
 its deficit while it has no tile to schedule, for example between two of its
-jobs. A best-effort queue (CLASS 0) in that state still receives the quantum
-at every refill of its class while its deficit is below four quanta, so the
-time the engine takes to start the next job of a queue costs that queue little
-share. A real-time queue receives no refill while it has no tile. The engine may switch queues at
-any tile boundary.
+jobs. A best-effort queue (CLASS 0) in that state whose ring holds work (TAIL
+differs from HEAD, ENABLE is 1 and the queue is not halted) still receives the
+quantum at every refill of its class, up to a deficit of 256 KB, so the time
+the engine takes to start the next job of a queue costs that queue no share.
+A best-effort queue is granted tile after tile while its deficit is positive
+and it has tiles, before the next queue of the class takes its turn. Once the
+ring is empty, or the queue is halted or disabled, a deficit of four quanta or
+more is cut to four quanta and the queue receives the quantum only while its
+deficit is below four quanta, so from the second cycle after the ring empties
+it holds less than five quanta. A real-time queue receives no refill while it
+has no tile. The engine may switch queues at any tile boundary.
 
 Concurrent requests
 ===================
@@ -1336,7 +1342,7 @@ Case                                    Outcome
 ======================================  ==================================================================
 TAIL write in the cycle HEAD advances   Both take effect in either order and no doorbell is lost
 TAIL written while jobs run             New jobs are taken after the current ones
-WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile
+WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile. A deficit of four quanta or more is cut to four quanta of the new WEIGHT
 Ring registers written, ENABLE 1        Ignored with OKAY
 Ring registers written, ENABLE 0, BUSY  Accepted, and the running job still writes its record to its own slot
 ENABLE cleared while a job runs         The jobs past FETCH finish and no new job starts

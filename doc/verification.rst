@@ -64,7 +64,9 @@ Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4
 The unit benches in ``dv/unit`` cover itb_rot (every ordered pair of modes
 back to back and the rate of every mode), itb_rdma (burst split, reordering,
 reservation and caps against a reordering memory), itb_sched (priority,
-token buckets and DWRR shares against a rule model) and itb_walk. The walker
+token buckets and DWRR shares against a rule model, including rings of jobs of
+2 to 6 tiles with gaps of 150 to 450 cycles, a WEIGHT write while banked and
+an idle real-time queue beside one in debt) and itb_walk. The walker
 bench runs directed jobs through the walker alone and rebuilds, from every
 read segment and unpack row command, the source columns and rows each tile
 delivers. It compares them with the clamping, wrapping, area and polyphase
@@ -325,7 +327,7 @@ Formal
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``: ordering, loss
 and count of the FIFOs and the skid buffer, exclusive ownership and release of
 the read and write tracker entries, the read arbitration and its reserve for
-descriptors, per-tag write counts, grant legality and progress of the
+descriptors, per-tag write counts, grant legality, bank caps and progress of the
 scheduler, and slot ownership in the rotation buffer. Each ``.sby`` file states
 whether its proof is unbounded or bounded and at what depth. The same
 properties are written as concurrent SVA and run in Verilator on random
