@@ -409,8 +409,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        class therefore also keeps the turn on a queue while its deficit is
        positive.
      - Short-job phase of the scheduler unit bench (jobs of 2 to 6 tiles,
-       gaps of 150 to 450 cycles, rings never empty, fails outside 5%), and
-       ``perf_fairness_short`` at the top level.
+       gaps of 150 to 450 cycles, rings never empty, fails outside 5%).
+       ``perf_fairness_short`` at the top level (fenced jobs of one to six
+       tiles) still misses every share, and the README known issues give its
+       figures.
    * - U4
      - An idle weight-16 queue holds 79 KB when software rewrites WEIGHT to 1.
        It then holds 79 quanta, where the architecture says an idle queue

@@ -153,14 +153,16 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 53.30 / 26.67 / 13.34 / 6.69 %, 29.2 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 53.33 / 26.67 / 13.37 / 6.62 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 3 | 53.36 / 26.65 / 13.29 / 6.70 %, 30.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 4 | 53.34 / 26.74 / 13.30 / 6.62 %, 29.2 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 728 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`) | 533 cycles worst of 16 | 2,500 |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at 32fea12) | 53.40 / 26.61 / 13.29 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 53.31 / 26.67 / 13.33 / 6.69 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 3 | 53.36 / 26.68 / 13.29 / 6.67 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 4 | 53.34 / 26.73 / 13.37 / 6.57 %, 30.6 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at 32fea12 with the test of 6a7c056) | 35.30 / 31.57 / 21.69 / 11.43 %, 27.6 B/clk moved, missed (known issue) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness_short` seeds 2, 3 and 4 (run by hand, not in `make test`) | 34.05 / 35.86 / 20.15 / 9.94 %, 34.68 / 28.63 / 24.82 / 11.87 % and 31.08 / 33.37 / 23.64 / 11.91 %, 27.5 to 27.6 B/clk moved, missed | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at 32fea12) | 646 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at 32fea12) | 604 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`) | 583 cycles | 2,500 |
-| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 122 cycles over 86 switches inside jobs | below one read latency (200) |
+| Queue switch between two queues running copies (`make test`, `queue_switch`, at 32fea12) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
 | A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`) | 3.72 px/clk, longest write gap 141 cycles | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.88 px/clk, longest write gap 155 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.72 px/clk, 3.21 alone | half the rate alone |
@@ -201,9 +203,9 @@ out until it is buffered at placement). The constraints in
 driving unit may spend 450 ps after the clock edge, the wire 50 ps and the
 receiving unit the rest of the period less the uncertainty, so a unit that
 closes on its own also closes the paths into and out of it. An input that the
-driving unit takes straight from a flop (the scheduler's backlog, eligible and
-fence inputs, the walker's grant queue and abort flags) arrives 170 ps after
-the edge. Port delays count from the clock at one of the block's own flops,
+driving unit takes straight from a flop (the scheduler's backlog, eligible,
+fence and queue status inputs, the walker's grant queue and abort flags)
+arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
 with those of earlier releases. Every unit synthesized whole, itb_unpack in 28
 minutes and itb_scale in 20 minutes on a loaded machine. The last column names
@@ -215,7 +217,7 @@ timing changes, whose units have rows of their own commit.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
 | itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
-| itb_sched | 18,283 | not read | 0 | +33 ps | -17 ps | not read | 2ac31af |
+| itb_sched | 20,140 | 2,331 | 0 | +19 ps (`o_grant_valid`) | -31 ps | +32 ps | 32fea12 |
 | itb_walk | 171,516 | 35,905 | 43 | +128 ps (`o_grant_ready` +343 ps) | +28 ps | -20 ps (present hold constraints) | 62aa8bc |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
 | itb_unpack | 268,020 | 39,045 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | f4207bc |
@@ -399,7 +401,7 @@ block a second time with a placement margin added to the setup uncertainty,
 constraints). Each figure rests on one block.
 Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
 itb_unpack (+51 ps), itb_rot (+3 ps), itb_comp, itb_pack (+26 ps) and the
-blocks without macros other than itb_sched pass, and itb_sched (-17 ps),
+blocks without macros other than itb_sched pass, and itb_sched (-31 ps),
 itb_wdma (-53 ps) and itb_scale (-90 ps, inferred from the run with 400 ps)
 fall short.
 No floorplan change (macro placement, halo or utilization) has been tried.
@@ -459,16 +461,25 @@ dumped jobs, never a whole kind of check.
   `repeat_yuv_wide`, `repeat_yuv_1k`, `tile_bound`, `overlap_beside_copy`,
   `src_random`, `random_mix` seeds 2 to 4 and most cover tests are judged by
   the bit-exact reference model alone.
-- A queue between two jobs takes the refills of its class until it holds
-  four quanta, which covers the job gaps of `perf_fairness`. Shorter jobs
-  with longer gaps span more refills than that. On a copy of the scheduler
-  unit bench whose job-gap phase runs jobs of 2 to 6 tiles with gaps of 150
-  to 450 cycles, so that the weight-8 queue is away about a tenth of the time,
-  its share is 9.7 to 10.9% below target and the weight-1 share 32 to 34%
-  above (seeds 1 and 2). An idle best-effort queue holds up to five quanta,
-  which it can spend at once when its next job arrives, and up to 79 quanta of
-  its new weight when software lowers WEIGHT from 16 to 1 while it is idle
-  (design review U4). Real-time queues bank nothing.
+- `perf_fairness_short` misses the 8:4:2:1 shares on every seed tried
+  (weight-8 share 31.1 to 35.3% on seeds 1 to 4). Its queues run fenced jobs
+  of one to six tiles, and the weight-8 queue completes only 89 to 98 jobs in
+  the window, about one per 3,000 cycles, while the engine moves 27.6 B/clk.
+  We take the limit to be each queue's own turnaround between two fenced jobs
+  (the fence wait for the previous job's writes, the descriptor and the first
+  reads), which no work-conserving order of grants can shorten, but the
+  turnaround itself was not measured. Keeping every refill of the wait moved
+  the weight-8 share on seed 1 only from 35.61 to 35.30%.
+  The scheduler bench's short-job phase, whose walker model has no such
+  turnaround, holds every share within 1.5%. Meeting the target here would
+  take holding back the other queues while a queue with work in its ring
+  waits, which lets a stalled queue stop the others, and that is not built.
+- A best-effort queue whose ring holds work banks every refill of its wait up
+  to 256 KB and then keeps the turn until its deficit is spent, so it can hold
+  the other best-effort queues back for as long as that bank takes to move
+  (about 8,000 cycles at 32 B/clk), and refills past 256 KB are lost. The
+  scheduler bench saw banks of up to 190 KB on the weight-8 queue with jobs of
+  2 to 6 tiles and gaps of 150 to 450 cycles. Real-time queues bank nothing.
 - A serialized REPEAT blend of two YUV420_2P rects of about 98 to 128 pixels
   that wrap vertically every four rows, at a step of 16 onto a YUV420_2P
   destination (TS = 2), plans 16,768 bytes in one tile by the design review's
@@ -541,7 +552,7 @@ dumped jobs, never a whole kind of check.
   commit. The formal time boxes, the test time-out and the eqy box are
   wall-clock, so a heavily loaded machine can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_sched (-17 ps at 2ac31af), itb_wdma (-53 ps)
+  from one laid-out block) itb_sched (-31 ps at 32fea12), itb_wdma (-53 ps)
   and itb_scale (-90 ps, inferred from a run with the earlier 400 ps) fall
   short (`make sta`). A scaler change that took its output queue and
   coefficient read paths off the worst list left -1.5 ps before the margin in
@@ -550,6 +561,18 @@ dumped jobs, never a whole kind of check.
   (horizontal, from the coefficient RAM read), and it misses hold by 16 ps at
   the fast corner before placement, from the coefficient write-data register
   into the horizontal coefficient RAM macros (`make sta UNIT=itb_scale`).
+- itb_sched's worst path before the margin runs from the deficit registers
+  through the positive test to `o_grant_valid` (+19 ps, -31 ps with the
+  margin, `make sta UNIT=itb_sched` at 32fea12). Two changes were tried on
+  top of 32fea12 and taken back. Moving the positive test into the registered
+  pick (a pick is dropped when its queue sees a charge in the pick cycle)
+  gave `o_grant_valid` +154 ps, but that synthesis left the charge input into
+  the 34-bit token bucket sums at -29.6 ps. Subtracting the charge in every
+  queue and choosing by queue last then gave +5 ps (-45 ps with the margin),
+  with the WEIGHT-write clamp from `i_qcfg` into the deficit sums worst and
+  `o_grant_valid` back at +4.9 ps, so these paths move with each synthesis.
+  Charging the buckets a cycle late broke the real-time priority check of
+  the scheduler bench and was not kept.
 - Only itb_rot has been laid out under the present constraints (it closes).
   itb_wdma under a virtual port clock with one latency for both corners
   reached -9.9 ps after global routing with hold buffers on its outputs, and
