@@ -335,12 +335,14 @@ module itb_sched
   end
 
   // Below five quanta of the weight at the last decision once the ring has
-  // been empty for a cycle, and below the ceiling plus a quantum of weight 16
+  // been empty for a cycle, and below the ceiling plus a quantum of the largest
+  // weight the field holds
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t cap;
       cap = deficit_t'({weight_r[q], QUANTUM_SHIFT'(0)}) * deficit_t'(5);
-      deficit_high[q] = deficit_r[q] >= deficit_t'((1 << CEILING_BIT) + (16 << QUANTUM_SHIFT));
+      deficit_high[q] = deficit_r[q] >=
+          deficit_t'((1 << CEILING_BIT) + ((1 << WEIGHT_W) << QUANTUM_SHIFT));
       empty_over_cap[q] = ring_empty_r[q] && !ring_r[q] && (deficit_r[q] >= cap) &&
           (deficit_r[q] > 0);
     end
