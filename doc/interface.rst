@@ -1323,8 +1323,9 @@ jobs. A best-effort queue (CLASS 0) in that state whose ring holds work (TAIL
 differs from HEAD, ENABLE is 1 and the queue is not halted) still receives the
 quantum at every refill of its class, up to a deficit of 256 KB, so the time
 the engine takes to start the next job of a queue costs that queue no share.
-A best-effort queue is granted tile after tile while its deficit is positive
-and it has tiles, before the next queue of the class takes its turn. Once the
+A best-effort queue that is granted keeps the turn while its deficit stays
+positive: the next best-effort grant goes to it again whenever it can take a
+tile, and otherwise to the next queue in round-robin order. Once the
 ring is empty, or the queue is halted or disabled, a deficit of four quanta or
 more is cut to four quanta and the queue receives the quantum only while its
 deficit is below four quanta, so from the second cycle after the ring empties
