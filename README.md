@@ -465,11 +465,15 @@ dumped jobs, never a whole kind of check.
   (weight-8 share 31.1 to 35.3% on seeds 1 to 4). Its queues run fenced jobs
   of one to six tiles, and the weight-8 queue completes only 89 to 98 jobs in
   the window, about one per 3,000 cycles, while the engine moves 27.6 B/clk.
-  We take the limit to be each queue's own turnaround between two fenced jobs
-  (the fence wait for the previous job's writes, the descriptor and the first
-  reads), which no work-conserving order of grants can shorten, but the
-  turnaround itself was not measured. Keeping every refill of the wait moved
-  the weight-8 share on seed 1 only from 35.61 to 35.30%.
+  Keeping every refill of the wait moved its share on seed 1 only from 35.61
+  to 35.30%, because the refills still fall due while it waits at its fence
+  and the other queues take the engine meanwhile. On a copy of 32fea12 whose
+  class refill also waits for a best-effort queue that has work in its ring
+  and a positive deficit, seed 1 gave 53.26 / 26.77 / 13.34 / 6.63 % at
+  21.1 B/clk, and `perf_fairness` seed 1 kept 53.38 / 26.62 / 13.30 / 6.70 %
+  at 30.2 B/clk (neither in the tree). That rule lets a queue whose writes do
+  not return hold back every other best-effort queue, so it needs a bound on
+  the wait, a review and new proofs before it can be built.
   The scheduler bench's short-job phase, whose walker model has no such
   turnaround, holds every share within 1.5%. Meeting the target here would
   take holding back the other queues while a queue with work in its ring
