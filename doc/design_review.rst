@@ -15,8 +15,8 @@ a reading of three later changes: the refills an idle queue keeps between
 jobs, the split reads of once-wrapping narrow REPEAT rows, and the output
 registers of itb_scale, itb_rot, itb_wdma and the descriptor fetch. They were
 worked from the architecture and interface documents alone, and nothing was
-built or run for them. The last column names the test that covers the
-finding.
+built or run for them. The fixes of U1, U3 and U4 were built afterwards. The
+last column names the test that covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
 
 .. list-table::
