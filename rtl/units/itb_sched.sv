@@ -5,11 +5,14 @@
 // soon as its queue stops being eligible. A best-effort queue whose ring still
 // holds work keeps every refill of its class while it has no tile and keeps the
 // turn while its deficit is positive, and one whose ring is empty holds less
-// than five quanta. A queue whose serialized job waits for its own writes keeps
-// its deficit but holds back no class refill.
+// than five quanta. A best-effort queue with work in its ring that holds credit
+// between two jobs holds back the class refill for up to HOLD_CYCLES cycles, so
+// the others do not outrun it meanwhile.
 module itb_sched
   import itb_pkg::*;
-(
+#(
+    parameter int unsigned HOLD_CYCLES = 1024
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
@@ -35,6 +38,7 @@ module itb_sched
   localparam int unsigned CEILING_BIT = DEFICIT_W - 2;
   localparam int unsigned BUCKET_W = TOKEN_W + 2;
   localparam int unsigned TICK_W = 8;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
 
   // Top-up steps inside each queue's 16-cycle slot of the 256-cycle period
   localparam logic [3:0] STEP_HEADROOM = 4'd0;
@@ -59,6 +63,10 @@ module itb_sched
   logic                    refill_rt_r;
   logic                    refill_be_r;
   logic                    filled_r;
+  logic       [HOLD_W-1:0] hold_count_r;
+  logic       [HOLD_W-1:0] hold_count_nxt;
+  logic                    be_hold_r;
+  logic                    be_hold_nxt;
 
   logic       [TICK_W-1:0] tick_r;
   bucket_t                 topup_r;
@@ -91,6 +99,13 @@ module itb_sched
   logic       [QUEUES-1:0] rt_waiting;
   logic                    need_rt;
   logic                    need_be;
+  logic                    due_be;
+  logic       [QUEUES-1:0] be_waiting;
+  logic                    hold_step;
+  logic                    hold_last;
+  logic                    hold_end;
+  logic       [QUEUES-1:0] hold_used_r;
+  logic       [QUEUES-1:0] hold_used_nxt;
   logic                    rt_charging;
   logic                    rt_hold;
   logic                    accept;
@@ -138,7 +153,42 @@ module itb_sched
   // A queue at a tile fence is refilled only when its deficit is spent, so it
   // never gathers more than one quantum.
   assign need_rt = (|rt_backlog) && !(|(rt_backlog & positive)) && !refill_rt_r;
-  assign need_be = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
+  assign due_be  = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
+  assign need_be = due_be && !be_hold_r;
+
+  // Best-effort hold. A queue between two jobs has no tile to spend its credit
+  // on, so a refill now would let the others run ahead of it, most often the
+  // largest weight, whose jobs end most often. The refill waits while such a
+  // queue holds credit, for at most HOLD_CYCLES cycles in a row. When the hold
+  // runs out, every queue loses the right to hold until its next charge,
+  // because a queue whose writes never return must cost the others only once.
+  // The limit covers a write response, the next descriptor and its first read.
+  // The decision is registered, so it acts a cycle late, which only moves a
+  // refill by a cycle. Real-time queues neither hold nor are held.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      be_waiting[q] = !i_qcfg[q].rt && ring_r[q] && positive[q] && !i_backlog[q] && !hold_used_r[q];
+    end
+  end
+
+  assign hold_step = due_be && be_hold_r;
+  assign hold_last = hold_count_r == HOLD_W'(HOLD_CYCLES - 1);
+  assign hold_end  = hold_step && hold_last;
+
+  always_comb begin
+    hold_count_nxt = '0;
+    if (be_hold_r) hold_count_nxt = hold_step ? hold_count_r + 1'b1 : hold_count_r;
+    if (hold_end) hold_count_nxt = '0;
+  end
+
+  assign be_hold_nxt = (|be_waiting) && !hold_end;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      hold_used_nxt[q] = hold_used_r[q] || hold_end;
+      if (charge_now[q]) hold_used_nxt[q] = 1'b0;
+    end
+  end
 
   // Ring state, a cycle late. The ring holds work from the doorbell until the
   // record of its last job, and a halted or disabled queue counts as empty,
@@ -283,29 +333,35 @@ module itb_sched
   // State
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick_r      <= '0;
-      topup_r     <= '0;
-      refill_r    <= '0;
-      ring_r      <= '0;
-      weight_r    <= '0;
-      refill_rt_r <= 1'b0;
-      refill_be_r <= 1'b0;
-      pending_r   <= '0;
-      filled_r    <= 1'b0;
-      bucket_r    <= '0;
-      deficit_r   <= '0;
+      tick_r       <= '0;
+      topup_r      <= '0;
+      refill_r     <= '0;
+      ring_r       <= '0;
+      weight_r     <= '0;
+      refill_rt_r  <= 1'b0;
+      refill_be_r  <= 1'b0;
+      pending_r    <= '0;
+      filled_r     <= 1'b0;
+      hold_count_r <= '0;
+      hold_used_r  <= '0;
+      be_hold_r    <= 1'b0;
+      bucket_r     <= '0;
+      deficit_r    <= '0;
     end else begin
       tick_r   <= tick_r + 1'b1;
       topup_r  <= topup_nxt;
       refill_r <= refill_nxt;
       ring_r   <= ring_nxt;
       for (int q = 0; q < QUEUES; q++) weight_r[q] <= i_qcfg[q].weight;
-      refill_rt_r <= need_rt;
-      refill_be_r <= need_be;
-      pending_r   <= pending_nxt;
-      deficit_r   <= deficit_nxt;
-      bucket_r    <= bucket_nxt;
-      filled_r    <= 1'b1;
+      refill_rt_r  <= need_rt;
+      refill_be_r  <= need_be;
+      pending_r    <= pending_nxt;
+      deficit_r    <= deficit_nxt;
+      bucket_r     <= bucket_nxt;
+      filled_r     <= 1'b1;
+      hold_count_r <= hold_count_nxt;
+      hold_used_r  <= hold_used_nxt;
+      be_hold_r    <= be_hold_nxt;
 
       // Buckets start full from the depth seen in the first cycle after reset,
       // when the queue registers are known to hold their own reset values.
@@ -366,7 +422,11 @@ module itb_sched
       o_grant_valid |-> !i_fence_wait[o_grant_queue]);
   a_fenced_no_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|(be_backlog & ~positive)) && !(|(be_backlog & positive)) && !refill_be_r |-> need_be);
+      (|(be_backlog & ~positive)) && !(|(be_backlog & positive)) && !refill_be_r && !be_hold_r
+      |-> need_be);
+  a_hold_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      be_hold_r |-> hold_count_r < HOLD_W'(HOLD_CYCLES));
   a_refill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       refill_r != '0 |-> (refill_r & positive & backlog_r) == '0);
