@@ -25,6 +25,9 @@ module tb_itb_sched;
   // and each refill takes two cycles
   localparam int unsigned GAP_DECISION_CYCLES = DECISION_CYCLES + 2 * TILE_MAX / 1024;
   localparam int unsigned STARVE_LIMIT = 4000;
+  localparam int unsigned HOLD_CYCLES = 1024;
+  localparam int unsigned STALL_CYCLES = 200_000;
+  localparam int unsigned STALL_QUEUE = 4;
   localparam longint TOKEN_PERIOD = 256;
   localparam real FAIR_TOLERANCE = 0.05;
   localparam real DEMOTED_TOLERANCE = 0.10;
@@ -37,6 +40,7 @@ module tb_itb_sched;
     PH_SHORT_GAPS,
     PH_WEIGHT,
     PH_RT_IDLE,
+    PH_STALL,
     PH_RANDOM
   } phase_e;
 
@@ -62,7 +66,9 @@ module tb_itb_sched;
   logic                     charge_valid;
   itb_charge_t              charge;
 
-  itb_sched u_dut (
+  itb_sched #(
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_qcfg        (qcfg),
@@ -102,6 +108,7 @@ module tb_itb_sched;
   bit                               ending            [QUEUES];
   int                               rt_ready_count    [QUEUES];
   int                               stuck_count;
+  int                               stuck_limit;
   int                               longest_wait;
   int                               starve_count;
   longint                           bytes             [QUEUES];
@@ -349,9 +356,14 @@ module tb_itb_sched;
         starve_count++;
       end
       // A lone real-time queue of weight 1 in debt after a 16 KB tile takes a
-      // refill every two cycles, and the best-effort class waits meanwhile
-      if (phase != PH_RANDOM &&
-          stuck_count > (phase == PH_RT_IDLE ? STUCK_LIMIT + 2 * TILE_MAX / 1024 : STUCK_LIMIT)) begin
+      // refill every two cycles, and the best-effort class waits meanwhile. In
+      // the phases where a best-effort queue with work in its ring goes idle
+      // with credit, a refill may also wait out the hold.
+      stuck_limit = STUCK_LIMIT;
+      if (phase == PH_RT_IDLE) stuck_limit = STUCK_LIMIT + 2 * TILE_MAX / 1024;
+      if (phase == PH_GAPS || phase == PH_SHORT_GAPS || phase == PH_WEIGHT || phase == PH_STALL)
+        stuck_limit = HOLD_CYCLES + GAP_DECISION_CYCLES;
+      if (phase != PH_RANDOM && stuck_count > stuck_limit) begin
         fail("no grant while an eligible queue waits");
         stuck_count = 0;
       end
@@ -602,8 +614,8 @@ module tb_itb_sched;
     $display("  jobs ended: %0d, %0d, %0d, %0d", jobs_ended[0], jobs_ended[1], jobs_ended[2],
              jobs_ended[3]);
     $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
-    if (longest_wait >= GAP_DECISION_CYCLES)
-      fail("a decision took longer than a refill per 1 KB of debt");
+    if (longest_wait >= HOLD_CYCLES + GAP_DECISION_CYCLES)
+      fail("a decision took longer than the hold and a refill per 1 KB of debt");
     check_shares("8:4:2:1 with gaps", fair_queues, bytes, FAIR_TOLERANCE);
 
     // The same with jobs of 2 to 6 tiles and gaps of 150 to 450 cycles, so that
@@ -634,8 +646,8 @@ module tb_itb_sched;
     $display("  largest deficits: %0d, %0d, %0d, %0d bytes", deficit_max[0], deficit_max[1],
              deficit_max[2], deficit_max[3]);
     $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
-    if (longest_wait >= GAP_DECISION_CYCLES)
-      fail("a decision took longer than a refill per 1 KB of debt");
+    if (longest_wait >= HOLD_CYCLES + GAP_DECISION_CYCLES)
+      fail("a decision took longer than the hold and a refill per 1 KB of debt");
     check_shares("8:4:2:1 with short jobs", fair_queues, bytes, FAIR_TOLERANCE);
     job_tiles_min = 8;
     job_tiles_max = 16;
@@ -726,6 +738,42 @@ module tb_itb_sched;
     job_tiles_max = 16;
     gap_min = 50;
     gap_max = 250;
+
+    // Best-effort queue 4 has work in its ring but its next job never starts,
+    // as when its writes never return. It banks refills and holds every one of
+    // them back, so the 8:4:2:1 queues must still get each refill within the
+    // hold and keep their shares.
+    phase = PH_STALL;
+    fast_walker = 1'b0;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b0, 8, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 4, 32'h2000, 32'h10_0000);
+    set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(STALL_QUEUE, 1'b0, 16, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    base_ring = '0;
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h000f;
+    base_ring = 16'h000f | (16'h1 << STALL_QUEUE);
+    running = 1'b1;
+    repeat (STALL_CYCLES) @(posedge clk);
+    running = 1'b0;
+    report_shares("8:4:2:1 beside queue 4 stalled with work in its ring", 0, 4, bytes);
+    begin
+      longint total;
+      total = bytes[0] + bytes[1] + bytes[2] + bytes[3];
+      $display("  %0.2f bytes a cycle, queue 4 deficit %0d bytes",
+               real'(total) / real'(STALL_CYCLES), deficit_of(STALL_QUEUE));
+    end
+    $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
+    if (deficit_of(STALL_QUEUE) <= 0) fail("queue 4 never held credit, so nothing was held");
+    if (longest_wait < HOLD_CYCLES / 2) fail("no refill was held for queue 4");
+    if (longest_wait >= HOLD_CYCLES + GAP_DECISION_CYCLES)
+      fail("a refill waited longer than the hold for a stalled queue");
+    check_shares("8:4:2:1 beside a stalled queue", fair_queues, bytes, FAIR_TOLERANCE);
 
     // Random classes, weights, backlog and eligibility with a fast walker
     phase = PH_RANDOM;
