@@ -11,7 +11,7 @@
 module itb_sched
   import itb_pkg::*;
 #(
-    parameter int unsigned HOLD_CYCLES = 1024
+    parameter int unsigned HOLD_CYCLES = 1536
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,

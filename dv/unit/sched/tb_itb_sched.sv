@@ -25,7 +25,7 @@ module tb_itb_sched;
   // and each refill takes two cycles
   localparam int unsigned GAP_DECISION_CYCLES = DECISION_CYCLES + 2 * TILE_MAX / 1024;
   localparam int unsigned STARVE_LIMIT = 4000;
-  localparam int unsigned HOLD_CYCLES = 1024;
+  localparam int unsigned HOLD_CYCLES = 1536;
   localparam int unsigned STALL_CYCLES = 200_000;
   localparam int unsigned STALL_QUEUE = 4;
   localparam longint TOKEN_PERIOD = 256;
