@@ -164,7 +164,8 @@ module itb_sched
   // because a queue whose writes never return must cost the others only once.
   // The limit covers a write response, the next descriptor and its first read.
   // The decision is registered, so it acts a cycle late, which only moves a
-  // refill by a cycle. Real-time queues neither hold nor are held.
+  // refill by a cycle. A real-time queue never holds and the real-time refill
+  // never waits.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       be_waiting[q] = !i_qcfg[q].rt && ring_r[q] && positive[q] && !i_backlog[q] && !hold_used_r[q];
