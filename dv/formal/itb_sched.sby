@@ -1,6 +1,7 @@
 # Grant legality and the bank caps after an empty ring or a WEIGHT write (abc pdr), and
-# progress beside queues at a tile fence (k-induction), all unbounded. A grant
-# comes within 8 cycles, and a bound of 7 fails.
+# progress beside queues at a tile fence or idle with credit (k-induction), all
+# unbounded. The progress task shortens the best-effort hold to 2 cycles so the
+# induction stays short, and a grant then comes within 12 cycles.
 [tasks]
 legal
 cap
@@ -9,7 +10,7 @@ progress
 [options]
 timeout 1800
 mode prove
-progress: depth 10
+progress: depth 14
 
 [engines]
 legal: abc pdr
@@ -19,7 +20,7 @@ progress: smtbmc bitwuzla
 [script]
 legal: read_slang -D FORMAL -G PROGRESS=0 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
 cap: read_slang -D FORMAL -G PROGRESS=0 -G CAP=1 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
-progress: read_slang -D FORMAL -G PROGRESS=1 -G CHARGE_DELAY=4 -G GRANT_BOUND=8 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
+progress: read_slang -D FORMAL -G PROGRESS=1 -G CHARGE_DELAY=4 -G GRANT_BOUND=12 -G HOLD_CYCLES=2 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv
 prep -top itb_sched_props
 
 [files]

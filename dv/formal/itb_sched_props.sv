@@ -5,7 +5,8 @@ module itb_sched_props
     parameter bit PROGRESS = 1'b0,
     parameter bit CAP = 1'b0,
     parameter int unsigned CHARGE_DELAY = 4,
-    parameter int unsigned GRANT_BOUND = 8
+    parameter int unsigned GRANT_BOUND = 8,
+    parameter int unsigned HOLD_CYCLES = 1024
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
@@ -52,7 +53,9 @@ module itb_sched_props
     end
   end
 
-  itb_sched u_sched (
+  itb_sched #(
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_sched (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_qcfg        (i_qcfg),

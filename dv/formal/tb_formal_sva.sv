@@ -280,7 +280,8 @@ module tb_formal_sva
   itb_sched_props #(
       .PROGRESS    (1'b1),
       .CHARGE_DELAY(4),
-      .GRANT_BOUND (8)
+      .GRANT_BOUND (12),
+      .HOLD_CYCLES (2)
   ) u_sched_progress (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
