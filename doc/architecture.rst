@@ -226,6 +226,27 @@ delays the other queues by at most its own size. The bank stops at 256 KB, a
 ceiling that only a queue stalled with work in its ring reaches, so the
 deficit cannot overflow.
 
+Banking alone does not keep the shares when jobs are short. While the weight-8
+queue waits for its next job, the other queues take the engine and the bank
+of the weight-8 queue grows without being spent, so the ratio is set by how
+fast the others spend. With jobs of one to six tiles that gave it about 35 %
+of the bytes instead of 53 %. The best-effort refill therefore waits while a
+best-effort queue with work in its ring holds a positive deficit but has no
+tile, and the engine may stay idle for the rest of that wait. The wait is
+limited to ``HOLD_CYCLES`` (1,536) cycles in a row, because a queue whose
+writes never return must not stall the others. When a hold runs out the
+refill goes ahead and every queue loses the right to hold until its next
+charge, so a stalled queue costs the others one hold. The limit has to cover
+a write response, the next descriptor and its first read. On the fenced
+short jobs of ``perf_fairness_short``, with the limit raised to 8,000 cycles,
+the holds lasted about 960 cycles at the median and 1,750 at the 90th
+percentile, because one hold can span the gaps of two queues, and a limit of
+1,024 missed the shares on three seeds of four. The hold flag and its count
+are registers set a cycle ahead from the waiting queues, so the hold adds no
+gate to the path from the deficits to the grant, and a refill only moves by
+a cycle. A real-time queue never holds, and the real-time refill never
+waits.
+
 The scheduler compares TAIL with the HEAD of the queue status in a register of
 its own, so the bank follows the ring a cycle late. Once the ring is empty, or
 the queue is halted or disabled, a bank of four quanta or more is cut to

@@ -1323,6 +1323,14 @@ jobs. A best-effort queue (CLASS 0) in that state whose ring holds work (TAIL
 differs from HEAD, ENABLE is 1 and the queue is not halted) still receives the
 quantum at every refill of its class, up to a deficit of 256 KB, so the time
 the engine takes to start the next job of a queue costs that queue no share.
+While such a queue holds a positive deficit, the refill of the best-effort
+class waits for it, and the engine may stay idle meanwhile. The refill waits at
+most 1,536 cycles in a row. When a wait reaches that limit the refill goes
+ahead, and no queue can hold a refill again until one of its own tiles has been
+charged, so a queue whose next job never starts, for example because its
+writes never respond, delays the others by 1,536 cycles once. A real-time
+queue never holds a refill and the refill of the real-time class never waits.
+A queue waiting at a tile fence within a serialized job holds nothing either.
 A best-effort queue that is granted keeps the turn while its deficit stays
 positive: the next best-effort grant goes to it again whenever it can take a
 tile, and otherwise to the next queue in round-robin order. Once the
