@@ -15,7 +15,8 @@ a reading of three later changes: the refills an idle queue keeps between
 jobs, the split reads of once-wrapping narrow REPEAT rows, and the output
 registers of itb_scale, itb_rot, itb_wdma and the descriptor fetch. They were
 worked from the architecture and interface documents alone, and nothing was
-built or run for them. The fixes of U1, U3 and U4 were built afterwards. The
+built or run for them. The fixes of U1, U3 and U4 were built afterwards. Row
+U8 comes from a failing top-level test and its fix was built and run. The
 last column names the test that covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
 
@@ -411,8 +412,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Short-job phase of the scheduler unit bench (jobs of 2 to 6 tiles,
        gaps of 150 to 450 cycles, rings never empty, fails outside 5%).
        ``perf_fairness_short`` at the top level (fenced jobs of one to six
-       tiles) still misses every share, and the README known issues give its
-       figures.
+       tiles) missed every share until the fix of U8.
    * - U4
      - An idle weight-16 queue holds 79 KB when software rewrites WEIGHT to 1.
        It then holds 79 quanta, where the architecture says an idle queue
@@ -493,3 +493,25 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - ``abort_record_race`` for T4. The throughput rows of the README and
        the write gaps of ``queue_switch`` were measured on a tree without
        these registers and have not been run again.
+   * - U8
+     - Four best-effort queues weighted 8:4:2:1 on fenced jobs of one to six
+       tiles at a 200-cycle latency (``perf_fairness_short`` seed 1). Between
+       two jobs the weight-8 queue has credit but no tile, while its next job
+       waits for the previous job's writes, its descriptor and its first
+       read. The class refills fall due in that gap, the other queues take
+       the engine, and the bank of the weight-8 queue grows without being
+       spent. Seed 1 moved 35.30 / 31.57 / 21.69 / 11.43 % of the bytes, and
+       seeds 2 to 4 gave the weight-8 queue 31 to 36 %.
+     - Missed target (shares) for rings of short fenced jobs
+     - Fixed. The best-effort refill waits while a best-effort queue with
+       work in its ring has a positive deficit and no tile, for at most
+       ``HOLD_CYCLES`` (1,536) cycles in a row. When a hold runs out, no
+       queue may hold again until its next charge, so a queue whose writes
+       never return costs the others one hold. A real-time queue never holds
+       and the real-time refill never waits. The engine idles during a hold,
+       so the test now moves 22.0 to 23.6 B per clock against 27.6. The
+       progress proof bounds a grant with the hold shortened to 2 cycles.
+     - ``perf_fairness_short`` seeds 1 to 4, ``perf_fairness`` seeds 1 to 4,
+       the stalled-queue phase of the scheduler unit bench (a best-effort
+       queue with work in its ring whose next job never starts) and the
+       progress task of ``itb_sched.sby``
