@@ -153,19 +153,19 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at 32fea12) | 53.40 / 26.61 / 13.29 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 53.31 / 26.67 / 13.33 / 6.69 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 3 | 53.36 / 26.68 / 13.29 / 6.67 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 4 | 53.34 / 26.73 / 13.37 / 6.57 %, 30.6 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at 32fea12 with the test of 6a7c056) | 35.30 / 31.57 / 21.69 / 11.43 %, 27.6 B/clk moved, missed (known issue) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness_short` seeds 2, 3 and 4 (run by hand, not in `make test`) | 34.05 / 35.86 / 20.15 / 9.94 %, 34.68 / 28.63 / 24.82 / 11.87 % and 31.08 / 33.37 / 23.64 / 11.91 %, 27.5 to 27.6 B/clk moved, missed | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at 32fea12) | 646 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at 32fea12) | 604 cycles worst of 16 | 2,500 |
-| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`) | 583 cycles | 2,500 |
-| Queue switch between two queues running copies (`make test`, `queue_switch`, at 32fea12) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 3 | 53.31 / 26.68 / 13.36 / 6.66 %, 31.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 4 | 53.34 / 26.72 / 13.34 / 6.59 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at f2a295b) | 53.25 / 26.63 / 13.35 / 6.77 %, 23.6 B/clk moved (27.6 before the best-effort hold) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness_short` seeds 2, 3 and 4 | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b) | 544 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b) | 564 cycles worst of 16 | 2,500 |
+| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b) | 583 cycles | 2,500 |
+| Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
 | A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`) | 3.72 px/clk, longest write gap 141 cycles | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.88 px/clk, longest write gap 155 cycles | below one read latency (200) |
-| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.72 px/clk, 3.21 alone | half the rate alone |
+| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b) | 2.82 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 1.00 px/clk | 16,384 |
@@ -217,7 +217,7 @@ timing changes, whose units have rows of their own commit.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
 | itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
-| itb_sched | 20,140 | 2,331 | 0 | +19 ps (`o_grant_valid`) | -31 ps | +32 ps | 32fea12 |
+| itb_sched | 20,219 | 2,340 | 0 | +9 ps (`o_grant_valid`) | -41 ps | +33 ps | f2a295b with `HOLD_CYCLES` 2048 |
 | itb_walk | 171,516 | 35,905 | 43 | +128 ps (`o_grant_ready` +343 ps) | +28 ps | -20 ps (present hold constraints) | 62aa8bc |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
 | itb_unpack | 268,020 | 39,045 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | f4207bc |
@@ -401,7 +401,7 @@ block a second time with a placement margin added to the setup uncertainty,
 constraints). Each figure rests on one block.
 Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
 itb_unpack (+51 ps), itb_rot (+3 ps), itb_comp, itb_pack (+26 ps) and the
-blocks without macros other than itb_sched pass, and itb_sched (-31 ps),
+blocks without macros other than itb_sched pass, and itb_sched (-41 ps),
 itb_wdma (-53 ps) and itb_scale (-90 ps, inferred from the run with 400 ps)
 fall short.
 No floorplan change (macro placement, halo or utilization) has been tried.
@@ -461,23 +461,21 @@ dumped jobs, never a whole kind of check.
   `repeat_yuv_wide`, `repeat_yuv_1k`, `tile_bound`, `overlap_beside_copy`,
   `src_random`, `random_mix` seeds 2 to 4 and most cover tests are judged by
   the bit-exact reference model alone.
-- `perf_fairness_short` misses the 8:4:2:1 shares on every seed tried
-  (weight-8 share 31.1 to 35.3% on seeds 1 to 4). Its queues run fenced jobs
-  of one to six tiles, and the weight-8 queue completes only 89 to 98 jobs in
-  the window, about one per 3,000 cycles, while the engine moves 27.6 B/clk.
-  Keeping every refill of the wait moved its share on seed 1 only from 35.61
-  to 35.30%, because the refills still fall due while it waits at its fence
-  and the other queues take the engine meanwhile. On a copy of 32fea12 whose
-  class refill also waits for a best-effort queue that has work in its ring
-  and a positive deficit, seed 1 gave 53.26 / 26.77 / 13.34 / 6.63 % at
-  21.1 B/clk, and `perf_fairness` seed 1 kept 53.38 / 26.62 / 13.30 / 6.70 %
-  at 30.2 B/clk (neither in the tree). That rule lets a queue whose writes do
-  not return hold back every other best-effort queue, so it needs a bound on
-  the wait, a review and new proofs before it can be built.
-  The scheduler bench's short-job phase, whose walker model has no such
-  turnaround, holds every share within 1.5%. Meeting the target here would
-  take holding back the other queues while a queue with work in its ring
-  waits, which lets a stalled queue stop the others, and that is not built.
+- The best-effort refill waits up to 1,536 cycles for a queue with credit
+  between two of its jobs, and the engine can stay idle for that time.
+  `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
+  1 to 4, against 27.6 before the hold. A best-effort queue whose next job
+  never starts delays the others by one hold, and the scheduler bench's
+  stalled-queue phase saw a longest wait of 1,218 cycles for a grant there. A
+  real-time queue whose bucket is negative waits for a held refill like any
+  best-effort queue. The limit was chosen from `perf_fairness_short` alone, on
+  which 1,024 cycles left the weight-8 queue at 49.8 to 50.8 % on seeds 2 to 4.
+- itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
+  `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
+  2048), 10 ps more than before the hold. The hold reads the deficits only
+  into registers, but the synthesized path from the deficits to the grant
+  changed, and a variant whose hold read only the deficit bits from 1 KB up
+  gave -44 ps. The block has not been laid out again.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
