@@ -1319,11 +1319,26 @@ best-effort. Within each class, queues with work share by deficit-weighted
 round robin in bytes with a quantum of WEIGHT x 1024 bytes, so backlogged
 queues of one class get bytes in proportion to their weights. A queue keeps
 its deficit while it has no tile to schedule, for example between two of its
-jobs. A best-effort queue (CLASS 0) in that state still receives the quantum
-at every refill of its class while its deficit is below four quanta, so the
-time the engine takes to start the next job of a queue costs that queue little
-share. A real-time queue receives no refill while it has no tile. The engine may switch queues at
-any tile boundary.
+jobs. A best-effort queue (CLASS 0) in that state whose ring holds work (TAIL
+differs from HEAD, ENABLE is 1 and the queue is not halted) still receives the
+quantum at every refill of its class, up to a deficit of 256 KB, so the time
+the engine takes to start the next job of a queue costs that queue no share.
+While such a queue holds a positive deficit, the refill of the best-effort
+class waits for it, and the engine may stay idle meanwhile. The refill waits at
+most 1,536 cycles in a row. When a wait reaches that limit the refill goes
+ahead, and no queue can hold a refill again until one of its own tiles has been
+charged, so a queue whose next job never starts, for example because its
+writes never respond, delays the others by 1,536 cycles once. A real-time
+queue never holds a refill and the refill of the real-time class never waits.
+A queue waiting at a tile fence within a serialized job holds nothing either.
+A best-effort queue that is granted keeps the turn while its deficit stays
+positive: the next best-effort grant goes to it again whenever it can take a
+tile, and otherwise to the next queue in round-robin order. Once the
+ring is empty, or the queue is halted or disabled, a deficit of four quanta or
+more is cut to four quanta and the queue receives the quantum only while its
+deficit is below four quanta, so from the second cycle after the ring empties
+it holds less than five quanta. A real-time queue receives no refill while it
+has no tile. The engine may switch queues at any tile boundary.
 
 Concurrent requests
 ===================
@@ -1336,7 +1351,7 @@ Case                                    Outcome
 ======================================  ==================================================================
 TAIL write in the cycle HEAD advances   Both take effect in either order and no doorbell is lost
 TAIL written while jobs run             New jobs are taken after the current ones
-WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile
+WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile. A deficit of four quanta or more is cut to four quanta of the new WEIGHT
 Ring registers written, ENABLE 1        Ignored with OKAY
 Ring registers written, ENABLE 0, BUSY  Accepted, and the running job still writes its record to its own slot
 ENABLE cleared while a job runs         The jobs past FETCH finish and no new job starts

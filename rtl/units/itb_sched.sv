@@ -2,22 +2,27 @@
 // best-effort ones by strict priority, and inside each class the queues share by
 // deficit round robin in bytes. We pick from registered state every cycle and show
 // the pick a cycle later, masked by the live eligible bits, so a grant drops as
-// soon as its queue stops being eligible. A best-effort queue between two jobs
-// keeps taking the refills of its class until it holds four quanta, and a queue whose
-// serialized job waits for its own writes keeps its deficit but holds back no
-// class refill.
+// soon as its queue stops being eligible. A best-effort queue whose ring still
+// holds work keeps every refill of its class while it has no tile and keeps the
+// turn while its deficit is positive, and one whose ring is empty holds less
+// than five quanta. A best-effort queue with work in its ring that holds credit
+// between two jobs holds back the class refill for up to HOLD_CYCLES cycles, so
+// the others do not outrun it meanwhile.
 module itb_sched
   import itb_pkg::*;
-(
+#(
+    parameter int unsigned HOLD_CYCLES = 1536
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only class, weight and the token fields are used here.
+    // Only the ring state, class, weight and the token fields are used here.
     input  itb_qcfg_t   [QUEUES-1:0] i_qcfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [QUEUES-1:0] i_backlog,
     input  logic        [QUEUES-1:0] i_eligible,
     input  logic        [QUEUES-1:0] i_fence_wait,
+    input  itb_qstat_t  [QUEUES-1:0] i_qstat,
     output logic                     o_grant_valid,
     input  logic                     i_grant_ready,
     output itb_queue_t               o_grant_queue,
@@ -30,8 +35,10 @@ module itb_sched
   localparam int unsigned QUANTUM_SHIFT = 10;
   localparam int unsigned BANK_SHIFT = QUANTUM_SHIFT + 2;
   localparam int unsigned BANKED_W = DEFICIT_W - 1 - BANK_SHIFT;
+  localparam int unsigned CEILING_BIT = DEFICIT_W - 2;
   localparam int unsigned BUCKET_W = TOKEN_W + 2;
   localparam int unsigned TICK_W = 8;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
 
   // Top-up steps inside each queue's 16-cycle slot of the 256-cycle period
   localparam logic [3:0] STEP_HEADROOM = 4'd0;
@@ -40,6 +47,7 @@ module itb_sched
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic signed [BUCKET_W-1:0] bucket_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
 
   deficit_t   [QUEUES-1:0] deficit_r;
   deficit_t   [QUEUES-1:0] deficit_nxt;
@@ -49,9 +57,16 @@ module itb_sched
   logic       [QUEUES-1:0] pending_nxt;
   logic       [QUEUES-1:0] refill_r;
   logic       [QUEUES-1:0] refill_nxt;
+  logic       [QUEUES-1:0] ring_r;
+  logic       [QUEUES-1:0] ring_nxt;
+  weight_t    [QUEUES-1:0] weight_r;
   logic                    refill_rt_r;
   logic                    refill_be_r;
   logic                    filled_r;
+  logic       [HOLD_W-1:0] hold_count_r;
+  logic       [HOLD_W-1:0] hold_count_nxt;
+  logic                    be_hold_r;
+  logic                    be_hold_nxt;
 
   logic       [TICK_W-1:0] tick_r;
   bucket_t                 topup_r;
@@ -72,6 +87,8 @@ module itb_sched
   logic       [QUEUES-1:0] rt_class;
   logic       [QUEUES-1:0] positive;
   logic       [QUEUES-1:0] banked;
+  logic       [QUEUES-1:0] below_ceiling;
+  logic       [QUEUES-1:0] clamp;
   logic       [QUEUES-1:0] accept_now;
   logic       [QUEUES-1:0] charge_now;
   logic       [QUEUES-1:0] candidate;
@@ -82,6 +99,13 @@ module itb_sched
   logic       [QUEUES-1:0] rt_waiting;
   logic                    need_rt;
   logic                    need_be;
+  logic                    due_be;
+  logic       [QUEUES-1:0] be_waiting;
+  logic                    hold_step;
+  logic                    hold_last;
+  logic                    hold_end;
+  logic       [QUEUES-1:0] hold_used_r;
+  logic       [QUEUES-1:0] hold_used_nxt;
   logic                    rt_charging;
   logic                    rt_hold;
   logic                    accept;
@@ -111,6 +135,7 @@ module itb_sched
       positive[q] = !deficit_r[q][DEFICIT_W-1] && (|deficit_r[q]);
       banked[q]     = !deficit_r[q][DEFICIT_W-1] &&
           (deficit_r[q][DEFICIT_W-2:BANK_SHIFT] >= BANKED_W'(i_qcfg[q].weight));
+      below_ceiling[q] = deficit_r[q][DEFICIT_W-1] || !deficit_r[q][CEILING_BIT];
       accept_now[q] = accept && (o_grant_queue == itb_queue_t'(q));
       charge_now[q] = i_charge_valid && (i_charge.queue == itb_queue_t'(q));
     end
@@ -128,20 +153,78 @@ module itb_sched
   // A queue at a tile fence is refilled only when its deficit is spent, so it
   // never gathers more than one quantum.
   assign need_rt = (|rt_backlog) && !(|(rt_backlog & positive)) && !refill_rt_r;
-  assign need_be = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
+  assign due_be  = (|be_backlog) && !(|(be_backlog & positive)) && !refill_be_r;
+  assign need_be = due_be && !be_hold_r;
 
-  // A queue without tiles still takes the refill while it holds less than four
-  // quanta. It neither blocks a refill nor would take one otherwise, so the
-  // rounds that fall due between two of its jobs would be lost, most often by
-  // the largest weight, which ends jobs most often. Real-time queues bank nothing,
-  // because credit banked from real-time refills would be spent in the
-  // best-effort class once the token bucket runs dry. The bank test reads only the
-  // deficit bits from four quanta of weight 1 up, because the low bits lie on
-  // the grant output path, and comparing on them cost that path 8 ps.
+  // Best-effort hold. A queue between two jobs has no tile to spend its credit
+  // on, so a refill now would let the others run ahead of it, most often the
+  // largest weight, whose jobs end most often. The refill waits while such a
+  // queue holds credit, for at most HOLD_CYCLES cycles in a row. When the hold
+  // runs out, every queue loses the right to hold until its next charge,
+  // because a queue whose writes never return must cost the others only once.
+  // The limit covers a write response, the next descriptor and its first read.
+  // The decision is registered, so it acts a cycle late, which only moves a
+  // refill by a cycle. A real-time queue never holds and the real-time refill
+  // never waits.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      refill_nxt[q] = (i_backlog[q] ? !positive[q] : !banked[q] && !i_qcfg[q].rt) && !refill_r[q] &&
+      be_waiting[q] = !i_qcfg[q].rt && ring_r[q] && positive[q] && !i_backlog[q] && !hold_used_r[q];
+    end
+  end
+
+  assign hold_step = due_be && be_hold_r;
+  assign hold_last = hold_count_r == HOLD_W'(HOLD_CYCLES - 1);
+  assign hold_end  = hold_step && hold_last;
+
+  always_comb begin
+    hold_count_nxt = '0;
+    if (be_hold_r) hold_count_nxt = hold_step ? hold_count_r + 1'b1 : hold_count_r;
+    if (hold_end) hold_count_nxt = '0;
+  end
+
+  assign be_hold_nxt = (|be_waiting) && !hold_end;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      hold_used_nxt[q] = hold_used_r[q] || hold_end;
+      if (charge_now[q]) hold_used_nxt[q] = 1'b0;
+    end
+  end
+
+  // Ring state, a cycle late. The ring holds work from the doorbell until the
+  // record of its last job, and a halted or disabled queue counts as empty,
+  // because it would otherwise bank without end.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      ring_nxt[q] = i_qcfg[q].enable && (i_qcfg[q].tail != i_qstat[q].head) &&
+          (i_qstat[q].state != JS_HALT);
+    end
+  end
+
+  // A best-effort queue without tiles neither blocks a refill nor would take
+  // one otherwise, so the rounds that fall due while it waits for its next job
+  // would be lost, most often by the largest weight, which ends jobs most often.
+  // While its ring holds work it takes every refill up to 256 KB, a ceiling
+  // only a stalled queue reaches, and with an empty ring it takes them below
+  // four quanta. Real-time queues bank nothing, because credit banked from
+  // real-time refills would be spent in the best-effort class once the token
+  // bucket runs dry. The bank test reads only the deficit bits from four quanta
+  // of weight 1 up, because the low bits lie on the grant output path.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      logic idle_take;
+      idle_take = !i_qcfg[q].rt && (ring_r[q] ? below_ceiling[q] : !banked[q]);
+      refill_nxt[q] = (i_backlog[q] ? !positive[q] : idle_take) && !refill_r[q] &&
           (rt_class[q] ? need_rt : need_be);
+    end
+  end
+
+  // A bank at or above four quanta is cut to exactly four quanta once the ring
+  // is empty, and at a WEIGHT write in quanta of the new weight, so a lowered
+  // weight cannot leave a queue with many of its new quanta.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      clamp[q] = banked[q] && (!ring_r[q] || (weight_r[q] != i_qcfg[q].weight));
     end
   end
 
@@ -180,8 +263,11 @@ module itb_sched
       pick_queue_r <= pick_queue_nxt;
       pick_rt_r    <= pick_rt_nxt;
       pick_select_r <= pick_valid_nxt ? (QUEUES'(1) << pick_queue_nxt) : '0;
+      // A best-effort queue keeps the turn until its deficit is spent, so a
+      // bank is spent before the weights of the others count again. Real-time
+      // queues bank nothing and move on after every tile.
       if (accept && pick_rt_r) rt_pointer_r <= o_grant_queue + 1'b1;
-      if (accept && !pick_rt_r) be_pointer_r <= o_grant_queue + 1'b1;
+      if (accept && !pick_rt_r) be_pointer_r <= o_grant_queue;
     end
   end
 
@@ -200,19 +286,20 @@ module itb_sched
     end
   end
 
-  // Deficits. An idle queue keeps its deficit, credit and debt alike, and takes
-  // the refills of its class below four quanta. A queue with a stream of short
-  // jobs goes idle between every two of them, and forgiving its last tile's
-  // overdraw would favour the small weights, while dropping its credit or its
-  // rounds would cost the large weights most. Only a marker's zero charge can
-  // arrive while the queue is idle.
+  // Deficits. An idle queue keeps its deficit, credit and debt alike. A queue
+  // with a stream of short jobs goes idle between every two of them, and
+  // forgiving its last tile's overdraw would favour the small weights. Only a
+  // marker's zero charge can arrive while the queue is idle. A clamp wins over a
+  // refill that lands with it.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t charge;
       deficit_t quantum;
+      deficit_t base;
       charge = (charge_now[q] && i_backlog[q]) ? deficit_t'(i_charge.bytes) : '0;
       quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
-      deficit_nxt[q] = deficit_r[q] - charge + quantum;
+      base = clamp[q] ? deficit_t'({i_qcfg[q].weight, BANK_SHIFT'(0)}) : deficit_r[q] + quantum;
+      deficit_nxt[q] = base - charge;
     end
   end
 
@@ -247,25 +334,35 @@ module itb_sched
   // State
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick_r      <= '0;
-      topup_r     <= '0;
-      refill_r    <= '0;
-      refill_rt_r <= 1'b0;
-      refill_be_r <= 1'b0;
-      pending_r   <= '0;
-      filled_r    <= 1'b0;
-      bucket_r    <= '0;
-      deficit_r   <= '0;
+      tick_r       <= '0;
+      topup_r      <= '0;
+      refill_r     <= '0;
+      ring_r       <= '0;
+      weight_r     <= '0;
+      refill_rt_r  <= 1'b0;
+      refill_be_r  <= 1'b0;
+      pending_r    <= '0;
+      filled_r     <= 1'b0;
+      hold_count_r <= '0;
+      hold_used_r  <= '0;
+      be_hold_r    <= 1'b0;
+      bucket_r     <= '0;
+      deficit_r    <= '0;
     end else begin
-      tick_r      <= tick_r + 1'b1;
-      topup_r     <= topup_nxt;
-      refill_r    <= refill_nxt;
-      refill_rt_r <= need_rt;
-      refill_be_r <= need_be;
-      pending_r   <= pending_nxt;
-      deficit_r   <= deficit_nxt;
-      bucket_r    <= bucket_nxt;
-      filled_r    <= 1'b1;
+      tick_r   <= tick_r + 1'b1;
+      topup_r  <= topup_nxt;
+      refill_r <= refill_nxt;
+      ring_r   <= ring_nxt;
+      for (int q = 0; q < QUEUES; q++) weight_r[q] <= i_qcfg[q].weight;
+      refill_rt_r  <= need_rt;
+      refill_be_r  <= need_be;
+      pending_r    <= pending_nxt;
+      deficit_r    <= deficit_nxt;
+      bucket_r     <= bucket_nxt;
+      filled_r     <= 1'b1;
+      hold_count_r <= hold_count_nxt;
+      hold_used_r  <= hold_used_nxt;
+      be_hold_r    <= be_hold_nxt;
 
       // Buckets start full from the depth seen in the first cycle after reset,
       // when the queue registers are known to hold their own reset values.
@@ -279,11 +376,33 @@ module itb_sched
   logic [QUEUES-1:0] deficit_low;
   logic [QUEUES-1:0] weight_set;
   logic [QUEUES-1:0] backlog_r;
+  logic [QUEUES-1:0] deficit_high;
+  logic [QUEUES-1:0] ring_empty_r;
+  logic [QUEUES-1:0] empty_over_cap;
 
   // Backlog at the refill decision
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) backlog_r <= '0;
-    else backlog_r <= i_backlog;
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+      ring_empty_r <= '0;
+    end else begin
+      backlog_r <= i_backlog;
+      ring_empty_r <= ~ring_r;
+    end
+  end
+
+  // Below five quanta of the weight at the last decision once the ring has
+  // been empty for a cycle, and below the ceiling plus a quantum of the largest
+  // weight the field holds
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      deficit_t cap;
+      cap = deficit_t'({weight_r[q], QUANTUM_SHIFT'(0)}) * deficit_t'(5);
+      deficit_high[q] = deficit_r[q] >=
+          deficit_t'((1 << CEILING_BIT) + ((1 << WEIGHT_W) << QUANTUM_SHIFT));
+      empty_over_cap[q] = ring_empty_r[q] && !ring_r[q] && (deficit_r[q] >= cap) &&
+          (deficit_r[q] > 0);
+    end
   end
 
   always_comb begin
@@ -304,7 +423,11 @@ module itb_sched
       o_grant_valid |-> !i_fence_wait[o_grant_queue]);
   a_fenced_no_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|(be_backlog & ~positive)) && !(|(be_backlog & positive)) && !refill_be_r |-> need_be);
+      (|(be_backlog & ~positive)) && !(|(be_backlog & positive)) && !refill_be_r && !be_hold_r
+      |-> need_be);
+  a_hold_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      be_hold_r |-> hold_count_r < HOLD_W'(HOLD_CYCLES));
   a_refill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       refill_r != '0 |-> (refill_r & positive & backlog_r) == '0);
@@ -319,7 +442,12 @@ module itb_sched
       pick_valid_nxt && !pick_rt_nxt |-> !(|rt_candidate));
   a_refill_spent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|refill_nxt) |-> !(|(refill_nxt & i_backlog & positive)) && !(|(refill_nxt & banked)));
+      (|refill_nxt) |-> !(|(refill_nxt & i_backlog & positive)) &&
+      !(|(refill_nxt & banked & ~ring_r)) && !(|(refill_nxt & ~below_ceiling)));
+  a_deficit_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_high == '0);
+  a_empty_ring_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_over_cap == '0);
   a_deficit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_low == '0);
   a_weight_nonzero :

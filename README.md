@@ -153,17 +153,19 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1) | 53.30 / 26.67 / 13.34 / 6.69 %, 29.2 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 | 53.33 / 26.67 / 13.37 / 6.62 %, 31.3 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 3 | 53.36 / 26.65 / 13.29 / 6.70 %, 30.8 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 4 | 53.34 / 26.74 / 13.30 / 6.62 %, 29.2 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`) | 728 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`) | 533 cycles worst of 16 | 2,500 |
-| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`) | 583 cycles | 2,500 |
-| Queue switch between two queues running copies (`make test`, `queue_switch`) | longest write gap 122 cycles over 86 switches inside jobs | below one read latency (200) |
+| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 3 | 53.31 / 26.68 / 13.36 / 6.66 %, 31.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 4 | 53.34 / 26.72 / 13.34 / 6.59 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at f2a295b) | 53.25 / 26.63 / 13.35 / 6.77 %, 23.6 B/clk moved (27.6 before the best-effort hold) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness_short` seeds 2, 3 and 4 | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b) | 544 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b) | 564 cycles worst of 16 | 2,500 |
+| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b) | 583 cycles | 2,500 |
+| Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
 | A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`) | 3.72 px/clk, longest write gap 141 cycles | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.88 px/clk, longest write gap 155 cycles | below one read latency (200) |
-| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`) | 2.72 px/clk, 3.21 alone | half the rate alone |
+| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b) | 2.82 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 1.00 px/clk | 16,384 |
@@ -203,9 +205,9 @@ out until it is buffered at placement). The constraints in
 driving unit may spend 450 ps after the clock edge, the wire 50 ps and the
 receiving unit the rest of the period less the uncertainty, so a unit that
 closes on its own also closes the paths into and out of it. An input that the
-driving unit takes straight from a flop (the scheduler's backlog, eligible and
-fence inputs, the walker's grant queue and abort flags) arrives 170 ps after
-the edge. Port delays count from the clock at one of the block's own flops,
+driving unit takes straight from a flop (the scheduler's backlog, eligible,
+fence and queue status inputs, the walker's grant queue and abort flags)
+arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
 with those of earlier releases. Every unit synthesized whole, itb_unpack in 28
 minutes and itb_scale in 20 minutes on a loaded machine. The last column names
@@ -226,7 +228,7 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
 | itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
-| itb_sched | 18,283 | not read | 0 | +33 ps | -17 ps | not read | 2ac31af |
+| itb_sched | 20,219 | 2,340 | 0 | +9 ps (`o_grant_valid`) | -41 ps | +33 ps | f2a295b with `HOLD_CYCLES` 2048 |
 | itb_walk | 171,516 | 35,905 | 43 | +128 ps (`o_grant_ready` +343 ps) | +28 ps | -20 ps (present hold constraints) | 62aa8bc |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
 | itb_unpack | 268,020 | 39,045 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | f4207bc |
@@ -429,7 +431,7 @@ constraints). Each figure rests on one block.
 Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
 itb_unpack (+51 ps), itb_scale (+4 ps at b9c2cb7), itb_rot (+3 ps), itb_comp,
 itb_pack (+26 ps) and the blocks without macros other than itb_sched pass, and
-so does itb_wdma (+144 ps at 50c7639). itb_sched (-17 ps) falls short.
+so does itb_wdma (+144 ps at 50c7639). itb_sched (-41 ps) falls short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -487,22 +489,27 @@ dumped jobs, never a whole kind of check.
   `repeat_yuv_wide`, `repeat_yuv_1k`, `tile_bound`, `overlap_beside_copy`,
   `src_random`, `random_mix` seeds 2 to 4 and most cover tests are judged by
   the bit-exact reference model alone.
-- A queue between two jobs takes the refills of its class until it holds
-  four quanta, which covers the job gaps of `perf_fairness`. Shorter jobs
-  with longer gaps span more refills than that. On a copy of the scheduler
-  unit bench whose job-gap phase runs jobs of 2 to 6 tiles with gaps of 150
-  to 450 cycles, so that the weight-8 queue is away about a tenth of the time,
-  its share is 9.7 to 10.9% below target and the weight-1 share 32 to 34%
-  above (seeds 1 and 2). An idle best-effort queue holds up to five quanta,
-  which it can spend at once when its next job arrives, and up to 79 quanta of
-  its new weight when software lowers WEIGHT from 16 to 1 while it is idle
-  (design review U4). Real-time queues bank nothing.
-- `perf_fairness_short` (seeds 1 to 4, listed): four best-effort queues
-  weighted 8:4:2:1 whose rings keep six fenced jobs of one to six tiles each,
-  at a 200-cycle latency, move 31.18 to 35.61, 28.35 to 30.59, 20.47 to 22.58
-  and 14.02 to 17.23 % of the bytes over 300,000 cycles against 53.33, 26.67,
-  13.33 and 6.67 %. The weight-8 queue completes 90 to 105 jobs in the
-  window, about one every 3,000 cycles, and waits at its fence between them.
+- The best-effort refill waits up to 1,536 cycles for a queue with credit
+  between two of its jobs, and the engine can stay idle for that time.
+  `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
+  1 to 4, against 27.6 before the hold. A best-effort queue whose next job
+  never starts delays the others by one hold, and the scheduler bench's
+  stalled-queue phase saw a longest wait of 1,218 cycles for a grant there. A
+  real-time queue whose bucket is negative waits for a held refill like any
+  best-effort queue. The limit was chosen from `perf_fairness_short` alone, on
+  which 1,024 cycles left the weight-8 queue at 49.8 to 50.8 % on seeds 2 to 4.
+- itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
+  `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
+  2048), 10 ps more than before the hold. The hold reads the deficits only
+  into registers, but the synthesized path from the deficits to the grant
+  changed, and a variant whose hold read only the deficit bits from 1 KB up
+  gave -44 ps. The block has not been laid out again.
+- A best-effort queue whose ring holds work banks every refill of its wait up
+  to 256 KB and then keeps the turn until its deficit is spent, so it can hold
+  the other best-effort queues back for as long as that bank takes to move
+  (about 8,000 cycles at 32 B/clk), and refills past 256 KB are lost. The
+  scheduler bench saw banks of up to 190 KB on the weight-8 queue with jobs of
+  2 to 6 tiles and gaps of 150 to 450 cycles. Real-time queues bank nothing.
 - A REPEAT YUV420_2P rect of four or more chroma rows that wraps inside a
   tile still takes two chroma rows again after every wrap, because the unpack
   keeps all chroma rows only of rects of at most three. Rects of six rows at
@@ -574,9 +581,9 @@ dumped jobs, never a whole kind of check.
   commit. The formal time boxes, the test time-out and the eqy box are
   wall-clock, so a heavily loaded machine can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_sched (-17 ps at 2ac31af) falls short
-  (`make sta`). No floorplan change has been tried. itb_scale passes it by
-  4 ps only (b9c2cb7), on the path from the horizontal dispatch's engine
+  from one laid-out block) itb_sched (-41 ps, `HOLD_CYCLES` at 2048) falls
+  short (`make sta`). No floorplan change has been tried. itb_scale passes it
+  by 4 ps only (b9c2cb7), on the path from the horizontal dispatch's engine
   select into the multiplier bank, and has not been laid out.
 - itb_scale misses hold by 16 ps at the fast corner before placement on all
   400 write-data pins of its coefficient RAM macros (318 horizontal, 82
@@ -584,6 +591,18 @@ dumped jobs, never a whole kind of check.
   same pins keep +1,439 ps of setup at the slow corner, so hold buffers at
   clock-tree synthesis are expected to repair them, but no layout of the
   block has been run to show it (`make sta UNIT=itb_scale`).
+- itb_sched's worst path before the margin runs from the deficit registers
+  through the positive test to `o_grant_valid` (+19 ps, -31 ps with the
+  margin, `make sta UNIT=itb_sched` at 32fea12). Two changes were tried on
+  top of 32fea12 and taken back. Moving the positive test into the registered
+  pick (a pick is dropped when its queue sees a charge in the pick cycle)
+  gave `o_grant_valid` +154 ps, but that synthesis left the charge input into
+  the 34-bit token bucket sums at -29.6 ps. Subtracting the charge in every
+  queue and choosing by queue last then gave +5 ps (-45 ps with the margin),
+  with the WEIGHT-write clamp from `i_qcfg` into the deficit sums worst and
+  `o_grant_valid` back at +4.9 ps, so these paths move with each synthesis.
+  Charging the buckets a cycle late broke the real-time priority check of
+  the scheduler bench and was not kept.
 - Only itb_rot has been laid out under the present constraints (it closes).
   itb_wdma under a virtual port clock with one latency for both corners
   reached -9.9 ps after global routing with hold buffers on its outputs, and
