@@ -454,19 +454,28 @@ against the constraints in the tree, and `make layout-table` reads its row.
 | Block | Cells | Area (um2) | RAM macros | Setup WC before placement | Setup WC | Change | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_rot | 13,295 | 3,939 | 8 | +97 ps | +16.7 ps | -80 ps | +43.9 ps | +236.8 ps | +6.3 ps | 0 | 160 to 229 ps | 98 to 137 ps |
+| itb_walk_cmds | 11,838 | 9,036 | 5 | +116 ps | +66.4 ps | -50 ps | +38.3 ps | +275.7 ps | -11.3 ps | 0 | 250 to 368 ps | 166 to 236 ps |
 
 itb_rot was laid out at commit 958ad78 with the constraints of 5fd0048, and
 every net is routed with no DRC violation. itb_sched (`make pnr
 UNIT=itb_sched`, RTL and constraints of an earlier release, with inputs and
 outputs at 30% of the period) closed at both corners with +62.6 ps of setup
 and +8.8 ps of hold.
-itb_walk_cmds (the walker's tile command store, 5 macros) stopped in
-clock-tree synthesis under the earlier hold figures and was laid out again
-under the present ones; it was still in detailed routing when this release
-was made, so it has no row. The layouts of itb_wdma under the present
-constraints, an itb_rdma stream buffer, the scaler's line buffers and the
-unpack row queue and chroma slots have not been run, and no routed netlist
-has been through `make gl`.
+itb_walk_cmds (the walker's tile command store, 5 macros) was laid out at
+the RTL of 66840cc with the present constraints and the flow's default
+utilization (40%), with detailed routing capped at ten iterations. Every net
+is routed with no DRC violation and setup closes at both corners, with a loss
+of 50 ps against the 100 ps margin. Hold misses by 11.3 ps at the fast corner
+on the macros' write-data pins, which take the block's inputs through one
+input buffer. The macros' clock arrives 24 ps after the reference pin's at
+that corner, and the flow's hold repair left them
+there. A first run of the same block at 30% utilization stopped in clock-tree
+synthesis, with the hold repair at the flow's buffer limit and these pins at
+-49.6 ps. The unpack row command has grown since 66840cc, which widens the
+store, and the block has not been laid out again. The layouts of an itb_rdma
+stream buffer, the scaler's line buffers, the unpack row queue and chroma
+slots, the descriptor table block and itb_pack have not been run, and no
+routed netlist has been through `make gl`.
 
 ## Known issues
 
@@ -603,13 +612,15 @@ dumped jobs, never a whole kind of check.
   `o_grant_valid` back at +4.9 ps, so these paths move with each synthesis.
   Charging the buckets a cycle late broke the real-time priority check of
   the scheduler bench and was not kept.
-- Only itb_rot has been laid out under the present constraints (it closes).
-  itb_wdma under a virtual port clock with one latency for both corners
-  reached -9.9 ps after global routing with hold buffers on its outputs, and
-  was stopped. itb_walk_cmds was in detailed routing at this release. No
-  layout of an itb_rdma stream buffer, the scaler's line buffers or the
-  unpack row queue has been run, and no routed netlist has been through
-  `make gl`.
+- Of the blocks with RAM macros, itb_rot closes after layout and
+  itb_walk_cmds (RTL of 66840cc) closes setup with no DRC violation but
+  misses hold at the fast corner by 11.3 ps on its macros' write-data pins
+  (section Layout). itb_wdma under a virtual port clock with one latency for
+  both corners reached -9.9 ps after global routing with hold buffers on its
+  outputs, and was stopped. No layout of an itb_rdma stream buffer, the
+  scaler's line buffers, the unpack row queue, the descriptor table block or
+  itb_pack has been run, and no routed netlist has been through `make gl`.
+  The placement margin still rests on one block.
 - itb_desc (67,925 cells), itb_rdma, itb_walk, itb_unpack, itb_scale,
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
