@@ -620,7 +620,8 @@ dumped jobs, never a whole kind of check.
   outputs, and was stopped. No layout of an itb_rdma stream buffer, the
   scaler's line buffers, the unpack row queue, the descriptor table block or
   itb_pack has been run, and no routed netlist has been through `make gl`.
-  The placement margin still rests on one block.
+  itb_walk_cmds lost 50 ps of setup through layout, inside the 100 ps margin
+  set from itb_rot.
 - itb_desc (67,925 cells), itb_rdma, itb_walk, itb_unpack, itb_scale,
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
