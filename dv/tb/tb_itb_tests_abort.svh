@@ -194,7 +194,7 @@
 
       // The memory picks among due IDs at random, so every run replays the same draws
       tb_rng::state = rng_state;
-      setup(q);
+      setup(q, 4, 16);
       setup(other, 3);
       foreach (other_list[i]) other_jobs.push_back(host_of(other).submit(other, other_list[i]));
       older = cluster.submit(q, older_d);
@@ -316,7 +316,7 @@
       int            aborted_runs;
       int            recorded_runs;
       bus.random_delays = 0;
-      tb_mem_cfg::no_backpressure(60);
+      tb_mem_cfg::no_backpressure(150);
 
       // A short fill or copy ahead of a long fill
       q = int'(tb_rng::range(0, 4));

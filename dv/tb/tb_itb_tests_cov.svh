@@ -442,7 +442,7 @@
       met = 0;
       for (int round = 0; round < 3; round++) begin
         tb_mem_cfg::no_backpressure(200 + 100 * round);
-        setup(0);
+        setup(0, 4, 16);
         setup(1);
         copying = host_of(0).submit(0, copy_job(source_for(0, 512, 64), with_rect(surface(512, 64), 0, 0, 512, 64)));
         host_of(0).doorbell(0);

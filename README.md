@@ -505,7 +505,15 @@ dumped jobs, never a whole kind of check.
   never starts delays the others by one hold, and the scheduler bench's
   stalled-queue phase saw a longest wait of 1,218 cycles for a grant there. A
   real-time queue whose bucket is negative waits for a held refill like any
-  best-effort queue. The limit was chosen from `perf_fairness_short` alone, on
+  best-effort queue. A best-effort queue doorbelled while idle keeps part of
+  its credit, so it holds the refill from the doorbell until its first tile
+  (its descriptor and first read), and a busy queue that has spent its
+  deficit waits for that time. With the hold, the younger fill of
+  `abort_record_younger` first wrote 13 to 24 cycles after the older record
+  and the copy of `cov_reset_drain` had no reads outstanding at the fill's
+  first write, so both tests missed their own timing conditions. They now
+  give the queue under test weight 16, and `abort_record_younger` runs at a
+  150-cycle memory latency instead of 60. The limit was chosen from `perf_fairness_short` alone, on
   which 1,024 cycles left the weight-8 queue at 49.8 to 50.8 % on seeds 2 to 4.
 - itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
   `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
