@@ -21,7 +21,7 @@ module itb_mut_m46_miter
     input itb_coord_t [1:0]               i_row_y,
     input logic                           i_valid,
     input logic                           i_step,
-    input logic                           i_split
+    input logic                           i_fill
 );
 
   // The fetch instance keeps whole addresses and late neighbours, the charge and
@@ -31,8 +31,8 @@ module itb_mut_m46_miter
   logic [1:0] take[2];
   logic [KEEP_W-1:0] addr0[2];
   logic [KEEP_W-1:0] addr1[2];
-  logic near_last[2];
-  logic same[2];
+  logic [1:0] near[2];
+  logic [1:0] far[2];
 
   itb_walk_chroma #(
       .ADDR_KEEP_W    (KEEP_W),
@@ -55,12 +55,12 @@ module itb_mut_m46_miter
       .i_row_y    (i_row_y),
       .i_valid    (i_valid),
       .i_step     (i_step),
-      .i_split    (i_split),
+      .i_fill     (i_fill),
       .o_take     (take[0]),
       .o_addr0    (addr0[0]),
       .o_addr1    (addr1[0]),
-      .o_near_last(near_last[0]),
-      .o_same     (same[0])
+      .o_near     (near[0]),
+      .o_far      (far[0])
   );
 
   itb_walk_chroma_gate #(
@@ -84,12 +84,12 @@ module itb_mut_m46_miter
       .i_row_y    (i_row_y),
       .i_valid    (i_valid),
       .i_step     (i_step),
-      .i_split    (i_split),
+      .i_fill     (i_fill),
       .o_take     (take[1]),
       .o_addr0    (addr0[1]),
       .o_addr1    (addr1[1]),
-      .o_near_last(near_last[1]),
-      .o_same     (same[1])
+      .o_near     (near[1]),
+      .o_far      (far[1])
   );
 
   // Reset in the first cycle, from a state common to both copies
@@ -114,7 +114,11 @@ module itb_mut_m46_miter
   logic state_same;
 
   assign state_same = gold.en_r == gate.en_r && gold.held_r == gate.held_r &&
+      gold.hold_all_r == gate.hold_all_r && gold.oldest_r == gate.oldest_r &&
       gold.older_r == gate.older_r && gold.newer_r == gate.newer_r &&
+      gold.last_take_r == gate.last_take_r && gold.last_addr0_r == gate.last_addr0_r &&
+      gold.last_addr1_r == gate.last_addr1_r && gold.last_near_r == gate.last_near_r &&
+      gold.last_far_r == gate.last_far_r &&
       gold.newer_addr_r == gate.newer_addr_r && gold.near_addr_r == gate.near_addr_r &&
       gold.near_below_r == gate.near_below_r && gold.near_above_r == gate.near_above_r &&
       gold.newer_below_r == gate.newer_below_r && gold.newer_above_r == gate.newer_above_r &&
@@ -139,8 +143,8 @@ module itb_mut_m46_miter
       assert (take[0] == take[1]);
       assert (addr0[0] == addr0[1]);
       assert (addr1[0] == addr1[1]);
-      assert (near_last[0] == near_last[1]);
-      assert (same[0] == same[1]);
+      assert (near[0] == near[1]);
+      assert (far[0] == far[1]);
     end
   end
 
