@@ -163,12 +163,12 @@ read latency and no back-pressure.
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b) | 564 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b) | 583 cycles | 2,500 |
 | Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`) | 3.72 px/clk, longest write gap 141 cycles | below one read latency (200) |
-| The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`) | 3.88 px/clk, longest write gap 155 cycles | below one read latency (200) |
-| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b) | 2.82 px/clk, 3.21 alone | half the rate alone |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8) | 3.64 px/clk, longest write gap 564 cycles, missed (3.72 px/clk and 141 cycles before the best-effort hold, see known issues) | below one read latency (200) |
+| The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`, at 6c543b8) | 3.88 px/clk, longest write gap 156 cycles | below one read latency (200) |
+| Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b and 6c543b8) | 2.82 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
-| Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow`) | 2,021 bytes worst, slowest job 1.00 px/clk | 16,384 |
+| Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow` seeds 1 and 2, at 6c543b8) | 2,021 bytes worst, slowest job 1.01 and 0.99 px/clk | 16,384 |
 | Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
 | The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 3,584 bytes | 16,384 |
 | The same for rotated SRC_OVER of two repeated YUV420_2P rects of 1,025 to 1,279 pixels at an odd x, modes 1 and 3, unscaled and 2:1, with and without an A8 mask (`make test`, `tile_bound_repeat_split` seeds 1 and 2, at 1c0dcc8) | 4,736 bytes (8,608 while each piece of a split row took its chroma rows again) | 16,384 |
@@ -191,9 +191,9 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`) | 95.4% (3,107 of 3,363 lines, 5,009 of 5,144 branches) | 90% |
-| Test-plan cover points (`make coverage`) | 46 of 46 hit | all |
-| Formal proofs (`make formal`) | 15 of 15 pass (14 proofs and the Verilator run of their copies), 8 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
+| Line and branch coverage (`make coverage`, in `bash .ci/run` at 6c543b8) | 95.5% (3,213 of 3,469 lines, 5,185 of 5,328 branches) | 90% |
+| Test-plan cover points (`make coverage`, at 6c543b8) | 46 of 46 hit | all |
+| Formal proofs (`make formal`, in `bash .ci/run` at 6c543b8) | 16 of 16 pass (15 proofs and the Verilator run of their copies), 9 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
 | Mutants (`make mutants`) | 54 rows. `bash .ci/run` at 6c543b8: 46 killed, 3 proved equivalent (M60 by eqy, M31 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), M32, M45 and M55 gone (their lines left the walker and unpack chroma trackers with the held-row change of ec296bb), and M46 unproved, because its miter still named the tracker's earlier ports. With the miter updated (182e355), `bash dv/mutants/run.sh M46` proves it in 8 s, and the same miter fails a copy whose slot select is inverted | all killed or proved equivalent, at most 2 waived |
 | `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, beside two layouts using up to five threads) | 1,666 s (28 minutes), 9,312 CPU s: mutants 1,653 s, test 1,644 s, elab 424 s, lint 286 s, formal 279 s, coverage 18 s after test, all started together; 265 passed, 0 failed, 2 known failures | 30 minutes |
 | The same on two cores (`taskset -c 6,7`), on a clean clone of f4207bc beside other builds at a load of 15 to 29 on 8 cores | 7,453 s (124 minutes), 8,464 CPU s; 267 passed, 0 failed. Not measured on an idle machine | 90 minutes on two cores |
