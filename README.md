@@ -515,6 +515,14 @@ dumped jobs, never a whole kind of check.
   give the queue under test weight 16, and `abort_record_younger` runs at a
   150-cycle memory latency instead of 60. The limit was chosen from `perf_fairness_short` alone, on
   which 1,024 cycles left the weight-8 queue at 49.8 to 50.8 % on seeds 2 to 4.
+- `perf_alternate_420` misses its write gap target with the best-effort
+  hold: 564 cycles against 200, and 3.64 px/clk against 3.72 before the
+  hold (commit 6c543b8, `make test`). Its two queues waive the fence, but
+  each holds the refill from the end of one job until its next job's first
+  tile (descriptor, plan and first read), and the other queue, its deficit
+  spent, waits for that time. The test prints the miss and does not fail
+  on it. A hold kept to queues at their fence, or to queues that hold more
+  than a few quanta, has not been tried against `perf_fairness_short`.
 - itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
   `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
   2048), 10 ps more than before the hold. The hold reads the deficits only
