@@ -472,7 +472,14 @@ that corner, and the flow's hold repair left them
 there. A first run of the same block at 30% utilization stopped in clock-tree
 synthesis, with the hold repair at the flow's buffer limit and these pins at
 -49.6 ps. The unpack row command has grown since 66840cc, which widens the
-store, and the block has not been laid out again. The layouts of an itb_rdma
+store, and the block has not been laid out again.
+
+itb_wdma at the RTL of 66840cc, before its W head register, was laid out at
+30% utilization. After global routing the flow's own timing gave -0.9 ps of
+setup at the slow corner, on `o_wr_wdata` from the W queue's read pointer
+(the path that 50c7639 takes off), and no hold violation. Detailed routing
+left 10,056 violations after its first iteration and was stopped during its
+second, so the block has no row. The layouts of an itb_rdma
 stream buffer, the scaler's line buffers, the unpack row queue and chroma
 slots, the descriptor table block and itb_pack have not been run, and no
 routed netlist has been through `make gl`.
@@ -633,7 +640,8 @@ dumped jobs, never a whole kind of check.
   misses hold at the fast corner by 11.3 ps on its macros' write-data pins
   (section Layout). itb_wdma under a virtual port clock with one latency for
   both corners reached -9.9 ps after global routing with hold buffers on its
-  outputs, and was stopped. No layout of an itb_rdma stream buffer, the
+  outputs, and was stopped, and at the RTL of 66840cc under the present
+  constraints it was stopped in detailed routing (section Layout). No layout of an itb_rdma stream buffer, the
   scaler's line buffers, the unpack row queue, the descriptor table block or
   itb_pack has been run, and no routed netlist has been through `make gl`.
   itb_walk_cmds lost 50 ps of setup through layout, inside the 100 ps margin
