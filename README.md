@@ -65,12 +65,13 @@ Built and exercised by the top-level tests:
   sources. A rect of up to 64 pixels whose rows wrap inside a tile row is read
   once per tile row and replayed by the unpack (or as the two pieces a row
   uses where it wraps once and they read fewer beats), and a wrapping row of a
-  YUV420_2P rect is split so that each piece takes its own chroma rows (rects
-  wider than 1,024 pixels in slices, wider than 128 in rotation and serialized
-  tiles).
+  YUV420_2P rect is split into pieces (rects wider than 1,024 pixels in
+  slices, wider than 128 in rotation and serialized tiles). The unpack keeps
+  the chroma rows of both pieces of a split row, and all chroma rows of a
+  rect of at most three, so these are not read again.
 - Tiles sized so that no tile plans more than 16 KB of reads over all its
   streams and planes, which a simulation check in the walker sums on every
-  tile of every test (one listed exception, see known issues).
+  tile of every test.
 - Overlapped same-surface jobs, chroma planes included: translations in the
   scan order the overlap needs at full speed, every other overlapped job (and
   every read back of a YUV422 or YUV420_2P destination) serialized tile by
