@@ -42,6 +42,9 @@ Built and exercised by the top-level tests:
   AxPROT, token bucket and read cap.
 - Strict priority for real-time queues under a token-bucket cap, deficit
   weighted round robin in bytes within each class, a queue switch at any tile.
+  A best-effort queue with work in its ring keeps its refills between jobs,
+  and holds back the class refill for at most 1,536 cycles until its next
+  tile, so backlogged rings of short fenced jobs get their weighted share.
 - Slice mode (up to 512 pixels wide) for unrotated jobs and 32x32 tile mode
   through a four-bank skewed rotation buffer for the eight rotate and mirror
   modes, with paired pipes for single-source jobs.
