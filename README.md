@@ -195,11 +195,11 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`, in `bash .ci/run` at 6c543b8) | 95.5% (3,213 of 3,469 lines, 5,185 of 5,328 branches) | 90% |
+| Line and branch coverage (`make coverage`, in `bash .ci/run` at 6c543b8 and cff5c37) | 95.5% (3,213 of 3,469 lines, 5,185 of 5,328 branches) | 90% |
 | Test-plan cover points (`make coverage`, at 6c543b8) | 46 of 46 hit | all |
-| Formal proofs (`make formal`, in `bash .ci/run` at 6c543b8) | 16 of 16 pass (15 proofs and the Verilator run of their copies), 9 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
-| Mutants (`make mutants`) | 54 rows. `bash .ci/run` at 6c543b8: 46 killed, 3 proved equivalent (M60 by eqy, M31 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), M32, M45 and M55 gone (their lines left the walker and unpack chroma trackers with the held-row change of ec296bb), and M46 unproved, because its miter still named the tracker's earlier ports. With the miter updated (182e355), `bash dv/mutants/run.sh M46` proves it in 8 s, and the same miter fails a copy whose slot select is inverted | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` on a clean clone, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, beside two layouts using up to five threads) | 1,666 s (28 minutes), 9,312 CPU s: mutants 1,653 s, test 1,644 s, elab 424 s, lint 286 s, formal 279 s, coverage 18 s after test, all started together; 265 passed, 0 failed, 2 known failures | 30 minutes |
+| Formal proofs (`make formal`, in `bash .ci/run` at 6c543b8 and cff5c37) | 16 of 16 pass (15 proofs and the Verilator run of their copies), 9 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
+| Mutants (`make mutants`, in `bash .ci/run` at cff5c37) | 54 rows: 46 killed, 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb. M46's miter was updated to the tracker's present ports (182e355), and it fails a copy whose slot select is inverted | all killed or proved equivalent, at most 2 waived |
+| `bash .ci/run` on a clean clone of cff5c37, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, a layout on three threads for the first minute) | 1,573 s (26 minutes), 10,546 CPU s: test 1,552 s, mutants 1,508 s, formal 1,298 s, elab 332 s, lint 236 s, coverage 20 s after test, all started together; 285 passed, 0 failed, no known failures | 30 minutes |
 | The same on two cores (`taskset -c 6,7`), on a clean clone of f4207bc beside other builds at a load of 15 to 29 on 8 cores | 7,453 s (124 minutes), 8,464 CPU s; 267 passed, 0 failed. Not measured on an idle machine | 90 minutes on two cores |
 
 Synthesis and static timing of single units on ASAP7 before placement
@@ -613,9 +613,15 @@ dumped jobs, never a whole kind of check.
   other builds and layouts kept the machine at a load of 15 to 29 on its 8
   cores, so the two cores were shared. That is above the 120 minutes a CI run
   may take. On two idle cores the CPU time alone would take about 71 minutes.
-  The run was not repeated on an idle machine or at this release's final
-  commit. The formal time boxes, the test time-out and the eqy box are
-  wall-clock, so a heavily loaded machine can bring a proof near its box.
+  The run was not repeated on an idle machine. At cff5c37 the same CI takes
+  10,546 CPU s on 8 cores, which on two idle cores is about 88 minutes of
+  CPU time alone, above the 90-minute aim once the suites' serial parts are
+  counted. The new tests (`perf_fairness_short`, `tile_bound_u6`,
+  `tile_bound_six_rows`, `abort_record_younger`), the scheduler progress
+  proof with the hold (900 s) and the mutant proofs (M50 about 220 s) added
+  to it, and no seed has been cut yet. The formal time boxes, the test
+  time-out and the proof boxes are wall-clock, so a heavily loaded machine
+  can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
   from one laid-out block) itb_sched (-41 ps, `HOLD_CYCLES` at 2048) falls
   short (`make sta`). No floorplan change has been tried. itb_scale passes it
