@@ -548,3 +548,21 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        the stalled-queue phase of the scheduler unit bench (a best-effort
        queue with work in its ring whose next job never starts) and the
        progress task of ``itb_sched.sby``
+   * - U10
+     - The hold of U9 on two queues that alternate fence-waived jobs
+       (``perf_alternate_420``, a 4:2:0 queue and an ARGB8888 queue at a
+       200-cycle latency). At the end of each job the queue has credit and
+       work in its ring but no tile until its next job's descriptor, plan
+       and first read, so it holds the class refill, and the other queue,
+       its deficit spent, gets no tile meanwhile. The longest write gap
+       while both queues have work went from 141 to 564 cycles and the rate
+       from 3.72 to 3.64 px/clk. A queue doorbelled while idle holds in the
+       same way until its first tile, which took the timing conditions of
+       ``abort_record_younger`` and ``cov_reset_drain`` away until their
+       stimulus changed.
+     - Missed target (write gap below one read latency at a queue switch)
+     - None yet. The hold would have to be kept to queues whose own fence,
+       not a descriptor fetch, keeps them from a tile, or to queues that
+       hold more than a few quanta, and either must still meet the shares
+       of ``perf_fairness_short``.
+     - ``perf_alternate_420`` prints the miss and does not fail on it
