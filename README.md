@@ -533,7 +533,8 @@ dumped jobs, never a whole kind of check.
   tile (descriptor, plan and first read), and the other queue, its deficit
   spent, waits for that time. The test prints the miss and does not fail
   on it. A hold kept to queues at their fence, or to queues that hold more
-  than a few quanta, has not been tried against `perf_fairness_short`.
+  than a few quanta, has not been tried against `perf_fairness_short`
+  (design review U10).
 - itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
   `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
   2048), 10 ps more than before the hold. The hold reads the deficits only
