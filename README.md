@@ -170,7 +170,7 @@ read latency and no back-pressure.
 | A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8) | 3.64 px/clk, longest write gap 564 cycles, missed (3.72 px/clk and 141 cycles before the best-effort hold, see known issues) | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`, at 6c543b8) | 3.88 px/clk, longest write gap 156 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b and 6c543b8) | 2.82 px/clk, 3.21 alone | half the rate alone |
-| Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
+| Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4, run alone at 3e4f1c9) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
 | The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow` seeds 1 and 2, at 6c543b8) | 2,021 bytes worst, slowest job 1.01 and 0.99 px/clk | 16,384 |
 | Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
