@@ -152,26 +152,26 @@ read latency and no back-pressure.
 
 | Measurement (make target, test) | Result | Target |
 | --- | --- | --- |
-| ARGB8888 copy 1280x720 (`make perf`, `perf_copy`) | 3.86 px/clk | 3.6 |
-| ARGB8888 fill 1280x720 (`make perf`, `perf_fill`) | 3.99 px/clk | 3.6 |
-| SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`) | 3.88 px/clk | 3.4 |
-| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
-| The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
+| ARGB8888 copy 1280x720 (`make perf`, `perf_copy`, at cff5c37) | 3.86 px/clk | 3.6 |
+| ARGB8888 fill 1280x720 (`make perf`, `perf_fill`, at cff5c37) | 3.99 px/clk | 3.6 |
+| SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`, at cff5c37) | 3.88 px/clk | 3.4 |
+| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`, at cff5c37) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
+| The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`, at cff5c37) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
 | 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 2 | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 3 | 53.31 / 26.68 / 13.36 / 6.66 %, 31.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 4 | 53.34 / 26.72 / 13.34 / 6.59 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at f2a295b) | 53.25 / 26.63 / 13.35 / 6.77 %, 23.6 B/clk moved (27.6 before the best-effort hold) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness_short` seeds 2, 3 and 4 | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b) | 544 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b) | 564 cycles worst of 16 | 2,500 |
-| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b) | 583 cycles | 2,500 |
-| Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b and cff5c37) | 544 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37) | 564 cycles worst of 16 | 2,500 |
+| Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
+| Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b and cff5c37) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
 | A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8) | 3.64 px/clk, longest write gap 564 cycles, missed (3.72 px/clk and 141 cycles before the best-effort hold, see known issues) | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`, at 6c543b8) | 3.88 px/clk, longest write gap 156 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b and 6c543b8) | 2.82 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4, run alone at 3e4f1c9) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
-| The same at 256x64, width 1 (`make test`, `repeat_narrow_short`) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
+| The same at 256x64, width 1 (`make test`, `repeat_narrow_short`, at cff5c37) | 2.78 px/clk mode 0, 2.22 rotated | 2 px/clk in mode 0 |
 | Source bytes read per 32x32 destination block of a REPEAT job (`make test`, `repeat_narrow` seeds 1 and 2, at 6c543b8) | 2,021 bytes worst, slowest job 1.01 and 0.99 px/clk | 16,384 |
 | Worst planned tile read bytes, summed over every stream and plane by the walker's tile read check: steps 3.9, 7.5 and 15.99 from four formats, two sources under an A8 mask, 64-pixel patterns rotated (`make test`, `tile_bound` seeds 1 and 2) | 10,624 bytes | 16,384 |
 | The same for a serialized REPEAT job on its own surface (`make test`, `tile_bound_serial`) | 3,584 bytes | 16,384 |
