@@ -375,6 +375,7 @@ as on the RTL (2,105, 2,269 and 2,895 cycles).
 | itb_pack | 103,976 | f4207bc | pass | pass | pass | pass | 480 s |
 | itb_rdma | 71,193 | f4207bc | pass | pass | pass | pass | 306 s |
 | itb_walk | 167,894 | f4207bc | pass | pass | fail, see below | fail, see below | 469 s |
+| itb_walk | 174,631 | 1971bfb | pass | pass | pass | pass | 178 s |
 | itb_scale | 272,690 | f4207bc | pass | pass | pass | pass | 1,152 s |
 | itb_unpack | 268,020 | f4207bc | pass | pass | pass | pass | 1,258 s |
 | itb_desc | 67,925 | f4207bc | pass | pass | pass | pass | 294 s |
@@ -408,8 +409,9 @@ command queue, whose second scaler command carried `in_w` 0 and `in_h` 0 in
 failed its assertion `a_bypass_in_equals_out` at 935 ns. The plan is now
 indexed by `slot[0]` (e70cab1). A one-loop module of the same form, read by
 Yosys with `read_slang`, writes the second element with that index and not
-with the cast, but itb_walk has not been synthesized and run through `make gl`
-again since.
+with the cast. The walker netlist of 1971bfb (`make synth UNIT=itb_walk`, then
+`make gl UNIT=itb_walk JOBS=8`, the second itb_walk row) passes the reset
+check and all three jobs in the same cycles and bursts as the RTL.
 
 ### Placement margin
 
@@ -665,11 +667,8 @@ dumped jobs, never a whole kind of check.
   read DMA, compositor and scaler changes, and has not been run again. Its
   one failing path (-6.7 ps inside the walker's chroma tracker) was closed
   later.
-- `make gl UNIT=itb_walk` failed `gl_mask` and `gl_rotate_420` on the netlist
-  of f4207bc, because `itb_walk_emit` indexed the second pipe's scaler command
-  with `1'(slot)` of a signed loop variable, which is -1 under the language
-  rules (section Gate-level runs). The index is the slot's low bit since
-  e70cab1, and the walker netlist has not been run again. The other eleven
-  units pass `make gl` at f4207bc. No grep of the RTL finds another size cast
-  of a signed variable used as an index. The reset check of a netlist of the
-  whole of itb_top has not been run.
+- `make gl` has run on the netlists of itb_walk at 1971bfb and itb_wdma at
+  50c7639, which pass, and of the other units at f4207bc. itb_sched,
+  itb_scale and itb_unpack have changed since and have not been run at the
+  gate level again. The reset check of a netlist of the whole of itb_top has
+  not been run.
