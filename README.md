@@ -235,7 +235,7 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 | itb_sched | 20,219 | 2,340 | 0 | +9 ps (`o_grant_valid`) | -41 ps | +33 ps | f2a295b with `HOLD_CYCLES` 2048 |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps (`o_rdseg` +182 ps) | +28 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
-| itb_unpack | 268,020 | 39,045 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | f4207bc |
+| itb_unpack | 266,899 | 38,783 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
 | itb_scale | 266,440 | 38,990 | 22 | +104 ps | +4 ps | -16 ps (present hold constraints) | b9c2cb7 |
 | itb_rot | 10,909 | 3,800 | 8 | +103 ps | +3 ps | -19 ps (present hold constraints) | c844898 |
