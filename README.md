@@ -218,9 +218,9 @@ minutes and itb_scale in 20 minutes on a loaded machine. The last column names
 the RTL. Rows at 6f9e139 predate the quarter values of the polyphase filter
 (itb_unpack, itb_scale) and this release's walker, read DMA and compositor
 timing changes, whose units have rows of their own commit. The itb_walk and
-itb_unpack rows predate the chroma holding of ec296bb, and neither unit has
-been synthesized whole since. The two blocks it changed most were synthesized
-alone on the tree before and after it, with their default parameters and the
+itb_unpack rows were timed whole again at 1971bfb, after the chroma holding of
+ec296bb, and kept their slack. The two blocks that change touched most were
+also synthesized alone on the tree before and after it, with their default parameters and the
 unit port budgets (`make synth` and `make sta` with `UNIT=itb_walk_chroma` and
 `UNIT=itb_unpack_chroma`). Their worst setup slack at the slow corner moved
 from -709 to -684 ps and from -365 to -350 ps. Both worst paths end at output
