@@ -1872,8 +1872,13 @@ package tb_itb_tests_pkg;
       return copy_job(source_for(0, 128, 32), with_rect(surface(128, 32), 0, 0, 128, 32));
     endfunction
 
-    // Keep depth jobs on the ring while feeding is set, then let the queue drain
-    task automatic feed(int q, int depth, bit mixed);
+    // Jobs a fed ring is kept full of
+    localparam int FEED_COPY = 0;
+    localparam int FEED_MIXED = 1;
+    localparam int FEED_SHORT = 2;
+
+    // Keep depth jobs of one kind on the ring while feeding is set, then let the queue drain
+    task automatic feed(int q, int depth, int kind);
       tb_host h;
       bit [31:0] status;
       bit [31:0] index;
@@ -1882,7 +1887,8 @@ package tb_itb_tests_pkg;
       while (feeding && tb_run::errors == 0) begin
         added = 0;
         while (h.queues[q].open.size() < depth) begin
-          fed[q].push_back(h.submit(q, mixed ? mixed_job() : small_copy()));
+          fed[q].push_back(h.submit(q, (kind == FEED_SHORT) ? short_mixed_job() :
+                                      (kind == FEED_MIXED) ? mixed_job() : small_copy()));
           added = 1;
         end
         if (added) h.doorbell(q);
@@ -1925,7 +1931,7 @@ package tb_itb_tests_pkg;
       foreach (queues[i]) begin
         automatic int q = queues[i];
         fork
-          feed(q, 4, 1);
+          feed(q, 4, FEED_MIXED);
         join_none
       end
 
@@ -2043,36 +2049,6 @@ package tb_itb_tests_pkg;
       return d;
     endfunction
 
-    // Keep depth short jobs on the ring while feeding is set, then let the queue drain
-    task automatic feed_short(int q, int depth);
-      tb_host h;
-      bit [31:0] status;
-      bit [31:0] index;
-      bit added;
-      h = host_of(q);
-      while (feeding && tb_run::errors == 0) begin
-        added = 0;
-        while (h.queues[q].open.size() < depth) begin
-          fed[q].push_back(h.submit(q, short_mixed_job()));
-          added = 1;
-        end
-        if (added) h.doorbell(q);
-        while (!vif.irq[q] && feeding) @(posedge vif.clk);
-        if (!vif.irq[q]) break;
-        h.rd(q, REG_IRQ_STATUS, status);
-        h.wr(q, REG_IRQ_STATUS, status);
-        if ((status & IRQ_FAULT) != 0) begin
-          h.rd(q, REG_FAULT_INDEX, index);
-          h.rd(q, REG_FAULT_SYN, status);
-          tb_run::fail($sformatf("queue %0d faulted with syndrome 0x%02h at index %0d", q, status[7:0],
-                                 index));
-          return;
-        end
-        h.collect(q);
-      end
-      h.wait_idle(q);
-    endtask
-
     // Four best-effort queues weighted 8:4:2:1 whose rings keep six short jobs each. Every
     // job waits at its fence for the writes of the one before, so each queue goes without
     // a tile for a while between two of its jobs.
@@ -2096,7 +2072,7 @@ package tb_itb_tests_pkg;
       foreach (queues[i]) begin
         automatic int q = queues[i];
         fork
-          feed_short(q, 6);
+          feed(q, 6, FEED_SHORT);
         join_none
       end
 
@@ -2328,7 +2304,7 @@ package tb_itb_tests_pkg;
       setup(copy_q, 3);
       feeding = 1;
       fork
-        feed(copy_q, 3, 0);
+        feed(copy_q, 3, FEED_COPY);
       join_none
       while (host_of(copy_q).queues[copy_q].completed < baseline_jobs && tb_run::errors == 0)
         @(posedge vif.clk);
