@@ -106,6 +106,10 @@ In the first cycle after ``i_rst_n`` rises, every port works normally. An
 AXI4-Lite access presented in that cycle is accepted and answered as at any
 later time, and ``o_rd_rready`` and ``o_wr_bready`` are high from that cycle on.
 
+The engine is one clock and reset domain, so no part of it is ever reset
+alone. In particular the register pages, the queues and both AXI4 manager
+ports always leave reset together.
+
 A reset in the middle of traffic abandons every outstanding AXI transaction.
 The engine does not wait for responses, and a response that arrives after the
 reset is not expected, so the interconnect and the memory must be reset
@@ -308,16 +312,18 @@ Addresses from ``0x10200`` to ``0x10FFF`` are unmapped.
 ======  =========  ======  ==========  =========================================================
 Offset  Name       Access  Reset       Fields
 ======  =========  ======  ==========  =========================================================
-0x00    STREAM_ID  RW      q           [SID_W-1:0] value driven on ARUSER and AWUSER for the queue
+0x00    STREAM_ID  RW      q           [15:0] stream ID, of which bits [SID_W-1:0] are driven on ARUSER and AWUSER
 0x04    PROT       RW      0b010       [2:0] value driven on ARPROT and AWPROT for the queue
 0x08    TOK_RATE   RW      0x2000      [31:0] bytes added to the token bucket every 256 cycles
 0x0C    TOK_DEPTH  RW      0x100000    [31:0] bucket capacity in bytes
 0x10    RD_CAP     RW      88          [6:0] outstanding read bursts of the queue (1 to 88), 0 stores 1, above 88 stores 88
 ======  =========  ======  ==========  =========================================================
 
-STREAM_ID and PROT are latched for a job when it enters LOAD, so a write
-during a job takes effect from the next job. TOK_RATE, TOK_DEPTH and RD_CAP
-take effect at once. Lowering RD_CAP below the number of bursts outstanding
+STREAM_ID keeps all 16 bits whatever ``SID_W`` is, so a read returns the
+value written. STREAM_ID and PROT are latched for a job when it enters LOAD,
+so a write during a job takes effect from the next job. TOK_RATE, TOK_DEPTH
+and RD_CAP take effect at once. A bucket above a lowered TOK_DEPTH is cut to
+the new depth at the queue's next top-up, within 256 cycles. Lowering RD_CAP below the number of bursts outstanding
 cancels nothing, but no further burst of the queue is issued until its count
 drops below the new cap. The bucket starts full after reset.
 
@@ -1351,19 +1357,21 @@ Case                                    Outcome
 ======================================  ==================================================================
 TAIL write in the cycle HEAD advances   Both take effect in either order and no doorbell is lost
 TAIL written while jobs run             New jobs are taken after the current ones
-WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile. A deficit of four quanta or more is cut to four quanta of the new WEIGHT
+WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile. A deficit of four quanta or more is cut to four quanta of the new WEIGHT, and a CLASS write keeps the deficit
 Ring registers written, ENABLE 1        Ignored with OKAY
 Ring registers written, ENABLE 0, BUSY  Accepted, and the running job still writes its record to its own slot
 ENABLE cleared while a job runs         The jobs past FETCH finish and no new job starts
 STREAM_ID or PROT written mid-job       The job keeps its latched values and the next job to enter LOAD takes the new ones
-TOK_RATE, TOK_DEPTH, RD_CAP written     Take effect at once, and a bucket above a lowered depth is cut to it
+TOK_RATE, TOK_DEPTH, RD_CAP written     Take effect at once, and a bucket above a lowered depth is cut to it at its next top-up
 IRQ_STATUS cleared as hardware sets     The bit stays set
 ABORT while IDLE or HALT                No effect
 ABORT while the last job is in RECORD   That job completes normally
+ABORT as the last job enters RECORD     Either the job is aborted (syndrome ABORT, no record) or it completes (record, no syndrome), never both. Which one is free
+ABORT just after a doorbell to IDLE     The register port performs one access at a time, so the two writes never meet in one cycle. If the new job has entered FETCH when the ABORT acts, it is aborted, and otherwise the ABORT finds the queue IDLE and the job runs. Which one is free
 ABORT and RESUME in one write           Judged against the state before the write, so at most one acts
 RESUME while not halted                 No effect
 Fault of a second queue while halted    Recorded in its own page only
-Bus error and ABORT on one job          The first one to reach the queue is recorded
+Bus error and ABORT on one job          Exactly one syndrome is recorded, that of the first to reach the job. When they come close together, which one is free
 AXI-Lite read and write pending         The order is free
-Reset                                   Every job and outstanding transaction is abandoned (see `Reset`_)
+Reset                                   Every job and outstanding transaction is abandoned. The engine has one reset domain (see `Reset`_)
 ======================================  ==================================================================
