@@ -92,10 +92,11 @@ for the older job's record. If the older job faults, the younger one runs to
 completion and is skipped by RESUME. Holding the younger writes instead would
 block the shared output path behind one queue.
 
-itb_desc itself holds the per-tag state machine and has six submodules.
+itb_desc itself holds the per-tag state machine and has seven submodules.
 itb_desc_fetch issues descriptor and table bursts, itb_desc_read pulls a slot
 out of the descriptor store either for the check or for the job handed to the
-walker, itb_desc_check validates a slot, itb_desc_tables loads and serves the
+walker, itb_desc_check (inside the reader) validates a slot,
+itb_desc_decode (also inside the reader) turns a slot into the job, itb_desc_tables loads and serves the
 table store, itb_desc_fault takes the first fault of every job and sends the
 fault report, and itb_desc_ring holds HEAD, the next index to fetch and which
 tag holds the older job of each queue. Fetch requests, load requests and the
@@ -195,7 +196,8 @@ Every grant the walker takes is charged, a fence or end-of-job marker with
 zero bytes, and a queue is granted again only after its charge has arrived.
 The walker takes a grant only for a queue that is still eligible, so no grant
 goes uncharged. A backlogged queue is refilled only when its deficit is spent,
-so it never holds more than one quantum.
+so it never gains more than one quantum while it has tiles. Any larger credit
+comes from refills it kept while it had none (see below).
 
 A queue that goes idle keeps its deficit. This matters for a queue with a
 stream of jobs, which goes idle between every two of them, from its
@@ -363,7 +365,9 @@ takes a new tile only behind fewer than two tiles, so when the tile ahead of
 that one-row slice left the unpack, the next tile had only those 67 cycles to
 cover its 200-cycle read latency. ``perf_alternate_420`` alternates that copy
 with a 4:2:0 copy of the same size and saw a write gap of 208 cycles. With 8
-rows the copy runs eight full slices, and the gap is 144 cycles. A job wider
+rows the copy runs eight full slices, and the gap was 144 cycles. (The
+best-effort hold of the scheduler now widens that gap to 564 cycles, for a
+reason of its own, see design review U10.) A job wider
 than 256 pixels whose height is not a multiple of its slice rows still ends
 each slice column in a short slice. A 1280x22 ARGB8888 copy, for example,
 takes slices of 7, 7, 7 and 1 rows, and ``alternate_420_wide`` saw a write gap
@@ -660,7 +664,7 @@ pixel on. The tail then takes the same rows again for its own pairs, from the
 rect's left pair on. Its unpack row command sets ``c_fill``, so the unpack
 writes these pairs into the slots the lead's takes just wrote, behind the
 lead's pairs from pair ``c_skip`` on, and the tail reads them from there.
-``c_skip`` is the lead's pair count plus 8, rounded down to a multiple of 8
+``c_skip`` is the lead's pair count plus 8, rounded up to a multiple of 8
 (``CHROMA_FILL_ALIGN``), so the fill writes whole bank word pairs and the
 lead's last group, which reads one word past the lead's pairs, never reads a
 word that the fill writes. All
@@ -846,7 +850,7 @@ cycles of a tile header. The first command reaches its unit three cycles
 after the push instead of one, which the units hide because their pixels
 arrive later still. The store holds four tiles against two before. The
 unpack row FIFOs stay in flops, because they move one row per cycle on each
-of three slots and each is 376 bits. The emitter is not split per pipe. Most
+of three slots and each holds only two rows of 220 bits. The emitter is not split per pipe. Most
 of its own logic holds the two plan entries, which all three row sequencers
 read, so a split per pipe would copy them rather than divide them.
 
@@ -1088,7 +1092,8 @@ pushes the beat when it leaves the pipeline, so a full queue stalls the engine
 at issue and never in the middle of its pipeline. The queue also assembles
 beats that arrive two lanes at a time. Its head is a register, which a beat
 enters straight when nothing waits behind it, so the pass output leaves from
-flops without an added clock. One counter holds the claimed places and the
+flops without an added clock. The head is one of the eight credited places,
+with a FIFO of seven behind it. One counter holds the claimed places and the
 queued beats together, and the credit is a compare on that counter.
 
 Each pass has one multiplier bank (itb_scale_mul), which the area and the
@@ -1203,8 +1208,11 @@ mask, and applies global and mask alpha, the 13 Porter-Duff rules with the
 ROP3 with the brush, or fill. It is a fixed 12-stage pipeline: premultiply,
 global alpha, mask alpha, factors, weighted operands, rounded sum and the
 reciprocal multiply for straight output, each multiply followed by its divide
-in the next stage. A beat is popped from every enabled input together and only
-against a credit for the 16-entry output FIFO, so the pipeline never stalls.
+in the next stage. Each of the three inputs (pipe 1, pipe 2 and the mask)
+passes a two-entry skid buffer of its own, built in one generate loop, so an
+input's ready never waits for the valids of the other two. A beat is popped
+from every enabled skid buffer together and only against a credit for the
+16-entry output FIFO, so the pipeline never stalls.
 The FIFO drains into a two-entry skid buffer, so ``o_px`` and ``o_px_valid``
 come from flops. A credit returns when a beat leaves the skid buffer, and the
 16 credits still cover the 15 cycles from issue to output.
@@ -1248,9 +1256,13 @@ Packer
 ------
 
 itb_pack turns four composed pixels per clock into destination bytes. Every
-format goes through one 3x3 color conversion of five stages (``M * P``, nine
-products, two adder stages, output offset and clamp), built like the source
-conversion with 8-bit components. RGB formats load the
+format goes through one 3x3 color conversion of five stages (input register,
+nine products, two adder stages, output offset and clamp), built like the
+source conversion with 8-bit components. Each 16 x 8 product is taken as two
+products by the low and the high half of the component, which join in the
+adder tree, because one 16 x 8 product missed the clock. The rounding
+constant less ``M * P`` is worked out once per matrix bank, in three stages
+after its copy, so the conversion never multiplies by the input offsets. RGB formats load the
 identity, MONO8 the BT.601 luma row and YUV formats their CSCD preset or the
 custom block, which the packer copies from itb_desc's table store into one of
 two local banks tagged with queue and load number. A tile that needs a bank it
@@ -1285,10 +1297,11 @@ delivers one entry per clock. In flops, as a 12-entry FIFO with two full
 copies of the control fields, it took about 29,900 cells, and the chroma row
 another 21,400. Note that the RAM wrappers keep arrays in flops only below
 4,096 bits, so the chroma row of exactly 4,096 bits is a macro as well. With
-both RAMs on macros the packer synthesizes to 103,976 cells and 14,816 um2,
-down from 148,267 cells (``make synth UNIT=itb_pack``). Its worst setup
-slack at the slow corner before placement is still +56 ps, on a product of
-the conversion (``make sta UNIT=itb_pack``).
+both RAMs on macros the packer synthesized to 103,976 cells and 14,816 um2,
+down from 148,267 cells (``make synth UNIT=itb_pack``). With the split
+products and the bank offsets of 25b808e it has 119,829 cells and 16,779 um2,
+and its worst setup slack at the slow corner before placement is +126 ps
+(``make sta UNIT=itb_pack``).
 
 Each plane has its own beat assembler that places bytes at their offsets
 inside a two-beat window and emits aligned 32-byte beats. When a row ends in
@@ -1400,6 +1413,7 @@ itb_desc, itb_walk     itb_job_t             Job                 The validated d
 itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
 itb_walk, itb_sched    fence_wait            Queue               A serialized job waits for its fence answer. The queue is not eligible and holds back no refill
+itb_desc, itb_sched    itb_qstat_t           Queue               HEAD and job state, from flops. The scheduler's ring register (TAIL differs from HEAD, ENABLE set, not halted) follows it a cycle late
 itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. It is offered only for a queue whose registered eligible bit is set, and the walker's ready does not depend on it
 itb_walk, itb_sched    itb_charge_t          Tile or marker      Bytes moved by the dispatched tile, zero for a marker
 itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
@@ -1503,7 +1517,8 @@ driver is known to be a flop. In the second case the input is listed in the
 SDC with an input delay of 170 ps (120 ps of clock to output and the wire).
 Today this holds for ``i_backlog``, ``i_eligible`` and ``i_fence_wait`` of
 itb_sched, which are flops in itb_walk_ctx, because the scheduler masks its
-grant with the live eligible bits. It also holds for ``i_grant_queue`` and
+grant with the live eligible bits, and for its ``i_qstat`` (``qstat_r`` of
+itb_desc), which it compares with TAIL for its ring register. It also holds for ``i_grant_queue`` and
 ``i_aborted`` of itb_walk (``pick_queue_r`` of itb_sched and ``aborted_r`` of
 itb_desc), although both now reach only flops in the walker. The reset takes
 no part in these budgets. Several outputs are gated with ``i_rst_n`` so that
@@ -1526,7 +1541,8 @@ when it was introduced (``make sta``) and were fixed in the RTL:
 - The grant of itb_sched masks a one-hot copy of its pick instead of a mux on
   the queue number.
 - ``o_qstat`` of itb_desc leaves from flops a cycle late. Software reads it
-  only through the queue page.
+  through the queue page, and the scheduler compares its HEAD with TAIL into
+  a register of its own, so both only see it later.
 - The stream ID and AxPROT of a table load in ``o_dreq`` are latched when the
   load starts instead of being selected from the per-tag data on every burst.
 
