@@ -18,9 +18,11 @@ worked from the architecture and interface documents alone, and nothing was
 built or run for them. The fixes of U1, U3 and U4 were built afterwards. Row
 U8 comes from the change that fixed U6, worked through the RTL and then run on
 the benches and tests it names. Row U9 comes from a failing top-level test and
-its fix was built and run. The last column names the test that covers the
-finding.
-Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
+its fix was built and run. Row U10 comes from a missed target that the fix of
+U9 caused, measured at the top level, and it has no fix yet. The last column
+names the test that covers the finding.
+Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv`` and the files it
+includes.
 
 .. list-table::
    :header-rows: 1
@@ -77,11 +79,13 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Top-level test ``queue_switch`` (``make test``) measures the write
        gap at every switch between two queues running ARGB8888 copies (126
        cycles worst inside jobs, below the 200-cycle read latency).
-       ``perf_alternate_420`` (``make perf``) alternates a 4:2:0 queue with
-       an ARGB8888 queue on 256x64 jobs (longest write gap 144 cycles), and
-       ``alternate_420_wide`` (``make test``) on 1280x22 jobs, whose slice
-       columns end in slices of one and six rows (longest write gap 149
-       cycles, 211 with the short slice counted as a whole tile)
+       ``perf_alternate_420`` (``make test``) alternates a 4:2:0 queue with
+       an ARGB8888 queue on 256x64 jobs (longest write gap 144 cycles when
+       fixed, 141 before the best-effort hold of U9 and 564 with it, see
+       U10), and ``alternate_420_wide`` (``make test``) on 1280x22 jobs,
+       whose slice columns end in slices of one and six rows (longest write
+       gap 156 cycles at 6c543b8, 211 with the short slice counted as a
+       whole tile)
    * - R5
      - A 1280x720 copy clipped to its left half skips slice 2 entirely. The
        last tile sent was never marked last, so no record is written and the
@@ -158,9 +162,10 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Per-queue read cap 88 of 96 (four reserved for descriptors),
        destination tile grid on the 128-byte grid, budget counted in bursts.
      - Top-level tests ``perf_rotate_420`` and
-       ``perf_rotate_420_unaligned`` (two-plane 4:2:0 source; the target is
-       missed and listed in the README), and ``perf_rotate`` and
-       ``perf_rotate_unaligned`` on an ARGB8888 source
+       ``perf_rotate_420_unaligned`` (two-plane 4:2:0 source, 3.72 and 2.90
+       px/clk against 2.8, the unaligned case with 3% to spare as the README
+       notes), and ``perf_rotate`` and ``perf_rotate_unaligned`` on an
+       ARGB8888 source
    * - R12
      - The secure page's stream ID is read at issue time, so a hypervisor
        write during a job sends the rest of the job under another stream ID.
@@ -273,8 +278,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        narrow wrapped rows are read as their two pieces)
        instead of 32x32 ones of 17,408 bytes. Above a step of 8 the halving
        takes TS to 1, except on YUV422 and YUV420_2P destinations, where TS
-       stays at 2 and two repeated sources still exceed the bound in a
-       serialized job (listed as a known issue).
+       stays at 2. Two repeated YUV420_2P sources there exceeded the bound
+       in a serialized job until the held chroma rows of U8.
      - Top-level test ``tile_bound`` (64-pixel rects 16 bytes into a beat
        repeated in mode 1, one source, two sources and two sources under an
        A8 mask) and the walker bench jobs ``argb repeat 64 wide rot90 mask``,
@@ -282,12 +287,12 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        wrapping``, and ``tile_bound_serial`` for the serialized case.
        ``tile_bound_repeat_split`` and ``tile_bound_repeat_wide`` (rotated
        SRC_OVER of two repeated YUV420_2P rects of 128 to 1,279 pixels,
-       worst tiles 8,608 and 12,128 bytes), ``tile_bound_serial_wide`` (two
-       such rects of 520 to 1,100 pixels serialized, 17,856 bytes before the
-       split and 8,640 after), ``tile_bound_serial_steep`` (17,472 bytes at
-       TS = 2, 9,824 at TS = 1, 8,192 with the two pieces) and ``tile_bound_serial_steep_yuv`` (known
-       failure, up to 19,520 bytes). ``perf_repeat_narrow`` keeps its 32x32 tiles
-       in mode 1
+       worst tiles 4,736 and 9,152 bytes at 1c0dcc8), ``tile_bound_serial_wide``
+       (two such rects of 520 to 1,100 pixels serialized, 17,856 bytes before
+       the split and 5,184 at 1c0dcc8), ``tile_bound_serial_steep`` (17,472
+       bytes at TS = 2, 9,824 at TS = 1, 5,632 and 5,952 at 1c0dcc8) and
+       ``tile_bound_serial_steep_yuv`` (up to 19,520 bytes before U8, 12,736
+       at 1c0dcc8). ``perf_repeat_narrow`` keeps its 32x32 tiles in mode 1
    * - T3
      - BLEND of an ARGB8888 source onto the read back of a 256x64 YUV420_2P
        destination, in slices of 4 rows (read load 6, rounded down to even).
@@ -349,7 +354,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        registered read, so that read has to be issued in cycle c, while the
        word is being written. The plan does not say how the read gets the new
        word.
-     - Open (data corruption without a bypass)
+     - None, because the bypass was already built (data corruption
+       without it)
      - None needed in the plan. itb_pack_fmt already forwards the word
        written in the cycle of the read (a registered write-to-read bypass in
        front of the RAM's output), and the packer section of the
@@ -386,7 +392,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        25 KB, and the other three queues' banks and overdraws move the total
        by up to 130 KB. Holding the weight-1 share within 5% then needs about
        32 B per clock moved (28 with 16 KB tiles), not the 21 of the Budgets
-       table. The runs moved 29.2 to 31.3 B per clock.
+       table. The runs then moved 29.2 to 31.3 B per clock.
      - Budget understated (the target is still measured directly)
      - Fixed in the Budgets table of the architecture, whose row now counts a
        tile's writes and the other queues' deficits and names about 32 B per
@@ -394,7 +400,8 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        about 190 KB for the weight-8 queue in the scheduler bench), so the
        shares are judged directly. The 21 B per clock floor of
        ``perf_fairness`` stays a sanity check and not the bound.
-     - ``perf_fairness`` seeds 1 to 4 (shares checked, not the bound)
+     - ``perf_fairness`` seeds 1 to 4 (shares checked, not the bound, 30.5
+       to 31.4 B per clock at f2a295b)
    * - U3
      - A ring of jobs of 2 to 6 tiles on the weight-8 queue, with the other
        queues in debt after 16 KB tiles. Each job gap spans more refills than
@@ -414,7 +421,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
      - Short-job phase of the scheduler unit bench (jobs of 2 to 6 tiles,
        gaps of 150 to 450 cycles, rings never empty, fails outside 5%).
        ``perf_fairness_short`` at the top level (fenced jobs of one to six
-       tiles) missed every share until the fix of U8.
+       tiles) missed every share until the fix of U9.
    * - U4
      - An idle weight-16 queue holds 79 KB when software rewrites WEIGHT to 1.
        It then holds 79 quanta, where the architecture says an idle queue
@@ -486,19 +493,19 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        (728 cycles worst measured against 2,500), and a best-effort burst
        held in the register delays a real-time fetch by one burst, as the
        valid/ready rule already did. A head register loaded while it drains
-       keeps one beat per clock. No fault found. The plan does not say
+       keeps one beat per clock. No fault found. The plan did not say
        whether the head register of itb_scale_out holds one of its 8 credited
-       places, as it does for the itb_comp skid buffer, so the rate claim
-       rests on that.
+       places. It does, with seven entries behind it, and the architecture
+       now says so.
      - None
      - None
-     - ``abort_record_race`` for T4. The throughput rows of the README and
-       the write gaps of ``queue_switch`` were measured on a tree without
-       these registers. With the itb_wdma W head register alone (50c7639),
-       ``perf_copy``, ``perf_fill``, ``perf_src_over`` and ``queue_switch``
-       gave the same figures (3.86, 3.99 and 3.88 px/clk, a 122-cycle gap),
-       and ``abort_record_race`` seeds 1 to 3 and ``abort_record_younger``
-       seeds 1 to 3 passed. The other registers have not been run again.
+     - ``abort_record_race`` for T4. With the itb_wdma W head register alone
+       (50c7639), ``perf_copy``, ``perf_fill``, ``perf_src_over`` and
+       ``queue_switch`` gave the same figures (3.86, 3.99 and 3.88 px/clk, a
+       122-cycle gap), and ``abort_record_race`` seeds 1 to 3 and
+       ``abort_record_younger`` seeds 1 to 3 passed. The throughput rows of
+       the README at cff5c37 and ``queue_switch`` (126 cycles) were measured
+       with all of these registers in place.
    * - U8
      - Chroma rows held for both pieces of a split 4:2:0 row and for rects of
        at most three chroma rows (the fix of U6 and of the known failure of
@@ -517,7 +524,7 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        beats per source by count, 15,488 bytes for two.
      - None for the result (a stalled group and a failed assertion). The
        four-row rects stay within the bound with 896 bytes to spare by count.
-     - ``c_skip`` of the tail is the lead's pair count plus 8, rounded down
+     - ``c_skip`` of the tail is the lead's pair count plus 8, rounded up
        to a multiple of 8, so the lead never reads a word that a fill writes.
        None for the four-row rects. A fourth chroma slot would hold them
        whole if a later change takes the margin.
