@@ -297,8 +297,8 @@ of the 2D Composition Engine slides (sections "Vslice Mode" and "Tile Mode
 =========================================================  ==================================================  ========================
 Job                                                        Mode                                                Pipes
 =========================================================  ==================================================  ========================
-Mode 0 or vertical flip, except a scaled single source     Slice: up to 512 pixels wide, 32 rows               One pipe per source
-Rotations, mirror, self-overlapping row, scaled single     Tile: 32x32 destination tiles through itb_rot       One pipe per source
+Mode 0 or vertical flip, every source unscaled             Slice: up to 512 pixels wide, up to 8 rows          One pipe per source
+Rotations, mirror, a scaled source, self-overlapping row   Tile: 32x32 destination tiles through itb_rot       One pipe per source
 A single-source job in tile mode                           Tile, paired                                        Both pipes take turns
 Fill                                                       Slice                                               None
 Any serialized overlapped job                              Tile, each tile fully buffered in itb_rot           One pipe per source
