@@ -16,9 +16,11 @@ ASAP7). What software and the buses see is specified in
 
 ```
                  +-----------+      +-----------+
-   AXI4-Lite --->| itb_regs  |<---->| itb_desc  |<---- descriptors (ARID 0)
+   AXI4-Lite --->| itb_regs  |<---->| itb_desc  |<---- descriptors, tables (ARID 0)
                  +-----------+      +-----------+
-                       |                  |  ready jobs
+          queue config |  HEAD, state |     |  ready jobs
+                       |   +----------+     |
+                       v   v                v
                  +-----------+      +-----------+  read segments  +-----------+
                  | itb_sched |----->| itb_walk  |---------------->| itb_rdma  |<===> AXI4 read, 256 bit
                  +-----------+grant +-----------+                 +-----------+
@@ -45,9 +47,12 @@ Built and exercised by the top-level tests:
   A best-effort queue with work in its ring keeps its refills between jobs,
   and holds back the class refill for at most 1,536 cycles until its next
   tile, so backlogged rings of short fenced jobs get their weighted share.
-- Slice mode (up to 512 pixels wide) for unrotated jobs and 32x32 tile mode
-  through a four-bank skewed rotation buffer for the eight rotate and mirror
-  modes, with paired pipes for single-source jobs.
+  Such a bank is cut to four quanta once the ring empties or WEIGHT is
+  written, and real-time queues bank nothing.
+- Slice mode (up to 512 pixels wide) for unrotated, unscaled jobs and 32x32
+  tile mode through a four-bank skewed rotation buffer for the eight rotate
+  and mirror modes and for scaled sources, with paired pipes for
+  single-source jobs.
 - Every source format of the specification: ARGB8888 in any component order,
   RGB888, RGB565, ARGB1555, ARGB4444, A8, MONO1/2/4/8 with color expansion,
   CLUT8, YUV444, YUV422 and two-plane YUV420_2P, at any byte or bit offset,
