@@ -498,24 +498,20 @@ routed netlist has been through `make gl`.
 ## Known issues
 
 Each line names a failing check, a missed target or a limit of this release,
-with its reason. Checks listed in `dv/known_failures.list` are reported by CI
-as known failures and do not fail it. The list names single tests or single
-dumped jobs, never a whole kind of check.
+with its figure and cause, and says what was decided. Checks listed in
+`dv/known_failures.list` are reported by CI as known failures and do not fail
+it. The list names single tests or single dumped jobs, never a whole kind of
+check, and it is empty in this release.
 
-- The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
-  source, because the specified div255 expansion truncates, and does not judge
-  the color of a straight output whose true alpha is within tolerance of 0. A
-  ROP of operands known only within 2 LSB onto a destination other than
-  ARGB8888 is checked against the range of results, which for XOR rules is
-  loose. ffmpeg checks YUV conversion on unscaled copies and fills through the
-  six presets. CUSTOM and NONE, scaled YUV sources, YUV blends, ROPs and read
-  backs, and serialized jobs onto YUV destinations are judged by the NumPy
-  model alone, and ffmpeg does not judge colors outside the RGB gamut.
-- The NumPy and ffmpeg checks judge each test of `dv/model/dumped.list` at
-  the seed its line names or else at its first seed only. `repeat_yuv_small`,
-  `repeat_yuv_wide`, `repeat_yuv_1k`, `tile_bound`, `overlap_beside_copy`,
-  `src_random`, `random_mix` seeds 2 to 4 and most cover tests are judged by
-  the bit-exact reference model alone.
+- `perf_alternate_420` misses its write gap target with the best-effort
+  hold: 564 cycles against 200, and 3.64 px/clk against 3.72 before the
+  hold (commit 6c543b8, `make test`). Its two queues waive the fence, but
+  each holds the refill from the end of one job until its next job's first
+  tile (descriptor, plan and first read), and the other queue, its deficit
+  spent, waits for that time. The test prints the miss and does not fail
+  on it. To be fixed later: a hold kept to queues at their fence, or to
+  queues that hold more than a few quanta, has not been tried against
+  `perf_fairness_short` (design review U10).
 - The best-effort refill waits up to 1,536 cycles for a queue with credit
   between two of its jobs, and the engine can stay idle for that time.
   `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
@@ -531,59 +527,78 @@ dumped jobs, never a whole kind of check.
   and the copy of `cov_reset_drain` had no reads outstanding at the fill's
   first write, so both tests missed their own timing conditions. They now
   give the queue under test weight 16, and `abort_record_younger` runs at a
-  150-cycle memory latency instead of 60. The limit was chosen from `perf_fairness_short` alone, on
-  which 1,024 cycles left the weight-8 queue at 49.8 to 50.8 % on seeds 2 to 4.
-- `perf_alternate_420` misses its write gap target with the best-effort
-  hold: 564 cycles against 200, and 3.64 px/clk against 3.72 before the
-  hold (commit 6c543b8, `make test`). Its two queues waive the fence, but
-  each holds the refill from the end of one job until its next job's first
-  tile (descriptor, plan and first read), and the other queue, its deficit
-  spent, waits for that time. The test prints the miss and does not fail
-  on it. A hold kept to queues at their fence, or to queues that hold more
-  than a few quanta, has not been tried against `perf_fairness_short`
-  (design review U10).
-- itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
-  `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
-  2048), 10 ps more than before the hold. The hold reads the deficits only
-  into registers, but the synthesized path from the deficits to the grant
-  changed, and a variant whose hold read only the deficit bits from 1 KB up
-  gave -44 ps. The block has not been laid out again.
+  150-cycle memory latency instead of 60. The limit was chosen from
+  `perf_fairness_short` alone, on which 1,024 cycles left the weight-8 queue
+  at 49.8 to 50.8 % on seeds 2 to 4. Accepted for this release, because the
+  hold is what meets the shares of short fenced jobs and the specification
+  sets no figure for the bytes moved. The write gap it costs is the line
+  above.
+- itb_sched misses setup with the 50 ps placement margin by 41 ps on
+  `o_grant_valid` (+9 ps without the margin, `make synth` and `make sta`
+  with `UNIT=itb_sched` on the RTL of f2a295b with `HOLD_CYCLES` set to
+  2048). The RTL's own value of 1,536, whose hold count is one bit narrower,
+  has not been timed. The worst path runs from the deficit registers through
+  the positive test to the grant. Before the hold (32fea12) it had +19 ps and
+  -31 ps with the margin, and a hold that read only the deficit bits from
+  1 KB up gave -44 ps. Two changes were tried on top of 32fea12 and taken
+  back. Moving the positive test into the registered pick (a pick is dropped
+  when its queue sees a charge in the pick cycle) gave `o_grant_valid`
+  +154 ps, but left the charge input into the 34-bit token bucket sums at
+  -29.6 ps. Subtracting the charge in every queue and choosing by queue last
+  then gave +5 ps (-45 ps with the margin), with the WEIGHT-write clamp from
+  `i_qcfg` into the deficit sums worst and `o_grant_valid` back at +4.9 ps.
+  Charging the buckets a cycle late broke the real-time priority check of the
+  scheduler bench and was not kept. To be fixed in the RTL later. No
+  floorplan change has been tried, and the block has not been laid out again
+  since it closed at +62.6 ps of setup and +8.8 ps of hold on an earlier
+  release.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
   (about 8,000 cycles at 32 B/clk), and refills past 256 KB are lost. The
   scheduler bench saw banks of up to 190 KB on the weight-8 queue with jobs of
   2 to 6 tiles and gaps of 150 to 450 cycles. Real-time queues bank nothing.
+  Accepted, because without the bank rings of short jobs miss their shares
+  (design review U3), and only a queue stalled with work in its ring reaches
+  the ceiling.
 - A REPEAT YUV420_2P rect of four or more chroma rows that wraps inside a
   tile still takes two chroma rows again after every wrap, because the unpack
   keeps all chroma rows only of rects of at most three. Rects of six rows at
   an odd y take four chroma rows in every six luma rows, and the blends of
-  `tile_bound_six_rows` plan up to 13,184 bytes in a tile, within the bound
-  (design review U8).
+  `tile_bound_six_rows` plan up to 13,184 bytes in a tile. Accepted, because
+  that is within the 16 KB bound (design review U8). A fourth chroma slot
+  would remove the extra rows if a later change needs the margin.
 - At an unaligned x the 4:2:0 rotation is held by the queue's cap of 88
   outstanding read bursts (148 bursts per 1,024 output pixels, 86.4 in flight
-  on average), 3% above the 2.8 px/clk target (`perf_rotate_420_unaligned`).
+  on average) and reaches 2.90 px/clk, only 3% above the 2.8 px/clk target
+  (`perf_rotate_420_unaligned`). Accepted, because the target is met.
 - The walker sends read segments through one output in dispatch order, so once
   a stream's 8-entry segment queue in itb_rdma is full, its next segment waits
   at the head of itb_rdma's segment skid buffer and holds back the other
   streams' segments (29% of cycles in `perf_rotate_420` with `+RDMA_STATS`,
-  behind plane 0 bursts waiting for the queue cap). Each plane 1 ring is built
-  from eight 128x64 register-file macros, not one 256x256 macro, because it is
-  written and read in the same cycle. The area of the rings has not been
-  measured.
+  behind plane 0 bursts waiting for the queue cap). Accepted, because the
+  throughput targets are met. Each plane 1 ring is built from eight 128x64
+  register-file macros, not one 256x256 macro, because it is written and read
+  in the same cycle. The area of the rings has not been measured, because no
+  layout of a stream buffer has been run.
 - Serialized REPEAT jobs above a step of 8 on other destinations run one
   destination pixel per tile, and each tile's reads wait for the write
   response of the tile before it. The four jobs of `tile_bound_serial_steep`
-  (534 pixels) take 455,207 cycles on seed 1. No target applies.
+  (534 pixels) take 455,207 cycles on seed 1. Accepted, because no target
+  applies and the result is the one the specification defines.
 - YUV422 and YUV420_2P tiles that carry the extra chroma column reach 3.66
   px/clk at the packer input instead of 4, because a 32-pixel row then takes
-  nine beats (pack bench).
-- The polyphase scaler misses 2 px/clk in two cases. A vertical step above 1
-  needs that many horizontal rows per output row, and the horizontal pass makes
-  2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32 tiles the
-  horizontal window refills at every row, which gives 1.86 px/clk.
+  nine beats (pack bench). Accepted, because the column keeps every tile
+  independent of its neighbours.
+- The polyphase scaler misses its own 2 px/clk in two cases. A vertical step
+  above 1 needs that many horizontal rows per output row, and the horizontal
+  pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
+  tiles the horizontal window refills at every row, which gives 1.86 px/clk.
+  Accepted, because the specification sets no polyphase rate.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
+  Accepted, because the queue's table slot must not change while the older
+  job's tiles still copy from it.
 - `abort_record_race` runs one job per run on a queue of its own. Applied to a
   copy with the record notice a cycle late and the earlier itb_desc, the test
   still passes, because that itb_desc moved a job it had already aborted to
@@ -594,7 +609,24 @@ dumped jobs, never a whole kind of check.
   fill writing and passes on seeds 1 to 3, but its older job was a copy on all
   three seeds, and the younger job is always a fill. A younger copy started
   writing 33 to 66 cycles after the older record behind an older 103x12 copy
-  and 118x6 and 30x13 fills, so it was not writing at the ABORT.
+  and 118x6 and 30x13 fills, so it was not writing at the ABORT. A test with
+  a younger copy writing at the ABORT is still to be written.
+- The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
+  source, because the specified div255 expansion truncates, and does not judge
+  the color of a straight output whose true alpha is within tolerance of 0. A
+  ROP of operands known only within 2 LSB onto a destination other than
+  ARGB8888 is checked against the range of results, which for XOR rules is
+  loose. ffmpeg checks YUV conversion on unscaled copies and fills through the
+  six presets. CUSTOM and NONE, scaled YUV sources, YUV blends, ROPs and read
+  backs, and serialized jobs onto YUV destinations are judged by the NumPy
+  model alone, and ffmpeg does not judge colors outside the RGB gamut.
+  Accepted, because every one of these jobs is also judged bit-exactly by
+  the reference model.
+- The NumPy and ffmpeg checks judge each test of `dv/model/dumped.list` at
+  the seed its line names or else at its first seed only. `repeat_yuv_small`,
+  `repeat_yuv_wide`, `repeat_yuv_1k`, `tile_bound`, `overlap_beside_copy`,
+  `src_random`, `random_mix` seeds 2 to 4 and most cover tests are judged by
+  the bit-exact reference model alone. Accepted for this release.
 - Mutant M22 is waived. It is shown equivalent only by assertion
   `a_counted_lane_written`, which is checked in simulation, and it changes
   stale lanes that reach the module's ports, so neither eqy nor the
@@ -603,77 +635,74 @@ dumped jobs, never a whole kind of check.
   proof assumes that table beats come in index order during a copy, that a
   take finds its table and that vertical reads go to the bank taken last.
   The M50 proof took 168 to 304 s on a loaded machine, against the 600 s
-  limit of a proof row. M60 brings back the fault of M11 on the line that now picks
-  the slice-row class, where the fault is equivalent and eqy proves it, so
-  the row tests nothing of the slice-row table. The rows of M04 and M11 were
-  once moved to other lines when their own went, instead of leaving the
+  limit of a proof row. M60 brings back the fault of M11 on the line that now
+  picks the slice-row class, where the fault is equivalent and eqy proves it,
+  so the row tests nothing of the slice-row table. The rows of M04 and M11
+  were once moved to other lines when their own went, instead of leaving the
   table (`dv/mutants/mutants.rst`, Rows rewritten, redrawn and brought
   back). Mutant M24 names the compositor's `mask_take` line, which replaced
-  the `o_mask_ready` line it was drawn on.
+  the `o_mask_ready` line it was drawn on. Accepted: one waiver is within the
+  two allowed, and the rows keep their history.
 - Formal: the itb_rdma_track (depth 12), itb_wdma_track (7), itb_wdma counts
   (9) and jobs (7), itb_rdma_route fields (10) and itb_rot (10) proofs are
   bounded, because induction did not close within the run budget
   (`dv/formal/README.md`, Bounded proofs). The itb_wdma job checks, which now
   include the record and abort rule, feed jobs of queues 0 and 1 only, and the
   itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
+  Accepted at these depths and sizes for this release.
 - `bash .ci/run` on two cores (`taskset -c 6,7`) took 7,453 s (124 minutes)
   and 8,464 CPU s on a clean clone of f4207bc, 267 passed and 0 failed, while
   other builds and layouts kept the machine at a load of 15 to 29 on its 8
-  cores, so the two cores were shared. That is above the 120 minutes a CI run
-  may take. On two idle cores the CPU time alone would take about 71 minutes.
-  The run was not repeated on an idle machine. At cff5c37 the same CI takes
-  10,546 CPU s on 8 cores, which on two idle cores is about 88 minutes of
-  CPU time alone, above the 90-minute aim once the suites' serial parts are
-  counted. The new tests (`perf_fairness_short`, `tile_bound_u6`,
-  `tile_bound_six_rows`, `abort_record_younger`), the scheduler progress
-  proof with the hold (900 s) and the mutant proofs (M50 about 220 s) added
-  to it, and no seed has been cut yet. The formal time boxes, the test
-  time-out and the proof boxes are wall-clock, so a heavily loaded machine
-  can bring a proof near its box.
-- Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_sched (-41 ps, `HOLD_CYCLES` at 2048) falls
-  short (`make sta`). No floorplan change has been tried. itb_scale passes it
-  by 4 ps only (b9c2cb7), on the path from the horizontal dispatch's engine
-  select into the multiplier bank, and has not been laid out.
-- itb_scale misses hold by 16 ps at the fast corner before placement on all
-  400 write-data pins of its coefficient RAM macros (318 horizontal, 82
+  cores, so the two cores were shared. That is above the 90 minutes a CI run
+  may take on two cores. On two idle cores the CPU time alone would take
+  about 71 minutes. The run was not repeated on an idle machine. At cff5c37
+  the same CI takes 10,546 CPU s on 8 cores, which on two idle cores is
+  about 88 minutes of CPU time alone, above the 90-minute limit once the
+  suites' serial parts are counted. The new tests (`perf_fairness_short`,
+  `tile_bound_u6`, `tile_bound_six_rows`, `abort_record_younger`), the
+  scheduler progress proof with the hold (900 s) and the mutant proofs (M50
+  about 220 s) added to it. The formal time boxes, the test time-out and the
+  proof boxes are wall-clock, so a heavily loaded machine can bring a proof
+  near its box. To be fixed later by cutting seeds, which has not been done
+  yet.
+- The release sign-off of `make pnr` is not met. Of the blocks with RAM
+  macros, itb_rot closed after layout at the RTL of 958ad78, before its output
+  head register (c844898), and has not been laid out since. itb_walk_cmds (RTL of
+  66840cc, which is also the present RTL of the store and its 1,279-bit word)
+  closes setup with no DRC violation, with a loss of 50 ps inside the 100 ps
+  margin, but misses hold at the fast corner by 11.3 ps on its macros'
+  write-data pins, which take the block's inputs through one input buffer
+  and see the macros' clock 24 ps late. itb_wdma under a virtual port clock
+  with one latency for both corners reached -9.9 ps after global routing
+  with hold buffers on its outputs, and was stopped, and at the RTL of
+  66840cc under the present constraints it was stopped in detailed routing
+  with 10,056 violations (section Layout). No layout of an itb_rdma stream
+  buffer, the scaler's line buffers, the unpack row queue, the descriptor
+  table block, itb_pack or itb_sched at its present RTL has been run, and no
+  routed netlist has been through `make gl`. To be run in a later release,
+  with the itb_walk_cmds hold repaired first.
+- itb_scale passes the placement margin by 4 ps only (b9c2cb7), on the path
+  from the horizontal dispatch's engine select into the multiplier bank, and
+  misses hold by 16 ps at the fast corner before placement on all 400
+  write-data pins of its coefficient RAM macros (318 horizontal, 82
   vertical), which the coefficient write-data register drives straight. The
   same pins keep +1,439 ps of setup at the slow corner, so hold buffers at
   clock-tree synthesis are expected to repair them, but no layout of the
-  block has been run to show it (`make sta UNIT=itb_scale`).
-- itb_sched's worst path before the margin runs from the deficit registers
-  through the positive test to `o_grant_valid` (+19 ps, -31 ps with the
-  margin, `make sta UNIT=itb_sched` at 32fea12). Two changes were tried on
-  top of 32fea12 and taken back. Moving the positive test into the registered
-  pick (a pick is dropped when its queue sees a charge in the pick cycle)
-  gave `o_grant_valid` +154 ps, but that synthesis left the charge input into
-  the 34-bit token bucket sums at -29.6 ps. Subtracting the charge in every
-  queue and choosing by queue last then gave +5 ps (-45 ps with the margin),
-  with the WEIGHT-write clamp from `i_qcfg` into the deficit sums worst and
-  `o_grant_valid` back at +4.9 ps, so these paths move with each synthesis.
-  Charging the buckets a cycle late broke the real-time priority check of
-  the scheduler bench and was not kept.
-- Of the blocks with RAM macros, itb_rot closes after layout and
-  itb_walk_cmds (RTL of 66840cc) closes setup with no DRC violation but
-  misses hold at the fast corner by 11.3 ps on its macros' write-data pins
-  (section Layout). itb_wdma under a virtual port clock with one latency for
-  both corners reached -9.9 ps after global routing with hold buffers on its
-  outputs, and was stopped, and at the RTL of 66840cc under the present
-  constraints it was stopped in detailed routing (section Layout). No layout of an itb_rdma stream buffer, the
-  scaler's line buffers, the unpack row queue, the descriptor table block or
-  itb_pack has been run, and no routed netlist has been through `make gl`.
-  itb_walk_cmds lost 50 ps of setup through layout, inside the 100 ps margin
-  set from itb_rot.
+  block has been run to show it (`make sta UNIT=itb_scale`). To be confirmed
+  by a layout.
 - itb_desc (67,925 cells), itb_rdma, itb_walk, itb_unpack, itb_scale,
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
-  itb_unpack_csc (125,647 cells once its chroma path widened).
+  itb_unpack_csc (125,647 cells once its chroma path widened). They are to be
+  laid out module by module, and itb_unpack_csc needs a split or a reduced
+  size first.
 - `make stitch` ran on the units of 6f9e139, before this release's walker,
   read DMA, compositor and scaler changes, and has not been run again. Its
   one failing path (-6.7 ps inside the walker's chroma tracker) was closed
-  later.
+  later. To be run again on the present units.
 - `make gl` has run on the netlists of itb_walk at 1971bfb and itb_wdma at
-  50c7639, which pass, and of the other units at f4207bc. itb_sched,
-  itb_scale and itb_unpack have changed since and have not been run at the
+  50c7639, which pass and are the present RTL of both, and of the other
+  units at f4207bc. Since f4207bc itb_desc, itb_sched, itb_unpack, itb_scale,
+  itb_rot, itb_comp and itb_pack have changed and have not been run at the
   gate level again. The reset check of a netlist of the whole of itb_top has
-  not been run.
+  not been run. To be run again on the present units.
