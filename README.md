@@ -482,8 +482,9 @@ input buffer. The macros' clock arrives 24 ps after the reference pin's at
 that corner, and the flow's hold repair left them
 there. A first run of the same block at 30% utilization stopped in clock-tree
 synthesis, with the hold repair at the flow's buffer limit and these pins at
--49.6 ps. The unpack row command has grown since 66840cc, which widens the
-store, and the block has not been laid out again.
+-49.6 ps. The store holds only the scale, rotate, compositor and packer
+commands, whose 1,279-bit word and `itb_walk_cmds.sv` are unchanged since
+66840cc, so the layout is that of the present RTL.
 
 itb_wdma at the RTL of 66840cc, before its W head register, was laid out at
 30% utilization. After global routing the flow's own timing gave -0.9 ps of
