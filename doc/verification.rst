@@ -66,8 +66,9 @@ The unit benches in ``dv/unit`` cover itb_rot (every ordered pair of modes
 back to back and the rate of every mode), itb_rdma (burst split, reordering,
 reservation and caps against a reordering memory), itb_sched (priority,
 token buckets and DWRR shares against a rule model, including rings of jobs of
-2 to 6 tiles with gaps of 150 to 450 cycles, a WEIGHT write while banked and
-an idle real-time queue beside one in debt) and itb_walk. The walker
+2 to 6 tiles with gaps of 150 to 450 cycles, a WEIGHT write while banked,
+an idle real-time queue beside one in debt and a best-effort queue stalled
+with work in its ring, which holds the refill once) and itb_walk. The walker
 bench runs directed jobs through the walker alone and rebuilds, from every
 read segment and unpack row command, the source columns and rows each tile
 delivers. It compares them with the clamping, wrapping, area and polyphase
@@ -324,11 +325,11 @@ READY, which last only a few cycles when nothing else runs, are placed by
 cycle after the descriptor's last beat, and READY is held open by a real-time
 queue whose bucket never empties.
 
-``JOBS=6 make coverage`` was run on the final tree. Every bench and test ran,
-left its data and passed. Lines and branches of ``rtl/units`` and
-``rtl/common`` reached 94.8% (2,815 of 3,069 lines and 4,516 of 4,666
-branches, 92 points excluded), against the target of 90%, and all 46 cover
-points were hit. The run before cov_reset_drain was written missed one point,
+``make coverage`` in ``bash .ci/run`` at 6c543b8 and at cff5c37 found every
+bench and test run and passed. Lines and branches of ``rtl/units`` and
+``rtl/common`` reached 95.5% (3,213 of 3,469 lines and 5,185 of 5,328
+branches), against the target of 90%, and all 46 cover points were hit at
+6c543b8. The run before cov_reset_drain was written missed one point,
 reset during DRAIN with reads and writes outstanding.
 
 Formal
