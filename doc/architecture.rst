@@ -547,8 +547,9 @@ the far row ``n - 1`` (even ``y``) or ``n + 1`` (odd ``y``). The far row is
 clamped to the chroma rows that serve the rect, ``ry >> 1`` to
 ``(ry + h - 1) >> 1``, and when the clamp lands on ``n`` itself the far row
 is the near row. The walker takes chroma rows from plane 1 in the scan order
-of the tile and only when the unpack does not already hold them, so each one
-is read once per tile. The unpack row command names the near and far rows by
+of the tile and only when the unpack does not already hold them, so without
+REPEAT each one is read once per tile (see "Pattern repeat" for wrapped rows).
+The unpack row command names the near and far rows by
 their age among the held rows (``c_near`` and ``c_far``, 0 for the row taken
 last). The plane 1 read segments go out just before the luma segment of the
 row that first needs them, on ARID 2 for pipe 1 and ARID 4 for pipe 2. The table shows a tile covering luma rows 5 to 8 of a rect at
