@@ -1327,7 +1327,7 @@ queues of one class get bytes in proportion to their weights. A queue keeps
 its deficit while it has no tile to schedule, for example between two of its
 jobs. A best-effort queue (CLASS 0) in that state whose ring holds work (TAIL
 differs from HEAD, ENABLE is 1 and the queue is not halted) still receives the
-quantum at every refill of its class, up to a deficit of 256 KB, so the time
+quantum at every refill of its class while its deficit is below 256 KB, so the time
 the engine takes to start the next job of a queue costs that queue no share.
 While such a queue holds a positive deficit, the refill of the best-effort
 class waits for it, and the engine may stay idle meanwhile. The refill waits at
