@@ -1152,8 +1152,10 @@ gets no record and HEAD does not move.
 After the fault the engine waits until every read and write burst of the job
 has its response. The queue then enters HALT. FAULT_SYN, FAULT_ADDR and
 FAULT_INDEX are written in the same cycle as IRQ_STATUS.FAULT is set, at most
-one cycle away from STATUS showing HALT. The first fault of a job is the one
-recorded.
+one cycle away from STATUS showing HALT. The engine reports one halt per
+cycle, lowest queue first, so when several queues halt within a few cycles
+a queue's report can come one more cycle late for each queue of a lower
+number that waits beside it. The first fault of a job is the one recorded.
 
 =====  =================  =========================================================
 Code   Syndrome           Cause
