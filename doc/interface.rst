@@ -1373,6 +1373,7 @@ ABORT just after a doorbell to IDLE     The register port performs one access at
 ABORT and RESUME in one write           Judged against the state before the write, so at most one acts
 RESUME while not halted                 No effect
 Fault of a second queue while halted    Recorded in its own page only
+Several queues halting at once          Each is recorded in its own page, one queue per cycle, lowest queue first (see `Faults`_)
 Bus error and ABORT on one job          Exactly one syndrome is recorded, that of the first to reach the job. When they come close together, which one is free
 AXI-Lite read and write pending         The order is free
 Reset                                   Every job and outstanding transaction is abandoned. The engine has one reset domain (see `Reset`_)
