@@ -596,6 +596,14 @@ check, and it is empty in this release.
   pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
   tiles the horizontal window refills at every row, which gives 1.86 px/clk.
   Accepted, because the specification sets no polyphase rate.
+- The vertical line buffers of itb_scale hold rows of 512 pixels (4 buffers
+  of 128 x 160 bits, twelve fakeregfile_128x64 macros per scaler), sized for
+  scaled slices. The walker intake sends every scaled source through tiles,
+  whose rows reach the vertical pass at most 32 pixels wide, so only the
+  first 8 words of each buffer are written in a job (found by reading
+  `itb_walk_intake.sv`, not measured). Kept for this release, because the
+  scaler still takes 512-pixel rows and its bench runs them. Shrinking the
+  buffers is left for later.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
   Accepted, because the queue's table slot must not change while the older
