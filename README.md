@@ -600,8 +600,10 @@ check, and it is empty in this release.
   of 128 x 160 bits, twelve fakeregfile_128x64 macros per scaler), sized for
   scaled slices. The walker intake sends every scaled source through tiles,
   whose rows reach the vertical pass at most 32 pixels wide, so only the
-  first 8 words of each buffer are written in a job (found by reading
-  `itb_walk_intake.sv`, not measured). Kept for this release, because the
+  first 8 words of each buffer are written in a job. This was found by
+  reading `itb_walk_intake.sv`, and a copy of the walker bench that printed
+  the widest scaler command with a vertical pass saw 32 pixels over its 298
+  jobs at seed 1. It was not measured at the top level. Kept for this release, because the
   scaler still takes 512-pixel rows and its bench runs them. Shrinking the
   buffers is left for later.
 - A fence-waived job with table loads waits for the older job of its queue to
