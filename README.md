@@ -603,9 +603,9 @@ check, and it is empty in this release.
   first 8 words of each buffer are written in a job. This was found by
   reading `itb_walk_intake.sv`, and a copy of the walker bench that printed
   the widest scaler command with a vertical pass saw 32 pixels over its 298
-  jobs at seed 1. It was not measured at the top level. Kept for this release, because the
-  scaler still takes 512-pixel rows and its bench runs them. Shrinking the
-  buffers is left for later.
+  jobs at seed 1. It was not measured at the top level. Kept for this
+  release, because the scaler still takes 512-pixel rows and its bench runs
+  them. Shrinking the buffers is left for later.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
   Accepted, because the queue's table slot must not change while the older
