@@ -254,7 +254,8 @@ its own, so the bank follows the ring a cycle late. Once the ring is empty, or
 the queue is halted or disabled, a bank of four quanta or more is cut to
 exactly four quanta, and the queue takes refills only while below four quanta,
 so an idle queue with an empty ring holds less than five quanta. A WEIGHT
-write cuts the bank the same way in quanta of the new weight, so lowering the
+write that changes the weight cuts the bank the same way in quanta of the new
+weight, so lowering the
 weight of a banked queue cannot leave it with many of its new quanta. A
 real-time queue banks nothing and takes its turns tile by tile. Its idle
 credit would come from real-time refills, and once its token bucket ran dry

@@ -1359,7 +1359,7 @@ Case                                    Outcome
 ======================================  ==================================================================
 TAIL write in the cycle HEAD advances   Both take effect in either order and no doorbell is lost
 TAIL written while jobs run             New jobs are taken after the current ones
-WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile. A deficit of four quanta or more is cut to four quanta of the new WEIGHT, and a CLASS write keeps the deficit
+WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile. A WEIGHT write that changes the weight cuts a deficit of four quanta or more to four quanta of the new WEIGHT, and a CLASS write keeps the deficit
 Ring registers written, ENABLE 1        Ignored with OKAY
 Ring registers written, ENABLE 0, BUSY  Accepted, and the running job still writes its record to its own slot
 ENABLE cleared while a job runs         The jobs past FETCH finish and no new job starts
