@@ -1377,6 +1377,6 @@ Several queues halting at once          Each is recorded in its own page, one qu
 Bus error and ABORT on one job          Exactly one syndrome is recorded, that of the first to reach the job. When they come close together, which one is free
 AXI-Lite read and write pending         The order is free
 Bursts of several queues                The order of their reads and of their writes on the bus is free, and only the writes of one queue keep their order (one AWID per queue)
-Descriptor fetches of several queues    Those of real-time queues are issued first, and the order is otherwise free
+Descriptor fetches of several queues    Of the fetches waiting together, those of real-time queues are issued first. The order is otherwise free
 Reset                                   Every job and outstanding transaction is abandoned. The engine has one reset domain (see `Reset`_)
 ======================================  ==================================================================
