@@ -401,7 +401,7 @@ package itb_pkg;
   localparam int unsigned TILE_SPLIT_PX = 128;
 
   // The tail of a split row holds its chroma pairs from the lead's pair count
-  // plus one such step, rounded down to a multiple of it. Its takes then write
+  // plus one such step, rounded up to a multiple of it. Its takes then write
   // whole pairs of bank words, and the last group of the lead, which reads one
   // word past its own pairs, never reads a word that the tail's take writes.
   localparam int unsigned CHROMA_FILL_ALIGN = 8;
