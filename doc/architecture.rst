@@ -247,6 +247,12 @@ gate to the path from the deficits to the grant, and a refill only moves by
 a cycle. A real-time queue never holds, and the real-time refill never
 waits.
 
+The ring counts a job as work until its record moves HEAD. A queue whose
+last job has passed its end-of-job marker therefore holds as well until
+that job's writes are answered, with no job behind it. The other queues of
+the class lose that time once their deficits are spent, which is the write
+gap that ``perf_alternate_420`` misses (design review U10).
+
 The scheduler compares TAIL with the HEAD of the queue status in a register of
 its own, so the bank follows the ring a cycle late. Once the ring is empty, or
 the queue is halted or disabled, a bank of four quanta or more is cut to

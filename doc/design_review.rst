@@ -18,8 +18,9 @@ worked from the architecture and interface documents alone, and nothing was
 built or run for them. The fixes of U1, U3 and U4 were built afterwards. Row
 U8 comes from the change that fixed U6, worked through the RTL and then run on
 the benches and tests it names. Row U9 comes from a failing top-level test and
-its fix was built and run. The last column names the test that covers the
-finding.
+its fix was built and run. Row U10 comes from a missed performance target, and
+its cause was found with a trace of the hold after two narrower holds had
+been built and run. The last column names the test that covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
 
 .. list-table::
@@ -549,20 +550,37 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
        queue with work in its ring whose next job never starts) and the
        progress task of ``itb_sched.sby``
    * - U10
-     - The hold of U9 on two queues that alternate fence-waived jobs
+     - The hold of U9 on two queues that take turns with fence-waived jobs
        (``perf_alternate_420``, a 4:2:0 queue and an ARGB8888 queue at a
-       200-cycle latency). At the end of each job the queue has credit and
-       work in its ring but no tile until its next job's descriptor, plan
-       and first read, so it holds the class refill, and the other queue,
-       its deficit spent, gets no tile meanwhile. The longest write gap
-       while both queues have work went from 141 to 564 cycles and the rate
-       from 3.72 to 3.64 px/clk. A queue doorbelled while idle holds in the
-       same way until its first tile, which took the timing conditions of
-       ``abort_record_younger`` and ``cov_reset_drain`` away until their
-       stimulus changed.
+       200-cycle latency, each ringing seven jobs and then three). HEAD
+       moves only when a job's record is written, so the last job of a
+       batch still counts as work in the ring from its end-of-job marker
+       until its writes are answered. Its queue holds the class refill for
+       all of that time, with no job behind it, and the other queue, its
+       deficit spent, gets no tile. A trace of the hold at 0221a16 saw three
+       holds while both queues had work, each at the last job of a batch
+       (HEAD one behind TAIL, the job in RUN), each keeping a due refill
+       back for 862 to 1,242 cycles, and no hold of any other kind. The
+       longest write gap while both queues have work is 564 cycles at 3.64
+       px/clk, and 144 cycles at 3.71 px/clk with the hold switched off in
+       a copy of the same commit (``perf_alternate_420`` seed 1). A queue
+       doorbelled while idle also holds until its first tile, which took
+       the timing conditions of ``abort_record_younger`` and
+       ``cov_reset_drain`` away until their stimulus changed.
      - Missed target (write gap below one read latency at a queue switch)
-     - None yet. The hold would have to be kept to queues whose own fence,
-       not a descriptor fetch, keeps them from a tile, or to queues that
-       hold more than a few quanta, and either must still meet the shares
-       of ``perf_fairness_short``.
+     - None yet. Two narrower holds were built on 0221a16 and neither moved
+       the test (564 cycles and 3.64 px/clk both times), because neither
+       touches the last job of a ring. The first skipped a queue whose
+       younger job had passed its checks and waived the fence, from a new
+       flag of itb_desc. The second also let a queue hold only from its
+       first charge after its ring ran empty. It kept the shares of
+       ``perf_fairness_short`` and ``perf_fairness`` on seeds 1 to 4 and
+       passed ``abort_record_younger`` seeds 1 to 3, ``cov_reset_drain``,
+       the scheduler unit bench and the legal and cap proofs. The progress
+       proof was not run on it. ``perf_rt_latency`` went from 544 to 646
+       cycles, and ``make sta`` gave -1 ps and -51 ps with the placement
+       margin, against -40 and -90 ps for 0221a16 itself. The hold should
+       instead need a job behind the one in flight, that is TAIL more than
+       one ahead of HEAD once the head job is in RUN, DRAIN or RECORD. That
+       has not been built.
      - ``perf_alternate_420`` prints the miss and does not fail on it

@@ -167,7 +167,7 @@ read latency and no back-pressure.
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37) | 564 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
 | Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b and cff5c37) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8) | 3.64 px/clk, longest write gap 564 cycles, missed (3.72 px/clk and 141 cycles before the best-effort hold, see known issues) | below one read latency (200) |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8, and the test alone at 0221a16) | 3.64 px/clk, longest write gap 564 cycles, missed (3.71 px/clk and 144 cycles with the best-effort hold switched off in a copy of 0221a16, see known issues) | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`, at 6c543b8) | 3.88 px/clk, longest write gap 156 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b and 6c543b8) | 2.82 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4, run alone at 3e4f1c9) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
@@ -529,14 +529,17 @@ dumped jobs, never a whole kind of check.
   150-cycle memory latency instead of 60. The limit was chosen from `perf_fairness_short` alone, on
   which 1,024 cycles left the weight-8 queue at 49.8 to 50.8 % on seeds 2 to 4.
 - `perf_alternate_420` misses its write gap target with the best-effort
-  hold: 564 cycles against 200, and 3.64 px/clk against 3.72 before the
-  hold (commit 6c543b8, `make test`). Its two queues waive the fence, but
-  each holds the refill from the end of one job until its next job's first
-  tile (descriptor, plan and first read), and the other queue, its deficit
-  spent, waits for that time. The test prints the miss and does not fail
-  on it. A hold kept to queues at their fence, or to queues that hold more
-  than a few quanta, has not been tried against `perf_fairness_short`
-  (design review U10).
+  hold: 564 cycles against 200, at 3.64 px/clk (`make test` at 6c543b8,
+  and the test alone at 0221a16). With the hold switched off in a copy of 0221a16
+  the gap is 144 cycles at 3.71 px/clk. Each queue rings seven jobs and then
+  three, and HEAD moves only at a job's record, so the last job of a batch
+  counts as work in the ring from its end-of-job marker until its writes
+  are answered. Its queue holds the refill for that time with no job
+  behind it, and the other queue, its deficit spent, waits. A hold that
+  skips a queue whose next job waives the fence, and one that also skips a
+  queue doorbelled while idle, left the gap at 564 cycles. A hold that needs
+  a job behind the one in flight has not been built (design review U10).
+  The test prints the miss and does not fail on it.
 - itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
   `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
   2048), 10 ps more than before the hold. The hold reads the deficits only
