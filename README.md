@@ -232,7 +232,7 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
 | itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
-| itb_sched | 20,219 | 2,340 | 0 | +9 ps (`o_grant_valid`) | -41 ps | +33 ps | f2a295b with `HOLD_CYCLES` 2048 |
+| itb_sched | 20,067 | 2,329 | 0 | -40 ps (`i_charge_valid` to `bucket_r`) | -90 ps | +30 ps (present hold constraints) | 0221a16 (+9 and -41 ps at f2a295b with `HOLD_CYCLES` 2048) |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps (`o_rdseg` +182 ps) | +28 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
@@ -437,7 +437,7 @@ constraints). Each figure rests on one block.
 Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
 itb_unpack (+51 ps), itb_scale (+4 ps at b9c2cb7), itb_rot (+3 ps), itb_comp,
 itb_pack (+26 ps) and the blocks without macros other than itb_sched pass, and
-so does itb_wdma (+144 ps at 50c7639). itb_sched (-41 ps) falls short.
+so does itb_wdma (+144 ps at 50c7639). itb_sched (-90 ps at 0221a16) falls short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -540,12 +540,16 @@ dumped jobs, never a whole kind of check.
   queue doorbelled while idle, left the gap at 564 cycles. A hold that needs
   a job behind the one in flight has not been built (design review U10).
   The test prints the miss and does not fail on it.
-- itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
-  `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
-  2048), 10 ps more than before the hold. The hold reads the deficits only
-  into registers, but the synthesized path from the deficits to the grant
-  changed, and a variant whose hold read only the deficit bits from 1 KB up
-  gave -44 ps. The block has not been laid out again.
+- itb_sched misses its setup budget at the slow corner by 40 ps, and by 90 ps
+  with the 50 ps placement margin, on the path from `i_charge_valid` to a
+  token bucket (`make synth sta UNIT=itb_sched` at 0221a16, `HOLD_CYCLES` at
+  its default of 1,536). At f2a295b with `HOLD_CYCLES` at 2048 it missed only
+  the margin, by 41 ps on `o_grant_valid`, 10 ps more than before the hold.
+  The hold reads the deficits only into registers, but the synthesized paths
+  move by tens of picoseconds with small changes: a variant whose hold read
+  only the deficit bits from 1 KB up gave -44 ps with the margin, and one
+  with an extra registered hold input (design review U10) gave -1 and -51 ps
+  on `o_grant_valid`. The block has not been laid out again.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
@@ -629,8 +633,8 @@ dumped jobs, never a whole kind of check.
   time-out and the proof boxes are wall-clock, so a heavily loaded machine
   can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_sched (-41 ps, `HOLD_CYCLES` at 2048) falls
-  short (`make sta`). No floorplan change has been tried. itb_scale passes it
+  from one laid-out block) itb_sched (-90 ps at 0221a16, and -40 ps without
+  the margin) falls short (`make sta`). No floorplan change has been tried. itb_scale passes it
   by 4 ps only (b9c2cb7), on the path from the horizontal dispatch's engine
   select into the multiplier bank, and has not been laid out.
 - itb_scale misses hold by 16 ps at the fast corner before placement on all
