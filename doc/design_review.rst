@@ -552,35 +552,37 @@ Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv``.
    * - U10
      - The hold of U9 on two queues that take turns with fence-waived jobs
        (``perf_alternate_420``, a 4:2:0 queue and an ARGB8888 queue at a
-       200-cycle latency, each ringing seven jobs and then three). HEAD
-       moves only when a job's record is written, so the last job of a
-       batch still counts as work in the ring from its end-of-job marker
-       until its writes are answered. Its queue holds the class refill for
-       all of that time, with no job behind it, and the other queue, its
-       deficit spent, gets no tile. A trace of the hold at 0221a16 saw three
-       holds while both queues had work, each at the last job of a batch
-       (HEAD one behind TAIL, the job in RUN), each keeping a due refill
-       back for 862 to 1,242 cycles, and no hold of any other kind. The
-       longest write gap while both queues have work is 564 cycles at 3.64
-       px/clk, and 144 cycles at 3.71 px/clk with the hold switched off in
-       a copy of the same commit (``perf_alternate_420`` seed 1). A queue
-       doorbelled while idle also holds until its first tile, which took
-       the timing conditions of ``abort_record_younger`` and
-       ``cov_reset_drain`` away until their stimulus changed.
+       200-cycle latency, each ringing seven jobs and then three). HEAD moves
+       only when a job's record is written, so the last job of a batch still
+       counts as work in the ring from its end-of-job marker until its writes
+       are answered. Its queue holds the class refill for all of that time,
+       with no job behind it, and the other queue, its deficit spent, gets no
+       tile. A trace of the hold at 0221a16 saw three kinds of hold while both
+       queues had work. Between two jobs of a batch a queue kept a due refill
+       back for about 57 cycles while its next job was handed over and planned,
+       after the doorbell of its second batch for up to 276 cycles, and at the
+       last job of a batch (HEAD one behind TAIL, the job in RUN) for 862 to
+       1,242 cycles. The last kind sets the longest gap. The longest write gap
+       while both queues have work is 564 cycles at 3.64 px/clk, and 144 cycles
+       at 3.71 px/clk with the hold switched off in a copy of the same commit
+       (``perf_alternate_420`` seed 1). A queue doorbelled while idle also
+       holds until its first tile, which took the timing conditions of
+       ``abort_record_younger`` and ``cov_reset_drain`` away until their
+       stimulus changed.
      - Missed target (write gap below one read latency at a queue switch)
-     - None yet. Two narrower holds were built on 0221a16 and neither moved
-       the test (564 cycles and 3.64 px/clk both times), because neither
-       touches the last job of a ring. The first skipped a queue whose
-       younger job had passed its checks and waived the fence, from a new
-       flag of itb_desc. The second also let a queue hold only from its
-       first charge after its ring ran empty. It kept the shares of
-       ``perf_fairness_short`` and ``perf_fairness`` on seeds 1 to 4 and
-       passed ``abort_record_younger`` seeds 1 to 3, ``cov_reset_drain``,
-       the scheduler unit bench and the legal and cap proofs. The progress
-       proof was not run on it. ``perf_rt_latency`` went from 544 to 646
-       cycles, and ``make sta`` gave -1 ps and -51 ps with the placement
-       margin, against -40 and -90 ps for 0221a16 itself. The hold should
-       instead need a job behind the one in flight, that is TAIL more than
-       one ahead of HEAD once the head job is in RUN, DRAIN or RECORD. That
-       has not been built.
+     - None yet. Two narrower holds were built on 0221a16. The first skipped a
+       queue whose younger job had passed its checks and waived the fence, from
+       a new flag of itb_desc. The second also let a queue hold only from its
+       first charge after its ring ran empty, and a trace of it saw only the
+       last-job holds. Neither moved the test (564 cycles and 3.64 px/clk both
+       times), because neither touches the last job of a ring. The second kept
+       the shares of ``perf_fairness_short`` and ``perf_fairness`` on seeds 1
+       to 4 and passed ``abort_record_younger`` seeds 1 to 3,
+       ``cov_reset_drain``, the scheduler unit bench and the legal and cap
+       proofs. The progress proof was not run on it. ``perf_rt_latency`` went
+       from 544 to 646 cycles, and ``make sta`` gave -1 ps and -51 ps with the
+       placement margin, against -40 and -90 ps for 0221a16 itself. The hold
+       should instead need a job behind the one in flight, that is TAIL more
+       than one ahead of HEAD once the head job is in RUN, DRAIN or RECORD.
+       That has not been built.
      - ``perf_alternate_420`` prints the miss and does not fail on it

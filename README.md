@@ -532,10 +532,13 @@ dumped jobs, never a whole kind of check.
   hold: 564 cycles against 200, at 3.64 px/clk (`make test` at 6c543b8,
   and the test alone at 0221a16). With the hold switched off in a copy of 0221a16
   the gap is 144 cycles at 3.71 px/clk. Each queue rings seven jobs and then
-  three, and HEAD moves only at a job's record, so the last job of a batch
-  counts as work in the ring from its end-of-job marker until its writes
-  are answered. Its queue holds the refill for that time with no job
-  behind it, and the other queue, its deficit spent, waits. A hold that
+  three. The hold comes at every job boundary, for about 57 cycles between
+  two jobs of a batch and up to 276 after the doorbell of a second batch,
+  but the longest holds, 862 to 1,242 cycles, come at the last job of a
+  batch. HEAD moves only at a job's record, so that job counts as work in
+  the ring from its end-of-job marker until its writes are answered. Its
+  queue holds the refill for that time with no job behind it, and the
+  other queue, its deficit spent, waits. A hold that
   skips a queue whose next job waives the fence, and one that also skips a
   queue doorbelled while idle, left the gap at 564 cycles. A hold that needs
   a job behind the one in flight has not been built (design review U10).
