@@ -172,7 +172,7 @@ read latency and no back-pressure.
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37) | 564 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
 | Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b and cff5c37) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8) | 3.64 px/clk, longest write gap 564 cycles, missed (3.72 px/clk and 141 cycles before the best-effort hold, see known issues) | below one read latency (200) |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8, and the test alone at 0221a16) | 3.64 px/clk, longest write gap 564 cycles, missed (3.71 px/clk and 144 cycles with the best-effort hold switched off in a copy of 0221a16, see known issues) | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`, at 6c543b8) | 3.88 px/clk, longest write gap 156 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b and 6c543b8) | 2.82 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4, run alone at 3e4f1c9) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
@@ -237,7 +237,7 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
 | itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
-| itb_sched | 20,219 | 2,340 | 0 | +9 ps (`o_grant_valid`) | -41 ps | +33 ps | f2a295b with `HOLD_CYCLES` 2048 |
+| itb_sched | 20,067 | 2,329 | 0 | -40 ps (`i_charge_valid` to `bucket_r`) | -90 ps | +30 ps (present hold constraints) | 0221a16 (+9 and -41 ps at f2a295b with `HOLD_CYCLES` 2048) |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps (`o_rdseg` +182 ps) | +28 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
@@ -442,7 +442,7 @@ constraints). Each figure rests on one block.
 Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
 itb_unpack (+51 ps), itb_scale (+4 ps at b9c2cb7), itb_rot (+3 ps), itb_comp,
 itb_pack (+26 ps) and the blocks without macros other than itb_sched pass, and
-so does itb_wdma (+144 ps at 50c7639). itb_sched (-41 ps) falls short.
+so does itb_wdma (+144 ps at 50c7639). itb_sched (-90 ps at 0221a16) falls short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -504,15 +504,6 @@ with its figure and cause, and says what was decided. Checks listed in
 it. The list names single tests or single dumped jobs, never a whole kind of
 check, and it is empty in this release.
 
-- `perf_alternate_420` misses its write gap target with the best-effort
-  hold: 564 cycles against 200, and 3.64 px/clk against 3.72 before the
-  hold (commit 6c543b8, `make test`). Its two queues waive the fence, but
-  each holds the refill from the end of one job until its next job's first
-  tile (descriptor, plan and first read), and the other queue, its deficit
-  spent, waits for that time. The test prints the miss and does not fail
-  on it. To be fixed later: a hold kept to queues at their fence, or to
-  queues that hold more than a few quanta, has not been tried against
-  `perf_fairness_short` (design review U10).
 - The best-effort refill waits up to 1,536 cycles for a queue with credit
   between two of its jobs, and the engine can stay idle for that time.
   `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
@@ -533,26 +524,34 @@ check, and it is empty in this release.
   at 49.8 to 50.8 % on seeds 2 to 4. Accepted for this release, because the
   hold is what meets the shares of short fenced jobs and the specification
   sets no figure for the bytes moved. The write gap it costs is the line
-  above.
-- itb_sched misses setup with the 50 ps placement margin by 41 ps on
-  `o_grant_valid` (+9 ps without the margin, `make synth` and `make sta`
-  with `UNIT=itb_sched` on the RTL of f2a295b with `HOLD_CYCLES` set to
-  2048). The RTL's own value of 1,536, whose hold count is one bit narrower,
-  has not been timed. The worst path runs from the deficit registers through
-  the positive test to the grant. Before the hold (32fea12) it had +19 ps and
-  -31 ps with the margin, and a hold that read only the deficit bits from
-  1 KB up gave -44 ps. Two changes were tried on top of 32fea12 and taken
-  back. Moving the positive test into the registered pick (a pick is dropped
-  when its queue sees a charge in the pick cycle) gave `o_grant_valid`
-  +154 ps, but left the charge input into the 34-bit token bucket sums at
-  -29.6 ps. Subtracting the charge in every queue and choosing by queue last
-  then gave +5 ps (-45 ps with the margin), with the WEIGHT-write clamp from
-  `i_qcfg` into the deficit sums worst and `o_grant_valid` back at +4.9 ps.
-  Charging the buckets a cycle late broke the real-time priority check of the
-  scheduler bench and was not kept. To be fixed in the RTL later. No
-  floorplan change has been tried, and the block has not been laid out again
-  since it closed at +62.6 ps of setup and +8.8 ps of hold on an earlier
-  release.
+  below.
+- `perf_alternate_420` misses its write gap target with the best-effort
+  hold: 564 cycles against 200, at 3.64 px/clk (`make test` at 6c543b8,
+  and the test alone at 0221a16). With the hold switched off in a copy of 0221a16
+  the gap is 144 cycles at 3.71 px/clk. Each queue rings seven jobs and then
+  three. The hold comes at every job boundary, for about 57 cycles between
+  two jobs of a batch and up to 276 after the doorbell of a second batch,
+  but the longest holds, 862 to 1,242 cycles, come at the last job of a
+  batch. HEAD moves only at a job's record, so that job counts as work in
+  the ring from its end-of-job marker until its writes are answered. Its
+  queue holds the refill for that time with no job behind it, and the
+  other queue, its deficit spent, waits. A hold that
+  skips a queue whose next job waives the fence, and one that also skips a
+  queue doorbelled while idle, left the gap at 564 cycles. A hold that needs
+  a job behind the one in flight has not been built (design review U10).
+  The test prints the miss and does not fail on it. To be fixed later with
+  that hold, which must still meet the shares of `perf_fairness_short`.
+- itb_sched misses its setup budget at the slow corner by 40 ps, and by 90 ps
+  with the 50 ps placement margin, on the path from `i_charge_valid` to a
+  token bucket (`make synth sta UNIT=itb_sched` at 0221a16, `HOLD_CYCLES` at
+  its default of 1,536). At f2a295b with `HOLD_CYCLES` at 2048 it missed only
+  the margin, by 41 ps on `o_grant_valid`, 10 ps more than before the hold.
+  The hold reads the deficits only into registers, but the synthesized paths
+  move by tens of picoseconds with small changes: a variant whose hold read
+  only the deficit bits from 1 KB up gave -44 ps with the margin, and one
+  with an extra registered hold input (design review U10) gave -1 and -51 ps
+  on `o_grant_valid`. To be fixed in the RTL later. The block has not been
+  laid out again.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
