@@ -395,7 +395,14 @@ else
   echo "base builds and tests $(($(date +%s) - start)) s"
 fi
 
-for id in "${ids[@]}"; do
+# Rows judged by a proof start first, because the longest row is one of them and would
+# otherwise be left running alone at the end
+mapfile -t order < <(for id in "${ids[@]}"; do
+  case ${row_test[$id]%% *} in eqy | miter | sby:*) echo "$id" ;; esac
+done; for id in "${ids[@]}"; do
+  case ${row_test[$id]%% *} in eqy | miter | sby:*) ;; *) echo "$id" ;; esac
+done)
+for id in "${order[@]}"; do
   pool
   row_job "$id" &
 done
