@@ -117,7 +117,8 @@ model_checks() {
   fi
 }
 
-# Top-level tests, the longest first (performance, random and cross-model tests)
+# Top-level tests, the longest first (performance, tile bound, random and cross-model tests),
+# and the few longest of all ahead of them, so that none is left running alone at the end
 if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
   list=dv/tests.list
   [ "$mode" = perf ] && list=dv/perf.list
@@ -127,7 +128,8 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
     rm -rf "$dumps"
     mkdir -p "$dumps"
     declare -A dump_seed=()
-    long='^(perf_|random_mix |src_random |src_model_cross |dst_model_cross |repeat_narrow |overlap_dirs )'
+    first='^(tile_bound_serial_wide |tile_bound_repeat_|perf_rt_latency_src |perf_rotate)'
+    long='^(perf_|tile_bound|overlap_dirs|overlap_beside_copy |repeat_yuv_|copy_rate |poly_sweep |random_mix |src_random |src_model_cross |dst_model_cross |repeat_narrow )'
     while read -r name seed args; do
       [ -z "${name:-}" ] && continue
       case "$name" in \#*) continue ;; esac
@@ -143,7 +145,9 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
       # shellcheck disable=SC2086
       run_one "${name}_s$seed" "$build/${name}_s$seed.log" "$dir/Vtb_itb_top" +verilator+rand+reset+2 \
         +verilator+seed+"$seed" +TEST="$name" +SEED="$seed" $args $dump &
-    done < <(grep -vE '^#' "$list" | grep -E "$long"; grep -vE '^#' "$list" | grep -vE "$long")
+    done < <(grep -vE '^#' "$list" | grep -E "$first"
+      grep -vE '^#' "$list" | grep -E "$long" | grep -vE "$first"
+      grep -vE '^#' "$list" | grep -vE "$long")
     wait
     [ "$mode" = perf ] || model_checks
   else
