@@ -242,8 +242,10 @@ stay in the suite and are listed with a reason in the README.
 The benches are built once, with assertions and with Verilator line and user
 coverage, and every run leaves its coverage data under ``build/test``. The
 same build therefore serves ``make test``, ``make coverage`` and the mutants.
-The top-level tests start with the longest ones (performance, random and
-cross-model tests), and the NumPy and ffmpeg checks run beside them.
+The top-level tests start with the longest ones (performance, tile bound,
+repeated YUV, random and cross-model tests), with the longest of all ahead of
+them, so that no long test is left running alone at the end. The NumPy and
+ffmpeg checks follow the last test.
 
 Every Verilator build of the unit benches, the top-level testbench and the
 mutants goes through ``dv/build.sh``. It writes one C++ file per generated
@@ -252,16 +254,20 @@ last build there, so a rebuild compiles just the modules that changed. The
 top-level testbench comes to 92 C++ files, and two timed builds from scratch
 took 680 and 750 CPU seconds to compile them, against 20 seconds to verilate.
 
-CI (``.ci/run``) starts every suite at once, and each keeps as many jobs
-running as there are cores, so that a machine with two cores stays busy and
-one with more uses them all. The top-level build and tests are the longest
-chain and keep normal priority. Proofs run a little below it because their
-time boxes are wall-clock, and lint, elab and the mutants run at low priority
-in the gaps. The mutants take the objects and verdicts of ``make test`` as
-they appear, and ``make coverage`` reads the data that ``make test`` left, so
-no test runs twice. The log shows each suite's output in a fixed order, its
-wall time and the total. CI aims at half an hour on eight cores and must
-finish within 90 minutes on two.
+CI (``.ci/run``) starts the tests, the proofs, lint and elab at once. ``make
+test`` keeps as many jobs as there are cores at normal priority, because the
+top-level build and tests are the longest chain. The proofs keep half the
+cores (one on two cores), also at normal priority, because their time boxes
+are wall-clock, and the scheduler progress proof, the longest, starts first.
+Lint and elab run at low priority in the gaps. On more than four cores the
+mutants run beside the tests at low priority and take the objects and
+verdicts of ``make test`` as they appear. On four cores or fewer they start
+when ``make test`` is done, with the rows judged by a proof first, because at
+low priority beside the tests a proof row would reach its 600 s limit.
+``make coverage`` reads the data that ``make test`` left, so no test runs
+twice. The log shows each suite's output in a fixed order, its wall and CPU
+time and the total. CI aims at half an hour on eight cores and must finish
+within 90 minutes on two.
 
 Coverage
 ========

@@ -114,12 +114,13 @@ reads the coverage data of the last full `make test` of the same tree and runs
 `make test` first otherwise. The instrumented build runs the top-level tests
 about 1.2 times slower than a plain one, so one build serves both.
 
-CI runs `bash .ci/run`. It installs what the checks use and starts every
-suite at once, each keeping as many jobs as there are cores: `make test`,
-`make formal`, `make lint`, `make elab` and `make mutants`. The tests keep
-normal priority, the proofs run slightly below because their time boxes are
-wall-clock, and lint, elab and the mutants fill the gaps. The mutants take the
-objects and verdicts of `make test` as they appear, and `make coverage`
+CI runs `bash .ci/run`. It installs what the checks use and starts `make
+test` with as many jobs as there are cores, `make formal` with half as many,
+both at normal priority because the proof time boxes are wall-clock, and
+`make lint` and `make elab` at low priority. On more than four cores `make
+mutants` runs beside the tests at low priority and takes the objects and
+verdicts of `make test` as they appear. On four cores or fewer it starts
+when `make test` is done, so that its wall-clock limits hold. `make coverage`
 follows `make test` and reads its data, so no test runs twice. The log shows
 each suite's output with its wall and CPU time and the total, and ends with
 `N passed, N failed`. Verilator builds go through `dv/build.sh`, which
