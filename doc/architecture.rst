@@ -484,8 +484,9 @@ of each source, and two looped 64-pixel ARGB8888 rows of nine beats each, or
 two wrapped 4:2:0 rows, read more than 16 KB over 33 rows. SRC_OVER of two
 64-pixel ARGB8888 patterns at a step of 15.99 planned 17,472 bytes in such a
 tile. REPEAT therefore halves TS down to 1 there, and a one-pixel tile covers
-at most 17 source rows of each source. The same jobs plan at most 5,632 and
-5,952 bytes on seeds 1 and 2 (``make test``, ``tile_bound_serial_steep``).
+at most 17 source rows of each source. The same jobs plan at most 5,632 bytes
+(``make test``, ``tile_bound_serial_steep`` seed 1), and 5,952 on seed 2,
+which is no longer in the suite.
 
 A YUV422 or YUV420_2P destination keeps TS at 2, because its tiles must hold
 whole pairs and 2x2 quads. A row of such a tile spans at most 33 source pixels,
@@ -507,10 +508,10 @@ above, and the blends of 100-pixel YUV420_2P rects plan 11,040 to 11,328.
 
 Short rects wrap every few rows of such a tile. Two rects of 98 to 128 pixels
 and four rows at an odd y, whose chroma rows all stay held, plan at most 7,104
-bytes (``tile_bound_u6``, seeds 1 and 2, the case of design review U6), where
+bytes (``tile_bound_u6`` seed 1, the case of design review U6), where
 each wrap used to take three chroma rows again. Rects of six rows at an odd y
 have four chroma rows, take two of them again after every wrap and plan at
-most 13,184 bytes (``tile_bound_six_rows``, seeds 1 and 2).
+most 13,184 bytes (``tile_bound_six_rows`` seed 1).
 
 The reads of a one-pixel tile wait for the write response of the tile before
 it, so such a job takes a read and a write round trip per pixel. The four

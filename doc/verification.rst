@@ -134,8 +134,8 @@ overlap_yuv            Same-surface copies onto YUV422 and YUV420_2P destination
                        the destination chroma plane, sources whose plane 0 meets the destination chroma
                        plane or whose chroma plane meets the destination plane 0, and a blend onto the read
                        back. The surfaces sit at fixed addresses with the memory's address pattern, so the
-                       printed digest of the results must be the same for seed 1 (fixed latency) and seeds
-                       2 and 3 (random latency)
+                       printed digest of the results must be the same for seed 1 (fixed latency) and seed
+                       2 (random latency)
 repeat_narrow_short    A 1-pixel-wide ARGB8888 pattern repeated across 256x64 in mode 0 and rotated by 90
                        degrees, with the rate reported
 read_back_yuv          BLEND and ROP onto the read back of YUV422 and YUV420_2P destinations under every CSC
@@ -268,6 +268,79 @@ low priority beside the tests a proof row would reach its 600 s limit.
 twice. The log shows each suite's output in a fixed order, its wall and CPU
 time and the total. CI aims at half an hour on eight cores and must finish
 within 90 minutes on two.
+
+Seeds
+-----
+
+Every test keeps its first seed, and a test keeps a later seed only where that
+seed adds coverage or has a role of its own. We ran the whole suite at 0221a16
+and, from the coverage data of each run, dropped the costliest later seeds
+whose every line, branch and cover-point bin is hit by a run that stays. The
+27 seeds below went, 2,251 of the 8,364 seconds that the top-level tests took
+in that run (three at a time at reduced priority on a loaded machine). These
+later seeds stay although they add no coverage:
+
+* the seeds that run a random latency where seed 1 runs a fixed one
+  (``repeat_yuv_small``, ``repeat_yuv_wide``, ``repeat_yuv_1k`` and
+  ``overlap_yuv`` seed 2),
+* seeds that the README gives figures for (Measured results, Known issues)
+  (``tile_bound_serial_steep_yuv`` seeds 2 and 3, ``abort_record_younger``
+  seeds 2 and 3, ``abort_record_race`` seeds 2 and 3, ``repeat_narrow`` seed 2),
+* ``overlap`` seeds 2 and 3, the latency seeds of the overlap feature,
+* and every seed that took less than 15 seconds.
+
+Two later seeds add coverage and stay, ``random_mix`` seed 4 and
+``tile_bound_poly`` seed 2. The seeds named by a mutant row or by
+``dv/model/dumped.list`` are all kept. The ``perf_fairness`` and
+``perf_fairness_short`` seeds 2 to 4 are in ``dv/perf.list``, so ``make perf``
+still runs them.
+
+===========================  ==========  =======
+Test                         Seeds cut   Seconds
+===========================  ==========  =======
+``perf_fairness``            2, 3 and 4      433
+``perf_fairness_short``      2, 3 and 4      426
+``overlap_dirs``             2 and 3         265
+``tile_bound_repeat_split``  2               227
+``tile_bound_serial_steep``  2               183
+``tile_bound_six_rows``      2               109
+``tile_bound_u6``            2                87
+``overlap_dirs_fixed``       2                84
+``repeat_yuv_1k``            3                57
+``repeat_yuv422``            2 and 3          56
+``tile_bound``               2                51
+``overlap_yuv``              3                42
+``dst_formats``              2                42
+``read_back_yuv_unit``       2                34
+``scale_extremes``           2                31
+``dst_yuv``                  2                28
+``multi_queue``              2                27
+``read_back_yuv``            2                19
+``pd_rules``                 2                17
+``blend_rules``              2                17
+``yuv420_narrow``            2                16
+===========================  ==========  =======
+
+Before the cut, the merged data of every run gave 3,213 of 3,469 lines
+(95.5%), 5,185 of 5,328 branches and 46 of 46 cover points. The data of the
+runs that stay, merged by the steps of ``dv/coverage/run.sh`` over a folder
+of only their data files, gives the same
+3,213 lines, 5,185 branches and 46 cover points. That is the data of the
+same run with the cut seeds left out, not a new run of the cut suite.
+
+The whole ``make test`` took 6,976 CPU seconds in that run. The builds were
+not timed apart, and 1,399 CPU seconds had been spent when the top-level build
+ended, with some unit benches built and run. Taking about 1,700 for the
+builds, the unit benches and the model checks, the top-level tests ran at
+about 0.63 CPU seconds per wall second, and the cut saves about 0.63 times
+2,251, or 1,420 CPU seconds. Against the 10,546 CPU seconds of CI at
+cff5c37 (test 6,940, mutants 2,027, formal 1,487, elab 53, lint 15, coverage
+20) that leaves about 9,130. On two cores, the tests, proofs, lint and elab
+come to 5,520 + 1,487 + 68 = 7,075 CPU seconds, or 3,540 s with both cores
+busy. The mutants and coverage follow with 2,047 CPU seconds, or 1,024 s.
+CI should therefore take about 4,564 s (76 minutes) on two idle cores, plus
+the tail of the last mutant row. This is an estimate from CPU seconds
+measured on a loaded machine with eight cores, not a run on two.
 
 Coverage
 ========
