@@ -623,9 +623,14 @@ dumped jobs, never a whole kind of check.
   counted. The new tests (`perf_fairness_short`, `tile_bound_u6`,
   `tile_bound_six_rows`, `abort_record_younger`), the scheduler progress
   proof with the hold (900 s) and the mutant proofs (M50 about 220 s) added
-  to it, and no seed has been cut yet. The formal time boxes, the test
-  time-out and the proof boxes are wall-clock, so a heavily loaded machine
-  can bring a proof near its box.
+  to it. Since then 27 later seeds that add no coverage have left
+  `dv/tests.list` (test plan, Seeds), which saves about 1,420 CPU s, and on
+  four cores or fewer the mutants run after the tests. The test plan
+  estimates 76 minutes on two idle cores from CPU seconds measured on 8
+  loaded cores, within the 90 minutes but with little margin, and CI has not
+  been run on two cores since. The formal time boxes, the test time-out and the
+  proof boxes are wall-clock, so a heavily loaded machine can bring a proof
+  near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
   from one laid-out block) itb_sched (-41 ps, `HOLD_CYCLES` at 2048) falls
   short (`make sta`). No floorplan change has been tried. itb_scale passes it
