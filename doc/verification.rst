@@ -283,7 +283,7 @@ later seeds stay although they add no coverage:
 * the seeds that run a random latency where seed 1 runs a fixed one
   (``repeat_yuv_small``, ``repeat_yuv_wide``, ``repeat_yuv_1k`` and
   ``overlap_yuv`` seed 2),
-* seeds that the README gives figures for (Measured results, Known issues)
+* seeds that the README gives figures for in Measured results or Known issues
   (``tile_bound_serial_steep_yuv`` seeds 2 and 3, ``abort_record_younger``
   seeds 2 and 3, ``abort_record_race`` seeds 2 and 3, ``repeat_narrow`` seed 2),
 * ``overlap`` seeds 2 and 3, the latency seeds of the overlap feature,
