@@ -236,7 +236,11 @@ Running
 in ``dv/tests.list`` and prints one line per test and a count. ``make
 test-unit`` and ``make test-top`` run one half, and ``make perf`` runs the
 performance tests of ``dv/perf.list``. A test passes when it exits cleanly,
-prints ``TEST PASSED`` and no ``TEST FAILED``. Failing tests that are known
+prints ``TEST PASSED`` and no ``TEST FAILED``. A run still going after 1,800 s
+of wall time fails. That limit only catches a hung binary, because the
+testbench's cycle watchdog ends a stuck test, and it leaves room for the
+longest test (``tile_bound_serial_wide``, 398 CPU seconds alone at 0221a16)
+on two shared cores. Failing tests that are known
 stay in the suite and are listed with a reason in the README.
 
 The benches are built once, with assertions and with Verilator line and user

@@ -8,7 +8,9 @@ cd "$root"
 build=build/test
 mkdir -p "$build"
 jobs=${JOBS:-$(nproc)}
-timeout_s=${TEST_TIMEOUT:-900}
+# Wall-clock limit for a hung binary only, since the testbench's cycle watchdog ends a stuck
+# test. tile_bound_serial_wide takes about 400 CPU s, so this leaves room on two shared cores.
+timeout_s=${TEST_TIMEOUT:-1800}
 vflags=(--cc --exe --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique --coverage-line --coverage-user)
 top_files=(-f rtl/itb.f -f rtl/itb_macros.f -f dv/tb/files.f dv/coverage/itb_cover_points.sv)
 known=$(grep -v '^#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
