@@ -263,6 +263,9 @@ test`` keeps as many jobs as there are cores at normal priority, because the
 top-level build and tests are the longest chain. The proofs keep half the
 cores (one on two cores), also at normal priority, because their time boxes
 are wall-clock, and the scheduler progress proof, the longest, starts first.
+Run alone at 0221a16 on a loaded machine, that proof took 712 s and 733 CPU
+seconds, nearly all in its base case, which is one process. At two thirds of
+a core beside two test jobs it needs about 1,100 s of its 1,800 s time box.
 Lint and elab run at low priority in the gaps. On more than four cores the
 mutants run beside the tests at low priority and take the objects and
 verdicts of ``make test`` as they appear. On four cores or fewer they start
