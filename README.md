@@ -159,11 +159,11 @@ read latency and no back-pressure.
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`, at cff5c37) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`, at cff5c37) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
 | 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 2 (`make perf` since 0221a16) | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 3 (`make perf` since 0221a16) | 53.31 / 26.68 / 13.36 / 6.66 %, 31.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness` seed 4 (`make perf` since 0221a16) | 53.34 / 26.72 / 13.34 / 6.59 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 2 (`make test` at 0221a16, `make perf` after it) | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 3 (`make test` at 0221a16, `make perf` after it) | 53.31 / 26.68 / 13.36 / 6.66 %, 31.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness` seed 4 (`make test` at 0221a16, `make perf` after it) | 53.34 / 26.72 / 13.34 / 6.59 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at f2a295b) | 53.25 / 26.63 / 13.35 / 6.77 %, 23.6 B/clk moved (27.6 before the best-effort hold) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same, `perf_fairness_short` seeds 2, 3 and 4 (`make perf` since 0221a16) | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same, `perf_fairness_short` seeds 2, 3 and 4 (`make test` at 0221a16, `make perf` after it) | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b and cff5c37) | 544 cycles worst of 16 | 2,500 |
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37) | 564 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
@@ -182,8 +182,8 @@ read latency and no back-pressure.
 | Two ARGB8888 sources upscaled through the polyphase filters under an A8 mask, without REPEAT (`make test`, `tile_bound_poly` seeds 1 and 2) | 14,944 bytes | 16,384 |
 | Serialized REPEAT blends of two sources at a step of 15.99, on one-pixel tiles (`make test`, `tile_bound_serial_steep` seed 1, at 1c0dcc8 and 0221a16) | 5,632 bytes, and 5,952 on seed 2 at 0221a16 | 16,384 |
 | The same onto a YUV420_2P destination, whose tiles keep TS = 2 (`make test`, `tile_bound_serial_steep_yuv` seeds 1 to 3, at 1c0dcc8) | 12,608, 12,736 and 12,032 bytes, in the blends of 64-pixel ARGB8888 rects; the blends of two 700-pixel YUV420_2P rects plan 10,080, 10,208 and 10,080 (`+TILE_JOBS`), where they planned up to 19,520 while each piece of a split row took its chroma rows again | 16,384 |
-| The same for two repeated YUV420_2P rects of 127, 98, 112 and 128 pixels, four rows high at an odd y, at step 16 onto their own YUV420_2P surface (`make test`, `tile_bound_u6` seeds 1 and 2 at 1c0dcc8, seed 1 since 0221a16) | 7,104 bytes (127 pixels), 6,912, 5,056 and 4,480 | 16,384 |
-| The same jobs on rects six rows high, whose four chroma rows are taken again after each wrap (`make test`, `tile_bound_six_rows` seeds 1 and 2 at 1c0dcc8, seed 1 since 0221a16) | 13,184 bytes (127 pixels), 11,776, 11,136 and 6,912 | 16,384 |
+| The same for two repeated YUV420_2P rects of 127, 98, 112 and 128 pixels, four rows high at an odd y, at step 16 onto their own YUV420_2P surface (`make test`, `tile_bound_u6` seeds 1 and 2, at 1c0dcc8, seed 1 only after 0221a16) | 7,104 bytes (127 pixels), 6,912, 5,056 and 4,480 | 16,384 |
+| The same jobs on rects six rows high, whose four chroma rows are taken again after each wrap (`make test`, `tile_bound_six_rows` seeds 1 and 2, at 1c0dcc8, seed 1 only after 0221a16) | 13,184 bytes (127 pixels), 11,776, 11,136 and 6,912 | 16,384 |
 | A 1,100-pixel YUV420_2P pattern repeated across 1920x8 at rect x 7 and 1920x10 at x 6, 200-cycle latency (`make test`, `repeat_yuv_1k` seed 1, at 1c0dcc8) | 2.81 (odd x) and 3.05 px/clk, 16,864 luma and 17,152 chroma bytes read at the odd x (2.71 and 3.01 px/clk and 20,224 chroma bytes before the tail of a split row kept its chroma rows beside the lead's, in a row that named neither the rect x nor the second height, which the run draws at random) | none |
 | An ABORT landing in each cycle from 4 before to 4 after the record enters the write buffer (`make test`, `abort_record_race` seeds 1 to 3) | ABORT syndrome and no record up to the cycle of entry, record and no syndrome from the next cycle on | exactly one of the two |
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
