@@ -70,6 +70,7 @@ set registered_inputs {
     i_qstat
     i_charge_valid
     i_charge
+    i_qcfg
   }
   itb_walk {
     i_grant_queue
@@ -79,7 +80,8 @@ set registered_inputs {
 # The scheduler's backlog, eligible and fence inputs come from o_backlog,
 # o_eligible and o_fence_wait of itb_walk_ctx, which are flops, its queue
 # status is qstat_r of itb_desc, and its charge is o_charge_valid and o_charge
-# of itb_walk_charge. The walker's grant queue is pick_queue_r of
+# of itb_walk_charge. Its queue settings are the register flops of itb_regs,
+# the tail through one AND with the ring mask. The walker's grant queue is pick_queue_r of
 # itb_sched, and its abort flags are aborted_r of itb_desc behind the reset
 # gate.
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
