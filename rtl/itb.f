@@ -1,5 +1,6 @@
 rtl/common/itb_pkg.sv
 rtl/common/itb_fifo.sv
+rtl/common/itb_head_fifo.sv
 rtl/common/itb_skid.sv
 rtl/common/itb_ram_1p.sv
 rtl/common/itb_ram_1r1w.sv

@@ -22,9 +22,12 @@ proofs=(
   "itb_sched.sby progress"
   "itb_sched.sby cap"
   "itb_sched.sby legal"
+  "itb_head_fifo.sby depth8"
   "itb_fifo.sby depth4"
   "itb_fifo.sby depth3"
   "itb_fifo.sby depth2"
+  "itb_head_fifo.sby depth4"
+  "itb_head_fifo.sby depth2"
   "itb_skid.sby"
 )
 

@@ -1,5 +1,6 @@
 rtl/common/itb_pkg.sv
 rtl/common/itb_fifo.sv
+rtl/common/itb_head_fifo.sv
 rtl/common/itb_skid.sv
 rtl/common/itb_ram_1r1w.sv
 rtl/macros/fakeregfile_128x64.sv
@@ -15,6 +16,7 @@ rtl/units/itb_sched.sv
 rtl/units/itb_rot.sv
 dv/formal/itb_order_check.sv
 dv/formal/itb_fifo_props.sv
+dv/formal/itb_head_fifo_props.sv
 dv/formal/itb_skid_props.sv
 dv/formal/itb_rdma_track_props.sv
 dv/formal/itb_rdma_props.sv

@@ -28,9 +28,9 @@ module tb_formal_sva
   endfunction
 
   // Buffers
-  logic [3:0] fifo_valid;
-  logic [3:0] fifo_ready;
-  logic [3:0] fifo_mark;
+  logic [6:0] fifo_valid;
+  logic [6:0] fifo_ready;
+  logic [6:0] fifo_mark;
 
   itb_fifo_props #(
       .DEPTH(2)
@@ -60,6 +60,36 @@ module tb_formal_sva
       .i_valid(fifo_valid[2]),
       .i_ready(fifo_ready[2]),
       .i_mark (fifo_mark[2])
+  );
+
+  itb_head_fifo_props #(
+      .DEPTH(2)
+  ) u_head_fifo2 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid[4]),
+      .i_ready(fifo_ready[4]),
+      .i_mark (fifo_mark[4])
+  );
+
+  itb_head_fifo_props #(
+      .DEPTH(4)
+  ) u_head_fifo4 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid[5]),
+      .i_ready(fifo_ready[5]),
+      .i_mark (fifo_mark[5])
+  );
+
+  itb_head_fifo_props #(
+      .DEPTH(8)
+  ) u_head_fifo8 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid[6]),
+      .i_ready(fifo_ready[6]),
+      .i_mark (fifo_mark[6])
   );
 
   itb_skid_props u_skid (
@@ -339,9 +369,9 @@ module tb_formal_sva
   // Stimulus. Configuration of the progress run changes only in reset.
   task automatic drive();
     itb_qcfg_t [QUEUES-1:0] qcfg;
-    fifo_valid      = 4'($urandom);
-    fifo_ready      = 4'($urandom);
-    fifo_mark       = 4'($urandom);
+    fifo_valid      = 7'($urandom);
+    fifo_ready      = 7'($urandom);
+    fifo_mark       = 7'($urandom);
     rt_issue_valid  = 1'($urandom);
     rt_issue_id     = 1'($urandom);
     rt_issue_tag    = itb_tag_t'($urandom);
