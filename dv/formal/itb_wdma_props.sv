@@ -275,7 +275,7 @@ module itb_wdma_props
   assign aw_record = u_wdma.slot_record_r[u_wdma.aw_slot_r];
   assign aw_fire   = awvalid && i_wr_awready;
   assign w_fire    = wvalid && i_wr_wready;
-  assign w_tag     = u_wdma.wout_r.tag;
+  assign w_tag     = u_wdma.wout.tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -441,15 +441,15 @@ module itb_wdma_props
     wq_valid = '0;
     wq_tag   = '0;
     wq_last  = '0;
-    wq_valid[0] = u_wdma.wout_valid_r;
-    wq_tag[0]   = u_wdma.wout_r.tag;
-    wq_last[0]  = u_wdma.wout_r.last;
+    wq_valid[0] = u_wdma.wout_valid;
+    wq_tag[0]   = u_wdma.wout.tag;
+    wq_last[0]  = u_wdma.wout.last;
     for (int e = 0; e < WBEHIND; e++) begin
       int unsigned here;
-      here = (32'(u_wdma.u_wout.rd_ptr_r) + e) % WBEHIND;
-      wq_valid[e+1] = 32'(e) < 32'(u_wdma.u_wout.count_r);
-      wq_tag[e+1]   = u_wdma.u_wout.mem_r[here].tag;
-      wq_last[e+1]  = u_wdma.u_wout.mem_r[here].last;
+      here = (32'(u_wdma.u_wout.u_behind.rd_ptr_r) + e) % WBEHIND;
+      wq_valid[e+1] = 32'(e) < 32'(u_wdma.u_wout.u_behind.count_r);
+      wq_tag[e+1]   = u_wdma.u_wout.u_behind.mem_r[here].tag;
+      wq_last[e+1]  = u_wdma.u_wout.u_behind.mem_r[here].last;
     end
   end
 
@@ -482,11 +482,11 @@ module itb_wdma_props
       holds_shape &= unread <= window;
       holds_shape &= u_wdma.fill_beat_r == index_r;
       holds_shape &= 32'(u_wdma.wout_count) + 32'(u_wdma.rd_valid_r) <= 4;
-      holds_shape &= 32'(u_wdma.u_wout.rd_ptr_r) < WBEHIND;
-      holds_shape &= 32'(u_wdma.u_wout.count_r) <= WBEHIND;
-      holds_shape &= 32'(u_wdma.u_wout.wr_ptr_r)
-          == (32'(u_wdma.u_wout.rd_ptr_r) + 32'(u_wdma.u_wout.count_r)) % WBEHIND;
-      if (u_wdma.u_wout.count_r != '0) holds_shape &= u_wdma.wout_valid_r;
+      holds_shape &= 32'(u_wdma.u_wout.u_behind.rd_ptr_r) < WBEHIND;
+      holds_shape &= 32'(u_wdma.u_wout.u_behind.count_r) <= WBEHIND;
+      holds_shape &= 32'(u_wdma.u_wout.u_behind.wr_ptr_r)
+          == (32'(u_wdma.u_wout.u_behind.rd_ptr_r) + 32'(u_wdma.u_wout.u_behind.count_r)) % WBEHIND;
+      if (u_wdma.u_wout.u_behind.count_r != '0) holds_shape &= u_wdma.wout_valid;
       holds_shape &= u_wdma.slot_free_r == (window != 4'd8);
       if (mid_burst) holds_shape &= u_wdma.slot_tag_r[u_wdma.fill_slot] == burst_tag_r;
       for (int s = 0; s < 8; s++) begin

@@ -184,52 +184,29 @@ module itb_scale_hgen
     if (gb_push) prev_k_r <= gb_k[LANES-1];
   end
 
-  // Queue behind a head register. The scaler decides from the head in the cycle it
+  // Queue with its head in a register. The scaler decides from the head in the cycle it
   // leaves the flops, because its window select and lane checks take the whole clock.
   // A group enters the head straight when the queue behind it is empty.
-  localparam int unsigned BEHIND = GEN_DEPTH - 1;
-
-  group_t                          group;
-  logic                            head_valid_r;
-  logic                            head_free;
-  logic                            queue_valid;
-  logic                            queue_push;
-  logic                            queue_pop;
-  group_t                          queue_head;
+  group_t                             group;
   // Occupancy is not needed; the ready output is enough.
   // verilator lint_off UNUSEDSIGNAL
-  logic   [$clog2(BEHIND + 1)-1:0] queue_count;
+  logic   [$clog2(GEN_DEPTH + 1)-1:0] queue_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign head_free  = !head_valid_r || i_ready;
-  assign queue_pop  = head_free && queue_valid;
-  assign queue_push = gb_push && (queue_valid || !head_free);
-
-  itb_fifo #(
+  itb_head_fifo #(
       .T    (group_t),
-      .DEPTH(BEHIND)
-  ) u_gen_fifo (
+      .DEPTH(GEN_DEPTH)
+  ) u_gen_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(queue_push),
+      .i_valid(gb_push),
       .o_ready(gen_fifo_ready),
       .i_data (gb_group),
-      .o_valid(queue_valid),
-      .i_ready(queue_pop),
-      .o_data (queue_head),
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (group),
       .o_count(queue_count)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) head_valid_r <= 1'b0;
-    else if (head_free) head_valid_r <= queue_valid || gb_push;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (head_free && (queue_valid || gb_push)) group <= queue_valid ? queue_head : gb_group;
-  end
-
-  assign o_valid      = head_valid_r;
 
   assign o_start      = group.start;
   assign o_start_pix  = group.start_pix;
@@ -246,15 +223,6 @@ module itb_scale_hgen
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !gen_active_r && !o_valid);
-  a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
-      group
-  ));
-  a_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid |-> head_valid_r);
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> gen_fifo_ready);
   a_step_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> i_step >= STEP_W'(1 << (FRAC_W - 4)) && i_step <= STEP_W'(16 << FRAC_W));

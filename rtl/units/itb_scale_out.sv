@@ -32,22 +32,12 @@ module itb_scale_out
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned BEHIND = DEPTH - 1;
-  localparam int unsigned BEHIND_W = $clog2(BEHIND + 1);
 
-  logic  [ COUNT_W-1:0]             used_r;
-  logic                             fifo_ready;
-  logic                             fifo_valid;
-  logic                             fifo_push;
-  logic                             fifo_pop;
-  BEAT_T                            fifo_head;
-  logic  [BEHIND_W-1:0]             fifo_count;
-  logic                             head_valid_r;
-  BEAT_T                            head_r;
-  logic                             head_free;
-  logic                             head_load;
-  logic  [   LANES-1:0][LANE_W-1:0] asm_r;
-  BEAT_T                            beat;
+  logic  [COUNT_W-1:0]             used_r;
+  logic                            queue_ready;
+  logic  [COUNT_W-1:0]             queue_count;
+  logic  [  LANES-1:0][LANE_W-1:0] asm_r;
+  BEAT_T                           beat;
 
   // Credit. Places claimed and beats queued are counted together, so the engine's issue
   // decision sees one compare on a flop.
@@ -76,38 +66,21 @@ module itb_scale_out
     if (i_lane_en != '0) asm_r <= beat.px;
   end
 
-  // Queue behind the head, then the head
-  assign head_free = !head_valid_r || i_px_ready;
-  assign head_load = head_free && (fifo_valid || i_push);
-  assign fifo_pop  = head_free && fifo_valid;
-  assign fifo_push = i_push && (fifo_valid || !head_free);
-
-  itb_fifo #(
+  // Queue with its head in a register
+  itb_head_fifo #(
       .T    (BEAT_T),
-      .DEPTH(BEHIND)
-  ) u_fifo (
+      .DEPTH(DEPTH)
+  ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(fifo_push),
-      .o_ready(fifo_ready),
+      .i_valid(i_push),
+      .o_ready(queue_ready),
       .i_data (beat),
-      .o_valid(fifo_valid),
-      .i_ready(fifo_pop),
-      .o_data (fifo_head),
-      .o_count(fifo_count)
+      .o_valid(o_px_valid),
+      .i_ready(i_px_ready),
+      .o_data (o_px),
+      .o_count(queue_count)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) head_valid_r <= 1'b0;
-    else if (head_free) head_valid_r <= fifo_valid || i_push;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (head_load) head_r <= fifo_valid ? fifo_head : beat;
-  end
-
-  assign o_px_valid = head_valid_r;
-  assign o_px       = head_r;
 
 `ifndef SYNTHESIS
   // Places claimed and not pushed yet
@@ -123,20 +96,13 @@ module itb_scale_out
 
   a_used_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(used_r) == 32'(inflight_r) + 32'(fifo_count) + 32'(head_valid_r));
+      32'(used_r) == 32'(inflight_r) + 32'(queue_count));
   a_claim_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_claim |-> o_credit);
   a_push_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> inflight_r != '0 || i_claim);
   a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
-  a_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_valid |-> head_valid_r);
-  a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_px_valid && !i_px_ready |=> o_px_valid && $stable(
-      o_px
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> queue_ready);
   a_eot_with_eol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && i_eot |-> i_eol);
   a_n_range :

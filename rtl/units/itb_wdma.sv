@@ -56,8 +56,6 @@ module itb_wdma
   localparam int unsigned BUF_W = BEAT_BYTES + BEAT_W;
   localparam int unsigned WOUT_DEPTH = 4;
   localparam int unsigned WOUT_COUNT_W = $clog2(WOUT_DEPTH + 1);
-  localparam int unsigned WBEHIND = WOUT_DEPTH - 1;
-  localparam int unsigned WBEHIND_W = $clog2(WBEHIND + 1);
   localparam int unsigned BURSTS_W = $clog2(SLOTS + WR_ENTRIES + 1);
   localparam int unsigned BYTES_W = $clog2(BEAT_BYTES + 1);
   localparam int unsigned RECORD_BYTES_W = 32;
@@ -156,18 +154,11 @@ module itb_wdma
   itb_tag_t                         rd_tag_r;
   logic                             rd_record_r;
   wout_t                            wout_in;
-  wout_t                            wout_r;
-  logic                             wout_valid_r;
+  wout_t                            wout;
+  logic                             wout_valid;
   logic                             wout_ready;
   logic        [  WOUT_COUNT_W-1:0] wout_count;
   logic                             w_fire;
-  logic                             head_free;
-  logic                             behind_ready;
-  logic                             behind_valid;
-  logic                             behind_push;
-  logic                             behind_pop;
-  wout_t                            behind_head;
-  logic        [     WBEHIND_W-1:0] behind_count;
 
   // Responses and counts
   logic                             resp_valid;
@@ -438,40 +429,25 @@ module itb_wdma
 
   // W queue. Its head is a register of its own, which a beat enters straight when
   // the queue behind it is empty, so the W channel leaves from flops at no extra latency.
-  assign head_free = !wout_valid_r || i_wr_wready;
-  assign behind_pop = head_free && behind_valid;
-  assign behind_push = rd_valid_r && (behind_valid || !head_free);
-  assign wout_count = WOUT_COUNT_W'(behind_count) + WOUT_COUNT_W'(wout_valid_r);
-  assign wout_ready = wout_count < WOUT_COUNT_W'(WOUT_DEPTH);
-
-  itb_fifo #(
+  itb_head_fifo #(
       .T    (wout_t),
-      .DEPTH(WBEHIND)
+      .DEPTH(WOUT_DEPTH)
   ) u_wout (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(behind_push),
-      .o_ready(behind_ready),
+      .i_valid(rd_valid_r),
+      .o_ready(wout_ready),
       .i_data (wout_in),
-      .o_valid(behind_valid),
-      .i_ready(behind_pop),
-      .o_data (behind_head),
-      .o_count(behind_count)
+      .o_valid(wout_valid),
+      .i_ready(i_wr_wready),
+      .o_data (wout),
+      .o_count(wout_count)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wout_valid_r <= 1'b0;
-    else if (head_free) wout_valid_r <= behind_valid || rd_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (head_free && (behind_valid || rd_valid_r)) wout_r <= behind_valid ? behind_head : wout_in;
-  end
-
-  assign o_wr_wvalid = i_rst_n && wout_valid_r;
-  assign o_wr_wdata  = wout_r.data;
-  assign o_wr_wstrb  = wout_r.strb;
-  assign o_wr_wlast  = wout_r.last;
+  assign o_wr_wvalid = i_rst_n && wout_valid;
+  assign o_wr_wdata  = wout.data;
+  assign o_wr_wstrb  = wout.strb;
+  assign o_wr_wlast  = wout.last;
   assign w_fire      = o_wr_wvalid && i_wr_wready;
 
   // Byte counts per W beat
@@ -484,9 +460,9 @@ module itb_wdma
     end else begin
       bytes_valid_r <= w_fire;
       if (w_fire) begin
-        bytes_tag_r    <= wout_r.tag;
-        bytes_record_r <= wout_r.record;
-        bytes_count_r  <= count_ones(wout_r.strb);
+        bytes_tag_r    <= wout.tag;
+        bytes_record_r <= wout.record;
+        bytes_count_r  <= count_ones(wout.strb);
       end
     end
   end
@@ -658,10 +634,6 @@ module itb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_wvalid |-> aw_ahead_r != '0);
   a_wout_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> wout_ready);
-  a_wout_behind_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_push |-> behind_ready);
-  a_wout_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_valid |-> wout_valid_r);
   a_bursts_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resp_valid && !resp_record |-> bursts_r[tag_index(
