@@ -1088,8 +1088,11 @@ pushes the beat when it leaves the pipeline, so a full queue stalls the engine
 at issue and never in the middle of its pipeline. The queue also assembles
 beats that arrive two lanes at a time. Its head is a register, which a beat
 enters straight when nothing waits behind it, so the pass output leaves from
-flops without an added clock. One counter holds the claimed places and the
-queued beats together, and the credit is a compare on that counter.
+flops without an added clock. The head register and the FIFO behind it form a
+common block (itb_head_fifo), which also ends the boundary generator of the
+horizontal engine and the W channel of the write DMA. One counter holds the
+claimed places and the queued beats together, and the credit is a compare on
+that counter.
 
 Each pass has one multiplier bank (itb_scale_mul), which the area and the
 polyphase engine of the pass share. Because only one of them has work in

@@ -241,7 +241,7 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 | itb_rot | 10,909 | 3,800 | 8 | +103 ps | +3 ps | -19 ps (present hold constraints) | c844898 |
 | itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
 | itb_pack | 119,829 | 16,779 | 8 | +126 ps | +26 ps | -22 ps (present hold constraints) | 25b808e |
-| itb_wdma | 45,331 | 6,747 | 7 | +244 ps | +144 ps | -4 ps (present hold constraints) | 50c7639 |
+| itb_wdma | 45,529 | 6,768 | 7 | +240 ps | +140 ps | -4 ps (present hold constraints) | 41e4951 |
 
 "With placement margin" is the worst setup slack that `make sta` reports
 with the placement margin added to the setup uncertainty (100 ps in a block
@@ -281,6 +281,10 @@ invariants walking it and the three entries behind it, and `o_beat_ready`
 comes from a free-slot flag worked out a cycle ahead. That gives +244 ps
 (+144 ps with the margin), with `o_beat_ready` (206 ps after the edge) still
 the worst path and the tracker's payload read from `i_wr_bid` next (+304 ps).
+At 41e4951 the W queue is the common itb_head_fifo block, which eqy shows
+equivalent to the hand-written queue of 0221a16. The block has +240 ps (+140 ps
+with the margin) on the same two paths, `o_beat_ready` at 210 ps after the
+edge and `i_wr_bid` at +311 ps.
 
 Five outputs that missed the driver's budget now leave from flops or from
 registered state. itb_rot takes its input beats through a two-entry skid

@@ -26,6 +26,7 @@ of 12 to 16, with the times given.
 | Proof | Unit and size | Engine | Result kind | Time (s) | Properties |
 | --- | --- | --- | --- | --- | --- |
 | `itb_fifo.sby depth2/3/4` | itb_fifo, DEPTH 2, 3, 4, 2-bit data | abc pdr | unbounded | 2, 2, 3 | marked entries read once and in order, count equals a reference count and never exceeds DEPTH, valid and ready agree with the count |
+| `itb_head_fifo.sby depth2/4/8` | itb_head_fifo, DEPTH 2, 4, 8, 2-bit data, pushes only with room | abc pdr | unbounded | 1, 2, 50 (separate sby runs at a load of about 15 on 8 cores) | as for itb_fifo, counting the head register |
 | `itb_skid.sby` | itb_skid, 2-bit data | abc pdr | unbounded | 1 | as for the FIFO, with a capacity of two |
 | `itb_rdma_track.sby` | itb_rdma_track, 4 entries, 2 IDs | abc bmc3 | bounded, depth 12 | 25 | no entry allocated while owned, every release frees an owned entry, free count plus outstanding bursts equals the entry count, a watched burst releases its own entry and queue one cycle after its last beat and no earlier |
 | `itb_rdma.sby` | itb_rdma, real size | abc pdr | unbounded | 12 | a pipe burst is granted only with more than four free entries, a descriptor burst only with one, at most one grant per cycle, every issue is under its queue's cap, no ready or valid in reset |
