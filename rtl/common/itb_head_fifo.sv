@@ -1,8 +1,8 @@
-// FIFO whose oldest entry sits in a head register, with an itb_fifo of DEPTH - 1 entries
-// behind it that refills the head. The output valid and data come straight from flops and
-// the read pointer stays off the output path. A push enters the head directly when nothing
-// waits behind it, so the queue adds no clock over a plain FIFO. Every push must find
-// room, and a caller that cannot promise it gates its push with o_ready.
+// FIFO whose oldest entry sits in a head register, refilled from an itb_fifo of DEPTH - 1
+// entries behind it, so valid and data leave from flops and the read pointer stays off the
+// output path. A push goes straight into the head when nothing waits behind it, so the queue
+// adds no clock over a plain FIFO. Every push must find room, and a caller that cannot
+// promise it gates its push with o_ready.
 module itb_head_fifo #(
     parameter type T = logic [7:0],
     parameter int unsigned DEPTH = 4,
