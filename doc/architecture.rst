@@ -1102,8 +1102,11 @@ at issue and never in the middle of its pipeline. The queue also assembles
 beats that arrive two lanes at a time. Its head is a register, which a beat
 enters straight when nothing waits behind it, so the pass output leaves from
 flops without an added clock. The head is one of the eight credited places,
-with a FIFO of seven behind it. One counter holds the claimed places and the
-queued beats together, and the credit is a compare on that counter.
+with a FIFO of seven behind it. The head register and the FIFO behind it form
+a common block (itb_head_fifo), which also ends the boundary generator of the
+horizontal engine and the W channel of the write DMA. One counter holds the
+claimed places and the queued beats together, and the credit is a compare on
+that counter.
 
 Each pass has one multiplier bank (itb_scale_mul), which the area and the
 polyphase engine of the pass share. Because only one of them has work in
