@@ -213,14 +213,18 @@ driving unit takes straight from a flop (the scheduler's backlog, eligible,
 fence and queue status inputs, the walker's grant queue and abort flags)
 arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
-with those of earlier releases. Every unit synthesized whole, itb_unpack in 28
-minutes and itb_scale in 20 minutes on a loaded machine. The last column names
-the RTL. Rows at 6f9e139 predate the quarter values of the polyphase filter
-(itb_unpack, itb_scale) and this release's walker, read DMA and compositor
-timing changes, whose units have rows of their own commit. The itb_walk and
-itb_unpack rows were timed whole again at 1971bfb, after the chroma holding of
-ec296bb, and kept their slack. The two blocks that change touched most were
-also synthesized alone on the tree before and after it, with their default parameters and the
+with those of earlier releases. Every row was synthesized whole and timed at
+0221a16 (`make synth UNIT=<unit> JOBS=1` then `make sta UNIT=<unit> JOBS=1`),
+two units at a time beside two layouts and other builds, at a load of 15 to 20
+on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
+itb_walk 19, itb_pack 18 and the others 1 to 7. The setup column names the
+end of the worst path, and in parentheses the worst output port where that is
+not the worst path. Against their rows of earlier commits, itb_walk,
+itb_unpack, itb_scale, itb_rdma, itb_wdma, itb_regs, itb_unpack_mask, itb_desc,
+itb_pack and itb_rot kept their worst setup slack, itb_comp gained
+80 ps and itb_sched lost 49 ps (see below). The two blocks that the chroma
+holding of ec296bb touched most were also synthesized alone on the tree
+before and after it, with their default parameters and the
 unit port budgets (`make synth` and `make sta` with `UNIT=itb_walk_chroma` and
 `UNIT=itb_unpack_chroma`). Their worst setup slack at the slow corner moved
 from -709 to -684 ps and from -365 to -350 ps. Both worst paths end at output
@@ -230,30 +234,27 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
-| itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
-| itb_sched | 20,219 | 2,340 | 0 | +9 ps (`o_grant_valid`) | -41 ps | +33 ps | f2a295b with `HOLD_CYCLES` 2048 |
-| itb_walk | 174,631 | 36,287 | 43 | +128 ps (`o_rdseg` +182 ps) | +28 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
-| itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
-| itb_unpack | 266,899 | 38,783 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
-| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
-| itb_scale | 266,440 | 38,990 | 22 | +104 ps | +4 ps | -16 ps (present hold constraints) | b9c2cb7 |
-| itb_rot | 10,909 | 3,800 | 8 | +103 ps | +3 ps | -19 ps (present hold constraints) | c844898 |
-| itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
-| itb_pack | 119,829 | 16,779 | 8 | +126 ps | +26 ps | -22 ps (present hold constraints) | 25b808e |
-| itb_wdma | 45,331 | 6,747 | 7 | +244 ps | +144 ps | -4 ps (present hold constraints) | 50c7639 |
+| itb_regs | 38,525 | 5,079 | 0 | +136 ps at `o_axil_wready` | +86 ps | +22 ps | 0221a16 |
+| itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
+| itb_sched | 20,067 | 2,329 | 0 | -40 ps at the token bucket `bucket_r` from `i_charge_valid` (`o_grant_valid` +20 ps) | -90 ps | +30 ps | 0221a16 |
+| itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
+| itb_rdma | 71,193 | 24,162 | 53 | +110 ps at `o_rbeat` | +10 ps | -22 ps | 0221a16 |
+| itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
+| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
+| itb_scale | 266,440 | 38,990 | 22 | +104 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +132 ps) | +4 ps | -16 ps | 0221a16 |
+| itb_rot | 10,909 | 3,754 | 8 | +103 ps at `o_px_ready` | +3 ps | -19 ps | 0221a16 |
+| itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
+| itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
+| itb_wdma | 45,331 | 6,747 | 7 | +244 ps at `o_beat_ready` | +144 ps | -4 ps | 0221a16 |
 
 "With placement margin" is the worst setup slack that `make sta` reports
 with the placement margin added to the setup uncertainty (100 ps in a block
-with RAM macros, 50 ps in one without, see Placement margin). Rows marked
-"inferred" subtract the 100 ps from the slack of a run that counted 400 ps and
-were not timed again. Hold figures marked "present hold constraints" were
-timed with 20 ps of hold uncertainty and the 50 ps minimum input delay, and
-the others with the earlier hold constraints (50 ps of uncertainty, a 20 ps
-minimum input delay), all without hold buffers. Every worst hold path runs from a flop or an input
-straight into a RAM macro's address or data pin (50 ps of library hold time)
-or into a flop from an input, which clock-tree synthesis repairs with hold
-buffers. The quarter values widen the vertical line buffers of itb_scale from
+with RAM macros, 50 ps in one without, see Placement margin). Hold is timed
+with 20 ps of hold uncertainty and the 50 ps minimum input delay, without hold
+buffers. Every negative worst hold path runs from a flop or an input straight
+into a RAM macro's address or data pin (50 ps of library hold time), which
+clock-tree synthesis repairs with hold buffers, and the four units without
+macros pass hold. The quarter values widen the vertical line buffers of itb_scale from
 128 to 160 bits, which takes it from 18 to 22 macros. At 6f9e139 it had
 241,920 cells and +10 ps. The wider vertical samples then took it to -40 ps
 from the row select into the vertical multiplier bank, and a register stage
@@ -268,8 +269,9 @@ register too. Those three changes gave +68 ps (-32 ps with the margin), with
 `o_px_ready` the worst path, because the horizontal engines' skid ready flop
 also enables the skid's data flops. Each horizontal engine now drives that port
 from a copy of the flop, and the output queue counts claimed places and queued
-beats in one counter. At b9c2cb7 the block has +104 ps (+4 ps with the
-margin), `o_px` +132 ps and `o_px_ready` above +200 ps. Its worst path runs
+beats in one counter. At b9c2cb7 the block had +104 ps (+4 ps with the
+margin), `o_px` +132 ps and `o_px_ready` above +200 ps, and 0221a16 gives the
+same slack and `o_px` figure. Its worst path runs
 from the horizontal dispatch's engine select through the operand multiplexer
 into the horizontal multiplier bank, and no path out of the generator is
 among the 60 worst endpoints. At f4207bc itb_wdma had +47 ps (-53 ps
@@ -280,7 +282,18 @@ proof read the 4-entry queue. In 50c7639 the head register is back, with the
 invariants walking it and the three entries behind it, and `o_beat_ready`
 comes from a free-slot flag worked out a cycle ahead. That gives +244 ps
 (+144 ps with the margin), with `o_beat_ready` (206 ps after the edge) still
-the worst path and the tracker's payload read from `i_wr_bid` next (+304 ps).
+the worst path and the tracker's payload read from `i_wr_bid` next (+304 ps),
+and 0221a16 gives the same.
+
+itb_comp had +74 ps at 7738be6, on a path inside the blend. After 599c199,
+which takes its inputs through skid buffers, the unit has +154 ps at 0221a16,
+again inside the blend, from the factor register `src_factor7_r` into the
+source product `src_prod8_r`, and its worst output is `o_mask_ready`
+(+174 ps). itb_sched was timed at f2a295b with `HOLD_CYCLES`
+2048 at +9 ps on `o_grant_valid`. At 0221a16, with its default `HOLD_CYCLES`
+of 1,536, it misses by 40 ps on the charge input `i_charge_valid` into 21 bits
+of the token bucket `bucket_r` and one bit of the deficit `deficit_r` (22
+endpoints, total -271.5 ps), and `o_grant_valid` has +20 ps.
 
 Five outputs that missed the driver's budget now leave from flops or from
 registered state. itb_rot takes its input beats through a two-entry skid
@@ -434,10 +447,10 @@ block a second time with a placement margin added to the setup uncertainty,
 100 ps where the block holds RAM macros (the itb_rot loss, rounded up) and
 50 ps where it does not (itb_sched gained 19 ps under the earlier
 constraints). Each figure rests on one block.
-Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
-itb_unpack (+51 ps), itb_scale (+4 ps at b9c2cb7), itb_rot (+3 ps), itb_comp,
-itb_pack (+26 ps) and the blocks without macros other than itb_sched pass, and
-so does itb_wdma (+144 ps at 50c7639). itb_sched (-41 ps) falls short.
+At 0221a16, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
+itb_unpack (+51 ps), itb_scale (+4 ps), itb_rot (+3 ps), itb_comp (+104 ps),
+itb_pack (+26 ps), itb_wdma (+144 ps), itb_regs and itb_unpack_mask pass
+against it, and itb_sched (-90 ps) falls short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -537,9 +550,14 @@ dumped jobs, never a whole kind of check.
   on it. A hold kept to queues at their fence, or to queues that hold more
   than a few quanta, has not been tried against `perf_fairness_short`
   (design review U10).
-- itb_sched misses its setup budget with the 50 ps placement margin by 41 ps on
-  `o_grant_valid` (`make synth sta UNIT=itb_sched`, with `HOLD_CYCLES` at
-  2048), 10 ps more than before the hold. The hold reads the deficits only
+- itb_sched misses setup at the slow corner before placement by 40 ps at
+  0221a16, and by 90 ps with the 50 ps placement margin (`make synth
+  UNIT=itb_sched` then `make sta UNIT=itb_sched`, default `HOLD_CYCLES` of
+  1,536). The worst path runs from the charge input `i_charge_valid` into the
+  token bucket `bucket_r`, and 22 endpoints fail (total -271.5 ps), with
+  `o_grant_valid` at +20 ps. At f2a295b, with `HOLD_CYCLES` at 2048, it
+  missed the margin by 41 ps on `o_grant_valid`, 10 ps more than before the
+  hold. The hold reads the deficits only
   into registers, but the synthesized path from the deficits to the grant
   changed, and a variant whose hold read only the deficit bits from 1 KB up
   gave -44 ps. The block has not been laid out again.
@@ -626,9 +644,9 @@ dumped jobs, never a whole kind of check.
   time-out and the proof boxes are wall-clock, so a heavily loaded machine
   can bring a proof near its box.
 - Against the placement margin (100 ps with RAM macros, 50 ps without, each
-  from one laid-out block) itb_sched (-41 ps, `HOLD_CYCLES` at 2048) falls
-  short (`make sta`). No floorplan change has been tried. itb_scale passes it
-  by 4 ps only (b9c2cb7), on the path from the horizontal dispatch's engine
+  from one laid-out block) itb_sched (-90 ps at 0221a16) falls short (`make
+  sta`). No floorplan change has been tried. itb_scale passes it by 4 ps only
+  (b9c2cb7 and 0221a16), on the path from the horizontal dispatch's engine
   select into the multiplier bank, and has not been laid out.
 - itb_scale misses hold by 16 ps at the fast corner before placement on all
   400 write-data pins of its coefficient RAM macros (318 horizontal, 82
