@@ -378,9 +378,11 @@ then the jobs `gl_copy`, `gl_mask` and `gl_rotate_420` on itb_top with the
 unit's netlist in place of its RTL, built by Verilator. The test plan (section
 Gate-level runs) gives the outputs checked for each unit and how the netlist
 is read. Every row below is the synthesized netlist of `make synth
-UNIT=<unit>` at commit f4207bc, run by `make gl UNIT=<unit> JOBS=2`, except
-itb_wdma's, which is the netlist of 50c7639 with the W head register. Where the jobs pass they take the same cycles and bursts
-as on the RTL (2,105, 2,269 and 2,895 cycles).
+UNIT=<unit>` at the commit of its third column, run by `make gl UNIT=<unit>
+JOBS=2` (`JOBS=8` for the second itb_walk row). Where the jobs pass they take
+the same cycles and bursts as on the RTL of f4207bc (2,105, 2,269 and 2,895
+cycles). The rows of 0221a16 gave those cycles and bursts too, and the RTL
+alone was not run again at that commit.
 
 | Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -397,6 +399,9 @@ as on the RTL (2,105, 2,269 and 2,895 cycles).
 | itb_rot | 11,176 | f4207bc | pass | pass | pass | pass | 193 s |
 | itb_unpack_mask | 27,058 | f4207bc | pass | pass | pass | pass | 245 s |
 | itb_wdma | 45,331 | 50c7639 | pass | pass | pass | pass | 286 s, from an empty object folder |
+| itb_unpack | 266,899 | 0221a16 | pass | pass | pass | pass | 1,582 s, from an empty object folder |
+| itb_scale | 266,440 | 0221a16 | pass | pass | pass | pass | 1,048 s |
+| itb_sched | 20,067 | 0221a16 | pass | pass | pass | pass | 180 s |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
@@ -406,7 +411,10 @@ and layouts at a load of 15 to 19 on 8 cores. The top-level jobs took 1 to 26
 seconds each. The itb_wdma run of 50c7639 built alone in an empty folder at
 a load of about 22, and its jobs took the same cycles and bursts as on the
 RTL. With itb_wdma as a netlist the testbench loses its probe of the
-completion record, which only the ABORT timing tests read.
+completion record, which only the ABORT timing tests read. The runs of
+0221a16 took the netlists of the unit timing table, one after another in a
+new object folder, beside two layouts and other builds at a load of 15 to 20.
+Their jobs took 2 to 38 seconds each.
 
 The itb_walk failure was a mismatch between the RTL as Verilator runs it and
 the netlist. `itb_walk_emit` wrote the first row of each stream into a plan
@@ -685,8 +693,8 @@ dumped jobs, never a whole kind of check.
   read DMA, compositor and scaler changes, and has not been run again. Its
   one failing path (-6.7 ps inside the walker's chroma tracker) was closed
   later.
-- `make gl` has run on the netlists of itb_walk at 1971bfb and itb_wdma at
-  50c7639, which pass, and of the other units at f4207bc. itb_sched,
-  itb_scale and itb_unpack have changed since and have not been run at the
-  gate level again. The reset check of a netlist of the whole of itb_top has
+- `make gl` has run on the netlists of itb_unpack, itb_scale and itb_sched at
+  0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which pass, and of the
+  other units at f4207bc. itb_desc, itb_rot, itb_pack and itb_comp have
+  changed since f4207bc and have not been run at the gate level again. The reset check of a netlist of the whole of itb_top has
   not been run.
