@@ -696,5 +696,5 @@ dumped jobs, never a whole kind of check.
 - `make gl` has run on the netlists of itb_unpack, itb_scale and itb_sched at
   0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which pass, and of the
   other units at f4207bc. itb_desc, itb_rot, itb_pack and itb_comp have
-  changed since f4207bc and have not been run at the gate level again. The reset check of a netlist of the whole of itb_top has
-  not been run.
+  changed since f4207bc and have not been run at the gate level again. The
+  reset check of a netlist of the whole of itb_top has not been run.
