@@ -402,6 +402,7 @@ alone was not run again at that commit.
 | itb_unpack | 266,899 | 0221a16 | pass | pass | pass | pass | 1,582 s, from an empty object folder |
 | itb_scale | 266,440 | 0221a16 | pass | pass | pass | pass | 1,048 s |
 | itb_sched | 20,067 | 0221a16 | pass | pass | pass | pass | 180 s |
+| itb_comp | 126,659 | 0221a16 | pass | pass | pass | pass | 444 s |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
@@ -693,8 +694,8 @@ dumped jobs, never a whole kind of check.
   read DMA, compositor and scaler changes, and has not been run again. Its
   one failing path (-6.7 ps inside the walker's chroma tracker) was closed
   later.
-- `make gl` has run on the netlists of itb_unpack, itb_scale and itb_sched at
-  0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which pass, and of the
-  other units at f4207bc. itb_desc, itb_rot, itb_pack and itb_comp have
+- `make gl` has run on the netlists of itb_unpack, itb_scale, itb_sched and
+  itb_comp at 0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which
+  pass, and of the other units at f4207bc. itb_desc, itb_rot and itb_pack have
   changed since f4207bc and have not been run at the gate level again. The
   reset check of a netlist of the whole of itb_top has not been run.
