@@ -293,7 +293,9 @@ source product `src_prod8_r`, and its worst output is `o_mask_ready`
 2048 at +9 ps on `o_grant_valid`. At 0221a16, with its default `HOLD_CYCLES`
 of 1,536, it misses by 40 ps on the charge input `i_charge_valid` into 21 bits
 of the token bucket `bucket_r` and one bit of the deficit `deficit_r` (22
-endpoints, total -271.5 ps), and `o_grant_valid` has +20 ps.
+endpoints, total -271.5 ps), and `o_grant_valid` has +20 ps. The walker
+drives that input from a flop, and the stitched engine gives the path +349.5 ps
+(Paths between units).
 
 Five outputs that missed the driver's budget now leave from flops or from
 registered state. itb_rot takes its input beats through a two-entry skid
@@ -337,39 +339,42 @@ indices, and `make synth UNIT=itb_walk` finishes in about 12 minutes.
 
 ### Paths between units
 
-`make stitch` links the twelve synthesized netlists of commit 6f9e139 (no
-stand-ins) under a netlist of itb_top and times them together at the slow
-corner. The units' parameters are dropped from the top netlist, so both
-scaler instances take the default table client. Every path between two units
-and every path at the engine's ports closes, including the two that missed
-their driver's budget at that commit: the walker's grant ready (abort flags of
-itb_desc through the walker into the scheduler) has +276.7 ps, and the read
-DMA's segment ready (the walker's segment FIFO through itb_rdma and back) has
-+799.2 ps. The worst stitched path, -6.7 ps, lies inside the walker's chroma
-tracker (`row_y_r` to `newer_above_r`), and it and three more bits of the same
-register are the only failing endpoints (total -17.2 ps). That path was closed
-later in 6e232aa, which has not been stitched.
+`make stitch` links the twelve synthesized netlists of 0221a16 (no stand-ins)
+under a netlist of itb_top and times them together at the slow corner. The
+units' parameters are dropped from the top netlist, so both scaler instances
+take the default table client. The run took 24 minutes and 8.2 GB of memory
+beside the gate-level runs and two layouts. No endpoint fails (total negative
+slack 0). The worst stitched path, +104.2 ps in each scaler, is the unit's own
+worst path from the horizontal dispatch's engine select into the horizontal
+multiplier bank.
+
+The least slack between two units is +349.5 ps, from the walker's charge flop
+(`o_charge_valid`) into the scheduler's token buckets. That is the path on
+which itb_sched misses by 40 ps alone, where the unit constraints let the
+driver take 450 ps, while in the engine the walker drives it straight from a
+flop. The path from the queue configuration of itb_regs (`o_qcfg`) into the
+scheduler's deficit registers follows at +392.5 ps.
 
 | Driver | Receiver | Least slack |
 | --- | --- | --- |
-| itb_scale | itb_unpack | +209.3 ps |
-| itb_desc | itb_sched (through itb_walk) | +276.7 ps |
-| itb_regs | itb_sched | +479.8 ps |
-| itb_comp | itb_pack | +677.4 ps |
-| itb_rdma | itb_desc | +713.7 ps |
-| itb_wdma | itb_desc | +717.0 ps |
+| itb_walk | itb_sched | +349.5 ps |
+| itb_regs | itb_sched | +392.5 ps |
+| itb_scale | itb_unpack | +438.4 ps |
+| itb_comp | itb_pack | +705.6 ps |
+| itb_rdma | itb_desc | +705.7 ps |
+| itb_wdma | itb_desc | +719.4 ps |
 | itb_comp | itb_unpack_mask | +729.6 ps |
-| itb_pack | itb_wdma | +748.1 ps |
-| itb_wdma | itb_pack | +791.4 ps |
-| itb_walk | itb_rdma and back | +799.2 ps |
-| itb_desc | itb_wdma | +845.5 ps |
+| itb_pack | itb_wdma | +791.7 ps |
+| itb_desc | itb_walk | +792.6 ps |
+| itb_rot | itb_scale | +824.1 ps |
+| itb_desc | itb_wdma | +844.2 ps |
 | every other pair | | +918.8 ps or more |
 
 At the engine's ports, with the same split against the SoC, the least slack
-is +46.8 ps from itb_wdma to `o_wr_wdata`, +135.6 ps from itb_regs to
-`o_axil_wready`, +295.4 ps from `i_wr_bid` into itb_wdma and +320.9 ps from
-itb_rdma to `o_rd_arvalid`. No path runs from an input port to an output port
-without a flop.
+is +135.6 ps from itb_regs to `o_axil_wready`, +304.2 ps from `i_wr_bid` into
+itb_wdma, +313.3 ps from itb_wdma to `o_wr_wstrb` and +320.9 ps from itb_rdma
+to `o_rd_arvalid`. No path runs from an input port to an output port without
+a flop.
 
 ### Gate-level runs
 
@@ -564,7 +569,10 @@ dumped jobs, never a whole kind of check.
   UNIT=itb_sched` then `make sta UNIT=itb_sched`, default `HOLD_CYCLES` of
   1,536). The worst path runs from the charge input `i_charge_valid` into the
   token bucket `bucket_r`, and 22 endpoints fail (total -271.5 ps), with
-  `o_grant_valid` at +20 ps. At f2a295b, with `HOLD_CYCLES` at 2048, it
+  `o_grant_valid` at +20 ps. The walker drives `i_charge_valid` from a flop,
+  and `make stitch` at 0221a16 gives that path +349.5 ps, so the miss comes
+  from the 450 ps budget that the unit constraints give the input, which is
+  not among the inputs that arrive at 170 ps. At f2a295b, with `HOLD_CYCLES` at 2048, it
   missed the margin by 41 ps on `o_grant_valid`, 10 ps more than before the
   hold. The hold reads the deficits only
   into registers, but the synthesized path from the deficits to the grant
@@ -690,10 +698,6 @@ dumped jobs, never a whole kind of check.
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
   itb_unpack_csc (125,647 cells once its chroma path widened).
-- `make stitch` ran on the units of 6f9e139, before this release's walker,
-  read DMA, compositor and scaler changes, and has not been run again. Its
-  one failing path (-6.7 ps inside the walker's chroma tracker) was closed
-  later.
 - `make gl` has run on the netlists of itb_unpack, itb_scale, itb_sched and
   itb_comp at 0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which
   pass, and of the other units at f4207bc. itb_desc, itb_rot and itb_pack have
