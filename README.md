@@ -408,6 +408,7 @@ alone was not run again at that commit.
 | itb_scale | 266,440 | 0221a16 | pass | pass | pass | pass | 1,048 s |
 | itb_sched | 20,067 | 0221a16 | pass | pass | pass | pass | 180 s |
 | itb_comp | 126,659 | 0221a16 | pass | pass | pass | pass | 444 s |
+| itb_rot | 10,909 | 0221a16 | pass | pass | pass | pass | 121 s |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
@@ -570,14 +571,14 @@ dumped jobs, never a whole kind of check.
   1,536). The worst path runs from the charge input `i_charge_valid` into the
   token bucket `bucket_r`, and 22 endpoints fail (total -271.5 ps), with
   `o_grant_valid` at +20 ps. The walker drives `i_charge_valid` from a flop,
-  and `make stitch` at 0221a16 gives that path +349.5 ps, so the miss comes
-  from the 450 ps budget that the unit constraints give the input, which is
-  not among the inputs that arrive at 170 ps. At f2a295b, with `HOLD_CYCLES` at 2048, it
+  and `make stitch` at 0221a16 gives that path +349.5 ps, so the miss is
+  against the 450 ps that the unit constraints allow the driver on an input
+  outside the 170 ps list. At f2a295b, with `HOLD_CYCLES` at 2048, the block
   missed the margin by 41 ps on `o_grant_valid`, 10 ps more than before the
-  hold. The hold reads the deficits only
-  into registers, but the synthesized path from the deficits to the grant
-  changed, and a variant whose hold read only the deficit bits from 1 KB up
-  gave -44 ps. The block has not been laid out again.
+  hold. The hold reads the deficits only into registers, but the synthesized
+  path from the deficits to the grant changed, and a variant whose hold read
+  only the deficit bits from 1 KB up gave -44 ps. The block has not been laid
+  out again.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
@@ -698,8 +699,9 @@ dumped jobs, never a whole kind of check.
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
   itb_unpack_csc (125,647 cells once its chroma path widened).
-- `make gl` has run on the netlists of itb_unpack, itb_scale, itb_sched and
-  itb_comp at 0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which
-  pass, and of the other units at f4207bc. itb_desc, itb_rot and itb_pack have
-  changed since f4207bc and have not been run at the gate level again. The
+- `make gl` has run on the netlists of itb_unpack, itb_scale, itb_sched,
+  itb_comp and itb_rot at 0221a16, itb_walk at 1971bfb and itb_wdma at
+  50c7639, which pass, and of the other units at f4207bc. itb_desc and
+  itb_pack have changed since f4207bc and have not been run at the gate level
+  again. The
   reset check of a netlist of the whole of itb_top has not been run.
