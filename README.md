@@ -703,5 +703,5 @@ dumped jobs, never a whole kind of check.
   itb_comp and itb_rot at 0221a16, itb_walk at 1971bfb and itb_wdma at
   50c7639, which pass, and of the other units at f4207bc. itb_desc and
   itb_pack have changed since f4207bc and have not been run at the gate level
-  again. The
-  reset check of a netlist of the whole of itb_top has not been run.
+  again. The reset check of a netlist of the whole of itb_top has not been
+  run.
