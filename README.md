@@ -409,6 +409,7 @@ alone was not run again at that commit.
 | itb_sched | 20,067 | 0221a16 | pass | pass | pass | pass | 180 s |
 | itb_comp | 126,659 | 0221a16 | pass | pass | pass | pass | 444 s |
 | itb_rot | 10,909 | 0221a16 | pass | pass | pass | pass | 121 s |
+| itb_desc | 67,727 | 0221a16 | pass | pass | pass | pass | 185 s |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
@@ -421,7 +422,7 @@ RTL. With itb_wdma as a netlist the testbench loses its probe of the
 completion record, which only the ABORT timing tests read. The runs of
 0221a16 took the netlists of the unit timing table, one after another in a
 new object folder, beside two layouts and other builds at a load of 15 to 20.
-Their jobs took 2 to 38 seconds each.
+Their jobs took 1 to 38 seconds each.
 
 The itb_walk failure was a mismatch between the RTL as Verilator runs it and
 the netlist. `itb_walk_emit` wrote the first row of each stream into a plan
@@ -700,8 +701,7 @@ dumped jobs, never a whole kind of check.
   and routes in one block. Each module inside them is below it except
   itb_unpack_csc (125,647 cells once its chroma path widened).
 - `make gl` has run on the netlists of itb_unpack, itb_scale, itb_sched,
-  itb_comp and itb_rot at 0221a16, itb_walk at 1971bfb and itb_wdma at
-  50c7639, which pass, and of the other units at f4207bc. itb_desc and
-  itb_pack have changed since f4207bc and have not been run at the gate level
-  again. The reset check of a netlist of the whole of itb_top has not been
+  itb_comp, itb_rot and itb_desc at 0221a16, itb_walk at 1971bfb and itb_wdma
+  at 50c7639, which pass, and of the other units at f4207bc. itb_pack has
+  changed since f4207bc and has not been run at the gate level again. The reset check of a netlist of the whole of itb_top has not been
   run.
