@@ -217,7 +217,7 @@ with those of earlier releases. Every row was synthesized whole and timed at
 0221a16 (`make synth UNIT=<unit> JOBS=1` then `make sta UNIT=<unit> JOBS=1`),
 two units at a time beside two layouts and other builds, at a load of 15 to 20
 on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
-itb_walk 19, itb_pack 18 and the others 1 to 7. The setup column names the
+itb_walk 19, itb_pack 18 and the others 1 to 7 (itb_rot under one). The setup column names the
 end of the worst path, and in parentheses the worst output port where that is
 not the worst path. Against their rows of earlier commits, itb_walk,
 itb_unpack, itb_scale, itb_rdma, itb_wdma, itb_regs, itb_unpack_mask, itb_desc,
