@@ -412,6 +412,7 @@ alone was not run again at that commit.
 | itb_desc | 67,727 | 0221a16 | pass | pass | pass | pass | 185 s |
 | itb_pack | 119,829 | 0221a16 | pass | pass | pass | pass | 289 s |
 | itb_regs | 38,525 | 0221a16 | pass | pass | pass | pass | 152 s |
+| itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
@@ -703,8 +704,8 @@ dumped jobs, never a whole kind of check.
   and routes in one block. Each module inside them is below it except
   itb_unpack_csc (125,647 cells once its chroma path widened).
 - `make gl` has run on the netlists of itb_unpack, itb_scale, itb_sched,
-  itb_comp, itb_rot, itb_desc, itb_pack and itb_regs at 0221a16, itb_walk at
-  1971bfb and itb_wdma at 50c7639, which pass, and of itb_rdma and
-  itb_unpack_mask at f4207bc, whose own RTL has not changed since, though the
-  common package has. The reset check of a netlist of the whole of itb_top has
+  itb_comp, itb_rot, itb_desc, itb_pack, itb_regs and itb_unpack_mask at
+  0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which pass, and of
+  itb_rdma at f4207bc, whose own RTL has not changed since, though the common
+  package has. The reset check of a netlist of the whole of itb_top has
   not been run.
