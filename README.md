@@ -413,6 +413,7 @@ alone was not run again at that commit.
 | itb_pack | 119,829 | 0221a16 | pass | pass | pass | pass | 289 s |
 | itb_regs | 38,525 | 0221a16 | pass | pass | pass | pass | 152 s |
 | itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
+| itb_rdma | 71,193 | 0221a16 | pass | pass | pass | pass | 206 s |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
@@ -703,9 +704,7 @@ dumped jobs, never a whole kind of check.
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
   itb_unpack_csc (125,647 cells once its chroma path widened).
-- `make gl` has run on the netlists of itb_unpack, itb_scale, itb_sched,
-  itb_comp, itb_rot, itb_desc, itb_pack, itb_regs and itb_unpack_mask at
-  0221a16, itb_walk at 1971bfb and itb_wdma at 50c7639, which pass, and of
-  itb_rdma at f4207bc, whose own RTL has not changed since, though the common
-  package has. The reset check of a netlist of the whole of itb_top has
+- `make gl` has run on the synthesized netlists of every unit but itb_walk
+  and itb_wdma at 0221a16, of itb_walk at 1971bfb and of itb_wdma at 50c7639,
+  and all pass. The reset check of a netlist of the whole of itb_top has
   not been run.
