@@ -219,14 +219,18 @@ driving unit takes straight from a flop (the scheduler's backlog, eligible,
 fence and queue status inputs, the walker's grant queue and abort flags)
 arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
-with those of earlier releases. Every unit synthesized whole, itb_unpack in 28
-minutes and itb_scale in 20 minutes on a loaded machine. The last column names
-the RTL. Rows at 6f9e139 predate the quarter values of the polyphase filter
-(itb_unpack, itb_scale) and this release's walker, read DMA and compositor
-timing changes, whose units have rows of their own commit. The itb_walk and
-itb_unpack rows were timed whole again at 1971bfb, after the chroma holding of
-ec296bb, and kept their slack. The two blocks that change touched most were
-also synthesized alone on the tree before and after it, with their default parameters and the
+with those of earlier releases. Every row was synthesized whole and timed at
+0221a16 (`make synth UNIT=<unit> JOBS=1` then `make sta UNIT=<unit> JOBS=1`),
+two units at a time beside two layouts and other builds, at a load of 15 to 20
+on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
+itb_walk 19, itb_pack 18 and the others 1 to 7 (itb_rot under one). The setup column names the
+end of the worst path, and in parentheses the worst output port where that is
+not the worst path. Against their rows of earlier commits, itb_walk,
+itb_unpack, itb_scale, itb_rdma, itb_wdma, itb_regs, itb_unpack_mask, itb_desc,
+itb_pack and itb_rot kept their worst setup slack, itb_comp gained
+80 ps and itb_sched lost 49 ps (see below). The two blocks that the chroma
+holding of ec296bb touched most were also synthesized alone on the tree
+before and after it, with their default parameters and the
 unit port budgets (`make synth` and `make sta` with `UNIT=itb_walk_chroma` and
 `UNIT=itb_unpack_chroma`). Their worst setup slack at the slow corner moved
 from -709 to -684 ps and from -365 to -350 ps. Both worst paths end at output
@@ -236,30 +240,27 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 38,525 | 5,079 | 0 | +136 ps | +86 ps | -38 ps | 6f9e139 |
-| itb_desc | 67,727 | 35,473 | 8 | +237 ps | +137 ps | -20 ps (present hold constraints) | a8f9277 |
-| itb_sched | 20,067 | 2,329 | 0 | -40 ps (`i_charge_valid` to `bucket_r`) | -90 ps | +30 ps (present hold constraints) | 0221a16 (+9 and -41 ps at f2a295b with `HOLD_CYCLES` 2048) |
-| itb_walk | 174,631 | 36,287 | 43 | +128 ps (`o_rdseg` +182 ps) | +28 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
-| itb_rdma | 71,193 | 24,162 | 53 | +110 ps (`o_rdseg_ready` +144 ps) | +10 ps | -22 ps (present hold constraints) | f4207bc |
-| itb_unpack | 266,899 | 38,783 | 27 | +151 ps | +51 ps | -20 ps (present hold constraints) | 1971bfb (held chroma rows of ec296bb) |
-| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps | +118 ps | -20 ps | 6f9e139 |
-| itb_scale | 266,440 | 38,990 | 22 | +104 ps | +4 ps | -16 ps (present hold constraints) | b9c2cb7 |
-| itb_rot | 10,909 | 3,800 | 8 | +103 ps | +3 ps | -19 ps (present hold constraints) | c844898 |
-| itb_comp | 126,393 | 16,585 | 0 | +74 ps (`o_px` +351 ps) | +24 ps | -16 ps | 7738be6 |
-| itb_pack | 119,829 | 16,779 | 8 | +126 ps | +26 ps | -22 ps (present hold constraints) | 25b808e |
-| itb_wdma | 45,529 | 6,768 | 7 | +240 ps | +140 ps | -4 ps (present hold constraints) | 41e4951 |
+| itb_regs | 38,525 | 5,079 | 0 | +136 ps at `o_axil_wready` | +86 ps | +22 ps | 0221a16 |
+| itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
+| itb_sched | 20,067 | 2,329 | 0 | +20 ps at `o_grant_valid` | -30 ps | +30 ps | b1781fe (RTL of 0221a16, constraints that budget the charge and queue settings at 170 ps) |
+| itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
+| itb_rdma | 71,193 | 24,162 | 53 | +110 ps at `o_rbeat` | +10 ps | -22 ps | 0221a16 |
+| itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
+| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
+| itb_scale | 266,440 | 38,990 | 22 | +104 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +132 ps) | +4 ps | -16 ps | 0221a16 |
+| itb_rot | 10,909 | 3,754 | 8 | +103 ps at `o_px_ready` | +3 ps | -19 ps | 0221a16 |
+| itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
+| itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
+| itb_wdma | 45,529 | 6,768 | 7 | +240 ps at `o_beat_ready` | +140 ps | -4 ps | 41e4951 (the W queue in itb_head_fifo, eqy-equivalent to 0221a16, which gave +244 ps) |
 
 "With placement margin" is the worst setup slack that `make sta` reports
 with the placement margin added to the setup uncertainty (100 ps in a block
-with RAM macros, 50 ps in one without, see Placement margin). Rows marked
-"inferred" subtract the 100 ps from the slack of a run that counted 400 ps and
-were not timed again. Hold figures marked "present hold constraints" were
-timed with 20 ps of hold uncertainty and the 50 ps minimum input delay, and
-the others with the earlier hold constraints (50 ps of uncertainty, a 20 ps
-minimum input delay), all without hold buffers. Every worst hold path runs from a flop or an input
-straight into a RAM macro's address or data pin (50 ps of library hold time)
-or into a flop from an input, which clock-tree synthesis repairs with hold
-buffers. The quarter values widen the vertical line buffers of itb_scale from
+with RAM macros, 50 ps in one without, see Placement margin). Hold is timed
+with 20 ps of hold uncertainty and the 50 ps minimum input delay, without hold
+buffers. Every negative worst hold path runs from a flop or an input straight
+into a RAM macro's address or data pin (50 ps of library hold time), which
+clock-tree synthesis repairs with hold buffers, and the four units without
+macros pass hold. The quarter values widen the vertical line buffers of itb_scale from
 128 to 160 bits, which takes it from 18 to 22 macros. At 6f9e139 it had
 241,920 cells and +10 ps. The wider vertical samples then took it to -40 ps
 from the row select into the vertical multiplier bank, and a register stage
@@ -274,8 +275,9 @@ register too. Those three changes gave +68 ps (-32 ps with the margin), with
 `o_px_ready` the worst path, because the horizontal engines' skid ready flop
 also enables the skid's data flops. Each horizontal engine now drives that port
 from a copy of the flop, and the output queue counts claimed places and queued
-beats in one counter. At b9c2cb7 the block has +104 ps (+4 ps with the
-margin), `o_px` +132 ps and `o_px_ready` above +200 ps. Its worst path runs
+beats in one counter. At b9c2cb7 the block had +104 ps (+4 ps with the
+margin), `o_px` +132 ps and `o_px_ready` above +200 ps, and 0221a16 gives the
+same slack and `o_px` figure. Its worst path runs
 from the horizontal dispatch's engine select through the operand multiplexer
 into the horizontal multiplier bank, and no path out of the generator is
 among the 60 worst endpoints. At f4207bc itb_wdma had +47 ps (-53 ps
@@ -291,6 +293,22 @@ At 41e4951 the W queue is the common itb_head_fifo block, which eqy shows
 equivalent to the hand-written queue of 0221a16. The block has +240 ps (+140 ps
 with the margin) on the same two paths, `o_beat_ready` at 210 ps after the
 edge and `i_wr_bid` at +311 ps.
+
+itb_comp had +74 ps at 7738be6, on a path inside the blend. After 599c199,
+which takes its inputs through skid buffers, the unit has +154 ps at 0221a16,
+again inside the blend, from the factor register `src_factor7_r` into the
+source product `src_prod8_r`, and its worst output is `o_mask_ready`
+(+174 ps). itb_sched was timed at f2a295b with `HOLD_CYCLES`
+2048 at +9 ps on `o_grant_valid`. At 0221a16, with its default `HOLD_CYCLES`
+of 1,536, it misses by 40 ps on the charge input `i_charge_valid` into 21 bits
+of the token bucket `bucket_r` and one bit of the deficit `deficit_r` (22
+endpoints, total -271.5 ps), and `o_grant_valid` has +20 ps. The walker
+drives that input from a flop, and the stitched engine gives the path +349.5 ps
+(Paths between units). Both that input and the queue settings from
+itb_regs come straight from flops, so the constraints of b1781fe budget them
+at 170 ps like the other registered inputs. With them the block has +20 ps
+(-30 ps with the margin), and its worst path is `o_grant_valid` from the
+deficit registers.
 
 Five outputs that missed the driver's budget now leave from flops or from
 registered state. itb_rot takes its input beats through a two-entry skid
@@ -334,39 +352,42 @@ indices, and `make synth UNIT=itb_walk` finishes in about 12 minutes.
 
 ### Paths between units
 
-`make stitch` links the twelve synthesized netlists of commit 6f9e139 (no
-stand-ins) under a netlist of itb_top and times them together at the slow
-corner. The units' parameters are dropped from the top netlist, so both
-scaler instances take the default table client. Every path between two units
-and every path at the engine's ports closes, including the two that missed
-their driver's budget at that commit: the walker's grant ready (abort flags of
-itb_desc through the walker into the scheduler) has +276.7 ps, and the read
-DMA's segment ready (the walker's segment FIFO through itb_rdma and back) has
-+799.2 ps. The worst stitched path, -6.7 ps, lies inside the walker's chroma
-tracker (`row_y_r` to `newer_above_r`), and it and three more bits of the same
-register are the only failing endpoints (total -17.2 ps). That path was closed
-later in 6e232aa, which has not been stitched.
+`make stitch` links the twelve synthesized netlists of 0221a16 (no stand-ins)
+under a netlist of itb_top and times them together at the slow corner. The
+units' parameters are dropped from the top netlist, so both scaler instances
+take the default table client. The run took 24 minutes and 8.2 GB of memory
+beside the gate-level runs and two layouts. No endpoint fails (total negative
+slack 0). The worst stitched path, +104.2 ps in each scaler, is the unit's own
+worst path from the horizontal dispatch's engine select into the horizontal
+multiplier bank.
+
+The least slack between two units is +349.5 ps, from the walker's charge flop
+(`o_charge_valid`) into the scheduler's token buckets. That is the path on
+which itb_sched misses by 40 ps alone, where the unit constraints let the
+driver take 450 ps, while in the engine the walker drives it straight from a
+flop. The path from the queue configuration of itb_regs (`o_qcfg`) into the
+scheduler's deficit registers follows at +392.5 ps.
 
 | Driver | Receiver | Least slack |
 | --- | --- | --- |
-| itb_scale | itb_unpack | +209.3 ps |
-| itb_desc | itb_sched (through itb_walk) | +276.7 ps |
-| itb_regs | itb_sched | +479.8 ps |
-| itb_comp | itb_pack | +677.4 ps |
-| itb_rdma | itb_desc | +713.7 ps |
-| itb_wdma | itb_desc | +717.0 ps |
+| itb_walk | itb_sched | +349.5 ps |
+| itb_regs | itb_sched | +392.5 ps |
+| itb_scale | itb_unpack | +438.4 ps |
+| itb_comp | itb_pack | +705.6 ps |
+| itb_rdma | itb_desc | +705.7 ps |
+| itb_wdma | itb_desc | +719.4 ps |
 | itb_comp | itb_unpack_mask | +729.6 ps |
-| itb_pack | itb_wdma | +748.1 ps |
-| itb_wdma | itb_pack | +791.4 ps |
-| itb_walk | itb_rdma and back | +799.2 ps |
-| itb_desc | itb_wdma | +845.5 ps |
+| itb_pack | itb_wdma | +791.7 ps |
+| itb_desc | itb_walk | +792.6 ps |
+| itb_rot | itb_scale | +824.1 ps |
+| itb_desc | itb_wdma | +844.2 ps |
 | every other pair | | +918.8 ps or more |
 
 At the engine's ports, with the same split against the SoC, the least slack
-is +46.8 ps from itb_wdma to `o_wr_wdata`, +135.6 ps from itb_regs to
-`o_axil_wready`, +295.4 ps from `i_wr_bid` into itb_wdma and +320.9 ps from
-itb_rdma to `o_rd_arvalid`. No path runs from an input port to an output port
-without a flop.
+is +135.6 ps from itb_regs to `o_axil_wready`, +304.2 ps from `i_wr_bid` into
+itb_wdma, +313.3 ps from itb_wdma to `o_wr_wstrb` and +320.9 ps from itb_rdma
+to `o_rd_arvalid`. No path runs from an input port to an output port without
+a flop.
 
 ### Gate-level runs
 
@@ -375,9 +396,11 @@ then the jobs `gl_copy`, `gl_mask` and `gl_rotate_420` on itb_top with the
 unit's netlist in place of its RTL, built by Verilator. The test plan (section
 Gate-level runs) gives the outputs checked for each unit and how the netlist
 is read. Every row below is the synthesized netlist of `make synth
-UNIT=<unit>` at commit f4207bc, run by `make gl UNIT=<unit> JOBS=2`, except
-itb_wdma's, which is the netlist of 50c7639 with the W head register. Where the jobs pass they take the same cycles and bursts
-as on the RTL (2,105, 2,269 and 2,895 cycles).
+UNIT=<unit>` at the commit of its third column, run by `make gl UNIT=<unit>
+JOBS=2` (`JOBS=8` for the second itb_walk row). Where the jobs pass they take
+the same cycles and bursts as on the RTL of f4207bc (2,105, 2,269 and 2,895
+cycles). The rows of 0221a16 gave those cycles and bursts too, and the RTL
+alone was not run again at that commit.
 
 | Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -394,6 +417,16 @@ as on the RTL (2,105, 2,269 and 2,895 cycles).
 | itb_rot | 11,176 | f4207bc | pass | pass | pass | pass | 193 s |
 | itb_unpack_mask | 27,058 | f4207bc | pass | pass | pass | pass | 245 s |
 | itb_wdma | 45,331 | 50c7639 | pass | pass | pass | pass | 286 s, from an empty object folder |
+| itb_unpack | 266,899 | 0221a16 | pass | pass | pass | pass | 1,582 s, from an empty object folder |
+| itb_scale | 266,440 | 0221a16 | pass | pass | pass | pass | 1,048 s |
+| itb_sched | 20,067 | 0221a16 | pass | pass | pass | pass | 180 s |
+| itb_comp | 126,659 | 0221a16 | pass | pass | pass | pass | 444 s |
+| itb_rot | 10,909 | 0221a16 | pass | pass | pass | pass | 121 s |
+| itb_desc | 67,727 | 0221a16 | pass | pass | pass | pass | 185 s |
+| itb_pack | 119,829 | 0221a16 | pass | pass | pass | pass | 289 s |
+| itb_regs | 38,525 | 0221a16 | pass | pass | pass | pass | 152 s |
+| itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
+| itb_rdma | 71,193 | 0221a16 | pass | pass | pass | pass | 206 s |
 
 The testbench builds shared one object folder, so a build recompiled only the
 files that changed since the unit before it. itb_comp came first, from an
@@ -403,7 +436,10 @@ and layouts at a load of 15 to 19 on 8 cores. The top-level jobs took 1 to 26
 seconds each. The itb_wdma run of 50c7639 built alone in an empty folder at
 a load of about 22, and its jobs took the same cycles and bursts as on the
 RTL. With itb_wdma as a netlist the testbench loses its probe of the
-completion record, which only the ABORT timing tests read.
+completion record, which only the ABORT timing tests read. The runs of
+0221a16 took the netlists of the unit timing table, one after another in a
+new object folder, beside two layouts and other builds at a load of 15 to 20.
+Their jobs took 1 to 38 seconds each.
 
 The itb_walk failure was a mismatch between the RTL as Verilator runs it and
 the netlist. `itb_walk_emit` wrote the first row of each stream into a plan
@@ -444,10 +480,11 @@ block a second time with a placement margin added to the setup uncertainty,
 100 ps where the block holds RAM macros (the itb_rot loss, rounded up) and
 50 ps where it does not (itb_sched gained 19 ps under the earlier
 constraints). Each figure rests on one block.
-Against it, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
-itb_unpack (+51 ps), itb_scale (+4 ps at b9c2cb7), itb_rot (+3 ps), itb_comp,
-itb_pack (+26 ps) and the blocks without macros other than itb_sched pass, and
-so does itb_wdma (+144 ps at 50c7639). itb_sched (-90 ps at 0221a16) falls short.
+At 0221a16, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
+itb_unpack (+51 ps), itb_scale (+4 ps), itb_rot (+3 ps), itb_comp (+104 ps),
+itb_pack (+26 ps), itb_wdma (+144 ps, +140 ps at 41e4951), itb_regs and
+itb_unpack_mask pass against it, and itb_sched (-30 ps at b1781fe) falls
+short.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 ### Hold between blocks
@@ -546,17 +583,18 @@ check, and it is empty in this release.
   a job behind the one in flight has not been built (design review U10).
   The test prints the miss and does not fail on it. To be fixed later with
   that hold, which must still meet the shares of `perf_fairness_short`.
-- itb_sched misses its setup budget at the slow corner by 40 ps, and by 90 ps
-  with the 50 ps placement margin, on the path from `i_charge_valid` to a
-  token bucket (`make synth sta UNIT=itb_sched` at 0221a16, `HOLD_CYCLES` at
-  its default of 1,536). At f2a295b with `HOLD_CYCLES` at 2048 it missed only
-  the margin, by 41 ps on `o_grant_valid`, 10 ps more than before the hold.
-  The hold reads the deficits only into registers, but the synthesized paths
-  move by tens of picoseconds with small changes: a variant whose hold read
-  only the deficit bits from 1 KB up gave -44 ps with the margin, and one
-  with an extra registered hold input (design review U10) gave -1 and -51 ps
-  on `o_grant_valid`. To be fixed in the RTL later. The block has not been
-  laid out again.
+- itb_sched misses the 50 ps placement margin by 30 ps on `o_grant_valid`,
+  from the deficit registers through the positive test to the grant (`make
+  synth` then `make sta` with `UNIT=itb_sched` at b1781fe, default
+  `HOLD_CYCLES` of 1,536), and has +20 ps without the margin. Under the
+  constraints of 0221a16 it missed by 40 ps before the margin, on the charge
+  input `i_charge_valid` into the token buckets, which the walker drives from
+  a flop and which `make stitch` gives +349.5 ps. The hold reads the deficits
+  only into registers, but the synthesized paths move by tens of picoseconds
+  with small changes: a variant whose hold read only the deficit bits from
+  1 KB up gave -44 ps with the margin, and one with an extra registered hold
+  input (design review U10) gave -51 ps. To be fixed in the RTL later. The
+  block has not been laid out again.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
@@ -715,13 +753,7 @@ check, and it is empty in this release.
   itb_unpack_csc (125,647 cells once its chroma path widened). They are to be
   laid out module by module, and itb_unpack_csc needs a split or a reduced
   size first.
-- `make stitch` ran on the units of 6f9e139, before this release's walker,
-  read DMA, compositor and scaler changes, and has not been run again. Its
-  one failing path (-6.7 ps inside the walker's chroma tracker) was closed
-  later. To be run again on the present units.
-- `make gl` has run on the netlists of itb_walk at 1971bfb and itb_wdma at
-  50c7639, which pass and are the present RTL of both, and of the other
-  units at f4207bc. Since f4207bc itb_desc, itb_sched, itb_unpack, itb_scale,
-  itb_rot, itb_comp and itb_pack have changed and have not been run at the
-  gate level again. The reset check of a netlist of the whole of itb_top has
-  not been run. To be run again on the present units.
+- `make gl` has run on the synthesized netlists of every unit but itb_walk
+  and itb_wdma at 0221a16, of itb_walk at 1971bfb and of itb_wdma at 50c7639,
+  and all pass. The reset check of a netlist of the whole of itb_top has
+  not been run.
