@@ -1243,10 +1243,12 @@ itb_comp_blend     7 to 10  Porter-Duff factors, weighted operands, rounded sum 
 itb_comp_recip     11, 12   Reciprocal lookup and multiply for straight output    17,252   +326
 =================  =======  ====================================================  =======  ==========
 
-The cell counts come from ``make synth UNIT=itb_comp``. The setup slack is
-that of the worst path ending in each submodule, at the slow corner before
-placement, and the blend's +74 ps is also the worst of the unit in ``make
-sta``. The whole unit is 126,393 cells, of which the two FIFOs take 13,256 and
+The cell counts come from ``make synth UNIT=itb_comp`` at 7738be6. The setup
+slack is that of the worst path ending in each submodule, at the slow corner
+before placement, and the blend's +74 ps was also the worst of the unit in
+``make sta``. At 0221a16, with the input skid buffers, the unit has +154 ps,
+still inside the blend. At 7738be6 the whole unit was 126,393 cells (126,659 at
+0221a16), of which the two FIFOs took 13,256 and
 the issue and control logic with the four skid buffers 6,648. Multipliers
 dominate every submodule. Their widths are the ones the arithmetic needs
 (16x16 for the factors, 16x8 for global and mask alpha, 8x24 for the
