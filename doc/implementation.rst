@@ -1,0 +1,288 @@
+Implementation on ASAP7
+=======================
+
+This note explains the figures of the unit timing, stitch, gate-level and
+layout tables in the README (Measured results), how the constraints were
+chosen and how each figure changed from one release to the next. Each
+figure names the commit and the make target that measured it.
+
+Unit timing
+-----------
+
+Synthesis and static timing of single units on ASAP7 before placement
+(``make synth UNIT=<unit>`` then ``make sta UNIT=<unit>``, 600 MHz, the reset left
+out until it is buffered at placement). The constraints in
+``syn/constraints.sdc`` split every path between two units at the ports: the
+driving unit may spend 450 ps after the clock edge, the wire 50 ps and the
+receiving unit the rest of the period less the uncertainty, so a unit that
+closes on its own also closes the paths into and out of it. An input that the
+driving unit takes straight from a flop (the scheduler's backlog, eligible,
+fence, queue status, charge and queue settings inputs, the walker's grant
+queue and abort flags) arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
+which before placement is the ideal clock edge, so these setup figures compare
+with those of earlier releases. Every row was synthesized whole and timed at
+0221a16, except the itb_sched row (constraints of b1781fe) and the itb_wdma row
+(41e4951) (``make synth UNIT=<unit> JOBS=1`` then ``make sta UNIT=<unit> JOBS=1``),
+two units at a time beside two layouts and other builds, at a load of 15 to 20
+on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
+itb_walk 19, itb_pack 18 and the others 1 to 7 (itb_rot under one). The setup column names the
+end of the worst path, and in parentheses the worst output port where that is
+not the worst path. Against their rows of earlier commits, itb_walk,
+itb_unpack, itb_scale, itb_rdma, itb_wdma, itb_regs, itb_unpack_mask, itb_desc,
+itb_pack and itb_rot kept their worst setup slack, itb_comp gained
+80 ps, and itb_sched lost 49 ps under the constraints of 0221a16 and has
++20 ps under those of b1781fe (see below). The two blocks that the chroma
+holding of ec296bb touched most were also synthesized alone on the tree
+before and after it, with their default parameters and the
+unit port budgets (``make synth`` and ``make sta`` with ``UNIT=itb_walk_chroma`` and
+``UNIT=itb_unpack_chroma``). Their worst setup slack at the slow corner moved
+from -709 to -684 ps and from -365 to -350 ps. Both worst paths end at output
+ports, which inside the units feed registers through little logic, so only the
+comparison counts: the tracker's last output arrives 1,184 ps after the clock
+edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
+
+"With placement margin" is the worst setup slack that ``make sta`` reports
+with the placement margin added to the setup uncertainty (100 ps in a block
+with RAM macros, 50 ps in one without, see Placement margin). Hold is timed
+with 20 ps of hold uncertainty and the 50 ps minimum input delay, without hold
+buffers. Every negative worst hold path runs from a flop or an input straight
+into a RAM macro's address or data pin (50 ps of library hold time), which
+clock-tree synthesis repairs with hold buffers, and the four units without
+macros pass hold. The quarter values widen the vertical line buffers of itb_scale from
+128 to 160 bits, which takes it from 18 to 22 macros. At 6f9e139 it had
+241,920 cells and +10 ps. The wider vertical samples then took it to -40 ps
+from the row select into the vertical multiplier bank, and a register stage
+between them (72bd803) brought it back to +10 ps, with its worst path now at
+``o_px`` out of the vertical output queue. Timed again under the present
+constraints, that RTL gave +10 ps and -90 ps with the placement margin, with
+``o_px`` at 440 ps of its 450 ps budget and the horizontal multiplier bank at
++60 ps from the coefficient RAM read. The output queues now leave from a head
+register, the horizontal coefficients are read a clock ahead and registered
+beside the taps, and the boundary generator's group FIFO ends in a head
+register too. Those three changes gave +68 ps (-32 ps with the margin), with
+``o_px_ready`` the worst path, because the horizontal engines' skid ready flop
+also enables the skid's data flops. Each horizontal engine now drives that port
+from a copy of the flop, and the output queue counts claimed places and queued
+beats in one counter. At b9c2cb7 the block had +104 ps (+4 ps with the
+margin), ``o_px`` +132 ps and ``o_px_ready`` above +200 ps, and 0221a16 gives the
+same slack and ``o_px`` figure. Its worst path runs
+from the horizontal dispatch's engine select through the operand multiplexer
+into the horizontal multiplier bank, and no path out of the generator is
+among the 60 worst endpoints. At f4207bc itb_wdma had +47 ps (-53 ps
+with the margin), and its worst paths were ``o_wr_wdata`` out of the W queue's
+read mux and ``o_beat_ready`` through the slot pointer compare. A first W head
+register (ca67ab9) was taken back because the invariants of the write DMA
+proof read the 4-entry queue. In 50c7639 the head register is back, with the
+invariants walking it and the three entries behind it, and ``o_beat_ready``
+comes from a free-slot flag worked out a cycle ahead. That gives +244 ps
+(+144 ps with the margin), with ``o_beat_ready`` (206 ps after the edge) still
+the worst path and the tracker's payload read from ``i_wr_bid`` next (+304 ps).
+At 41e4951 the W queue is the common itb_head_fifo block, which eqy shows
+equivalent to the hand-written queue of 0221a16. The block has +240 ps (+140 ps
+with the margin) on the same two paths, ``o_beat_ready`` at 210 ps after the
+edge and ``i_wr_bid`` at +311 ps.
+
+itb_comp had +74 ps at 7738be6, on a path inside the blend. After 599c199,
+which takes its inputs through skid buffers, the unit has +154 ps at 0221a16,
+again inside the blend, from the factor register ``src_factor7_r`` into the
+source product ``src_prod8_r``, and its worst output is ``o_mask_ready``
+(+174 ps). itb_sched was timed at f2a295b with ``HOLD_CYCLES``
+2048 at +9 ps on ``o_grant_valid``. At 0221a16, with its default ``HOLD_CYCLES``
+of 1,536, it misses by 40 ps on the charge input ``i_charge_valid`` into 21 bits
+of the token bucket ``bucket_r`` and one bit of the deficit ``deficit_r`` (22
+endpoints, total -271.5 ps), and ``o_grant_valid`` has +20 ps. The walker
+drives that input from a flop, and the stitched engine gives the path +349.5 ps
+(Paths between units). Both that input and the queue settings from
+itb_regs come straight from flops, so the constraints of b1781fe budget them
+at 170 ps like the other registered inputs. With them the block has +20 ps
+(-30 ps with the margin), and its worst path is ``o_grant_valid`` from the
+deficit registers.
+
+Five outputs that missed the driver's budget now leave from flops or from
+registered state. itb_rot takes its input beats through a two-entry skid
+buffer, so ``o_px_ready`` depends on the skid's fill alone. itb_wdma holds a
+completion record for one cycle and drops it if the abort of its job rises in
+that cycle, so the record notice is a flop (architecture, Record and abort).
+itb_rdma takes the walker's read segments through a skid buffer, which took
+``o_rdseg_ready`` from -457 ps to +144 ps. itb_comp's output FIFO drains into a
+skid buffer, which took ``o_px`` from -25 ps to +351 ps, with the comp bench at
+4.0 px/clk. The walker's grant ready is a flop set a cycle ahead from the
+front end's idle and room terms, because the scheduler offers only queues
+whose registered eligible bit is set (asserted), and its chroma trackers
+register each row's chroma rows with the row. That took ``o_grant_ready`` from
+-61 ps to +343 ps and the 20 internal endpoints that missed by up to 37 ps to
+positive slack. ``perf_rotate_420``, ``perf_src_over`` and ``perf_alternate_420``
+gave the same figures cycle for cycle before and after.
+
+The walker's worst path then lay in the row stage of the fetch chroma
+tracker, where a slot select, a compare and an increment shared one cycle
+(+66 ps). Each tracker now works a row out for both source slots from the
+slots' own current rows and selects at the end, and takes the neighbours
+and orders from the near row plus a constant and one subtraction. A first
+run of ``make synth UNIT=itb_walk`` and ``make sta UNIT=itb_walk`` with that
+change alone gave +110 ps (+10 ps with the placement margin), with the
+mapping pipe's edge chroma row (an add in front of its multiply) as the
+worst path. With that add moved a stage earlier the block keeps +128 ps and
++28 ps, the tracker's row stage +719 ps, and the worst path is the front
+end's near edge (the granted queue's walk position less one on a reversed
+axis). ``perf_copy``, ``perf_src_over``, ``perf_rotate``, ``perf_rotate_420``,
+``perf_rotate_420_unaligned``, ``perf_alternate_420``, ``repeat_yuv_1k``,
+``tile_bound_repeat_split`` and ``read_back_yuv``, run one by one on a plain
+build of the testbench, gave the same cycle counts before and after.
+
+``make synth UNIT=itb_walk_emit`` used not to finish because every field that
+the mapping pipe writes into a tile plan went through two dynamic indices
+(``plan_r[i_map_entry].field[i_map_slot]``). Yosys turned each of these 44
+writes into a demultiplexer and a bitwise multiplexer over the whole
+3,284-bit plan entry, about 660,000 wire bits after ``proc`` against 33,000 now.
+The plan is now written under one enable per entry and slot with constant
+indices, and ``make synth UNIT=itb_walk`` finishes in about 12 minutes.
+
+Paths between units
+-------------------
+
+``make stitch`` links the twelve synthesized netlists of 0221a16 (no stand-ins)
+under a netlist of itb_top and times them together at the slow corner. The
+units' parameters are dropped from the top netlist, so both scaler instances
+take the default table client. The run took 24 minutes and 8.2 GB of memory
+beside the gate-level runs and two layouts. No endpoint fails (total negative
+slack 0). The worst stitched path, +104.2 ps in each scaler, is the unit's own
+worst path from the horizontal dispatch's engine select into the horizontal
+multiplier bank.
+
+The least slack between two units is +349.5 ps, from the walker's charge flop
+(``o_charge_valid``) into the scheduler's token buckets. That is the path on
+which itb_sched misses by 40 ps alone, where the unit constraints let the
+driver take 450 ps, while in the engine the walker drives it straight from a
+flop. The path from the queue configuration of itb_regs (``o_qcfg``) into the
+scheduler's deficit registers follows at +392.5 ps.
+
+At the engine's ports, with the same split against the SoC, the least slack
+is +135.6 ps from itb_regs to ``o_axil_wready``, +304.2 ps from ``i_wr_bid`` into
+itb_wdma, +313.3 ps from itb_wdma to ``o_wr_wstrb`` and +320.9 ps from itb_rdma
+to ``o_rd_arvalid``. No path runs from an input port to an output port without
+a flop.
+
+Gate-level runs
+---------------
+
+``make gl UNIT=<unit>`` runs the reset check from X in Icarus Verilog 13 and
+then the jobs ``gl_copy``, ``gl_mask`` and ``gl_rotate_420`` on itb_top with the
+unit's netlist in place of its RTL, built by Verilator. The test plan (section
+Gate-level runs) gives the outputs checked for each unit and how the netlist
+is read. Every row of the gate-level table (README, Measured results) is the
+synthesized netlist of ``make synth
+UNIT=<unit>`` at the commit of its third column, run by ``make gl UNIT=<unit>
+JOBS=2`` (``JOBS=8`` for itb_walk). Where the jobs pass they take
+the same cycles and bursts as on the RTL of f4207bc (2,105, 2,269 and 2,895
+cycles). The rows of 0221a16 gave those cycles and bursts too, and the RTL
+alone was not run again at that commit.
+
+The testbench builds shared one object folder, so a build recompiled only the
+files that changed since the unit before it. itb_comp came first, from an
+empty folder, through ``dv/gl/top.sh`` alone, and its ``make gl`` run then took
+the same objects and built in 129 s. The machine was shared with other builds
+and layouts at a load of 15 to 19 on 8 cores. The top-level jobs took 1 to 26
+seconds each. The itb_wdma run of 50c7639 built alone in an empty folder at
+a load of about 22, and its jobs took the same cycles and bursts as on the
+RTL. With itb_wdma as a netlist the testbench loses its probe of the
+completion record, which only the ABORT timing tests read. The runs of
+0221a16 took the netlists of the unit timing table, one after another in a
+new object folder, beside two layouts and other builds at a load of 15 to 20.
+Their jobs took 1 to 38 seconds each.
+
+At f4207bc the itb_walk netlist passed the reset check and ``gl_copy`` but
+failed ``gl_mask`` and ``gl_rotate_420``. The failure was a mismatch between the RTL as Verilator runs it and
+the netlist. ``itb_walk_emit`` wrote the first row of each stream into a plan
+through ``sccmd[1'(slot)]``, with ``slot`` a signed ``int``. A size cast keeps the
+signedness, so for slot 1 the index is -1, out of range, and the write has no
+effect. Synthesis follows that rule and dropped the writes of ``in_w``, ``in_h``,
+``h_phase`` and ``v_phase`` to the second pipe's scaler command, while Verilator
+indexes by the bit and writes element 1. Both builds were run side by side
+from zero initial state with the ports of every walker submodule compared
+cycle by cycle. They agreed until the plan that ``itb_walk_emit`` hands to its
+command queue, whose second scaler command carried ``in_w`` 0 and ``in_h`` 0 in
+``gl_mask`` where the RTL's carried 32 and 6, and the scaler of pipe 1 then
+failed its assertion ``a_bypass_in_equals_out`` at 935 ns. The plan is now
+indexed by ``slot[0]`` (e70cab1). A one-loop module of the same form, read by
+Yosys with ``read_slang``, writes the second element with that index and not
+with the cast. The walker netlist of 1971bfb (``make synth UNIT=itb_walk``, then
+``make gl UNIT=itb_walk JOBS=8``, the itb_walk row) passes the reset
+check and all three jobs in the same cycles and bursts as the RTL.
+
+Placement margin
+----------------
+
+Setup slack changes between ``make sta`` and the routed block. The first
+layouts counted the port delays from an ideal clock while the block's flops
+saw their own insertion, so every path through a port lost or gained the
+whole tree: itb_rot's 384 ps loss and itb_wdma's -539 ps after global routing
+(worst flop-to-flop path +6 ps) came mostly from that. The port delays now
+count from the clock at one of the block's own flops (an SDC reference pin in
+``syn/constraints.sdc``), which stands for a tree balanced across the units, so
+every corner takes its own insertion at that pin. A first attempt with a
+virtual clock carrying 400 ps of source latency took itb_wdma to -9.9 ps after
+global routing, but one latency for both corners made the hold repair delay
+outputs by the gap between the slow and the fast tree (ten buffers on
+``o_wr_err``), and that layout was stopped.
+
+Under the present constraints itb_rot (8 macros) went from +97 ps before
+placement to +16.7 ps after routing, a loss of 80 ps. ``make sta`` times every
+block a second time with a placement margin added to the setup uncertainty,
+100 ps where the block holds RAM macros (the itb_rot loss, rounded up) and
+50 ps where it does not (itb_sched gained 19 ps under the earlier
+constraints). Each figure rests on one block.
+At 0221a16, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
+itb_unpack (+51 ps), itb_scale (+4 ps), itb_rot (+3 ps), itb_comp (+104 ps),
+itb_pack (+26 ps), itb_wdma (+144 ps, +140 ps at 41e4951), itb_regs and
+itb_unpack_mask pass against it, and itb_sched (-30 ps at b1781fe) falls
+short.
+No floorplan change (macro placement, halo or utilization) has been tried.
+
+Hold between blocks
+-------------------
+
+Hold keeps 20 ps of clock uncertainty, and the minimum input delay is 50 ps
+from the reference pin: 20 ps of clock to output and wire, and 30 ps for the
+skew between two units' trees. With 50 ps of uncertainty on every hold check
+and a 20 ps minimum input delay, clock-tree synthesis of itb_rot (2,031
+endpoints, -82.6 ps at its register-file address and data pins) and of
+itb_walk_cmds (-74.8 ps at write-data pins that take an input straight)
+stopped at the flow's limit on inserted buffers. With the present figures the
+hold repair of itb_rot inserted 382 buffers and the routed block keeps +6.3 ps
+at the fast corner. itb_sched (+8.8 ps) has not been laid out again.
+
+Layout
+------
+
+``make pnr UNIT=<block>`` lays out one block and ``syn/layout.tcl`` times it
+against the constraints in the tree, and ``make layout-table`` reads its row.
+
+itb_rot was laid out at commit 958ad78 with the constraints of 5fd0048, and
+every net is routed with no DRC violation. itb_sched (``make pnr
+UNIT=itb_sched``, RTL and constraints of an earlier release, with inputs and
+outputs at 30% of the period) closed at both corners with +62.6 ps of setup
+and +8.8 ps of hold.
+itb_walk_cmds (the walker's tile command store, 5 macros) was laid out at
+the RTL of 66840cc with the present constraints and the flow's default
+utilization (40%), with detailed routing capped at ten iterations. Every net
+is routed with no DRC violation and setup closes at both corners, with a loss
+of 50 ps against the 100 ps margin. Hold misses by 11.3 ps at the fast corner
+on the macros' write-data pins, which take the block's inputs through one
+input buffer. The macros' clock arrives 24 ps after the reference pin's at
+that corner, and the flow's hold repair left them
+there. A first run of the same block at 30% utilization stopped in clock-tree
+synthesis, with the hold repair at the flow's buffer limit and these pins at
+-49.6 ps. The store holds only the scale, rotate, compositor and packer
+commands, whose 1,279-bit word and ``itb_walk_cmds.sv`` are unchanged since
+66840cc, so the layout is that of the present RTL.
+
+itb_wdma at the RTL of 66840cc, before its W head register, was laid out at
+30% utilization. After global routing the flow's own timing gave -0.9 ps of
+setup at the slow corner, on ``o_wr_wdata`` from the W queue's read pointer
+(the path that 50c7639 takes off), and no hold violation. Detailed routing
+left 10,056 violations after its first iteration and was stopped during its
+second, so the block has no row. The layouts of an itb_rdma
+stream buffer, the scaler's line buffers, the unpack row queue and chroma
+slots, the descriptor table block and itb_pack have not been run, and no
+routed netlist has been through ``make gl``.
