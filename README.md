@@ -102,7 +102,7 @@ Built and exercised by the top-level tests:
 | `rtl/` | RTL: `itb_top.sv`, units in `rtl/units`, shared package, FIFOs and RAM wrappers in `rtl/common`, simulation models of the ASAP7 RAM macros in `rtl/macros`; file lists `rtl/itb.f` and `rtl/itb_macros.f` |
 | `include/itb_regs.h` | Register and descriptor header for software |
 | `dv/` | Top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), formal proofs (`dv/formal`), mutants (`dv/mutants`), coverage (`dv/coverage`), NumPy and ffmpeg checks (`dv/model`) |
-| `doc/` | Interface specification, architecture, design review, verification plan |
+| `doc/` | Interface specification, architecture, design review, verification plan, implementation on ASAP7 |
 | `syn/` | OpenROAD flow configuration, constraints and the elaboration check |
 
 
