@@ -558,54 +558,23 @@ module itb_rot
     end
   end
 
-  // Output queue. Its head is a register of its own, which a beat enters straight when
-  // the queue behind it is empty, so o_px leaves from a flop with no added latency.
-  localparam int unsigned BEHIND = OUT_DEPTH - 1;
-  localparam int unsigned BEHIND_W = $clog2(BEHIND + 1);
+  // Output queue, with o_px leaving from its head register
+  logic out_ready;
 
-  logic                    out_ready;
-  logic                    behind_ready;
-  logic                    behind_valid;
-  logic                    behind_push;
-  logic                    behind_pop;
-  itb_px4_t                behind_head;
-  logic     [BEHIND_W-1:0] behind_count;
-  logic                    head_valid_r;
-  itb_px4_t                head_r;
-  logic                    head_free;
-
-  assign head_free   = !head_valid_r || i_px_ready;
-  assign behind_pop  = head_free && behind_valid;
-  assign behind_push = rd2_valid_r && (behind_valid || !head_free);
-  assign out_count   = COUNT_W'(behind_count) + COUNT_W'(head_valid_r);
-  assign out_ready   = out_count < COUNT_W'(OUT_DEPTH);
-
-  itb_fifo #(
+  itb_head_fifo #(
       .T    (itb_px4_t),
-      .DEPTH(BEHIND)
-  ) u_out_fifo (
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(behind_push),
-      .o_ready(behind_ready),
+      .i_valid(rd2_valid_r),
+      .o_ready(out_ready),
       .i_data (rd2_px),
-      .o_valid(behind_valid),
-      .i_ready(behind_pop),
-      .o_data (behind_head),
-      .o_count(behind_count)
+      .o_valid(o_px_valid),
+      .i_ready(i_px_ready),
+      .o_data (o_px),
+      .o_count(out_count)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) head_valid_r <= 1'b0;
-    else if (head_free) head_valid_r <= behind_valid || rd2_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (head_free && (behind_valid || rd2_valid_r)) head_r <= behind_valid ? behind_head : rd2_px;
-  end
-
-  assign o_px_valid = head_valid_r;
-  assign o_px       = head_r;
 
 
 `ifndef SYNTHESIS
@@ -664,10 +633,6 @@ module itb_rot
       px.eol == wr_row_end && px.eot == wr_last);
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd2_valid_r |-> out_ready);
-  a_behind_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_push |-> behind_ready);
-  a_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_valid |-> head_valid_r);
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_px_valid && !o_px_ready |=> i_px_valid && $stable(
