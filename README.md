@@ -1,9 +1,12 @@
 # Itabuna-G2D
 
+Release 1.0.
+
 Itabuna-G2D is a 16-queue 2D composition engine for a cockpit SoC whose virtual
-machines share it. It takes two sources and an alpha mask, scales them, rotates
-them in 90-degree steps with mirror, composites them with the 13 Porter-Duff
-rules or a ROP3, and writes one destination at four pixels per clock. Each
+machines share it. It takes two sources and an alpha mask, scales them 1/16x to
+16x, rotates them in 90-degree steps with mirror, converts their color,
+composites them with the 13 Porter-Duff rules or a ROP3, and writes one
+destination at four pixels per clock. Each
 queue has its own 4 KB register page, so a hypervisor can hand one page to each
 guest, and the jobs of one queue never see, corrupt, stall or starve another's.
 
