@@ -234,7 +234,7 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
 | itb_scale | 266,440 | 38,990 | 22 | +104 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +132 ps) | +4 ps | -16 ps | 0221a16 |
-| itb_rot | 10,909 | 3,754 | 8 | +103 ps at `o_px_ready` | +3 ps | -19 ps | 0221a16 |
+| itb_rot | 10,909 | 3,754 | 8 | +103 ps at `o_px_ready` | +3 ps | -19 ps | 0221a16 (the output queue in itb_head_fifo at 6ab3bf9, eqy-equivalent) |
 | itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
 | itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
 | itb_wdma | 45,529 | 6,768 | 7 | +240 ps at `o_beat_ready` | +140 ps | -4 ps | 41e4951 (the W queue in itb_head_fifo, eqy-equivalent to 0221a16, which gave +244 ps) |
