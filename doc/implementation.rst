@@ -286,3 +286,13 @@ second, so the block has no row. The layouts of an itb_rdma
 stream buffer, the scaler's line buffers, the unpack row queue and chroma
 slots, the descriptor table block and itb_pack have not been run, and no
 routed netlist has been through ``make gl``.
+
+itb_rdma_stream (one read stream buffer, 16 macros, 14,588 cells) was laid out
+at 0221a16 with the flow's default utilization and detailed routing capped at
+ten iterations, on three threads beside a second layout, a two-core CI run and
+other builds. It took 2 h 25 min, and detailed routing went
+from 3,137 violations after its first iteration to none after its sixth. Setup
+closes at +6.3 ps at the slow corner and hold at +8.4 ps at the fast corner,
+and the routed block kept every net. Its ``make sta`` slack was +110 ps, so
+placement, clock-tree synthesis and routing took 104 ps, the largest loss of
+the three blocks so far and 4 ps more than the placement margin.

@@ -286,14 +286,18 @@ utilization (40%) and detailed routing capped at ten iterations, and `make
 layout-table` reads its row. "Change" is the setup slack lost or gained from
 `make sta` to the routed block. itb_rot was laid out at the RTL of 958ad78,
 before its output head register, and itb_walk_cmds (the walker's tile command
-store) at that of 66840cc, which is the store's present RTL. Both route every
-net with no DRC violation, and itb_walk_cmds misses hold at the fast corner on
-its macros' write-data pins (Known issues).
+store) at that of 66840cc, which is the store's present RTL. itb_rdma_stream
+(one read stream buffer with its plane-1 ring, 16 macros) was laid out at the
+RTL of 0221a16, whose units are those of the release. All three route every
+net with no DRC violation. itb_rdma_stream closes at both corners, but it lost
+104 ps of setup, more than the 100 ps placement margin, and itb_walk_cmds
+misses hold at the fast corner on its macros' write-data pins (Known issues).
 
 | Block | Cells | Area (um2) | RAM macros | Setup WC before placement | Setup WC | Change | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_rot | 13,295 | 3,939 | 8 | +97 ps | +16.7 ps | -80 ps | +43.9 ps | +236.8 ps | +6.3 ps | 0 | 160 to 229 ps | 98 to 137 ps |
 | itb_walk_cmds | 11,838 | 9,036 | 5 | +116 ps | +66.4 ps | -50 ps | +38.3 ps | +275.7 ps | -11.3 ps | 0 | 250 to 368 ps | 166 to 236 ps |
+| itb_rdma_stream | 14,588 | 6,212 | 16 | +110 ps | +6.3 ps | -104 ps | +55.1 ps | +204.5 ps | +8.4 ps | 0 | 182 to 257 ps | 114 to 180 ps |
 
 ## Known issues
 
@@ -479,22 +483,29 @@ check, and it is empty in this release.
   been run on two cores since. The formal time boxes, the test time-out and the
   proof boxes are wall-clock, so a heavily loaded machine can bring a proof
   near its box.
-- The release sign-off of `make pnr` is not met. Of the blocks with RAM
-  macros, itb_rot closed after layout at the RTL of 958ad78, before its output
-  head register (c844898), and has not been laid out since. itb_walk_cmds (RTL of
-  66840cc, which is also the present RTL of the store and its 1,279-bit word)
-  closes setup with no DRC violation, with a loss of 50 ps inside the 100 ps
-  margin, but misses hold at the fast corner by 11.3 ps on its macros'
-  write-data pins, which take the block's inputs through one input buffer
-  and see the macros' clock 24 ps late. itb_wdma under a virtual port clock
-  with one latency for both corners reached -9.9 ps after global routing
-  with hold buffers on its outputs, and was stopped, and at the RTL of
-  66840cc under the present constraints it was stopped in detailed routing
-  with 10,056 violations (section Layout). No layout of an itb_rdma stream
-  buffer, the scaler's line buffers, the unpack row queue, the descriptor
-  table block, itb_pack or itb_sched at its present RTL has been run, and no
-  routed netlist has been through `make gl`. To be run in a later release,
-  with the itb_walk_cmds hold repaired first.
+- The release sign-off of `make pnr` is not met. Three blocks with RAM
+  macros have been laid out (Implementation on ASAP7): itb_rot (RTL of
+  958ad78, before its output head register) and itb_rdma_stream (0221a16)
+  close at both corners with no DRC violation, and itb_walk_cmds (66840cc,
+  the store's present RTL) closes setup but misses hold at the fast corner by
+  11.3 ps on its macros' write-data pins, which take the block's inputs
+  through one input buffer and see the macros' clock 24 ps late. That was its
+  second run, and the fix (a write-data register inside the store) has not
+  been built. itb_wdma was stopped in detailed routing twice, at the RTL of
+  66840cc with 10,056 violations after the first iteration and at 0221a16
+  (WDMA_STATUS). No layout of the scaler's line buffers (inside the
+  266,440-cell itb_scale), the unpack row queue, the descriptor table block,
+  itb_pack or itb_sched at its present RTL has been run, no routed netlist
+  has been through `make gl`, and the minimum input delay has not been set
+  again from the clock insertion of the laid-out blocks. To be run in a later
+  release.
+- itb_rdma_stream lost 104 ps of setup from `make sta` to the routed block,
+  4 ps more than the 100 ps placement margin, which was set from itb_rot's
+  80 ps loss (itb_walk_cmds lost 50 ps). The margin has not been set again,
+  because only three blocks with macros have been laid out. Rounded up to
+  110 ps it would leave itb_rdma at 0 ps, itb_scale at -6 ps and itb_rot at
+  -7 ps (their `make sta` figures less 10 ps). To be set again from a fourth
+  block, and those units pipelined where they fall short.
 - itb_scale passes the placement margin by 4 ps only (b9c2cb7), on the path
   from the horizontal dispatch's engine select into the multiplier bank, and
   misses hold by 16 ps at the fast corner before placement on all 400
