@@ -296,3 +296,10 @@ closes at +6.3 ps at the slow corner and hold at +8.4 ps at the fast corner,
 and the routed block kept every net. Its ``make sta`` slack was +110 ps, so
 placement, clock-tree synthesis and routing took 104 ps, the largest loss of
 the three blocks so far and 4 ps more than the placement margin.
+
+itb_wdma was laid out a second time at 0221a16, with the W head register, at
+the default utilization beside itb_rdma_stream. After global routing the
+flow's timing gave +38.1 ps of setup at the slow corner, on the reset into the
+tracker's head register, +78.9 ps between flops, and no hold violation. The
+first iteration of detailed routing took about an hour and left 11,608
+violations, and the run was stopped there, so the block still has no row.

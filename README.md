@@ -492,8 +492,9 @@ check, and it is empty in this release.
   through one input buffer and see the macros' clock 24 ps late. That was its
   second run, and the fix (a write-data register inside the store) has not
   been built. itb_wdma was stopped in detailed routing twice, at the RTL of
-  66840cc with 10,056 violations after the first iteration and at 0221a16
-  (WDMA_STATUS). No layout of the scaler's line buffers (inside the
+  66840cc (30% utilization) with 10,056 violations after the first
+  iteration, and at 0221a16 (40%) with 11,608 after the first iteration,
+  which alone took about an hour, so neither run could end in a session. No layout of the scaler's line buffers (inside the
   266,440-cell itb_scale), the unpack row queue, the descriptor table block,
   itb_pack or itb_sched at its present RTL has been run, no routed netlist
   has been through `make gl`, and the minimum input delay has not been set
