@@ -507,8 +507,8 @@ check, and it is empty in this release.
   110 ps it would leave itb_rdma at 0 ps, itb_scale at -6 ps and itb_rot at
   -7 ps (their `make sta` figures less 10 ps). To be set again from a fourth
   block, and those units pipelined where they fall short.
-- itb_scale passes the placement margin by 4 ps only (b9c2cb7), on the path
-  from the horizontal dispatch's engine select into the multiplier bank, and
+- itb_scale passes the placement margin by 4 ps only (b9c2cb7 and
+  0221a16), on the path from the horizontal dispatch's engine select into the multiplier bank, and
   misses hold by 16 ps at the fast corner before placement on all 400
   write-data pins of its coefficient RAM macros (318 horizontal, 82
   vertical), which the coefficient write-data register drives straight. The
@@ -522,7 +522,8 @@ check, and it is empty in this release.
   itb_unpack_csc (125,647 cells once its chroma path widened). They are to be
   laid out module by module, and itb_unpack_csc needs a split or a reduced
   size first.
-- `make gl` has run on the synthesized netlists of every unit but itb_walk
-  and itb_wdma at 0221a16, of itb_walk at 1971bfb and of itb_wdma at 50c7639,
-  and all pass. The reset check of a netlist of the whole of itb_top has
-  not been run.
+- `make gl` has run on the synthesized netlists of every unit, all at
+  0221a16 but itb_walk (1971bfb, its present RTL) and itb_wdma (50c7639, whose
+  W queue became itb_head_fifo since, shown equivalent by eqy), and all pass.
+  The reset check of the whole engine's netlist (the stitched units under
+  itb_top) has not been run. To be run in a later release.
