@@ -260,15 +260,17 @@ top-level testbench comes to 92 C++ files, and two timed builds from scratch
 took 680 and 750 CPU seconds to compile them, against 20 seconds to verilate.
 
 CI (``.ci/run``) starts the tests, the proofs, lint and elab at once. ``make
-test`` keeps as many jobs as there are cores at normal priority, because the
-top-level build and tests are the longest chain. The proofs keep half the
-cores (one on two cores), also at normal priority, because their time boxes
-are wall-clock, and the scheduler progress proof, the longest, starts first.
+test`` keeps as many jobs as there are cores, because the top-level build and
+tests are the longest chain. The proofs keep half the cores (one on two
+cores) at a higher priority than the tests, because their time boxes are
+wall-clock, and the scheduler progress proof, the longest, starts first. With
+the two at one priority on two cores, that proof got a third of a core and
+reached its 1,800 s box.
 Run alone at 0221a16 on a loaded machine, that proof took 712 s and 733 CPU
 seconds, nearly all in its base case, which is one process. At two thirds of
 a core beside two test jobs it needs about 1,100 s of its 1,800 s time box.
 Lint and elab run at low priority in the gaps. On more than four cores the
-mutants run beside the tests at low priority and take the objects and
+mutants run beside the tests at the lowest priority and take the objects and
 verdicts of ``make test`` as they appear. On four cores or fewer they start
 when ``make test`` is done, with the rows judged by a proof first, because at
 low priority beside the tests a proof row would reach its 600 s limit.

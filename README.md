@@ -123,10 +123,10 @@ reads the coverage data of the last full `make test` of the same tree and runs
 about 1.2 times slower than a plain one, so one build serves both.
 
 CI runs `bash .ci/run`. It installs what the checks use and starts `make
-test` with as many jobs as there are cores, `make formal` with half as many,
-both at normal priority because the proof time boxes are wall-clock, and
-`make lint` and `make elab` at low priority. On more than four cores `make
-mutants` runs beside the tests at low priority and takes the objects and
+formal` with half as many jobs as there are cores at normal priority, because
+the proof time boxes are wall-clock, `make test` with as many jobs as there
+are cores a step below it, and `make lint` and `make elab` at low priority. On more than four cores `make
+mutants` runs beside the tests at the lowest priority and takes the objects and
 verdicts of `make test` as they appear. On four cores or fewer it starts
 when `make test` is done, so that its wall-clock limits hold. `make coverage`
 follows `make test` and reads its data, so no test runs twice. The log shows
