@@ -269,11 +269,9 @@ reached its 1,800 s box.
 Run alone at 0221a16 on a loaded machine, that proof took 712 s and 733 CPU
 seconds, nearly all in its base case, which is one process. At two thirds of
 a core beside two test jobs it needs about 1,100 s of its 1,800 s time box.
-Lint and elab run at low priority in the gaps. On more than four cores the
-mutants run beside the tests at the lowest priority and take the objects and
-verdicts of ``make test`` as they appear. On four cores or fewer they start
-when ``make test`` is done, with the rows judged by a proof first, because at
-low priority beside the tests a proof row would reach its 600 s limit.
+Lint and elab run at low priority in the gaps. The mutants start when ``make test`` is done and take its objects and
+verdicts, with the rows judged by a proof first, because at low priority
+beside the tests the M50 proof row reached its 600 s limit on six cores.
 ``make coverage`` reads the data that ``make test`` left, so no test runs
 twice. The log shows each suite's output in a fixed order, its wall and CPU
 time and the total. CI aims at half an hour on eight cores and must finish

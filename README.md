@@ -125,11 +125,10 @@ about 1.2 times slower than a plain one, so one build serves both.
 CI runs `bash .ci/run`. It installs what the checks use and starts `make
 formal` with half as many jobs as there are cores at normal priority, because
 the proof time boxes are wall-clock, `make test` with as many jobs as there
-are cores a step below it, and `make lint` and `make elab` at low priority. On more than four cores `make
-mutants` runs beside the tests at the lowest priority and takes the objects and
-verdicts of `make test` as they appear. On four cores or fewer it starts
-when `make test` is done, so that its wall-clock limits hold. `make coverage`
-follows `make test` and reads its data, so no test runs twice. The log shows
+are cores a step below it, and `make lint` and `make elab` at low priority.
+`make mutants` starts when `make test` is done, with the rows judged by a
+proof first, so that their wall-clock limits hold, and `make coverage` follows
+`make test` and reads its data, so no test runs twice. The log shows
 each suite's output with its wall and CPU time and the total, and ends with
 `N passed, N failed`. Verilator builds go through `dv/build.sh`, which
 recompiles only the generated files that changed, so a mutant copy rebuilds
