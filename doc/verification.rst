@@ -347,8 +347,13 @@ cff5c37 (test 6,940, mutants 2,027, formal 1,487, elab 53, lint 15, coverage
 come to 5,520 + 1,487 + 68 = 7,075 CPU seconds, or 3,540 s with both cores
 busy. The mutants and coverage follow with 2,047 CPU seconds, or 1,024 s.
 CI should therefore take about 4,564 s (76 minutes) on two idle cores, plus
-the tail of the last mutant row. This is an estimate from CPU seconds
-measured on a loaded machine with eight cores, not a run on two.
+the tail of the last mutant row. Measured on two cores (``env -i
+PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run`` on a clean clone of
+f2e7e0b, beside runs on the other six cores), CI took 4,392 s (73 minutes) and
+8,634 CPU seconds, with 261 checks passed and none failed. At d70b06e, whose
+two-core order is the same, the cut suite gives 3,222 of 3,478 lines (95.5%),
+5,203 of 5,346 branches and 46 of 46 cover points, the extra lines being those
+of itb_head_fifo.
 
 Coverage
 ========

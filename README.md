@@ -203,12 +203,12 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`, in `bash .ci/run` at 6c543b8 and cff5c37) | 95.5% (3,213 of 3,469 lines, 5,185 of 5,328 branches) | 90% |
-| Test-plan cover points (`make coverage`, at 6c543b8) | 46 of 46 hit | all |
-| Formal proofs (`make formal`, in `bash .ci/run` at 6c543b8 and cff5c37) | 16 of 16 pass (15 proofs and the Verilator run of their copies), 9 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
-| Mutants (`make mutants`, in `bash .ci/run` at cff5c37) | 54 rows: 46 killed, 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb. M46's miter was updated to the tracker's present ports (182e355), and it fails a copy whose slot select is inverted | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` on a clean clone of cff5c37, `env -i PATH="$PATH" CI=true bash .ci/run` (8 cores, a layout on three threads for the first minute) | 1,573 s (26 minutes), 10,546 CPU s: test 1,552 s, mutants 1,508 s, formal 1,298 s, elab 332 s, lint 236 s, coverage 20 s after test, all started together; 285 passed, 0 failed, no known failures | 30 minutes |
-| The same on two cores (`taskset -c 6,7`), on a clean clone of f4207bc beside other builds at a load of 15 to 29 on 8 cores | 7,453 s (124 minutes), 8,464 CPU s; 267 passed, 0 failed. Not measured on an idle machine | 90 minutes on two cores |
+| Line and branch coverage (`make coverage`, in `bash .ci/run` at d70b06e) | 95.5% (3,222 of 3,478 lines, 5,203 of 5,346 branches) | 90% |
+| Test-plan cover points (`make coverage`, at d70b06e) | 46 of 46 hit | all |
+| Formal proofs (`make formal`, in `bash .ci/run` at d70b06e) | 19 of 19 pass (18 proofs and the Verilator run of their copies), 12 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
+| Mutants (`make mutants`, in `bash .ci/run` at d70b06e) | 54 rows: 46 killed, 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
+| `bash .ci/run` on a clean clone of d70b06e, `env -i PATH="$PATH" CI=true taskset -c 2-7 bash .ci/run` (six cores, beside the two-core run below on the other two) | 1,730 s (29 minutes), 8,832 CPU s: test 1,294 s, formal 788 s, elab 444 s, lint 175 s, then mutants 434 s and coverage 25 s; 261 passed, 0 failed, no known failures. On eight cores at cff5c37, before the seed cut and the present order, it took 1,573 s and 10,546 CPU s | 30 minutes on eight cores |
+| The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of f2e7e0b, whose two-core order is that of d70b06e, beside the six-core runs on the other cores | 4,392 s (73 minutes), 8,634 CPU s: test 3,492 s, formal 1,512 s, elab 520 s, lint 182 s, then mutants 898 s and coverage 39 s; 261 passed, 0 failed, no known failures | 90 minutes on two cores |
 
 ### Implementation on ASAP7
 
@@ -463,25 +463,6 @@ check, and it is empty in this release.
   include the record and abort rule, feed jobs of queues 0 and 1 only, and the
   itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
   Accepted at these depths and sizes for this release.
-- `bash .ci/run` on two cores (`taskset -c 6,7`) took 7,453 s (124 minutes)
-  and 8,464 CPU s on a clean clone of f4207bc, 267 passed and 0 failed, while
-  other builds and layouts kept the machine at a load of 15 to 29 on its 8
-  cores, so the two cores were shared. That is above the 90 minutes a CI run
-  may take on two cores. On two idle cores the CPU time alone would take about 71 minutes.
-  The run was not repeated on an idle machine. At cff5c37 the same CI takes
-  10,546 CPU s on 8 cores, which on two idle cores is about 88 minutes of
-  CPU time alone, above the 90-minute aim once the suites' serial parts are
-  counted. The new tests (`perf_fairness_short`, `tile_bound_u6`,
-  `tile_bound_six_rows`, `abort_record_younger`), the scheduler progress
-  proof with the hold (900 s) and the mutant proofs (M50 about 220 s) added
-  to it. Since then 27 later seeds that add no coverage have left
-  `dv/tests.list` (test plan, Seeds), which saves about 1,420 CPU s, and on
-  four cores or fewer the mutants run after the tests. The test plan
-  estimates 76 minutes on two idle cores from CPU seconds measured on 8
-  loaded cores, within the 90 minutes but with little margin, and CI has not
-  been run on two cores since. The formal time boxes, the test time-out and the
-  proof boxes are wall-clock, so a heavily loaded machine can bring a proof
-  near its box.
 - The release sign-off of `make pnr` is not met. Three blocks with RAM
   macros have been laid out (Implementation on ASAP7): itb_rot (RTL of
   958ad78, before its output head register) and itb_rdma_stream (0221a16)
