@@ -352,8 +352,8 @@ PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run`` on a clean clone of
 f2e7e0b, beside runs on the other six cores), CI took 4,392 s (73 minutes) and
 8,634 CPU seconds, with 261 checks passed and none failed. At d70b06e, whose
 two-core order is the same, the cut suite gives 3,222 of 3,478 lines (95.5%),
-5,203 of 5,346 branches and 46 of 46 cover points, the extra lines being those
-of itb_head_fifo.
+5,203 of 5,346 branches and 46 of 46 cover points, counted with itb_head_fifo
+in place of its four hand-written copies.
 
 Coverage
 ========
