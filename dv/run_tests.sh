@@ -58,7 +58,6 @@ build_bench() {
 }
 
 : >"$build/perf.txt"
-echo $$ >"$build/pid"
 echo "$(tree_hash) $mode" >"$build/tree.txt"
 
 # Top-level testbench build first, because the longest chain starts with it
@@ -96,7 +95,6 @@ if [ "$mode" = all ] || [ "$mode" = unit ]; then
     ) &
   done
   while [ "$(jobs -rp | grep -vx "${top_pid:-none}" | wc -l)" -gt 0 ]; do wait -n; done
-  touch "$build/unit.done"
 fi
 
 # Dumped jobs judged by the NumPy model and ffmpeg, one result per kind of check. A test of
@@ -157,7 +155,6 @@ if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = perf ]; then
     [ "$mode" = perf ] || echo "FAIL model_checks (no testbench binary)" >>"$results"
     tail -30 "$build/top.build.log"
   fi
-  touch "$build/top.done"
 fi
 
 # Summary

@@ -174,20 +174,6 @@ base_verdict() {
   awk -v t="$1" '$1 == t { $1 = ""; sub(/^ /, ""); print }' "$work/base/verdict_$(target_of "$1")" 2>/dev/null
 }
 
-# With make test of the same tree running beside us (MUTANT_WAIT=1), a row waits for the
-# objects of its target and for the verdict of each of its tests there
-wait_for_tests() {
-  local target=$1 test=$2
-  [ "$from_tests" = 1 ] || return 0
-  while [ ! -e "$tests/$target.done" ] && kill -0 "$(cat "$tests/pid" 2>/dev/null)" 2>/dev/null; do
-    if [ "$target" = top ] && [ -e "$tests/top.build.rc" ] &&
-      grep -qE "^(PASS|FAIL) $test\$" "$tests/results.txt" 2>/dev/null; then
-      return 0
-    fi
-    sleep 5
-  done
-}
-
 # The row's tests in order, until one kills it. A test that fails without the mutant cannot judge it.
 row_job() {
   local id=$1 dir=$work/$1 test target verdict start build_s=0 run_s=0
@@ -218,7 +204,6 @@ row_job() {
       continue
     fi
 
-    [ "$target" = top ] && wait_for_tests top "$test" || wait_for_tests unit "$test"
     if [ "$(base_verdict "$test")" != PASSED ]; then
       echo "$test UNJUDGED" >>"$dir/verdicts"
       continue
@@ -370,7 +355,7 @@ rm -rf "$source"
 mkdir -p "$source"
 cp -a rtl dv "$source"/
 
-# Trees without mutants. When make test ran (or runs) on this same tree, its objects and
+# Trees without mutants. When make test ran on this same tree, its objects and
 # verdicts stand for them, and otherwise they are built and run here first.
 tree_hash() {
   find rtl dv -type f ! -name '*.pyc' | LC_ALL=C sort | xargs md5sum | md5sum | cut -d' ' -f1
@@ -378,7 +363,7 @@ tree_hash() {
 from_tests=0
 base=$work/base
 if [ "$(cat "$tests/tree.txt" 2>/dev/null)" = "$(cd "$source" && tree_hash) all" ] &&
-  { [ -e "$tests/all.done" ] || [ "${MUTANT_WAIT:-0}" = 1 ]; }; then
+  [ -e "$tests/all.done" ]; then
   from_tests=1
   base=$root
   echo "base verdicts and objects from make test in build/test"
