@@ -1,6 +1,7 @@
-// Ordering, loss and duplication checks of itb_fifo
+// Ordering, loss and duplication checks of itb_fifo, or of itb_head_fifo with HEAD set
 module itb_fifo_props #(
-    parameter int unsigned DEPTH = 2
+    parameter int unsigned DEPTH = 2,
+    parameter bit HEAD = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,20 +23,38 @@ module itb_fifo_props #(
   assign push = i_valid && fifo_ready;
   assign pop  = fifo_valid && i_ready;
 
-  itb_fifo #(
-      .T    (logic [1:0]),
-      .DEPTH(DEPTH)
-  ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .o_ready(fifo_ready),
-      .i_data (fifo_in),
-      .o_valid(fifo_valid),
-      .i_ready(i_ready),
-      .o_data (fifo_out),
-      .o_count(fifo_count)
-  );
+  // itb_head_fifo takes a push only with room, so its offer is gated here
+  if (HEAD) begin : g_head
+    itb_head_fifo #(
+        .T    (logic [1:0]),
+        .DEPTH(DEPTH)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(push),
+        .o_ready(fifo_ready),
+        .i_data (fifo_in),
+        .o_valid(fifo_valid),
+        .i_ready(i_ready),
+        .o_data (fifo_out),
+        .o_count(fifo_count)
+    );
+  end else begin : g_plain
+    itb_fifo #(
+        .T    (logic [1:0]),
+        .DEPTH(DEPTH)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_valid),
+        .o_ready(fifo_ready),
+        .i_data (fifo_in),
+        .o_valid(fifo_valid),
+        .i_ready(i_ready),
+        .o_data (fifo_out),
+        .o_count(fifo_count)
+    );
+  end
 
   itb_order_check #(
       .CAPACITY(DEPTH)

@@ -12,14 +12,14 @@ mode prove
 abc pdr
 
 [script]
-depth2: read_slang -D FORMAL -G DEPTH=2 --top itb_head_fifo_props itb_pkg.sv itb_fifo.sv itb_head_fifo.sv itb_order_check.sv itb_head_fifo_props.sv
-depth4: read_slang -D FORMAL -G DEPTH=4 --top itb_head_fifo_props itb_pkg.sv itb_fifo.sv itb_head_fifo.sv itb_order_check.sv itb_head_fifo_props.sv
-depth8: read_slang -D FORMAL -G DEPTH=8 --top itb_head_fifo_props itb_pkg.sv itb_fifo.sv itb_head_fifo.sv itb_order_check.sv itb_head_fifo_props.sv
-prep -top itb_head_fifo_props
+depth2: read_slang -D FORMAL -G DEPTH=2 -G HEAD=1 --top itb_fifo_props itb_pkg.sv itb_fifo.sv itb_head_fifo.sv itb_order_check.sv itb_fifo_props.sv
+depth4: read_slang -D FORMAL -G DEPTH=4 -G HEAD=1 --top itb_fifo_props itb_pkg.sv itb_fifo.sv itb_head_fifo.sv itb_order_check.sv itb_fifo_props.sv
+depth8: read_slang -D FORMAL -G DEPTH=8 -G HEAD=1 --top itb_fifo_props itb_pkg.sv itb_fifo.sv itb_head_fifo.sv itb_order_check.sv itb_fifo_props.sv
+prep -top itb_fifo_props
 
 [files]
 ../../rtl/common/itb_pkg.sv
 ../../rtl/common/itb_fifo.sv
 ../../rtl/common/itb_head_fifo.sv
 itb_order_check.sv
-itb_head_fifo_props.sv
+itb_fifo_props.sv

@@ -16,7 +16,6 @@ rtl/units/itb_sched.sv
 rtl/units/itb_rot.sv
 dv/formal/itb_order_check.sv
 dv/formal/itb_fifo_props.sv
-dv/formal/itb_head_fifo_props.sv
 dv/formal/itb_skid_props.sv
 dv/formal/itb_rdma_track_props.sv
 dv/formal/itb_rdma_props.sv

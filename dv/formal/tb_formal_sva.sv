@@ -62,8 +62,9 @@ module tb_formal_sva
       .i_mark (fifo_mark[2])
   );
 
-  itb_head_fifo_props #(
-      .DEPTH(2)
+  itb_fifo_props #(
+      .DEPTH(2),
+      .HEAD (1'b1)
   ) u_head_fifo2 (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -72,8 +73,9 @@ module tb_formal_sva
       .i_mark (fifo_mark[4])
   );
 
-  itb_head_fifo_props #(
-      .DEPTH(4)
+  itb_fifo_props #(
+      .DEPTH(4),
+      .HEAD (1'b1)
   ) u_head_fifo4 (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -82,8 +84,9 @@ module tb_formal_sva
       .i_mark (fifo_mark[5])
   );
 
-  itb_head_fifo_props #(
-      .DEPTH(8)
+  itb_fifo_props #(
+      .DEPTH(8),
+      .HEAD (1'b1)
   ) u_head_fifo8 (
       .i_clk  (clk),
       .i_rst_n(rst_n),
