@@ -98,3 +98,16 @@ port_delay output_delay [list -min $output_min] [all_outputs]
 # are reset as well, so the output does not change when reset is released,
 # and on entry into reset the receiving unit is in reset too.
 set_false_path -from [get_ports i_rst_n] -to [all_outputs]
+
+# A block below a unit (laid out alone because its unit is too large) passes
+# signals from input to output through logic that its unit times whole, before
+# and after them. The unit budgets above assume flops near every port, so we
+# leave those paths to the unit's own timing and time only the paths that
+# start or end at a flop or RAM macro of the block.
+set units {
+  itb_top itb_regs itb_desc itb_sched itb_walk itb_rdma itb_unpack itb_scale
+  itb_rot itb_unpack_mask itb_comp itb_pack itb_wdma
+}
+if {[info exists ::env(DESIGN_NAME)] && [lsearch -exact $units $::env(DESIGN_NAME)] < 0} {
+  set_false_path -from $data_inputs -to [all_outputs]
+}
