@@ -31,5 +31,25 @@ foreach corner $::env(CORNERS) {
   puts "layout insertion $corner $low $high ps"
 }
 
+# Hold at the inputs against the earliest neighbour. The flow repairs hold with
+# the input delays of the constraints, counted from the block's own reference
+# flop. Here the engine's clock reaches every block's clock port at the same
+# time, and a driving flop in another block is clocked at the least insertion
+# seen in any laid-out block, plus 20 ps of clock to output and wire. The least
+# insertions are those of itb_scale_coef (make pnr at fa637ef).
+set least_insertion {WC 130.6 BC 74.5}
+set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+foreach corner $::env(CORNERS) {
+  set_input_delay -clock i_clk -min [expr {[dict get $least_insertion $corner] + 20}] $data_inputs
+  sta::redirect_string_begin
+  report_checks -corner $corner -path_delay min -from $data_inputs -format end -digits 1
+  set report [sta::redirect_string_end]
+  if {![regexp {([-0-9.]+) \((MET|VIOLATED)\)} $report -> slack]} {
+    error "no input hold path at corner $corner"
+  }
+  puts $report
+  puts "layout input hold $corner $slack ps"
+}
+
 report_tns
 report_design_area

@@ -48,6 +48,10 @@ def row(work):
         if not found:
             fail(f"no clock insertion at {corner} in {layout_log}")
         figures["insertion", corner] = (float(found.group(1)), float(found.group(2)))
+        found = re.search(rf"^layout input hold {corner} (\S+) ps$", text, re.M)
+        if not found:
+            fail(f"no input hold slack at {corner} in {layout_log}")
+        figures["input hold", corner] = float(found.group(1))
 
     # Slack of the same netlist before placement (make sta), for the change
     # that placement, clock-tree synthesis and routing make
@@ -71,7 +75,8 @@ def row(work):
         f"| {unit} | {cells:,} | {area:,.0f} | {macros} "
         f"| {before:+.0f} ps | {slack('setup', 'WC')} | {change:+.0f} ps | {slack('hold', 'WC')} "
         f"| {slack('setup', 'BC')} | {slack('hold', 'BC')} "
-        f"| {drc} | {insertion('WC')} | {insertion('BC')} |"
+        f"| {drc} | {insertion('WC')} | {insertion('BC')} "
+        f"| {slack('input hold', 'WC')} | {slack('input hold', 'BC')} |"
     )
 
 
@@ -81,9 +86,10 @@ def main():
     print(
         "| Block | Cells | Area (um2) | RAM macros | Setup WC before placement "
         "| Setup WC | Change | Hold WC "
-        "| Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |"
+        "| Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC "
+        "| Input hold WC | Input hold BC |"
     )
-    print("| --- " * 13 + "|")
+    print("| --- " * 15 + "|")
     for work in sys.argv[1:]:
         print(row(Path(work)))
 
