@@ -33,11 +33,16 @@ set output_max [expr {$clock_period - $clock_uncertainty - $driver_budget}]
 # asked the hold repair to delay outputs by the gap between the slow and the
 # fast tree.
 set reference_pin {}
-foreach pin [all_registers -edge_triggered -clock_pins] {
+set register_clock_pins [all_registers -edge_triggered -clock_pins]
+foreach pin $register_clock_pins {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
     set reference_pin $pin
     break
   }
+}
+# A block of RAM macros alone (itb_scale_vbuf) counts from a macro's clock
+if {$reference_pin eq {} && [llength $register_clock_pins] > 0} {
+  set reference_pin [lindex $register_clock_pins 0]
 }
 proc port_delay {kind delay ports} {
   global reference_pin
