@@ -75,6 +75,7 @@ module itb_top
   // Queue configuration and status
   itb_qcfg_t    [     QUEUES-1:0] qcfg;
   itb_qstat_t   [     QUEUES-1:0] qstat;
+  logic         [     QUEUES-1:0] unwalked;
   logic         [     QUEUES-1:0] sw_abort;
   logic         [     QUEUES-1:0] sw_resume;
   logic         [     QUEUES-1:0] job_done;
@@ -220,6 +221,7 @@ module itb_top
       .i_abort          (sw_abort),
       .i_resume         (sw_resume),
       .o_qstat          (qstat),
+      .o_unwalked       (unwalked),
       .o_done           (job_done),
       .o_fault_valid    (fault_valid),
       .o_fault          (fault),
@@ -260,6 +262,7 @@ module itb_top
       .i_eligible    (eligible),
       .i_fence_wait  (fence_wait),
       .i_qstat       (qstat),
+      .i_unwalked    (unwalked),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),

@@ -289,6 +289,7 @@ module tb_formal_sva
   logic [QUEUES-1:0]    sc_eligible;
   logic [QUEUES-1:0]    sc_fence_wait;
   itb_qstat_t [QUEUES-1:0] sc_qstat;
+  logic [QUEUES-1:0]    sc_unwalked;
   logic                 sc_grant_ready;
   logic                 sc_charge_valid;
   itb_charge_t          sc_charge;
@@ -304,6 +305,7 @@ module tb_formal_sva
       .i_eligible    (sc_eligible),
       .i_fence_wait  (sc_fence_wait),
       .i_qstat       (sc_qstat),
+      .i_unwalked    (sc_unwalked),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -323,6 +325,7 @@ module tb_formal_sva
       .i_eligible    (sc_eligible),
       .i_fence_wait  (sc_fence_wait),
       .i_qstat       (sc_qstat),
+      .i_unwalked    (sc_unwalked),
       .i_grant_ready (sc_grant_ready),
       .i_charge_valid(sc_charge_valid),
       .i_charge      (sc_charge),
@@ -434,6 +437,7 @@ module tb_formal_sva
     for (int q = 0; q < QUEUES; q++) begin
       sc_qstat[q].head  = $urandom_range(1, 0) ? qcfg[q].tail : itb_index_t'($urandom);
       sc_qstat[q].state = (($urandom % 8) == 0) ? JS_HALT : JS_RUN;
+      sc_unwalked[q]    = (sc_qstat[q].head != qcfg[q].tail) && ($urandom_range(3, 0) != 0);
     end
   endtask
 

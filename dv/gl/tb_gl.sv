@@ -72,6 +72,7 @@ module tb_gl;
       .i_eligible    (16'h0000),
       .i_fence_wait  (16'h0000),
       .i_qstat       ('0),
+      .i_unwalked    (16'h0000),
       .o_grant_valid (grant_valid),
       .i_grant_ready (1'b1),
       .o_grant_queue (grant_queue),
@@ -143,6 +144,7 @@ module tb_gl;
 
 `elsif GL_ITB_DESC
   logic [255:0] qstat;
+  logic [15:0] unwalked;
   logic [15:0] done;
   logic fault_valid;
   logic dreq_valid;
@@ -160,6 +162,7 @@ module tb_gl;
       .i_abort          (16'h0000),
       .i_resume         (16'h0000),
       .o_qstat          (qstat),
+      .o_unwalked       (unwalked),
       .o_done           (done),
       .o_fault_valid    (fault_valid),
       .o_fault          (),
@@ -191,11 +194,11 @@ module tb_gl;
       .o_tinval_queue   ()
   );
 
-  // Control outputs, with every queue's head and job state
+  // Control outputs, with every queue's head, job state and unwalked flag
   wire [  8:0] valids = {fault_valid, dreq_valid, job_valid, tbeat_valid, tinval_valid};
   wire [ 56:0] requests = {done, aborted, valids};
   wire [ 56:0] handshakes = requests;
-  wire [317:0] controls = {qstat, requests, treq_ready};
+  wire [333:0] controls = {qstat, unwalked, requests, treq_ready};
 
 `elsif GL_ITB_WALK
   logic job_ready;

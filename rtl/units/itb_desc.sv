@@ -14,6 +14,7 @@ module itb_desc
     input  logic        [QUEUES-1:0] i_abort,
     input  logic        [QUEUES-1:0] i_resume,
     output itb_qstat_t  [QUEUES-1:0] o_qstat,
+    output logic        [QUEUES-1:0] o_unwalked,
     output logic        [QUEUES-1:0] o_done,
     output logic                     o_fault_valid,
     output itb_fault_t               o_fault,
@@ -605,9 +606,29 @@ module itb_desc
     end
   end
 
-  assign o_qstat   = qstat_r;
+  // Work the walker has not finished: a job not fetched yet, or a fetched one
+  // before its end-of-job marker. It also leaves from flops, for the scheduler.
+  logic [QUEUES-1:0] unwalked_r;
 
-  assign o_aborted = i_rst_n ? aborted_r : '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unwalked_r <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        logic old_open;
+        logic young_open;
+        old_open   = (old_state[q] >= JS_FETCH) && (old_state[q] <= JS_RUN);
+        young_open = (young_state[q] >= JS_FETCH) && (young_state[q] <= JS_RUN);
+        unwalked_r[q] <= i_qcfg[q].enable && !halted[q] &&
+            ((next[q] != i_qcfg[q].tail) || old_open || young_open);
+      end
+    end
+  end
+
+  assign o_qstat    = qstat_r;
+  assign o_unwalked = unwalked_r;
+
+  assign o_aborted  = i_rst_n ? aborted_r : '0;
 
 `ifndef SYNTHESIS
   a_job_stable :

@@ -5,9 +5,9 @@
 // soon as its queue stops being eligible. A best-effort queue whose ring still
 // holds work keeps every refill of its class while it has no tile and keeps the
 // turn while its deficit is positive, and one whose ring is empty holds less
-// than five quanta. A best-effort queue with work in its ring that holds credit
-// between two jobs holds back the class refill for up to HOLD_CYCLES cycles, so
-// the others do not outrun it meanwhile.
+// than five quanta. A best-effort queue that holds credit while its next job is
+// on the way to the walker holds back the class refill for up to HOLD_CYCLES
+// cycles, so the others do not outrun it meanwhile.
 module itb_sched
   import itb_pkg::*;
 #(
@@ -23,6 +23,7 @@ module itb_sched
     input  logic        [QUEUES-1:0] i_eligible,
     input  logic        [QUEUES-1:0] i_fence_wait,
     input  itb_qstat_t  [QUEUES-1:0] i_qstat,
+    input  logic        [QUEUES-1:0] i_unwalked,
     output logic                     o_grant_valid,
     input  logic                     i_grant_ready,
     output itb_queue_t               o_grant_queue,
@@ -166,9 +167,14 @@ module itb_sched
   // The decision is registered, so it acts a cycle late, which only moves a
   // refill by a cycle. A real-time queue never holds and the real-time refill
   // never waits.
+  //
+  // Only a job the walker has not finished counts. The last job of a ring
+  // stays in it until its record, long after its end-of-job marker, and no
+  // tile can come from it in that time.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      be_waiting[q] = !i_qcfg[q].rt && ring_r[q] && positive[q] && !i_backlog[q] && !hold_used_r[q];
+      be_waiting[q] = !i_qcfg[q].rt && i_unwalked[q] && positive[q] && !i_backlog[q] &&
+          !hold_used_r[q];
     end
   end
 

@@ -61,6 +61,7 @@ module tb_itb_desc;
       .i_abort          (sw_abort),
       .i_resume         (sw_resume),
       .o_qstat          (qstat),
+      .o_unwalked       (),
       .o_done           (done),
       .o_fault_valid    (fault_valid),
       .o_fault          (fault),

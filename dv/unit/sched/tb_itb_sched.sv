@@ -28,6 +28,7 @@ module tb_itb_sched;
   localparam int unsigned HOLD_CYCLES = 1536;
   localparam int unsigned STALL_CYCLES = 200_000;
   localparam int unsigned STALL_QUEUE = 4;
+  localparam int unsigned WALKED_CYCLES = 200_000;
   localparam longint TOKEN_PERIOD = 256;
   localparam real FAIR_TOLERANCE = 0.05;
   localparam real DEMOTED_TOLERANCE = 0.10;
@@ -41,6 +42,7 @@ module tb_itb_sched;
     PH_WEIGHT,
     PH_RT_IDLE,
     PH_STALL,
+    PH_WALKED,
     PH_RANDOM
   } phase_e;
 
@@ -60,6 +62,9 @@ module tb_itb_sched;
   logic        [QUEUES-1:0] ring;
   logic        [QUEUES-1:0] base_ring;
   logic        [QUEUES-1:0] halted;
+  logic        [QUEUES-1:0] walked;
+  logic        [QUEUES-1:0] base_walked;
+  logic        [QUEUES-1:0] unwalked;
   logic                     grant_valid;
   logic                     grant_ready;
   itb_queue_t               grant_queue;
@@ -76,6 +81,7 @@ module tb_itb_sched;
       .i_eligible    (eligible),
       .i_fence_wait  (fence_wait),
       .i_qstat       (qstat),
+      .i_unwalked    (unwalked),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -381,16 +387,19 @@ module tb_itb_sched;
   endfunction
 
   // Ring state at the queue status inputs. TAIL is 1 and HEAD 0 while the ring
-  // holds work. The random phase also halts queues with work in their ring.
+  // holds work. A walked ring holds only jobs past their end-of-job marker. The
+  // random phase also halts queues with work in their ring.
   always @(posedge clk) begin
     if (phase == PH_RANDOM && rst_n) begin
       for (int q = 0; q < QUEUES; q++) begin
         if ($urandom_range(499, 0) == 0) ring[q] <= !ring[q];
+        if ($urandom_range(299, 0) == 0) walked[q] <= !walked[q];
         if ($urandom_range(999, 0) == 0) halted[q] <= 1'b1;
         else if ($urandom_range(99, 0) == 0) halted[q] <= 1'b0;
       end
     end else begin
       ring   <= base_ring;
+      walked <= base_walked;
       halted <= '0;
     end
   end
@@ -399,6 +408,7 @@ module tb_itb_sched;
     for (int q = 0; q < QUEUES; q++) begin
       qstat[q].head  = ring[q] ? itb_index_t'(0) : itb_index_t'(1);
       qstat[q].state = halted[q] ? JS_HALT : JS_RUN;
+      unwalked[q]    = ring[q] && !walked[q] && !halted[q];
     end
   end
 
@@ -502,6 +512,7 @@ module tb_itb_sched;
     charge = '0;
     base_backlog = '0;
     base_ring = '0;
+    base_walked = '0;
     job_tiles_min = 8;
     job_tiles_max = 16;
     gap_min = 50;
@@ -774,6 +785,36 @@ module tb_itb_sched;
     if (longest_wait >= HOLD_CYCLES + GAP_DECISION_CYCLES)
       fail("a refill waited longer than the hold for a stalled queue");
     check_shares("8:4:2:1 beside a stalled queue", fair_queues, bytes, FAIR_TOLERANCE);
+
+    // The same, but queue 4 has only its last job in the ring, past its
+    // end-of-job marker and waiting for its writes. It banks refills and holds
+    // none of them back, so every decision stays fast.
+    phase = PH_WALKED;
+    fast_walker = 1'b0;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b0, 8, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 4, 32'h2000, 32'h10_0000);
+    set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(STALL_QUEUE, 1'b0, 16, 32'h2000, 32'h10_0000);
+    base_backlog = '0;
+    base_ring = '0;
+    apply_reset();
+    clear_stats();
+    base_backlog = 16'h000f;
+    base_ring = 16'h000f | (16'h1 << STALL_QUEUE);
+    base_walked = 16'h1 << STALL_QUEUE;
+    running = 1'b1;
+    repeat (WALKED_CYCLES) @(posedge clk);
+    running = 1'b0;
+    report_shares("8:4:2:1 beside queue 4 with only a walked job in its ring", 0, 4, bytes);
+    $display("  queue 4 deficit %0d bytes", deficit_of(STALL_QUEUE));
+    $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
+    if (deficit_of(STALL_QUEUE) <= 0) fail("queue 4 never held credit, so nothing was tested");
+    if (longest_wait >= DECISION_CYCLES) fail("a refill was held for a walked ring");
+    check_shares("8:4:2:1 beside a walked ring", fair_queues, bytes, FAIR_TOLERANCE);
+    base_walked = '0;
 
     // Random classes, weights, backlog and eligibility with a fast walker
     phase = PH_RANDOM;
