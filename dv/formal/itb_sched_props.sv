@@ -172,6 +172,15 @@ module itb_sched_props
     end
   end
 
+  // The registered positive flags match the deficits
+  logic [QUEUES-1:0] positive_match;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      positive_match[q] = u_sched.positive[q] == (u_sched.deficit_r[q] > 0);
+    end
+  end
+
 `ifdef FORMAL
   // Reset in the first cycle, constant configuration in progress runs
   logic init_r;
@@ -197,6 +206,7 @@ module itb_sched_props
 
   always_comb begin
     if (i_rst_n) begin
+      if (!init_r) assert (positive_match == '1);
       if (!CAP && grant_valid) assert (eligible[grant_queue]);
       if (!CAP && grant_valid) assert (backlog[grant_queue]);
       if (!CAP && grant_valid) assert (!u_sched.pending_r[grant_queue]);
@@ -243,6 +253,8 @@ module itb_sched_props
       grant_valid |-> u_sched.positive[grant_queue]);
   p_grant_not_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !fence_wait[grant_queue]);
+  p_positive_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) positive_match == '1);
   p_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) PROGRESS |-> waited_r < 8'(GRANT_BOUND));
   p_deficit_bound :

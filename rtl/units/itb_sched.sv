@@ -87,6 +87,8 @@ module itb_sched
 
   logic       [QUEUES-1:0] rt_class;
   logic       [QUEUES-1:0] positive;
+  logic       [QUEUES-1:0] positive_r;
+  logic       [QUEUES-1:0] positive_nxt;
   logic       [QUEUES-1:0] banked;
   logic       [QUEUES-1:0] below_ceiling;
   logic       [QUEUES-1:0] clamp;
@@ -133,7 +135,6 @@ module itb_sched
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       rt_class[q] = i_qcfg[q].rt && !bucket_r[q][BUCKET_W-1];
-      positive[q] = !deficit_r[q][DEFICIT_W-1] && (|deficit_r[q]);
       banked[q]     = !deficit_r[q][DEFICIT_W-1] &&
           (deficit_r[q][DEFICIT_W-2:BANK_SHIFT] >= BANKED_W'(i_qcfg[q].weight));
       below_ceiling[q] = deficit_r[q][DEFICIT_W-1] || !deficit_r[q][CEILING_BIT];
@@ -297,6 +298,11 @@ module itb_sched
   // forgiving its last tile's overdraw would favour the small weights. Only a
   // marker's zero charge can arrive while the queue is idle. A clamp wins over a
   // refill that lands with it.
+  //
+  // The positive flags are registered beside the deficits, because the test on
+  // the deficit register missed the output budget of the grant. The zero test
+  // compares the operands of the subtraction so that it does not wait for the
+  // difference.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t charge;
@@ -306,8 +312,11 @@ module itb_sched
       quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
       base = clamp[q] ? deficit_t'({i_qcfg[q].weight, BANK_SHIFT'(0)}) : deficit_r[q] + quantum;
       deficit_nxt[q] = base - charge;
+      positive_nxt[q] = !deficit_nxt[q][DEFICIT_W-1] && (base != charge);
     end
   end
+
+  assign positive   = positive_r;
 
   // Token top-up, one queue per 16-cycle slot: headroom, clamp to the rate, add.
   // Charges between the steps only lower the bucket, so it never passes its depth,
@@ -348,6 +357,7 @@ module itb_sched
       refill_rt_r  <= 1'b0;
       refill_be_r  <= 1'b0;
       pending_r    <= '0;
+      positive_r   <= '0;
       filled_r     <= 1'b0;
       hold_count_r <= '0;
       hold_used_r  <= '0;
@@ -364,6 +374,7 @@ module itb_sched
       refill_be_r  <= need_be;
       pending_r    <= pending_nxt;
       deficit_r    <= deficit_nxt;
+      positive_r   <= positive_nxt;
       bucket_r     <= bucket_nxt;
       filled_r     <= 1'b1;
       hold_count_r <= hold_count_nxt;
@@ -385,6 +396,7 @@ module itb_sched
   logic [QUEUES-1:0] deficit_high;
   logic [QUEUES-1:0] ring_empty_r;
   logic [QUEUES-1:0] empty_over_cap;
+  logic [QUEUES-1:0] deficit_positive;
 
   // Backlog at the refill decision
   always_ff @(posedge i_clk) begin
@@ -413,8 +425,9 @@ module itb_sched
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      weight_set[q]  = |i_qcfg[q].weight;
+      weight_set[q] = |i_qcfg[q].weight;
       deficit_low[q] = deficit_r[q] < -deficit_t'(3 << CHARGE_W);
+      deficit_positive[q] = deficit_r[q] > 0;
     end
   end
 
@@ -454,6 +467,8 @@ module itb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_high == '0);
   a_empty_ring_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_over_cap == '0);
+  a_positive_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) positive == deficit_positive);
   a_deficit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_low == '0);
   a_weight_nonzero :
