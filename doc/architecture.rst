@@ -182,8 +182,9 @@ Scheduling
 itb_sched sees per queue whether the walker has tiles left (``backlog``),
 whether the pipes that the next tile needs have room (``eligible``) and whether
 a serialized job waits at a tile fence (``fence_wait``), together with the
-class, weight, token bucket and TAIL from the registers and HEAD and the job
-state from itb_desc. Real-time queues
+class, weight, token bucket and TAIL from the registers and HEAD, the job
+state and whether the ring holds a job the walker has not finished
+(``unwalked``) from itb_desc. Real-time queues
 with a non-negative bucket win by strict priority and share among themselves
 by DWRR. Best-effort queues, and real-time queues whose bucket is negative,
 share by DWRR. The deficit is in bytes, each round grants WEIGHT x 1 KB, and a
@@ -233,8 +234,9 @@ queue waits for its next job, the other queues take the engine and the bank
 of the weight-8 queue grows without being spent, so the ratio is set by how
 fast the others spend. With jobs of one to six tiles that gave it about 35 %
 of the bytes instead of 53 %. The best-effort refill therefore waits while a
-best-effort queue with work in its ring holds a positive deficit but has no
-tile, and the engine may stay idle for the rest of that wait. The wait is
+best-effort queue whose next job is on its way to the walker holds a positive
+deficit but has no tile, and the engine may stay idle for the rest of that
+wait. The wait is
 limited to ``HOLD_CYCLES`` (1,536) cycles in a row, because a queue whose
 writes never return must not stall the others. When a hold runs out the
 refill goes ahead and every queue loses the right to hold until its next
@@ -249,11 +251,17 @@ gate to the path from the deficits to the grant, and a refill only moves by
 a cycle. A real-time queue never holds, and the real-time refill never
 waits.
 
-The ring counts a job as work until its record moves HEAD. A queue whose
-last job has passed its end-of-job marker therefore holds as well until
-that job's writes are answered, with no job behind it. The other queues of
-the class lose that time once their deficits are spent, which is the write
-gap that ``perf_alternate_420`` misses (design review U10).
+A queue holds only for a job that the walker has not finished. itb_desc
+keeps a flag per queue (``o_unwalked``) that is set while the ring holds a
+descriptor not fetched yet or a job in FETCH to RUN, and clear while the queue
+is disabled or halted. The job leaves RUN when its end-of-job marker has been
+issued. TAIL against HEAD is not enough here, because HEAD moves only at a
+job's record. It would count the last job of a ring as work from its marker
+until its writes are answered, and a hold there waits for a tile that cannot
+come while the other queues of the class, their deficits spent, get nothing.
+That was the 564-cycle write gap of ``perf_alternate_420`` (design review
+U10). A queue still holds while its next job is handed over and planned, and
+after a doorbell on an empty ring until its first tile.
 
 The scheduler compares TAIL with the HEAD of the queue status in a register of
 its own, so the bank follows the ring a cycle late. Once the ring is empty, or
@@ -373,8 +381,8 @@ that one-row slice left the unpack, the next tile had only those 67 cycles to
 cover its 200-cycle read latency. ``perf_alternate_420`` alternates that copy
 with a 4:2:0 copy of the same size and saw a write gap of 208 cycles. With 8
 rows the copy runs eight full slices, and the gap was 144 cycles. (The
-best-effort hold of the scheduler now widens that gap to 564 cycles, for a
-reason of its own, see design review U10.) A job wider
+best-effort hold of the scheduler widened that gap to 564 cycles until it
+was limited to jobs the walker has not finished, see design review U10.) A job wider
 than 256 pixels whose height is not a multiple of its slice rows still ends
 each slice column in a short slice. A 1280x22 ARGB8888 copy, for example,
 takes slices of 7, 7, 7 and 1 rows, and ``alternate_420_wide`` saw a write gap
@@ -1428,6 +1436,7 @@ itb_walk, itb_desc     walk done             Job                 The last tile (
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
 itb_walk, itb_sched    fence_wait            Queue               A serialized job waits for its fence answer. The queue is not eligible and holds back no refill
 itb_desc, itb_sched    itb_qstat_t           Queue               HEAD and job state, from flops. The scheduler's ring register (TAIL differs from HEAD, ENABLE set, not halted) follows it a cycle late
+itb_desc, itb_sched    unwalked              Queue               The ring holds a descriptor not fetched yet or a job before its end-of-job marker, from flops, and the queue is enabled and not halted. Only the best-effort hold reads it
 itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. It is offered only for a queue whose registered eligible bit is set, and the walker's ready does not depend on it
 itb_walk, itb_sched    itb_charge_t          Tile or marker      Bytes moved by the dispatched tile, zero for a marker
 itb_walk, itb_rdma     itb_rdseg_t           Source row          Stream, tag, byte address and 1 to 4,096 bytes. rdma delivers ceil((addr % 32 + bytes) / 32) beats, and the rows of a tile come interleaved across its streams
@@ -1553,7 +1562,9 @@ when it was introduced (``make sta``) and were fixed in the RTL:
 - ``o_px_ready`` of itb_rot came from the output FIFO, the read frontier and
   the write-slot check. It now comes from a skid buffer at the input.
 - The grant of itb_sched masks a one-hot copy of its pick instead of a mux on
-  the queue number.
+  the queue number, and the positive deficit flags it masks with are
+  registered beside the deficits instead of being tested on the deficit
+  registers.
 - ``o_qstat`` of itb_desc leaves from flops a cycle late. Software reads it
   through the queue page, and the scheduler compares its HEAD with TAIL into
   a register of its own, so both only see it later.

@@ -20,7 +20,7 @@ U8 comes from the change that fixed U6, worked through the RTL and then run on
 the benches and tests it names. Row U9 comes from a failing top-level test and
 its fix was built and run. Row U10 comes from a missed performance target, and
 its cause was found with a trace of the hold after two narrower holds had
-been built and run. The last column names the test that covers the finding.
+been built and run. Its fix was then built and run. The last column names the test that covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv`` and the files it
 includes.
 
@@ -81,11 +81,11 @@ includes.
        cycles worst inside jobs, below the 200-cycle read latency).
        ``perf_alternate_420`` (``make test``) alternates a 4:2:0 queue with
        an ARGB8888 queue on 256x64 jobs (longest write gap 144 cycles when
-       fixed, 141 before the best-effort hold of U9 and 564 with it, see
-       U10), and ``alternate_420_wide`` (``make test``) on 1280x22 jobs,
-       whose slice columns end in slices of one and six rows (longest write
-       gap 156 cycles at 6c543b8, 211 with the short slice counted as a
-       whole tile)
+       fixed, 141 before the best-effort hold of U9, 564 with it and 144
+       again after the fix of U10), and ``alternate_420_wide`` (``make
+       test``) on 1280x22 jobs, whose slice columns end in slices of one and
+       six rows (longest write gap 156 cycles at 6c543b8, 211 with the
+       short slice counted as a whole tile)
    * - R5
      - A 1280x720 copy clipped to its left half skips slice 2 entirely. The
        last tile sent was never marked last, so no record is written and the
@@ -576,19 +576,30 @@ includes.
        ``abort_record_younger`` and ``cov_reset_drain`` away until their
        stimulus changed.
      - Missed target (write gap below one read latency at a queue switch)
-     - None yet. Two narrower holds were built on 0221a16. The first skipped a
-       queue whose younger job had passed its checks and waived the fence, from
-       a new flag of itb_desc. The second also let a queue hold only from its
-       first charge after its ring ran empty, and a trace of it saw only the
-       last-job holds. Neither moved the test (564 cycles and 3.64 px/clk both
-       times), because neither touches the last job of a ring. The second kept
-       the shares of ``perf_fairness_short`` and ``perf_fairness`` on seeds 1
-       to 4 and passed ``abort_record_younger`` seeds 1 to 3,
-       ``cov_reset_drain``, the scheduler unit bench and the legal and cap
-       proofs. The progress proof was not run on it. ``perf_rt_latency`` went
-       from 544 to 646 cycles, and ``make sta`` gave -1 ps and -51 ps with the
-       placement margin, against -40 and -90 ps for 0221a16 itself. The hold
-       should instead need a job behind the one in flight, that is TAIL more
-       than one ahead of HEAD once the head job is in RUN, DRAIN or RECORD.
-       That has not been built.
-     - ``perf_alternate_420`` prints the miss and does not fail on it
+     - Fixed. itb_desc reports per queue, from a flop, whether its ring holds
+       a descriptor not fetched yet or a job in FETCH to RUN
+       (``o_unwalked``), and a queue holds the refill only while that flag is
+       set. A job leaves RUN once its end-of-job marker is issued, so the last
+       job of a batch no longer holds. A queue whose next job is being handed
+       over and planned still holds, and so does a queue doorbelled while
+       idle, until its first tile. ``perf_alternate_420`` seed 1 gave a
+       longest write gap of 144 cycles at 3.72 px/clk, at 1e08f9d and again at
+       c1c6096, which registers the positive deficit flags for timing.
+       ``perf_fairness_short`` seeds 1 to 4, ``perf_fairness`` seeds 1 to 4
+       and ``perf_rt_latency`` gave the same figures as before the fix at both
+       commits, every share within 1.6 % of its target at 22.0 to 23.6 and
+       30.5 to 31.4 B/clk, and 544 cycles. ``abort_record_younger`` seeds 1 to
+       3, ``cov_reset_drain`` and the scheduler unit bench passed at both. Each
+       test was the binary of ``make test`` run alone, not a whole ``make
+       test``. The legal and cap tasks of ``itb_sched.sby`` passed at both
+       commits. The progress task passed at c1c6096 in 1,191 s, run from a copy of
+       the file whose time box was raised to 4,000 s. At 1e08f9d it reached
+       its 1,800 s box in the last step of its base case on a machine at a
+       load of about 20 on 8 cores. Two narrower holds built earlier on 0221a16,
+       which skipped a queue whose younger job waived the fence and then also a
+       queue doorbelled while idle, left the gap at 564 cycles, because neither
+       touched the last job of a ring.
+     - ``perf_alternate_420`` (prints a miss and does not fail on it) and the
+       walked-ring phase of the scheduler unit bench (a best-effort queue
+       whose ring holds only a job past its end-of-job marker must hold no
+       refill)

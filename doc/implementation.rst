@@ -21,7 +21,7 @@ fence, queue status, charge and queue settings inputs, the walker's grant
 queue and abort flags) arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
 with those of earlier releases. Every row was synthesized whole and timed at
-0221a16, except the itb_sched row (constraints of b1781fe) and the itb_wdma row
+0221a16, except the itb_sched row (c1c6096, ``JOBS=2``) and the itb_wdma row
 (41e4951) (``make synth UNIT=<unit> JOBS=1`` then ``make sta UNIT=<unit> JOBS=1``),
 two units at a time beside two layouts and other builds, at a load of 15 to 20
 on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
@@ -30,8 +30,9 @@ end of the worst path, and in parentheses the worst output port where that is
 not the worst path. Against their rows of earlier commits, itb_walk,
 itb_unpack, itb_scale, itb_rdma, itb_wdma, itb_regs, itb_unpack_mask, itb_desc,
 itb_pack and itb_rot kept their worst setup slack, itb_comp gained
-80 ps, and itb_sched lost 49 ps under the constraints of 0221a16 and has
-+20 ps under those of b1781fe (see below). The two blocks that the chroma
+80 ps, and itb_sched lost 49 ps under the constraints of 0221a16, had
++20 ps under those of b1781fe and has +55 ps at c1c6096, whose grant no
+longer tests the deficit registers (see below). The two blocks that the chroma
 holding of ec296bb touched most were also synthesized alone on the tree
 before and after it, with their default parameters and the
 unit port budgets (``make synth`` and ``make sta`` with ``UNIT=itb_walk_chroma`` and
@@ -235,8 +236,9 @@ constraints). Each figure rests on one block.
 At 0221a16, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
 itb_unpack (+51 ps), itb_scale (+4 ps), itb_rot (+3 ps), itb_comp (+104 ps),
 itb_pack (+26 ps), itb_wdma (+144 ps, +140 ps at 41e4951), itb_regs and
-itb_unpack_mask pass against it, and itb_sched (-30 ps at b1781fe) falls
-short.
+itb_unpack_mask pass against it. itb_sched fell short by 30 ps at b1781fe
+and by 19 ps at 1e08f9d, and passes with +5 ps at c1c6096, where the
+positive deficit flags are registered beside the deficits.
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 Hold between blocks

@@ -1331,8 +1331,11 @@ jobs. A best-effort queue (CLASS 0) in that state whose ring holds work (TAIL
 differs from HEAD, ENABLE is 1 and the queue is not halted) still receives the
 quantum at every refill of its class while its deficit is below 256 KB, so the time
 the engine takes to start the next job of a queue costs that queue no share.
-While such a queue holds a positive deficit, the refill of the best-effort
-class waits for it, and the engine may stay idle meanwhile. The refill waits at
+While such a queue holds a positive deficit and its ring holds a job of which
+the engine has not yet dispatched every tile, the refill of the best-effort
+class waits for it, and the engine may stay idle meanwhile. A job that only
+waits for its write responses and its completion record does not count, so a
+queue whose last job is past its final tile holds nothing. The refill waits at
 most 1,536 cycles in a row. When a wait reaches that limit the refill goes
 ahead, and no queue can hold a refill again until one of its own tiles has been
 charged, so a queue whose next job never starts, for example because its

@@ -67,8 +67,9 @@ back to back and the rate of every mode), itb_rdma (burst split, reordering,
 reservation and caps against a reordering memory), itb_sched (priority,
 token buckets and DWRR shares against a rule model, including rings of jobs of
 2 to 6 tiles with gaps of 150 to 450 cycles, a WEIGHT write while banked,
-an idle real-time queue beside one in debt and a best-effort queue stalled
-with work in its ring, which holds the refill once) and itb_walk. The walker
+an idle real-time queue beside one in debt, a best-effort queue stalled
+with work in its ring, which holds the refill once, and one whose ring holds
+only a job past its end-of-job marker, which holds nothing) and itb_walk. The walker
 bench runs directed jobs through the walker alone and rebuilds, from every
 read segment and unpack row command, the source columns and rows each tile
 delivers. It compares them with the clamping, wrapping, area and polyphase
@@ -500,7 +501,7 @@ itb_regs          AXI4-Lite valids and readies, ``o_abort``,     AXI4-Lite valid
                   ``o_resume``, ``o_irq``                                                        ``o_abort``, ``o_resume``,
                                                                                                  ``o_irq``
 itb_desc          Every valid and ready, ``o_done``,             Every valid, ``o_done``,        As in reset
-                  ``o_aborted``, ``o_qstat``                     ``o_aborted``
+                  ``o_aborted``, ``o_qstat``, ``o_unwalked``     ``o_aborted``
 itb_sched         ``o_grant_valid``, ``o_grant_queue``           ``o_grant_valid``               ``o_grant_valid``
 itb_walk          Every valid and ready, ``o_backlog``,          Every valid, ``o_backlog``,     As in reset
                   ``o_eligible``, ``o_fence_wait``               ``o_eligible``,

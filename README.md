@@ -175,7 +175,7 @@ read latency and no back-pressure.
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37) | 564 cycles worst of 16 | 2,500 |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
 | Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b and cff5c37) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
-| A 4:2:0 queue and an ARGB8888 queue alternating (`make test`, `perf_alternate_420`, at 6c543b8, and the test alone at 0221a16) | 3.64 px/clk, longest write gap 564 cycles, missed (3.71 px/clk and 144 cycles with the best-effort hold switched off in a copy of 0221a16, see known issues) | below one read latency (200) |
+| A 4:2:0 queue and an ARGB8888 queue alternating (`perf_alternate_420` seed 1 alone, from the `make test` build, at 1e08f9d and c1c6096) | 3.72 px/clk, longest write gap 144 cycles (564 at 0221a16, before design review U10) | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`, at 6c543b8) | 3.88 px/clk, longest write gap 156 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b and 6c543b8) | 2.82 px/clk, 3.21 alone | half the rate alone |
 | Narrow ARGB8888 patterns repeated across 1280x720, widths 1, 3, 9 and 64 (`make perf`, `perf_repeat_narrow` seeds 1 to 4, run alone at 3e4f1c9) | 3.76, 3.97, 3.96 and 3.85 px/clk in mode 0, 2.77 in mode 1 at every width | 2 px/clk in mode 0 |
@@ -227,7 +227,7 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps at `o_axil_wready` | +86 ps | +22 ps | 0221a16 |
 | itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
-| itb_sched | 20,067 | 2,329 | 0 | +20 ps at `o_grant_valid` | -30 ps | +30 ps | b1781fe (RTL of 0221a16, constraints that budget the charge and queue settings at 170 ps) |
+| itb_sched | 21,188 | 2,440 | 0 | +55 ps at `o_grant_valid` | +5 ps | +32 ps | c1c6096 |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
 | itb_rdma | 71,193 | 24,162 | 53 | +110 ps at `o_rbeat` | +10 ps | -22 ps | 0221a16 |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
@@ -325,36 +325,16 @@ check, and it is empty in this release.
   `perf_fairness_short` alone, on which 1,024 cycles left the weight-8 queue
   at 49.8 to 50.8 % on seeds 2 to 4. Accepted for this release, because the
   hold is what meets the shares of short fenced jobs and the specification
-  sets no figure for the bytes moved. The write gap it costs is the line
-  below.
-- `perf_alternate_420` misses its write gap target with the best-effort
-  hold: 564 cycles against 200, at 3.64 px/clk (`make test` at 6c543b8,
-  and the test alone at 0221a16). With the hold switched off in a copy of 0221a16
-  the gap is 144 cycles at 3.71 px/clk. Each queue rings seven jobs and then
-  three. The hold comes at every job boundary, for about 57 cycles between
-  two jobs of a batch and up to 276 after the doorbell of a second batch,
-  but the longest holds, 862 to 1,242 cycles, come at the last job of a
-  batch. HEAD moves only at a job's record, so that job counts as work in
-  the ring from its end-of-job marker until its writes are answered. Its
-  queue holds the refill for that time with no job behind it, and the
-  other queue, its deficit spent, waits. A hold that
-  skips a queue whose next job waives the fence, and one that also skips a
-  queue doorbelled while idle, left the gap at 564 cycles. A hold that needs
-  a job behind the one in flight has not been built (design review U10).
-  The test prints the miss and does not fail on it. To be fixed later with
-  that hold, which must still meet the shares of `perf_fairness_short`.
-- itb_sched misses the 50 ps placement margin by 30 ps on `o_grant_valid`,
-  from the deficit registers through the positive test to the grant (`make
-  synth` then `make sta` with `UNIT=itb_sched` at b1781fe, default
-  `HOLD_CYCLES` of 1,536), and has +20 ps without the margin. Under the
-  constraints of 0221a16 it missed by 40 ps before the margin, on the charge
-  input `i_charge_valid` into the token buckets, which the walker drives from
-  a flop and which `make stitch` gives +349.5 ps. The hold reads the deficits
-  only into registers, but the synthesized paths move by tens of picoseconds
-  with small changes: a variant whose hold read only the deficit bits from
-  1 KB up gave -44 ps with the margin, and one with an extra registered hold
-  input (design review U10) gave -51 ps. To be fixed in the RTL later. The
-  block has not been laid out again.
+  sets no figure for the bytes moved. A queue holds only while its ring holds a
+  job that the walker has not finished, so the last job of a ring, waiting for
+  its writes and its record, holds nothing (design review U10).
+- itb_sched keeps only 5 ps against the 50 ps placement margin, on
+  `o_grant_valid` from the eligible input, and +55 ps without it (`make synth`
+  then `make sta` with `UNIT=itb_sched` at c1c6096). The positive deficit
+  flags are registered beside the deficits there. Before that the grant was
+  tested on the deficit registers and missed the margin by 19 ps at 1e08f9d
+  and by 30 ps at b1781fe. The synthesized paths move by tens of picoseconds
+  with small changes, and the block has not been laid out again.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
