@@ -15,6 +15,7 @@ module itb_sched_props
     input logic        [QUEUES-1:0] i_eligible,
     input logic        [QUEUES-1:0] i_fence_wait,
     input itb_qstat_t  [QUEUES-1:0] i_qstat,
+    input logic        [QUEUES-1:0] i_unwalked,
     input logic                     i_grant_ready,
     input logic                     i_charge_valid,
     input itb_charge_t              i_charge,
@@ -63,6 +64,7 @@ module itb_sched_props
       .i_eligible    (eligible),
       .i_fence_wait  (fence_wait),
       .i_qstat       (i_qstat),
+      .i_unwalked    (i_unwalked),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -170,6 +172,15 @@ module itb_sched_props
     end
   end
 
+  // The registered positive flags match the deficits
+  logic [QUEUES-1:0] positive_match;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      positive_match[q] = u_sched.positive[q] == (u_sched.deficit_r[q] > 0);
+    end
+  end
+
 `ifdef FORMAL
   // Reset in the first cycle, constant configuration in progress runs
   logic init_r;
@@ -195,6 +206,7 @@ module itb_sched_props
 
   always_comb begin
     if (i_rst_n) begin
+      if (!init_r) assert (positive_match == '1);
       if (!CAP && grant_valid) assert (eligible[grant_queue]);
       if (!CAP && grant_valid) assert (backlog[grant_queue]);
       if (!CAP && grant_valid) assert (!u_sched.pending_r[grant_queue]);
@@ -241,6 +253,8 @@ module itb_sched_props
       grant_valid |-> u_sched.positive[grant_queue]);
   p_grant_not_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !fence_wait[grant_queue]);
+  p_positive_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) positive_match == '1);
   p_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) PROGRESS |-> waited_r < 8'(GRANT_BOUND));
   p_deficit_bound :

@@ -5,9 +5,9 @@
 // soon as its queue stops being eligible. A best-effort queue whose ring still
 // holds work keeps every refill of its class while it has no tile and keeps the
 // turn while its deficit is positive, and one whose ring is empty holds less
-// than five quanta. A best-effort queue with work in its ring that holds credit
-// between two jobs holds back the class refill for up to HOLD_CYCLES cycles, so
-// the others do not outrun it meanwhile.
+// than five quanta. A best-effort queue that holds credit while its next job is
+// on the way to the walker holds back the class refill for up to HOLD_CYCLES
+// cycles, so the others do not outrun it meanwhile.
 module itb_sched
   import itb_pkg::*;
 #(
@@ -23,6 +23,7 @@ module itb_sched
     input  logic        [QUEUES-1:0] i_eligible,
     input  logic        [QUEUES-1:0] i_fence_wait,
     input  itb_qstat_t  [QUEUES-1:0] i_qstat,
+    input  logic        [QUEUES-1:0] i_unwalked,
     output logic                     o_grant_valid,
     input  logic                     i_grant_ready,
     output itb_queue_t               o_grant_queue,
@@ -86,6 +87,8 @@ module itb_sched
 
   logic       [QUEUES-1:0] rt_class;
   logic       [QUEUES-1:0] positive;
+  logic       [QUEUES-1:0] positive_r;
+  logic       [QUEUES-1:0] positive_nxt;
   logic       [QUEUES-1:0] banked;
   logic       [QUEUES-1:0] below_ceiling;
   logic       [QUEUES-1:0] clamp;
@@ -132,7 +135,6 @@ module itb_sched
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       rt_class[q] = i_qcfg[q].rt && !bucket_r[q][BUCKET_W-1];
-      positive[q] = !deficit_r[q][DEFICIT_W-1] && (|deficit_r[q]);
       banked[q]     = !deficit_r[q][DEFICIT_W-1] &&
           (deficit_r[q][DEFICIT_W-2:BANK_SHIFT] >= BANKED_W'(i_qcfg[q].weight));
       below_ceiling[q] = deficit_r[q][DEFICIT_W-1] || !deficit_r[q][CEILING_BIT];
@@ -166,9 +168,14 @@ module itb_sched
   // The decision is registered, so it acts a cycle late, which only moves a
   // refill by a cycle. A real-time queue never holds and the real-time refill
   // never waits.
+  //
+  // Only a job the walker has not finished counts. The last job of a ring
+  // stays in it until its record, long after its end-of-job marker, and no
+  // tile can come from it in that time.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      be_waiting[q] = !i_qcfg[q].rt && ring_r[q] && positive[q] && !i_backlog[q] && !hold_used_r[q];
+      be_waiting[q] = !i_qcfg[q].rt && i_unwalked[q] && positive[q] && !i_backlog[q] &&
+          !hold_used_r[q];
     end
   end
 
@@ -291,6 +298,11 @@ module itb_sched
   // forgiving its last tile's overdraw would favour the small weights. Only a
   // marker's zero charge can arrive while the queue is idle. A clamp wins over a
   // refill that lands with it.
+  //
+  // The positive flags are registered beside the deficits, because the test on
+  // the deficit register missed the output budget of the grant. The zero test
+  // compares the operands of the subtraction so that it does not wait for the
+  // difference.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       deficit_t charge;
@@ -300,8 +312,11 @@ module itb_sched
       quantum = refill_r[q] ? deficit_t'({i_qcfg[q].weight, QUANTUM_SHIFT'(0)}) : '0;
       base = clamp[q] ? deficit_t'({i_qcfg[q].weight, BANK_SHIFT'(0)}) : deficit_r[q] + quantum;
       deficit_nxt[q] = base - charge;
+      positive_nxt[q] = !deficit_nxt[q][DEFICIT_W-1] && (base != charge);
     end
   end
+
+  assign positive   = positive_r;
 
   // Token top-up, one queue per 16-cycle slot: headroom, clamp to the rate, add.
   // Charges between the steps only lower the bucket, so it never passes its depth,
@@ -342,6 +357,7 @@ module itb_sched
       refill_rt_r  <= 1'b0;
       refill_be_r  <= 1'b0;
       pending_r    <= '0;
+      positive_r   <= '0;
       filled_r     <= 1'b0;
       hold_count_r <= '0;
       hold_used_r  <= '0;
@@ -358,6 +374,7 @@ module itb_sched
       refill_be_r  <= need_be;
       pending_r    <= pending_nxt;
       deficit_r    <= deficit_nxt;
+      positive_r   <= positive_nxt;
       bucket_r     <= bucket_nxt;
       filled_r     <= 1'b1;
       hold_count_r <= hold_count_nxt;
@@ -379,6 +396,7 @@ module itb_sched
   logic [QUEUES-1:0] deficit_high;
   logic [QUEUES-1:0] ring_empty_r;
   logic [QUEUES-1:0] empty_over_cap;
+  logic [QUEUES-1:0] deficit_positive;
 
   // Backlog at the refill decision
   always_ff @(posedge i_clk) begin
@@ -407,8 +425,9 @@ module itb_sched
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      weight_set[q]  = |i_qcfg[q].weight;
+      weight_set[q] = |i_qcfg[q].weight;
       deficit_low[q] = deficit_r[q] < -deficit_t'(3 << CHARGE_W);
+      deficit_positive[q] = deficit_r[q] > 0;
     end
   end
 
@@ -448,6 +467,8 @@ module itb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_high == '0);
   a_empty_ring_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_over_cap == '0);
+  a_positive_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) positive == deficit_positive);
   a_deficit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_low == '0);
   a_weight_nonzero :
