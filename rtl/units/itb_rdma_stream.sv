@@ -255,7 +255,8 @@ module itb_rdma_stream
   assign prefetch_in.data = ram_data;
   assign prefetch_in.err  = ram_err;
 
-  itb_fifo #(
+  // The pipe's beat leaves from the queue's head register, not its read mux.
+  itb_head_fifo #(
       .T    (itb_rbeat_t),
       .DEPTH(PREFETCH_DEPTH)
   ) u_prefetch (

@@ -130,7 +130,12 @@ module itb_rot
   // Input skid, so the ready leaves from a flop
   logic     px_valid;
   logic     px_ready;
+  // Compared with the port copy by the unit bench
+  // verilator lint_off UNUSEDSIGNAL
+  logic     skid_ready;
+  // verilator lint_on UNUSEDSIGNAL
   itb_px4_t px;
+  logic     port_ready_r;
 
   itb_skid #(
       .T(itb_px4_t)
@@ -138,12 +143,26 @@ module itb_rot
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_px_valid),
-      .o_ready(o_px_ready),
+      .o_ready(skid_ready),
       .i_data (i_px),
       .o_valid(px_valid),
       .i_ready(px_ready),
       .o_data (px)
   );
+
+  // The skid's ready also enables its 133-bit skid register, and the port waited on that enable
+  // tree. We drive the port from a copy that follows the skid's own next-state rule.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_ready_r <= 1'b1;
+    end else if (!px_valid || px_ready) begin
+      port_ready_r <= 1'b1;
+    end else if (i_px_valid) begin
+      port_ready_r <= 1'b0;
+    end
+  end
+
+  assign o_px_ready = i_rst_n && port_ready_r;
 
   // Write side state
   logic                  wr_active_r;

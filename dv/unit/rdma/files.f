@@ -1,5 +1,6 @@
 rtl/common/itb_pkg.sv
 rtl/common/itb_fifo.sv
+rtl/common/itb_head_fifo.sv
 rtl/common/itb_skid.sv
 rtl/common/itb_ram_1r1w.sv
 rtl/macros/fakeregfile_128x64.sv

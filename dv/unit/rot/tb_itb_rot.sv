@@ -46,6 +46,15 @@ module tb_itb_rot;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // Port ready against the input skid's own
+  always @(posedge clk) begin
+    if (rst_n && in_ready !== u_dut.skid_ready) begin
+      $display("ERROR: port ready %0b, input skid ready %0b at cycle %0d", in_ready,
+               u_dut.skid_ready, cycle);
+      errors++;
+    end
+  end
+
   // Stimulus and expectation queues
   itb_rotcmd_t cmd_q[$];
   itb_px4_t    in_q[$];
