@@ -115,6 +115,21 @@ register each row's chroma rows with the row. That took ``o_grant_ready`` from
 positive slack. ``perf_rotate_420``, ``perf_src_over`` and ``perf_alternate_420``
 gave the same figures cycle for cycle before and after.
 
+itb_rot and itb_rdma were timed again at fa637ef, because a placement margin
+of 110 ps (see Placement margin) would leave them at 0 ps or below. We aim
+for +140 ps before the margin in both. itb_rot had +106 ps at ``o_px_ready``,
+whose skid ready flop also enables the skid's 133 data flops, the path the
+horizontal scaler engines had before their port copy. itb_rot now drives the
+port from a copy of its own (44dc58c), and the unit bench compares the two
+in every cycle. That gives +266 ps (+166 ps with the margin), with
+``o_cmd_ready`` the worst path. itb_rdma had +110 ps at ``o_rbeat``, out of the
+read mux of each stream's three-entry prefetch queue. The queue is now an
+itb_head_fifo (f069411), whose ready and count follow the same cycles, and
+the unit has +144 ps (+44 ps with the margin). Its worst paths are now
+``o_rdseg_ready`` and ``o_dreq_ready`` (+178 ps), both from a skid's ready
+flop, and ``o_rbeat`` is not among the 40 worst endpoints, which end at
++242 ps. The rot and rdma benches print the same results before and after.
+
 The walker's worst path then lay in the row stage of the fetch chroma
 tracker, where a slot select, a compare and an increment shared one cycle
 (+66 ps). Each tracker now works a row out for both source slots from the
@@ -239,6 +254,12 @@ itb_pack (+26 ps), itb_wdma (+144 ps, +140 ps at 41e4951), itb_regs and
 itb_unpack_mask pass against it. itb_sched fell short by 30 ps at b1781fe
 and by 19 ps at 1e08f9d, and passes with +5 ps at c1c6096, where the
 positive deficit flags are registered beside the deficits.
+
+itb_rdma_stream has since lost 104 ps (Layout), so the margin for blocks with
+macros is likely to rise to at least 110 ps. At 0221a16 itb_rdma, itb_scale
+and itb_rot kept +10, +4 and +3 ps against 100 ps, which would leave all
+three short of 110 ps. itb_rot and itb_rdma now keep +166 ps and +44 ps
+against 100 ps (44dc58c and f069411, see Unit timing).
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 Hold between blocks
