@@ -120,11 +120,11 @@ of 110 ps (see Placement margin) would leave them at 0 ps or below. We aim
 for +140 ps before the margin in both. itb_rot had +106 ps at ``o_px_ready``,
 whose skid ready flop also enables the skid's 133 data flops, the path the
 horizontal scaler engines had before their port copy. itb_rot now drives the
-port from a copy of its own (44dc58c), and the unit bench compares the two
+port from a copy of its own (e75bfc7), and the unit bench compares the two
 in every cycle. That gives +266 ps (+166 ps with the margin), with
 ``o_cmd_ready`` the worst path. itb_rdma had +110 ps at ``o_rbeat``, out of the
 read mux of each stream's three-entry prefetch queue. The queue is now an
-itb_head_fifo (f069411), whose ready and count follow the same cycles, and
+itb_head_fifo (e75bfc7), whose ready and count follow the same cycles, and
 the unit has +144 ps (+44 ps with the margin). Its worst paths are now
 ``o_rdseg_ready`` and ``o_dreq_ready`` (+178 ps), both from a skid's ready
 flop, and ``o_rbeat`` is not among the 40 worst endpoints, which end at
@@ -259,7 +259,7 @@ itb_rdma_stream has since lost 104 ps (Layout), so the margin for blocks with
 macros is likely to rise to at least 110 ps. At 0221a16 itb_rdma, itb_scale
 and itb_rot kept +10, +4 and +3 ps against 100 ps, which would leave all
 three short of 110 ps. itb_rot and itb_rdma now keep +166 ps and +44 ps
-against 100 ps (44dc58c and f069411, see Unit timing).
+against 100 ps (e75bfc7, see Unit timing).
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 Hold between blocks

@@ -229,11 +229,11 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
 | itb_sched | 21,188 | 2,440 | 0 | +55 ps at `o_grant_valid` | +5 ps | +32 ps | c1c6096 |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
-| itb_rdma | 73,795 | 24,254 | 53 | +144 ps at `o_rdseg_ready` | +44 ps | -22 ps | f069411 (+110 ps at `o_rbeat` at fa637ef) |
+| itb_rdma | 73,795 | 24,254 | 53 | +144 ps at `o_rdseg_ready` | +44 ps | -22 ps | e75bfc7 (+110 ps at `o_rbeat` at fa637ef) |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
 | itb_scale | 266,440 | 38,990 | 22 | +104 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +132 ps) | +4 ps | -16 ps | 0221a16 |
-| itb_rot | 10,632 | 3,743 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | 44dc58c (+106 ps at `o_px_ready` at fa637ef) |
+| itb_rot | 10,632 | 3,743 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | e75bfc7 (+106 ps at `o_px_ready` at fa637ef) |
 | itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
 | itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
 | itb_wdma | 45,529 | 6,768 | 7 | +240 ps at `o_beat_ready` | +140 ps | -4 ps | 41e4951 (the W queue in itb_head_fifo, eqy-equivalent to 0221a16, which gave +244 ps) |
