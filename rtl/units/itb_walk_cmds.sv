@@ -3,7 +3,9 @@
 // each of the six consumers walks the words with its own read pointer, skipping
 // the tiles it takes no part in. Reads are granted one per cycle to a consumer
 // whose output register is empty, so one tile costs one write and at most six
-// reads, well inside the sixteen cycles of a tile header.
+// reads, well inside the sixteen cycles of a tile header. A pushed word is
+// held for one cycle in a write register before it reaches the RAM, so the
+// macros' write-data pins are driven from flops and not from the emitter.
 module itb_walk_cmds
   import itb_pkg::*;
 #(
@@ -63,6 +65,10 @@ module itb_walk_cmds
 
   // Ring pointers with a wrap bit, and the users of each stored tile
   logic  [ PTR_W-1:0]            wr_ptr_r;
+  logic  [ PTR_W-1:0]            claim_ptr;
+  logic                          push_r;
+  logic  [ USERS-1:0]            push_needed_r;
+  word_t                         push_word_r;
   logic  [ USERS-1:0][PTR_W-1:0] rd_ptr_r;
   logic  [ DEPTH-1:0][USERS-1:0] needed_r;
   logic  [ USERS-1:0]            pending;
@@ -89,18 +95,21 @@ module itb_walk_cmds
       logic [PTR_W-1:0] used;
       pending[user] = rd_ptr_r[user] != wr_ptr_r;
       needed[user] = needed_r[rd_ptr_r[user][SLOT_W-1:0]][user];
-      used = wr_ptr_r - rd_ptr_r[user];
+      used = claim_ptr - rd_ptr_r[user];
       full[user] = used == PTR_W'(DEPTH);
       skip[user] = pending[user] && !needed[user];
       request[user] = pending[user] && needed[user] && !out_valid_r[user] && !read_user_r[user];
     end
   end
 
+  // A word in the write register is already counted against the room
+  assign claim_ptr = wr_ptr_r + PTR_W'(push_r);
+
   // The write of a new tile takes the port. Otherwise the lowest requesting
   // user reads, the scale commands first because they are needed first.
   always_comb begin
     grant = '0;
-    if (!i_push) begin
+    if (!push_r) begin
       for (int user = USERS - 1; user >= 0; user--) begin
         if (request[user]) grant = USERS'(1) << user;
       end
@@ -120,11 +129,13 @@ module itb_walk_cmds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r     <= '0;
+      push_r       <= 1'b0;
       rd_ptr_r     <= '0;
       read_user_r  <= '0;
       read_valid_r <= 1'b0;
     end else begin
-      if (i_push) wr_ptr_r <= wr_ptr_r + 1'b1;
+      push_r <= i_push;
+      if (push_r) wr_ptr_r <= wr_ptr_r + 1'b1;
       for (int unsigned user = 0; user < USERS; user++) begin
         if (skip[user] || grant[user]) rd_ptr_r[user] <= rd_ptr_r[user] + 1'b1;
       end
@@ -135,10 +146,16 @@ module itb_walk_cmds
 
   // Users of a tile: the scale and rotate commands only for the pipes it uses
   always_ff @(posedge i_clk) begin
+    if (push_r) needed_r[wr_ptr_r[SLOT_W-1:0]] <= push_needed_r;
+  end
+
+  // Write register
+  always_ff @(posedge i_clk) begin
     if (i_push) begin
       logic [1:0] pipes;
       pipes = i_eoj ? 2'b00 : i_sc_en;
-      needed_r[wr_ptr_r[SLOT_W-1:0]] <= {2'b11, pipes, pipes};
+      push_needed_r <= {2'b11, pipes, pipes};
+      push_word_r   <= push_word;
     end
   end
 
@@ -159,10 +176,10 @@ module itb_walk_cmds
       .WIDTH(WORD_W)
   ) u_store (
       .i_clk  (i_clk),
-      .i_en   (i_push || read),
-      .i_we   (i_push),
-      .i_addr (i_push ? wr_ptr_r[SLOT_W-1:0] : read_index),
-      .i_wdata(push_word),
+      .i_en   (push_r || read),
+      .i_we   (push_r),
+      .i_addr (push_r ? wr_ptr_r[SLOT_W-1:0] : read_index),
+      .i_wdata(push_word_r),
       .o_rdata(ram_rdata)
   );
 
@@ -196,6 +213,10 @@ module itb_walk_cmds
 `ifndef SYNTHESIS
   a_push_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_room);
+  a_claim_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (claim_ptr - rd_ptr_r[USER_PACK]) <= PTR_W'(DEPTH) &&
+          (claim_ptr - rd_ptr_r[USER_SC0]) <= PTR_W'(DEPTH));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   a_load_when_empty :
