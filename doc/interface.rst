@@ -64,6 +64,7 @@ o_rd_arburst       out   2          Always INCR (1)
 o_rd_arprot        out   3          AxPROT of the queue
 o_rd_arcache       out   4          Always 0b0011
 o_rd_aruser        out   SID_W      Stream ID of the queue
+o_rd_arqos         out   4          QoS value of the burst (see `Bandwidth regulation`_)
 i_rd_rvalid        in    1          Read data valid
 o_rd_rready        out   1          Read data ready, high outside reset
 i_rd_rid           in    4          Read ID
@@ -80,6 +81,7 @@ o_wr_awburst       out   2          Always INCR (1)
 o_wr_awprot        out   3          AxPROT of the queue
 o_wr_awcache       out   4          Always 0b0011
 o_wr_awuser        out   SID_W      Stream ID of the queue
+o_wr_awqos         out   4          QoS value of the burst (see `Bandwidth regulation`_)
 o_wr_wvalid        out   1          Write data valid
 i_wr_wready        in    1          Write data ready
 o_wr_wdata         out   256        Write data
@@ -317,6 +319,9 @@ Offset  Name       Access  Reset       Fields
 0x08    TOK_RATE   RW      0x2000      [31:0] bytes added to the token bucket every 256 cycles
 0x0C    TOK_DEPTH  RW      0x100000    [31:0] bucket capacity in bytes
 0x10    RD_CAP     RW      88          [6:0] outstanding read bursts of the queue (1 to 88), 0 stores 1, above 88 stores 88
+0x14    QOS        RW      0x001C0000  [3:0] QOS_IN, [7:4] QOS_OVER, [9:8] MODE (0 OFF, 1 MARK, 2 CAP, 3 stores 2), [21:16] WR_CAP (1 to 28), 0 stores 1, above 28 stores 28
+0x18    BW_RATE    RW      0x2000      [15:0] bytes added to the byte bucket every 256 cycles
+0x1C    BW_DEPTH   RW      0x100000    [20:0] byte bucket depth in bytes, above 0x100000 stores 0x100000
 ======  =========  ======  ==========  =========================================================
 
 STREAM_ID keeps all 16 bits whatever ``SID_W`` is, so a read returns the
@@ -326,6 +331,13 @@ and RD_CAP take effect at once. A bucket above a lowered TOK_DEPTH is cut to
 the new depth at the queue's next top-up, within 256 cycles. Lowering RD_CAP below the number of bursts outstanding
 cancels nothing, but no further burst of the queue is issued until its count
 drops below the new cap. The bucket starts full after reset.
+
+QOS, BW_RATE and BW_DEPTH set the queue's bandwidth contract (see `Bandwidth
+regulation`_) and take effect at once. WR_CAP limits the queue's write bursts
+whose AW has been issued and whose B has not yet returned, completion records
+included. Lowering it below the number outstanding cancels nothing, and no
+further AW of the queue is issued until the count drops below the new cap.
+The default of 28 leaves four of the 32 write entries to the other queues.
 
 Info page
 ---------
@@ -1351,6 +1363,116 @@ deficit is below four quanta, so from the second cycle after the ring empties
 it holds less than five quanta. A real-time queue receives no refill while it
 has no tile. The engine may switch queues at any tile boundary.
 
+Bandwidth regulation
+====================
+
+Each queue has a byte bucket that measures its use of memory bandwidth
+against the contract in its secure-page block. In mode MARK the bucket only
+decides the QoS value on the queue's bursts, and in mode CAP it also holds the
+queue back. In mode OFF the bucket is held full and every burst of the queue
+carries QOS_IN, so software can give each queue a static priority. With every
+queue in mode OFF and QOS_IN 0, ``ARQOS`` and ``AWQOS`` are always 0.
+
+Cycles below are counted from reset: cycle 0 is the first cycle with
+``i_rst_n`` high, and ``tick(n) = n mod 256``. ``X(n)`` is the value that
+register or signal ``X`` holds during cycle ``n``. A register field written by
+an AXI4-Lite write holds its new value from the cycle after the write's B
+handshake at the latest.
+
+Bucket
+------
+
+The bucket ``B`` of queue ``q`` is a 22-bit signed count of bytes. It is
+0x100000 in cycle 0 and follows these rules from cycle to cycle:
+
+* While ``MODE(n)`` is OFF, ``B(n + 1) = BW_DEPTH(n)``. A queue therefore leaves
+  mode OFF with a full bucket, and no debt run up while unregulated carries
+  into MARK or CAP.
+* Otherwise ``B(n + 1) = max(B(n) + A(n) - C(n), -0x100000)``. The floor of
+  -0x100000 bytes (1 MB of debt) keeps a long overdraw from wrapping.
+
+The top-up ``A(n)`` is 0 except in the cycle with ``tick(n) = 16 * q + 2``,
+where it is ``min(BW_DEPTH(n - 2) - B(n - 2), BW_RATE(n - 1))``. This is the
+same 16-cycle slot of the 256-cycle period in which the queue's token bucket
+is topped up (see `Scheduling`_). The headroom is taken two cycles before it is
+added, so charges in between only lower the bucket and it never passes its
+depth. A bucket above a lowered BW_DEPTH has a negative headroom and is cut to
+the new depth, less those charges, at the queue's next top-up.
+
+The charge ``C(n)`` is the sum of the bytes of the queue's events in cycle
+``n - 1``, where several events of one queue can fall in one cycle:
+
+* a tile granted to the queue, charged its bytes moved as defined in
+  `Scheduling`_ (the same charge the scheduler takes, at dispatch);
+* an AR handshake on ARID 0 (descriptor or table burst) for the queue,
+  charged ``(ARLEN + 1) * 32``;
+* an AW handshake of the queue's completion record, charged 32.
+
+A queue's bucket changes only through its own events and its own registers.
+
+QoS value
+---------
+
+The value of queue ``q`` and its capped flag are registered::
+
+    over(n)   = MODE(n - 1) != OFF and B(n - 1) < 0
+    V(n)      = QOS_OVER(n - 1) if over(n) else QOS_IN(n - 1)
+    capped(n) = MODE(n - 1) == CAP and B(n - 1) < 0
+
+Several queues share each in-order path of the engine: each read stream on
+IDs 1 to 5 (a pipe takes its tiles in order), ARID 0, and the write channel
+with its shared write entries. A burst with a low value ahead of another
+queue's work would make that queue wait on how the interconnect treats a
+stranger, so a burst inherits the highest value of the queues whose work is
+queued behind it on its path. For each path ``P`` the engine keeps a
+registered inherited value::
+
+    I_P(n) = max of V_p(n - 1) over the queues p in S_P(n - 1), or 0 if S_P(n - 1) is empty
+
+and the value of a burst of queue ``q`` on path ``P`` is
+``max(V_q(n), I_P(n))``, where ``n`` is the cycle before the burst is first
+presented on the port. That is the cycle before AxVALID rises, or the cycle of
+the previous handshake when a burst follows another without a gap. The value
+is held with the other address fields until the handshake.
+
+The queue sets are these:
+
+* Read stream ``s`` (ARID 1 to 5): ``S_s(n)`` holds every queue with a read
+  segment of stream ``s`` that the read DMA accepted from the walker in a cycle
+  before ``n`` and whose last burst was not yet chosen (in the sense above) in
+  a cycle before ``n``.
+* ARID 0: ``S_0(n)`` holds every queue that has a descriptor fetch or a table
+  load waiting for a burst to be issued in cycle ``n``, registered in itb_desc
+  as ``o_id0_wait``.
+* Write channel: ``S_W(n)`` holds every queue with a data beat that the write
+  DMA accepted from the packer in a cycle before ``n``, with at least one
+  strobe bit set, and whose burst's AW was not yet chosen in a cycle before
+  ``n``. Completion records take part as bursts of their queue but do not add
+  to ``S_W``. Beats of an aborted job leave ``S_W`` when the write DMA drops
+  them.
+
+For example, queue 6 in mode MARK with QOS_IN 8, QOS_OVER 1 and a negative
+bucket, sharing pipe 1 with real-time queue 0 at QOS_IN 12: while a segment of
+queue 0 waits on ARID 1 behind queue 6's segments, every burst of queue 6 on
+ARID 1 carries 12, and once queue 0's segments have all been issued queue 6's
+bursts carry 1 again.
+
+Cap
+---
+
+While ``capped(n)`` is set the queue takes no new tile grant in either class.
+The end-of-job and abort markers of its jobs are exempt, so an aborted,
+faulted or finished job always retires, writes its record where it has one
+and raises its interrupt. Tiles already granted finish normally. While capped
+the queue counts as having no tile for the rules of its class: it neither
+holds back nor receives a refill, the best-effort hold does not wait for it,
+and it keeps its deficit. BW_RATE 0 in CAP pauses the queue once its bucket is
+spent, and ABORT still ends its job. A capped real-time queue loses its
+latency bound while it is capped.
+
+Over any window of ``N`` cycles the bytes charged to a capped queue stay below
+``BW_RATE * N / 256 + BW_DEPTH + T``, where ``T`` is its largest tile charge.
+
 Concurrent requests
 ===================
 
@@ -1368,6 +1490,9 @@ Ring registers written, ENABLE 0, BUSY  Accepted, and the running job still writ
 ENABLE cleared while a job runs         The jobs past FETCH finish and no new job starts
 STREAM_ID or PROT written mid-job       The job keeps its latched values and the next job to enter LOAD takes the new ones
 TOK_RATE, TOK_DEPTH, RD_CAP written     Take effect at once, and a bucket above a lowered depth is cut to it at its next top-up
+QOS, BW_RATE, BW_DEPTH written          Take effect at once by the rules of `Bandwidth regulation`_. A burst already presented keeps its QoS value until its handshake. A MODE write to OFF fills the bucket in the next cycle. A lowered WR_CAP cancels no write
+Charges and a top-up in one cycle       All apply in that cycle, and no charge is lost
+Capped queue with a marker to send      The marker is granted, since markers are exempt from the cap
 IRQ_STATUS cleared as hardware sets     The bit stays set
 ABORT while IDLE or HALT                No effect
 ABORT while the last job is in RECORD   That job completes normally

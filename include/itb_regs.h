@@ -76,6 +76,9 @@
 #define ITB_SR_TOK_RATE          0x08u
 #define ITB_SR_TOK_DEPTH         0x0Cu
 #define ITB_SR_RD_CAP            0x10u
+#define ITB_SR_QOS               0x14u
+#define ITB_SR_BW_RATE           0x18u
+#define ITB_SR_BW_DEPTH          0x1Cu
 
 #define ITB_STREAM_ID_MASK       0x0000FFFFu
 #define ITB_PROT_MASK            0x00000007u
@@ -87,6 +90,26 @@
 #define ITB_TOK_DEPTH_RESET      0x100000u
 #define ITB_RD_CAP_MASK          0x0000007Fu
 #define ITB_RD_CAP_MAX           88u
+
+/* QOS fields and bandwidth contract */
+#define ITB_QOS_IN_SHIFT         0
+#define ITB_QOS_IN_MASK          0x0000000Fu
+#define ITB_QOS_OVER_SHIFT       4
+#define ITB_QOS_OVER_MASK        0x000000F0u
+#define ITB_QOS_MODE_SHIFT       8
+#define ITB_QOS_MODE_MASK        0x00000300u
+#define ITB_QOS_MODE_OFF         0u
+#define ITB_QOS_MODE_MARK        1u
+#define ITB_QOS_MODE_CAP         2u
+#define ITB_QOS_WR_CAP_SHIFT     16
+#define ITB_QOS_WR_CAP_MASK      0x003F0000u
+#define ITB_WR_CAP_MAX           28u
+#define ITB_QOS_RESET            0x001C0000u
+#define ITB_BW_RATE_MASK         0x0000FFFFu
+#define ITB_BW_RATE_RESET        0x2000u
+#define ITB_BW_DEPTH_MASK        0x001FFFFFu
+#define ITB_BW_DEPTH_MAX         0x100000u
+#define ITB_BW_DEPTH_RESET       0x100000u
 
 /* Info page */
 #define ITB_IR_ID                0x000u

@@ -39,6 +39,13 @@ package itb_pkg;
   localparam int unsigned RDCAP_W = 7;
   localparam int unsigned RDCAP_DEFAULT = 88;
   localparam int unsigned TOKEN_W = 32;
+  localparam int unsigned QOS_W = 4;
+  localparam int unsigned BW_RATE_W = 16;
+  localparam int unsigned BW_DEPTH_W = 21;
+  localparam int unsigned BW_DEPTH_MAX = 1 << 20;
+  localparam int unsigned BW_BUCKET_W = 22;
+  localparam int unsigned WRCAP_W = 6;
+  localparam int unsigned WRCAP_DEFAULT = 28;
   localparam int unsigned ROWPX_W = 11;
   localparam int unsigned ROWBYTES_W = 13;
   localparam int unsigned TILEDIM_W = 13;
@@ -318,6 +325,15 @@ package itb_pkg;
     logic [LOADNO_W-1:0] load_no;
   } itb_job_t;
 
+  // Bandwidth regulation mode of a queue
+  typedef enum logic [1:0] {
+    QOS_OFF  = 2'd0,
+    QOS_MARK = 2'd1,
+    QOS_CAP  = 2'd2
+  } itb_qos_mode_e;
+
+  typedef logic [QOS_W-1:0] itb_qos_t;
+
   // Per-queue configuration from the queue pages and the secure page
   typedef struct packed {
     itb_addr_t              ring_base;
@@ -331,6 +347,12 @@ package itb_pkg;
     logic [TOKEN_W-1:0]     tok_rate;
     logic [TOKEN_W-1:0]     tok_depth;
     logic [RDCAP_W-1:0]     rd_cap;
+    itb_qos_t               qos_in;
+    itb_qos_t               qos_over;
+    itb_qos_mode_e          qos_mode;
+    logic [BW_RATE_W-1:0]   bw_rate;
+    logic [BW_DEPTH_W-1:0]  bw_depth;
+    logic [WRCAP_W-1:0]     wr_cap;
   } itb_qcfg_t;
 
   // Per-queue state reported to the queue page
@@ -766,11 +788,17 @@ package itb_pkg;
     itb_index_t            index;
   } itb_wbeat_t;
 
-  // Tile charge, walker to scheduler
+  // Tile charge, walker to scheduler and itb_qos
   typedef struct packed {
     itb_queue_t            queue;
     logic [TILE_BYTES_W:0] bytes;
   } itb_charge_t;
+
+  // Bytes of a descriptor, table or record burst at its address handshake, to itb_qos
+  typedef struct packed {
+    itb_queue_t queue;
+    logic [7:0] bytes;
+  } itb_bus_charge_t;
 
   // Job retirement, wdma to desc
   typedef struct packed {
@@ -816,6 +844,9 @@ package itb_pkg;
   localparam logic [4:0] SR_TOK_RATE = 5'h08;
   localparam logic [4:0] SR_TOK_DEPTH = 5'h0C;
   localparam logic [4:0] SR_RD_CAP = 5'h10;
+  localparam logic [4:0] SR_QOS = 5'h14;
+  localparam logic [4:0] SR_BW_RATE = 5'h18;
+  localparam logic [4:0] SR_BW_DEPTH = 5'h1C;
 
   // Register map: info page
   localparam logic [11:0] IR_ID = 12'h000;

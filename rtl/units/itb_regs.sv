@@ -57,72 +57,79 @@ module itb_regs
   localparam logic [PROT_W-1:0] PROT_RESET = 3'b010;
   localparam int unsigned TOK_RATE_RESET = 32'h0000_2000;
   localparam int unsigned TOK_DEPTH_RESET = 32'h0010_0000;
+  localparam int unsigned BW_RATE_RESET = 32'h0000_2000;
   localparam logic [31:0] INFO_CONFIG = {8'(RD_ENTRIES), 8'(WR_ENTRIES), 8'd0, 8'(QUEUES)};
 
   typedef logic [AXIL_DATA_W-1:0] word_t;
 
   // Bus side state
-  logic       [AXIL_ADDR_W-1:2]                  aw_addr_r;
-  logic                                          aw_nonsecure_r;
-  logic                                          aw_have_r;
-  word_t                                         w_data_r;
-  logic       [            3:0]                  w_strb_r;
-  logic                                          w_have_r;
-  logic                                          bvalid_r;
-  logic       [            1:0]                  bresp_r;
-  logic       [AXIL_ADDR_W-1:2]                  ar_addr_r;
-  logic                                          ar_nonsecure_r;
-  logic                                          ar_have_r;
-  logic                                          rvalid_r;
-  word_t                                         rdata_r;
-  logic       [            1:0]                  rresp_r;
-  logic                                          prefer_read_r;
+  logic          [AXIL_ADDR_W-1:2]                  aw_addr_r;
+  logic                                             aw_nonsecure_r;
+  logic                                             aw_have_r;
+  word_t                                            w_data_r;
+  logic          [            3:0]                  w_strb_r;
+  logic                                             w_have_r;
+  logic                                             bvalid_r;
+  logic          [            1:0]                  bresp_r;
+  logic          [AXIL_ADDR_W-1:2]                  ar_addr_r;
+  logic                                             ar_nonsecure_r;
+  logic                                             ar_have_r;
+  logic                                             rvalid_r;
+  word_t                                            rdata_r;
+  logic          [            1:0]                  rresp_r;
+  logic                                             prefer_read_r;
 
   // Queue page registers
-  logic       [     QUEUES-1:0][     BASE_W-1:0] ring_base_r;
-  logic       [     QUEUES-1:0][RING_LOG2_W-1:0] ring_log2_r;
-  itb_index_t [     QUEUES-1:0]                  tail_r;
-  logic       [     QUEUES-1:0][   WEIGHT_W-1:0] weight_r;
-  logic       [     QUEUES-1:0]                  rt_r;
-  logic       [     QUEUES-1:0]                  enable_r;
-  logic       [     QUEUES-1:0][            1:0] irq_status_r;
-  logic       [     QUEUES-1:0][            1:0] irq_enable_r;
-  itb_syn_e   [     QUEUES-1:0]                  fault_syn_r;
-  itb_addr_t  [     QUEUES-1:0]                  fault_addr_r;
-  itb_index_t [     QUEUES-1:0]                  fault_index_r;
-  logic       [     QUEUES-1:0]                  abort_r;
-  logic       [     QUEUES-1:0]                  resume_r;
+  logic          [     QUEUES-1:0][     BASE_W-1:0] ring_base_r;
+  logic          [     QUEUES-1:0][RING_LOG2_W-1:0] ring_log2_r;
+  itb_index_t    [     QUEUES-1:0]                  tail_r;
+  logic          [     QUEUES-1:0][   WEIGHT_W-1:0] weight_r;
+  logic          [     QUEUES-1:0]                  rt_r;
+  logic          [     QUEUES-1:0]                  enable_r;
+  logic          [     QUEUES-1:0][            1:0] irq_status_r;
+  logic          [     QUEUES-1:0][            1:0] irq_enable_r;
+  itb_syn_e      [     QUEUES-1:0]                  fault_syn_r;
+  itb_addr_t     [     QUEUES-1:0]                  fault_addr_r;
+  itb_index_t    [     QUEUES-1:0]                  fault_index_r;
+  logic          [     QUEUES-1:0]                  abort_r;
+  logic          [     QUEUES-1:0]                  resume_r;
 
   // Byte counters, low half added per event and high half one cycle later
-  logic       [     QUEUES-1:0][    COUNT_W-1:0] rd_lo_r;
-  logic       [     QUEUES-1:0][    COUNT_W-1:0] rd_hi_r;
-  logic       [     QUEUES-1:0]                  rd_carry_r;
-  logic       [     QUEUES-1:0][    COUNT_W-1:0] wr_lo_r;
-  logic       [     QUEUES-1:0][    COUNT_W-1:0] wr_hi_r;
-  logic       [     QUEUES-1:0]                  wr_carry_r;
-  logic                                          rd_event_r;
-  itb_bytes_t                                    rd_event_bytes_r;
-  logic                                          wr_event_r;
-  itb_bytes_t                                    wr_event_bytes_r;
+  logic          [     QUEUES-1:0][    COUNT_W-1:0] rd_lo_r;
+  logic          [     QUEUES-1:0][    COUNT_W-1:0] rd_hi_r;
+  logic          [     QUEUES-1:0]                  rd_carry_r;
+  logic          [     QUEUES-1:0][    COUNT_W-1:0] wr_lo_r;
+  logic          [     QUEUES-1:0][    COUNT_W-1:0] wr_hi_r;
+  logic          [     QUEUES-1:0]                  wr_carry_r;
+  logic                                             rd_event_r;
+  itb_bytes_t                                       rd_event_bytes_r;
+  logic                                             wr_event_r;
+  itb_bytes_t                                       wr_event_bytes_r;
 
   // Secure page registers
-  itb_sid_t   [     QUEUES-1:0]                  sid_r;
-  itb_prot_t  [     QUEUES-1:0]                  prot_r;
-  logic       [     QUEUES-1:0][    TOKEN_W-1:0] tok_rate_r;
-  logic       [     QUEUES-1:0][    TOKEN_W-1:0] tok_depth_r;
-  logic       [     QUEUES-1:0][    RDCAP_W-1:0] rd_cap_r;
+  itb_sid_t      [     QUEUES-1:0]                  sid_r;
+  itb_prot_t     [     QUEUES-1:0]                  prot_r;
+  logic          [     QUEUES-1:0][    TOKEN_W-1:0] tok_rate_r;
+  logic          [     QUEUES-1:0][    TOKEN_W-1:0] tok_depth_r;
+  logic          [     QUEUES-1:0][    RDCAP_W-1:0] rd_cap_r;
+  itb_qos_t      [     QUEUES-1:0]                  qos_in_r;
+  itb_qos_t      [     QUEUES-1:0]                  qos_over_r;
+  itb_qos_mode_e [     QUEUES-1:0]                  qos_mode_r;
+  logic          [     QUEUES-1:0][    WRCAP_W-1:0] wr_cap_r;
+  logic          [     QUEUES-1:0][  BW_RATE_W-1:0] bw_rate_r;
+  logic          [     QUEUES-1:0][ BW_DEPTH_W-1:0] bw_depth_r;
 
   // Handshakes
-  logic                                          write_busy;
-  logic                                          idle;
-  logic                                          read_pick;
-  logic                                          write_pick;
-  logic                                          read_turn_r;
-  logic                                          write_turn_r;
-  logic                                          aw_fire;
-  logic                                          w_fire;
-  logic                                          ar_fire;
-  logic                                          write_go;
+  logic                                             write_busy;
+  logic                                             idle;
+  logic                                             read_pick;
+  logic                                             write_pick;
+  logic                                             read_turn_r;
+  logic                                             write_turn_r;
+  logic                                             aw_fire;
+  logic                                             w_fire;
+  logic                                             ar_fire;
+  logic                                             write_go;
 
   assign write_busy = aw_have_r || w_have_r || bvalid_r;
   assign idle = !write_busy && !ar_have_r && !rvalid_r;
@@ -216,6 +223,11 @@ module itb_regs
       result[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
     end
     return result;
+  endfunction
+
+  function automatic word_t qos_word(itb_qos_t qos_in, itb_qos_t qos_over, itb_qos_mode_e mode,
+                                     logic [WRCAP_W-1:0] wr_cap);
+    return {10'h0, wr_cap, 6'h0, mode, qos_over, qos_in};
   endfunction
 
   function automatic itb_index_t ring_mask(logic [RING_LOG2_W-1:0] log2);
@@ -352,6 +364,12 @@ module itb_regs
         tok_rate_r[q]  <= TOKEN_W'(TOK_RATE_RESET);
         tok_depth_r[q] <= TOKEN_W'(TOK_DEPTH_RESET);
         rd_cap_r[q]    <= RDCAP_W'(RDCAP_DEFAULT);
+        qos_in_r[q]    <= '0;
+        qos_over_r[q]  <= '0;
+        qos_mode_r[q]  <= QOS_OFF;
+        wr_cap_r[q]    <= WRCAP_W'(WRCAP_DEFAULT);
+        bw_rate_r[q]   <= BW_RATE_W'(BW_RATE_RESET);
+        bw_depth_r[q]  <= BW_DEPTH_W'(BW_DEPTH_MAX);
       end else if (w_sec_hit[q]) begin
         word_t merged;
         merged = '0;
@@ -371,6 +389,25 @@ module itb_regs
             if (merged == '0) rd_cap_r[q] <= RDCAP_W'(1);
             else if (merged > word_t'(RDCAP_DEFAULT)) rd_cap_r[q] <= RDCAP_W'(RDCAP_DEFAULT);
             else rd_cap_r[q] <= merged[RDCAP_W-1:0];
+          end
+          SR_QOS: begin
+            merged = merge(qos_word(qos_in_r[q], qos_over_r[q], qos_mode_r[q], wr_cap_r[q]),
+                           w_data_r, w_strb_r);
+            qos_in_r[q] <= merged[3:0];
+            qos_over_r[q] <= merged[7:4];
+            qos_mode_r[q] <= (merged[9:8] == 2'd0) ? QOS_OFF : (merged[9:8] == 2'd1) ? QOS_MARK : QOS_CAP;
+            if (merged[21:16] == '0) wr_cap_r[q] <= WRCAP_W'(1);
+            else if (merged[21:16] > 6'(WRCAP_DEFAULT)) wr_cap_r[q] <= WRCAP_W'(WRCAP_DEFAULT);
+            else wr_cap_r[q] <= merged[21:16];
+          end
+          SR_BW_RATE: begin
+            merged = merge({16'h0, bw_rate_r[q]}, w_data_r, w_strb_r);
+            bw_rate_r[q] <= merged[BW_RATE_W-1:0];
+          end
+          SR_BW_DEPTH: begin
+            merged = merge({11'h0, bw_depth_r[q]}, w_data_r, w_strb_r);
+            if (merged > word_t'(BW_DEPTH_MAX)) bw_depth_r[q] <= BW_DEPTH_W'(BW_DEPTH_MAX);
+            else bw_depth_r[q] <= merged[BW_DEPTH_W-1:0];
           end
           default: ;
         endcase
@@ -484,6 +521,15 @@ module itb_regs
         SR_TOK_RATE: secure_word = tok_rate_r[r_sec_queue];
         SR_TOK_DEPTH: secure_word = tok_depth_r[r_sec_queue];
         SR_RD_CAP: secure_word = {25'h0, rd_cap_r[r_sec_queue]};
+        SR_QOS:
+        secure_word = qos_word(
+          qos_in_r[r_sec_queue],
+          qos_over_r[r_sec_queue],
+          qos_mode_r[r_sec_queue],
+          wr_cap_r[r_sec_queue]
+        );
+        SR_BW_RATE: secure_word = {16'h0, bw_rate_r[r_sec_queue]};
+        SR_BW_DEPTH: secure_word = {11'h0, bw_depth_r[r_sec_queue]};
         default: secure_word = '0;
       endcase
     end
@@ -530,6 +576,12 @@ module itb_regs
       o_qcfg[q].tok_rate  = tok_rate_r[q];
       o_qcfg[q].tok_depth = tok_depth_r[q];
       o_qcfg[q].rd_cap    = rd_cap_r[q];
+      o_qcfg[q].qos_in    = qos_in_r[q];
+      o_qcfg[q].qos_over  = qos_over_r[q];
+      o_qcfg[q].qos_mode  = qos_mode_r[q];
+      o_qcfg[q].bw_rate   = bw_rate_r[q];
+      o_qcfg[q].bw_depth  = bw_depth_r[q];
+      o_qcfg[q].wr_cap    = wr_cap_r[q];
       o_irq[q]            = i_rst_n && |(irq_status_r[q] & irq_enable_r[q]);
     end
   end
@@ -596,6 +648,12 @@ module itb_regs
     a_rd_cap_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         rd_cap_r[q] >= RDCAP_W'(1) && rd_cap_r[q] <= RDCAP_W'(RDCAP_DEFAULT));
+    a_wr_cap_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_cap_r[q] >= WRCAP_W'(1) && wr_cap_r[q] <= WRCAP_W'(WRCAP_DEFAULT));
+    a_bw_depth_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bw_depth_r[q] <= BW_DEPTH_W'(BW_DEPTH_MAX) && qos_mode_r[q] != 2'd3);
   end
 `endif
 
