@@ -3,9 +3,10 @@
 // each of the six consumers walks the words with its own read pointer, skipping
 // the tiles it takes no part in. Reads are granted one per cycle to a consumer
 // whose output register is empty, so one tile costs one write and at most six
-// reads, well inside the sixteen cycles of a tile header. A pushed word is
-// held for one cycle in a write register before it reaches the RAM, so the
-// macros' write-data pins are driven from flops and not from the emitter.
+// reads, well inside the sixteen cycles of a tile header. The four words sit
+// in flops, as two RAM wrappers each below the macro threshold: 64-word macros
+// held only four words, and their 50 ps write-data hold needed a buffer on
+// every one of the 1,279 data pins.
 module itb_walk_cmds
   import itb_pkg::*;
 #(
@@ -51,6 +52,7 @@ module itb_walk_cmds
   localparam int unsigned COMP_W = $bits(itb_compcmd_t);
   localparam int unsigned PACK_W = $bits(itb_packcmd_t);
   localparam int unsigned WORD_W = 2 * SC_W + 2 * ROT_W + COMP_W + PACK_W;
+  localparam int unsigned HALF_W = (WORD_W + 1) / 2;
   localparam int unsigned SLOT_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = SLOT_W + 1;
 
@@ -65,10 +67,6 @@ module itb_walk_cmds
 
   // Ring pointers with a wrap bit, and the users of each stored tile
   logic  [ PTR_W-1:0]            wr_ptr_r;
-  logic  [ PTR_W-1:0]            claim_ptr;
-  logic                          push_r;
-  logic  [ USERS-1:0]            push_needed_r;
-  word_t                         push_word_r;
   logic  [ USERS-1:0][PTR_W-1:0] rd_ptr_r;
   logic  [ DEPTH-1:0][USERS-1:0] needed_r;
   logic  [ USERS-1:0]            pending;
@@ -95,21 +93,18 @@ module itb_walk_cmds
       logic [PTR_W-1:0] used;
       pending[user] = rd_ptr_r[user] != wr_ptr_r;
       needed[user] = needed_r[rd_ptr_r[user][SLOT_W-1:0]][user];
-      used = claim_ptr - rd_ptr_r[user];
+      used = wr_ptr_r - rd_ptr_r[user];
       full[user] = used == PTR_W'(DEPTH);
       skip[user] = pending[user] && !needed[user];
       request[user] = pending[user] && needed[user] && !out_valid_r[user] && !read_user_r[user];
     end
   end
 
-  // A word in the write register is already counted against the room
-  assign claim_ptr = wr_ptr_r + PTR_W'(push_r);
-
   // The write of a new tile takes the port. Otherwise the lowest requesting
   // user reads, the scale commands first because they are needed first.
   always_comb begin
     grant = '0;
-    if (!push_r) begin
+    if (!i_push) begin
       for (int user = USERS - 1; user >= 0; user--) begin
         if (request[user]) grant = USERS'(1) << user;
       end
@@ -129,13 +124,11 @@ module itb_walk_cmds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r     <= '0;
-      push_r       <= 1'b0;
       rd_ptr_r     <= '0;
       read_user_r  <= '0;
       read_valid_r <= 1'b0;
     end else begin
-      push_r <= i_push;
-      if (push_r) wr_ptr_r <= wr_ptr_r + 1'b1;
+      if (i_push) wr_ptr_r <= wr_ptr_r + 1'b1;
       for (int unsigned user = 0; user < USERS; user++) begin
         if (skip[user] || grant[user]) rd_ptr_r[user] <= rd_ptr_r[user] + 1'b1;
       end
@@ -146,16 +139,10 @@ module itb_walk_cmds
 
   // Users of a tile: the scale and rotate commands only for the pipes it uses
   always_ff @(posedge i_clk) begin
-    if (push_r) needed_r[wr_ptr_r[SLOT_W-1:0]] <= push_needed_r;
-  end
-
-  // Write register
-  always_ff @(posedge i_clk) begin
     if (i_push) begin
       logic [1:0] pipes;
       pipes = i_eoj ? 2'b00 : i_sc_en;
-      push_needed_r <= {2'b11, pipes, pipes};
-      push_word_r   <= push_word;
+      needed_r[wr_ptr_r[SLOT_W-1:0]] <= {2'b11, pipes, pipes};
     end
   end
 
@@ -169,19 +156,25 @@ module itb_walk_cmds
           sc0: i_sccmd[0]
       };
 
+  // Two halves of the word, each below the size that maps to RAM macros
   logic [WORD_W-1:0] ram_rdata;
 
-  itb_ram_1p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WORD_W)
-  ) u_store (
-      .i_clk  (i_clk),
-      .i_en   (push_r || read),
-      .i_we   (push_r),
-      .i_addr (push_r ? wr_ptr_r[SLOT_W-1:0] : read_index),
-      .i_wdata(push_word_r),
-      .o_rdata(ram_rdata)
-  );
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    localparam int unsigned LSB = half * HALF_W;
+    localparam int unsigned WIDTH = (half == 0) ? HALF_W : WORD_W - HALF_W;
+
+    itb_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_store (
+        .i_clk  (i_clk),
+        .i_en   (i_push || read),
+        .i_we   (i_push),
+        .i_addr (i_push ? wr_ptr_r[SLOT_W-1:0] : read_index),
+        .i_wdata(push_word[LSB+:WIDTH]),
+        .o_rdata(ram_rdata[LSB+:WIDTH])
+    );
+  end
 
   assign read_word = ram_rdata;
 
@@ -211,12 +204,10 @@ module itb_walk_cmds
   assign o_packcmd_valid = out_valid_r[USER_PACK];
 
 `ifndef SYNTHESIS
+  a_halves_in_flops :
+  assert property (@(posedge i_clk) DEPTH * HALF_W < 4096);
   a_push_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_room);
-  a_claim_in_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (claim_ptr - rd_ptr_r[USER_PACK]) <= PTR_W'(DEPTH) &&
-          (claim_ptr - rd_ptr_r[USER_SC0]) <= PTR_W'(DEPTH));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   a_load_when_empty :
