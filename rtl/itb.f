@@ -75,3 +75,4 @@ rtl/units/itb_wdma.sv
 rtl/units/itb_wdma_eoj.sv
 rtl/units/itb_wdma_track.sv
 rtl/itb_top.sv
+rtl/units/itb_qos.sv

@@ -270,6 +270,29 @@ module itb_top
       .i_charge      (charge)
   );
 
+  // Byte buckets and QoS values. The descriptor and record charges come from
+  // the read and write DMA.
+  itb_qos_t        [QUEUES-1:0] qos_value;
+  logic            [QUEUES-1:0] qos_capped;
+  logic                         desc_charge_valid;
+  itb_bus_charge_t              desc_charge;
+  logic                         rec_charge_valid;
+  itb_bus_charge_t              rec_charge;
+
+  itb_qos u_qos (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_qcfg             (qcfg),
+      .i_charge_valid     (charge_valid),
+      .i_charge           (charge),
+      .i_desc_charge_valid(desc_charge_valid),
+      .i_desc_charge      (desc_charge),
+      .i_rec_charge_valid (rec_charge_valid),
+      .i_rec_charge       (rec_charge),
+      .o_value            (qos_value),
+      .o_capped           (qos_capped)
+  );
+
   // Tile walker
   itb_walk u_walk (
       .i_clk            (i_clk),
