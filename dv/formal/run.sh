@@ -19,6 +19,7 @@ proofs=(
   "itb_wdma.sby jobs"
   "itb_rdma_track.sby"
   "itb_rot.sby"
+  "itb_qos.sby"
   "itb_sched.sby legal"
   "itb_rdma.sby"
   "itb_rdma_route.sby route"

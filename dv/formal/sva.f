@@ -14,6 +14,7 @@ rtl/units/itb_wdma_eoj.sv
 rtl/units/itb_wdma.sv
 rtl/units/itb_sched.sv
 rtl/units/itb_rot.sv
+rtl/units/itb_qos.sv
 dv/formal/itb_order_check.sv
 dv/formal/itb_fifo_props.sv
 dv/formal/itb_skid_props.sv
@@ -23,4 +24,5 @@ dv/formal/itb_wdma_track_props.sv
 dv/formal/itb_wdma_props.sv
 dv/formal/itb_sched_props.sv
 dv/formal/itb_rot_props.sv
+dv/formal/itb_qos_props.sv
 dv/formal/tb_formal_sva.sv

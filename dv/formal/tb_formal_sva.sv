@@ -104,14 +104,14 @@ module tb_formal_sva
   );
 
   // Read tracker
-  logic      rt_issue_valid;
-  logic      rt_issue_id;
-  itb_tag_t  rt_issue_tag;
-  itb_addr_t rt_issue_addr;
-  logic      rt_beat_valid;
-  logic      rt_beat_id;
-  logic [1:0] rt_beat_resp;
-  logic      rt_watch;
+  logic            rt_issue_valid;
+  logic            rt_issue_id;
+  itb_tag_t        rt_issue_tag;
+  itb_addr_t       rt_issue_addr;
+  logic            rt_beat_valid;
+  logic            rt_beat_id;
+  logic      [1:0] rt_beat_resp;
+  logic            rt_watch;
 
   itb_rdma_track_props #(
       .ENTRIES(4),
@@ -130,19 +130,19 @@ module tb_formal_sva
   );
 
   // Read DMA with a small in-order memory
-  logic [QCFG_BITS-1:0] rd_qcfg;
-  logic                 rd_dreq_valid;
-  itb_dreq_t            rd_dreq;
-  logic                 rd_rdseg_valid;
-  itb_rdseg_t           rd_rdseg;
-  logic [4:0]           rd_rbeat_ready;
-  logic                 rd_arready;
-  logic                 rd_rvalid;
-  logic [AXI_ID_W-1:0]  rd_rid;
-  logic [BEAT_W-1:0]    rd_rdata;
-  logic [1:0]           rd_rresp;
-  logic                 rd_rlast;
-  logic                 rd_watch;
+  logic       [QCFG_BITS-1:0] rd_qcfg;
+  logic                       rd_dreq_valid;
+  itb_dreq_t                  rd_dreq;
+  logic                       rd_rdseg_valid;
+  itb_rdseg_t                 rd_rdseg;
+  logic       [          4:0] rd_rbeat_ready;
+  logic                       rd_arready;
+  logic                       rd_rvalid;
+  logic       [ AXI_ID_W-1:0] rd_rid;
+  logic       [   BEAT_W-1:0] rd_rdata;
+  logic       [          1:0] rd_rresp;
+  logic                       rd_rlast;
+  logic                       rd_watch;
 
   itb_rdma_props u_rdma (
       .i_clk        (clk),
@@ -168,7 +168,7 @@ module tb_formal_sva
     int                  beats;
   } ar_entry_t;
 
-  ar_entry_t ar_queue[$];
+  ar_entry_t ar_queue   [$];
   int        beat_count;
 
   always_ff @(posedge clk) begin
@@ -177,7 +177,8 @@ module tb_formal_sva
       beat_count <= 0;
     end else begin
       if (u_rdma.arvalid && rd_arready) begin
-        ar_queue.push_back('{id: u_rdma.u_rdma.o_rd_arid, beats: int'(u_rdma.u_rdma.o_rd_arlen) + 1});
+        ar_queue.push_back('{id: u_rdma.u_rdma.o_rd_arid,
+                           beats: int'(u_rdma.u_rdma.o_rd_arlen) + 1});
       end
       if (rd_rvalid) begin
         if (rd_rlast) begin
@@ -201,17 +202,17 @@ module tb_formal_sva
     end
   end
 
-  logic respond;
+  logic           respond;
 
   // Write tracker
-  logic       wt_push_valid;
-  itb_tag_t   wt_push_tag;
-  logic [1:0] wt_push_addr;
-  logic       wt_push_record;
-  logic       wt_bvalid;
-  logic [3:0] wt_bid;
-  logic [1:0] wt_bresp;
-  logic       wt_watch;
+  logic           wt_push_valid;
+  itb_tag_t       wt_push_tag;
+  logic     [1:0] wt_push_addr;
+  logic           wt_push_record;
+  logic           wt_bvalid;
+  logic     [3:0] wt_bid;
+  logic     [1:0] wt_bresp;
+  logic           wt_watch;
 
   itb_wdma_track_props u_wdma_track (
       .i_clk        (clk),
@@ -227,18 +228,18 @@ module tb_formal_sva
   );
 
   // Write DMA
-  logic              wd_beat_valid;
-  logic              wd_beat_eoj;
-  logic              wd_beat_fence;
-  logic              wd_beat_last;
-  itb_tag_t          wd_beat_tag;
-  logic [ADDR_W-8:0] wd_beat_line;
-  logic [TAGS-1:0]   wd_aborted;
-  logic              wd_awready;
-  logic              wd_wready;
-  logic              wd_bvalid;
-  logic [3:0]        wd_bid;
-  logic [1:0]        wd_bresp;
+  logic                  wd_beat_valid;
+  logic                  wd_beat_eoj;
+  logic                  wd_beat_fence;
+  logic                  wd_beat_last;
+  itb_tag_t              wd_beat_tag;
+  logic     [ADDR_W-8:0] wd_beat_line;
+  logic     [  TAGS-1:0] wd_aborted;
+  logic                  wd_awready;
+  logic                  wd_wready;
+  logic                  wd_bvalid;
+  logic     [       3:0] wd_bid;
+  logic     [       1:0] wd_bresp;
 
   itb_wdma_props u_wdma (
       .i_clk       (clk),
@@ -258,14 +259,14 @@ module tb_formal_sva
   );
 
   // Rotation buffer, full tile sizes
-  logic      ro_cmd_valid;
-  itb_mode_e ro_cmd_mode;
-  logic      ro_cmd_pass;
-  logic [4:0] ro_cmd_w;
-  logic [4:0] ro_cmd_h;
-  logic      ro_px_valid;
-  logic      ro_px_eot;
-  logic      ro_px_ready;
+  logic            ro_cmd_valid;
+  itb_mode_e       ro_cmd_mode;
+  logic            ro_cmd_pass;
+  logic      [4:0] ro_cmd_w;
+  logic      [4:0] ro_cmd_h;
+  logic            ro_px_valid;
+  logic            ro_px_eot;
+  logic            ro_px_ready;
 
   itb_rot_props #(
       .SIDE_W(5)
@@ -283,17 +284,17 @@ module tb_formal_sva
   );
 
   // Scheduler, free inputs and the single-queue progress setup
-  logic [QCFG_BITS-1:0] sc_qcfg;
-  logic [QCFG_BITS-1:0] sp_qcfg;
-  logic [QUEUES-1:0]    sc_backlog;
-  logic [QUEUES-1:0]    sc_eligible;
-  logic [QUEUES-1:0]    sc_fence_wait;
-  itb_qstat_t [QUEUES-1:0] sc_qstat;
-  logic [QUEUES-1:0]    sc_unwalked;
-  logic                 sc_grant_ready;
-  logic                 sc_charge_valid;
-  itb_charge_t          sc_charge;
-  itb_queue_t           sp_target;
+  logic        [QCFG_BITS-1:0] sc_qcfg;
+  logic        [QCFG_BITS-1:0] sp_qcfg;
+  logic        [   QUEUES-1:0] sc_backlog;
+  logic        [   QUEUES-1:0] sc_eligible;
+  logic        [   QUEUES-1:0] sc_fence_wait;
+  itb_qstat_t  [   QUEUES-1:0] sc_qstat;
+  logic        [   QUEUES-1:0] sc_unwalked;
+  logic                        sc_grant_ready;
+  logic                        sc_charge_valid;
+  itb_charge_t                 sc_charge;
+  itb_queue_t                  sp_target;
 
   itb_sched_props #(
       .PROGRESS(1'b0)
@@ -332,6 +333,29 @@ module tb_formal_sva
       .i_target      (sp_target)
   );
 
+  // Byte buckets, with charges on four queues so that several land on one
+  itb_qcfg_t       [QUEUES-1:0] qo_qcfg;
+  logic                         qo_charge_valid;
+  itb_charge_t                  qo_charge;
+  logic                         qo_desc_valid;
+  itb_bus_charge_t              qo_desc;
+  logic                         qo_rec_valid;
+  itb_bus_charge_t              qo_rec;
+  itb_queue_t                   qo_watch;
+
+  itb_qos_props u_qos (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_qcfg             (qo_qcfg),
+      .i_charge_valid     (qo_charge_valid),
+      .i_charge           (qo_charge),
+      .i_desc_charge_valid(qo_desc_valid),
+      .i_desc_charge      (qo_desc),
+      .i_rec_charge_valid (qo_rec_valid),
+      .i_rec_charge       (qo_rec),
+      .i_watch            (qo_watch)
+  );
+
   // Activity, so a quiet wrapper cannot pass unnoticed
   int unsigned fifo_reads;
   int unsigned skid_reads;
@@ -345,20 +369,30 @@ module tb_formal_sva
   int unsigned watched_ars;
   int unsigned records;
   int unsigned dropped_notices;
+  int unsigned qos_negative;
+  int unsigned qos_floor;
+  int unsigned qos_spills;
+  int unsigned qos_shared;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      fifo_reads      <= fifo_reads + 32'(u_fifo4.pop);
-      skid_reads      <= skid_reads + 32'(u_skid.pop);
-      rdma_releases   <= rdma_releases + 32'(u_rdma_track.release_valid);
-      rdma_bursts     <= rdma_bursts + 32'(u_rdma.issue_valid);
-      wdma_b          <= wdma_b + 32'(u_wdma_track.bvalid);
-      wdma_retires    <= wdma_retires + 32'(u_wdma.retire_valid);
-      grants          <= grants + 32'(u_sched_legal.accept);
+      fifo_reads <= fifo_reads + 32'(u_fifo4.pop);
+      skid_reads <= skid_reads + 32'(u_skid.pop);
+      rdma_releases <= rdma_releases + 32'(u_rdma_track.release_valid);
+      rdma_bursts <= rdma_bursts + 32'(u_rdma.issue_valid);
+      wdma_b <= wdma_b + 32'(u_wdma_track.bvalid);
+      wdma_retires <= wdma_retires + 32'(u_wdma.retire_valid);
+      grants <= grants + 32'(u_sched_legal.accept);
       progress_grants <= progress_grants + 32'(u_sched_progress.accept);
-      rot_writes      <= rot_writes + 32'(|u_rot.wen);
-      watched_ars     <= watched_ars + 32'(u_rdma.watch_ar);
-      records         <= records + 32'(u_wdma.record_valid);
+      rot_writes <= rot_writes + 32'(|u_rot.wen);
+      watched_ars <= watched_ars + 32'(u_rdma.watch_ar);
+      records <= records + 32'(u_wdma.record_valid);
+      qos_negative <= qos_negative + 32'(u_qos.bucket < 0);
+      qos_floor <= qos_floor + 32'(u_qos.bucket == u_qos.FLOOR);
+      qos_spills <= qos_spills + 32'(u_qos.spill_r && (u_qos.bucket > u_qos.FULL));
+      qos_shared      <= qos_shared + 32'(qo_charge_valid && qo_desc_valid && qo_rec_valid &&
+                                          (qo_charge.queue == qo_desc.queue) &&
+                                          (qo_desc.queue == qo_rec.queue));
       dropped_notices <= dropped_notices + 32'(u_wdma.record_valid && u_wdma.aborted_r[tag_index(
           u_wdma.record_tag
       )]);
@@ -369,8 +403,54 @@ module tb_formal_sva
     return (fifo_reads != 0) && (skid_reads != 0) && (rdma_releases != 0) && (rdma_bursts != 0)
         && (wdma_b != 0) && (wdma_retires != 0) && (grants != 0) && (progress_grants != 0)
         && (rot_writes != 0) && (watched_ars != 0) && (records != 0)
-        && (dropped_notices != 0);
+        && (dropped_notices != 0) && (qos_negative != 0) && (qos_floor != 0)
+        && (qos_spills != 0) && (qos_shared != 0);
   endfunction
+
+  // Bucket contract of one queue: a depth of at most BW_DEPTH_MAX, often full or
+  // small, and MODE 0 to 2 with OFF rare
+  function automatic itb_qcfg_t qos_fields(itb_qcfg_t base);
+    itb_qcfg_t result;
+    result = base;
+    case ($urandom % 4)
+      0: result.bw_depth = BW_DEPTH_W'(BW_DEPTH_MAX);
+      1: result.bw_depth = BW_DEPTH_W'($urandom % 16384);
+      default: result.bw_depth = BW_DEPTH_W'($urandom % (BW_DEPTH_MAX + 1));
+    endcase
+    result.bw_rate  = ($urandom % 2) ? BW_RATE_W'($urandom) : BW_RATE_W'($urandom % 4096);
+    result.qos_mode = itb_qos_mode_e'((($urandom % 8) == 0) ? 0 : 1 + ($urandom % 2));
+    return result;
+  endfunction
+
+  // The watched queue also drops to OFF for a cycle in the two cycles before its
+  // top-up now and then, which is the only way its bucket passes its depth
+  itb_qos_mode_e qo_mode;
+
+  task automatic drive_qos();
+    qo_charge_valid = ($urandom % 4) == 0;
+    qo_charge.queue = itb_queue_t'($urandom % 4);
+    qo_charge.bytes = (($urandom % 64) == 0) ? 17'($urandom) : 17'($urandom % 4096);
+    qo_desc_valid   = ($urandom % 4) == 0;
+    qo_desc.queue   = itb_queue_t'($urandom % 4);
+    qo_desc.bytes   = 8'((1 + ($urandom % 4)) * 32);
+    qo_rec_valid    = ($urandom % 8) == 0;
+    qo_rec.queue    = itb_queue_t'($urandom % 4);
+    qo_rec.bytes    = 8'd32;
+    if (($urandom % 64) == 0) begin
+      int unsigned q;
+      q = $urandom % 4;
+      qo_qcfg[q] = qos_fields(
+          itb_qcfg_t'({
+            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+          })
+      );
+      if (itb_queue_t'(q) == qo_watch) qo_mode = qo_qcfg[q].qos_mode;
+    end
+    qo_qcfg[qo_watch].qos_mode = qo_mode;
+    if ((u_qos.tick_r[7:4] == qo_watch) && (u_qos.tick_r[3:1] == 3'd0) && (($urandom % 4) == 0)) begin
+      qo_qcfg[qo_watch].qos_mode = QOS_OFF;
+    end
+  endtask
 
   // Stimulus. Configuration of the progress run changes only in reset.
   task automatic drive();
@@ -448,6 +528,10 @@ module tb_formal_sva
     sp_qcfg   = qcfg;
     rd_qcfg   = random_qcfg();
     sp_target = itb_queue_t'($urandom);
+    qo_watch  = itb_queue_t'($urandom % 4);
+    qo_qcfg   = random_qcfg();
+    for (int q = 0; q < QUEUES; q++) qo_qcfg[q] = qos_fields(qo_qcfg[q]);
+    qo_mode = qo_qcfg[qo_watch].qos_mode;
   endtask
 
   initial begin
@@ -463,9 +547,14 @@ module tb_formal_sva
     watched_ars     = 0;
     records         = 0;
     dropped_notices = 0;
+    qos_negative    = 0;
+    qos_floor       = 0;
+    qos_spills      = 0;
+    qos_shared      = 0;
     rst_n           = 1'b0;
     configure();
     drive();
+    drive_qos();
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if ((cycle % 10000) < 4) begin
@@ -475,11 +564,15 @@ module tb_formal_sva
         rst_n = 1'b1;
       end
       drive();
+      drive_qos();
     end
     $display("reads %0d/%0d, read issues %0d, watched ARs %0d, tracker releases %0d, B %0d",
              fifo_reads, skid_reads, rdma_bursts, watched_ars, rdma_releases, wdma_b);
     $display("records %0d (%0d met the abort), retires %0d, grants %0d/%0d, rot writes %0d",
              records, dropped_notices, wdma_retires, grants, progress_grants, rot_writes);
+    $display(
+        "bucket negative %0d cycles, at the floor %0d, above BW_DEPTH_MAX %0d, three charges on one queue %0d",
+        qos_negative, qos_floor, qos_spills, qos_shared);
     if (!active()) $fatal(1, "a wrapper saw no traffic");
     $display("tb_formal_sva: %0d cycles done", CYCLES);
     $finish;

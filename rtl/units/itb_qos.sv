@@ -98,7 +98,8 @@ module itb_qos
   end
 
   // Bucket update: one three-input add, then the floor. The sum stays above
-  // -2**22 and below 2**21, so bit 22 is its sign and the floor test needs
+  // -2**22 and below 2**21 (the registers store a depth of at most
+  // BW_DEPTH_MAX), so bit 22 is its sign and the floor test needs
   // only the top three bits.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
