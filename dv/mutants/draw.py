@@ -14,15 +14,27 @@ PER_POOL = 15
 COLUMNS = ["id", "unit", "file", "old", "new", "operator", "class", "test", "status"]
 
 POOLS = {
-    "control": ["itb_regs", "itb_desc", "itb_sched", "itb_walk", "itb_rdma", "itb_wdma"],
+    "control": ["itb_regs", "itb_desc", "itb_sched", "itb_walk", "itb_rdma", "itb_wdma", "itb_qos"],
     "datapath": ["itb_unpack", "itb_scale", "itb_rot", "itb_comp", "itb_pack"],
 }
 
-# A row runs its unit's own testbench where the bench compiles the file, then a
-# top-level test where the unit has a list below. A top-level row takes the first
+# A row runs its unit's own testbench where the bench compiles the file, or its
+# formal proof where the unit has one below, then a top-level test where the unit
+# has a list below. A top-level row takes the first
 # test whose pattern matches the line, else the first one without a pattern, from
 # the tests that pass without mutants.
+FORMAL_TESTS = {
+    "qos": "formal:itb_qos",
+}
+
 TOP_TESTS = {
+    "qos": [
+        ("qos_overdraw_floor", r"FLOOR|floor"),
+        ("qos_rate0_abort", r"rate"),
+        ("qos_regs_midtraffic", r"mode|depth|QOS_OFF"),
+        ("qos_cap_fairness", r"capped|QOS_CAP"),
+        ("qos_mark_check", None),
+    ],
     "regs": [
         ("err_read", r"fault|synd|err"),
         ("abort_resume", r"abort|resume|halt"),
@@ -372,6 +384,8 @@ def bench_of(root, unit, relative):
 def top_test(unit, line, seeds, passing):
     usable = [(name, hint) for name, hint in TOP_TESTS[unit]
               if name in seeds and (passing is None or f"{name}_s{seeds[name]}" in passing)]
+    if not usable and unit in FORMAL_TESTS:
+        return None
     if not usable:
         sys.exit(f"no passing top-level test for unit {unit}")
     for name, hint in usable:
@@ -384,7 +398,7 @@ def top_test(unit, line, seeds, passing):
 
 
 def choose_tests(root, unit, relative, line, seeds, passing):
-    tests = [bench_of(root, unit, relative)]
+    tests = [bench_of(root, unit, relative), FORMAL_TESTS.get(unit)]
     if unit in TOP_TESTS:
         tests.append(top_test(unit, line, seeds, passing))
     tests = [test for test in tests if test]

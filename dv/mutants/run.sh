@@ -61,6 +61,7 @@ target_of() {
   case $1 in
     unit_*) echo "${1#unit_}" ;;
     eqy | miter | sby:*) echo proof ;;
+    formal:*) echo formal ;;
     *) echo top ;;
   esac
 }
@@ -152,9 +153,46 @@ run_test() {
   esac
 }
 
+# One proof of dv/formal (formal:<sby file>[:<task>]) on a tree. It kills a row when
+# SymbiYosys finds a failing assertion, and a time-out or an error is no verdict.
+run_formal() {
+  local dir=$1 test=$2 log=$3 spec file task
+  spec=${test#formal:}
+  file=${spec%%:*}
+  task=${spec#"$file"}
+  task=${task#:}
+  rm -rf "$dir/build/formal/$file${task:+_$task}"
+  mkdir -p "$dir/build/formal"
+  (cd "$dir/dv/formal" && timeout "$proof_timeout_s" sby -f -d "$dir/build/formal/$file${task:+_$task}" \
+    "$file.sby" ${task:+"$task"}) >"$log" 2>&1
+  if grep -q "DONE (PASS" "$log"; then
+    echo "PASSED"
+  elif grep -q "DONE (FAIL" "$log"; then
+    # The failing assertion by the expression on its line, which moves less than the line
+    local place line
+    place=$(grep -m1 -o "Assert failed in [^ ]* [^ ]*" "$log" | awk '{print $NF}')
+    line=${place#*:}
+    line=${line%%.*}
+    echo "FAILED assertion $(sed -n "${line}p" "$dir/dv/formal/${place%%:*}" 2>/dev/null |
+      sed -E 's/^ *assert *\((.*)\); *$/\1/')"
+  elif grep -q "DONE (TIMEOUT" "$log"; then
+    echo "TIMEOUT"
+  else
+    echo "UNCLEAR sby gave no verdict"
+  fi
+}
+
 # Tree without mutants: every test named in the rows must pass on it
 base_job() {
   local target=$1 dir=$work/base test
+  if [ "$target" = formal ]; then
+    : >"$dir/verdict_formal"
+    for test in $(for id in "${ids[@]}"; do echo "${row_test[$id]}"; done | tr ' ' '\n' | sort -u); do
+      [ "$(target_of "$test")" = formal ] || continue
+      echo "$test $(run_formal "$dir" "$test" "$dir/${test//:/_}.log")" >>"$dir/verdict_formal"
+    done
+    return
+  fi
   if ! build "$dir" "$target" "$root"; then
     echo "NOBUILD" >"$dir/verdict_$target"
     return
@@ -167,7 +205,7 @@ base_job() {
 }
 
 base_verdict() {
-  if [ "$from_tests" = 1 ]; then
+  if [ "$from_tests" = 1 ] && [ "$(target_of "$1")" != formal ]; then
     awk -v t="$1" '$2 == t { print ($1 == "PASS") ? "PASSED" : "FAILED"; exit }' "$tests/results.txt"
     return
   fi
@@ -206,6 +244,14 @@ row_job() {
 
     if [ "$(base_verdict "$test")" != PASSED ]; then
       echo "$test UNJUDGED" >>"$dir/verdicts"
+      continue
+    fi
+    if [ "$target" = formal ]; then
+      start=$(date +%s)
+      verdict=$(run_formal "$dir" "$test" "$dir/${test//:/_}.log")
+      run_s=$((run_s + $(date +%s) - start))
+      echo "$test $verdict" >>"$dir/verdicts"
+      [ "${verdict%% *}" = FAILED ] && break
       continue
     fi
     start=$(date +%s)
@@ -367,6 +413,12 @@ if [ "$(cat "$tests/tree.txt" 2>/dev/null)" = "$(cd "$source" && tree_hash) all"
   from_tests=1
   base=$root
   echo "base verdicts and objects from make test in build/test"
+  # make test runs no proof, so the proofs that rows name run on a base tree here
+  if for id in "${ids[@]}"; do for test in ${row_test[$id]}; do target_of "$test"; done; done |
+    grep -qx formal; then
+    make_tree "$work/base"
+    base_job formal
+  fi
 else
   start=$(date +%s)
   make_tree "$work/base"
