@@ -228,6 +228,7 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps at `o_axil_wready` | +86 ps | +22 ps | 0221a16 |
 | itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
 | itb_sched | 21,188 | 2,440 | 0 | +55 ps at `o_grant_valid` | +5 ps | +32 ps | c1c6096 |
+| itb_qos | 11,854 | 1,433 | 0 | +346 ps at the charge sums `charge_sum_r` | +296 ps | +28 ps | eff2311 |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
 | itb_rdma | 73,795 | 24,254 | 53 | +144 ps at `o_rdseg_ready` | +44 ps | -22 ps | e75bfc7 (+110 ps at `o_rbeat` at fa637ef) |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
