@@ -3,6 +3,8 @@
 // per clock, stream 0 first and the rest round robin. A burst leaves only with its
 // ring space reserved, a tracker entry and room under its queue's outstanding cap, so
 // RREADY stays high. Read data lands in the stream rings or goes straight to itb_desc.
+// Every burst's ARQOS is the higher of its queue's value and the value inherited from
+// the queues still waiting on its ID, taken as the burst enters the AR output register.
 module itb_rdma
   import itb_pkg::*;
 #(
@@ -12,6 +14,10 @@ module itb_rdma
     input logic                   i_clk,
     input logic                   i_rst_n,
     input itb_qcfg_t [QUEUES-1:0] i_qcfg,
+
+    // QoS values and the queues waiting on ID 0 in itb_desc
+    input itb_qos_t [QUEUES-1:0] i_qos_value,
+    input logic     [QUEUES-1:0] i_id0_wait,
 
     // Descriptor and table reads
     input  logic       i_dreq_valid,
@@ -34,6 +40,10 @@ module itb_rdma
     output logic        o_rd_bytes_valid,
     output itb_bytes_t  o_rd_bytes,
 
+    // Bytes of every ID 0 burst at its address handshake
+    output logic            o_desc_charge_valid,
+    output itb_bus_charge_t o_desc_charge,
+
     // AXI4 read manager
     output logic                o_rd_arvalid,
     input  logic                i_rd_arready,
@@ -45,6 +55,7 @@ module itb_rdma
     output logic [  PROT_W-1:0] o_rd_arprot,
     output logic [         3:0] o_rd_arcache,
     output logic [   SID_W-1:0] o_rd_aruser,
+    output logic [   QOS_W-1:0] o_rd_arqos,
     input  logic                i_rd_rvalid,
     output logic                o_rd_rready,
     input  logic [AXI_ID_W-1:0] i_rd_rid,
@@ -65,14 +76,37 @@ module itb_rdma
   localparam logic [2:0] ARSIZE_BEAT = 3'($clog2(BEAT_BYTES));
   localparam logic [1:0] ARBURST_INCR = 2'b01;
   localparam logic [3:0] ARCACHE_MODIFIABLE = 4'b0011;
+  localparam int unsigned BEAT_LSB = $clog2(BEAT_BYTES);
+  // Segments of one queue and stream between intake and the AR output register:
+  // two in the skid, the segment queue, the splitter, the offer and the AR skid
+  localparam int unsigned WAIT_W = $clog2(2 + PLANE_SEG_DEPTH + 3 + 1);
 
   typedef struct packed {
     logic [ID_W-1:0] id;
+    itb_queue_t      owner;
+    logic            last;
     itb_addr_t       addr;
     logic [1:0]      len;
     itb_sid_t        sid;
     itb_prot_t       prot;
   } ar_t;
+
+  // Highest value among the member queues, 0 for none
+  function automatic itb_qos_t highest(logic [QUEUES-1:0] member, itb_qos_t [QUEUES-1:0] value);
+    itb_qos_t result;
+    result = '0;
+    for (int level = 1; level < (1 << QOS_W); level++) begin
+      logic any;
+      any = 1'b0;
+      for (int q = 0; q < QUEUES; q++) any |= member[q] && (value[q] >= QOS_W'(level));
+      if (any) result = QOS_W'(level);
+    end
+    return result;
+  endfunction
+
+  function automatic itb_qos_t larger(itb_qos_t a, itb_qos_t b);
+    return (a > b) ? a : b;
+  endfunction
 
   // Segment intake
   // The segment skid's ready depends on its fill alone, which keeps the stream
@@ -173,6 +207,7 @@ module itb_rdma
   itb_sid_t  [BUFFERS-1:0]            burst_sid;
   itb_prot_t [BUFFERS-1:0]            burst_prot;
   logic      [BUFFERS-1:0][POS_W-1:0] burst_pos;
+  logic      [BUFFERS-1:0]            burst_last;
   logic      [BUFFERS-1:0]            grant_pipe;
   logic      [BUFFERS-1:0][POS_W-1:0] fill_pos;
   logic      [BUFFERS-1:0]            beat_valid;
@@ -207,6 +242,7 @@ module itb_rdma
         .o_burst_sid  (burst_sid[buffer]),
         .o_burst_prot (burst_prot[buffer]),
         .o_burst_pos  (local_burst_pos),
+        .o_burst_last (burst_last[buffer]),
         .i_burst_grant(grant_pipe[buffer]),
         .i_fill_valid (fill_valid),
         .i_fill_data  (r_data_r),
@@ -272,6 +308,19 @@ module itb_rdma
     end
   end
 
+  // QoS of each candidate, ready before the grant
+  itb_qos_t [    IDS-1:0] inherit_r;
+  itb_qos_t               desc_qos;
+  itb_qos_t [BUFFERS-1:0] pipe_qos;
+
+  assign desc_qos = larger(i_qos_value[dreq.queue], inherit_r[0]);
+
+  always_comb begin
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      pipe_qos[buffer] = larger(i_qos_value[burst_tag[buffer].queue], inherit_r[buffer+1]);
+    end
+  end
+
   // Issue
   logic                  issue_valid;
   logic      [ ID_W-1:0] issue_id;
@@ -281,6 +330,8 @@ module itb_rdma
   itb_sid_t              issue_sid;
   itb_prot_t             issue_prot;
   logic      [POS_W-1:0] issue_pos;
+  logic                  issue_last;
+  itb_qos_t              issue_qos;
   ar_t                   issue_ar;
 
   assign issue_valid = grant_desc || (grant_pipe != '0);
@@ -293,6 +344,8 @@ module itb_rdma
     issue_sid  = dreq.sid;
     issue_prot = dreq.prot;
     issue_pos  = '0;
+    issue_last = 1'b1;
+    issue_qos  = desc_qos;
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       if (grant_pipe[buffer]) begin
         issue_id   = ID_W'(buffer + 1);
@@ -302,12 +355,16 @@ module itb_rdma
         issue_sid  = burst_sid[buffer];
         issue_prot = burst_prot[buffer];
         issue_pos  = burst_pos[buffer];
+        issue_last = burst_last[buffer];
+        issue_qos  = pipe_qos[buffer];
       end
     end
   end
 
-  assign issue_ar.id   = issue_id;
-  assign issue_ar.addr = issue_addr;
+  assign issue_ar.id    = issue_id;
+  assign issue_ar.owner = issue_tag.queue;
+  assign issue_ar.last  = issue_last;
+  assign issue_ar.addr  = issue_addr;
   assign issue_ar.len  = issue_len;
   assign issue_ar.sid  = issue_sid;
   assign issue_ar.prot = issue_prot;
@@ -334,21 +391,44 @@ module itb_rdma
   end
 
   // AR channel
-  logic ar_valid;
-  ar_t  ar;
+  // The two-entry skid of the AR is built here rather than with itb_skid, because the
+  // QoS value is taken as a burst enters the output register, which may be cycles
+  // after its grant when it waits in the skid entry.
+  logic     ar_valid;
+  logic     ar_skid_valid_r;
+  logic     ar_load;
+  ar_t      ar;
+  ar_t      ar_skid_r;
+  ar_t      ar_next;
+  itb_qos_t ar_qos_r;
+  itb_qos_t skid_qos;
 
-  itb_skid #(
-      .T(ar_t)
-  ) u_ar_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(issue_valid),
-      .o_ready(ar_ready),
-      .i_data (issue_ar),
-      .o_valid(ar_valid),
-      .i_ready(i_rd_arready),
-      .o_data (ar)
-  );
+  assign ar_ready = i_rst_n && !ar_skid_valid_r;
+  assign ar_load  = !ar_valid || i_rd_arready;
+  assign ar_next  = ar_skid_valid_r ? ar_skid_r : issue_ar;
+  assign skid_qos = larger(i_qos_value[ar_skid_r.owner], inherit_r[ar_skid_r.id]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid        <= 1'b0;
+      ar_skid_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid        <= ar_skid_valid_r || issue_valid;
+      ar_skid_valid_r <= 1'b0;
+    end else if (issue_valid) begin
+      ar_skid_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) ar <= ar_next;
+    if (ar_ready) ar_skid_r <= issue_ar;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ar_qos_r <= '0;
+    else if (ar_load) ar_qos_r <= ar_skid_valid_r ? skid_qos : issue_qos;
+  end
 
   assign o_rd_arvalid = i_rst_n && ar_valid;
   assign o_rd_arid    = AXI_ID_W'(ar.id);
@@ -359,6 +439,72 @@ module itb_rdma
   assign o_rd_arprot  = ar.prot;
   assign o_rd_arcache = ARCACHE_MODIFIABLE;
   assign o_rd_aruser  = ar.sid[SID_W-1:0];
+  assign o_rd_arqos   = ar_qos_r;
+
+  // Descriptor and table charge
+  // The pulse follows ARREADY through one gate in the handshake cycle. itb_qos
+  // takes it into a flop, and the constraints give this path its own budget.
+  assign o_desc_charge_valid = o_rd_arvalid && i_rd_arready && (ar.id == '0);
+  assign o_desc_charge.queue = ar.owner;
+  assign o_desc_charge.bytes = 8'({3'(ar.len) + 3'd1, BEAT_LSB'(0)});
+
+  // Queues waiting on each ID
+  // A segment counts from its intake until its last burst enters the AR output
+  // register, and a descriptor or table request likewise. A segment without bytes
+  // makes no burst and is not counted.
+  logic [IDS-1:0][QUEUES-1:0][WAIT_W-1:0] wait_count_r;
+  logic [IDS-1:0][QUEUES-1:0]             wait_member;
+  logic [IDS-1:0][QUEUES-1:0]             wait_add;
+  logic [IDS-1:0][QUEUES-1:0]             wait_done;
+  logic                                   rdseg_counted;
+  logic                                   ar_chosen;
+
+  assign rdseg_counted = i_rdseg_valid && o_rdseg_ready && legal_stream(
+      i_rdseg.stream
+  ) && (i_rdseg.bytes != '0);
+  assign ar_chosen = ar_load && (ar_skid_valid_r || issue_valid) && ar_next.last;
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (id == 0) begin
+          wait_add[id][q] = i_dreq_valid && o_dreq_ready && (i_dreq.queue == itb_queue_t'(q));
+        end else begin
+          wait_add[id][q] = rdseg_counted && (i_rdseg.stream == itb_stream_e'(id)) &&
+              (i_rdseg.tag.queue == itb_queue_t'(q));
+        end
+        wait_done[id][q] = ar_chosen && (ar_next.id == ID_W'(id)) &&
+            (ar_next.owner == itb_queue_t'(q));
+        wait_member[id][q] = wait_count_r[id][q] != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_count_r <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        for (int q = 0; q < QUEUES; q++) begin
+          if (wait_add[id][q] && !wait_done[id][q]) begin
+            wait_count_r[id][q] <= wait_count_r[id][q] + 1'b1;
+          end else if (wait_done[id][q] && !wait_add[id][q]) begin
+            wait_count_r[id][q] <= wait_count_r[id][q] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Inherited values, one cycle behind the sets and values they come from
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inherit_r <= '0;
+    end else begin
+      inherit_r[0] <= highest(wait_member[0] | i_id0_wait, i_qos_value);
+      for (int id = 1; id < IDS; id++) inherit_r[id] <= highest(wait_member[id], i_qos_value);
+    end
+  end
 
   // Tracker
   logic             bytes_valid;
@@ -457,6 +603,26 @@ module itb_rdma
       o_rd_arvalid && !i_rd_arready |=> ar == $past(
       ar
   ));
+  a_arqos_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_arvalid && !i_rd_arready |=> $stable(
+      o_rd_arqos
+  ));
+  a_ar_skid_needs_main :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_skid_valid_r |-> ar_valid);
+  a_desc_charge_id0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_charge_valid |-> o_rd_arvalid && i_rd_arready && (o_rd_arid == '0));
+  for (genvar id = 0; id < IDS; id++) begin : g_wait_assert
+    for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+      a_wait_no_underflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          wait_done[id][q] && !wait_add[id][q] |-> wait_count_r[id][q] != '0);
+      a_wait_no_overflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          wait_add[id][q] && !wait_done[id][q] |-> wait_count_r[id][q] != '1);
+    end
+  end
   a_ar_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_arvalid |-> (o_rd_araddr[4:0] == '0) && (3'(o_rd_araddr[6:5]) + 3'(ar.len) < 3'(BURST_BEATS)));

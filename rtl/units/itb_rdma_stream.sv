@@ -31,6 +31,7 @@ module itb_rdma_stream
     output itb_sid_t              o_burst_sid,
     output itb_prot_t             o_burst_prot,
     output logic      [POS_W-1:0] o_burst_pos,
+    output logic                  o_burst_last,
     input  logic                  i_burst_grant,
 
     // Read data into the ring
@@ -124,6 +125,7 @@ module itb_rdma_stream
   itb_tag_t                    offer_tag_r;
   itb_sid_t                    offer_sid_r;
   itb_prot_t                   offer_prot_r;
+  logic                        offer_last_r;
   logic                        offer_load;
 
   assign to_line_end = 3'(BURST_BEATS) - {1'b0, walk_beat_r};
@@ -174,6 +176,7 @@ module itb_rdma_stream
       offer_tag_r  <= walk_tag_r;
       offer_sid_r  <= walk_sid_r;
       offer_prot_r <= walk_prot_r;
+      offer_last_r <= walk_last;
     end
   end
 
@@ -217,6 +220,7 @@ module itb_rdma_stream
   assign o_burst_sid = offer_sid_r;
   assign o_burst_prot = offer_prot_r;
   assign o_burst_pos = reserve_pos_r;
+  assign o_burst_last = offer_last_r;
   assign o_fill_pos = fill_pos_r;
 
   // Ring storage

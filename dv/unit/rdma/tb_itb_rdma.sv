@@ -17,76 +17,86 @@ module tb_itb_rdma;
   always #1 clk = ~clk;
 
   // Device under test
-  itb_qcfg_t   [  QUEUES-1:0] qcfg;
-  logic                       dreq_valid;
-  logic                       dreq_ready;
-  itb_dreq_t                  dreq;
-  logic                       dbeat_valid;
-  itb_dbeat_t                 dbeat;
-  logic                       rdseg_valid;
-  logic                       rdseg_ready;
-  itb_rdseg_t                 rdseg;
-  logic        [ BUFFERS-1:0] rbeat_valid;
-  logic        [ BUFFERS-1:0] rbeat_ready;
-  itb_rbeat_t  [ BUFFERS-1:0] rbeat;
-  logic                       rd_err_valid;
-  itb_buserr_t                rd_err;
-  logic                       rd_bytes_valid;
-  itb_bytes_t                 rd_bytes;
-  logic                       arvalid;
-  logic                       arready;
-  logic        [AXI_ID_W-1:0] arid;
-  logic        [  ADDR_W-1:0] araddr;
-  logic        [         7:0] arlen;
-  logic        [         2:0] arsize;
-  logic        [         1:0] arburst;
-  logic        [  PROT_W-1:0] arprot;
-  logic        [         3:0] arcache;
-  logic        [   SID_W-1:0] aruser;
-  logic                       rvalid;
-  logic                       rready;
-  logic        [AXI_ID_W-1:0] rid;
-  logic        [  BEAT_W-1:0] rdata;
-  logic        [         1:0] rresp;
-  logic                       rlast;
+  itb_qcfg_t       [  QUEUES-1:0] qcfg;
+  logic                           dreq_valid;
+  logic                           dreq_ready;
+  itb_dreq_t                      dreq;
+  logic                           dbeat_valid;
+  itb_dbeat_t                     dbeat;
+  logic                           rdseg_valid;
+  logic                           rdseg_ready;
+  itb_rdseg_t                     rdseg;
+  logic            [ BUFFERS-1:0] rbeat_valid;
+  logic            [ BUFFERS-1:0] rbeat_ready;
+  itb_rbeat_t      [ BUFFERS-1:0] rbeat;
+  logic                           rd_err_valid;
+  itb_buserr_t                    rd_err;
+  logic                           rd_bytes_valid;
+  itb_bytes_t                     rd_bytes;
+  logic                           arvalid;
+  logic                           arready;
+  logic            [AXI_ID_W-1:0] arid;
+  logic            [  ADDR_W-1:0] araddr;
+  logic            [         7:0] arlen;
+  logic            [         2:0] arsize;
+  logic            [         1:0] arburst;
+  logic            [  PROT_W-1:0] arprot;
+  logic            [         3:0] arcache;
+  logic            [   SID_W-1:0] aruser;
+  logic                           rvalid;
+  logic                           rready;
+  logic            [AXI_ID_W-1:0] rid;
+  logic            [  BEAT_W-1:0] rdata;
+  logic            [         1:0] rresp;
+  logic                           rlast;
+  itb_qos_t        [  QUEUES-1:0] qos_value;
+  logic            [  QUEUES-1:0] id0_wait;
+  logic                           desc_charge_valid;
+  itb_bus_charge_t                desc_charge;
+  logic            [   QOS_W-1:0] arqos;
 
   itb_rdma #(
       .SID_W(SID_W)
   ) u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_qcfg          (qcfg),
-      .i_dreq_valid    (dreq_valid),
-      .o_dreq_ready    (dreq_ready),
-      .i_dreq          (dreq),
-      .o_dbeat_valid   (dbeat_valid),
-      .o_dbeat         (dbeat),
-      .i_rdseg_valid   (rdseg_valid),
-      .o_rdseg_ready   (rdseg_ready),
-      .i_rdseg         (rdseg),
-      .o_rbeat_valid   (rbeat_valid),
-      .i_rbeat_ready   (rbeat_ready),
-      .o_rbeat         (rbeat),
-      .o_rd_err_valid  (rd_err_valid),
-      .o_rd_err        (rd_err),
-      .o_rd_bytes_valid(rd_bytes_valid),
-      .o_rd_bytes      (rd_bytes),
-      .o_rd_arvalid    (arvalid),
-      .i_rd_arready    (arready),
-      .o_rd_arid       (arid),
-      .o_rd_araddr     (araddr),
-      .o_rd_arlen      (arlen),
-      .o_rd_arsize     (arsize),
-      .o_rd_arburst    (arburst),
-      .o_rd_arprot     (arprot),
-      .o_rd_arcache    (arcache),
-      .o_rd_aruser     (aruser),
-      .i_rd_rvalid     (rvalid),
-      .o_rd_rready     (rready),
-      .i_rd_rid        (rid),
-      .i_rd_rdata      (rdata),
-      .i_rd_rresp      (rresp),
-      .i_rd_rlast      (rlast)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_qcfg             (qcfg),
+      .i_qos_value        (qos_value),
+      .i_id0_wait         (id0_wait),
+      .i_dreq_valid       (dreq_valid),
+      .o_dreq_ready       (dreq_ready),
+      .i_dreq             (dreq),
+      .o_dbeat_valid      (dbeat_valid),
+      .o_dbeat            (dbeat),
+      .i_rdseg_valid      (rdseg_valid),
+      .o_rdseg_ready      (rdseg_ready),
+      .i_rdseg            (rdseg),
+      .o_rbeat_valid      (rbeat_valid),
+      .i_rbeat_ready      (rbeat_ready),
+      .o_rbeat            (rbeat),
+      .o_rd_err_valid     (rd_err_valid),
+      .o_rd_err           (rd_err),
+      .o_rd_bytes_valid   (rd_bytes_valid),
+      .o_rd_bytes         (rd_bytes),
+      .o_desc_charge_valid(desc_charge_valid),
+      .o_desc_charge      (desc_charge),
+      .o_rd_arvalid       (arvalid),
+      .i_rd_arready       (arready),
+      .o_rd_arid          (arid),
+      .o_rd_araddr        (araddr),
+      .o_rd_arlen         (arlen),
+      .o_rd_arsize        (arsize),
+      .o_rd_arburst       (arburst),
+      .o_rd_arprot        (arprot),
+      .o_rd_arcache       (arcache),
+      .o_rd_aruser        (aruser),
+      .o_rd_arqos         (arqos),
+      .i_rd_rvalid        (rvalid),
+      .o_rd_rready        (rready),
+      .i_rd_rid           (rid),
+      .i_rd_rdata         (rdata),
+      .i_rd_rresp         (rresp),
+      .i_rd_rlast         (rlast)
   );
 
   // Expected traffic
@@ -96,6 +106,7 @@ module tb_itb_rdma;
     itb_tag_t          tag;
     itb_sid_t          sid;
     itb_prot_t         prot;
+    bit                last;
   } burst_t;
 
   typedef struct {
@@ -112,11 +123,11 @@ module tb_itb_rdma;
     bit                last;
   } beat_t;
 
-  burst_t                         expect_ar                [    IDS] [$];
-  beat_t                          expect_beat              [BUFFERS] [$];
-  beat_t                          expect_dbeat             [      $];
-  itb_buserr_t                    expect_err               [      $];
-  mem_burst_t                     memory                   [    IDS] [$];
+  burst_t                         expect_ar                 [    IDS] [     $];
+  beat_t                          expect_beat               [BUFFERS] [     $];
+  beat_t                          expect_dbeat              [      $];
+  itb_buserr_t                    expect_err                [      $];
+  mem_burst_t                     memory                    [    IDS] [     $];
 
   // Settings of the running phase
   int unsigned                    lat_min = 50;
@@ -133,36 +144,58 @@ module tb_itb_rdma;
   bit                             trace = 1'b0;
 
   // Queue settings
-  itb_sid_t                       queue_sid                [ QUEUES];
-  itb_prot_t                      queue_prot               [ QUEUES];
-  int unsigned                    queue_cap                [ QUEUES];
+  itb_sid_t                       queue_sid                 [ QUEUES];
+  itb_prot_t                      queue_prot                [ QUEUES];
+  int unsigned                    queue_cap                 [ QUEUES];
 
   // Counters and results
   longint unsigned                cycle = 0;
   int unsigned                    errors = 0;
   int unsigned                    outstanding = 0;
   int unsigned                    outstanding_pipe = 0;
-  int unsigned                    outstanding_queue        [ QUEUES];
+  int unsigned                    outstanding_queue         [ QUEUES];
   int unsigned                    max_outstanding = 0;
   int unsigned                    max_outstanding_desc = 0;
   int unsigned                    desc_outstanding = 0;
-  int unsigned                    max_queue_seen           [ QUEUES];
-  longint unsigned                bytes_expected           [ QUEUES];
-  longint unsigned                bytes_reported           [ QUEUES];
+  int unsigned                    max_queue_seen            [ QUEUES];
+  longint unsigned                bytes_expected            [ QUEUES];
+  longint unsigned                bytes_reported            [ QUEUES];
   int unsigned                    errors_expected = 0;
   int unsigned                    errors_reported = 0;
   int unsigned                    segments_sent = 0;
   int unsigned                    dreqs_sent = 0;
   int unsigned                    ar_count = 0;
   int unsigned                    r_count = 0;
-  int unsigned                    pop_count                [BUFFERS];
+  int unsigned                    pop_count                 [BUFFERS];
   int unsigned                    beats_checked = 0;
-  int unsigned                    stall_left               [BUFFERS];
+  int unsigned                    stall_left                [BUFFERS];
   int unsigned                    ar_stall_left = 0;
   logic                           ar_hold = 1'b0;
   logic            [AXI_ID_W-1:0] ar_hold_id;
   logic            [  ADDR_W-1:0] ar_hold_addr;
   logic            [         7:0] ar_hold_len;
+  logic            [   QOS_W-1:0] ar_hold_qos;
+
+  // QoS model. A burst first presented in cycle m was chosen in cycle m - 1 and
+  // carries the higher of its queue's value and its ID's inherited value of that
+  // cycle. The inherited value of cycle n is the highest value of cycle n - 1 among
+  // the queues waiting on the ID in cycle n - 1: segments (or descriptor requests)
+  // taken before that cycle whose last burst was not chosen before it, and for ID 0
+  // also the queues flagged on id0_wait.
+  int unsigned                    qos_wait                  [    IDS] [QUEUES];
+  int unsigned                    qos_taken_now             [    IDS] [QUEUES];
+  itb_qos_t                       qos_value_prev            [ QUEUES];
+  itb_qos_t                       qos_inherit               [    IDS];
+  itb_qos_t                       qos_inherit_prev          [    IDS];
+  bit                             arvalid_prev = 1'b0;
+  bit                             ar_fire_prev = 1'b0;
+  int unsigned                    qos_change_per_mille = 20;
+  int unsigned                    qos_high_pct = 25;
+  int unsigned                    qos_checked = 0;
+  int unsigned                    qos_raised = 0;
+  int unsigned                    qos_raised_id0 = 0;
+  int unsigned                    qos_own = 0;
+  int unsigned                    charges_checked = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -231,6 +264,7 @@ module tb_itb_rdma;
       burst.tag  = seg.tag;
       burst.sid  = seg.sid;
       burst.prot = seg.prot;
+      burst.last = burst_end == stop;
       expect_ar[buffer+1].push_back(burst);
       addr = burst_end;
     end
@@ -307,6 +341,7 @@ module tb_itb_rdma;
     burst.tag  = '{queue: request.queue, parity: 1'b0};
     burst.sid  = request.sid;
     burst.prot = request.prot;
+    burst.last = 1'b1;
     expect_ar[0].push_back(burst);
     for (int beat = 0; beat <= int'(request.len); beat++) begin
       beat_t entry;
@@ -316,7 +351,78 @@ module tb_itb_rdma;
     end
   endfunction
 
+  function automatic itb_qos_t random_qos();
+    return chance(qos_high_pct) ? itb_qos_t'($urandom) : itb_qos_t'(pick(0, 3));
+  endfunction
+
+  function automatic void clear_qos_model();
+    for (int id = 0; id < IDS; id++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        qos_wait[id][q] = 0;
+        qos_taken_now[id][q] = 0;
+      end
+      qos_inherit[id] = '0;
+      qos_inherit_prev[id] = '0;
+    end
+  endfunction
+
+  // End of cycle m: check a burst first presented in m, then move the waiting sets
+  // from cycle m - 1 to m and form the inherited values of cycle m + 1
+  function automatic void step_qos_model();
+    bit presented;
+    presented = arvalid && (!arvalid_prev || ar_fire_prev);
+    if (presented && int'(arid) < IDS && expect_ar[arid].size() != 0) begin
+      burst_t      burst;
+      int unsigned queue;
+      itb_qos_t    expected;
+      burst = expect_ar[arid][0];
+      queue = int'(burst.tag.queue);
+      expected = qos_value_prev[queue];
+      if (qos_inherit_prev[arid] > expected) begin
+        expected = qos_inherit_prev[arid];
+        qos_raised++;
+        if (arid == 0) qos_raised_id0++;
+      end else begin
+        qos_own++;
+      end
+      qos_checked++;
+      if (arqos != expected) begin
+        fail($sformatf(
+             "ARQOS %0d on id %0d addr %h of queue %0d, expected %0d",
+             arqos,
+             arid,
+             araddr,
+             queue,
+             expected
+             ));
+      end
+      if (burst.last) begin
+        if (qos_wait[arid][queue] == 0) begin
+          fail($sformatf("burst of queue %0d on id %0d chosen with no segment waiting", queue, arid
+               ));
+        end else begin
+          qos_wait[arid][queue]--;
+        end
+      end
+    end
+    for (int id = 0; id < IDS; id++) begin
+      itb_qos_t highest;
+      highest = '0;
+      for (int q = 0; q < QUEUES; q++) begin
+        qos_wait[id][q] += qos_taken_now[id][q];
+        qos_taken_now[id][q] = 0;
+        if ((qos_wait[id][q] != 0 || (id == 0 && id0_wait[q])) && qos_value[q] > highest) begin
+          highest = qos_value[q];
+        end
+      end
+      qos_inherit_prev[id] = qos_inherit[id];
+      qos_inherit[id] = highest;
+    end
+    for (int q = 0; q < QUEUES; q++) qos_value_prev[q] = qos_value[q];
+  endfunction
+
   function automatic void clear_model();
+    clear_qos_model();
     for (int id = 0; id < IDS; id++) begin
       expect_ar[id].delete();
       memory[id].delete();
@@ -355,9 +461,9 @@ module tb_itb_rdma;
 
   // Grant latency: while a stream keeps requesting, each other stream is granted
   // at most once before it, so no stream waits for more than BUFFERS - 1 grants
-  int unsigned passed_over        [BUFFERS];
-  int unsigned most_passed_over   [BUFFERS];
-  int unsigned stream_grants      [BUFFERS];
+  int unsigned passed_over     [BUFFERS];
+  int unsigned most_passed_over[BUFFERS];
+  int unsigned stream_grants   [BUFFERS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -373,8 +479,8 @@ module tb_itb_rdma;
             most_passed_over[buffer] = passed_over[buffer];
           end
           if (passed_over[buffer] == BUFFERS) begin
-            fail($sformatf("stream %0d requesting through %0d grants of other streams", buffer + 1,
-                           BUFFERS));
+            fail($sformatf(
+                 "stream %0d requesting through %0d grants of other streams", buffer + 1, BUFFERS));
           end
         end
       end
@@ -425,19 +531,54 @@ module tb_itb_rdma;
     if (!rst_n) begin
       clear_model();
       ar_hold <= 1'b0;
+      arvalid_prev <= 1'b0;
+      ar_fire_prev <= 1'b0;
       rvalid <= 1'b0;
       arready <= 1'b0;
       rbeat_ready <= '0;
     end else begin
       // AR channel
       if (ar_hold && !(arvalid && arid == ar_hold_id && araddr == ar_hold_addr &&
-                       arlen == ar_hold_len)) begin
+                       arlen == ar_hold_len && arqos == ar_hold_qos)) begin
         fail("AR changed under back-pressure");
       end
       ar_hold <= arvalid && !arready;
       ar_hold_id <= arid;
       ar_hold_addr <= araddr;
       ar_hold_len <= arlen;
+      ar_hold_qos <= arqos;
+
+      // QoS of each burst, and the charge of every ID 0 handshake
+      step_qos_model();
+      if (desc_charge_valid != (arvalid && arready && arid == 0)) begin
+        fail($sformatf(
+             "descriptor charge valid %0d at AR valid %0d ready %0d id %0d",
+             desc_charge_valid,
+             arvalid,
+             arready,
+             arid
+             ));
+      end else if (desc_charge_valid && expect_ar[0].size() != 0) begin
+        if (desc_charge.queue != expect_ar[0][0].tag.queue ||
+            int'(desc_charge.bytes) != 32 * (int'(arlen) + 1)) begin
+          fail($sformatf(
+               "descriptor charge queue %0d bytes %0d, expected %0d and %0d",
+               desc_charge.queue,
+               desc_charge.bytes,
+               expect_ar[0][0].tag.queue,
+               32 * (int'(arlen) + 1)
+               ));
+        end
+        charges_checked++;
+      end
+      arvalid_prev <= arvalid;
+      ar_fire_prev <= arvalid && arready;
+
+      // QoS values and ID 0 waiting queues, changing now and then
+      for (int q = 0; q < QUEUES; q++) begin
+        if (($urandom % 1000) < qos_change_per_mille) qos_value[q] <= random_qos();
+        if (($urandom % 1000) < qos_change_per_mille) id0_wait[q] <= chance(20);
+      end
 
       if (arvalid && arready) begin
         int unsigned id;
@@ -635,6 +776,7 @@ module tb_itb_rdma;
     if (rst_n && rdseg_valid && rdseg_ready) begin
       expect_segment(rdseg);
       segments_sent++;
+      qos_taken_now[int'(rdseg.stream)][int'(rdseg.tag.queue)]++;
     end
     if (!rdseg_valid || (rst_n && rdseg_ready)) begin
       if (generate_on && chance(seg_pct)) begin
@@ -647,6 +789,7 @@ module tb_itb_rdma;
     if (rst_n && dreq_valid && dreq_ready) begin
       expect_dreq(dreq);
       dreqs_sent++;
+      qos_taken_now[0][int'(dreq.queue)]++;
     end
     if (!dreq_valid || (rst_n && dreq_ready)) begin
       if (generate_on && chance(dreq_pct)) begin
@@ -745,6 +888,11 @@ module tb_itb_rdma;
     rvalid = 1'b0;
     arready = 1'b0;
     rbeat_ready = '0;
+    for (int q = 0; q < QUEUES; q++) begin
+      qos_value[q] = random_qos();
+      qos_value_prev[q] = '0;
+    end
+    id0_wait = '0;
 
     // Random traffic with back-pressure, errors and full buffers
     generate_on = 1'b1;
@@ -771,6 +919,13 @@ module tb_itb_rdma;
     $display("bus errors: %0d expected, %0d reported; most outstanding %0d, on stream 0 %0d",
              errors_expected, errors_reported, max_outstanding, max_outstanding_desc);
     covered = limits_covered();
+    $display(
+        "QoS: %0d bursts checked, %0d raised by inheritance (%0d on id 0), %0d at their own value",
+        qos_checked, qos_raised, qos_raised_id0, qos_own);
+    $display("descriptor charges checked: %0d", charges_checked);
+    if (qos_raised == 0 || qos_raised_id0 == 0 || qos_own == 0 || charges_checked == 0) begin
+      fail("inheritance, own values or descriptor charges not exercised");
+    end
 
     // AR rate: one-beat segments on every stream, short latency, no back-pressure
     for (int q = 0; q < QUEUES; q++) begin
@@ -807,8 +962,11 @@ module tb_itb_rdma;
                buffer + 1, stream_grants[buffer], most_passed_over[buffer]);
       if (stream_grants[buffer] < 100) fail($sformatf("stream %0d starved", buffer + 1));
       if (most_passed_over[buffer] > 2) begin
-        fail($sformatf("stream %0d waited for %0d grants of two other streams", buffer + 1,
-                       most_passed_over[buffer]));
+        fail($sformatf(
+             "stream %0d waited for %0d grants of two other streams",
+             buffer + 1,
+             most_passed_over[buffer]
+             ));
       end
     end
     drain(20000);
