@@ -21,6 +21,7 @@ module itb_desc
     output logic                     o_dreq_valid,
     input  logic                     i_dreq_ready,
     output itb_dreq_t                o_dreq,
+    output logic        [QUEUES-1:0] o_id0_wait,
     input  logic                     i_dbeat_valid,
     input  itb_dbeat_t               i_dbeat,
     output logic                     o_job_valid,
@@ -112,6 +113,7 @@ module itb_desc
   itb_index_t [  QUEUES-1:0] fetch_next;
   logic                      fetch_go;
   tag_index_t                fetch_go_tag;
+  logic       [  QUEUES-1:0] fetch_wait;
   logic                      slot_valid;
   tag_index_t                slot_tag;
   logic       [  SLOT_W-1:0] slot;
@@ -175,6 +177,7 @@ module itb_desc
       .o_dreq_valid (o_dreq_valid),
       .i_dreq_ready (i_dreq_ready),
       .o_dreq       (o_dreq),
+      .o_fetch_wait (fetch_wait),
       .i_tload_valid(tload_valid),
       .o_tload_ready(tload_ready),
       .i_tload      (tload),
@@ -205,6 +208,7 @@ module itb_desc
   itb_prot_t  [QUEUES-1:0]             load_prot;
   logic       [QUEUES-1:0]             load_stop;
   logic       [QUEUES-1:0]             load_busy;
+  logic       [QUEUES-1:0]             load_wait;
   logic                                load_go;
   itb_queue_t                          load_go_queue;
 
@@ -245,6 +249,7 @@ module itb_desc
       .o_load_start      (load_go),
       .o_load_start_queue(load_go_queue),
       .o_load_busy       (load_busy),
+      .o_load_wait       (load_wait),
       .o_tload_valid     (tload_valid),
       .i_tload_ready     (tload_ready),
       .o_tload           (tload),
@@ -263,6 +268,18 @@ module itb_desc
       .o_tinval_valid    (o_tinval_valid),
       .o_tinval_queue    (o_tinval_queue)
   );
+
+  // Queues with ID 0 work to hand to itb_rdma, for QoS inheritance: a fetch due or
+  // started, or a table load due or offering bursts. A request goes false in the
+  // cycle after its start, when the engine's own term has taken over.
+  logic [QUEUES-1:0] id0_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) id0_wait_r <= '0;
+    else id0_wait_r <= fetch_pending | fetch_wait | load_request | load_wait;
+  end
+
+  assign o_id0_wait = id0_wait_r;
 
   // Descriptor store, reader, validation and the job handed to the walker
   logic                    store_we;

@@ -30,6 +30,7 @@ module itb_desc_fetch
     output logic                        o_dreq_valid,
     input  logic                        i_dreq_ready,
     output itb_dreq_t                   o_dreq,
+    output logic       [    QUEUES-1:0] o_fetch_wait,
     input  logic                        i_tload_valid,
     output logic                        o_tload_ready,
     input  itb_dreq_t                   i_tload,
@@ -203,6 +204,14 @@ module itb_desc_fetch
   assign o_slot_valid = (state_r == FETCH_ADDR);
   assign o_slot_tag = tag_r;
   assign o_slot = slot_sum;
+
+  // Queue whose fetch has started and still has a burst to hand over
+  always_comb begin
+    o_fetch_wait = '0;
+    if ((state_r == FETCH_SELECT) || (state_r == FETCH_ADDR) || (state_r == FETCH_REQUEST)) begin
+      o_fetch_wait[tag_r[TAG_W-1:1]] = 1'b1;
+    end
+  end
 
   // Gated with the reset so no request leaves in the first reset cycle
   logic table_issue;

@@ -25,6 +25,7 @@ module itb_desc_tables
     output logic                                     o_load_start,
     output itb_queue_t                               o_load_start_queue,
     output logic       [     QUEUES-1:0]             o_load_busy,
+    output logic       [     QUEUES-1:0]             o_load_wait,
     // Table bursts to the descriptor fetch and their beats
     output logic                                     o_tload_valid,
     input  logic                                     i_tload_ready,
@@ -205,6 +206,7 @@ module itb_desc_tables
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       o_load_busy[q] = (active_r && (queue_r == QUEUE_W'(q))) || (inflight_r[q] != '0);
+      o_load_wait[q] = o_tload_valid && (queue_r == QUEUE_W'(q));
     end
   end
 
