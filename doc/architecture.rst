@@ -918,6 +918,35 @@ which records the fault and raises ``o_aborted`` for the tag. The errored data
 and the rest of the job's tiles in flight still flow through the pipes, so
 every buffer stays in step, and itb_wdma drops all of that job's writes.
 
+QoS on the read port
+--------------------
+
+A burst takes its ARQOS as it enters the AR output register, which is the
+cycle before it is first presented. The value is the higher of its queue's
+value from itb_qos and the inherited value of its read ID, and it waits in a
+flop of its own beside the other address fields, so ``o_rd_arqos`` leaves
+straight from that flop. The AR skid buffer is written out in itb_rdma rather
+than taken from itb_skid for this reason: a burst granted while the output
+register is stalled waits in the skid entry and takes its value only when it
+moves up.
+
+For each read ID and queue, itb_rdma counts the segments (for ID 0 the
+requests from itb_desc) it has taken and whose last burst has not yet entered
+the output register. The splitter marks the last burst of each segment for
+this. A count can reach 13: two segments in the intake skid, eight in the
+segment queue, one in the splitter, the offered burst and the skid entry.
+Assertions check that no count overflows or underflows. A queue with a nonzero
+count waits on that ID, and for ID 0 so does every queue that itb_desc flags
+on ``o_id0_wait`` (a fetch or table load still to hand a burst over). Each
+cycle the highest value among the waiting queues of an ID is registered as its
+inherited value. The maximum is formed level by level (is any waiting queue at
+or above level v) and then encoded, which fits in one stage.
+
+Each ID 0 handshake also sends itb_qos the burst's bytes (``o_desc_charge``)
+in the same cycle, so that pulse follows ARREADY through one gate. itb_qos
+takes it into its charge sums, and the constraints give the feed-through its
+own 200 ps.
+
 Pixel pipes
 ===========
 
@@ -1431,6 +1460,7 @@ valid never depends on ready, and valid and data hold until accepted.
 From, to               Type                  Per                 Contents and rules
 =====================  ====================  ==================  ============================================================
 itb_desc, itb_rdma     itb_dreq_t            Burst               Queue, address, length, stream ID and AxPROT. Beats come back without back-pressure, so desc must have room for every beat it asks for
+itb_desc, itb_rdma     id0_wait              Queue               A descriptor fetch or table load is due or has a burst still to hand over, from flops. rdma adds it to the queues waiting on ID 0 for QoS inheritance
 itb_desc, itb_walk     itb_job_t             Job                 The validated descriptor with tag, ring index, record address, stream ID, AxPROT and load number
 itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)

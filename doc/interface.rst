@@ -1438,12 +1438,28 @@ is held with the other address fields until the handshake.
 The queue sets are these:
 
 * Read stream ``s`` (ARID 1 to 5): ``S_s(n)`` holds every queue with a read
-  segment of stream ``s`` that the read DMA accepted from the walker in a cycle
-  before ``n`` and whose last burst was not yet chosen (in the sense above) in
-  a cycle before ``n``.
-* ARID 0: ``S_0(n)`` holds every queue that has a descriptor fetch or a table
-  load waiting for a burst to be issued in cycle ``n``, registered in itb_desc
-  as ``o_id0_wait``.
+  segment of stream ``s`` and at least one byte that the read DMA accepted
+  from the walker in a cycle before ``n`` and whose last burst was not yet
+  chosen (in the sense above) in a cycle before ``n``.
+* ARID 0: ``S_0(n)`` holds every queue with ``o_id0_wait`` of itb_desc set in
+  cycle ``n``, and every queue with a descriptor or table request that the
+  read DMA accepted from itb_desc in a cycle before ``n`` and whose burst was
+  not yet chosen in a cycle before ``n``. ``o_id0_wait`` is a register. Its bit
+  for queue ``q`` is set in cycle ``n`` when one of these held in cycle
+  ``n - 1``:
+
+  - A descriptor fetch of ``q`` was due. ENABLE is 1, the queue is not halted,
+    the next ring index to fetch differs from TAIL, and the queue either holds
+    no job or holds one job that is past FETCH and has not faulted.
+  - The fetch engine had started a fetch for ``q`` and had not handed the
+    second of its two bursts to the read DMA in a cycle before ``n - 1``.
+  - A table load of the oldest job of ``q`` was due. The job is in LOAD, has
+    not faulted, loads a CLUT or coefficients, and its load has not started.
+  - The load engine was offering a table burst of ``q`` to the fetch engine.
+
+  A queue whose fetch or load goes ahead thus stays in ``S_0`` from the
+  second cycle after the work becomes due until its last burst is chosen, with
+  no gap where itb_desc hands a burst to the read DMA.
 * Write channel: ``S_W(n)`` holds every queue with a data beat that the write
   DMA accepted from the packer in a cycle before ``n``, with at least one
   strobe bit set, and whose burst's AW was not yet chosen in a cycle before
