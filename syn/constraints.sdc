@@ -81,6 +81,10 @@ set registered_inputs {
     i_grant_queue
     i_aborted
   }
+  itb_rdma {
+    i_qos_value
+    i_id0_wait
+  }
 }
 # The scheduler's backlog, eligible and fence inputs come from o_backlog,
 # o_eligible and o_fence_wait of itb_walk_ctx, which are flops, its queue
@@ -88,7 +92,8 @@ set registered_inputs {
 # of itb_walk_charge. Its queue settings are the register flops of itb_regs,
 # the tail through one AND with the ring mask. The walker's grant queue is pick_queue_r of
 # itb_sched, and its abort flags are aborted_r of itb_desc behind the reset
-# gate.
+# gate. The read DMA's QoS values are o_value of itb_qos and its ID 0 queues
+# id0_wait_r of itb_desc.
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
   foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
     port_delay input_delay [list -max $registered_input_max] [get_ports $port*]
@@ -97,6 +102,20 @@ if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(D
 port_delay input_delay [list -min $input_min] $data_inputs
 port_delay output_delay [list -max $output_max] [all_outputs]
 port_delay output_delay [list -min $output_min] [all_outputs]
+
+# The descriptor charge of itb_rdma is a pulse in the cycle of an ID 0 AR
+# handshake, so it follows ARREADY from the SoC through one gate to itb_qos,
+# which takes it straight into its charge sums. The feed-through gets 200 ps
+# after the SoC's input budget, and itb_qos sees the charge that much later.
+set feedthrough_budget 200
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "itb_rdma"} {
+  set feedthrough_output_max [expr {$clock_period - $clock_uncertainty - $input_max - $feedthrough_budget}]
+  port_delay output_delay [list -max $feedthrough_output_max] [get_ports o_desc_charge*]
+}
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "itb_qos"} {
+  set feedthrough_input_max [expr {$input_max + $feedthrough_budget + $wire_budget}]
+  port_delay input_delay [list -max $feedthrough_input_max] [get_ports i_desc_charge*]
+}
 
 # Several units gate an output with i_rst_n so that no port raises a request
 # in reset. We leave the reset out of those paths: the flops behind each gate
