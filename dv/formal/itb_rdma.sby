@@ -11,7 +11,7 @@ abc pdr
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top itb_rdma_props itb_pkg.sv itb_fifo.sv itb_head_fifo.sv itb_skid.sv itb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv itb_rdma_stream.sv itb_rdma_track.sv itb_rdma.sv itb_rdma_props.sv
 cutpoint w:u_rdma.free_count w:u_rdma.release_valid w:u_rdma.release_queue
-cutpoint w:u_rdma.burst_valid w:u_rdma.burst_room w:u_rdma.burst_addr w:u_rdma.burst_len w:u_rdma.burst_tag w:u_rdma.burst_sid w:u_rdma.burst_prot w:u_rdma.burst_pos w:u_rdma.seg_ready_buf
+cutpoint w:u_rdma.burst_valid w:u_rdma.burst_room w:u_rdma.burst_addr w:u_rdma.burst_len w:u_rdma.burst_tag w:u_rdma.burst_sid w:u_rdma.burst_prot w:u_rdma.burst_pos w:u_rdma.burst_last w:u_rdma.seg_ready_buf
 prep -top itb_rdma_props
 
 [files]

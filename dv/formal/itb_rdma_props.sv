@@ -4,21 +4,23 @@ module itb_rdma_props
 #(
     parameter int unsigned CHECK = 0
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input itb_qcfg_t   [ QUEUES-1:0]  i_qcfg,
-    input logic                       i_dreq_valid,
-    input itb_dreq_t                  i_dreq,
-    input logic                       i_rdseg_valid,
-    input itb_rdseg_t                 i_rdseg,
-    input logic        [        4:0]  i_rbeat_ready,
-    input logic                       i_rd_arready,
-    input logic                       i_rd_rvalid,
-    input logic        [AXI_ID_W-1:0] i_rd_rid,
-    input logic        [  BEAT_W-1:0] i_rd_rdata,
-    input logic        [         1:0] i_rd_rresp,
-    input logic                       i_rd_rlast,
-    input logic                       i_watch
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input itb_qcfg_t  [  QUEUES-1:0] i_qcfg,
+    input itb_qos_t   [  QUEUES-1:0] i_qos_value,
+    input logic       [  QUEUES-1:0] i_id0_wait,
+    input logic                      i_dreq_valid,
+    input itb_dreq_t                 i_dreq,
+    input logic                      i_rdseg_valid,
+    input itb_rdseg_t                i_rdseg,
+    input logic       [         4:0] i_rbeat_ready,
+    input logic                      i_rd_arready,
+    input logic                      i_rd_rvalid,
+    input logic       [AXI_ID_W-1:0] i_rd_rid,
+    input logic       [  BEAT_W-1:0] i_rd_rdata,
+    input logic       [         1:0] i_rd_rresp,
+    input logic                      i_rd_rlast,
+    input logic                      i_watch
 );
 
   localparam int unsigned COUNT_W = $clog2(RD_ENTRIES + 1);
@@ -30,25 +32,29 @@ module itb_rdma_props
   localparam int unsigned CHECK_ROUTE = 1;
   localparam int unsigned CHECK_FIELDS = 2;
 
-  logic                dreq_ready;
-  logic                rdseg_ready;
-  logic                arvalid;
-  logic [AXI_ID_W-1:0] arid;
-  itb_prot_t           arprot;
-  logic [        15:0] aruser;
-  logic                rready;
-  logic                dbeat_valid;
-  itb_dbeat_t          dbeat;
-  logic                rvalid;
-  itb_dreq_t           dreq;
-  itb_rdseg_t          rdseg;
+  logic                           dreq_ready;
+  logic                           rdseg_ready;
+  logic                           arvalid;
+  logic            [AXI_ID_W-1:0] arid;
+  itb_prot_t                      arprot;
+  logic            [        15:0] aruser;
+  logic            [         7:0] arlen;
+  logic            [   QOS_W-1:0] arqos;
+  logic                           desc_charge_valid;
+  itb_bus_charge_t                desc_charge;
+  logic                           rready;
+  logic                           dbeat_valid;
+  itb_dbeat_t                     dbeat;
+  logic                           rvalid;
+  itb_dreq_t                      dreq;
+  itb_rdseg_t                     rdseg;
 
   // Legal stimulus: in-line descriptor requests, nonempty pipe segments, known read IDs
   always_comb begin
-    dreq            = i_dreq;
-    dreq.addr[4:0]  = '0;
-    dreq.len        = i_dreq.len & ~i_dreq.addr[6:5];
-    rdseg           = i_rdseg;
+    dreq           = i_dreq;
+    dreq.addr[4:0] = '0;
+    dreq.len       = i_dreq.len & ~i_dreq.addr[6:5];
+    rdseg          = i_rdseg;
     if ((rdseg.stream == STR_DESC) || (32'(rdseg.stream) > 5)) rdseg.stream = STR_P1_Y;
     if (rdseg.bytes == '0) rdseg.bytes = ROWBYTES_W'(1);
 
@@ -64,52 +70,57 @@ module itb_rdma_props
   assign rvalid = i_rd_rvalid && (32'(i_rd_rid) < 6);
 
   itb_rdma u_rdma (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_qcfg          (i_qcfg),
-      .i_dreq_valid    (i_dreq_valid),
-      .o_dreq_ready    (dreq_ready),
-      .i_dreq          (dreq),
-      .o_dbeat_valid   (dbeat_valid),
-      .o_dbeat         (dbeat),
-      .i_rdseg_valid   (i_rdseg_valid),
-      .o_rdseg_ready   (rdseg_ready),
-      .i_rdseg         (rdseg),
-      .o_rbeat_valid   (),
-      .i_rbeat_ready   (i_rbeat_ready),
-      .o_rbeat         (),
-      .o_rd_err_valid  (),
-      .o_rd_err        (),
-      .o_rd_bytes_valid(),
-      .o_rd_bytes      (),
-      .o_rd_arvalid    (arvalid),
-      .i_rd_arready    (i_rd_arready),
-      .o_rd_arid       (arid),
-      .o_rd_araddr     (),
-      .o_rd_arlen      (),
-      .o_rd_arsize     (),
-      .o_rd_arburst    (),
-      .o_rd_arprot     (arprot),
-      .o_rd_arcache    (),
-      .o_rd_aruser     (aruser),
-      .i_rd_rvalid     (rvalid),
-      .o_rd_rready     (rready),
-      .i_rd_rid        (i_rd_rid),
-      .i_rd_rdata      (i_rd_rdata),
-      .i_rd_rresp      (i_rd_rresp),
-      .i_rd_rlast      (i_rd_rlast)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_qcfg             (i_qcfg),
+      .i_qos_value        (i_qos_value),
+      .i_id0_wait         (i_id0_wait),
+      .i_dreq_valid       (i_dreq_valid),
+      .o_dreq_ready       (dreq_ready),
+      .i_dreq             (dreq),
+      .o_dbeat_valid      (dbeat_valid),
+      .o_dbeat            (dbeat),
+      .i_rdseg_valid      (i_rdseg_valid),
+      .o_rdseg_ready      (rdseg_ready),
+      .i_rdseg            (rdseg),
+      .o_rbeat_valid      (),
+      .i_rbeat_ready      (i_rbeat_ready),
+      .o_rbeat            (),
+      .o_rd_err_valid     (),
+      .o_rd_err           (),
+      .o_rd_bytes_valid   (),
+      .o_rd_bytes         (),
+      .o_desc_charge_valid(desc_charge_valid),
+      .o_desc_charge      (desc_charge),
+      .o_rd_arvalid       (arvalid),
+      .i_rd_arready       (i_rd_arready),
+      .o_rd_arid          (arid),
+      .o_rd_araddr        (),
+      .o_rd_arlen         (arlen),
+      .o_rd_arsize        (),
+      .o_rd_arburst       (),
+      .o_rd_arprot        (arprot),
+      .o_rd_arcache       (),
+      .o_rd_aruser        (aruser),
+      .o_rd_arqos         (arqos),
+      .i_rd_rvalid        (rvalid),
+      .o_rd_rready        (rready),
+      .i_rd_rid           (i_rd_rid),
+      .i_rd_rdata         (i_rd_rdata),
+      .i_rd_rresp         (i_rd_rresp),
+      .i_rd_rlast         (i_rd_rlast)
   );
 
   // Issue decisions inside the unit
-  logic               grant_desc;
-  logic [        4:0] grant_pipe;
-  logic               issue_valid;
-  itb_queue_t         issue_queue;
-  logic [COUNT_W-1:0] free_count;
-  logic [COUNT_W-1:0] issue_queue_count;
-  logic [RDCAP_W-1:0] cap_r               [QUEUES];
+  logic                     grant_desc;
+  logic       [        4:0] grant_pipe;
+  logic                     issue_valid;
+  itb_queue_t               issue_queue;
+  logic       [COUNT_W-1:0] free_count;
+  logic       [COUNT_W-1:0] issue_queue_count;
+  logic       [RDCAP_W-1:0] cap_r             [QUEUES];
 
-  logic [        5:0] grants;
+  logic       [        5:0] grants;
 
   assign grant_desc        = u_rdma.grant_desc;
   assign grant_pipe        = u_rdma.grant_pipe;
@@ -125,6 +136,23 @@ module itb_rdma_props
       cap_r[q] <= (i_qcfg[q].rd_cap == '0) ? RDCAP_W'(1) : i_qcfg[q].rd_cap;
     end
   end
+
+  // ARQOS held under back-pressure, and one descriptor charge for every ID 0
+  // handshake with the burst's bytes
+  logic             ar_wait_r;
+  logic [QOS_W-1:0] arqos_r;
+  logic             arqos_held;
+  logic             charge_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ar_wait_r <= 1'b0;
+    else ar_wait_r <= arvalid && !i_rd_arready;
+    arqos_r <= arqos;
+  end
+
+  assign arqos_held = !ar_wait_r || (arqos == arqos_r);
+  assign charge_ok = (desc_charge_valid == (arvalid && i_rd_arready && (arid == '0))) &&
+      (!desc_charge_valid || (desc_charge.bytes == 8'((32'(arlen) + 1) * 32)));
 
   // Read data routing: each accepted R beat, a cycle later, goes to itb_desc for ID 0
   // and to exactly the ring of stream n for ID n, with its data and error bit
@@ -168,28 +196,28 @@ module itb_rdma_props
   // AR fields: one watched segment and the bursts of its stream ahead of it. A
   // segment is cut at 128-byte lines, so its burst count follows from its first
   // beat in the line and its beat count.
-  logic                     seg_fire;
-  logic [              2:0] seg_stream;
-  logic [              1:0] seg_first;
-  logic [ROWBYTES_W:0]      seg_beats;
-  logic [     BURSTS_W-1:0] seg_bursts;
-  logic                     ar_fire;
-  logic [     BURSTS_W-1:0] ar_pending_r   [STREAMS];
-  logic [     BURSTS_W-1:0] issue_pending_r[STREAMS];
-  logic                     issue_valid_w;
-  logic [AXI_ID_W-1:0]      issue_id;
-  itb_tag_t                 issue_tag;
+  logic                    seg_fire;
+  logic     [         2:0] seg_stream;
+  logic     [         1:0] seg_first;
+  logic     [ROWBYTES_W:0] seg_beats;
+  logic     [BURSTS_W-1:0] seg_bursts;
+  logic                    ar_fire;
+  logic     [BURSTS_W-1:0] ar_pending_r   [STREAMS];
+  logic     [BURSTS_W-1:0] issue_pending_r[STREAMS];
+  logic                    issue_valid_w;
+  logic     [AXI_ID_W-1:0] issue_id;
+  itb_tag_t                issue_tag;
 
-  assign seg_fire   = i_rdseg_valid && rdseg_ready;
+  assign seg_fire = i_rdseg_valid && rdseg_ready;
   assign seg_stream = 3'(rdseg.stream);
-  assign seg_first  = rdseg.addr[6:5];
+  assign seg_first = rdseg.addr[6:5];
   assign seg_beats  = (ROWBYTES_W + 1)'(((ROWBYTES_W + 1)'(rdseg.addr[4:0]) + (ROWBYTES_W + 1)'(rdseg.bytes)
       + (ROWBYTES_W + 1)'(31)) >> 5);
   assign seg_bursts = BURSTS_W'(((BURSTS_W + 4)'(seg_first) + (BURSTS_W + 4)'(seg_beats) + 3) >> 2);
-  assign ar_fire    = arvalid && i_rd_arready;
+  assign ar_fire = arvalid && i_rd_arready;
   assign issue_valid_w = u_rdma.issue_valid;
-  assign issue_id   = AXI_ID_W'(u_rdma.issue_id);
-  assign issue_tag  = u_rdma.issue_tag;
+  assign issue_id = AXI_ID_W'(u_rdma.issue_id);
+  assign issue_tag = u_rdma.issue_tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,20 +237,20 @@ module itb_rdma_props
     end
   end
 
-  logic                    watch_armed_r;
-  logic [             2:0] watch_stream_r;
-  itb_tag_t                watch_tag_r;
-  itb_sid_t                watch_sid_r;
-  itb_prot_t               watch_prot_r;
-  logic [ADDR_W-1:7]       watch_line_r;
-  logic [             1:0] watch_first_r;
-  logic                    watch_started_r;
-  logic [    BURSTS_W-1:0] watch_ar_ahead_r;
-  logic [    BURSTS_W-1:0] watch_ar_left_r;
-  logic [    BURSTS_W-1:0] watch_issue_ahead_r;
-  logic [    BURSTS_W-1:0] watch_issue_left_r;
-  logic                    watch_ar;
-  logic                    watch_issue;
+  logic                     watch_armed_r;
+  logic      [         2:0] watch_stream_r;
+  itb_tag_t                 watch_tag_r;
+  itb_sid_t                 watch_sid_r;
+  itb_prot_t                watch_prot_r;
+  logic      [  ADDR_W-1:7] watch_line_r;
+  logic      [         1:0] watch_first_r;
+  logic                     watch_started_r;
+  logic      [BURSTS_W-1:0] watch_ar_ahead_r;
+  logic      [BURSTS_W-1:0] watch_ar_left_r;
+  logic      [BURSTS_W-1:0] watch_issue_ahead_r;
+  logic      [BURSTS_W-1:0] watch_issue_left_r;
+  logic                     watch_ar;
+  logic                     watch_issue;
 
   assign watch_ar = ar_fire && watch_armed_r && (arid == AXI_ID_W'(watch_stream_r))
       && (watch_ar_ahead_r == '0) && (watch_ar_left_r != '0);
@@ -244,19 +272,19 @@ module itb_rdma_props
       watch_issue_ahead_r <= '0;
       watch_issue_left_r  <= '0;
     end else if (seg_fire && i_watch && !watch_armed_r) begin
-      watch_armed_r       <= 1'b1;
-      watch_stream_r      <= seg_stream;
-      watch_tag_r         <= rdseg.tag;
-      watch_sid_r         <= rdseg.sid;
-      watch_prot_r        <= rdseg.prot;
-      watch_line_r        <= rdseg.addr[ADDR_W-1:7];
-      watch_first_r       <= seg_first;
+      watch_armed_r <= 1'b1;
+      watch_stream_r <= seg_stream;
+      watch_tag_r <= rdseg.tag;
+      watch_sid_r <= rdseg.sid;
+      watch_prot_r <= rdseg.prot;
+      watch_line_r <= rdseg.addr[ADDR_W-1:7];
+      watch_first_r <= seg_first;
       watch_ar_ahead_r    <= ar_pending_r[seg_stream]
           - BURSTS_W'(ar_fire && (arid == AXI_ID_W'(seg_stream)));
-      watch_ar_left_r     <= seg_bursts;
+      watch_ar_left_r <= seg_bursts;
       watch_issue_ahead_r <= issue_pending_r[seg_stream]
           - BURSTS_W'(issue_valid_w && (issue_id == AXI_ID_W'(seg_stream)));
-      watch_issue_left_r  <= seg_bursts;
+      watch_issue_left_r <= seg_bursts;
     end else if (watch_armed_r) begin
       if (ar_fire && (arid == AXI_ID_W'(watch_stream_r))) begin
         if (watch_ar_ahead_r != '0) begin
@@ -318,6 +346,8 @@ module itb_rdma_props
       if (grant_desc) assert (free_count != '0);
       assert ((grants & (grants - 1'b1)) == '0);
       if (issue_valid) assert (issue_queue_count < COUNT_W'(cap_r[issue_queue]));
+      assert (arqos_held);
+      assert (charge_ok);
     end else begin
       assert (!arvalid && !dreq_ready && !rdseg_ready);
     end
@@ -346,6 +376,10 @@ module itb_rdma_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_known);
   p_issue_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_issue |-> issue_tag == watch_tag_r);
+  p_arqos_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arqos_held);
+  p_desc_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) charge_ok);
   p_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !arvalid && !dreq_ready && !rdseg_ready);
 `endif

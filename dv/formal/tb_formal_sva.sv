@@ -143,11 +143,15 @@ module tb_formal_sva
   logic [1:0]           rd_rresp;
   logic                 rd_rlast;
   logic                 rd_watch;
+  itb_qos_t [QUEUES-1:0] rd_qos_value;
+  logic [QUEUES-1:0]    rd_id0_wait;
 
   itb_rdma_props u_rdma (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_qcfg       (rd_qcfg),
+      .i_qos_value  (rd_qos_value),
+      .i_id0_wait   (rd_id0_wait),
       .i_dreq_valid (rd_dreq_valid),
       .i_dreq       (rd_dreq),
       .i_rdseg_valid(rd_rdseg_valid),
@@ -393,6 +397,8 @@ module tb_formal_sva
     rd_rdseg.bytes  = 13'($urandom % 600);
     rd_rbeat_ready  = 5'($urandom);
     rd_watch        = ($urandom % 8) == 0;
+    rd_qos_value    = {$urandom, $urandom};
+    rd_id0_wait     = 16'($urandom);
     rd_arready      = 1'($urandom);
     respond         = ($urandom % 3) != 0;
     rd_rdata        = random_beat();
