@@ -15,6 +15,8 @@ module itb_wdma_props
     input itb_tag_t                 i_beat_tag,
     input logic      [ADDR_W-8:0]   i_beat_line,
     input logic      [  TAGS-1:0]   i_aborted,
+    input logic      [QUEUES-1:0][WRCAP_W-1:0] i_wr_cap,
+    input itb_qos_t  [QUEUES-1:0]   i_qos_value,
     input logic                     i_wr_awready,
     input logic                     i_wr_wready,
     input logic                     i_wr_bvalid,
@@ -37,6 +39,18 @@ module itb_wdma_props
   logic        bvalid;
   logic        wvalid;
   logic        wlast;
+  itb_qcfg_t [QUEUES-1:0] qcfg;
+  itb_qos_t    awqos;
+  logic        rec_charge_valid;
+  itb_bus_charge_t rec_charge;
+
+  // Only WR_CAP of the queue configuration reaches the unit
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      qcfg[q]        = '0;
+      qcfg[q].wr_cap = i_wr_cap[q];
+    end
+  end
 
   // Legal beats: bursts of one tag in one 128-byte line, at most four beats,
   // end-of-job and fence markers only between bursts, no beat of a job after its
@@ -111,6 +125,10 @@ module itb_wdma_props
       .o_beat_ready    (beat_ready),
       .i_beat          (beat),
       .i_aborted       (aborted_r),
+      .i_qcfg          (qcfg),
+      .i_qos_value     (i_qos_value),
+      .o_rec_charge_valid(rec_charge_valid),
+      .o_rec_charge    (rec_charge),
       .o_fence_valid   (fence_valid),
       .o_fence_tag     (fence_tag),
       .o_retire_valid  (retire_valid),
@@ -131,6 +149,7 @@ module itb_wdma_props
       .o_wr_awprot     (),
       .o_wr_awcache    (),
       .o_wr_awuser     (),
+      .o_wr_awqos      (awqos),
       .o_wr_wvalid     (wvalid),
       .i_wr_wready     (i_wr_wready),
       .o_wr_wdata      (),
@@ -378,9 +397,43 @@ module itb_wdma_props
     end
   end
 
+  // Write cap: a burst is chosen only while its queue's bursts chosen and not
+  // answered stay below the cap of the cycle before, 0 counting as 1. AWQOS holds
+  // while AW waits, and the record charge comes with every record handshake alone.
+  logic [QUEUES-1:0][WRCAP_W-1:0] cap_r;
+  logic [COUNT_W-1:0] capped_r[QUEUES];
+  logic               aw_wait_r;
+  itb_qos_t           awqos_r;
+  itb_queue_t         push_queue;
+  logic [COUNT_W-1:0] push_cap;
+
+  assign push_queue = push_tag.queue;
+  assign push_cap   = (cap_r[push_queue] == '0) ? COUNT_W'(1) : COUNT_W'(cap_r[push_queue]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_r     <= '0;
+      aw_wait_r <= 1'b0;
+      awqos_r   <= '0;
+      for (int q = 0; q < QUEUES; q++) capped_r[q] <= '0;
+    end else begin
+      cap_r     <= i_wr_cap;
+      aw_wait_r <= awvalid && !i_wr_awready;
+      awqos_r   <= awqos;
+      for (int q = 0; q < QUEUES; q++) begin
+        capped_r[q] <= capped_r[q] + COUNT_W'(push && (push_queue == itb_queue_t'(q)))
+            - COUNT_W'(bvalid && (i_wr_bid == AXI_ID_W'(q)));
+      end
+    end
+  end
+
   // Burst counts, with the real tracker
   always_comb begin
     if (i_rst_n && !JOBS) begin
+      if (push) assert (capped_r[push_queue] < push_cap);
+      if (aw_wait_r) assert (awvalid && (awqos == awqos_r));
+      assert (rec_charge_valid == (aw_fire && aw_record));
+      if (rec_charge_valid) assert (rec_charge.queue == aw_tag.queue && rec_charge.bytes == 8'd32);
       if (resp_valid && !resp_record) assert (resp_bursts != '0);
       if (aw_skip) assert (skip_bursts != '0);
       if (retire_valid) assert (retire_bursts == '0);
@@ -565,6 +618,13 @@ module itb_wdma_props
   // Concurrent copies
   p_invariants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holds_shape);
+  p_cap_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> capped_r[push_queue] < push_cap);
+  p_awqos_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_wait_r |-> awqos == awqos_r);
+  p_record_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_charge_valid == (aw_fire && aw_record));
   p_resp_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resp_valid && !resp_record |-> resp_bursts != '0);

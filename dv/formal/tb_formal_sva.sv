@@ -239,6 +239,8 @@ module tb_formal_sva
   logic              wd_bvalid;
   logic [3:0]        wd_bid;
   logic [1:0]        wd_bresp;
+  logic [QUEUES-1:0][WRCAP_W-1:0] wd_wr_cap;
+  itb_qos_t [QUEUES-1:0] wd_qos_value;
 
   itb_wdma_props u_wdma (
       .i_clk       (clk),
@@ -250,6 +252,8 @@ module tb_formal_sva
       .i_beat_tag  (wd_beat_tag),
       .i_beat_line (wd_beat_line),
       .i_aborted   (wd_aborted),
+      .i_wr_cap    (wd_wr_cap),
+      .i_qos_value (wd_qos_value),
       .i_wr_awready(wd_awready),
       .i_wr_wready (wd_wready),
       .i_wr_bvalid (wd_bvalid),
@@ -417,6 +421,12 @@ module tb_formal_sva
     wd_bvalid       = 1'($urandom);
     wd_bid          = 4'($urandom % 2);
     wd_bresp        = (($urandom % 16) == 0) ? RESP_SLVERR : RESP_OKAY;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (($urandom % 256) == 0) begin
+        wd_wr_cap[q] = (($urandom % 4) == 0) ? WRCAP_W'(WRCAP_DEFAULT) : WRCAP_W'($urandom % 5);
+      end
+      wd_qos_value[q] = itb_qos_t'($urandom);
+    end
     ro_cmd_valid    = 1'($urandom);
     ro_cmd_mode     = itb_mode_e'($urandom % 8);
     ro_cmd_pass     = ($urandom % 4) == 0;
@@ -463,6 +473,7 @@ module tb_formal_sva
     watched_ars     = 0;
     records         = 0;
     dropped_notices = 0;
+    wd_wr_cap       = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
     rst_n           = 1'b0;
     configure();
     drive();

@@ -11,41 +11,46 @@ module itb_wdma
 #(
     parameter int unsigned SID_W = 16
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_beat_valid,
-    output logic                         o_beat_ready,
-    input  itb_wbeat_t                   i_beat,
-    input  logic        [      TAGS-1:0] i_aborted,
-    output logic                         o_fence_valid,
-    output itb_tag_t                     o_fence_tag,
-    output logic                         o_retire_valid,
-    output itb_retire_t                  o_retire,
-    output logic                         o_record_valid,
-    output itb_tag_t                     o_record_tag,
-    output logic                         o_wr_err_valid,
-    output itb_buserr_t                  o_wr_err,
-    output logic                         o_wr_bytes_valid,
-    output itb_bytes_t                   o_wr_bytes,
-    output logic                         o_wr_awvalid,
-    input  logic                         i_wr_awready,
-    output logic        [  AXI_ID_W-1:0] o_wr_awid,
-    output logic        [    ADDR_W-1:0] o_wr_awaddr,
-    output logic        [           7:0] o_wr_awlen,
-    output logic        [           2:0] o_wr_awsize,
-    output logic        [           1:0] o_wr_awburst,
-    output logic        [    PROT_W-1:0] o_wr_awprot,
-    output logic        [           3:0] o_wr_awcache,
-    output logic        [     SID_W-1:0] o_wr_awuser,
-    output logic                         o_wr_wvalid,
-    input  logic                         i_wr_wready,
-    output logic        [    BEAT_W-1:0] o_wr_wdata,
-    output logic        [BEAT_BYTES-1:0] o_wr_wstrb,
-    output logic                         o_wr_wlast,
-    input  logic                         i_wr_bvalid,
-    output logic                         o_wr_bready,
-    input  logic        [  AXI_ID_W-1:0] i_wr_bid,
-    input  logic        [           1:0] i_wr_bresp
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_beat_valid,
+    output logic                             o_beat_ready,
+    input  itb_wbeat_t                       i_beat,
+    input  logic            [      TAGS-1:0] i_aborted,
+    input  itb_qcfg_t       [    QUEUES-1:0] i_qcfg,
+    input  itb_qos_t        [    QUEUES-1:0] i_qos_value,
+    output logic                             o_rec_charge_valid,
+    output itb_bus_charge_t                  o_rec_charge,
+    output logic                             o_fence_valid,
+    output itb_tag_t                         o_fence_tag,
+    output logic                             o_retire_valid,
+    output itb_retire_t                      o_retire,
+    output logic                             o_record_valid,
+    output itb_tag_t                         o_record_tag,
+    output logic                             o_wr_err_valid,
+    output itb_buserr_t                      o_wr_err,
+    output logic                             o_wr_bytes_valid,
+    output itb_bytes_t                       o_wr_bytes,
+    output logic                             o_wr_awvalid,
+    input  logic                             i_wr_awready,
+    output logic            [  AXI_ID_W-1:0] o_wr_awid,
+    output logic            [    ADDR_W-1:0] o_wr_awaddr,
+    output logic            [           7:0] o_wr_awlen,
+    output logic            [           2:0] o_wr_awsize,
+    output logic            [           1:0] o_wr_awburst,
+    output logic            [    PROT_W-1:0] o_wr_awprot,
+    output logic            [           3:0] o_wr_awcache,
+    output logic            [     SID_W-1:0] o_wr_awuser,
+    output logic            [     QOS_W-1:0] o_wr_awqos,
+    output logic                             o_wr_wvalid,
+    input  logic                             i_wr_wready,
+    output logic            [    BEAT_W-1:0] o_wr_wdata,
+    output logic            [BEAT_BYTES-1:0] o_wr_wstrb,
+    output logic                             o_wr_wlast,
+    input  logic                             i_wr_bvalid,
+    output logic                             o_wr_bready,
+    input  logic            [  AXI_ID_W-1:0] i_wr_bid,
+    input  logic            [           1:0] i_wr_bresp
 );
 
   localparam int unsigned SLOTS = 8;
@@ -65,11 +70,17 @@ module itb_wdma
   localparam logic [31:0] RECORD_DONE = 32'd1;
   localparam int unsigned RECORD_INDEX_LSB = 32;
   localparam int unsigned RECORD_BYTES_LSB = 64;
+  localparam int unsigned QOS_LEVELS = 1 << QOS_W;
+  localparam int unsigned MARKS_W = $clog2(BURST_BEATS + 1);
+  localparam int unsigned WAITING_W = $clog2(BUF_DEPTH + 1);
+  localparam logic [7:0] RECORD_CHARGE = 8'd32;
 
   typedef logic [SLOT_W:0] slot_ptr_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
   typedef logic [BURSTS_W-1:0] bursts_t;
+  typedef logic [MARKS_W-1:0] marks_t;
+  typedef logic [WAITING_W-1:0] waiting_t;
 
   typedef struct packed {
     logic [BEAT_W-1:0]     data;
@@ -80,110 +91,126 @@ module itb_wdma
   } wout_t;
 
   // Burst slots
-  slot_ptr_t                        fill_ptr_r;
-  slot_ptr_t                        aw_ptr_r;
-  slot_ptr_t                        w_ptr_r;
-  beat_idx_t                        fill_beat_r;
-  logic                             fill_drop_r;
-  itb_addr_t                        slot_addr_r    [SLOTS];
-  itb_tag_t                         slot_tag_r     [SLOTS];
-  logic        [         SID_W-1:0] slot_sid_r     [SLOTS];
-  itb_prot_t                        slot_prot_r    [SLOTS];
-  beat_idx_t                        slot_len_r     [SLOTS];
-  logic        [         SLOTS-1:0] slot_record_r;
-  logic        [         SLOTS-1:0] slot_skip_r;
-  logic        [         SLOTS-1:0] slot_sent_r;
+  slot_ptr_t                                     fill_ptr_r;
+  slot_ptr_t                                     aw_ptr_r;
+  slot_ptr_t                                     w_ptr_r;
+  beat_idx_t                                     fill_beat_r;
+  logic                                          fill_drop_r;
+  itb_addr_t                                     slot_addr_r    [SLOTS];
+  itb_tag_t                                      slot_tag_r     [SLOTS];
+  logic        [         SID_W-1:0]              slot_sid_r     [SLOTS];
+  itb_prot_t                                     slot_prot_r    [SLOTS];
+  beat_idx_t                                     slot_len_r     [SLOTS];
+  logic        [         SLOTS-1:0]              slot_record_r;
+  logic        [         SLOTS-1:0]              slot_skip_r;
+  logic        [         SLOTS-1:0]              slot_sent_r;
+  marks_t                                        slot_marks_r   [SLOTS];
 
   // Input
-  logic                             slot_free_r;
-  logic                             slot_taken;
-  logic                             slot_done;
-  logic                             beat_fire;
-  logic                             data_fire;
-  logic                             eoj_fire;
-  logic                             fence_fire;
-  logic                             burst_drop;
-  logic                             commit;
-  slot_t                            fill_slot;
+  logic                                          slot_free_r;
+  logic                                          slot_taken;
+  logic                                          slot_done;
+  logic                                          beat_fire;
+  logic                                          data_fire;
+  logic                                          eoj_fire;
+  logic                                          fence_fire;
+  logic                                          burst_drop;
+  logic                                          commit;
+  slot_t                                         fill_slot;
 
   // Completion record
-  logic                             rec_pending;
-  logic                             rec_turn;
-  logic                             rec_hold_r;
-  logic                             rec_valid;
-  logic                             rec_ready;
-  itb_tag_t                         rec_tag;
-  itb_addr_t                        rec_addr;
-  itb_index_t                       rec_index;
-  logic        [RECORD_BYTES_W-1:0] rec_bytes;
-  logic        [         SID_W-1:0] rec_sid;
-  itb_prot_t                        rec_prot;
-  logic        [        BEAT_W-1:0] rec_data;
-  logic                             inject;
+  logic                                          rec_pending;
+  logic                                          rec_turn;
+  logic                                          rec_hold_r;
+  logic                                          rec_valid;
+  logic                                          rec_ready;
+  itb_tag_t                                      rec_tag;
+  itb_addr_t                                     rec_addr;
+  itb_index_t                                    rec_index;
+  logic        [RECORD_BYTES_W-1:0]              rec_bytes;
+  logic        [         SID_W-1:0]              rec_sid;
+  itb_prot_t                                     rec_prot;
+  logic        [        BEAT_W-1:0]              rec_data;
+  logic                                          inject;
 
   // Buffer
-  logic                             buf_wen;
-  logic        [    BUF_ADDR_W-1:0] buf_waddr;
-  logic        [         BUF_W-1:0] buf_wdata;
-  logic                             buf_ren;
-  logic        [    BUF_ADDR_W-1:0] buf_raddr;
-  logic        [         BUF_W-1:0] buf_rdata;
+  logic                                          buf_wen;
+  logic        [    BUF_ADDR_W-1:0]              buf_waddr;
+  logic        [         BUF_W-1:0]              buf_wdata;
+  logic                                          buf_ren;
+  logic        [    BUF_ADDR_W-1:0]              buf_raddr;
+  logic        [         BUF_W-1:0]              buf_rdata;
 
   // AW
-  slot_t                            aw_slot;
-  logic                             aw_pending;
-  logic                             aw_skip;
-  logic                             aw_load;
-  logic                             aw_fire;
-  logic                             aw_valid_r;
-  slot_t                            aw_slot_r;
-  itb_addr_t                        aw_addr_r;
-  itb_queue_t                       aw_queue_r;
-  beat_idx_t                        aw_len_r;
-  itb_prot_t                        aw_prot_r;
-  logic        [         SID_W-1:0] aw_user_r;
-  logic                             track_ready;
+  slot_t                                         aw_slot;
+  logic                                          aw_pending;
+  logic                                          aw_skip;
+  logic                                          aw_load;
+  logic                                          aw_fire;
+  logic                                          aw_valid_r;
+  slot_t                                         aw_slot_r;
+  itb_addr_t                                     aw_addr_r;
+  itb_queue_t                                    aw_queue_r;
+  beat_idx_t                                     aw_len_r;
+  itb_prot_t                                     aw_prot_r;
+  logic        [         SID_W-1:0]              aw_user_r;
+  itb_qos_t                                      aw_qos_r;
+  logic                                          aw_record_r;
+  itb_queue_t                                    aw_head_queue;
+  itb_qos_t                                      aw_own_qos;
+  logic                                          track_ready;
+  logic        [        QUEUES-1:0]              track_full;
+  logic        [        QUEUES-1:0][WRCAP_W-1:0] wr_cap;
+
+  // Queues waiting behind the AW choice
+  logic                                          marked;
+  marks_t                                        fill_marks_r;
+  waiting_t    [        QUEUES-1:0]              waiting_r;
+  logic        [        QUEUES-1:0]              waits;
+  logic        [      QOS_LEVELS:0]              qos_level;
+  itb_qos_t                                      inherit_nxt;
+  itb_qos_t                                      inherit_r;
 
   // W
-  slot_t                            w_slot;
-  beat_idx_t                        w_beat_r;
-  logic                             w_free;
-  logic                             w_read;
-  logic                             rd_valid_r;
-  logic                             rd_last_r;
-  itb_tag_t                         rd_tag_r;
-  logic                             rd_record_r;
-  wout_t                            wout_in;
-  wout_t                            wout;
-  logic                             wout_valid;
-  logic                             wout_ready;
-  logic        [  WOUT_COUNT_W-1:0] wout_count;
-  logic                             w_fire;
+  slot_t                                         w_slot;
+  beat_idx_t                                     w_beat_r;
+  logic                                          w_free;
+  logic                                          w_read;
+  logic                                          rd_valid_r;
+  logic                                          rd_last_r;
+  itb_tag_t                                      rd_tag_r;
+  logic                                          rd_record_r;
+  wout_t                                         wout_in;
+  wout_t                                         wout;
+  logic                                          wout_valid;
+  logic                                          wout_ready;
+  logic        [  WOUT_COUNT_W-1:0]              wout_count;
+  logic                                          w_fire;
 
   // Responses and counts
-  logic                             resp_valid;
-  itb_tag_t                         resp_tag;
-  logic        [               1:0] resp_resp;
-  itb_addr_t                        resp_addr;
-  logic                             resp_record;
-  bursts_t     [          TAGS-1:0] bursts_r;
-  logic        [          TAGS-1:0] idle;
-  logic                             drop_valid;
-  logic                             drop_ready;
-  itb_tag_t                         drop_tag;
-  logic                             bytes_valid_r;
-  itb_tag_t                         bytes_tag_r;
-  logic                             bytes_record_r;
-  logic        [       BYTES_W-1:0] bytes_count_r;
-  logic        [          TAGS-1:0] failed_r;
-  logic        [          TAGS-1:0] aborted_r;
-  logic        [          TAGS-1:0] retiring;
-  logic        [          TAGS-1:0] stopped;
-  logic        [          TAGS-1:0] dropping;
-  logic                             retire_valid_r;
-  itb_retire_t                      retire_r;
-  logic                             err_valid_r;
-  itb_buserr_t                      err_r;
+  logic                                          resp_valid;
+  itb_tag_t                                      resp_tag;
+  logic        [               1:0]              resp_resp;
+  itb_addr_t                                     resp_addr;
+  logic                                          resp_record;
+  bursts_t     [          TAGS-1:0]              bursts_r;
+  logic        [          TAGS-1:0]              idle;
+  logic                                          drop_valid;
+  logic                                          drop_ready;
+  itb_tag_t                                      drop_tag;
+  logic                                          bytes_valid_r;
+  itb_tag_t                                      bytes_tag_r;
+  logic                                          bytes_record_r;
+  logic        [       BYTES_W-1:0]              bytes_count_r;
+  logic        [          TAGS-1:0]              failed_r;
+  logic        [          TAGS-1:0]              aborted_r;
+  logic        [          TAGS-1:0]              retiring;
+  logic        [          TAGS-1:0]              stopped;
+  logic        [          TAGS-1:0]              dropping;
+  logic                                          retire_valid_r;
+  itb_retire_t                                   retire_r;
+  logic                                          err_valid_r;
+  itb_buserr_t                                   err_r;
 
   function automatic logic [BYTES_W-1:0] count_ones(logic [BEAT_BYTES-1:0] strb);
     logic [BYTES_W-1:0] total;
@@ -326,7 +353,9 @@ module itb_wdma
       slot_tag_r[aw_slot]
   )];
   assign aw_fire = aw_valid_r && i_wr_awready;
-  assign aw_load = aw_pending && !aw_skip && (!aw_valid_r || i_wr_awready) && track_ready;
+  assign aw_head_queue = slot_tag_r[aw_slot].queue;
+  assign aw_load = aw_pending && !aw_skip && (!aw_valid_r || i_wr_awready) && track_ready
+      && !track_full[aw_head_queue];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -346,23 +375,93 @@ module itb_wdma
 
   always_ff @(posedge i_clk) begin
     if (aw_load) begin
-      aw_addr_r  <= slot_addr_r[aw_slot];
+      aw_addr_r <= slot_addr_r[aw_slot];
       aw_queue_r <= slot_tag_r[aw_slot].queue;
-      aw_len_r   <= slot_len_r[aw_slot];
-      aw_prot_r  <= slot_prot_r[aw_slot];
-      aw_user_r  <= slot_sid_r[aw_slot];
+      aw_len_r <= slot_len_r[aw_slot];
+      aw_prot_r <= slot_prot_r[aw_slot];
+      aw_user_r <= slot_sid_r[aw_slot];
+      aw_qos_r <= aw_own_qos;
+      aw_record_r <= slot_record_r[aw_slot];
     end
   end
 
+  // The burst takes the higher of its own queue's value and the inherited one
+  assign aw_own_qos = (i_qos_value[aw_head_queue] > inherit_r) ? i_qos_value[aw_head_queue]
+      : inherit_r;
+
   assign o_wr_awvalid = i_rst_n && aw_valid_r;
-  assign o_wr_awid    = aw_queue_r;
-  assign o_wr_awaddr  = aw_addr_r;
-  assign o_wr_awlen   = 8'(aw_len_r);
-  assign o_wr_awsize  = AW_SIZE_32B;
+  assign o_wr_awid = aw_queue_r;
+  assign o_wr_awaddr = aw_addr_r;
+  assign o_wr_awlen = 8'(aw_len_r);
+  assign o_wr_awsize = AW_SIZE_32B;
   assign o_wr_awburst = AW_BURST_INCR;
-  assign o_wr_awprot  = aw_prot_r;
+  assign o_wr_awprot = aw_prot_r;
   assign o_wr_awcache = AW_CACHE_BUFFERABLE;
-  assign o_wr_awuser  = aw_user_r;
+  assign o_wr_awuser = aw_user_r;
+  assign o_wr_awqos = aw_qos_r;
+
+  // Record charge to the byte bucket, at the record's AW handshake
+  assign o_rec_charge_valid = i_rst_n && aw_fire && aw_record_r;
+  assign o_rec_charge = '{queue: aw_queue_r, bytes: RECORD_CHARGE};
+
+  // Strobed data beats count against their queue from acceptance until their
+  // burst's AW is chosen, or until the beats are dropped. A record adds nothing.
+  assign marked = data_fire && (i_beat.strb != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_marks_r <= '0;
+    end else if (data_fire) begin
+      if (burst_drop || i_beat.last) fill_marks_r <= '0;
+      else fill_marks_r <= fill_marks_r + marks_t'(marked);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_taken) begin
+      slot_marks_r[fill_slot] <= inject ? '0 : fill_marks_r + marks_t'(marked);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        logic fill_here;
+        logic take_here;
+        waiting_t fill_change;
+        fill_here   = data_fire && (i_beat.tag.queue == itb_queue_t'(q));
+        take_here   = (aw_load || aw_skip) && (aw_head_queue == itb_queue_t'(q));
+        fill_change = '0;
+        if (fill_here && burst_drop) fill_change = -waiting_t'(fill_marks_r);
+        else if (fill_here && marked) fill_change = waiting_t'(1);
+        waiting_r[q] <= waiting_r[q] + fill_change
+            - (take_here ? waiting_t'(slot_marks_r[aw_slot]) : '0);
+      end
+    end
+  end
+
+  // Inherited value. A level is set when some waiting queue's value reaches it,
+  // and the top set level is the maximum. The levels above the top stay clear.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) waits[q] = waiting_r[q] != '0;
+    qos_level = '0;
+    for (int v = 1; v < QOS_LEVELS; v++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (waits[q] && (i_qos_value[q] >= QOS_W'(v))) qos_level[v] = 1'b1;
+      end
+    end
+    inherit_nxt = '0;
+    for (int v = 1; v < QOS_LEVELS; v++) begin
+      if (qos_level[v] && !qos_level[v+1]) inherit_nxt |= QOS_W'(v);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) inherit_r <= '0;
+    else inherit_r <= inherit_nxt;
+  end
 
   // Slot flags: record on commit, skipped at AW, AW sent, all cleared when freed
   always_ff @(posedge i_clk) begin
@@ -471,6 +570,10 @@ module itb_wdma
   assign o_wr_bytes       = '{queue: bytes_tag_r.queue, bytes: bytes_count_r};
 
   // Tracker
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) wr_cap[q] = i_qcfg[q].wr_cap;
+  end
+
   itb_wdma_track u_track (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -479,6 +582,8 @@ module itb_wdma
       .i_push_tag   (slot_tag_r[aw_slot]),
       .i_push_addr  (slot_addr_r[aw_slot]),
       .i_push_record(slot_record_r[aw_slot]),
+      .i_cap        (wr_cap),
+      .o_full       (track_full),
       .i_bvalid     (i_wr_bvalid && o_wr_bready),
       .i_bid        (i_wr_bid),
       .i_bresp      (i_wr_bresp),
@@ -613,6 +718,20 @@ module itb_wdma
 
 `ifndef SYNTHESIS
   logic [7:0] aw_ahead_r;
+  int unsigned waiting_sum;
+  int unsigned held_marks;
+
+  // Beats of the slots not yet chosen, and of the burst being filled
+  always_comb begin
+    waiting_sum = 0;
+    for (int q = 0; q < QUEUES; q++) waiting_sum += 32'(waiting_r[q]);
+    held_marks = 32'(fill_marks_r);
+    for (int k = 0; k < SLOTS; k++) begin
+      if (slot_ptr_t'(k) < slot_ptr_t'(fill_ptr_r - aw_ptr_r)) begin
+        held_marks += 32'(slot_marks_r[SLOT_W'(aw_ptr_r+slot_ptr_t'(k))]);
+      end
+    end
+  end
 
   // AW handshakes not yet matched by a last W beat
   always_ff @(posedge i_clk) begin
@@ -624,6 +743,11 @@ module itb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_awvalid && !i_wr_awready |=> o_wr_awvalid && $stable(
       {o_wr_awid, o_wr_awaddr, o_wr_awlen, o_wr_awprot, o_wr_awuser}
+  ));
+  a_awqos_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_awvalid && !i_wr_awready |=> $stable(
+      o_wr_awqos
   ));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -683,6 +807,18 @@ module itb_wdma
       beat_fire && !fence_fire |-> !fence_r[tag_index(
       i_beat.tag
   )]);
+  // Waiting beat counts: never below zero, and equal to the beats held for AW
+  a_waiting_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_load || aw_skip |-> 32'(waiting_r[aw_head_queue]) >= 32'(slot_marks_r[aw_slot]));
+  a_waiting_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_fire && burst_drop |-> 32'(waiting_r[i_beat.tag.queue]) >= 32'(fill_marks_r));
+  a_waiting_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_sum == held_marks);
+  a_record_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_pending && slot_record_r[aw_slot] |-> slot_marks_r[aw_slot] == '0);
   a_fence_answer_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid_r |-> bursts_r[tag_index(
       fence_tag_r

@@ -4,21 +4,23 @@
 module itb_wdma_track
   import itb_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_push_valid,
-    output logic                     o_push_ready,
-    input  itb_tag_t                 i_push_tag,
-    input  itb_addr_t                i_push_addr,
-    input  logic                     i_push_record,
-    input  logic                     i_bvalid,
-    input  logic      [AXI_ID_W-1:0] i_bid,
-    input  logic      [         1:0] i_bresp,
-    output logic                     o_resp_valid,
-    output itb_tag_t                 o_resp_tag,
-    output logic      [         1:0] o_resp_resp,
-    output itb_addr_t                o_resp_addr,
-    output logic                     o_resp_record
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_push_valid,
+    output logic                                  o_push_ready,
+    input  itb_tag_t                              i_push_tag,
+    input  itb_addr_t                             i_push_addr,
+    input  logic                                  i_push_record,
+    input  logic      [  QUEUES-1:0][WRCAP_W-1:0] i_cap,
+    output logic      [  QUEUES-1:0]              o_full,
+    input  logic                                  i_bvalid,
+    input  logic      [AXI_ID_W-1:0]              i_bid,
+    input  logic      [         1:0]              i_bresp,
+    output logic                                  o_resp_valid,
+    output itb_tag_t                              o_resp_tag,
+    output logic      [         1:0]              o_resp_resp,
+    output itb_addr_t                             o_resp_addr,
+    output logic                                  o_resp_record
 );
 
   localparam int unsigned ENTRY_W = $clog2(WR_ENTRIES);
@@ -58,6 +60,8 @@ module itb_wdma_track
   logic       [QUEUES-1:0] fresh;
   entry_t     [QUEUES-1:0] popped;
   logic                    link;
+  count_t     [QUEUES-1:0] count_nxt;
+  logic       [QUEUES-1:0] full_r;
 
   logic                    resp_valid_r;
   itb_queue_t              resp_queue_r;
@@ -113,10 +117,30 @@ module itb_wdma_track
         // between the free ring and the links, with the late push on its select.
         head_r[q] <= ({ENTRY_W{fresh[q]}} & push_entry) | ({ENTRY_W{!fresh[q]}} & popped[q]);
         if (push_here[q]) tail_r[q] <= push_entry;
-        count_r[q] <= count_r[q] + count_t'(push_here[q]) - count_t'(pop_here[q]);
+        count_r[q] <= count_nxt[q];
       end
     end
   end
+
+  // Write cap per queue. A burst counts from its push, a cycle before its AW can
+  // be accepted, so the bursts accepted and unanswered never pass the cap.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      count_nxt[q] = count_r[q] + count_t'(push_here[q]) - count_t'(pop_here[q]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        full_r[q] <= 32'(count_nxt[q]) >= ((i_cap[q] == '0) ? 32'd1 : 32'(i_cap[q]));
+      end
+    end
+  end
+
+  assign o_full = full_r;
 
   // Links are only read behind a valid head, so they need no reset
   always_ff @(posedge i_clk) begin
@@ -175,6 +199,10 @@ module itb_wdma_track
       listed + (COUNT_W + QUEUE_W)'(free_count_r) == (COUNT_W + QUEUE_W)'(WR_ENTRIES));
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> o_push_ready);
+  a_push_under_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> !full_r[
+      i_push_tag.queue
+  ]);
 `endif
 
 endmodule
