@@ -1421,6 +1421,29 @@ places an ABORT in each cycle from c - 4 to c + 4, and the itb_wdma proof
 checks that a record goes out only after a notice with the level low and that
 such a job is never dropped.
 
+QoS and write cap
+-----------------
+
+Every AW carries the higher of its own queue's value and the write channel's
+inherited value, and both are taken in the cycle the burst is chosen for AW,
+so AWQOS leaves from the same flops as the other AW fields. For the inherited
+value we count, per queue, the strobed data beats that have been accepted
+from the packer and whose burst has not yet been chosen. The count goes up on
+each such beat and goes down by the beats of a burst when it is chosen or
+skipped, or when its beats are dropped on arrival. Each burst slot keeps its
+own beat count for that purpose. A queue is waiting while its count is not
+zero. We then register the highest value among the waiting queues, as one
+flag per QoS level followed by a pick of the top flag, which keeps the
+16-queue maximum shallow.
+
+WR_CAP is kept in the tracker, which already counts every queue's bursts from
+the AW choice to the B. It registers a full flag per queue against the cap,
+and the AW choice waits while the flag of the next burst's queue is set. A
+burst counts from its choice, one cycle before its AW can be accepted, so the
+bursts accepted and not answered never exceed the cap. Because AW follows the
+buffer order, a capped queue's next burst holds back the bursts behind it (see
+the WR_CAP note of the secure page in the interface specification).
+
 Internal commands
 =================
 

@@ -339,6 +339,17 @@ included. Lowering it below the number outstanding cancels nothing, and no
 further AW of the queue is issued until the count drops below the new cap.
 The default of 28 leaves four of the 32 write entries to the other queues.
 
+The write DMA issues AW in the order its bursts were completed in the write
+buffer, which holds eight bursts, because W beats follow AW order and the
+buffer frees its bursts in that order. A burst of a queue at its cap can
+therefore not be passed. When it is the next burst to be issued, no AW of any
+queue is issued until a B of the capped queue brings its count below the cap.
+For example, with queue 6 at WR_CAP 2, two of its writes outstanding and its
+next burst first in the buffer, the bursts of queue 0 behind it leave only
+after queue 6's next B, and AWVALID stays low in between. The cap keeps
+32 - WR_CAP entries free for the bursts of other queues that are ahead of the
+capped queue's next burst, and those are issued without waiting.
+
 Info page
 ---------
 
@@ -1449,7 +1460,9 @@ The queue sets are these:
   strobe bit set, and whose burst's AW was not yet chosen in a cycle before
   ``n``. Completion records take part as bursts of their queue but do not add
   to ``S_W``. Beats of an aborted job leave ``S_W`` when the write DMA drops
-  them.
+  them. A beat that arrives once the write DMA has taken the abort is
+  dropped on arrival together with the earlier beats of its burst, and a
+  buffered burst is dropped when it comes up for its AW.
 
 For example, queue 6 in mode MARK with QOS_IN 8, QOS_OVER 1 and a negative
 bucket, sharing pipe 1 with real-time queue 0 at QOS_IN 12: while a segment of

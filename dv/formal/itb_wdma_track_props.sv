@@ -10,6 +10,7 @@ module itb_wdma_track_props
     input itb_tag_t                 i_push_tag,
     input logic      [         1:0] i_push_addr,
     input logic                     i_push_record,
+    input logic      [QUEUES-1:0][WRCAP_W-1:0] i_cap,
     input logic                     i_bvalid,
     input logic      [AXI_ID_W-1:0] i_bid,
     input logic      [         1:0] i_bresp,
@@ -34,12 +35,13 @@ module itb_wdma_track_props
   logic [1:0] resp_resp;
   itb_addr_t  resp_addr;
   logic       resp_record;
+  logic [QUEUES-1:0] full;
 
   // Legal stimulus: B only for a queue with a burst outstanding
   logic [COUNT_W-1:0] queued_r[QUEUES];
 
   assign bvalid = i_bvalid && (queued_r[i_bid] != '0);
-  assign push   = i_push_valid && push_ready;
+  assign push   = i_push_valid && push_ready && !full[i_push_tag.queue];
 
   // The tracker only stores the address, so two free bits cover it
   assign push_addr = ADDR_W'({i_push_addr, 5'd0});
@@ -52,6 +54,8 @@ module itb_wdma_track_props
       .i_push_tag   (i_push_tag),
       .i_push_addr  (push_addr),
       .i_push_record(i_push_record),
+      .i_cap        (i_cap),
+      .o_full       (full),
       .i_bvalid     (bvalid),
       .i_bid        (i_bid),
       .i_bresp      (i_bresp),
@@ -76,6 +80,17 @@ module itb_wdma_track_props
             - COUNT_W'(bvalid && (i_bid == AXI_ID_W'(q)));
       end
     end
+  end
+
+  // Cap of the cycle before, 0 counting as 1
+  logic [QUEUES-1:0][WRCAP_W-1:0] cap_r;
+  logic [COUNT_W-1:0]             bid_cap;
+
+  assign bid_cap = (cap_r[i_bid] == '0) ? COUNT_W'(1) : COUNT_W'(cap_r[i_bid]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cap_r <= '0;
+    else cap_r <= i_cap;
   end
 
   // Entry ownership
@@ -201,6 +216,7 @@ module itb_wdma_track_props
       holds_check &= (outstanding_r <= COUNT_W'(WR_ENTRIES));
       holds_check &= (push_ready == (outstanding_r != COUNT_W'(WR_ENTRIES)));
       holds_check &= (u_track.count_r[i_bid] == queued_r[i_bid]);
+      holds_check &= (full[i_bid] == (queued_r[i_bid] >= bid_cap));
 
       // Exclusive ownership, freed exactly once
       if (push) holds_check &= (!owned_r[push_entry]);
@@ -301,6 +317,9 @@ module itb_wdma_track_props
   p_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_track.count_r[i_bid] == queued_r[i_bid]);
+  p_full_at_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      full[i_bid] == (queued_r[i_bid] >= bid_cap));
   p_push_unowned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !owned_r[push_entry]);
   p_pop_owned :

@@ -212,6 +212,7 @@ module tb_formal_sva
   logic [3:0] wt_bid;
   logic [1:0] wt_bresp;
   logic       wt_watch;
+  logic [QUEUES-1:0][WRCAP_W-1:0] wt_cap;
 
   itb_wdma_track_props u_wdma_track (
       .i_clk        (clk),
@@ -220,6 +221,7 @@ module tb_formal_sva
       .i_push_tag   (wt_push_tag),
       .i_push_addr  (wt_push_addr),
       .i_push_record(wt_push_record),
+      .i_cap        (wt_cap),
       .i_bvalid     (wt_bvalid),
       .i_bid        (wt_bid),
       .i_bresp      (wt_bresp),
@@ -409,6 +411,7 @@ module tb_formal_sva
     wt_bid          = 4'($urandom);
     wt_bresp        = 2'($urandom);
     wt_watch        = ($urandom % 8) == 0;
+    if (($urandom % 64) == 0) wt_cap = {QUEUES{WRCAP_W'($urandom % 8)}};
     wd_beat_valid   = 1'($urandom);
     wd_beat_eoj     = ($urandom % 8) == 0;
     wd_beat_fence   = ($urandom % 6) == 0;
@@ -474,6 +477,7 @@ module tb_formal_sva
     records         = 0;
     dropped_notices = 0;
     wd_wr_cap       = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
+    wt_cap          = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
     rst_n           = 1'b0;
     configure();
     drive();
