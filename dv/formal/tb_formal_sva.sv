@@ -209,14 +209,15 @@ module tb_formal_sva
   logic           respond;
 
   // Write tracker
-  logic           wt_push_valid;
-  itb_tag_t       wt_push_tag;
-  logic     [1:0] wt_push_addr;
-  logic           wt_push_record;
-  logic           wt_bvalid;
-  logic     [3:0] wt_bid;
-  logic     [1:0] wt_bresp;
-  logic           wt_watch;
+  logic       wt_push_valid;
+  itb_tag_t   wt_push_tag;
+  logic [1:0] wt_push_addr;
+  logic       wt_push_record;
+  logic       wt_bvalid;
+  logic [3:0] wt_bid;
+  logic [1:0] wt_bresp;
+  logic       wt_watch;
+  logic [QUEUES-1:0][WRCAP_W-1:0] wt_cap;
 
   itb_wdma_track_props u_wdma_track (
       .i_clk        (clk),
@@ -225,6 +226,7 @@ module tb_formal_sva
       .i_push_tag   (wt_push_tag),
       .i_push_addr  (wt_push_addr),
       .i_push_record(wt_push_record),
+      .i_cap        (wt_cap),
       .i_bvalid     (wt_bvalid),
       .i_bid        (wt_bid),
       .i_bresp      (wt_bresp),
@@ -232,18 +234,20 @@ module tb_formal_sva
   );
 
   // Write DMA
-  logic                  wd_beat_valid;
-  logic                  wd_beat_eoj;
-  logic                  wd_beat_fence;
-  logic                  wd_beat_last;
-  itb_tag_t              wd_beat_tag;
-  logic     [ADDR_W-8:0] wd_beat_line;
-  logic     [  TAGS-1:0] wd_aborted;
-  logic                  wd_awready;
-  logic                  wd_wready;
-  logic                  wd_bvalid;
-  logic     [       3:0] wd_bid;
-  logic     [       1:0] wd_bresp;
+  logic              wd_beat_valid;
+  logic              wd_beat_eoj;
+  logic              wd_beat_fence;
+  logic              wd_beat_last;
+  itb_tag_t          wd_beat_tag;
+  logic [ADDR_W-8:0] wd_beat_line;
+  logic [TAGS-1:0]   wd_aborted;
+  logic              wd_awready;
+  logic              wd_wready;
+  logic              wd_bvalid;
+  logic [3:0]        wd_bid;
+  logic [1:0]        wd_bresp;
+  logic [QUEUES-1:0][WRCAP_W-1:0] wd_wr_cap;
+  itb_qos_t [QUEUES-1:0] wd_qos_value;
 
   itb_wdma_props u_wdma (
       .i_clk       (clk),
@@ -255,6 +259,8 @@ module tb_formal_sva
       .i_beat_tag  (wd_beat_tag),
       .i_beat_line (wd_beat_line),
       .i_aborted   (wd_aborted),
+      .i_wr_cap    (wd_wr_cap),
+      .i_qos_value (wd_qos_value),
       .i_wr_awready(wd_awready),
       .i_wr_wready (wd_wready),
       .i_wr_bvalid (wd_bvalid),
@@ -491,6 +497,7 @@ module tb_formal_sva
     wt_bid          = 4'($urandom);
     wt_bresp        = 2'($urandom);
     wt_watch        = ($urandom % 8) == 0;
+    if (($urandom % 64) == 0) wt_cap = {QUEUES{WRCAP_W'($urandom % 8)}};
     wd_beat_valid   = 1'($urandom);
     wd_beat_eoj     = ($urandom % 8) == 0;
     wd_beat_fence   = ($urandom % 6) == 0;
@@ -503,6 +510,12 @@ module tb_formal_sva
     wd_bvalid       = 1'($urandom);
     wd_bid          = 4'($urandom % 2);
     wd_bresp        = (($urandom % 16) == 0) ? RESP_SLVERR : RESP_OKAY;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (($urandom % 256) == 0) begin
+        wd_wr_cap[q] = (($urandom % 4) == 0) ? WRCAP_W'(WRCAP_DEFAULT) : WRCAP_W'($urandom % 5);
+      end
+      wd_qos_value[q] = itb_qos_t'($urandom);
+    end
     ro_cmd_valid    = 1'($urandom);
     ro_cmd_mode     = itb_mode_e'($urandom % 8);
     ro_cmd_pass     = ($urandom % 4) == 0;
@@ -557,6 +570,8 @@ module tb_formal_sva
     qos_floor       = 0;
     qos_spills      = 0;
     qos_shared      = 0;
+    wd_wr_cap       = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
+    wt_cap          = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
     rst_n           = 1'b0;
     configure();
     drive();
