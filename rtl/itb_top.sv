@@ -122,6 +122,7 @@ module itb_top
   logic         [     QUEUES-1:0] backlog;
   logic         [     QUEUES-1:0] eligible;
   logic         [     QUEUES-1:0] fence_wait;
+  logic         [     QUEUES-1:0] marker;
   logic                           fence_valid;
   itb_tag_t                       fence_tag;
   logic                           grant_valid;
@@ -263,6 +264,8 @@ module itb_top
       .i_fence_wait  (fence_wait),
       .i_qstat       (qstat),
       .i_unwalked    (unwalked),
+      .i_capped      (qos_capped),
+      .i_marker      (marker),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -288,6 +291,7 @@ module itb_top
       .o_charge_valid   (charge_valid),
       .o_charge         (charge),
       .o_fence_wait     (fence_wait),
+      .o_marker         (marker),
       .i_tile_done      (tile_done),
       .i_fence_valid    (fence_valid),
       .i_fence_tag      (fence_tag),

@@ -7,7 +7,8 @@
 // turn while its deficit is positive, and one whose ring is empty holds less
 // than five quanta. A best-effort queue that holds credit while its next job is
 // on the way to the walker holds back the class refill for up to HOLD_CYCLES
-// cycles, so the others do not outrun it meanwhile.
+// cycles, so the others do not outrun it meanwhile. A queue capped by its byte
+// bucket counts as having no tile at all unless its next grant is a marker.
 module itb_sched
   import itb_pkg::*;
 #(
@@ -16,7 +17,7 @@ module itb_sched
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the ring state, class, weight and the token fields are used here.
+    // Only the ring state, class, weight, cap mode and the token fields are used here.
     input  itb_qcfg_t   [QUEUES-1:0] i_qcfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [QUEUES-1:0] i_backlog,
@@ -24,6 +25,8 @@ module itb_sched
     input  logic        [QUEUES-1:0] i_fence_wait,
     input  itb_qstat_t  [QUEUES-1:0] i_qstat,
     input  logic        [QUEUES-1:0] i_unwalked,
+    input  logic        [QUEUES-1:0] i_capped,
+    input  logic        [QUEUES-1:0] i_marker,
     output logic                     o_grant_valid,
     input  logic                     i_grant_ready,
     output itb_queue_t               o_grant_queue,
@@ -112,6 +115,11 @@ module itb_sched
   logic                    rt_charging;
   logic                    rt_hold;
   logic                    accept;
+  logic       [QUEUES-1:0] held;
+  logic       [QUEUES-1:0] work;
+  logic       [QUEUES-1:0] cap_mode;
+  logic       [QUEUES-1:0] settle;
+  logic       [QUEUES-1:0] settle_r;
 
   // Round-robin pick: the first set bit at or after the pointer, wrapping
   function automatic itb_queue_t first_set(logic [QUEUES-1:0] vector);
@@ -140,14 +148,25 @@ module itb_sched
       below_ceiling[q] = deficit_r[q][DEFICIT_W-1] || !deficit_r[q][CEILING_BIT];
       accept_now[q] = accept && (o_grant_queue == itb_queue_t'(q));
       charge_now[q] = i_charge_valid && (i_charge.queue == itb_queue_t'(q));
+      cap_mode[q] = i_qcfg[q].qos_mode == QOS_CAP;
     end
   end
 
-  assign candidate    = i_eligible & i_backlog & positive & ~pending_r & ~accept_now;
+  // Cap. Both inputs are registered, so a capped queue is dropped from the pick
+  // and the grant output stays as short as before. A queue whose next grant is a
+  // marker is not held, so a finished or aborted job always retires. The bucket
+  // sees a tile charge two cycles after the charge pulse, so a queue in mode CAP
+  // sits out one more cycle after each charge, or the pick could grant a second
+  // tile on a bucket that the first one has already emptied.
+  assign held   = i_capped & ~i_marker;
+  assign work   = i_backlog & ~held;
+  assign settle = settle_r & cap_mode & ~i_marker;
+
+  assign candidate    = i_eligible & work & positive & ~pending_r & ~accept_now & ~settle;
   assign rt_candidate = candidate & rt_class;
   assign be_candidate = candidate & ~rt_class;
-  assign rt_backlog   = i_backlog & ~i_fence_wait & rt_class;
-  assign be_backlog   = i_backlog & ~i_fence_wait & ~rt_class;
+  assign rt_backlog   = work & ~i_fence_wait & rt_class;
+  assign be_backlog   = work & ~i_fence_wait & ~rt_class;
 
   // Class refill, every backlogged queue of the class at once. The decision is
   // registered and applied a cycle later, so we skip the cycle after a refill to
@@ -175,7 +194,7 @@ module itb_sched
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       be_waiting[q] = !i_qcfg[q].rt && i_unwalked[q] && positive[q] && !i_backlog[q] &&
-          !hold_used_r[q];
+          !hold_used_r[q] && !held[q];
     end
   end
 
@@ -221,7 +240,7 @@ module itb_sched
     for (int q = 0; q < QUEUES; q++) begin
       logic idle_take;
       idle_take = !i_qcfg[q].rt && (ring_r[q] ? below_ceiling[q] : !banked[q]);
-      refill_nxt[q] = (i_backlog[q] ? !positive[q] : idle_take) && !refill_r[q] &&
+      refill_nxt[q] = (i_backlog[q] ? !positive[q] : idle_take) && !refill_r[q] && !held[q] &&
           (rt_class[q] ? need_rt : need_be);
     end
   end
@@ -357,6 +376,7 @@ module itb_sched
       refill_rt_r  <= 1'b0;
       refill_be_r  <= 1'b0;
       pending_r    <= '0;
+      settle_r     <= '0;
       positive_r   <= '0;
       filled_r     <= 1'b0;
       hold_count_r <= '0;
@@ -373,6 +393,7 @@ module itb_sched
       refill_rt_r  <= need_rt;
       refill_be_r  <= need_be;
       pending_r    <= pending_nxt;
+      settle_r     <= charge_now;
       deficit_r    <= deficit_nxt;
       positive_r   <= positive_nxt;
       bucket_r     <= bucket_nxt;
@@ -397,15 +418,21 @@ module itb_sched
   logic [QUEUES-1:0] ring_empty_r;
   logic [QUEUES-1:0] empty_over_cap;
   logic [QUEUES-1:0] deficit_positive;
+  logic [QUEUES-1:0] held_r;
+  logic [QUEUES-1:0] blocked_r;
 
-  // Backlog at the refill decision
+  // Backlog at the refill decision, cap at the pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       backlog_r <= '0;
       ring_empty_r <= '0;
+      held_r <= '0;
+      blocked_r <= '0;
     end else begin
       backlog_r <= i_backlog;
       ring_empty_r <= ~ring_r;
+      held_r <= held;
+      blocked_r <= held | settle;
     end
   end
 
@@ -473,6 +500,17 @@ module itb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_low == '0);
   a_weight_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_backlog & ~weight_set) == '0);
+  // A capped queue gets no tile and no refill and holds nothing back
+  a_grant_not_capped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid |-> !blocked_r[o_grant_queue]);
+  a_capped_no_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (refill_r & held_r) == '0);
+  a_capped_no_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (be_waiting & held) == '0);
+  a_capped_no_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((rt_backlog | be_backlog | rt_waiting) & held) == '0);
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_grant_valid);
 `endif

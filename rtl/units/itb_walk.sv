@@ -29,6 +29,7 @@ module itb_walk
     output logic                     o_charge_valid,
     output itb_charge_t              o_charge,
     output logic        [QUEUES-1:0] o_fence_wait,
+    output logic        [QUEUES-1:0] o_marker,
     input  logic        [ PIPES-1:0] i_tile_done,
     input  logic                     i_fence_valid,
     input  itb_tag_t                 i_fence_tag,
@@ -160,7 +161,8 @@ module itb_walk
       .i_fence_tag      (i_fence_tag),
       .o_backlog        (o_backlog),
       .o_eligible       (o_eligible),
-      .o_fence_wait     (o_fence_wait)
+      .o_fence_wait     (o_fence_wait),
+      .o_marker         (o_marker)
   );
 
   // Tile front end

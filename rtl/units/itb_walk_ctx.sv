@@ -54,7 +54,8 @@ module itb_walk_ctx
     input  itb_tag_t              i_fence_tag,
     output logic     [QUEUES-1:0] o_backlog,
     output logic     [QUEUES-1:0] o_eligible,
-    output logic     [QUEUES-1:0] o_fence_wait
+    output logic     [QUEUES-1:0] o_fence_wait,
+    output logic     [QUEUES-1:0] o_marker
 );
 
   localparam int unsigned JOB_W = $bits(itb_job_t);
@@ -149,15 +150,23 @@ module itb_walk_ctx
   // several cycles before it takes the next grant. Whether a granted queue gets
   // a tile or its end-of-job marker is decided at the context read, from the
   // live abort level.
+  //
+  // The marker bits tell the scheduler which queues would send a fence or
+  // end-of-job marker on their next grant, because markers pass the cap. They
+  // are registered with the eligible bits, and only that marker's own progress
+  // turns a set bit back into a tile, which the scheduler's wait for the
+  // marker's charge covers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_backlog    <= '0;
       eligible_r   <= '0;
       o_fence_wait <= '0;
+      o_marker     <= '0;
     end else begin
       o_backlog    <= live_r;
       eligible_r   <= eligible;
       o_fence_wait <= fence_wait_r;
+      o_marker     <= live_r & (eoj_next | fence_due_r);
     end
   end
 
@@ -358,6 +367,15 @@ module itb_walk_ctx
   a_abort_at_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_read && i_aborted[{i_queue, parity_r[i_queue]}] |-> o_eoj || o_fence);
+
+  // A grant taken on a set marker bit sends that marker
+  logic [QUEUES-1:0] marker_at_grant_r;
+
+  always_ff @(posedge i_clk) marker_at_grant_r <= o_marker;
+
+  a_marker_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read && marker_at_grant_r[i_queue] |-> o_eoj || o_fence);
 
   // One end-of-job marker per job
   a_eoj_once :
