@@ -254,25 +254,6 @@ module itb_top
       .o_tinval_queue   (tinval_queue)
   );
 
-  // Queue scheduler
-  itb_sched u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_qcfg        (qcfg),
-      .i_backlog     (backlog),
-      .i_eligible    (eligible),
-      .i_fence_wait  (fence_wait),
-      .i_qstat       (qstat),
-      .i_unwalked    (unwalked),
-      .i_capped      (qos_capped),
-      .i_marker      (marker),
-      .o_grant_valid (grant_valid),
-      .i_grant_ready (grant_ready),
-      .o_grant_queue (grant_queue),
-      .i_charge_valid(charge_valid),
-      .i_charge      (charge)
-  );
-
   // Byte buckets and QoS values. The descriptor and record charges come from
   // the read and write DMA.
   itb_qos_t        [QUEUES-1:0] qos_value;
@@ -294,6 +275,25 @@ module itb_top
       .i_rec_charge       (rec_charge),
       .o_value            (qos_value),
       .o_capped           (qos_capped)
+  );
+
+  // Queue scheduler
+  itb_sched u_sched (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_qcfg        (qcfg),
+      .i_backlog     (backlog),
+      .i_eligible    (eligible),
+      .i_fence_wait  (fence_wait),
+      .i_qstat       (qstat),
+      .i_unwalked    (unwalked),
+      .i_capped      (qos_capped),
+      .i_marker      (marker),
+      .o_grant_valid (grant_valid),
+      .i_grant_ready (grant_ready),
+      .o_grant_queue (grant_queue),
+      .i_charge_valid(charge_valid),
+      .i_charge      (charge)
   );
 
   // Tile walker
