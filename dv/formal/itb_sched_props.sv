@@ -1,4 +1,4 @@
-// Grant legality, deficit caps and single-queue progress of itb_sched, beside queues held at a tile fence
+// Grant legality, deficit caps and single-queue progress of itb_sched, beside queues held at a tile fence or capped
 module itb_sched_props
   import itb_pkg::*;
 #(
@@ -16,6 +16,8 @@ module itb_sched_props
     input logic        [QUEUES-1:0] i_fence_wait,
     input itb_qstat_t  [QUEUES-1:0] i_qstat,
     input logic        [QUEUES-1:0] i_unwalked,
+    input logic        [QUEUES-1:0] i_capped,
+    input logic        [QUEUES-1:0] i_marker,
     input logic                     i_grant_ready,
     input logic                     i_charge_valid,
     input itb_charge_t              i_charge,
@@ -31,6 +33,7 @@ module itb_sched_props
   logic        [QUEUES-1:0] eligible;
   logic        [QUEUES-1:0] fence_wait;
   logic                     grant_ready;
+  logic        [QUEUES-1:0] capped;
   logic                     grant_valid;
   itb_queue_t               grant_queue;
   logic                     accept;
@@ -39,14 +42,17 @@ module itb_sched_props
 
   // The walker's eligible bits are a subset of its backlog bits, and a queue at
   // a tile fence is backlogged but never eligible. Progress runs let any other
-  // queue sit at a fence, with whatever deficit it had, or go idle.
+  // queue sit at a fence, with whatever deficit it had, or go idle, and be
+  // capped or not, while the target is never capped.
   always_comb begin
     if (PROGRESS) begin
+      capped      = i_capped & ~(QUEUES'(1) << i_target);
       fence_wait  = i_fence_wait & ~(QUEUES'(1) << i_target);
       backlog     = (QUEUES'(1) << i_target) | fence_wait;
       eligible    = QUEUES'(1) << i_target;
       grant_ready = 1'b1;
     end else begin
+      capped      = i_capped;
       fence_wait  = i_fence_wait & i_backlog;
       backlog     = i_backlog;
       eligible    = i_eligible & i_backlog & ~fence_wait;
@@ -65,6 +71,8 @@ module itb_sched_props
       .i_fence_wait  (fence_wait),
       .i_qstat       (i_qstat),
       .i_unwalked    (i_unwalked),
+      .i_capped      (capped),
+      .i_marker      (i_marker),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -121,6 +129,47 @@ module itb_sched_props
     end
   end
 
+  // Cap rules as the specification gives them. A queue capped without a marker
+  // next, or in mode CAP with a tile charge in the cycle before, is not granted
+  // in the next cycle, and a queue capped without a marker next gains no
+  // deficit two cycles later.
+  logic [QUEUES-1:0] held;
+  logic [QUEUES-1:0] charged_r;
+  logic [QUEUES-1:0] blocked_r;
+  logic [QUEUES-1:0] held_r;
+  logic [QUEUES-1:0] held_before_r;
+  logic [QUEUES-1:0] gained;
+  logic signed [DEFICIT_W-1:0] deficit_before_r[QUEUES];
+
+  assign held = capped & ~i_marker;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charged_r     <= '0;
+      blocked_r     <= '0;
+      held_r        <= '0;
+      held_before_r <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        charged_r[q] <= charge_valid && (charge.queue == itb_queue_t'(q));
+        blocked_r[q] <= held[q] || (charged_r[q] && (i_qcfg[q].qos_mode == QOS_CAP) &&
+            !i_marker[q]);
+      end
+      held_r        <= held;
+      held_before_r <= held_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < QUEUES; q++) deficit_before_r[q] <= u_sched.deficit_r[q];
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      gained[q] = held_before_r[q] && (u_sched.deficit_r[q] > deficit_before_r[q]);
+    end
+  end
+
   // Cycles the target queue has waited for a grant
   logic [7:0] waited_r;
 
@@ -130,9 +179,9 @@ module itb_sched_props
   end
 
   // Ring state and weight of the cycle before
-  logic    [QUEUES-1:0]               empty_r;
-  logic    [QUEUES-1:0]               reweight_r;
-  logic    [QUEUES-1:0][WEIGHT_W-1:0] weight_r;
+  logic [QUEUES-1:0]               empty_r;
+  logic [QUEUES-1:0]               reweight_r;
+  logic [QUEUES-1:0][WEIGHT_W-1:0] weight_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,6 +261,8 @@ module itb_sched_props
       if (!CAP && grant_valid) assert (!u_sched.pending_r[grant_queue]);
       if (!CAP && grant_valid) assert (u_sched.positive[grant_queue]);
       if (!CAP && grant_valid) assert (!fence_wait[grant_queue]);
+      if (!CAP && grant_valid) assert (!blocked_r[grant_queue]);
+      if (!CAP && !init_r) assert (gained == '0);
       if (PROGRESS) assert (waited_r < 8'(GRANT_BOUND));
       if (PROGRESS && grant_valid) assert (grant_queue == i_target);
       if (CAP && !init_r) assert (over_cap == '0);
@@ -251,6 +302,10 @@ module itb_sched_props
   p_grant_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_valid |-> u_sched.positive[grant_queue]);
+  p_grant_not_capped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !blocked_r[grant_queue]);
+  p_capped_gains_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gained == '0);
   p_grant_not_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !fence_wait[grant_queue]);
   p_positive_match :

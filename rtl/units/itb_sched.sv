@@ -256,9 +256,12 @@ module itb_sched
 
   // A real-time queue that waits for a refill holds off the best-effort class,
   // also while the refill itself waits for charges. A real-time queue that waits
-  // for its own charge does not, so the walker is not left idle.
+  // for its own charge does not, so the walker is not left idle. A queue that
+  // sits out the cycle after its charge under the cap counts as charging, or
+  // a best-effort tile would slip in ahead of it.
   assign rt_waiting = i_eligible & rt_backlog & ~pending_r;
-  assign rt_charging = (|(rt_backlog & positive)) && !(|(rt_backlog & positive & ~pending_r));
+  assign rt_charging = (|(rt_backlog & positive)) &&
+      !(|(rt_backlog & positive & ~pending_r & ~settle));
   assign rt_hold = (|rt_waiting) && (need_rt || refill_rt_r || rt_charging);
 
   // Pick

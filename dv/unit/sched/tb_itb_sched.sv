@@ -29,6 +29,11 @@ module tb_itb_sched;
   localparam int unsigned STALL_CYCLES = 200_000;
   localparam int unsigned STALL_QUEUE = 4;
   localparam int unsigned WALKED_CYCLES = 200_000;
+  localparam int unsigned CAP_CYCLES = 300_000;
+  localparam int unsigned CAP_QUEUE = 4;
+  // Byte bucket of the capped queue: 4 bytes a cycle into 16 KB
+  localparam longint CAP_RATE = 4;
+  localparam longint CAP_DEPTH = 16_384;
   localparam longint TOKEN_PERIOD = 256;
   localparam real FAIR_TOLERANCE = 0.05;
   localparam real DEMOTED_TOLERANCE = 0.10;
@@ -43,6 +48,7 @@ module tb_itb_sched;
     PH_RT_IDLE,
     PH_STALL,
     PH_WALKED,
+    PH_CAP,
     PH_RANDOM
   } phase_e;
 
@@ -65,6 +71,8 @@ module tb_itb_sched;
   logic        [QUEUES-1:0] walked;
   logic        [QUEUES-1:0] base_walked;
   logic        [QUEUES-1:0] unwalked;
+  logic        [QUEUES-1:0] capped;
+  logic        [QUEUES-1:0] marker;
   logic                     grant_valid;
   logic                     grant_ready;
   itb_queue_t               grant_queue;
@@ -82,6 +90,8 @@ module tb_itb_sched;
       .i_fence_wait  (fence_wait),
       .i_qstat       (qstat),
       .i_unwalked    (unwalked),
+      .i_capped      (capped),
+      .i_marker      (marker),
       .o_grant_valid (grant_valid),
       .i_grant_ready (grant_ready),
       .o_grant_queue (grant_queue),
@@ -132,6 +142,20 @@ module tb_itb_sched;
   longint                           deficit_max       [QUEUES];
   longint                           idle_rises;
   logic signed   [TILE_BYTES_W+3:0] deficit_seen      [QUEUES];
+  logic          [      QUEUES-1:0] held_seen;
+  logic          [      QUEUES-1:0] held_before;
+  logic          [      QUEUES-1:0] blocked_seen;
+  logic          [      QUEUES-1:0] charged_seen;
+  logic          [      QUEUES-1:0] marker_seen;
+  logic          [      QUEUES-1:0] capped_seen;
+  longint                           cap_bucket;
+  longint                           cap_tiles;
+  longint                           cap_markers;
+  longint                           cap_resumes;
+  longint                           resume_deficit;
+  bit                               resume_armed;
+  bit                               charge_valid_seen;
+  itb_charge_t                      charge_seen;
 
   function automatic void fail(string text);
     errors++;
@@ -203,12 +227,37 @@ module tb_itb_sched;
       end
       grant_ready  <= 1'b0;
       charge_valid <= 1'b0;
+      capped       <= '0;
+      marker       <= '0;
+      held_seen    = '0;
+      held_before  = '0;
+      blocked_seen = '0;
+      charged_seen = '0;
+      capped_seen  = '0;
+      marker_seen  = '0;
+      resume_armed = 1'b0;
+      cap_bucket   = CAP_DEPTH;
     end else begin
       bit accept;
       int granted;
 
-      accept  = grant_valid && grant_ready;
+      accept = grant_valid && grant_ready;
       granted = int'(grant_queue);
+      charge_valid_seen = charge_valid;
+      charge_seen = charge;
+
+      // Cap: a queue capped without a marker next in the cycle before gets no
+      // grant, nor does a queue in mode CAP whose tile charge came two cycles
+      // before, and a capped queue gains no deficit two cycles on.
+      if (grant_valid && blocked_seen[grant_queue]) begin
+        fail($sformatf("grant to queue %0d while capped", grant_queue));
+      end
+      for (int q = 0; q < QUEUES; q++) begin
+        if (held_before[q] && deficit_of(q) > longint'(deficit_seen[q])) begin
+          fail($sformatf(
+               "capped queue %0d gained from %0d to %0d", q, deficit_seen[q], deficit_of(q)));
+        end
+      end
 
       // Presented grants
       if (grant_valid && !eligible[grant_queue])
@@ -290,10 +339,23 @@ module tb_itb_sched;
 
         tile = $urandom_range(TILE_MAX, TILE_MIN);
         if (phase == PH_RANDOM && $urandom_range(9, 0) == 0) tile = 0;
+        if (phase == PH_RANDOM && marker_seen[granted]) tile = 0;
+
+        // The capped queue resumes with the deficit it kept
+        if (phase == PH_CAP && granted == int'(CAP_QUEUE)) begin
+          longint kept;
+          kept = deficit_of(granted);
+          if (resume_armed && kept != resume_deficit) begin
+            fail($sformatf("queue %0d resumed with %0d, not %0d", granted, kept, resume_deficit));
+          end
+          if (resume_armed) cap_resumes++;
+          resume_armed = 1'b0;
+        end
 
         // Jobs closed by a marker, after which the queue has no tiles until its
         // next job arrives
-        if (phase == PH_GAPS || phase == PH_SHORT_GAPS || (phase == PH_RT_IDLE && granted == 0))
+        if (phase == PH_GAPS || phase == PH_SHORT_GAPS || (phase == PH_RT_IDLE && granted == 0) ||
+            (phase == PH_CAP && granted == int'(CAP_QUEUE)))
         begin
           if (tiles_left[granted] == 0) begin
             tile = 0;
@@ -306,6 +368,10 @@ module tb_itb_sched;
           end
         end
         bytes[granted] += longint'(tile);
+        if (phase == PH_CAP && granted == int'(CAP_QUEUE)) begin
+          if (tile != 0) cap_tiles++;
+          if (tile == 0 && capped_seen[granted]) cap_markers++;
+        end
         if (phase == PH_PRIORITY && !backlog[9] && surely_be(5)) begin
           demoted_bytes[granted] += longint'(tile);
         end
@@ -348,7 +414,9 @@ module tb_itb_sched;
 
       // Real-time readiness for the priority check
       for (int q = 0; q < QUEUES; q++) begin
-        if (eligible[q] && backlog[q] && !outstanding[q] && surely_rt(q)) begin
+        if (eligible[q] && backlog[q] && !outstanding[q] && surely_rt(
+                q
+            ) && !blocked_seen[q] && !blocked_now() [q]) begin
           rt_ready_count[q]++;
         end else begin
           rt_ready_count[q] = 0;
@@ -357,7 +425,7 @@ module tb_itb_sched;
 
       // Progress: with every backlogged queue eligible a grant must come soon,
       // and in the random phase no eligible queue may wait forever.
-      if (grant_ready && !accept && (|(eligible & ~outstanding_vector()))) begin
+      if (grant_ready && !accept && (|(eligible & ~outstanding_vector() & ~blocked_seen & ~blocked_now()))) begin
         stuck_count++;
         starve_count++;
       end
@@ -377,8 +445,72 @@ module tb_itb_sched;
         fail("scheduler starved every eligible queue");
         starve_count = 0;
       end
+
+      // Byte bucket of the capped queue, with the timing of the engine's: a
+      // charge pulse lowers it a cycle later and the capped flag follows a
+      // cycle after that. The queue is also capped through its gaps and
+      // whenever its next grant is a marker.
+      if (phase == PH_CAP) begin
+        bit next_marker;
+        next_marker = tiles_left[CAP_QUEUE] == 0 && !ending[CAP_QUEUE];
+        capped[CAP_QUEUE] <= cap_bucket < 0 || next_marker || ending[CAP_QUEUE] ||
+            cycle < gap_until[CAP_QUEUE];
+        marker[CAP_QUEUE] <= next_marker;
+        if (cap_bucket < -longint'(TILE_MAX)) begin
+          fail($sformatf("capped queue %0d overdrew to %0d bytes", CAP_QUEUE, cap_bucket));
+        end
+        if (charge_valid_seen && charge_seen.queue == itb_queue_t'(CAP_QUEUE)) begin
+          cap_bucket -= longint'(charge_seen.bytes);
+        end
+        cap_bucket = (cap_bucket + CAP_RATE > CAP_DEPTH) ? CAP_DEPTH : cap_bucket + CAP_RATE;
+      end else if (phase == PH_RANDOM) begin
+        for (int q = 0; q < QUEUES; q++) begin
+          if ($urandom_range(299, 0) == 0) capped[q] <= !capped[q];
+          if ($urandom_range(99, 0) == 0) marker[q] <= !marker[q] && backlog[q];
+          else if (!backlog[q]) marker[q] <= 1'b0;
+        end
+      end else begin
+        capped <= '0;
+        marker <= '0;
+      end
+
+      // An uncapped queue that holds credit and owes no charge resumes with it
+      if (phase == PH_CAP) begin
+        bit uncapped;
+        bit owed;
+        uncapped = held_seen[CAP_QUEUE] && !capped[CAP_QUEUE];
+        owed = outstanding[CAP_QUEUE] ||
+            (charge_valid_seen && charge_seen.queue == itb_queue_t'(CAP_QUEUE));
+        if (uncapped && !owed && deficit_of(CAP_QUEUE) > 0) begin
+          resume_armed   = 1'b1;
+          resume_deficit = deficit_of(CAP_QUEUE);
+        end
+      end
+
+      // Cap history for the checks
+      held_before  = held_seen;
+      held_seen    = held_vector();
+      blocked_seen = blocked_now();
+      capped_seen  = capped;
+      marker_seen  = marker;
+      for (int q = 0; q < QUEUES; q++) begin
+        charged_seen[q] = charge_valid_seen && (charge_seen.queue == itb_queue_t'(q));
+      end
     end
   end
+
+  function automatic logic [QUEUES-1:0] held_vector();
+    return capped & ~marker;
+  endfunction
+
+  // Queues the scheduler may not pick in this cycle because of the cap
+  function automatic logic [QUEUES-1:0] blocked_now();
+    logic [QUEUES-1:0] vector;
+    for (int q = 0; q < QUEUES; q++) begin
+      vector[q] = (capped[q] || (charged_seen[q] && qcfg[q].qos_mode == QOS_CAP)) && !marker[q];
+    end
+    return vector;
+  endfunction
 
   function automatic logic [QUEUES-1:0] outstanding_vector();
     logic [QUEUES-1:0] vector;
@@ -428,11 +560,13 @@ module tb_itb_sched;
       burst = base_backlog[9] && ((local_cycle % 20000) >= 15000);
       backlog  <= base_backlog & ~16'h0200 | (16'(burst) << 9);
       eligible <= base_backlog & ~16'h0200 | (16'(burst) << 9);
-    end else if (phase == PH_GAPS || phase == PH_SHORT_GAPS || phase == PH_RT_IDLE) begin
+    end else if (phase == PH_GAPS || phase == PH_SHORT_GAPS || phase == PH_RT_IDLE ||
+                 phase == PH_CAP) begin
       logic [QUEUES-1:0] present;
       for (int q = 0; q < QUEUES; q++) begin
         present[q] = base_backlog[q] && (cycle >= gap_until[q]) && !ending[q];
         if (phase == PH_RT_IDLE && q != 0) present[q] = base_backlog[q];
+        if (phase == PH_CAP && q != int'(CAP_QUEUE)) present[q] = base_backlog[q];
       end
       backlog  <= present;
       eligible <= present;
@@ -816,6 +950,58 @@ module tb_itb_sched;
     check_shares("8:4:2:1 beside a walked ring", fair_queues, bytes, FAIR_TOLERANCE);
     base_walked = '0;
 
+    // Queue 4 (weight 16, mode CAP) runs short jobs with gaps beside the 8:4:2:1
+    // queues, capped by a byte bucket of 4 bytes a cycle and through every gap
+    // and every end-of-job marker. It gets no tile while capped, its markers
+    // still go out, its bucket never falls below minus one tile, and the others
+    // keep their shares without waiting on it.
+    phase = PH_CAP;
+    fast_walker = 1'b0;
+    job_tiles_min = 2;
+    job_tiles_max = 6;
+    gap_min = 150;
+    gap_max = 450;
+    qcfg = '0;
+    for (int q = 0; q < QUEUES; q++) set_queue(q, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(0, 1'b0, 8, 32'h2000, 32'h10_0000);
+    set_queue(1, 1'b0, 4, 32'h2000, 32'h10_0000);
+    set_queue(2, 1'b0, 2, 32'h2000, 32'h10_0000);
+    set_queue(3, 1'b0, 1, 32'h2000, 32'h10_0000);
+    set_queue(CAP_QUEUE, 1'b0, 16, 32'h2000, 32'h10_0000);
+    qcfg[CAP_QUEUE].qos_mode = QOS_CAP;
+    base_backlog = '0;
+    base_ring = '0;
+    apply_reset();
+    clear_stats();
+    cap_tiles = 0;
+    cap_markers = 0;
+    cap_resumes = 0;
+    base_backlog = 16'h000f | (16'h1 << CAP_QUEUE);
+    base_ring = 16'h000f | (16'h1 << CAP_QUEUE);
+    running = 1'b1;
+    repeat (CAP_CYCLES) @(posedge clk);
+    running = 1'b0;
+    report_shares("8:4:2:1 beside capped queue 4", 0, 4, bytes);
+    $display("  queue 4: %0d tiles, %0d jobs, %0d markers granted while capped, %0d resumes",
+             cap_tiles, jobs_ended[CAP_QUEUE], cap_markers, cap_resumes);
+    $display("  queue 4: %0d bytes against %0d allowed", bytes[CAP_QUEUE],
+             CAP_RATE * CAP_CYCLES + CAP_DEPTH + TILE_MAX);
+    $display("  longest wait from walker ready to grant: %0d cycles", longest_wait);
+    // A queue capped just after its charge leaves the refill to the cycle after,
+    // so the decision may take one cycle longer than without a cap.
+    if (longest_wait > DECISION_CYCLES) fail("a decision waited on the capped queue");
+    if (cap_markers < 20) fail("too few markers granted while capped");
+    if (cap_resumes < 20) fail("too few resumes with a kept deficit");
+    if (bytes[CAP_QUEUE] >= CAP_RATE * CAP_CYCLES + CAP_DEPTH + TILE_MAX) begin
+      fail("queue 4 moved more than its cap allows");
+    end
+    if (bytes[CAP_QUEUE] < CAP_RATE * CAP_CYCLES / 2) fail("queue 4 was starved");
+    check_shares("8:4:2:1 beside a capped queue", fair_queues, bytes, FAIR_TOLERANCE);
+    job_tiles_min = 8;
+    job_tiles_max = 16;
+    gap_min = 50;
+    gap_max = 250;
+
     // Random classes, weights, backlog and eligibility with a fast walker
     phase = PH_RANDOM;
     fast_walker = 1'b1;
@@ -823,6 +1009,7 @@ module tb_itb_sched;
     for (int q = 0; q < QUEUES; q++) begin
       set_queue(q, ($urandom_range(9, 0) < 3), $urandom_range(16, 1), $urandom_range(
                 32'h4000, 32'h40), $urandom_range(32'h10_0000, 32'h4000));
+      qcfg[q].qos_mode = ($urandom_range(1, 0) == 0) ? QOS_CAP : QOS_MARK;
     end
     base_backlog = '0;
     base_ring = '0;
