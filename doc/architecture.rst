@@ -263,6 +263,31 @@ That was the 564-cycle write gap of ``perf_alternate_420`` (design review
 U10). A queue still holds while its next job is handed over and planned, and
 after a doorbell on an empty ring until its first tile.
 
+A queue in mode CAP whose byte bucket is below zero is capped by itb_qos
+(``qos_capped``), and the scheduler then treats it as a queue with no tile at
+all. It is no candidate, it does not count as a queue of its class with work
+when the refill is decided, it takes no quantum and the best-effort hold does
+not wait for it, so its deficit stays as it was until the cap lifts. Had it
+counted, a capped queue with credit would hold back its class refill for as
+long as it stays capped, and one between two jobs would hold back every
+refill for up to 1,536 cycles. Markers pass the cap, because a capped job must
+still be able to end. itb_walk_ctx registers a bit per queue (``marker``)
+beside the eligible bits that is set when the next grant of the queue would
+send a fence or end-of-job marker, and a capped queue with that bit set is
+scheduled as if it were not capped. The fence marker is exempt too, because a
+finished serialized job sends its last fence marker before its end-of-job
+marker, and a marker moves no bytes anyway.
+
+Both bits come from flops, and the scheduler uses them only in its pick, so
+the grant output gained no gate and a queue is held from the cycle after it
+is capped. The bucket sees a tile charge two cycles after the charge pulse,
+though, while the scheduler could grant the same queue again in the second
+cycle. A queue in mode CAP therefore sits out the cycle after each of its
+charges, which keeps it to one tile past an empty bucket. A real-time queue
+that sits out that cycle holds off the best-effort class as if its charge
+were still outstanding. Queues in mode OFF or MARK are scheduled exactly as
+before.
+
 The scheduler compares TAIL with the HEAD of the queue status in a register of
 its own, so the bank follows the ring a cycle late. Once the ring is empty, or
 the queue is halted or disabled, a bank of four quanta or more is cut to
@@ -1435,6 +1460,7 @@ itb_desc, itb_walk     itb_job_t             Job                 The validated d
 itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
 itb_walk, itb_sched    fence_wait            Queue               A serialized job waits for its fence answer. The queue is not eligible and holds back no refill
+itb_walk, itb_sched    marker                Queue               The next grant of the queue would send a fence or end-of-job marker, registered with the eligible bits. A capped queue with this bit set is scheduled as if it were not capped
 itb_desc, itb_sched    itb_qstat_t           Queue               HEAD and job state, from flops. The scheduler's ring register (TAIL differs from HEAD, ENABLE set, not halted) follows it a cycle late
 itb_desc, itb_sched    unwalked              Queue               The ring holds a descriptor not fetched yet or a job before its end-of-job marker, from flops, and the queue is enabled and not halted. Only the best-effort hold reads it
 itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. It is offered only for a queue whose registered eligible bit is set, and the walker's ready does not depend on it

@@ -1361,7 +1361,8 @@ ring is empty, or the queue is halted or disabled, a deficit of four quanta or
 more is cut to four quanta and the queue receives the quantum only while its
 deficit is below four quanta, so from the second cycle after the ring empties
 it holds less than five quanta. A real-time queue receives no refill while it
-has no tile. The engine may switch queues at any tile boundary.
+has no tile. The engine may switch queues at any tile boundary. A queue that
+its byte bucket caps follows the rules of `Cap`_ instead.
 
 Bandwidth regulation
 ====================
@@ -1461,17 +1462,56 @@ Cap
 ---
 
 While ``capped(n)`` is set the queue takes no new tile grant in either class.
-The end-of-job and abort markers of its jobs are exempt, so an aborted,
-faulted or finished job always retires, writes its record where it has one
-and raises its interrupt. Tiles already granted finish normally. While capped
-the queue counts as having no tile for the rules of its class: it neither
-holds back nor receives a refill, the best-effort hold does not wait for it,
-and it keeps its deficit. BW_RATE 0 in CAP pauses the queue once its bucket is
-spent, and ABORT still ends its job. A capped real-time queue loses its
-latency bound while it is capped.
+The markers of its jobs are exempt, so an aborted, faulted or finished job
+always retires, writes its record where it has one and raises its interrupt.
+Tiles already granted finish normally. While capped the queue counts as having
+no tile for the rules of its class: it neither holds back nor receives a
+refill, the best-effort hold does not wait for it, and it keeps its deficit.
+BW_RATE 0 in CAP pauses the queue once its bucket is spent, and ABORT still
+ends its job. A capped real-time queue loses its latency bound while it is
+capped.
 
-Over any window of ``N`` cycles the bytes charged to a capped queue stay below
-``BW_RATE * N / 256 + BW_DEPTH + T``, where ``T`` is its largest tile charge.
+A marker is what the engine sends for a grant in place of a tile. It moves no
+bytes and is charged 0. A queue's next grant sends a marker when its job has
+no tile left, when the job was aborted or faulted, or when a serialized job
+has just dispatched a tile and owes the fence marker that follows it (see
+`Overlapping surfaces`_). Fence markers are exempt as well, because a
+finished serialized job sends its last fence marker before its end-of-job
+marker.
+
+The scheduler takes the cap from the cycle before. Queue ``q`` is held in
+cycle ``n`` when ``capped(n)`` is set and its next grant would not send a
+marker. The exact rules are these:
+
+* A queue held in cycle ``n`` is not granted in cycle ``n + 1``.
+* A queue in mode CAP in cycle ``n`` whose tile charge arrived in cycle
+  ``n - 1`` is not granted in cycle ``n + 1`` unless its next grant sends a
+  marker. The bucket sees a charge only two cycles after it, so without this
+  cycle a second tile could be granted on a bucket the first had emptied.
+  Queues in mode OFF or MARK have no such cycle.
+* A queue held in cycle ``n`` is left out of the refill decision of cycle
+  ``n``, whatever its deficit. It does not count as a queue of its class with
+  a tile, it receives no quantum, and the best-effort hold does not wait for
+  it. Its deficit therefore does not rise from cycle ``n + 1`` to ``n + 2``.
+  Charges of tiles granted before still lower it, and an empty ring or a
+  WEIGHT write still cuts a bank of four quanta or more to four quanta, as in
+  `Scheduling`_.
+* A capped queue whose next grant sends a marker is scheduled as if it were
+  not capped, so its marker waits for a positive deficit and for its turn
+  like any other grant.
+* A real-time queue that sits out the cycle after its charge holds off the
+  best-effort class as if that charge were still outstanding.
+
+For example, a best-effort queue in CAP with 3 KB of deficit whose bucket
+goes negative after a tile keeps its 3 KB, less that tile's charge if it
+arrives later, while the other queues of its class are refilled without it.
+When its bucket is topped up above zero it takes its next tile with that
+deficit, and it needs no refill first.
+
+Over any window of ``N`` cycles the bytes charged to a capped queue for tiles
+stay below ``BW_RATE * N / 256 + BW_DEPTH + T``, where ``T`` is its largest
+tile charge. The cap does not hold back the queue's descriptor, table and
+record bursts, so their bytes can come on top of this bound.
 
 Concurrent requests
 ===================
