@@ -42,7 +42,7 @@ module itb_scale
   localparam int unsigned TAP_W = 10;
   localparam int unsigned PHASE_W = 6;
   localparam int unsigned BUFS = 4;
-  localparam int unsigned COLS = SLICE_MAX_W / LANES;
+  localparam int unsigned COLS = V_ROW_MAX_W / LANES;
   localparam int unsigned COL_W = $clog2(COLS);
   localparam int unsigned BUF_W = LANES * QPX_W;
   localparam int unsigned AREA_BUF_W = LANES * PX_W;
@@ -527,6 +527,9 @@ module itb_scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid |-> (!i_cmd.h.poly || i_cmd.h_bypass || i_cmd.h.step <= STEP_W'(2 << FRAC_W)) &&
       (!i_cmd.v.poly || i_cmd.v_bypass || i_cmd.v.step <= STEP_W'(2 << FRAC_W)));
+  a_vertical_row_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !i_cmd.v_bypass |-> i_cmd.out_w <= TILEDIM_W'(V_ROW_MAX_W));
   a_bypass_in_equals_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && i_cmd.h_bypass |-> i_cmd.in_w == i_cmd.out_w);

@@ -13,6 +13,12 @@ package itb_scale_pkg;
   localparam int unsigned FACTOR_W = 12;
   localparam int unsigned FRAG_PROD_W = CHAN_W + WGT_W;
 
+  // Only unscaled sources run in slices, so every row with a vertical pass is a tile side
+  // of at most TILE_DIM. The extra chroma column of a subsampled destination stays inside
+  // it, because such tiles are 16 + 1 wide on the grid and a serialized tile takes the
+  // column only where the clip box cuts it below its side.
+  localparam int unsigned V_ROW_MAX_W = TILE_DIM;
+
   // Weight of a fragment, ((frag << g) + 2**13) >> 14. A whole pixel under a gain
   // overflows, but no output uses it because upscaled outputs never span a pixel.
   function automatic logic [WGT_W-1:0] frag_weight(logic [FRAG_W-1:0] frag, logic [GAIN_W-1:0] g);

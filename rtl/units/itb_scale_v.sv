@@ -27,16 +27,16 @@ module itb_scale_v
     output itb_px4_t                                             o_px,
     // Accumulator and replay row buffers
     output logic                                                 o_acc_wen,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_acc_waddr,
+    output logic       [$clog2(V_ROW_MAX_W / 4)-1:0]             o_acc_waddr,
     output logic       [                 4*4*16-1:0]             o_acc_wdata,
     output logic                                                 o_acc_ren,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_acc_raddr,
+    output logic       [$clog2(V_ROW_MAX_W / 4)-1:0]             o_acc_raddr,
     input  logic       [                 4*4*16-1:0]             i_acc_rdata,
     output logic                                                 o_row_wen,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_row_waddr,
+    output logic       [$clog2(V_ROW_MAX_W / 4)-1:0]             o_row_waddr,
     output logic       [                 4*PX_W-1:0]             o_row_wdata,
     output logic                                                 o_row_ren,
-    output logic       [$clog2(SLICE_MAX_W / 4)-1:0]             o_row_raddr,
+    output logic       [$clog2(V_ROW_MAX_W / 4)-1:0]             o_row_raddr,
     input  logic       [                 4*PX_W-1:0]             i_row_rdata,
     // Multiplier bank of the axis
     output logic       [                   MULS-1:0][COEF_W-1:0] o_mul_coef,
@@ -48,7 +48,7 @@ module itb_scale_v
 
   localparam int unsigned LANES = 4;
   localparam int unsigned CHANS = 4;
-  localparam int unsigned COLS = SLICE_MAX_W / LANES;
+  localparam int unsigned COLS = V_ROW_MAX_W / LANES;
   localparam int unsigned COL_W = $clog2(COLS);
   localparam int unsigned POS_INT_W = TILEDIM_W + 2;
   localparam int unsigned POS_W = POS_INT_W + FRAC_W;
@@ -273,6 +273,7 @@ module itb_scale_v
   // Column issue
   logic  [     COL_W-1:0] col_r;
   logic                   last_col;
+  logic  [           2:0] beat_n;
   logic                   hazard;
   logic                   credit_ok;
   logic                   issue_ok;
@@ -301,13 +302,24 @@ module itb_scale_v
   assign issue_ok = pass_valid && !hazard && (!pass.emit || credit_ok);
   assign issue = issue_ok && (!pass.stream || i_px_valid);
   assign o_px_ready = issue_ok && pass.stream;
-  assign last_col = (col_r == pass.last_col);
   assign pass_pop = issue && last_col;
+
+  // A bypass row can be a whole slice, wider than the buffers, so it ends on the beat's own
+  // row end and leaves the column count at zero.
+  always_comb begin
+    if (pass.bypass) begin
+      last_col = i_px.eol;
+      beat_n   = i_px.n;
+    end else begin
+      last_col = (col_r == pass.last_col);
+      beat_n   = last_col ? pass.last_n : 3'(LANES);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       col_r <= '0;
-    end else if (issue) begin
+    end else if (issue && !pass.bypass) begin
       col_r <= last_col ? '0 : col_r + 1'b1;
     end
   end
@@ -345,7 +357,7 @@ module itb_scale_v
       v1_pass_r <= pass;
       v1_eol_r  <= last_col;
       v1_eot_r  <= last_col && pass.eot;
-      v1_n_r    <= last_col ? pass.last_n : 3'(LANES);
+      v1_n_r    <= beat_n;
       v1_px_r   <= i_px.px;
     end
   end
@@ -541,13 +553,14 @@ module itb_scale_v
   ));
   a_out_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && o_cmd_ready |-> i_cmd.out_w != '0 && i_cmd.out_w <= TILEDIM_W'(SLICE_MAX_W));
+      i_cmd_valid && o_cmd_ready |-> i_cmd.out_w != '0 &&
+          i_cmd.out_w <= TILEDIM_W'(i_cmd.v_bypass ? SLICE_MAX_W : V_ROW_MAX_W));
   a_row_lines_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && pass.stream |-> i_px.eol == last_col);
+      issue && pass.stream && !pass.bypass |-> i_px.eol == last_col);
   a_input_n :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && pass.stream |-> i_px.n == (last_col ? pass.last_n : 3'(LANES)));
+      issue && pass.stream |-> i_px.n == beat_n && (i_px.n == 3'(LANES) || last_col));
   a_col_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pass_valid |-> 32'(col_r) <= 32'(pass.last_col) && 32'(pass.last_col) < COLS);

@@ -11,7 +11,7 @@ module itb_scale_vpoly
     localparam int unsigned TAP_W   = 10,
     localparam int unsigned PHASE_W = 6,
     localparam int unsigned LANES   = 4,
-    localparam int unsigned COLS    = SLICE_MAX_W / LANES,
+    localparam int unsigned COLS    = V_ROW_MAX_W / LANES,
     localparam int unsigned COL_W   = $clog2(COLS),
     localparam int unsigned BUFS    = 4,
     localparam int unsigned BUF_W   = LANES * QPX_W,
@@ -383,7 +383,7 @@ module itb_scale_vpoly
 `ifndef SYNTHESIS
   a_out_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && o_cmd_ready |-> i_cmd.out_w != '0 && i_cmd.out_w <= TILEDIM_W'(SLICE_MAX_W));
+      i_cmd_valid && o_cmd_ready |-> i_cmd.out_w != '0 && i_cmd.out_w <= TILEDIM_W'(V_ROW_MAX_W));
   a_no_row_skipped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == G_PUSH && outputs_left |-> last_tap >= POS_INT_W'(row_r));
