@@ -9,6 +9,8 @@ module tb_itb_scale;
   localparam int unsigned PHASES = 64;
   localparam int unsigned H_TAPS = 8;
   localparam int unsigned V_TAPS = 4;
+  // Scaled rows come in tiles of at most TILE_DIM a side, unscaled ones in slices
+  localparam int unsigned TILE_MAX_W = TILE_DIM;
 
   // One tile: command, input pixels and the expected output
   class tile_c;
@@ -747,16 +749,19 @@ module tb_itb_scale;
     tiles.push_back(make_tile("one pixel bypass", 1, 1, ONE, ONE, 0, 0));
     run_set("narrow tiles", 0, 0);
 
-    // Slice-like tiles up to 512 wide
-    tiles.push_back(make_tile("slice 512 down 2", 512, 6, 2 * ONE, 2 * ONE, 24'h80_0000, 0));
-    tiles.push_back(make_tile("slice 512 up 2", 512, 5, ONE / 2, ONE / 2, 0, 24'h80_0000));
+    // Unscaled slices up to 512 wide beside the widest scaled tiles
+    tiles.push_back(make_tile("slice 512 bypass", SLICE_MAX_W, 8, ONE, ONE, 0, 0));
+    tiles.push_back(make_tile("tile 32 down 2", TILE_MAX_W, 6, 2 * ONE, 2 * ONE, 24'h80_0000, 0));
     tiles.push_back(make_tile("slice 509 bypass", 509, 4, ONE, ONE, 0, 0));
-    tiles.push_back(make_tile("slice 300 h 3.7 v 1", 300, 3, STEP_3_7, ONE, 24'h12_0000, 0));
-    tiles.push_back(make_tile("slice 64 h 1 v 16", 64, 2, ONE, 16 * ONE, 0, 24'hC0_0000));
-    run_set("slices", 0, 0);
+    tiles.push_back(make_tile("tile 32 up 2", TILE_MAX_W, 5, ONE / 2, ONE / 2, 0, 24'h80_0000));
+    tiles.push_back(make_tile("tile 32 h 3.7 v 1", TILE_MAX_W, 3, STEP_3_7, ONE, 24'h12_0000, 0));
+    tiles.push_back(make_tile("tile 32 h 1 v 16", TILE_MAX_W, 2, ONE, 16 * ONE, 0, 24'hC0_0000));
+    tiles.push_back(make_tile("slice 129 bypass", 129, 8, ONE, ONE, 0, 0));
+    run_set("slices and widest tiles", 0, 0);
 
     // The same under back-pressure on both sides
-    tiles.push_back(make_tile("bp down 3.7", 45, 11, STEP_3_7, STEP_3_7, 24'h40_0000, 24'h40_0000));
+    tiles.push_back(make_tile(
+                    "bp down 3.7", TILE_MAX_W, 11, STEP_3_7, STEP_3_7, 24'h40_0000, 24'h40_0000));
     tiles.push_back(make_tile("bp up 16", 24, 24, ONE / 16, ONE / 16, 24'h10_0000, 24'h30_0000));
     tiles.push_back(make_tile("bp bypass", 33, 7, ONE, ONE, 0, 0));
     tiles.push_back(make_tile("bp down 16", 2, 2, 16 * ONE, 16 * ONE, 0, 0));
@@ -764,7 +769,7 @@ module tb_itb_scale;
     run_set("back-pressure", 40, 40);
 
     // Reset in mid-tile, then a command in the first cycle after it
-    tiles.push_back(make_tile("reset victim", 40, 20, STEP_3_7, ONE / 2, 24'h10_0000, 0));
+    tiles.push_back(make_tile("reset victim", TILE_MAX_W, 20, STEP_3_7, ONE / 2, 24'h10_0000, 0));
     tiles.push_back(make_tile("reset victim 2", 64, 8, ONE, ONE, 0, 0));
     run_reset("mid-tile reset", 300);
     cmd_at_reset = 1'b1;
@@ -798,7 +803,7 @@ module tb_itb_scale;
         4: v_step = (1 + $urandom % 16) * ONE;
         default: v_step = ONE / (1 + $urandom % 16);
       endcase
-      out_w = 1 + $urandom % ((h_step > 4 * ONE) ? 24 : 64);
+      out_w = 1 + $urandom % ((h_step > 4 * ONE) ? 24 : TILE_MAX_W);
       out_h = 1 + $urandom % ((v_step > 4 * ONE) ? 6 : 20);
       tiles.push_back(
           make_tile(
@@ -810,13 +815,15 @@ module tb_itb_scale;
     // Polyphase with identity taps: steps 1/2, 1.5, 2 and 1 + 1/64, which visits every phase
     load_table(3, 0);
     tiles.push_back(make_tile_abs("poly id h 1/2", 40, 8, 0, 0, 32, 8, ONE / 2, ONE, 1, 0, 3));
-    tiles.push_back(make_tile_abs("poly id h 1.5", 60, 6, 3, 0, 37, 6, 3 * ONE / 2, ONE, 1, 0, 3));
-    tiles.push_back(make_tile_abs("poly id h 2", 80, 5, 0, 0, 33, 5, 2 * ONE, ONE, 1, 0, 3));
+    tiles.push_back(make_tile_abs("poly id h 1.5", 60, 6, 3, 0, 32, 6, 3 * ONE / 2, ONE, 1, 0, 3));
+    tiles.push_back(make_tile_abs("poly id h 2", 80, 5, 0, 0, 32, 5, 2 * ONE, ONE, 1, 0, 3));
     tiles.push_back(make_tile_abs("poly id v 1/2", 9, 30, 0, 0, 9, 32, ONE, ONE / 2, 0, 1, 3));
     tiles.push_back(make_tile_abs("poly id v 2", 6, 70, 0, 0, 6, 32, ONE, 2 * ONE, 0, 1, 3));
+    for (int i = 0; i < 2; i++)
     tiles.push_back(
         make_tile_abs(
-        "poly id hv phases", 90, 90, 0, 0, 70, 66, ONE + ONE / 64, ONE + ONE / 64, 1, 1, 3));
+        "poly id hv phases", 90, 90, 32 * i, 32 * i, 32, 32, ONE + ONE / 64, ONE + ONE / 64, 1, 1, 3
+        ));
     run_set("polyphase identity", 0, 0);
 
     // Ringing taps that overshoot and clamp, on both axes and mixed with area
@@ -842,14 +849,14 @@ module tb_itb_scale;
     tiles.push_back(make_tile_abs(
                     "area h 2 ring v 1/2", 64, 20, 0, 3, 32, 32, 2 * ONE, ONE / 2, 0, 1, 5));
     tiles.push_back(make_tile_abs(
-                    "area h 3.7 ring v 1.5", 200, 60, 5, 7, 40, 32, STEP_3_7, 3 * ONE / 2, 0, 1, 5
+                    "area h 3.7 ring v 1.5", 200, 60, 5, 7, 32, 32, STEP_3_7, 3 * ONE / 2, 0, 1, 5
                     ));
     tiles.push_back(make_tile_abs(
                     "area h 16 id v 2", 600, 70, 0, 0, 32, 32, 16 * ONE, 2 * ONE, 0, 1, 3));
     tiles.push_back(make_tile_abs(
-                    "area h 1/3 ring v 3/4", 20, 40, 1, 0, 48, 32, ONE / 3, 3 * ONE / 4, 0, 1, 5));
+                    "area h 1/3 ring v 3/4", 20, 40, 1, 0, 32, 32, ONE / 3, 3 * ONE / 4, 0, 1, 5));
     tiles.push_back(make_tile_abs(
-                    "area h 1/16 id v 2", 4, 70, 0, 0, 64, 32, ONE / 16, 2 * ONE, 0, 1, 3));
+                    "area h 1/16 id v 2", 4, 70, 0, 0, 32, 32, ONE / 16, 2 * ONE, 0, 1, 3));
     tiles.push_back(make_tile_abs(
                     "area h 2 v 1 quarter off", 64, 20, 0, 0, 32, 20, 2 * ONE, ONE, 0, 1, 5));
     tiles.push_back(
@@ -865,7 +872,7 @@ module tb_itb_scale;
                     "area h 2 bp", 64, 20, i, i, 1 + 8 * i, 32 - 5 * i, 2 * ONE, ONE / 2, 0, 1, 5));
     run_set("area into polyphase back-pressure", 40, 40);
 
-    // Tile and slice edges: replicated left, right, top and bottom taps
+    // Tile edges: replicated left, right, top and bottom taps
     tiles.push_back(make_tile_abs(
                     "poly right edge", 40, 40, 24, 30, 16, 10, ONE / 2 + 7, ONE / 2 + 7, 1, 1, 5));
     tiles.push_back(make_tile_abs(
@@ -875,10 +882,11 @@ module tb_itb_scale;
     tiles.push_back(make_tile_abs(
                     "poly one column", 1, 40, 0, 3, 1, 32, 2 * ONE, 2 * ONE - 1, 1, 1, 5));
     tiles.push_back(make_tile_abs(
-                    "poly slice 512", 300, 12, 0, 0, 512, 6, ONE / 2 + 99, 2 * ONE - 99, 1, 1, 5));
+                    "poly tile 32", 20, 12, 0, 0, TILE_MAX_W, 6, ONE / 2 + 99, 2 * ONE - 99, 1, 1, 5
+                    ));
     tiles.push_back(
         make_tile_abs(
-        "poly slice 509 at 1001", 2000, 12, 1001, 3, 509, 4, 3 * ONE / 2, ONE / 3, 1, 1, 5));
+        "poly tile 32 at 1001", 2000, 12, 1001, 3, TILE_MAX_W, 4, 3 * ONE / 2, ONE / 3, 1, 1, 5));
     run_set("polyphase edges", 0, 0);
 
     // Random taps on several queues interleaved, so banks switch and copies overlap tiles
@@ -898,7 +906,7 @@ module tb_itb_scale;
                       80,
                       $urandom % 20,
                       $urandom % 20,
-                      1 + $urandom % 48,
+                      1 + $urandom % TILE_MAX_W,
                       1 + $urandom % 24,
                       h_step,
                       v_step,
@@ -966,7 +974,7 @@ module tb_itb_scale;
                       60,
                       $urandom % 8,
                       $urandom % 8,
-                      1 + $urandom % 40,
+                      1 + $urandom % TILE_MAX_W,
                       1 + $urandom % 20,
                       ONE / 2 + ($urandom % (3 * ONE / 2)),
                       ONE / 2 + ($urandom % (3 * ONE / 2)),
@@ -980,44 +988,52 @@ module tb_itb_scale;
     // Reset during polyphase tiles and copies, then the tables of a fresh load
     load_table(9, 1);
     tiles.push_back(make_tile_abs(
-                    "poly reset victim", 60, 60, 0, 0, 48, 30, ONE / 2, ONE / 2, 1, 1, 9));
+                    "poly reset victim", 60, 60, 0, 0, 32, 30, ONE / 2, ONE / 2, 1, 1, 9));
     run_reset("polyphase mid-tile reset", 200);
     tiles.push_back(make_tile_abs(
-                    "poly after reset", 60, 60, 0, 0, 40, 20, 3 * ONE / 2, 3 * ONE / 4, 1, 1, 9));
+                    "poly after reset", 60, 60, 0, 0, 32, 20, 3 * ONE / 2, 3 * ONE / 4, 1, 1, 9));
     run_set("polyphase after reset", 10, 10);
 
-    // Rates without back-pressure
-    tiles.push_back(make_tile_abs("rate poly h 1/2", 300, 16, 0, 0, 512, 16, ONE / 2, ONE, 1, 0, 9
+    // Rates without back-pressure, on tiles of the shape the walker gives each step and on
+    // unscaled slices
+    for (int i = 0; i < 4; i++)
+    tiles.push_back(make_tile_abs("rate poly h 1/2", 40, 40, 0, 0, 32, 32, ONE / 2, ONE, 1, 0, 9));
+    run_set("poly h 1/2 tiles 32x32", 0, 0, 1'b1);
+    for (int i = 0; i < 8; i++)
+    tiles.push_back(make_tile_abs("rate poly 2", 60, 60, 0, 0, 16, 16, 2 * ONE, 2 * ONE, 1, 1, 9));
+    run_set("poly 2 tiles 16x16", 0, 0, 1'b1);
+    for (int i = 0; i < 4; i++)
+    tiles.push_back(make_tile_abs("rate poly 1/2", 40, 40, 0, 0, 32, 32, ONE / 2, ONE / 2, 1, 1, 9
                     ));
-    run_set("poly h 1/2 512x16", 0, 0, 1'b1);
-    tiles.push_back(make_tile_abs("rate poly 2", 1100, 40, 0, 0, 512, 16, 2 * ONE, 2 * ONE, 1, 1, 9
-                    ));
-    run_set("poly 2 512x16", 0, 0, 1'b1);
-    tiles.push_back(make_tile_abs("rate poly 1/2", 300, 12, 0, 0, 512, 16, ONE / 2, ONE / 2, 1, 1, 9
-                    ));
-    run_set("poly 1/2 512x16", 0, 0, 1'b1);
+    run_set("poly 1/2 tiles 32x32", 0, 0, 1'b1);
     for (int i = 0; i < 4; i++)
     tiles.push_back(make_tile_abs(
                     "rate poly tile", 40, 40, 0, 0, 32, 32, 3 * ONE / 4, 3 * ONE / 4, 1, 1, 9));
     run_set("poly 3/4 tiles 32x32", 0, 0, 1'b1);
 
-    tiles.push_back(make_tile("rate bypass", 512, 16, ONE, ONE, 0, 0));
-    run_set("bypass 512x16", 0, 0, 1'b1);
-    tiles.push_back(make_tile("rate down 2", 512, 16, 2 * ONE, 2 * ONE, 0, 0));
-    run_set("down 2 512x16", 0, 0, 1'b1);
+    for (int i = 0; i < 2; i++) tiles.push_back(make_tile("rate bypass", 512, 8, ONE, ONE, 0, 0));
+    run_set("bypass slices 512x8", 0, 0, 1'b1);
     for (int i = 0; i < 4; i++)
     tiles.push_back(make_tile("rate tile down 2", 32, 32, 2 * ONE, 2 * ONE, 0, 0));
     run_set("down 2 tiles 32x32", 0, 0, 1'b1);
-    tiles.push_back(make_tile("rate down 3.7", 256, 8, STEP_3_7, STEP_3_7, 24'h40_0000, 0));
-    run_set("down 3.7 256x8", 0, 0, 1'b1);
-    tiles.push_back(make_tile("rate down 16", 64, 2, 16 * ONE, 16 * ONE, 0, 0));
-    run_set("down 16 64x2", 0, 0, 1'b1);
-    tiles.push_back(make_tile("rate up 2", 512, 16, ONE / 2, ONE / 2, 0, 0));
-    run_set("up 2 512x16", 0, 0, 1'b1);
-    tiles.push_back(make_tile("rate up 16", 512, 32, ONE / 16, ONE / 16, 0, 0));
-    run_set("up 16 512x32", 0, 0, 1'b1);
-    tiles.push_back(make_tile("rate h 1.5 v 1", 512, 16, 3 * ONE / 2, ONE, 0, 0));
-    run_set("h 1.5 v 1 512x16", 0, 0, 1'b1);
+    for (int i = 0; i < 8; i++)
+    tiles.push_back(make_tile("rate tile down 2", 16, 16, 2 * ONE, 2 * ONE, 0, 0));
+    run_set("down 2 tiles 16x16", 0, 0, 1'b1);
+    for (int i = 0; i < 16; i++)
+    tiles.push_back(make_tile("rate down 3.7", 8, 8, STEP_3_7, STEP_3_7, 24'h40_0000, 0));
+    run_set("down 3.7 tiles 8x8", 0, 0, 1'b1);
+    for (int i = 0; i < 64; i++)
+    tiles.push_back(make_tile("rate down 16", 2, 2, 16 * ONE, 16 * ONE, 0, 0));
+    run_set("down 16 tiles 2x2", 0, 0, 1'b1);
+    for (int i = 0; i < 4; i++)
+    tiles.push_back(make_tile("rate up 2", 32, 32, ONE / 2, ONE / 2, 0, 0));
+    run_set("up 2 tiles 32x32", 0, 0, 1'b1);
+    for (int i = 0; i < 4; i++)
+    tiles.push_back(make_tile("rate up 16", 32, 32, ONE / 16, ONE / 16, 0, 0));
+    run_set("up 16 tiles 32x32", 0, 0, 1'b1);
+    for (int i = 0; i < 8; i++)
+    tiles.push_back(make_tile("rate h 1.5 v 1", 16, 32, 3 * ONE / 2, ONE, 0, 0));
+    run_set("h 1.5 v 1 tiles 16x32", 0, 0, 1'b1);
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
