@@ -1095,9 +1095,17 @@ Scaler
 ------
 
 itb_scale runs the horizontal pass first and the vertical pass second, so the
-vertical line buffers hold at most 512 output pixels. Each pass has an area
-engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
-pass hands its next tile to the other engine only once the engine it leaves is
+vertical line buffers hold one row of output pixels. Only unscaled sources run
+in slices, so every row that the vertical pass filters belongs to a tile and
+is at most 32 pixels wide (8 words of four pixels). The extra chroma column of
+a subsampled destination fits in that width, because such tiles are 16 + 1
+pixels wide on the tile grid, and a serialized tile takes the column only
+where the clip box cuts it below its side. The scaler checks the width of
+every command with a vertical pass against the buffers. A slice row of up to
+512 unscaled pixels goes through the vertical area engine as a copy, without
+touching the buffers, and ends on the row end that its last beat carries.
+Each pass has an area engine, which also copies an axis whose step is 1.0,
+and a polyphase engine. A pass hands its next tile to the other engine only once the engine it leaves is
 idle. Pixels then stay in order without any tracking, and the two vertical
 engines can share the line buffers. The same dispatch block (itb_scale_dispatch)
 serves both passes. It counts the tiles whose input is still outstanding and
@@ -1470,7 +1478,7 @@ Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock        2
 Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock  2
 Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock    2
-V line buffers     scale   4 x 128 x 160 b, or 128 x 256 b accumulators       1R1W                                  2
+V line buffers     scale   4 x 8 x 160 b, or 8 x 256 b accumulators, flops    1R1W                                  2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                         2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                  1
 Pack conversion    pack    32 x 307 b                                         1R1W                                  1
@@ -1478,9 +1486,10 @@ Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                  1
 =================  ======  =================================================  ====================================  =========
 
-A V line buffer word holds four pixels of quarter values (160 bits), so each
-buffer is three fakeregfile_128x64 macros wide. The area engine uses the low
-128 bits of buffers 0 and 1 as one 256-bit accumulator word.
+A V line buffer word holds four pixels of quarter values (160 bits). A buffer
+of 8 words holds 1,280 bits, below the 4,096 bits at which the wrapper moves to
+a macro, so the line buffers are flops. The area engine uses the low 128 bits
+of buffers 0 and 1 as one 256-bit accumulator word.
 
 The per-tag job data of itb_desc (ring index, descriptor address, stream ID,
 AxPROT, overlap flags and table address) stays in flops. It is 97 bits for
