@@ -47,7 +47,7 @@ rtl/units/itb_unpack.sv
 rtl/units/itb_unpack_fetch.sv
 rtl/units/itb_unpack_decode.sv
 rtl/units/itb_unpack_csc.sv
-rtl/units/itb_unpack_csc_lanes.sv
+rtl/units/itb_unpack_csc_lane.sv
 rtl/units/itb_unpack_table.sv
 rtl/units/itb_unpack_chroma.sv
 rtl/units/itb_unpack_join.sv

@@ -6,7 +6,8 @@
 // rounded once. We multiply the components and subtract M * P once per group, which is
 // exact and keeps the lane multipliers narrow. Pixels of other formats ride along unchanged.
 // Beside each component we give the offset of its quarter value from four times the
-// component, which the polyphase filter adds back.
+// component, which the polyphase filter adds back. Stages 2 to 5 of each lane sit in an
+// itb_unpack_csc_lane of their own, and this module keeps the matrix, M * P and the delays.
 module itb_unpack_csc
   import itb_pkg::*;
 #(
@@ -38,30 +39,14 @@ module itb_unpack_csc
 
   localparam int unsigned STAGES = 5;
   localparam int unsigned COEF_W = 16;
-  localparam int unsigned HALVES = 2;
-  localparam int unsigned HALF_LANES = LANES / HALVES;
   localparam int unsigned BIAS_W = 2 * COEF_W;
   localparam int unsigned SUM_W = COEF_W + COEF_W + 6;
   localparam int unsigned SUM_FRAC_W = 13 + UV_FRAC_W;
-  localparam int unsigned OUT_W = SUM_W - SUM_FRAC_W + 1;
   localparam int unsigned COMPS = 3;
   localparam int unsigned EIGHTH_W = CHAN_W + UV_FRAC_W;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (SUM_FRAC_W - 1));
 
   typedef logic [1:0][EIGHTH_W-1:0] chroma_t;
-
-  // Quarter value less four times the output, before the clamps, from the top three
-  // fraction bits of the rounded sum. The quarter rounds at 1/8 and the output at 1/2,
-  // so the two differ by at most two quarters.
-  function automatic logic [QOFF_W-1:0] quarter_offset(logic [2:0] top);
-    case (top)
-      3'd0: return -3'sd2;
-      3'd1, 3'd2: return -3'sd1;
-      3'd5, 3'd6: return 3'sd1;
-      3'd7: return 3'sd2;
-      default: return 3'sd0;
-    endcase
-  endfunction
 
   // Conversion of one selection: the presets of the table, NONE as a permutation
   function automatic itb_cscm_t preset(itb_csc_e csc, itb_cscm_t loaded);
@@ -234,60 +219,28 @@ module itb_unpack_csc
     end
   end
 
-  // Stages 2 to 4 of the lanes, in two halves
-  logic [LANES-1:0][COMPS-1:0][SUM_W-1:0] sum4_r;
-
-  for (genvar half = 0; half < HALVES; half++) begin : g_half
-    itb_unpack_csc_lanes #(
-        .LANES(HALF_LANES)
-    ) u_lanes (
-        .i_clk (i_clk),
-        .i_en  (i_en),
-        .i_m   (m1_r),
-        .i_luma  (luma1_r[half*HALF_LANES+:HALF_LANES]),
-        .i_chroma(chroma1_r[half*HALF_LANES+:HALF_LANES]),
-        .i_bias(bias3_r),
-        .o_sum (sum4_r[half*HALF_LANES+:HALF_LANES])
+  // Stages 2 to 5 of the lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    itb_unpack_csc_lane u_lane (
+        .i_clk   (i_clk),
+        .i_en    (i_en),
+        .i_m     (m1_r),
+        .i_luma  (luma1_r[lane]),
+        .i_chroma(chroma1_r[lane]),
+        .i_bias  (bias3_r),
+        .i_q     (q_r[2]),
+        .i_yuv   (yuv_r[STAGES-2]),
+        .i_pass  (pass_r[STAGES-2][lane]),
+        .o_px    (o_px[lane]),
+        .o_qoff  (o_qoff[lane])
     );
   end
 
-  // Stage 5: output offset and clamp
   always_comb begin
     o_valid = valid_r[STAGES-1];
     o_n     = n_r[STAGES-1];
     o_eol   = eol_r[STAGES-1];
     o_fmt   = fmt_r[STAGES-1];
-  end
-
-  itb_argb_t [LANES-1:0] result;
-  itb_qoff_t [LANES-1:0] result_qoff;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      result[lane] = pass_r[STAGES-2][lane];
-      result_qoff[lane] = '0;
-      for (int unsigned row = 0; row < COMPS; row++) begin
-        logic signed [ OUT_W-1:0] value;
-        logic signed [QOFF_W-1:0] offset;
-        value  = OUT_W'($signed(sum4_r[lane][row]) >>> SUM_FRAC_W) + OUT_W'($signed(q_r[2][row]));
-        offset = quarter_offset(sum4_r[lane][row][SUM_FRAC_W-1-:3]);
-        if (value == 0 && offset < 0) offset = '0;
-        if (value == 255 && offset > 0) offset = '0;
-        if (value < 0 || value > 255) offset = '0;
-        if (yuv_r[STAGES-2]) begin
-          result[lane][CHAN_W*(2-row)+:CHAN_W] = (value < 0) ? '0 :
-              (value > 255) ? 8'hFF : value[CHAN_W-1:0];
-          result_qoff[lane][2-row] = offset;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      o_px   <= result;
-      o_qoff <= result_qoff;
-    end
   end
 
 `ifndef SYNTHESIS
