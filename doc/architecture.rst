@@ -1024,9 +1024,16 @@ and subtracted together with the rounding constant. The result is the same,
 and each lane multiplier shrinks from 16 x 20 to 16 x 9 bits for Y and
 16 x 12 bits for U and V, whose 11-bit inputs hold the fraction. The Y product
 is shifted up by 3 bits to line up with them, so a lane sum has 16 fraction
-bits and the output drops exactly 16. The lanes sit in
-itb_unpack_csc_lanes, four per instance, so each half can be synthesized and
-laid out as a block of its own (40,593 cells in ``make synth UNIT=itb_unpack``).
+bits and the output drops exactly 16.
+
+Each lane sits in its own itb_unpack_csc_lane, which takes the pixel from
+stage 1 and holds the products, the two sums, the output offset and clamp and
+the output register. itb_unpack_csc places eight of them and keeps what the
+lanes share: the stage control, the matrix choice, ``M * P`` with the rounding
+constant, and the delayed output offsets ``Q``, YUV flag and pass-through
+pixel. The split is by lane because the whole CSC is about twice the 60,000
+cells that the layout flow places and routes in one block, while one lane and
+the parent are each well below it (Implementation on ASAP7, section Layout).
 
 The mask expander reuses the fetch with groups of eight alphas (8 bytes for
 A8, 1 byte and the bit offset for A1) and a window that gives four lanes per
