@@ -85,6 +85,15 @@ set registered_inputs {
     i_qos_value
     i_id0_wait
   }
+  itb_unpack_csc_lane {
+    i_m
+    i_luma
+    i_chroma
+    i_bias
+    i_q
+    i_yuv
+    i_pass
+  }
 }
 # The scheduler's backlog, eligible and fence inputs come from o_backlog,
 # o_eligible and o_fence_wait of itb_walk_ctx, which are flops, its queue
@@ -93,7 +102,8 @@ set registered_inputs {
 # the tail through one AND with the ring mask. The walker's grant queue is pick_queue_r of
 # itb_sched, and its abort flags are aborted_r of itb_desc behind the reset
 # gate. The read DMA's QoS values are o_value of itb_qos and its ID 0 queues
-# id0_wait_r of itb_desc.
+# id0_wait_r of itb_desc. Every input of a CSC lane is a stage register of
+# itb_unpack_csc (m1_r, luma1_r, chroma1_r, bias3_r, q_r, yuv_r and pass_r).
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
   foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
     port_delay input_delay [list -max $registered_input_max] [get_ports $port*]
