@@ -326,3 +326,25 @@ flow's timing gave +38.1 ps of setup at the slow corner, on the reset into the
 tracker's head register, +78.9 ps between flops, and no hold violation. The
 first iteration of detailed routing took about an hour and left 11,608
 violations, and the run was stopped there, so the block still has no row.
+
+itb_unpack_csc had 125,647 cells, about twice what the flow places and routes
+in one block, so each of its eight lanes is now an itb_unpack_csc_lane of its
+own (6392423). ``make synth UNIT=itb_unpack_csc`` keeps the lanes as modules
+and gives 125,094 cells: 12,643 in each of seven lanes, 12,827 in the eighth
+and 23,766 in the parent, each lane instance counted as one.
+``make synth UNIT=itb_unpack_csc_lane`` gives the same 12,643 cells for a lane
+alone. Every input of a lane is a stage register of the parent, so the
+constraints let those inputs arrive 170 ps after the edge, as for the other
+inputs driven straight from a flop. ``make sta`` then gives the lane +210 ps
+at the slow corner, on its chroma products ``chroma2_r``, and +160 ps with the
+placement margin. The whole CSC keeps +93 ps (+43 ps with the margin), on the
+shared ``M * P`` products ``bias2_r``, a 16 x 16 multiply in one stage. Hold
+keeps +30 ps at the fast corner in both. Neither block has been laid out.
+
+A layout of the parent alone needs the lanes as black boxes with abstracts.
+The flow's synthesis takes them as black boxes
+(``SYNTH_BLACKBOXES=itb_unpack_csc_lane``) only with ``SYNTH_HIERARCHICAL=0``,
+because the hierarchy pass has no size for a black box, and then gives 23,698
+cells, counted the same way. Its netlist keeps the lane parameters on each
+instance, and OpenROAD stops on them when it reads the netlist, so the parent
+has not been timed on its own.

@@ -147,6 +147,7 @@ from the objects of the test build.
 | `make stitch` | The synthesized units linked under `itb_top` and timed in OpenSTA at the slow corner, for the paths between units (outside CI) |
 | `make layout-table` | The README row of a laid-out block read from the flow's reports (fails on a missing figure) |
 | `make gl` | Gate-level runs of one unit's netlist (outside CI): the Icarus reset check from X (control outputs known after reset and while idle, and a register write and read on itb_top), then the jobs of `dv/gl/tests.list` on itb_top with the netlist in place of the unit's RTL |
+| `make equiv-csc` | eqy between itb_unpack_csc with its lane blocks and the two-half module of 0c0e642, read from git (outside CI) |
 
 Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys, Python 3 with NumPy, ffmpeg, OpenROAD-flow-scripts with ASAP7.
@@ -280,6 +281,18 @@ cycles). The netlist of the whole of itb_top has not been run.
 | itb_comp | 126,659 | 0221a16 | pass | pass | pass | pass | 444 s |
 | itb_pack | 119,829 | 0221a16 | pass | pass | pass | pass | 289 s |
 | itb_wdma | 45,331 | 50c7639 | pass | pass | pass | pass | 286 s, from an empty object folder |
+
+itb_unpack_csc is split into eight itb_unpack_csc_lane blocks, so that no
+block is above the 60,000 cells the flow lays out in one run. The lane row comes from `make synth` and `make
+sta` with `UNIT=itb_unpack_csc_lane`, and the CSC row from
+`UNIT=itb_unpack_csc`, where synthesis keeps the lanes as modules of their
+own and the block is timed whole. Of its 125,094 cells, 23,766 are the
+parent's own (each lane instance counted as one), with 3,097 um2.
+
+| Block | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| itb_unpack_csc_lane | 12,643 | 1,518 | 0 | +210 ps at the chroma products `chroma2_r` | +160 ps | +30 ps | 6392423 |
+| itb_unpack_csc | 125,094 | 15,267 | 0 | +93 ps at the shared `M * P` products `bias2_r` | +43 ps | +30 ps | 6392423 |
 
 `make pnr UNIT=<block>` lays out one block with the flow's default
 utilization (40%) and detailed routing capped at ten iterations, and `make
@@ -479,10 +492,12 @@ check, and it is empty in this release.
   by a layout.
 - itb_desc (67,925 cells), itb_rdma, itb_walk, itb_unpack, itb_scale,
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
-  and routes in one block. Each module inside them is below it except
-  itb_unpack_csc (125,647 cells once its chroma path widened). They are to be
-  laid out module by module, and itb_unpack_csc needs a split or a reduced
-  size first.
+  and routes in one block, so they are to be laid out module by module. Each
+  module inside them is below it. itb_unpack_csc, 125,647 cells before its
+  split, now has eight lane blocks of 12,643 cells and 23,766 cells of its
+  own (Implementation on ASAP7). A layout of the parent takes the lanes as
+  abstracts (LEF and Liberty views of a laid-out lane), which the flow
+  configuration here does not build yet.
 - `make gl` has run on the synthesized netlists of every unit, all at
   0221a16 but itb_walk (1971bfb, its present RTL) and itb_wdma (50c7639, whose
   W queue became itb_head_fifo since, shown equivalent by eqy), and all pass.

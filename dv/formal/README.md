@@ -147,3 +147,15 @@ did not converge in a five-minute run.
 same cycle is reached from step 6), and its full tiles run only in the
 Verilator bench. An inductive proof needs the set of full slots as a function of the write
 and read frontiers, maps and tile sizes of up to three tiles, which was not written.
+
+## CSC lane split
+
+`make equiv-csc` runs eqy between itb_unpack_csc as it is, with eight
+itb_unpack_csc_lane instances, and the module of 0c0e642, which placed two halves of
+four lanes (itb_unpack_csc_lanes). The gold sources are read from git, both sides take
+the package of the tree and both are flattened with the same ports. The lane registers
+have no reset, so each must be paired with its gold copy, and
+`itb_unpack_csc_split.tcl` gives every lane's slice of a half's register the name of
+the split lane's register. eqy cuts the design at the registers into 279 partitions and
+proves every one with sby and bitwuzla. At f76eedc the run passed in 412 s on two jobs beside a
+testbench build. It is not part of `make formal` or CI, because it needs the history.
