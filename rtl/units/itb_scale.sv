@@ -52,6 +52,7 @@ module itb_scale
   localparam int unsigned MUL_COEF_W = 12;
   localparam int unsigned MUL_PROD_W = MUL_COEF_W + QCHAN_W;
   localparam int unsigned AREA_PROD_W = MUL_COEF_W + CHAN_W;
+  localparam int unsigned SEL_COPIES = 8;
 
   // Command copies
   logic       h_cmd_in_ready;
@@ -156,37 +157,38 @@ module itb_scale
   );
 
   // Horizontal pass
-  logic      [HA_MULS-1:0][ MUL_COEF_W-1:0] ha_mul_coef;
-  logic      [HA_MULS-1:0][     CHAN_W-1:0] ha_mul_sample;
-  logic      [HA_MULS-1:0][AREA_PROD_W-1:0] ha_mul_prod;
-  logic      [ H_MULS-1:0][      TAP_W-1:0] hp_mul_coef;
-  logic      [ H_MULS-1:0][    QCHAN_W-1:0] hp_mul_sample;
-  logic      [ H_MULS-1:0][ MUL_COEF_W-1:0] h_mul_coef;
-  logic      [ H_MULS-1:0][    QCHAN_W-1:0] h_mul_sample;
-  logic      [ H_MULS-1:0][ MUL_PROD_W-1:0] h_mul_prod;
-  logic                                     ha_cmd_valid;
-  logic                                     ha_cmd_ready;
-  logic                                     ha_idle;
-  logic                                     hp_idle;
-  logic                                     ha_px_valid;
-  logic                                     ha_px_ready;
-  logic                                     hp_px_valid;
-  logic                                     hp_px_ready;
-  logic                                     h_out_valid;
-  logic                                     h_out_ready;
-  itb_qpx4_t                                h_out_px;
-  logic                                     ha_out_valid;
-  logic                                     ha_out_ready;
-  itb_qpx4_t                                ha_out_px;
-  logic                                     hp_out_valid;
-  logic                                     hp_out_ready;
-  itb_qpx4_t                                hp_out_px;
-  logic                                     h_sel;
+  logic      [   HA_MULS-1:0][ MUL_COEF_W-1:0] ha_mul_coef;
+  logic      [   HA_MULS-1:0][     CHAN_W-1:0] ha_mul_sample;
+  logic      [   HA_MULS-1:0][AREA_PROD_W-1:0] ha_mul_prod;
+  logic      [    H_MULS-1:0][      TAP_W-1:0] hp_mul_coef;
+  logic      [    H_MULS-1:0][    QCHAN_W-1:0] hp_mul_sample;
+  logic      [    H_MULS-1:0][ MUL_COEF_W-1:0] h_mul_coef;
+  logic      [    H_MULS-1:0][    QCHAN_W-1:0] h_mul_sample;
+  logic      [    H_MULS-1:0][ MUL_PROD_W-1:0] h_mul_prod;
+  logic                                        ha_cmd_valid;
+  logic                                        ha_cmd_ready;
+  logic                                        ha_idle;
+  logic                                        hp_idle;
+  logic                                        ha_px_valid;
+  logic                                        ha_px_ready;
+  logic                                        hp_px_valid;
+  logic                                        hp_px_ready;
+  logic                                        h_out_valid;
+  logic                                        h_out_ready;
+  itb_qpx4_t                                   h_out_px;
+  logic                                        ha_out_valid;
+  logic                                        ha_out_ready;
+  itb_qpx4_t                                   ha_out_px;
+  logic                                        hp_out_valid;
+  logic                                        hp_out_ready;
+  itb_qpx4_t                                   hp_out_px;
+  logic      [SEL_COPIES-1:0]                  h_sel;
 
   itb_scale_dispatch #(
-      .VERTICAL (1'b0),
-      .CMD_DEPTH(CMD_DEPTH),
-      .OUT_T    (itb_qpx4_t)
+      .VERTICAL  (1'b0),
+      .CMD_DEPTH (CMD_DEPTH),
+      .SEL_COPIES(SEL_COPIES),
+      .OUT_T     (itb_qpx4_t)
   ) u_h_dispatch (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -272,7 +274,7 @@ module itb_scale
     for (int unsigned slot = 0; slot < H_MULS; slot++) begin
       h_mul_coef[slot]   = MUL_COEF_W'($signed(hp_mul_coef[slot]));
       h_mul_sample[slot] = hp_mul_sample[slot];
-      if (slot < HA_MULS && !h_sel) begin
+      if (slot < HA_MULS && !h_sel[slot%SEL_COPIES]) begin
         h_mul_coef[slot]   = ha_mul_coef[slot];
         h_mul_sample[slot] = QCHAN_W'(ha_mul_sample[slot]);
       end
@@ -294,34 +296,35 @@ module itb_scale
 
   // Vertical pass. The area and polyphase engines share one multiplier bank, which takes
   // the operands of the selected engine.
-  logic     [V_MULS-1:0][ MUL_COEF_W-1:0] va_mul_coef;
-  logic     [V_MULS-1:0][     CHAN_W-1:0] va_mul_sample;
-  logic     [V_MULS-1:0][AREA_PROD_W-1:0] va_mul_prod;
-  logic     [V_MULS-1:0][      TAP_W-1:0] vp_mul_coef;
-  logic     [V_MULS-1:0][    QCHAN_W-1:0] vp_mul_sample;
-  logic     [V_MULS-1:0][ MUL_COEF_W-1:0] v_mul_coef;
-  logic     [V_MULS-1:0][    QCHAN_W-1:0] v_mul_sample;
-  logic     [V_MULS-1:0][ MUL_PROD_W-1:0] v_mul_prod;
-  itb_px4_t                               va_in_px;
-  logic                                   v_sel;
-  logic                                   va_cmd_valid;
-  logic                                   va_cmd_ready;
-  logic                                   va_idle;
-  logic                                   vp_idle;
-  logic                                   va_px_valid;
-  logic                                   va_px_ready;
-  logic                                   vp_px_valid;
-  logic                                   vp_px_ready;
-  logic                                   va_out_valid;
-  logic                                   va_out_ready;
-  itb_px4_t                               va_out_px;
-  logic                                   vp_out_valid;
-  logic                                   vp_out_ready;
-  itb_px4_t                               vp_out_px;
+  logic     [    V_MULS-1:0][ MUL_COEF_W-1:0] va_mul_coef;
+  logic     [    V_MULS-1:0][     CHAN_W-1:0] va_mul_sample;
+  logic     [    V_MULS-1:0][AREA_PROD_W-1:0] va_mul_prod;
+  logic     [    V_MULS-1:0][      TAP_W-1:0] vp_mul_coef;
+  logic     [    V_MULS-1:0][    QCHAN_W-1:0] vp_mul_sample;
+  logic     [    V_MULS-1:0][ MUL_COEF_W-1:0] v_mul_coef;
+  logic     [    V_MULS-1:0][    QCHAN_W-1:0] v_mul_sample;
+  logic     [    V_MULS-1:0][ MUL_PROD_W-1:0] v_mul_prod;
+  itb_px4_t                                   va_in_px;
+  logic     [SEL_COPIES-1:0]                  v_sel;
+  logic                                       va_cmd_valid;
+  logic                                       va_cmd_ready;
+  logic                                       va_idle;
+  logic                                       vp_idle;
+  logic                                       va_px_valid;
+  logic                                       va_px_ready;
+  logic                                       vp_px_valid;
+  logic                                       vp_px_ready;
+  logic                                       va_out_valid;
+  logic                                       va_out_ready;
+  itb_px4_t                                   va_out_px;
+  logic                                       vp_out_valid;
+  logic                                       vp_out_ready;
+  itb_px4_t                                   vp_out_px;
 
   itb_scale_dispatch #(
-      .VERTICAL (1'b1),
-      .CMD_DEPTH(CMD_DEPTH)
+      .VERTICAL  (1'b1),
+      .CMD_DEPTH (CMD_DEPTH),
+      .SEL_COPIES(SEL_COPIES)
   ) u_v_dispatch (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -390,24 +393,39 @@ module itb_scale
   logic [        BUFS-1:0]            buf_ren;
   logic [        BUFS-1:0][COL_W-1:0] buf_raddr;
 
+  logic [        BUFS-1:0]            va_buf_wen;
+  logic [        BUFS-1:0][COL_W-1:0] va_buf_waddr;
+  logic [        BUFS-1:0][BUF_W-1:0] va_buf_wdata;
+  logic [        BUFS-1:0]            va_buf_ren;
+  logic [        BUFS-1:0][COL_W-1:0] va_buf_raddr;
+
+  assign va_buf_wen = {1'b0, va_row_wen, va_acc_wen, va_acc_wen};
+  assign va_buf_waddr = {va_row_waddr, va_row_waddr, va_acc_waddr, va_acc_waddr};
+  assign va_buf_wdata = {
+    BUF_W'(va_row_wdata),
+    BUF_W'(va_row_wdata),
+    BUF_W'(va_acc_wdata[AREA_BUF_W+:AREA_BUF_W]),
+    BUF_W'(va_acc_wdata[AREA_BUF_W-1:0])
+  };
+  assign va_buf_ren = {1'b0, va_row_ren, va_acc_ren, va_acc_ren};
+  assign va_buf_raddr = {va_row_raddr, va_row_raddr, va_acc_raddr, va_acc_raddr};
+
+  // Each buffer takes its own copy of the engine select
   always_comb begin
-    if (v_sel) begin
-      buf_wen   = vp_buf_wen;
-      buf_waddr = {BUFS{vp_buf_waddr}};
-      buf_wdata = {BUFS{vp_buf_wdata}};
-      buf_ren   = {BUFS{vp_buf_ren}};
-      buf_raddr = {BUFS{vp_buf_raddr}};
-    end else begin
-      buf_wen = {1'b0, va_row_wen, va_acc_wen, va_acc_wen};
-      buf_waddr = {va_row_waddr, va_row_waddr, va_acc_waddr, va_acc_waddr};
-      buf_wdata = {
-        BUF_W'(va_row_wdata),
-        BUF_W'(va_row_wdata),
-        BUF_W'(va_acc_wdata[AREA_BUF_W+:AREA_BUF_W]),
-        BUF_W'(va_acc_wdata[AREA_BUF_W-1:0])
-      };
-      buf_ren = {1'b0, va_row_ren, va_acc_ren, va_acc_ren};
-      buf_raddr = {va_row_raddr, va_row_raddr, va_acc_raddr, va_acc_raddr};
+    for (int unsigned buffer = 0; buffer < BUFS; buffer++) begin
+      if (v_sel[buffer%SEL_COPIES]) begin
+        buf_wen[buffer]   = vp_buf_wen[buffer];
+        buf_waddr[buffer] = vp_buf_waddr;
+        buf_wdata[buffer] = vp_buf_wdata;
+        buf_ren[buffer]   = vp_buf_ren;
+        buf_raddr[buffer] = vp_buf_raddr;
+      end else begin
+        buf_wen[buffer]   = va_buf_wen[buffer];
+        buf_waddr[buffer] = va_buf_waddr[buffer];
+        buf_wdata[buffer] = va_buf_wdata[buffer];
+        buf_ren[buffer]   = va_buf_ren[buffer];
+        buf_raddr[buffer] = va_buf_raddr[buffer];
+      end
     end
   end
 
@@ -492,9 +510,14 @@ module itb_scale
   // Multiplier bank
   always_comb begin
     for (int unsigned slot = 0; slot < V_MULS; slot++) begin
-      v_mul_coef[slot]   = v_sel ? MUL_COEF_W'($signed(vp_mul_coef[slot])) : va_mul_coef[slot];
-      v_mul_sample[slot] = v_sel ? vp_mul_sample[slot] : QCHAN_W'(va_mul_sample[slot]);
-      va_mul_prod[slot]  = v_mul_prod[slot][AREA_PROD_W-1:0];
+      if (v_sel[slot%SEL_COPIES]) begin
+        v_mul_coef[slot]   = MUL_COEF_W'($signed(vp_mul_coef[slot]));
+        v_mul_sample[slot] = vp_mul_sample[slot];
+      end else begin
+        v_mul_coef[slot]   = va_mul_coef[slot];
+        v_mul_sample[slot] = QCHAN_W'(va_mul_sample[slot]);
+      end
+      va_mul_prod[slot] = v_mul_prod[slot][AREA_PROD_W-1:0];
     end
   end
 
