@@ -69,9 +69,28 @@ margin), ``o_px`` +132 ps and ``o_px_ready`` above +200 ps, and 0221a16 gives th
 same slack and ``o_px`` figure. Its worst path runs
 from the horizontal dispatch's engine select through the operand multiplexer
 into the horizontal multiplier bank, and no path out of the generator is
-among the 60 worst endpoints. At f4207bc itb_wdma had +47 ps (-53 ps
-with the margin), and its worst paths were ``o_wr_wdata`` out of the W queue's
-read mux and ``o_beat_ready`` through the slot pointer compare. A first W head
+among the 60 worst endpoints.
+
+The vertical line buffers now hold one tile row of 32 pixels (8 words of
+160 bits) and are flops, so the twelve fakeregfile_128x64 macros of the
+buffers are gone and itb_scale keeps the 10 macros of its coefficient store
+(itb_scale_coef). At 8aa137a the block had 295,772 cells, and its worst path
+moved to ``o_px`` at +99 ps (-1 ps with the placement margin). That path runs
+from the vertical dispatch's engine select through four buffer levels to the
+133 output multiplexers, and the horizontal multiplier bank kept +104 ps from
+the same select in the horizontal dispatch. Both selects also drive the
+operand multiplexers of their multiplier bank, several hundred loads in all.
+Each dispatch now keeps eight copies of the select flop and each multiplexer
+takes one of them. A copy reloads from its neighbour rather than from itself,
+because Yosys merges flops whose inputs are the same, and ``a_sel_copies``
+checks that every copy equals the select. The block then has 298,436 cells
+and +148 ps (+48 ps with the margin), still at the horizontal multiplier bank,
+with ``o_px`` at +193 ps (``make synth UNIT=itb_scale JOBS=1`` then ``make sta
+UNIT=itb_scale JOBS=1`` at 42253f4).
+
+At f4207bc itb_wdma had +47 ps (-53 ps with the margin), and its worst paths
+were ``o_wr_wdata`` out of the W queue's read mux and ``o_beat_ready`` through
+the slot pointer compare. A first W head
 register (ca67ab9) was taken back because the invariants of the write DMA
 proof read the 4-entry queue. In 50c7639 the head register is back, with the
 invariants walking it and the three entries behind it, and ``o_beat_ready``
@@ -259,7 +278,7 @@ itb_rdma_stream has since lost 104 ps (Layout), so the margin for blocks with
 macros is likely to rise to at least 110 ps. At 0221a16 itb_rdma, itb_scale
 and itb_rot kept +10, +4 and +3 ps against 100 ps, which would leave all
 three short of 110 ps. itb_rot and itb_rdma now keep +166 ps and +44 ps
-against 100 ps (e75bfc7, see Unit timing).
+against 100 ps (e75bfc7), and itb_scale keeps +48 ps (42253f4, see Unit timing).
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 Hold between blocks
@@ -306,7 +325,7 @@ setup at the slow corner, on ``o_wr_wdata`` from the W queue's read pointer
 (the path that 50c7639 takes off), and no hold violation. Detailed routing
 left 10,056 violations after its first iteration and was stopped during its
 second, so the block has no row. The layouts of an itb_rdma
-stream buffer, the scaler's line buffers, the unpack row queue and chroma
+stream buffer, the scaler's coefficient store, the unpack row queue and chroma
 slots, the descriptor table block and itb_pack have not been run, and no
 routed netlist has been through ``make gl``.
 

@@ -163,7 +163,7 @@ read latency and no back-pressure.
 | ARGB8888 copy 1280x720 (`make perf`, `perf_copy`, at cff5c37) | 3.86 px/clk | 3.6 |
 | ARGB8888 fill 1280x720 (`make perf`, `perf_fill`, at cff5c37) | 3.99 px/clk | 3.6 |
 | SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`, at cff5c37) | 3.88 px/clk | 3.4 |
-| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`, at cff5c37) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
+| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`, at cff5c37, and the two tests run alone at 42253f4) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`, at cff5c37) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
 | 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 2 (`make test` at 0221a16, `make perf` after it) | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
@@ -196,8 +196,8 @@ read latency and no back-pressure.
 | Rotation buffer, every mode (`make test-unit`, rot bench) | 4.0 px/clk in and out | 4 |
 | Compositor, SRC_OVER with mask (`make test-unit`, comp bench) | 4.0 px/clk | 4 |
 | Packer, slice rows and 32x32 tiles of every destination format, aligned and unaligned (`make test-unit`, pack bench) | 4.00 px/clk, 3.66 on YUV422 and YUV420_2P tiles that carry the extra chroma column | 4 |
-| Area scaler, step 2 and step 1/2 (`make test-unit`, scale bench) | 8.0 in and 2.06 out, 4.00 out px/clk | 8 in, 4 out |
-| Polyphase scaler, 512-wide slice at step 1/2, 32x32 tiles at step 3/4, step 2 on both axes (`make test-unit`, scale bench) | 2.00, 1.86 and 1.03 out px/clk | 2 |
+| Area scaler on the tiles the walker cuts: step 2 on 32x32 and 16x16 tiles, step 1/2 on 32x32 tiles, unscaled 512x8 slices (`make test-unit`, scale bench, at 42253f4) | 7.95 and 7.79 in, 2.00 and 1.95 out, 4.00 out, 4.00 in and 3.99 out px/clk | 8 in, 4 out |
+| Polyphase scaler, step 1/2 horizontal and on both axes and step 3/4 on 32x32 tiles, step 2 on both axes on 16x16 tiles (`make test-unit`, scale bench, at 42253f4) | 1.88, 1.88, 1.86 and 0.84 out px/clk | 2 |
 | BLEND against double precision (`make test`, `model_composition`) | within 1 LSB on every dumped job, with the allowances under known issues | 1 LSB |
 | CSC and scaling against double precision (`make test`, `model_csc`, `model_scaling`, `model_polyphase`) | within 2 LSB on every dumped job, `poly_sweep` seeds 1 to 3 (384 polyphase jobs with every CSC selection and sharpened taps) within 1 LSB | 2 LSB |
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
@@ -233,7 +233,7 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | itb_rdma | 73,795 | 24,254 | 53 | +144 ps at `o_rdseg_ready` | +44 ps | -22 ps | e75bfc7 (+110 ps at `o_rbeat` at fa637ef) |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
-| itb_scale | 266,440 | 38,990 | 22 | +104 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +132 ps) | +4 ps | -16 ps | 0221a16 |
+| itb_scale | 298,436 | 40,221 | 10 | +148 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +193 ps) | +48 ps | -16 ps | 42253f4 |
 | itb_rot | 10,632 | 3,743 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | e75bfc7 (+106 ps at `o_px_ready` at fa637ef) |
 | itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
 | itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
@@ -376,19 +376,10 @@ check, and it is empty in this release.
   independent of its neighbours.
 - The polyphase scaler misses its own 2 px/clk in two cases. A vertical step
   above 1 needs that many horizontal rows per output row, and the horizontal
-  pass makes 2 px/clk, so step 2 on both axes gives 1.03 px/clk. On 32x32
-  tiles the horizontal window refills at every row, which gives 1.86 px/clk.
-  Accepted, because the specification sets no polyphase rate.
-- The vertical line buffers of itb_scale hold rows of 512 pixels (4 buffers
-  of 128 x 160 bits, twelve fakeregfile_128x64 macros per scaler), sized for
-  scaled slices. The walker intake sends every scaled source through tiles,
-  whose rows reach the vertical pass at most 32 pixels wide, so only the
-  first 8 words of each buffer are written in a job. This was found by
-  reading `itb_walk_intake.sv`, and a copy of the walker bench that printed
-  the widest scaler command with a vertical pass saw 32 pixels over its 298
-  jobs at seed 1. It was not measured at the top level. Kept for this
-  release, because the scaler still takes 512-pixel rows and its bench runs
-  them. Shrinking the buffers is left for later.
+  pass makes 2 px/clk, so step 2 on both axes gives 0.84 px/clk on the 16x16
+  tiles that the walker cuts for that step. The horizontal window refills at
+  every tile row, which gives 1.86 to 1.88 px/clk on 32x32 tiles. Accepted,
+  because the specification sets no polyphase rate.
 - A fence-waived job with table loads waits for the older job of its queue to
   retire before loading, which gives up the overlap the waiver allows.
   Accepted, because the queue's table slot must not change while the older
@@ -455,8 +446,10 @@ check, and it is empty in this release.
   been built. itb_wdma was stopped in detailed routing twice, at the RTL of
   66840cc (30% utilization) with 10,056 violations after the first
   iteration, and at 0221a16 (40%) with 11,608 after the first iteration,
-  which alone took about an hour, so neither run could end in a session. No layout of the scaler's line buffers (inside the
-  266,440-cell itb_scale), the unpack row queue, the descriptor table block,
+  which alone took about an hour, so neither run could end in a session. No
+  layout of the scaler's coefficient store (itb_scale_coef, whose 10
+  register-file macros are the only macros left in itb_scale), the unpack
+  row queue, the descriptor table block,
   itb_pack or itb_sched at its present RTL has been run, no routed netlist
   has been through `make gl`, and the minimum input delay has not been set
   again from the clock insertion of the laid-out blocks. To be run in a later
@@ -465,18 +458,17 @@ check, and it is empty in this release.
   4 ps more than the 100 ps placement margin, which was set from itb_rot's
   80 ps loss (itb_walk_cmds lost 50 ps). The margin has not been set again,
   because only three blocks with macros have been laid out. Rounded up to
-  110 ps it would leave itb_rdma at 0 ps, itb_scale at -6 ps and itb_rot at
-  -7 ps (their `make sta` figures less 10 ps). To be set again from a fourth
-  block, and those units pipelined where they fall short.
-- itb_scale passes the placement margin by 4 ps only (b9c2cb7 and
-  0221a16), on the path from the horizontal dispatch's engine select into the multiplier bank, and
-  misses hold by 16 ps at the fast corner before placement on all 400
-  write-data pins of its coefficient RAM macros (318 horizontal, 82
-  vertical), which the coefficient write-data register drives straight. The
-  same pins keep +1,439 ps of setup at the slow corner, so hold buffers at
+  110 ps it would leave itb_rdma at 0 ps and itb_rot at -7 ps (their `make
+  sta` figures at 0221a16 less 10 ps), and itb_scale at +38 ps (42253f4). To
+  be set again from a fourth block, and those units pipelined where they fall
+  short.
+- itb_scale misses hold by 16 ps at the fast corner before placement on 480
+  of the 568 write-data pins of its coefficient RAM macros (320 horizontal,
+  160 vertical), which the coefficient write-data register drives straight.
+  The same pins keep +1,439 ps of setup at the slow corner, so hold buffers at
   clock-tree synthesis are expected to repair them, but no layout of the
-  block has been run to show it (`make sta UNIT=itb_scale`). To be confirmed
-  by a layout.
+  block has been run to show it (`make sta UNIT=itb_scale` at 42253f4). To be
+  confirmed by a layout.
 - itb_desc (67,925 cells), itb_rdma, itb_walk, itb_unpack, itb_scale,
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block. Each module inside them is below it except
