@@ -87,6 +87,13 @@ checks that every copy equals the select. The block then has 298,436 cells
 and +148 ps (+48 ps with the margin), still at the horizontal multiplier bank,
 with ``o_px`` at +193 ps (``make synth UNIT=itb_scale JOBS=1`` then ``make sta
 UNIT=itb_scale JOBS=1`` at 42253f4).
+Its largest module with logic, the horizontal area engine itb_scale_h, timed
+alone (``UNIT=itb_scale_h``, same commit) has 79,591 cells and -64 ps, from
+the multiplier products ``i_mul_prod`` into the accumulators ``s3_acc_r``. The
+unit constraints let the driver of that input take 450 ps, while inside
+itb_scale the products come straight from the multiplier bank's registers, and
+there the path is not among the 40 worst endpoints. The module figure is
+therefore not a miss of the unit.
 
 At f4207bc itb_wdma had +47 ps (-53 ps with the margin), and its worst paths
 were ``o_wr_wdata`` out of the W queue's read mux and ``o_beat_ready`` through
