@@ -264,7 +264,8 @@ At the ports the least slack is +135.6 ps, from itb_regs to `o_axil_wready`.
 from X in Icarus Verilog, then the jobs `gl_copy`, `gl_mask` and
 `gl_rotate_420` on itb_top with the netlist in place of the unit's RTL. Every
 run passed, in the same cycles and bursts as the RTL (2,105, 2,269 and 2,895
-cycles). The netlist of the whole of itb_top has not been run.
+cycles, and 2,016, 2,269 and 2,864 cycles for the itb_scale netlist and the
+RTL of 42253f4). The netlist of the whole of itb_top has not been run.
 
 | Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -275,7 +276,7 @@ cycles). The netlist of the whole of itb_top has not been run.
 | itb_rdma | 71,193 | 0221a16 | pass | pass | pass | pass | 206 s |
 | itb_unpack | 266,899 | 0221a16 | pass | pass | pass | pass | 1,582 s, from an empty object folder |
 | itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
-| itb_scale | 266,440 | 0221a16 | pass | pass | pass | pass | 1,048 s |
+| itb_scale | 298,436 | 42253f4 | pass | pass | pass | pass | 609 s |
 | itb_rot | 10,909 | 0221a16 | pass | pass | pass | pass | 121 s |
 | itb_comp | 126,659 | 0221a16 | pass | pass | pass | pass | 444 s |
 | itb_pack | 119,829 | 0221a16 | pass | pass | pass | pass | 289 s |
@@ -476,7 +477,8 @@ check, and it is empty in this release.
   laid out module by module, and itb_unpack_csc needs a split or a reduced
   size first.
 - `make gl` has run on the synthesized netlists of every unit, all at
-  0221a16 but itb_walk (1971bfb, its present RTL) and itb_wdma (50c7639, whose
-  W queue became itb_head_fifo since, shown equivalent by eqy), and all pass.
+  0221a16 but itb_walk (1971bfb, its present RTL), itb_scale (42253f4, its
+  present RTL) and itb_wdma (50c7639, whose W queue became itb_head_fifo
+  since, shown equivalent by eqy), and all pass.
   The reset check of the whole engine's netlist (the stitched units under
   itb_top) has not been run. To be run in a later release.
