@@ -466,9 +466,14 @@ package tb_itb_env_pkg;
     // Write bursts in flight per queue, in AW order, for the fence
     static tb_job aw_owner[QUEUES][$];
 
+    // Write bursts per queue at their AW and B handshakes
+    static longint unsigned aw_bursts[QUEUES];
+    static longint unsigned b_bursts[QUEUES];
+
     static function void on_b(int queue, longint unsigned cycle = 0);
       tb_job job;
       writes_out--;
+      b_bursts[queue]++;
       if (aw_owner[queue].size() == 0) return;
       job = aw_owner[queue].pop_front();
       if (job != null) begin
@@ -482,7 +487,10 @@ package tb_itb_env_pkg;
     static function void clear_bus();
       reads_out = 0;
       writes_out = 0;
-      for (int q = 0; q < QUEUES; q++) aw_owner[q].delete();
+      for (int q = 0; q < QUEUES; q++) begin
+        aw_owner[q].delete();
+        b_bursts[q] = aw_bursts[q];
+      end
     endfunction
 
     // An error response stops the writes of the job that owns the burst
@@ -503,6 +511,7 @@ package tb_itb_env_pkg;
       tb_job owner;
       write_bursts++;
       writes_out++;
+      aw_bursts[queue]++;
       owner = null;
       foreach (jobs[i])
         if (jobs[i].queue == queue && !jobs[i].record_seen &&

@@ -2391,9 +2391,13 @@ package tb_itb_tests_pkg;
     // Short jobs for the gate-level runs
     `include "tb_itb_tests_gl.svh"
 
+    // Tests of bandwidth regulation
+    `include "tb_itb_tests_qos.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
+      if (name.substr(0, 3) == "qos_") return qos_cycle_budget(name);
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;
       if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
@@ -2459,6 +2463,7 @@ package tb_itb_tests_pkg;
           if (!known) run_abort(name, known);
           if (!known) run_chk(name, known);
           if (!known) run_gl(name, known);
+          if (!known) run_qos(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
