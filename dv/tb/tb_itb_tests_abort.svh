@@ -306,15 +306,6 @@
       tb_desc        older_d;
       tb_desc        younger_d;
       tb_desc        other_list[$];
-      younger_race_t first;
-      younger_race_t run;
-      bit     [63:0] rng_state;
-      int            lead;
-      longint        target;
-      bit            recorded[int];
-      string         outcome;
-      int            aborted_runs;
-      int            recorded_runs;
       bus.random_delays = 0;
       tb_mem_cfg::no_backpressure(150);
 
@@ -334,6 +325,29 @@
       younger_d = fill_job(with_rect(surface(512, 48, SWZ_ARGB, 0), 0, 0, 512, 48), tb_rng::word());
       younger_d.fence_waive = 1;
       repeat (4) other_list.push_back(random_job(64));
+      younger_case(q, other, older_d, younger_d, other_list);
+      if (tb_run::errors != 0) return;
+
+      // A younger copy, whose reads are issued once the older job's last tile is granted,
+      // is still writing when a 512-pixel fill slice ahead of it gets its record
+      older_d = fill_job(with_rect(surface(512, 16, SWZ_ARGB, 0), 0, 0, 512, 16), tb_rng::word());
+      younger_d = copy_job(source_for(0, 256, 32), with_rect(surface(256, 32, SWZ_ARGB, 0), 0, 0, 256, 32));
+      younger_d.fence_waive = 1;
+      younger_case(q, other, older_d, younger_d, other_list);
+      bus.random_delays = 1;
+    endtask
+
+    // ABORT in each cycle from 4 before to 4 after the older record enters the write buffer
+    task automatic younger_case(int q, int other, tb_desc older_d, tb_desc younger_d, tb_desc other_list[$]);
+      younger_race_t first;
+      younger_race_t run;
+      bit     [63:0] rng_state;
+      int            lead;
+      longint        target;
+      bit            recorded[int];
+      string         outcome;
+      int            aborted_runs;
+      int            recorded_runs;
       rng_state = tb_rng::state;
       tb_run::note($sformatf("queue %0d, older %s", q, older_d.describe()));
       tb_run::note($sformatf("queue %0d, younger %s", q, younger_d.describe()));
@@ -395,7 +409,6 @@
         if (recorded[k-1] && !recorded[k])
           tb_run::fail($sformatf("the older job was recorded with ABORT at offset %0d and aborted at %0d", k - 1,
                                  k));
-      bus.random_delays = 1;
     endtask
 
     task automatic run_abort(string name, output bit known);
