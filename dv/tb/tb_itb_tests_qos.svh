@@ -48,7 +48,8 @@
       return {10'h0, 6'(wr_cap), 6'h0, 2'(mode), 4'(qos_over), 4'(qos_in)};
     endfunction
 
-    // Stored value of a contract word after a write, clamp applied to the merged bytes
+    // Stored value of a contract word after a write. As for WEIGHT, BW_DEPTH is clamped as the
+    // whole merged word, so a set bit above the field stores the maximum.
     function bit [31:0] contract_stored(int offset, bit [31:0] old, bit [31:0] data, bit [3:0] strb);
       bit [31:0] merged;
       bit [31:0] value;
@@ -62,7 +63,7 @@
               merged[21:16];
         end
         SEC_BW_RATE: value[15:0] = merged[15:0];
-        default: value[20:0] = (merged[20:0] > BW_DEPTH_MAX[20:0]) ? BW_DEPTH_MAX[20:0] : merged[20:0];
+        default: value = (merged > BW_DEPTH_MAX) ? BW_DEPTH_MAX : merged;
       endcase
       return value;
     endfunction
@@ -479,7 +480,7 @@
       tb_mem_cfg::no_backpressure(200);
       setup(slow_q, 3, 4);
       setup(fast_q, 3, 4);
-      write_rate(fast_q, 6, alone);
+      write_rate(fast_q, 3, alone);
 
       // Fills of 64x16 into one surface of the slow range
       pool = surface(64 * 8, 16 * 12, SWZ_ARGB, 0);
@@ -497,14 +498,14 @@
         feed_list(slow_q, slow_list, 4);
       join_none
       repeat (5000) @(posedge vif.clk);
-      write_rate(fast_q, 6, capped_8);
+      write_rate(fast_q, 3, capped_8);
       if (wr_most != 8)
         tb_run::fail($sformatf("queue %0d reached %0d write bursts outstanding under WR_CAP 8", slow_q, wr_most));
 
       // The default cap leaves four entries
       set_write_cap(slow_q, 28);
       repeat (5000) @(posedge vif.clk);
-      write_rate(fast_q, 6, capped_28);
+      write_rate(fast_q, 3, capped_28);
 
       // Lowered below the count outstanding, then raised
       set_write_cap(slow_q, 3);
@@ -746,6 +747,13 @@
         q = queues[tb_rng::range(0, 2)];
         k = int'(tb_rng::range(0, 2));
         data = tb_rng::word();
+
+        // Unlisted QOS bits stay 0, because whether a set bit above WR_CAP counts in its clamp
+        // is not specified
+        if (k == 0) begin
+          data[31:22] = 0;
+          data[15:10] = 0;
+        end
         case (tb_rng::range(0, 3))
           0: data[9:8] = 2'd3;
           1: data[21:16] = tb_rng::chance(50) ? 6'd0 : 6'(tb_rng::range(29, 63));
