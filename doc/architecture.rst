@@ -263,6 +263,31 @@ That was the 564-cycle write gap of ``perf_alternate_420`` (design review
 U10). A queue still holds while its next job is handed over and planned, and
 after a doorbell on an empty ring until its first tile.
 
+A queue in mode CAP whose byte bucket is below zero is capped by itb_qos
+(``qos_capped``), and the scheduler then treats it as a queue with no tile at
+all. It is no candidate, it does not count as a queue of its class with work
+when the refill is decided, it takes no quantum and the best-effort hold does
+not wait for it, so its deficit stays as it was until the cap lifts. Had it
+counted, a capped queue with credit would hold back its class refill for as
+long as it stays capped, and one between two jobs would hold back every
+refill for up to 1,536 cycles. Markers pass the cap, because a capped job must
+still be able to end. itb_walk_ctx registers a bit per queue (``marker``)
+beside the eligible bits that is set when the next grant of the queue would
+send a fence or end-of-job marker, and a capped queue with that bit set is
+scheduled as if it were not capped. The fence marker is exempt too, because a
+finished serialized job sends its last fence marker before its end-of-job
+marker, and a marker moves no bytes anyway.
+
+Both bits come from flops, and the scheduler uses them only in its pick, so
+the grant output gained no gate and a queue is held from the cycle after it
+is capped. The bucket sees a tile charge two cycles after the charge pulse,
+though, while the scheduler could grant the same queue again in the second
+cycle. A queue in mode CAP therefore sits out the cycle after each of its
+charges, which keeps it to one tile past an empty bucket. A real-time queue
+that sits out that cycle holds off the best-effort class as if its charge
+were still outstanding. Queues in mode OFF or MARK are scheduled exactly as
+before.
+
 The scheduler compares TAIL with the HEAD of the queue status in a register of
 its own, so the bank follows the ring a cycle late. Once the ring is empty, or
 the queue is halted or disabled, a bank of four quanta or more is cut to
@@ -1053,9 +1078,16 @@ and subtracted together with the rounding constant. The result is the same,
 and each lane multiplier shrinks from 16 x 20 to 16 x 9 bits for Y and
 16 x 12 bits for U and V, whose 11-bit inputs hold the fraction. The Y product
 is shifted up by 3 bits to line up with them, so a lane sum has 16 fraction
-bits and the output drops exactly 16. The lanes sit in
-itb_unpack_csc_lanes, four per instance, so each half can be synthesized and
-laid out as a block of its own (40,593 cells in ``make synth UNIT=itb_unpack``).
+bits and the output drops exactly 16.
+
+Each lane sits in its own itb_unpack_csc_lane, which takes the pixel from
+stage 1 and holds the products, the two sums, the output offset and clamp and
+the output register. itb_unpack_csc places eight of them and keeps what the
+lanes share: the stage control, the matrix choice, ``M * P`` with the rounding
+constant, and the delayed output offsets ``Q``, YUV flag and pass-through
+pixel. The split is by lane because the whole CSC is about twice the 60,000
+cells that the layout flow places and routes in one block, while one lane and
+the parent are each well below it (Implementation on ASAP7, section Layout).
 
 The mask expander reuses the fetch with groups of eight alphas (8 bytes for
 A8, 1 byte and the bit offset for A1) and a window that gives four lanes per
@@ -1124,9 +1156,17 @@ Scaler
 ------
 
 itb_scale runs the horizontal pass first and the vertical pass second, so the
-vertical line buffers hold at most 512 output pixels. Each pass has an area
-engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
-pass hands its next tile to the other engine only once the engine it leaves is
+vertical line buffers hold one row of output pixels. Only unscaled sources run
+in slices, so every row that the vertical pass filters belongs to a tile and
+is at most 32 pixels wide (8 words of four pixels). The extra chroma column of
+a subsampled destination fits in that width, because such tiles are 16 + 1
+pixels wide on the tile grid, and a serialized tile takes the column only
+where the clip box cuts it below its side. The scaler checks the width of
+every command with a vertical pass against the buffers. A slice row of up to
+512 unscaled pixels goes through the vertical area engine as a copy, without
+touching the buffers, and ends on the row end that its last beat carries.
+Each pass has an area engine, which also copies an axis whose step is 1.0,
+and a polyphase engine. A pass hands its next tile to the other engine only once the engine it leaves is
 idle. Pixels then stay in order without any tracking, and the two vertical
 engines can share the line buffers. The same dispatch block (itb_scale_dispatch)
 serves both passes. It counts the tiles whose input is still outstanding and
@@ -1450,6 +1490,29 @@ places an ABORT in each cycle from c - 4 to c + 4, and the itb_wdma proof
 checks that a record goes out only after a notice with the level low and that
 such a job is never dropped.
 
+QoS and write cap
+-----------------
+
+Every AW carries the higher of its own queue's value and the write channel's
+inherited value, and both are taken in the cycle the burst is chosen for AW,
+so AWQOS leaves from the same flops as the other AW fields. For the inherited
+value we count, per queue, the strobed data beats that have been accepted
+from the packer and whose burst has not yet been chosen. The count goes up on
+each such beat and goes down by the beats of a burst when it is chosen or
+skipped, or when its beats are dropped on arrival. Each burst slot keeps its
+own beat count for that purpose. A queue is waiting while its count is not
+zero. We then register the highest value among the waiting queues, as one
+flag per QoS level followed by a pick of the top flag, which keeps the
+16-queue maximum shallow.
+
+WR_CAP is kept in the tracker, which already counts every queue's bursts from
+the AW choice to the B. It registers a full flag per queue against the cap,
+and the AW choice waits while the flag of the next burst's queue is set. A
+burst counts from its choice, one cycle before its AW can be accepted, so the
+bursts accepted and not answered never exceed the cap. Because AW follows the
+buffer order, a capped queue's next burst holds back the bursts behind it (see
+the WR_CAP note of the secure page in the interface specification).
+
 Internal commands
 =================
 
@@ -1465,6 +1528,7 @@ itb_desc, itb_walk     itb_job_t             Job                 The validated d
 itb_walk, itb_desc     walk done             Job                 The last tile (or the stop after an abort) and the end-of-job marker are issued, and desc moves the job to DRAIN
 itb_walk, itb_sched    backlog, eligible     Queue               Tiles or a marker left, and room for the next tile in every pipe it needs (fewer than two tiles in flight)
 itb_walk, itb_sched    fence_wait            Queue               A serialized job waits for its fence answer. The queue is not eligible and holds back no refill
+itb_walk, itb_sched    marker                Queue               The next grant of the queue would send a fence or end-of-job marker, registered with the eligible bits. A capped queue with this bit set is scheduled as if it were not capped
 itb_desc, itb_sched    itb_qstat_t           Queue               HEAD and job state, from flops. The scheduler's ring register (TAIL differs from HEAD, ENABLE set, not halted) follows it a cycle late
 itb_desc, itb_sched    unwalked              Queue               The ring holds a descriptor not fetched yet or a job before its end-of-job marker, from flops, and the queue is enabled and not halted. Only the best-effort hold reads it
 itb_sched, itb_walk    grant                 Tile                A queue, which may change until accepted. It is offered only for a queue whose registered eligible bit is set, and the walker's ready does not depend on it
@@ -1500,7 +1564,7 @@ Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock        2
 Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock  2
 Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock    2
-V line buffers     scale   4 x 128 x 160 b, or 128 x 256 b accumulators       1R1W                                  2
+V line buffers     scale   4 x 8 x 160 b, or 8 x 256 b accumulators, flops    1R1W                                  2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                         2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                  1
 Pack conversion    pack    32 x 307 b                                         1R1W                                  1
@@ -1508,9 +1572,10 @@ Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                  1
 =================  ======  =================================================  ====================================  =========
 
-A V line buffer word holds four pixels of quarter values (160 bits), so each
-buffer is three fakeregfile_128x64 macros wide. The area engine uses the low
-128 bits of buffers 0 and 1 as one 256-bit accumulator word.
+A V line buffer word holds four pixels of quarter values (160 bits). A buffer
+of 8 words holds 1,280 bits, below the 4,096 bits at which the wrapper moves to
+a macro, so the line buffers are flops. The area engine uses the low 128 bits
+of buffers 0 and 1 as one 256-bit accumulator word.
 
 The per-tag job data of itb_desc (ring index, descriptor address, stream ID,
 AxPROT, overlap flags and table address) stays in flops. It is 97 bits for

@@ -59,6 +59,7 @@ module itb_top
     output logic [    PROT_W-1:0] o_wr_awprot,
     output logic [           3:0] o_wr_awcache,
     output logic [     SID_W-1:0] o_wr_awuser,
+    output logic [     QOS_W-1:0] o_wr_awqos,
     output logic                  o_wr_wvalid,
     input  logic                  i_wr_wready,
     output logic [    BEAT_W-1:0] o_wr_wdata,
@@ -124,6 +125,7 @@ module itb_top
   logic         [     QUEUES-1:0] backlog;
   logic         [     QUEUES-1:0] eligible;
   logic         [     QUEUES-1:0] fence_wait;
+  logic         [     QUEUES-1:0] marker;
   logic                           fence_valid;
   itb_tag_t                       fence_tag;
   logic                           grant_valid;
@@ -256,23 +258,6 @@ module itb_top
       .o_tinval_queue   (tinval_queue)
   );
 
-  // Queue scheduler
-  itb_sched u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_qcfg        (qcfg),
-      .i_backlog     (backlog),
-      .i_eligible    (eligible),
-      .i_fence_wait  (fence_wait),
-      .i_qstat       (qstat),
-      .i_unwalked    (unwalked),
-      .o_grant_valid (grant_valid),
-      .i_grant_ready (grant_ready),
-      .o_grant_queue (grant_queue),
-      .i_charge_valid(charge_valid),
-      .i_charge      (charge)
-  );
-
   // Byte buckets and QoS values. The descriptor and record charges come from
   // the read and write DMA.
   itb_qos_t        [QUEUES-1:0] qos_value;
@@ -296,6 +281,25 @@ module itb_top
       .o_capped           (qos_capped)
   );
 
+  // Queue scheduler
+  itb_sched u_sched (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_qcfg        (qcfg),
+      .i_backlog     (backlog),
+      .i_eligible    (eligible),
+      .i_fence_wait  (fence_wait),
+      .i_qstat       (qstat),
+      .i_unwalked    (unwalked),
+      .i_capped      (qos_capped),
+      .i_marker      (marker),
+      .o_grant_valid (grant_valid),
+      .i_grant_ready (grant_ready),
+      .o_grant_queue (grant_queue),
+      .i_charge_valid(charge_valid),
+      .i_charge      (charge)
+  );
+
   // Tile walker
   itb_walk u_walk (
       .i_clk            (i_clk),
@@ -314,6 +318,7 @@ module itb_top
       .o_charge_valid   (charge_valid),
       .o_charge         (charge),
       .o_fence_wait     (fence_wait),
+      .o_marker         (marker),
       .i_tile_done      (tile_done),
       .i_fence_valid    (fence_valid),
       .i_fence_tag      (fence_tag),
@@ -507,41 +512,46 @@ module itb_top
   itb_wdma #(
       .SID_W(SID_W)
   ) u_wdma (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_beat_valid    (wbeat_valid),
-      .o_beat_ready    (wbeat_ready),
-      .i_beat          (wbeat),
-      .i_aborted       (aborted),
-      .o_fence_valid   (fence_valid),
-      .o_fence_tag     (fence_tag),
-      .o_retire_valid  (retire_valid),
-      .o_retire        (retire),
-      .o_record_valid  (record_valid),
-      .o_record_tag    (record_tag),
-      .o_wr_err_valid  (wr_err_valid),
-      .o_wr_err        (wr_err),
-      .o_wr_bytes_valid(wr_bytes_valid),
-      .o_wr_bytes      (wr_bytes),
-      .o_wr_awvalid    (o_wr_awvalid),
-      .i_wr_awready    (i_wr_awready),
-      .o_wr_awid       (o_wr_awid),
-      .o_wr_awaddr     (o_wr_awaddr),
-      .o_wr_awlen      (o_wr_awlen),
-      .o_wr_awsize     (o_wr_awsize),
-      .o_wr_awburst    (o_wr_awburst),
-      .o_wr_awprot     (o_wr_awprot),
-      .o_wr_awcache    (o_wr_awcache),
-      .o_wr_awuser     (o_wr_awuser),
-      .o_wr_wvalid     (o_wr_wvalid),
-      .i_wr_wready     (i_wr_wready),
-      .o_wr_wdata      (o_wr_wdata),
-      .o_wr_wstrb      (o_wr_wstrb),
-      .o_wr_wlast      (o_wr_wlast),
-      .i_wr_bvalid     (i_wr_bvalid),
-      .o_wr_bready     (o_wr_bready),
-      .i_wr_bid        (i_wr_bid),
-      .i_wr_bresp      (i_wr_bresp)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_beat_valid      (wbeat_valid),
+      .o_beat_ready      (wbeat_ready),
+      .i_beat            (wbeat),
+      .i_aborted         (aborted),
+      .i_qcfg            (qcfg),
+      .i_qos_value       (qos_value),
+      .o_rec_charge_valid(rec_charge_valid),
+      .o_rec_charge      (rec_charge),
+      .o_fence_valid     (fence_valid),
+      .o_fence_tag       (fence_tag),
+      .o_retire_valid    (retire_valid),
+      .o_retire          (retire),
+      .o_record_valid    (record_valid),
+      .o_record_tag      (record_tag),
+      .o_wr_err_valid    (wr_err_valid),
+      .o_wr_err          (wr_err),
+      .o_wr_bytes_valid  (wr_bytes_valid),
+      .o_wr_bytes        (wr_bytes),
+      .o_wr_awvalid      (o_wr_awvalid),
+      .i_wr_awready      (i_wr_awready),
+      .o_wr_awid         (o_wr_awid),
+      .o_wr_awaddr       (o_wr_awaddr),
+      .o_wr_awlen        (o_wr_awlen),
+      .o_wr_awsize       (o_wr_awsize),
+      .o_wr_awburst      (o_wr_awburst),
+      .o_wr_awprot       (o_wr_awprot),
+      .o_wr_awcache      (o_wr_awcache),
+      .o_wr_awuser       (o_wr_awuser),
+      .o_wr_awqos        (o_wr_awqos),
+      .o_wr_wvalid       (o_wr_wvalid),
+      .i_wr_wready       (i_wr_wready),
+      .o_wr_wdata        (o_wr_wdata),
+      .o_wr_wstrb        (o_wr_wstrb),
+      .o_wr_wlast        (o_wr_wlast),
+      .i_wr_bvalid       (i_wr_bvalid),
+      .o_wr_bready       (o_wr_bready),
+      .i_wr_bid          (i_wr_bid),
+      .i_wr_bresp        (i_wr_bresp)
   );
 
 `ifndef SYNTHESIS
