@@ -27,6 +27,13 @@ package tb_itb_env_pkg;
     endfunction
   endclass
 
+  // QoS arbitration of the memory model's read data and write responses
+  typedef enum int {
+    MEM_QOS_NONE,
+    MEM_QOS_PRIORITY,
+    MEM_QOS_STARVE
+  } tb_mem_qos_e;
+
   // Memory model timing, set by plusargs or by a test
   class tb_mem_cfg;
     static int fixed_latency = 0;
@@ -34,14 +41,50 @@ package tb_itb_env_pkg;
     static int max_latency = 400;
     static int ready_percent = 75;
     static int gap_percent = 20;
+    static tb_mem_qos_e qos_mode = MEM_QOS_NONE;
+    static int qos_threshold = 8;
+
+    // Slow write range: extra response latency for bursts that start inside it
+    static longint unsigned slow_lo = 0;
+    static longint unsigned slow_hi = 0;
+    static int slow_latency = 0;
 
     static function void from_plusargs();
       int value;
+      string mode;
       if ($value$plusargs("MEM_LATENCY=%d", value)) fixed_latency = value;
       if ($test$plusargs("MEM_NO_BACKPRESSURE")) begin
         ready_percent = 100;
         gap_percent = 0;
       end
+      if ($value$plusargs("MEM_QOS=%s", mode)) begin
+        if (mode == "none") qos_mode = MEM_QOS_NONE;
+        else if (mode == "priority") qos_mode = MEM_QOS_PRIORITY;
+        else if (mode == "starve") qos_mode = MEM_QOS_STARVE;
+        else tb_run::fail($sformatf("+MEM_QOS=%s: expected none, priority or starve", mode));
+      end
+      if ($value$plusargs("MEM_QOS_THRESHOLD=%d", value)) qos_threshold = value;
+    endfunction
+
+    static function void set_qos(tb_mem_qos_e mode, int threshold = 8);
+      qos_mode = mode;
+      qos_threshold = threshold;
+    endfunction
+
+    static function void slow_range(longint unsigned lo, longint unsigned bytes, int extra);
+      slow_lo = lo;
+      slow_hi = lo + bytes;
+      slow_latency = extra;
+    endfunction
+
+    static function void no_slow_range();
+      slow_lo = 0;
+      slow_hi = 0;
+      slow_latency = 0;
+    endfunction
+
+    static function int write_extra(longint unsigned addr);
+      return (addr >= slow_lo && addr < slow_hi) ? slow_latency : 0;
     endfunction
 
     static function void no_backpressure(int latency);
@@ -61,6 +104,40 @@ package tb_itb_env_pkg;
 
     static function bit gap();
       return gap_percent > 0 && tb_rng::chance(gap_percent);
+    endfunction
+  endclass
+
+  // Figures of the QoS checker for the tests: bytes charged to each queue's byte
+  // bucket since the window opened, the largest tile charge, the model's buckets
+  // and the bursts checked, in total and per queue and value
+  class tb_qos_stats;
+    static longint unsigned window_start = 0;
+    static longint unsigned charged[QUEUES];
+    static longint unsigned largest_tile[QUEUES];
+    static longint bucket[QUEUES];
+    static longint unsigned bursts[QUEUES][16];
+    static longint unsigned read_bursts = 0;
+    static longint unsigned write_bursts = 0;
+    static longint unsigned raised_bursts = 0;
+    static longint unsigned bounded_bursts = 0;
+
+    static function void open_window(longint unsigned cycle);
+      window_start = cycle;
+      charged = '{default: 0};
+      largest_tile = '{default: 0};
+    endfunction
+
+    static function void count_bursts_from_zero();
+      bursts = '{default: '{default: 0}};
+      read_bursts = 0;
+      write_bursts = 0;
+      raised_bursts = 0;
+      bounded_bursts = 0;
+    endfunction
+
+    // Bound on the bytes of a capped queue over the window
+    static function longint unsigned cap_bound(int q, int rate, int depth, longint unsigned cycle);
+      return 64'(rate) * (cycle - window_start) / 256 + 64'(depth) + largest_tile[q];
     endfunction
   endclass
 
@@ -1049,6 +1126,16 @@ package tb_itb_env_pkg;
       bit [1:0] resp;
       bus.write(SECURE_PAGE + offset, data, 4'hF, prot, resp);
       if (resp != RESP_OKAY) tb_run::fail($sformatf("secure write of 0x%0h answered %0d", offset, resp));
+    endtask
+
+    // QOS word: QOS_IN, QOS_OVER, mode and WR_CAP
+    task automatic set_qos(int q, int qos_in, int qos_over, int mode, int wr_cap = 28);
+      write(q * SECURE_STRIDE + SEC_QOS, {10'h0, 6'(wr_cap), 6'h0, 2'(mode), 4'(qos_over), 4'(qos_in)});
+    endtask
+
+    task automatic set_bandwidth(int q, int rate, int depth);
+      write(q * SECURE_STRIDE + SEC_BW_RATE, 32'(rate));
+      write(q * SECURE_STRIDE + SEC_BW_DEPTH, 32'(depth));
     endtask
   endclass
 

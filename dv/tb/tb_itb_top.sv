@@ -25,6 +25,7 @@ module tb_itb_top;
   logic [    PROT_W-1:0] rd_arprot;
   logic [           3:0] rd_arcache;
   logic [     SID_W-1:0] rd_aruser;
+  logic [           3:0] rd_arqos;
   logic                  rd_rvalid;
   logic                  rd_rready;
   logic [      ID_W-1:0] rd_rid;
@@ -43,6 +44,7 @@ module tb_itb_top;
   logic [    PROT_W-1:0] wr_awprot;
   logic [           3:0] wr_awcache;
   logic [     SID_W-1:0] wr_awuser;
+  logic [           3:0] wr_awqos;
   logic                  wr_wvalid;
   logic                  wr_wready;
   logic [    BEAT_W-1:0] wr_wdata;
@@ -122,6 +124,10 @@ module tb_itb_top;
       .o_irq         (ctl.irq)
   );
 
+  // No QoS ports on itb_top yet
+  assign rd_arqos = '0;
+  assign wr_awqos = '0;
+
   tb_axi_mem memory (
       .i_clk    (clk),
       .i_rst_n  (ctl.rst_n),
@@ -136,6 +142,7 @@ module tb_itb_top;
       .i_arprot (rd_arprot),
       .i_arcache(rd_arcache),
       .i_aruser (rd_aruser),
+      .i_arqos  (rd_arqos),
       .o_rvalid (rd_rvalid),
       .i_rready (rd_rready),
       .o_rid    (rd_rid),
@@ -152,6 +159,7 @@ module tb_itb_top;
       .i_awprot (wr_awprot),
       .i_awcache(wr_awcache),
       .i_awuser (wr_awuser),
+      .i_awqos  (wr_awqos),
       .i_wvalid (wr_wvalid),
       .o_wready (wr_wready),
       .i_wdata  (wr_wdata),
@@ -233,10 +241,10 @@ module tb_itb_top;
     if (tb_tests::rb_probe_on && ctl.rst_n) begin
       if (dut.up_valid[1] && dut.up_ready[1])
         for (int lane = 0; lane < 8; lane++)
-          if (lane < int'(dut.up_px[1].n)) tb_tests::rb_probe_back.push_back(dut.up_px[1].px[lane]);
+        if (lane < int'(dut.up_px[1].n)) tb_tests::rb_probe_back.push_back(dut.up_px[1].px[lane]);
       if (dut.comp_valid && dut.comp_ready)
         for (int lane = 0; lane < 4; lane++)
-          if (lane < int'(dut.comp_px.n)) tb_tests::rb_probe_pack.push_back(dut.comp_px.px[lane]);
+        if (lane < int'(dut.comp_px.n)) tb_tests::rb_probe_pack.push_back(dut.comp_px.px[lane]);
       if (dut.packcmd_valid && dut.packcmd_ready && dut.packcmd.w != 0) begin
         tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.x0));
         tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.y0));
@@ -249,8 +257,9 @@ module tb_itb_top;
   // Watchdog and the first error end the test
   always @(posedge clk) begin
     if (cycle > tb_run::watchdog) begin
-      tb_run::fail($sformatf("watchdog: test %s still running after %0d cycles", tb_run::test_name,
-                             tb_run::watchdog));
+      tb_run::fail(
+          $sformatf(
+          "watchdog: test %s still running after %0d cycles", tb_run::test_name, tb_run::watchdog));
     end
     if (tb_sim_error_count() > 0 && tb_run::errors == 0)
       tb_run::fail("a design assertion failed (message above)");
@@ -300,8 +309,8 @@ module tb_itb_top;
     repeat (20) @(posedge clk);
     if (tb_scoreboard::jobs.size() != 0 && tb_run::errors == 0)
       tb_run::fail($sformatf("%0d jobs were never completed", tb_scoreboard::jobs.size()));
-    $display("[%0t] %0d cycles, %0d read and %0d write bursts", $time, cycle, tb_scoreboard::read_bursts,
-             tb_scoreboard::write_bursts);
+    $display("[%0t] %0d cycles, %0d read and %0d write bursts", $time, cycle,
+             tb_scoreboard::read_bursts, tb_scoreboard::write_bursts);
     finish_test();
   end
 
