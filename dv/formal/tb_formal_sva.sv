@@ -130,24 +130,28 @@ module tb_formal_sva
   );
 
   // Read DMA with a small in-order memory
-  logic       [QCFG_BITS-1:0] rd_qcfg;
-  logic                       rd_dreq_valid;
-  itb_dreq_t                  rd_dreq;
-  logic                       rd_rdseg_valid;
-  itb_rdseg_t                 rd_rdseg;
-  logic       [          4:0] rd_rbeat_ready;
-  logic                       rd_arready;
-  logic                       rd_rvalid;
-  logic       [ AXI_ID_W-1:0] rd_rid;
-  logic       [   BEAT_W-1:0] rd_rdata;
-  logic       [          1:0] rd_rresp;
-  logic                       rd_rlast;
-  logic                       rd_watch;
+  logic [QCFG_BITS-1:0] rd_qcfg;
+  logic                 rd_dreq_valid;
+  itb_dreq_t            rd_dreq;
+  logic                 rd_rdseg_valid;
+  itb_rdseg_t           rd_rdseg;
+  logic [4:0]           rd_rbeat_ready;
+  logic                 rd_arready;
+  logic                 rd_rvalid;
+  logic [AXI_ID_W-1:0]  rd_rid;
+  logic [BEAT_W-1:0]    rd_rdata;
+  logic [1:0]           rd_rresp;
+  logic                 rd_rlast;
+  logic                 rd_watch;
+  itb_qos_t [QUEUES-1:0] rd_qos_value;
+  logic [QUEUES-1:0]    rd_id0_wait;
 
   itb_rdma_props u_rdma (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_qcfg       (rd_qcfg),
+      .i_qos_value  (rd_qos_value),
+      .i_id0_wait   (rd_id0_wait),
       .i_dreq_valid (rd_dreq_valid),
       .i_dreq       (rd_dreq),
       .i_rdseg_valid(rd_rdseg_valid),
@@ -473,6 +477,8 @@ module tb_formal_sva
     rd_rdseg.bytes  = 13'($urandom % 600);
     rd_rbeat_ready  = 5'($urandom);
     rd_watch        = ($urandom % 8) == 0;
+    rd_qos_value    = {$urandom, $urandom};
+    rd_id0_wait     = 16'($urandom);
     rd_arready      = 1'($urandom);
     respond         = ($urandom % 3) != 0;
     rd_rdata        = random_beat();
