@@ -125,6 +125,7 @@ module itb_top
   logic         [     QUEUES-1:0] backlog;
   logic         [     QUEUES-1:0] eligible;
   logic         [     QUEUES-1:0] fence_wait;
+  logic         [     QUEUES-1:0] marker;
   logic                           fence_valid;
   itb_tag_t                       fence_tag;
   logic                           grant_valid;
@@ -257,23 +258,6 @@ module itb_top
       .o_tinval_queue   (tinval_queue)
   );
 
-  // Queue scheduler
-  itb_sched u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_qcfg        (qcfg),
-      .i_backlog     (backlog),
-      .i_eligible    (eligible),
-      .i_fence_wait  (fence_wait),
-      .i_qstat       (qstat),
-      .i_unwalked    (unwalked),
-      .o_grant_valid (grant_valid),
-      .i_grant_ready (grant_ready),
-      .o_grant_queue (grant_queue),
-      .i_charge_valid(charge_valid),
-      .i_charge      (charge)
-  );
-
   // Byte buckets and QoS values. The descriptor and record charges come from
   // the read and write DMA.
   itb_qos_t        [QUEUES-1:0] qos_value;
@@ -297,6 +281,25 @@ module itb_top
       .o_capped           (qos_capped)
   );
 
+  // Queue scheduler
+  itb_sched u_sched (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_qcfg        (qcfg),
+      .i_backlog     (backlog),
+      .i_eligible    (eligible),
+      .i_fence_wait  (fence_wait),
+      .i_qstat       (qstat),
+      .i_unwalked    (unwalked),
+      .i_capped      (qos_capped),
+      .i_marker      (marker),
+      .o_grant_valid (grant_valid),
+      .i_grant_ready (grant_ready),
+      .o_grant_queue (grant_queue),
+      .i_charge_valid(charge_valid),
+      .i_charge      (charge)
+  );
+
   // Tile walker
   itb_walk u_walk (
       .i_clk            (i_clk),
@@ -315,6 +318,7 @@ module itb_top
       .o_charge_valid   (charge_valid),
       .o_charge         (charge),
       .o_fence_wait     (fence_wait),
+      .o_marker         (marker),
       .i_tile_done      (tile_done),
       .i_fence_valid    (fence_valid),
       .i_fence_tag      (fence_tag),
