@@ -18,7 +18,7 @@ models:
 =====================  ===============================================================
 Model                  Behaviour
 =====================  ===============================================================
-AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written
+AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written, optional arbitration by QoS and a slow write range (see `Bandwidth regulation`_)
 Host models            One per virtual machine, owning its queues' pages and rings. It writes descriptors, rings the doorbell and collects records, faults and interrupts
 Hypervisor model       Writes the secure page (stream ID, AxPROT, token bucket, read cap) with secure accesses
 Reference model        Computes every job's expected destination bytes bit-exactly from the descriptor and the memory image before the job
@@ -230,6 +230,98 @@ alternate_420_wide           The 4:2:0 and ARGB8888 queues of ``perf_alternate_4
                              six rows (4:2:0). The longest write gap while both queues have work must stay below
                              200 cycles (review row R4)
 ===========================  ====================================================================================
+
+Bandwidth regulation
+====================
+
+The memory model answers read data and write responses one burst at a time,
+choosing among the IDs whose oldest burst is due. Data of one ID always returns
+in request order, so QoS can only change which ID goes next. A test picks the
+arbitration with ``tb_mem_cfg::set_qos(mode, threshold)``, or a run with
+``+MEM_QOS=none|priority|starve`` and ``+MEM_QOS_THRESHOLD=N``:
+
+========  ================================================================================
+Mode      Choice among the IDs whose oldest burst is due
+========  ================================================================================
+NONE      A random one. This is the default and repeats, cycle for cycle, the runs made
+          before the QoS fields existed
+PRIORITY  The highest ARQOS or AWQOS, and a random one among equals
+STARVE    As PRIORITY, but a burst below the threshold (8 unless set) is not answered
+          while the oldest burst of any ID at or above the threshold waits, due or not, so
+          a steady stream of high values starves the low ones
+========  ================================================================================
+
+``tb_mem_cfg::slow_range(base, bytes, extra)`` adds ``extra`` cycles to the
+write response of every burst that starts inside the range, so a test can keep
+one queue's write entries busy for WR_CAP. ``no_slow_range()`` removes it.
+
+The QoS checker (``tb_itb_qos_check``, instantiated in the testbench top) runs
+in every test. It predicts the ARQOS and AWQOS of every burst from the
+Bandwidth regulation section of the external interface document and fails the
+test on the first difference, so with every queue in mode OFF at QOS_IN 0 it
+expects 0 everywhere. It keeps the byte bucket and the value ``V`` of each
+queue cycle by cycle, counting cycles from reset as the specification does,
+and the queue sets ``S_P`` of the six read paths and the write channel. It
+never looks at the design's own QoS values. It takes only the register values
+and events that the specification names:
+
+================================  ==================================================================
+Observed                          Used for
+================================  ==================================================================
+``qcfg[q]`` in itb_top            QOS_IN, QOS_OVER, MODE, BW_RATE, BW_DEPTH and the ring of queue
+                                  ``q``, as the registers hold them in each cycle
+``charge_valid``, ``charge``      Tile charge at dispatch
+``dreq_valid``, ``dreq_ready``    Descriptor and table requests accepted by the read DMA, one
+and ``dreq``                      burst each, which join ``S_0`` until their burst
+``id0_wait``                      The rest of ``S_0``, as itb_desc registers it
+AR handshake on ARID 0            Descriptor or table charge, ``(ARLEN + 1) * 32``, for the queue
+                                  of the oldest request
+AW handshake of a record          Record charge of 32 bytes for the queue on AWID. A record is a
+                                  one-beat burst to ring base + index * 256 + 224 that no waiting
+                                  data beat of the queue explains
+``rdseg_valid``, ``rdseg_ready``  Read segments accepted by the read DMA, which join ``S_s`` of
+and ``rdseg``                     their stream until the burst that covers their last beat
+``wbeat_valid``, ``wbeat_ready``  Data beats with a strobe bit set accepted by the write DMA, which
+and ``wbeat``                     join ``S_W`` until the AW that covers them
+================================  ==================================================================
+
+A burst on ARID 1 to 5 belongs to the queue of the oldest open segment of its
+stream, and a burst on ARID 0 to the queue of the oldest open request. The
+checker fails the test if the burst does not start at the next beat of that
+segment or request, or if an ID-0 burst does not cover its whole request. A
+data burst on the write channel takes the oldest waiting beats of the queue on
+AWID. The checker also asserts that ARQOS and AWQOS stay stable while AxVALID
+waits for AxREADY.
+
+The specification does not say when the write DMA drops the beats of an
+aborted job, so there the checker tests a bound. After an ABORT write to a
+queue's CTRL, or an error response on a burst of the queue, its waiting beats
+and the later beats of its unfinished jobs (up to their end-of-job markers)
+are marked unsure. An AW of queue ``q`` is then accepted between
+``max(V_q, I_W)`` over the sure beats and ``max(V_q, I_W)`` over all beats,
+and the number of bursts checked this way is printed. Unsure beats leave the
+set when a later AW of the queue skips them.
+
+For the cap tests the checker adds every charge to ``tb_qos_stats``:
+``open_window(cycle)`` clears the per-queue totals ``charged[q]`` (every
+charge) and ``tile_charged[q]`` (tiles only, which the cap bounds) and the
+largest tile charge ``largest_tile[q]``, and ``cap_bound(q, rate, depth,
+cycle)`` gives ``BW_RATE * N / 256 + BW_DEPTH + T`` for the window so far. The
+model's bucket of each queue and the number of bursts of each queue at each
+value are there too.
+
+====================  ==========================================================================================
+Test                  Jobs and checks
+====================  ==========================================================================================
+qos_mark_check        Queues 0 (real-time), 4, 7 and 12 each run twelve random jobs, half of them from the
+                      mixed generator (scaling, rotation, masks, read back). Each queue starts in MARK or CAP
+                      with random QOS_IN and QOS_OVER, BW_RATE 256 to 2,048 and BW_DEPTH 512 to 4,096, so the
+                      buckets cross zero often, and a hypervisor thread rewrites one queue's QOS word, and
+                      half the time its rate and depth, every 500 to 4,000 cycles. The memory runs in
+                      PRIORITY at 20 to 250 cycles of latency with random back-pressure. Every burst's value
+                      is checked, every job against the reference model, and the test fails if fewer than
+                      100 bursts carried a value other than QOS_IN of their queue. Seeds 1 to 4
+====================  ==========================================================================================
 
 Running
 =======

@@ -8,6 +8,7 @@ dv/tb/tb_itb_tile_bound.sv
 dv/tb/tb_itb_tests_pkg.sv
 dv/tb/tb_itb_read_stats.sv
 dv/tb/tb_axi_mem.sv
+dv/tb/tb_itb_qos_check.sv
 dv/tb/tb_itb_top.sv
 dv/tb/itb_regs_dpi.c
 dv/tb/tb_sim_dpi.cpp

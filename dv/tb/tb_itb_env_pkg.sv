@@ -108,11 +108,12 @@ package tb_itb_env_pkg;
   endclass
 
   // Figures of the QoS checker for the tests: bytes charged to each queue's byte
-  // bucket since the window opened, the largest tile charge, the model's buckets
-  // and the bursts checked, in total and per queue and value
+  // bucket since the window opened (all charges, and tiles alone), the largest tile
+  // charge, the model's buckets and the bursts checked, in total and per queue and value
   class tb_qos_stats;
     static longint unsigned window_start = 0;
     static longint unsigned charged[QUEUES];
+    static longint unsigned tile_charged[QUEUES];
     static longint unsigned largest_tile[QUEUES];
     static longint bucket[QUEUES];
     static longint unsigned bursts[QUEUES][16];
@@ -124,6 +125,7 @@ package tb_itb_env_pkg;
     static function void open_window(longint unsigned cycle);
       window_start = cycle;
       charged = '{default: 0};
+      tile_charged = '{default: 0};
       largest_tile = '{default: 0};
     endfunction
 
@@ -135,7 +137,7 @@ package tb_itb_env_pkg;
       bounded_bursts = 0;
     endfunction
 
-    // Bound on the bytes of a capped queue over the window
+    // Bound on the tile bytes of a capped queue over the window
     static function longint unsigned cap_bound(int q, int rate, int depth, longint unsigned cycle);
       return 64'(rate) * (cycle - window_start) / 256 + 64'(depth) + largest_tile[q];
     endfunction

@@ -2391,11 +2391,15 @@ package tb_itb_tests_pkg;
     // Short jobs for the gate-level runs
     `include "tb_itb_tests_gl.svh"
 
+    // Tests of the QoS marking against the checker's bucket model
+    `include "tb_itb_tests_qos_mark.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;
+      if (name == "qos_mark_check") return 2_000_000;
       if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
       if (name == "repeat_yuv_wide") return 3_000_000;
       if (name == "repeat_yuv_1k") return 1_000_000;
@@ -2459,6 +2463,7 @@ package tb_itb_tests_pkg;
           if (!known) run_abort(name, known);
           if (!known) run_chk(name, known);
           if (!known) run_gl(name, known);
+          if (!known) run_qos_mark(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase

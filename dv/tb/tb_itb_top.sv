@@ -96,6 +96,7 @@ module tb_itb_top;
       .o_rd_arprot   (rd_arprot),
       .o_rd_arcache  (rd_arcache),
       .o_rd_aruser   (rd_aruser),
+      .o_rd_arqos    (rd_arqos),
       .i_rd_rvalid   (rd_rvalid),
       .o_rd_rready   (rd_rready),
       .i_rd_rid      (rd_rid),
@@ -112,6 +113,7 @@ module tb_itb_top;
       .o_wr_awprot   (wr_awprot),
       .o_wr_awcache  (wr_awcache),
       .o_wr_awuser   (wr_awuser),
+      .o_wr_awqos    (wr_awqos),
       .o_wr_wvalid   (wr_wvalid),
       .i_wr_wready   (wr_wready),
       .o_wr_wdata    (wr_wdata),
@@ -123,10 +125,6 @@ module tb_itb_top;
       .i_wr_bresp    (wr_bresp),
       .o_irq         (ctl.irq)
   );
-
-  // No QoS ports on itb_top yet
-  assign rd_arqos = '0;
-  assign wr_awqos = '0;
 
   tb_axi_mem memory (
       .i_clk    (clk),
@@ -169,6 +167,57 @@ module tb_itb_top;
       .i_bready (wr_bready),
       .o_bid    (wr_bid),
       .o_bresp  (wr_bresp)
+  );
+
+  // QoS values of every burst against the bucket model
+  tb_itb_qos_check qos_check (
+      .i_clk         (clk),
+      .i_rst_n       (ctl.rst_n),
+      .i_cycle       (cycle),
+      .i_qcfg        (dut.qcfg),
+      .i_charge_valid(dut.charge_valid),
+      .i_charge      (dut.charge),
+      .i_rdseg_valid (dut.rdseg_valid),
+      .i_rdseg_ready (dut.rdseg_ready),
+      .i_rdseg       (dut.rdseg),
+      .i_dreq_valid  (dut.dreq_valid),
+      .i_dreq_ready  (dut.dreq_ready),
+      .i_dreq        (dut.dreq),
+      .i_id0_wait    (dut.id0_wait),
+      .i_wbeat_valid (dut.wbeat_valid),
+      .i_wbeat_ready (dut.wbeat_ready),
+      .i_wbeat       (dut.wbeat),
+      .i_arvalid     (rd_arvalid),
+      .i_arready     (rd_arready),
+      .i_arid        (rd_arid),
+      .i_araddr      (rd_araddr),
+      .i_arlen       (rd_arlen),
+      .i_aruser      (rd_aruser),
+      .i_arqos       (rd_arqos),
+      .i_rvalid      (rd_rvalid),
+      .i_rready      (rd_rready),
+      .i_rid         (rd_rid),
+      .i_rresp       (rd_rresp),
+      .i_rlast       (rd_rlast),
+      .i_awvalid     (wr_awvalid),
+      .i_awready     (wr_awready),
+      .i_awid        (wr_awid),
+      .i_awaddr      (wr_awaddr),
+      .i_awlen       (wr_awlen),
+      .i_awqos       (wr_awqos),
+      .i_bvalid      (wr_bvalid),
+      .i_bready      (wr_bready),
+      .i_bid         (wr_bid),
+      .i_bresp       (wr_bresp),
+      .i_axil_awvalid(ctl.awvalid),
+      .i_axil_awready(ctl.awready),
+      .i_axil_awaddr (ctl.awaddr),
+      .i_axil_wvalid (ctl.wvalid),
+      .i_axil_wready (ctl.wready),
+      .i_axil_wdata  (ctl.wdata),
+      .i_axil_wstrb  (ctl.wstrb),
+      .i_axil_bvalid (ctl.bvalid),
+      .i_axil_bready (ctl.bready)
   );
 
   // Probes of the abort and the completion record. A record enters the write buffer

@@ -1,0 +1,66 @@
+// Tests of the QoS marking against the checker's bucket model, included in tb_tests
+
+    // Bursts whose value is not QOS_IN of their queue, below which the run checked too little
+    localparam int QOS_MARK_MIN_RAISED = 100;
+
+    // MARK or CAP with random values, and a small rate and depth if asked
+    task automatic qos_random_contract(int q, bit bandwidth);
+      hyp.set_qos(q, int'(tb_rng::range(0, 15)), int'(tb_rng::range(0, 15)), tb_rng::chance(50) ? 1 : 2);
+      if (bandwidth) hyp.set_bandwidth(q, int'(tb_rng::range(256, 2048)), int'(tb_rng::range(512, 4096)));
+    endtask
+
+    // Small rates and depths keep the buckets crossing zero, and a hypervisor thread
+    // rewrites the contracts while the jobs run
+    task automatic test_qos_mark_check();
+      int queues[4];
+      bit done;
+
+      queues = '{0, 4, 7, 12};
+      tb_mem_cfg::set_qos(MEM_QOS_PRIORITY);
+      tb_mem_cfg::min_latency = 20;
+      tb_mem_cfg::max_latency = 250;
+      tb_qos_stats::count_bursts_from_zero();
+
+      foreach (queues[i]) begin
+        setup(queues[i], 3, int'(tb_rng::range(1, 16)), i == 0);
+        qos_random_contract(queues[i], 1);
+      end
+
+      done = 0;
+      fork
+        begin
+          foreach (queues[i]) begin
+            automatic int q = queues[i];
+            fork
+              begin
+                tb_desc list[$];
+                repeat (12) list.push_back(tb_rng::chance(50) ? random_mixed_job(40) : random_job(40));
+                run_jobs(q, list);
+              end
+            join_none
+          end
+          wait fork;
+          done = 1;
+        end
+        while (!done) begin
+          repeat (int'(tb_rng::range(500, 4000))) @(posedge vif.clk);
+          if (done) break;
+          qos_random_contract(queues[tb_rng::range(0, 3)], tb_rng::chance(50));
+        end
+      join
+
+      $display("PERF qos_mark_check %0d read and %0d write bursts checked, %0d not at QOS_IN, %0d within a bound",
+               tb_qos_stats::read_bursts, tb_qos_stats::write_bursts, tb_qos_stats::raised_bursts,
+               tb_qos_stats::bounded_bursts);
+      if (tb_qos_stats::raised_bursts < QOS_MARK_MIN_RAISED)
+        tb_run::fail($sformatf("only %0d bursts carried a value other than QOS_IN, at least %0d expected",
+                               tb_qos_stats::raised_bursts, QOS_MARK_MIN_RAISED));
+    endtask
+
+    task automatic run_qos_mark(string name, output bit known);
+      known = 1'b1;
+      case (name)
+        "qos_mark_check": test_qos_mark_check();
+        default: known = 1'b0;
+      endcase
+    endtask
