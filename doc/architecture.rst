@@ -1078,9 +1078,16 @@ and subtracted together with the rounding constant. The result is the same,
 and each lane multiplier shrinks from 16 x 20 to 16 x 9 bits for Y and
 16 x 12 bits for U and V, whose 11-bit inputs hold the fraction. The Y product
 is shifted up by 3 bits to line up with them, so a lane sum has 16 fraction
-bits and the output drops exactly 16. The lanes sit in
-itb_unpack_csc_lanes, four per instance, so each half can be synthesized and
-laid out as a block of its own (40,593 cells in ``make synth UNIT=itb_unpack``).
+bits and the output drops exactly 16.
+
+Each lane sits in its own itb_unpack_csc_lane, which takes the pixel from
+stage 1 and holds the products, the two sums, the output offset and clamp and
+the output register. itb_unpack_csc places eight of them and keeps what the
+lanes share: the stage control, the matrix choice, ``M * P`` with the rounding
+constant, and the delayed output offsets ``Q``, YUV flag and pass-through
+pixel. The split is by lane because the whole CSC is about twice the 60,000
+cells that the layout flow places and routes in one block, while one lane and
+the parent are each well below it (Implementation on ASAP7, section Layout).
 
 The mask expander reuses the fetch with groups of eight alphas (8 bytes for
 A8, 1 byte and the bit offset for A1) and a window that gives four lanes per
@@ -1149,9 +1156,17 @@ Scaler
 ------
 
 itb_scale runs the horizontal pass first and the vertical pass second, so the
-vertical line buffers hold at most 512 output pixels. Each pass has an area
-engine, which also copies an axis whose step is 1.0, and a polyphase engine. A
-pass hands its next tile to the other engine only once the engine it leaves is
+vertical line buffers hold one row of output pixels. Only unscaled sources run
+in slices, so every row that the vertical pass filters belongs to a tile and
+is at most 32 pixels wide (8 words of four pixels). The extra chroma column of
+a subsampled destination fits in that width, because such tiles are 16 + 1
+pixels wide on the tile grid, and a serialized tile takes the column only
+where the clip box cuts it below its side. The scaler checks the width of
+every command with a vertical pass against the buffers. A slice row of up to
+512 unscaled pixels goes through the vertical area engine as a copy, without
+touching the buffers, and ends on the row end that its last beat carries.
+Each pass has an area engine, which also copies an axis whose step is 1.0,
+and a polyphase engine. A pass hands its next tile to the other engine only once the engine it leaves is
 idle. Pixels then stay in order without any tracking, and the two vertical
 engines can share the line buffers. The same dispatch block (itb_scale_dispatch)
 serves both passes. It counts the tiles whose input is still outstanding and
@@ -1549,7 +1564,7 @@ Table store        desc    16 x 128 x 256 b (81 words used per queue)         1 
 CLUT copy          unpack  4 copies x 64 x 256 b, both banks in each copy     1R1W each, 4 lookups per clock        2
 Chroma rows        unpack  3 slots x 2 banks x 65 x 64 b (4 pairs per word)   1R1W each, 2 words per row per clock  2
 Coefficient copy   scale   2 banks x (H 32 x 160 b twice, V 16 x 160 b)       2 H phases and 1 V phase per clock    2
-V line buffers     scale   4 x 128 x 160 b, or 128 x 256 b accumulators       1R1W                                  2
+V line buffers     scale   4 x 8 x 160 b, or 8 x 256 b accumulators, flops    1R1W                                  2
 Rotation buffer    rot     4 banks x 256 x 32 b, skewed                       1R1W per bank                         2
 Pack chroma row    pack    64 x 64 b                                          1R1W                                  1
 Pack conversion    pack    32 x 307 b                                         1R1W                                  1
@@ -1557,9 +1572,10 @@ Tile commands      walk    4 x 1,279 b (5 x fakeram7_64x256)                  1 
 Write buffer       wdma    8 bursts x 128 B                                   1R1W                                  1
 =================  ======  =================================================  ====================================  =========
 
-A V line buffer word holds four pixels of quarter values (160 bits), so each
-buffer is three fakeregfile_128x64 macros wide. The area engine uses the low
-128 bits of buffers 0 and 1 as one 256-bit accumulator word.
+A V line buffer word holds four pixels of quarter values (160 bits). A buffer
+of 8 words holds 1,280 bits, below the 4,096 bits at which the wrapper moves to
+a macro, so the line buffers are flops. The area engine uses the low 128 bits
+of buffers 0 and 1 as one 256-bit accumulator word.
 
 The per-tag job data of itb_desc (ring index, descriptor address, stream ID,
 AxPROT, overlap flags and table address) stays in flops. It is 97 bits for
