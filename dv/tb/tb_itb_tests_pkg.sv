@@ -2394,12 +2394,16 @@ package tb_itb_tests_pkg;
     // Tests of bandwidth regulation
     `include "tb_itb_tests_qos.svh"
 
+    // Tests of the QoS marking against the checker's bucket model
+    `include "tb_itb_tests_qos_mark.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
       if (name.substr(0, 3) == "qos_") return qos_cycle_budget(name);
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;
+      if (name == "qos_mark_check") return 2_000_000;
       if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
       if (name == "repeat_yuv_wide") return 3_000_000;
       if (name == "repeat_yuv_1k") return 1_000_000;
@@ -2464,6 +2468,7 @@ package tb_itb_tests_pkg;
           if (!known) run_chk(name, known);
           if (!known) run_gl(name, known);
           if (!known) run_qos(name, known);
+          if (!known) run_qos_mark(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
