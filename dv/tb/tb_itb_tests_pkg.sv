@@ -801,7 +801,9 @@ package tb_itb_tests_pkg;
         expect_read(base + SEC_TOK_RATE, 3'b000, 32'h2000, RESP_OKAY, "TOK_RATE reset");
         expect_read(base + SEC_TOK_DEPTH, 3'b000, 32'h10_0000, RESP_OKAY, "TOK_DEPTH reset");
         expect_read(base + SEC_RD_CAP, 3'b000, 88, RESP_OKAY, "RD_CAP reset");
-        expect_read(base + 'h14, 3'b000, 0, RESP_OKAY, "unmapped secure word");
+        expect_read(base + SEC_QOS, 3'b000, 32'h001C_0000, RESP_OKAY, "QOS reset");
+        expect_read(base + SEC_BW_RATE, 3'b000, 32'h2000, RESP_OKAY, "BW_RATE reset");
+        expect_read(base + SEC_BW_DEPTH, 3'b000, 32'h10_0000, RESP_OKAY, "BW_DEPTH reset");
       end
       expect_read(SECURE_PAGE + 'h200, 3'b000, 0, RESP_OKAY, "unmapped secure word");
       expect_read(INFO_PAGE + INFO_ID, ns, INFO_ID_VALUE, RESP_OKAY, "ID");
@@ -992,7 +994,10 @@ package tb_itb_tests_pkg;
         '{"WR_BYTES_LO", REG_WR_BYTES_LO}, '{"WR_BYTES_HI", REG_WR_BYTES_HI},
         '{"SECURE_PAGE", SECURE_PAGE}, '{"SECURE_STRIDE", SECURE_STRIDE},
         '{"STREAM_ID", SEC_STREAM_ID}, '{"PROT", SEC_PROT}, '{"TOK_RATE", SEC_TOK_RATE},
-        '{"TOK_DEPTH", SEC_TOK_DEPTH}, '{"RD_CAP", SEC_RD_CAP}, '{"INFO_PAGE", INFO_PAGE},
+        '{"TOK_DEPTH", SEC_TOK_DEPTH}, '{"RD_CAP", SEC_RD_CAP}, '{"QOS", SEC_QOS}, '{"BW_RATE", SEC_BW_RATE},
+        '{"BW_DEPTH", SEC_BW_DEPTH}, '{"QOS_MODE_SHIFT", 8}, '{"QOS_WR_CAP_SHIFT", 16}, '{"WR_CAP_MAX", 28},
+        '{"QOS_RESET", 'h001C_0000}, '{"BW_RATE_RESET", 'h2000}, '{"BW_DEPTH_MAX", 'h10_0000},
+        '{"INFO_PAGE", INFO_PAGE},
         '{"ID", INFO_ID}, '{"VERSION", INFO_VERSION}, '{"CONFIG", INFO_CONFIG},
         '{"ID_VALUE", INFO_ID_VALUE}, '{"VERSION_VALUE", INFO_VERSION_VALUE}, '{"MAP_END", MAP_END},
         '{"CTRL_ENABLE", CTRL_ENABLE}, '{"CTRL_ABORT", CTRL_ABORT}, '{"CTRL_RESUME", CTRL_RESUME},
@@ -2400,10 +2405,10 @@ package tb_itb_tests_pkg;
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
+      if (name == "qos_mark_check") return 2_000_000;
       if (name.substr(0, 3) == "qos_") return qos_cycle_budget(name);
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;
-      if (name == "qos_mark_check") return 2_000_000;
       if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
       if (name == "repeat_yuv_wide") return 3_000_000;
       if (name == "repeat_yuv_1k") return 1_000_000;

@@ -1,8 +1,5 @@
 // Tests of bandwidth regulation, included in tb_tests
 
-    localparam int SEC_QOS = 'h14;
-    localparam int SEC_BW_RATE = 'h18;
-    localparam int SEC_BW_DEPTH = 'h1C;
     localparam int MODE_OFF = 0;
     localparam int MODE_MARK = 1;
     localparam int MODE_CAP = 2;
@@ -12,34 +9,40 @@
     localparam bit [31:0] BW_DEPTH_MAX = 32'h10_0000;
     localparam longint BUCKET_FLOOR = -64'sh10_0000;
 
+    // Longest stretch without traffic that still counts as busy, two 200-cycle read latencies
+    localparam longint unsigned IDLE_LIMIT = 400;
+
     // QoS checker and memory-model hooks
 
     function longint unsigned qos_charged(int q);
-      tb_run::fail("the QoS checker's charged-byte totals are not in this testbench");
-      return 0;
+      return tb_qos_stats::charged[q];
+    endfunction
+
+    function longint unsigned qos_tile_charged(int q);
+      return tb_qos_stats::tile_charged[q];
     endfunction
 
     function longint unsigned qos_largest_tile(int q);
-      tb_run::fail("the QoS checker's largest tile charge is not in this testbench");
-      return 0;
+      return tb_qos_stats::largest_tile[q];
     endfunction
 
     function longint qos_bucket(int q);
-      tb_run::fail("the QoS checker's bucket model is not in this testbench");
-      return 0;
+      return tb_qos_stats::bucket[q];
     endfunction
 
     function longint unsigned qos_bursts(int q, int value);
-      tb_run::fail("the QoS checker's burst counts are not in this testbench");
-      return 0;
+      return tb_qos_stats::bursts[q][value];
     endfunction
 
+    // Values below the threshold starve while a higher one waits, 0 restores plain order
     function void mem_starve_below(int value);
-      tb_run::fail("the memory model has no STARVE arbitration in this testbench");
+      if (value == 0) tb_mem_cfg::set_qos(MEM_QOS_NONE);
+      else tb_mem_cfg::set_qos(MEM_QOS_STARVE, value);
     endfunction
 
     function void mem_slow_writes(longint unsigned lo, longint unsigned hi, int latency);
-      tb_run::fail("the memory model has no slow write range in this testbench");
+      if (hi > lo) tb_mem_cfg::slow_range(lo, hi - lo, latency);
+      else tb_mem_cfg::no_slow_range();
     endfunction
 
     // Secure-page words of the contract
@@ -96,10 +99,12 @@
       end
     endtask
 
-    // Charged bytes of queue q sampled every 1,024 cycles while sampling is set
+    // Tile bytes charged to queue q sampled every 1,024 cycles while sampling is set, and
+    // the longest stretch in which no queue requested or wrote a byte
     bit              sampling;
     longint unsigned sample_cycle[$];
     longint unsigned sample_charged[$];
+    longint unsigned longest_idle;
 
     task automatic sample_charges(int q);
       sample_cycle.delete();
@@ -107,23 +112,55 @@
       while (sampling && tb_run::errors == 0) begin
         @(negedge vif.clk);
         sample_cycle.push_back(vif.cycle);
-        sample_charged.push_back(qos_charged(q));
+        sample_charged.push_back(qos_tile_charged(q));
         repeat (1023) @(negedge vif.clk);
       end
     endtask
 
+    function longint unsigned bytes_on_bus();
+      longint unsigned sum;
+      sum = 0;
+      for (int q = 0; q < QUEUES; q++) sum += tb_scoreboard::queue_read_bytes[q] + tb_scoreboard::queue_write_bytes[q];
+      return sum;
+    endfunction
+
+    task automatic watch_idle(longint unsigned stop);
+      longint unsigned last;
+      longint unsigned since;
+      last = bytes_on_bus();
+      since = vif.cycle;
+      longest_idle = 0;
+      while (vif.cycle < stop && tb_run::errors == 0) begin
+        @(negedge vif.clk);
+        if (bytes_on_bus() != last) begin
+          last = bytes_on_bus();
+          since = vif.cycle;
+        end else if (vif.cycle - since > longest_idle) begin
+          longest_idle = vif.cycle - since;
+        end
+      end
+    endtask
+
     // Every window between two samples stays below BW_RATE * N / 256 + BW_DEPTH + T
-    function void check_cap_bound(int q, int rate, int depth, longint unsigned tile);
+    function void check_cap_bound(string prefix, int q, int rate, int depth, longint unsigned tile);
       longint unsigned cycles;
       longint unsigned charged;
       longint unsigned bound;
       longint unsigned worst_cycles;
       longint unsigned worst_charged;
+      longint unsigned worst_bound;
       real worst_ratio;
       real ratio;
+      int last;
       worst_ratio = 0.0;
       worst_cycles = 0;
       worst_charged = 0;
+      worst_bound = 0;
+      last = sample_cycle.size() - 1;
+      if (last < 1) begin
+        tb_run::fail($sformatf("queue %0d: %0d samples of its tile charges", q, sample_cycle.size()));
+        return;
+      end
       for (int i = 0; i < sample_cycle.size(); i++)
         for (int j = i + 1; j < sample_cycle.size(); j++) begin
           cycles = sample_cycle[j] - sample_cycle[i];
@@ -134,16 +171,22 @@
             worst_ratio = ratio;
             worst_cycles = cycles;
             worst_charged = charged;
+            worst_bound = bound;
           end
           if (charged >= bound) begin
-            tb_run::fail($sformatf("queue %0d charged %0d bytes in the %0d cycles from cycle %0d, bound %0d",
+            tb_run::fail($sformatf("queue %0d charged %0d tile bytes in the %0d cycles from cycle %0d, bound %0d",
                                    q, charged, cycles, sample_cycle[i], bound));
             return;
           end
         end
-      $display("  queue %0d: %0d windows, closest to the bound %0d bytes in %0d cycles (%0.1f %% of it)", q,
-               sample_cycle.size() * (sample_cycle.size() - 1) / 2, worst_charged, worst_cycles,
-               100.0 * worst_ratio);
+      cycles = sample_cycle[last] - sample_cycle[0];
+      charged = sample_charged[last] - sample_charged[0];
+      bound = 64'(rate) * cycles / 256 + 64'(depth) + tile;
+      $display("PERF %s_capped_bytes %0d tile bytes in %0d cycles, bound %0d%s", prefix, charged, cycles, bound,
+               perf_verdict(charged < bound));
+      $display("PERF %s_capped_closest %0d tile bytes in %0d cycles, bound %0d (%0.1f %%) over %0d windows%s", prefix,
+               worst_charged, worst_cycles, worst_bound, 100.0 * worst_ratio,
+               sample_cycle.size() * (sample_cycle.size() - 1) / 2, perf_verdict(worst_ratio < 1.0));
     endfunction
 
     // A capped best-effort queue beside three backlogged uncapped queues weighted 8:4:2.
@@ -171,6 +214,7 @@
       longint unsigned capped_end;
       longint unsigned total;
       longint unsigned tile;
+      longint unsigned base_idle;
       real share;
       real weighted;
       real base_rate;
@@ -217,9 +261,14 @@
 
       // The three uncapped queues alone
       start = vif.cycle;
+      fork
+        watch_idle(start + baseline_window);
+      join_none
       moved_total(uncapped, base_start);
       while (vif.cycle < start + baseline_window && tb_run::errors == 0) @(posedge vif.clk);
       moved_total(uncapped, base_end);
+      repeat (2) @(posedge vif.clk);
+      base_idle = longest_idle;
       base_rate = real'(base_end - base_start) / real'(baseline_window);
 
       // The capped queue joins
@@ -231,9 +280,11 @@
       repeat (2000) @(posedge vif.clk);
 
       start = vif.cycle;
+      tb_qos_stats::open_window(start);
       sampling = 1;
       fork
         sample_charges(capped);
+        watch_idle(start + window);
       join_none
       foreach (queues[i]) moved_bytes(queues[i], start_bytes[i]);
       moved_bytes(capped, capped_start);
@@ -271,11 +322,15 @@
                rate_with_cap, base_rate, 0.9 * base_rate, perf_verdict(rate_with_cap >= 0.9 * base_rate));
       $display("PERF %s_capped_moved %0.2f B/clk, BW_RATE %0d is %0.2f B/clk", prefix,
                real'(capped_end - capped_start) / real'(window), rate, real'(rate) / 256.0);
+      $display("PERF %s_longest_idle %0d cycles without a read request or a written byte, %0d for the three queues alone, target below %0d%s",
+               prefix, longest_idle, base_idle, IDLE_LIMIT, perf_verdict(longest_idle < IDLE_LIMIT));
       $display("  largest tile charge of queue %0d: %0d bytes", capped, tile);
       if (rate_with_cap < 0.9 * base_rate)
         tb_run::fail($sformatf("the engine moved %0.1f B/clk with the capped queue, %0.1f B/clk without it",
                                rate_with_cap, base_rate));
-      check_cap_bound(capped, rate, depth, tile);
+      if (longest_idle >= IDLE_LIMIT)
+        tb_run::fail($sformatf("the engine moved nothing for %0d cycles beside the capped queue", longest_idle));
+      check_cap_bound(prefix, capped, rate, depth, tile);
       wait fork;
     endtask
 
@@ -630,7 +685,6 @@
       longint unsigned over_before;
       longint unsigned in_before;
       longint unsigned t0;
-      longint unsigned charged_pre;
       longint unsigned charged_at;
       longint unsigned charged_after;
       longint unsigned last;
@@ -696,11 +750,12 @@
       hyp.write(q * SECURE_STRIDE + SEC_BW_DEPTH, 32'(depth));
 
       // Charges during the mode write count toward the lower check only, so neither
-      // check can fail on the cycle in which the mode changes
-      charged_pre = qos_charged(q);
+      // check can fail on the cycle in which the mode changes. The bucket is spent by every
+      // charge, and the bound holds the tile charges alone.
+      tb_qos_stats::open_window(vif.cycle);
       set_mode(q, MODE_CAP, 9, 2);
-      charged_at = qos_charged(q);
-      last = charged_at;
+      charged_at = qos_tile_charged(q);
+      last = qos_charged(q);
       since = vif.cycle;
       while (vif.cycle < since + 10_000 && tb_run::errors == 0) begin
         @(posedge vif.clk);
@@ -709,13 +764,13 @@
           since = vif.cycle;
         end
       end
-      charged_after = last - charged_at;
+      charged_after = qos_tile_charged(q) - charged_at;
       tile = qos_largest_tile(q);
-      $display("  queue %0d charged %0d to %0d bytes after OFF to CAP at depth %0d, largest tile %0d", q,
-               charged_after, last - charged_pre, depth, tile);
-      if (last - charged_pre <= 64'(depth) || charged_after >= 64'(depth) + tile)
-        tb_run::fail($sformatf("queue %0d charged %0d to %0d bytes after entering CAP at rate 0, expected above %0d and below %0d",
-                               q, charged_after, last - charged_pre, depth, 64'(depth) + tile));
+      $display("PERF qos_overdraw_floor_cap_from_off %0d bytes charged, %0d of them for tiles after the mode write, depth %0d, largest tile %0d",
+               last, charged_after, depth, tile);
+      if (last <= 64'(depth) || charged_after >= 64'(depth) + tile)
+        tb_run::fail($sformatf("queue %0d charged %0d bytes, %0d for tiles, after entering CAP at rate 0, expected above %0d and tiles below %0d",
+                               q, last, charged_after, depth, 64'(depth) + tile));
       set_mode(q, MODE_OFF, 9, 2);
       feeding = 0;
       wait fork;
