@@ -103,18 +103,24 @@ port_delay input_delay [list -min $input_min] $data_inputs
 port_delay output_delay [list -max $output_max] [all_outputs]
 port_delay output_delay [list -min $output_min] [all_outputs]
 
-# The descriptor charge of itb_rdma is a pulse in the cycle of an ID 0 AR
-# handshake, so it follows ARREADY from the SoC through one gate to itb_qos,
-# which takes it straight into its charge sums. The feed-through gets 200 ps
-# after the SoC's input budget, and itb_qos sees the charge that much later.
+# The descriptor charge of itb_rdma and the record charge of itb_wdma are
+# pulses in the cycle of their AR or AW handshake, so each follows ARREADY or
+# AWREADY from the SoC through one gate to itb_qos, which takes both straight
+# into its charge sums. The feed-through gets 200 ps after the SoC's input
+# budget, and itb_qos sees the charges that much later.
 set feedthrough_budget 200
-if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "itb_rdma"} {
+set feedthrough_outputs {
+  itb_rdma o_desc_charge
+  itb_wdma o_rec_charge
+}
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $feedthrough_outputs $::env(DESIGN_NAME)]} {
   set feedthrough_output_max [expr {$clock_period - $clock_uncertainty - $input_max - $feedthrough_budget}]
-  port_delay output_delay [list -max $feedthrough_output_max] [get_ports o_desc_charge*]
+  set port [dict get $feedthrough_outputs $::env(DESIGN_NAME)]
+  port_delay output_delay [list -max $feedthrough_output_max] [get_ports $port*]
 }
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "itb_qos"} {
   set feedthrough_input_max [expr {$input_max + $feedthrough_budget + $wire_budget}]
-  port_delay input_delay [list -max $feedthrough_input_max] [get_ports i_desc_charge*]
+  port_delay input_delay [list -max $feedthrough_input_max] [get_ports {i_desc_charge* i_rec_charge*}]
 }
 
 # Several units gate an output with i_rst_n so that no port raises a request
