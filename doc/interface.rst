@@ -1408,7 +1408,9 @@ where it is ``min(BW_DEPTH(n - 2) - B(n - 2), BW_RATE(n - 1))``. This is the
 same 16-cycle slot of the 256-cycle period in which the queue's token bucket
 is topped up (see `Scheduling`_). The headroom is taken two cycles before it is
 added, so charges in between only lower the bucket and it never passes its
-depth. A bucket above a lowered BW_DEPTH has a negative headroom and is cut to
+depth. For the same reason ``A(n)`` is 0 when ``MODE(n - 2)`` or ``MODE(n - 1)``
+is OFF, because the bucket was refilled to its depth after the headroom was
+taken. A bucket above a lowered BW_DEPTH has a negative headroom and is cut to
 the new depth, less those charges, at the queue's next top-up.
 
 The charge ``C(n)`` is the sum of the bytes of the queue's events in cycle

@@ -68,7 +68,7 @@ module itb_qos_props
   end
 
   // Top-up in tick 16q+2: headroom from the bucket two cycles before, clamped to
-  // the rate of the cycle before
+  // the rate of the cycle before, and nothing when the mode was OFF in either
   logic   [7:0] tick_r;
   logic         headroom_step;
   logic         clamp_step;
@@ -98,7 +98,7 @@ module itb_qos_props
   logic          negative_1_r;
   itb_qos_t      qos_in_1_r;
   itb_qos_t      qos_over_1_r;
-  logic          spill_r;
+  model_t        ceiling_r;
   logic          settled_r;
   logic          past_r;
 
@@ -109,6 +109,7 @@ module itb_qos_props
       topup_r      <= '0;
       charge_r     <= '0;
       shadow_r     <= FULL;
+      ceiling_r    <= FULL;
       mode_1_r     <= QOS_OFF;
       mode_2_r     <= QOS_OFF;
       depth_1_r    <= '0;
@@ -116,13 +117,12 @@ module itb_qos_props
       negative_1_r <= 1'b0;
       qos_in_1_r   <= '0;
       qos_over_1_r <= '0;
-      spill_r      <= 1'b0;
       settled_r    <= 1'b0;
       past_r       <= 1'b0;
     end else begin
       tick_r <= tick_r + 1'b1;
-      if (headroom_step) headroom_r <= depth - shadow_r;
-      if (clamp_step) topup_r <= (headroom_r > rate) ? rate : headroom_r;
+      if (headroom_step) headroom_r <= (mode == QOS_OFF) ? '0 : depth - shadow_r;
+      if (clamp_step) topup_r <= (mode == QOS_OFF) ? '0 : (headroom_r > rate) ? rate : headroom_r;
       charge_r <= events;
       if (mode == QOS_OFF) shadow_r <= depth;
       else if (shadow_sum < FLOOR) shadow_r <= FLOOR;
@@ -136,11 +136,11 @@ module itb_qos_props
       qos_over_1_r <= config_now.qos_over;
       past_r       <= 1'b1;
 
-      // A top-up may pass the depth when MODE left OFF in one of the two cycles
-      // before it, and one with the mode on and the depth steady through all three
-      // cycles must not
-      if (mode == QOS_OFF) spill_r <= 1'b0;
-      else if (add_step) spill_r <= (mode_1_r == QOS_OFF) || (mode_2_r == QOS_OFF);
+      // Depth that the bucket was last filled or topped up against. A top-up
+      // with the mode on through its three cycles fills to the depth of its
+      // headroom step, and one with OFF in them adds nothing.
+      if (mode == QOS_OFF) ceiling_r <= depth;
+      else if (add_step && (mode_1_r != QOS_OFF) && (mode_2_r != QOS_OFF)) ceiling_r <= depth_2_r;
       settled_r <= add_step && (mode != QOS_OFF) && (mode_1_r != QOS_OFF) &&
           (mode_2_r != QOS_OFF) && (depth == depth_1_r) && (depth_1_r == depth_2_r);
     end
@@ -149,7 +149,7 @@ module itb_qos_props
   // Checks
   logic model_match;
   logic above_full;
-  logic above_spill;
+  logic above_ceiling;
   logic below_floor;
   logic above_depth;
   logic capped_wrong;
@@ -158,8 +158,8 @@ module itb_qos_props
   logic steps_match;
 
   assign model_match = bucket == shadow_r;
-  assign above_full = !spill_r && (bucket > FULL);
-  assign above_spill = bucket > FULL + model_t'(RATE_MAX);
+  assign above_full = bucket > FULL;
+  assign above_ceiling = bucket > ceiling_r;
   assign below_floor = bucket < FLOOR;
   assign above_depth = settled_r && (bucket > depth_1_r);
   assign capped_wrong = past_r && (capped[i_watch] != ((mode_1_r == QOS_CAP) && negative_1_r));
@@ -176,10 +176,11 @@ module itb_qos_props
   assign headroom_bound = !clamp_step || (mode_1_r == QOS_OFF) || (bucket + headroom_r <= depth_1_r);
   assign topup_bound = !add_step || (mode_1_r == QOS_OFF) || (mode_2_r == QOS_OFF) ||
       (bucket + topup_r <= depth_2_r);
-  assign off_bound = !add_step || ((mode_1_r != QOS_OFF) && (mode_2_r != QOS_OFF)) ||
-      (bucket <= FULL);
+  assign off_bound = (!clamp_step || (mode_1_r != QOS_OFF) || (headroom_r == 0)) &&
+      (!add_step || ((mode_1_r != QOS_OFF) && (mode_2_r != QOS_OFF)) || (topup_r == 0));
   assign depth_bound = (depth_1_r <= FULL) && (depth_2_r <= FULL) && (depth_1_r >= 0) &&
-      (depth_2_r >= 0) && (!add_step || (topup_r <= model_t'(RATE_MAX)));
+      (depth_2_r >= 0) && (ceiling_r <= FULL) && (ceiling_r >= 0) &&
+      (!add_step || (topup_r <= model_t'(RATE_MAX)));
   assign charge_match = model_t'(u_qos.charge_sum_r[i_watch]) == charge_r;
   assign steps_match = (u_qos.tick_r == tick_r) && (u_qos.add_r[i_watch] == add_step) &&
       (!clamp_step || (model_t'(u_qos.headroom_r) == headroom_r)) &&
@@ -213,7 +214,7 @@ module itb_qos_props
     if (i_rst_n && !init_r) begin
       assert (model_match);
       assert (!above_full);
-      assert (!above_spill);
+      assert (!above_ceiling);
       assert (!below_floor);
       assert (!above_depth);
       assert (!capped_wrong);
@@ -234,8 +235,8 @@ module itb_qos_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) model_match);
   p_bucket_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !above_full);
-  p_bucket_spill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !above_spill);
+  p_bucket_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !above_ceiling);
   p_bucket_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !below_floor);
   p_bucket_depth :

@@ -381,7 +381,7 @@ module tb_formal_sva
   int unsigned dropped_notices;
   int unsigned qos_negative;
   int unsigned qos_floor;
-  int unsigned qos_spills;
+  int unsigned qos_off_topups;
   int unsigned qos_shared;
 
   always @(posedge clk) begin
@@ -399,7 +399,8 @@ module tb_formal_sva
       records <= records + 32'(u_wdma.record_valid);
       qos_negative <= qos_negative + 32'(u_qos.bucket < 0);
       qos_floor <= qos_floor + 32'(u_qos.bucket == u_qos.FLOOR);
-      qos_spills <= qos_spills + 32'(u_qos.spill_r && (u_qos.bucket > u_qos.FULL));
+      qos_off_topups <= qos_off_topups + 32'(u_qos.add_step && (u_qos.mode != QOS_OFF) &&
+          ((u_qos.mode_1_r == QOS_OFF) || (u_qos.mode_2_r == QOS_OFF)));
       qos_shared      <= qos_shared + 32'(qo_charge_valid && qo_desc_valid && qo_rec_valid &&
                                           (qo_charge.queue == qo_desc.queue) &&
                                           (qo_desc.queue == qo_rec.queue));
@@ -414,7 +415,7 @@ module tb_formal_sva
         && (wdma_b != 0) && (wdma_retires != 0) && (grants != 0) && (progress_grants != 0)
         && (rot_writes != 0) && (watched_ars != 0) && (records != 0)
         && (dropped_notices != 0) && (qos_negative != 0) && (qos_floor != 0)
-        && (qos_spills != 0) && (qos_shared != 0);
+        && (qos_off_topups != 0) && (qos_shared != 0);
   endfunction
 
   // Bucket contract of one queue: a depth of at most BW_DEPTH_MAX, often full or
@@ -433,7 +434,7 @@ module tb_formal_sva
   endfunction
 
   // The watched queue also drops to OFF for a cycle in the two cycles before its
-  // top-up now and then, which is the only way its bucket passes its depth
+  // top-up now and then, where the top-up must add nothing
   itb_qos_mode_e qo_mode;
 
   task automatic drive_qos();
@@ -568,7 +569,7 @@ module tb_formal_sva
     dropped_notices = 0;
     qos_negative    = 0;
     qos_floor       = 0;
-    qos_spills      = 0;
+    qos_off_topups      = 0;
     qos_shared      = 0;
     wd_wr_cap       = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
     wt_cap          = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
@@ -592,8 +593,8 @@ module tb_formal_sva
     $display("records %0d (%0d met the abort), retires %0d, grants %0d/%0d, rot writes %0d",
              records, dropped_notices, wdma_retires, grants, progress_grants, rot_writes);
     $display(
-        "bucket negative %0d cycles, at the floor %0d, above BW_DEPTH_MAX %0d, three charges on one queue %0d",
-        qos_negative, qos_floor, qos_spills, qos_shared);
+        "bucket negative %0d cycles, at the floor %0d, top-ups after OFF %0d, three charges on one queue %0d",
+        qos_negative, qos_floor, qos_off_topups, qos_shared);
     if (!active()) $fatal(1, "a wrapper saw no traffic");
     $display("tb_formal_sva: %0d cycles done", CYCLES);
     $finish;

@@ -89,6 +89,16 @@ module itb_qos
         topup_nxt = bucket_t'(i_qcfg[tick_queue].bw_rate);
       end
     end
+
+    // A bucket in mode OFF is refilled to its depth behind the headroom's back,
+    // so we drop the top-up when the mode is OFF in either step before the add,
+    // or the bucket would leave OFF above its depth by up to the rate.
+    if ((tick_step == STEP_HEADROOM) && (i_qcfg[tick_queue].qos_mode == QOS_OFF)) begin
+      headroom_nxt = '0;
+    end
+    if ((tick_step == STEP_CLAMP) && (i_qcfg[tick_queue].qos_mode == QOS_OFF)) begin
+      topup_nxt = '0;
+    end
   end
 
   always_comb begin
@@ -151,11 +161,7 @@ module itb_qos
   end
 
 `ifndef SYNTHESIS
-  logic      [QUEUES-1:0] spill_r;
-  logic      [QUEUES-1:0] off_1_r;
-  logic      [QUEUES-1:0] off_2_r;
   logic      [QUEUES-1:0] over_ceiling;
-  logic      [QUEUES-1:0] over_spill;
   logic      [QUEUES-1:0] under_floor;
   logic      [QUEUES-1:0] value_wrong;
   logic      [QUEUES-1:0] capped_wrong;
@@ -169,26 +175,13 @@ module itb_qos
   logic      [ SUM_W+1:0] events_r;
   logic      [ SUM_W+1:0] sums;
 
-  // A bucket passes its depth only when MODE left OFF in one of the two cycles
-  // before its top-up, because the headroom was taken from a bucket that OFF then
-  // refilled. The spill lasts until the mode is OFF again or a top-up without
-  // OFF around it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      spill_r      <= '0;
-      off_1_r      <= '0;
-      off_2_r      <= '0;
       past_valid_r <= 1'b0;
       past_bucket  <= '0;
       past_qcfg    <= '0;
       events_r     <= '0;
     end else begin
-      for (int q = 0; q < QUEUES; q++) begin
-        off_1_r[q] <= i_qcfg[q].qos_mode == QOS_OFF;
-        if (i_qcfg[q].qos_mode == QOS_OFF) spill_r[q] <= 1'b0;
-        else if (add_r[q]) spill_r[q] <= off_1_r[q] || off_2_r[q];
-      end
-      off_2_r <= off_1_r;
       past_valid_r <= 1'b1;
       past_bucket <= bucket_r;
       past_qcfg <= i_qcfg;
@@ -204,8 +197,7 @@ module itb_qos
       logic [SUM_W+1:0] expected;
       logic past_over;
       sums = sums + (SUM_W + 2)'(charge_sum_r[q]);
-      over_ceiling[q] = !spill_r[q] && (bucket_r[q] > BUCKET_FULL);
-      over_spill[q] = bucket_r[q] > BUCKET_FULL + bucket_t'((1 << BW_RATE_W) - 1);
+      over_ceiling[q] = bucket_r[q] > BUCKET_FULL;
       under_floor[q] = bucket_r[q] < BUCKET_FLOOR;
       past_over = (past_qcfg[q].qos_mode != QOS_OFF) && (past_bucket[q] < 0);
       value_wrong[q] = past_valid_r &&
@@ -230,8 +222,6 @@ module itb_qos
 
   a_bucket_ceiling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) over_ceiling == '0);
-  a_bucket_spill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) over_spill == '0);
   a_bucket_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) under_floor == '0);
   a_value :

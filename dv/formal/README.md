@@ -39,7 +39,7 @@ of 12 to 16, with the times given.
 | `itb_sched.sby cap` | itb_sched, real size | abc pdr | unbounded | 127 | one cycle after a WEIGHT write, or with the ring empty for two cycles, every deficit is below five quanta of the weight of the cycle before |
 | `itb_sched.sby progress` | itb_sched, real size with a best-effort hold of 2 cycles (1,536 in the engine) | smtbmc bitwuzla | unbounded (k-induction, 14 steps) | 900 | one backlogged queue that stays eligible with ready high is granted within 12 cycles of its last grant or of reset (8 before the hold, when 7 failed at step 12, and a bound of 11 is undecided, its base case passing 14 steps and its induction step failing), while any other queue may sit at a fence or idle with credit and work in its ring, and every other queue, at a fence or idle, keeps a deficit from zero to five quanta once its ring has been empty for a cycle, and to the 256 KB bank ceiling plus a quantum otherwise |
 | `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | 14 | a slot is written only when empty or read in the same cycle, and read only when written |
-| `itb_qos.sby` | itb_qos, real size (16 queues), one watched queue | smtbmc bitwuzla | unbounded (k-induction, 3 steps) | 38 to 139 (three separate sby runs beside builds and a synthesis) | the watched bucket equals a model that adds every top-up and takes every charge of the cycle before (so no charge is lost when several land in one cycle), never falls below the floor, never passes BW_DEPTH_MAX except when MODE left OFF in one of the two cycles before its top-up, and then by at most the largest BW_RATE, and never passes a depth that held through the three cycles of a top-up with the mode on. The capped flag and the QoS value follow the mode, sign and QoS fields of the cycle before |
+| `itb_qos.sby` | itb_qos, real size (16 queues), one watched queue | smtbmc bitwuzla | unbounded (k-induction, 3 steps) | 38 to 139 (three separate sby runs beside builds and a synthesis) | the watched bucket equals a model that adds every top-up and takes every charge of the cycle before (so no charge is lost when several land in one cycle), never falls below the floor, never passes the depth it was last filled or topped up against (nor BW_DEPTH_MAX), and is at most the present depth after a top-up with the depth and the mode on steady through its three cycles. The capped flag and the QoS value follow the mode, sign and QoS fields of the cycle before |
 
 ## How the checks work
 
@@ -95,13 +95,14 @@ whenever an entry waits behind it, and the free-slot flag must match the slot po
 The itb_qos wrapper watches one queue, picked by a free input that stays constant, which
 stands for every queue because a bucket only sees its own queue's charges and registers. The
 model repeats the specification's top-up from its own bucket (headroom two cycles before the
-add, the rate of the cycle before), so it does not read the unit's pipeline. The induction
-needs the unit's charge sum, tick and top-up registers to match the model's, and the headroom
-and top-up to leave room for the bucket below the depth they were taken against, and the
-wrapper asserts these too. A bucket can pass its depth, and BW_DEPTH_MAX, by up to BW_RATE
-when MODE is OFF in one of the two cycles before the queue's top-up, because the headroom
-was taken from the bucket before OFF refilled it. That follows the specification's rules,
-so the ceiling is checked outside that case and a looser one inside it.
+add, the rate of the cycle before, nothing when MODE was OFF in either cycle before the add),
+so it does not read the unit's pipeline. The ceiling is the depth that the bucket was last
+filled or topped up against: BW_DEPTH of the last cycle in mode OFF, or the depth of the
+headroom step of the last top-up with the mode on through its three cycles. The bucket must
+never pass it, so it never passes its depth, and a lowered depth holds from the next top-up.
+The induction needs the unit's charge sum, tick and top-up registers to match the model's,
+the headroom and top-up to leave room for the bucket below the depth they were taken
+against, and both to be zero after OFF, and the wrapper asserts these too.
 
 ## Stimulus rules
 
