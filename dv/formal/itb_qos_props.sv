@@ -181,7 +181,8 @@ module itb_qos_props
   assign depth_bound = (depth_1_r <= FULL) && (depth_2_r <= FULL) && (depth_1_r >= 0) &&
       (depth_2_r >= 0) && (ceiling_r <= FULL) && (ceiling_r >= 0) &&
       (!add_step || (topup_r <= model_t'(RATE_MAX)));
-  assign charge_match = model_t'(u_qos.charge_sum_r[i_watch]) == charge_r;
+  assign charge_match = model_t'(u_qos.tile_sum_r[i_watch]) + model_t'(u_qos.bus_sum_r[i_watch]) ==
+      charge_r;
   assign steps_match = (u_qos.tick_r == tick_r) && (u_qos.add_r[i_watch] == add_step) &&
       (!clamp_step || (model_t'(u_qos.headroom_r) == headroom_r)) &&
       (!add_step || (model_t'(u_qos.topup_r) == topup_r));

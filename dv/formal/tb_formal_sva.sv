@@ -437,6 +437,10 @@ module tb_formal_sva
   // top-up now and then, where the top-up must add nothing
   itb_qos_mode_e qo_mode;
 
+  // Drain phase: the watched queue takes a tile charge every cycle at rate 0 with
+  // the mode on, so its bucket reaches the floor and stays there a while
+  logic          qo_drain;
+
   task automatic drive_qos();
     qo_charge_valid = ($urandom % 4) == 0;
     qo_charge.queue = itb_queue_t'($urandom % 4);
@@ -460,6 +464,13 @@ module tb_formal_sva
     qo_qcfg[qo_watch].qos_mode = qo_mode;
     if ((u_qos.tick_r[7:4] == qo_watch) && (u_qos.tick_r[3:1] == 3'd0) && (($urandom % 4) == 0)) begin
       qo_qcfg[qo_watch].qos_mode = QOS_OFF;
+    end
+    if (qo_drain) begin
+      qo_charge_valid = 1'b1;
+      qo_charge.queue = qo_watch;
+      qo_charge.bytes = 17'($urandom % 4096);
+      qo_qcfg[qo_watch].bw_rate = '0;
+      qo_qcfg[qo_watch].qos_mode = (qo_mode == QOS_OFF) ? QOS_MARK : qo_mode;
     end
   endtask
 
@@ -569,10 +580,11 @@ module tb_formal_sva
     dropped_notices = 0;
     qos_negative    = 0;
     qos_floor       = 0;
-    qos_off_topups      = 0;
+    qos_off_topups  = 0;
     qos_shared      = 0;
     wd_wr_cap       = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
     wt_cap          = {QUEUES{WRCAP_W'(WRCAP_DEFAULT)}};
+    qo_drain        = 1'b0;
     rst_n           = 1'b0;
     configure();
     drive();
@@ -585,6 +597,7 @@ module tb_formal_sva
       end else begin
         rst_n = 1'b1;
       end
+      qo_drain = ((cycle / 10000) % 2 == 1) && ((cycle % 10000) >= 2000) && ((cycle % 10000) < 6000);
       drive();
       drive_qos();
     end

@@ -1,7 +1,7 @@
-// Byte buckets of bandwidth regulation, one per queue. Every cycle we add up each
-// queue's tile, descriptor and record charges into a register, and in the next cycle
-// take that sum and any top-up off the bucket in one three-input add that saturates
-// at the floor. The top-up runs in the queue's 16-cycle slot of the 256-cycle period
+// Byte buckets of bandwidth regulation, one per queue. Every cycle we register each
+// queue's tile charge and the sum of its descriptor and record charges, and in the
+// next cycle take both and any top-up off the bucket in one four-input add that
+// saturates at the floor. The top-up runs in the queue's 16-cycle slot of the 256-cycle period
 // in three steps (headroom, clamp to the rate, add), and a queue in mode OFF has its
 // bucket held at its depth. The QoS value and capped flag are registered from the
 // bucket's sign and the queue's registers.
@@ -25,6 +25,8 @@ module itb_qos
 );
 
   localparam int unsigned TICK_W = 8;
+  localparam int unsigned TILE_SUM_W = TILE_BYTES_W + 1;
+  localparam int unsigned BUS_SUM_W = 9;
   localparam int unsigned SUM_W = TILE_BYTES_W + 2;
   localparam int unsigned HEADROOM_W = BW_BUCKET_W + 1;
   localparam int unsigned NEXT_W = BW_BUCKET_W + 1;
@@ -36,7 +38,8 @@ module itb_qos
   typedef logic signed [BW_BUCKET_W-1:0] bucket_t;
   typedef logic signed [HEADROOM_W-1:0] headroom_t;
   typedef logic signed [NEXT_W-1:0] next_t;
-  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [TILE_SUM_W-1:0] sum_t;
+  typedef logic [BUS_SUM_W-1:0] bus_sum_t;
 
   localparam bucket_t BUCKET_FULL = bucket_t'(BW_DEPTH_MAX);
   localparam bucket_t BUCKET_FLOOR = -bucket_t'(BW_DEPTH_MAX);
@@ -51,25 +54,30 @@ module itb_qos
   logic       [QUEUES-1:0] add_r;
   logic       [QUEUES-1:0] add_nxt;
 
-  sum_t       [QUEUES-1:0] charge_sum_r;
-  sum_t       [QUEUES-1:0] charge_sum_nxt;
+  sum_t       [QUEUES-1:0] tile_sum_r;
+  sum_t       [QUEUES-1:0] tile_sum_nxt;
+  bus_sum_t   [QUEUES-1:0] bus_sum_r;
+  bus_sum_t   [QUEUES-1:0] bus_sum_nxt;
   bucket_t    [QUEUES-1:0] bucket_r;
   bucket_t    [QUEUES-1:0] bucket_nxt;
   itb_qos_t   [QUEUES-1:0] value_nxt;
   logic       [QUEUES-1:0] capped_nxt;
 
-  // Charge sums of the cycle
+  // Charge sums of the cycle. The descriptor and record charges follow the
+  // SoC's ARREADY and AWREADY through another unit, so they get a short adder of
+  // their own and meet the tile charge only in the bucket update.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      sum_t tile;
-      sum_t desc;
-      sum_t rec;
+      sum_t     tile;
+      bus_sum_t desc;
+      bus_sum_t rec;
       tile = (i_charge_valid && (i_charge.queue == itb_queue_t'(q))) ? sum_t'(i_charge.bytes) : '0;
       desc = (i_desc_charge_valid && (i_desc_charge.queue == itb_queue_t'(q))) ?
-          sum_t'(i_desc_charge.bytes) : '0;
+          bus_sum_t'(i_desc_charge.bytes) : '0;
       rec = (i_rec_charge_valid && (i_rec_charge.queue == itb_queue_t'(q))) ?
-          sum_t'(i_rec_charge.bytes) : '0;
-      charge_sum_nxt[q] = tile + desc + rec;
+          bus_sum_t'(i_rec_charge.bytes) : '0;
+      tile_sum_nxt[q] = tile;
+      bus_sum_nxt[q] = desc + rec;
     end
   end
 
@@ -107,7 +115,7 @@ module itb_qos
     end
   end
 
-  // Bucket update: one three-input add, then the floor. The sum stays above
+  // Bucket update: one four-input add, then the floor. The sum stays above
   // -2**22 and below 2**21 (the registers store a depth of at most
   // BW_DEPTH_MAX), so bit 22 is its sign and the floor test needs
   // only the top three bits.
@@ -116,7 +124,7 @@ module itb_qos
       next_t add;
       next_t next;
       add  = add_r[q] ? next_t'(topup_r) : '0;
-      next = next_t'(bucket_r[q]) + add - next_t'(charge_sum_r[q]);
+      next = next_t'(bucket_r[q]) + add - next_t'(tile_sum_r[q]) - next_t'(bus_sum_r[q]);
       if (i_qcfg[q].qos_mode == QOS_OFF) begin
         bucket_nxt[q] = bucket_t'(i_qcfg[q].bw_depth);
       end else if (next[NEXT_W-1] && !(next[NEXT_W-2] && next[NEXT_W-3])) begin
@@ -140,23 +148,25 @@ module itb_qos
   // State
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick_r       <= '0;
-      headroom_r   <= '0;
-      topup_r      <= '0;
-      add_r        <= '0;
-      charge_sum_r <= '0;
-      bucket_r     <= {QUEUES{BUCKET_FULL}};
-      o_value      <= '0;
-      o_capped     <= '0;
+      tick_r     <= '0;
+      headroom_r <= '0;
+      topup_r    <= '0;
+      add_r      <= '0;
+      tile_sum_r <= '0;
+      bus_sum_r  <= '0;
+      bucket_r   <= {QUEUES{BUCKET_FULL}};
+      o_value    <= '0;
+      o_capped   <= '0;
     end else begin
-      tick_r       <= tick_r + 1'b1;
-      headroom_r   <= headroom_nxt;
-      topup_r      <= topup_nxt;
-      add_r        <= add_nxt;
-      charge_sum_r <= charge_sum_nxt;
-      bucket_r     <= bucket_nxt;
-      o_value      <= value_nxt;
-      o_capped     <= capped_nxt;
+      tick_r     <= tick_r + 1'b1;
+      headroom_r <= headroom_nxt;
+      topup_r    <= topup_nxt;
+      add_r      <= add_nxt;
+      tile_sum_r <= tile_sum_nxt;
+      bus_sum_r  <= bus_sum_nxt;
+      bucket_r   <= bucket_nxt;
+      o_value    <= value_nxt;
+      o_capped   <= capped_nxt;
     end
   end
 
@@ -196,7 +206,7 @@ module itb_qos
     for (int q = 0; q < QUEUES; q++) begin
       logic [SUM_W+1:0] expected;
       logic past_over;
-      sums = sums + (SUM_W + 2)'(charge_sum_r[q]);
+      sums = sums + (SUM_W + 2)'(tile_sum_r[q]) + (SUM_W + 2)'(bus_sum_r[q]);
       over_ceiling[q] = bucket_r[q] > BUCKET_FULL;
       under_floor[q] = bucket_r[q] < BUCKET_FLOOR;
       past_over = (past_qcfg[q].qos_mode != QOS_OFF) && (past_bucket[q] < 0);
@@ -213,7 +223,7 @@ module itb_qos
       if (i_rec_charge_valid && i_rec_charge.queue == itb_queue_t'(q)) begin
         expected += (SUM_W + 2)'(i_rec_charge.bytes);
       end
-      sum_wrong[q]   = (SUM_W + 2)'(charge_sum_nxt[q]) != expected;
+      sum_wrong[q]   = (SUM_W + 2)'(tile_sum_nxt[q]) + (SUM_W + 2)'(bus_sum_nxt[q]) != expected;
       step_wrong[q]  = add_r[q] != (tick_r == TICK_W'(16 * q + 2));
       mode_legal[q]  = i_qcfg[q].qos_mode inside {QOS_OFF, QOS_MARK, QOS_CAP};
       depth_legal[q] = i_qcfg[q].bw_depth <= BW_DEPTH_W'(BW_DEPTH_MAX);
