@@ -49,6 +49,7 @@ Unit              Job                                                           
 itb_regs          Queue pages, secure page, doorbells, fault registers, byte counters, IRQs     One AXI4-Lite access at a time
 itb_desc          Job lifecycle per queue, ring prefetch, validation, table loads, fence        One descriptor fetch in flight per queue
 itb_sched         Class priority, token buckets, DWRR in bytes                                  One queue decision per tile
+itb_qos           Byte buckets of bandwidth regulation, QoS values, cap flags                   Every charge of every queue each cycle
 itb_walk          Walk contexts, slices and tiles, scan order, clips, source mapping, sizing    One tile header per 16 cycles, one row segment per cycle
 itb_rdma          Stream buffers with reservation, 96-entry tracker, burst split, caps, errors  One AR per cycle, R always accepted
 itb_unpack        Byte and bit extraction, decode, color expansion, CLUT, chroma, CSC           8 pixels per clock (4 for CLUT8)
@@ -942,6 +943,36 @@ An SLVERR or DECERR marks the burst. The first error of a job goes to itb_desc,
 which records the fault and raises ``o_aborted`` for the tag. The errored data
 and the rest of the job's tiles in flight still flow through the pipes, so
 every buffer stays in step, and itb_wdma drops all of that job's writes.
+
+Byte buckets
+------------
+
+itb_qos keeps the 16 byte buckets of bandwidth regulation as 22-bit signed
+registers. A cycle's charges are registered first, per queue: the tile charge
+from the walker in one register, and the sum of the descriptor and record
+charges in a 9-bit register of its own. The descriptor and record charges are
+pulses in the cycle of their AR or AW handshake, so they arrive late, after
+ARREADY or AWREADY from the SoC has passed through itb_rdma or itb_wdma, and
+we keep their adder short. The bucket update in the next cycle subtracts both
+registers and adds the top-up in one four-input add. The floor test then
+needs only the top three bits of the 23-bit result, because the result always
+lies between -2**22 and 2**21.
+
+The top-up runs in the queue's 16-cycle slot of the 256-cycle period in three
+steps, one per cycle: the headroom (BW_DEPTH less the bucket), the clamp to
+BW_RATE and the add. There is one top-up pipeline for all queues. Charges
+that land between the headroom step and the add only lower the bucket, so the
+bucket never passes the depth it was topped up against. A queue in mode OFF
+has its bucket loaded with BW_DEPTH every cycle, and a mode of OFF in the
+headroom or clamp step zeroes the top-up, because the bucket was refilled
+after its headroom was taken. Without that a queue leaving OFF just before its
+slot would start a full rate above its depth.
+
+The capped flag and the QoS value are registered from the bucket's sign bit
+and the queue's fields, so itb_sched, itb_rdma, itb_wdma and itb_desc see
+them straight from flops. ``dv/formal/itb_qos.sby`` proves the bucket of one
+watched queue against a model of the specification's rules (see the test
+plan).
 
 QoS on the read port
 --------------------

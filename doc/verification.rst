@@ -523,7 +523,10 @@ Formal
 and count of the FIFOs and the skid buffer, exclusive ownership and release of
 the read and write tracker entries, the read arbitration and its reserve for
 descriptors, per-tag write counts, grant legality, bank caps and progress of the
-scheduler, and slot ownership in the rotation buffer. Each ``.sby`` file states
+scheduler, slot ownership in the rotation buffer, and the byte bucket of
+itb_qos (never above the depth it was topped up against nor below its floor,
+QoS value and capped flag from its sign, and no charge lost when several land
+in one cycle). Each ``.sby`` file states
 whether its proof is unbounded or bounded and at what depth. The same
 properties are written as concurrent SVA and run in Verilator on random
 stimulus.
