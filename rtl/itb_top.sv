@@ -569,6 +569,33 @@ module itb_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tinval_valid |-> !$isunknown(
       tinval_queue
   ));
+
+  // QoS held until the handshake
+  logic     ar_stall_r;
+  logic     aw_stall_r;
+  itb_qos_t arqos_r;
+  itb_qos_t awqos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_stall_r <= 1'b0;
+      aw_stall_r <= 1'b0;
+      arqos_r    <= '0;
+      awqos_r    <= '0;
+    end else begin
+      ar_stall_r <= o_rd_arvalid && !i_rd_arready;
+      aw_stall_r <= o_wr_awvalid && !i_wr_awready;
+      arqos_r    <= o_rd_arqos;
+      awqos_r    <= o_wr_awqos;
+    end
+  end
+
+  a_arqos_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_stall_r |->
+      o_rd_arvalid && (o_rd_arqos == arqos_r));
+  a_awqos_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_stall_r |->
+      o_wr_awvalid && (o_wr_awqos == awqos_r));
 `endif
 
 endmodule
