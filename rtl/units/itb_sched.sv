@@ -81,7 +81,8 @@ module itb_sched
   logic                    pick_valid_r;
   itb_queue_t              pick_queue_r;
   logic                    pick_rt_r;
-  logic       [QUEUES-1:0] pick_select_r;
+  logic       [QUEUES-1:0] pick_select_nxt;
+  logic       [QUEUES-1:0] armed_r;
   logic                    pick_valid_nxt;
   itb_queue_t              pick_queue_nxt;
   logic                    pick_rt_nxt;
@@ -284,14 +285,14 @@ module itb_sched
       pick_valid_r <= 1'b0;
       pick_queue_r <= '0;
       pick_rt_r    <= 1'b0;
-      pick_select_r <= '0;
+      armed_r      <= '0;
       rt_pointer_r <= '0;
       be_pointer_r <= '0;
     end else begin
       pick_valid_r <= pick_valid_nxt;
       pick_queue_r <= pick_queue_nxt;
       pick_rt_r    <= pick_rt_nxt;
-      pick_select_r <= pick_valid_nxt ? (QUEUES'(1) << pick_queue_nxt) : '0;
+      armed_r      <= pick_select_nxt & ~pending_nxt & positive_nxt;
       // A best-effort queue keeps the turn until its deficit is spent, so a
       // bank is spent before the weights of the others count again. Real-time
       // queues bank nothing and move on after every tile.
@@ -300,10 +301,13 @@ module itb_sched
     end
   end
 
-  // The grant masks a one-hot copy of the pick, because a mux on the queue
-  // number after the deficit test missed the output budget.
-  assign o_grant_valid = i_rst_n && (|(pick_select_r & i_eligible & ~pending_r & positive));
-  assign o_grant_queue = pick_queue_r;
+  // The grant masks a one-hot copy of the pick, already masked with the
+  // pending and positive flags of the same cycle, so only the live eligible bits
+  // are left on the output path. A mux on the queue number after the deficit
+  // test missed the output budget, and so did the mask with all four terms.
+  assign pick_select_nxt = pick_valid_nxt ? (QUEUES'(1) << pick_queue_nxt) : '0;
+  assign o_grant_valid   = i_rst_n && (|(armed_r & i_eligible));
+  assign o_grant_queue   = pick_queue_r;
 
   // Outstanding charge. The walker charges every grant it takes, markers with
   // zero bytes, and a queue that goes idle drops the wait.
@@ -480,9 +484,9 @@ module itb_sched
   a_refill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       refill_r != '0 |-> (refill_r & positive & backlog_r) == '0);
-  a_pick_select :
+  a_pick_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_select_r == (pick_valid_r ? (QUEUES'(1) << pick_queue_r) : '0));
+      armed_r == ((pick_valid_r ? (QUEUES'(1) << pick_queue_r) : '0) & ~pending_r & positive));
   a_grant_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid |-> positive[o_grant_queue]);
