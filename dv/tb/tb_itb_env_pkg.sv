@@ -120,6 +120,7 @@ package tb_itb_env_pkg;
     static longint unsigned read_bursts = 0;
     static longint unsigned write_bursts = 0;
     static longint unsigned raised_bursts = 0;
+    static longint unsigned inherited_bursts = 0;
     static longint unsigned bounded_bursts = 0;
 
     static function void open_window(longint unsigned cycle);
@@ -134,6 +135,7 @@ package tb_itb_env_pkg;
       read_bursts = 0;
       write_bursts = 0;
       raised_bursts = 0;
+      inherited_bursts = 0;
       bounded_bursts = 0;
     endfunction
 

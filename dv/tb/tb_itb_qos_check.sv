@@ -77,6 +77,7 @@ module tb_itb_qos_check
     longint unsigned beat;
     bit              parity;
     bit              unsure;
+    bit              last;
   } wbeat_t;
 
   // Model state, k counting cycles from the first one after reset
@@ -183,6 +184,7 @@ module tb_itb_qos_check
     tb_qos_stats::bursts[q][actual]++;
     if (lo != hi) tb_qos_stats::bounded_bursts++;
     if (lo != int'(cfg_prev[q].qos_in)) tb_qos_stats::raised_bursts++;
+    if (lo > value_prev[q]) tb_qos_stats::inherited_bursts++;
   endfunction
 
   // ID-0 bursts follow the requests itb_desc handed to the read DMA, one burst each, and
@@ -232,6 +234,7 @@ module tb_itb_qos_check
     int match;
     longint unsigned first;
     longint unsigned beat;
+    bit ended;
     q = int'(i_awid);
     aw_queue = q;
     aw_record = 0;
@@ -265,15 +268,20 @@ module tb_itb_qos_check
     judge(aw_record ? "AW record" : "AW", q, 64'(i_awaddr), PATH_WRITE, lo, hi, int'(i_awqos));
     tb_qos_stats::write_bursts++;
 
-    // Beats of the burst leave the write set, and unsure ones ahead of it were dropped
+    // Beats of the burst leave the write set, and unsure ones ahead of it were dropped.
+    // The packer's last flag ends the burst, because successive bursts can write
+    // the same beat address.
     if (!aw_record) begin
       repeat (match) void'(beats[q].pop_front());
       beat = first;
-      while (beats[q].size() > 0 && beats[q][0].beat >= beat && beats[q][0].beat <= first + 64'(i_awlen)) begin
-        beat = beats[q][0].beat;
+      ended = 0;
+      while (!ended && beats[q].size() > 0 && beats[q][0].beat >= beat &&
+             beats[q][0].beat <= first + 64'(i_awlen)) begin
+        beat  = beats[q][0].beat;
+        ended = beats[q][0].last;
         void'(beats[q].pop_front());
       end
-      if (beat != first + 64'(i_awlen))
+      if (!ended)
         tb_run::fail($sformatf(
                      "QoS check: AW 0x%010h of queue %0d, %0d beats, at cycle %0d does not cover the beats taken from the packer",
                      i_awaddr,
@@ -391,7 +399,10 @@ module tb_itb_qos_check
           beat.beat   = 64'(i_wbeat.addr) >> 5;
           beat.parity = parity;
           beat.unsure = doomed[q][parity];
+          beat.last   = i_wbeat.last;
           beats[q].push_back(beat);
+        end else if (i_wbeat.last && beats[q].size() > 0) begin
+          beats[q][$].last = 1;
         end
       end
     end

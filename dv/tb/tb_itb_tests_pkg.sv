@@ -2399,7 +2399,7 @@ package tb_itb_tests_pkg;
       if (name.substr(0, 4) == "perf_") return 1_500_000;
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;
-      if (name == "qos_mark_check") return 2_000_000;
+      if (name.substr(0, 13) == "qos_mark_check") return 2_000_000;
       if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
       if (name == "repeat_yuv_wide") return 3_000_000;
       if (name == "repeat_yuv_1k") return 1_000_000;
