@@ -416,10 +416,14 @@ module tb_itb_qos_check
       if (i_qcfg[q].qos_mode == itb_pkg::QOS_OFF) begin
         next = longint'(i_qcfg[q].bw_depth);
       end else begin
+        // No top-up in the two cycles after OFF, which refilled the bucket after the
+        // headroom was taken
         top_up = 0;
-        if (k % 256 == 64'(16 * q + 2)) top_up = longint'(cfg_prev2[q].bw_depth) - bucket_2[q];
-        if (k % 256 == 64'(16 * q + 2) && top_up > longint'(cfg_prev[q].bw_rate))
-          top_up = longint'(cfg_prev[q].bw_rate);
+        if (k % 256 == 64'(16 * q + 2) && cfg_prev2[q].qos_mode != itb_pkg::QOS_OFF &&
+            cfg_prev[q].qos_mode != itb_pkg::QOS_OFF) begin
+          top_up = longint'(cfg_prev2[q].bw_depth) - bucket_2[q];
+          if (top_up > longint'(cfg_prev[q].bw_rate)) top_up = longint'(cfg_prev[q].bw_rate);
+        end
         next = bucket[q] + top_up - longint'(event_prev[q]);
         if (next < BUCKET_FLOOR) next = BUCKET_FLOOR;
       end
