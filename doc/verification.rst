@@ -263,7 +263,8 @@ expects 0 everywhere. It keeps the byte bucket and the value ``V`` of each
 queue cycle by cycle, counting cycles from reset as the specification does,
 and the queue sets ``S_P`` of the six read paths and the write channel. It
 never looks at the design's own QoS values. It takes only the register values
-and events that the specification names:
+and events that the specification names, from the ports and from these nets of
+itb_top:
 
 ================================  ==================================================================
 Observed                          Used for
@@ -290,11 +291,12 @@ stream, and a burst on ARID 0 to the queue of the oldest open request. The
 checker fails the test if the burst does not start at the next beat of that
 segment or request, or if an ID-0 burst does not cover its whole request. A
 data burst on the write channel takes the oldest waiting beats of the queue on
-AWID. The checker also asserts that ARQOS and AWQOS stay stable while AxVALID
+AWID, up to the beat that the packer marked as the last of its burst, because
+two bursts of a queue can write the same beat address. The checker also asserts that ARQOS and AWQOS stay stable while AxVALID
 waits for AxREADY.
 
-The specification does not say when the write DMA drops the beats of an
-aborted job, so there the checker tests a bound. After an ABORT write to a
+The cycle in which the write DMA takes an abort cannot be seen from outside,
+so for the beats of an aborted job the checker tests a bound. After an ABORT write to a
 queue's CTRL, or an error response on a burst of the queue, its waiting beats
 and the later beats of its unfinished jobs (up to their end-of-job markers)
 are marked unsure. An AW of queue ``q`` is then accepted between
@@ -310,18 +312,20 @@ cycle)`` gives ``BW_RATE * N / 256 + BW_DEPTH + T`` for the window so far. The
 model's bucket of each queue and the number of bursts of each queue at each
 value are there too.
 
-====================  ==========================================================================================
-Test                  Jobs and checks
-====================  ==========================================================================================
-qos_mark_check        Queues 0 (real-time), 4, 7 and 12 each run twelve random jobs, half of them from the
-                      mixed generator (scaling, rotation, masks, read back). Each queue starts in MARK or CAP
-                      with random QOS_IN and QOS_OVER, BW_RATE 256 to 2,048 and BW_DEPTH 512 to 4,096, so the
-                      buckets cross zero often, and a hypervisor thread rewrites one queue's QOS word, and
-                      half the time its rate and depth, every 500 to 4,000 cycles. The memory runs in
-                      PRIORITY at 20 to 250 cycles of latency with random back-pressure. Every burst's value
-                      is checked, every job against the reference model, and the test fails if fewer than
-                      100 bursts carried a value other than QOS_IN of their queue. Seeds 1 to 4
-====================  ==========================================================================================
+======================  ==========================================================================================
+Test                    Jobs and checks
+======================  ==========================================================================================
+qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run twelve random jobs, half of them from the
+                        mixed generator (scaling, rotation, masks, read back). Each queue starts in MARK or CAP
+                        with random QOS_IN and QOS_OVER, BW_RATE 256 to 2,048 and BW_DEPTH 512 to 4,096, so the
+                        buckets cross zero often, and a hypervisor thread rewrites one queue's QOS word, and
+                        half the time its rate and depth, every 500 to 4,000 cycles. The memory runs in
+                        PRIORITY at 20 to 250 cycles of latency with random back-pressure. Every burst's value
+                        is checked, every job against the reference model, and the test fails if fewer than
+                        100 bursts carried a value other than QOS_IN of their queue or fewer than 20 inherited
+                        a value above their queue's own. Seeds 1 to 4
+qos_mark_check_starve   As ``qos_mark_check`` with the memory in STARVE at threshold 8. Seeds 1 and 2
+======================  ==========================================================================================
 
 Running
 =======
