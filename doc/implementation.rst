@@ -99,6 +99,20 @@ at 170 ps like the other registered inputs. With them the block has +20 ps
 (-30 ps with the margin), and its worst path is ``o_grant_valid`` from the
 deficit registers.
 
+The units of bandwidth regulation were synthesized and timed again with
+``JOBS=2`` beside other builds: itb_regs at 3bac8dc, itb_qos at 1dd69cb and
+itb_sched at 895673f. itb_qos receives the descriptor and record charges 750 ps
+after the edge, because they follow ARREADY and AWREADY from the SoC through
+itb_rdma and itb_wdma, and the constraints give that feed-through 200 ps of
+its own. With all three charges in one adder the unit had +100 ps at 4606c5c,
+exactly the placement margin. At 1dd69cb the two late charges go through a
+9-bit adder of their own and meet the tile charge in the bucket update, which
+gives +172 ps. itb_sched had +47 ps on ``o_grant_valid`` at 3bac8dc, after the
+cap (-3 ps with the margin). At 895673f the one-hot pick is registered already
+masked with the pending and positive flags, so the grant output keeps only the
+eligible bits and has +176 ps, and the worst path is the grant-ready input
+into that mask (+151 ps).
+
 Five outputs that missed the driver's budget now leave from flops or from
 registered state. itb_rot takes its input beats through a two-entry skid
 buffer, so ``o_px_ready`` depends on the skid's fill alone. itb_wdma holds a

@@ -225,10 +225,10 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 38,525 | 5,079 | 0 | +136 ps at `o_axil_wready` | +86 ps | +22 ps | 0221a16 |
+| itb_regs | 44,427 | 5,842 | 0 | +131 ps at `o_axil_wready` | +81 ps | +22 ps | 3bac8dc |
 | itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
-| itb_sched | 21,188 | 2,440 | 0 | +55 ps at `o_grant_valid` | +5 ps | +32 ps | c1c6096 |
-| itb_qos | 11,854 | 1,433 | 0 | +346 ps at the charge sums `charge_sum_r` | +296 ps | +28 ps | eff2311 |
+| itb_sched | 21,211 | 2,446 | 0 | +151 ps at the armed grant mask `armed_r` (`o_grant_valid` +176 ps) | +101 ps | +32 ps | 895673f |
+| itb_qos | 12,764 | 1,546 | 0 | +172 ps at the descriptor and record charge sums `bus_sum_r` | +122 ps | +31 ps | 1dd69cb |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
 | itb_rdma | 73,795 | 24,254 | 53 | +144 ps at `o_rdseg_ready` | +44 ps | -22 ps | e75bfc7 (+110 ps at `o_rbeat` at fa637ef) |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
@@ -329,13 +329,14 @@ check, and it is empty in this release.
   sets no figure for the bytes moved. A queue holds only while its ring holds a
   job that the walker has not finished, so the last job of a ring, waiting for
   its writes and its record, holds nothing (design review U10).
-- itb_sched keeps only 5 ps against the 50 ps placement margin, on
-  `o_grant_valid` from the eligible input, and +55 ps without it (`make synth`
-  then `make sta` with `UNIT=itb_sched` at c1c6096). The positive deficit
-  flags are registered beside the deficits there. Before that the grant was
-  tested on the deficit registers and missed the margin by 19 ps at 1e08f9d
-  and by 30 ps at b1781fe. The synthesized paths move by tens of picoseconds
-  with small changes, and the block has not been laid out again.
+- itb_sched has not been laid out again since its grant output was
+  shortened. The grant was tested on the deficit registers and missed the 50
+  ps placement margin by 19 ps at 1e08f9d and by 30 ps at b1781fe, kept 5 ps
+  with the positive flags registered (c1c6096), and missed it by 3 ps at
+  3bac8dc after the cap. At 895673f the pick is registered already masked with
+  the pending and positive flags, and `o_grant_valid` keeps +126 ps with the
+  margin (`make synth` then `make sta` with `UNIT=itb_sched`). The synthesized
+  paths move by tens of picoseconds with small changes.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
