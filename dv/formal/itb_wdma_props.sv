@@ -397,6 +397,8 @@ module itb_wdma_props
     end
   end
 
+`endif
+
   // Write cap: a burst is chosen only while its queue's bursts chosen and not
   // answered stay below the cap of the cycle before, 0 counting as 1. AWQOS holds
   // while AW waits, and the record charge comes with every record handshake alone.
@@ -427,6 +429,7 @@ module itb_wdma_props
     end
   end
 
+`ifdef FORMAL
   // Burst counts, with the real tracker
   always_comb begin
     if (i_rst_n && !JOBS) begin
