@@ -106,13 +106,13 @@ module itb_desc_read
   end
 
   // Decoded slot and its check
-  itb_job_t raw_job;
-  logic     check_start;
-  logic     check_busy;
-  logic     check_done;
-  itb_syn_e check_syn;
+  itb_job_t   raw_job;
+  logic       check_start;
+  logic       check_busy;
+  logic       check_done;
+  itb_syn_e   check_syn;
   itb_meets_t check_overlap;
-  logic     check_result;
+  logic       check_result;
 
   itb_desc_decode u_decode (
       .i_raw      (raw_r),
