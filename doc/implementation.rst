@@ -21,8 +21,9 @@ fence, queue status, charge and queue settings inputs, the walker's grant
 queue and abort flags) arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
 with those of earlier releases. Every row was synthesized whole and timed at
-0221a16, except the itb_sched row (c1c6096, ``JOBS=2``) and the itb_wdma row
-(41e4951) (``make synth UNIT=<unit> JOBS=1`` then ``make sta UNIT=<unit> JOBS=1``),
+0221a16, except the itb_sched row (c1c6096, ``JOBS=2``), the itb_qos row
+(eff2311) and the itb_desc, itb_rdma and itb_wdma rows (5f9cfbc, ``JOBS=2``)
+(``make synth UNIT=<unit> JOBS=1`` then ``make sta UNIT=<unit> JOBS=1``),
 two units at a time beside two layouts and other builds, at a load of 15 to 20
 on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
 itb_walk 19, itb_pack 18 and the others 1 to 7 (itb_rot under one). The setup column names the
@@ -129,6 +130,19 @@ the unit has +144 ps (+44 ps with the margin). Its worst paths are now
 ``o_rdseg_ready`` and ``o_dreq_ready`` (+178 ps), both from a skid's ready
 flop, and ``o_rbeat`` is not among the 40 worst endpoints, which end at
 +242 ps. The rot and rdma benches print the same results before and after.
+
+The QoS marking added the per-ID waiting counts, the inherited values and the
+ARQOS flop to itb_rdma, and the write channel's waiting counts, AWQOS and the
+per-queue WR_CAP flags to itb_wdma. At 5f9cfbc (three runs one after another
+with ``JOBS=2``, 2 to 6 minutes each at a load of about 18 on 8 cores) the
+worst path of each is its charge pulse to itb_qos, which follows ARREADY or
+AWREADY through one gate against the 200 ps feed-through budget of the
+constraints: +166 ps at ``o_desc_charge_valid`` and +165 ps at
+``o_rec_charge_valid``. Inside the units the inherited values are not among
+the worst endpoints. itb_rdma's next port is ``o_dreq_ready`` (+201 ps), and
+itb_wdma's worst flop is a waiting count (``waiting_r``, +238 ps), reached from
+the packer's strobes. itb_desc, with ``o_id0_wait`` in a flop, has +252 ps at
+its job state register.
 
 The walker's worst path then lay in the row stage of the fetch chroma
 tracker, where a slot select, a compare and an increment shared one cycle
@@ -258,8 +272,8 @@ positive deficit flags are registered beside the deficits.
 itb_rdma_stream has since lost 104 ps (Layout), so the margin for blocks with
 macros is likely to rise to at least 110 ps. At 0221a16 itb_rdma, itb_scale
 and itb_rot kept +10, +4 and +3 ps against 100 ps, which would leave all
-three short of 110 ps. itb_rot and itb_rdma now keep +166 ps and +44 ps
-against 100 ps (e75bfc7, see Unit timing).
+three short of 110 ps. itb_rot keeps +166 ps against 100 ps (e75bfc7), and
+itb_rdma +66 ps (5f9cfbc, see Unit timing).
 No floorplan change (macro placement, halo or utilization) has been tried.
 
 Hold between blocks

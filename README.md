@@ -226,18 +226,18 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 38,525 | 5,079 | 0 | +136 ps at `o_axil_wready` | +86 ps | +22 ps | 0221a16 |
-| itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
+| itb_desc | 68,405 | 35,275 | 8 | +252 ps at the job state register `state_r` | +152 ps | -20 ps | 5f9cfbc |
 | itb_sched | 21,188 | 2,440 | 0 | +55 ps at `o_grant_valid` | +5 ps | +32 ps | c1c6096 |
 | itb_qos | 11,854 | 1,433 | 0 | +346 ps at the charge sums `charge_sum_r` | +296 ps | +28 ps | eff2311 |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
-| itb_rdma | 73,795 | 24,254 | 53 | +144 ps at `o_rdseg_ready` | +44 ps | -22 ps | e75bfc7 (+110 ps at `o_rbeat` at fa637ef) |
+| itb_rdma | 79,023 | 24,901 | 53 | +166 ps at the descriptor charge `o_desc_charge_valid` (+201 ps at `o_dreq_ready`) | +66 ps | -22 ps | 5f9cfbc (+144 ps at `o_rdseg_ready` at e75bfc7, before ARQOS) |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
 | itb_scale | 266,440 | 38,990 | 22 | +104 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +132 ps) | +4 ps | -16 ps | 0221a16 |
 | itb_rot | 10,632 | 3,743 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | e75bfc7 (+106 ps at `o_px_ready` at fa637ef) |
 | itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
 | itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
-| itb_wdma | 45,529 | 6,768 | 7 | +240 ps at `o_beat_ready` | +140 ps | -4 ps | 41e4951 (the W queue in itb_head_fifo, eqy-equivalent to 0221a16, which gave +244 ps) |
+| itb_wdma | 48,067 | 7,047 | 7 | +165 ps at the record charge `o_rec_charge_valid` (+238 ps at the write channel's waiting counts `waiting_r`) | +65 ps | -4 ps | 5f9cfbc (+240 ps at `o_beat_ready` at 41e4951, before AWQOS and WR_CAP) |
 
 `make stitch` on the twelve synthesized units of 0221a16 has no failing
 endpoint. Its worst path, +104.2 ps, is the scaler's own, and the least slack
