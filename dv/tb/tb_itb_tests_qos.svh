@@ -275,7 +275,8 @@
       fork
         feed(capped, short_jobs ? 6 : 4, short_jobs ? FEED_SHORT : FEED_MIXED);
       join_none
-      while ((fed[capped].size() == 0 || fed[capped][0].first_read_cycle == 0) && tb_run::errors == 0)
+      while ((fed[capped].size() == 0 || (fed[capped][0].first_read_cycle == 0 &&
+                                          fed[capped][0].bytes_written == 0)) && tb_run::errors == 0)
         @(posedge vif.clk);
       repeat (2000) @(posedge vif.clk);
 
@@ -357,7 +358,8 @@
         timed_doorbell(q, rung);
         wait_until_first_read(job, 200_000);
         host_of(q).wait_idle(q);
-        $display("    doorbell %0d: surface read after %0d cycles", n, job.first_read_cycle - rung);
+        $display("    doorbell %0d: descriptor read after %0d, its data by %0d, surface read after %0d cycles", n,
+                 job.desc_read_cycle - rung, job.desc_done_cycle - rung, job.first_read_cycle - rung);
         if (job.first_read_cycle - rung > worst_first) worst_first = job.first_read_cycle - rung;
       end
       for (int n = 0; n < burst; n++)
@@ -398,7 +400,8 @@
       fork
         feed(mid_q, 4, FEED_MIXED);
       join_none
-      while ((fed[mid_q].size() == 0 || fed[mid_q][0].first_read_cycle == 0) && tb_run::errors == 0)
+      while ((fed[mid_q].size() == 0 || (fed[mid_q][0].first_read_cycle == 0 &&
+                                         fed[mid_q][0].bytes_written == 0)) && tb_run::errors == 0)
         @(posedge vif.clk);
       tb_run::note("real-time queue beside the middle queue alone");
       rt_round(rt_q, 8, 8, first_alone, rate_alone);
