@@ -315,15 +315,15 @@ value are there too.
 ======================  ==========================================================================================
 Test                    Jobs and checks
 ======================  ==========================================================================================
-qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run twelve random jobs, half of them from the
+qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run sixteen random jobs, half of them from the
                         mixed generator (scaling, rotation, masks, read back). Each queue starts in MARK or CAP
-                        with random QOS_IN and QOS_OVER, BW_RATE 256 to 2,048 and BW_DEPTH 512 to 4,096, so the
-                        buckets cross zero often, and a hypervisor thread rewrites one queue's QOS word, and
-                        half the time its rate and depth, every 500 to 4,000 cycles. The memory runs in
-                        PRIORITY at 20 to 250 cycles of latency with random back-pressure. Every burst's value
-                        is checked, every job against the reference model, and the test fails if fewer than
-                        100 bursts carried a value other than QOS_IN of their queue or fewer than 20 inherited
-                        a value above their queue's own. Seeds 1 to 4
+                        with random QOS_IN (8 to 15 on queue 0, which the others then often inherit) and QOS_OVER,
+                        BW_RATE 256 to 2,048 and BW_DEPTH 512 to 4,096, so the buckets cross zero often, and a
+                        hypervisor thread rewrites one queue's QOS word, and half the time its rate and depth,
+                        every 500 to 4,000 cycles. The memory runs in PRIORITY at 20 to 250 cycles of latency with
+                        random back-pressure. Every burst's value is checked, every job against the reference
+                        model, and the test fails if fewer than 100 bursts carried a value other than QOS_IN of
+                        their queue or fewer than 20 inherited a value above their queue's own. Seeds 1 to 4
 qos_mark_check_starve   As ``qos_mark_check`` with the memory in STARVE at threshold 8. Seeds 1 and 2
 ======================  ==========================================================================================
 

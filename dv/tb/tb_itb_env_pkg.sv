@@ -121,6 +121,7 @@ package tb_itb_env_pkg;
     static longint unsigned write_bursts = 0;
     static longint unsigned raised_bursts = 0;
     static longint unsigned inherited_bursts = 0;
+    static longint unsigned inherited_on_path[7];
     static longint unsigned bounded_bursts = 0;
 
     static function void open_window(longint unsigned cycle);
@@ -136,6 +137,7 @@ package tb_itb_env_pkg;
       write_bursts = 0;
       raised_bursts = 0;
       inherited_bursts = 0;
+      inherited_on_path = '{default: 0};
       bounded_bursts = 0;
     endfunction
 

@@ -184,7 +184,10 @@ module tb_itb_qos_check
     tb_qos_stats::bursts[q][actual]++;
     if (lo != hi) tb_qos_stats::bounded_bursts++;
     if (lo != int'(cfg_prev[q].qos_in)) tb_qos_stats::raised_bursts++;
-    if (lo > value_prev[q]) tb_qos_stats::inherited_bursts++;
+    if (lo > value_prev[q]) begin
+      tb_qos_stats::inherited_bursts++;
+      tb_qos_stats::inherited_on_path[path]++;
+    end
   endfunction
 
   // ID-0 bursts follow the requests itb_desc handed to the read DMA, one burst each, and

@@ -5,9 +5,12 @@
     localparam int QOS_MARK_MIN_RAISED = 100;
     localparam int QOS_MARK_MIN_INHERITED = 20;
 
-    // MARK or CAP with random values, and a small rate and depth if asked
+    // MARK or CAP with random values, and a small rate and depth if asked. The real-time
+    // queue keeps QOS_IN in the upper half, so the others often inherit its value.
     task automatic qos_random_contract(int q, bit bandwidth);
-      hyp.set_qos(q, int'(tb_rng::range(0, 15)), int'(tb_rng::range(0, 15)), tb_rng::chance(50) ? 1 : 2);
+      int qos_in;
+      qos_in = (q == 0) ? int'(tb_rng::range(8, 15)) : int'(tb_rng::range(0, 15));
+      hyp.set_qos(q, qos_in, int'(tb_rng::range(0, 15)), tb_rng::chance(50) ? 1 : 2);
       if (bandwidth) hyp.set_bandwidth(q, int'(tb_rng::range(256, 2048)), int'(tb_rng::range(512, 4096)));
     endtask
 
@@ -36,7 +39,7 @@
             fork
               begin
                 tb_desc list[$];
-                repeat (12) list.push_back(tb_rng::chance(50) ? random_mixed_job(40) : random_job(40));
+                repeat (16) list.push_back(tb_rng::chance(50) ? random_mixed_job(40) : random_job(40));
                 run_jobs(q, list);
               end
             join_none
@@ -54,6 +57,8 @@
       $display("PERF qos_mark_check %0d read and %0d write bursts checked, %0d not at QOS_IN, %0d inherited, %0d within a bound",
                tb_qos_stats::read_bursts, tb_qos_stats::write_bursts, tb_qos_stats::raised_bursts,
                tb_qos_stats::inherited_bursts, tb_qos_stats::bounded_bursts);
+      $display("PERF qos_mark_check inherited on ID 0 to 5 and the write channel: %p",
+               tb_qos_stats::inherited_on_path);
       if (tb_qos_stats::raised_bursts < QOS_MARK_MIN_RAISED)
         tb_run::fail($sformatf("only %0d bursts carried a value other than QOS_IN, at least %0d expected",
                                tb_qos_stats::raised_bursts, QOS_MARK_MIN_RAISED));
