@@ -120,6 +120,8 @@ package tb_itb_env_pkg;
     static longint unsigned read_bursts = 0;
     static longint unsigned write_bursts = 0;
     static longint unsigned raised_bursts = 0;
+    static longint unsigned inherited_bursts = 0;
+    static longint unsigned inherited_on_path[7];
     static longint unsigned bounded_bursts = 0;
 
     static function void open_window(longint unsigned cycle);
@@ -134,6 +136,8 @@ package tb_itb_env_pkg;
       read_bursts = 0;
       write_bursts = 0;
       raised_bursts = 0;
+      inherited_bursts = 0;
+      inherited_on_path = '{default: 0};
       bounded_bursts = 0;
     endfunction
 
