@@ -20,7 +20,10 @@ U8 comes from the change that fixed U6, worked through the RTL and then run on
 the benches and tests it names. Row U9 comes from a failing top-level test and
 its fix was built and run. Row U10 comes from a missed performance target, and
 its cause was found with a trace of the hold after two narrower holds had
-been built and run. Its fix was then built and run. The last column names the test that covers the finding.
+been built and run. Its fix was then built and run. Rows Q1 to Q6 come from a
+reading of the bandwidth regulation plan against the requirements, the
+external interface and the scheduler, and the plan was fixed for each of them.
+The last column names the test that covers the finding.
 Top-level tests are in ``dv/tb/tb_itb_tests_pkg.sv`` and the files it
 includes.
 
@@ -603,3 +606,79 @@ includes.
        walked-ring phase of the scheduler unit bench (a best-effort queue
        whose ring holds only a job past its end-of-job marker must hold no
        refill)
+   * - Q1
+     - Queue 5 in CAP at BW_RATE 0 overdraws by a 32 KB tile and is then
+       aborted or takes a read error. If its end-of-job marker needed a grant,
+       the cap would refuse it, so the job would never retire and no interrupt
+       would rise. A clean job's DONE would also wait until the debt was
+       repaid.
+     - Hang
+     - End-of-job, abort and fence markers are exempt from the cap. BW_RATE 0
+       in CAP pauses the queue once its bucket is spent, and ABORT still ends
+       its job.
+     - ``qos_rate0_abort`` seeds 1 (ABORT of a paused copy) and 2 (read error
+       with the bucket below zero): syndrome, FAULT_INDEX and interrupt
+       arrive, a one-tile fill that overdraws its bucket writes its record and
+       raises DONE, and the job after it stays paused
+   * - Q2
+     - CAP at 1 B/clk and a 4 KB depth with 512x8 copy slices of 32 KB. If the
+       bucket were charged only at the bus handshakes, one or two tiles would
+       be granted before it saw the first, and the queue would run 11 to 21 %
+       over its allowance over 300,000 cycles.
+     - Missed target
+     - The bucket is charged with the walker's tile charge at dispatch, and a
+       queue in CAP sits out the grant cycle after its charge. The bound is
+       stated as ``BW_RATE * N / 256 + BW_DEPTH + T`` with ``T`` the largest
+       tile charge.
+     - ``qos_cap_fairness`` seeds 1 to 4 (every window of the 300,000 cycles
+       between two samples 1,024 cycles apart stays below the bound)
+   * - Q3
+     - MARK at 4 B/clk while the queue moves 20 B/clk for 100 ms. A bucket of
+       22 to 24 bits without a floor wraps to a large positive value, so the
+       queue is marked in budget while five times over. Debt run up in OFF
+       also carries into MARK or CAP.
+     - Isolation breach
+     - The bucket is 22 bits, signed, and saturates at -0x100000. It is held
+       at BW_DEPTH in OFF, so it leaves OFF full.
+     - ``qos_overdraw_floor`` (2.5 MB in MARK at 1 byte per 256 cycles with
+       every burst's value checked, the way back to QOS_IN, and OFF to CAP at
+       BW_RATE 0 after 2 MB in OFF spending more than the full 256 KB bucket
+       and less than it plus one tile)
+   * - Q4
+     - Queue 6 is marked QoS 1 and the interconnect starves low values.
+       Queue 0's real-time tile waits behind queue 6's reads on the same read
+       ID and pipe, queue 6's table loads sit ahead of queue 0's descriptor
+       fetch on ID 0, and queue 6's slow writes fill all 32 write entries.
+     - Isolation breach
+     - A burst carries the highest value of its own queue and the queues whose
+       work is queued behind it on the same in-order path (priority
+       inheritance). WR_CAP limits the write entries a queue can hold, 28 by
+       default. The memory model arbitrates by QoS and can starve low values.
+     - ``qos_mark_check_starve`` seed 1 (every value under a starving
+       memory) and ``qos_wr_cap``. ``qos_rt_starve`` fails and is listed in
+       ``dv/known_failures.list``. Its real-time queue waited up to 4,453
+       cycles for its first surface read and ran 0.161 jobs per 1,000 cycles
+       against 0.305 without the low queue, because the real-time tile waits
+       for a pipe behind the low queue's tiles, whose reads were issued at
+       QoS 1 before it arrived, and inheritance only counts segments the read
+       DMA has accepted
+   * - Q5
+     - A capped queue between two short jobs has no tile, a positive deficit
+       and an unfinished job, so the best-effort hold keeps the class refill
+       back for up to 1,536 cycles while the engine idles.
+     - Missed target
+     - A capped queue takes no part in the refill, hold or bank rules of its
+       class, and keeps its deficit.
+     - ``qos_cap_fairness_short`` (shares within 5 % of 8:4:2, at least 90 %
+       of the bytes per cycle of the three queues alone, and no stretch of
+       400 cycles without traffic)
+   * - Q6
+     - Queue 3's read waits ten cycles for ARREADY while its write takes the
+       bucket below zero. A rule tied to the handshake would change ARQOS
+       while ARVALID is high.
+     - Protocol violation
+     - The value is chosen in the cycle before AxVALID rises and held until
+       the handshake.
+     - The testbench assertions ``ar_qos_stable`` and ``aw_qos_stable``, run
+       in every top-level test, with random AR and AW back-pressure in
+       ``qos_mark_check``

@@ -325,6 +325,49 @@ qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run sixteen rando
                         model, and the test fails if fewer than 100 bursts carried a value other than QOS_IN of
                         their queue or fewer than 20 inherited a value above their queue's own. Seeds 1 to 4
 qos_mark_check_starve   As ``qos_mark_check`` with the memory in STARVE at threshold 8. Seeds 1 and 2
+qos_cap_fairness        Best-effort queues 1, 6 and 12 (weights 8, 4 and 2) are kept backlogged with mixed jobs at a
+                        fixed 200-cycle latency and first run 100,000 cycles alone. Queue 14 (weight 8) then joins in
+                        CAP with BW_RATE 128 to 1,024 and BW_DEPTH 4 KB to 64 KB drawn by the seed, and a window of
+                        300,000 cycles is measured. The three shares of bytes moved must be within 5 % of 8:4:2.
+                        The engine counts as busy when it moves at least 90 % of the bytes per cycle of the three
+                        queues alone and never goes 400 cycles without a read request or a written byte. Queue
+                        14's tile charges are sampled every 1,024 cycles, and every pair of samples must stay below
+                        ``BW_RATE * N / 256 + BW_DEPTH + T``, with ``T`` its largest tile charge in the window.
+                        Seeds 1 to 4
+qos_cap_fairness_short  As ``qos_cap_fairness`` with queue 14 on short fenced jobs (one to six tiles) at BW_RATE 256
+                        and BW_DEPTH 4 KB, so it is capped between jobs with credit left (review row Q5). Seed 1
+qos_rt_starve           Real-time queue 0 (QOS_IN 12, mode OFF) beside best-effort queue 11 (QOS_IN 6, mode OFF)
+                        under a STARVE memory at threshold 2. Eight single 64x32 copies at random gaps give the
+                        worst doorbell to first surface read, and eight 128x32 copies rung together give the job
+                        rate. The round is run again after queue 6 (MARK, QOS_IN 8, QOS_OVER 1, BW_RATE 16,
+                        BW_DEPTH 4 KB) has overdrawn its bucket with mixed jobs, so its own bursts carry 1 and
+                        starve. The first read must stay within 2,500 cycles and the job rate at 80 % or more of
+                        the rate without queue 6 (review row Q4), and queue 6 must still be over budget at the end
+qos_wr_cap              Queue 3 fills 64x16 rectangles in a range whose write responses come 1,500 cycles late,
+                        first at WR_CAP 8, then 28, 3, 1 and 8 again, while queue 9 runs 256x32 copies. Every AW
+                        of queue 3 is checked against its cap at that moment, the queue must reach exactly 8 bursts
+                        outstanding under WR_CAP 8, and queue 9's write rate is printed beside each cap and alone
+qos_rate0_abort         Queue 5 in CAP at BW_RATE 0 and BW_DEPTH 4 KB runs a 512x64 copy beside queue 9's random
+                        jobs. Seed 1 waits until the copy has written nothing for 4,000 cycles with the model's
+                        bucket below zero and writes ABORT, and seed 2 places a read error in the source, which the
+                        copy takes with its bucket below zero. Either way the syndrome, FAULT_INDEX and interrupt
+                        must arrive. After RESUME a one-tile fill overdraws a 300-byte bucket and must write its
+                        record and raise DONE, and the next job must write nothing for 10,000 cycles (review row
+                        Q1). Seeds 1 and 2
+qos_overdraw_floor      Queue 7 in MARK at 1 byte per 256 cycles moves 2.5 MB of mixed jobs, so the bucket sits at
+                        its floor, where a 22-bit bucket without one would wrap. BW_RATE 16 KB then refills it,
+                        and a copy 1,000 cycles later must carry QOS_OVER and one 24,000 cycles later QOS_IN. After
+                        2 MB more in mode OFF, a change to CAP at BW_RATE 0 and BW_DEPTH 256 KB must let the queue
+                        spend a full bucket and no more than it plus one tile (review row Q3)
+qos_regs_midtraffic     Sixty random writes with random strobes to QOS, BW_RATE and BW_DEPTH of queues 2, 7 and 13
+                        while they run mixed jobs, including MODE 3, WR_CAP 0 and above 28, and BW_DEPTH above
+                        0x100000. Every word must read back the specified value, and every other queue must keep
+                        its reset contract
+qos_regs_nonsecure      Non-secure reads and writes of the three words of every queue with each non-secure AxPROT
+                        must answer SLVERR and change nothing, while queue 4 keeps running at QOS_IN 5
+qos_reset_traffic       Queues 0 to 5 in MARK or CAP with low rates, distinct QoS values and WR_CAP 1 to 6 are reset
+                        in mid-traffic, twice. An access in the first cycle after reset must take as long as a
+                        later one, every queue must read its reset contract, and jobs afterwards must carry QoS 0
 ======================  ==========================================================================================
 
 Running

@@ -305,8 +305,23 @@ Each line names a failing check, a missed target or a limit of this release,
 with its figure and cause, and says what was decided. Checks listed in
 `dv/known_failures.list` are reported by CI as known failures and do not fail
 it. The list names single tests or single dumped jobs, never a whole kind of
-check, and it is empty in this release.
+check.
 
+- `qos_rt_starve` (seed 1, listed in `dv/known_failures.list`) misses the
+  real-time latency beside a queue marked low (`make test`). Under a memory
+  model that starves QoS values below 2 while a queue at QoS 6 streams,
+  real-time queue 0 waited up to 4,453 cycles from its doorbell to its first
+  surface read, against 2,500, and 898 without the low queue. Eight of its
+  copies rung together ran at 0.161 jobs per 1,000 cycles, against 0.305
+  without it. Its descriptor data came back 216 cycles after each doorbell,
+  and each of its read segments was accepted by the read DMA in the cycle it
+  was offered, so the time is lost before its tile is walked. The likely cause
+  is that the tile waits for a pipe behind the low queue's tiles, whose reads
+  went out at QoS 1 before it arrived. The inheritance sets of the
+  specification count only segments that the read DMA has accepted, and a
+  burst already presented keeps its value, so nothing raises those reads.
+  Every burst's value matched the QoS checker's model in that run. Not yet
+  decided.
 - The best-effort refill waits up to 1,536 cycles for a queue with credit
   between two of its jobs, and the engine can stay idle for that time.
   `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
@@ -399,13 +414,7 @@ check, and it is empty in this release.
   still passes, because that itb_desc moved a job it had already aborted to
   RECORD on the late notice, so the ABORT was lost without trace. It fails
   (assertion `a_retire_ok_recorded`) on the pairing of a late notice with an
-  itb_desc that ignores notices of aborted jobs. `abort_record_younger` places
-  the ABORT in each cycle around the older record with a fence-waived younger
-  fill writing and passes on seeds 1 to 3, but its older job was a copy on all
-  three seeds, and the younger job is always a fill. A younger copy started
-  writing 33 to 66 cycles after the older record behind an older 103x12 copy
-  and 118x6 and 30x13 fills, so it was not writing at the ABORT. A test with
-  a younger copy writing at the ABORT is still to be written.
+  itb_desc that ignores notices of aborted jobs.
 - The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
   source, because the specified div255 expansion truncates, and does not judge
   the color of a straight output whose true alpha is within tolerance of 0. A
