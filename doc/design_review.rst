@@ -654,14 +654,16 @@ includes.
        work is queued behind it on the same in-order path (priority
        inheritance). WR_CAP limits the write entries a queue can hold, 28 by
        default. The memory model arbitrates by QoS and can starve low values.
-     - ``qos_mark_check_starve`` seed 1 (every value under a starving
-       memory) and ``qos_wr_cap``. ``qos_rt_starve`` fails and is listed in
-       ``dv/known_failures.list``. Its real-time queue waited up to 4,453
-       cycles for its first surface read and ran 0.161 jobs per 1,000 cycles
-       against 0.305 without the low queue, because the real-time tile waits
-       for a pipe behind the low queue's tiles, whose reads were issued at
-       QoS 1 before it arrived, and inheritance only counts segments the read
-       DMA has accepted
+       The fix covers the bursts chosen after the real-time work is queued
+       behind them, not the low bursts already presented, which a starving
+       memory holds while another queue's higher bursts wait, so the
+       real-time tile waits behind them on the shared pipe. The remedy for
+       those is left open.
+     - ``qos_mark_check_starve`` seed 1 (every value under a starving memory)
+       and ``qos_wr_cap``. ``qos_rt_starve`` fails and is listed in
+       ``dv/known_failures.list``: at seed 1 the real-time queue waited up to
+       4,453 cycles for its first surface read and ran 0.161 jobs per 1,000
+       cycles against 0.305 without the low queue
    * - Q5
      - A capped queue between two short jobs has no tile, a positive deficit
        and an unfinished job, so the best-effort hold keeps the class refill

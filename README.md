@@ -320,8 +320,9 @@ check.
   went out at QoS 1 before it arrived. The inheritance sets of the
   specification count only segments that the read DMA has accepted, and a
   burst already presented keeps its value, so nothing raises those reads.
-  Every burst's value matched the QoS checker's model in that run. Not yet
-  decided.
+  Every burst's value matched the QoS checker's model in that run. The
+  specification is kept, so inheritance covers only bursts chosen after the
+  real-time work is queued, and the remedy is left open (design review Q4).
 - The best-effort refill waits up to 1,536 cycles for a queue with credit
   between two of its jobs, and the engine can stay idle for that time.
   `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
