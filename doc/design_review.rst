@@ -631,7 +631,8 @@ includes.
        stated as ``BW_RATE * N / 256 + BW_DEPTH + T`` with ``T`` the largest
        tile charge.
      - ``qos_cap_fairness`` seeds 1 to 4 (every window of the 300,000 cycles
-       between two samples 1,024 cycles apart stays below the bound)
+       between two samples 1,024 cycles apart stays below the bound, the
+       closest at 86.8 to 97.2 % of it in ``make test``)
    * - Q3
      - MARK at 4 B/clk while the queue moves 20 B/clk for 100 ms. A bucket of
        22 to 24 bits without a floor wraps to a large positive value, so the
@@ -671,9 +672,11 @@ includes.
      - Missed target
      - A capped queue takes no part in the refill, hold or bank rules of its
        class, and keeps its deficit.
-     - ``qos_cap_fairness_short`` (shares within 5 % of 8:4:2, at least 90 %
-       of the bytes per cycle of the three queues alone, and no stretch of
-       400 cycles without traffic)
+     - ``qos_cap_fairness_short`` seed 1 in ``make test`` and seeds 2 to 4 in
+       ``make perf`` (shares within 5 % of 8:4:2, at least 90 % of the bytes
+       per cycle of the three queues alone, and no stretch of 400 cycles
+       without traffic). Every share came within 0.5 % of its target, and
+       the longest stretch without traffic was 217 to 287 cycles
    * - Q6
      - Queue 3's read waits ten cycles for ARREADY while its write takes the
        bucket below zero. A rule tied to the handshake would change ARQOS

@@ -335,7 +335,8 @@ qos_cap_fairness        Best-effort queues 1, 6 and 12 (weights 8, 4 and 2) are 
                         ``BW_RATE * N / 256 + BW_DEPTH + T``, with ``T`` its largest tile charge in the window.
                         Seeds 1 to 4
 qos_cap_fairness_short  As ``qos_cap_fairness`` with queue 14 on short fenced jobs (one to six tiles) at BW_RATE 256
-                        and BW_DEPTH 4 KB, so it is capped between jobs with credit left (review row Q5). Seed 1
+                        and BW_DEPTH 4 KB, so it is capped between jobs with credit left (review row Q5). Seed 1,
+                        and seeds 2 to 4 in ``dv/perf.list``
 qos_rt_starve           Real-time queue 0 (QOS_IN 12, mode OFF) beside best-effort queue 11 (QOS_IN 6, mode OFF)
                         under a STARVE memory at threshold 2. Eight single 64x32 copies at random gaps give the
                         worst doorbell to first surface read, and eight 128x32 copies rung together give the job
