@@ -99,7 +99,6 @@ module tb_itb_qos_check
   segment_t                        segments        [       PATHS] [$];
   wbeat_t                          beats           [      QUEUES] [$];
   bit                              doomed          [      QUEUES] [2];
-  bit                              last_eoj        [      QUEUES] [2];
 
   // The burst on each address channel
   bit                              ar_waiting;
@@ -129,7 +128,6 @@ module tb_itb_qos_check
       old_ring[q] = '0;
       beats[q].delete();
       doomed[q]   = '{0, 0};
-      last_eoj[q] = '{1, 1};
     end
     for (int p = 0; p < PATHS; p++) begin
       segments[p].delete();
@@ -295,10 +293,13 @@ module tb_itb_qos_check
     end
   endfunction
 
-  // An abort or a bus error may drop the queue's beats at a time the port cannot show
+  // An abort or a bus error may drop the queue's beats at a time the port cannot show.
+  // Both parities are doomed until their next end-of-job marker, because the aborted
+  // job may not have sent a beat yet. A job started after the abort is then checked
+  // against the bound only.
   function automatic void stop_queue(int q);
     foreach (beats[q][i]) beats[q][i].unsure = 1;
-    for (int parity = 0; parity < 2; parity++) if (!last_eoj[q][parity]) doomed[q][parity] = 1;
+    doomed[q] = '{1, 1};
   endfunction
 
   function automatic void watch_errors();
@@ -327,7 +328,7 @@ module tb_itb_qos_check
     end
     if (i_axil_bvalid && i_axil_bready) begin
       if (axil_addr_seen && axil_data_seen && axil_addr < QUEUES * QUEUE_PAGE &&
-          axil_addr % QUEUE_PAGE == REG_CTRL && (axil_data & CTRL_ABORT) != 0 && axil_strb == 4'hF)
+          axil_addr % QUEUE_PAGE == REG_CTRL && (axil_data & CTRL_ABORT) != 0 && axil_strb[0])
         stop_queue(axil_addr / QUEUE_PAGE);
       axil_addr_seen = 0;
       axil_data_seen = 0;
@@ -394,10 +395,8 @@ module tb_itb_qos_check
       q = int'(i_wbeat.tag.queue);
       parity = i_wbeat.tag.parity;
       if (i_wbeat.eoj) begin
-        last_eoj[q][parity] = 1;
-        doomed[q][parity]   = 0;
+        doomed[q][parity] = 0;
       end else begin
-        last_eoj[q][parity] = 0;
         if (i_wbeat.strb != 0) begin
           beat.beat   = 64'(i_wbeat.addr) >> 5;
           beat.parity = parity;
