@@ -323,8 +323,14 @@ qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run sixteen rando
                         every 500 to 4,000 cycles. The memory runs in PRIORITY at 20 to 250 cycles of latency with
                         random back-pressure. Every burst's value is checked, every job against the reference
                         model, and the test fails if fewer than 100 bursts carried a value other than QOS_IN of
-                        their queue or fewer than 20 inherited a value above their queue's own. Seeds 1 to 4
+                        their queue or fewer than 20 inherited a value above their queue's own. It prints the
+                        inherited bursts of each path. Seeds 1 to 4
 qos_mark_check_starve   As ``qos_mark_check`` with the memory in STARVE at threshold 8. Seeds 1 and 2
+qos_mark_id0            As ``qos_mark_check`` with eight best-effort queues (1, 3, 5, 8, 10, 13, 14 and 15) of
+                        24 jobs at most 8 pixels wide and high, so that descriptor fetches and table loads of
+                        several queues wait together on ARID 0. BW_RATE is 32 to 256 and a contract is rewritten
+                        every 50 to 400 cycles, so values change while a fetch waits. It also fails if no
+                        burst on ARID 0 inherited a value above its queue's own. Seeds 1 and 2
 ======================  ==========================================================================================
 
 Running

@@ -2405,7 +2405,7 @@ package tb_itb_tests_pkg;
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
-      if (name.substr(0, 13) == "qos_mark_check") return 2_000_000;
+      if (name.substr(0, 7) == "qos_mark") return 2_000_000;
       if (name.substr(0, 3) == "qos_") return qos_cycle_budget(name);
       if (name == "multi_queue" || name == "random_mix" || name == "rd_cap") return 1_000_000;
       if (name == "clip_sparse") return 1_500_000;

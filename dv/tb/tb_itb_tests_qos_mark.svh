@@ -7,28 +7,28 @@
 
     // MARK or CAP with random values, and a small rate and depth if asked. The real-time
     // queue keeps QOS_IN in the upper half, so the others often inherit its value.
-    task automatic qos_random_contract(int q, bit bandwidth);
+    task automatic qos_random_contract(int q, bit bandwidth, int max_rate = 2048);
       int qos_in;
       qos_in = (q == 0) ? int'(tb_rng::range(8, 15)) : int'(tb_rng::range(0, 15));
       hyp.set_qos(q, qos_in, int'(tb_rng::range(0, 15)), tb_rng::chance(50) ? 1 : 2);
-      if (bandwidth) hyp.set_bandwidth(q, int'(tb_rng::range(256, 2048)), int'(tb_rng::range(512, 4096)));
+      if (bandwidth)
+        hyp.set_bandwidth(q, int'(tb_rng::range(max_rate / 8, max_rate)), int'(tb_rng::range(512, 4096)));
     endtask
 
     // Small rates and depths keep the buckets crossing zero, and a hypervisor thread
-    // rewrites the contracts while the jobs run
-    task automatic test_qos_mark_check(tb_mem_qos_e mode);
-      int queues[4];
+    // rewrites the contracts while the jobs run. Queue 0, when listed, is real-time.
+    task automatic qos_mark_run(tb_mem_qos_e mode, int queues[], int jobs, int max_size,
+                                int max_rate = 2048, int max_gap = 4000);
       bit done;
 
-      queues = '{0, 4, 7, 12};
       tb_mem_cfg::set_qos(mode);
       tb_mem_cfg::min_latency = 20;
       tb_mem_cfg::max_latency = 250;
       tb_qos_stats::count_bursts_from_zero();
 
       foreach (queues[i]) begin
-        setup(queues[i], 3, int'(tb_rng::range(1, 16)), i == 0);
-        qos_random_contract(queues[i], 1);
+        setup(queues[i], 3, int'(tb_rng::range(1, 16)), queues[i] == 0);
+        qos_random_contract(queues[i], 1, max_rate);
       end
 
       done = 0;
@@ -39,7 +39,8 @@
             fork
               begin
                 tb_desc list[$];
-                repeat (16) list.push_back(tb_rng::chance(50) ? random_mixed_job(40) : random_job(40));
+                repeat (jobs)
+                list.push_back(tb_rng::chance(50) ? random_mixed_job(max_size) : random_job(max_size));
                 run_jobs(q, list);
               end
             join_none
@@ -48,9 +49,9 @@
           done = 1;
         end
         while (!done) begin
-          repeat (int'(tb_rng::range(500, 4000))) @(posedge vif.clk);
+          repeat (int'(tb_rng::range(max_gap / 8, max_gap))) @(posedge vif.clk);
           if (done) break;
-          qos_random_contract(queues[tb_rng::range(0, 3)], tb_rng::chance(50));
+          qos_random_contract(queues[tb_rng::range(0, queues.size() - 1)], tb_rng::chance(50), max_rate);
         end
       join
 
@@ -67,11 +68,21 @@
                                tb_qos_stats::inherited_bursts, QOS_MARK_MIN_INHERITED));
     endtask
 
+    // Eight best-effort queues with short rings of small jobs keep their descriptor
+    // fetches and table loads queued together on ARID 0. Low rates and frequent
+    // rewrites change the values while a fetch waits.
+    task automatic test_qos_mark_id0();
+      qos_mark_run(MEM_QOS_PRIORITY, '{1, 3, 5, 8, 10, 13, 14, 15}, 24, 8, 256, 400);
+      if (tb_qos_stats::inherited_on_path[0] == 0)
+        tb_run::fail("no burst on ARID 0 inherited a value above its queue's own");
+    endtask
+
     task automatic run_qos_mark(string name, output bit known);
       known = 1'b1;
       case (name)
-        "qos_mark_check": test_qos_mark_check(MEM_QOS_PRIORITY);
-        "qos_mark_check_starve": test_qos_mark_check(MEM_QOS_STARVE);
+        "qos_mark_check": qos_mark_run(MEM_QOS_PRIORITY, '{0, 4, 7, 12}, 16, 40);
+        "qos_mark_check_starve": qos_mark_run(MEM_QOS_STARVE, '{0, 4, 7, 12}, 16, 40);
+        "qos_mark_id0": test_qos_mark_id0();
         default: known = 1'b0;
       endcase
     endtask
