@@ -296,13 +296,15 @@ two bursts of a queue can write the same beat address. The checker also asserts 
 waits for AxREADY.
 
 The cycle in which the write DMA takes an abort cannot be seen from outside,
-so for the beats of an aborted job the checker tests a bound. After an ABORT write to a
-queue's CTRL, or an error response on a burst of the queue, its waiting beats
-and the later beats of its unfinished jobs (up to their end-of-job markers)
-are marked unsure. An AW of queue ``q`` is then accepted between
-``max(V_q, I_W)`` over the sure beats and ``max(V_q, I_W)`` over all beats,
-and the number of bursts checked this way is printed. Unsure beats leave the
-set when a later AW of the queue skips them.
+so for the beats of an aborted job the checker tests a bound. After an ABORT
+write to a queue's CTRL, or an error response on a burst of the queue, its
+waiting beats are marked unsure, and so are its later beats of either job
+parity up to that parity's next end-of-job marker. The aborted job may not
+have sent a beat yet, so a job started just after the abort can fall under the
+bound too. An AW of queue ``q`` is then accepted between ``max(V_q, I_W)`` over
+the sure beats and ``max(V_q, I_W)`` over all beats, and ``qos_mark_check``
+prints the number of bursts checked this way. Unsure beats leave the set when
+a later AW of the queue skips them.
 
 For the cap tests the checker adds every charge to ``tb_qos_stats``:
 ``open_window(cycle)`` clears the per-queue totals ``charged[q]`` (every
