@@ -296,13 +296,15 @@ two bursts of a queue can write the same beat address. The checker also asserts 
 waits for AxREADY.
 
 The cycle in which the write DMA takes an abort cannot be seen from outside,
-so for the beats of an aborted job the checker tests a bound. After an ABORT write to a
-queue's CTRL, or an error response on a burst of the queue, its waiting beats
-and the later beats of its unfinished jobs (up to their end-of-job markers)
-are marked unsure. An AW of queue ``q`` is then accepted between
-``max(V_q, I_W)`` over the sure beats and ``max(V_q, I_W)`` over all beats,
-and the number of bursts checked this way is printed. Unsure beats leave the
-set when a later AW of the queue skips them.
+so for the beats of an aborted job the checker tests a bound. After an ABORT
+write to a queue's CTRL, or an error response on a burst of the queue, its
+waiting beats are marked unsure, and so are its later beats of either job
+parity up to that parity's next end-of-job marker. The aborted job may not
+have sent a beat yet, so a job started just after the abort can fall under the
+bound too. An AW of queue ``q`` is then accepted between ``max(V_q, I_W)`` over
+the sure beats and ``max(V_q, I_W)`` over all beats, and ``qos_mark_check``
+prints the number of bursts checked this way. Unsure beats leave the set when
+a later AW of the queue skips them.
 
 For the cap tests the checker adds every charge to ``tb_qos_stats``:
 ``open_window(cycle)`` clears the per-queue totals ``charged[q]`` (every
@@ -323,7 +325,8 @@ qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run sixteen rando
                         every 500 to 4,000 cycles. The memory runs in PRIORITY at 20 to 250 cycles of latency with
                         random back-pressure. Every burst's value is checked, every job against the reference
                         model, and the test fails if fewer than 100 bursts carried a value other than QOS_IN of
-                        their queue or fewer than 20 inherited a value above their queue's own. Seeds 1 to 4
+                        their queue or fewer than 20 inherited a value above their queue's own. It prints the
+                        inherited bursts of each path. Seeds 1 to 4
 qos_mark_check_starve   As ``qos_mark_check`` with the memory in STARVE at threshold 8. Seeds 1 and 2
 qos_cap_fairness        Best-effort queues 1, 6 and 12 (weights 8, 4 and 2) are kept backlogged with mixed jobs at a
                         fixed 200-cycle latency and first run 100,000 cycles alone. Queue 14 (weight 8) then joins in
@@ -369,6 +372,11 @@ qos_regs_nonsecure      Non-secure reads and writes of the three words of every 
 qos_reset_traffic       Queues 0 to 5 in MARK or CAP with low rates, distinct QoS values and WR_CAP 1 to 6 are reset
                         in mid-traffic, twice. An access in the first cycle after reset must take as long as a
                         later one, every queue must read its reset contract, and jobs afterwards must carry QoS 0
+qos_mark_id0            As ``qos_mark_check`` with eight best-effort queues (1, 3, 5, 8, 10, 13, 14 and 15) of
+                        24 jobs at most 8 pixels wide and high, so that descriptor fetches and table loads of
+                        several queues wait together on ARID 0. BW_RATE is 32 to 256 and a contract is rewritten
+                        every 50 to 400 cycles, so values change while a fetch waits. It also fails if no
+                        burst on ARID 0 inherited a value above its queue's own. Seeds 1 and 2
 ======================  ==========================================================================================
 
 Running
