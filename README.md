@@ -455,6 +455,12 @@ check.
   include the record and abort rule, feed jobs of queues 0 and 1 only, and the
   itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
   Accepted at these depths and sizes for this release.
+- Formal: `itb_sched.sby legal` proves that a capped queue takes no quantum
+  in the cycle after it is held, but not that its deficit does not rise a
+  cycle later. PDR left that comparison of 16 deficits undecided at the
+  1,800 s time box (895673f), so it runs only in the Verilator copy
+  (`dv/formal/README.md`). Accepted, because the deficit changes only by a
+  quantum, a clamp down to four quanta or a charge.
 - The release sign-off of `make pnr` is not met. Three blocks with RAM
   macros have been laid out (Implementation on ASAP7): itb_rot (RTL of
   958ad78, before its output head register) and itb_rdma_stream (0221a16)
