@@ -1,10 +1,10 @@
 // Byte buckets of bandwidth regulation, one per queue. Every cycle we register each
 // queue's tile charge and the sum of its descriptor and record charges, and in the
 // next cycle take both and any top-up off the bucket in one four-input add that
-// saturates at the floor. The top-up runs in the queue's 16-cycle slot of the 256-cycle period
-// in three steps (headroom, clamp to the rate, add), and a queue in mode OFF has its
-// bucket held at its depth. The QoS value and capped flag are registered from the
-// bucket's sign and the queue's registers.
+// saturates at the floor. The top-up runs in the queue's 16-cycle slot of the
+// 256-cycle period in three steps (headroom, clamp to the rate, add), and a queue in
+// mode OFF has its bucket held at its depth. The QoS value and capped flag are
+// registered from the bucket's sign and the queue's registers.
 module itb_qos
   import itb_pkg::*;
 (
