@@ -18,7 +18,7 @@ models:
 =====================  ===============================================================
 Model                  Behaviour
 =====================  ===============================================================
-AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written
+AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written, optional arbitration by QoS and a slow write range (see `Bandwidth regulation`_)
 Host models            One per virtual machine, owning its queues' pages and rings. It writes descriptors, rings the doorbell and collects records, faults and interrupts
 Hypervisor model       Writes the secure page (stream ID, AxPROT, token bucket, read cap) with secure accesses
 Reference model        Computes every job's expected destination bytes bit-exactly from the descriptor and the memory image before the job
@@ -231,6 +231,154 @@ alternate_420_wide           The 4:2:0 and ARGB8888 queues of ``perf_alternate_4
                              200 cycles (review row R4)
 ===========================  ====================================================================================
 
+Bandwidth regulation
+====================
+
+The memory model answers read data and write responses one burst at a time,
+choosing among the IDs whose oldest burst is due. Data of one ID always returns
+in request order, so QoS can only change which ID goes next. A test picks the
+arbitration with ``tb_mem_cfg::set_qos(mode, threshold)``, or a run with
+``+MEM_QOS=none|priority|starve`` and ``+MEM_QOS_THRESHOLD=N``:
+
+========  ================================================================================
+Mode      Choice among the IDs whose oldest burst is due
+========  ================================================================================
+NONE      A random one. This is the default and repeats, cycle for cycle, the runs made
+          before the QoS fields existed
+PRIORITY  The highest ARQOS or AWQOS, and a random one among equals
+STARVE    As PRIORITY, but a burst below the threshold (8 unless set) is not answered
+          while the oldest burst of any ID at or above the threshold waits, due or not, so
+          a steady stream of high values starves the low ones
+========  ================================================================================
+
+``tb_mem_cfg::slow_range(base, bytes, extra)`` adds ``extra`` cycles to the
+write response of every burst that starts inside the range, so a test can keep
+one queue's write entries busy for WR_CAP. ``no_slow_range()`` removes it.
+
+The QoS checker (``tb_itb_qos_check``, instantiated in the testbench top) runs
+in every test. It predicts the ARQOS and AWQOS of every burst from the
+Bandwidth regulation section of the external interface document and fails the
+test on the first difference, so with every queue in mode OFF at QOS_IN 0 it
+expects 0 everywhere. It keeps the byte bucket and the value ``V`` of each
+queue cycle by cycle, counting cycles from reset as the specification does,
+and the queue sets ``S_P`` of the six read paths and the write channel. It
+never looks at the design's own QoS values. It takes only the register values
+and events that the specification names, from the ports and from these nets of
+itb_top:
+
+================================  ==================================================================
+Observed                          Used for
+================================  ==================================================================
+``qcfg[q]`` in itb_top            QOS_IN, QOS_OVER, MODE, BW_RATE, BW_DEPTH and the ring of queue
+                                  ``q``, as the registers hold them in each cycle
+``charge_valid``, ``charge``      Tile charge at dispatch
+``dreq_valid``, ``dreq_ready``    Descriptor and table requests accepted by the read DMA, one
+and ``dreq``                      burst each, which join ``S_0`` until their burst
+``id0_wait``                      The rest of ``S_0``, as itb_desc registers it
+AR handshake on ARID 0            Descriptor or table charge, ``(ARLEN + 1) * 32``, for the queue
+                                  of the oldest request
+AW handshake of a record          Record charge of 32 bytes for the queue on AWID. A record is a
+                                  one-beat burst to ring base + index * 256 + 224 that no waiting
+                                  data beat of the queue explains
+``rdseg_valid``, ``rdseg_ready``  Read segments accepted by the read DMA, which join ``S_s`` of
+and ``rdseg``                     their stream until the burst that covers their last beat
+``wbeat_valid``, ``wbeat_ready``  Data beats with a strobe bit set accepted by the write DMA, which
+and ``wbeat``                     join ``S_W`` until the AW that covers them
+================================  ==================================================================
+
+A burst on ARID 1 to 5 belongs to the queue of the oldest open segment of its
+stream, and a burst on ARID 0 to the queue of the oldest open request. The
+checker fails the test if the burst does not start at the next beat of that
+segment or request, or if an ID-0 burst does not cover its whole request. A
+data burst on the write channel takes the oldest waiting beats of the queue on
+AWID, up to the beat that the packer marked as the last of its burst, because
+two bursts of a queue can write the same beat address. The checker also asserts that ARQOS and AWQOS stay stable while AxVALID
+waits for AxREADY.
+
+The cycle in which the write DMA takes an abort cannot be seen from outside,
+so for the beats of an aborted job the checker tests a bound. After an ABORT
+write to a queue's CTRL, or an error response on a burst of the queue, its
+waiting beats are marked unsure, and so are its later beats of either job
+parity up to that parity's next end-of-job marker. The aborted job may not
+have sent a beat yet, so a job started just after the abort can fall under the
+bound too. An AW of queue ``q`` is then accepted between ``max(V_q, I_W)`` over
+the sure beats and ``max(V_q, I_W)`` over all beats, and ``qos_mark_check``
+prints the number of bursts checked this way. Unsure beats leave the set when
+a later AW of the queue skips them.
+
+For the cap tests the checker adds every charge to ``tb_qos_stats``:
+``open_window(cycle)`` clears the per-queue totals ``charged[q]`` (every
+charge) and ``tile_charged[q]`` (tiles only, which the cap bounds) and the
+largest tile charge ``largest_tile[q]``, and ``cap_bound(q, rate, depth,
+cycle)`` gives ``BW_RATE * N / 256 + BW_DEPTH + T`` for the window so far. The
+model's bucket of each queue and the number of bursts of each queue at each
+value are there too.
+
+======================  ==========================================================================================
+Test                    Jobs and checks
+======================  ==========================================================================================
+qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run sixteen random jobs, half of them from the
+                        mixed generator (scaling, rotation, masks, read back). Each queue starts in MARK or CAP
+                        with random QOS_IN (8 to 15 on queue 0, which the others then often inherit) and QOS_OVER,
+                        BW_RATE 256 to 2,048 and BW_DEPTH 512 to 4,096, so the buckets cross zero often, and a
+                        hypervisor thread rewrites one queue's QOS word, and half the time its rate and depth,
+                        every 500 to 4,000 cycles. The memory runs in PRIORITY at 20 to 250 cycles of latency with
+                        random back-pressure. Every burst's value is checked, every job against the reference
+                        model, and the test fails if fewer than 100 bursts carried a value other than QOS_IN of
+                        their queue or fewer than 20 inherited a value above their queue's own. It prints the
+                        inherited bursts of each path. Seeds 1 to 4
+qos_mark_check_starve   As ``qos_mark_check`` with the memory in STARVE at threshold 8. Seeds 1 and 2
+qos_cap_fairness        Best-effort queues 1, 6 and 12 (weights 8, 4 and 2) are kept backlogged with mixed jobs at a
+                        fixed 200-cycle latency and first run 100,000 cycles alone. Queue 14 (weight 8) then joins in
+                        CAP with BW_RATE 128 to 1,024 and BW_DEPTH 4 KB to 64 KB drawn by the seed, and a window of
+                        300,000 cycles is measured. The three shares of bytes moved must be within 5 % of 8:4:2.
+                        The engine counts as busy when it moves at least 90 % of the bytes per cycle of the three
+                        queues alone and never goes 400 cycles without a read request or a written byte. Queue
+                        14's tile charges are sampled every 1,024 cycles, and every pair of samples must stay below
+                        ``BW_RATE * N / 256 + BW_DEPTH + T``, with ``T`` its largest tile charge in the window.
+                        Seeds 1 to 4
+qos_cap_fairness_short  As ``qos_cap_fairness`` with queue 14 on short fenced jobs (one to six tiles) at BW_RATE 256
+                        and BW_DEPTH 4 KB, so it is capped between jobs with credit left (review row Q5). Seed 1,
+                        and seeds 2 to 4 in ``dv/perf.list``
+qos_rt_starve           Real-time queue 0 (QOS_IN 12, mode OFF) beside best-effort queue 11 (QOS_IN 6, mode OFF)
+                        under a STARVE memory at threshold 2. Eight single 64x32 copies at random gaps give the
+                        worst doorbell to first surface read, and eight 128x32 copies rung together give the job
+                        rate. The round is run again after queue 6 (MARK, QOS_IN 8, QOS_OVER 1, BW_RATE 16,
+                        BW_DEPTH 4 KB) has overdrawn its bucket with mixed jobs, so its own bursts carry 1 and
+                        starve. The first read must stay within 2,500 cycles and the job rate at 80 % or more of
+                        the rate without queue 6 (review row Q4), and queue 6 must still be over budget at the end
+qos_wr_cap              Queue 3 fills 64x16 rectangles in a range whose write responses come 1,500 cycles late,
+                        first at WR_CAP 8, then 28, 3, 1 and 8 again, while queue 9 runs 256x32 copies. Every AW
+                        of queue 3 is checked against its cap at that moment, the queue must reach exactly 8 bursts
+                        outstanding under WR_CAP 8, and queue 9's write rate is printed beside each cap and alone
+qos_rate0_abort         Queue 5 in CAP at BW_RATE 0 and BW_DEPTH 4 KB runs a 512x64 copy beside queue 9's random
+                        jobs. Seed 1 waits until the copy has written nothing for 4,000 cycles with the model's
+                        bucket below zero and writes ABORT, and seed 2 places a read error in the source, which the
+                        copy takes with its bucket below zero. Either way the syndrome, FAULT_INDEX and interrupt
+                        must arrive. After RESUME a one-tile fill overdraws a 300-byte bucket and must write its
+                        record and raise DONE, and the next job must write nothing for 10,000 cycles (review row
+                        Q1). Seeds 1 and 2
+qos_overdraw_floor      Queue 7 in MARK at 1 byte per 256 cycles moves 2.5 MB of mixed jobs, so the bucket sits at
+                        its floor, where a 22-bit bucket without one would wrap. BW_RATE 16 KB then refills it,
+                        and a copy 1,000 cycles later must carry QOS_OVER and one 24,000 cycles later QOS_IN. After
+                        2 MB more in mode OFF, a change to CAP at BW_RATE 0 and BW_DEPTH 256 KB must let the queue
+                        spend a full bucket and no more than it plus one tile (review row Q3)
+qos_regs_midtraffic     Sixty random writes with random strobes to QOS, BW_RATE and BW_DEPTH of queues 2, 7 and 13
+                        while they run mixed jobs, including MODE 3, WR_CAP 0 and above 28, and BW_DEPTH above
+                        0x100000. Every word must read back the specified value, and every other queue must keep
+                        its reset contract
+qos_regs_nonsecure      Non-secure reads and writes of the three words of every queue with each non-secure AxPROT
+                        must answer SLVERR and change nothing, while queue 4 keeps running at QOS_IN 5
+qos_reset_traffic       Queues 0 to 5 in MARK or CAP with low rates, distinct QoS values and WR_CAP 1 to 6 are reset
+                        in mid-traffic, twice. An access in the first cycle after reset must take as long as a
+                        later one, every queue must read its reset contract, and jobs afterwards must carry QoS 0
+qos_mark_id0            As ``qos_mark_check`` with eight best-effort queues (1, 3, 5, 8, 10, 13, 14 and 15) of
+                        24 jobs at most 8 pixels wide and high, so that descriptor fetches and table loads of
+                        several queues wait together on ARID 0. BW_RATE is 32 to 256 and a contract is rewritten
+                        every 50 to 400 cycles, so values change while a fetch waits. It also fails if no
+                        burst on ARID 0 inherited a value above its queue's own. Seeds 1 and 2
+======================  ==========================================================================================
+
 Running
 =======
 
@@ -431,7 +579,10 @@ Formal
 and count of the FIFOs and the skid buffer, exclusive ownership and release of
 the read and write tracker entries, the read arbitration and its reserve for
 descriptors, per-tag write counts, grant legality, bank caps and progress of the
-scheduler, and slot ownership in the rotation buffer. Each ``.sby`` file states
+scheduler, slot ownership in the rotation buffer, and the byte bucket of
+itb_qos (never above the depth it was topped up against nor below its floor,
+QoS value and capped flag from its sign, and no charge lost when several land
+in one cycle). Each ``.sby`` file states
 whether its proof is unbounded or bounded and at what depth. The same
 properties are written as concurrent SVA and run in Verilator on random
 stimulus.

@@ -25,6 +25,7 @@ module tb_itb_top;
   logic [    PROT_W-1:0] rd_arprot;
   logic [           3:0] rd_arcache;
   logic [     SID_W-1:0] rd_aruser;
+  logic [           3:0] rd_arqos;
   logic                  rd_rvalid;
   logic                  rd_rready;
   logic [      ID_W-1:0] rd_rid;
@@ -43,6 +44,7 @@ module tb_itb_top;
   logic [    PROT_W-1:0] wr_awprot;
   logic [           3:0] wr_awcache;
   logic [     SID_W-1:0] wr_awuser;
+  logic [           3:0] wr_awqos;
   logic                  wr_wvalid;
   logic                  wr_wready;
   logic [    BEAT_W-1:0] wr_wdata;
@@ -94,6 +96,7 @@ module tb_itb_top;
       .o_rd_arprot   (rd_arprot),
       .o_rd_arcache  (rd_arcache),
       .o_rd_aruser   (rd_aruser),
+      .o_rd_arqos    (rd_arqos),
       .i_rd_rvalid   (rd_rvalid),
       .o_rd_rready   (rd_rready),
       .i_rd_rid      (rd_rid),
@@ -110,6 +113,7 @@ module tb_itb_top;
       .o_wr_awprot   (wr_awprot),
       .o_wr_awcache  (wr_awcache),
       .o_wr_awuser   (wr_awuser),
+      .o_wr_awqos    (wr_awqos),
       .o_wr_wvalid   (wr_wvalid),
       .i_wr_wready   (wr_wready),
       .o_wr_wdata    (wr_wdata),
@@ -136,6 +140,7 @@ module tb_itb_top;
       .i_arprot (rd_arprot),
       .i_arcache(rd_arcache),
       .i_aruser (rd_aruser),
+      .i_arqos  (rd_arqos),
       .o_rvalid (rd_rvalid),
       .i_rready (rd_rready),
       .o_rid    (rd_rid),
@@ -152,6 +157,7 @@ module tb_itb_top;
       .i_awprot (wr_awprot),
       .i_awcache(wr_awcache),
       .i_awuser (wr_awuser),
+      .i_awqos  (wr_awqos),
       .i_wvalid (wr_wvalid),
       .o_wready (wr_wready),
       .i_wdata  (wr_wdata),
@@ -161,6 +167,57 @@ module tb_itb_top;
       .i_bready (wr_bready),
       .o_bid    (wr_bid),
       .o_bresp  (wr_bresp)
+  );
+
+  // QoS values of every burst against the bucket model
+  tb_itb_qos_check qos_check (
+      .i_clk         (clk),
+      .i_rst_n       (ctl.rst_n),
+      .i_cycle       (cycle),
+      .i_qcfg        (dut.qcfg),
+      .i_charge_valid(dut.charge_valid),
+      .i_charge      (dut.charge),
+      .i_rdseg_valid (dut.rdseg_valid),
+      .i_rdseg_ready (dut.rdseg_ready),
+      .i_rdseg       (dut.rdseg),
+      .i_dreq_valid  (dut.dreq_valid),
+      .i_dreq_ready  (dut.dreq_ready),
+      .i_dreq        (dut.dreq),
+      .i_id0_wait    (dut.id0_wait),
+      .i_wbeat_valid (dut.wbeat_valid),
+      .i_wbeat_ready (dut.wbeat_ready),
+      .i_wbeat       (dut.wbeat),
+      .i_arvalid     (rd_arvalid),
+      .i_arready     (rd_arready),
+      .i_arid        (rd_arid),
+      .i_araddr      (rd_araddr),
+      .i_arlen       (rd_arlen),
+      .i_aruser      (rd_aruser),
+      .i_arqos       (rd_arqos),
+      .i_rvalid      (rd_rvalid),
+      .i_rready      (rd_rready),
+      .i_rid         (rd_rid),
+      .i_rresp       (rd_rresp),
+      .i_rlast       (rd_rlast),
+      .i_awvalid     (wr_awvalid),
+      .i_awready     (wr_awready),
+      .i_awid        (wr_awid),
+      .i_awaddr      (wr_awaddr),
+      .i_awlen       (wr_awlen),
+      .i_awqos       (wr_awqos),
+      .i_bvalid      (wr_bvalid),
+      .i_bready      (wr_bready),
+      .i_bid         (wr_bid),
+      .i_bresp       (wr_bresp),
+      .i_axil_awvalid(ctl.awvalid),
+      .i_axil_awready(ctl.awready),
+      .i_axil_awaddr (ctl.awaddr),
+      .i_axil_wvalid (ctl.wvalid),
+      .i_axil_wready (ctl.wready),
+      .i_axil_wdata  (ctl.wdata),
+      .i_axil_wstrb  (ctl.wstrb),
+      .i_axil_bvalid (ctl.bvalid),
+      .i_axil_bready (ctl.bready)
   );
 
   // Probes of the abort and the completion record. A record enters the write buffer
@@ -233,10 +290,10 @@ module tb_itb_top;
     if (tb_tests::rb_probe_on && ctl.rst_n) begin
       if (dut.up_valid[1] && dut.up_ready[1])
         for (int lane = 0; lane < 8; lane++)
-          if (lane < int'(dut.up_px[1].n)) tb_tests::rb_probe_back.push_back(dut.up_px[1].px[lane]);
+        if (lane < int'(dut.up_px[1].n)) tb_tests::rb_probe_back.push_back(dut.up_px[1].px[lane]);
       if (dut.comp_valid && dut.comp_ready)
         for (int lane = 0; lane < 4; lane++)
-          if (lane < int'(dut.comp_px.n)) tb_tests::rb_probe_pack.push_back(dut.comp_px.px[lane]);
+        if (lane < int'(dut.comp_px.n)) tb_tests::rb_probe_pack.push_back(dut.comp_px.px[lane]);
       if (dut.packcmd_valid && dut.packcmd_ready && dut.packcmd.w != 0) begin
         tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.x0));
         tb_tests::rb_probe_tiles.push_back(int'(dut.packcmd.y0));
@@ -249,8 +306,9 @@ module tb_itb_top;
   // Watchdog and the first error end the test
   always @(posedge clk) begin
     if (cycle > tb_run::watchdog) begin
-      tb_run::fail($sformatf("watchdog: test %s still running after %0d cycles", tb_run::test_name,
-                             tb_run::watchdog));
+      tb_run::fail(
+          $sformatf(
+          "watchdog: test %s still running after %0d cycles", tb_run::test_name, tb_run::watchdog));
     end
     if (tb_sim_error_count() > 0 && tb_run::errors == 0)
       tb_run::fail("a design assertion failed (message above)");
@@ -300,8 +358,8 @@ module tb_itb_top;
     repeat (20) @(posedge clk);
     if (tb_scoreboard::jobs.size() != 0 && tb_run::errors == 0)
       tb_run::fail($sformatf("%0d jobs were never completed", tb_scoreboard::jobs.size()));
-    $display("[%0t] %0d cycles, %0d read and %0d write bursts", $time, cycle, tb_scoreboard::read_bursts,
-             tb_scoreboard::write_bursts);
+    $display("[%0t] %0d cycles, %0d read and %0d write bursts", $time, cycle,
+             tb_scoreboard::read_bursts, tb_scoreboard::write_bursts);
     finish_test();
   end
 

@@ -226,19 +226,19 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 38,525 | 5,079 | 0 | +136 ps at `o_axil_wready` | +86 ps | +22 ps | 0221a16 |
-| itb_desc | 67,727 | 35,200 | 8 | +237 ps at the job state register `state_r` | +137 ps | -20 ps | 0221a16 |
-| itb_sched | 21,188 | 2,440 | 0 | +55 ps at `o_grant_valid` | +5 ps | +32 ps | c1c6096 |
-| itb_qos | 11,854 | 1,433 | 0 | +346 ps at the charge sums `charge_sum_r` | +296 ps | +28 ps | eff2311 |
+| itb_regs | 44,427 | 5,842 | 0 | +131 ps at `o_axil_wready` | +81 ps | +22 ps | 3bac8dc |
+| itb_desc | 68,405 | 35,275 | 8 | +252 ps at the job state register `state_r` | +152 ps | -20 ps | 5f9cfbc |
+| itb_sched | 21,211 | 2,446 | 0 | +151 ps at the armed grant mask `armed_r` (`o_grant_valid` +176 ps) | +101 ps | +32 ps | 895673f |
+| itb_qos | 12,764 | 1,546 | 0 | +172 ps at the descriptor and record charge sums `bus_sum_r` | +122 ps | +31 ps | 1dd69cb |
 | itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
-| itb_rdma | 73,795 | 24,254 | 53 | +144 ps at `o_rdseg_ready` | +44 ps | -22 ps | e75bfc7 (+110 ps at `o_rbeat` at fa637ef) |
+| itb_rdma | 79,023 | 24,901 | 53 | +166 ps at the descriptor charge `o_desc_charge_valid` (+201 ps at `o_dreq_ready`) | +66 ps | -22 ps | 5f9cfbc (+144 ps at `o_rdseg_ready` at e75bfc7, before ARQOS) |
 | itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
 | itb_scale | 298,436 | 40,221 | 10 | +148 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +193 ps) | +48 ps | -16 ps | 42253f4 |
 | itb_rot | 10,632 | 3,743 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | e75bfc7 (+106 ps at `o_px_ready` at fa637ef) |
 | itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
 | itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
-| itb_wdma | 45,529 | 6,768 | 7 | +240 ps at `o_beat_ready` | +140 ps | -4 ps | 41e4951 (the W queue in itb_head_fifo, eqy-equivalent to 0221a16, which gave +244 ps) |
+| itb_wdma | 48,067 | 7,047 | 7 | +165 ps at the record charge `o_rec_charge_valid` (+238 ps at the write channel's waiting counts `waiting_r`) | +65 ps | -4 ps | 5f9cfbc (+240 ps at `o_beat_ready` at 41e4951, before AWQOS and WR_CAP) |
 
 `make stitch` on the twelve synthesized units of 0221a16 has no failing
 endpoint. Its worst path, +104.2 ps, is the scaler's own, and the least slack
@@ -319,8 +319,24 @@ Each line names a failing check, a missed target or a limit of this release,
 with its figure and cause, and says what was decided. Checks listed in
 `dv/known_failures.list` are reported by CI as known failures and do not fail
 it. The list names single tests or single dumped jobs, never a whole kind of
-check, and it is empty in this release.
+check.
 
+- `qos_rt_starve` (seed 1, listed in `dv/known_failures.list`) misses the
+  real-time latency beside a queue marked low (`make test`). Under a memory
+  model that starves QoS values below 2 while a queue at QoS 6 streams,
+  real-time queue 0 waited up to 4,453 cycles from its doorbell to its first
+  surface read, against 2,500, and 898 without the low queue. Eight of its
+  copies rung together ran at 0.161 jobs per 1,000 cycles, against 0.305
+  without it. Its descriptor data came back 216 cycles after each doorbell,
+  and each of its read segments was accepted by the read DMA in the cycle it
+  was offered, so the time is lost before its tile is walked. The likely cause
+  is that the tile waits for a pipe behind the low queue's tiles, whose reads
+  went out at QoS 1 before it arrived. The inheritance sets of the
+  specification count only segments that the read DMA has accepted, and a
+  burst already presented keeps its value, so nothing raises those reads.
+  Every burst's value matched the QoS checker's model in that run. The
+  specification is kept, so inheritance covers only bursts chosen after the
+  real-time work is queued, and the remedy is left open (design review Q4).
 - The best-effort refill waits up to 1,536 cycles for a queue with credit
   between two of its jobs, and the engine can stay idle for that time.
   `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
@@ -343,13 +359,14 @@ check, and it is empty in this release.
   sets no figure for the bytes moved. A queue holds only while its ring holds a
   job that the walker has not finished, so the last job of a ring, waiting for
   its writes and its record, holds nothing (design review U10).
-- itb_sched keeps only 5 ps against the 50 ps placement margin, on
-  `o_grant_valid` from the eligible input, and +55 ps without it (`make synth`
-  then `make sta` with `UNIT=itb_sched` at c1c6096). The positive deficit
-  flags are registered beside the deficits there. Before that the grant was
-  tested on the deficit registers and missed the margin by 19 ps at 1e08f9d
-  and by 30 ps at b1781fe. The synthesized paths move by tens of picoseconds
-  with small changes, and the block has not been laid out again.
+- itb_sched has not been laid out again since its grant output was
+  shortened. The grant was tested on the deficit registers and missed the 50
+  ps placement margin by 19 ps at 1e08f9d and by 30 ps at b1781fe, kept 5 ps
+  with the positive flags registered (c1c6096), and missed it by 3 ps at
+  3bac8dc after the cap. At 895673f the pick is registered already masked with
+  the pending and positive flags, and `o_grant_valid` keeps +126 ps with the
+  margin (`make synth` then `make sta` with `UNIT=itb_sched`). The synthesized
+  paths move by tens of picoseconds with small changes.
 - A best-effort queue whose ring holds work banks every refill of its wait up
   to 256 KB and then keeps the turn until its deficit is spent, so it can hold
   the other best-effort queues back for as long as that bank takes to move
@@ -403,13 +420,7 @@ check, and it is empty in this release.
   still passes, because that itb_desc moved a job it had already aborted to
   RECORD on the late notice, so the ABORT was lost without trace. It fails
   (assertion `a_retire_ok_recorded`) on the pairing of a late notice with an
-  itb_desc that ignores notices of aborted jobs. `abort_record_younger` places
-  the ABORT in each cycle around the older record with a fence-waived younger
-  fill writing and passes on seeds 1 to 3, but its older job was a copy on all
-  three seeds, and the younger job is always a fill. A younger copy started
-  writing 33 to 66 cycles after the older record behind an older 103x12 copy
-  and 118x6 and 30x13 fills, so it was not writing at the ABORT. A test with
-  a younger copy writing at the ABORT is still to be written.
+  itb_desc that ignores notices of aborted jobs.
 - The NumPy check allows 1 extra LSB on BLEND of a color-expanded (MONO)
   source, because the specified div255 expansion truncates, and does not judge
   the color of a straight output whose true alpha is within tolerance of 0. A
@@ -449,6 +460,12 @@ check, and it is empty in this release.
   include the record and abort rule, feed jobs of queues 0 and 1 only, and the
   itb_rdma AR field proof takes segments below 4 KB of at most 256 bytes.
   Accepted at these depths and sizes for this release.
+- Formal: `itb_sched.sby legal` proves that a capped queue takes no quantum
+  in the cycle after it is held, but not that its deficit does not rise a
+  cycle later. PDR left that comparison of 16 deficits undecided at the
+  1,800 s time box (895673f), so it runs only in the Verilator copy
+  (`dv/formal/README.md`). Accepted, because the deficit changes only by a
+  quantum, a clamp down to four quanta or a charge.
 - The release sign-off of `make pnr` is not met. Three blocks with RAM
   macros have been laid out (Implementation on ASAP7): itb_rot (RTL of
   958ad78, before its output head register) and itb_rdma_stream (0221a16)
