@@ -21,9 +21,9 @@ fence, queue status, charge and queue settings inputs, the walker's grant
 queue and abort flags) arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
 with those of earlier releases. Every row was synthesized whole and timed at
-0221a16, except the itb_sched row (c1c6096, ``JOBS=2``), the itb_qos row
-(eff2311), the itb_desc, itb_rdma and itb_wdma rows (5f9cfbc, ``JOBS=2``) and
-the itb_scale row (42253f4, see below) (``make synth UNIT=<unit> JOBS=1`` then
+0221a16, except the itb_regs row (3bac8dc), the itb_sched row (895673f),
+the itb_qos row (1dd69cb), the itb_desc, itb_rdma and itb_wdma rows (5f9cfbc,
+``JOBS=2``) and the itb_scale row (42253f4, see below) (``make synth UNIT=<unit> JOBS=1`` then
 ``make sta UNIT=<unit> JOBS=1``),
 two units at a time beside two layouts and other builds, at a load of 15 to 20
 on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
