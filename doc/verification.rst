@@ -328,6 +328,11 @@ qos_mark_check          Queues 0 (real-time), 4, 7 and 12 each run sixteen rando
                         their queue or fewer than 20 inherited a value above their queue's own. It prints the
                         inherited bursts of each path. Seeds 1 to 4
 qos_mark_check_starve   As ``qos_mark_check`` with the memory in STARVE at threshold 8. Seeds 1 and 2
+qos_mark_id0            As ``qos_mark_check`` with eight best-effort queues (1, 3, 5, 8, 10, 13, 14 and 15) of
+                        24 jobs at most 8 pixels wide and high, so that descriptor fetches and table loads of
+                        several queues wait together on ARID 0. BW_RATE is 32 to 256 and a contract is rewritten
+                        every 50 to 400 cycles, so values change while a fetch waits. It also fails if no
+                        burst on ARID 0 inherited a value above its queue's own. Seeds 1 and 2
 qos_cap_fairness        Best-effort queues 1, 6 and 12 (weights 8, 4 and 2) are kept backlogged with mixed jobs at a
                         fixed 200-cycle latency and first run 100,000 cycles alone. Queue 14 (weight 8) then joins in
                         CAP with BW_RATE 128 to 1,024 and BW_DEPTH 4 KB to 64 KB drawn by the seed, and a window of
@@ -372,11 +377,6 @@ qos_regs_nonsecure      Non-secure reads and writes of the three words of every 
 qos_reset_traffic       Queues 0 to 5 in MARK or CAP with low rates, distinct QoS values and WR_CAP 1 to 6 are reset
                         in mid-traffic, twice. An access in the first cycle after reset must take as long as a
                         later one, every queue must read its reset contract, and jobs afterwards must carry QoS 0
-qos_mark_id0            As ``qos_mark_check`` with eight best-effort queues (1, 3, 5, 8, 10, 13, 14 and 15) of
-                        24 jobs at most 8 pixels wide and high, so that descriptor fetches and table loads of
-                        several queues wait together on ARID 0. BW_RATE is 32 to 256 and a contract is rewritten
-                        every 50 to 400 cycles, so values change while a fetch waits. It also fails if no
-                        burst on ARID 0 inherited a value above its queue's own. Seeds 1 and 2
 ======================  ==========================================================================================
 
 Running

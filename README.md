@@ -323,6 +323,16 @@ check.
   Every burst's value matched the QoS checker's model in that run. The
   specification is kept, so inheritance covers only bursts chosen after the
   real-time work is queued, and the remedy is left open (design review Q4).
+- The QoS checker sees inheritance on some paths only rarely. In
+  `qos_mark_check` seeds 1 to 4 (`make test`), 43 to 65 bursts of each seed
+  carried a value inherited above their queue's own, most of them on the write
+  channel and on ARID 1 and 3, none on ARID 2 and 4 and at most one on ARID 0.
+  `qos_mark_id0`, which aims at ARID 0, saw 5 and 11 there on seeds 1 and 2.
+  Every burst on those paths is still checked against the model, but a fault
+  of their inheritance alone may go unseen. The write bursts of a queue after
+  an ABORT or a bus error, up to the next end-of-job marker of each job
+  parity, are checked against a range and not an exact value, because the
+  cycle in which the write DMA takes the abort cannot be seen from outside.
 - The best-effort refill waits up to 1,536 cycles for a queue with credit
   between two of its jobs, and the engine can stay idle for that time.
   `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
