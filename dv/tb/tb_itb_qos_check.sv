@@ -127,7 +127,7 @@ module tb_itb_qos_check
       value_prev[q] = 0;
       old_ring[q] = '0;
       beats[q].delete();
-      doomed[q]   = '{0, 0};
+      doomed[q] = '{0, 0};
     end
     for (int p = 0; p < PATHS; p++) begin
       segments[p].delete();
@@ -274,7 +274,7 @@ module tb_itb_qos_check
     // the same beat address.
     if (!aw_record) begin
       repeat (match) void'(beats[q].pop_front());
-      beat = first;
+      beat  = first;
       ended = 0;
       while (!ended && beats[q].size() > 0 && beats[q][0].beat >= beat &&
              beats[q][0].beat <= first + 64'(i_awlen)) begin
