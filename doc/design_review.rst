@@ -660,8 +660,8 @@ includes.
        memory holds while another queue's higher bursts wait, so the
        real-time tile waits behind them on the shared pipe. The remedy for
        those is left open.
-     - ``qos_mark_check_starve`` seed 1 (every value under a starving memory)
-       and ``qos_wr_cap``. ``qos_rt_starve`` fails and is listed in
+     - ``qos_mark_check_starve`` seeds 1 and 2 (every value under a starving
+       memory) and ``qos_wr_cap``. ``qos_rt_starve`` fails and is listed in
        ``dv/known_failures.list``: at seed 1 the real-time queue waited up to
        4,453 cycles for its first surface read and ran 0.161 jobs per 1,000
        cycles against 0.305 without the low queue
@@ -686,4 +686,4 @@ includes.
        the handshake.
      - The testbench assertions ``ar_qos_stable`` and ``aw_qos_stable``, run
        in every top-level test, with random AR and AW back-pressure in
-       ``qos_mark_check``
+       ``qos_mark_check`` seed 1

@@ -333,7 +333,8 @@ qos_cap_fairness        Best-effort queues 1, 6 and 12 (weights 8, 4 and 2) are 
                         queues alone and never goes 400 cycles without a read request or a written byte. Queue
                         14's tile charges are sampled every 1,024 cycles, and every pair of samples must stay below
                         ``BW_RATE * N / 256 + BW_DEPTH + T``, with ``T`` its largest tile charge in the window.
-                        Seeds 1 to 4
+                        Its RD_BYTES and WR_BYTES over the window, which also count descriptor and record bytes,
+                        are printed beside the bound. Seeds 1 to 4
 qos_cap_fairness_short  As ``qos_cap_fairness`` with queue 14 on short fenced jobs (one to six tiles) at BW_RATE 256
                         and BW_DEPTH 4 KB, so it is capped between jobs with credit left (review row Q5). Seed 1,
                         and seeds 2 to 4 in ``dv/perf.list``

@@ -323,6 +323,11 @@
                rate_with_cap, base_rate, 0.9 * base_rate, perf_verdict(rate_with_cap >= 0.9 * base_rate));
       $display("PERF %s_capped_moved %0.2f B/clk, BW_RATE %0d is %0.2f B/clk", prefix,
                real'(capped_end - capped_start) / real'(window), rate, real'(rate) / 256.0);
+
+      // The counters also hold descriptor and record bytes, which the cap does not bound,
+      // so this figure is only printed
+      $display("PERF %s_capped_counted %0d bytes in RD_BYTES and WR_BYTES in %0d cycles, tile bound %0d", prefix,
+               capped_end - capped_start, window, 64'(rate) * window / 256 + 64'(depth) + tile);
       $display("PERF %s_longest_idle %0d cycles without a read request or a written byte, %0d for the three queues alone, target below %0d%s",
                prefix, longest_idle, base_idle, IDLE_LIMIT, perf_verdict(longest_idle < IDLE_LIMIT));
       $display("  largest tile charge of queue %0d: %0d bytes", capped, tile);
