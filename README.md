@@ -44,7 +44,7 @@ Built and exercised by the top-level tests:
 - 16 queues with their own register pages, descriptor rings, doorbells,
   weights, real-time or best-effort class, level interrupts, fault syndromes
   and 64-bit byte counters; a secure-only page with the per-queue stream ID,
-  AxPROT, token bucket and read cap.
+  AxPROT, token bucket, read cap and bandwidth contract.
 - Strict priority for real-time queues under a token-bucket cap, deficit
   weighted round robin in bytes within each class, a queue switch at any tile.
   A best-effort queue with work in its ring keeps its refills between jobs,
@@ -97,6 +97,16 @@ Built and exercised by the top-level tests:
   before every request; write port with 32 outstanding bursts.
 - Read and write bus errors, illegal descriptors and software abort end only
   the queue's own job.
+- Bandwidth regulation in the AXI QoS fields (`o_rd_arqos`, `o_wr_awqos`).
+  Each queue has a byte bucket in itb_qos, topped up by BW_RATE every 256
+  cycles up to BW_DEPTH and charged with its tile reads and writes and its
+  descriptor, table and record bursts. In MARK a queue's bursts carry
+  QOS_OVER while its bucket is below zero and QOS_IN otherwise, raised to the
+  highest value of the queues whose work waits behind them on the same read
+  ID or the write channel. In CAP the scheduler also gives the queue no tile
+  while its bucket is below zero. WR_CAP caps a queue's outstanding write
+  bursts as RD_CAP caps its reads. At their reset values (mode OFF, QoS 0,
+  WR_CAP 28) the engine behaves as without the feature.
 
 ## Repository
 
