@@ -24,9 +24,9 @@ ASAP7). What software and the buses see is specified in
           queue config |  HEAD, state |     |  ready jobs
                        |   +----------+     |
                        v   v                v
-                 +-----------+      +-----------+  read segments  +-----------+
-                 | itb_sched |----->| itb_walk  |---------------->| itb_rdma  |<===> AXI4 read, 256 bit
-                 +-----------+grant +-----------+                 +-----------+
+  +---------+    +-----------+      +-----------+  read segments  +-----------+
+  | itb_qos |--->| itb_sched |----->| itb_walk  |---------------->| itb_rdma  |<===> AXI4 read, 256 bit
+  +---------+cap +-----------+grant +-----------+                 +-----------+
                                       | tile commands                  | stream buffers
       +-------------------------------+--------------------------------+
       |  pipe 1: itb_unpack --> itb_scale --> itb_rot --+
