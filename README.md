@@ -184,6 +184,11 @@ read latency and no back-pressure.
 | The same, `perf_fairness_short` seeds 2, 3 and 4 (`make test` at 0221a16, `make perf` after it) | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b and cff5c37) | 544 cycles worst of 16 | 2,500 |
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37) | 564 cycles worst of 16 | 2,500 |
+| A best-effort queue in CAP beside three backlogged queues weighted 8:4:2, 300,000 cycles (`make test`, `qos_cap_fairness` seeds 1 to 4, at b6b9cda) | the three within 0.9% of their 8:4:2 shares; the capped queue's bytes reach at most 86.8 to 97.2% of BW_RATE x cycles / 256 + BW_DEPTH + its largest tile charge; 30.2 to 31.4 B/clk moved, longest stretch without traffic 227 to 358 cycles | shares within 5%, capped bytes within the bound, engine busy |
+| The same with the capped queue on short fenced jobs (`make test`, `qos_cap_fairness_short` seeds 1 to 4, at b6b9cda) | shares within 0.5%, capped bytes at most 94.9 to 97.6% of the bound, longest stretch without traffic 217 to 287 cycles | as above |
+| Real-time doorbell to first surface read beside a queue marked QoS 1 and a QoS 6 queue, memory starving values below 2 (`make test`, `qos_rt_starve` seed 1, at b6b9cda) | 4,453 cycles worst of 8 (898 without the marked queue), 0.161 jobs per 1,000 cycles (0.305 without it); missed, see known issues | 2,500 cycles |
+| Write bandwidth of a queue beside a queue whose writes go to a slow address range at WR_CAP 8 (`make test`, `qos_wr_cap` seed 1, at b6b9cda) | 3.73 B/clk written (6.49 with the slow queue at WR_CAP 28, 10.61 alone) | keeps writing |
+| AR and AW QoS values against the checker's model of the buckets and the inheritance rule, four queues in MARK and CAP (`make test`, `qos_mark_check` seeds 1 to 4 under QoS priority, `qos_mark_check_starve` seeds 1 and 2, `qos_mark_id0` seeds 1 and 2, at 5ebe74c) | every burst exact, 2,400 to 4,300 bursts a seed | exact |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
 | Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b and cff5c37) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
 | A 4:2:0 queue and an ARGB8888 queue alternating (`perf_alternate_420` seed 1 alone, from the `make test` build, at 1e08f9d and c1c6096) | 3.72 px/clk, longest write gap 144 cycles (564 at 0221a16, before design review U10) | below one read latency (200) |
