@@ -362,6 +362,13 @@ check.
   an ABORT or a bus error, up to the next end-of-job marker of each job
   parity, are checked against a range and not an exact value, because the
   cycle in which the write DMA takes the abort cannot be seen from outside.
+- WR_CAP keeps write entries for other queues but does not keep their write
+  bandwidth. In `qos_wr_cap` seed 1 (`make test`) a queue writing beside a
+  queue whose writes go to a slow address range wrote 3.73 B/clk with the slow
+  queue at WR_CAP 8, 6.49 at WR_CAP 28 and 10.61 alone, because write bursts
+  leave the write buffer in the order the packer filled it. The specification
+  allows this, and the fast queue keeps writing. A per-queue write buffer
+  order is left for later.
 - The best-effort refill waits up to 1,536 cycles for a queue with credit
   between two of its jobs, and the engine can stay idle for that time.
   `perf_fairness_short` meets its shares but moves 22.0 to 23.6 B/clk on seeds
