@@ -437,6 +437,20 @@ check, and it is empty in this release.
   back). Mutant M24 names the compositor's `mask_take` line, which replaced
   the `o_mask_ready` line it was drawn on. Accepted: one waiver is within the
   two allowed, and the rows keep their history.
+- The WR_CAP default of 28 moves the fair-share and real-time figures, though
+  every target is still met. Run alone from the `make test` build at 8aa137a,
+  `perf_fairness` seed 1 moves 28.1 B/clk instead of 31.4 with shares of
+  53.40 / 26.56 / 13.33 / 6.71 %, `perf_fairness_short` seed 1 moves 21.8 B/clk
+  instead of 23.6 with 52.87 / 26.95 / 13.58 / 6.60 %, and `perf_rt_latency`
+  and `perf_rt_latency_src` take 555 and 583 cycles instead of 544 and 564. The
+  merge before the write cap (3847db2) and a copy of the write cap's merge
+  (9dfe6f7) with the default at 32 give the figures of Measured results
+  exactly, so the cause is the cap itself, which lets a queue that writes
+  alone keep only 28 bursts in flight. `perf_copy`, `perf_fill`,
+  `perf_src_over` and both `perf_rotate_420` runs keep their figures. Not
+  decided yet: 28 leaves four write entries to the other queues, as the
+  bandwidth regulation asks, and 32 keeps every figure but leaves none.
+  Defaults of 29 to 31 and `perf_fairness` seeds 2 to 4 have not been run.
 - Formal: the itb_rdma_track (depth 12), itb_wdma_track (7), itb_wdma counts
   (9) and jobs (7), itb_rdma_route fields (10) and itb_rot (10) proofs are
   bounded, because induction did not close within the run budget
