@@ -449,8 +449,13 @@ check, and it is empty in this release.
   alone keep only 28 bursts in flight. `perf_copy`, `perf_fill`,
   `perf_src_over` and both `perf_rotate_420` runs keep their figures. Not
   decided yet: 28 leaves four write entries to the other queues, as the
-  bandwidth regulation asks, and 32 keeps every figure but leaves none.
-  Defaults of 29 to 31 and `perf_fairness` seeds 2 to 4 have not been run.
+  bandwidth regulation asks, and 32 keeps every figure but leaves none. A
+  copy with the default at 30 still moves 28.1 B/clk on `perf_fairness` (22.2
+  on `perf_fairness_short`, 542 and 603 cycles on the latency tests), so the
+  loss does not shrink with a higher cap, and the cause inside the cap (the
+  capped queue's burst holding back the write buffer, or the registered full
+  flag) has not been found. Defaults of 29 and 31 and `perf_fairness` seeds 2
+  to 4 have not been run.
 - Formal: the itb_rdma_track (depth 12), itb_wdma_track (7), itb_wdma counts
   (9) and jobs (7), itb_rdma_route fields (10) and itb_rot (10) proofs are
   bounded, because induction did not close within the run budget
