@@ -445,8 +445,7 @@ check, and it is empty in this release.
   and `perf_rt_latency_src` take 555 and 583 cycles instead of 544 and 564. The
   merge before the write cap (3847db2) and a copy of the write cap's merge
   (9dfe6f7) with the default at 32 give the figures of Measured results
-  exactly, so the cause is the cap itself, which lets a queue that writes
-  alone keep only 28 bursts in flight. `perf_copy`, `perf_fill`,
+  exactly, so the cause is the cap itself. `perf_copy`, `perf_fill`,
   `perf_src_over` and both `perf_rotate_420` runs keep their figures. Not
   decided yet: 28 leaves four write entries to the other queues, as the
   bandwidth regulation asks, and 32 keeps every figure but leaves none. A
