@@ -106,7 +106,9 @@ Built and exercised by the top-level tests:
   ID or the write channel. In CAP the scheduler also gives the queue no tile
   while its bucket is below zero. WR_CAP caps a queue's outstanding write
   bursts as RD_CAP caps its reads. At their reset values (mode OFF, QoS 0,
-  WR_CAP 28) the engine behaves as without the feature.
+  WR_CAP 28) every burst carries QoS 0 and nothing is held back except by
+  WR_CAP, which costs the fairness tests some of their bytes moved (Known
+  issues).
 
 ## Repository
 
@@ -494,9 +496,10 @@ check.
   merge before the write cap (3847db2) and a copy of the write cap's merge
   (9dfe6f7) with the default at 32 give the figures of Measured results
   exactly, so the cause is the cap itself. `perf_copy`, `perf_fill`,
-  `perf_src_over` and both `perf_rotate_420` runs keep their figures. Not
-  decided yet: 28 leaves four write entries to the other queues, as the
-  bandwidth regulation asks, and 32 keeps every figure but leaves none. A
+  `perf_src_over` and both `perf_rotate_420` runs keep their figures. The
+  default stays at 28 for this release, because it leaves four write entries
+  to the other queues, as the bandwidth regulation asks, and 32 keeps every
+  figure but leaves none. A
   copy with the default at 30 still moves 28.1 B/clk on `perf_fairness` (22.2
   on `perf_fairness_short`, 542 and 603 cycles on the latency tests), so the
   loss does not shrink with a higher cap, and the cause inside the cap (the
