@@ -488,24 +488,25 @@ check.
   the `o_mask_ready` line it was drawn on. Accepted: one waiver is within the
   two allowed, and the rows keep their history.
 - The WR_CAP default of 28 moves the fair-share and real-time figures, though
-  every target is still met. Run alone from the `make test` build at 8aa137a,
-  `perf_fairness` seed 1 moves 28.1 B/clk instead of 31.4 with shares of
-  53.40 / 26.56 / 13.33 / 6.71 %, `perf_fairness_short` seed 1 moves 21.8 B/clk
-  instead of 23.6 with 52.87 / 26.95 / 13.58 / 6.60 %, and `perf_rt_latency`
-  and `perf_rt_latency_src` take 555 and 583 cycles instead of 544 and 564. The
-  merge before the write cap (3847db2) and a copy of the write cap's merge
-  (9dfe6f7) with the default at 32 give the figures of Measured results
-  exactly, so the cause is the cap itself. `perf_copy`, `perf_fill`,
-  `perf_src_over` and both `perf_rotate_420` runs keep their figures. The
-  default stays at 28 for this release, because it leaves four write entries
-  to the other queues, as the bandwidth regulation asks, and 32 keeps every
-  figure but leaves none. A
-  copy with the default at 30 still moves 28.1 B/clk on `perf_fairness` (22.2
-  on `perf_fairness_short`, 542 and 603 cycles on the latency tests), so the
-  loss does not shrink with a higher cap, and the cause inside the cap (the
-  capped queue's burst holding back the write buffer, or the registered full
-  flag) has not been found. Defaults of 29 and 31 and `perf_fairness` seeds 2
-  to 4 have not been run.
+  every target is still met. Run alone from the `make test` build,
+  `perf_fairness` moves 28.1 and 29.4 B/clk on seeds 1 and 2 instead of 31.4
+  and 30.7 (shares 53.40 / 26.56 / 13.33 / 6.71 % on seed 1, at 9dfe6f7 and
+  e97e301), `perf_fairness_short` seed 1 moves 21.8 B/clk instead of 23.6
+  with 52.87 / 26.95 / 13.58 / 6.60 %, and `perf_rt_latency` and
+  `perf_rt_latency_src` take 555 and 583 cycles instead of 544 and 564 (at
+  8aa137a). The cause is head-of-line blocking: write bursts leave the write
+  buffer in order, so while the burst at its head belongs to a queue at its
+  WR_CAP, no queue issues an AW, and the entries the cap keeps free stay idle.
+  In `perf_fairness` the weight-8 queue is past 28 outstanding bursts for 35
+  to 38% of its AW loads on seeds 1 and 2, and a copy without the cap check
+  gives the figures of Measured results exactly. A default of 30 still moves
+  28.1 B/clk. `perf_copy`, `perf_fill`, `perf_src_over` and both
+  `perf_rotate_420` runs keep their figures. The default stays at 28 for this
+  release, because it leaves four write entries to the other queues, as the
+  bandwidth regulation asks, while 32 keeps every figure but leaves none. An
+  AW choice that passes a capped head burst needs a write buffer that is not
+  in order and is left for later. `perf_fairness` seeds 3 and 4 and
+  `perf_fairness_short` seeds 2 to 4 have not been run with the cap.
 - Formal: the itb_rdma_track (depth 12), itb_wdma_track (7), itb_wdma counts
   (9) and jobs (7), itb_rdma_route fields (10) and itb_rot (10) proofs are
   bounded, because induction did not close within the run budget
