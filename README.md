@@ -315,20 +315,29 @@ parent's own (each lane instance counted as one), with 3,097 um2.
 `make pnr UNIT=<block>` lays out one block with the flow's default
 utilization (40%) and detailed routing capped at ten iterations, and `make
 layout-table` reads its row. "Change" is the setup slack lost or gained from
-`make sta` to the routed block. itb_rot was laid out at the RTL of 958ad78,
-before its output head register, and itb_walk_cmds (the walker's tile command
-store) at that of 66840cc, which is the store's present RTL. itb_rdma_stream
-(one read stream buffer with its plane-1 ring, 16 macros) was laid out at the
-RTL of 0221a16, whose units are those of the release. All three route every
-net with no DRC violation. itb_rdma_stream closes at both corners, but it lost
-104 ps of setup, more than the 100 ps placement margin, and itb_walk_cmds
-misses hold at the fast corner on its macros' write-data pins (Known issues).
+`make sta` to the routed block. "Input hold" times the block's inputs against
+a driver clocked at the least insertion of the laid-out blocks (that of
+itb_scale_coef) plus 20 ps (`syn/layout.tcl`). itb_rot was laid out at the RTL
+of 958ad78, before its output head register, and the first itb_walk_cmds at
+66840cc, when the walker's tile command store was five 64x256 macros.
+itb_walk_cmds was laid out again at 8cb3260, its present RTL, with the four
+command words in flops. itb_qos needed 20% utilization (`CORE_UTILIZATION=20`),
+because its 3,426 ports do not fit around a die of 40%. Every block routes
+every net with no DRC violation and no negative setup or hold between its own
+flops at either corner. None closes in full: itb_rdma_stream, itb_walk_cmds
+(8cb3260) and itb_qos lost more setup than their placement margin, the first
+itb_walk_cmds missed hold on its macros' write-data pins, and every block run
+with the input check misses hold at its inputs (Known issues). The first three
+rows were run before the input check existed.
 
-| Block | Cells | Area (um2) | RAM macros | Setup WC before placement | Setup WC | Change | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_rot | 13,295 | 3,939 | 8 | +97 ps | +16.7 ps | -80 ps | +43.9 ps | +236.8 ps | +6.3 ps | 0 | 160 to 229 ps | 98 to 137 ps |
-| itb_walk_cmds | 11,838 | 9,036 | 5 | +116 ps | +66.4 ps | -50 ps | +38.3 ps | +275.7 ps | -11.3 ps | 0 | 250 to 368 ps | 166 to 236 ps |
-| itb_rdma_stream | 14,588 | 6,212 | 16 | +110 ps | +6.3 ps | -104 ps | +55.1 ps | +204.5 ps | +8.4 ps | 0 | 182 to 257 ps | 114 to 180 ps |
+| Block | RTL | Cells | Area (um2) | RAM macros | Setup WC before placement | Setup WC | Change | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC | Input hold WC | Input hold BC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| itb_rot | 958ad78 | 13,295 | 3,939 | 8 | +97 ps | +16.7 ps | -80 ps | +43.9 ps | +236.8 ps | +6.3 ps | 0 | 160 to 229 ps | 98 to 137 ps | not run | not run |
+| itb_walk_cmds | 66840cc | 11,838 | 9,036 | 5 | +116 ps | +66.4 ps | -50 ps | +38.3 ps | +275.7 ps | -11.3 ps | 0 | 250 to 368 ps | 166 to 236 ps | not run | not run |
+| itb_rdma_stream | 0221a16 | 14,588 | 6,212 | 16 | +110 ps | +6.3 ps | -104 ps | +55.1 ps | +204.5 ps | +8.4 ps | 0 | 182 to 257 ps | 114 to 180 ps | not run | not run |
+| itb_walk_cmds | 8cb3260 | 32,975 | 5,228 | 0 | +116 ps | +41.3 ps | -75 ps | +55.2 ps | +269.3 ps | +28.7 ps | 0 | 208 to 240 ps | 122 to 146 ps | -65.3 ps | -44.2 ps |
+| itb_unpack_mask | 8cb3260 | 26,179 | 3,473 | 0 | +168 ps | +121.6 ps | -46 ps | +61.6 ps | +299.5 ps | +24.0 ps | 0 | 173 to 208 ps | 103 to 126 ps | -23.7 ps | -25.6 ps |
+| itb_qos | ce55f2a | 14,031 | 1,615 | 0 | +172 ps | +106.4 ps | -66 ps | +50.0 ps | +363.9 ps | +33.8 ps | 0 | 133 to 161 ps | 77 to 96 ps | +2.7 ps | -3.6 ps |
 
 ## Known issues
 
