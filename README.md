@@ -529,25 +529,35 @@ check.
   1,800 s time box (895673f), so it runs only in the Verilator copy
   (`dv/formal/README.md`). Accepted, because the deficit changes only by a
   quantum, a clamp down to four quanta or a charge.
-- The release sign-off of `make pnr` is not met. Three blocks with RAM
-  macros have been laid out (Implementation on ASAP7): itb_rot (RTL of
-  958ad78, before its output head register) and itb_rdma_stream (0221a16)
-  close at both corners with no DRC violation, and itb_walk_cmds (66840cc,
-  the store's present RTL) closes setup but misses hold at the fast corner by
-  11.3 ps on its macros' write-data pins, which take the block's inputs
-  through one input buffer and see the macros' clock 24 ps late. That was its
-  second run, and the fix (a write-data register inside the store) has not
-  been built. itb_wdma was stopped in detailed routing twice, at the RTL of
-  66840cc (30% utilization) with 10,056 violations after the first
-  iteration, and at 0221a16 (40%) with 11,608 after the first iteration,
-  which alone took about an hour, so neither run could end in a session. No
-  layout of the scaler's coefficient store (itb_scale_coef, whose 10
-  register-file macros are the only macros left in itb_scale), the unpack
-  row queue, the descriptor table block,
-  itb_pack or itb_sched at its present RTL has been run, no routed netlist
-  has been through `make gl`, and the minimum input delay has not been set
-  again from the clock insertion of the laid-out blocks. To be run in a later
-  release.
+- The release sign-off of `make pnr` is not met (Implementation on ASAP7).
+  Six layouts have been run, three of blocks with RAM macros (itb_rot,
+  itb_rdma_stream and the macro version of itb_walk_cmds) and three without
+  (itb_walk_cmds with its store in flops, itb_unpack_mask and itb_qos). Every
+  one routes with no DRC violation, but none closes in full. The three blocks
+  without macros lost 46, 75 and 66 ps of setup from `make sta`, so the 50 ps
+  placement margin for such blocks is too small and would round up to 80 ps,
+  and all three miss hold at their inputs by up to 65.3 ps at the slow corner
+  and 44.2 ps at the fast corner against a driver at the least clock
+  insertion. The constraints give the flow's hold repair a minimum input
+  delay counted from the block's own flop, so it does not see the gap between
+  its own insertion and the least insertion of the engine. Neither margin
+  nor the minimum input delay has been set again, and no unit has been
+  re-timed against a new margin, because only three blocks with macros have
+  been laid out. itb_wdma was stopped in detailed routing twice (10,056 and
+  11,608 violations after the first iteration). Its global route at 8cb3260
+  and 40% utilization has no overflow on any layer (13.8% of the routing
+  resources used, M2 at 31.5%), so congestion is not the cause, and the
+  violations arise in detailed routing, around its seven fakeregfile_32x46
+  macros, whose 153 pins sit on one 16.8 um edge at a 0.096 um pitch, or in
+  the pin access of the cells. The types of those violations have not been
+  read, and no fix has been tried. Not laid out: the scaler's coefficient
+  store (itb_scale_coef, the only macros left in itb_scale), the unpack row
+  queue, chroma and table blocks, the descriptor table block, itb_pack's
+  macro block, the walker's other macro blocks, the largest logic-only modules
+  of itb_walk, itb_unpack, itb_scale, itb_comp and itb_pack, itb_sched,
+  itb_regs, itb_rot and the itb_rdma stream buffer at the present RTL, the
+  itb_unpack_csc parent and lane, and itb_wdma. No routed netlist has been
+  through `make gl`. To be run in a later release.
 - itb_rdma_stream lost 104 ps of setup from `make sta` to the routed block,
   4 ps more than the 100 ps placement margin, which was set from itb_rot's
   80 ps loss (itb_walk_cmds lost 50 ps). The margin has not been set again,
