@@ -659,7 +659,10 @@ includes.
        behind them, not the low bursts already presented, which a starving
        memory holds while another queue's higher bursts wait, so the
        real-time tile waits behind them on the shared pipe. The remedy for
-       those is left open.
+       those is left open. Because write bursts leave the buffer in order, a
+       head burst of a queue at its WR_CAP holds every queue's AW, which
+       lowers the bytes moved in ``perf_fairness`` from 31.4 to 28.1 B/clk
+       on seed 1 at the default of 28 (README, Known issues).
      - ``qos_mark_check_starve`` seeds 1 and 2 (every value under a starving
        memory) and ``qos_wr_cap``. ``qos_rt_starve`` fails and is listed in
        ``dv/known_failures.list``: at seed 1 the real-time queue waited up to
