@@ -381,6 +381,26 @@ flow's timing gave +38.1 ps of setup at the slow corner, on the reset into the
 tracker's head register, +78.9 ps between flops, and no hold violation. The
 first iteration of detailed routing took about an hour and left 11,608
 violations, and the run was stopped there, so the block still has no row.
+Its global route was run again at 8cb3260 (``make pnr`` up to the flow's
+``grt`` step, 40% utilization). No layer has any overflow, 13.8% of the
+routing resources are used, and the most used layer is M2 at 31.5%. Global
+congestion is therefore not what stops detailed routing. The suspects left
+are the pin access of its seven fakeregfile_32x46 macros, which carry 153
+pins on one 16.8 um edge at a 0.096 um pitch, and that of the cells next to
+them. A detailed-routing run that writes the violation report was started but
+did not end in time to be read.
+
+Three blocks without macros were laid out at 8cb3260 and ce55f2a, two at a
+time on four threads each, then with a third beside them: itb_walk_cmds with
+its four command words in flops (the write register of 397b456 ran into the
+flow's buffer limit in clock-tree synthesis, with 2,756 hold buffers), the
+mask expander itb_unpack_mask, and itb_qos at 20% utilization, because its
+3,426 ports need a die perimeter of 329 um. The first detailed-routing run of
+itb_walk_cmds was killed for memory beside a second router and was run again
+from its global route. All three route with no violation and close setup and
+hold between their own flops at both corners. They lost 75, 46 and 66 ps of
+setup, against the 50 ps margin, and each misses hold at its inputs when the
+driver is clocked at the least insertion of the laid-out blocks.
 
 itb_unpack_csc had 125,647 cells, about twice what the flow places and routes
 in one block, so each of its eight lanes is now an itb_unpack_csc_lane of its
