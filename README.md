@@ -221,12 +221,12 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`, in `bash .ci/run` at d70b06e) | 95.5% (3,222 of 3,478 lines, 5,203 of 5,346 branches) | 90% |
-| Test-plan cover points (`make coverage`, at d70b06e) | 46 of 46 hit | all |
-| Formal proofs (`make formal`, in `bash .ci/run` at d70b06e) | 19 of 19 pass (18 proofs and the Verilator run of their copies), 12 unbounded and 6 bounded (see `dv/formal/README.md`) | all |
-| Mutants (`make mutants`, in `bash .ci/run` at d70b06e) | 54 rows: 46 killed, 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` on a clean clone of d70b06e, `env -i PATH="$PATH" CI=true taskset -c 2-7 bash .ci/run` (six cores, beside the two-core run below on the other two) | 1,730 s (29 minutes), 8,832 CPU s: test 1,294 s, formal 788 s, elab 444 s, lint 175 s, then mutants 434 s and coverage 25 s; 261 passed, 0 failed, no known failures. On eight cores at cff5c37, before the seed cut and the present order, it took 1,573 s and 10,546 CPU s | 30 minutes on eight cores |
-| The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of f2e7e0b, whose two-core order is that of d70b06e, beside the six-core runs on the other cores | 4,392 s (73 minutes), 8,634 CPU s: test 3,492 s, formal 1,512 s, elab 520 s, lint 182 s, then mutants 898 s and coverage 39 s; 261 passed, 0 failed, no known failures | 90 minutes on two cores |
+| Line and branch coverage (`make coverage`, in `bash .ci/run` at b6bed11) | 95.6% (3,345 of 3,602 lines, 5,353 of 5,496 branches) | 90% |
+| Test-plan cover points (`make coverage`, at b6bed11) | 46 of 46 hit | all |
+| Formal proofs (`make formal`, in `bash .ci/run` at b6bed11) | 20 of 20 pass (19 proofs and the Verilator run of their copies; bounded ones in `dv/formal/README.md`), the longest `itb_sched.sby progress` at 517 s | all |
+| Mutants (`make mutants`, in `bash .ci/run` at b6bed11) | 57 rows: 49 killed (M61 to M63 of itb_qos by its proof), 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
+| `bash .ci/run` on a clean clone of b6bed11, `env -i PATH="$PATH" CI=true bash .ci/run` on eight cores, beside one layout run on two threads | 1,098 s (18 minutes), 6,833 CPU s: test 819 s, formal 517 s, elab 226 s, lint 97 s, then mutants 277 s and coverage 13 s; 285 passed, 0 failed, one known failure (`qos_rt_starve` seed 1). At d70b06e on six cores it took 1,730 s and 8,832 CPU s | 30 minutes on eight cores |
+| The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of f2e7e0b, whose two-core order is that of d70b06e, beside the six-core runs on the other cores (not run again at b6bed11, whose eight-core run took fewer CPU seconds) | 4,392 s (73 minutes), 8,634 CPU s: test 3,492 s, formal 1,512 s, elab 520 s, lint 182 s, then mutants 898 s and coverage 39 s; 261 passed, 0 failed, no known failures | 90 minutes on two cores |
 
 ### Implementation on ASAP7
 
