@@ -387,8 +387,9 @@ routing resources are used, and the most used layer is M2 at 31.5%. Global
 congestion is therefore not what stops detailed routing. The suspects left
 are the pin access of its seven fakeregfile_32x46 macros, which carry 153
 pins on one 16.8 um edge at a 0.096 um pitch, and that of the cells next to
-them. A detailed-routing run that writes the violation report was started but
-did not end in time to be read.
+them. A detailed-routing run was started while the global-route step was
+still repairing antennas in the same folder, and it stopped on that step's
+missing log, so no violation report of detailed routing exists yet.
 
 Three blocks without macros were laid out at 8cb3260 and ce55f2a, two at a
 time on four threads each, then with a third beside them: itb_walk_cmds with
