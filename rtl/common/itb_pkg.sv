@@ -334,6 +334,23 @@ package itb_pkg;
 
   typedef logic [QOS_W-1:0] itb_qos_t;
 
+  // Highest QoS value among the member queues, 0 for none
+  function automatic itb_qos_t qos_highest(logic [QUEUES-1:0] member, itb_qos_t [QUEUES-1:0] value);
+    itb_qos_t result;
+    result = '0;
+    for (int level = 1; level < (1 << QOS_W); level++) begin
+      logic any;
+      any = 1'b0;
+      for (int q = 0; q < QUEUES; q++) any |= member[q] && (value[q] >= QOS_W'(level));
+      if (any) result = QOS_W'(level);
+    end
+    return result;
+  endfunction
+
+  function automatic itb_qos_t qos_larger(itb_qos_t a, itb_qos_t b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Per-queue configuration from the queue pages and the secure page
   typedef struct packed {
     itb_addr_t              ring_base;

@@ -91,23 +91,6 @@ module itb_rdma
     itb_prot_t       prot;
   } ar_t;
 
-  // Highest value among the member queues, 0 for none
-  function automatic itb_qos_t highest(logic [QUEUES-1:0] member, itb_qos_t [QUEUES-1:0] value);
-    itb_qos_t result;
-    result = '0;
-    for (int level = 1; level < (1 << QOS_W); level++) begin
-      logic any;
-      any = 1'b0;
-      for (int q = 0; q < QUEUES; q++) any |= member[q] && (value[q] >= QOS_W'(level));
-      if (any) result = QOS_W'(level);
-    end
-    return result;
-  endfunction
-
-  function automatic itb_qos_t larger(itb_qos_t a, itb_qos_t b);
-    return (a > b) ? a : b;
-  endfunction
-
   // Segment intake
   // The segment skid's ready depends on its fill alone, which keeps the stream
   // decode off the ready port. A segment for a stream whose queue is full waits
@@ -313,11 +296,11 @@ module itb_rdma
   itb_qos_t               desc_qos;
   itb_qos_t [BUFFERS-1:0] pipe_qos;
 
-  assign desc_qos = larger(i_qos_value[dreq.queue], inherit_r[0]);
+  assign desc_qos = qos_larger(i_qos_value[dreq.queue], inherit_r[0]);
 
   always_comb begin
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-      pipe_qos[buffer] = larger(i_qos_value[burst_tag[buffer].queue], inherit_r[buffer+1]);
+      pipe_qos[buffer] = qos_larger(i_qos_value[burst_tag[buffer].queue], inherit_r[buffer+1]);
     end
   end
 
@@ -406,7 +389,7 @@ module itb_rdma
   assign ar_ready = i_rst_n && !ar_skid_valid_r;
   assign ar_load  = !ar_valid || i_rd_arready;
   assign ar_next  = ar_skid_valid_r ? ar_skid_r : issue_ar;
-  assign skid_qos = larger(i_qos_value[ar_skid_r.owner], inherit_r[ar_skid_r.id]);
+  assign skid_qos = qos_larger(i_qos_value[ar_skid_r.owner], inherit_r[ar_skid_r.id]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -501,8 +484,8 @@ module itb_rdma
     if (!i_rst_n) begin
       inherit_r <= '0;
     end else begin
-      inherit_r[0] <= highest(wait_member[0] | i_id0_wait, i_qos_value);
-      for (int id = 1; id < IDS; id++) inherit_r[id] <= highest(wait_member[id], i_qos_value);
+      inherit_r[0] <= qos_highest(wait_member[0] | i_id0_wait, i_qos_value);
+      for (int id = 1; id < IDS; id++) inherit_r[id] <= qos_highest(wait_member[id], i_qos_value);
     end
   end
 

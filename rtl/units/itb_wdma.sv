@@ -70,7 +70,6 @@ module itb_wdma
   localparam logic [31:0] RECORD_DONE = 32'd1;
   localparam int unsigned RECORD_INDEX_LSB = 32;
   localparam int unsigned RECORD_BYTES_LSB = 64;
-  localparam int unsigned QOS_LEVELS = 1 << QOS_W;
   localparam int unsigned MARKS_W = $clog2(BURST_BEATS + 1);
   localparam int unsigned WAITING_W = $clog2(BUF_DEPTH + 1);
   localparam logic [7:0] RECORD_CHARGE = 8'd32;
@@ -168,7 +167,6 @@ module itb_wdma
   marks_t                           fill_marks_r;
   waiting_t    [        QUEUES-1:0] waiting_r;
   logic        [        QUEUES-1:0] waits;
-  logic        [      QOS_LEVELS:0] qos_level;
   itb_qos_t                         inherit_nxt;
   itb_qos_t                         inherit_r;
 
@@ -387,8 +385,7 @@ module itb_wdma
   end
 
   // The burst takes the higher of its own queue's value and the inherited one
-  assign aw_own_qos = (i_qos_value[aw_head_queue] > inherit_r) ? i_qos_value[aw_head_queue]
-      : inherit_r;
+  assign aw_own_qos = qos_larger(i_qos_value[aw_head_queue], inherit_r);
 
   assign o_wr_awvalid = i_rst_n && aw_valid_r;
   assign o_wr_awid = aw_queue_r;
@@ -443,21 +440,12 @@ module itb_wdma
     end
   end
 
-  // Inherited value. A level is set when some waiting queue's value reaches it,
-  // and the top set level is the maximum. The levels above the top stay clear.
+  // Inherited value: the highest value among the queues with beats waiting
   always_comb begin
     for (int q = 0; q < QUEUES; q++) waits[q] = waiting_r[q] != '0;
-    qos_level = '0;
-    for (int v = 1; v < QOS_LEVELS; v++) begin
-      for (int q = 0; q < QUEUES; q++) begin
-        if (waits[q] && (i_qos_value[q] >= QOS_W'(v))) qos_level[v] = 1'b1;
-      end
-    end
-    inherit_nxt = '0;
-    for (int v = 1; v < QOS_LEVELS; v++) begin
-      if (qos_level[v] && !qos_level[v+1]) inherit_nxt |= QOS_W'(v);
-    end
   end
+
+  assign inherit_nxt = qos_highest(waits, i_qos_value);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) inherit_r <= '0;
