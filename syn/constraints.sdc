@@ -5,7 +5,8 @@ set clock_uncertainty 50
 # Hold is checked on one clock edge, so jitter takes no part in it, and after
 # clock-tree synthesis the skew inside a block is timed, not estimated. We keep
 # 20 ps of hold uncertainty and count the skew between two units' trees once,
-# in the minimum input delay of the receiving unit. With the full 50 ps on
+# in the minimum input delay of the receiving unit: a driver clocked unit_skew
+# early takes that much off its 20 ps of clock to output. With the full 50 ps on
 # every hold check, the hold repair of itb_rot and itb_walk_cmds ran into the
 # flow's limit on inserted buffers at their RAM macro pins (50 ps of library
 # hold time).
@@ -52,7 +53,7 @@ proc port_delay {kind delay ports} {
     set_$kind -clock i_clk -reference_pin $reference_pin {*}$delay $ports
   }
 }
-set input_min [expr {20 + $unit_skew}]
+set input_min [expr {20 - $unit_skew}]
 set output_min 20
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
