@@ -154,8 +154,9 @@ of which at most 92 carry surface data (IDs 1 to 5). A queue has at most
 
 ``ARUSER`` carries the queue's stream ID and ``ARPROT`` its AxPROT. For
 surface and table reads they are the values latched when the job entered
-LOAD. A descriptor read carries the values in the secure page when the read is
-issued. No descriptor field can change either of them.
+LOAD. A descriptor read carries the values that STREAM_ID and PROT held when
+the engine started the fetch of its slot. No descriptor field can change
+either of them.
 
 The engine reads a byte only if its 32-byte beat also holds a byte of one of
 these: the descriptor slot being fetched, the table block of a job that loads
@@ -210,7 +211,9 @@ rules are these:
   with OKAY.
 * A write to a read-only register is ignored with OKAY.
 * Writes are byte-granular: only bytes whose WSTRB bit is set are written, and
-  a clamp is applied to the merged value. TAIL, CTRL and IRQ_STATUS are the
+  a clamp is applied to the merged value. The clamp applies to the whole
+  merged register value, so bits above a field count, except for WR_CAP, which
+  is clamped from bits [21:16] alone. TAIL, CTRL and IRQ_STATUS are the
   exception. They are written only when all four strobe bits are set, and a
   write with any other strobe is ignored with OKAY.
 * Any access to the secure page with AxPROT[1] = 1 answers SLVERR and has no
@@ -540,6 +543,7 @@ did not ask for keeps its contents. For example, a job with LOAD_CLUT whose
 table read returns SLVERR halts the queue, and after RESUME a CLUT8 job
 without LOAD_CLUT renders with an undefined palette while the queue's
 polyphase coefficients are still those of its last clean LOAD_COEF.
+A job rejected by VALIDATE loads nothing and leaves the tables as they were.
 
 Pixel formats
 =============
@@ -1135,7 +1139,14 @@ Value    State       Activity
 8        HALT        Stopped after a fault, until RESUME
 =======  ==========  =========================================================
 
-When the record's write response returns, HEAD advances by one. If the
+A job enters RECORD when its record is queued for writing, which can be some
+cycles after its last write response, and an ABORT that acts before then
+aborts it. An ABORT acts in the first cycle in which its write response is
+offered.
+
+When the record's write response returns, HEAD advances by one. A read whose
+address is accepted two or more cycles after that response sees the new HEAD
+and STATUS. If the
 descriptor has IRQ_DONE set, IRQ_STATUS.DONE is set at the same time or one
 cycle later, never before HEAD has moved. The
 queue then takes the next job or goes back to IDLE. While a job runs, the
@@ -1208,7 +1219,8 @@ Validation
 VALIDATE checks the destination and every present surface that is not solid
 (see `Sources used`_), whatever the operation, and ignores the fields of the
 others. When several checks fail, the lowest code is reported. No table or
-surface is read for a rejected job.
+surface is read for a rejected job. With SRC2_IS_DST the source 2 block,
+steps, inverses and filter bits are ignored.
 
 ODD_EDGE applies to YUV422 and YUV420_2P destinations. The destination rect x
 and width, the surface width and the x0 and x1 of every enabled clip rect must
@@ -1252,6 +1264,10 @@ after it, clears HALTED and lets the queue continue if ENABLE is 1 and TAIL is
 not HEAD. With ENABLE 0 the queue goes to IDLE. RESUME in any other state has
 no effect. FAULT_SYN, FAULT_ADDR and FAULT_INDEX keep their values.
 
+A RESUME written while a younger job still runs or a descriptor fetch is
+outstanding takes effect once they have ended, and STATUS shows HALT until
+then. A younger job that faults meanwhile counts as faulting in HALT.
+
 Overlapping surfaces
 ====================
 
@@ -1275,8 +1291,9 @@ Determination FlowChart").
 
 A flagged job is a translation when exactly one source plane overlaps, that
 plane is plane 0 of a source with mode 0, both steps 1.0 and REPEAT clear, it
-has the same base, stride and bytes per pixel as the destination plane 0, and
-it meets no chroma plane of the destination. A job in which a chroma plane
+has the same base, stride and bytes per pixel as the destination plane 0, it
+meets no chroma plane of the destination, and the job reads back no YUV422 or
+YUV420_2P destination. A job in which a chroma plane
 overlaps is never a translation.
 A translation runs right to left when ``dst.x > src.x`` and bottom up when
 ``dst.y > src.y``, and otherwise left to right and top down. Its result is the
@@ -1374,6 +1391,10 @@ deficit is below four quanta, so from the second cycle after the ring empties
 it holds less than five quanta. A real-time queue receives no refill while it
 has no tile. The engine may switch queues at any tile boundary. A queue that
 its byte bucket caps follows the rules of `Cap`_ instead.
+
+A tile waits for the tiles ahead of it in its pipe and on the write path,
+whatever their queue, so a queue whose memory answers slowly also delays the
+tiles of other queues that follow its own.
 
 Bandwidth regulation
 ====================
