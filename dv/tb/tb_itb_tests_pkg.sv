@@ -1460,7 +1460,7 @@ package tb_itb_tests_pkg;
     endtask
 
     // Throughput at fixed 200-cycle latency without back-pressure
-    task automatic measure(string name, tb_desc d, real target);
+    task automatic measure(string name, tb_desc d, real target, string placement);
       tb_job job;
       longint unsigned start;
       longint unsigned stop;
@@ -1475,33 +1475,82 @@ package tb_itb_tests_pkg;
       stop = vif.cycle;
       rate = real'(d.dst.w * d.dst.h) / real'(stop - start);
       verdict = (rate < target) ? "missed" : "met";
-      $display("PERF %s %0.2f px/clk, target %0.1f %s, %0d cycles", name, rate, target, verdict,
-               stop - start);
+      $display("PERF %s %0.2f px/clk, target %0.1f %s, %0d cycles, %s", name, rate, target, verdict,
+               stop - start, placement);
       cluster.wait_idle(0);
+      if (rate < target)
+        tb_run::fail($sformatf("%s at %0.3f px/clk, below the %0.1f target (%s)", name, rate, target, placement));
+    endtask
+
+    // Surface base at a byte offset into a 4 KB page
+    function longint unsigned alloc_at(longint unsigned bytes, int offset);
+      longint unsigned addr;
+      addr = ((next_addr + 64'hFFF) & ~64'hFFF) + 64'(offset);
+      next_addr = (addr + bytes + 255) & ~64'hFF;
+      return addr;
+    endfunction
+
+    // A 4-byte page offset off both 2 KB lines of the page
+    function int off_line();
+      return 4 * int'(tb_rng::range(1, 511)) + 2048 * int'(tb_rng::range(0, 1));
+    endfunction
+
+    // Placement of the 1280x720 ARGB8888 surfaces of perf_copy, perf_fill and perf_src_over.
+    // Seed 1 keeps every base on a page and the rect at x 0. Seed 2 puts the destination 20
+    // bytes below a 2 KB line, and seed 3 puts it at 0xEF0 with the sources at 0x874 and
+    // 0xFEC. Later seeds draw every offset and a rect x inside a wider destination.
+    tb_surf_t perf_src[2];
+    tb_surf_t perf_dst;
+    string perf_placement;
+
+    task automatic place_perf_surfaces(int sources);
+      int dst_offset;
+      int src_offset[2];
+      int dst_width;
+      int dst_x;
+      dst_offset = 0;
+      src_offset = '{0, 0};
+      dst_width = 1280;
+      dst_x = 0;
+      case (tb_run::seed)
+        1: ;
+        2: dst_offset = 'h7EC;
+        3: begin
+          dst_offset = 'hEF0;
+          src_offset = '{'h874, 'hFEC};
+        end
+        default: begin
+          dst_offset = off_line();
+          src_offset = '{off_line(), off_line()};
+          dst_width = 1280 + int'(tb_rng::range(2, 640));
+          dst_x = int'(tb_rng::range(1, dst_width - 1280));
+        end
+      endcase
+
+      perf_placement = "";
+      for (int i = 0; i < sources; i++) begin
+        perf_src[i] = make_surf(alloc_at(1280 * 720 * 4, src_offset[i]), FMT_ARGB8888, 1280, 720);
+        perf_placement = {perf_placement, $sformatf("src%0d 0x%0h, ", i + 1, perf_src[i].base)};
+      end
+      perf_dst = make_surf(alloc_at(64'(dst_width) * 720 * 4, dst_offset), FMT_ARGB8888, dst_width, 720);
+      perf_dst = with_rect(perf_dst, dst_x, 0, 1280, 720);
+      perf_placement = {perf_placement, $sformatf("dst 0x%0h x %0d of %0d", perf_dst.base, dst_x, dst_width)};
     endtask
 
     task automatic test_perf_copy();
-      tb_surf_t src;
-      tb_surf_t dst;
-      src = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
-      dst = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
-      measure("copy_1280x720", copy_job(src, dst), 3.6);
+      place_perf_surfaces(1);
+      measure("copy_1280x720", copy_job(perf_src[0], perf_dst), 3.6, perf_placement);
     endtask
 
     task automatic test_perf_fill();
-      tb_surf_t dst;
-      dst = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
-      measure("fill_1280x720", fill_job(dst, 32'hFF20_4060), 3.6);
+      place_perf_surfaces(0);
+      measure("fill_1280x720", fill_job(perf_dst, 32'hFF20_4060), 3.6, perf_placement);
     endtask
 
     task automatic test_perf_src_over();
-      tb_surf_t src1;
-      tb_surf_t src2;
-      tb_surf_t dst;
-      src1 = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
-      src2 = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
-      dst = make_surf(alloc(1280 * 720 * 4), FMT_ARGB8888, 1280, 720);
-      measure("src_over_1280x720", blend_job(src1, src2, dst, PD_SRC_OVER), 3.4);
+      place_perf_surfaces(2);
+      measure("src_over_1280x720", blend_job(perf_src[0], perf_src[1], perf_dst, PD_SRC_OVER), 3.4,
+              perf_placement);
     endtask
 
     // Worked examples of the specification through the reference model
@@ -2228,11 +2277,16 @@ package tb_itb_tests_pkg;
                perf_verdict(worst_surface <= 2500));
       $display("PERF rt_doorbell_to_descriptor_read %0d cycles target 2500%s", worst_desc,
                perf_verdict(worst_desc <= 2500));
+      if (worst_desc > 2500)
+        tb_run::fail($sformatf("real-time doorbell reached its first read after %0d cycles", worst_desc));
+      if (worst_surface > 2500)
+        tb_run::fail($sformatf("real-time doorbell reached its first surface read after %0d cycles", worst_surface));
       for (int q = 0; q < QUEUES; q++) if (q != rt_q) host_of(q).wait_idle(q);
     endtask
 
-    // Output pixels per clock from the doorbell to the completion interrupt
-    task automatic measure_rate(string name, int q, tb_desc d, real target, string note);
+    // Output pixels per clock from the doorbell to the completion interrupt. A job that only
+    // stands in for the one of a target prints the target without failing below it.
+    task automatic measure_rate(string name, int q, tb_desc d, real target, string note, bit binding = 1);
       tb_job job;
       longint unsigned start;
       longint unsigned stop;
@@ -2247,6 +2301,8 @@ package tb_itb_tests_pkg;
                note);
       $display("  %0d cycles", stop - start);
       host_of(q).wait_idle(q);
+      if (binding && rate < target)
+        tb_run::fail($sformatf("%s at %0.3f px/clk, below the %0.1f target", name, rate, target));
     endtask
 
     // Rotation by 90 degrees with 2:1 downscale onto 1280x720, then at an unaligned x.
@@ -2268,14 +2324,14 @@ package tb_itb_tests_pkg;
       tb_mem_cfg::no_backpressure(200);
       setup(0);
       measure_rate("rot90_down2_argb8888", 0, rotate_down2(0, 0), 2.8,
-                   " (the target is for a 4:2:0 source; ARGB8888 reads 16 B per output pixel)");
+                   " (the target is for a 4:2:0 source; ARGB8888 reads 16 B per output pixel)", 0);
     endtask
 
     task automatic test_perf_rotate_unaligned();
       tb_mem_cfg::no_backpressure(200);
       setup(0);
       measure_rate("rot90_down2_argb8888_unaligned_x", 0, rotate_down2(5, 7), 2.8,
-                   " (the target is for a 4:2:0 source; ARGB8888 reads 16 B per output pixel)");
+                   " (the target is for a 4:2:0 source; ARGB8888 reads 16 B per output pixel)", 0);
     endtask
 
     // A rotated job on an 8192x8192 destination clipped to one pixel of its last tile,

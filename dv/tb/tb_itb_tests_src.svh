@@ -761,6 +761,8 @@
                rate_ui);
       $display("PERF alternate_420_argb_write_gap %0d cycles target 200%s", gap_both,
                perf_verdict(gap_both < 200));
+      if (gap_both >= 200)
+        tb_run::fail($sformatf("write gap of %0d cycles between the alternating queues", gap_both));
     endtask
 
     // A real-time doorbell while the other queues run 1/16 downscales of CLUT8, mono-1, A8
@@ -841,6 +843,8 @@
                perf_verdict(worst_surface <= 2500));
       if (worst_desc > 2500)
         tb_run::fail($sformatf("real-time doorbell reached its first read after %0d cycles", worst_desc));
+      if (worst_surface > 2500)
+        tb_run::fail($sformatf("real-time doorbell reached its first surface read after %0d cycles", worst_surface));
       for (int q = 0; q < QUEUES; q++) if (q != rt_q) host_of(q).wait_idle(q);
     endtask
 
