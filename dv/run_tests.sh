@@ -22,14 +22,15 @@ cov=$build/cov-$mode
 rm -rf "$cov" "$build"/*.done
 mkdir -p "$cov"
 
-is_known() { grep -qx "$1" <<<"$known"; }
+is_known() { grep -Fqx -- "$1" <<<"$known"; }
 
 # Tree fingerprint, so that make coverage and the mutants know whether this run is current
 tree_hash() {
   find rtl dv -type f ! -name '*.pyc' | LC_ALL=C sort | xargs md5sum | md5sum | cut -d' ' -f1
 }
 
-# Run one binary into its own coverage file; pass needs exit 0, "TEST PASSED" and no "TEST FAILED"
+# Run one binary into its own coverage file; pass needs exit 0, "TEST PASSED" and no "TEST FAILED".
+# Each CHECK-PASS or CHECK-FAIL line of the log becomes a result <run>.<check> of its own.
 run_one() {
   local name=$1 log=$2 start=$SECONDS
   shift 2
@@ -41,6 +42,7 @@ run_one() {
     echo "FAIL $name" >>"$results"
     echo "fail $name" >>"$cov/runs.txt"
   fi
+  sed -n "s/^CHECK-\(PASS\|FAIL\) \([A-Za-z0-9_]*\)/\1 $name.\2/p" "$log" >>"$results"
   echo "$name $((SECONDS - start))" >>"$seconds"
   grep -h "^PERF " "$log" >>"$build/perf.txt" 2>/dev/null || true
 }

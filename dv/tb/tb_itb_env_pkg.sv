@@ -25,6 +25,13 @@ package tb_itb_env_pkg;
     static function void note(string msg);
       $display("[%0t] %s: %s", $time, test_name, msg);
     endfunction
+
+    // A named check neither ends nor fails the test. dv/run_tests.sh turns each CHECK line
+    // into a result of its own, so the known-failure list can name one check of a run.
+    static function void check(string name, bit passed, string msg);
+      if (passed) $display("CHECK-PASS %s", name);
+      else $display("CHECK-FAIL %s %s", name, msg);
+    endfunction
   endclass
 
   // QoS arbitration of the memory model's read data and write responses

@@ -432,12 +432,12 @@
                rate_beside, rate_alone, 0.8 * rate_alone, perf_verdict(rate_beside >= 0.8 * rate_alone));
       $display("  low queue %0d bursts at QOS_OVER 1: %0d, at QOS_IN 8 or raised: %0d", low_q, qos_bursts(low_q, 1),
                qos_bursts(low_q, 8) + qos_bursts(low_q, 12) + qos_bursts(low_q, 6));
-      if (first_beside > 2500)
-        tb_run::fail($sformatf("real-time first surface read %0d cycles after its doorbell beside the low queue",
-                               first_beside));
-      if (rate_beside < 0.8 * rate_alone)
-        tb_run::fail($sformatf("real-time job rate %0.3f per 1000 cycles beside the low queue, %0.3f without it",
-                               rate_beside, rate_alone));
+      tb_run::check("first_read", first_beside <= 2500,
+                    $sformatf("real-time first surface read %0d cycles after its doorbell beside the low queue",
+                              first_beside));
+      tb_run::check("job_rate", rate_beside >= 0.8 * rate_alone,
+                    $sformatf("real-time job rate %0.3f per 1000 cycles beside the low queue, %0.3f without it",
+                              rate_beside, rate_alone));
 
       // Both queues drain in mode OFF with the memory arbitrating as usual
       mem_starve_below(0);

@@ -344,8 +344,11 @@ rows were run before the input check existed.
 Each line names a failing check, a missed target or a limit of this release,
 with its figure and cause, and says what was decided. Checks listed in
 `dv/known_failures.list` are reported by CI as known failures and do not fail
-it. The list names single tests or single dumped jobs, never a whole kind of
-check.
+it. The list names single checks, never a whole run or kind of check. A check
+of one run is listed as `<run>.<check>` (for example
+`qos_rt_starve_s1.first_read`). The test runner gives each `CHECK-PASS` or
+`CHECK-FAIL` line of the testbench a result of that name, and any other
+failure of the run still fails it. A dumped job is listed by its kind and job.
 
 - `qos_rt_starve` (seed 1, listed in `dv/known_failures.list`) misses the
   real-time latency beside a queue marked low (`make test`). Under a memory
