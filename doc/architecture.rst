@@ -935,14 +935,22 @@ entries in use and the beat waits of every unpack fetch at the end of a test.
 
 The read ID is the stream number, and data of one ID returns in order, so each
 ring fills in order and the tracker is a set of per-stream FIFOs over 96
-shared entries. Each entry keeps the job tag and burst address for error
-capture. Four entries are reserved for ID 0 and each queue is capped at its
-RD_CAP (88 by default), so other queues always keep some entries.
+shared entries. Each entry keeps the queue, the job tag of a surface burst
+and the burst address for error capture. Four entries are reserved for ID 0
+and each queue is capped at its RD_CAP (88 by default), so other queues always
+keep some entries.
 
-An SLVERR or DECERR marks the burst. The first error of a job goes to itb_desc,
-which records the fault and raises ``o_aborted`` for the tag. The errored data
-and the rest of the job's tiles in flight still flow through the pipes, so
-every buffer stays in step, and itb_wdma drops all of that job's writes.
+An SLVERR or DECERR on a surface burst (IDs 1 to 5) marks the burst. The first
+error of a job goes to itb_desc, which records the fault and raises
+``o_aborted`` for the tag. The errored data and the rest of the job's tiles in
+flight still flow through the pipes, so every buffer stays in step, and
+itb_wdma drops all of that job's writes.
+
+The tracker reports no error on ID 0, because an ID 0 entry names only its
+queue. itb_desc takes a descriptor or table error from the beat itself and
+charges it to the job in the fetch's FIFO of outstanding bursts. For a
+descriptor fetched ahead, that job is not the one the walker runs, so the
+running job completes and the queue halts at the prefetched index.
 
 Byte buckets
 ------------
@@ -1575,7 +1583,7 @@ itb_walk, itb_pack     itb_packcmd_t         Tile or marker      Format, swizzle
 itb_pack, itb_wdma     itb_wbeat_t           Beat or marker      Address, data, strobes and last beat of a burst. An end-of-job marker carries the record address and index, a fence marker no strobes
 itb_wdma, itb_walk     fence                 Fence marker        Tag of a fence marker whose earlier write bursts have all responded
 itb_wdma, itb_desc     itb_retire_t          Job                 Job finished: ok with the record written, or aborted and drained
-rdma, wdma to desc     itb_buserr_t          Error               Tag, response and burst address. The first error of a job sets its fault
+rdma, wdma to desc     itb_buserr_t          Error               Tag, response and burst address, from rdma for surface bursts only. The first error of a job sets its fault
 =====================  ====================  ==================  ============================================================
 
 The pipes report back only ``tile_done``, a pulse per pipe when the last row

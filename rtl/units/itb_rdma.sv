@@ -34,7 +34,7 @@ module itb_rdma
     input  logic       [BUFFERS-1:0] i_rbeat_ready,
     output itb_rbeat_t [BUFFERS-1:0] o_rbeat,
 
-    // Errors and byte counts
+    // Surface read errors and byte counts
     output logic        o_rd_err_valid,
     output itb_buserr_t o_rd_err,
     output logic        o_rd_bytes_valid,
@@ -319,6 +319,8 @@ module itb_rdma
 
   assign issue_valid = grant_desc || (grant_pipe != '0);
 
+  // An ID 0 burst names only its queue, for the cap and the byte count. Its
+  // parity is no job's, so the tracker reports no error of ID 0.
   always_comb begin
     issue_id   = '0;
     issue_tag  = '{queue: dreq.queue, parity: 1'b0};

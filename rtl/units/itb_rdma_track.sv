@@ -2,7 +2,9 @@
 // in-order linked list per read ID because data of one ID returns in issue order.
 // An issued burst takes a recycled entry (or a never-used one after reset) and joins
 // the tail of its ID's list; RLAST pops the head. The entry is read one cycle after
-// each beat to report bytes and the first error of the burst, then recycled.
+// each beat to report bytes and the first error of the burst, then recycled. Errors
+// of ID 0 are not reported, because itb_desc charges a descriptor or table beat to
+// the job that fetched it, which an ID 0 entry does not name.
 module itb_rdma_track
   import itb_pkg::*;
 #(
@@ -206,7 +208,7 @@ module itb_rdma_track
   end
 
   assign look_err        = look_resp_r[1];
-  assign first_err       = look_valid_r && look_err && !err_seen_r[look_id_r];
+  assign first_err       = look_valid_r && look_err && (look_id_r != '0) && !err_seen_r[look_id_r];
   assign release_valid   = look_valid_r && look_last_r;
   assign release_entry   = look_entry_r;
   assign o_release_valid = release_valid;
@@ -299,6 +301,14 @@ module itb_rdma_track
   a_beat_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       look_valid_r && (look_id_r != '0) && (look_index_r == '0) |-> look_pos_r == beat_entry.pos);
+  a_err_surface_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> $past(
+      i_beat_valid, 2
+  ) && $past(
+      i_beat_resp[1], 2
+  ) && ($past(
+      i_beat_id, 2
+  ) != '0));
 `endif
 
 endmodule

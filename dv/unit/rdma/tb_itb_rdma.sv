@@ -162,6 +162,7 @@ module tb_itb_rdma;
   longint unsigned                bytes_reported            [ QUEUES];
   int unsigned                    errors_expected = 0;
   int unsigned                    errors_reported = 0;
+  int unsigned                    desc_errors = 0;
   int unsigned                    segments_sent = 0;
   int unsigned                    dreqs_sent = 0;
   int unsigned                    ar_count = 0;
@@ -678,7 +679,10 @@ module tb_itb_rdma;
           rresp <= resp;
           rlast <= (memory[id][0].sent == memory[id][0].len);
           bytes_expected[queue] += 32;
-          if (resp != RESP_OKAY && !memory[id][0].err_seen) begin
+          // itb_desc takes an ID 0 error from the descriptor beat, so only surface
+          // bursts are reported
+          if (resp != RESP_OKAY && id == 0) desc_errors++;
+          if (resp != RESP_OKAY && id != 0 && !memory[id][0].err_seen) begin
             itb_buserr_t report;
             report.tag  = memory[id][0].tag;
             report.resp = resp;
@@ -916,8 +920,9 @@ module tb_itb_rdma;
     check_bytes("random");
     $display("phase random 2: %0d segments, %0d descriptor requests, %0d beats checked",
              segments_sent, dreqs_sent, beats_checked);
-    $display("bus errors: %0d expected, %0d reported; most outstanding %0d, on stream 0 %0d",
-             errors_expected, errors_reported, max_outstanding, max_outstanding_desc);
+    $display(
+        "bus errors: %0d expected, %0d reported, %0d descriptor beats; most outstanding %0d, on stream 0 %0d",
+        errors_expected, errors_reported, desc_errors, max_outstanding, max_outstanding_desc);
     covered = limits_covered();
     $display(
         "QoS: %0d bursts checked, %0d raised by inheritance (%0d on id 0), %0d at their own value",
@@ -982,8 +987,8 @@ module tb_itb_rdma;
     drain(20000);
     check_bytes("R rate");
 
-    if (errors_reported != errors_expected || errors_expected == 0) begin
-      fail("bus error reports do not match");
+    if (errors_reported != errors_expected || errors_expected == 0 || desc_errors == 0) begin
+      fail("bus error reports do not match, or no descriptor beat had an error");
     end
     if (!covered) fail("a buffer, tracker or cap limit was never reached");
     if (errors == 0) begin
