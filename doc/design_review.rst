@@ -664,8 +664,9 @@ includes.
        lowers the bytes moved in ``perf_fairness`` from 31.4 to 28.1 B/clk
        on seed 1 at the default of 28 (README, Known issues).
      - ``qos_mark_check_starve`` seeds 1 and 2 (every value under a starving
-       memory) and ``qos_wr_cap``. ``qos_rt_starve`` fails and is listed in
-       ``dv/known_failures.list``: at seed 1 the real-time queue waited up to
+       memory) and ``qos_wr_cap``. The first-read and job-rate checks of
+       ``qos_rt_starve`` fail and are listed in ``dv/known_failures.list``:
+       at seed 1 the real-time queue waited up to
        4,453 cycles for its first surface read and ran 0.161 jobs per 1,000
        cycles against 0.305 without the low queue
    * - Q5

@@ -387,7 +387,12 @@ Running
 in ``dv/tests.list`` and prints one line per test and a count. ``make
 test-unit`` and ``make test-top`` run one half, and ``make perf`` runs the
 performance tests of ``dv/perf.list``. A test passes when it exits cleanly,
-prints ``TEST PASSED`` and no ``TEST FAILED``. A run still going after 1,800 s
+prints ``TEST PASSED`` and no ``TEST FAILED``. A throughput or latency test
+fails below the requirements' target it measures. A check that a test names
+(a ``CHECK-PASS`` or ``CHECK-FAIL`` line, for example ``first_read``) is also
+a result of its own, ``<run>.<check>``, so ``dv/known_failures.list`` can name
+one check of a run and leave every other check of that run in force. A named
+check that fails does not by itself fail its run. A run still going after 1,800 s
 of wall time fails. That limit only catches a hung binary, because the
 testbench's cycle watchdog ends a stuck test, and it leaves room for the
 longest test (``tile_bound_serial_wide``, 398 CPU seconds alone at 0221a16)
