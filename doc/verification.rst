@@ -18,7 +18,7 @@ models:
 =====================  ===============================================================
 Model                  Behaviour
 =====================  ===============================================================
-AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written, optional arbitration by QoS and a slow write range (see `Bandwidth regulation`_)
+AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, a fixed write latency of its own if set, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written, optional arbitration by QoS and a slow write range (see `Bandwidth regulation`_)
 Host models            One per virtual machine, owning its queues' pages and rings. It writes descriptors, rings the doorbell and collects records, faults and interrupts
 Hypervisor model       Writes the secure page (stream ID, AxPROT, token bucket, read cap) with secure accesses
 Reference model        Computes every job's expected destination bytes bit-exactly from the descriptor and the memory image before the job

@@ -297,7 +297,7 @@ module tb_axi_mem
       if (head.resp == RESP_OKAY)
         tb_memory::put_line((head.addr >> 5) + 64'(write_beat), i_wdata, i_wstrb);
       if (write_beat + 1 == head.beats) begin
-        head.due = i_cycle + 64'(tb_mem_cfg::latency()) + 64'(tb_mem_cfg::write_extra(head.addr));
+        head.due = i_cycle + 64'(tb_mem_cfg::write_latency()) + 64'(tb_mem_cfg::write_extra(head.addr));
         b_queue[head.id].push_back(head);
         void'(aw_queue.pop_front());
         write_beat = 0;

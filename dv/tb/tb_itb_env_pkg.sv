@@ -44,6 +44,7 @@ package tb_itb_env_pkg;
   // Memory model timing, set by plusargs or by a test
   class tb_mem_cfg;
     static int fixed_latency = 0;
+    static int fixed_write_latency = 0;
     static int min_latency = 50;
     static int max_latency = 400;
     static int ready_percent = 75;
@@ -60,6 +61,7 @@ package tb_itb_env_pkg;
       int value;
       string mode;
       if ($value$plusargs("MEM_LATENCY=%d", value)) fixed_latency = value;
+      if ($value$plusargs("MEM_WRITE_LATENCY=%d", value)) fixed_write_latency = value;
       if ($test$plusargs("MEM_NO_BACKPRESSURE")) begin
         ready_percent = 100;
         gap_percent = 0;
@@ -103,6 +105,12 @@ package tb_itb_env_pkg;
     static function int latency();
       if (fixed_latency > 0) return fixed_latency;
       return int'(tb_rng::range(min_latency, max_latency));
+    endfunction
+
+    // Write responses take the read latency unless a write latency of their own is set
+    static function int write_latency();
+      if (fixed_write_latency > 0) return fixed_write_latency;
+      return latency();
     endfunction
 
     static function bit ready();
