@@ -231,6 +231,46 @@ alternate_420_wide           The 4:2:0 and ARGB8888 queues of ``perf_alternate_4
                              200 cycles (review row R4)
 ===========================  ====================================================================================
 
+The job behind a running one
+============================
+
+While a job runs, the engine fetches and validates the next descriptor of its
+queue, and a read error on that fetch ends the fetched job alone. Test
+``prefetch_read_error`` checks this on fresh queues with eight-slot rings, the
+memory answering reads after a fixed 150 cycles and writes after 30 without
+back-pressure (``tb_mem_cfg::fixed_write_latency``). Slot 0 holds a 256x24
+ARGB8888 copy with IRQ_DONE, slots 1 and 2 hold 16x4 copies, and one TAIL
+write queues all three. Every beat of the second burst of slot 1 (slot +
+0x80) answers SLVERR on seed 1 and DECERR on seed 2. The copy must complete
+against the reference model, with its record, DONE and HEAD 1, before the
+queue halts with the read syndrome, FAULT_INDEX 1 and FAULT_ADDR slot +
+0x80. Slots 1 and 2 must write nothing before RESUME, which must move HEAD to
+2, and slot 2 must then complete. The error must also come between the end of
+the copy's own descriptor read and its last write response, or the round
+fails. The case runs alone first and then on other fresh queues beside a
+256x32 copy on queue 12, which must complete unharmed:
+
+=====  =====  ===============================================================================
+Round  Queue  Case
+=====  =====  ===============================================================================
+0      3      The case above, alone
+1      6      The same beside queue 12
+2      8      One 16x4 copy ahead of the others (the copy in slot 1, the failing job in slot
+              2), so the running copy holds the job tag of parity 1 and the failing job that
+              of parity 0
+3      9      Slot 1 holds a fence-waived CLUT8 copy with LOAD_CLUT, and its third CLUT burst
+              fails
+4      10     Slot 1 holds a fence-waived copy with LOAD_COEF, and its first burst of vertical
+              taps fails
+=====  =====  ===============================================================================
+
+The specification lets a fence-waived job load its tables at once, but this
+engine starts a load only when its job is the oldest of its queue
+(architecture document, section "Table store"). Rounds 3 and 4 therefore
+check the outcome of a failed load behind a running job, while their error
+arrives after the copy's last write response. ``+PREFETCH_ROUND=<n>`` runs
+one round alone.
+
 Bandwidth regulation
 ====================
 

@@ -2452,6 +2452,9 @@ package tb_itb_tests_pkg;
     // Short jobs for the gate-level runs
     `include "tb_itb_tests_gl.svh"
 
+    // Tests of read errors on a prefetched job
+    `include "tb_itb_tests_prefetch.svh"
+
     // Tests of bandwidth regulation
     `include "tb_itb_tests_qos.svh"
 
@@ -2528,6 +2531,7 @@ package tb_itb_tests_pkg;
           if (!known) run_abort(name, known);
           if (!known) run_chk(name, known);
           if (!known) run_gl(name, known);
+          if (!known) run_prefetch(name, known);
           if (!known) run_qos(name, known);
           if (!known) run_qos_mark(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
