@@ -173,6 +173,17 @@ fence_waive_slow       A 1/16 downscale with a fence-waived copy behind it on on
                        (review row S6)
 =====================  ======================================================================================
 
+Test ``read_back_yuv_translation`` runs a BLEND DST_IN with SRC2_IS_DST onto
+the window (14, 10) 40x20 of an 80x48 YUV422 surface with stride 194 and
+swizzle 0x63, whose source 1 rect (1, 11) 40x20 lies on the same surface,
+with CSC1, CSC2 and CSCD set to BT709_FULL. Source 1 overlaps the window,
+but the job reads back a YUV422 destination, so it is no translation and runs
+as serialized tiles, right tile first. The left tile's read back then
+upsamples the chroma of pixel 31 from the pair that the right tile wrote.
+Each seed runs sixteen such jobs on fresh random data, eight at a fixed
+60-cycle latency and eight at 50 to 400 cycles, each compared byte for byte
+with the reference model. Seeds 1 to 3.
+
 ``perf_repeat_narrow`` (``make perf``) repeats ARGB8888 sources 1, 3, 9 and 64
 pixels wide across a 1280x720 destination in mode 0 and rotated by 90
 degrees, one width per run, at a fixed 200-cycle latency. Every job is checked

@@ -254,11 +254,52 @@
       end
     endtask
 
+    // Read back over its own source
+
+    // BLEND DST_IN onto the read back of a window of a YUV422 surface whose source 1 rect
+    // lies on the same surface, up and to the left of it. The job is flagged but is no
+    // translation, because it reads back a subsampled destination, so it runs as
+    // serialized tiles from right to left.
+    function tb_desc rb_own_source_job();
+      tb_surf_t s;
+      tb_desc d;
+      s = make_surf(alloc(64'(194 * 48) + 64), FMT_YUV422, 80, 48, 194);
+      s.swz = 8'h63;
+      tb_memory::randomize_region(s.base, 64'(194 * 48));
+      d = new();
+      d.op = OP_BLEND;
+      d.rule = PD_DST_IN;
+      d.src1 = with_rect(s, 1, 11, 40, 20);
+      d.src1_en = 1;
+      d.src2_en = 1;
+      d.src2_is_dst = 1;
+      d.dst = with_rect(s, 14, 10, 40, 20);
+      d.csc1 = CSC_BT709_FULL;
+      d.csc2 = CSC_BT709_FULL;
+      d.cscd = CSC_BT709_FULL;
+      return d;
+    endfunction
+
+    // Eight jobs at a fixed 60-cycle latency, then eight at 50 to 400 cycles, each on
+    // fresh data. +RB_REPEATS=<n> sets the number of jobs of each half.
+    task automatic test_read_back_yuv_translation();
+      int repeats;
+      if (!$value$plusargs("RB_REPEATS=%d", repeats)) repeats = 8;
+      setup(11);
+      for (int i = 0; i < 2 * repeats; i++) begin
+        tb_mem_cfg::fixed_latency = (i < repeats) ? 60 : 0;
+        tb_run::note($sformatf("repeat %0d, read latency %s", i, (i < repeats) ? "60" : "50 to 400"));
+        run_one(11, rb_own_source_job());
+        if (tb_run::errors >= tb_run::max_errors) return;
+      end
+    endtask
+
     task automatic run_rb(string name, output bit known);
       known = 1'b1;
       case (name)
         "read_back_yuv_unit": test_read_back_yuv_unit();
         "yuv420_narrow": test_yuv420_narrow();
+        "read_back_yuv_translation": test_read_back_yuv_translation();
         default: known = 1'b0;
       endcase
     endtask
