@@ -775,7 +775,11 @@ tile side in surface coordinates, a row of tiles at a time, in the translation
 directions when an overlapping plane shares base and stride with the
 destination plane it meets (source 2 decides when both overlap). A chroma
 overlap is never a translation, because one chroma pair holds two pixels and
-the translation order only protects whole pixels. Every tile is fully buffered in itb_rot,
+the translation order only protects whole pixels. Nor is a job that reads back
+a YUV422 or YUV420_2P destination, which is flagged even without an
+overlapping source. The read back of a column upsamples its chroma from the
+pair beside it, and a column walked right to left would find that pair already
+rewritten by the column on its right. Every tile is fully buffered in itb_rot,
 so a tile is completely read before its first write. After each tile the
 walker sends a fence marker through itb_comp and itb_pack to itb_wdma, and the
 queue's next step waits until itb_wdma answers that marker, which it does once

@@ -345,12 +345,14 @@ module itb_walk_intake
     box_wide_v_r <= !below_power(in_s1_v_r);
 
     // Overlap: directions from the overlapping plane, translation test. A read
-    // back of a subsampled destination is serialized too, because the chroma
-    // at a tile edge is filtered from pixels that the neighbouring tile writes.
+    // back of a subsampled destination is serialized even when its source is a
+    // translation, because the chroma at a tile edge is filtered from pixels
+    // that the neighbouring tile writes, and a column walked right to left would
+    // read the pair that the column on its right has already rewritten.
     box_flagged_r <= (in_overlap_r != '0) || in_read_back_pairs_r;
     box_translation_r <= (in_overlap_r == 2'b01 || in_overlap_r == 2'b10) &&
         in_mode_r == MODE_IDENTITY && in_plane_unit_r && !in_repeat_r && in_same_r &&
-        in_bpp_same_r;
+        in_bpp_same_r && !in_read_back_pairs_r;
     box_rev_x_r <= in_same_r && in_dst_r.x0 > in_plane_x_r;
     box_rev_y_r <= in_same_r && in_dst_r.y0 > in_plane_y_r;
     box_row_clash_r <= in_dst_r.y0 == in_plane_y_r && in_dst_r.x0 > in_plane_x_r;
@@ -523,6 +525,10 @@ module itb_walk_intake
   a_serial_pair_side :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_info_valid && o_serial && in_pair_dst_r |-> o_tw_log2 != '0 && o_th >= TH_W'(2));
+  // A read back of a subsampled destination is never a translation
+  a_read_back_pairs_serial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_info_valid && in_read_back_pairs_r |-> o_serial && !o_slice);
   a_info_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> ##3 o_info_valid);
 `endif
