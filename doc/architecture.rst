@@ -445,19 +445,34 @@ ARGB8888 pattern counts 4 bytes per pixel like a plain copy and runs slices of
 512 pixels and 7 rows, which read 7 beats of the pattern and write 14 KB. In
 tile mode it counts 8 and keeps 32x32 tiles.
 
-The tile grid is anchored to the destination's 128-byte grid, so interior rows
-of a tile are whole write bursts. For YUV422 and YUV420_2P destinations tiles
-and slices start and end at even coordinates, and every tile that starts right
-of the destination rect's left edge carries one extra pixel column on its
-left. Its packer command then has an odd ``x0`` and counts that column in its
-width, while ``addr`` (and ``addr1`` for the chroma plane) still address the
-first written pixel. itb_pack uses that column only as the left neighbour of
-the chroma filter and never writes it, so it keeps no state from one tile to
-the next. To leave room for the column inside the 32-pixel rotation buffer,
-tiles and slices of these destinations are half as wide, and the grid phase is
-rounded to even. Serialized overlapped jobs are the exception (see `Scan order
-and overlap`_): their tiles carry no extra column on a grid line and keep the
-full tile side.
+Slice and tile columns start where a pixel starts a 128-byte line of the
+destination, counted from its base, so with a stride that is a multiple of 128
+bytes the interior rows of a column are whole write bursts. The grid is
+anchored to the line that holds the window's first pixel, or to the end of the
+line that holds its last pixel when a translation walks right to left, so the
+first column of a job is short by less than one line (31 pixels of ARGB8888).
+For example, a 1280-pixel ARGB8888 window whose first pixel lies 0x7EC bytes
+into a 4 KB page starts 27 pixels into its line and runs columns of 485, 512
+and 283 pixels. A grid fixed by the base alone would put a column edge 5
+pixels into that window, and SRC_OVER of two ARGB8888 sources would cut the
+5-pixel column into 240 slices of three rows, each bound by the read latency.
+An RGB888 pixel starts a line only once every 128 pixels, at the x for which
+``base + 3 * x`` is a multiple of 128. Because 3 x 43 = 129, that x is
+``-43 * base`` modulo 128, and RGB888 columns start there. Serialized jobs keep
+the grid of multiples of their tile side instead (see `Scan order and
+overlap`_).
+
+For YUV422 and YUV420_2P destinations tiles and slices start and end at even
+coordinates, and every tile that starts right of the destination rect's left
+edge carries one extra pixel column on its left. Its packer command then has
+an odd ``x0`` and counts that column in its width, while ``addr`` (and
+``addr1`` for the chroma plane) still address the first written pixel.
+itb_pack uses that column only as the left neighbour of the chroma filter and
+never writes it, so it keeps no state from one tile to the next. To leave room
+for the column inside the 32-pixel rotation buffer, tiles and slices of these
+destinations are half as wide, and the grid phase is rounded to even.
+Serialized overlapped jobs are the exception (see `Scan order and overlap`_):
+their tiles carry no extra column on a grid line and keep the full tile side.
 
 After a job's last tile the walker always sends an end-of-job marker with no
 pixels through itb_comp and itb_pack to itb_wdma. A job whose tiles were all

@@ -46,6 +46,8 @@ module itb_walk_intake
   localparam int unsigned TILE_LOG2 = $clog2(TILE_DIM);
   localparam int unsigned SPAN_W = COORD_W + 1;
   localparam logic [STEP_W-1:0] STEP_ONE = STEP_W'(1) << FRAC_W;
+  localparam int unsigned LINE_BYTES = 128;
+  localparam int unsigned LINE_W = $clog2(LINE_BYTES);
 
   typedef enum logic [1:0] {
     IN_IDLE,
@@ -124,15 +126,33 @@ module itb_walk_intake
     return below;
   endfunction
 
-  // Column grid phase in destination pixels
-  function automatic logic [GRID_W-1:0] dst_grid(itb_fmt_e fmt, logic [GRID_W+1:0] base);
+  // Pixel phase of the destination base in its 128-byte line. An RGB888 row
+  // meets a line start on a pixel edge once every 128 pixels, at the x with
+  // 3 * x = -base (mod 128), so we take 43 times the base, 43 being the inverse
+  // of 3 modulo 128. Subsampled destinations round the phase to even, which
+  // keeps every column edge on a pair.
+  function automatic logic [LINE_W-1:0] line_phase(itb_fmt_e fmt, logic [LINE_W-1:0] base);
+    logic [LINE_W-1:0] phase;
     case (fmt_bpp(
         fmt
     ))
-      3'd4: return base[GRID_W+1:2];
-      3'd2: return base[GRID_W:1];
-      3'd1: return base[GRID_W-1:0];
-      default: return '0;
+      3'd4: phase = LINE_W'(base[LINE_W-1:2]);
+      3'd3: phase = (base << 5) + (base << 3) + (base << 1) + base;
+      3'd2: phase = LINE_W'(base[LINE_W-1:1]);
+      default: phase = base;
+    endcase
+    if (fmt inside {FMT_YUV422, FMT_YUV420_2P}) phase[0] = 1'b0;
+    return phase;
+  endfunction
+
+  // Destination pixels per 128-byte line, as a mask
+  function automatic logic [LINE_W-1:0] line_mask(itb_fmt_e fmt);
+    case (fmt_bpp(
+        fmt
+    ))
+      3'd4: return LINE_W'(LINE_BYTES / 4 - 1);
+      3'd2: return LINE_W'(LINE_BYTES / 2 - 1);
+      default: return LINE_W'(LINE_BYTES - 1);
     endcase
   endfunction
 
@@ -149,7 +169,8 @@ module itb_walk_intake
   itb_rect_t                  in_dst_r;
   itb_coord_t                 in_surf_w_r;
   itb_coord_t                 in_surf_h_r;
-  logic          [GRID_W-1:0] in_grid_r;
+  logic          [LINE_W-1:0] in_line_phase_r;
+  logic          [LINE_W-1:0] in_line_mask_r;
   logic                       in_pair_dst_r;
   logic                       in_repeat_r;
   itb_coord_t                 in_w1_r;
@@ -210,7 +231,8 @@ module itb_walk_intake
       in_dst_r <= '{x0: i_job.dst.x, y0: i_job.dst.y, x1: i_job.dst.w, y1: i_job.dst.h};
       in_surf_w_r <= i_job.dst.surf_w;
       in_surf_h_r <= i_job.dst.surf_h;
-      in_grid_r <= dst_grid(i_job.dst.fmt, i_job.dst.base[GRID_W+1:0]);
+      in_line_phase_r <= line_phase(i_job.dst.fmt, i_job.dst.base[LINE_W-1:0]);
+      in_line_mask_r <= line_mask(i_job.dst.fmt);
       in_pair_dst_r <= i_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P};
       in_repeat_r <= i_job.repeat_en;
       in_w1_r <= i_job.src1.w;
@@ -499,9 +521,38 @@ module itb_walk_intake
     o_tw_log2 <= TW_LOG2_W'(tw_log2);
     o_th      <= TH_W'(th);
 
-    o_grid    <= serial ? '0 : {in_grid_r[GRID_W-1:1], in_grid_r[0] && !in_pair_dst_r};
     o_wprime  <= transposed ? in_dst_r.y1 : in_dst_r.x1;
     o_hprime  <= transposed ? in_dst_r.x1 : in_dst_r.y1;
+  end
+
+  // Column grid. Column edges fall on 128-byte lines of the destination, and
+  // the grid starts at the line that holds the window's first pixel, or ends at
+  // the line end after its last pixel when the columns run right to left, so
+  // the first column is short by less than one line. The window edge is the
+  // rect edge or the clip edge, and both sums are formed while the two are
+  // compared. Serialized tiles keep the grid of multiples of their side.
+  logic [GRID_W-1:0] box_line_end_r;
+
+  always_ff @(posedge i_clk) begin
+    box_line_end_r <= GRID_W'(in_line_phase_r) + GRID_W'(in_line_mask_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic              walk_back;
+    logic              clip_edge;
+    logic [GRID_W-1:0] line_lead;
+    logic [GRID_W-1:0] line_rect;
+    logic [GRID_W-1:0] line_clip;
+    logic [GRID_W-1:0] line;
+
+    walk_back = box_flagged_r && box_rev_x_r;
+    clip_edge = walk_back ? box_clip_r.x1 < box_dst_x1_r : box_clip_r.x0 > in_dst_r.x0;
+    line_lead = walk_back ? box_line_end_r : GRID_W'(in_line_phase_r);
+    line_rect = line_lead + GRID_W'(walk_back ? box_dst_x1_r : in_dst_r.x0);
+    line_clip = line_lead + GRID_W'(walk_back ? box_clip_r.x1 : box_clip_r.x0);
+    line = clip_edge ? line_clip : line_rect;
+    if (box_flagged_r && !box_translation_r) o_grid <= '0;
+    else o_grid <= GRID_W'(in_line_phase_r) - (line & ~GRID_W'(in_line_mask_r));
   end
 
   assign o_info_valid = (in_state_r == IN_WRITE);
@@ -529,6 +580,12 @@ module itb_walk_intake
   a_read_back_pairs_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_info_valid && in_read_back_pairs_r |-> o_serial && !o_slice);
+  // The window's near edge lies less than one 128-byte line inside its column
+  a_first_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_info_valid && !o_serial |->
+          ((o_rev_x ? GRID_W'(0) - o_grid - GRID_W'(o_win.x1) : o_grid + GRID_W'(o_win.x0)) &
+          GRID_W'((32'd1 << o_tw_log2) - 32'd1)) <= GRID_W'(in_line_mask_r));
   a_info_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> ##3 o_info_valid);
 `endif
