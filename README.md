@@ -350,17 +350,6 @@ of one run is listed as `<run>.<check>` (for example
 `CHECK-FAIL` line of the testbench a result of that name, and any other
 failure of the run still fails it. A dumped job is listed by its kind and job.
 
-- `read_back_yuv_translation` (seeds 1 to 3, listed in
-  `dv/known_failures.list`) fails (`make test`). A BLEND DST_IN onto the read
-  back of the window (14, 10) 40x20 of a YUV422 surface, whose source 1 rect
-  (1, 11) 40x20 lies on the same surface, does not give the result of the
-  serialized tiles (right tile first) that the specification asks for. The
-  Overlapping surfaces section makes the job no translation because it reads
-  back a YUV422 destination, so it must run serialized. Each seed fails on
-  its first job, at a fixed 60-cycle latency, with the first wrong byte in the
-  pair word of pixels 30 and 31 of row 10. The likely cause is that the walker
-  decides a translation without the read-back condition. The remedy is to add
-  it to the walker's translation test.
 - `qos_rt_starve` (seed 1, listed in `dv/known_failures.list`) misses the
   real-time latency beside a queue marked low (`make test`). Under a memory
   model that starves QoS values below 2 while a queue at QoS 6 streams,
