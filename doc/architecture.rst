@@ -102,7 +102,10 @@ table store, itb_desc_fault takes the first fault of every job and sends the
 fault report, and itb_desc_ring holds HEAD, the next index to fetch and which
 tag holds the older job of each queue. Fetch requests, load requests and the
 class bits are registered, so the queue configuration never reaches a start
-decision in the same cycle. This costs one cycle per fetch and per load.
+decision in the same cycle. This costs one cycle per fetch and per load. A
+registered fetch request can still start a younger job's fetch in the cycle
+its queue halts. That fetch is discarded when its beats return, like a fetch
+already in flight at the halt, and RESUME waits for it.
 
 The check computes every rule in the cycle it starts. The overlap flag needs
 the first and last byte of every plane, and these come out one product per
@@ -168,6 +171,12 @@ The next job of the queue copies the slot again. A kind the failed job asked
 for then holds whatever part of the block arrived, which the specification
 leaves undefined, and a kind it did not ask for was never written, so its
 copy equals the last clean load.
+
+The load engine and the tags of its bursts find the job through the queue's
+oldest tag, which the halt hands to the younger job. A faulted job therefore
+also waits in LOAD while its load request is still registered. If that
+request starts the engine, the engine sees the fault at once, issues no burst
+and stops, and only then does the job halt.
 
 The server gives the five clients one copy each in flight. Copies are
 interleaved one word per cycle, round robin over the busy clients, and each

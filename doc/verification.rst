@@ -86,7 +86,13 @@ resets in mid-traffic. The packer bench packs every destination format into a
 byte model of the Destination packing and Dither sections, with jobs side by
 side on one surface so a stray byte shows under its neighbour's tag. The desc
 bench checks the bytes each table load reads and every beat the table server
-sends.
+sends. It then aborts a job with LOAD_CLUT, LOAD_COEF or both in each cycle
+from 4 before to 8 after its entry into LOAD, one run from reset per cycle,
+and checks that exactly one ABORT report comes, with no burst of the job
+outstanding and no table read once STATUS shows HALT. A last sweep aborts a
+job waiting in READY in each cycle from 3 before to 3 after a TAIL write that
+lets its queue fetch the next job, and RESUME must then move the queue on to
+that job.
 
 Subsampled surfaces, table faults and empty windows
 ===================================================

@@ -147,8 +147,8 @@ module itb_desc
 
   // Requests and the class are registered to keep the queue configuration off the
   // start path. A request seen a cycle late is harmless because the engine stays
-  // busy for several cycles after a start, and a state that ends a request, such
-  // as HALT, had no request in the cycle before either.
+  // busy for several cycles after a start. A fetch can still start in the cycle
+  // its queue halts, and the lifecycle discards it like a fetch in flight.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_request_r <= '0;
@@ -229,7 +229,10 @@ module itb_desc
   end
 
   // Registered for timing. A load that starts a cycle after its job faulted
-  // issues no burst, because a faulted job stops the load engine at once.
+  // issues no burst, because a faulted job stops the load engine at once. The
+  // engine finds its job through the oldest tag, so a faulted job holds LOAD until
+  // its request has left this register, and the halt cannot move that tag under
+  // a load that is about to start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) load_request_r <= '0;
     else load_request_r <= load_request;
@@ -466,7 +469,10 @@ module itb_desc
         end
         JS_LOAD: begin
           if (faulted) begin
-            if (!(load_started_r[t] && load_busy[queue])) state_nxt[t] = JS_HALT;
+            if (!(is_old && (load_request[queue] || load_request_r[queue])) &&
+                !(load_started_r[t] && load_busy[queue])) begin
+              state_nxt[t] = JS_HALT;
+            end
           end else if (load_clut_r[t] || load_coef_r[t]) begin
             if (load_started_r[t] && !load_busy[queue]) state_nxt[t] = JS_READY;
           end else if (is_old || (waive_r[t] && old_walked[queue])) begin
@@ -502,12 +508,17 @@ module itb_desc
         default: state_nxt[t] = JS_IDLE;
       endcase
 
-      // The older job halts the queue, and a younger job the walker never saw is dropped
-      if (halt_go[queue] && !is_old && !handed_r[t] && (state_r[t] != JS_IDLE)) begin
-        if ((state_r[t] == JS_FETCH) && !(fetch_done && (beat_tag == TAG_W'(t)))) begin
+      // The older job halts the queue, and a younger job the walker never saw is
+      // dropped. A fetch that starts in the halt cycle is discarded like one in flight.
+      if (halt_go[queue] && !is_old) begin
+        if (fetch_go && (fetch_go_tag == TAG_W'(t))) begin
           discard_nxt[t] = 1'b1;
-        end else begin
-          state_nxt[t] = JS_IDLE;
+        end else if (!handed_r[t] && (state_r[t] != JS_IDLE)) begin
+          if ((state_r[t] == JS_FETCH) && !(fetch_done && (beat_tag == TAG_W'(t)))) begin
+            discard_nxt[t] = 1'b1;
+          end else begin
+            state_nxt[t] = JS_IDLE;
+          end
         end
       end
     end
@@ -677,6 +688,10 @@ module itb_desc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done_valid |-> state_r[tag_index(
       i_walk_done_tag
   )] == JS_RUN);
+  a_table_beat_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dbeat_valid && beat_table |->
+      (beat_tag[0] == oldest[beat_tag[TAG_W-1:1]]) && (state_r[beat_tag] == JS_LOAD));
   for (genvar t = 0; t < TAGS; t++) begin : g_tag_assert
     a_state_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[t] <= JS_HALT);
@@ -698,9 +713,20 @@ module itb_desc
     ) == TAG_W'(t)) |-> (state_r[t^1] != JS_RUN) && (state_r[t] == JS_READY));
   end
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_assert
+    tag_index_t old_tag;
+    assign old_tag = tag_of(QUEUE_W'(q), oldest[q]);
+
     a_young_behind_old :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         old_state[q] == JS_IDLE |-> young_state[q] == JS_IDLE);
+    a_load_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        load_request_r[q] || load_busy[q] |-> (old_state[q] == JS_LOAD) && !halted[q]);
+    a_halted_no_new_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        halted[q] |-> (old_state[q] inside {JS_IDLE, JS_RUN, JS_DRAIN, JS_RECORD, JS_HALT}) ||
+        ((old_state[q] == JS_FETCH) && discard_r[old_tag]) ||
+        ((old_state[q] == JS_READY) && handed_r[old_tag]));
     a_head_is_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !halted[q] && (old_state[q] != JS_IDLE) |->

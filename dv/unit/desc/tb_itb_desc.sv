@@ -1,5 +1,6 @@
 // Unit testbench of itb_desc: table loads read exactly the table block bytes,
-// the table server returns what was loaded, and a table read error halts the queue
+// the table server returns what was loaded, a table read error halts the queue,
+// and an abort near a table load or a younger job's fetch halts the queue cleanly
 module tb_itb_desc;
   import itb_pkg::*;
 
@@ -168,12 +169,18 @@ module tb_itb_desc;
   burst_t      bursts            [$];
   int unsigned beat_in_burst = 0;
 
+  // Fixed latency and no stalls in the abort sweep, so that every run after a
+  // reset follows the same cycles
+  localparam int unsigned STEADY_LATENCY = 24;
+
+  bit steady = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n && dreq_valid && dreq_ready) begin
       logic [ADDR_W-1:0] slot;
       slot = {dreq.addr[ADDR_W-1:8], 8'h00};
       bursts.push_back('{addr: dreq.addr, beats: int'(dreq.len) + 1,
-                       due: cycle + 20 + $urandom % 80});
+                       due: cycle + (steady ? STEADY_LATENCY : 20 + $urandom % 80)});
       if (!slots.exists(slot)) begin
         for (int b = 0; b <= int'(dreq.len); b++) begin
           table_reads[dreq.queue].push_back(dreq.addr + ADDR_W'(32 * b));
@@ -185,9 +192,10 @@ module tb_itb_desc;
   end
 
   always @(posedge clk) begin
-    dreq_ready  <= ($urandom % 100) < 80;
+    dreq_ready  <= steady || (($urandom % 100) < 80);
     dbeat_valid <= 1'b0;
-    if (rst_n && bursts.size() > 0 && bursts[0].due <= cycle && ($urandom % 100) < 85) begin
+    if (rst_n && bursts.size() > 0 && bursts[0].due <= cycle &&
+        (steady || (($urandom % 100) < 85))) begin
       logic [ADDR_W-1:0] beat_addr;
       beat_addr = bursts[0].addr + ADDR_W'(32 * beat_in_burst);
       dbeat_valid <= 1'b1;
@@ -250,6 +258,37 @@ module tb_itb_desc;
   localparam int unsigned STEP_WALKED = 0;
   localparam int unsigned STEP_RECORD = 1;
   localparam int unsigned STEP_RETIRE = 2;
+
+  // Abort sweeps. After each reset one queue runs a job that loads tables, and
+  // ABORT is placed in one cycle of a window around the job's entry into LOAD. A
+  // reference run finds that entry from STATUS, which shows the state a cycle
+  // late, and aborts well inside the load. A second sweep places ABORT around a
+  // TAIL write that lets the queue fetch a younger job while its older job waits
+  // in READY, which it does because another queue's job holds the walker port.
+  // The walker takes no job in either sweep.
+  localparam int unsigned SWEEP_QUEUE = 9;
+  localparam int unsigned HOLD_QUEUE = 3;
+  localparam int SWEEP_FIRST = -4;
+  localparam int SWEEP_LAST = 8;
+  localparam int unsigned SWEEP_QUIET = 200;
+  localparam int unsigned SWEEP_TIMEOUT = 5000;
+  localparam int unsigned RESUME_TIMEOUT = 500;
+  localparam logic [ADDR_W-1:0] SWEEP_RING = RING_AREA + ADDR_W'(SWEEP_QUEUE * 'h10000);
+  localparam logic [ADDR_W-1:0] HOLD_RING = RING_AREA + ADDR_W'(HOLD_QUEUE * 'h10000);
+  localparam logic [ADDR_W-1:0] SWEEP_TABLES = TABLE_AREA + 40'h0080_0000;
+
+  bit          sweep_reference;
+  longint      sweep_abort_at = -1;
+  longint      sweep_resume_at = -1;
+  longint      sweep_entry;
+  longint      sweep_halt_at;
+  longint      sweep_first_late;
+  int unsigned sweep_outstanding;
+  bit          sweep_owned          [$];
+  int unsigned sweep_late_reads;
+  int unsigned sweep_open_at_report;
+  int unsigned sweep_reports;
+  itb_fault_t  sweep_fault;
 
   // Table copies for the clients, each checked beat by beat
   typedef struct {
@@ -346,7 +385,7 @@ module tb_itb_desc;
     walk_done_valid <= 1'b0;
     record_valid <= 1'b0;
     retire_valid <= 1'b0;
-    job_ready <= ($urandom % 100) < 70;
+    job_ready <= !steady && (($urandom % 100) < 70);
     if (rst_n && job_valid && job_ready) begin
       int unsigned q;
       job_t j;
@@ -434,7 +473,8 @@ module tb_itb_desc;
   // A table read error halts the queue with the failing burst address
   always @(posedge clk) begin
     sw_resume <= '0;
-    if (rst_n && fault_valid) begin
+    if (rst_n && steady && (cycle + 1 == sweep_resume_at)) sw_resume[SWEEP_QUEUE] <= 1'b1;
+    if (rst_n && fault_valid && !steady) begin
       int unsigned q;
       q = fault.queue;
       if (q != FAULT_QUEUE || fault.index != itb_index_t'(FAULT_INDEX)) begin
@@ -583,10 +623,252 @@ module tb_itb_desc;
     order_done = 1'b1;
   end
 
+  // Sweep monitor, with cycles counted as the DUT sees them. STATUS trails the
+  // job state by a cycle, so LOAD is dated one cycle before it shows.
+  always @(posedge clk) begin
+    sw_abort <= '0;
+    if (rst_n && steady) begin
+      if ((qstat[SWEEP_QUEUE].state == JS_LOAD) && (sweep_entry < 0)) sweep_entry = cycle - 1;
+      if ((qstat[SWEEP_QUEUE].state == JS_HALT) && (sweep_halt_at < 0)) sweep_halt_at = cycle;
+      if (sweep_reference && (sweep_entry >= 0) && (sweep_abort_at < 0)) begin
+        sweep_abort_at = sweep_entry + SWEEP_LAST;
+      end
+      if (cycle + 1 == sweep_abort_at) sw_abort[SWEEP_QUEUE] <= 1'b1;
+
+      if (fault_valid) begin
+        sweep_reports++;
+        sweep_fault = fault;
+        sweep_open_at_report = sweep_outstanding;
+      end
+
+      // Bursts of the job at index 0, and table reads of the queue once it shows
+      // HALT or has reported
+      if (dreq_valid && dreq_ready) begin
+        logic ours;
+        logic ring;
+        ours = dreq.queue == QUEUE_W'(SWEEP_QUEUE);
+        ring = dreq.addr[ADDR_W-1:12] == SWEEP_RING[ADDR_W-1:12];
+        if (ours && !ring && ((sweep_halt_at >= 0) || (sweep_reports > 0))) begin
+          if (sweep_late_reads == 0) sweep_first_late = cycle;
+          sweep_late_reads++;
+        end
+        sweep_owned.push_back(ours && (!ring || (dreq.addr[11:8] == '0)));
+        if (sweep_owned[$]) sweep_outstanding++;
+      end
+      if (dbeat_valid && dbeat.last) begin
+        if (sweep_owned.pop_front()) sweep_outstanding--;
+      end
+    end
+  end
+
+  // Reset with the sweep state cleared, released in the cycle returned
+  task automatic sweep_reset(output longint release_at);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    sweep_entry = -1;
+    sweep_halt_at = -1;
+    sweep_first_late = -1;
+    sweep_outstanding = 0;
+    sweep_owned.delete();
+    sweep_late_reads = 0;
+    sweep_open_at_report = 0;
+    sweep_reports = 0;
+    sweep_abort_at = -1;
+    sweep_resume_at = -1;
+    release_at = longint'(cycle) + 1;
+    rst_n <= 1'b1;
+  endtask
+
+  // Until the report is in, every burst is back and the bus has been quiet a
+  // while. Then one ABORT report of the job at index 0, none of its bursts still
+  // out at the report and no table read once the queue showed HALT.
+  task automatic sweep_settle(string name, longint release_at);
+    int unsigned waited;
+    int unsigned quiet;
+    waited = 0;
+    quiet  = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      quiet = ((sweep_reports > 0) && (sweep_owned.size() == 0) && !dreq_valid) ? quiet + 1 : 0;
+    end while ((quiet < SWEEP_QUIET) && (waited < SWEEP_TIMEOUT));
+
+    if (waited >= SWEEP_TIMEOUT)
+      fail($sformatf("%s: no fault report, or bursts never ended", name));
+    if (sweep_reports != 1) begin
+      fail($sformatf("%s: %0d fault reports, one expected", name, sweep_reports));
+    end else if ((sweep_fault.queue != QUEUE_W'(SWEEP_QUEUE)) ||
+                 (sweep_fault.syndrome != SYN_ABORT) || (sweep_fault.index != '0) ||
+                 (sweep_fault.addr != '0)) begin
+      fail($sformatf(
+           "%s: fault queue %0d syndrome 0x%0h index %0d address 0x%0h, ABORT expected",
+           name,
+           sweep_fault.queue,
+           sweep_fault.syndrome,
+           sweep_fault.index,
+           sweep_fault.addr
+           ));
+    end
+    if (sweep_open_at_report != 0) begin
+      fail($sformatf(
+           "%s: fault reported with %0d bursts outstanding, none expected",
+           name,
+           sweep_open_at_report
+           ));
+    end
+    if (sweep_late_reads != 0) begin
+      fail($sformatf(
+           "%s: %0d table bursts issued after STATUS showed HALT in cycle %0d, the first in cycle %0d, none expected",
+           name,
+           sweep_late_reads,
+           sweep_halt_at - release_at,
+           sweep_first_late - release_at
+           ));
+    end
+    if (qstat[SWEEP_QUEUE].state != JS_HALT) begin
+      fail($sformatf(
+           "%s: STATUS %0d after the report, HALT expected", name, qstat[SWEEP_QUEUE].state));
+    end
+  endtask
+
+  // A job with table loads. The reference run returns the LOAD entry, counted
+  // from the reset release, and the other runs abort at that entry plus the offset.
+  task automatic sweep_load(bit clut, bit coef, bit reference, int offset, inout longint entry);
+    string  name;
+    longint release_at;
+    longint load_at;
+
+    if (clut && coef) name = "LOAD_CLUT and LOAD_COEF";
+    else name = clut ? "LOAD_CLUT" : "LOAD_COEF";
+    name = $sformatf(
+        "%s, ABORT at LOAD entry %s%0d",
+        name,
+        (offset < 0) ? "-" : "+",
+        (offset < 0) ? -offset : offset
+    );
+    if (reference) name = $sformatf("%s reference run", name);
+
+    slots[SWEEP_RING] = make_desc(clut, coef, SWEEP_TABLES);
+    sweep_reference   = reference;
+    sweep_reset(release_at);
+    if (!reference) sweep_abort_at = release_at + entry + offset;
+    sweep_settle(name, release_at);
+
+    load_at = (sweep_entry >= 0) ? sweep_entry - release_at : -1;
+    if (reference) begin
+      entry = load_at;
+      if (load_at < 0) fail($sformatf("%s: the job never showed LOAD", name));
+    end else if ((load_at >= 0) && (load_at != entry)) begin
+      fail($sformatf(
+           "%s: LOAD entered %0d cycles after reset, %0d in the reference run", name, load_at, entry
+           ));
+    end
+    if (trace) begin
+      $display("%s: LOAD at %0d, HALT shown at %0d, %0d late table bursts", name, load_at,
+               sweep_halt_at - release_at, sweep_late_reads);
+    end
+  endtask
+
+  // Two jobs without tables, the second one made visible by a TAIL write in a
+  // cycle the run picks. After RESUME the queue runs on to the second job, which
+  // waits in READY at HEAD 1 because the walker port is still held.
+  task automatic sweep_fetch(int offset);
+    string       name;
+    longint      release_at;
+    longint      tail_at;
+    int unsigned waited;
+
+    name = $sformatf(
+        "younger fetch, ABORT at TAIL write %s%0d",
+        (offset < 0) ? "-" : "+",
+        (offset < 0) ? -offset : offset
+    );
+    slots[HOLD_RING] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    slots[SWEEP_RING] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    slots[SWEEP_RING+256] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    sweep_reference = 1'b0;
+    qcfg[SWEEP_QUEUE].tail <= itb_index_t'(1);
+    sweep_reset(release_at);
+
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!((qstat[SWEEP_QUEUE].state == JS_READY) && job_valid &&
+                 (job.tag.queue == QUEUE_W'(HOLD_QUEUE))) && (waited < SWEEP_TIMEOUT));
+    if (waited >= SWEEP_TIMEOUT) begin
+      fail($sformatf("%s: the job never waited in READY behind the held port", name));
+      return;
+    end
+
+    tail_at = longint'(cycle) + 8;
+    sweep_abort_at = tail_at + offset;
+    while (longint'(cycle) + 1 != tail_at) @(posedge clk);
+    qcfg[SWEEP_QUEUE].tail <= itb_index_t'(2);
+    sweep_settle(name, release_at);
+
+    sweep_resume_at = longint'(cycle) + 2;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!((qstat[SWEEP_QUEUE].state == JS_READY) && (qstat[SWEEP_QUEUE].head == 1)) &&
+               (waited < RESUME_TIMEOUT));
+    if (waited >= RESUME_TIMEOUT) begin
+      fail($sformatf(
+           "%s: STATUS %0d at HEAD %0d %0d cycles after RESUME, READY at HEAD 1 expected",
+           name,
+           qstat[SWEEP_QUEUE].state,
+           qstat[SWEEP_QUEUE].head,
+           RESUME_TIMEOUT
+           ));
+    end
+    if (trace) $display("%s: HALT shown at %0d", name, sweep_halt_at - release_at);
+  endtask
+
+  task automatic sweep_abort();
+    bit kinds[3][2] = '{'{1'b1, 1'b0}, '{1'b0, 1'b1}, '{1'b1, 1'b1}};
+    int unsigned runs;
+
+    foreach (queues_used[u]) qcfg[queues_used[u]].enable <= 1'b0;
+    qcfg[SWEEP_QUEUE].ring_base <= SWEEP_RING;
+    qcfg[SWEEP_QUEUE].ring_log2 <= RING_LOG2;
+    qcfg[SWEEP_QUEUE].weight <= 1;
+    qcfg[SWEEP_QUEUE].sid <= 16'(SWEEP_QUEUE);
+    qcfg[SWEEP_QUEUE].rd_cap <= RDCAP_W'(RDCAP_DEFAULT);
+    qcfg[SWEEP_QUEUE].tail <= itb_index_t'(1);
+    qcfg[SWEEP_QUEUE].enable <= 1'b1;
+    steady = 1'b1;
+
+    runs   = 0;
+    foreach (kinds[k]) begin
+      longint entry;
+      entry = -1;
+      sweep_load(kinds[k][0], kinds[k][1], 1'b1, SWEEP_LAST, entry);
+      runs++;
+      if (entry < 0) continue;
+      for (int offset = SWEEP_FIRST; offset <= SWEEP_LAST; offset++) begin
+        sweep_load(kinds[k][0], kinds[k][1], 1'b0, offset, entry);
+        runs++;
+      end
+    end
+
+    qcfg[HOLD_QUEUE].ring_base <= HOLD_RING;
+    qcfg[HOLD_QUEUE].ring_log2 <= RING_LOG2;
+    qcfg[HOLD_QUEUE].weight <= 1;
+    qcfg[HOLD_QUEUE].rd_cap <= RDCAP_W'(RDCAP_DEFAULT);
+    qcfg[HOLD_QUEUE].tail <= itb_index_t'(1);
+    qcfg[HOLD_QUEUE].enable <= 1'b1;
+    for (int offset = -3; offset <= 3; offset++) begin
+      sweep_fetch(offset);
+      runs++;
+    end
+    $display("%0d abort sweep runs", runs);
+  endtask
+
   initial begin
     int unsigned waited;
     bit all_done;
-    sw_abort = '0;
     trace = $test$plusargs("trace");
     qcfg = '0;
     for (int u = 0; u < 4; u++) begin
@@ -653,6 +935,7 @@ module tb_itb_desc;
     $display("%0d loads in the load order phase", order_loads);
     foreach (copies[c]) if (copies[c].busy || want_kind[c].size() > 0) fail("copy left over");
     $display("%0d table beats checked, %0d loads", beats_checked, inval_seen.sum());
+    sweep_abort();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
