@@ -173,10 +173,10 @@ read latency and no back-pressure.
 
 | Measurement (make target, test) | Result | Target |
 | --- | --- | --- |
-| ARGB8888 copy 1280x720 (`make perf`, `perf_copy`, at cff5c37) | 3.86 px/clk | 3.6 |
-| ARGB8888 fill 1280x720 (`make perf`, `perf_fill`, at cff5c37) | 3.99 px/clk | 3.6 |
-| SRC_OVER of two sources 1280x720 (`make perf`, `perf_src_over`, at cff5c37) | 3.88 px/clk | 3.4 |
-| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`, at cff5c37, and the two tests run alone at 42253f4) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
+| ARGB8888 copy 1280x720, seeds 1 to 5: destination base page aligned, at 0x7EC and 0xEF0 into a page, and at two random 4-byte offsets with the rect at x 340 and x 4 of a wider surface (`make perf`, `perf_copy`, each seed run alone at bf3c4a2) | 3.97, 3.95, 3.97, 3.94 and 3.93 px/clk | 3.6 |
+| ARGB8888 fill 1280x720, seeds 1 to 5 as above (`make perf`, `perf_fill`, at bf3c4a2) | 3.99, 3.97, 3.99, 3.95 and 3.94 px/clk | 3.6 |
+| SRC_OVER of two sources 1280x720, seeds 1 to 5 as above, seed 3 with the sources at 0x874 and 0xFEC (`make perf`, `perf_src_over`, at bf3c4a2) | 3.80, 3.81, 3.80, 3.79 and 3.78 px/clk | 3.4 |
+| 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`, at cff5c37, and the two tests run alone at 42253f4 and bf3c4a2) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`, at cff5c37) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
 | 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 2 (`make test` at 0221a16, `make perf` after it) | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
@@ -184,8 +184,8 @@ read latency and no back-pressure.
 | The same, `perf_fairness` seed 4 (`make test` at 0221a16, `make perf` after it) | 53.34 / 26.72 / 13.34 / 6.59 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at f2a295b) | 53.25 / 26.63 / 13.35 / 6.77 %, 23.6 B/clk moved (27.6 before the best-effort hold) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness_short` seeds 2, 3 and 4 (`make test` at 0221a16, `make perf` after it) | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b and cff5c37) | 544 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37) | 564 cycles worst of 16 | 2,500 |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b and cff5c37; 555 alone at bf3c4a2, with WR_CAP) | 544 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37; 583 alone at bf3c4a2, with WR_CAP) | 564 cycles worst of 16 | 2,500 |
 | A best-effort queue in CAP beside three backlogged queues weighted 8:4:2, 300,000 cycles (`make test`, `qos_cap_fairness` seeds 1 to 4, at b6b9cda) | the three within 0.9% of their 8:4:2 shares; the capped queue's bytes reach at most 86.8 to 97.2% of BW_RATE x cycles / 256 + BW_DEPTH + its largest tile charge; 30.2 to 31.4 B/clk moved, longest stretch without traffic 227 to 358 cycles | shares within 5%, capped bytes within the bound, engine busy |
 | The same with the capped queue on short fenced jobs (`make test`, `qos_cap_fairness_short` seeds 1 to 4, at b6b9cda) | shares within 0.5%, capped bytes at most 94.9 to 97.6% of the bound, longest stretch without traffic 217 to 287 cycles | as above |
 | Real-time doorbell to first surface read beside a queue marked QoS 1 and a QoS 6 queue, memory starving values below 2 (`make test`, `qos_rt_starve` seed 1, at b6b9cda) | 4,453 cycles worst of 8 (898 without the marked queue), 0.161 jobs per 1,000 cycles (0.305 without it); missed, see known issues | 2,500 cycles |
