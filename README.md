@@ -237,25 +237,28 @@ the ports, so a unit that closes on its own also closes the paths into and
 out of it, and `make stitch` times the paths between the units of the whole
 engine. "With placement margin" adds 100 ps to the setup uncertainty of a
 unit with RAM macros and 50 ps to one without. Hold is timed without hold
-buffers, and every negative hold path ends at a RAM macro pin, which
-clock-tree synthesis repairs. The constraints, the margin and the history of
+buffers and with the minimum input delay of -10 ps, and every negative hold
+path starts at an input or ends at a RAM macro pin, which clock-tree
+synthesis repairs. Every row was synthesized and timed at the commit it names
+(`make synth` and `make sta`, each with `JOBS=1`), which holds the unit's
+present RTL. itb_walk and itb_unpack fall short (Known issues). The constraints, the margin and the history of
 each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 44,427 | 5,842 | 0 | +131 ps at `o_axil_wready` | +81 ps | +22 ps | 3bac8dc |
-| itb_desc | 68,405 | 35,275 | 8 | +252 ps at the job state register `state_r` | +152 ps | -20 ps | 5f9cfbc |
-| itb_sched | 21,211 | 2,446 | 0 | +151 ps at the armed grant mask `armed_r` (`o_grant_valid` +176 ps) | +101 ps | +32 ps | 895673f |
-| itb_qos | 12,764 | 1,546 | 0 | +172 ps at the descriptor and record charge sums `bus_sum_r` | +122 ps | +31 ps | 1dd69cb |
-| itb_walk | 174,631 | 36,287 | 43 | +128 ps at the front end's near edge `fe_near_y_r` (`o_rdseg` +182 ps) | +28 ps | -20 ps | 0221a16 |
-| itb_rdma | 79,023 | 24,901 | 53 | +166 ps at the descriptor charge `o_desc_charge_valid` (+201 ps at `o_dreq_ready`) | +66 ps | -22 ps | 5f9cfbc (+144 ps at `o_rdseg_ready` at e75bfc7, before ARQOS) |
-| itb_unpack | 266,899 | 38,783 | 27 | +151 ps at the CSC lanes' `chroma2_r` | +51 ps | -20 ps | 0221a16 |
-| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | +29 ps | 0221a16 |
-| itb_scale | 298,436 | 40,221 | 10 | +148 ps at the horizontal multiplier bank `u_h_mul` (`o_px` +193 ps) | +48 ps | -16 ps | 42253f4 |
-| itb_rot | 10,632 | 3,743 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | e75bfc7 (+106 ps at `o_px_ready` at fa637ef) |
-| itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` (`o_mask_ready` +174 ps) | +104 ps | +17 ps | 0221a16 |
-| itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
-| itb_wdma | 48,067 | 7,047 | 7 | +165 ps at the record charge `o_rec_charge_valid` (+238 ps at the write channel's waiting counts `waiting_r`) | +65 ps | -4 ps | 5f9cfbc (+240 ps at `o_beat_ready` at 41e4951, before AWQOS and WR_CAP) |
+| itb_regs | 44,427 | 5,842 | 0 | +131 ps at `o_axil_wready` | +81 ps | -38 ps | 93aec6b |
+| itb_desc | 68,066 | 35,534 | 8 | +274 ps at the job state register `state_r` | +174 ps | -80 ps | c0b84b8 |
+| itb_sched | 21,211 | 2,446 | 0 | +151 ps at the armed grant mask `armed_r` | +101 ps | -28 ps | 93aec6b |
+| itb_qos | 12,764 | 1,546 | 0 | +172 ps at the descriptor and record charge sums `bus_sum_r` | +122 ps | -29 ps | 93aec6b |
+| itb_walk | 200,602 | 33,662 | 38 | +90 ps at the front end's near edge `fe_near_y_r`, from the queue select `o_queue` of itb_walk_front at a fanout of 45 | -10 ps | -80 ps | 008ebf9 |
+| itb_rdma | 79,051 | 25,197 | 53 | +166 ps at the descriptor charge `o_desc_charge_valid` | +66 ps | -33 ps | 9c2580a |
+| itb_unpack | 266,242 | 38,833 | 27 | -39 ps at the CSC's shared `M * P` products `bias2_r` | -139 ps | -80 ps | 93aec6b |
+| itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | -20 ps | 93aec6b |
+| itb_scale | 298,436 | 40,328 | 10 | +148 ps at the horizontal multiplier bank `u_h_mul` | +48 ps | -25 ps | 93aec6b |
+| itb_rot | 10,632 | 3,788 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | 93aec6b |
+| itb_comp | 126,659 | 16,615 | 0 | +154 ps at the blend's source product `src_prod8_r` | +104 ps | -17 ps | 93aec6b |
+| itb_pack | 119,829 | 16,779 | 8 | +126 ps at `o_treq` | +26 ps | -28 ps | 93aec6b |
+| itb_wdma | 47,963 | 7,178 | 7 | +165 ps at the record charge `o_rec_charge_valid` | +65 ps | -62 ps | 93aec6b |
 
 `make stitch` on the twelve synthesized units of 0221a16 has no failing
 endpoint. Its worst path, +104.2 ps, is the scaler's own, and the least slack
