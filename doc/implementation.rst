@@ -21,20 +21,20 @@ fence, queue status, charge and queue settings inputs, the walker's grant
 queue and abort flags) arrives 170 ps after the edge. Port delays count from the clock at one of the block's own flops,
 which before placement is the ideal clock edge, so these setup figures compare
 with those of earlier releases. Every row was synthesized whole and timed at
-0221a16, except the itb_regs row (3bac8dc), the itb_sched row (895673f),
-the itb_qos row (1dd69cb), the itb_desc, itb_rdma and itb_wdma rows (5f9cfbc,
-``JOBS=2``) and the itb_scale row (42253f4, see below) (``make synth UNIT=<unit> JOBS=1`` then
-``make sta UNIT=<unit> JOBS=1``),
-two units at a time beside two layouts and other builds, at a load of 15 to 20
-on 8 cores. itb_unpack and itb_scale took 29 minutes each, itb_comp 25,
-itb_walk 19, itb_pack 18 and the others 1 to 7 (itb_rot under one). The setup column names the
-end of the worst path, and in parentheses the worst output port where that is
-not the worst path. Against their rows of earlier commits, itb_walk,
-itb_unpack, itb_scale, itb_rdma, itb_wdma, itb_regs, itb_unpack_mask, itb_desc,
-itb_pack and itb_rot kept their worst setup slack, itb_comp gained
-80 ps, and itb_sched lost 49 ps under the constraints of 0221a16, had
-+20 ps under those of b1781fe and has +55 ps at c1c6096, whose grant no
-longer tests the deficit registers (see below). The two blocks that the chroma
+the commit it names, which holds the unit's present RTL (``make synth
+UNIT=<unit> JOBS=1`` then ``make sta UNIT=<unit> JOBS=1``), two units at a
+time beside layouts and other builds. The setup column names the end of the
+worst path. Against their rows of earlier commits, every unit kept its setup
+slack within 22 ps except two. itb_walk went from +128 ps (0221a16) to
++90 ps at the same endpoint, whose path starts at the front end's queue select
+``o_queue``, a flop that drives 45 loads (194 fF, 415 ps to its output) in the
+walk contexts before any buffering, so it is 10 ps short of the placement
+margin. itb_unpack went from +151 ps (0221a16) to -39 ps on the CSC's shared
+``M * P`` products ``bias2_r``, a 16 x 16 multiply and its sum in one stage.
+Synthesized alone, itb_unpack_csc keeps +93 ps on that path (6392423), and
+inside itb_unpack the same stage starts from ``m1_r`` at a fanout of 57 to 65
+and maps to a longer adder chain. Both are listed in the README (Known
+issues). The two blocks that the chroma
 holding of ec296bb touched most were also synthesized alone on the tree
 before and after it, with their default parameters and the
 unit port budgets (``make synth`` and ``make sta`` with ``UNIT=itb_walk_chroma`` and
@@ -47,11 +47,11 @@ edge against 1,193 ps before, and its new near and far ages at 1,117 ps.
 "With placement margin" is the worst setup slack that ``make sta`` reports
 with the placement margin added to the setup uncertainty (100 ps in a block
 with RAM macros, 50 ps in one without, see Placement margin). Hold is timed
-with 20 ps of hold uncertainty and the 50 ps minimum input delay, without hold
-buffers. Every negative worst hold path runs from a flop or an input straight
-into a RAM macro's address or data pin (50 ps of library hold time), which
-clock-tree synthesis repairs with hold buffers, and the four units without
-macros pass hold. The quarter values widen the vertical line buffers of itb_scale from
+with 20 ps of hold uncertainty and the -10 ps minimum input delay (see Hold
+between blocks), without hold buffers. Every negative worst hold path starts
+at an input or runs from a flop straight into a RAM macro's address or data
+pin (50 ps of library hold time), and clock-tree synthesis repairs both with
+hold buffers. The quarter values widen the vertical line buffers of itb_scale from
 128 to 160 bits, which takes it from 18 to 22 macros. At 6f9e139 it had
 241,920 cells and +10 ps. The wider vertical samples then took it to -40 ps
 from the row select into the vertical multiplier bank, and a register stage
