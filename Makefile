@@ -76,8 +76,8 @@ layout-table:
 # netlist of itb_top, timed at the slow corner. The units' parameters are
 # dropped from the top netlist, so both scaler instances take the default
 # table client.
-STITCH_UNITS = itb_regs itb_desc itb_sched itb_walk itb_rdma itb_unpack itb_scale itb_rot \
-  itb_unpack_mask itb_comp itb_pack itb_wdma
+STITCH_UNITS = itb_regs itb_desc itb_sched itb_qos itb_walk itb_rdma itb_unpack itb_scale \
+  itb_rot itb_unpack_mask itb_comp itb_pack itb_wdma
 STITCH_DIR = $(abspath $(BUILD))/stitch
 STITCH_NETLISTS = $(foreach u,$(STITCH_UNITS),$(abspath $(BUILD))/orfs/$(u)/results/asap7/$(u)/base/1_2_yosys.v)
 
@@ -116,7 +116,7 @@ gl-reset:
 	@echo "netlist $(GL_NETLIST)"
 	mkdir -p $(GL_DIR)
 	iverilog -g2012 -DGL_$(shell echo $(UNIT) | tr a-z A-Z) -s tb_gl -o $(GL_DIR)/tb_gl.vvp \
-	  dv/gl/tb_gl.sv $(GL_CELLS) $(MACRO_SRC) $(GL_NETLIST) 2>$(GL_DIR)/iverilog.log \
+	  rtl/common/itb_pkg.sv dv/gl/tb_gl.sv $(GL_CELLS) $(MACRO_SRC) $(GL_NETLIST) 2>$(GL_DIR)/iverilog.log \
 	  || { cat $(GL_DIR)/iverilog.log; false; }
 	vvp -n $(GL_DIR)/tb_gl.vvp | tee $(GL_DIR)/tb_gl.log
 	grep -q "^GL PASS" $(GL_DIR)/tb_gl.log

@@ -146,8 +146,8 @@ set_false_path -from [get_ports i_rst_n] -to [all_outputs]
 # leave those paths to the unit's own timing and time only the paths that
 # start or end at a flop or RAM macro of the block.
 set units {
-  itb_top itb_regs itb_desc itb_sched itb_walk itb_rdma itb_unpack itb_scale
-  itb_rot itb_unpack_mask itb_comp itb_pack itb_wdma
+  itb_top itb_regs itb_desc itb_sched itb_qos itb_walk itb_rdma itb_unpack
+  itb_scale itb_rot itb_unpack_mask itb_comp itb_pack itb_wdma
 }
 if {[info exists ::env(DESIGN_NAME)] && [lsearch -exact $units $::env(DESIGN_NAME)] < 0} {
   set_false_path -from $data_inputs -to [all_outputs]

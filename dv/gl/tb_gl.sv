@@ -73,6 +73,8 @@ module tb_gl;
       .i_fence_wait  (16'h0000),
       .i_qstat       ('0),
       .i_unwalked    (16'h0000),
+      .i_capped      (16'h0000),
+      .i_marker      (16'h0000),
       .o_grant_valid (grant_valid),
       .i_grant_ready (1'b1),
       .o_grant_queue (grant_queue),
@@ -87,6 +89,7 @@ module tb_gl;
 
 `elsif GL_ITB_WDMA
   logic beat_ready;
+  logic rec_charge_valid;
   logic fence_valid;
   logic retire_valid;
   logic record_valid;
@@ -98,53 +101,66 @@ module tb_gl;
 
   // No beats, no aborts and an idle write port
   itb_wdma u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_beat_valid    (1'b0),
-      .o_beat_ready    (beat_ready),
-      .i_beat          ('0),
-      .i_aborted       ('0),
-      .o_fence_valid   (fence_valid),
-      .o_fence_tag     (),
-      .o_retire_valid  (retire_valid),
-      .o_retire        (),
-      .o_record_valid  (record_valid),
-      .o_record_tag    (),
-      .o_wr_err_valid  (wr_err_valid),
-      .o_wr_err        (),
-      .o_wr_bytes_valid(wr_bytes_valid),
-      .o_wr_bytes      (),
-      .o_wr_awvalid    (wr_awvalid),
-      .i_wr_awready    (1'b1),
-      .o_wr_awid       (),
-      .o_wr_awaddr     (),
-      .o_wr_awlen      (),
-      .o_wr_awsize     (),
-      .o_wr_awburst    (),
-      .o_wr_awprot     (),
-      .o_wr_awcache    (),
-      .o_wr_awuser     (),
-      .o_wr_wvalid     (wr_wvalid),
-      .i_wr_wready     (1'b1),
-      .o_wr_wdata      (),
-      .o_wr_wstrb      (),
-      .o_wr_wlast      (),
-      .i_wr_bvalid     (1'b0),
-      .o_wr_bready     (wr_bready),
-      .i_wr_bid        ('0),
-      .i_wr_bresp      ('0)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_beat_valid      (1'b0),
+      .o_beat_ready      (beat_ready),
+      .i_beat            ('0),
+      .i_aborted         ('0),
+      .i_qcfg            ('0),
+      .i_qos_value       ('0),
+      .o_rec_charge_valid(rec_charge_valid),
+      .o_rec_charge      (),
+      .o_fence_valid     (fence_valid),
+      .o_fence_tag       (),
+      .o_retire_valid    (retire_valid),
+      .o_retire          (),
+      .o_record_valid    (record_valid),
+      .o_record_tag      (),
+      .o_wr_err_valid    (wr_err_valid),
+      .o_wr_err          (),
+      .o_wr_bytes_valid  (wr_bytes_valid),
+      .o_wr_bytes        (),
+      .o_wr_awvalid      (wr_awvalid),
+      .i_wr_awready      (1'b1),
+      .o_wr_awid         (),
+      .o_wr_awqos        (),
+      .o_wr_awaddr       (),
+      .o_wr_awlen        (),
+      .o_wr_awsize       (),
+      .o_wr_awburst      (),
+      .o_wr_awprot       (),
+      .o_wr_awcache      (),
+      .o_wr_awuser       (),
+      .o_wr_wvalid       (wr_wvalid),
+      .i_wr_wready       (1'b1),
+      .o_wr_wdata        (),
+      .o_wr_wstrb        (),
+      .o_wr_wlast        (),
+      .i_wr_bvalid       (1'b0),
+      .o_wr_bready       (wr_bready),
+      .i_wr_bid          ('0),
+      .i_wr_bresp        ('0)
   );
 
   // Control outputs. Every ready and valid of the unit is held low in reset.
-  wire [6:0] requests = {
-    fence_valid, retire_valid, record_valid, wr_err_valid, wr_bytes_valid, wr_awvalid, wr_wvalid
+  wire [7:0] requests = {
+    rec_charge_valid,
+    fence_valid,
+    retire_valid,
+    record_valid,
+    wr_err_valid,
+    wr_bytes_valid,
+    wr_awvalid,
+    wr_wvalid
   };
-  wire [8:0] handshakes = {beat_ready, wr_bready, requests};
-  wire [8:0] controls = handshakes;
+  wire [9:0] handshakes = {beat_ready, wr_bready, requests};
+  wire [9:0] controls = handshakes;
 
 `elsif GL_ITB_DESC
   logic [255:0] qstat;
   logic [15:0] unwalked;
+  logic [15:0] id0_wait;
   logic [15:0] done;
   logic fault_valid;
   logic dreq_valid;
@@ -169,6 +185,7 @@ module tb_gl;
       .o_dreq_valid     (dreq_valid),
       .i_dreq_ready     (1'b1),
       .o_dreq           (),
+      .o_id0_wait       (id0_wait),
       .i_dbeat_valid    (1'b0),
       .i_dbeat          ('0),
       .o_job_valid      (job_valid),
@@ -194,11 +211,11 @@ module tb_gl;
       .o_tinval_queue   ()
   );
 
-  // Control outputs, with every queue's head, job state and unwalked flag
+  // Control outputs, with every queue's head, job state, unwalked flag and ID 0 wait
   wire [  8:0] valids = {fault_valid, dreq_valid, job_valid, tbeat_valid, tinval_valid};
-  wire [ 56:0] requests = {done, aborted, valids};
-  wire [ 56:0] handshakes = requests;
-  wire [333:0] controls = {qstat, unwalked, requests, treq_ready};
+  wire [ 72:0] requests = {done, aborted, id0_wait, valids};
+  wire [ 72:0] handshakes = requests;
+  wire [349:0] controls = {qstat, unwalked, requests, treq_ready};
 
 `elsif GL_ITB_WALK
   logic job_ready;
@@ -208,6 +225,7 @@ module tb_gl;
   logic grant_ready;
   logic charge_valid;
   logic [15:0] fence_wait;
+  logic [15:0] marker;
   logic rdseg_valid;
   logic [2:0] uprow_valid;
   logic [1:0] sccmd_valid;
@@ -233,6 +251,7 @@ module tb_gl;
       .o_charge_valid   (charge_valid),
       .o_charge         (),
       .o_fence_wait     (fence_wait),
+      .o_marker         (marker),
       .i_tile_done      (3'b000),
       .i_fence_valid    (1'b0),
       .i_fence_tag      ('0),
@@ -256,7 +275,7 @@ module tb_gl;
       .o_packcmd        ()
   );
 
-  // Control outputs. With no job no queue is backlogged or waits on a fence.
+  // Control outputs. With no job no queue is backlogged, waits on a fence or has a marker next.
   wire [12:0] valids = {
     walk_done_valid,
     charge_valid,
@@ -267,9 +286,9 @@ module tb_gl;
     compcmd_valid,
     packcmd_valid
   };
-  wire [60:0] requests = {backlog, eligible, fence_wait, valids};
-  wire [60:0] handshakes = requests;
-  wire [62:0] controls = {job_ready, grant_ready, requests};
+  wire [76:0] requests = {backlog, eligible, fence_wait, marker, valids};
+  wire [76:0] handshakes = requests;
+  wire [78:0] controls = {job_ready, grant_ready, requests};
 
 `elsif GL_ITB_RDMA
   logic dreq_ready;
@@ -278,51 +297,59 @@ module tb_gl;
   logic [4:0] rbeat_valid;
   logic rd_err_valid;
   logic rd_bytes_valid;
+  logic desc_charge_valid;
   logic rd_arvalid;
   logic rd_rready;
 
   // No requests and an idle read port
   itb_rdma u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_qcfg          ('0),
-      .i_dreq_valid    (1'b0),
-      .o_dreq_ready    (dreq_ready),
-      .i_dreq          ('0),
-      .o_dbeat_valid   (dbeat_valid),
-      .o_dbeat         (),
-      .i_rdseg_valid   (1'b0),
-      .o_rdseg_ready   (rdseg_ready),
-      .i_rdseg         ('0),
-      .o_rbeat_valid   (rbeat_valid),
-      .i_rbeat_ready   (5'b11111),
-      .o_rbeat         (),
-      .o_rd_err_valid  (rd_err_valid),
-      .o_rd_err        (),
-      .o_rd_bytes_valid(rd_bytes_valid),
-      .o_rd_bytes      (),
-      .o_rd_arvalid    (rd_arvalid),
-      .i_rd_arready    (1'b1),
-      .o_rd_arid       (),
-      .o_rd_araddr     (),
-      .o_rd_arlen      (),
-      .o_rd_arsize     (),
-      .o_rd_arburst    (),
-      .o_rd_arprot     (),
-      .o_rd_arcache    (),
-      .o_rd_aruser     (),
-      .i_rd_rvalid     (1'b0),
-      .o_rd_rready     (rd_rready),
-      .i_rd_rid        (4'd0),
-      .i_rd_rdata      (256'd0),
-      .i_rd_rresp      (2'd0),
-      .i_rd_rlast      (1'b0)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_qcfg             ('0),
+      .i_qos_value        ('0),
+      .i_id0_wait         (16'h0000),
+      .i_dreq_valid       (1'b0),
+      .o_dreq_ready       (dreq_ready),
+      .i_dreq             ('0),
+      .o_dbeat_valid      (dbeat_valid),
+      .o_dbeat            (),
+      .i_rdseg_valid      (1'b0),
+      .o_rdseg_ready      (rdseg_ready),
+      .i_rdseg            ('0),
+      .o_rbeat_valid      (rbeat_valid),
+      .i_rbeat_ready      (5'b11111),
+      .o_rbeat            (),
+      .o_rd_err_valid     (rd_err_valid),
+      .o_rd_err           (),
+      .o_rd_bytes_valid   (rd_bytes_valid),
+      .o_rd_bytes         (),
+      .o_desc_charge_valid(desc_charge_valid),
+      .o_desc_charge      (),
+      .o_rd_arvalid       (rd_arvalid),
+      .i_rd_arready       (1'b1),
+      .o_rd_arid          (),
+      .o_rd_araddr        (),
+      .o_rd_arlen         (),
+      .o_rd_arsize        (),
+      .o_rd_arburst       (),
+      .o_rd_arprot        (),
+      .o_rd_arcache       (),
+      .o_rd_aruser        (),
+      .o_rd_arqos         (),
+      .i_rd_rvalid        (1'b0),
+      .o_rd_rready        (rd_rready),
+      .i_rd_rid           (4'd0),
+      .i_rd_rdata         (256'd0),
+      .i_rd_rresp         (2'd0),
+      .i_rd_rlast         (1'b0)
   );
 
   // Control outputs. The R channel is an engine port, so its ready stays low in reset.
-  wire [ 8:0] requests = {dbeat_valid, rbeat_valid, rd_err_valid, rd_bytes_valid, rd_arvalid};
-  wire [ 9:0] handshakes = {rd_rready, requests};
-  wire [11:0] controls = {dreq_ready, rdseg_ready, handshakes};
+  wire [9:0] requests = {
+    dbeat_valid, rbeat_valid, rd_err_valid, rd_bytes_valid, desc_charge_valid, rd_arvalid
+  };
+  wire [10:0] handshakes = {rd_rready, requests};
+  wire [12:0] controls = {dreq_ready, rdseg_ready, handshakes};
 
 `elsif GL_ITB_UNPACK
   logic row_ready;
@@ -485,6 +512,43 @@ module tb_gl;
   wire [2:0] handshakes = requests;
   wire [3:0] controls = {cmd_ready, requests};
 
+`elsif GL_ITB_QOS
+  itb_pkg::itb_qcfg_t [15:0] qos_qcfg;
+  logic [15:0][3:0] qos_value;
+  logic [15:0] qos_capped;
+
+  // Every queue in mode CAP with QoS values 0 in and 15 over, so an unknown
+  // bucket sign shows on both outputs. No charges, so each bucket stays full.
+  always_comb begin
+    for (int q = 0; q < 16; q++) begin
+      qos_qcfg[q] = '0;
+      qos_qcfg[q].qos_in = 4'd0;
+      qos_qcfg[q].qos_over = 4'd15;
+      qos_qcfg[q].qos_mode = itb_pkg::QOS_CAP;
+      qos_qcfg[q].bw_rate = 16'd64;
+      qos_qcfg[q].bw_depth = 21'd4096;
+    end
+  end
+
+  itb_qos u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_qcfg             (qos_qcfg),
+      .i_charge_valid     (1'b0),
+      .i_charge           ('0),
+      .i_desc_charge_valid(1'b0),
+      .i_desc_charge      ('0),
+      .i_rec_charge_valid (1'b0),
+      .i_rec_charge       ('0),
+      .o_value            (qos_value),
+      .o_capped           (qos_capped)
+  );
+
+  // Control outputs
+  wire [79:0] controls = {qos_value, qos_capped};
+  wire [79:0] handshakes = controls;
+  wire [79:0] requests = controls;
+
 `elsif GL_ITB_REGS
 `define GL_AXIL
   logic [15:0] abort;
@@ -598,6 +662,7 @@ module tb_gl;
       .o_rd_arprot   (rd_arprot),
       .o_rd_arcache  (rd_arcache),
       .o_rd_aruser   (rd_aruser),
+      .o_rd_arqos    (),
       .i_rd_rvalid   (1'b0),
       .o_rd_rready   (rd_rready),
       .i_rd_rid      (4'd0),
@@ -614,6 +679,7 @@ module tb_gl;
       .o_wr_awprot   (wr_awprot),
       .o_wr_awcache  (wr_awcache),
       .o_wr_awuser   (wr_awuser),
+      .o_wr_awqos    (),
       .o_wr_wvalid   (wr_wvalid),
       .i_wr_wready   (1'b1),
       .o_wr_wdata    (wr_wdata),
