@@ -82,6 +82,45 @@ foreach key [lsort [dict keys $worst]] {
   puts "stitch $driver to $receiver slack [format %.1f $slack] ps, $start to $end"
 }
 
+# Paths of bandwidth regulation: ARREADY and AWREADY through the DMAs' charge pulses into
+# the charge sums of itb_qos, its QoS values into the DMAs that drive ARQOS and AWQOS, and
+# its cap flags into the scheduler. Each must exist in the stitched engine.
+proc instance_of {module} {
+  foreach cell [get_cells *] {
+    if {[get_property $cell ref_name] eq $module} {
+      return [get_full_name $cell]
+    }
+  }
+  return {}
+}
+set qos [instance_of itb_qos]
+set rdma [instance_of itb_rdma]
+set wdma [instance_of itb_wdma]
+set sched [instance_of itb_sched]
+set qos_paths [list \
+  "i_rd_arready to the descriptor charge sums" [list -from [get_ports i_rd_arready] -through [get_pins -quiet $qos/i_desc_charge*]] \
+  "i_wr_awready to the record charge sums" [list -from [get_ports i_wr_awready] -through [get_pins -quiet $qos/i_rec_charge*]] \
+  "QoS values to itb_rdma" [list -through [get_pins -quiet $qos/o_value*] -through [get_pins -quiet $rdma/i_qos_value*]] \
+  "QoS values to itb_wdma" [list -through [get_pins -quiet $qos/o_value*] -through [get_pins -quiet $wdma/i_qos_value*]] \
+  "cap flags to itb_sched" [list -through [get_pins -quiet $qos/o_capped*] -through [get_pins -quiet $sched/i_capped*]]]
+set qos_missing {}
+foreach {name options} $qos_paths {
+  set paths {}
+  if {$qos ne {} && ![catch {find_timing_paths {*}$options -path_delay max -group_path_count 1 \
+                                 -endpoint_path_count 1} found]} {
+    set paths $found
+  }
+  if {[llength $paths] == 0} {
+    puts "stitch qos $name: no path"
+    lappend qos_missing $name
+    continue
+  }
+  set path [lindex $paths 0]
+  puts "stitch qos $name slack [format %.1f [get_property $path slack]] ps,\
+    [get_full_name [get_property $path startpoint]] to [get_full_name [get_property $path endpoint]]"
+  report_checks {*}$options -path_delay max -digits 1
+}
+
 # Every failing endpoint, one path each
 report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 -format end -slack_max 0
 report_checks -path_delay max -group_path_count 5 -digits 1
@@ -90,5 +129,9 @@ puts "stitch worst setup slack WC [format %.1f [worst_slack -max]] ps"
 
 if {[llength $missing] > 0} {
   puts "stitch incomplete, [llength $missing] units without a netlist"
+  exit 1
+}
+if {[llength $qos_missing] > 0} {
+  puts "stitch incomplete, [llength $qos_missing] bandwidth regulation paths not found"
   exit 1
 }
