@@ -513,27 +513,25 @@ module tb_gl;
   wire [3:0] controls = {cmd_ready, requests};
 
 `elsif GL_ITB_QOS
-  itb_pkg::itb_qcfg_t [15:0] qos_qcfg;
+  itb_pkg::itb_qcfg_t queue;
   logic [15:0][3:0] qos_value;
   logic [15:0] qos_capped;
 
   // Every queue in mode CAP with QoS values 0 in and 15 over, so an unknown
   // bucket sign shows on both outputs. No charges, so each bucket stays full.
   always_comb begin
-    for (int q = 0; q < 16; q++) begin
-      qos_qcfg[q] = '0;
-      qos_qcfg[q].qos_in = 4'd0;
-      qos_qcfg[q].qos_over = 4'd15;
-      qos_qcfg[q].qos_mode = itb_pkg::QOS_CAP;
-      qos_qcfg[q].bw_rate = 16'd64;
-      qos_qcfg[q].bw_depth = 21'd4096;
-    end
+    queue = '0;
+    queue.qos_in = 4'd0;
+    queue.qos_over = 4'd15;
+    queue.qos_mode = itb_pkg::QOS_CAP;
+    queue.bw_rate = 16'd64;
+    queue.bw_depth = 21'd4096;
   end
 
   itb_qos u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_qcfg             (qos_qcfg),
+      .i_qcfg             ({16{queue}}),
       .i_charge_valid     (1'b0),
       .i_charge           ('0),
       .i_desc_charge_valid(1'b0),
