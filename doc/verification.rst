@@ -18,7 +18,7 @@ models:
 =====================  ===============================================================
 Model                  Behaviour
 =====================  ===============================================================
-AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written, optional arbitration by QoS and a slow write range (see `Bandwidth regulation`_)
+AXI memory             Serves both manager ports, reorders across IDs, latency 50 to 400 cycles or fixed 200, a fixed write latency of its own if set, random ready back-pressure, SLVERR or DECERR injected by address range, an address-derived pattern for bytes never written, optional arbitration by QoS and a slow write range (see `Bandwidth regulation`_)
 Host models            One per virtual machine, owning its queues' pages and rings. It writes descriptors, rings the doorbell and collects records, faults and interrupts
 Hypervisor model       Writes the secure page (stream ID, AxPROT, token bucket, read cap) with secure accesses
 Reference model        Computes every job's expected destination bytes bit-exactly from the descriptor and the memory image before the job
@@ -173,6 +173,17 @@ fence_waive_slow       A 1/16 downscale with a fence-waived copy behind it on on
                        (review row S6)
 =====================  ======================================================================================
 
+Test ``read_back_yuv_translation`` runs a BLEND DST_IN with SRC2_IS_DST onto
+the window (14, 10) 40x20 of an 80x48 YUV422 surface with stride 194 and
+swizzle 0x63, whose source 1 rect (1, 11) 40x20 lies on the same surface,
+with CSC1, CSC2 and CSCD set to BT709_FULL. Source 1 overlaps the window,
+but the job reads back a YUV422 destination, so it is no translation and runs
+as serialized tiles, right tile first. The left tile's read back then
+upsamples the chroma of pixel 31 from the pair that the right tile wrote.
+Each seed runs sixteen such jobs on fresh random data, eight at a fixed
+60-cycle latency and eight at 50 to 400 cycles, each compared byte for byte
+with the reference model. Seeds 1 to 3.
+
 ``perf_repeat_narrow`` (``make perf``) repeats ARGB8888 sources 1, 3, 9 and 64
 pixels wide across a 1280x720 destination in mode 0 and rotated by 90
 degrees, one width per run, at a fixed 200-cycle latency. Every job is checked
@@ -230,6 +241,46 @@ alternate_420_wide           The 4:2:0 and ARGB8888 queues of ``perf_alternate_4
                              six rows (4:2:0). The longest write gap while both queues have work must stay below
                              200 cycles (review row R4)
 ===========================  ====================================================================================
+
+The job behind a running one
+============================
+
+While a job runs, the engine fetches and validates the next descriptor of its
+queue, and a read error on that fetch ends the fetched job alone. Test
+``prefetch_read_error`` checks this on fresh queues with eight-slot rings, the
+memory answering reads after a fixed 150 cycles and writes after 30 without
+back-pressure (``tb_mem_cfg::fixed_write_latency``). Slot 0 holds a 256x24
+ARGB8888 copy with IRQ_DONE, slots 1 and 2 hold 16x4 copies, and one TAIL
+write queues all three. Every beat of the second burst of slot 1 (slot +
+0x80) answers SLVERR on seed 1 and DECERR on seed 2. The copy must complete
+against the reference model, with its record, DONE and HEAD 1, before the
+queue halts with the read syndrome, FAULT_INDEX 1 and FAULT_ADDR slot +
+0x80. Slots 1 and 2 must write nothing before RESUME, which must move HEAD to
+2, and slot 2 must then complete. The error must also come between the end of
+the copy's own descriptor read and its last write response, or the round
+fails. The case runs alone first and then on other fresh queues beside a
+256x32 copy on queue 12, which must complete unharmed:
+
+=====  =====  ===============================================================================
+Round  Queue  Case
+=====  =====  ===============================================================================
+0      3      The case above, alone
+1      6      The same beside queue 12
+2      8      One 16x4 copy ahead of the others (the copy in slot 1, the failing job in slot
+              2), so the running copy holds the job tag of parity 1 and the failing job that
+              of parity 0
+3      9      Slot 1 holds a fence-waived CLUT8 copy with LOAD_CLUT, and its third CLUT burst
+              fails
+4      10     Slot 1 holds a fence-waived copy with LOAD_COEF, and its first burst of vertical
+              taps fails
+=====  =====  ===============================================================================
+
+The specification lets a fence-waived job load its tables at once, but this
+engine starts a load only when its job is the oldest of its queue
+(architecture document, section "Table store"). Rounds 3 and 4 therefore
+check the outcome of a failed load behind a running job, while their error
+arrives after the copy's last write response. ``+PREFETCH_ROUND=<n>`` runs
+one round alone.
 
 Bandwidth regulation
 ====================
@@ -387,7 +438,12 @@ Running
 in ``dv/tests.list`` and prints one line per test and a count. ``make
 test-unit`` and ``make test-top`` run one half, and ``make perf`` runs the
 performance tests of ``dv/perf.list``. A test passes when it exits cleanly,
-prints ``TEST PASSED`` and no ``TEST FAILED``. A run still going after 1,800 s
+prints ``TEST PASSED`` and no ``TEST FAILED``. A throughput or latency test
+fails below the requirements' target it measures. A check that a test names
+(a ``CHECK-PASS`` or ``CHECK-FAIL`` line, for example ``first_read``) is also
+a result of its own, ``<run>.<check>``, so ``dv/known_failures.list`` can name
+one check of a run and leave every other check of that run in force. A named
+check that fails does not by itself fail its run. A run still going after 1,800 s
 of wall time fails. That limit only catches a hung binary, because the
 testbench's cycle watchdog ends a stuck test, and it leaves room for the
 longest test (``tile_bound_serial_wide``, 398 CPU seconds alone at 0221a16)
