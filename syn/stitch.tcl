@@ -84,7 +84,9 @@ foreach key [lsort [dict keys $worst]] {
 
 # Paths of bandwidth regulation: ARREADY and AWREADY through the DMAs' charge pulses into
 # the charge sums of itb_qos, its QoS values into the DMAs that drive ARQOS and AWQOS, and
-# its cap flags into the scheduler. Each must exist in the stitched engine.
+# its cap flags into the scheduler. Each must exist in the stitched engine. The last three
+# are named by the receiving port alone, which itb_top drives from itb_qos only, because a
+# second -through on the driving port of the same net finds no path.
 proc instance_of {module} {
   foreach cell [get_cells *] {
     if {[get_property $cell ref_name] eq $module} {
@@ -100,9 +102,9 @@ set sched [instance_of itb_sched]
 set qos_paths [list \
   "i_rd_arready to the descriptor charge sums" [list -from [get_ports i_rd_arready] -through [get_pins -quiet $qos/i_desc_charge*]] \
   "i_wr_awready to the record charge sums" [list -from [get_ports i_wr_awready] -through [get_pins -quiet $qos/i_rec_charge*]] \
-  "QoS values to itb_rdma" [list -through [get_pins -quiet $qos/o_value*] -through [get_pins -quiet $rdma/i_qos_value*]] \
-  "QoS values to itb_wdma" [list -through [get_pins -quiet $qos/o_value*] -through [get_pins -quiet $wdma/i_qos_value*]] \
-  "cap flags to itb_sched" [list -through [get_pins -quiet $qos/o_capped*] -through [get_pins -quiet $sched/i_capped*]]]
+  "QoS values to itb_rdma" [list -through [get_pins -quiet $rdma/i_qos_value*]] \
+  "QoS values to itb_wdma" [list -through [get_pins -quiet $wdma/i_qos_value*]] \
+  "cap flags to itb_sched" [list -through [get_pins -quiet $sched/i_capped*]]]
 set qos_missing {}
 foreach {name options} $qos_paths {
   set paths {}
