@@ -212,55 +212,108 @@ indices, and ``make synth UNIT=itb_walk`` finishes in about 12 minutes.
 Paths between units
 -------------------
 
-``make stitch`` links the twelve synthesized netlists of 0221a16 (no stand-ins)
-under a netlist of itb_top and times them together at the slow corner. The
-units' parameters are dropped from the top netlist, so both scaler instances
-take the default table client. The run took 24 minutes and 8.2 GB of memory
-beside the gate-level runs and two layouts. No endpoint fails (total negative
-slack 0). The worst stitched path, +104.2 ps in each scaler, is the unit's own
-worst path from the horizontal dispatch's engine select into the horizontal
-multiplier bank.
+``make stitch`` links the synthesized netlists of the thirteen units under a
+netlist of itb_top and times them together at the slow corner. The units'
+parameters are dropped from the top netlist, so both scaler instances take
+the default table client. Only the port budgets of itb_top apply there, and
+the budgets that ``syn/constraints.sdc`` gives a single unit (the registered
+inputs, the 200 ps feed-through of the descriptor and record charges) are
+replaced by the netlists on both sides. The run also reports by name the
+paths of bandwidth regulation: ARREADY and AWREADY through the charge pulses
+of itb_rdma and itb_wdma into the charge sums of itb_qos, its QoS values into
+both DMAs, which drive ARQOS and AWQOS, and its cap flags into itb_sched. It
+fails where one of them is missing.
 
-The least slack between two units is +349.5 ps, from the walker's charge flop
-(``o_charge_valid``) into the scheduler's token buckets. That is the path on
-which itb_sched misses by 40 ps alone, where the unit constraints let the
-driver take 450 ps, while in the engine the walker drives it straight from a
-flop. The path from the queue configuration of itb_regs (``o_qcfg``) into the
-scheduler's deficit registers follows at +392.5 ps.
+The whole engine has not been stitched at the present RTL. At 0221a16 the
+run took 8.2 GB of memory, and beside the layouts the machine had less than
+that free. Three runs at 796755c (the RTL of b066df3) each took part of the
+netlists instead, by pointing ``make stitch BUILD=<folder>`` at a folder that
+holds only those netlists. The other units stay black boxes, and the run
+ends with ``stitch incomplete`` and a failing status, as it must. The control
+run took itb_regs, itb_desc, itb_sched, itb_qos, itb_walk, itb_rdma and
+itb_wdma (151 s, 2.4 GB), the pixel run itb_rdma, itb_unpack_mask, both
+itb_rot, itb_comp, itb_pack and itb_wdma (128 s, 2.1 GB), and the third
+itb_walk, itb_comp and itb_pack (90 s, 2.3 GB). None has a failing endpoint.
 
-At the engine's ports, with the same split against the SoC, the least slack
-is +135.6 ps from itb_regs to ``o_axil_wready``, +304.2 ps from ``i_wr_bid`` into
-itb_wdma, +313.3 ps from itb_wdma to ``o_wr_wstrb`` and +320.9 ps from itb_rdma
-to ``o_rd_arvalid``. No path runs from an input port to an output port without
-a flop.
+All five paths of bandwidth regulation lie in the control run. ARREADY
+arrives at the SoC's 500 ps, passes one AND4 in itb_rdma (51 ps of the
+200 ps feed-through budget) and reaches the descriptor charge sum
+``bus_sum_r`` of itb_qos at 832 ps, which leaves +777.2 ps. AWREADY through
+itb_wdma's record charge has +744.6 ps. The QoS values leave their flops in
+itb_qos and have +771.4 ps into the ARQOS register of itb_rdma and
++922.2 ps into the inherited value of itb_wdma, and the cap flags +612.4 ps
+into the scheduler's armed grant mask. The other registered input of
+itb_rdma, the ID 0 wait flags of itb_desc, has +1,033.1 ps, so both inputs
+that the constraints give 170 ps keep far more than that between the
+netlists.
+
+The worst stitched path, +90.1 ps in the control run and the third, is
+itb_walk's own, from the front end's queue register ``o_queue`` into the top
+bit of the near edge ``fe_near_x_r``. ``make sta UNIT=itb_walk`` at 796755c
+gives the same +90 ps on the top bits of both near edges, and -10 ps with the
+placement margin, where it gave +128 ps at 0221a16. The pixel run's worst
+path, +154.1 ps, is itb_comp's own in the blend, as in its unit timing.
+
+The least slack between two units is +362.4 ps, from the walker's charge flop
+(``o_charge``) into the scheduler's token buckets. That is the path on which
+itb_sched misses by 40 ps alone, where the unit constraints let the driver
+take 450 ps, while in the engine the walker drives it straight from a flop.
+The path from the queue settings of itb_regs into the same buckets follows
+at +421.1 ps. At the engine's ports, with the same split against the SoC,
+the least slack is +131.0 ps from itb_regs to ``o_axil_wready``, +277.6 ps
+from itb_rdma to ``o_rd_arvalid``, +300.3 ps from ``i_wr_awready`` into the
+write tracker of itb_wdma and +312.7 ps from itb_wdma to ``o_wr_wstrb``. No
+path runs from an input port to an output port without a flop.
+
+The last whole run linked the twelve synthesized netlists of 0221a16, before
+itb_qos, in 24 minutes. No endpoint failed. Its worst path, +104.2 ps in each
+scaler, was the unit's own from the horizontal dispatch's engine select into
+the horizontal multiplier bank, and the least slack of a pair that the runs
+of 796755c leave out was +438.4 ps, from itb_scale to itb_unpack.
 
 Gate-level runs
 ---------------
 
 ``make gl UNIT=<unit>`` runs the reset check from X in Icarus Verilog 13 and
-then the jobs ``gl_copy``, ``gl_mask`` and ``gl_rotate_420`` on itb_top with the
-unit's netlist in place of its RTL, built by Verilator. The test plan (section
-Gate-level runs) gives the outputs checked for each unit and how the netlist
-is read. Every row of the gate-level table (README, Measured results) is the
-synthesized netlist of ``make synth
-UNIT=<unit>`` at the commit of its third column, run by ``make gl UNIT=<unit>
-JOBS=2`` (``JOBS=8`` for itb_walk). Where the jobs pass they take
-the same cycles and bursts as on the RTL of f4207bc (2,105, 2,269 and 2,895
-cycles). The rows of 0221a16 gave those cycles and bursts too, and the RTL
-alone was not run again at that commit.
+then the jobs ``gl_copy``, ``gl_mask`` and ``gl_rotate_420`` on itb_top with
+the unit's netlist in place of its RTL, built by Verilator. The test plan
+(section Gate-level runs) gives the outputs checked for each unit and how the
+netlist is read. Every row of the gate-level table (README, Measured results)
+is the synthesized netlist of ``make synth UNIT=<unit> JOBS=1``, run by ``make
+gl UNIT=<unit> JOBS=2`` at the commit of its third column, where the unit's
+RTL is the one the netlist was synthesized from. The rows of 77da85d, 20fdf99,
+b066df3 and 796755c differ only in the RTL of itb_rdma and itb_walk around the
+netlist, and their jobs took 2,016, 2,269 and 2,864 cycles with 49 and 48, 84
+and 33, and 64 and 95 read and write bursts, as the RTL of b066df3 did (the
+top-level testbench built by ``dv/build.sh`` as ``dv/run_tests.sh`` builds
+it). The rows of 0221a16 took 2,105, 2,269 and 2,895 cycles, as the RTL of
+f4207bc did, and the RTL alone was not run again at that commit.
 
-The testbench builds shared one object folder, so a build recompiled only the
-files that changed since the unit before it. itb_comp came first, from an
-empty folder, through ``dv/gl/top.sh`` alone, and its ``make gl`` run then took
-the same objects and built in 129 s. The machine was shared with other builds
-and layouts at a load of 15 to 19 on 8 cores. The top-level jobs took 1 to 26
-seconds each. The itb_wdma run of 50c7639 built alone in an empty folder at
-a load of about 22, and its jobs took the same cycles and bursts as on the
-RTL. With itb_wdma as a netlist the testbench loses its probe of the
-completion record, which only the ABORT timing tests read. The runs of
-0221a16 took the netlists of the unit timing table, one after another in a
-new object folder, beside two layouts and other builds at a load of 15 to 20.
-Their jobs took 1 to 38 seconds each.
+The reset check of itb_qos drives every queue in mode CAP with a QoS value of
+0 inside the budget and 15 over it, a rate of 64 bytes and a depth of 4,096
+bytes, and no charge. Every bucket then stays at its depth, and its value and
+cap outputs must be known from the end of reset on and low throughout. The
+same check run on that netlist with the reset never asserted reports all 80
+outputs unknown.
+
+The three jobs leave every queue in mode OFF, so they hold each bucket at its
+depth. With the itb_qos netlist, four tests of bandwidth regulation were run
+by hand on the testbench that ``make gl UNIT=itb_qos`` built, with the
+arguments of ``dv/tests.list`` and seed 1: ``qos_overdraw_floor`` (235,437
+cycles), ``qos_cap_fairness_short`` (479,265), ``qos_mark_check`` (27,631)
+and ``qos_wr_cap`` (78,673). Each passed with the cycles and bursts of the
+RTL of b066df3, in 19 to 368 s against 4 to 77 s on the RTL. They are not in
+``dv/gl/tests.list``, which every unit runs.
+
+The testbench builds share one object folder, so a build recompiles only the
+files that changed since the unit before it. The runs of 77da85d to 796755c
+took the netlists of the README's gate-level table one after another in a new
+object folder, itb_unpack first (766 s from an empty folder) and the others in
+82 to 261 s, beside three to five layouts and other builds at a load of 10 to
+20 on 8 cores. Their jobs took 1 to 5 seconds each. The rows of 0221a16 and
+42253f4 were run the same way at their commits, and their jobs took 1 to 38
+seconds each. With itb_wdma as a netlist the testbench loses its probe of the
+completion record, which only the ABORT timing tests read.
 
 At f4207bc the itb_walk netlist passed the reset check and ``gl_copy`` but
 failed ``gl_mask`` and ``gl_rotate_420``. The failure was a mismatch between the RTL as Verilator runs it and

@@ -257,48 +257,81 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | itb_pack | 119,829 | 16,636 | 8 | +126 ps at `o_treq` | +26 ps | -22 ps | 0221a16 |
 | itb_wdma | 48,067 | 7,047 | 7 | +165 ps at the record charge `o_rec_charge_valid` (+238 ps at the write channel's waiting counts `waiting_r`) | +65 ps | -4 ps | 5f9cfbc (+240 ps at `o_beat_ready` at 41e4951, before AWQOS and WR_CAP) |
 
-`make stitch` on the twelve synthesized units of 0221a16 has no failing
-endpoint. Its worst path, +104.2 ps, is the scaler's own, and the least slack
-between two units and at the engine's ports is below.
+`make stitch` links the netlists of all thirteen units, itb_qos among them,
+under itb_top and names the paths of bandwidth regulation in its report. It
+has not been run whole at the present RTL (Known issues). Three runs at
+796755c, whose RTL is that of b066df3, each took the synthesized netlists of
+part of the units and kept the rest as black boxes (`make stitch
+BUILD=<folder>`, with only those netlists in the folder). The first took the
+control units (itb_regs, itb_desc, itb_sched, itb_qos, itb_walk, itb_rdma and
+itb_wdma), the second the pixel path without itb_unpack and itb_scale
+(itb_rdma, itb_unpack_mask, both itb_rot, itb_comp, itb_pack and itb_wdma),
+and the third itb_walk with itb_comp and itb_pack. No endpoint fails in any
+of them. The worst path, +90.1 ps, is inside itb_walk, from the front end's
+queue register into its near edge `fe_near_x_r`.
+
+| Path of bandwidth regulation | Least slack | Endpoint |
+| --- | --- | --- |
+| `i_rd_arready` through itb_rdma's descriptor charge into itb_qos | +777.2 ps | charge sum `bus_sum_r` |
+| `i_wr_awready` through itb_wdma's record charge into itb_qos | +744.6 ps | charge sum `bus_sum_r` |
+| QoS values of itb_qos into itb_rdma | +771.4 ps | ARQOS register `o_rd_arqos` |
+| QoS values of itb_qos into itb_wdma | +922.2 ps | inherited value `inherit_r` |
+| Cap flags of itb_qos into itb_sched | +612.4 ps | armed grant mask `armed_r` |
+
+The least slack between two units is below. Units that no run took
+together were not timed against each other: itb_unpack and itb_scale with
+any unit, itb_walk with itb_rot and itb_unpack_mask, and itb_desc with
+itb_pack. At 0221a16 the least of those pairs was +438.4 ps, from itb_scale
+to itb_unpack.
 
 | Driver | Receiver | Least slack |
 | --- | --- | --- |
-| itb_walk | itb_sched | +349.5 ps |
-| itb_regs | itb_sched | +392.5 ps |
-| itb_scale | itb_unpack | +438.4 ps |
+| itb_walk | itb_sched | +362.4 ps |
+| itb_regs | itb_sched | +421.1 ps |
+| itb_qos | itb_sched | +612.4 ps |
+| itb_rdma | itb_desc | +642.1 ps |
+| itb_pack | itb_wdma | +664.9 ps |
 | itb_comp | itb_pack | +705.6 ps |
-| itb_rdma | itb_desc | +705.7 ps |
-| itb_wdma | itb_desc | +719.4 ps |
 | itb_comp | itb_unpack_mask | +729.6 ps |
-| itb_pack | itb_wdma | +791.7 ps |
+| itb_wdma | itb_desc | +731.4 ps |
+| itb_regs | itb_qos | +740.6 ps |
+| itb_walk | itb_rdma | +761.0 ps |
 | itb_desc | itb_walk | +792.6 ps |
-| itb_rot | itb_scale | +824.1 ps |
-| itb_desc | itb_wdma | +844.2 ps |
-| every other pair | | +918.8 ps or more |
+| itb_desc | itb_wdma | +847.0 ps |
+| every other timed pair | | +910.0 ps or more |
 
-At the ports the least slack is +135.6 ps, from itb_regs to `o_axil_wready`.
+At the ports the least slack is +131.0 ps, from itb_regs to `o_axil_wready`,
+then +277.6 ps from itb_rdma to `o_rd_arvalid` and +300.3 ps from
+`i_wr_awready` into itb_wdma.
 
 `make gl UNIT=<unit>` runs the reset check of the unit's synthesized netlist
 from X in Icarus Verilog, then the jobs `gl_copy`, `gl_mask` and
 `gl_rotate_420` on itb_top with the netlist in place of the unit's RTL. Every
-run passed, in the same cycles and bursts as the RTL (2,105, 2,269 and 2,895
-cycles, and 2,016, 2,269 and 2,864 cycles for the itb_scale netlist and the
-RTL of 42253f4). The netlist of the whole of itb_top has not been run.
+run passed, in the same cycles and bursts as the RTL of its commit. The runs
+of 77da85d to 796755c took 2,016, 2,269 and 2,864 cycles, as did the RTL of
+b066df3 and the itb_scale run of 42253f4, and those of 0221a16 took 2,105,
+2,269 and 2,895 cycles. The three jobs leave bandwidth regulation in mode
+OFF. On the testbench that `make gl UNIT=itb_qos` built, the tests
+`qos_overdraw_floor`, `qos_cap_fairness_short`, `qos_mark_check` and
+`qos_wr_cap` (seed 1) were also run by hand, and each passed in the same
+cycles and bursts as the RTL. The netlist of the whole of itb_top has not
+been run.
 
 | Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_regs | 38,525 | 0221a16 | pass | pass | pass | pass | 152 s |
-| itb_desc | 67,727 | 0221a16 | pass | pass | pass | pass | 185 s |
-| itb_sched | 20,067 | 0221a16 | pass | pass | pass | pass | 180 s |
-| itb_walk | 174,631 | 1971bfb | pass | pass | pass | pass | 178 s |
-| itb_rdma | 71,193 | 0221a16 | pass | pass | pass | pass | 206 s |
-| itb_unpack | 266,899 | 0221a16 | pass | pass | pass | pass | 1,582 s, from an empty object folder |
+| itb_regs | 44,427 | b066df3 | pass | pass | pass | pass | 117 s |
+| itb_desc | 68,405 | b066df3 | pass | pass | pass | pass | 156 s |
+| itb_sched | 21,211 | b066df3 | pass | pass | pass | pass | 101 s |
+| itb_qos | 12,764 | 796755c | pass | pass | pass | pass | 82 s |
+| itb_walk | 200,602 | b066df3 | pass | pass | pass | pass | 261 s |
+| itb_rdma | 79,051 | b066df3 | pass | pass | pass | pass | 205 s |
+| itb_unpack | 266,242 | 77da85d | pass | pass | pass | pass | 766 s, from an empty object folder |
 | itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
 | itb_scale | 298,436 | 42253f4 | pass | pass | pass | pass | 609 s |
-| itb_rot | 10,909 | 0221a16 | pass | pass | pass | pass | 121 s |
+| itb_rot | 10,632 | 20fdf99 | pass | pass | pass | pass | 145 s |
 | itb_comp | 126,659 | 0221a16 | pass | pass | pass | pass | 444 s |
 | itb_pack | 119,829 | 0221a16 | pass | pass | pass | pass | 289 s |
-| itb_wdma | 45,331 | 50c7639 | pass | pass | pass | pass | 286 s, from an empty object folder |
+| itb_wdma | 47,963 | 20fdf99 | pass | pass | pass | pass | 134 s |
 
 itb_unpack_csc is split into eight itb_unpack_csc_lane blocks, so that no
 block is above the 60,000 cells the flow lays out in one run. The lane row comes from `make synth` and `make
@@ -595,9 +628,26 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   own (Implementation on ASAP7). A layout of the parent takes the lanes as
   abstracts (LEF and Liberty views of a laid-out lane), which the flow
   configuration here does not build yet.
-- `make gl` has run on the synthesized netlists of every unit, all at
-  0221a16 but itb_walk (1971bfb, its present RTL), itb_scale (42253f4, its
-  present RTL) and itb_wdma (50c7639, whose W queue became itb_head_fifo
-  since, shown equivalent by eqy), and all pass.
-  The reset check of the whole engine's netlist (the stitched units under
-  itb_top) has not been run. To be run in a later release.
+- `make gl` has run on the synthesized netlist of every unit at its present
+  RTL, and all pass: itb_qos at 796755c, itb_regs, itb_desc, itb_sched,
+  itb_walk and itb_rdma at b066df3, itb_unpack at 77da85d, itb_rot and
+  itb_wdma at 20fdf99, itb_scale at 42253f4 and itb_unpack_mask, itb_comp and
+  itb_pack at 0221a16. The top-level jobs run with bandwidth regulation in
+  mode OFF, and only the itb_qos netlist has also run tests of bandwidth
+  regulation, by hand and outside `dv/gl/tests.list`. The reset check of the
+  whole engine's netlist (the stitched units under itb_top) has not been run.
+  To be run in a later release.
+- `make stitch` has not been run whole at the present RTL. The three runs
+  at 796755c took the netlists of part of the units and kept the others as
+  black boxes (Implementation on ASAP7), so itb_unpack and itb_scale, the
+  largest units and each instantiated twice, have not been timed
+  against their neighbours since 0221a16, nor itb_walk against itb_rot and
+  itb_unpack_mask, nor itb_desc against itb_pack. A whole run needed 8.2 GB
+  of memory at 0221a16, and the runs of part of the units up to 2.4 GB. To
+  be run whole in a later release.
+- itb_walk misses the placement margin by 10 ps. `make sta UNIT=itb_walk` at
+  796755c gives +90 ps at the slow corner (-10 ps with the 100 ps margin of
+  a block with macros), from the front end's queue register `o_queue` into
+  the top bit of both near edges (`fe_near_x_r`, `fe_near_y_r`), where
+  0221a16 gave +128 ps at `fe_near_y_r`. The stitched runs show the same
+  path at +90.1 ps. The path has not been shortened yet.
