@@ -224,16 +224,17 @@ of itb_rdma and itb_wdma into the charge sums of itb_qos, its QoS values into
 both DMAs, which drive ARQOS and AWQOS, and its cap flags into itb_sched. It
 fails where one of them is missing.
 
-The whole engine has not been stitched at the present RTL. At 0221a16 the
-run took 8.2 GB of memory, and beside the layouts the machine had less than
-that free. Three runs at 796755c (the RTL of b066df3) each took part of the
-netlists instead, by pointing ``make stitch BUILD=<folder>`` at a folder that
-holds only those netlists. The other units stay black boxes, and the run
-ends with ``stitch incomplete`` and a failing status, as it must. The control
-run took itb_regs, itb_desc, itb_sched, itb_qos, itb_walk, itb_rdma and
-itb_wdma (151 s, 2.4 GB), the pixel run itb_rdma, itb_unpack_mask, both
-itb_rot, itb_comp, itb_pack and itb_wdma (128 s, 2.1 GB), and the third
-itb_walk, itb_comp and itb_pack (90 s, 2.3 GB). None has a failing endpoint.
+The whole engine has not been stitched at the present RTL. At 0221a16 the run
+took 8.2 GB of memory, and beside the layouts the machine had less than that
+free, so a run started at f06e9d3 was stopped at 8.1 GB while it was still
+linking. Three runs at f06e9d3 each took part of the netlists instead, by
+pointing ``make stitch BUILD=<folder>`` at a folder that holds only those
+netlists. The other units stay black boxes, and the run ends with ``stitch
+incomplete`` and a failing status, as it must. The control run took itb_regs,
+itb_desc, itb_sched, itb_qos, itb_walk, itb_rdma and itb_wdma (162 s, 2.4 GB),
+the pixel run itb_rdma, itb_unpack_mask, both itb_rot, itb_comp, itb_pack and
+itb_wdma (123 s, 2.1 GB), and the third itb_walk, itb_comp and itb_pack
+(110 s, 2.3 GB). None has a failing endpoint.
 
 All five paths of bandwidth regulation lie in the control run. ARREADY
 arrives at the SoC's 500 ps, passes one AND4 in itb_rdma (51 ps of the
@@ -249,10 +250,11 @@ netlists.
 
 The worst stitched path, +90.1 ps in the control run and the third, is
 itb_walk's own, from the front end's queue register ``o_queue`` into the top
-bit of the near edge ``fe_near_x_r``. ``make sta UNIT=itb_walk`` at 796755c
-gives the same +90 ps on the top bits of both near edges, and -10 ps with the
-placement margin, where it gave +128 ps at 0221a16. The pixel run's worst
-path, +154.1 ps, is itb_comp's own in the blend, as in its unit timing.
+bit of the near edge ``fe_near_x_r``. ``make sta UNIT=itb_walk`` at 796755c,
+with the same walker RTL, gives the same +90 ps on the top bits of both near
+edges, and -10 ps with the placement margin, where it gave +128 ps at 0221a16.
+The pixel run's worst path, +154.1 ps, is itb_comp's own in the blend, as in
+its unit timing.
 
 The least slack between two units is +362.4 ps, from the walker's charge flop
 (``o_charge``) into the scheduler's token buckets. That is the path on which
@@ -268,8 +270,8 @@ path runs from an input port to an output port without a flop.
 The last whole run linked the twelve synthesized netlists of 0221a16, before
 itb_qos, in 24 minutes. No endpoint failed. Its worst path, +104.2 ps in each
 scaler, was the unit's own from the horizontal dispatch's engine select into
-the horizontal multiplier bank, and the least slack of a pair that the runs
-of 796755c leave out was +438.4 ps, from itb_scale to itb_unpack.
+the horizontal multiplier bank, and the least slack of a pair that the runs of
+f06e9d3 leave out was +438.4 ps, from itb_scale to itb_unpack.
 
 Gate-level runs
 ---------------
@@ -282,12 +284,13 @@ netlist is read. Every row of the gate-level table (README, Measured results)
 is the synthesized netlist of ``make synth UNIT=<unit> JOBS=1``, run by ``make
 gl UNIT=<unit> JOBS=2`` at the commit of its third column, where the unit's
 RTL is the one the netlist was synthesized from. The rows of 77da85d, 20fdf99,
-b066df3 and 796755c differ only in the RTL of itb_rdma and itb_walk around the
-netlist, and their jobs took 2,016, 2,269 and 2,864 cycles with 49 and 48, 84
-and 33, and 64 and 95 read and write bursts, as the RTL of b066df3 did (the
-top-level testbench built by ``dv/build.sh`` as ``dv/run_tests.sh`` builds
-it). The rows of 0221a16 took 2,105, 2,269 and 2,895 cycles, as the RTL of
-f4207bc did, and the RTL alone was not run again at that commit.
+b066df3, 796755c and f06e9d3 differ only in the RTL of itb_rdma, itb_walk and
+itb_desc around the netlist, and their jobs took 2,016, 2,269 and 2,864 cycles
+with 49 and 48, 84 and 33, and 64 and 95 read and write bursts, as the RTL of
+b066df3 and f06e9d3 did (the top-level testbench built by ``dv/build.sh`` as
+``dv/run_tests.sh`` builds it). The rows of 0221a16 took 2,105, 2,269 and
+2,895 cycles, as the RTL of f4207bc did, and the RTL alone was not run again
+at that commit.
 
 The reset check of itb_qos drives every queue in mode CAP with a QoS value of
 0 inside the budget and 15 over it, a rate of 64 bytes and a depth of 4,096
@@ -306,7 +309,7 @@ RTL of b066df3, in 19 to 368 s against 4 to 77 s on the RTL. They are not in
 ``dv/gl/tests.list``, which every unit runs.
 
 The testbench builds share one object folder, so a build recompiles only the
-files that changed since the unit before it. The runs of 77da85d to 796755c
+files that changed since the unit before it. The runs of 77da85d to f06e9d3
 took the netlists of the README's gate-level table one after another in a new
 object folder, itb_unpack first (766 s from an empty folder) and the others in
 82 to 261 s, beside three to five layouts and other builds at a load of 10 to

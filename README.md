@@ -260,15 +260,14 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 `make stitch` links the netlists of all thirteen units, itb_qos among them,
 under itb_top and names the paths of bandwidth regulation in its report. It
 has not been run whole at the present RTL (Known issues). Three runs at
-796755c, whose RTL is that of b066df3, each took the synthesized netlists of
-part of the units and kept the rest as black boxes (`make stitch
-BUILD=<folder>`, with only those netlists in the folder). The first took the
-control units (itb_regs, itb_desc, itb_sched, itb_qos, itb_walk, itb_rdma and
-itb_wdma), the second the pixel path without itb_unpack and itb_scale
-(itb_rdma, itb_unpack_mask, both itb_rot, itb_comp, itb_pack and itb_wdma),
-and the third itb_walk with itb_comp and itb_pack. No endpoint fails in any
-of them. The worst path, +90.1 ps, is inside itb_walk, from the front end's
-queue register into its near edge `fe_near_x_r`.
+f06e9d3 each took the synthesized netlists of part of the units and kept the
+rest as black boxes (`make stitch BUILD=<folder>`, with only those netlists in
+the folder). The first took the control units (itb_regs, itb_desc, itb_sched,
+itb_qos, itb_walk, itb_rdma and itb_wdma), the second the pixel path without
+itb_unpack and itb_scale (itb_rdma, itb_unpack_mask, both itb_rot, itb_comp,
+itb_pack and itb_wdma), and the third itb_walk with itb_comp and itb_pack. No
+endpoint fails in any of them. The worst path, +90.1 ps, is inside itb_walk,
+from the front end's queue register into its near edge `fe_near_x_r`.
 
 | Path of bandwidth regulation | Least slack | Endpoint |
 | --- | --- | --- |
@@ -289,16 +288,16 @@ to itb_unpack.
 | itb_walk | itb_sched | +362.4 ps |
 | itb_regs | itb_sched | +421.1 ps |
 | itb_qos | itb_sched | +612.4 ps |
-| itb_rdma | itb_desc | +642.1 ps |
+| itb_rdma | itb_desc | +619.5 ps |
 | itb_pack | itb_wdma | +664.9 ps |
 | itb_comp | itb_pack | +705.6 ps |
 | itb_comp | itb_unpack_mask | +729.6 ps |
-| itb_wdma | itb_desc | +731.4 ps |
+| itb_wdma | itb_desc | +736.4 ps |
 | itb_regs | itb_qos | +740.6 ps |
 | itb_walk | itb_rdma | +761.0 ps |
 | itb_desc | itb_walk | +792.6 ps |
-| itb_desc | itb_wdma | +847.0 ps |
-| every other timed pair | | +910.0 ps or more |
+| itb_desc | itb_wdma | +848.4 ps |
+| every other timed pair | | +898.5 ps or more |
 
 At the ports the least slack is +131.0 ps, from itb_regs to `o_axil_wready`,
 then +277.6 ps from itb_rdma to `o_rd_arvalid` and +300.3 ps from
@@ -308,19 +307,19 @@ then +277.6 ps from itb_rdma to `o_rd_arvalid` and +300.3 ps from
 from X in Icarus Verilog, then the jobs `gl_copy`, `gl_mask` and
 `gl_rotate_420` on itb_top with the netlist in place of the unit's RTL. Every
 run passed, in the same cycles and bursts as the RTL of its commit. The runs
-of 77da85d to 796755c took 2,016, 2,269 and 2,864 cycles, as did the RTL of
-b066df3 and the itb_scale run of 42253f4, and those of 0221a16 took 2,105,
-2,269 and 2,895 cycles. The three jobs leave bandwidth regulation in mode
-OFF. On the testbench that `make gl UNIT=itb_qos` built, the tests
+of 77da85d to f06e9d3 took 2,016, 2,269 and 2,864 cycles, as did the RTL of
+b066df3 and f06e9d3 and the itb_scale run of 42253f4, and those of 0221a16
+took 2,105, 2,269 and 2,895 cycles. The three jobs leave bandwidth regulation
+in mode OFF. On the testbench that `make gl UNIT=itb_qos` built, the tests
 `qos_overdraw_floor`, `qos_cap_fairness_short`, `qos_mark_check` and
 `qos_wr_cap` (seed 1) were also run by hand, and each passed in the same
-cycles and bursts as the RTL. The netlist of the whole of itb_top has not
-been run.
+cycles and bursts as the RTL. The netlist of the whole of itb_top has not been
+run.
 
 | Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 44,427 | b066df3 | pass | pass | pass | pass | 117 s |
-| itb_desc | 68,405 | b066df3 | pass | pass | pass | pass | 156 s |
+| itb_desc | 68,066 | f06e9d3 | pass | pass | pass | pass | 90 s |
 | itb_sched | 21,211 | b066df3 | pass | pass | pass | pass | 101 s |
 | itb_qos | 12,764 | 796755c | pass | pass | pass | pass | 82 s |
 | itb_walk | 200,602 | b066df3 | pass | pass | pass | pass | 261 s |
@@ -618,25 +617,26 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   abstracts (LEF and Liberty views of a laid-out lane), which the flow
   configuration here does not build yet.
 - `make gl` has run on the synthesized netlist of every unit at its present
-  RTL, and all pass: itb_qos at 796755c, itb_regs, itb_desc, itb_sched,
-  itb_walk and itb_rdma at b066df3, itb_unpack at 77da85d, itb_rot and
-  itb_wdma at 20fdf99, itb_scale at 42253f4 and itb_unpack_mask, itb_comp and
-  itb_pack at 0221a16. The top-level jobs run with bandwidth regulation in
+  RTL, and all pass: itb_desc at f06e9d3, itb_qos at 796755c, itb_regs,
+  itb_sched, itb_walk and itb_rdma at b066df3, itb_unpack at 77da85d, itb_rot
+  and itb_wdma at 20fdf99, itb_scale at 42253f4 and itb_unpack_mask, itb_comp
+  and itb_pack at 0221a16. The top-level jobs run with bandwidth regulation in
   mode OFF, and only the itb_qos netlist has also run tests of bandwidth
   regulation, by hand and outside `dv/gl/tests.list`. The reset check of the
   whole engine's netlist (the stitched units under itb_top) has not been run.
   To be run in a later release.
-- `make stitch` has not been run whole at the present RTL. The three runs
-  at 796755c took the netlists of part of the units and kept the others as
-  black boxes (Implementation on ASAP7), so itb_unpack and itb_scale, the
-  largest units and each instantiated twice, have not been timed
-  against their neighbours since 0221a16, nor itb_walk against itb_rot and
-  itb_unpack_mask, nor itb_desc against itb_pack. A whole run needed 8.2 GB
-  of memory at 0221a16, and the runs of part of the units up to 2.4 GB. To
-  be run whole in a later release.
+- `make stitch` has not been run whole at the present RTL. The three runs at
+  f06e9d3 took the netlists of part of the units and kept the others as black
+  boxes (Implementation on ASAP7), so itb_unpack and itb_scale, the largest
+  units and each instantiated twice, have not been timed against their
+  neighbours since 0221a16, nor itb_walk against itb_rot and itb_unpack_mask,
+  nor itb_desc against itb_pack. A whole run needed 8.2 GB of memory at
+  0221a16, and the one started at f06e9d3 was stopped at 8.1 GB before it had
+  linked, when less than 1.5 GB was left free beside the layouts. The runs of
+  part of the units take up to 2.4 GB. To be run whole in a later release.
 - itb_walk misses the placement margin by 10 ps. `make sta UNIT=itb_walk` at
-  796755c gives +90 ps at the slow corner (-10 ps with the 100 ps margin of
-  a block with macros), from the front end's queue register `o_queue` into
-  the top bit of both near edges (`fe_near_x_r`, `fe_near_y_r`), where
-  0221a16 gave +128 ps at `fe_near_y_r`. The stitched runs show the same
-  path at +90.1 ps. The path has not been shortened yet.
+  796755c gives +90 ps at the slow corner (-10 ps with the 100 ps margin of a
+  block with macros), from the front end's queue register `o_queue` into the
+  top bit of both near edges (`fe_near_x_r`, `fe_near_y_r`), where 0221a16
+  gave +128 ps at `fe_near_y_r`. The stitched runs at f06e9d3, with the same
+  walker RTL, show the path at +90.1 ps. The path has not been shortened yet.
