@@ -637,6 +637,15 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   0221a16, and the one started at f06e9d3 was stopped at 8.1 GB before it had
   linked, when less than 1.5 GB was left free beside the layouts. The runs of
   part of the units take up to 2.4 GB. To be run whole in a later release.
+- itb_unpack misses setup by 39 ps at the slow corner before placement
+  (-139 ps with the 100 ps placement margin, `make sta UNIT=itb_unpack` at
+  93aec6b), on the CSC's shared `M * P` products `bias2_r`, a 16 x 16
+  multiply and its sum in one stage. itb_unpack_csc synthesized alone keeps
+  +93 ps on that path (6392423), and inside itb_unpack the stage starts from
+  `m1_r` at a fanout of 57 to 65. The last row of itb_unpack (+151 ps at
+  0221a16) predates the lane split, and no synthesis of the whole unit ran
+  between them. The stage is to be split in two (the product, then its sum)
+  in a later release.
 - itb_walk misses the placement margin by 10 ps. `make sta UNIT=itb_walk` at
   796755c gives +90 ps at the slow corner (-10 ps with the 100 ps margin of a
   block with macros), from the front end's queue register `o_queue` into the
