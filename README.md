@@ -642,9 +642,8 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   93aec6b), on the CSC's shared `M * P` products `bias2_r`, a 16 x 16
   multiply and its sum in one stage. itb_unpack_csc synthesized alone keeps
   +93 ps on that path (6392423), and inside itb_unpack the stage starts from
-  `m1_r` at a fanout of 57 to 65. The last row of itb_unpack (+151 ps at
-  0221a16) predates the lane split, and no synthesis of the whole unit ran
-  between them. The stage is to be split in two (the product, then its sum)
+  `m1_r` at a fanout of 57 to 65. The previous row of itb_unpack (+151 ps)
+  was taken at 0221a16, before the lane split. The stage is to be split in two (the product, then its sum)
   in a later release.
 - itb_walk misses the placement margin by 10 ps. `make sta UNIT=itb_walk` at
   796755c gives +90 ps at the slow corner (-10 ps with the 100 ps margin of a
