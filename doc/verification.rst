@@ -55,7 +55,9 @@ Jobs                              Ring wrap, full ring, fence and waiver, IRQ en
 Faults                            Read and write errors on each stream, descriptor and record faults,    Each syndrome code, abort in each state and resume with ENABLE 0 and 1
                                   every validation code, abort, resume, abort in each cycle around
                                   the record's entry into the write buffer, alone and with a
-                                  fence-waived younger job of the queue writing
+                                  fence-waived younger job of the queue writing, abort in each cycle
+                                  through VALIDATE and LOAD of a job with table loads, and a halt by
+                                  abort or VALIDATE around the start of the next descriptor fetch
 Isolation                         Stream ID changed mid-job, a fault on one queue while others run       Every transaction's stream ID and AxPROT, no stall of other queues
 Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4:2:1 shares on long      Each target of the specification, reported with the bytes moved
                                   waived jobs and on fenced jobs of one to six tiles, real-time
@@ -93,6 +95,39 @@ outstanding and no table read once STATUS shows HALT. A last sweep aborts a
 job waiting in READY in each cycle from 3 before to 3 after a TAIL write that
 lets its queue fetch the next job, and RESUME must then move the queue on to
 that job.
+
+Two top-level tests repeat these sweeps at the ports, one run from reset per
+cycle with reads answered after a fixed 100 cycles. ``abort_load_sweep``
+aborts a job with LOAD_CLUT (seed 1), LOAD_COEF (seed 2) or both (seed 3) in
+each cycle from the last beat of its descriptor to 64 cycles later, which
+spans VALIDATE, the entry into LOAD and the first table bursts. No read of the
+job may be outstanding at the end of the cycle in which the FAULT interrupt
+rises, no burst into its table block may follow that cycle, and the fault
+registers must give ABORT and the job's index. After RESUME a job that loads
+a second block and one that uses it without a load must match the reference
+model. ``halt_fetch_sweep`` seed 2 gives the first job of the ring an illegal
+format and rings two copies behind it in each cycle from 32 before to 8 after
+its halt, so the next descriptor's first burst comes in each cycle from 26
+before to 3 after the FAULT interrupt, and for later rings only after RESUME.
+Seed 1 holds that fetch behind a real-time table load of another queue and
+writes the ABORT in each cycle from 25 to 65 after the first descriptor's last
+beat. RESUME is written once STATUS and HEAD have been read in HALT and must
+move HEAD past the failed job within 1,000 cycles, and the rest of the ring
+must match the model.
+
+Built with the itb_desc of 56ba966~1, before the two fixes, every seed of
+``abort_load_sweep`` fails at the ABORT whose response comes 35 cycles after
+the descriptor's last beat, 5 cycles before the first table burst of a run
+without ABORT, with 8, 13 and 21 table bursts after the interrupt.
+``halt_fetch_sweep`` seed 2 fails with STATUS stuck at HALT and HEAD 0 when the
+copies are rung 3 cycles before the halt. Seed 1 passes on that RTL, so it
+does not reach the race. In its runs a fetch that had not started when the
+ABORT acted waited for RESUME, and a job aborted 36 to 55 cycles after its
+descriptor halted 124 cycles after it whatever the cycle of the ABORT. We
+found no way to hold a job in READY from outside, which is the route of the
+desc bench. STATUS went from READY to RUN about 10 cycles later beside a
+real-time queue that wins every tile, and showed RUN without any read of the
+job when the queue's byte bucket was spent in CAP.
 
 Subsampled surfaces, table faults and empty windows
 ===================================================

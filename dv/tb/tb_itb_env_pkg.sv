@@ -162,6 +162,13 @@ package tb_itb_env_pkg;
     endfunction
   endclass
 
+  // One burst on a manager port
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned addr;
+    int              beats;
+  } tb_burst_t;
+
   // One submitted job and what the scoreboard knows about it
   class tb_job;
     static int next_serial = 0;
@@ -346,6 +353,10 @@ package tb_itb_env_pkg;
     static longint unsigned queue_read_bytes[QUEUES];
     static longint unsigned queue_write_bytes[QUEUES];
     static bit stream_check = 1;
+
+    // ARID 0 bursts at their address handshake, kept while id0_log_on is set
+    static bit id0_log_on = 0;
+    static tb_burst_t id0_log[$];
     static tb_job last_owner;
     static tb_tables tables[QUEUES];
     static int rd_cap[QUEUES] = '{default: 88};
@@ -490,6 +501,7 @@ package tb_itb_env_pkg;
       int match_id;
       hi = addr + 64'(beats * 32);
       read_bursts++;
+      if (id == 0 && id0_log_on) id0_log.push_back('{cycle: cycle, addr: addr, beats: beats});
       owner = null;
       last_owner = null;
       candidates = 0;

@@ -2446,6 +2446,9 @@ package tb_itb_tests_pkg;
     // Tests of ABORT timing around the completion record
     `include "tb_itb_tests_abort.svh"
 
+    // Tests of halts around a table load and a descriptor fetch
+    `include "tb_itb_tests_halt.svh"
+
     // Jobs dumped for the NumPy and ffmpeg checks
     `include "tb_itb_tests_chk.svh"
 
@@ -2471,6 +2474,7 @@ package tb_itb_tests_pkg;
       if (name == "repeat_yuv_small" || name == "src_a1" || name == "tables_fault") return 3_000_000;
       if (name == "repeat_yuv_wide") return 3_000_000;
       if (name == "repeat_yuv_1k") return 1_000_000;
+      if (name == "abort_load_sweep" || name == "halt_fetch_sweep") return 2_000_000;
       if (name == "overlap_yuv" || name == "read_back_yuv" || name == "fence_waive_slow") return 2_000_000;
       return 500_000;
     endfunction
@@ -2529,6 +2533,7 @@ package tb_itb_tests_pkg;
           if (!known) run_rep(name, known);
           if (!known) run_poly(name, known);
           if (!known) run_abort(name, known);
+          if (!known) run_halt(name, known);
           if (!known) run_chk(name, known);
           if (!known) run_gl(name, known);
           if (!known) run_prefetch(name, known);
