@@ -36,9 +36,9 @@ foreach corner $::env(CORNERS) {
 # flop. Here the engine's clock reaches every block's clock port at the same
 # time, and a driving flop in another block is clocked at the least insertion
 # seen in any laid-out block, plus 20 ps of clock to output and wire. The least
-# insertions are those of itb_qos (make pnr at ce55f2a), the least of the
+# insertions are those of itb_qos (make pnr at 93aec6b), the least of the
 # README's layout table.
-set least_insertion {WC 133 BC 77}
+set least_insertion {WC 133.18 BC 76.69}
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 foreach corner $::env(CORNERS) {
   set_input_delay -clock i_clk -min [expr {[dict get $least_insertion $corner] + 20}] $data_inputs
