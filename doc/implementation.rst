@@ -376,15 +376,27 @@ No floorplan change (macro placement, halo or utilization) has been tried.
 Hold between blocks
 -------------------
 
-Hold keeps 20 ps of clock uncertainty, and the minimum input delay is 50 ps
-from the reference pin: 20 ps of clock to output and wire, and 30 ps for the
-skew between two units' trees. With 50 ps of uncertainty on every hold check
-and a 20 ps minimum input delay, clock-tree synthesis of itb_rot (2,031
-endpoints, -82.6 ps at its register-file address and data pins) and of
-itb_walk_cmds (-74.8 ps at write-data pins that take an input straight)
-stopped at the flow's limit on inserted buffers. With the present figures the
-hold repair of itb_rot inserted 382 buffers and the routed block keeps +6.3 ps
-at the fast corner. itb_sched (+8.8 ps) has not been laid out again.
+Hold keeps 20 ps of clock uncertainty. The minimum input delay is 20 ps of
+clock to output and wire less 30 ps for the skew between two units' trees,
+-10 ps from the reference pin, because a driver whose tree is 30 ps early
+changes its output 10 ps before the receiving flop's edge. The flow's hold
+repair works against that figure. In the five layouts at 93aec6b it inserted
+737 hold buffers in itb_qos, 672 in itb_rot, 2,436 in itb_walk_cmds, 760 in
+itb_unpack_mask and 1,493 in itb_rdma_stream, none of them at the buffer
+limit, and every routed block keeps positive hold between its own flops at
+both corners.
+
+``syn/layout.tcl`` then times the inputs of each routed block against a
+driver clocked at the least insertion of every block in the README's layout
+table (that of itb_qos, 133.18 ps at the slow corner and 76.69 ps at the
+fast one) plus 20 ps. That check is stricter than the repair wherever the
+block's own insertion lies more than 30 ps above the least one. itb_qos
+(+54.2 and +23.9 ps) and itb_rot (+12.4 ps at the slow corner) pass it, and
+itb_rot misses by 2.9 ps at the fast corner, where its flops see 105 to
+134 ps. itb_walk_cmds, whose flops see 121 to 147 ps, misses by 20.9 and
+22.6 ps. A repair that closes the check needs the minimum input delay of
+each corner taken from the least insertion, which one SDC cannot give with a
+reference pin, and has not been tried.
 
 Layout
 ------
