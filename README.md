@@ -643,6 +643,12 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   Lifecycle table gives READY as "waiting for its first tile to be
   scheduled". No test checks the READY to RUN step against the scheduler,
   and which of the two is to change is left open.
+- A descriptor fetch of a younger job can still be outstanding when its
+  queue halts, where the Abort section says that the aborted jobs'
+  outstanding bursts drain before the queue halts. Its beats are dropped, and
+  the Resume section delays a RESUME until the fetch has ended, so no later
+  job sees them. This was found by reading itb_desc and is not checked by a
+  test.
 - itb_unpack misses setup by 39 ps at the slow corner before placement
   (-139 ps with the 100 ps placement margin, `make sta UNIT=itb_unpack` at
   93aec6b), on the CSC's shared `M * P` products `bias2_r`, a 16 x 16
