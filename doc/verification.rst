@@ -750,8 +750,11 @@ itb_regs          AXI4-Lite valids and readies, ``o_abort``,     AXI4-Lite valid
                   ``o_resume``, ``o_irq``                                                        ``o_abort``, ``o_resume``,
                                                                                                  ``o_irq``
 itb_desc          Every valid and ready, ``o_done``,             Every valid, ``o_done``,        As in reset
-                  ``o_aborted``, ``o_qstat``, ``o_unwalked``     ``o_aborted``
+                  ``o_aborted``, ``o_qstat``, ``o_unwalked``,    ``o_aborted``, ``o_id0_wait``
+                  ``o_id0_wait``
 itb_sched         ``o_grant_valid``, ``o_grant_queue``           ``o_grant_valid``               ``o_grant_valid``
+itb_qos           ``o_value``, ``o_capped``, with every queue
+                  in CAP at rate 64 and depth 4,096
 itb_walk          Every valid and ready, ``o_backlog``,          Every valid, ``o_backlog``,     As in reset
                   ``o_eligible``, ``o_fence_wait``               ``o_eligible``,
                                                                  ``o_fence_wait``
