@@ -383,8 +383,8 @@ changes its output 10 ps before the receiving flop's edge. The flow's hold
 repair works against that figure. In the five layouts at 93aec6b it inserted
 737 hold buffers in itb_qos, 672 in itb_rot, 2,436 in itb_walk_cmds, 760 in
 itb_unpack_mask and 1,493 in itb_rdma_stream, none of them at the buffer
-limit, and every routed block keeps positive hold between its own flops at
-both corners.
+limit. Every routed block but itb_rdma_stream keeps positive hold between
+its own flops at both corners.
 
 ``syn/layout.tcl`` then times the inputs of each routed block against a
 driver clocked at the least insertion of every block in the README's layout
@@ -393,8 +393,10 @@ fast one) plus 20 ps. That check is stricter than the repair wherever the
 block's own insertion lies more than 30 ps above the least one. itb_qos
 (+54.2 and +23.9 ps) and itb_rot (+12.4 ps at the slow corner) pass it, and
 itb_rot misses by 2.9 ps at the fast corner, where its flops see 105 to
-134 ps. itb_walk_cmds, whose flops see 121 to 147 ps, misses by 20.9 and
-22.6 ps. A repair that closes the check needs the minimum input delay of
+134 ps. itb_unpack_mask (+23.9 ps at the slow corner) misses by 0.5 ps at the
+fast one, and itb_walk_cmds, whose flops see 121 to 147 ps, misses by 20.9
+and 22.6 ps. itb_rdma_stream misses by 1.3 and 69.5 ps, beside its failing
+layout (see Layout). A repair that closes the check needs the minimum input delay of
 each corner taken from the least insertion, which one SDC cannot give with a
 reference pin, and has not been tried.
 
@@ -404,47 +406,40 @@ Layout
 ``make pnr UNIT=<block>`` lays out one block and ``syn/layout.tcl`` times it
 against the constraints in the tree, and ``make layout-table`` reads its row.
 
-itb_rot was laid out at commit 958ad78 with the constraints of 5fd0048, and
-every net is routed with no DRC violation. itb_sched (``make pnr
-UNIT=itb_sched``, RTL and constraints of an earlier release, with inputs and
-outputs at 30% of the period) closed at both corners with +62.6 ps of setup
-and +8.8 ps of hold.
-itb_walk_cmds (the walker's tile command store, 5 macros) was laid out at
-the RTL of 66840cc with the present constraints and the flow's default
-utilization (40%), with detailed routing capped at ten iterations. Every net
-is routed with no DRC violation and setup closes at both corners, with a loss
-of 50 ps against the 100 ps margin. Hold misses by 11.3 ps at the fast corner
-on the macros' write-data pins, which take the block's inputs through one
-input buffer. The macros' clock arrives 24 ps after the reference pin's at
-that corner, and the flow's hold repair left them
-there. A first run of the same block at 30% utilization stopped in clock-tree
-synthesis, with the hold repair at the flow's buffer limit and these pins at
--49.6 ps. The store holds only the scale, rotate, compositor and packer
-commands, whose 1,279-bit word and ``itb_walk_cmds.sv`` are unchanged since
-66840cc, so the layout is that of the present RTL.
+Five blocks were laid out at 93aec6b, whose RTL of these blocks is the
+present one, with the minimum input delay of -10 ps, two to five at a time on
+two threads each beside other builds: itb_qos (at 20% utilization, because
+its 3,426 ports need a die perimeter of 329 um), itb_rot, itb_walk_cmds with
+its four command words in flops, itb_unpack_mask and itb_rdma_stream (one
+read stream buffer, 16 macros). The first detailed routing of itb_unpack_mask
+was killed for memory beside three other routers and was run again from its
+global route. itb_qos, itb_rot, itb_walk_cmds and itb_unpack_mask route with
+no violation and close setup and hold between their own flops at both
+corners. They lost 68, 23, 79 and 46 ps of setup from ``make sta``.
+
+itb_rdma_stream ended detailed routing after its ten iterations with 650
+violations (8,523 during the first, 993 after the ninth). It misses setup by
+380.6 ps at the slow corner and hold by 51.0 ps at the fast corner. The clock
+of its macros arrives up to 583 ps after the clock port at the slow corner,
+against 244 ps at the reference flop, so the hold repair put chains of about
+40 buffers between the fill data inputs and the macros' write-data pins
+(1,493 hold buffers in all), and the same inputs then miss setup against
+their 500 ps input budget. At 0221a16, under the +50 ps minimum input delay,
+the block routed clean with +6.3 ps of setup and +8.4 ps of hold. The cause
+of the late macro clock has not been examined.
 
 itb_wdma at the RTL of 66840cc, before its W head register, was laid out at
 30% utilization. After global routing the flow's own timing gave -0.9 ps of
 setup at the slow corner, on ``o_wr_wdata`` from the W queue's read pointer
 (the path that 50c7639 takes off), and no hold violation. Detailed routing
 left 10,056 violations after its first iteration and was stopped during its
-second, so the block has no row. The layouts of an itb_rdma
-stream buffer, the scaler's coefficient store, the unpack row queue and chroma
-slots, the descriptor table block and itb_pack have not been run, and no
-routed netlist has been through ``make gl``.
-
-itb_rdma_stream (one read stream buffer, 16 macros, 14,588 cells) was laid out
-at 0221a16 with the flow's default utilization and detailed routing capped at
-ten iterations, on three threads beside a second layout, a two-core CI run and
-other builds. It took 2 h 25 min, and detailed routing went
-from 3,137 violations after its first iteration to none after its sixth. Setup
-closes at +6.3 ps at the slow corner and hold at +8.4 ps at the fast corner,
-and the routed block kept every net. Its ``make sta`` slack was +110 ps, so
-placement, clock-tree synthesis and routing took 104 ps, the largest loss of
-the three blocks so far and 4 ps more than the placement margin.
+second, so the block has no row. The layouts of the scaler's coefficient
+store, the unpack row queue and chroma slots, the descriptor table block and
+itb_pack have not been run, and no routed netlist has been through ``make
+gl``.
 
 itb_wdma was laid out a second time at 0221a16, with the W head register, at
-the default utilization beside itb_rdma_stream. After global routing the
+the default utilization. After global routing the
 flow's timing gave +38.1 ps of setup at the slow corner, on the reset into the
 tracker's head register, +78.9 ps between flops, and no hold violation. The
 first iteration of detailed routing took about an hour and left 11,608
@@ -458,18 +453,6 @@ pins on one 16.8 um edge at a 0.096 um pitch, and that of the cells next to
 them. A detailed-routing run was started while the global-route step was
 still repairing antennas in the same folder, and it stopped on that step's
 missing log, so no violation report of detailed routing exists yet.
-
-Three blocks without macros were laid out at 8cb3260 and ce55f2a, two at a
-time on four threads each, then with a third beside them: itb_walk_cmds with
-its four command words in flops (the write register of 397b456 ran into the
-flow's buffer limit in clock-tree synthesis, with 2,756 hold buffers), the
-mask expander itb_unpack_mask, and itb_qos at 20% utilization, because its
-3,426 ports need a die perimeter of 329 um. The first detailed-routing run of
-itb_walk_cmds was killed for memory beside a second router and was run again
-from its global route. All three route with no violation and close setup and
-hold between their own flops at both corners. They lost 75, 46 and 66 ps of
-setup, against the 50 ps margin, and each misses hold at its inputs when the
-driver is clocked at the least insertion of the laid-out blocks.
 
 itb_unpack_csc had 125,647 cells, about twice what the flow places and routes
 in one block, so each of its eight lanes is now an itb_unpack_csc_lane of its

@@ -351,28 +351,22 @@ parent's own (each lane instance counted as one), with 3,097 um2.
 utilization (40%) and detailed routing capped at ten iterations, and `make
 layout-table` reads its row. "Change" is the setup slack lost or gained from
 `make sta` to the routed block. "Input hold" times the block's inputs against
-a driver clocked at the least insertion of the laid-out blocks (that of
-itb_scale_coef) plus 20 ps (`syn/layout.tcl`). itb_rot was laid out at the RTL
-of 958ad78, before its output head register, and the first itb_walk_cmds at
-66840cc, when the walker's tile command store was five 64x256 macros.
-itb_walk_cmds was laid out again at 8cb3260, its present RTL, with the four
-command words in flops. itb_qos needed 20% utilization (`CORE_UTILIZATION=20`),
-because its 3,426 ports do not fit around a die of 40%. Every block routes
-every net with no DRC violation and no negative setup or hold between its own
-flops at either corner. None closes in full: itb_rdma_stream, itb_walk_cmds
-(8cb3260) and itb_qos lost more setup than their placement margin, the first
-itb_walk_cmds missed hold on its macros' write-data pins, and every block run
-with the input check misses hold at its inputs (Known issues). The first three
-rows were run before the input check existed.
+a driver clocked at the least insertion of the blocks in this table (that of
+itb_qos) plus 20 ps (`syn/layout.tcl`). Every row was laid out at 93aec6b,
+whose RTL of these blocks is the present one, under the minimum input delay of
+-10 ps. itb_qos needed 20% utilization (`CORE_UTILIZATION=20`), because its
+3,426 ports do not fit around a die of 40%. itb_qos, itb_rot, itb_walk_cmds
+and itb_unpack_mask route every net with no DRC violation and no negative
+setup or hold between their own flops at either corner. None of the five
+closes in full (Known issues).
 
 | Block | RTL | Cells | Area (um2) | RAM macros | Setup WC before placement | Setup WC | Change | Hold WC | Setup BC | Hold BC | DRC | Clock insertion WC | Clock insertion BC | Input hold WC | Input hold BC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_rot | 958ad78 | 13,295 | 3,939 | 8 | +97 ps | +16.7 ps | -80 ps | +43.9 ps | +236.8 ps | +6.3 ps | 0 | 160 to 229 ps | 98 to 137 ps | not run | not run |
-| itb_walk_cmds | 66840cc | 11,838 | 9,036 | 5 | +116 ps | +66.4 ps | -50 ps | +38.3 ps | +275.7 ps | -11.3 ps | 0 | 250 to 368 ps | 166 to 236 ps | not run | not run |
-| itb_rdma_stream | 0221a16 | 14,588 | 6,212 | 16 | +110 ps | +6.3 ps | -104 ps | +55.1 ps | +204.5 ps | +8.4 ps | 0 | 182 to 257 ps | 114 to 180 ps | not run | not run |
-| itb_walk_cmds | 8cb3260 | 32,975 | 5,228 | 0 | +116 ps | +41.3 ps | -75 ps | +55.2 ps | +269.3 ps | +28.7 ps | 0 | 208 to 240 ps | 122 to 146 ps | -65.3 ps | -44.2 ps |
-| itb_unpack_mask | 8cb3260 | 26,179 | 3,473 | 0 | +168 ps | +121.6 ps | -46 ps | +61.6 ps | +299.5 ps | +24.0 ps | 0 | 173 to 208 ps | 103 to 126 ps | -23.7 ps | -25.6 ps |
-| itb_qos | ce55f2a | 14,031 | 1,615 | 0 | +172 ps | +106.4 ps | -66 ps | +50.0 ps | +363.9 ps | +33.8 ps | 0 | 133 to 161 ps | 77 to 96 ps | +2.7 ps | -3.6 ps |
+| itb_qos | 93aec6b | 14,781 | 1,670 | 0 | +172 ps | +104.1 ps | -68 ps | +38.8 ps | +356.9 ps | +5.2 ps | 0 | 133 to 161 ps | 77 to 96 ps | +54.2 ps | +23.9 ps |
+| itb_rot | 93aec6b | 12,750 | 3,926 | 8 | +266 ps | +243.0 ps | -23 ps | +44.9 ps | +356.0 ps | +4.2 ps | 0 | 173 to 226 ps | 105 to 134 ps | +12.4 ps | -2.9 ps |
+| itb_walk_cmds | 93aec6b | 35,479 | 5,410 | 0 | +116 ps | +36.6 ps | -79 ps | +36.7 ps | +270.5 ps | +1.8 ps | 0 | 207 to 244 ps | 121 to 147 ps | -20.9 ps | -22.6 ps |
+| itb_unpack_mask | 93aec6b | 26,950 | 3,529 | 0 | +168 ps | +122.5 ps | -46 ps | +47.9 ps | +300.4 ps | +5.6 ps | 0 | 174 to 208 ps | 103 to 126 ps | +23.9 ps | -0.5 ps |
+| itb_rdma_stream | 93aec6b | 18,233 | 6,455 | 16 | +156 ps | -380.6 ps | -537 ps | +62.9 ps | +278.8 ps | -51.0 ps | 650 | 174 to 583 ps | 108 to 517 ps | -1.3 ps | -69.5 ps |
 
 ## Known issues
 
@@ -568,42 +562,47 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   (`dv/formal/README.md`). Accepted, because the deficit changes only by a
   quantum, a clamp down to four quanta or a charge.
 - The release sign-off of `make pnr` is not met (Implementation on ASAP7).
-  Six layouts have been run, three of blocks with RAM macros (itb_rot,
-  itb_rdma_stream and the macro version of itb_walk_cmds) and three without
-  (itb_walk_cmds with its store in flops, itb_unpack_mask and itb_qos). Every
-  one routes with no DRC violation, but none closes in full. The three blocks
-  without macros lost 46, 75 and 66 ps of setup from `make sta`, so the 50 ps
-  placement margin for such blocks is too small and would round up to 80 ps,
-  and all three miss hold at their inputs by up to 65.3 ps at the slow corner
-  and 44.2 ps at the fast corner against a driver at the least clock
-  insertion. The constraints give the flow's hold repair a minimum input
-  delay counted from the block's own flop, so it does not see the gap between
-  its own insertion and the least insertion of the engine. Neither margin
-  nor the minimum input delay has been set again, and no unit has been
-  re-timed against a new margin, because only three blocks with macros have
-  been laid out. itb_wdma was stopped in detailed routing twice (10,056 and
-  11,608 violations after the first iteration). Its global route at 8cb3260
-  and 40% utilization has no overflow on any layer (13.8% of the routing
-  resources used, M2 at 31.5%), so congestion is not the cause, and the
-  violations arise in detailed routing, around its seven fakeregfile_32x46
-  macros, whose 153 pins sit on one 16.8 um edge at a 0.096 um pitch, or in
-  the pin access of the cells. The types of those violations have not been
-  read, and no fix has been tried. Not laid out: the scaler's coefficient
-  store (itb_scale_coef, the only macros left in itb_scale), the unpack row
-  queue, chroma and table blocks, the descriptor table block, itb_pack's
-  macro block, the walker's other macro blocks, the largest logic-only modules
-  of itb_walk, itb_unpack, itb_scale, itb_comp and itb_pack, itb_sched,
-  itb_regs, itb_rot and the itb_rdma stream buffer at the present RTL, the
-  itb_unpack_csc parent and lane, and itb_wdma. No routed netlist has been
-  through `make gl`. To be run in a later release.
-- itb_rdma_stream lost 104 ps of setup from `make sta` to the routed block,
-  4 ps more than the 100 ps placement margin, which was set from itb_rot's
-  80 ps loss (itb_walk_cmds lost 50 ps). The margin has not been set again,
-  because only three blocks with macros have been laid out. Rounded up to
-  110 ps it would leave itb_rdma at 0 ps and itb_rot at -7 ps (their `make
-  sta` figures at 0221a16 less 10 ps), and itb_scale at +38 ps (42253f4). To
-  be set again from a fourth block, and those units pipelined where they fall
-  short.
+  Five blocks have been laid out at 93aec6b under the minimum input delay of
+  -10 ps: itb_qos, itb_rot, itb_walk_cmds, itb_unpack_mask and
+  itb_rdma_stream. None closes in full.
+  - itb_qos and itb_walk_cmds lost 68 and 79 ps of setup from `make sta`,
+    more than the 50 ps placement margin of a block without macros (itb_unpack_mask
+    lost 46 ps), so that margin would round up to 80 ps. Both keep positive
+    setup after routing (+104.1 and +36.6 ps). The margin has not been set
+    again and no unit has been re-timed against it.
+  - Hold at the inputs, against a driver clocked at the least insertion of
+    the laid-out blocks plus 20 ps (`syn/layout.tcl`), misses in itb_walk_cmds
+    by 20.9 ps at the slow corner and 22.6 ps at the fast corner, in itb_rot
+    by 2.9 ps and in itb_unpack_mask by 0.5 ps at the fast corner. The flow's
+    hold repair meets the -10 ps minimum input delay counted from the
+    block's own reference flop, which allows for 30 ps between trees, while
+    these blocks' flops see up to 70 ps more insertion than itb_qos, the
+    least. A minimum input delay taken from the least insertion at each
+    corner has not been tried.
+  - itb_rdma_stream (16 macros) ended detailed routing with 650 violations
+    after its ten iterations, -380.6 ps of setup at the slow corner and
+    -51.0 ps of hold at the fast corner. Its macros' write clock arrives up to
+    583 ps after the clock port against 244 ps at the reference flop, and the
+    hold repair put chains of about 40 buffers on the fill data inputs into
+    the macros' write-data pins (1,493 hold buffers in all), so the same
+    inputs then miss setup. At 0221a16, under the earlier +50 ps minimum input
+    delay, the block routed clean with +6.3 ps of setup. The clock tree of
+    its macros has not been examined further.
+  - itb_wdma was stopped in detailed routing twice (10,056 and 11,608
+    violations after the first iteration). Its global route at 8cb3260 and
+    40% utilization has no overflow on any layer (13.8% of the routing
+    resources used, M2 at 31.5%), so the violations arise in detailed
+    routing, around its seven fakeregfile_32x46 macros, whose 153 pins sit on
+    one 16.8 um edge at a 0.096 um pitch, or in the pin access of the cells.
+    The types of those violations have not been read, and no fix has been
+    tried.
+  - Not laid out: the scaler's coefficient store (itb_scale_coef, the only
+    macros left in itb_scale), the unpack row queue, chroma and table blocks,
+    the descriptor table block, itb_pack's macro block, the walker's other
+    macro blocks, the largest logic-only modules of itb_walk, itb_unpack,
+    itb_scale, itb_comp and itb_pack, itb_sched, itb_regs, the itb_unpack_csc
+    parent and lane, and itb_wdma. No routed netlist has been through `make
+    gl`. To be run in a later release.
 - itb_scale misses hold by 16 ps at the fast corner before placement on 480
   of the 568 write-data pins of its coefficient RAM macros (320 horizontal,
   160 vertical), which the coefficient write-data register drives straight.
