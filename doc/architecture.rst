@@ -1761,7 +1761,8 @@ the slow tree is about twice the fast one.
 For hold, the uncertainty is 20 ps, because a hold check sees no jitter and
 after clock-tree synthesis the skew inside a block is timed. The skew between
 two units' trees is counted once, in the minimum input delay of the receiving
-unit: 50 ps, of which 20 ps is clock to output and wire and 30 ps is skew.
+unit: 20 ps of clock to output and wire less 30 ps of skew, -10 ps, because
+a driver clocked 30 ps early changes its output before the receiving edge.
 
 Setup slack moves between ``make sta`` and the routed block, most of all in
 blocks with RAM macros, whose wires are not seen before placement. ``make

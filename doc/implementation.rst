@@ -353,25 +353,17 @@ global routing, but one latency for both corners made the hold repair delay
 outputs by the gap between the slow and the fast tree (ten buffers on
 ``o_wr_err``), and that layout was stopped.
 
-Under the present constraints itb_rot (8 macros) went from +97 ps before
-placement to +16.7 ps after routing, a loss of 80 ps. ``make sta`` times every
-block a second time with a placement margin added to the setup uncertainty,
-100 ps where the block holds RAM macros (the itb_rot loss, rounded up) and
-50 ps where it does not (itb_sched gained 19 ps under the earlier
-constraints). Each figure rests on one block.
-At 0221a16, itb_desc (+137 ps), itb_walk (+28 ps), itb_rdma (+10 ps),
-itb_unpack (+51 ps), itb_scale (+4 ps), itb_rot (+3 ps), itb_comp (+104 ps),
-itb_pack (+26 ps), itb_wdma (+144 ps, +140 ps at 41e4951), itb_regs and
-itb_unpack_mask pass against it. itb_sched fell short by 30 ps at b1781fe
-and by 19 ps at 1e08f9d, and passes with +5 ps at c1c6096, where the
-positive deficit flags are registered beside the deficits.
-
-itb_rdma_stream has since lost 104 ps (Layout), so the margin for blocks with
-macros is likely to rise to at least 110 ps. At 0221a16 itb_rdma, itb_scale
-and itb_rot kept +10, +4 and +3 ps against 100 ps, which would leave all
-three short of 110 ps. itb_rot keeps +166 ps against 100 ps (e75bfc7),
-itb_rdma +66 ps (5f9cfbc) and itb_scale +48 ps (42253f4, see Unit timing).
-No floorplan change (macro placement, halo or utilization) has been tried.
+``make sta`` times every block a second time with a placement margin added
+to the setup uncertainty, 100 ps where the block holds RAM macros and 50 ps
+where it does not. The margins were set from the first itb_rot layout under
+reference-pin port delays (a loss of 80 ps) and from itb_sched (a gain of
+19 ps under earlier constraints). In the layouts at 93aec6b the blocks
+without macros lost 46 to 79 ps (itb_unpack_mask, itb_qos, itb_walk_cmds),
+so 50 ps is too small for them, and itb_rot lost 23 ps. The one other block
+with macros, itb_rdma_stream, did not close its layout and gives no figure
+(see Layout). Every unit row in the README is timed against the margins as
+they stand. No floorplan change (macro placement, halo or utilization) has
+been tried.
 
 Hold between blocks
 -------------------
