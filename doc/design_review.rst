@@ -667,8 +667,8 @@ includes.
        memory) and ``qos_wr_cap``. The first-read and job-rate checks of
        ``qos_rt_starve`` fail and are listed in ``dv/known_failures.list``:
        at seed 1 the real-time queue waited up to
-       4,453 cycles for its first surface read and ran 0.161 jobs per 1,000
-       cycles against 0.305 without the low queue
+       4,709 cycles for its first surface read and ran 0.137 jobs per 1,000
+       cycles against 0.406 without the low queue (4410373)
    * - Q5
      - A capped queue between two short jobs has no tile, a positive deficit
        and an unfinished job, so the best-effort hold keeps the class refill

@@ -188,7 +188,7 @@ read latency and no back-pressure.
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37; 583 alone at bf3c4a2, with WR_CAP) | 564 cycles worst of 16 | 2,500 |
 | A best-effort queue in CAP beside three backlogged queues weighted 8:4:2, 300,000 cycles (`make test`, `qos_cap_fairness` seeds 1 to 4, at b6b9cda) | the three within 0.9% of their 8:4:2 shares; the capped queue's bytes reach at most 86.8 to 97.2% of BW_RATE x cycles / 256 + BW_DEPTH + its largest tile charge; 30.2 to 31.4 B/clk moved, longest stretch without traffic 227 to 358 cycles | shares within 5%, capped bytes within the bound, engine busy |
 | The same with the capped queue on short fenced jobs (`make test`, `qos_cap_fairness_short` seeds 1 to 4, at b6b9cda) | shares within 0.5%, capped bytes at most 94.9 to 97.6% of the bound, longest stretch without traffic 217 to 287 cycles | as above |
-| Real-time doorbell to first surface read beside a queue marked QoS 1 and a QoS 6 queue, memory starving values below 2 (`make test`, `qos_rt_starve` seed 1, at b6b9cda) | 4,453 cycles worst of 8 (898 without the marked queue), 0.161 jobs per 1,000 cycles (0.305 without it); missed, see known issues | 2,500 cycles |
+| Real-time doorbell to first surface read beside a queue marked QoS 1 and a QoS 6 queue, memory starving values below 2 (`make test`, `qos_rt_starve` seed 1, in `bash .ci/run` at 4410373) | 4,709 cycles worst of 8 (1,394 without the marked queue), 0.137 jobs per 1,000 cycles (0.406 without it); missed, see known issues | 2,500 cycles |
 | Write bandwidth of a queue beside a queue whose writes go to a slow address range at WR_CAP 8 (`make test`, `qos_wr_cap` seed 1, at b6b9cda) | 3.73 B/clk written (6.49 with the slow queue at WR_CAP 28, 10.61 alone) | keeps writing |
 | AR and AW QoS values against the checker's model of the buckets and the inheritance rule, four queues in MARK and CAP (`make test`, `qos_mark_check` seeds 1 to 4 under QoS priority, `qos_mark_check_starve` seeds 1 and 2, `qos_mark_id0` seeds 1 and 2, at 5ebe74c) | every burst exact, 2,400 to 4,300 bursts a seed | exact |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
@@ -382,10 +382,11 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
 - `qos_rt_starve` (seed 1, listed in `dv/known_failures.list`) misses the
   real-time latency beside a queue marked low (`make test`). Under a memory
   model that starves QoS values below 2 while a queue at QoS 6 streams,
-  real-time queue 0 waited up to 4,453 cycles from its doorbell to its first
-  surface read, against 2,500, and 898 without the low queue. Eight of its
-  copies rung together ran at 0.161 jobs per 1,000 cycles, against 0.305
-  without it. Its descriptor data came back 216 cycles after each doorbell,
+  real-time queue 0 waited up to 4,709 cycles from its doorbell to its first
+  surface read, against 2,500, and 1,394 without the low queue (in `bash
+  .ci/run` at 4410373). Eight of its copies rung together ran at 0.137 jobs
+  per 1,000 cycles, against 0.406 without it. At b6b9cda the figures were
+  4,453 and 898 cycles and 0.161 and 0.305 jobs. Its descriptor data came back 216 cycles after each doorbell,
   and each of its read segments was accepted by the read DMA in the cycle it
   was offered, so the time is lost before its tile is walked. The likely cause
   is that the tile waits for a pipe behind the low queue's tiles, whose reads
