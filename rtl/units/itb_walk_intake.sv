@@ -402,6 +402,13 @@ module itb_walk_intake
     box_tile_load_r <= tile1 + tile2 + loadm;
   end
 
+  // Serialized and right-to-left walks, shared by the tile shape and the column grid
+  logic box_serial;
+  logic box_walk_back;
+
+  assign box_serial    = box_flagged_r && !box_translation_r;
+  assign box_walk_back = box_flagged_r && box_rev_x_r;
+
   // Window, walk mode and tile shape
   always_ff @(posedge i_clk) begin
     itb_rect_t        win;
@@ -450,13 +457,13 @@ module itb_walk_intake
     if (short_rise) slice_th = 6'(rise);
 
     transposed = in_mode_r inside {MODE_ROT90, MODE_ROT270, MODE_ROT90_MX, MODE_ROT90_MY};
-    serial = box_flagged_r && !box_translation_r;
+    serial = box_serial;
     slice = (!in_use1_r && !in_use2_r) ||
         (box_unscaled_r && in_mode_r inside {MODE_IDENTITY, MODE_VFLIP} &&
          (!box_flagged_r || (box_translation_r && slice_safe)));
     o_slice  <= slice;
     o_serial <= serial;
-    o_rev_x  <= box_flagged_r && box_rev_x_r;
+    o_rev_x  <= box_walk_back;
     o_rev_y  <= box_flagged_r && box_rev_y_r;
     o_paired <= !slice && in_use1_r && !in_use2_r;
     o_down   <= slice && in_mode_r == MODE_VFLIP;
@@ -538,20 +545,18 @@ module itb_walk_intake
   end
 
   always_ff @(posedge i_clk) begin
-    logic              walk_back;
     logic              clip_edge;
     logic [GRID_W-1:0] line_lead;
     logic [GRID_W-1:0] line_rect;
     logic [GRID_W-1:0] line_clip;
     logic [GRID_W-1:0] line;
 
-    walk_back = box_flagged_r && box_rev_x_r;
-    clip_edge = walk_back ? box_clip_r.x1 < box_dst_x1_r : box_clip_r.x0 > in_dst_r.x0;
-    line_lead = walk_back ? box_line_end_r : GRID_W'(in_line_phase_r);
-    line_rect = line_lead + GRID_W'(walk_back ? box_dst_x1_r : in_dst_r.x0);
-    line_clip = line_lead + GRID_W'(walk_back ? box_clip_r.x1 : box_clip_r.x0);
+    clip_edge = box_walk_back ? box_clip_r.x1 < box_dst_x1_r : box_clip_r.x0 > in_dst_r.x0;
+    line_lead = box_walk_back ? box_line_end_r : GRID_W'(in_line_phase_r);
+    line_rect = line_lead + GRID_W'(box_walk_back ? box_dst_x1_r : in_dst_r.x0);
+    line_clip = line_lead + GRID_W'(box_walk_back ? box_clip_r.x1 : box_clip_r.x0);
     line = clip_edge ? line_clip : line_rect;
-    if (box_flagged_r && !box_translation_r) o_grid <= '0;
+    if (box_serial) o_grid <= '0;
     else o_grid <= GRID_W'(in_line_phase_r) - (line & ~GRID_W'(in_line_mask_r));
   end
 
