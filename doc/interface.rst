@@ -1125,19 +1125,19 @@ Lifecycle
 Each queue runs its jobs in ring order. A job passes through these states,
 which STATUS shows for the oldest job of the queue:
 
-=======  ==========  =========================================================
+=======  ==========  ======================================================================
 Value    State       Activity
-=======  ==========  =========================================================
+=======  ==========  ======================================================================
 0        IDLE        No job, waiting for ENABLE and TAIL != HEAD
 1        FETCH       The 256-byte descriptor is read in two bursts on ARID 0
 2        VALIDATE    The descriptor is checked without any memory access
 3        LOAD        Fence wait, table loads, stream ID and AxPROT latched
-4        READY       Waiting for its first tile to be scheduled
-5        RUN         Tiles are being issued
+4        READY       Waiting for the walker to take the job
+5        RUN         Taken by the walker; its tiles are issued as the scheduler grants them
 6        DRAIN       The last tile is issued, waiting for its reads and writes
 7        RECORD      Every write has its response, the record is being written
 8        HALT        Stopped after a fault, until RESUME
-=======  ==========  =========================================================
+=======  ==========  ======================================================================
 
 A job enters RECORD when its record is queued for writing, which can be some
 cycles after its last write response, and an ABORT that acts before then
@@ -1145,7 +1145,7 @@ aborts it. An ABORT acts in the first cycle in which its write response is
 offered.
 
 When the record's write response returns, HEAD advances by one. A read whose
-address is accepted two or more cycles after that response sees the new HEAD
+address is accepted three or more cycles after that response sees the new HEAD
 and STATUS. If the
 descriptor has IRQ_DONE set, IRQ_STATUS.DONE is set at the same time or one
 cycle later, never before HEAD has moved. The

@@ -637,12 +637,6 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   0221a16, and the one started at f06e9d3 was stopped at 8.1 GB before it had
   linked, when less than 1.5 GB was left free beside the layouts. The runs of
   part of the units take up to 2.4 GB. To be run whole in a later release.
-- STATUS can show RUN for a job that has had no tile scheduled. In a probe
-  beside the `halt_fetch_sweep` test, a job of a queue in CAP whose byte
-  bucket was below zero showed RUN although it had issued no read, while the
-  Lifecycle table gives READY as "waiting for its first tile to be
-  scheduled". No test checks the READY to RUN step against the scheduler,
-  and which of the two is to change is left open.
 - A descriptor fetch of a younger job can still be outstanding when its
   queue halts, where the Abort section says that the aborted jobs'
   outstanding bursts drain before the queue halts. Its beats are dropped, and
