@@ -68,8 +68,6 @@ module itb_desc
   logic        [  TAGS-1:0]               handed_r;
   logic        [  TAGS-1:0]               handed_nxt;
   logic        [  TAGS-1:0]               aborted_r;
-  logic        [  TAGS-1:0]               discard_r;
-  logic        [  TAGS-1:0]               discard_nxt;
   logic        [  TAGS-1:0]               retire_wait_r;
   logic        [  TAGS-1:0]               retire_wait_nxt;
   logic        [  TAGS-1:0]               waive_r;
@@ -147,8 +145,7 @@ module itb_desc
 
   // Requests and the class are registered to keep the queue configuration off the
   // start path. A request seen a cycle late is harmless because the engine stays
-  // busy for several cycles after a start. A fetch can still start in the cycle
-  // its queue halts, and the lifecycle discards it like a fetch in flight.
+  // busy for several cycles after a start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_request_r <= '0;
@@ -161,12 +158,27 @@ module itb_desc
 
   always_ff @(posedge i_clk) fetch_parity_r <= fetch_parity;
 
+  // The registered request can still be set in the first cycle after the oldest
+  // job faulted. We mask it with the fault flag itself, so no fetch starts once
+  // the halt is decided and the halt never has to wait for a fetch begun after it.
+  logic [QUEUES-1:0] fetch_stop;
+  logic [QUEUES-1:0] fetch_request;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      fetch_stop[q] = halted[q] ||
+          (faulted_r[tag_of(QUEUE_W'(q), oldest[q])] && (old_state[q] != JS_IDLE));
+    end
+  end
+
+  assign fetch_request = fetch_request_r & ~fetch_stop;
+
   itb_desc_fetch u_fetch (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_qcfg       (i_qcfg),
       .i_rt         (rt_r),
-      .i_pending    (fetch_request_r),
+      .i_pending    (fetch_request),
       .i_parity     (fetch_parity_r),
       .i_next       (fetch_next),
       .o_start      (fetch_go),
@@ -366,9 +378,24 @@ module itb_desc
   end
 
   // Faults and their report
-  logic       [TAGS-1:0] fault_new;
-  logic                  report_go;
-  itb_queue_t            report_queue;
+  logic       [  TAGS-1:0] fault_new;
+  logic                    report_go;
+  itb_queue_t              report_queue;
+  logic       [QUEUES-1:0] halt_wait;
+
+  // A halted queue must have nothing left on the bus, so the halt waits for a
+  // younger job that is still fetching and for one the walker took and that has
+  // faulted too, until its aborted bursts have retired
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      tag_index_t young_tag;
+      logic       young_walking;
+      young_tag = tag_of(QUEUE_W'(q), !oldest[q]);
+      young_walking = handed_r[young_tag] && faulted_r[young_tag] &&
+          (young_state[q] inside {JS_READY, JS_RUN, JS_DRAIN});
+      halt_wait[q] = (young_state[q] == JS_FETCH) || young_walking;
+    end
+  end
 
   itb_desc_fault u_fault (
       .i_clk         (i_clk),
@@ -397,6 +424,7 @@ module itb_desc
       .i_check_result(check_result),
       .i_check_tag   (read_tag),
       .i_check_syn   (check_syn),
+      .i_halt_wait   (halt_wait),
       .o_fault_new   (fault_new),
       .o_report_go   (report_go),
       .o_report_queue(report_queue),
@@ -443,7 +471,6 @@ module itb_desc
       faulted = faulted_r[t] || fault_new[t];
       state_nxt[t] = state_r[t];
       handed_nxt[t] = handed_r[t] || (hand_go && (hand_tag == TAG_W'(t)));
-      discard_nxt[t] = discard_r[t];
       retire_wait_nxt[t] = 1'b0;
 
       case (state_r[t])
@@ -455,10 +482,8 @@ module itb_desc
         end
         JS_FETCH: begin
           if (fetch_done && (beat_tag == TAG_W'(t))) begin
-            if (discard_r[t]) state_nxt[t] = JS_IDLE;
-            else if (faulted) state_nxt[t] = JS_HALT;
+            if (faulted) state_nxt[t] = JS_HALT;
             else state_nxt[t] = JS_VALIDATE;
-            discard_nxt[t] = 1'b0;
           end
         end
         JS_VALIDATE: begin
@@ -509,18 +534,8 @@ module itb_desc
       endcase
 
       // The older job halts the queue, and a younger job the walker never saw is
-      // dropped. A fetch that starts in the halt cycle is discarded like one in flight.
-      if (halt_go[queue] && !is_old) begin
-        if (fetch_go && (fetch_go_tag == TAG_W'(t))) begin
-          discard_nxt[t] = 1'b1;
-        end else if (!handed_r[t] && (state_r[t] != JS_IDLE)) begin
-          if ((state_r[t] == JS_FETCH) && !(fetch_done && (beat_tag == TAG_W'(t)))) begin
-            discard_nxt[t] = 1'b1;
-          end else begin
-            state_nxt[t] = JS_IDLE;
-          end
-        end
-      end
+      // dropped. Its fetch has ended by then, because the halt waits for it.
+      if (halt_go[queue] && !is_old && !handed_r[t]) state_nxt[t] = JS_IDLE;
     end
   end
 
@@ -532,12 +547,10 @@ module itb_desc
         load_started_r[t] <= 1'b0;
         handed_r[t] <= 1'b0;
         aborted_r[t] <= 1'b0;
-        discard_r[t] <= 1'b0;
         retire_wait_r[t] <= 1'b0;
       end else begin
         state_r[t] <= state_nxt[t];
         handed_r[t] <= handed_nxt[t];
-        discard_r[t] <= discard_nxt[t];
         retire_wait_r[t] <= retire_wait_nxt[t];
 
         if (fetch_go && (fetch_go_tag == TAG_W'(t))) load_started_r[t] <= 1'b0;
@@ -628,8 +641,10 @@ module itb_desc
       qstat_r <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
-        qstat_r[q].head  <= head[q];
-        qstat_r[q].state <= halted[q] ? JS_HALT : old_state[q];
+        qstat_r[q].head <= head[q];
+        if (halted[q]) qstat_r[q].state <= JS_HALT;
+        else if ((old_state[q] == JS_HALT) && halt_wait[q]) qstat_r[q].state <= JS_DRAIN;
+        else qstat_r[q].state <= old_state[q];
       end
     end
   end
@@ -659,6 +674,22 @@ module itb_desc
   assign o_aborted  = i_rst_n ? aborted_r : '0;
 
 `ifndef SYNTHESIS
+  // Descriptor and table bursts of each queue between AR and the last beat
+  localparam int unsigned OPEN_W = 5;
+
+  logic [QUEUES-1:0][OPEN_W-1:0] port_open_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < QUEUES; q++) begin
+      logic issued;
+      logic ended;
+      issued = o_dreq_valid && i_dreq_ready && (o_dreq.queue == QUEUE_W'(q));
+      ended  = i_dbeat_valid && i_dbeat.last && (beat_tag[TAG_W-1:1] == QUEUE_W'(q));
+      if (!i_rst_n) port_open_r[q] <= '0;
+      else port_open_r[q] <= port_open_r[q] + OPEN_W'(issued) - OPEN_W'(ended);
+    end
+  end
+
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_valid && !i_job_ready |=> o_job_valid && $stable(
@@ -725,8 +756,21 @@ module itb_desc
     a_halted_no_new_job :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         halted[q] |-> (old_state[q] inside {JS_IDLE, JS_RUN, JS_DRAIN, JS_RECORD, JS_HALT}) ||
-        ((old_state[q] == JS_FETCH) && discard_r[old_tag]) ||
         ((old_state[q] == JS_READY) && handed_r[old_tag]));
+    a_halted_no_fetch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        halted[q] |-> (old_state[q] != JS_FETCH) && (young_state[q] != JS_FETCH));
+    a_halted_port_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        halted[q] |-> (port_open_r[q] == '0) && !fetch_wait[q] &&
+        !(o_dreq_valid && (o_dreq.queue == QUEUE_W'(q))));
+    a_halt_waited :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        halt_go[q] |-> !halt_wait[q] && (port_open_r[q] == '0) &&
+        !(fetch_go && (fetch_go_tag[TAG_W-1:1] == QUEUE_W'(q))));
+    a_no_fetch_after_fault :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fetch_go && (fetch_go_tag[TAG_W-1:1] == QUEUE_W'(q)) |-> !fetch_stop[q]);
     a_head_is_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !halted[q] && (old_state[q] != JS_IDLE) |->

@@ -2,7 +2,7 @@
 // fault raised against it, from a descriptor or table read, a walker read or
 // write error, an abort or its own validation. Only one syndrome and address
 // per queue is kept, and the report port sends it for the oldest halted job,
-// lowest queue first.
+// lowest queue first, once itb_desc has nothing left to wait for in that queue.
 module itb_desc_fault
   import itb_pkg::*;
 #(
@@ -38,6 +38,7 @@ module itb_desc_fault
     input  logic                                  i_check_result,
     input  logic        [  TAG_W-1:0]             i_check_tag,
     input  itb_syn_e                              i_check_syn,
+    input  logic        [ QUEUES-1:0]             i_halt_wait,
     output logic        [   TAGS-1:0]             o_fault_new,
     output logic                                  o_report_go,
     output itb_queue_t                            o_report_queue,
@@ -163,7 +164,8 @@ module itb_desc_fault
     report_go = 1'b0;
     report_queue = '0;
     for (int q = 0; q < QUEUES; q++) begin
-      report_request[q] = !i_halt[q] && (i_state[{QUEUE_W'(q), i_old[q]}] == JS_HALT);
+      report_request[q] = !i_halt[q] && !i_halt_wait[q] &&
+          (i_state[{QUEUE_W'(q), i_old[q]}] == JS_HALT);
     end
     for (int q = QUEUES - 1; q >= 0; q--) begin
       if (report_request[q]) begin
