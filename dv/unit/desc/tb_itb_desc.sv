@@ -1,6 +1,4 @@
-// Unit testbench of itb_desc: table loads read exactly the table block bytes,
-// the table server returns what was loaded, a table read error halts the queue,
-// and an abort near a table load or a younger job's fetch halts the queue cleanly
+// Unit testbench of itb_desc, from table loads to halts around a younger job
 module tb_itb_desc;
   import itb_pkg::*;
 
@@ -169,18 +167,22 @@ module tb_itb_desc;
   burst_t      bursts            [$];
   int unsigned beat_in_burst = 0;
 
-  // Fixed latency and no stalls in the abort sweep, so that every run after a
-  // reset follows the same cycles
+  // Fixed latency and no stalls in the abort sweeps, so that every run after a
+  // reset follows the same cycles. The younger slot of the sweep queue can be
+  // made to answer SLVERR.
   localparam int unsigned STEADY_LATENCY = 24;
 
-  bit steady = 1'b0;
+  bit                       steady = 1'b0;
+  int unsigned              steady_latency = STEADY_LATENCY;
+  bit                       young_error = 1'b0;
+  logic        [ADDR_W-1:0] young_slot;
 
   always @(posedge clk) begin
     if (rst_n && dreq_valid && dreq_ready) begin
       logic [ADDR_W-1:0] slot;
       slot = {dreq.addr[ADDR_W-1:8], 8'h00};
       bursts.push_back('{addr: dreq.addr, beats: int'(dreq.len) + 1,
-                       due: cycle + (steady ? STEADY_LATENCY : 20 + $urandom % 80)});
+                       due: cycle + (steady ? steady_latency : 20 + $urandom % 80)});
       if (!slots.exists(slot)) begin
         for (int b = 0; b <= int'(dreq.len); b++) begin
           table_reads[dreq.queue].push_back(dreq.addr + ADDR_W'(32 * b));
@@ -200,8 +202,9 @@ module tb_itb_desc;
       beat_addr = bursts[0].addr + ADDR_W'(32 * beat_in_burst);
       dbeat_valid <= 1'b1;
       dbeat.data <= memory_beat(beat_addr);
-      dbeat.resp <= (beat_addr >= ERR_BASE && beat_addr < ERR_BASE + ERR_SPAN) ? RESP_SLVERR :
-          RESP_OKAY;
+      dbeat.resp <= ((beat_addr >= ERR_BASE && beat_addr < ERR_BASE + ERR_SPAN) ||
+                     (young_error && (beat_addr[ADDR_W-1:8] == young_slot[ADDR_W-1:8]))) ?
+          RESP_SLVERR : RESP_OKAY;
       dbeat.last <= beat_in_burst + 1 == bursts[0].beats;
       if (beat_in_burst + 1 == bursts[0].beats) begin
         beat_in_burst = 0;
@@ -252,20 +255,29 @@ module tb_itb_desc;
     int unsigned     step;
   } event_t;
 
-  event_t events[$];
+  event_t events           [$];
   bit     event_gap = 1'b0;
 
   localparam int unsigned STEP_WALKED = 0;
   localparam int unsigned STEP_RECORD = 1;
   localparam int unsigned STEP_RETIRE = 2;
+  localparam int unsigned STEP_FAIL = 3;
+
+  // In the walker sweep every job is taken at once and the sweep task places the
+  // events itself
+  bit       walk_manual = 1'b0;
+  itb_tag_t walk_taken         [$];
 
   // Abort sweeps. After each reset one queue runs a job that loads tables, and
   // ABORT is placed in one cycle of a window around the job's entry into LOAD. A
   // reference run finds that entry from STATUS, which shows the state a cycle
-  // late, and aborts well inside the load. A second sweep places ABORT around a
-  // TAIL write that lets the queue fetch a younger job while its older job waits
-  // in READY, which it does because another queue's job holds the walker port.
-  // The walker takes no job in either sweep.
+  // late, and aborts well inside the load. The younger-fetch sweeps place ABORT
+  // around a TAIL write that lets the queue fetch a younger job while its older
+  // job waits in READY, which it does because another queue's job holds the
+  // walker port. The walker takes no job in these sweeps. The illegal-job sweep
+  // places the TAIL write around the first job's validation failure instead,
+  // and the walker sweep lets a fence-waived younger job run beside the aborted
+  // older one.
   localparam int unsigned SWEEP_QUEUE = 9;
   localparam int unsigned HOLD_QUEUE = 3;
   localparam int SWEEP_FIRST = -4;
@@ -277,14 +289,23 @@ module tb_itb_desc;
   localparam logic [ADDR_W-1:0] HOLD_RING = RING_AREA + ADDR_W'(HOLD_QUEUE * 'h10000);
   localparam logic [ADDR_W-1:0] SWEEP_TABLES = TABLE_AREA + 40'h0080_0000;
 
+  // Outstanding bursts in the sweep monitor
+  localparam int unsigned OPEN_OTHER = 0;
+  localparam int unsigned OPEN_OURS = 1;
+  localparam int unsigned OPEN_YOUNG_LAST = 2;
+
   bit          sweep_reference;
   longint      sweep_abort_at = -1;
   longint      sweep_resume_at = -1;
   longint      sweep_entry;
   longint      sweep_halt_at;
+  longint      sweep_report_at;
   longint      sweep_first_late;
+  longint      sweep_young_ar       [2];
+  longint      sweep_young_end;
+  longint      sweep_retire_at;
   int unsigned sweep_outstanding;
-  bit          sweep_owned          [$];
+  int unsigned sweep_open           [$];
   int unsigned sweep_late_reads;
   int unsigned sweep_open_at_report;
   int unsigned sweep_reports;
@@ -385,8 +406,10 @@ module tb_itb_desc;
     walk_done_valid <= 1'b0;
     record_valid <= 1'b0;
     retire_valid <= 1'b0;
-    job_ready <= !steady && (($urandom % 100) < 70);
-    if (rst_n && job_valid && job_ready) begin
+    job_ready <= walk_manual || (!steady && (($urandom % 100) < 70));
+    if (rst_n && job_valid && job_ready && walk_manual) begin
+      walk_taken.push_back(job.tag);
+    end else if (rst_n && job_valid && job_ready) begin
       int unsigned q;
       job_t j;
       q = job.tag.queue;
@@ -428,8 +451,9 @@ module tb_itb_desc;
     if (event_gap) begin
       event_gap = 1'b0;
     end else if (events.size() > 0 && events[0].due <= cycle &&
-        !(events[0].step == STEP_RECORD && copying(events[0].tag.queue)) &&
-        cycle >= last_event_at[events[0].tag.queue] + 10) begin
+        !(events[0].step == STEP_RECORD && copying(
+            events[0].tag.queue
+        )) && cycle >= last_event_at[events[0].tag.queue] + 10) begin
       itb_queue_t q;
       q = events[0].tag.queue;
       if (trace) $display("cycle %0d: event %0d queue %0d", cycle, events[0].step, q);
@@ -442,16 +466,23 @@ module tb_itb_desc;
           record_valid <= 1'b1;
           record_tag   <= events[0].tag;
           if (qstat[q].state != JS_DRAIN) begin
-            fail($sformatf("queue %0d: STATUS %0d before the record, DRAIN expected", q,
-                           qstat[q].state));
+            fail($sformatf(
+                 "queue %0d: STATUS %0d before the record, DRAIN expected", q, qstat[q].state));
           end
+        end
+        STEP_FAIL: begin
+          retire_valid <= 1'b1;
+          retire <= '{tag: events[0].tag, ok: 1'b0};
         end
         default: begin
           retire_valid <= 1'b1;
           retire <= '{tag: events[0].tag, ok: 1'b1};
           if (qstat[q].state != JS_RECORD) begin
-            fail($sformatf("queue %0d: STATUS %0d while the record is written, RECORD expected",
-                           q, qstat[q].state));
+            fail($sformatf(
+                 "queue %0d: STATUS %0d while the record is written, RECORD expected",
+                 q,
+                 qstat[q].state
+                 ));
           end
         end
       endcase
@@ -501,27 +532,27 @@ module tb_itb_desc;
   localparam int unsigned ORDER_ROUNDS = 60;
   localparam int unsigned ORDER_ROUND_CYCLES = 2000;
 
-  logic       [     QUEUES-1:0] order_request;
-  logic       [     QUEUES-1:0] order_rt;
-  logic                         order_start;
-  itb_queue_t                   order_start_queue;
-  logic       [     QUEUES-1:0] order_busy;
-  logic                         order_tload_valid;
-  itb_dreq_t                    order_tload;
-  logic       [            4:0] order_burst;
-  logic                         order_tload_rt;
-  logic                         order_tdata_valid;
-  itb_queue_t                   order_tdata_queue;
-  logic       [            6:0] order_tdata_offset;
-  logic       [TBL_CLIENTS-1:0] order_treq_ready;
-  logic       [TBL_CLIENTS-1:0] order_tbeat_valid;
-  itb_tbeat_t                   order_tbeat;
-  logic                         order_tinval_valid;
-  itb_queue_t                   order_tinval_queue;
-  itb_queue_t                   order_last;
-  int unsigned                  order_loads = 0;
-  bit                           order_done = 1'b0;
-  int                           order_seed = 17;
+  logic        [     QUEUES-1:0] order_request;
+  logic        [     QUEUES-1:0] order_rt;
+  logic                          order_start;
+  itb_queue_t                    order_start_queue;
+  logic        [     QUEUES-1:0] order_busy;
+  logic                          order_tload_valid;
+  itb_dreq_t                     order_tload;
+  logic        [            4:0] order_burst;
+  logic                          order_tload_rt;
+  logic                          order_tdata_valid;
+  itb_queue_t                    order_tdata_queue;
+  logic        [            6:0] order_tdata_offset;
+  logic        [TBL_CLIENTS-1:0] order_treq_ready;
+  logic        [TBL_CLIENTS-1:0] order_tbeat_valid;
+  itb_tbeat_t                    order_tbeat;
+  logic                          order_tinval_valid;
+  itb_queue_t                    order_tinval_queue;
+  itb_queue_t                    order_last;
+  int unsigned                   order_loads = 0;
+  bit                            order_done = 1'b0;
+  int                            order_seed = 17;
 
   itb_desc_tables u_order (
       .i_clk             (clk),
@@ -571,7 +602,7 @@ module tb_itb_desc;
     end else if (order_start) begin
       logic [QUEUES-1:0] asking;
       int expected;
-      asking = ((order_request & order_rt) != '0) ? (order_request & order_rt) : order_request;
+      asking   = ((order_request & order_rt) != '0) ? (order_request & order_rt) : order_request;
       expected = -1;
       for (int step = 1; step <= QUEUES; step++) begin
         int q;
@@ -579,8 +610,14 @@ module tb_itb_desc;
         if (expected < 0 && asking[q]) expected = q;
       end
       if (int'(order_start_queue) != expected) begin
-        fail($sformatf("load order: queue %0d started, expected %0d (asking %h, real-time %h, last %0d)",
-                       order_start_queue, expected, order_request, order_rt, order_last));
+        fail($sformatf(
+             "load order: queue %0d started, expected %0d (asking %h, real-time %h, last %0d)",
+             order_start_queue,
+             expected,
+             order_request,
+             order_rt,
+             order_last
+             ));
       end
       order_last <= order_start_queue;
       order_request[order_start_queue] <= 1'b0;
@@ -598,9 +635,16 @@ module tb_itb_desc;
       logic [QUEUES-1:0] pending;
       int unsigned waited;
       pending = '0;
-      while ($countones(pending) < 2) pending = QUEUES'($random(order_seed)) & QUEUES'($random(order_seed));
+      while ($countones(
+          pending
+      ) < 2)
+      pending = QUEUES'($random(order_seed)) & QUEUES'($random(order_seed));
       @(posedge clk);
-      order_rt <= (round % 3 == 0) ? QUEUES'($random(order_seed)) & QUEUES'($random(order_seed)) : '0;
+      order_rt <= (round % 3 == 0) ? QUEUES'($random(
+          order_seed
+      )) & QUEUES'($random(
+          order_seed
+      )) : '0;
       for (int step = 0; step < 3; step++) begin
         @(posedge clk);
         for (int q = 0; q < QUEUES; q++) begin
@@ -628,6 +672,8 @@ module tb_itb_desc;
   always @(posedge clk) begin
     sw_abort <= '0;
     if (rst_n && steady) begin
+      bit resumed;
+      resumed = (sweep_resume_at >= 0) && (longint'(cycle) >= sweep_resume_at);
       if ((qstat[SWEEP_QUEUE].state == JS_LOAD) && (sweep_entry < 0)) sweep_entry = cycle - 1;
       if ((qstat[SWEEP_QUEUE].state == JS_HALT) && (sweep_halt_at < 0)) sweep_halt_at = cycle;
       if (sweep_reference && (sweep_entry >= 0) && (sweep_abort_at < 0)) begin
@@ -637,26 +683,33 @@ module tb_itb_desc;
 
       if (fault_valid) begin
         sweep_reports++;
+        if (sweep_reports == 1) sweep_report_at = cycle;
         sweep_fault = fault;
         sweep_open_at_report = sweep_outstanding;
       end
+      if (retire_valid && (retire.tag.queue == QUEUE_W'(SWEEP_QUEUE))) sweep_retire_at = cycle;
 
-      // Bursts of the job at index 0, and table reads of the queue once it shows
-      // HALT or has reported
+      // Every burst of the sweep queue, and those it issues between the halt and RESUME
       if (dreq_valid && dreq_ready) begin
-        logic ours;
-        logic ring;
-        ours = dreq.queue == QUEUE_W'(SWEEP_QUEUE);
-        ring = dreq.addr[ADDR_W-1:12] == SWEEP_RING[ADDR_W-1:12];
-        if (ours && !ring && ((sweep_halt_at >= 0) || (sweep_reports > 0))) begin
+        bit ours;
+        bit young;
+        ours  = dreq.queue == QUEUE_W'(SWEEP_QUEUE);
+        young = ours && !resumed && (dreq.addr[ADDR_W-1:8] == young_slot[ADDR_W-1:8]);
+        if (ours && !resumed && ((sweep_halt_at >= 0) || (sweep_reports > 0))) begin
           if (sweep_late_reads == 0) sweep_first_late = cycle;
           sweep_late_reads++;
         end
-        sweep_owned.push_back(ours && (!ring || (dreq.addr[11:8] == '0)));
-        if (sweep_owned[$]) sweep_outstanding++;
+        if (young && (sweep_young_ar[dreq.addr[7]] < 0)) sweep_young_ar[dreq.addr[7]] = cycle;
+        if (!ours) sweep_open.push_back(OPEN_OTHER);
+        else if (young && dreq.addr[7]) sweep_open.push_back(OPEN_YOUNG_LAST);
+        else sweep_open.push_back(OPEN_OURS);
+        if (ours) sweep_outstanding++;
       end
       if (dbeat_valid && dbeat.last) begin
-        if (sweep_owned.pop_front()) sweep_outstanding--;
+        int unsigned kind;
+        kind = sweep_open.pop_front();
+        if (kind != OPEN_OTHER) sweep_outstanding--;
+        if ((kind == OPEN_YOUNG_LAST) && (sweep_young_end < 0)) sweep_young_end = cycle;
       end
     end
   end
@@ -667,22 +720,29 @@ module tb_itb_desc;
     repeat (4) @(posedge clk);
     sweep_entry = -1;
     sweep_halt_at = -1;
+    sweep_report_at = -1;
     sweep_first_late = -1;
+    sweep_young_ar = '{-1, -1};
+    sweep_young_end = -1;
+    sweep_retire_at = -1;
     sweep_outstanding = 0;
-    sweep_owned.delete();
+    sweep_open.delete();
     sweep_late_reads = 0;
     sweep_open_at_report = 0;
     sweep_reports = 0;
     sweep_abort_at = -1;
     sweep_resume_at = -1;
+    walk_taken.delete();
+    events.delete();
     release_at = longint'(cycle) + 1;
     rst_n <= 1'b1;
   endtask
 
   // Until the report is in, every burst is back and the bus has been quiet a
-  // while. Then one ABORT report of the job at index 0, none of its bursts still
-  // out at the report and no table read once the queue showed HALT.
-  task automatic sweep_settle(string name, longint release_at);
+  // while. Then one report of the job at index 0 with the expected syndrome, none
+  // of the queue's bursts still out at the report, no burst of the queue once it
+  // showed HALT, and STATUS showing HALT within a cycle of the report.
+  task automatic sweep_settle(string name, longint release_at, itb_syn_e syndrome);
     int unsigned waited;
     int unsigned quiet;
     waited = 0;
@@ -690,7 +750,7 @@ module tb_itb_desc;
     do begin
       @(posedge clk);
       waited++;
-      quiet = ((sweep_reports > 0) && (sweep_owned.size() == 0) && !dreq_valid) ? quiet + 1 : 0;
+      quiet = ((sweep_reports > 0) && (sweep_open.size() == 0) && !dreq_valid) ? quiet + 1 : 0;
     end while ((quiet < SWEEP_QUIET) && (waited < SWEEP_TIMEOUT));
 
     if (waited >= SWEEP_TIMEOUT)
@@ -698,36 +758,70 @@ module tb_itb_desc;
     if (sweep_reports != 1) begin
       fail($sformatf("%s: %0d fault reports, one expected", name, sweep_reports));
     end else if ((sweep_fault.queue != QUEUE_W'(SWEEP_QUEUE)) ||
-                 (sweep_fault.syndrome != SYN_ABORT) || (sweep_fault.index != '0) ||
+                 (sweep_fault.syndrome != syndrome) || (sweep_fault.index != '0) ||
                  (sweep_fault.addr != '0)) begin
       fail($sformatf(
-           "%s: fault queue %0d syndrome 0x%0h index %0d address 0x%0h, ABORT expected",
+           "%s: fault queue %0d syndrome 0x%0h index %0d address 0x%0h, 0x%0h at index 0 expected",
            name,
            sweep_fault.queue,
            sweep_fault.syndrome,
            sweep_fault.index,
-           sweep_fault.addr
+           sweep_fault.addr,
+           syndrome
            ));
     end
     if (sweep_open_at_report != 0) begin
       fail($sformatf(
-           "%s: fault reported with %0d bursts outstanding, none expected",
+           "%s: fault reported in cycle %0d with %0d bursts of the queue outstanding, none expected",
            name,
+           sweep_report_at - release_at,
            sweep_open_at_report
            ));
     end
     if (sweep_late_reads != 0) begin
       fail($sformatf(
-           "%s: %0d table bursts issued after STATUS showed HALT in cycle %0d, the first in cycle %0d, none expected",
+           "%s: %0d bursts issued after STATUS showed HALT in cycle %0d, the first in cycle %0d, none expected",
            name,
            sweep_late_reads,
            sweep_halt_at - release_at,
            sweep_first_late - release_at
            ));
     end
+    if ((sweep_halt_at >= 0) && (sweep_report_at >= 0) &&
+        ((sweep_halt_at + 1 < sweep_report_at) || (sweep_report_at + 1 < sweep_halt_at))) begin
+      fail($sformatf(
+           "%s: STATUS showed HALT in cycle %0d and the fault was reported in cycle %0d",
+           name,
+           sweep_halt_at - release_at,
+           sweep_report_at - release_at
+           ));
+    end
     if (qstat[SWEEP_QUEUE].state != JS_HALT) begin
       fail($sformatf(
            "%s: STATUS %0d after the report, HALT expected", name, qstat[SWEEP_QUEUE].state));
+    end
+  endtask
+
+  // RESUME moves HEAD past the failed job, and the younger job is fetched again and
+  // waits in READY at HEAD 1, or runs in the walker sweep
+  task automatic sweep_resume(string name);
+    int unsigned waited;
+    sweep_resume_at = longint'(cycle) + 2;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!((qstat[SWEEP_QUEUE].state == (walk_manual ? JS_RUN : JS_READY)) &&
+                 (qstat[SWEEP_QUEUE].head == 1)) && (waited < RESUME_TIMEOUT));
+    if (waited >= RESUME_TIMEOUT) begin
+      fail($sformatf(
+           "%s: STATUS %0d at HEAD %0d %0d cycles after RESUME, %s at HEAD 1 expected",
+           name,
+           qstat[SWEEP_QUEUE].state,
+           qstat[SWEEP_QUEUE].head,
+           RESUME_TIMEOUT,
+           walk_manual ? "RUN" : "READY"
+           ));
     end
   endtask
 
@@ -752,7 +846,7 @@ module tb_itb_desc;
     sweep_reference   = reference;
     sweep_reset(release_at);
     if (!reference) sweep_abort_at = release_at + entry + offset;
-    sweep_settle(name, release_at);
+    sweep_settle(name, release_at, SYN_ABORT);
 
     load_at = (sweep_entry >= 0) ? sweep_entry - release_at : -1;
     if (reference) begin
@@ -769,23 +863,40 @@ module tb_itb_desc;
     end
   endtask
 
-  // Two jobs without tables, the second one made visible by a TAIL write in a
-  // cycle the run picks. After RESUME the queue runs on to the second job, which
-  // waits in READY at HEAD 1 because the walker port is still held.
-  task automatic sweep_fetch(int offset);
+  // Cycles of the younger fetch, counted from the TAIL write: its two AR
+  // handshakes and the last beat of its second burst
+  typedef struct {
+    longint ar0;
+    longint ar1;
+    longint last;
+  } fetch_timing_t;
+
+  // Two jobs without tables, the second one made visible by a TAIL write. The
+  // reference run (no ABORT) returns the younger fetch's cycles, and the other
+  // runs abort at the TAIL write plus the offset, with the younger slot answering
+  // SLVERR where asked. Every run that fetched keeps the reference cycles.
+  task automatic sweep_fetch(int unsigned latency, bit error, bit reference, int offset,
+                             inout fetch_timing_t timing, inout int unsigned overlaps);
     string       name;
     longint      release_at;
     longint      tail_at;
+    longint      abort_from_tail;
     int unsigned waited;
 
     name = $sformatf(
-        "younger fetch, ABORT at TAIL write %s%0d",
+        "younger fetch at latency %0d, ABORT at TAIL write %s%0d",
+        latency,
         (offset < 0) ? "-" : "+",
         (offset < 0) ? -offset : offset
     );
+    if (error) name = $sformatf("%s, younger slot answering SLVERR", name);
+    if (reference) name = $sformatf("younger fetch at latency %0d, reference run", latency);
     slots[HOLD_RING] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
     slots[SWEEP_RING] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
     slots[SWEEP_RING+256] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    young_slot = SWEEP_RING + 256;
+    young_error = error;
+    steady_latency = latency;
     sweep_reference = 1'b0;
     qcfg[SWEEP_QUEUE].tail <= itb_index_t'(1);
     sweep_reset(release_at);
@@ -802,33 +913,183 @@ module tb_itb_desc;
     end
 
     tail_at = longint'(cycle) + 8;
-    sweep_abort_at = tail_at + offset;
+    if (!reference) sweep_abort_at = tail_at + offset;
     while (longint'(cycle) + 1 != tail_at) @(posedge clk);
     qcfg[SWEEP_QUEUE].tail <= itb_index_t'(2);
-    sweep_settle(name, release_at);
 
-    sweep_resume_at = longint'(cycle) + 2;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!((qstat[SWEEP_QUEUE].state == JS_READY) && (qstat[SWEEP_QUEUE].head == 1)) &&
-               (waited < RESUME_TIMEOUT));
-    if (waited >= RESUME_TIMEOUT) begin
+    if (reference) begin
+      waited = 0;
+      while ((sweep_young_end < 0) && (waited < SWEEP_TIMEOUT)) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (SWEEP_QUIET) @(posedge clk);
+      if ((sweep_young_ar[0] < 0) || (sweep_young_ar[1] < 0) || (sweep_young_end < 0)) begin
+        fail($sformatf("%s: the younger descriptor was not read", name));
+      end
+      if (sweep_reports != 0)
+        fail($sformatf("%s: %0d fault reports, none expected", name, sweep_reports));
+      timing = '{
+          ar0: sweep_young_ar[0] - tail_at,
+          ar1: sweep_young_ar[1] - tail_at,
+          last: sweep_young_end - tail_at
+      };
+      if (trace) begin
+        $display("%s: AR in cycles %0d and %0d, last beat in cycle %0d", name, timing.ar0,
+                 timing.ar1, timing.last);
+      end
+      return;
+    end
+
+    sweep_settle(name, release_at, SYN_ABORT);
+    if ((sweep_young_ar[0] >= 0) && ((sweep_young_ar[0] - tail_at != timing.ar0) ||
+                                     (sweep_young_ar[1] - tail_at != timing.ar1) ||
+                                     (sweep_young_end - tail_at != timing.last))) begin
       fail($sformatf(
-           "%s: STATUS %0d at HEAD %0d %0d cycles after RESUME, READY at HEAD 1 expected",
+           "%s: younger fetch AR in cycles %0d and %0d, last beat in %0d, reference %0d, %0d and %0d",
            name,
-           qstat[SWEEP_QUEUE].state,
-           qstat[SWEEP_QUEUE].head,
-           RESUME_TIMEOUT
+           sweep_young_ar[0] - tail_at,
+           sweep_young_ar[1] - tail_at,
+           sweep_young_end - tail_at,
+           timing.ar0,
+           timing.ar1,
+           timing.last
            ));
     end
-    if (trace) $display("%s: HALT shown at %0d", name, sweep_halt_at - release_at);
+    abort_from_tail = sweep_abort_at - tail_at;
+    if ((sweep_young_ar[0] >= 0) && (abort_from_tail >= timing.ar0) &&
+        (abort_from_tail <= timing.last)) begin
+      overlaps++;
+    end
+
+    young_error = 1'b0;
+    sweep_resume(name);
+    if (trace && (sweep_young_end >= 0)) begin
+      $display("%s: reported at %0d, last younger beat at %0d", name, sweep_report_at - tail_at,
+               sweep_young_end - tail_at);
+    end else if (trace) begin
+      $display("%s: reported at %0d, no younger fetch", name, sweep_report_at - tail_at);
+    end
+  endtask
+
+  // An illegal first job and a legal second one, the second made visible by a
+  // TAIL write placed around the validation failure. The reference run, with no
+  // second job, returns the report cycle counted from the reset release.
+  task automatic sweep_illegal(int unsigned latency, bit reference, int offset,
+                               inout longint report, inout int unsigned overlaps);
+    string                     name;
+    longint                    release_at;
+    longint                    tail_at;
+    logic   [DESC_BYTES*8-1:0] illegal;
+
+    name = $sformatf(
+        "illegal older job at latency %0d, TAIL write at its report %s%0d",
+        latency,
+        (offset < 0) ? "-" : "+",
+        (offset < 0) ? -offset : offset
+    );
+    if (reference) name = $sformatf("illegal older job at latency %0d, reference run", latency);
+    illegal = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    illegal[32*(8'h80/4)+:2] = 2'b11;
+    slots[SWEEP_RING] = illegal;
+    slots[SWEEP_RING+256] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    young_slot = SWEEP_RING + 256;
+    steady_latency = latency;
+    sweep_reference = 1'b0;
+    qcfg[SWEEP_QUEUE].tail <= itb_index_t'(1);
+    sweep_reset(release_at);
+
+    if (!reference) begin
+      tail_at = release_at + report + offset;
+      while (longint'(cycle) + 1 < tail_at) @(posedge clk);
+      qcfg[SWEEP_QUEUE].tail <= itb_index_t'(2);
+    end
+    sweep_settle(name, release_at, SYN_BAD_OP);
+    if (reference) begin
+      report = sweep_report_at - release_at;
+      if (trace) $display("%s: reported in cycle %0d", name, report);
+      return;
+    end
+    if ((sweep_young_ar[0] >= 0) && (sweep_young_ar[0] < release_at + report)) overlaps++;
+    qcfg[SWEEP_QUEUE].tail <= itb_index_t'(2);
+    sweep_resume(name);
+    if (trace && (sweep_young_end >= 0)) begin
+      $display("%s: younger AR at %0d, its last beat at %0d, reported at %0d", name,
+               sweep_young_ar[0] - release_at, sweep_young_end - release_at,
+               sweep_report_at - release_at);
+    end else if (trace) begin
+      $display("%s: reported at %0d, no younger fetch before it", name,
+               sweep_report_at - release_at);
+    end
+  endtask
+
+  // An older job in DRAIN and a fence-waived younger job in RUN, both aborted.
+  // The older job retires first and the younger one the given number of cycles
+  // later, and the report must come after both retirements.
+  task automatic sweep_walking(int unsigned delay);
+    string                          name;
+    longint                         release_at;
+    int unsigned                    waited;
+    logic        [DESC_BYTES*8-1:0] waived;
+
+    name =
+        $sformatf("aborted younger job in the walker, retired %0d cycles after the older", delay);
+    waived = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    waived[32*(8'h80/4)+24] = 1'b1;
+    slots[SWEEP_RING] = make_desc(1'b0, 1'b0, SWEEP_TABLES);
+    slots[SWEEP_RING+256] = waived;
+    young_slot = SWEEP_RING + 256;
+    steady_latency = STEADY_LATENCY;
+    sweep_reference = 1'b0;
+    qcfg[SWEEP_QUEUE].tail <= itb_index_t'(2);
+    walk_manual = 1'b1;
+    sweep_reset(release_at);
+
+    waited = 0;
+    while ((walk_taken.size() < 1) && (waited < SWEEP_TIMEOUT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    events.push_back('{due: cycle + 20, tag: walk_taken[0], step: STEP_WALKED});
+    while ((walk_taken.size() < 2) && (waited < SWEEP_TIMEOUT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= SWEEP_TIMEOUT) begin
+      fail($sformatf("%s: the walker never took both jobs", name));
+      walk_manual = 1'b0;
+      return;
+    end
+
+    sweep_abort_at = longint'(cycle) + 4;
+    repeat (8) @(posedge clk);
+    events.push_back('{due: cycle + 10, tag: walk_taken[0], step: STEP_FAIL});
+    events.push_back('{due: cycle + 10 + delay, tag: walk_taken[1], step: STEP_FAIL});
+    sweep_settle(name, release_at, SYN_ABORT);
+    if ((sweep_report_at >= 0) && (sweep_report_at <= sweep_retire_at)) begin
+      fail($sformatf(
+           "%s: fault reported in cycle %0d, the younger job retired in cycle %0d",
+           name,
+           sweep_report_at - release_at,
+           sweep_retire_at - release_at
+           ));
+    end
+    if (trace) begin
+      $display("%s: younger job retired in cycle %0d, reported in cycle %0d", name,
+               sweep_retire_at - release_at, sweep_report_at - release_at);
+    end
+    sweep_resume(name);
+    walk_manual = 1'b0;
   endtask
 
   task automatic sweep_abort();
     bit kinds[3][2] = '{'{1'b1, 1'b0}, '{1'b0, 1'b1}, '{1'b1, 1'b1}};
+    int unsigned latencies[4] = '{2, 9, 24, 61};
+    int unsigned delays[3] = '{0, 30, 200};
     int unsigned runs;
+    int unsigned overlaps;
+    fetch_timing_t timing;
+    longint report;
 
     foreach (queues_used[u]) qcfg[queues_used[u]].enable <= 1'b0;
     qcfg[SWEEP_QUEUE].ring_base <= SWEEP_RING;
@@ -853,14 +1114,49 @@ module tb_itb_desc;
       end
     end
 
+    // ABORT from six cycles before the younger fetch's first AR to two cycles
+    // after its last beat, at each latency, with and without a read error
     qcfg[HOLD_QUEUE].ring_base <= HOLD_RING;
     qcfg[HOLD_QUEUE].ring_log2 <= RING_LOG2;
     qcfg[HOLD_QUEUE].weight <= 1;
     qcfg[HOLD_QUEUE].rd_cap <= RDCAP_W'(RDCAP_DEFAULT);
     qcfg[HOLD_QUEUE].tail <= itb_index_t'(1);
     qcfg[HOLD_QUEUE].enable <= 1'b1;
-    for (int offset = -3; offset <= 3; offset++) begin
-      sweep_fetch(offset);
+    overlaps = 0;
+    foreach (latencies[l]) begin
+      timing = '{default: -1};
+      sweep_fetch(latencies[l], 1'b0, 1'b1, 0, timing, overlaps);
+      runs++;
+      if (timing.last < 0) continue;
+      for (int error = 0; error < 2; error++) begin
+        for (longint offset = timing.ar0 - 6; offset <= timing.last + 2; offset++) begin
+          sweep_fetch(latencies[l], error[0], 1'b0, int'(offset), timing, overlaps);
+          runs++;
+        end
+      end
+    end
+    if (overlaps == 0) fail("no ABORT fell inside a younger fetch");
+    $display("%0d ABORTs inside a younger fetch", overlaps);
+
+    // An illegal older job with the younger fetch around its validation failure
+    qcfg[HOLD_QUEUE].enable <= 1'b0;
+    overlaps = 0;
+    foreach (latencies[l]) begin
+      report = -1;
+      sweep_illegal(latencies[l], 1'b1, 0, report, overlaps);
+      runs++;
+      if (report < 0) continue;
+      for (int offset = -24; offset <= 2; offset++) begin
+        if (report + offset < 2) continue;
+        sweep_illegal(latencies[l], 1'b0, offset, report, overlaps);
+        runs++;
+      end
+    end
+    if (overlaps == 0) fail("no younger fetch started before a validation failure");
+    $display("%0d younger fetches started before a validation failure", overlaps);
+
+    foreach (delays[d]) begin
+      sweep_walking(delays[d]);
       runs++;
     end
     $display("%0d abort sweep runs", runs);
@@ -870,7 +1166,7 @@ module tb_itb_desc;
     int unsigned waited;
     bit all_done;
     trace = $test$plusargs("trace");
-    qcfg = '0;
+    qcfg  = '0;
     for (int u = 0; u < 4; u++) begin
       int unsigned q;
       q = queues_used[u];
