@@ -103,9 +103,19 @@ fault report, and itb_desc_ring holds HEAD, the next index to fetch and which
 tag holds the older job of each queue. Fetch requests, load requests and the
 class bits are registered, so the queue configuration never reaches a start
 decision in the same cycle. This costs one cycle per fetch and per load. A
-registered fetch request can still start a younger job's fetch in the cycle
-its queue halts. That fetch is discarded when its beats return, like a fetch
-already in flight at the halt, and RESUME waits for it.
+registered fetch request can still be set in the cycle after the older job
+faults, so the start is masked with that job's fault flag, and no fetch
+starts once the halt is decided.
+
+A queue halts only when it has nothing left on the bus. Once the older job is
+in HALT, the fault report and the halt wait while the younger job is in FETCH,
+and while the walker holds a younger job that has faulted or been aborted too,
+until that job retires. STATUS shows DRAIN meanwhile. A younger job the walker
+never took is dropped at the halt and fetched again after RESUME. For example,
+an ABORT that lands just after a younger descriptor's two bursts were accepted
+at a 200-cycle read latency holds the halt for about 200 cycles, until the
+second burst's last beat. Beats of a fetch are therefore never thrown away,
+and RESUME never has a fetch to wait for.
 
 The check computes every rule in the cycle it starts. The overlap flag needs
 the first and last byte of every plane, and these come out one product per

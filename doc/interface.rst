@@ -1184,7 +1184,13 @@ descriptor burst address. For a write error on the completion record the job
 gets no record and HEAD does not move.
 
 After the fault the engine waits until every read and write burst of the job
-has its response. The queue then enters HALT. FAULT_SYN, FAULT_ADDR and
+has its response. It also waits for the younger job of the queue, until the
+last beat of its descriptor read when that job is in FETCH, and until every
+burst of it has its response when that job has faulted or been aborted too. No
+descriptor fetch of the queue starts later than the cycle in which the job
+faults. STATUS shows DRAIN while the engine waits for the younger job. The
+queue then enters HALT with no burst outstanding on either port, except those
+of a younger job that runs to completion (see `Fence`_). FAULT_SYN, FAULT_ADDR and
 FAULT_INDEX are written in the same cycle as IRQ_STATUS.FAULT is set, at most
 one cycle away from STATUS showing HALT. The engine reports one halt per
 cycle, lowest queue first, so when several queues halt within a few cycles
@@ -1264,9 +1270,9 @@ after it, clears HALTED and lets the queue continue if ENABLE is 1 and TAIL is
 not HEAD. With ENABLE 0 the queue goes to IDLE. RESUME in any other state has
 no effect. FAULT_SYN, FAULT_ADDR and FAULT_INDEX keep their values.
 
-A RESUME written while a younger job still runs or a descriptor fetch is
-outstanding takes effect once they have ended, and STATUS shows HALT until
-then. A younger job that faults meanwhile counts as faulting in HALT.
+A RESUME written while a younger job still runs takes effect once that job has
+ended, and STATUS shows HALT until then. A younger job that faults meanwhile
+counts as faulting in HALT.
 
 Overlapping surfaces
 ====================
