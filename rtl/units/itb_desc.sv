@@ -145,40 +145,29 @@ module itb_desc
 
   // Requests and the class are registered to keep the queue configuration off the
   // start path. A request seen a cycle late is harmless because the engine stays
-  // busy for several cycles after a start.
+  // busy for several cycles after a start. A request is not registered in a
+  // cycle in which a job of its queue faults, because fetch_pending only sees the
+  // fault flag a cycle later and no fetch may start once the halt is decided.
+  logic [QUEUES-1:0] fault_now;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_request_r <= '0;
       rt_r <= '0;
     end else begin
-      fetch_request_r <= fetch_pending;
+      fetch_request_r <= fetch_pending & ~fault_now;
       for (int q = 0; q < QUEUES; q++) rt_r[q] <= i_qcfg[q].rt;
     end
   end
 
   always_ff @(posedge i_clk) fetch_parity_r <= fetch_parity;
 
-  // The registered request can still be set in the first cycle after the oldest
-  // job faulted. We mask it with the fault flag itself, so no fetch starts once
-  // the halt is decided and the halt never has to wait for a fetch begun after it.
-  logic [QUEUES-1:0] fetch_stop;
-  logic [QUEUES-1:0] fetch_request;
-
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      fetch_stop[q] = halted[q] ||
-          (faulted_r[tag_of(QUEUE_W'(q), oldest[q])] && (old_state[q] != JS_IDLE));
-    end
-  end
-
-  assign fetch_request = fetch_request_r & ~fetch_stop;
-
   itb_desc_fetch u_fetch (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_qcfg       (i_qcfg),
       .i_rt         (rt_r),
-      .i_pending    (fetch_request),
+      .i_pending    (fetch_request_r),
       .i_parity     (fetch_parity_r),
       .i_next       (fetch_next),
       .o_start      (fetch_go),
@@ -383,6 +372,17 @@ module itb_desc
   itb_queue_t              report_queue;
   logic       [QUEUES-1:0] halt_wait;
 
+  // New faults per queue, a failed check included
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      logic check_failed;
+      check_failed = check_result && (read_tag[TAG_W-1:1] == QUEUE_W'(q)) &&
+          (check_syn != SYN_NONE);
+      fault_now[q] = fault_new[tag_of(QUEUE_W'(q), 1'b0)] || fault_new[tag_of(QUEUE_W'(q), 1'b1)] ||
+          check_failed;
+    end
+  end
+
   // A halted queue must have nothing left on the bus, so the halt waits for a
   // younger job that is still fetching and for one the walker took and that has
   // faulted too, until its aborted bursts have retired
@@ -505,7 +505,9 @@ module itb_desc
           end
         end
         JS_READY: begin
-          if (faulted && !handed_nxt[t]) state_nxt[t] = JS_HALT;
+          // A job faulted here halts a cycle later, from flops, because the
+          // reader's hand-over decision is too late for this register
+          if (faulted_r[t] && !handed_r[t]) state_nxt[t] = JS_HALT;
           else if (job_accept && (tag_index(o_job.tag) == TAG_W'(t))) state_nxt[t] = JS_RUN;
         end
         JS_RUN, JS_DRAIN: begin
@@ -770,7 +772,9 @@ module itb_desc
         !(fetch_go && (fetch_go_tag[TAG_W-1:1] == QUEUE_W'(q))));
     a_no_fetch_after_fault :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fetch_go && (fetch_go_tag[TAG_W-1:1] == QUEUE_W'(q)) |-> !fetch_stop[q]);
+        fetch_go && (fetch_go_tag[TAG_W-1:1] == QUEUE_W'(q)) |-> !halted[q] &&
+        !(faulted_r[old_tag] && (old_state[q] != JS_IDLE)) &&
+        !(faulted_r[old_tag^1] && (young_state[q] != JS_IDLE)));
     a_head_is_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !halted[q] && (old_state[q] != JS_IDLE) |->
