@@ -102,10 +102,11 @@ table store, itb_desc_fault takes the first fault of every job and sends the
 fault report, and itb_desc_ring holds HEAD, the next index to fetch and which
 tag holds the older job of each queue. Fetch requests, load requests and the
 class bits are registered, so the queue configuration never reaches a start
-decision in the same cycle. This costs one cycle per fetch and per load. A
-registered fetch request can still be set in the cycle after the older job
-faults, so the start is masked with that job's fault flag, and no fetch
-starts once the halt is decided.
+decision in the same cycle. This costs one cycle per fetch and per load. The
+fault flag of a job reaches the fetch request a cycle after the fault, so the
+request register drops a queue's request in any cycle in which a job of that
+queue faults or fails its check. No fetch starts once the halt is decided,
+and the start path carries no fault or state decode.
 
 A queue halts only when it has nothing left on the bus. Once the older job is
 in HALT, the fault report and the halt wait while the younger job is in FETCH,
