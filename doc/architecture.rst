@@ -471,6 +471,25 @@ An RGB888 pixel starts a line only once every 128 pixels, at the x for which
 the grid of multiples of their tile side instead (see `Scan order and
 overlap`_).
 
+The far end of the window needs a rule of its own, because the anchor only
+moves the short column there. A 512-pixel ARGB8888 window whose first pixel
+lies 20 bytes into its line would end in a column of 5 pixels, and each of its
+slices would wait out the read latency alone. When less than half a column of
+the window lies beyond a tile's far grid line, the front end moves that tile's
+far edge. If the rest of the window fits in one column, the tile runs to the
+window edge. Otherwise the tile stops half a column short of the grid line,
+provided that leaves it at least as wide as what lies beyond, and the next
+tile takes the last half column together with the rest. The 512-pixel window
+above is then one column, and the same window 1,024 pixels wide runs columns
+of 507, 256 and 261 pixels, where the plain grid gave 507, 512 and 5. In a
+window wider than one column every column is then wider than a quarter column
+and wider than half a column less one line (at least 225 ARGB8888 pixels of a
+512-pixel slice). The rule applies in both walk directions, and only where
+half a column is a whole number of 128-byte lines, so the moved edge is still
+a line start. That holds for 512-pixel slices in every format and for the
+256-pixel slices of subsampled destinations. Rotation tiles are at most one
+line wide and keep the plain grid, as do serialized tiles.
+
 For YUV422 and YUV420_2P destinations tiles and slices start and end at even
 coordinates, and every tile that starts right of the destination rect's left
 edge carries one extra pixel column on its left. Its packer command then has
@@ -850,8 +869,12 @@ constants of a new job, and itb_walk_ctx keeps them with the job in two
 16-entry RAMs. It also holds every queue's walk position, pairing toggle,
 fence state and end-of-job state in flops, so eligibility is known for all
 queues at once. On a grant, itb_walk_front registers the queue, reads its
-context in the next cycle and then works out the tile one step per cycle, ten
-cycles in all. itb_walk_plan turns the tile into unit commands and row
+context in the next cycle and then works out the tile one step per cycle,
+twelve cycles in all. The walk position is registered as it is read and its
+near pixel is formed a cycle later, because the queue select drives the
+multiplexers of every queue's position and leaves no time for a subtraction
+behind them. The far grid line and the sums of the last-column rule are formed
+in one step and compared in the next. itb_walk_plan turns the tile into unit commands and row
 templates, and the mapping pipe maps each stream back into its source
 (itb_walk_span finds the clamped or wrapped span, itb_walk_map the address and
 byte counts). A stream enters the mapping pipe as one ``itb_walk_feed_t``, which

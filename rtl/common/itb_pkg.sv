@@ -902,6 +902,7 @@ package itb_pkg;
     logic [WALK_TW_LOG2_W-1:0] tw_log2;
     logic [WALK_TH_W-1:0]      th;
     logic [WALK_GRID_W-1:0]    grid;
+    logic                      half_cut;
     logic                      serial;
     logic                      rev_x;
     logic                      rev_y;

@@ -88,6 +88,7 @@ module itb_walk
       .o_tw_log2   (win_info.tw_log2),
       .o_th        (win_info.th),
       .o_grid      (win_info.grid),
+      .o_half_cut  (win_info.half_cut),
       .o_serial    (win_info.serial),
       .o_rev_x     (win_info.rev_x),
       .o_rev_y     (win_info.rev_y),
@@ -99,8 +100,6 @@ module itb_walk
   logic           ctx_read;
   itb_coord_t     grant_pos_x;
   itb_coord_t     grant_pos_y;
-  logic           grant_rev_x;
-  logic           grant_rev_y;
   logic           grant_toggle;
   logic           grant_eoj;
   logic           grant_fence;
@@ -136,8 +135,6 @@ module itb_walk
       .i_queue          (fe_queue),
       .o_pos_x          (grant_pos_x),
       .o_pos_y          (grant_pos_y),
-      .o_rev_x          (grant_rev_x),
-      .o_rev_y          (grant_rev_y),
       .o_toggle         (grant_toggle),
       .o_eoj            (grant_eoj),
       .o_fence          (grant_fence),
@@ -199,8 +196,6 @@ module itb_walk
       .o_read       (ctx_read),
       .i_pos_x      (grant_pos_x),
       .i_pos_y      (grant_pos_y),
-      .i_rev_x      (grant_rev_x),
-      .i_rev_y      (grant_rev_y),
       .i_toggle     (grant_toggle),
       .i_eoj        (grant_eoj),
       .i_fence      (grant_fence),

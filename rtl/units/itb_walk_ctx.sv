@@ -25,8 +25,6 @@ module itb_walk_ctx
     input  itb_queue_t     i_queue,
     output itb_coord_t     o_pos_x,
     output itb_coord_t     o_pos_y,
-    output logic           o_rev_x,
-    output logic           o_rev_y,
     output logic           o_toggle,
     output logic           o_eoj,
     output logic           o_fence,
@@ -116,8 +114,6 @@ module itb_walk_ctx
   logic       [ PIPES-1:0][  COUNT_W-1:0] tiles_r;
   logic       [ PIPES-1:0]                read_needs_r;
   logic                                   short_tile;
-  logic       [QUEUES-1:0]                rev_x_r;
-  logic       [QUEUES-1:0]                rev_y_r;
   logic       [QUEUES-1:0]                fence_due_r;
   logic       [QUEUES-1:0]                fence_wait_r;
 
@@ -188,8 +184,6 @@ module itb_walk_ctx
   // Granted queue
   assign o_pos_x  = pos_x_r[i_queue];
   assign o_pos_y  = pos_y_r[i_queue];
-  assign o_rev_x  = rev_x_r[i_queue];
-  assign o_rev_y  = rev_y_r[i_queue];
   assign o_toggle = toggle_r[i_queue];
   assign o_eoj    = eoj_next[i_queue] && !fence_due_r[i_queue];
   assign o_fence  = fence_due_r[i_queue];
@@ -291,12 +285,8 @@ module itb_walk_ctx
       parity_r <= '0;
       paired_r <= '0;
       pipes_r  <= '0;
-      rev_x_r  <= '0;
-      rev_y_r  <= '0;
     end else if (i_info_valid) begin
       parity_r[i_tag.queue] <= i_tag.parity;
-      rev_x_r[i_tag.queue]  <= i_info.rev_x;
-      rev_y_r[i_tag.queue]  <= i_info.rev_y;
       paired_r[i_tag.queue] <= i_info.paired;
       pipes_r[i_tag.queue]  <= {i_info.usem, i_info.use2, i_info.use1 && !i_info.paired};
     end

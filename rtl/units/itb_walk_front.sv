@@ -3,8 +3,9 @@
 // window, its size and destination offsets, the pack address and the
 // intermediate tile through the mode. The tile plan then goes to the emitter
 // and its three streams into the mapping pipe, one per cycle. The granted
-// queue is registered before the context is read, so the grant port reaches
-// only a few flops.
+// queue is registered before the context is read, and the walk position is
+// registered as read before anything is added to it, so the queue select only
+// drives the context multiplexers.
 module itb_walk_front
   import itb_pkg::*;
 (
@@ -22,8 +23,6 @@ module itb_walk_front
     // Context of the queue being read
     input itb_coord_t     i_pos_x,
     input itb_coord_t     i_pos_y,
-    input logic           i_rev_x,
-    input logic           i_rev_y,
     input logic           i_toggle,
     input logic           i_eoj,
     input logic           i_fence,
@@ -79,7 +78,9 @@ module itb_walk_front
   typedef enum logic [3:0] {
     FE_IDLE,
     FE_READ,
+    FE_NEAR,
     FE_RAM,
+    FE_CUT,
     FE_EDGE,
     FE_GRID,
     FE_CLIP,
@@ -124,8 +125,10 @@ module itb_walk_front
     end else begin
       case (fe_state_r)
         FE_IDLE:  if (act) fe_state_r <= FE_READ;
-        FE_READ:  fe_state_r <= FE_RAM;
-        FE_RAM:   fe_state_r <= FE_EDGE;
+        FE_READ:  fe_state_r <= FE_NEAR;
+        FE_NEAR:  fe_state_r <= FE_RAM;
+        FE_RAM:   fe_state_r <= FE_CUT;
+        FE_CUT:   fe_state_r <= FE_EDGE;
         FE_EDGE:  fe_state_r <= FE_GRID;
         FE_GRID:  fe_state_r <= FE_CLIP;
         FE_CLIP:  fe_state_r <= FE_MAP;
@@ -148,11 +151,16 @@ module itb_walk_front
     if (read) begin
       fe_pos_x_r  <= i_pos_x;
       fe_pos_y_r  <= i_pos_y;
-      fe_near_x_r <= i_pos_x - COORD_W'(i_rev_x);
-      fe_near_y_r <= i_pos_y - COORD_W'(i_rev_y);
       fe_toggle_r <= i_toggle;
       fe_eoj_r    <= i_eoj;
       fe_fence_r  <= i_fence;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fe_state_r == FE_NEAR) begin
+      fe_near_x_r <= fe_pos_x_r - COORD_W'(i_info.rev_x);
+      fe_near_y_r <= fe_pos_y_r - COORD_W'(i_info.rev_y);
     end
   end
 
@@ -160,30 +168,68 @@ module itb_walk_front
   // left or top edge when walking forward and its right or bottom edge when
   // walking back, and the near pixel is the first one inside the tile. The far
   // edge is the next grid line, cut by the window.
+  //
+  // A last column a few pixels wide would leave each of its slices waiting out
+  // the read latency. So when less than half a column of the window lies past
+  // the far grid line, the tile runs to the window edge if the rest fits in one
+  // column, or else stops half a column early if that leaves it no narrower
+  // than the rest. The cut must fall on a 128-byte line (half_cut).
   logic signed [SPAN_W:0] lim_x_r;
   logic signed [SPAN_W:0] lim_y_r;
+  logic signed [SPAN_W:0] reach_r;
+  logic signed [SPAN_W:0] even_r;
+  logic signed [SPAN_W:0] half_r;
   itb_coord_t             x0_r;
   itb_coord_t             x1_r;
   itb_coord_t             y0_r;
   itb_coord_t             y1_r;
+  logic signed [SPAN_W:0] win_x0;
+  logic signed [SPAN_W:0] win_x1;
+  logic                   beyond;
+  logic                   fits;
+  logic                   even;
+
+  assign win_x0 = (SPAN_W + 1)'(i_info.win.x0);
+  assign win_x1 = (SPAN_W + 1)'(i_info.win.x1);
+  assign beyond = i_info.half_cut &&
+      (i_info.rev_x ? lim_x_r > win_x0 && lim_x_r - half_r < win_x0 :
+                      lim_x_r < win_x1 && lim_x_r + half_r > win_x1);
+  assign fits = i_info.rev_x ? win_x0 >= reach_r : win_x1 <= reach_r;
+  assign even = i_info.rev_x ? win_x0 >= even_r : win_x1 <= even_r;
 
   always_ff @(posedge i_clk) begin
     logic [  GRID_W:0] tile_w;
+    logic [  GRID_W:0] half_w;
     logic [GRID_W-1:0] grid_off;
     logic [  TH_W-1:0] row_off;
     tile_w   = {{GRID_W{1'b0}}, 1'b1} << i_info.tw_log2;
+    half_w   = tile_w >> 1;
     grid_off = (i_info.grid + fe_near_x_r[GRID_W-1:0]) & GRID_W'(tile_w - 1'b1);
     if (i_info.serial) row_off = fe_near_y_r[TH_W-1:0] & (i_info.th - 1'b1);
     else row_off = i_info.rev_y ? i_info.th - 1'b1 : '0;
     if (fe_state_r == FE_RAM) begin
-      if (i_info.rev_x) lim_x_r <= (SPAN_W + 1)'(fe_near_x_r) - (SPAN_W + 1)'(grid_off);
-      else begin
+      half_r <= (SPAN_W + 1)'(half_w);
+      if (i_info.rev_x) begin
+        lim_x_r <= (SPAN_W + 1)'(fe_near_x_r) - (SPAN_W + 1)'(grid_off);
+        reach_r <= (SPAN_W + 1)'(fe_near_x_r) + 1'b1 - (SPAN_W + 1)'(tile_w);
+        even_r  <= (SPAN_W + 1)'(fe_near_x_r) + (SPAN_W + 1)'(half_w) - 1'b1 -
+            ((SPAN_W + 1)'(grid_off) << 1);
+      end else begin
         lim_x_r <= (SPAN_W + 1)'(fe_near_x_r) + (SPAN_W + 1)'(tile_w) - (SPAN_W + 1)'(grid_off);
+        reach_r <= (SPAN_W + 1)'(fe_near_x_r) + (SPAN_W + 1)'(tile_w);
+        even_r  <= (SPAN_W + 1)'(fe_near_x_r) + (SPAN_W + 1)'(tile_w) + (SPAN_W + 1)'(half_w) -
+            ((SPAN_W + 1)'(grid_off) << 1);
       end
       if (i_info.rev_y) lim_y_r <= (SPAN_W + 1)'(fe_near_y_r) - (SPAN_W + 1)'(row_off);
       else begin
         lim_y_r <= (SPAN_W + 1)'(fe_near_y_r) + (SPAN_W + 1)'(i_info.th) - (SPAN_W + 1)'(row_off);
       end
+    end
+
+    // Narrow last column
+    if (fe_state_r == FE_CUT && beyond) begin
+      if (fits) lim_x_r <= i_info.rev_x ? win_x0 : win_x1;
+      else if (even) lim_x_r <= i_info.rev_x ? lim_x_r + half_r : lim_x_r - half_r;
     end
   end
 
@@ -385,6 +431,39 @@ module itb_walk_front
       fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && i_info.serial |->
           ((x0_r ^ (x1_r - 1'b1)) >> i_info.tw_log2) == '0 &&
           ((y0_r ^ (y1_r - 1'b1)) & ~(COORD_W'(i_info.th) - 1'b1)) == '0);
+  // Columns: at most one grid column wide, and under the last-column rule none
+  // narrower than half a column less one line, or than a quarter column,
+  // unless the whole window is
+  function automatic int unsigned line_pixels(itb_fmt_e fmt);
+    case (fmt_bpp(
+        fmt
+    ))
+      3'd4: return 32;
+      3'd2: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  logic [COORD_W:0] tile_width;
+  logic [COORD_W:0] win_width;
+  logic [COORD_W:0] half_width;
+
+  assign tile_width = (COORD_W + 1)'(x1_r) - (COORD_W + 1)'(x0_r);
+  assign win_width  = (COORD_W + 1)'(i_info.win.x1) - (COORD_W + 1)'(i_info.win.x0);
+  assign half_width = (COORD_W + 1)'(1) << (i_info.tw_log2 - 1'b1);
+
+  a_column_in_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && !i_info.serial |->
+          tile_width <= (COORD_W + 1)'(1) << i_info.tw_log2);
+  a_no_narrow_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && i_info.half_cut |->
+          tile_width == win_width ||
+          (tile_width > half_width >> 1 &&
+           32'(tile_width) + line_pixels(
+      i_job.dst.fmt
+  ) > 32'(half_width)));
   a_tile_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fe_state_r == FE_MAP && !fe_eoj_r && !fe_fence_r && !i_info.slice |->

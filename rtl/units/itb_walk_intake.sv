@@ -35,6 +35,7 @@ module itb_walk_intake
     output logic       [TW_LOG2_W-1:0] o_tw_log2,
     output logic       [     TH_W-1:0] o_th,
     output logic       [   GRID_W-1:0] o_grid,
+    output logic                       o_half_cut,
     output logic                       o_serial,
     output logic                       o_rev_x,
     output logic                       o_rev_y,
@@ -525,11 +526,15 @@ module itb_walk_intake
       if (tw_log2 > 4'(TILE_LOG2) || tw_log2 < 4'(in_pair_dst_r)) tw_log2 = 4'(in_pair_dst_r);
     end
     if (th == 6'd0 || (in_pair_dst_r && th < 6'd2)) th = in_pair_dst_r ? 6'd2 : 6'd1;
-    o_tw_log2 <= TW_LOG2_W'(tw_log2);
-    o_th      <= TH_W'(th);
+    o_tw_log2  <= TW_LOG2_W'(tw_log2);
+    o_th       <= TH_W'(th);
 
-    o_wprime  <= transposed ? in_dst_r.y1 : in_dst_r.x1;
-    o_hprime  <= transposed ? in_dst_r.x1 : in_dst_r.y1;
+    // The last-column rule cuts half a column early, which must leave the cut
+    // on a 128-byte line. RGB888 lines start a pixel every 128 pixels.
+    o_half_cut <= !serial && ((32'd1 << tw_log2) >> 1) > 32'(in_line_mask_r);
+
+    o_wprime   <= transposed ? in_dst_r.y1 : in_dst_r.x1;
+    o_hprime   <= transposed ? in_dst_r.x1 : in_dst_r.y1;
   end
 
   // Column grid. Column edges fall on 128-byte lines of the destination, and

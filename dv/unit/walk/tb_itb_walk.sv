@@ -541,7 +541,8 @@ module tb_itb_walk;
     // The tail of a split row takes its lead's rows again for its own pairs and
     // holds them behind the lead's pairs
     fill  = split && in_row[p];
-    if (fill) skip = ((lead_pairs[p] + 2 * CHROMA_FILL_ALIGN - 1) / CHROMA_FILL_ALIGN) * CHROMA_FILL_ALIGN;
+    if (fill)
+      skip = ((lead_pairs[p] + 2 * CHROMA_FILL_ALIGN - 1) / CHROMA_FILL_ALIGN) * CHROMA_FILL_ALIGN;
     if (longint'(r.c_skip) != skip)
       fail($sformatf("4:2:0 pair skip %0d at column %0d, expected %0d", r.c_skip, x, skip));
     if (r.c_fill != fill) fail($sformatf("4:2:0 fill flag %0d at column %0d", r.c_fill, x));
@@ -585,15 +586,16 @@ module tb_itb_walk;
       end
       if (split) lead_rows[p].push_back(j);
       if (taken[p].exists(j) && bottom - top < 3)
-        fail($sformatf("tile %0d slot %0d takes chroma row %0d of a short rect again",
-                       row_tile[p], p, j));
+        fail($sformatf(
+             "tile %0d slot %0d takes chroma row %0d of a short rect again", row_tile[p], p, j));
       taken[p][j] = 1;
       held[p].push_back(j);
       if (held[p].size() > hold_rows) void'(held[p].pop_front());
     end
     if (r.c_near >= held[p].size() || r.c_far >= held[p].size()) begin
-      fail($sformatf("near age %0d or far age %0d past the %0d rows held", r.c_near, r.c_far,
-                     held[p].size()));
+      fail($sformatf(
+           "near age %0d or far age %0d past the %0d rows held", r.c_near, r.c_far, held[p].size()
+           ));
       return;
     end
     near_index = held[p].size() - 1 - int'(r.c_near);
@@ -790,6 +792,7 @@ module tb_itb_walk;
         if (cur_slice && longint'(packcmd.h) > slice_rows_seen)
           slice_rows_seen = longint'(packcmd.h);
         check_pack(packcmd);
+        if (check_cols) note_column(packcmd);
         if (cur_job.mask_en && !cur_job.mask.solid) mask_q.push_back(packcmd);
         job_written += dst_bytes(packcmd);
       end
@@ -807,6 +810,111 @@ module tb_itb_walk;
       if (charge_valid) job_charged += charge.bytes;
     end
   end
+
+  // Column grid of slice jobs. The columns are worked out here as a plain
+  // partition of the window on the grid of TW pixels through the first
+  // 128-byte line start at or left of the window (at or right of it when the
+  // walk runs right to left), after which the last two columns are fixed up:
+  // a last column narrower than TW / 2 joins the one before if both fit in
+  // TW, or else takes TW / 2 from it if that leaves it at least as wide as
+  // the last column. The fix-up applies only where TW / 2 is whole lines.
+  bit     check_cols;
+  longint col_seen          [longint];
+  int     column_jobs = 0;
+  int     column_fixups = 0;
+
+  task automatic note_column(itb_packcmd_t p);
+    longint first, last;
+    first = longint'(p.x0) + ((cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? p.x0[0] : 0);
+    last  = longint'(p.x0) + longint'(p.w);
+    if (col_seen.exists(first) && col_seen[first] != last)
+      fail($sformatf("column from %0d ends at %0d and at %0d", first, col_seen[first], last));
+    col_seen[first] = last;
+  endtask
+
+  // A destination pixel x starts a 128-byte line
+  function automatic bit line_start(itb_surf_t d, longint x);
+    longint bytes;
+    bytes = bits_per_px(d.fmt) / 8;
+    return (longint'(d.base[6:0]) + x * bytes) % 128 == 0;
+  endfunction
+
+  function automatic longint line_pixels(itb_fmt_e fmt);
+    return (bits_per_px(fmt) == 24) ? 128 : 1024 / bits_per_px(fmt);
+  endfunction
+
+  task automatic check_columns(string name);
+    longint x0, x1, tw, half, anchor, grid_edge, a, r, lines;
+    longint cols[$];
+    bit back;
+    x0 = longint'(cur_job.dst.x);
+    x1 = longint'(cur_job.dst.x) + longint'(cur_job.dst.w);
+    if (x1 > longint'(cur_job.dst.surf_w)) x1 = longint'(cur_job.dst.surf_w);
+    if (cur_job.clip_en[0]) begin
+      if (longint'(cur_job.clip[0].x0) > x0) x0 = longint'(cur_job.clip[0].x0);
+      if (longint'(cur_job.clip[0].x1) < x1) x1 = longint'(cur_job.clip[0].x1);
+    end
+    back = cur_job.overlap.same[0] && cur_job.dst.x > cur_job.src1.x;
+    tw = (cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? 256 : 512;
+    half = tw / 2;
+    lines = line_pixels(cur_job.dst.fmt);
+
+    // Plain grid partition, edges listed left to right
+    if (!back) begin
+      anchor = x0;
+      while (!line_start(cur_job.dst, anchor)) anchor--;
+      cols.push_back(x0);
+      for (grid_edge = anchor + tw; grid_edge < x1; grid_edge += tw) cols.push_back(grid_edge);
+      cols.push_back(x1);
+    end else begin
+      anchor = x1;
+      while (!line_start(cur_job.dst, anchor)) anchor++;
+      cols.push_back(x1);
+      for (grid_edge = anchor - tw; grid_edge > x0; grid_edge -= tw) cols.push_front(grid_edge);
+      cols.push_front(x0);
+    end
+
+    // Fix-up at the far end: cols holds the edges, the far end is the right
+    // end forward and the left end backward
+    if (cols.size() >= 3 && half % lines == 0) begin
+      if (!back) begin
+        a = cols[cols.size()-2] - cols[cols.size()-3];
+        r = cols[cols.size()-1] - cols[cols.size()-2];
+        if (r < half) begin
+          column_fixups++;
+          if (a + r <= tw) cols.delete(cols.size() - 2);
+          else if (a - half >= r) cols[cols.size()-2] -= half;
+        end
+      end else begin
+        r = cols[1] - cols[0];
+        a = cols[2] - cols[1];
+        if (r < half) begin
+          column_fixups++;
+          if (a + r <= tw) cols.delete(1);
+          else if (a - half >= r) cols[1] += half;
+        end
+      end
+    end
+
+    // Every column is checked against the computed edges, the line grid and its width
+    if (col_seen.size() != cols.size() - 1)
+      fail($sformatf("job %s has %0d columns, expected %0d", name, col_seen.size(), cols.size() - 1
+           ));
+    for (int k = 0; k + 1 < cols.size(); k++) begin
+      if (!col_seen.exists(cols[k]) || col_seen[cols[k]] != cols[k+1]) begin
+        fail($sformatf("job %s: expected a column from %0d to %0d", name, cols[k], cols[k+1]));
+        continue;
+      end
+      if (cols[k+1] - cols[k] > tw)
+        fail($sformatf("job %s: column at %0d wider than %0d", name, cols[k], tw));
+      if (k != 0 && !line_start(cur_job.dst, cols[k]))
+        fail($sformatf("job %s: column edge %0d is not on a 128-byte line", name, cols[k]));
+      if (half % lines == 0 && cols.size() > 2 &&
+          (cols[k+1] - cols[k] <= half / 2 || cols[k+1] - cols[k] + lines <= half))
+        fail($sformatf("job %s: column from %0d to %0d is narrow", name, cols[k], cols[k+1]));
+    end
+    column_jobs++;
+  endtask
 
   // Surfaces and jobs
   function automatic itb_surf_t surface(itb_fmt_e fmt, int sw, int sh, int stride, int x, int y,
@@ -871,12 +979,13 @@ module tb_itb_walk;
     return rows;
   endfunction
 
-  task automatic run_job(itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep,
-                         logic [31:0] vstep, bit poly, bit wrap, string name,
-                         itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0,
-                         itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0,
-                         bit serial = 0, bit same_base = 0, int empty = 0, int abort_after = -1,
-                         bit same_queue = 0, bit check_rows = 0, bit src2_off = 0);
+  task automatic run_job(
+      itb_surf_t src, int dw, int dh, itb_mode_e mode, logic [31:0] hstep, logic [31:0] vstep,
+      bit poly, bit wrap, string name, itb_fmt_e dst_fmt = FMT_ARGB8888, int dx = 0, int dy = 0,
+      itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0, bit serial = 0,
+      bit same_base = 0, int empty = 0, int abort_after = -1, bit same_queue = 0,
+      bit check_rows = 0, bit src2_off = 0, int dst_offset = 0, int clip_left = 0,
+      int clip_right = 0, bit columns = 0);
     itb_job_t j;
     int tiles_before;
     int waited;
@@ -891,7 +1000,7 @@ module tb_itb_walk;
     end
     j.src1 = src;
     j.dst = surface(dst_fmt, dx + dw + 8, dy + dh + 8, (dx + dw + 8) * 4, dx, dy, dw, dh);
-    j.dst.base = 40'h80_0000;
+    j.dst.base = 40'h80_0000 + 40'(dst_offset);
     j.opkind = OP_BLEND;
     j.pd = PD_SRC;
     j.mode = mode;
@@ -963,8 +1072,19 @@ module tb_itb_walk;
       end
       default: ;
     endcase
+    if (clip_left != 0 || clip_right != 0) begin
+      j.clip_en = 4'b0001;
+      j.clip[0] = '{
+          x0: j.dst.x + 14'(clip_left),
+          y0: '0,
+          x1: j.dst.x + j.dst.w - 14'(clip_right),
+          y1: j.dst.surf_h
+      };
+    end
     job_count++;
     cur_job = j;
+    check_cols = columns;
+    col_seen.delete();
     done_count = 0;
     job_read = 0;
     job_written = 0;
@@ -1017,6 +1137,8 @@ module tb_itb_walk;
       tile_ys[p].delete();
       in_row[p] = 0;
     end
+    if (columns) check_columns(name);
+    check_cols = 0;
     $display("job %-28s tiles %0d rows %0d errors %0d", name, tiles_checked, rows_checked, errors);
   endtask
 
@@ -1368,6 +1490,60 @@ module tb_itb_walk;
     run_job(surface(FMT_YUV420_2P, 120, 60, 120, 1, 1, 100, 40), 12, 6, MODE_ROT90, 32'h0FFD_70A4,
             32'h0FFD_70A4, 0, 1, "serial repeat 1/16 rot90 to 422", FMT_YUV422, 2, 0, FMT_A8, 0, 0,
             1, 0);
+
+    // Column grid of slices: windows at every offset in a line, widths around
+    // multiples of half a column, both walk directions, clipped and not
+    for (int f = 0; f < 6; f++) begin
+      itb_fmt_e col_fmts[6];
+      itb_fmt_e fmt;
+      int widths[$];
+      int tw, pair, w, dx, sx, cl, cr, offsets[3];
+      col_fmts = '{FMT_ARGB8888, FMT_RGB888, FMT_RGB565, FMT_A8, FMT_YUV422, FMT_YUV420_2P};
+      offsets = '{-1, 0, 1};
+      fmt = col_fmts[f];
+      pair = fmt inside {FMT_YUV422, FMT_YUV420_2P};
+      tw = pair ? 256 : 512;
+      widths = '{1, 2, 3, 1099, 1100};
+      for (int k = 1; k <= 8; k++) begin
+        foreach (offsets[d]) begin
+          w = k * tw / 2 + offsets[d];
+          if (w >= 1 && w <= 1100) widths.push_back(w);
+          w = k * tw / 2 + 31 * offsets[d];
+          if (w >= 1 && w <= 1100) widths.push_back(w);
+        end
+      end
+      for (int back = 0; back < 2; back++) begin
+        // A translation of a YUV420_2P plane meets its chroma plane, so it never walks back
+        if (back == 1 && fmt == FMT_YUV420_2P) continue;
+        for (int line_off = 0; line_off < 32; line_off++) begin
+          for (int pick = 0; pick < 2; pick++) begin
+            w = (pick == 0) ? widths[(line_off+7*f+3*back)%widths.size()] : $urandom_range(1, 1100);
+            if (pair) w = (w + 1) & ~1;
+            dx = back ? $urandom_range(2, 40) : $urandom_range(0, 40);
+            if (pair) dx = dx & ~1;
+            sx = back ? $urandom_range(0, dx - 1) : 3;
+            cl = 0;
+            cr = 0;
+            if ((line_off + pick) % 4 == 3 && w > 100) begin
+              cl = $urandom_range(1, 40);
+              cr = $urandom_range(1, 40);
+              if (pair) begin
+                cl = cl & ~1;
+                cr = cr & ~1;
+              end
+            end
+            run_job(surface(back ? fmt : FMT_ARGB8888, sx + w + 8, 6, (sx + w + 8) * 4, sx, 0, w, 2
+                    ), w, 2, MODE_IDENTITY, STEP_ONE, STEP_ONE, 0, 0, $sformatf(
+                    "columns fmt %0d back %0d at %0d width %0d", fmt, back, 4 * line_off, w), fmt,
+                    dx, back ? 2 : 0, FMT_A8, 0, 0, 1'(back), 1'(back), 0, -1, 0, 0, 0,
+                    4 * line_off, cl, cr, 1);
+          end
+        end
+      end
+    end
+    $display("column grid of %0d jobs checked, %0d with a narrow last column", column_jobs,
+             column_fixups);
+    if (column_fixups == 0) fail("no narrow last column met");
 
     if (tiles_checked == 0) fail("no tile checked");
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
