@@ -104,7 +104,7 @@ set registered_inputs {
 # itb_sched, and its abort flags are aborted_r of itb_desc behind the reset
 # gate. The read DMA's QoS values are o_value of itb_qos and its ID 0 queues
 # id0_wait_r of itb_desc. Every input of a CSC lane is a stage register of
-# itb_unpack_csc (m1_r, luma1_r, chroma1_r, bias3_r, q_r, yuv_r and pass_r).
+# itb_unpack_csc (m1_r, luma1_r, chroma1_r, bias4_r, q_r, yuv_r and pass_r).
 if {[info exists ::env(DESIGN_NAME)] && [dict exists $registered_inputs $::env(DESIGN_NAME)]} {
   foreach port [dict get $registered_inputs $::env(DESIGN_NAME)] {
     port_delay input_delay [list -max $registered_input_max] [get_ports $port*]

@@ -1,13 +1,9 @@
 // YUV to RGB conversion of eight pixels per clock. Every selection, NONE and the presets
-// included, is a 3x3 s2.13 matrix with input and output offsets, so one datapath serves
-// them all: matrix choice in the first stage, the nine products in the second, the sums
-// split over two stages and the output offset and clamp in the last. U and V come with
-// the 3 fraction bits of upsampling, so the sums carry 16 fraction bits and the output is
-// rounded once. We multiply the components and subtract M * P once per group, which is
-// exact and keeps the lane multipliers narrow. Pixels of other formats ride along unchanged.
-// Beside each component we give the offset of its quarter value from four times the
-// component, which the polyphase filter adds back. Stages 2 to 5 of each lane sit in an
-// itb_unpack_csc_lane of their own, and this module keeps the matrix, M * P and the delays.
+// included, is a 3x3 s2.13 matrix with input and output offsets, so one datapath of six
+// stages serves them all, and pixels of other formats ride along unchanged. We multiply the
+// components and subtract M * P once per group, which is exact and keeps the lane
+// multipliers narrow. This module keeps the matrix choice, M * P and the delays beside
+// eight itb_unpack_csc_lane blocks, which hold the products, the sums and the clamp.
 module itb_unpack_csc
   import itb_pkg::*;
 #(
@@ -37,9 +33,12 @@ module itb_unpack_csc
     output itb_fmt_e                o_fmt
 );
 
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned COEF_W = 16;
   localparam int unsigned BIAS_W = 2 * COEF_W;
+  localparam int unsigned HALF_W = COEF_W / 2;
+  localparam int unsigned HALF_PROD_W = COEF_W + HALF_W + 1;
+  localparam int unsigned HALF_SUM_W = HALF_PROD_W + 2;
   localparam int unsigned SUM_W = COEF_W + COEF_W + 6;
   localparam int unsigned SUM_FRAC_W = 13 + UV_FRAC_W;
   localparam int unsigned COMPS = 3;
@@ -140,7 +139,7 @@ module itb_unpack_csc
     return matrix;
   endfunction
 
-  // Stage control, shared by all five stages
+  // Stage control, shared by all six stages
   logic      [STAGES-1:0]            valid_r;
   logic      [STAGES-1:0][      3:0] n_r;
   logic      [STAGES-1:0]            eol_r;
@@ -190,36 +189,70 @@ module itb_unpack_csc
     end
   end
 
-  // Stage 2: M * P, shared by the lanes
-  logic [COMPS-1:0][ COMPS-1:0][BIAS_W-1:0] bias2_r;
-  logic [COMPS-1:0][COEF_W-1:0]             q_r     [3];
+  // Stage 2: M * P in halves of P, shared by the lanes. A 16 x 16 product from m1_r did not
+  // fit the clock, so the low and the high byte of P take a product each, and the halves
+  // meet again in stage 4.
+  logic [COMPS-1:0][ COMPS-1:0][HALF_PROD_W-1:0] bias_low2_r;
+  logic [COMPS-1:0][ COMPS-1:0][HALF_PROD_W-1:0] bias_high2_r;
+  logic [COMPS-1:0][COEF_W-1:0]                  q_r          [4];
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
         for (int unsigned col = 0; col < COMPS; col++) begin
-          bias2_r[row][col] <= $signed(m1_r[3*row+col]) * $signed(p1_r[col]);
+          bias_low2_r[row][col] <= $signed(
+              m1_r[3*row+col]
+          ) * $signed(
+              {1'b0, p1_r[col][HALF_W-1:0]}
+          );
+          bias_high2_r[row][col] <= $signed(m1_r[3*row+col]) * $signed(p1_r[col][COEF_W-1:HALF_W]);
         end
       end
       q_r[0] <= q1_r;
       q_r[1] <= q_r[0];
       q_r[2] <= q_r[1];
+      q_r[3] <= q_r[2];
     end
   end
 
-  // Stage 3: the rounding constant less M * P, on the scale of the chroma fraction
-  logic [COMPS-1:0][SUM_W-1:0] bias3_r;
+  // Stage 3: row sums of each half
+  logic [COMPS-1:0][HALF_SUM_W-1:0] bias_low3_r;
+  logic [COMPS-1:0][HALF_SUM_W-1:0] bias_high3_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
-        bias3_r[row] <= ROUND - ((SUM_W'($signed(bias2_r[row][0])) + SUM_W'($signed(bias2_r[row][1])
-                                  ) + SUM_W'($signed(bias2_r[row][2]))) <<< UV_FRAC_W);
+        bias_low3_r[row] <= HALF_SUM_W'($signed(
+            bias_low2_r[row][0]
+        )) + HALF_SUM_W'($signed(
+            bias_low2_r[row][1]
+        )) + HALF_SUM_W'($signed(
+            bias_low2_r[row][2]
+        ));
+        bias_high3_r[row] <= HALF_SUM_W'($signed(
+            bias_high2_r[row][0]
+        )) + HALF_SUM_W'($signed(
+            bias_high2_r[row][1]
+        )) + HALF_SUM_W'($signed(
+            bias_high2_r[row][2]
+        ));
       end
     end
   end
 
-  // Stages 2 to 5 of the lanes
+  // Stage 4: the rounding constant less M * P, on the scale of the chroma fraction
+  logic [COMPS-1:0][SUM_W-1:0] bias4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int unsigned row = 0; row < COMPS; row++) begin
+        bias4_r[row] <= ROUND - (SUM_W'($signed(bias_high3_r[row])) <<< (HALF_W + UV_FRAC_W)) -
+            (SUM_W'($signed(bias_low3_r[row])) <<< UV_FRAC_W);
+      end
+    end
+  end
+
+  // Stages 2 to 6 of the lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     itb_unpack_csc_lane u_lane (
         .i_clk   (i_clk),
@@ -227,8 +260,8 @@ module itb_unpack_csc
         .i_m     (m1_r),
         .i_luma  (luma1_r[lane]),
         .i_chroma(chroma1_r[lane]),
-        .i_bias  (bias3_r),
-        .i_q     (q_r[2]),
+        .i_bias  (bias4_r),
+        .i_q     (q_r[3]),
         .i_yuv   (yuv_r[STAGES-2]),
         .i_pass  (pass_r[STAGES-2][lane]),
         .o_px    (o_px[lane]),

@@ -1,7 +1,8 @@
-// One lane of the source color conversion, from the nine products to the clamped pixel.
-// The caller chooses the matrix, forms the shared constant (rounding less M * P) and
-// delays the output offsets and the pass-through pixel, so eight of these sit beside it
-// and each can be synthesized and laid out as a block of its own.
+// One lane of the source color conversion, from the caller's stage 1 pixel and matrix to
+// the clamped pixel. The caller forms the shared constant (rounding less M * P) and delays
+// the output offsets and the pass-through pixel. Each lane keeps its own copy of the
+// matrix, so the caller's m1_r drives eight flops per bit rather than eight lanes'
+// multipliers.
 module itb_unpack_csc_lane
   import itb_pkg::*;
 #(
@@ -16,13 +17,13 @@ module itb_unpack_csc_lane
     input  logic      [       8:0][  COEF_W-1:0] i_m,
     input  logic      [CHAN_W-1:0]               i_luma,
     input  logic      [       1:0][EIGHTH_W-1:0] i_chroma,
-    // Stage 3 constant, one per output component
+    // Stage 4 constant, one per output component
     input  logic      [ COMPS-1:0][   SUM_W-1:0] i_bias,
-    // Stage 4 output offsets, conversion flag and pixel
+    // Stage 5 output offsets, conversion flag and pixel
     input  logic      [ COMPS-1:0][  COEF_W-1:0] i_q,
     input  logic                                 i_yuv,
     input  itb_argb_t                            i_pass,
-    // Stage 5 converted pixel
+    // Stage 6 converted pixel
     output itb_argb_t                            o_px,
     output itb_qoff_t                            o_qoff
 );
@@ -45,41 +46,54 @@ module itb_unpack_csc_lane
     endcase
   endfunction
 
-  // Stage 2: products, row i of the matrix on (Y, U, V). The luma product is the
+  // Stage 2: lane copy
+  logic [8:0][COEF_W-1:0] m2_r;
+  logic [CHAN_W-1:0] luma2_r;
+  logic [1:0][EIGHTH_W-1:0] chroma2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      m2_r      <= i_m;
+      luma2_r   <= i_luma;
+      chroma2_r <= i_chroma;
+    end
+  end
+
+  // Stage 3: products, row i of the matrix on (Y, U, V). The luma product is the
   // narrow one and is lined up with the chroma fraction afterwards.
-  logic [COMPS-1:0][LUMA_PROD_W-1:0] luma2_r;
-  logic [COMPS-1:0][1:0][PROD_W-1:0] chroma2_r;
+  logic [COMPS-1:0][LUMA_PROD_W-1:0] luma3_r;
+  logic [COMPS-1:0][1:0][PROD_W-1:0] chroma3_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
-        luma2_r[row] <= $signed(i_m[3*row]) * $signed({1'b0, i_luma});
-        chroma2_r[row][1] <= $signed(i_m[3*row+1]) * $signed({1'b0, i_chroma[1]});
-        chroma2_r[row][0] <= $signed(i_m[3*row+2]) * $signed({1'b0, i_chroma[0]});
+        luma3_r[row] <= $signed(m2_r[3*row]) * $signed({1'b0, luma2_r});
+        chroma3_r[row][1] <= $signed(m2_r[3*row+1]) * $signed({1'b0, chroma2_r[1]});
+        chroma3_r[row][0] <= $signed(m2_r[3*row+2]) * $signed({1'b0, chroma2_r[0]});
       end
     end
   end
 
-  // Stages 3 and 4: lane sums, then the constant
-  logic [COMPS-1:0][SUM_W-1:0] part3_r;
-  logic [COMPS-1:0][SUM_W-1:0] sum4_r;
+  // Stages 4 and 5: lane sums, then the constant
+  logic [COMPS-1:0][SUM_W-1:0] part4_r;
+  logic [COMPS-1:0][SUM_W-1:0] sum5_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int unsigned row = 0; row < COMPS; row++) begin
-        part3_r[row] <= (SUM_W'($signed(
-            luma2_r[row]
+        part4_r[row] <= (SUM_W'($signed(
+            luma3_r[row]
         )) <<< UV_FRAC_W) + SUM_W'($signed(
-            chroma2_r[row][1]
+            chroma3_r[row][1]
         )) + SUM_W'($signed(
-            chroma2_r[row][0]
+            chroma3_r[row][0]
         ));
-        sum4_r[row] <= part3_r[row] + i_bias[row];
+        sum5_r[row] <= part4_r[row] + i_bias[row];
       end
     end
   end
 
-  // Stage 5: output offset and clamp
+  // Stage 6: output offset and clamp
   itb_argb_t result;
   itb_qoff_t result_qoff;
 
@@ -89,8 +103,8 @@ module itb_unpack_csc_lane
     for (int unsigned row = 0; row < COMPS; row++) begin
       logic signed [ OUT_W-1:0] value;
       logic signed [QOFF_W-1:0] offset;
-      value  = OUT_W'($signed(sum4_r[row]) >>> SUM_FRAC_W) + OUT_W'($signed(i_q[row]));
-      offset = quarter_offset(sum4_r[row][SUM_FRAC_W-1-:3]);
+      value  = OUT_W'($signed(sum5_r[row]) >>> SUM_FRAC_W) + OUT_W'($signed(i_q[row]));
+      offset = quarter_offset(sum5_r[row][SUM_FRAC_W-1-:3]);
       if (value == 0 && offset < 0) offset = '0;
       if (value == 255 && offset > 0) offset = '0;
       if (value < 0 || value > 255) offset = '0;
