@@ -35,7 +35,6 @@ module itb_unpack_csc
 
   localparam int unsigned STAGES = 6;
   localparam int unsigned COEF_W = 16;
-  localparam int unsigned BIAS_W = 2 * COEF_W;
   localparam int unsigned HALF_W = COEF_W / 2;
   localparam int unsigned HALF_PROD_W = COEF_W + HALF_W + 1;
   localparam int unsigned HALF_SUM_W = HALF_PROD_W + 2;
