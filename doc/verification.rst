@@ -283,6 +283,42 @@ alternate_420_wide           The 4:2:0 and ARGB8888 queues of ``perf_alternate_4
                              200 cycles (review row R4)
 ===========================  ====================================================================================
 
+Writes at the column grid
+=========================
+
+Slice and tile columns start where a pixel starts a 128-byte line of the
+destination (architecture document, section "Walker, slices and tiles"), so a
+window that does not start and end on a line has a short column somewhere.
+Where that column is only a few pixels wide, each of its slices can wait for
+its own reads, and the write port then stands still for a whole read latency
+in the middle of a job. The two tests below watch every data beat on W at a
+fixed 200-cycle latency for reads and write responses, without back-pressure,
+and fail when the data stops for 200 cycles or more while a job is under way.
+Completion records are not counted as data. Every job is still compared byte
+for byte with the reference model.
+
+======================  ==========================================================================================
+Test                    Jobs and checks
+======================  ==========================================================================================
+queue_switch_unaligned  Two best-effort queues of weight 1, each with four fence-waived copies of a 512x24
+                        ARGB8888 surface onto a 512x24 ARGB8888 destination of stride 2,048 bytes, both rings
+                        rung together. Seed 1 places every destination 20 bytes into its line and every source
+                        on a line, and seeds 2 to 4 draw a 4-byte offset for the destinations and the sources of
+                        each queue. A gap counts while both queues have work, that is while each has a job that
+                        has issued its first surface read and has data beats still to come. The longest such gap
+                        is printed on a ``PERF`` line with the longest one at a change of queue
+column_align            Lone 16-row copies from an ARGB8888 source onto destinations whose base lies 0 to 124
+                        bytes into a line in 4-byte steps, 512, 513, 1,024, 1,030, 500, 520 and 1,100 pixels
+                        wide (514 in place of 513 on YUV destinations), two widths for each offset. Seed 1 runs
+                        ARGB8888 and RGB888 destinations, seed 2 RGB565 and A8, and seed 3 YUV422 and YUV420_2P
+                        under BT.601 limited range. Each seed then runs same-surface ARGB8888 translations to the
+                        right, which walk right to left, 512, 1,024, 520 and 1,030 pixels wide on every fourth
+                        offset, shifted by (3, 0) on seed 1, (5, 8) on seed 2 and (2, -8) on seed 3. The gap of a
+                        job is taken from its first data beat to its last. A ``NOTE`` line per format and width
+                        gives the longest gap, the range of job times and the failing offsets, and a ``PERF`` line
+                        per format the worst gap and the mean time from the doorbell to the completion record
+======================  ==========================================================================================
+
 The job behind a running one
 ============================
 
