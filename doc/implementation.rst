@@ -182,8 +182,7 @@ constraints: +166 ps at ``o_desc_charge_valid`` and +165 ps at
 ``o_rec_charge_valid``. Inside the units the inherited values are not among
 the worst endpoints. itb_rdma's next port is ``o_dreq_ready`` (+201 ps), and
 itb_wdma's worst flop is a waiting count (``waiting_r``, +238 ps), reached from
-the packer's strobes. itb_desc, with ``o_id0_wait`` in a flop, has +252 ps at
-its job state register.
+the packer's strobes. itb_desc keeps ``o_id0_wait`` in a flop.
 
 The walker's worst path then lay in the row stage of the fetch chroma
 tracker, where a slot select, a compare and an increment shared one cycle

@@ -247,10 +247,10 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 44,427 | 5,842 | 0 | +131 ps at `o_axil_wready` | +81 ps | -38 ps | 93aec6b |
-| itb_desc | 68,066 | 35,534 | 8 | +274 ps at the job state register `state_r` | +174 ps | -80 ps | c0b84b8 |
+| itb_desc | 68,092 | 35,515 | 8 | +269 ps at the abort flags `aborted_r`, from the ring's oldest-job register `o_old` | +169 ps | -80 ps | 52380c4 |
 | itb_sched | 21,211 | 2,446 | 0 | +151 ps at the armed grant mask `armed_r` | +101 ps | -28 ps | 93aec6b |
 | itb_qos | 12,764 | 1,546 | 0 | +172 ps at the descriptor and record charge sums `bus_sum_r` | +122 ps | -29 ps | 93aec6b |
-| itb_walk | 200,602 | 33,662 | 38 | +90 ps at the front end's near edge `fe_near_y_r`, from the queue select `o_queue` of itb_walk_front at a fanout of 45 | -10 ps | -80 ps | 008ebf9 |
+| itb_walk | 202,003 | 33,837 | 38 | +144 ps at the mapping span's vertical extent `ext_v_lo_r`, from the plan's `o_feed_ih` | +44 ps | -80 ps | 887f324 |
 | itb_rdma | 79,051 | 25,197 | 53 | +166 ps at the descriptor charge `o_desc_charge_valid` | +66 ps | -33 ps | 9c2580a |
 | itb_unpack | 266,242 | 38,833 | 27 | -39 ps at the CSC's shared `M * P` products `bias2_r` | -139 ps | -80 ps | 93aec6b |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | -20 ps | 93aec6b |
@@ -322,10 +322,10 @@ run.
 | Unit | Cells | Netlist RTL | Reset check from X | gl_copy | gl_mask | gl_rotate_420 | Testbench build |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | itb_regs | 44,427 | b066df3 | pass | pass | pass | pass | 117 s |
-| itb_desc | 68,066 | f06e9d3 | pass | pass | pass | pass | 90 s |
+| itb_desc | 68,092 | 52380c4 | pass | pass | pass | pass | 184 s |
 | itb_sched | 21,211 | b066df3 | pass | pass | pass | pass | 101 s |
 | itb_qos | 12,764 | 796755c | pass | pass | pass | pass | 82 s |
-| itb_walk | 200,602 | b066df3 | pass | pass | pass | pass | 261 s |
+| itb_walk | 202,003 | 887f324 | pass | pass | pass | pass | 745 s |
 | itb_rdma | 79,051 | b066df3 | pass | pass | pass | pass | 205 s |
 | itb_unpack | 266,242 | 77da85d | pass | pass | pass | pass | 766 s, from an empty object folder |
 | itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
@@ -620,8 +620,8 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   abstracts (LEF and Liberty views of a laid-out lane), which the flow
   configuration here does not build yet.
 - `make gl` has run on the synthesized netlist of every unit at its present
-  RTL, and all pass: itb_desc at f06e9d3, itb_qos at 796755c, itb_regs,
-  itb_sched, itb_walk and itb_rdma at b066df3, itb_unpack at 77da85d, itb_rot
+  RTL, and all pass: itb_desc at 52380c4, itb_qos at 796755c, itb_regs,
+  itb_walk at 887f324, itb_sched and itb_rdma at b066df3, itb_unpack at 77da85d, itb_rot
   and itb_wdma at 20fdf99, itb_scale at 42253f4 and itb_unpack_mask, itb_comp
   and itb_pack at 0221a16. The top-level jobs run with bandwidth regulation in
   mode OFF, and only the itb_qos netlist has also run tests of bandwidth
@@ -637,12 +637,6 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   0221a16, and the one started at f06e9d3 was stopped at 8.1 GB before it had
   linked, when less than 1.5 GB was left free beside the layouts. The runs of
   part of the units take up to 2.4 GB. To be run whole in a later release.
-- A descriptor fetch of a younger job can still be outstanding when its
-  queue halts, where the Abort section says that the aborted jobs'
-  outstanding bursts drain before the queue halts. Its beats are dropped, and
-  the Resume section delays a RESUME until the fetch has ended, so no later
-  job sees them. This was found by reading itb_desc and is not checked by a
-  test.
 - itb_unpack misses setup by 39 ps at the slow corner before placement
   (-139 ps with the 100 ps placement margin, `make sta UNIT=itb_unpack` at
   93aec6b), on the CSC's shared `M * P` products `bias2_r`, a 16 x 16
