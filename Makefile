@@ -141,22 +141,24 @@ formal:
 coverage:
 	bash dv/coverage/run.sh
 
-# Equivalence of the lane split of itb_unpack_csc with its two halves of 0c0e642
-# (eqy, outside CI, needs the history). Both sides take the package of the tree.
-CSC_GOLD = 0c0e642
+# Equivalence of itb_unpack_csc with the CSC of 6392423 behind one input stage, with
+# i_en high and the rounding constant less M * P cut on both sides (eqy, outside CI,
+# needs the history). Both sides take the package of the tree.
+CSC_GOLD = 6392423
 CSC_EQUIV_DIR = $(abspath $(BUILD))/equiv/itb_unpack_csc
 
 .PHONY: equiv-csc
 equiv-csc:
 	rm -rf $(CSC_EQUIV_DIR)
 	mkdir -p $(CSC_EQUIV_DIR)/gold $(CSC_EQUIV_DIR)/gate
-	for module in itb_unpack_csc itb_unpack_csc_lanes; do \
+	for module in itb_unpack_csc itb_unpack_csc_lane; do \
 	  git show $(CSC_GOLD):rtl/units/$$module.sv > $(CSC_EQUIV_DIR)/gold/$$module.sv || exit 1; \
 	done
-	cp rtl/common/itb_pkg.sv $(CSC_EQUIV_DIR)/gold/
+	cp rtl/common/itb_pkg.sv dv/formal/itb_unpack_csc_delay.sv $(CSC_EQUIV_DIR)/gold/
 	cp rtl/common/itb_pkg.sv rtl/units/itb_unpack_csc.sv rtl/units/itb_unpack_csc_lane.sv $(CSC_EQUIV_DIR)/gate/
-	cp dv/formal/itb_unpack_csc_split.eqy dv/formal/itb_unpack_csc_split.tcl $(CSC_EQUIV_DIR)/
-	cd $(CSC_EQUIV_DIR) && TMPDIR=/tmp timeout 2400 eqy -f -j $(JOBS) -d work itb_unpack_csc_split.eqy \
+	cp dv/formal/itb_unpack_csc_equiv.eqy dv/formal/itb_unpack_csc_gold.tcl \
+	  dv/formal/itb_unpack_csc_gate.tcl $(CSC_EQUIV_DIR)/
+	cd $(CSC_EQUIV_DIR) && TMPDIR=/tmp timeout 2400 eqy -f -j $(JOBS) -d work itb_unpack_csc_equiv.eqy \
 	  > eqy.log 2>&1; tail -3 eqy.log; grep -q "DONE (PASS" eqy.log
 
 # Mutants: deliberate one-line faults applied to copies, each run against its test

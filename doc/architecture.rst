@@ -1071,7 +1071,7 @@ Decode 1           Lane extraction, widening, swizzle, YUV422 chroma average, CL
 Decode 2           CLUT entry select, mono weight times ``fg - bg``
 Decode 3, 4        Mono sum with ``bg * 255``, then div255
 4:2:0 chroma       Rows read beside decode 1, vertical step, horizontal step, merged at decode 3
-CSC 1 to 5         Matrix choice, nine products and ``M * P``, two sums, output offset, clamp and quarter offsets
+CSC 1 to 6         Matrix choice, lane copy and ``M * P`` in halves, nine products, two sums, output offset, clamp and quarter offsets
 Gather             Two CLUT8 groups of four become one group of eight
 Window             ``rep_l`` and ``rep_r`` replication, groups of eight per row segment
 Loop               Looped REPEAT rows stored and replayed, other rows passed through
@@ -1147,14 +1147,24 @@ and each lane multiplier shrinks from 16 x 20 to 16 x 9 bits for Y and
 is shifted up by 3 bits to line up with them, so a lane sum has 16 fraction
 bits and the output drops exactly 16.
 
-Each lane sits in its own itb_unpack_csc_lane, which takes the pixel from
-stage 1 and holds the products, the two sums, the output offset and clamp and
-the output register. itb_unpack_csc places eight of them and keeps what the
-lanes share: the stage control, the matrix choice, ``M * P`` with the rounding
-constant, and the delayed output offsets ``Q``, YUV flag and pass-through
-pixel. The split is by lane because the whole CSC is about twice the 60,000
-cells that the layout flow places and routes in one block, while one lane and
-the parent are each well below it (Implementation on ASAP7, section Layout).
+A 16 x 16 product does not fit one stage at 600 MHz, so ``M * P`` takes three.
+In stage 2 every coefficient is multiplied by the low byte of its offset (as
+an unsigned 8-bit value) and by the high byte (signed). Stage 3 adds up each
+row's three low products and its three high products, and stage 4 subtracts
+both row sums from the rounding constant, the high one shifted up by 8 bits.
+For example, an offset of 128 gives a high byte of 0 and a low byte of 128,
+and an offset of -16 gives a high byte of -1 and a low byte of 240.
+
+Each lane sits in its own itb_unpack_csc_lane, which copies the pixel and the
+matrix from stage 1 and holds the products, the two sums, the output offset
+and clamp and the output register. The copy keeps the stage 1 matrix register
+off the lane multipliers, which would otherwise load each of its bits about 60
+times. itb_unpack_csc places eight lanes and keeps what they share: the stage
+control, the matrix choice, ``M * P`` with the rounding constant, and the
+delayed output offsets ``Q``, YUV flag and pass-through pixel. The split is by
+lane because the whole CSC is about twice the 60,000 cells that the layout
+flow places and routes in one block, while one lane and the parent are each
+well below it (Implementation on ASAP7, section Layout).
 
 The mask expander reuses the fetch with groups of eight alphas (8 bytes for
 A8, 1 byte and the bit offset for A1) and a window that gives four lanes per

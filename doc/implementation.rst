@@ -29,12 +29,15 @@ slack within 22 ps except two. itb_walk went from +128 ps (0221a16) to
 +90 ps at the same endpoint, whose path starts at the front end's queue select
 ``o_queue``, a flop that drives 45 loads (194 fF, 415 ps to its output) in the
 walk contexts before any buffering, so it is 10 ps short of the placement
-margin. itb_unpack went from +151 ps (0221a16) to -39 ps on the CSC's shared
-``M * P`` products ``bias2_r``, a 16 x 16 multiply and its sum in one stage.
-Synthesized alone, itb_unpack_csc keeps +93 ps on that path (6392423), and
-inside itb_unpack the same stage starts from ``m1_r`` at a fanout of 57 to 65
-and maps to a longer adder chain. Both are listed in the README (Known
-issues). The two blocks that the chroma
+margin. itb_unpack went from +151 ps (0221a16) to -39 ps (93aec6b) on the CSC's
+shared ``M * P`` products ``bias2_r``, a 16 x 16 multiply in one stage whose
+matrix register ``m1_r`` also drove the multipliers of all eight lanes, a
+fanout of 57 to 65. With ``M * P`` taken in halves over three stages and a
+lane copy of the matrix (d3fd2f8), itb_unpack keeps +128 ps (+28 ps with the
+margin). Its 40 worst endpoints in ``make sta`` are now all bits of the
+window's beat slot ``o_first`` of itb_unpack_slots, on paths from
+``i_px_ready``, and no CSC register is among them. itb_walk is listed in the
+README (Known issues). The two blocks that the chroma
 holding of ec296bb touched most were also synthesized alone on the tree
 before and after it, with their default parameters and the
 unit port budgets (``make synth`` and ``make sta`` with ``UNIT=itb_walk_chroma`` and
@@ -447,18 +450,22 @@ still repairing antennas in the same folder, and it stopped on that step's
 missing log, so no violation report of detailed routing exists yet.
 
 itb_unpack_csc had 125,647 cells, about twice what the flow places and routes
-in one block, so each of its eight lanes is now an itb_unpack_csc_lane of its
-own (6392423). ``make synth UNIT=itb_unpack_csc`` keeps the lanes as modules
-and gives 125,094 cells: 12,643 in each of seven lanes, 12,827 in the eighth
-and 23,766 in the parent, each lane instance counted as one.
-``make synth UNIT=itb_unpack_csc_lane`` gives the same 12,643 cells for a lane
+in one block, so each of its eight lanes is an itb_unpack_csc_lane of its own
+(6392423). At d3fd2f8, where ``M * P`` takes three stages and every lane
+copies the stage 1 matrix, ``make synth UNIT=itb_unpack_csc`` keeps the lanes
+as modules and gives 133,056 cells: 13,301 in each of seven lanes, 13,591 in
+the eighth and 26,358 in the parent, each lane instance counted as one.
+``make synth UNIT=itb_unpack_csc_lane`` gives the same 13,301 cells for a lane
 alone. Every input of a lane is a stage register of the parent, so the
 constraints let those inputs arrive 170 ps after the edge, as for the other
-inputs driven straight from a flop. ``make sta`` then gives the lane +210 ps
-at the slow corner, on its chroma products ``chroma2_r``, and +160 ps with the
-placement margin. The whole CSC keeps +93 ps (+43 ps with the margin), on the
-shared ``M * P`` products ``bias2_r``, a 16 x 16 multiply in one stage. Hold
-keeps +30 ps at the fast corner in both. Neither block has been laid out.
+inputs driven straight from a flop. ``make sta`` then gives the lane +305 ps
+at the slow corner, on its sums ``sum5_r`` from the parent's constant
+``bias4_r``, and +255 ps with the placement margin. The whole CSC keeps
++255 ps (+205 ps with the margin), on the low halves of ``M * P``
+(``bias_low2_r``). At 6392423 the two blocks kept +210 ps and +93 ps. Hold
+is -23 ps in the lane and -14 ps in the whole CSC at the fast corner, on paths
+from an input straight into a flop under the minimum input delay of -10 ps,
+which clock-tree synthesis repairs. Neither block has been laid out.
 
 A layout of the parent alone needs the lanes as black boxes with abstracts.
 The flow's synthesis takes them as black boxes

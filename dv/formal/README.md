@@ -149,14 +149,37 @@ same cycle is reached from step 6), and its full tiles run only in the
 Verilator bench. An inductive proof needs the set of full slots as a function of the write
 and read frontiers, maps and tile sizes of up to three tiles, which was not written.
 
-## CSC lane split
+## CSC against its previous pipeline
 
-`make equiv-csc` runs eqy between itb_unpack_csc as it is, with eight
-itb_unpack_csc_lane instances, and the module of 0c0e642, which placed two halves of
-four lanes (itb_unpack_csc_lanes). The gold sources are read from git, both sides take
-the package of the tree and both are flattened with the same ports. The lane registers
-have no reset, so each must be paired with its gold copy, and
-`itb_unpack_csc_split.tcl` gives every lane's slice of a half's register the name of
-the split lane's register. eqy cuts the design at the registers into 279 partitions and
-proves every one with sby and bitwuzla. At f76eedc the run passed in 412 s on two jobs beside a
-testbench build. It is not part of `make formal` or CI, because it needs the history.
+`make equiv-csc` runs eqy between itb_unpack_csc as it is, with six stages, and the CSC
+of 6392423, which had five (the parent and its eight itb_unpack_csc_lane blocks). The
+gold sources are read from git and sit behind one input register stage
+(`itb_unpack_csc_delay.sv`), so both sides take each group to the output in six cycles.
+Both sides take the package of the tree and are flattened with the same ports.
+
+The comparison is narrower than a full equivalence in two ways:
+- `i_en` is tied high on both sides. Every register of either CSC loads only under
+  `i_en`, so a stall holds both pipelines in step.
+- The rounding constant less `M * P` (gold `bias3_r`, gate `bias4_r`) is cut into a
+  shared input. SAT did not decide a 16 x 16 product against its two products by the
+  bytes of one operand within 15 minutes (yosys `sat` and sby with bitwuzla on one
+  product alone, and bitwuzla and z3 on the same identity written in SMT-LIB), so this
+  part rests on the unit bench, which uses random custom matrices.
+
+`itb_unpack_csc_gold.tcl` gives the gold registers the names of the gate registers one
+stage later, because the lane registers have no reset and eqy must pair each with its
+gold copy. eqy pairs one gold net with one gate net, while several gate registers hold
+the same gold bit (the stage 1 pass-through pixel, luma and chroma, the eight lane copies
+of the matrix). The scripts split those flops into bits on both sides, merge the bits
+that hold the same value and keep one public name for each (`itb_unpack_csc_gate.tcl`).
+
+The run at d2fe20d (`make equiv-csc JOBS=5`, 236 s) does not pass. eqy cut the design
+into 940 partitions and proved 752 of them, among them the stage control, the matrix
+choice and most lane products, sums and outputs. The other 188 end in a counterexample in
+the base case: the lane copies of the stage 1 pixel and matrix (`luma2_r`, `chroma2_r`,
+`m2_r`, 126 partitions), products that read them (`luma3_r`, `chroma3_r`, 60) and one
+partition each of `pass_r` and `q_r`. In the partitions read so far, eqy has put a buffer
+between two names of one merged net, so one side computes the copy from the merged flop,
+which starts from a free value, while the other takes the cut point of the other name.
+The unit bench and the top-level tests pass on this RTL. It is
+not part of `make formal` or CI, because it needs the history.
