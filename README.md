@@ -159,7 +159,7 @@ from the objects of the test build.
 | `make stitch` | The synthesized units linked under `itb_top` and timed in OpenSTA at the slow corner, for the paths between units (outside CI) |
 | `make layout-table` | The README row of a laid-out block read from the flow's reports (fails on a missing figure) |
 | `make gl` | Gate-level runs of one unit's netlist (outside CI): the Icarus reset check from X (control outputs known after reset and while idle, and a register write and read on itb_top), then the jobs of `dv/gl/tests.list` on itb_top with the netlist in place of the unit's RTL |
-| `make equiv-csc` | eqy between itb_unpack_csc with its lane blocks and the two-half module of 0c0e642, read from git (outside CI) |
+| `make equiv-csc` | eqy between the six-stage itb_unpack_csc with its lane blocks and the CSC of 6392423 behind one input stage, read from git (outside CI; fails, Known issues) |
 
 Tools used: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys, Python 3 with NumPy, ffmpeg, OpenROAD-flow-scripts with ASAP7.
@@ -241,7 +241,7 @@ buffers and with the minimum input delay of -10 ps, and every negative hold
 path starts at an input or ends at a RAM macro pin, which clock-tree
 synthesis repairs. Every row was synthesized and timed at the commit it names
 (`make synth` and `make sta`, each with `JOBS=1`), which holds the unit's
-present RTL. itb_walk and itb_unpack fall short (Known issues). The constraints, the margin and the history of
+present RTL. The constraints, the margin and the history of
 each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
@@ -252,7 +252,7 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | itb_qos | 12,764 | 1,546 | 0 | +172 ps at the descriptor and record charge sums `bus_sum_r` | +122 ps | -29 ps | 93aec6b |
 | itb_walk | 202,003 | 33,837 | 38 | +144 ps at the mapping span's vertical extent `ext_v_lo_r`, from the plan's `o_feed_ih` | +44 ps | -80 ps | 887f324 |
 | itb_rdma | 79,051 | 25,197 | 53 | +166 ps at the descriptor charge `o_desc_charge_valid` | +66 ps | -33 ps | 9c2580a |
-| itb_unpack | 266,242 | 38,833 | 27 | -39 ps at the CSC's shared `M * P` products `bias2_r` | -139 ps | -80 ps | 93aec6b |
+| itb_unpack | 273,846 | 39,987 | 27 | +128 ps at the window's beat slot `o_first` of itb_unpack_slots, from `i_px_ready` | +28 ps | -80 ps | d3fd2f8 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | -20 ps | 93aec6b |
 | itb_scale | 298,436 | 40,328 | 10 | +148 ps at the horizontal multiplier bank `u_h_mul` | +48 ps | -25 ps | 93aec6b |
 | itb_rot | 10,632 | 3,788 | 8 | +266 ps at `o_cmd_ready` | +166 ps | -19 ps | 93aec6b |
@@ -327,7 +327,7 @@ run.
 | itb_qos | 12,764 | 796755c | pass | pass | pass | pass | 82 s |
 | itb_walk | 202,003 | 887f324 | pass | pass | pass | pass | 745 s |
 | itb_rdma | 79,051 | b066df3 | pass | pass | pass | pass | 205 s |
-| itb_unpack | 266,242 | 77da85d | pass | pass | pass | pass | 766 s, from an empty object folder |
+| itb_unpack | 273,846 | d3fd2f8 | pass | pass | pass | pass | 880 s |
 | itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
 | itb_scale | 298,436 | 42253f4 | pass | pass | pass | pass | 609 s |
 | itb_rot | 10,632 | 20fdf99 | pass | pass | pass | pass | 145 s |
@@ -339,13 +339,15 @@ itb_unpack_csc is split into eight itb_unpack_csc_lane blocks, so that no
 block is above the 60,000 cells the flow lays out in one run. The lane row comes from `make synth` and `make
 sta` with `UNIT=itb_unpack_csc_lane`, and the CSC row from
 `UNIT=itb_unpack_csc`, where synthesis keeps the lanes as modules of their
-own and the block is timed whole. Of its 125,094 cells, 23,766 are the
-parent's own (each lane instance counted as one), with 3,097 um2.
+own and the block is timed whole. Of its 133,056 cells, 26,358 are the
+parent's own (each lane instance counted as one), with 3,433 um2. The
+negative hold of both rows is an input into a flop under the minimum input
+delay of -10 ps.
 
 | Block | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| itb_unpack_csc_lane | 12,643 | 1,518 | 0 | +210 ps at the chroma products `chroma2_r` | +160 ps | +30 ps | 6392423 |
-| itb_unpack_csc | 125,094 | 15,267 | 0 | +93 ps at the shared `M * P` products `bias2_r` | +43 ps | +30 ps | 6392423 |
+| itb_unpack_csc_lane | 13,301 | 1,632 | 0 | +305 ps at the lane sums `sum5_r` | +255 ps | -23 ps | d3fd2f8 |
+| itb_unpack_csc | 133,056 | 16,515 | 0 | +255 ps at the low halves of `M * P` `bias_low2_r` | +205 ps | -14 ps | d3fd2f8 |
 
 `make pnr UNIT=<block>` lays out one block with the flow's default
 utilization (40%) and detailed routing capped at ten iterations, and `make
@@ -615,13 +617,13 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   itb_comp and itb_pack are above the 60,000 cells that the flow here places
   and routes in one block, so they are to be laid out module by module. Each
   module inside them is below it. itb_unpack_csc, 125,647 cells before its
-  split, now has eight lane blocks of 12,643 cells and 23,766 cells of its
+  split, now has eight lane blocks of 13,301 cells and 26,358 cells of its
   own (Implementation on ASAP7). A layout of the parent takes the lanes as
   abstracts (LEF and Liberty views of a laid-out lane), which the flow
   configuration here does not build yet.
 - `make gl` has run on the synthesized netlist of every unit at its present
   RTL, and all pass: itb_desc at 52380c4, itb_qos at 796755c, itb_regs,
-  itb_walk at 887f324, itb_sched and itb_rdma at b066df3, itb_unpack at 77da85d, itb_rot
+  itb_walk at 887f324, itb_sched and itb_rdma at b066df3, itb_unpack at d3fd2f8, itb_rot
   and itb_wdma at 20fdf99, itb_scale at 42253f4 and itb_unpack_mask, itb_comp
   and itb_pack at 0221a16. The top-level jobs run with bandwidth regulation in
   mode OFF, and only the itb_qos netlist has also run tests of bandwidth
@@ -637,17 +639,3 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   0221a16, and the one started at f06e9d3 was stopped at 8.1 GB before it had
   linked, when less than 1.5 GB was left free beside the layouts. The runs of
   part of the units take up to 2.4 GB. To be run whole in a later release.
-- itb_unpack misses setup by 39 ps at the slow corner before placement
-  (-139 ps with the 100 ps placement margin, `make sta UNIT=itb_unpack` at
-  93aec6b), on the CSC's shared `M * P` products `bias2_r`, a 16 x 16
-  multiply and its sum in one stage. itb_unpack_csc synthesized alone keeps
-  +93 ps on that path (6392423), and inside itb_unpack the stage starts from
-  `m1_r` at a fanout of 57 to 65. The previous row of itb_unpack (+151 ps)
-  was taken at 0221a16, before the lane split. The stage is to be split in two (the product, then its sum)
-  in a later release.
-- itb_walk misses the placement margin by 10 ps. `make sta UNIT=itb_walk` at
-  796755c gives +90 ps at the slow corner (-10 ps with the 100 ps margin of a
-  block with macros), from the front end's queue register `o_queue` into the
-  top bit of both near edges (`fe_near_x_r`, `fe_near_y_r`), where 0221a16
-  gave +128 ps at `fe_near_y_r`. The stitched runs at f06e9d3, with the same
-  walker RTL, show the path at +90.1 ps. The path has not been shortened yet.
