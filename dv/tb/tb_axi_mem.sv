@@ -160,6 +160,7 @@ module tb_axi_mem
       queue_reads = '{default: 0};
       tb_scoreboard::clear_bus();
       outstanding_writes = 0;
+      tb_stream_reads::clear();
     end else begin
       reset_seen_high <= 1;
       if (reset_seen_high && !i_rready) tb_run::fail("RREADY low outside reset");
@@ -217,6 +218,7 @@ module tb_axi_mem
       b.queue = tb_scoreboard::on_read(b.id, b.addr, b.beats, b.user, b.prot, i_cycle);
       b.owner = tb_scoreboard::last_owner;
       tb_scoreboard::read_issued(b.owner);
+      tb_stream_reads::issued(b.id, b.user, b.addr, b.beats, i_cycle);
       if (b.queue >= 0) begin
         queue_reads[b.queue]++;
         if (queue_reads[b.queue] > tb_scoreboard::rd_cap[b.queue])
@@ -248,6 +250,7 @@ module tb_axi_mem
         if (read_active.id != 0) outstanding_surface_reads--;
         if (read_active.queue >= 0) queue_reads[read_active.queue]--;
         tb_scoreboard::read_done(read_active.owner, read_active.id, read_active.addr, i_cycle);
+        tb_stream_reads::last_beat(read_active.id, i_cycle);
       end
     end
     if (o_rvalid && !i_rready) return;
