@@ -2464,6 +2464,9 @@ package tb_itb_tests_pkg;
     // Tests of the QoS marking against the checker's bucket model
     `include "tb_itb_tests_qos_mark.svh"
 
+    // Tests of the drain before a halt with a younger descriptor fetch in flight
+    `include "tb_itb_tests_drain.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2475,6 +2478,7 @@ package tb_itb_tests_pkg;
       if (name == "repeat_yuv_wide") return 3_000_000;
       if (name == "repeat_yuv_1k") return 1_000_000;
       if (name == "abort_load_sweep" || name == "halt_fetch_sweep") return 2_000_000;
+      if (name == "abort_fetch_drain" || name == "fault_fetch_drain") return 3_000_000;
       if (name == "overlap_yuv" || name == "read_back_yuv" || name == "fence_waive_slow") return 2_000_000;
       return 500_000;
     endfunction
@@ -2539,6 +2543,7 @@ package tb_itb_tests_pkg;
           if (!known) run_prefetch(name, known);
           if (!known) run_qos(name, known);
           if (!known) run_qos_mark(name, known);
+          if (!known) run_drain(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
