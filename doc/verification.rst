@@ -129,6 +129,51 @@ desc bench. STATUS went from READY to RUN about 10 cycles later beside a
 real-time queue that wins every tile, and showed RUN without any read of the
 job when the queue's byte bucket was spent in CAP.
 
+Two more sweeps check that a halt waits for every read burst of its queue
+while the engine fetches the next descriptor ahead. Queue 3 has an eight-slot
+ring with two 8x2 fills, a 64x16 copy at index 2 and three small jobs behind
+it. Queue 9 runs six random jobs beside it, and its host stays off the
+register bus until the run is over, so that the swept write can land in any
+cycle. The memory answers each read after 20 to 200 cycles, drawn per burst,
+without back-pressure, and ``tb_stream_reads`` logs every read burst at the
+port by ARID and stream ID with the cycle of its last beat. ``abort_fetch_drain``
+(seeds 1 to 3) takes from a run without ABORT the cycles in which the
+descriptor of index 3 is fetched in two bursts on ARID 0, and then places the
+ABORT's write response in each cycle from 8 before the first of those AR
+handshakes to 8 after the last beat, one run from reset per cycle.
+``fault_fetch_drain`` (seeds 1 and 2) ends the copy with an error on the last
+row of its source rect, and then on the last row of its destination, SLVERR on
+seed 1 and DECERR on seed 2. An error on the whole source left up to 300
+cycles of the copy to drain after the first error response, longer than any
+descriptor fetch. It rings index 3 and the jobs behind it in each
+cycle from 64 before to 8 after the first error response of a run that rings
+them only after RESUME, and in each cycle from 16 before to 8 after that run's
+halt. At least one run of each case must have had a descriptor burst of index
+3 outstanding once the copy had its last response.
+
+In every run the FAULT interrupt must rise after the last beat of every read
+burst of the queue, and a read of STATUS, IRQ_STATUS or FAULT_SYN that shows
+the halt must not have started while such a burst still had its last beat to
+come. No read of the queue may leave from the interrupt's first cycle until
+RESUME, where after a bus fault only descriptor reads count, because a younger
+job may still run while STATUS shows HALT. The fault registers must name the
+copy (or index 3 if the copy had its record), RESUME is written at once and
+must move HEAD within 1,000 cycles, and index 3 and the rest of both rings
+must then match the model.
+
+Built with the itb_desc of b908d73, before the halt waited for the younger
+fetch, every seed of ``abort_fetch_drain`` fails. With the ABORT from 5 cycles
+before the first descriptor AR to 12 after it (38 after it on seed 3), the
+FAULT interrupt rises while the first descriptor burst of index 3 is
+outstanding, 16, 55 and up to 145 cycles before its last beat on seeds 2, 1
+and 3. With the ABORT 6 cycles before that AR the queue halts 3 cycles after
+the ABORT and the fetch of index 3 leaves 1 to 3 cycles after the interrupt.
+``fault_fetch_drain`` passes on that RTL, whose halt after a bus fault came
+600 to 1,300 cycles after the copy's last response, later than any fetch of
+index 3 ended. With the itb_desc of 52380c4 every seed of both tests passes,
+and the interrupt after an ABORT in the fetch comes 4 cycles after its last
+beat.
+
 Subsampled surfaces, table faults and empty windows
 ===================================================
 

@@ -204,14 +204,15 @@
     // the doorbell. With a fault every byte of the last row of the copy's source rect (read
     // error) or of its destination (write error) answers resp, because little of the copy is
     // then left to drain after the error. The jobs up to the copy are rung first and the
-    // rest due cycles after that doorbell. With due 0 there is no ABORT, or
-    // the rest are rung after RESUME.
+    // rest due cycles after that doorbell. With due 0 there is no ABORT, or the rest are
+    // rung after RESUME.
     task automatic drain_run(int kind, tb_desc ring[$], tb_desc neighbour[$], bit [63:0] rng_state, longint due,
                              int lead, bit [1:0] resp, string what, output drain_run_t r);
       tb_host          host;
       tb_job           jobs[$];
       tb_job           failed;
       tb_job           dropped;
+      tb_job           neighbour_jobs[$];
       drain_sign_t     signs[$];
       int              offsets[3];
       longint unsigned start;
@@ -222,7 +223,6 @@
       longint unsigned hi;
       longint unsigned fault_addr;
       bit              watching;
-      tb_job           neighbour_jobs[$];
       bit        [31:0] word;
       bit        [31:0] head;
       bit        [31:0] addr_hi;
@@ -266,7 +266,8 @@
 
       // The neighbour's host stays off the register bus until the end of the run, so that
       // every cycle of the sweep can be reached by the swept write. Its DONE interrupts wait.
-      foreach (neighbour[i]) neighbour_jobs.push_back(host_of(DRAIN_NEIGHBOUR).submit(DRAIN_NEIGHBOUR, neighbour[i]));
+      foreach (neighbour[i])
+        neighbour_jobs.push_back(host_of(DRAIN_NEIGHBOUR).submit(DRAIN_NEIGHBOUR, neighbour[i]));
       host_of(DRAIN_NEIGHBOUR).doorbell(DRAIN_NEIGHBOUR);
       start = vif.cycle;
       if (kind == DRAIN_ABORT) host.doorbell(DRAIN_QUEUE);
@@ -471,7 +472,8 @@
         else counts[3]++;
         if (run.late_fetch) late++;
         tb_run::note($sformatf({"%s: index 3 bursts at %0d and %0d, last beat at %0d, FAULT interrupt at %0d ",
-                                "(FAULT_INDEX %0d), RESUME took effect within %0d cycles, %0d records of queue 9 in between"}, what,
+                                "(FAULT_INDEX %0d), RESUME took effect within %0d cycles, ",
+                                "%0d records of queue 9 in between"}, what,
                                run.first_fetch - calib.first_fetch, run.second_fetch - calib.first_fetch,
                                run.fetch_end - calib.first_fetch, run.halt_at - calib.first_fetch, run.fault_index,
                                run.resumed_in, run.neighbour_records));
@@ -484,11 +486,11 @@
     endtask
 
     // The copy at index 2 ends in a read error on the last row of its source rect (first
-    // case) or a write error on its last destination row (second case), SLVERR on odd seeds and DECERR on even ones. The
-    // rest of the ring is rung in each cycle from 64 before to 8 after the first error
-    // response of a run that rings it after RESUME, so that the fetch of index 3 is in
-    // flight as the copy drains, and in each cycle from 16 before to 8 after that run's
-    // halt. The checks are those of abort_fetch_drain, and some runs must have had a
+    // case) or a write error on its last destination row (second case), SLVERR on odd
+    // seeds and DECERR on even ones. The rest of the ring is rung in each cycle from 64
+    // before to 8 after the first error response of a run that rings it after RESUME, so
+    // that the fetch of index 3 is in flight as the copy drains, and in each cycle from 16
+    // before to 8 after that run's halt. The checks are those of abort_fetch_drain, and some runs must have had a
     // descriptor burst of index 3 outstanding once the copy had drained.
     task automatic test_fault_fetch_drain();
       tb_desc     ring[$];
@@ -535,7 +537,8 @@
           if (run.fetch_open) open_runs++;
           if (run.late_fetch) late++;
           tb_run::note($sformatf({"%s: error response at %0d, copy drained at %0d, index 3 bursts at %0d and %0d ",
-                                  "with the last beat at %0d, FAULT interrupt at %0d, RESUME took effect within %0d cycles, ",
+                                  "with the last beat at %0d, FAULT interrupt at %0d, ",
+                                  "RESUME took effect within %0d cycles, ",
                                   "%0d records of queue 9 from the TAIL write to RESUME"},
                                  what, run.fault_at - calib.fault_at, run.drained_at - calib.fault_at,
                                  run.first_fetch - calib.fault_at, run.second_fetch - calib.fault_at,
