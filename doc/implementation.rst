@@ -25,11 +25,17 @@ the commit it names, which holds the unit's present RTL (``make synth
 UNIT=<unit> JOBS=1`` then ``make sta UNIT=<unit> JOBS=1``), two units at a
 time beside layouts and other builds. The setup column names the end of the
 worst path. Against their rows of earlier commits, every unit kept its setup
-slack within 22 ps except two. itb_walk went from +128 ps (0221a16) to
-+90 ps at the same endpoint, whose path starts at the front end's queue select
+slack within 22 ps except two. itb_walk had fallen from +128 ps (0221a16) to
++90 ps at the front end's near edge, whose path started at the queue select
 ``o_queue``, a flop that drives 45 loads (194 fF, 415 ps to its output) in the
-walk contexts before any buffering, so it is 10 ps short of the placement
-margin. itb_unpack went from +151 ps (0221a16) to -39 ps on the CSC's shared
+walk contexts, and then subtracted the reversal flag from the selected walk
+position. The position is now registered as read and the near pixel formed a
+cycle later (887f324). ``make synth UNIT=itb_walk JOBS=1`` and ``make sta
+UNIT=itb_walk JOBS=1`` at 887f324 give 202,003 cells, +144 ps at the slow
+corner and +44 ps with the placement margin, at the mapping pipe's span
+extents ``ext_v_lo_r`` and ``ext_h_hi_r``. The front end's registered position
+keeps +643 ps, its near pixel +916 ps and the sums of the last-column rule
+(``lim_x_r``, ``even_r``) +465 ps or more. itb_unpack went from +151 ps (0221a16) to -39 ps on the CSC's shared
 ``M * P`` products ``bias2_r``, a 16 x 16 multiply and its sum in one stage.
 Synthesized alone, itb_unpack_csc keeps +93 ps on that path (6392423), and
 inside itb_unpack the same stage starts from ``m1_r`` at a fanout of 57 to 65
