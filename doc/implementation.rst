@@ -25,19 +25,25 @@ the commit it names, which holds the unit's present RTL (``make synth
 UNIT=<unit> JOBS=1`` then ``make sta UNIT=<unit> JOBS=1``), two units at a
 time beside layouts and other builds. The setup column names the end of the
 worst path. Against their rows of earlier commits, every unit kept its setup
-slack within 22 ps except two. itb_walk went from +128 ps (0221a16) to
-+90 ps at the same endpoint, whose path starts at the front end's queue select
+slack within 22 ps except two. itb_walk had fallen from +128 ps (0221a16) to
++90 ps at the front end's near edge, whose path started at the queue select
 ``o_queue``, a flop that drives 45 loads (194 fF, 415 ps to its output) in the
-walk contexts before any buffering, so it is 10 ps short of the placement
-margin. itb_unpack went from +151 ps (0221a16) to -39 ps (93aec6b) on the CSC's
-shared ``M * P`` products ``bias2_r``, a 16 x 16 multiply in one stage whose
-matrix register ``m1_r`` also drove the multipliers of all eight lanes, a
-fanout of 57 to 65. With ``M * P`` taken in halves over three stages and a
-lane copy of the matrix (d3fd2f8), itb_unpack keeps +128 ps (+28 ps with the
-margin). Its 40 worst endpoints in ``make sta`` are now all bits of the
-window's beat slot ``o_first`` of itb_unpack_slots, on paths from
-``i_px_ready``, and no CSC register is among them. itb_walk is listed in the
-README (Known issues). The two blocks that the chroma
+walk contexts, and then subtracted the reversal flag from the selected walk
+position. The position is now registered as read and the near pixel formed a
+cycle later (887f324). ``make synth UNIT=itb_walk JOBS=1`` and ``make sta
+UNIT=itb_walk JOBS=1`` at 887f324 give 202,003 cells, +144 ps at the slow
+corner and +44 ps with the placement margin, at the mapping pipe's span
+extents ``ext_v_lo_r`` and ``ext_h_hi_r``. The front end's registered position
+keeps +643 ps, its near pixel +916 ps and the sums of the last-column rule
+(``lim_x_r``, ``even_r``) +465 ps or more. itb_unpack went from +151 ps
+(0221a16) to -39 ps (93aec6b) on the CSC's shared ``M * P`` products
+``bias2_r``, a 16 x 16 multiply in one stage whose matrix register ``m1_r``
+also drove the multipliers of all eight lanes, a fanout of 57 to 65. With
+``M * P`` taken in halves over three stages and a lane copy of the matrix
+(d3fd2f8), itb_unpack keeps +128 ps (+28 ps with the margin). Its 40 worst
+endpoints in ``make sta`` are now all bits of the window's beat slot
+``o_first`` of itb_unpack_slots, on paths from ``i_px_ready``, and no CSC
+register is among them. The two blocks that the chroma
 holding of ec296bb touched most were also synthesized alone on the tree
 before and after it, with their default parameters and the
 unit port budgets (``make synth`` and ``make sta`` with ``UNIT=itb_walk_chroma`` and
