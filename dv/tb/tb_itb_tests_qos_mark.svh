@@ -72,7 +72,7 @@
     // fetches and table loads queued together on ARID 0. Low rates and frequent
     // rewrites change the values while a fetch waits.
     task automatic test_qos_mark_id0();
-      qos_mark_run(MEM_QOS_PRIORITY, '{1, 3, 5, 8, 10, 13, 14, 15}, 24, 8, 256, 400);
+      qos_mark_run(MEM_QOS_PRIORITY, '{1, 3, 5, 8, 10, 13, 14, 15}, 32, 8, 256, 400);
       if (tb_qos_stats::inherited_on_path[0] == 0)
         tb_run::fail("no burst on ARID 0 inherited a value above its queue's own");
     endtask

@@ -188,11 +188,13 @@ read latency and no back-pressure.
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37; 583 alone at bf3c4a2, with WR_CAP) | 564 cycles worst of 16 | 2,500 |
 | A best-effort queue in CAP beside three backlogged queues weighted 8:4:2, 300,000 cycles (`make test`, `qos_cap_fairness` seeds 1 to 4, at b6b9cda) | the three within 0.9% of their 8:4:2 shares; the capped queue's bytes reach at most 86.8 to 97.2% of BW_RATE x cycles / 256 + BW_DEPTH + its largest tile charge; 30.2 to 31.4 B/clk moved, longest stretch without traffic 227 to 358 cycles | shares within 5%, capped bytes within the bound, engine busy |
 | The same with the capped queue on short fenced jobs (`make test`, `qos_cap_fairness_short` seeds 1 to 4, at b6b9cda) | shares within 0.5%, capped bytes at most 94.9 to 97.6% of the bound, longest stretch without traffic 217 to 287 cycles | as above |
-| Real-time doorbell to first surface read beside a queue marked QoS 1 and a QoS 6 queue, memory starving values below 2 (`make test`, `qos_rt_starve` seed 1, in `bash .ci/run` at 4410373) | 4,709 cycles worst of 8 (1,394 without the marked queue), 0.137 jobs per 1,000 cycles (0.406 without it); missed, see known issues | 2,500 cycles |
+| Real-time doorbell to first surface read beside a queue marked QoS 1 and a QoS 6 queue, memory starving values below 2 (`make test`, `qos_rt_starve` seed 1, at 0f3c8d6) | 3,607 cycles worst of 8 (706 without the marked queue), 0.191 jobs per 1,000 cycles (0.373 without it); missed, see known issues | 2,500 cycles |
 | Write bandwidth of a queue beside a queue whose writes go to a slow address range at WR_CAP 8 (`make test`, `qos_wr_cap` seed 1, at b6b9cda) | 3.73 B/clk written (6.49 with the slow queue at WR_CAP 28, 10.61 alone) | keeps writing |
 | AR and AW QoS values against the checker's model of the buckets and the inheritance rule, four queues in MARK and CAP (`make test`, `qos_mark_check` seeds 1 to 4 under QoS priority, `qos_mark_check_starve` seeds 1 and 2, `qos_mark_id0` seeds 1 and 2, at 5ebe74c) | every burst exact, 2,400 to 4,300 bursts a seed | exact |
 | Real-time first read beside a slow job with a fence-waived younger job (`make test`, `fence_waive_slow`, at f2a295b and cff5c37) | 583 cycles | 2,500 |
 | Queue switch between two queues running copies (`make test`, `queue_switch`, at f2a295b and cff5c37) | longest write gap 126 cycles over 82 switches inside jobs | below one read latency (200) |
+| The same with four fence-waived 512x24 ARGB8888 copies a queue onto destinations off a 128-byte line (`make test`, `queue_switch_unaligned` seeds 1 to 4, at 887f324, seed 1 again at 0f3c8d6) | longest gap between W beats while both queues have work 8 cycles on every seed (240, 198, 233 and 213 with the columns of b908d73) | below one read latency (200) |
+| Lone 16-row copies at every 4-byte offset in a 128-byte line, widths 500 to 1,100, and right-to-left translations (`make test`, `column_align` seeds 1 to 3, at 0f3c8d6) | longest W gap inside a job 14 (ARGB8888), 15 (RGB888), 21 (RGB565), 41 (A8), 126 (YUV422) and 146 cycles (YUV420_2P), right to left 17 cycles in slices and 176 in rotation tiles (198 to 235 cycles on RGB888, RGB565, A8 and YUV with the columns of b908d73) | below one read latency (200) |
 | A 4:2:0 queue and an ARGB8888 queue alternating (`perf_alternate_420` seed 1 alone, from the `make test` build, at 1e08f9d and c1c6096) | 3.72 px/clk, longest write gap 144 cycles (564 at 0221a16, before design review U10) | below one read latency (200) |
 | The same on 1280x22 jobs, whose slice columns end in a one-row slice (`make test`, `alternate_420_wide`, at 6c543b8) | 3.88 px/clk, longest write gap 156 cycles | below one read latency (200) |
 | Copy beside a serialized overlapped job (`make test`, `overlap_beside_copy`, at f2a295b and 6c543b8) | 2.82 px/clk, 3.21 alone | half the rate alone |
@@ -384,11 +386,12 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
 - `qos_rt_starve` (seed 1, listed in `dv/known_failures.list`) misses the
   real-time latency beside a queue marked low (`make test`). Under a memory
   model that starves QoS values below 2 while a queue at QoS 6 streams,
-  real-time queue 0 waited up to 4,709 cycles from its doorbell to its first
-  surface read, against 2,500, and 1,394 without the low queue (in `bash
-  .ci/run` at 4410373). Eight of its copies rung together ran at 0.137 jobs
-  per 1,000 cycles, against 0.406 without it. At b6b9cda the figures were
-  4,453 and 898 cycles and 0.161 and 0.305 jobs. Its descriptor data came back 216 cycles after each doorbell,
+  real-time queue 0 waited up to 3,607 cycles from its doorbell to its first
+  surface read, against 2,500, and 706 without the low queue (`make test` at
+  0f3c8d6). Eight of its copies rung together ran at 0.191 jobs per 1,000
+  cycles, against 0.373 without it and the 80% of that which the test asks.
+  The figures move with the tile shapes of the other queues (4,709 cycles
+  while the slice columns could end a few pixels wide, 4,453 at b6b9cda). Its descriptor data came back 216 cycles after each doorbell,
   and each of its read segments was accepted by the read DMA in the cycle it
   was offered, so the time is lost before its tile is walked. The likely cause
   is that the tile waits for a pipe behind the low queue's tiles, whose reads
@@ -402,7 +405,8 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   `qos_mark_check` seeds 1 to 4 (`make test`), 43 to 65 bursts of each seed
   carried a value inherited above their queue's own, most of them on the write
   channel and on ARID 1 and 3, none on ARID 2 and 4 and at most one on ARID 0.
-  `qos_mark_id0`, which aims at ARID 0, saw 5 and 11 there on seeds 1 and 2.
+  `qos_mark_id0`, which aims at ARID 0 with 32 jobs on each of eight queues,
+  saw 4 there on seeds 1 and 2 (at 0f3c8d6).
   Every burst on those paths is still checked against the model, but a fault
   of their inheritance alone may go unseen. The write bursts of a queue after
   an ABORT or a bus error, up to the next end-of-job marker of each job
@@ -564,6 +568,17 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   1,800 s time box (895673f), so it runs only in the Verilator copy
   (`dv/formal/README.md`). Accepted, because the deficit changes only by a
   quantum, a clamp down to four quanta or a charge.
+- `make equiv-csc` (outside CI) does not pass. It compares the six-stage
+  CSC with the five-stage CSC of 6392423 behind one input stage, and at
+  d2fe20d eqy proved 752 of its 940 partitions and ended the other 188 in a
+  base-case counterexample. These are mostly the lane copies of the matrix and
+  the pixel (`luma2_r`, `chroma2_r`, `m2_r`) and the products that read them,
+  because eqy pairs one gold net with one gate net while several gate flops
+  hold the same gold bit. The rounding constant less `M * P` is cut into a
+  shared input on both sides, because no solver here decided a 16 x 16 product
+  against its two byte-wise halves within 15 minutes, so the split of `M * P`
+  is checked only by the unpack bench's random custom matrices and the CSC
+  top-level tests (`dv/formal/README.md`). Not fixed in this release.
 - The release sign-off of `make pnr` is not met (Implementation on ASAP7).
   Five blocks have been laid out at 93aec6b under the minimum input delay of
   -10 ps: itb_qos, itb_rot, itb_walk_cmds, itb_unpack_mask and
