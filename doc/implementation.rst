@@ -378,6 +378,14 @@ itb_unpack_mask and 1,493 in itb_rdma_stream, none of them at the buffer
 limit. Every routed block but itb_rdma_stream keeps positive hold between
 its own flops at both corners.
 
+The flow stops hold repair once its buffers reach 20% of the block's
+instances. itb_walk_intake takes the whole job word from its ports straight
+into flops, and its first layout stopped at clock-tree synthesis on that
+limit, with 1,330 buffers inserted and 517 inputs still short of the hold
+margin. ``syn/repair.tcl`` raises the limit to 40% at clock-tree synthesis
+and global routing, and the block then closed its hold repair with 1,388
+buffers. Blocks that stay below 20% are repaired as before.
+
 ``syn/layout.tcl`` then times the inputs of each routed block against a
 driver clocked at the least insertion of every block in the README's layout
 table (that of itb_qos, 133.18 ps at the slow corner and 76.69 ps at the
@@ -397,6 +405,11 @@ Layout
 
 ``make pnr UNIT=<block>`` lays out one block and ``syn/layout.tcl`` times it
 against the constraints in the tree, and ``make layout-table`` reads its row.
+``syn/layout.tcl`` also reports the worst setup and hold slack between the
+block's own flops at each corner (``layout setup between flops`` in the
+layout log). A block below a unit meets its unit's port budgets, which
+assume a flop near every port, while the unit times the same paths whole.
+Those figures tell a miss at the ports from one inside the block.
 
 Five blocks were laid out at 93aec6b, whose RTL of these blocks is the
 present one, with the minimum input delay of -10 ps, two to five at a time on

@@ -40,3 +40,5 @@ export DETAILED_ROUTE_END_ITERATION ?= 10
 # about 10 ps from the margin the clock-tree step leaves. A 30 ps margin ran
 # into the flow's limit on inserted buffers.
 export HOLD_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(ITB_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ITB_ROOT)/syn/repair.tcl

@@ -31,6 +31,29 @@ foreach corner $::env(CORNERS) {
   puts "layout insertion $corner $low $high ps"
 }
 
+# Slack between the block's own flops
+#
+# A block below a unit meets the unit's port budgets, which assume a flop
+# near every port, while its unit times the same paths whole. We report the
+# paths that start and end at a flop of the block apart, so that a miss at a
+# port can be told from one inside the block.
+set flop_starts [all_registers -clock_pins]
+set flop_ends [all_registers -data_pins]
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    set paths [find_timing_paths -from $flop_starts -to $flop_ends -path_delay $delay \
+      -corner $corner -group_path_count 1]
+    if {[llength $paths] == 0} {
+      error "no path between flops at corner $corner"
+    }
+    set path [lindex $paths 0]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts "layout $kind between flops $corner [format %.1f [get_property $path slack]] ps\
+      from $start to $end"
+  }
+}
+
 # Hold at the inputs against the earliest neighbour. The flow repairs hold with
 # the input delays of the constraints, counted from the block's own reference
 # flop. Here the engine's clock reaches every block's clock port at the same
