@@ -380,11 +380,12 @@ its own flops at both corners.
 
 The flow stops hold repair once its buffers reach 20% of the block's
 instances. itb_walk_intake takes the whole job word from its ports straight
-into flops, and its first layout stopped at clock-tree synthesis on that
+into flops, and its layout at b908d73 stopped at clock-tree synthesis on that
 limit, with 1,330 buffers inserted and 517 inputs still short of the hold
 margin. ``syn/repair.tcl`` raises the limit to 40% at clock-tree synthesis
 and global routing, and the block then closed its hold repair with 1,388
-buffers. Blocks that stay below 20% are repaired as before.
+buffers. Blocks that stay below 20% are repaired as before, and the RTL of
+887f324 needs 966.
 
 ``syn/layout.tcl`` then times the inputs of each routed block against a
 driver clocked at the least insertion of every block in the README's layout
