@@ -223,11 +223,11 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`, in `bash .ci/run` at 4410373) | 95.7% (3,356 of 3,605 lines, 5,363 of 5,502 branches) | 90% |
-| Test-plan cover points (`make coverage`, at 4410373) | 46 of 46 hit | all |
-| Formal proofs (`make formal`, in `bash .ci/run` at 4410373) | 20 of 20 pass (19 proofs and the Verilator run of their copies; bounded ones in `dv/formal/README.md`), the longest `itb_sched.sby progress` at 858 s | all |
-| Mutants (`make mutants`, in `bash .ci/run` at 4410373) | 57 rows: 49 killed (M61 to M63 of itb_qos by its proof), 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` on a clean clone of 4410373, `env -i PATH="$PATH" CI=true bash .ci/run` on eight cores, beside two layout runs on two threads each for its first 16 minutes | 1,512 s (25 minutes), 8,546 CPU s: test 1,215 s, formal 858 s, elab 437 s, lint 237 s, then mutants 295 s and coverage 9 s; 300 passed, 0 failed, two known failures (`qos_rt_starve_s1.first_read` and `.job_rate`). At b6bed11 it took 1,098 s and 6,833 CPU s | 30 minutes on eight cores |
+| Line and branch coverage (`make coverage`, in `bash .ci/run` at f96d0f4) | 95.8% (3,385 of 3,637 lines, 5,397 of 5,534 branches) | 90% |
+| Test-plan cover points (`make coverage`, at f96d0f4) | 46 of 46 hit | all |
+| Formal proofs (`make formal`, in `bash .ci/run` at f96d0f4) | 20 of 20 pass (19 proofs and the Verilator run of their copies; bounded ones in `dv/formal/README.md`), the longest `itb_sched.sby progress` at 1,444 s beside two layouts (858 s at 4410373) | all |
+| Mutants (`make mutants`, in `bash .ci/run` at f96d0f4) | 57 rows: 49 killed (M61 to M63 of itb_qos by its proof), 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
+| `bash .ci/run` on a clean clone of f96d0f4, `env -i PATH="$PATH" CI=true bash .ci/run` on eight cores, beside two layout runs on two threads each for its first 30 minutes | 3,061 s (51 minutes), 14,114 CPU s: test 2,442 s, formal 1,445 s, elab 863 s, lint 300 s, then mutants 618 s and coverage 21 s; 312 passed, 0 failed, two known failures (`qos_rt_starve_s1.first_read` and `.job_rate`). At 4410373, beside two layouts for its first 16 minutes, it took 1,512 s and 8,546 CPU s; missed, see known issues | 30 minutes on eight cores |
 | The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of f2e7e0b, whose two-core order is that of d70b06e, beside the six-core runs on the other cores (not run again at b6bed11 or 4410373, whose eight-core run took 8,546 CPU seconds beside two layouts, against 8,634 for this one) | 4,392 s (73 minutes), 8,634 CPU s: test 3,492 s, formal 1,512 s, elab 520 s, lint 182 s, then mutants 898 s and coverage 39 s; 261 passed, 0 failed, no known failures | 90 minutes on two cores |
 
 ### Implementation on ASAP7
