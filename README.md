@@ -228,7 +228,7 @@ read latency and no back-pressure.
 | Formal proofs (`make formal`, in `bash .ci/run` at f96d0f4) | 20 of 20 pass (19 proofs and the Verilator run of their copies; bounded ones in `dv/formal/README.md`), the longest `itb_sched.sby progress` at 1,444 s beside two layouts (858 s at 4410373) | all |
 | Mutants (`make mutants`, in `bash .ci/run` at f96d0f4) | 57 rows: 49 killed (M61 to M63 of itb_qos by its proof), 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
 | `bash .ci/run` on a clean clone of f96d0f4, `env -i PATH="$PATH" CI=true bash .ci/run` on eight cores, beside two layout runs on two threads each for its first 30 minutes | 3,061 s (51 minutes), 14,114 CPU s: test 2,442 s, formal 1,445 s, elab 863 s, lint 300 s, then mutants 618 s and coverage 21 s; 312 passed, 0 failed, two known failures (`qos_rt_starve_s1.first_read` and `.job_rate`). At 4410373, beside two layouts for its first 16 minutes, it took 1,512 s and 8,546 CPU s; missed, see known issues | 30 minutes on eight cores |
-| The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of f2e7e0b, whose two-core order is that of d70b06e, beside the six-core runs on the other cores (not run again at b6bed11 or 4410373, whose eight-core run took 8,546 CPU seconds beside two layouts, against 8,634 for this one) | 4,392 s (73 minutes), 8,634 CPU s: test 3,492 s, formal 1,512 s, elab 520 s, lint 182 s, then mutants 898 s and coverage 39 s; 261 passed, 0 failed, no known failures | 90 minutes on two cores |
+| The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of 2192b7b, alone on the machine | 7,640 s (127 minutes), 14,878 CPU s: test 6,466 s, formal 2,251 s, elab 582 s, lint 193 s, then mutants 1,174 s and coverage 34 s; 312 passed, 0 failed, the two known failures. At f2e7e0b it took 4,392 s and 8,634 CPU s; missed, see known issues | 90 minutes on two cores |
 
 ### Implementation on ASAP7
 
@@ -575,6 +575,17 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   1,800 s time box (895673f), so it runs only in the Verilator copy
   (`dv/formal/README.md`). Accepted, because the deficit changes only by a
   quantum, a clamp down to four quanta or a charge.
+- `bash .ci/run` takes 127 minutes on two cores (7,640 s at 2192b7b, alone on
+  the machine), past the 120 minutes a two-core runner allows and the 90 minutes
+  aimed at, and 51 minutes on eight cores beside two layouts (3,061 s at
+  f96d0f4), against half an hour. Its CPU time rose from 8,634 s at f2e7e0b to
+  14,878 s. The top-level tests take 6,466 s of it. Of their run time,
+  `tile_bound_serial_wide` takes the most (812 s in the eight-core run), and the
+  drain sweeps `abort_fetch_drain` (three seeds) and `fault_fetch_drain` (two)
+  about 1,540 s and `column_align` about 420 s, each sweep point a run from
+  reset. On two cores `make formal` holds one core for 2,251 s. The suite is to
+  be cut down or its sweeps shortened in a later release, and CI is run on
+  eight cores until then.
 - `make equiv-csc` (outside CI) does not pass. It compares the six-stage
   CSC with the five-stage CSC of 6392423 behind one input stage, and at
   d2fe20d eqy proved 752 of its 940 partitions and ended the other 188 in a
