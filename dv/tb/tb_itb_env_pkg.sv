@@ -183,12 +183,10 @@ package tb_itb_env_pkg;
     static bit on = 0;
     static tb_stream_read_t log[$];
     static int open_bursts[1 << ID_W][$];
-    static int outstanding[1 << ID_W][bit [SID_W-1:0]];
 
     static function void clear();
       log.delete();
       foreach (open_bursts[id]) open_bursts[id].delete();
-      foreach (outstanding[id]) outstanding[id].delete();
     endfunction
 
     static function void issued(int id, bit [SID_W-1:0] sid, longint unsigned addr, int beats,
@@ -197,8 +195,6 @@ package tb_itb_env_pkg;
       log.push_back('{ar_cycle: cycle, last_cycle: 0, id: id, sid: sid, addr: addr,
                     beats: beats});
       open_bursts[id].push_back(log.size() - 1);
-      if (!outstanding[id].exists(sid)) outstanding[id][sid] = 0;
-      outstanding[id][sid]++;
     endfunction
 
     // Data of one ID returns in request order, so a last beat ends the oldest open burst of its ID
@@ -207,14 +203,6 @@ package tb_itb_env_pkg;
       if (!on || open_bursts[id].size() == 0) return;
       index = open_bursts[id].pop_front();
       log[index].last_cycle = cycle;
-      outstanding[id][log[index].sid]--;
-    endfunction
-
-    static function int count(bit [SID_W-1:0] sid);
-      int total;
-      total = 0;
-      foreach (outstanding[id]) if (outstanding[id].exists(sid)) total += outstanding[id][sid];
-      return total;
     endfunction
   endclass
 
