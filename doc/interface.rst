@@ -1577,32 +1577,33 @@ Concurrent requests
 The table lists every place where two requests can meet on one register or
 resource, and the outcome.
 
-======================================  ==================================================================
-Case                                    Outcome
-======================================  ==================================================================
-TAIL write in the cycle HEAD advances   Both take effect in either order and no doorbell is lost
-TAIL written while jobs run             New jobs are taken after the current ones
-WEIGHT or CLASS written while running   Used from the next scheduling decision without cutting a tile. A WEIGHT write that changes the weight cuts a deficit of four quanta or more to four quanta of the new WEIGHT, and a CLASS write keeps the deficit
-Ring registers written, ENABLE 1        Ignored with OKAY
-Ring registers written, ENABLE 0, BUSY  Accepted, and the running job still writes its record to its own slot
-ENABLE cleared while a job runs         The jobs past FETCH finish and no new job starts
-STREAM_ID or PROT written mid-job       The job keeps its latched values and the next job to enter LOAD takes the new ones
-TOK_RATE, TOK_DEPTH, RD_CAP written     Take effect at once, and a bucket above a lowered depth is cut to it at its next top-up
-QOS, BW_RATE, BW_DEPTH written          Take effect at once by the rules of `Bandwidth regulation`_. A burst already presented keeps its QoS value until its handshake. A MODE write to OFF fills the bucket in the next cycle. A lowered WR_CAP cancels no write
-Charges and a top-up in one cycle       All apply in that cycle, and no charge is lost
-Capped queue with a marker to send      The marker is granted, since markers are exempt from the cap
-IRQ_STATUS cleared as hardware sets     The bit stays set
-ABORT while IDLE or HALT                No effect
-ABORT while the last job is in RECORD   That job completes normally
-ABORT as the last job enters RECORD     Either the job is aborted (syndrome ABORT, no record) or it completes (record, no syndrome), never both. Which one is free
-ABORT just after a doorbell to IDLE     The register port performs one access at a time, so the two writes never meet in one cycle. If the new job has entered FETCH when the ABORT acts, it is aborted, and otherwise the ABORT finds the queue IDLE and the job runs. Which one is free
-ABORT and RESUME in one write           Judged against the state before the write, so at most one acts
-RESUME while not halted                 No effect
-Fault of a second queue while halted    Recorded in its own page only
-Several queues halting at once          Each is recorded in its own page, one queue per cycle, lowest queue first (see `Faults`_)
-Bus error and ABORT on one job          Exactly one syndrome is recorded, that of the first to reach the job. When they come close together, which one is free
-AXI-Lite read and write pending         The order is free
-Bursts of several queues                The order of their reads and of their writes on the bus is free, and only the writes of one queue keep their order (one AWID per queue)
-Descriptor fetches of several queues    Of the fetches waiting together, those of real-time queues are issued first. The order is otherwise free
-Reset                                   Every job and outstanding transaction is abandoned. The engine has one reset domain (see `Reset`_)
-======================================  ==================================================================
+========================================  ==================================================================
+Case                                      Outcome
+========================================  ==================================================================
+TAIL write in the cycle HEAD advances     Both take effect in either order and no doorbell is lost
+TAIL written while jobs run               New jobs are taken after the current ones
+WEIGHT or CLASS written while running     Used from the next scheduling decision without cutting a tile. A WEIGHT write that changes the weight cuts a deficit of four quanta or more to four quanta of the new WEIGHT, and a CLASS write keeps the deficit
+Ring registers written, ENABLE 1          Ignored with OKAY
+Ring registers written, ENABLE 0, BUSY    Accepted, and the running job still writes its record to its own slot
+ENABLE cleared while a job runs           The jobs past FETCH finish and no new job starts
+STREAM_ID or PROT written mid-job         The job keeps its latched values and the next job to enter LOAD takes the new ones
+TOK_RATE, TOK_DEPTH, RD_CAP written       Take effect at once, and a bucket above a lowered depth is cut to it at its next top-up
+QOS, BW_RATE, BW_DEPTH written            Take effect at once by the rules of `Bandwidth regulation`_. A burst already presented keeps its QoS value until its handshake. A MODE write to OFF fills the bucket in the next cycle. A lowered WR_CAP cancels no write
+Charges and a top-up in one cycle         All apply in that cycle, and no charge is lost
+Capped queue with a marker to send        The marker is granted, since markers are exempt from the cap
+IRQ_STATUS cleared as hardware sets       The bit stays set
+ABORT while IDLE or HALT                  No effect
+ABORT while the last job is in RECORD     That job completes normally
+ABORT as the last job enters RECORD       Either the job is aborted (syndrome ABORT, no record) or it completes (record, no syndrome), never both. Which one is free
+ABORT just after a doorbell to IDLE       The register port performs one access at a time, so the two writes never meet in one cycle. If the new job has entered FETCH when the ABORT acts, it is aborted, and otherwise the ABORT finds the queue IDLE and the job runs. Which one is free
+ABORT and RESUME in one write             Judged against the state before the write, so at most one acts
+RESUME while not halted                   No effect
+Fault of a second queue while halted      Recorded in its own page only
+Several queues halting at once            Each is recorded in its own page, one queue per cycle, lowest queue first (see `Faults`_)
+Bus error and ABORT on one job            Exactly one syndrome is recorded, that of the first to reach the job. When they come close together, which one is free
+Younger job faulting as its queue halts   The halt waits for its bursts, or the queue halts first and the younger job counts as faulting in HALT. Which one is free
+AXI-Lite read and write pending           The order is free
+Bursts of several queues                  The order of their reads and of their writes on the bus is free, and only the writes of one queue keep their order (one AWID per queue)
+Descriptor fetches of several queues      Of the fetches waiting together, those of real-time queues are issued first. The order is otherwise free
+Reset                                     Every job and outstanding transaction is abandoned. The engine has one reset domain (see `Reset`_)
+========================================  ==================================================================
