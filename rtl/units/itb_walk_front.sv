@@ -315,7 +315,7 @@ module itb_walk_front
     end
   end
 
-  // Intermediate tile through the mode, pack address low half, charge
+  // Intermediate tile through the mode, pack address with both carries, charge
   logic                       mode_t;
   logic                       mode_mu;
   logic                       mode_mv;
@@ -325,6 +325,10 @@ module itb_walk_front
   itb_coord_t                 v0_r;
   logic       [  ADDR_LO_W:0] pack_lo_r;
   logic       [  ADDR_LO_W:0] pack1_lo_r;
+  logic       [ADDR_HI_W-1:0] pack_hi_r;
+  logic       [ADDR_HI_W-1:0] pack_hi_inc_r;
+  logic       [ADDR_HI_W-1:0] pack1_hi_r;
+  logic       [ADDR_HI_W-1:0] pack1_hi_inc_r;
   logic       [ CHARGE_W-1:0] pixels_r;
   logic       [          2:0] brush_x_r;
   logic       [          2:0] brush_y_r;
@@ -338,20 +342,28 @@ module itb_walk_front
     logic       [TILEDIM_W-1:0] ih;
     itb_coord_t                 a0;
     itb_coord_t                 b0;
-    iw = mode_t ? th_r : tw_r;
-    ih = mode_t ? tw_r : th_r;
-    a0 = mode_t ? dy0_r : dx0_r;
-    b0 = mode_t ? dx0_r : dy0_r;
+    logic       [ADDR_HI_W-1:0] hi;
+    logic       [ADDR_HI_W-1:0] hi1;
+    hi  = i_job.dst.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff_r[PACKOFF_W-1:ADDR_LO_W]);
+    hi1 = i_job.dst.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff1_r[PACKOFF_W-1:ADDR_LO_W]);
+    iw  = mode_t ? th_r : tw_r;
+    ih  = mode_t ? tw_r : th_r;
+    a0  = mode_t ? dy0_r : dx0_r;
+    b0  = mode_t ? dx0_r : dy0_r;
     if (fe_state_r == FE_MAP) begin
-      iw_r       <= iw;
-      ih_r       <= ih;
-      u0_r       <= mode_mu ? i_info.wprime - a0 - COORD_W'(iw) : a0;
-      v0_r       <= mode_mv ? i_info.hprime - b0 - COORD_W'(ih) : b0;
-      pack_lo_r  <= {1'b0, i_job.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
-      pack1_lo_r <= {1'b0, i_job.dst.base1[ADDR_LO_W-1:0]} + {1'b0, packoff1_r[ADDR_LO_W-1:0]};
-      pixels_r   <= CHARGE_W'(tw_r - TILEDIM_W'(extra_r)) * CHARGE_W'(th_r);
-      brush_x_r  <= x0_r[2:0] - 3'(extra_r) + i_job.brush_org_x;
-      brush_y_r  <= y0_r[2:0] + i_job.brush_org_y;
+      iw_r           <= iw;
+      ih_r           <= ih;
+      u0_r           <= mode_mu ? i_info.wprime - a0 - COORD_W'(iw) : a0;
+      v0_r           <= mode_mv ? i_info.hprime - b0 - COORD_W'(ih) : b0;
+      pack_lo_r      <= {1'b0, i_job.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
+      pack1_lo_r     <= {1'b0, i_job.dst.base1[ADDR_LO_W-1:0]} + {1'b0, packoff1_r[ADDR_LO_W-1:0]};
+      pack_hi_r      <= hi;
+      pack_hi_inc_r  <= hi + 1'b1;
+      pack1_hi_r     <= hi1;
+      pack1_hi_inc_r <= hi1 + 1'b1;
+      pixels_r       <= CHARGE_W'(tw_r - TILEDIM_W'(extra_r)) * CHARGE_W'(th_r);
+      brush_x_r      <= x0_r[2:0] - 3'(extra_r) + i_job.brush_org_x;
+      brush_y_r      <= y0_r[2:0] + i_job.brush_org_y;
     end
   end
 
@@ -360,15 +372,9 @@ module itb_walk_front
 
   assign o_tile_valid = (fe_state_r == FE_FEED0);
   assign o_pack_addr1 = {
-    i_job.dst.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff1_r[PACKOFF_W-1:ADDR_LO_W]) +
-        ADDR_HI_W'(pack1_lo_r[ADDR_LO_W]),
-    pack1_lo_r[ADDR_LO_W-1:0]
+    pack1_lo_r[ADDR_LO_W] ? pack1_hi_inc_r : pack1_hi_r, pack1_lo_r[ADDR_LO_W-1:0]
   };
-  assign o_pack_addr = {
-    i_job.dst.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff_r[PACKOFF_W-1:ADDR_LO_W]) +
-        ADDR_HI_W'(pack_lo_r[ADDR_LO_W]),
-    pack_lo_r[ADDR_LO_W-1:0]
-  };
+  assign o_pack_addr = {pack_lo_r[ADDR_LO_W] ? pack_hi_inc_r : pack_hi_r, pack_lo_r[ADDR_LO_W-1:0]};
 
   always_comb begin
     case (fe_state_r)
