@@ -209,10 +209,10 @@ state and whether the ring holds a job the walker has not finished
 with a non-negative bucket win by strict priority and share among themselves
 by DWRR. Best-effort queues, and real-time queues whose bucket is negative,
 share by DWRR. The deficit is in bytes, each round grants WEIGHT x 1 KB, and a
-tile's bytes (read beats x 32 plus destination pixels x destination bytes per
-pixel) are charged at dispatch. When no backlogged queue of a class has a
-positive deficit, all of them are refilled in the same cycle, so there is no
-search loop.
+tile's bytes (read beats x 32 plus the destination pixels it writes x
+destination bytes per pixel) are charged at dispatch. When no backlogged queue
+of a class has a positive deficit, all of them are refilled in the same cycle,
+so there is no search loop.
 
 Every grant the walker takes is charged, a fence or end-of-job marker with
 zero bytes, and a queue is granted again only after its charge has arrived.
@@ -881,8 +881,13 @@ constants of a new job, and itb_walk_ctx keeps them with the job in two
 fence state and end-of-job state in flops, so eligibility is known for all
 queues at once. On a grant, itb_walk_front registers the queue, reads its
 context in the next cycle and then works out the tile one step per cycle,
-twelve cycles in all. The walk position is registered as it is read and its
-near pixel is formed a cycle later, because the queue select drives the
+twelve cycles in all. Beside those steps, itb_walk_area counts the tile's
+pixels inside the enabled clip rects for the charge. It takes the area of the
+union of up to four rects by inclusion and exclusion: the 15 subsets of the
+rects are intersected with the window while the last-column rule is applied,
+cut by the tile in the step that forms its edges, multiplied out in the next,
+and summed in two more, by subset size and then with the signs. The walk
+position is registered as it is read and its near pixel is formed a cycle later, because the queue select drives the
 multiplexers of every queue's position and leaves no time for a subtraction
 behind them. The far grid line and the sums of the last-column rule are formed
 in one step and compared in the next. itb_walk_plan turns the tile into unit commands and row

@@ -1364,8 +1364,14 @@ although pixel 35 is not written.
 Scheduling
 ==========
 
-Every tile is charged the bytes it moves: its read beats times 32 plus its
-destination pixels times the destination bytes per pixel. A real-time queue
+Every tile is charged the bytes it moves: its read beats times 32 plus the
+destination bytes it writes. The destination part counts only the pixels of
+the tile that are written (see `Destination writes`_), times the destination
+bytes per pixel, and a YUV420_2P destination adds 2 bytes for every 2x2 quad
+written to plane 1. Pixels of the tile outside every enabled clip rect are
+computed but not charged. For example, a 32x32 ARGB8888 tile whose two
+enabled clip rects cover its left 8 and its right 8 columns is charged 2,048
+destination bytes, not 4,096. A real-time queue
 (CLASS 1) whose token bucket is not negative wins over best-effort queues. Its
 bucket gains TOK_RATE bytes every 256 cycles, up to TOK_DEPTH, and is charged
 every tile. A real-time queue whose bucket is negative competes as

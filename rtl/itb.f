@@ -59,6 +59,7 @@ rtl/units/itb_unpack_rows.sv
 rtl/units/itb_unpack_slots.sv
 rtl/units/itb_walk.sv
 rtl/units/itb_walk_ctx.sv
+rtl/units/itb_walk_area.sv
 rtl/units/itb_walk_front.sv
 rtl/units/itb_walk_fetch.sv
 rtl/units/itb_walk_charge.sv

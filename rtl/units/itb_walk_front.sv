@@ -1,11 +1,12 @@
 // Tile front end of the walker. On a grant we read the queue's context and
 // work out, one step per cycle, the tile's edges on the grid, its cut by the
 // window, its size and destination offsets, the pack address and the
-// intermediate tile through the mode. The tile plan then goes to the emitter
-// and its three streams into the mapping pipe, one per cycle. The granted
-// queue is registered before the context is read, and the walk position is
-// registered as read before anything is added to it, so the queue select only
-// drives the context multiplexers.
+// intermediate tile through the mode, and beside those steps the pixels that
+// the tile writes inside the clips, for its charge. The tile plan then goes to
+// the emitter and its three streams into the mapping pipe, one per cycle. The
+// granted queue is registered before the context is read, and the walk
+// position is registered as read before anything is added to it, so the queue
+// select only drives the context multiplexers.
 module itb_walk_front
   import itb_pkg::*;
 (
@@ -73,7 +74,6 @@ module itb_walk_front
   localparam int unsigned PACKOFF_W = COORD_W + STRIDE_W + 1;
   localparam int unsigned ADDR_LO_W = 24;
   localparam int unsigned ADDR_HI_W = ADDR_W - ADDR_LO_W;
-  localparam int unsigned CHARGE_W = WALK_CHARGE_W;
 
   typedef enum logic [3:0] {
     FE_IDLE,
@@ -315,7 +315,7 @@ module itb_walk_front
     end
   end
 
-  // Intermediate tile through the mode, pack address with both carries, charge
+  // Intermediate tile through the mode, pack address with both carries
   logic                       mode_t;
   logic                       mode_mu;
   logic                       mode_mv;
@@ -329,7 +329,6 @@ module itb_walk_front
   logic       [ADDR_HI_W-1:0] pack_hi_inc_r;
   logic       [ADDR_HI_W-1:0] pack1_hi_r;
   logic       [ADDR_HI_W-1:0] pack1_hi_inc_r;
-  logic       [ CHARGE_W-1:0] pixels_r;
   logic       [          2:0] brush_x_r;
   logic       [          2:0] brush_y_r;
 
@@ -361,11 +360,30 @@ module itb_walk_front
       pack_hi_inc_r  <= hi + 1'b1;
       pack1_hi_r     <= hi1;
       pack1_hi_inc_r <= hi1 + 1'b1;
-      pixels_r       <= CHARGE_W'(tw_r - TILEDIM_W'(extra_r)) * CHARGE_W'(th_r);
       brush_x_r      <= x0_r[2:0] - 3'(extra_r) + i_job.brush_org_x;
       brush_y_r      <= y0_r[2:0] + i_job.brush_org_y;
     end
   end
+
+  // Charge: the tile's pixels inside the clips, formed beside the steps above
+  itb_walk_area u_area (
+      .i_clk        (i_clk),
+      .i_subset_step(fe_state_r == FE_CUT),
+      .i_cut_step   (fe_state_r == FE_EDGE),
+      .i_mul_step   (fe_state_r == FE_GRID),
+      .i_group_step (fe_state_r == FE_CLIP),
+      .i_sum_step   (fe_state_r == FE_MAP),
+      .i_clip_en    (i_job.clip_en),
+      .i_clip       (i_job.clip),
+      .i_win        (i_info.win),
+      .i_rev_x      (i_info.rev_x),
+      .i_rev_y      (i_info.rev_y),
+      .i_pos_x      (fe_pos_x_r),
+      .i_pos_y      (fe_pos_y_r),
+      .i_lim_x      (lim_x_r),
+      .i_lim_y      (lim_y_r),
+      .o_pixels     (o_pixels)
+  );
 
   // Tile plan and mapping feed
   logic map_entry_r;
@@ -410,7 +428,6 @@ module itb_walk_front
   assign o_ih       = ih_r;
   assign o_u0       = u0_r;
   assign o_v0       = v0_r;
-  assign o_pixels   = pixels_r;
   assign o_brush_x  = brush_x_r;
   assign o_brush_y  = brush_y_r;
 

@@ -8,6 +8,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/units/itb_walk_intake.sv
 rtl/units/itb_walk_ctx.sv
+rtl/units/itb_walk_area.sv
 rtl/units/itb_walk_front.sv
 rtl/units/itb_walk_plan.sv
 rtl/units/itb_walk_span.sv
