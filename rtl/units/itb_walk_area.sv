@@ -2,14 +2,17 @@
 // scheduler charge. We take the area of the union of the enabled rects by
 // inclusion and exclusion: each of the 15 subsets of rects is intersected
 // with the window once per tile, cut by the tile, and its area is added or
-// taken off by the parity of its size. A job without clips counts the window
-// as its only rect, so the whole tile is charged.
+// taken off by the parity of its size. The rects meet the window in one step
+// and each other in the next, two at a time, so no step compares more than
+// two levels deep. A job without clips counts the window as its only rect,
+// so the whole tile is charged.
 module itb_walk_area
   import itb_pkg::*;
 (
     input logic i_clk,
 
     // Front end steps
+    input logic i_single_step,
     input logic i_subset_step,
     input logic i_cut_step,
     input logic i_mul_step,
@@ -41,34 +44,46 @@ module itb_walk_area
   localparam int unsigned GROUP_W = PRODUCT_W + 2;
   localparam int unsigned SUM_W = GROUP_W + 2;
   localparam int unsigned GROUPS = 5;
+  localparam itb_rect_t FULL = '{x0: '0, y0: '0, x1: '1, y1: '1};
 
-  // Subset rects, each the intersection of its members and the window
+  function automatic itb_rect_t meet(itb_rect_t a, itb_rect_t b);
+    meet.x0 = (a.x0 > b.x0) ? a.x0 : b.x0;
+    meet.y0 = (a.y0 > b.y0) ? a.y0 : b.y0;
+    meet.x1 = (a.x1 < b.x1) ? a.x1 : b.x1;
+    meet.y1 = (a.y1 < b.y1) ? a.y1 : b.y1;
+  endfunction
+
+  // Rects in the window, then each subset's intersection as a tree of pairs
+  itb_rect_t [RECTS-1:0] single_r;
+  logic      [RECTS-1:0] single_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_single_step) begin
+      for (int unsigned member = 0; member < RECTS; member++) begin
+        single_r[member] <= (i_clip_en == '0) ? i_win : meet(i_clip[member], i_win);
+        single_en_r[member] <= (i_clip_en == '0) ? (member == 0) : i_clip_en[member];
+      end
+    end
+  end
+
   itb_rect_t [SUBSETS:1] subset_r;
   logic      [SUBSETS:1] subset_en_r;
 
   always_ff @(posedge i_clk) begin
-    logic      [RECTS-1:0] enabled;
-    itb_rect_t [RECTS-1:0] rect;
-    itb_rect_t             meet;
-    enabled = i_clip_en;
-    rect    = i_clip;
-    if (i_clip_en == '0) begin
-      enabled = RECTS'(1);
-      rect[0] = i_win;
-    end
+    itb_rect_t low_pair;
+    itb_rect_t high_pair;
     if (i_subset_step) begin
       for (int unsigned subset = 1; subset <= SUBSETS; subset++) begin
-        meet = i_win;
-        for (int unsigned member = 0; member < RECTS; member++) begin
-          if (subset[member]) begin
-            if (rect[member].x0 > meet.x0) meet.x0 = rect[member].x0;
-            if (rect[member].y0 > meet.y0) meet.y0 = rect[member].y0;
-            if (rect[member].x1 < meet.x1) meet.x1 = rect[member].x1;
-            if (rect[member].y1 < meet.y1) meet.y1 = rect[member].y1;
-          end
-        end
-        subset_r[subset]    <= meet;
-        subset_en_r[subset] <= (enabled & RECTS'(subset)) == RECTS'(subset);
+        low_pair  = FULL;
+        high_pair = FULL;
+        if (subset[0] && subset[1]) low_pair = meet(single_r[0], single_r[1]);
+        else if (subset[0]) low_pair = single_r[0];
+        else if (subset[1]) low_pair = single_r[1];
+        if (subset[2] && subset[3]) high_pair = meet(single_r[2], single_r[3]);
+        else if (subset[2]) high_pair = single_r[2];
+        else if (subset[3]) high_pair = single_r[3];
+        subset_r[subset]    <= meet(low_pair, high_pair);
+        subset_en_r[subset] <= (single_en_r & RECTS'(subset)) == RECTS'(subset);
       end
     end
   end
