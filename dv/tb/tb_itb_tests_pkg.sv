@@ -1930,6 +1930,19 @@ package tb_itb_tests_pkg;
     localparam int FEED_COPY = 0;
     localparam int FEED_MIXED = 1;
     localparam int FEED_SHORT = 2;
+    localparam int FEED_FIXED = 3;
+
+    // Descriptors a FEED_FIXED ring takes in turn, and whether feed waits for the ring to drain
+    tb_desc          fixed_jobs[QUEUES][$];
+    int              fixed_turn[QUEUES];
+    bit              feed_drain = 1;
+
+    function tb_desc next_fixed(int q);
+      tb_desc d;
+      d = fixed_jobs[q][fixed_turn[q] % fixed_jobs[q].size()];
+      fixed_turn[q]++;
+      return d;
+    endfunction
 
     // Keep depth jobs of one kind on the ring while feeding is set, then let the queue drain
     task automatic feed(int q, int depth, int kind);
@@ -1941,7 +1954,8 @@ package tb_itb_tests_pkg;
       while (feeding && tb_run::errors == 0) begin
         added = 0;
         while (h.queues[q].open.size() < depth) begin
-          fed[q].push_back(h.submit(q, (kind == FEED_SHORT) ? short_mixed_job() :
+          fed[q].push_back(h.submit(q, (kind == FEED_FIXED) ? next_fixed(q) :
+                                      (kind == FEED_SHORT) ? short_mixed_job() :
                                       (kind == FEED_MIXED) ? mixed_job() : small_copy()));
           added = 1;
         end
@@ -1959,7 +1973,7 @@ package tb_itb_tests_pkg;
         end
         h.collect(q);
       end
-      h.wait_idle(q);
+      if (feed_drain) h.wait_idle(q);
     endtask
 
     // Four best-effort queues weighted 8:4:2:1, each kept backlogged
@@ -2470,6 +2484,9 @@ package tb_itb_tests_pkg;
     // Tests of the drain before a halt with a younger descriptor fetch in flight
     `include "tb_itb_tests_drain.svh"
 
+    // Tests of the scheduler charge on clipped jobs
+    `include "tb_itb_tests_charge.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2549,6 +2566,7 @@ package tb_itb_tests_pkg;
           if (!known) run_qos_mark(name, known);
           if (!known) run_grid(name, known);
           if (!known) run_drain(name, known);
+          if (!known) run_charge(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
