@@ -68,11 +68,15 @@ module itb_walk_area
 
   itb_rect_t [SUBSETS:1] subset_r;
   logic      [SUBSETS:1] subset_en_r;
+  logic                  rev_x_r;
+  logic                  rev_y_r;
 
   always_ff @(posedge i_clk) begin
     itb_rect_t low_pair;
     itb_rect_t high_pair;
     if (i_subset_step) begin
+      rev_x_r <= i_rev_x;
+      rev_y_r <= i_rev_y;
       for (int unsigned subset = 1; subset <= SUBSETS; subset++) begin
         low_pair  = FULL;
         high_pair = FULL;
@@ -103,16 +107,16 @@ module itb_walk_area
     logic signed [LIM_W-1:0] side_hi;
     if (i_cut_step) begin
       for (int unsigned subset = 1; subset <= SUBSETS; subset++) begin
-        edge_lo = i_rev_x ? i_lim_x : $signed(LIM_W'(i_pos_x));
-        edge_hi = i_rev_x ? $signed(LIM_W'(i_pos_x)) : i_lim_x;
+        edge_lo = rev_x_r ? i_lim_x : $signed(LIM_W'(i_pos_x));
+        edge_hi = rev_x_r ? $signed(LIM_W'(i_pos_x)) : i_lim_x;
         side_lo = $signed(LIM_W'(subset_r[subset].x0));
         side_hi = $signed(LIM_W'(subset_r[subset].x1));
         lo = (edge_lo > side_lo) ? edge_lo : side_lo;
         hi = (edge_hi < side_hi) ? edge_hi : side_hi;
         span_x_r[subset] <= (subset_en_r[subset] && hi > lo) ? SPAN_X_W'(hi - lo) : '0;
 
-        edge_lo = i_rev_y ? i_lim_y : $signed(LIM_W'(i_pos_y));
-        edge_hi = i_rev_y ? $signed(LIM_W'(i_pos_y)) : i_lim_y;
+        edge_lo = rev_y_r ? i_lim_y : $signed(LIM_W'(i_pos_y));
+        edge_hi = rev_y_r ? $signed(LIM_W'(i_pos_y)) : i_lim_y;
         side_lo = $signed(LIM_W'(subset_r[subset].y0));
         side_hi = $signed(LIM_W'(subset_r[subset].y1));
         lo = (edge_lo > side_lo) ? edge_lo : side_lo;
@@ -175,8 +179,8 @@ module itb_walk_area
   logic [LIM_W-1:0] tile_w;
   logic [LIM_W-1:0] tile_h;
 
-  assign tile_w = i_rev_x ? LIM_W'(i_pos_x) - i_lim_x : i_lim_x - LIM_W'(i_pos_x);
-  assign tile_h = i_rev_y ? LIM_W'(i_pos_y) - i_lim_y : i_lim_y - LIM_W'(i_pos_y);
+  assign tile_w = rev_x_r ? LIM_W'(i_pos_x) - i_lim_x : i_lim_x - LIM_W'(i_pos_x);
+  assign tile_h = rev_y_r ? LIM_W'(i_pos_y) - i_lim_y : i_lim_y - LIM_W'(i_pos_y);
 
   a_span_x_fits :
   assert property (@(posedge i_clk) i_cut_step |-> $signed(

@@ -260,8 +260,11 @@ module itb_walk_front
     end
   end
 
-  // Row and column offsets of the pack address
+  // Row and column offsets of the pack address. The strides are registered a
+  // step ahead, so the multipliers start from flops and not from the RAM.
   logic [          2:0] dst_bpp;
+  logic [ STRIDE_W-1:0] stride_r;
+  logic [ STRIDE_W-1:0] stride1_r;
   logic [PACKOFF_W-1:0] rowoff_r;
   logic [PACKOFF_W-1:0] rowoff1_r;
   logic [  COORD_W+2:0] coloff_r;
@@ -269,9 +272,13 @@ module itb_walk_front
   assign dst_bpp = fmt_bpp(i_job.dst.fmt);
 
   always_ff @(posedge i_clk) begin
+    if (fe_state_r == FE_EDGE) begin
+      stride_r  <= i_job.dst.stride;
+      stride1_r <= i_job.dst.stride1;
+    end
     if (fe_state_r == FE_GRID) begin
-      rowoff_r  <= PACKOFF_W'(y0_r) * PACKOFF_W'(i_job.dst.stride);
-      rowoff1_r <= PACKOFF_W'(y0_r >> 1) * PACKOFF_W'(i_job.dst.stride1);
+      rowoff_r  <= PACKOFF_W'(y0_r) * PACKOFF_W'(stride_r);
+      rowoff1_r <= PACKOFF_W'(y0_r >> 1) * PACKOFF_W'(stride1_r);
       case (dst_bpp)
         3'd4: coloff_r <= (COORD_W + 3)'(x0_r) << 2;
         3'd3: coloff_r <= ((COORD_W + 3)'(x0_r) << 1) + (COORD_W + 3)'(x0_r);
@@ -294,6 +301,7 @@ module itb_walk_front
   logic       [PACKOFF_W-1:0] packoff_r;
   logic       [PACKOFF_W-1:0] packoff1_r;
   logic                       extra_r;
+  itb_coord_t                 pack_x0_r;
   logic                       extra_col;
   itb_coord_t                 grid_mask;
   logic                       off_grid;
@@ -312,6 +320,7 @@ module itb_walk_front
       packoff_r  <= rowoff_r + PACKOFF_W'(coloff_r);
       packoff1_r <= rowoff1_r + PACKOFF_W'(x0_r);
       extra_r    <= extra_col;
+      pack_x0_r  <= x0_r - COORD_W'(extra_col);
     end
   end
 
@@ -319,6 +328,13 @@ module itb_walk_front
   logic                       mode_t;
   logic                       mode_mu;
   logic                       mode_mv;
+  logic                       mode_t_r;
+  logic                       mode_mu_r;
+  logic                       mode_mv_r;
+  itb_coord_t                 wprime_r;
+  itb_coord_t                 hprime_r;
+  itb_addr_t                  base_r;
+  itb_addr_t                  base1_r;
   logic       [TILEDIM_W-1:0] iw_r;
   logic       [TILEDIM_W-1:0] ih_r;
   itb_coord_t                 u0_r;
@@ -336,6 +352,20 @@ module itb_walk_front
   assign mode_mu = i_job.mode inside {MODE_ROT180, MODE_ROT270, MODE_HMIRROR, MODE_ROT90_MX};
   assign mode_mv = i_job.mode inside {MODE_ROT90, MODE_ROT180, MODE_VFLIP, MODE_ROT90_MX};
 
+  // Mode, rotated extents and bases from flops, so the MAP step starts from no
+  // RAM output
+  always_ff @(posedge i_clk) begin
+    if (fe_state_r == FE_EDGE) begin
+      mode_t_r  <= mode_t;
+      mode_mu_r <= mode_mu;
+      mode_mv_r <= mode_mv;
+      wprime_r  <= i_info.wprime;
+      hprime_r  <= i_info.hprime;
+      base_r    <= i_job.dst.base;
+      base1_r   <= i_job.dst.base1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     logic       [TILEDIM_W-1:0] iw;
     logic       [TILEDIM_W-1:0] ih;
@@ -343,19 +373,19 @@ module itb_walk_front
     itb_coord_t                 b0;
     logic       [ADDR_HI_W-1:0] hi;
     logic       [ADDR_HI_W-1:0] hi1;
-    hi  = i_job.dst.base[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff_r[PACKOFF_W-1:ADDR_LO_W]);
-    hi1 = i_job.dst.base1[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff1_r[PACKOFF_W-1:ADDR_LO_W]);
-    iw  = mode_t ? th_r : tw_r;
-    ih  = mode_t ? tw_r : th_r;
-    a0  = mode_t ? dy0_r : dx0_r;
-    b0  = mode_t ? dx0_r : dy0_r;
+    hi  = base_r[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff_r[PACKOFF_W-1:ADDR_LO_W]);
+    hi1 = base1_r[ADDR_W-1:ADDR_LO_W] + ADDR_HI_W'(packoff1_r[PACKOFF_W-1:ADDR_LO_W]);
+    iw  = mode_t_r ? th_r : tw_r;
+    ih  = mode_t_r ? tw_r : th_r;
+    a0  = mode_t_r ? dy0_r : dx0_r;
+    b0  = mode_t_r ? dx0_r : dy0_r;
     if (fe_state_r == FE_MAP) begin
       iw_r           <= iw;
       ih_r           <= ih;
-      u0_r           <= mode_mu ? i_info.wprime - a0 - COORD_W'(iw) : a0;
-      v0_r           <= mode_mv ? i_info.hprime - b0 - COORD_W'(ih) : b0;
-      pack_lo_r      <= {1'b0, i_job.dst.base[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
-      pack1_lo_r     <= {1'b0, i_job.dst.base1[ADDR_LO_W-1:0]} + {1'b0, packoff1_r[ADDR_LO_W-1:0]};
+      u0_r           <= mode_mu_r ? wprime_r - a0 - COORD_W'(iw) : a0;
+      v0_r           <= mode_mv_r ? hprime_r - b0 - COORD_W'(ih) : b0;
+      pack_lo_r      <= {1'b0, base_r[ADDR_LO_W-1:0]} + {1'b0, packoff_r[ADDR_LO_W-1:0]};
+      pack1_lo_r     <= {1'b0, base1_r[ADDR_LO_W-1:0]} + {1'b0, packoff1_r[ADDR_LO_W-1:0]};
       pack_hi_r      <= hi;
       pack_hi_inc_r  <= hi + 1'b1;
       pack1_hi_r     <= hi1;
@@ -420,7 +450,7 @@ module itb_walk_front
   assign o_x1       = x1_r;
   assign o_y0       = y0_r;
   assign o_y1       = y1_r;
-  assign o_pack_x0  = x0_r - COORD_W'(extra_r);
+  assign o_pack_x0  = pack_x0_r;
   assign o_tw       = tw_r;
   assign o_th       = th_r;
   assign o_dx0      = dx0_r;
