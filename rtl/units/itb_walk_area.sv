@@ -8,6 +8,7 @@ module itb_walk_area
   import itb_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     // Front end steps
     input logic i_subset_step,
@@ -164,23 +165,24 @@ module itb_walk_area
   assign tile_h = i_rev_y ? LIM_W'(i_pos_y) - i_lim_y : i_lim_y - LIM_W'(i_pos_y);
 
   a_span_x_fits :
-  assert property (@(posedge i_clk) i_cut_step |-> $signed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_step |-> $signed(
       tile_w
   ) < $signed(
       LIM_W'(1 << SPAN_X_W)
   ));
   a_span_y_fits :
-  assert property (@(posedge i_clk) i_cut_step |-> $signed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_step |-> $signed(
       tile_h
   ) < $signed(
       LIM_W'(1 << SPAN_Y_W)
   ));
   a_union_in_range :
-  assert property (@(posedge i_clk) i_sum_step |-> union_area >= 0 && union_area <= $signed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sum_step |-> union_area >= 0 && union_area <= $signed(
       SUM_W'(group_r[0])
   ));
   a_steps_one_hot :
-  assert property (@(posedge i_clk) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_subset_step, i_cut_step, i_mul_step, i_group_step, i_sum_step}
   ));
 `endif

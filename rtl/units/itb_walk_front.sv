@@ -368,6 +368,7 @@ module itb_walk_front
   // Charge: the tile's pixels inside the clips, formed beside the steps above
   itb_walk_area u_area (
       .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_subset_step(fe_state_r == FE_CUT),
       .i_cut_step   (fe_state_r == FE_EDGE),
       .i_mul_step   (fe_state_r == FE_GRID),
