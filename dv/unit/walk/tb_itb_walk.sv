@@ -1,4 +1,4 @@
-// Walker bench: source geometry of every row segment against the sampling rules
+// Walker bench: source geometry of every row segment against the sampling rules, and tile charges
 module tb_itb_walk;
   import itb_pkg::*;
 
@@ -271,9 +271,11 @@ module tb_itb_walk;
   bit           row_slice        [PIPES];
   int           done_count;
 
+  string        cur_name;
   bit           cur_serial;
   longint       cur_side;
   longint       cur_clip_x0;
+  longint       cur_clip_y0;
   int           serial_tiles = 0;
   int           wide_leads = 0;
   int           wide_pieces = 0;
@@ -474,7 +476,8 @@ module tb_itb_walk;
              cur_side
              ));
       if ((first % cur_side != 0 && first != longint'(cur_job.dst.x) && first != cur_clip_x0) ||
-          (p.y0 % cur_side != 0 && longint'(p.y0) != longint'(cur_job.dst.y)))
+          (p.y0 % cur_side != 0 && longint'(p.y0) != longint'(cur_job.dst.y) &&
+           longint'(p.y0) != cur_clip_y0))
         fail($sformatf("serialized tile at (%0d, %0d) does not start on the grid", p.x0, p.y0));
       if (pair_dst && p.x0[0] != (first % cur_side != 0 && first > longint'(cur_job.dst.x)))
         fail($sformatf("serialized tile at x0 %0d: extra chroma column %0d", p.x0, p.x0[0]));
@@ -492,6 +495,8 @@ module tb_itb_walk;
         longint'(p.win.x1) != longint'(cur_job.dst.x) + cur_job.dst.w ||
         longint'(p.win.y1) != longint'(cur_job.dst.y) + cur_job.dst.h)
       fail("packer window is not the destination rect");
+    if (p.clip_en != cur_job.clip_en || p.clip != cur_job.clip)
+      fail("packer clips are not the job's");
     bpp = bits_per_px(cur_job.dst.fmt) / 8;
     want = longint'(cur_job.dst.base) + longint'(p.y0) * longint'(cur_job.dst.stride) + first * bpp;
     if (longint'(p.addr) != want) fail($sformatf("packer address %h, expected %h", p.addr, want));
@@ -759,7 +764,12 @@ module tb_itb_walk;
     if (r.last && p < 2 && !r.solid) close_tile(p, cur_expect[p]);
   endtask
 
+  int plan_tiles = 0;
+  int charge_tile_errors = 0;
+  int charge_job_errors = 0;
+
   always @(posedge clk) begin
+    longint want_written, tile_px_written;
     if (rst_n) begin
       // Read segments in stream order
       if (rdseg_valid && $test$plusargs("trace"))
@@ -788,13 +798,35 @@ module tb_itb_walk;
       if (packcmd_valid && packcmd_ready && packcmd.fence) fence_q.push_back(packcmd.tag);
       if (packcmd_valid && packcmd_ready && !packcmd.eoj && !packcmd.fence) begin
         tile_q.push_back(packcmd);
+        if (!job_packed) first_pack = packcmd;
+        job_packed = 1'b1;
         slice_q.push_back(cur_slice);
         if (cur_slice && longint'(packcmd.h) > slice_rows_seen)
           slice_rows_seen = longint'(packcmd.h);
         check_pack(packcmd);
         if (check_cols) note_column(packcmd);
         if (cur_job.mask_en && !cur_job.mask.solid) mask_q.push_back(packcmd);
-        job_written += dst_bytes(packcmd);
+        job_written += tile_written(cur_job, packcmd, tile_px_written);
+        mark_written(packcmd);
+      end
+
+      // Destination part of each tile's charge, as the plan leaves the front end
+      if (dut.tile_valid && !dut.tile_pack.eoj && !dut.tile_pack.fence) begin
+        want_written = tile_written(cur_job, dut.tile_pack, tile_px_written);
+        plan_tiles++;
+        if (longint'(dut.tile_bytes) != want_written) begin
+          charge_tile_errors++;
+          fail($sformatf(
+               "job %s tile at (%0d, %0d) size %0dx%0d charged %0d destination bytes, expected %0d",
+               cur_name,
+               dut.tile_pack.x0,
+               dut.tile_pack.y0,
+               dut.tile_pack.w,
+               dut.tile_pack.h,
+               dut.tile_bytes,
+               want_written
+               ));
+        end
       end
 
       // Rows wait until their segments have been seen, because the read
@@ -945,16 +977,100 @@ module tb_itb_walk;
   endfunction
 
   int job_count = 0;
+  bit job_packed;
+  itb_packcmd_t first_pack;
   longint job_read = 0;
   longint job_written = 0;
   longint job_charged = 0;
 
-  // Destination bytes of a tile, without the extra chroma column
-  function automatic longint dst_bytes(itb_packcmd_t p);
-    longint px;
-    px = (longint'(p.w) - ((cur_job.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? p.x0[0] : 0)) * p.h;
-    if (cur_job.dst.fmt == FMT_YUV420_2P) return px + px / 2;
-    return px * bits_per_px(cur_job.dst.fmt) / 8;
+  // Destination pixel written by a job: inside the window and, with any
+  // clip enabled, inside at least one enabled clip rect
+  function automatic bit dst_written(itb_job_t j, longint x, longint y);
+    longint x1, y1;
+    x1 = longint'(j.dst.x) + longint'(j.dst.w);
+    y1 = longint'(j.dst.y) + longint'(j.dst.h);
+    if (x1 > longint'(j.dst.surf_w)) x1 = longint'(j.dst.surf_w);
+    if (y1 > longint'(j.dst.surf_h)) y1 = longint'(j.dst.surf_h);
+    if (x < longint'(j.dst.x) || x >= x1 || y < longint'(j.dst.y) || y >= y1) return 0;
+    if (j.clip_en == '0) return 1;
+    for (int k = 0; k < 4; k++) begin
+      if (j.clip_en[k] && x >= longint'(j.clip[k].x0) && x < longint'(j.clip[k].x1) &&
+          y >= longint'(j.clip[k].y0) && y < longint'(j.clip[k].y1))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Columns and first row of a packer tile, without the extra chroma column
+  function automatic void tile_span(itb_job_t j, itb_packcmd_t p, output longint first,
+                                    output longint last, output longint top);
+    first = longint'(p.x0) + ((j.dst.fmt inside {FMT_YUV422, FMT_YUV420_2P}) ? longint'(p.x0[0]) : 0);
+    last = longint'(p.x0) + longint'(p.w);
+    top = p.yrev ? longint'(p.y0) - longint'(p.h) + 1 : longint'(p.y0);
+  endfunction
+
+  function automatic bit quad_written(itb_job_t j, longint x, longint y);
+    return dst_written(j, x, y) && dst_written(j, x + 1, y) && dst_written(j, x, y + 1) &&
+        dst_written(j, x + 1, y + 1);
+  endfunction
+
+  // Destination bytes the packer writes for a tile, pixel by pixel, and its
+  // written pixels. A 4:2:0 quad adds its chroma pair when all four of its
+  // pixels are written.
+  function automatic longint tile_written(itb_job_t j, itb_packcmd_t p, output longint px);
+    longint first, last, top, bottom, quads;
+    bit corner;
+    tile_span(j, p, first, last, top);
+    bottom = top + longint'(p.h);
+    px = 0;
+    quads = 0;
+    for (longint y = top; y < bottom; y++) begin
+      for (longint x = first; x < last; x++) begin
+        if (!dst_written(j, x, y)) continue;
+        px++;
+        corner = j.dst.fmt == FMT_YUV420_2P && x % 2 == 0 && y % 2 == 0;
+        if (corner && x + 1 < last && y + 1 < bottom && quad_written(j, x, y)) quads++;
+      end
+    end
+    return px * (bits_per_px(j.dst.fmt) / 8) + 2 * quads;
+  endfunction
+
+  // Written pixels of the packer tiles so far, each of which must be new
+  bit px_seen[longint];
+
+  task automatic mark_written(itb_packcmd_t p);
+    longint first, last, top, key;
+    int twice;
+    tile_span(cur_job, p, first, last, top);
+    twice = 0;
+    for (longint y = top; y < top + longint'(p.h); y++) begin
+      for (longint x = first; x < last; x++) begin
+        if (!dst_written(cur_job, x, y)) continue;
+        key = (y << COORD_W) + x;
+        if (px_seen.exists(key)) twice++;
+        px_seen[key] = 1'b1;
+      end
+    end
+    if (twice != 0)
+      fail($sformatf(
+           "job %s tile at (%0d, %0d) size %0dx%0d writes %0d pixels again",
+           cur_name,
+           p.x0,
+           p.y0,
+           p.w,
+           p.h,
+           twice
+           ));
+  endtask
+
+  // Pixels a job writes, counted over its window
+  function automatic longint job_pixels(itb_job_t j);
+    longint n;
+    n = 0;
+    for (longint y = longint'(j.dst.y); y < longint'(j.dst.y) + longint'(j.dst.h); y++)
+    for (longint x = longint'(j.dst.x); x < longint'(j.dst.x) + longint'(j.dst.w); x++)
+    if (dst_written(j, x, y)) n++;
+    return n;
   endfunction
 
   // Read bytes per pixel of a source: sub-byte formats count one, 4:2:0 two
@@ -985,7 +1101,7 @@ module tb_itb_walk;
       itb_fmt_e mask_fmt = FMT_A8, int mask_w = 0, int mask_h = 0, bit serial = 0,
       bit same_base = 0, int empty = 0, int abort_after = -1, bit same_queue = 0,
       bit check_rows = 0, bit src2_off = 0, int dst_offset = 0, int clip_left = 0,
-      int clip_right = 0, bit columns = 0);
+      int clip_right = 0, bit columns = 0, logic [3:0] clip_en = '0, itb_rect_t [3:0] clip = '0);
     itb_job_t j;
     int tiles_before;
     int waited;
@@ -1053,10 +1169,12 @@ module tb_itb_walk;
     if (wrap) cur_side = cur_side / 2;
     if (cur_side < 2 && dst_fmt inside {FMT_YUV422, FMT_YUV420_2P}) cur_side = 2;
 
+    j.clip_en = clip_en;
+    j.clip = clip;
+
     // Zero-area windows: no width, no height, a rect beyond the surface, a
     // clip beside the rect. Kind 5 is no zero-area window but a clip that starts
     // three pairs into the rect.
-    cur_clip_x0 = -1;
     case (empty)
       1: j.dst.w = '0;
       2: j.dst.h = '0;
@@ -1066,9 +1184,8 @@ module tb_itb_walk;
         j.clip[0] = '{x0: j.dst.x + j.dst.w, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
       end
       5: begin
-        j.clip_en   = 4'b0001;
-        j.clip[0]   = '{x0: j.dst.x + 14'd6, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
-        cur_clip_x0 = longint'(j.dst.x) + 6;
+        j.clip_en = 4'b0001;
+        j.clip[0] = '{x0: j.dst.x + 14'd6, y0: '0, x1: j.dst.surf_w, y1: j.dst.surf_h};
       end
       default: ;
     endcase
@@ -1081,8 +1198,22 @@ module tb_itb_walk;
           y1: j.dst.surf_h
       };
     end
+
+    // Near corner of the box around the enabled clips, where a serialized
+    // tile may start off the grid
+    cur_clip_x0 = -1;
+    cur_clip_y0 = -1;
+    for (int k = 0; k < 4; k++) begin
+      if (j.clip_en[k] && (cur_clip_x0 < 0 || longint'(j.clip[k].x0) < cur_clip_x0))
+        cur_clip_x0 = longint'(j.clip[k].x0);
+      if (j.clip_en[k] && (cur_clip_y0 < 0 || longint'(j.clip[k].y0) < cur_clip_y0))
+        cur_clip_y0 = longint'(j.clip[k].y0);
+    end
     job_count++;
-    cur_job = j;
+    cur_job  = j;
+    cur_name = name;
+    px_seen.delete();
+    job_packed = 1'b0;
     check_cols = columns;
     col_seen.delete();
     done_count = 0;
@@ -1114,7 +1245,10 @@ module tb_itb_walk;
     if (check_rows && slice_rows_seen != spec_slice_rows(j))
       fail($sformatf(
            "job %s slices of %0d rows, expected %0d", name, slice_rows_seen, spec_slice_rows(j)));
-    if (job_charged != job_read + job_written)
+    if (abort_after < 0 && px_seen.size() != job_pixels(j))
+      fail($sformatf("job %s wrote %0d pixels, expected %0d", name, px_seen.size(), job_pixels(j)));
+    if (job_charged != job_read + job_written) begin
+      charge_job_errors++;
       fail($sformatf(
            "job %s charged %0d bytes, moved %0d read and %0d written",
            name,
@@ -1122,6 +1256,7 @@ module tb_itb_walk;
            job_read,
            job_written
            ));
+    end
     for (int p = 0; p < PIPES; p++) begin
       if (seg_q[p].size() != 0)
         fail($sformatf("job %s left %0d segments on slot %0d", name, seg_q[p].size(), p));
@@ -1140,6 +1275,202 @@ module tb_itb_walk;
     if (columns) check_columns(name);
     check_cols = 0;
     $display("job %-28s tiles %0d rows %0d errors %0d", name, tiles_checked, rows_checked, errors);
+  endtask
+
+  // Clip jobs: walks, and rect sets built on eighths of the window
+  typedef enum int {
+    CLIP_SLICE,
+    CLIP_ROT90,
+    CLIP_BACK,
+    CLIP_SERIAL
+  } clip_walk_e;
+
+  localparam int COORD_TOP = (1 << COORD_W) - 1;
+  int clip_back_jobs = 0;
+
+  function automatic itb_rect_t make_rect(int x0, int y0, int x1, int y1);
+    itb_rect_t r;
+    r.x0 = COORD_W'((x0 < 0) ? 0 : (x0 > COORD_TOP) ? COORD_TOP : x0);
+    r.y0 = COORD_W'((y0 < 0) ? 0 : (y0 > COORD_TOP) ? COORD_TOP : y0);
+    r.x1 = COORD_W'((x1 < 0) ? 0 : (x1 > COORD_TOP) ? COORD_TOP : x1);
+    r.y1 = COORD_W'((y1 < 0) ? 0 : (y1 > COORD_TOP) ? COORD_TOP : y1);
+    return r;
+  endfunction
+
+  // Even edges where the destination needs them, rounded down
+  function automatic itb_rect_t even_rect(itb_rect_t r, bit pair, bit quad);
+    if (pair) begin
+      r.x0[0] = 1'b0;
+      r.x1[0] = 1'b0;
+    end
+    if (quad) begin
+      r.y0[0] = 1'b0;
+      r.y1[0] = 1'b0;
+    end
+    return r;
+  endfunction
+
+  function automatic int eighth(int origin, int size, int k);
+    return origin + size * k / 8;
+  endfunction
+
+  task automatic clip_shape(int shape, int dx, int dy, int dw, int dh, output string name,
+                            output logic [3:0] en, output itb_rect_t [3:0] r);
+    int ex[9], ey[9];
+    for (int k = 0; k <= 8; k++) begin
+      ex[k] = eighth(dx, dw, k);
+      ey[k] = eighth(dy, dh, k);
+    end
+    r = '0;
+    case (shape)
+      0: begin
+        name = "gap";
+        en   = 4'b0011;
+        r[0] = make_rect(ex[0], ey[0], ex[2], ey[8]);
+        r[1] = make_rect(ex[6], ey[0], ex[8], ey[8]);
+      end
+      1: begin
+        name = "overlap";
+        en   = 4'b0011;
+        r[0] = make_rect(ex[1], ey[1], ex[5], ey[5]);
+        r[1] = make_rect(ex[3], ey[3], ex[7], ey[7]);
+      end
+      2: begin
+        name = "nested";
+        en   = 4'b0111;
+        r[0] = make_rect(ex[1], ey[0], ex[7], ey[8]);
+        r[1] = make_rect(ex[2], ey[2], ex[5], ey[5]);
+        r[2] = make_rect(ex[3], ey[3], ex[4], ey[4]);
+      end
+      3: begin
+        name = "identical";
+        en   = 4'b1101;
+        r[0] = make_rect(ex[1], ey[1], ex[6], ey[7]);
+        r[2] = r[0];
+        r[3] = r[0];
+      end
+      4: begin
+        name = "cross";
+        en   = 4'b1111;
+        r[0] = make_rect(ex[3], ey[0], ex[5], ey[5]);
+        r[1] = make_rect(ex[3], ey[3], ex[5], ey[8]);
+        r[2] = make_rect(ex[0], ey[3], ex[5], ey[5]);
+        r[3] = make_rect(ex[3], ey[3], ex[8], ey[5]);
+      end
+      5: begin
+        name = "corners";
+        en   = 4'b0111;
+        r[0] = make_rect(ex[0], ey[0], ex[3], ey[4]);
+        r[1] = make_rect(ex[3], ey[4], ex[6], ey[8]);
+        r[2] = make_rect(ex[6], ey[0], ex[8], ey[4]);
+      end
+      6: begin
+        name = "outside";
+        en   = 4'b1111;
+        r[0] = make_rect(dx - 20, 0, ex[3], ey[4]);
+        r[1] = make_rect(ex[5], ey[6], dx + dw + 40, dy + dh + 20);
+        r[2] = make_rect(dx + dw + 10, ey[2], dx + dw + 30, ey[6]);
+        r[3] = make_rect(ex[2], 0, ex[4], dy + dh + 100);
+      end
+      7: begin
+        name = "all empty";
+        en   = 4'b1111;
+        r[0] = make_rect(ex[2], ey[2], ex[2], ey[6]);
+        r[1] = make_rect(ex[5], ey[1], ex[3], ey[6]);
+        r[2] = make_rect(ex[1], ey[4], ex[6], ey[4]);
+        r[3] = make_rect(ex[1], ey[5], ex[6], ey[2]);
+      end
+      8: begin
+        name = "empty and one";
+        en   = 4'b0111;
+        r[0] = make_rect(ex[1], ey[1], ex[4], ey[6]);
+        r[1] = make_rect(ex[6], ey[2], ex[6], ey[7]);
+        r[2] = make_rect(0, 0, 0, COORD_TOP);
+      end
+      9: begin
+        name = "enables off";
+        en   = 4'b0101;
+        r[0] = make_rect(ex[1], ey[1], ex[4], ey[4]);
+        r[1] = make_rect(0, 0, COORD_TOP, COORD_TOP);
+        r[2] = make_rect(ex[5], ey[3], ex[7], ey[8]);
+        r[3] = make_rect(16001, 9001, 3, 1);
+      end
+      10: begin
+        name = "none enabled";
+        en   = 4'b0000;
+        r[0] = make_rect(ex[2], ey[2], ex[3], ey[3]);
+        r[1] = make_rect(16001, 9001, 3, 1);
+        r[2] = make_rect(0, 0, 1, 1);
+        r[3] = make_rect(ex[4], ey[0], ex[4], ey[8]);
+      end
+      default: begin
+        name = "band";
+        en   = 4'b1000;
+        r[0] = make_rect(1, 1, 1, 1);
+        r[1] = make_rect(ex[2], ey[2], ex[3], ey[3]);
+        r[3] = make_rect(ex[0], ey[2], ex[8], ey[6]);
+      end
+    endcase
+  endtask
+
+  // A clip job onto a destination rect at (dx, dy), from an ARGB8888 source
+  // except when walking back, which needs a translation on the destination's
+  // own plane. A YUV420_2P translation never walks back, so that walk is
+  // serialized instead.
+  task automatic run_clip_job(string name, itb_fmt_e fmt, clip_walk_e walk, int dx, int dy, int dw,
+                              int dh, logic [3:0] en, itb_rect_t [3:0] clip);
+    bit pair, quad;
+    itb_surf_t src;
+    int x1, y1, box_x1, box_y1;
+    pair = fmt inside {FMT_YUV422, FMT_YUV420_2P};
+    quad = fmt == FMT_YUV420_2P;
+    for (int k = 0; k < 4; k++) if (en[k]) clip[k] = even_rect(clip[k], pair, quad);
+    if (walk == CLIP_BACK && quad) walk = CLIP_SERIAL;
+    case (walk)
+      CLIP_ROT90: begin
+        src = surface(FMT_ARGB8888, dh + 9, dw + 5, (dh + 9) * 4, 3, 1, dh, dw);
+        run_job(src, dw, dh, MODE_ROT90, STEP_ONE, STEP_ONE, 0, 0, name, fmt, dx, dy, FMT_A8, 0, 0,
+                0, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, en, clip);
+      end
+      CLIP_BACK: begin
+        src = surface(fmt, dx + dw + 8, dy + dh + 8, (dx + dw + 8) * 4, dx - 2, dy - 2, dw, dh);
+        run_job(src, dw, dh, MODE_IDENTITY, STEP_ONE, STEP_ONE, 0, 0, name, fmt, dx, dy, FMT_A8, 0,
+                0, 1, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, en, clip);
+
+        // The walk starts at the bottom right of the window cut by the clip box
+        x1 = dx + dw;
+        y1 = dy + dh;
+        box_x1 = 0;
+        box_y1 = 0;
+        for (int k = 0; k < 4; k++) begin
+          if (en[k] && int'(clip[k].x1) > box_x1) box_x1 = int'(clip[k].x1);
+          if (en[k] && int'(clip[k].y1) > box_y1) box_y1 = int'(clip[k].y1);
+        end
+        if (en != '0 && box_x1 < x1) x1 = box_x1;
+        if (en != '0 && box_y1 < y1) y1 = box_y1;
+        if (job_packed && (int'(first_pack.x0) + int'(first_pack.w) != x1 ||
+                           int'(first_pack.y0) + int'(first_pack.h) != y1))
+          fail($sformatf(
+               "job %s walks back from (%0d, %0d), not from (%0d, %0d)",
+               name,
+               int'(first_pack.x0) + int'(first_pack.w),
+               int'(first_pack.y0) + int'(first_pack.h),
+               x1,
+               y1
+               ));
+        if (job_packed) clip_back_jobs++;
+      end
+      CLIP_SERIAL: begin
+        src = surface(FMT_ARGB8888, 2 * dw + 9, 2 * dh + 5, (2 * dw + 9) * 4, 3, 1, 2 * dw, 2 * dh);
+        run_job(src, dw, dh, MODE_IDENTITY, 32'h0200_0000, 32'h0200_0000, 0, 0, name, fmt, dx, dy,
+                FMT_A8, 0, 0, 1, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, en, clip);
+      end
+      default: begin
+        src = surface(FMT_ARGB8888, dw + 9, dh + 5, (dw + 9) * 4, 3, 1, dw, dh);
+        run_job(src, dw, dh, MODE_IDENTITY, STEP_ONE, STEP_ONE, 0, 0, name, fmt, dx, dy, FMT_A8, 0,
+                0, 0, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, en, clip);
+      end
+    endcase
   endtask
 
   initial begin
@@ -1545,7 +1876,104 @@ module tb_itb_walk;
              column_fixups);
     if (column_fixups == 0) fail("no narrow last column met");
 
+    // Clip rect sets on every destination format and walk
+    for (int f = 0; f < 6; f++) begin
+      itb_fmt_e clip_fmts[6];
+      clip_walk_e walks[4];
+      string shape_name;
+      logic [3:0] en;
+      itb_rect_t [3:0] rects;
+      clip_fmts = '{FMT_ARGB8888, FMT_RGB565, FMT_RGB888, FMT_A8, FMT_YUV422, FMT_YUV420_2P};
+      walks = '{CLIP_SLICE, CLIP_ROT90, CLIP_BACK, CLIP_SERIAL};
+      for (int shape = 0; shape < 12; shape++) begin
+        foreach (walks[w]) begin
+          clip_shape(shape, 4, 2, 128, 48, shape_name, en, rects);
+          run_clip_job($sformatf("clip %s fmt %0d walk %0d", shape_name, clip_fmts[f], walks[w]),
+                       clip_fmts[f], walks[w], 4, 2, 128, 48, en, rects);
+        end
+
+        // Windows of two slice columns, forward and back
+        for (int w = 0; w < 2; w++) begin
+          clip_shape(shape, 4, 2, 560, 12, shape_name, en, rects);
+          run_clip_job($sformatf(
+                       "clip %s 560 wide fmt %0d walk %0d", shape_name, clip_fmts[f], walks[2*w]),
+                       clip_fmts[f], walks[2*w], 4, 2, 560, 12, en, rects);
+        end
+      end
+    end
+
+    // Left and right 160 columns of a 1280-wide rect, in slice columns both ways
+    begin
+      itb_rect_t [3:0] rects;
+      rects = '0;
+      rects[0] = make_rect(0, 0, 164, 30);
+      rects[1] = make_rect(1124, 0, 1284, 30);
+      run_clip_job("clip sides 1280", FMT_ARGB8888, CLIP_SLICE, 4, 2, 1280, 16, 4'b0011, rects);
+      run_clip_job("clip sides 1280 back", FMT_ARGB8888, CLIP_BACK, 4, 2, 1280, 16, 4'b0011, rects);
+      run_clip_job("clip sides 1280 yuv422", FMT_YUV422, CLIP_SLICE, 4, 2, 1280, 16, 4'b0011,
+                   rects);
+    end
+
+    // Random rect sets over random windows
+    for (int n = 0; n < 200; n++) begin
+      itb_fmt_e clip_fmts[6];
+      itb_fmt_e fmt;
+      clip_walk_e walk;
+      logic [3:0] en;
+      itb_rect_t [3:0] rects;
+      int used, dx, dy, dw, dh, x0, y0;
+      bit pair, quad;
+      clip_fmts = '{FMT_ARGB8888, FMT_RGB565, FMT_RGB888, FMT_A8, FMT_YUV422, FMT_YUV420_2P};
+      fmt = clip_fmts[$urandom_range(5)];
+      pair = fmt inside {FMT_YUV422, FMT_YUV420_2P};
+      quad = fmt == FMT_YUV420_2P;
+      walk = clip_walk_e'($urandom_range(3));
+      dw = $urandom_range(2, 300);
+      dh = $urandom_range(2, 70);
+      dx = $urandom_range(2, 40);
+      dy = $urandom_range(2, 9);
+      if (pair) begin
+        dw = (dw + 1) & ~1;
+        dx = dx & ~1;
+      end
+      if (quad) begin
+        dh = (dh + 1) & ~1;
+        dy = dy & ~1;
+      end
+      used = $urandom_range(1, 4);
+      en   = '0;
+      for (int k = 0; k < 4; k++) begin
+        if (k < used) begin
+          x0 = dx + $urandom_range(0, dw + 20) - 20;
+          y0 = dy + $urandom_range(0, dh + 10) - 10;
+          if ($urandom_range(7) == 0)
+            rects[k] = make_rect(x0, y0, x0 - $urandom_range(0, 8), y0 + $urandom_range(0, dh));
+          else if ($urandom_range(7) == 0)
+            rects[k] = make_rect(x0, y0, x0 + $urandom_range(0, dw), y0 - $urandom_range(0, 8));
+          else
+            rects[k] = make_rect(
+                x0, y0, x0 + $urandom_range(1, dw + 20), y0 + $urandom_range(1, dh + 10)
+            );
+          en[k] = $urandom_range(3) != 0;
+        end else begin
+          rects[k] = '{
+              x0: COORD_W'($urandom),
+              y0: COORD_W'($urandom),
+              x1: COORD_W'($urandom),
+              y1: COORD_W'($urandom)
+          };
+        end
+      end
+      run_clip_job($sformatf(
+                   "clip random %0d fmt %0d walk %0d rects %0d en %b", n, fmt, walk, used, en), fmt,
+                   walk, dx, dy, dw, dh, en, rects);
+    end
+
     if (tiles_checked == 0) fail("no tile checked");
+    $display("%0d tile charges checked, %0d tiles and %0d jobs charged wrongly", plan_tiles,
+             charge_tile_errors, charge_job_errors);
+    $display("%0d clip jobs walked back, %0d serialized tiles", clip_back_jobs, serial_tiles);
+    if (clip_back_jobs == 0) fail("no clip job walked back");
     $display("%0d tiles, %0d rows checked", tiles_checked, rows_checked);
     $display("wide 4:2:0 pattern rows %0d, later pieces %0d", wide_leads, wide_pieces);
     if (wide_leads == 0 || wide_pieces == 0) fail("no wide 4:2:0 pattern row wrapped");
