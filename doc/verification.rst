@@ -364,6 +364,33 @@ column_align            Lone 16-row copies from an ARGB8888 source onto destinat
                         per format the worst gap and the mean time from the doorbell to the completion record
 ======================  ==========================================================================================
 
+Scheduler charge of clipped tiles
+=================================
+
+A tile is charged its read beats times 32 and the destination bytes it
+writes, so the pixels of a tile that lie outside every enabled clip rect are
+not charged (interface specification, section "Scheduling"). Two tests judge
+the charge from outside. The QoS checker sees every tile charge, and the
+testbench counts each job's surface reads (ARID 1 to 5) and works out the
+bytes its clip rects let through from the specification.
+
+==================  ==============================================================================================
+Test                Jobs and checks
+==================  ==============================================================================================
+charge_clip_exact   78 jobs on queues 2, 7, 11 and 15, one at a time per queue. Twelve clip arrangements (none,
+                    one rect, two disjoint, overlapping, nested, identical, four rects, rects past the window and
+                    surface, empty rects beside a real one, empty rects only, rects disabled, two rects covering
+                    the window) on ARGB8888, RGB888, RGB565, A8, YUV422 and YUV420_2P destinations, through copy,
+                    fill, SRC_OVER with the destination read back and rotated copy, and six jobs about 1,100
+                    pixels wide with rects in three slices. Each job's tile charges must equal its surface read
+                    bytes plus its clipped destination bytes, and the sums per queue are printed
+charge_clip_share   Two best-effort queues of weight 4, each ring kept holding two 1280x720 ARGB8888 copies of
+                    stride 5,120, one queue's copies clipped to two rects, (0, 0)-(160, 720) and (1120, 0)-(1280,
+                    720). Reads answer after a fixed 200 cycles without back-pressure. Bytes moved (RD_BYTES plus
+                    WR_BYTES) are taken from cycle 10,000 for 300,000 cycles, and each queue must have 50% within
+                    5%. Seed 2 clips the other queue
+==================  ==============================================================================================
+
 The job behind a running one
 ============================
 
