@@ -2470,6 +2470,9 @@ package tb_itb_tests_pkg;
     // Tests of the drain before a halt with a younger descriptor fetch in flight
     `include "tb_itb_tests_drain.svh"
 
+    // Tests of fairness on slow mixed jobs
+    `include "tb_itb_tests_fair.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2549,6 +2552,7 @@ package tb_itb_tests_pkg;
           if (!known) run_qos_mark(name, known);
           if (!known) run_grid(name, known);
           if (!known) run_drain(name, known);
+          if (!known) run_fair(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
