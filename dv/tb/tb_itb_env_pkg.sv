@@ -352,7 +352,11 @@ package tb_itb_env_pkg;
         if ((any || id == 4) && tb_ref::reads_back(d) && surf_has(chroma_plane(d.dst), lo, hi)) return 1;
       end
       if ((any || id == 0) && lo >= (slot & ~64'h1F) && hi <= slot + DESC_BYTES) return 1;
-      if (!reads_surfaces || rejected || d.op == OP_FILL) return 0;
+      if (rejected) return 0;
+      if ((any || id == 0) && d.load_clut && lo >= d.table_addr && hi <= d.table_addr + 64'h400) return 1;
+      if ((any || id == 0) && d.load_coef && lo >= d.table_addr + 64'h400 && hi <= d.table_addr + 64'hA20)
+        return 1;
+      if (!reads_surfaces || d.op == OP_FILL) return 0;
       if ((any || id == 1) && tb_ref::reads_src1(d) && surf_has(d.src1, lo, hi)) return 1;
       if ((any || id == 3) && tb_ref::reads_src1(d) && !tb_ref::reads_src2(d) && !tb_ref::reads_back(d) &&
           surf_has(d.src1, lo, hi))
@@ -360,9 +364,6 @@ package tb_itb_env_pkg;
       if ((any || id == 3) && tb_ref::reads_src2(d) && surf_has(d.src2, lo, hi)) return 1;
       if ((any || id == 3) && tb_ref::reads_back(d) && surf_has(tb_ref::dst_plane(d), lo, hi)) return 1;
       if ((any || id == 5) && tb_ref::reads_mask(d) && surf_has(d.mask, lo, hi)) return 1;
-      if ((any || id == 0) && d.load_clut && lo >= d.table_addr && hi <= d.table_addr + 64'h400) return 1;
-      if ((any || id == 0) && d.load_coef && lo >= d.table_addr + 64'h400 && hi <= d.table_addr + 64'hA20)
-        return 1;
       return 0;
     endfunction
 

@@ -1,4 +1,4 @@
-// Tests of fairness on slow mixed jobs, included in tb_tests
+// Tests of fairness on slow mixed jobs and of the table load of a FILL, included in tb_tests
 
     localparam int FAIR_WIDTH = 1280;
     localparam int FAIR_HEIGHT = 720;
@@ -371,10 +371,52 @@
       foreach (queues[i]) abort_backlog(queues[i]);
     endtask
 
+    // A FILL onto YUV444 through the custom CSC loads the matrix with LOAD_COEF, and a
+    // copy after it uses that matrix without a load of its own
+    task automatic test_fill_table_load();
+      tb_desc list[$];
+      tb_desc d;
+      tb_surf_t dst;
+      longint unsigned tables;
+      int read_beats;
+      setup(3);
+      tables = table_block();
+      tb_scoreboard::id0_log.delete();
+      tb_scoreboard::id0_log_on = 1;
+
+      dst = dst_surface(FMT_YUV444, 16, 4, any_swizzle());
+      d = fill_job(with_rect(dst, 0, 0, 16, 4), tb_rng::word());
+      d.cscd = CSC_CUSTOM;
+      d.table_addr = tables;
+      d.load_coef = 1;
+      list.push_back(d);
+      dst = dst_surface(FMT_YUV444, 16, 4, any_swizzle());
+      d = copy_job(source_for(0, 16, 4, any_swizzle()), with_rect(dst, 0, 0, 16, 4));
+      d.cscd = CSC_CUSTOM;
+      list.push_back(d);
+      run_jobs(3, list);
+
+      // Every beat of the coefficient part of the block is read
+      read_beats = 0;
+      for (longint unsigned beat = tables + 64'(TBL_HCOEF); beat < tables + 64'(TBL_BYTES); beat += 32) begin
+        bit seen;
+        seen = 0;
+        foreach (tb_scoreboard::id0_log[i])
+          if (beat >= tb_scoreboard::id0_log[i].addr &&
+              beat < tb_scoreboard::id0_log[i].addr + 64'(32 * tb_scoreboard::id0_log[i].beats))
+            seen = 1;
+        if (seen) read_beats++;
+        else tb_run::fail($sformatf("table block beat at +0x%03h never read under LOAD_COEF", beat - tables));
+      end
+      tb_scoreboard::id0_log_on = 0;
+      $display("  %0d beats of the table block read", read_beats);
+    endtask
+
     task automatic run_fair(string name, output bit known);
       known = 1'b1;
       case (name)
         "perf_fairness_slow": test_perf_fairness_slow();
+        "fill_table_load": test_fill_table_load();
         default: known = 1'b0;
       endcase
     endtask
