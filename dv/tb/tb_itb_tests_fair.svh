@@ -149,9 +149,7 @@
       d.brush_ox = int'(tb_rng::range(0, 7));
       d.brush_oy = int'(tb_rng::range(0, 7));
       d.dither = tb_rng::chance(50);
-      // The custom CSC is left to jobs that read, since the table block reads of a FILL
-      // fall outside what the scoreboard lets a FILL read
-      if (is_yuv(dst_fmt)) d.cscd = 4'(tb_rng::range(0, (d.op == OP_FILL) ? 6 : 7));
+      if (is_yuv(dst_fmt)) d.cscd = 4'(tb_rng::range(0, 7));
       uses_clut = d.op != OP_FILL && (d.src1.fmt == FMT_CLUT8 || (d.src2_en && !d.src2_is_dst &&
                                                                   d.src2.fmt == FMT_CLUT8));
       uses_coef = d.filt != 0 || d.csc1 == CSC_CUSTOM || d.csc2 == CSC_CUSTOM || d.cscd == CSC_CUSTOM;
