@@ -5,8 +5,13 @@
     localparam int FAIR_DEPTH = 2;
     localparam int FAIR_QUIET = 2000;
 
+    // Jobs a fairness ring is fed with
+    localparam int FAIR_MIX = 0;
+    localparam int FAIR_LARGE_TILE = 1;
+
     int              fair_rejected;
     longint unsigned fair_tables[QUEUES];
+    int              fair_kind[QUEUES];
 
     function string source_label(int fmt);
       case (fmt)
@@ -162,6 +167,36 @@
       return d;
     endfunction
 
+    // A Porter-Duff blend of two unscaled CLUT8 sources with an A8 mask onto ARGB8888, which
+    // moves about 7 bytes per pixel, so its tiles carry the largest charges of the mix
+    function tb_desc large_tile_job(int q);
+      tb_desc d;
+      tb_surf_t dst;
+      if (fair_tables[q] == 0) fair_tables[q] = table_block(1);
+      dst = dst_surface(FMT_ARGB8888, FAIR_WIDTH, FAIR_HEIGHT, any_swizzle());
+      dst = with_rect(dst, 0, 0, FAIR_WIDTH, FAIR_HEIGHT);
+      dst.premul = tb_rng::chance(70);
+      d = blend_job(fair_source(FMT_CLUT8, 0, STEP_ONE, STEP_ONE), fair_source(FMT_CLUT8, 0, STEP_ONE, STEP_ONE),
+                    dst, tb_rng::chance(50) ? PD_SRC_OVER : int'(tb_rng::range(0, PD_RULES - 1)));
+      d.src1.premul = tb_rng::chance(50);
+      d.src2.premul = tb_rng::chance(50);
+      d.galpha = tb_rng::chance(50) ? 8'hFF : 8'(tb_rng::range(0, 255));
+      d.mask = fair_source(FMT_A8, 0, STEP_ONE, STEP_ONE);
+      d.mask_en = 1;
+      d.fix_inverses();
+      d.table_addr = fair_tables[q];
+      d.load_clut = 1;
+      d.fence_waive = 1;
+      return d;
+    endfunction
+
+    function tb_desc fair_job(int q);
+      case (fair_kind[q])
+        FAIR_LARGE_TILE: return large_tile_job(q);
+        default: return slow_mixed_job(q);
+      endcase
+    endfunction
+
     function string slow_job_label(tb_desc d);
       string text;
       string kinds[3];
@@ -192,7 +227,7 @@
       while (feeding && tb_run::errors == 0) begin
         added = 0;
         while (h.queues[q].open.size() < depth) begin
-          job = h.submit(q, slow_mixed_job(q));
+          job = h.submit(q, fair_job(q));
           fed[q].push_back(job);
           $display("  queue %0d %s at cycle %0d: %s", q, job.name(), vif.cycle, slow_job_label(job.d));
           added = 1;
@@ -289,8 +324,8 @@
     endtask
 
     // Four best-effort queues weighted 8:4:2:1 as in perf_fairness, each ring holding two
-    // 1280x720 jobs of the slow mix. No floor applies to the bytes moved.
-    task automatic test_perf_fairness_slow();
+    // 1280x720 jobs of the kind fair_kind gives it. No floor applies to the bytes moved.
+    task automatic fairness_slow(string label);
       int queues[4] = '{1, 6, 12, 14};
       int weights[4] = '{8, 4, 2, 1};
       longint unsigned start_bytes[4];
@@ -346,13 +381,13 @@
         moved[i] = end_bytes[i] - start_bytes[i];
         total += moved[i];
       end
-      $display("PERF fairness_slow_window cycles %0d to %0d", start, start + window);
+      $display("PERF %s_window cycles %0d to %0d", label, start, start + window);
       foreach (queues[i]) begin
         bit met;
         share = 100.0 * real'(moved[i]) / real'((total != 0) ? total : 1);
         weighted = 100.0 * real'(weights[i]) / 15.0;
         met = share >= 0.95 * weighted && share <= 1.05 * weighted;
-        $display("PERF fairness_slow_share_w%0d %0.2f %% target %0.2f%s", weights[i], share, weighted,
+        $display("PERF %s_share_w%0d %0.2f %% target %0.2f%s", label, weights[i], share, weighted,
                  perf_verdict(met));
         $display("  queue %0d weight %0d moved %0d bytes and completed %0d jobs in the window, largest tile charge %0d B",
                  queues[i], weights[i], moved[i], jobs_done[i], tb_qos_stats::largest_tile[queues[i]]);
@@ -360,10 +395,11 @@
           tb_run::fail($sformatf("weight-%0d share %0.2f %% is outside 5%% of %0.2f %%", weights[i], share,
                                  weighted));
       end
-      $display("PERF fairness_slow_moved %0.1f B/clk", real'(total) / real'(window));
-      $display("PERF fairness_slow_step_w1 %0d B, largest of %0d runs between %0d-cycle quiet stretches",
+      $display("PERF %s_moved %0.1f B/clk", label, real'(total) / real'(window));
+      $display("PERF %s_step_w1 %0d B, largest of %0d runs between %0d-cycle quiet stretches", label,
                step, steps, FAIR_QUIET);
-      $display("PERF fairness_slow_rejected %0d jobs target 0%s", fair_rejected, perf_verdict(fair_rejected == 0));
+      $display("PERF %s_rejected %0d jobs target 0%s", label, fair_rejected,
+               perf_verdict(fair_rejected == 0));
       if (tb_run::errors > 0) return;
 
       foreach (queues[i]) abort_backlog(queues[i]);
@@ -410,10 +446,24 @@
       $display("  %0d beats of the table block read", read_beats);
     endtask
 
+    task automatic test_perf_fairness_slow();
+      fair_kind = '{default: FAIR_MIX};
+      fairness_slow("fairness_slow");
+    endtask
+
+    // The weight-1 queue runs only the large-tile blend, whose charge is the largest part of
+    // its share when the other queues move few bytes per clock
+    task automatic test_perf_fairness_slow_tile();
+      fair_kind = '{default: FAIR_MIX};
+      fair_kind[14] = FAIR_LARGE_TILE;
+      fairness_slow("fairness_slow_tile");
+    endtask
+
     task automatic run_fair(string name, output bit known);
       known = 1'b1;
       case (name)
         "perf_fairness_slow": test_perf_fairness_slow();
+        "perf_fairness_slow_tile": test_perf_fairness_slow_tile();
         "fill_table_load": test_fill_table_load();
         default: known = 1'b0;
       endcase
