@@ -2487,6 +2487,9 @@ package tb_itb_tests_pkg;
     // Tests of the scheduler charge on clipped jobs
     `include "tb_itb_tests_charge.svh"
 
+    // Tests of fairness on slow mixed jobs
+    `include "tb_itb_tests_fair.svh"
+
     // Watchdog budget of a test in cycles, several times its usual length
     function longint unsigned cycle_budget(string name);
       if (name.substr(0, 4) == "perf_") return 1_500_000;
@@ -2567,6 +2570,7 @@ package tb_itb_tests_pkg;
           if (!known) run_grid(name, known);
           if (!known) run_drain(name, known);
           if (!known) run_charge(name, known);
+          if (!known) run_fair(name, known);
           if (!known) tb_run::fail($sformatf("unknown test %s", name));
         end
       endcase
