@@ -1718,11 +1718,12 @@ Rotation by 90 with 2:1 down from 4:2:0, 2.8        Bursts in flight under the q
 Real-time doorbell to first read, 2,500 cycles      Descriptor about 260, tables about 250, the tile in unpack    Real-time fetch priority, at most two tiles per pipe ahead, fixed plane rings, about 1,800 expected
                                                     at most about 1,024, first data of the queued tile about 250
 Shares 8:4:2:1 within 5% over 300,000 cycles        A queue's error is the change of its deficit over the         Exact byte charge at dispatch, tiles near 16 KB moved,
-                                                    window. The weight-1 queue's is up to 25 KB (a 16 KB read     every refill kept by a queue whose ring holds work, the
-                                                    tile with 4 KB of writes, and a quantum), and the other       turn kept while the deficit is positive, shares measured
-                                                    queues move the total by about 130 KB, so about 32 B per      directly
-                                                    clock must be moved. Banks of rings of short jobs move
-                                                    the total further
+                                                    window. The weight-1 queue's is up to one tile and a          every refill kept by a queue whose ring holds work, the
+                                                    quantum: 33 KB for a slice that reads 16 KB and writes 16     turn kept while the deficit is positive, shares measured
+                                                    KB, 25 KB for a tile of 16 KB read and 4 KB written. 5% of    directly. Met where the mix moves enough bytes, missed on
+                                                    the weight-1 share is 1,000 bytes per B/clk moved, so the     slow mixes with large weight-1 tiles
+                                                    mix must move 25 to 33 B per clock. Banks of rings of
+                                                    short jobs move the total further
 Pattern repeat of a narrow source, 2 pixels per     Reading every wrapped piece as a segment costs a beat per     Rects up to 64 pixels read once per tile row and replayed by
 clock for ARGB8888 of any width                     output pixel for a 1-pixel source                             the unpack, wider rects in pieces of 65 or more pixels
 ==================================================  ============================================================  ==============================================================

@@ -50,7 +50,8 @@ Formats                           Every source and destination format, swizzles,
 Color                             CSC presets both ways, custom matrix, chroma filters, dither           Each preset, dither on each reduced format and edge replication of chroma
 Composition                       The 13 Porter-Duff rules, global and mask alpha, straight output,      Each rule with alpha 0, 255 and between, and each ROP3 source dependence
                                   ROP2, ROP3 with brush origin, fill
-Tables                            CLUT and coefficient loads on one and several queues                   More than 16 loads on a queue and two queues with different tables interleaved
+Tables                            CLUT and coefficient loads on one and several queues, a fill that      More than 16 loads on a queue and two queues with different tables interleaved
+                                  loads a custom destination matrix (``fill_table_load``)
 Jobs                              Ring wrap, full ring, fence and waiver, IRQ enable, ENABLE cleared     Each job state seen in STATUS, a waived fence with either job faulting
 Faults                            Read and write errors on each stream, descriptor and record faults,    Each syndrome code, abort in each state and resume with ENABLE 0 and 1
                                   every validation code, abort, resume, abort in each cycle around
@@ -61,7 +62,11 @@ Faults                            Read and write errors on each stream, descript
 Isolation                         Stream ID changed mid-job, a fault on one queue while others run       Every transaction's stream ID and AxPROT, no stall of other queues
 Performance                       Copy, fill, SRC_OVER, rotation from 4:2:0, 8:4:2:1 shares on long      Each target of the specification, reported with the bytes moved
                                   waived jobs and on fenced jobs of one to six tiles, real-time
-                                  latency under 1/16 downscales
+                                  latency under 1/16 downscales. In ``make perf`` only, the shares
+                                  on 1280x720 jobs of every operation and format
+                                  (``perf_fairness_slow``), and the same with the weight-1 ring
+                                  holding CLUT8 blends under a mask, whose tiles carry the largest
+                                  charges (``perf_fairness_slow_tile``)
 ================================  =====================================================================  ============================================================================
 
 The unit benches in ``dv/unit`` cover itb_rot (every ordered pair of modes

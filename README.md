@@ -178,12 +178,14 @@ read latency and no back-pressure.
 | SRC_OVER of two sources 1280x720, seeds 1 to 5 as above, seed 3 with the sources at 0x874 and 0xFEC (`make perf`, `perf_src_over`, at bf3c4a2) | 3.80, 3.81, 3.80, 3.79 and 3.78 px/clk | 3.4 |
 | 90-degree rotation with 2:1 downscale from two-plane 4:2:0 (`make perf`, `perf_rotate_420`, `perf_rotate_420_unaligned`, at cff5c37, and the two tests run alone at 42253f4 and bf3c4a2) | 3.72 px/clk aligned, 2.90 at an unaligned x | 2.8 |
 | The same job from an ARGB8888 source (`make perf`, `perf_rotate`, `perf_rotate_unaligned`, at cff5c37) | 1.99 px/clk aligned, 1.59 at an unaligned x | none, the read port caps ARGB8888 at 2.0 |
-| 8:4:2:1 best-effort shares over 300,000 cycles (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| 8:4:2:1 best-effort shares over 300,000 cycles on a mix of ARGB8888 copies, fills, SRC_OVER, rotations and downscales that moves at least 21 B/clk, the rate below which the test fails (`make test`, `perf_fairness` seed 1, at f2a295b) | 53.44 / 26.63 / 13.26 / 6.67 %, 31.4 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 2 (`make test` at 0221a16, `make perf` after it) | 53.35 / 26.66 / 13.30 / 6.69 %, 30.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 3 (`make test` at 0221a16, `make perf` after it) | 53.31 / 26.68 / 13.36 / 6.66 %, 31.0 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness` seed 4 (`make test` at 0221a16, `make perf` after it) | 53.34 / 26.72 / 13.34 / 6.59 %, 30.5 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
-| The same on fenced jobs of one to six tiles (`make test`, `perf_fairness_short` seed 1, at f2a295b) | 53.25 / 26.63 / 13.35 / 6.77 %, 23.6 B/clk moved (27.6 before the best-effort hold) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same on fenced jobs of one to six tiles, a mix moving at least 21 B/clk (`make test`, `perf_fairness_short` seed 1, at f2a295b) | 53.25 / 26.63 / 13.35 / 6.77 %, 23.6 B/clk moved (27.6 before the best-effort hold) | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same, `perf_fairness_short` seeds 2, 3 and 4 (`make test` at 0221a16, `make perf` after it) | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same on 1280x720 jobs drawn from every operation, source and destination format, some scaled or rotated, with no bytes-per-clock floor (`make perf`, `perf_fairness_slow` seeds 1 to 8, at cc31dc2) | every share within 5% on every seed, weight-1 6.43 to 6.69 %, 8.4 to 18.3 B/clk moved, weight-1 tiles of 2.9 to 20.8 KB | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
+| The same with the weight-1 ring holding only blends of two CLUT8 sources under an A8 mask onto ARGB8888, 29,440-byte tiles (`make perf`, `perf_fairness_slow_tile` seeds 1 to 6, at cc31dc2) | weight-1 6.65, 6.88 and 6.44 % at 11.8, 9.1 and 18.3 B/clk on seeds 1 to 3; 6.16, 6.21 and 6.29 % at 15.9, 17.3 and 18.7 B/clk on seeds 4 to 6; missed, see known issues | within 5% of 6.67 % (6.33 %) |
 | Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b and cff5c37; 555 alone at bf3c4a2, with WR_CAP) | 544 cycles worst of 16 | 2,500 |
 | The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37; 583 alone at bf3c4a2, with WR_CAP) | 564 cycles worst of 16 | 2,500 |
 | A best-effort queue in CAP beside three backlogged queues weighted 8:4:2, 300,000 cycles (`make test`, `qos_cap_fairness` seeds 1 to 4, at b6b9cda) | the three within 0.9% of their 8:4:2 shares; the capped queue's bytes reach at most 86.8 to 97.2% of BW_RATE x cycles / 256 + BW_DEPTH + its largest tile charge; 30.2 to 31.4 B/clk moved, longest stretch without traffic 227 to 358 cycles | shares within 5%, capped bytes within the bound, engine busy |
@@ -419,6 +421,23 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   an ABORT or a bus error, up to the next end-of-job marker of each job
   parity, are checked against a range and not an exact value, because the
   cycle in which the write DMA takes the abort cannot be seen from outside.
+- The 8:4:2:1 fairness target is met only where the engine moves enough bytes
+  for one tile to be a small part of the weight-1 share. A queue's error over
+  the window is up to one tile charge plus a quantum, and 5% of the weight-1
+  share over 300,000 cycles is 1,000 bytes for every byte per clock moved, so
+  the weight-1 queue can miss whenever the engine moves fewer than about
+  (T + 1,024) / 1,000 B/clk, T being that queue's largest tile charge. For
+  the 512x8 slices of a blend of two CLUT8 sources under an A8 mask onto
+  ARGB8888 (29,440 bytes, 16 KB of them written) that is about 30 B/clk.
+  `perf_fairness_slow_tile` (`make perf` at cc31dc2) gives the weight-1
+  queue such blends beside a slow mix of every operation and format, and the
+  weight-1 share was 6.16, 6.21 and 6.29 % at 15.9, 17.3 and 18.7 B/clk on
+  seeds 4 to 6, against the 6.33 % that 5% of 6.67 % allows. Seeds 1 to 3 met
+  it at 9.1 to 18.3 B/clk, and `perf_fairness_slow` seeds 1 to 8, whose
+  weight-1 tiles were 2.9 to 20.8 KB, met every share at 8.4 to 18.3 B/clk.
+  The shares of long runs hold. Meeting the target on slow mixes would need
+  tiles well below the present 16 KB read and 16 KB write bounds, which costs
+  the throughput targets their tiles, so the miss is listed and not mended.
 - WR_CAP keeps write entries for other queues but does not keep their write
   bandwidth. In `qos_wr_cap` seed 1 (`make test`) a queue writing beside a
   queue whose writes go to a slow address range wrote 3.73 B/clk with the slow
