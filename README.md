@@ -90,9 +90,10 @@ Built and exercised by the top-level tests:
 - Porter-Duff (13 rules) on premultiplied or straight operands with global and
   mask alpha, held to 1 LSB of double precision, ROP3 with an 8x8 brush, and
   fill.
-- Up to four clip rectangles, completion records written only after every
-  write response of the job, and an ABORT that meets a record decided by a
-  fixed cycle rule.
+- Up to four clip rectangles, whose tiles are charged to the scheduler and
+  the byte buckets only for the pixels the rectangles let through,
+  completion records written only after every write response of the job,
+  and an ABORT that meets a record decided by a fixed cycle rule.
 - Read port with 96 outstanding 128-byte bursts and buffer space reserved
   before every request; write port with 32 outstanding bursts.
 - Read and write bus errors, illegal descriptors and software abort end only
