@@ -245,8 +245,9 @@ unit with RAM macros and 50 ps to one without. Hold is timed without hold
 buffers and with the minimum input delay of -10 ps, and every negative hold
 path starts at an input or ends at a RAM macro pin, which clock-tree
 synthesis repairs. Every row was synthesized and timed at the commit it names
-(`make synth` and `make sta`, each with `JOBS=1`), which holds the unit's
-present RTL. The constraints, the margin and the history of
+(`make synth` and `make sta`, each with `JOBS=1`, and `JOBS=2` for
+itb_walk), which holds the unit's present RTL. After 196d095 itb_walk_area
+gained only a reset input for its assertions, which synthesis does not read. The constraints, the margin and the history of
 each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 
 | Unit | Cells | Area (um2) | RAM macros | Worst setup slack, slow corner | With placement margin | Worst hold slack, fast corner | RTL |
@@ -255,7 +256,7 @@ each figure are explained in [doc/implementation.rst](doc/implementation.rst).
 | itb_desc | 68,092 | 35,515 | 8 | +269 ps at the abort flags `aborted_r`, from the ring's oldest-job register `o_old` | +169 ps | -80 ps | 52380c4 |
 | itb_sched | 21,211 | 2,446 | 0 | +151 ps at the armed grant mask `armed_r` | +101 ps | -28 ps | 93aec6b |
 | itb_qos | 12,764 | 1,546 | 0 | +172 ps at the descriptor and record charge sums `bus_sum_r` | +122 ps | -29 ps | 93aec6b |
-| itb_walk | 202,003 | 33,837 | 38 | +144 ps at the mapping span's vertical extent `ext_v_lo_r`, from the plan's `o_feed_ih` | +44 ps | -80 ps | 887f324 |
+| itb_walk | 222,811 | 35,759 | 38 | +144 ps at the mapping span's vertical extent `ext_v_lo_r`, from the plan's `o_feed_ih`; the clip area count of the charge (itb_walk_area, 21,578 cells) keeps +385 ps | +44 ps | -80 ps | 196d095 |
 | itb_rdma | 79,051 | 25,197 | 53 | +166 ps at the descriptor charge `o_desc_charge_valid` | +66 ps | -33 ps | 9c2580a |
 | itb_unpack | 273,846 | 39,987 | 27 | +128 ps at the window's beat slot `o_first` of itb_unpack_slots, from `i_px_ready` | +28 ps | -80 ps | d3fd2f8 |
 | itb_unpack_mask | 27,058 | 3,512 | 0 | +168 ps at `o_row_ready` | +118 ps | -20 ps | 93aec6b |
@@ -330,7 +331,7 @@ run.
 | itb_desc | 68,092 | 52380c4 | pass | pass | pass | pass | 184 s |
 | itb_sched | 21,211 | b066df3 | pass | pass | pass | pass | 101 s |
 | itb_qos | 12,764 | 796755c | pass | pass | pass | pass | 82 s |
-| itb_walk | 202,003 | 887f324 | pass | pass | pass | pass | 745 s |
+| itb_walk | 222,811 | 196d095 | pass | pass | pass | pass | 445 s |
 | itb_rdma | 79,051 | b066df3 | pass | pass | pass | pass | 205 s |
 | itb_unpack | 273,846 | d3fd2f8 | pass | pass | pass | pass | 880 s |
 | itb_unpack_mask | 27,058 | 0221a16 | pass | pass | pass | pass | 145 s |
