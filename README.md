@@ -440,6 +440,13 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   The shares of long runs hold. Meeting the target on slow mixes would need
   tiles well below the present 16 KB read and 16 KB write bounds, which costs
   the throughput targets their tiles, so the miss is listed and not mended.
+- A job whose enabled clip rects are all empty still reads its sources over
+  its whole window, because the walker cuts tiles by the window and the
+  bounding box of the enabled rects, and an empty rect can still widen that
+  box. In `charge_clip_exact` (`make test`) a read-back blend of this kind
+  read 59,456 bytes and wrote none. The tiles are charged those reads and no
+  destination bytes, as the specification says. Accepted, because nothing is
+  written wrongly and no target applies.
 - WR_CAP keeps write entries for other queues but does not keep their write
   bandwidth. In `qos_wr_cap` seed 1 (`make test`) a queue writing beside a
   queue whose writes go to a slow address range wrote 3.73 B/clk with the slow
