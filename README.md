@@ -361,9 +361,10 @@ layout-table` reads its row. "Change" is the setup slack lost or gained from
 `make sta` to the routed block. "Input hold" times the block's inputs against
 a driver clocked at the least insertion of the blocks in this table (that of
 itb_qos) plus 20 ps (`syn/layout.tcl`). Every row was laid out at the commit
-it names, whose RTL of that block is the present one, under the minimum input
-delay of -10 ps, and the rows of 887f324, d2fe20d and 52380c4 with the hold
-repair allowed up to 40% of the block's instances in buffers
+it names, whose RTL of that block is the present one (for itb_walk_front up to
+the reset input of itb_walk_area's assertions, which synthesis does not
+read), under the minimum input delay of -10 ps, and the rows of 887f324,
+d2fe20d, 52380c4 and 196d095 with the hold repair allowed up to 40% of the block's instances in buffers
 (`syn/repair.tcl`). Blocks whose ports do not fit around a die of 40% ran at a
 lower utilization (`CORE_UTILIZATION`): itb_qos at 20%, itb_desc_fault at 25%,
 itb_walk_front and itb_walk_intake at 30%. Every block but itb_rdma_stream
@@ -377,7 +378,7 @@ itb_desc_fault close in full, the others do not (Known issues).
 | itb_rot | 93aec6b | 12,750 | 3,926 | 8 | +266 ps | +243.0 ps | -23 ps | +44.9 ps | +356.0 ps | +4.2 ps | 0 | 173 to 226 ps | 105 to 134 ps | +12.4 ps | -2.9 ps |
 | itb_walk_cmds | 93aec6b | 35,479 | 5,410 | 0 | +116 ps | +36.6 ps | -79 ps | +36.7 ps | +270.5 ps | +1.8 ps | 0 | 207 to 244 ps | 121 to 147 ps | -20.9 ps | -22.6 ps |
 | itb_unpack_mask | 93aec6b | 26,950 | 3,529 | 0 | +168 ps | +122.5 ps | -46 ps | +47.9 ps | +300.4 ps | +5.6 ps | 0 | 174 to 208 ps | 103 to 126 ps | +23.9 ps | -0.5 ps |
-| itb_walk_front | 887f324 | 10,024 | 1,161 | 0 | -172 ps | -196.2 ps | -24 ps | +52.1 ps | +131.6 ps | +7.8 ps | 0 | 112 to 130 ps | 63 to 76 ps | +102.8 ps | +51.1 ps |
+| itb_walk_front | 196d095 | 31,976 | 3,940 | 0 | +129 ps | +56.9 ps | -72 ps | +24.9 ps | +262.8 ps | +0.9 ps | 0 | 195 to 238 ps | 115 to 145 ps | -7.3 ps | -7.6 ps |
 | itb_walk_intake | 887f324 | 8,095 | 945 | 0 | +168 ps | +197.9 ps | +30 ps | +41.6 ps | +340.0 ps | +3.5 ps | 0 | 116 to 140 ps | 63 to 81 ps | +83.9 ps | +42.3 ps |
 | itb_unpack_csc_lane | d2fe20d | 14,435 | 1,705 | 0 | +305 ps | +171.6 ps | -133 ps | +43.1 ps | +381.4 ps | +5.4 ps | 0 | 118 to 143 ps | 66 to 85 ps | +81.6 ps | +39.8 ps |
 | itb_desc_fault | 52380c4 | 14,537 | 1,538 | 0 | +325 ps | +18.9 ps | -306 ps | +46.4 ps | +369.3 ps | +7.5 ps | 0 | 117 to 141 ps | 64 to 79 ps | +89.4 ps | +47.7 ps |
@@ -628,28 +629,27 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
 - The release sign-off of `make pnr` is not met (Implementation on ASAP7).
   Nine blocks have been laid out under the minimum input delay of -10 ps:
   itb_qos, itb_rot, itb_walk_cmds, itb_unpack_mask and itb_rdma_stream at
-  93aec6b, itb_walk_front and itb_walk_intake at 887f324,
-  itb_unpack_csc_lane at d2fe20d and itb_desc_fault at 52380c4. Of these only
+  93aec6b, itb_walk_intake at 887f324, itb_unpack_csc_lane at d2fe20d,
+  itb_desc_fault at 52380c4 and itb_walk_front at 196d095. Of these only
   itb_walk_intake, itb_unpack_csc_lane and itb_desc_fault close in full.
-  - itb_walk_front misses its output budget by 196.2 ps at the slow corner
-    (`make pnr` at 887f324, -147.0 ps at b908d73 before the walker change),
-    from `pack1_lo_r` through the 40-bit add of the pack address into
-    `o_pack_addr1`, which arrives about 643 ps after its clock edge against
-    the 450 ps that the constraints give a driving unit. Between its own flops
-    it keeps +81.4 ps. Inside itb_walk the receiving logic has room, and `make
-    sta UNIT=itb_walk` keeps +144 ps, but the block does not meet the port
-    budgets on which the unit-by-unit sign-off rests. The pack address is to be
-    registered after its add in a later release.
+  - itb_walk_front meets setup and hold between its own flops and at its
+    outputs at both corners (`make pnr` at 196d095, +56.9 ps at the slow
+    corner), but misses hold at its inputs by 7.3 ps at the slow corner and
+    7.6 ps at the fast corner, on the clip fields of the job RAM into the
+    window-cut rects `u_area/single_r`, which pass one compare and select
+    before their flops. It lost 72 ps of setup from `make sta`. One layout
+    at this RTL was run, so the input hold miss is listed and not yet
+    repaired.
   - itb_unpack_csc_lane lost 133 ps of setup from `make sta` and
     itb_desc_fault 306 ps (on the buffering of `i_beat_tag` across a die of
     25%), both far more than the 50 ps placement margin of a block without
     macros. Both keep positive setup after routing (+171.6 and +18.9 ps).
-  - The least clock insertion of the table is now that of itb_walk_front (112
+  - The least clock insertion of the table is that of itb_walk_intake (116
     ps at the slow corner, 63 ps at the fast one), below the itb_qos figures
     (133.18 and 76.69 ps) that `syn/layout.tcl` uses for input hold. Every
-    row's input hold was timed against the itb_qos figures. Against the new
-    least they would fall by about 21 and 14 ps, which keeps the four new rows
-    positive and widens the misses below. The blocks of 93aec6b have not been
+    row's input hold was timed against the itb_qos figures. Against the least
+    they would fall by about 17 and 14 ps, which keeps the rows of 887f324,
+    d2fe20d and 52380c4 positive and widens the misses below. The blocks of 93aec6b have not been
     re-timed, because their routed databases are not kept.
   - itb_qos and itb_walk_cmds lost 68 and 79 ps of setup from `make sta`,
     more than the 50 ps placement margin of a block without macros (itb_unpack_mask
