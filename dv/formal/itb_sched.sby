@@ -15,7 +15,8 @@ progress: depth 14
 [engines]
 legal: abc pdr
 cap: abc pdr
-progress: smtbmc bitwuzla
+# yices takes the 14-step base case in a third of the CPU time of bitwuzla and boolector
+progress: smtbmc yices
 
 [script]
 legal: read_slang -D FORMAL -G PROGRESS=0 --top itb_sched_props itb_pkg.sv itb_sched.sv itb_sched_props.sv

@@ -33,6 +33,10 @@ proofs=(
 )
 
 mkdir -p "$build"
+
+# Tree fingerprint as in dv/run_tests.sh, so that the mutants can take the verdicts of this run
+tree=$(cd "$root" && find rtl dv -type f ! -name '*.pyc' | LC_ALL=C sort | xargs md5sum | md5sum | cut -d' ' -f1)
+rm -f "$build/tree.txt"
 cd "$here" || exit 1
 
 pool() {
@@ -99,5 +103,6 @@ for name in "${names[@]}"; do
   fi
 done
 
+echo "$tree" >"$build/tree.txt"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

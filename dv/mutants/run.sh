@@ -24,6 +24,7 @@ shift $((OPTIND - 1))
 
 work=build/mutants
 tests=$root/build/test
+formal=$root/build/formal
 jobs=${JOBS:-1}
 parallel=${MUTANT_PARALLEL:-$(($(nproc) / jobs))}
 [ "$parallel" -ge 1 ] || parallel=1
@@ -182,6 +183,15 @@ run_formal() {
   fi
 }
 
+# A pass of make formal on this same tree stands for the proof without mutants
+formal_passed() {
+  local spec=${1#formal:} name
+  name=${spec%%:*}
+  [ "$spec" = "$name" ] || name=${name}_${spec#*:}
+  [ "$(cat "$formal/tree.txt" 2>/dev/null)" = "$(cd "$source" && tree_hash)" ] &&
+    [ "$(cut -d' ' -f1-2 "$formal/$name.verdict" 2>/dev/null)" = "PASS $name" ]
+}
+
 # Tree without mutants: every test named in the rows must pass on it
 base_job() {
   local target=$1 dir=$work/base test
@@ -189,6 +199,10 @@ base_job() {
     : >"$dir/verdict_formal"
     for test in $(for id in "${ids[@]}"; do echo "${row_test[$id]}"; done | tr ' ' '\n' | sort -u); do
       [ "$(target_of "$test")" = formal ] || continue
+      if formal_passed "$test"; then
+        echo "$test PASSED" >>"$dir/verdict_formal"
+        continue
+      fi
       echo "$test $(run_formal "$dir" "$test" "$dir/${test//:/_}.log")" >>"$dir/verdict_formal"
     done
     return
