@@ -37,7 +37,7 @@ of 12 to 16, with the times given.
 | `itb_wdma.sby jobs` | itb_wdma, real size, jobs of two queues, tracker by its contract | abc bmc3 | bounded, depth 7 | 55 | no AW of a job is new later than one cycle after its abort level rose, every W beat belongs to an accepted AW of its own job, a record only with none of the job's data bursts in flight or waiting for AW, no data burst of a job after its record, a clean retirement only after a record, a record burst only after a notice that met the abort level low, and no drop of a job after such a notice |
 | `itb_sched.sby legal` | itb_sched, real size, any queue capped or not | abc pdr | unbounded | 13 at 895673f (8 before the cap) | a granted queue is eligible and backlogged, has no charge outstanding and a positive deficit, the positive flags match the deficits, a queue capped without a marker next is not granted in the next cycle, nor in the cycle after its charge in mode CAP, and takes no quantum in the next cycle. That its deficit does not rise two cycles later is checked in the Verilator copy only, because PDR left that comparison undecided at the 1,800 s time box |
 | `itb_sched.sby cap` | itb_sched, real size | abc pdr | unbounded | 97 at 895673f (127 before the cap) | one cycle after a WEIGHT write, or with the ring empty for two cycles, every deficit is below five quanta of the weight of the cycle before |
-| `itb_sched.sby progress` | itb_sched, real size with a best-effort hold of 2 cycles (1,536 in the engine) | smtbmc bitwuzla | unbounded (k-induction, 14 steps) | 976 at 895673f and 954 just before it, beside builds at a load of 12 to 20 | one backlogged queue that stays eligible with ready high is granted within 12 cycles of its last grant or of reset (8 before the hold, when 7 failed at step 12, and a bound of 11 is undecided, its base case passing 14 steps and its induction step failing), while any other queue may sit at a fence or idle with credit and work in its ring, and every other queue, at a fence or idle, keeps a deficit from zero to five quanta once its ring has been empty for a cycle, and to the 256 KB bank ceiling plus a quantum otherwise |
+| `itb_sched.sby progress` | itb_sched, real size with a best-effort hold of 2 cycles (1,536 in the engine) | smtbmc yices | unbounded (k-induction, 14 steps) | 201 and 231 CPU s alone at 196d095 (622 with bitwuzla), 976 at 895673f with bitwuzla beside builds at a load of 12 to 20 | one backlogged queue that stays eligible with ready high is granted within 12 cycles of its last grant or of reset (8 before the hold, when 7 failed at step 12, and a bound of 11 is undecided, its base case passing 14 steps and its induction step failing), while any other queue may sit at a fence or idle with credit and work in its ring, and every other queue, at a fence or idle, keeps a deficit from zero to five quanta once its ring has been empty for a cycle, and to the 256 KB bank ceiling plus a quantum otherwise |
 | `itb_rot.sby` | itb_rot, real 32x32 buffer, tiles of 1 to 4 pixels a side | abc bmc3 | bounded, depth 10 | 14 | a slot is written only when empty or read in the same cycle, and read only when written |
 | `itb_qos.sby` | itb_qos, real size (16 queues), one watched queue | smtbmc bitwuzla | unbounded (k-induction, 3 steps) | 75 at 4606c5c and 224 at 1dd69cb, separate sby runs beside builds and syntheses | the watched bucket equals a model that adds every top-up and takes every charge of the cycle before (so no charge is lost when several land in one cycle), never falls below the floor, never passes the depth it was last filled or topped up against (nor BW_DEPTH_MAX), and is at most the present depth after a top-up with the depth and the mode on steady through its three cycles. The capped flag and the QoS value follow the mode, sign and QoS fields of the cycle before |
 
