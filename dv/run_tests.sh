@@ -51,11 +51,15 @@ pool() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 }
 
-# Verilator build of one testbench with the coverage main, in dv/build.sh's object folder
+# Verilator build of one testbench with the coverage main, in dv/build.sh's object folder.
+# The top-level model's hot code is compiled at -O2 instead of Verilator's -Os, which runs
+# its tests about a tenth faster for 180 CPU s more of compile. The unit benches run for
+# seconds and keep -Os.
 build_bench() {
-  local dir=$1 top=$2 make_jobs=$3
+  local dir=$1 top=$2 make_jobs=$3 opt=
   shift 3
-  bash dv/build.sh "$dir" "$top" "$make_jobs" "${vflags[@]}" -CFLAGS -DCOV_TOP="V$top" \
+  [ "$top" = tb_itb_top ] && opt=-O2
+  OPT_FAST=$opt bash dv/build.sh "$dir" "$top" "$make_jobs" "${vflags[@]}" -CFLAGS -DCOV_TOP="V$top" \
     dv/coverage/tb_cov_main.cpp -o "V$top" "$@"
 }
 
