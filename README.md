@@ -187,8 +187,9 @@ read latency and no back-pressure.
 | The same, `perf_fairness_short` seeds 2, 3 and 4 (`make test` at 0221a16, `make perf` after it) | 53.44 / 26.61 / 13.31 / 6.64 %, 53.28 / 26.67 / 13.41 / 6.64 % and 53.24 / 26.66 / 13.37 / 6.73 %, 22.0, 22.9 and 22.7 B/clk moved | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same on 1280x720 jobs drawn from every operation, source and destination format, some scaled or rotated, with no bytes-per-clock floor (`make perf`, `perf_fairness_slow` seeds 1 to 8, at cc31dc2) | every share within 5% on every seed, weight-1 6.43 to 6.69 %, 8.4 to 18.3 B/clk moved, weight-1 tiles of 2.9 to 20.8 KB | within 5% of 53.33 / 26.67 / 13.33 / 6.67 % |
 | The same with the weight-1 ring holding only blends of two CLUT8 sources under an A8 mask onto ARGB8888, 29,440-byte tiles (`make perf`, `perf_fairness_slow_tile` seeds 1 to 6, at cc31dc2) | weight-1 6.65, 6.88 and 6.44 % at 11.8, 9.1 and 18.3 B/clk on seeds 1 to 3; 6.16, 6.21 and 6.29 % at 15.9, 17.3 and 18.7 B/clk on seeds 4 to 6; missed, see known issues | within 5% of 6.67 % (6.33 %) |
-| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, at f2a295b and cff5c37; 555 alone at bf3c4a2, with WR_CAP) | 544 cycles worst of 16 | 2,500 |
-| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, at f2a295b and cff5c37; 583 alone at bf3c4a2, with WR_CAP) | 564 cycles worst of 16 | 2,500 |
+| Real-time doorbell to first surface read, 15 queues on 1/16 ARGB8888 downscales (`make test`, `perf_rt_latency`, in `bash .ci/run` at 20da7dc; 544 at f2a295b and cff5c37) | 583 cycles worst of 16 | 2,500 |
+| The same with the background on CLUT8, mono-1, A8 and ARGB8888 sources (`make test`, `perf_rt_latency_src`, in `bash .ci/run` at 20da7dc; 564 at f2a295b and cff5c37) | 652 cycles worst of 16 | 2,500 |
+| Two best-effort queues of weight 4 on 1280x720 ARGB8888 copies, one queue's copies clipped to their left and right 160 columns, 300,000 cycles from cycle 10,000 (`make test`, `charge_clip_share` seeds 1 and 2, in `bash .ci/run` at 20da7dc) | 49.88 / 50.12 % on both seeds, 23.6 B/clk moved (37.34 and 36.99 % for the clipped queue when every pixel of the clip box was charged, at 5eb3ea8) | within 5% of 50 % |
 | A best-effort queue in CAP beside three backlogged queues weighted 8:4:2, 300,000 cycles (`make test`, `qos_cap_fairness` seeds 1 to 4, at b6b9cda) | the three within 0.9% of their 8:4:2 shares; the capped queue's bytes reach at most 86.8 to 97.2% of BW_RATE x cycles / 256 + BW_DEPTH + its largest tile charge; 30.2 to 31.4 B/clk moved, longest stretch without traffic 227 to 358 cycles | shares within 5%, capped bytes within the bound, engine busy |
 | The same with the capped queue on short fenced jobs (`make test`, `qos_cap_fairness_short` seeds 1 to 4, at b6b9cda) | shares within 0.5%, capped bytes at most 94.9 to 97.6% of the bound, longest stretch without traffic 217 to 287 cycles | as above |
 | Real-time doorbell to first surface read beside a queue marked QoS 1 and a QoS 6 queue, memory starving values below 2 (`make test`, `qos_rt_starve` seed 1, at 0f3c8d6) | 3,607 cycles worst of 8 (706 without the marked queue), 0.191 jobs per 1,000 cycles (0.373 without it); missed, see known issues | 2,500 cycles |
@@ -226,12 +227,12 @@ read latency and no back-pressure.
 | Serialized jobs onto every destination format and YUV read backs against double precision (`make test`, `model_dst_serialized`) | every dumped job within its limit | as above |
 | Rotation and flips against ffmpeg (`make test`, `model_ffmpeg`) | exact on every dumped job | exact |
 | YUV conversion against ffmpeg at the specified chroma siting (`make test`, `model_yuv_source`, `model_yuv_destination`) | within 1 code on 36 source and 32 destination jobs of YUV444, YUV422 and YUV420_2P | 2 codes |
-| Line and branch coverage (`make coverage`, in `bash .ci/run` at f96d0f4) | 95.8% (3,385 of 3,637 lines, 5,397 of 5,534 branches) | 90% |
-| Test-plan cover points (`make coverage`, at f96d0f4) | 46 of 46 hit | all |
-| Formal proofs (`make formal`, in `bash .ci/run` at f96d0f4) | 20 of 20 pass (19 proofs and the Verilator run of their copies; bounded ones in `dv/formal/README.md`), the longest `itb_sched.sby progress` at 1,444 s beside two layouts (858 s at 4410373) | all |
-| Mutants (`make mutants`, in `bash .ci/run` at f96d0f4) | 57 rows: 49 killed (M61 to M63 of itb_qos by its proof), 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
-| `bash .ci/run` on a clean clone of f96d0f4, `env -i PATH="$PATH" CI=true bash .ci/run` on eight cores, beside two layout runs on two threads each for its first 30 minutes | 3,061 s (51 minutes), 14,114 CPU s: test 2,442 s, formal 1,445 s, elab 863 s, lint 300 s, then mutants 618 s and coverage 21 s; 312 passed, 0 failed, two known failures (`qos_rt_starve_s1.first_read` and `.job_rate`). At 4410373, beside two layouts for its first 16 minutes, it took 1,512 s and 8,546 CPU s; missed, see known issues | 30 minutes on eight cores |
-| The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of 2192b7b, alone on the machine | 7,640 s (127 minutes), 14,878 CPU s: test 6,466 s, formal 2,251 s, elab 582 s, lint 193 s, then mutants 1,174 s and coverage 34 s; 312 passed, 0 failed, the two known failures. At f2e7e0b it took 4,392 s and 8,634 CPU s; missed, see known issues | 90 minutes on two cores |
+| Line and branch coverage (`make coverage`, in `bash .ci/run` at 20da7dc) | 95.8% (3,417 of 3,669 lines, 5,510 of 5,646 branches) | 90% |
+| Test-plan cover points (`make coverage`, at 20da7dc) | 46 of 46 hit | all |
+| Formal proofs (`make formal`, in `bash .ci/run` at 20da7dc) | 20 of 20 pass (19 proofs and the Verilator run of their copies; bounded ones in `dv/formal/README.md`), the longest `itb_sched.sby progress` at 220 s on yices (1,444 s on bitwuzla at f96d0f4 beside two layouts) | all |
+| Mutants (`make mutants`, in `bash .ci/run` at 20da7dc) | 57 rows: 49 killed (M61 to M63 of itb_qos by its proof), 4 proved equivalent (M60 by eqy, M31, M46 and M50 by SymbiYosys miters), M22 waived with its reason (`dv/mutants/mutants.rst`), and M32, M45 and M55 gone, because their lines left the walker and unpack chroma trackers with the held-row change of ec296bb | all killed or proved equivalent, at most 2 waived |
+| `bash .ci/run` on a clean clone of 20da7dc, `env -i PATH="$PATH" CI=true bash .ci/run` on eight cores, alone on the machine | 1,496 s (25 minutes), 9,263 CPU s: test 1,090 s, formal 220 s, elab 246 s, lint 134 s, then mutants 405 s and coverage 21 s; 319 passed, 0 failed, two known failures (`qos_rt_starve_s1.first_read` and `.job_rate`). At f96d0f4, beside two layouts for its first 30 minutes, it took 3,061 s and 14,114 CPU s | 30 minutes on eight cores |
+| The same on two cores, `env -i PATH="$PATH" CI=true taskset -c 0,1 bash .ci/run` on a clean clone of 2192b7b, alone on the machine (not run at 20da7dc) | 7,640 s (127 minutes), 14,878 CPU s: test 6,466 s, formal 2,251 s, elab 582 s, lint 193 s, then mutants 1,174 s and coverage 34 s; 312 passed, 0 failed, the two known failures. At f2e7e0b it took 4,392 s and 8,634 CPU s; missed, see known issues | 90 minutes on two cores |
 
 ### Implementation on ASAP7
 
@@ -604,17 +605,23 @@ failure of the run still fails it. A dumped job is listed by its kind and job.
   1,800 s time box (895673f), so it runs only in the Verilator copy
   (`dv/formal/README.md`). Accepted, because the deficit changes only by a
   quantum, a clamp down to four quanta or a charge.
-- `bash .ci/run` takes 127 minutes on two cores (7,640 s at 2192b7b, alone on
-  the machine), past the 120 minutes a two-core runner allows and the 90 minutes
-  aimed at, and 51 minutes on eight cores beside two layouts (3,061 s at
-  f96d0f4), against half an hour. Its CPU time rose from 8,634 s at f2e7e0b to
-  14,878 s. The top-level tests take 6,466 s of it. Of their run time,
-  `tile_bound_serial_wide` takes the most (812 s in the eight-core run), and the
-  drain sweeps `abort_fetch_drain` (three seeds) and `fault_fetch_drain` (two)
-  about 1,540 s and `column_align` about 420 s, each sweep point a run from
-  reset. On two cores `make formal` holds one core for 2,251 s. The suite is to
-  be cut down or its sweeps shortened in a later release, and CI is run on
-  eight cores until then.
+- `bash .ci/run` took 127 minutes on two cores (7,640 s and 14,878 CPU s at
+  2192b7b, alone on the machine), past the 120 minutes a two-core runner
+  allows and the 90 minutes aimed at. It has not been run on two cores since.
+  At 20da7dc it took 1,496 s and 9,263 CPU s on eight cores alone on the
+  machine (the earlier eight-core figure, 3,061 s and 14,114 CPU s at f96d0f4,
+  ran beside two layouts). Since 2192b7b the progress proof runs on yices
+  (220 s in that run, against 1,444 s on bitwuzla), the mutants take the
+  itb_qos proof of `make formal` instead of proving it again, and the
+  top-level model is compiled at -O2, about a tenth faster per test. The
+  two-core time should fall by about the CPU saved, but until a two-core run
+  shows it inside 90 minutes this stays a miss. The longest runs are the drain
+  sweeps `abort_fetch_drain` (three seeds) and `fault_fetch_drain` (two),
+  about 1,000 s together in the eight-core run, each sweep point a run from
+  reset, then `perf_rt_latency_src` (174 s), `tile_bound_serial_wide` (139 s)
+  and `column_align` (about 340 s for three seeds). No cut of the sweeps that
+  keeps their cases was found, because their windows are calibrated from
+  random latencies and any change of the traffic changes the case set.
 - `make equiv-csc` (outside CI) does not pass. It compares the six-stage
   CSC with the five-stage CSC of 6392423 behind one input stage, and at
   d2fe20d eqy proved 752 of its 940 partitions and ended the other 188 in a
