@@ -626,9 +626,10 @@ cores) at a higher priority than the tests, because their time boxes are
 wall-clock, and the scheduler progress proof, the longest, starts first. With
 the two at one priority on two cores, that proof got a third of a core and
 reached its 1,800 s box.
-Run alone at 0221a16 on a loaded machine, that proof took 712 s and 733 CPU
-seconds, nearly all in its base case, which is one process. At two thirds of
-a core beside two test jobs it needs about 1,100 s of its 1,800 s time box.
+Its base case, nearly all of its time, is one process. On bitwuzla it took
+712 s and 733 CPU seconds alone at 0221a16, and it now runs on yices, which
+took 201 to 231 CPU seconds alone and 220 s in the eight-core CI run at
+20da7dc.
 Lint and elab run at low priority in the gaps. The mutants start when ``make test`` is done and take its objects and
 verdicts, with the rows judged by a proof first, because at low priority
 beside the tests the M50 proof row reached its 600 s limit on six cores.
