@@ -9,7 +9,6 @@
     localparam int FAIR_MIX = 0;
     localparam int FAIR_LARGE_TILE = 1;
 
-    int              fair_rejected;
     longint unsigned fair_tables[QUEUES];
     int              fair_kind[QUEUES];
 
@@ -215,42 +214,6 @@
       return {text, $sformatf(" onto %s", source_label(d.dst.fmt))};
     endfunction
 
-    // Keep depth jobs on the ring while feeding is set. The jobs are far longer than the
-    // window, so the queue is left running for the caller to abort.
-    task automatic feed_slow(int q, int depth);
-      tb_host h;
-      tb_job job;
-      bit [31:0] status;
-      bit [31:0] index;
-      bit added;
-      h = host_of(q);
-      while (feeding && tb_run::errors == 0) begin
-        added = 0;
-        while (h.queues[q].open.size() < depth) begin
-          job = h.submit(q, fair_job(q));
-          fed[q].push_back(job);
-          $display("  queue %0d %s at cycle %0d: %s", q, job.name(), vif.cycle, slow_job_label(job.d));
-          added = 1;
-        end
-        if (added) h.doorbell(q);
-        while (!vif.irq[q] && feeding) @(posedge vif.clk);
-        if (!vif.irq[q]) break;
-        h.rd(q, REG_IRQ_STATUS, status);
-        h.wr(q, REG_IRQ_STATUS, status);
-        if ((status & IRQ_FAULT) != 0) begin
-          h.rd(q, REG_FAULT_INDEX, index);
-          h.rd(q, REG_FAULT_SYN, status);
-          if (status[7:0] >= SYN_BAD_FORMAT) fair_rejected++;
-          foreach (h.queues[q].open[i])
-            if (h.queues[q].open[i].index == int'(index[11:0]))
-              $display("  faulted %s: %s", h.queues[q].open[i].name(), slow_job_label(h.queues[q].open[i].d));
-          tb_run::fail($sformatf("queue %0d faulted with syndrome 0x%02h at index %0d", q, status[7:0], index));
-          return;
-        end
-        h.collect(q);
-      end
-    endtask
-
     // Bytes of a queue on the bus (read bursts at their address, strobes at their beat)
     // in runs split by FAIR_QUIET cycles without any. The run open at the start and the
     // one open at the end are cut by the window and not counted.
@@ -341,14 +304,16 @@
       real weighted;
       bit started;
       window = 300_000;
-      fair_rejected = 0;
+      feed_rejected = 0;
+      // The jobs are far longer than the window, so the rings are left running to be aborted
+      feed_drain = 0;
       tb_mem_cfg::no_backpressure(200);
       foreach (queues[i]) setup(queues[i], 3, weights[i]);
       feeding = 1;
       foreach (queues[i]) begin
         automatic int q = queues[i];
         fork
-          feed_slow(q, FAIR_DEPTH);
+          feed(q, FAIR_DEPTH, FEED_SLOW);
         join_none
       end
 
@@ -398,8 +363,8 @@
       $display("PERF %s_moved %0.1f B/clk", label, real'(total) / real'(window));
       $display("PERF %s_step_w1 %0d B, largest of %0d runs between %0d-cycle quiet stretches", label,
                step, steps, FAIR_QUIET);
-      $display("PERF %s_rejected %0d jobs target 0%s", label, fair_rejected,
-               perf_verdict(fair_rejected == 0));
+      $display("PERF %s_rejected %0d jobs target 0%s", label, feed_rejected,
+               perf_verdict(feed_rejected == 0));
       if (tb_run::errors > 0) return;
 
       foreach (queues[i]) abort_backlog(queues[i]);

@@ -1931,11 +1931,14 @@ package tb_itb_tests_pkg;
     localparam int FEED_MIXED = 1;
     localparam int FEED_SHORT = 2;
     localparam int FEED_FIXED = 3;
+    localparam int FEED_SLOW = 4;
 
-    // Descriptors a FEED_FIXED ring takes in turn, and whether feed waits for the ring to drain
+    // Descriptors a FEED_FIXED ring takes in turn, whether feed waits for the ring to drain,
+    // and the jobs that VALIDATE refused
     tb_desc          fixed_jobs[QUEUES][$];
     int              fixed_turn[QUEUES];
     bit              feed_drain = 1;
+    int              feed_rejected;
 
     function tb_desc next_fixed(int q);
       tb_desc d;
@@ -1947,6 +1950,7 @@ package tb_itb_tests_pkg;
     // Keep depth jobs of one kind on the ring while feeding is set, then let the queue drain
     task automatic feed(int q, int depth, int kind);
       tb_host h;
+      tb_job job;
       bit [31:0] status;
       bit [31:0] index;
       bit added;
@@ -1954,9 +1958,12 @@ package tb_itb_tests_pkg;
       while (feeding && tb_run::errors == 0) begin
         added = 0;
         while (h.queues[q].open.size() < depth) begin
-          fed[q].push_back(h.submit(q, (kind == FEED_FIXED) ? next_fixed(q) :
-                                      (kind == FEED_SHORT) ? short_mixed_job() :
-                                      (kind == FEED_MIXED) ? mixed_job() : small_copy()));
+          job = h.submit(q, (kind == FEED_SLOW) ? fair_job(q) : (kind == FEED_FIXED) ? next_fixed(q) :
+                         (kind == FEED_SHORT) ? short_mixed_job() :
+                         (kind == FEED_MIXED) ? mixed_job() : small_copy());
+          fed[q].push_back(job);
+          if (kind == FEED_SLOW)
+            $display("  queue %0d %s at cycle %0d: %s", q, job.name(), vif.cycle, slow_job_label(job.d));
           added = 1;
         end
         if (added) h.doorbell(q);
@@ -1967,6 +1974,13 @@ package tb_itb_tests_pkg;
         if ((status & IRQ_FAULT) != 0) begin
           h.rd(q, REG_FAULT_INDEX, index);
           h.rd(q, REG_FAULT_SYN, status);
+          if (status[7:0] >= SYN_BAD_FORMAT) feed_rejected++;
+          if (kind == FEED_SLOW) begin
+            foreach (h.queues[q].open[i])
+              if (h.queues[q].open[i].index == int'(index[11:0]))
+                $display("  faulted %s: %s", h.queues[q].open[i].name(),
+                         slow_job_label(h.queues[q].open[i].d));
+          end
           tb_run::fail($sformatf("queue %0d faulted with syndrome 0x%02h at index %0d", q, status[7:0],
                                  index));
           return;
